@@ -1,0 +1,31 @@
+// ============================================================================
+// etm_ram.v : one-read one-write RAM wrapper
+// ============================================================================
+// Registered read with one cycle of latency. A read and a write of the same
+// address in one cycle return the old data, so callers forward where needed.
+
+module etm_ram #(
+    parameter integer DEPTH = 1024,
+    parameter integer WIDTH = 32
+) (
+    input  wire                     clk,
+    input  wire                     rd_en,
+    input  wire [$clog2(DEPTH)-1:0] rd_addr,
+    output reg  [WIDTH-1:0]         rd_data,
+    input  wire                     wr_en,
+    input  wire [$clog2(DEPTH)-1:0] wr_addr,
+    input  wire [WIDTH-1:0]         wr_data
+);
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_data <= mem[rd_addr];
+    end
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
+    end
+  end
+
+endmodule
