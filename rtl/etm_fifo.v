@@ -19,6 +19,9 @@ module etm_fifo #(
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer CNT_W = $clog2(DEPTH + 1);
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+  localparam [CNT_W-1:0] FULL_COUNT = DEPTH[CNT_W-1:0];
 
   reg [WIDTH-1:0] slot_q[0:DEPTH-1];
   reg [PTR_W-1:0] rd_ptr_q;
@@ -36,10 +39,10 @@ module etm_fifo #(
       count_q  <= {CNT_W{1'b0}};
     end else begin
       if (do_push) begin
-        wr_ptr_q <= (wr_ptr_q == DEPTH - 1) ? {PTR_W{1'b0}} : wr_ptr_q + 1'b1;
+        wr_ptr_q <= (wr_ptr_q == LAST) ? {PTR_W{1'b0}} : wr_ptr_q + 1'b1;
       end
       if (do_pop) begin
-        rd_ptr_q <= (rd_ptr_q == DEPTH - 1) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
+        rd_ptr_q <= (rd_ptr_q == LAST) ? {PTR_W{1'b0}} : rd_ptr_q + 1'b1;
       end
       count_q <= count_q + {{(CNT_W-1){1'b0}}, do_push} - {{(CNT_W-1){1'b0}}, do_pop};
     end
@@ -54,7 +57,7 @@ module etm_fifo #(
 
   assign pop_data = slot_q[rd_ptr_q];
   assign empty    = (count_q == {CNT_W{1'b0}});
-  assign full     = (count_q == DEPTH[CNT_W-1:0]);
+  assign full     = (count_q == FULL_COUNT);
   assign count    = count_q;
 
 endmodule

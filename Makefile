@@ -1,0 +1,45 @@
+# ============================================================================
+# Makefile : lint, elab, test and mutants
+# ============================================================================
+
+include tools/tools.mk
+
+BUILDS     := default s256_q4_d4k s256_q1_d4k s2k_q8_d16k
+TEST_LISTS ?= $(wildcard dv/*/tests.list)
+JOBS       ?= $(shell nproc)
+ONLY       ?=
+
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME --top-module etm_top
+SLANG_LINT     := slang --top etm_top -Wextra --error-limit=50
+
+.PHONY: all check lint elab test mutants clean
+
+all: check
+
+# The test command of the README and of continuous integration
+check: lint elab test
+
+# Lint of every build point
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint $$b"; \
+	  $(VERILATOR_LINT) -f rtl/build/$$b.f -f rtl/etm.f rtl/lint_waivers.vlt; \
+	  $(SLANG_LINT) -f rtl/build/$$b.f -f rtl/etm.f; \
+	done
+
+# Synthesis reads the whole design: no latch, loop, undriven or multi-driven net
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(ELAB_LINT) --top etm_top -f rtl/build/$$b.f -f rtl/etm.f; \
+	done
+
+# Self-checking unit and top-level tests
+test:
+	python3 dv/run_tests.py $(TEST_LISTS) --jobs $(JOBS) --out build/test $(if $(ONLY),--only '$(ONLY)')
+
+mutants:
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+
+clean:
+	rm -rf build
