@@ -63,14 +63,14 @@ irq                   out  1      Interrupt, active high level
 The enqueue and dequeue streams carry the same 64-bit descriptor, laid out
 as follows.
 
-=======  =====  ==============================================
-Bits     Name   Meaning
-=======  =====  ==============================================
-31:0     HANDLE Buffer handle, opaque to the block
-47:32    QUEUE  Queue number
-61:48    LENGTH Packet length in bytes
-63:62    COLOR  0 green, 1 yellow, 2 red, 3 invalid
-=======  =====  ==============================================
+=======  ======  ==============================================
+Bits     Name    Meaning
+=======  ======  ==============================================
+31:0     HANDLE  Buffer handle, opaque to the block
+47:32    QUEUE   Queue number
+61:48    LENGTH  Packet length in bytes
+63:62    COLOR   0 green, 1 yellow, 2 red, 3 invalid
+=======  ======  ==============================================
 
 A queue number is the subscriber number times the queues per subscriber
 plus the class. On the dequeue stream TDATA is the descriptor as it was
@@ -248,7 +248,8 @@ Address        Name            Access  Reset       Fields
 0x000C         STATUS          RO      0           [0] INIT_DONE, [1] FATAL,
                                                    [2] DRAINED, [3] ENABLE
 0x0010         MAX_LEN         RW      9216        [13:0] bytes
-0x0014         POOL_SIZE       RW      descriptors [16:0]
+0x0014         POOL_SIZE       RW      build       [16:0], reset is the number of
+                                                   descriptors
 0x0018         PRIO_RESERVE    RW      0           [16:0]
 0x001C         DYN_SHIFT       RW      0x210       [3:0] green, [7:4] yellow,
                                                    [11:8] red

@@ -1,0 +1,152 @@
+.. ============================================================================
+.. design_review.rst : findings of the plan reviews and their fixes
+.. ============================================================================
+
+=========================
+Electra-TM Design Review
+=========================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and reviewed a second time by reading the plan
+against the requirements. Each finding below was shown by a concrete case.
+Severity is high when the case loses, duplicates or reorders a descriptor,
+breaks a shaping bound or misses a stated target, and medium when it costs
+service that the specification promises. The last column names the test or
+run that covers the finding. A test named there that is listed in the
+known-issues list of the Electra-TM Verification Plan does not pass yet.
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - A one-packet queue is picked and then enqueued before the pop. The new length is lost, so its descriptor never leaves, or is counted twice, so an empty queue is popped.
+     - High
+     - Every admitted length reaches the subscriber level in order. A count of uncached descriptors per queue and one ordered pipeline for appends, refills and picks decide where each length goes.
+     - top_dr01_enqueue_pick_race, enq_collide (queue table and store), sch_cache_race
+   * - DR-2
+     - A two-entry length cache cannot feed one queue picked every slot. About one slot in three is lost.
+     - High
+     - Four cached lengths cover a refill round trip of up to eight cycles.
+     - top_dr02_single_queue_rate, sch_single_queue
+   * - DR-3
+     - Rotations, mid-list removals, wake-up appends and band moves need three to four list edits per release against two per slot, so edits back up and priority activations wait.
+     - High
+     - Singly linked lists edited only at a head or tail. A node leaves at the pick that exhausts it. One pick edit and two appends per slot, priority first.
+     - top_dr03_all_park
+   * - DR-4
+     - A subscriber blocked only by headroom stays at the head of its group's only list, so the group stays eligible and the port spends about 12% of its slots on empty turns.
+     - High
+     - The exhausting pick removes the node, and the parent's band bits follow list emptiness.
+     - top_dr04_shaped_beside_unshaped, sch_exhaust_return
+   * - DR-5
+     - A decision leaves the in-flight table at its release, but its headroom arrives later. A pick in between uses stale headroom and the peak bound is exceeded by one packet.
+     - High
+     - The in-flight entry stays until the headroom of its own release (tag echoed) has been applied.
+     - top_dr05_jumbo_headroom, sch_inflight_headroom
+   * - DR-6
+     - Buckets are debited when a descriptor enters the output register. Under a 1 ms TREADY stall the node refills and a second frame follows at once, beyond the peak bound.
+     - High
+     - The release is the dequeue handshake, and every update happens in that cycle.
+     - top_dr06_long_stall, deq_stall
+   * - DR-7
+     - An uncorrectable error in a link is followed, so one descriptor ends up in two queues and others are lost.
+     - High
+     - Pointer errors are fatal: stop, report, recover by reset. Data errors are only flagged in TUSER.
+     - Not built (memory protection is later work)
+   * - DR-8
+     - Priority enable is set while class 0 has a packet in normal staging, so the next packet overtakes it through the priority FIFO.
+     - High
+     - Priority enable, group and port change only on an idle node, otherwise SLVERR.
+     - top_dr08_prio_enable_busy, sch_cfg_guard
+   * - DR-9
+     - Peak and committed wake-ups per release need two insertions and evaluations per slot and level against one, so wake-ups fall behind or nodes are lost.
+     - High
+     - C is debited only for committed service and a parked P only refills, so wake-up times are exact. Each wheel takes two insertions and two drains per slot.
+     - top_dr09_all_park_rates, whl_sustained
+   * - DR-10
+     - C is charged for excess service, so a node whose excess share exceeds its committed rate stays in the excess band and the split is 50/50 instead of 75/25.
+     - High
+     - C is debited only on committed tokens, recorded per level in the decision.
+     - top_dr10_committed_split, tok_committed_flag
+   * - DR-11
+     - A quantum floor of one maximum packet gives 110 packets per turn at 64 bytes, a 9% fairness error over 10,000 packets.
+     - High
+     - The quantum unit is independent of the largest packet (256 bytes or more). A head still without positive deficit moves on with another quantum, spending that decision.
+     - top_dr11_fairness_small, sch_drr_skip
+   * - DR-12
+     - In 4x25G mode a priority packet for an idle port waits a round-robin turn behind three busy ports twice, 42 cycles against 32.
+     - High
+     - Priority work first in port select, in the dequeue arbiter and in the list engine.
+     - top_dr12_prio_latency_4x25, deq_prio_bypass
+
+The findings of the second review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-13
+     - With priority credit exhausted and normal credit left, a normal decision reaches a subscriber with priority backlog, and the priority descriptor leaves on a normal credit: lost by FIFO overflow or reordered.
+     - High
+     - The credited class travels with the decision. A priority decision serves only the strict-priority queue, a normal one only DRR queues, and otherwise the decision is spent.
+     - top_dr13_prio_on_normal_credit, sch_credit_class
+   * - DR-14
+     - Two committed packets in flight: the second release leaves C more negative but sets no wake-up, the first wake-up is early, and the node then stays in the excess band.
+     - High
+     - A committed insertion is requested at every release that debits C and leaves it negative. The wheel keeps one entry per node and kind and marks it stale instead, and a stale entry is evaluated and re-inserted while C is negative.
+     - top_dr14_committed_rewake, whl_stale
+   * - DR-15
+     - A node whose committed wake-up drains while it sits behind others in the excess list gets no committed service while a sibling with a large burst keeps the committed list busy.
+     - Medium
+     - Separate links and membership bits for the committed and excess lists. The wake-up appends the node to the committed list and the stale excess entry is dropped when it reaches the head.
+     - top_dr15_committed_return, sch_committed_return
+   * - DR-16
+     - Seven jumbo frames in normal staging ahead of a conforming subscriber's priority packet make it wait far longer than one jumbo plus 32 cycles.
+     - Medium
+     - Not fixed. The limit is stated in the known-issues list. The proposed fix issues a normal decision only when the port budget less debits in flight covers it.
+     - top_dr16_prio_behind_jumbos
+   * - DR-17
+     - A rate raised on a parked node takes effect only at the old wake-up time, up to 671 ms later.
+     - Medium
+     - Not fixed. A configuration write marks the node's entries stale, which corrects them only when they drain. Doubly linked slot lists would allow moving them at the write.
+     - top_dr17_rate_raise_parked
+   * - DR-18
+     - The queue-state banks of the subscriber level need about three accesses per slot against two, limiting the block to about 67 Gb/s.
+     - High
+     - State is split by writer (arrival, pick, refill, headroom) into separate RAMs, each within one read and one write per cycle.
+     - sch_single_queue, top_throughput
+
+2. Changes to the plan
+======================
+
+The specification departs from the plan in the points below.
+
+* The cache-tail pointer of each queue belongs to the scheduler, because the
+  ordered pipeline that decides whether a length enters the cache also
+  writes it. The queue table keeps head, tail and depth.
+* The debit (length, adjustment and overhead) is computed by the scheduler
+  at the pick, because the in-flight headroom check needs it, and travels in
+  the decision record to the dequeue arbiter.
+* Wheel entries are trusted by a stale bit per node and kind instead of an
+  epoch count, because a wrapping epoch could trust an old entry.
+* A wake-up is applied only to a node with no decision in flight. Releases
+  of decisions in flight return newer headroom and re-arm the wheel, so a
+  wake-up racing them could only restore stale headroom.
+* Descriptor fetch is given six cycles of the latency budget and the margin
+  two, where the plan had four and the output two.
