@@ -4,6 +4,7 @@
 
 # Simulation
 SIM               := poppy sim
+SIM_ELAB          := poppy elab
 SIM_SEED_OPT      := --seed
 SIM_RANDINIT_OPT  := --two-state=random:%SEED% --two-state-module %DUT%
 SIM_ASSERT_DEFINE := +define+ETM_ASSERT
@@ -11,7 +12,7 @@ SIM_ASSERT_DEFINE := +define+ETM_ASSERT
 # Synthesis lint for elaboration checks
 ELAB_LINT         := gatesyn lint --rules chip --no-latches
 
-export SIM SIM_SEED_OPT SIM_RANDINIT_OPT SIM_ASSERT_DEFINE
+export SIM SIM_ELAB SIM_SEED_OPT SIM_RANDINIT_OPT SIM_ASSERT_DEFINE
 
 .PHONY: tools-check
 tools-check:
