@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_mutants.py : applies each table row to a copy and runs its test
+# ============================================================================
+"""Every row of the mutant table whose unit is enabled is applied to a copy
+of the tree and run against its test. A row whose line no longer holds its
+old text, or whose copy does not build, is reported and counts as neither
+killed nor survived. A wall-clock time-out is no kill. A survivor fails the
+run unless it is waived with a reason."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+import run_tests  # noqa: E402
+
+TABLE = "dv/mutants/mutants.tsv"
+ENABLED = "dv/mutants/enabled_units.list"
+WAIVED = "dv/mutants/waived.list"
+
+
+def read_rows(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            if line.strip() and not line.startswith("#"):
+                ident, unit, file, number, kind, old, new, test = line.rstrip("\n").split("\t")
+                rows.append(dict(id=ident, unit=unit, file=file, line=int(number), kind=kind,
+                                 old=old, new=new, test=test))
+    return rows
+
+
+def read_names(path):
+    if not os.path.exists(path):
+        return {}
+    names = {}
+    with open(path) as handle:
+        for line in handle:
+            text = line.split("#", 1)[0].strip()
+            if text:
+                words = text.split(None, 1)
+                names[words[0]] = words[1] if len(words) > 1 else ""
+    return names
+
+
+def run_row(row, root, timeout):
+    work = os.path.join(root, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(folder, os.path.join(work, folder))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    current = lines[row["line"] - 1].strip() if row["line"] <= len(lines) else ""
+    if current != row["old"]:
+        return row, "line-gone"
+    text = lines[row["line"] - 1]
+    lines[row["line"] - 1] = text.replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    lists = [os.path.join("dv", d, "tests.list") for d in os.listdir("dv")
+             if os.path.exists(os.path.join("dv", d, "tests.list"))]
+    tests = [t for path in lists for t in run_tests.read_list(path) if t["name"] == row["test"]]
+    if len(tests) != 1:
+        return row, "no-test"
+    elab = run_tests.command(tests[0], None)
+    elab = os.environ["SIM_ELAB"].split() + [w for w in elab[len(os.environ["SIM"].split()):]
+                                            if w not in (os.environ["SIM_SEED_OPT"], tests[0]["seed"])]
+    proc = subprocess.run(elab, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if proc.returncode != 0:
+        return row, "no-build"
+    command = [sys.executable, "dv/run_tests.py", *lists, "--only", "^" + row["test"] + "$",
+               "--out", "build/run", "--jobs", "1", "--timeout", str(timeout), "--known", "/dev/null"]
+    proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    log_dir = os.path.join(work, "build", "run")
+    log = ""
+    if os.path.isdir(log_dir):
+        for name in os.listdir(log_dir):
+            with open(os.path.join(log_dir, name)) as handle:
+                log += handle.read()
+    if "wall-clock time-out" in log:
+        return row, "timeout"
+    if proc.returncode == 0:
+        return row, "survived"
+    return row, "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--out", default="build/mutants")
+    opts = parser.parse_args()
+
+    rows = read_rows(TABLE)
+    enabled = read_names(ENABLED)
+    waived = read_names(WAIVED)
+    selected = [r for r in rows if r["unit"] in enabled]
+    if not selected:
+        print("no mutant rows enabled")
+        return 1
+    os.makedirs(opts.out, exist_ok=True)
+
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        for row, state in pool.map(lambda r: run_row(r, opts.out, opts.timeout), selected):
+            if state == "survived" and row["id"] in waived:
+                state = "waived"
+            counts[state] = counts.get(state, 0) + 1
+            print(f"{row['id']:5s} {row['unit']:4s} {state:10s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}", flush=True)
+
+    bad = counts.get("no-test", 0) + counts.get("survived", 0) + counts.get("timeout", 0) + counts.get("no-build", 0) + counts.get("line-gone", 0)
+    print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items())))
+    print(f"{counts.get('killed', 0) + counts.get('waived', 0)} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
