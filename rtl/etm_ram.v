@@ -17,15 +17,42 @@ module etm_ram #(
     input  wire [WIDTH-1:0]         wr_data
 );
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  generate
+`ifdef ETM_ASAP7_MACROS
+    // Arrays over 4,096 bits go to macros, smaller ones stay in flops
+    if (DEPTH * WIDTH > 4096) begin : g_macro
+      wire [WIDTH-1:0] macro_rd_data;
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_data <= mem[rd_addr];
+      etm_ram_asap7 #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_macro (
+          .clk    (clk),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(macro_rd_data),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data)
+      );
+
+      always @(*) begin
+        rd_data = macro_rd_data;
+      end
+    end else
+`endif
+    begin : g_flops
+      reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_data <= mem[rd_addr];
+        end
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
+      end
     end
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
-    end
-  end
+  endgenerate
 
 endmodule

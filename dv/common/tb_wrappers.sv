@@ -4,8 +4,14 @@
 
 module tb_wrappers;
 
+`ifdef TB_LARGE_RAM
+  localparam integer DEPTH = 512;
+  localparam integer WIDTH = 70;
+`else
   localparam integer DEPTH = 64;
   localparam integer WIDTH = 12;
+`endif
+  localparam integer ADDR_W = $clog2(DEPTH);
   localparam integer FIFO_DEPTH = 5;
 
   reg clk = 1'b0;
@@ -34,10 +40,10 @@ module tb_wrappers;
   // RAM
   // ==========================================================================
   reg              ram_rd_en = 1'b0;
-  reg  [5:0]       ram_rd_addr = 6'd0;
+  reg  [ADDR_W-1:0] ram_rd_addr = '0;
   wire [WIDTH-1:0] ram_rd_data;
   reg              ram_wr_en = 1'b0;
-  reg  [5:0]       ram_wr_addr = 6'd0;
+  reg  [ADDR_W-1:0] ram_wr_addr = '0;
   reg  [WIDTH-1:0] ram_wr_data = '0;
   reg  [WIDTH-1:0] ram_model[0:DEPTH-1];
   bit              ram_known[0:DEPTH-1];
@@ -111,9 +117,11 @@ module tb_wrappers;
   initial begin : main
     integer step;
     integer expect_valid;
-    reg [5:0] last_rd_addr;
+    reg [ADDR_W-1:0] last_rd_addr;
     reg [WIDTH-1:0] expected;
     integer pushes;
+
+    $display("RAM %0d x %0d", DEPTH, WIDTH);
 
     // Reset behaviour of the synchronizers
     repeat (3) @(posedge clk);
@@ -143,7 +151,7 @@ module tb_wrappers;
       @(negedge clk);
       ram_wr_en = 1'b1;
       ram_wr_addr = step;
-      ram_wr_data = $urandom;
+      ram_wr_data = {$urandom, $urandom, $urandom};
       ram_model[step] = ram_wr_data;
       ram_known[step] = 1'b1;
     end
@@ -157,7 +165,7 @@ module tb_wrappers;
       ram_rd_addr = $urandom_range(0, DEPTH - 1);
       ram_wr_en = $urandom_range(0, 1);
       ram_wr_addr = ($urandom_range(0, 3) == 0) ? ram_rd_addr : $urandom_range(0, DEPTH - 1);
-      ram_wr_data = $urandom;
+      ram_wr_data = {$urandom, $urandom, $urandom};
       expect_valid = ram_rd_en;
       expected = ram_model[ram_rd_addr];
       last_rd_addr = ram_rd_addr;
