@@ -23,7 +23,7 @@ check: lint elab test
 lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint $$b"; \
-	  $(VERILATOR_LINT) -f rtl/build/$$b.f -f rtl/etm.f rtl/lint_waivers.vlt; \
+	  $(VERILATOR_LINT) rtl/lint_waivers.vlt -f rtl/build/$$b.f -f rtl/etm.f; \
 	  $(SLANG_LINT) -f rtl/build/$$b.f -f rtl/etm.f; \
 	done
 

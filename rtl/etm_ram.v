@@ -17,10 +17,16 @@ module etm_ram #(
     input  wire [WIDTH-1:0]         wr_data
 );
 
-  generate
+  // Arrays over 4,096 bits go to macros in a layout build
 `ifdef ETM_ASAP7_MACROS
-    // Arrays over 4,096 bits go to macros, smaller ones stay in flops
-    if (DEPTH * WIDTH > 4096) begin : g_macro
+  localparam integer USE_MACRO = (DEPTH * WIDTH > 4096) ? 1 : 0;
+`else
+  localparam integer USE_MACRO = 0;
+`endif
+
+  generate
+    if (USE_MACRO != 0) begin : g_macro
+`ifdef ETM_ASAP7_MACROS
       wire [WIDTH-1:0] macro_rd_data;
 
       etm_ram_asap7 #(
@@ -39,9 +45,8 @@ module etm_ram #(
       always @(*) begin
         rd_data = macro_rd_data;
       end
-    end else
 `endif
-    begin : g_flops
+    end else begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
 
       always @(posedge clk) begin

@@ -1,6 +1,9 @@
 // ============================================================================
 // etm_defs.vh : stream, record, table and register layouts
 // ============================================================================
+// Every module includes all of these and uses a subset, so unused
+// parameters are not reported here.
+/* verilator lint_off UNUSEDPARAM */
 // Included inside module bodies after etm_params.vh. Fields are given as
 // least significant bit and width; a field F of record R is
 // R[F_LSB +: F_W].
@@ -194,3 +197,4 @@ localparam integer INT_ECC_CORR    = 3;
 localparam integer INT_ECC_UNCORR  = 4;
 localparam integer INT_INIT_DONE   = 5;
 localparam integer INT_W           = 6;
+/* verilator lint_on UNUSEDPARAM */

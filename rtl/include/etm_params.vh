@@ -1,6 +1,9 @@
 // ============================================================================
 // etm_params.vh : build parameters and derived widths
 // ============================================================================
+// Every module includes all of these and uses a subset, so unused
+// parameters are not reported here.
+/* verilator lint_off UNUSEDPARAM */
 // Included inside every module body. A build point overrides the defaults
 // with +define+ in its file list.
 
@@ -71,3 +74,4 @@ localparam integer NORMAL_CREDIT   = 16;   // normal staging entries per port
 localparam integer CREDIT_W        = 5;
 localparam integer MAX_LEN_LIMIT   = 16383;
 localparam integer DEFAULT_MAX_LEN = 9216;
+/* verilator lint_on UNUSEDPARAM */
