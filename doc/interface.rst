@@ -129,6 +129,12 @@ is larger. SHIFT(COLOR) is the DYN_SHIFT field of the descriptor's color. A
 priority descriptor is one for class 0 of a subscriber whose priority enable
 is set. Subtractions saturate at 0.
 
+A release lowers the occupancy seen by every enqueue whose handshake is at
+least two cycles after the release's dequeue handshake. A released
+descriptor can be handed out again to an enqueue whose handshake is at least
+eight cycles after the release. Admission decides within three cycles of the
+enqueue handshake, and every decision counts for the next enqueue.
+
 A drop sends the handle to the free-return stream, writes a drop event
 (queue, reason, color) to the event FIFO and, for reason 1, counts the drop
 in DROP_INVALID. An admitted descriptor is counted in the queue, subscriber

@@ -55,9 +55,13 @@ def command(test, outdir):
                   os.environ.get("SIM_ASSERT_DEFINE", "+define+ETM_ASSERT")]
     for word in test["extra"]:
         if word.startswith("randinit="):
-            template = os.environ["SIM_RANDINIT_OPT"]
-            args += shlex.split(template.replace("%SEED%", test["seed"])
-                                .replace("%DUT%", word.split("=", 1)[1]))
+            # A module name: an instance path would be ignored without a word
+            for module in word.split("=", 1)[1].split(","):
+                if not re.fullmatch(r"[A-Za-z_]\w*", module):
+                    raise ValueError(f"randinit takes module names, not {module}")
+                template = os.environ["SIM_RANDINIT_OPT"]
+                args += shlex.split(template.replace("%SEED%", test["seed"])
+                                    .replace("%DUT%", module))
         else:
             args.append(word)
     return args
@@ -67,7 +71,13 @@ def run(test, outdir, timeout):
     log = os.path.join(outdir, test["name"] + ".log")
     start = time.time()
     try:
-        proc = subprocess.run(command(test, outdir), stdout=subprocess.PIPE,
+        args = command(test, outdir)
+    except ValueError as exc:
+        with open(log, "w") as handle:
+            handle.write(f"test line error: {exc}\n")
+        return test, False, 0.0, [], log
+    try:
+        proc = subprocess.run(args, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, timeout=timeout, text=True)
         text, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired as exc:

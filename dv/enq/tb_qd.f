@@ -1,0 +1,4 @@
+dv/checkers/etm_fifo_chk.sv
+dv/checkers/etm_dsc_chk.sv
+dv/checkers/etm_qtb_chk.sv
+dv/enq/tb_qd.sv

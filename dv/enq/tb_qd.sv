@@ -1,0 +1,625 @@
+// ============================================================================
+// tb_qd.sv : queue table and descriptor store cluster testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_qd;
+
+  `include "etm_params.vh"
+  `include "etm_defs.vh"
+
+  localparam integer DATA_W = HANDLE_W + LEN_W + COLOR_W;
+  localparam integer WATCHDOG = 4000000;
+  localparam integer FET_LATENCY = 6;
+  localparam integer REF_LATENCY = 4;
+  localparam integer TB_QUEUES = 6;
+
+  // ==========================================================================
+  // Clock, reset and DUT cluster
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  wire                dsc_free_valid;
+  wire  [ DESC_W-1:0] dsc_free_desc;
+  logic               adm_alloc;
+  logic               adm_dsc_wr_valid;
+  logic [ DESC_W-1:0] adm_dsc_wr_desc;
+  logic [ DATA_W-1:0] adm_dsc_wr_data;
+  logic               adm_qtb_valid;
+  logic [QUEUE_W-1:0] adm_qtb_queue;
+  logic [ DESC_W-1:0] adm_qtb_desc;
+  logic [  LEN_W-1:0] adm_qtb_len;
+  wire                qtb_dsc_link_valid;
+  wire  [ DESC_W-1:0] qtb_dsc_link_desc;
+  wire  [ DESC_W-1:0] qtb_dsc_link_next;
+  wire  [  LEN_W-1:0] qtb_dsc_link_len;
+  wire                qtb_dsc_fetch_valid;
+  wire  [ DESC_W-1:0] qtb_dsc_fetch_desc;
+  wire                dsc_qtb_fetch_valid;
+  wire  [ DATA_W-1:0] dsc_qtb_fetch_data;
+  wire                dsc_qtb_fetch_err;
+  wire  [ DESC_W-1:0] dsc_qtb_fetch_next;
+  logic               sch_dsc_refill_valid;
+  logic [QUEUE_W-1:0] sch_dsc_refill_queue;
+  logic [ DESC_W-1:0] sch_dsc_refill_desc;
+  wire                dsc_sch_refill_valid;
+  wire  [QUEUE_W-1:0] dsc_sch_refill_queue;
+  wire  [ DESC_W-1:0] dsc_sch_refill_next;
+  wire  [  LEN_W-1:0] dsc_sch_refill_len;
+  wire                qtb_sch_len_valid;
+  wire  [QUEUE_W-1:0] qtb_sch_len_queue;
+  wire  [ DESC_W-1:0] qtb_sch_len_desc;
+  wire  [  LEN_W-1:0] qtb_sch_len_len;
+  logic               sch_dec_valid;
+  logic [  DEC_W-1:0] sch_dec_data;
+  wire                qtb_deq_valid;
+  wire  [  FET_W-1:0] qtb_deq_data;
+  logic               deq_rel_valid;
+  logic [  FET_W-1:0] deq_rel_data;
+  wire                dsc_init_done;
+  wire                qtb_init_done;
+
+  etm_dsc u_dsc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dsc_free_valid      (dsc_free_valid),
+      .dsc_free_desc       (dsc_free_desc),
+      .adm_alloc           (adm_alloc),
+      .adm_dsc_wr_valid    (adm_dsc_wr_valid),
+      .adm_dsc_wr_desc     (adm_dsc_wr_desc),
+      .adm_dsc_wr_data     (adm_dsc_wr_data),
+      .qtb_dsc_link_valid  (qtb_dsc_link_valid),
+      .qtb_dsc_link_desc   (qtb_dsc_link_desc),
+      .qtb_dsc_link_next   (qtb_dsc_link_next),
+      .qtb_dsc_link_len    (qtb_dsc_link_len),
+      .qtb_dsc_fetch_valid (qtb_dsc_fetch_valid),
+      .qtb_dsc_fetch_desc  (qtb_dsc_fetch_desc),
+      .dsc_qtb_fetch_valid (dsc_qtb_fetch_valid),
+      .dsc_qtb_fetch_data  (dsc_qtb_fetch_data),
+      .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
+      .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
+      .sch_dsc_refill_valid(sch_dsc_refill_valid),
+      .sch_dsc_refill_queue(sch_dsc_refill_queue),
+      .sch_dsc_refill_desc (sch_dsc_refill_desc),
+      .dsc_sch_refill_valid(dsc_sch_refill_valid),
+      .dsc_sch_refill_queue(dsc_sch_refill_queue),
+      .dsc_sch_refill_next (dsc_sch_refill_next),
+      .dsc_sch_refill_len  (dsc_sch_refill_len),
+      .deq_rel_valid       (deq_rel_valid),
+      .deq_rel_data        (deq_rel_data),
+      .dsc_init_done       (dsc_init_done)
+  );
+
+  etm_qtb u_qtb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .adm_qtb_valid      (adm_qtb_valid),
+      .adm_qtb_queue      (adm_qtb_queue),
+      .adm_qtb_desc       (adm_qtb_desc),
+      .adm_qtb_len        (adm_qtb_len),
+      .qtb_dsc_link_valid (qtb_dsc_link_valid),
+      .qtb_dsc_link_desc  (qtb_dsc_link_desc),
+      .qtb_dsc_link_next  (qtb_dsc_link_next),
+      .qtb_dsc_link_len   (qtb_dsc_link_len),
+      .qtb_sch_len_valid  (qtb_sch_len_valid),
+      .qtb_sch_len_queue  (qtb_sch_len_queue),
+      .qtb_sch_len_desc   (qtb_sch_len_desc),
+      .qtb_sch_len_len    (qtb_sch_len_len),
+      .sch_dec_valid      (sch_dec_valid),
+      .sch_dec_data       (sch_dec_data),
+      .qtb_dsc_fetch_valid(qtb_dsc_fetch_valid),
+      .qtb_dsc_fetch_desc (qtb_dsc_fetch_desc),
+      .dsc_qtb_fetch_valid(dsc_qtb_fetch_valid),
+      .dsc_qtb_fetch_data (dsc_qtb_fetch_data),
+      .dsc_qtb_fetch_err  (dsc_qtb_fetch_err),
+      .dsc_qtb_fetch_next (dsc_qtb_fetch_next),
+      .qtb_deq_valid      (qtb_deq_valid),
+      .qtb_deq_data       (qtb_deq_data),
+      .qtb_init_done      (qtb_init_done)
+  );
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+  int unsigned cycle = 0;
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+  end
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Reference model of the queues as the scheduler sees them
+  // ==========================================================================
+  typedef struct {
+    int unsigned queue;
+    int unsigned desc;
+    int unsigned len;
+  } notice_t;
+
+  typedef struct {
+    logic [FET_W-1:0] record;
+    int unsigned      issued;
+  } fetch_t;
+
+  typedef struct {
+    logic [FET_W-1:0] record;
+    int unsigned      due;
+  } release_t;
+
+  typedef struct {
+    int unsigned queue;
+    int unsigned next;
+    int unsigned len;
+    int unsigned issued;
+  } refill_t;
+
+  typedef struct {
+    int unsigned queue;
+    int unsigned at;
+  } request_t;
+
+  int unsigned              qnum         [      TB_QUEUES];
+  int unsigned              known        [      TB_QUEUES] [$];
+  int unsigned              enqueued     [      TB_QUEUES];
+  int unsigned              fetched      [      TB_QUEUES];
+  int unsigned              planned      [      TB_QUEUES];
+  logic        [DATA_W-1:0] desc_data    [NUM_DESCRIPTORS];
+  bit                       owned        [NUM_DESCRIPTORS];
+  int unsigned              owned_count;
+
+  notice_t                  expect_notice[              $];
+  fetch_t                   expect_fetch [              $];
+  release_t                 releases     [              $];
+  refill_t                  expect_refill[              $];
+  request_t                 enq_req      [              $];
+  request_t                 deq_req      [              $];
+
+  function automatic int tb_index(input int unsigned queue);
+    for (int i = 0; i < TB_QUEUES; i++) if (qnum[i] == queue) return i;
+    return -1;
+  endfunction
+
+  function automatic void model_reset();
+    for (int i = 0; i < TB_QUEUES; i++) begin
+      known[i].delete();
+      enqueued[i] = 0;
+      fetched[i]  = 0;
+      planned[i]  = 0;
+    end
+    for (int d = 0; d < NUM_DESCRIPTORS; d++) owned[d] = 1'b0;
+    owned_count = 0;
+    expect_notice.delete();
+    expect_fetch.delete();
+    releases.delete();
+    expect_refill.delete();
+    enq_req.delete();
+    deq_req.delete();
+  endfunction
+
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (qtb_sch_len_valid) begin
+        notice_t n;
+        int      i;
+        if (expect_notice.size() == 0) begin
+          check(0, "length notice without an enqueue");
+        end else begin
+          n = expect_notice.pop_front();
+          check(
+              qtb_sch_len_queue == n.queue && qtb_sch_len_desc == n.desc &&
+                qtb_sch_len_len == n.len,
+              $sformatf(
+              "notice %0d/%0d/%0d, expected queue %0d desc %0d len %0d",
+              qtb_sch_len_queue,
+              qtb_sch_len_desc,
+              qtb_sch_len_len,
+              n.queue,
+              n.desc,
+              n.len
+              ));
+          i = tb_index(n.queue);
+          known[i].push_back(n.desc);
+        end
+      end
+
+      if (qtb_deq_valid) begin
+        fetch_t   f;
+        release_t r;
+        if (expect_fetch.size() == 0) begin
+          check(0, "fetched record without a decision");
+        end else begin
+          f = expect_fetch.pop_front();
+          check(qtb_deq_data == f.record, $sformatf(
+                "fetched record %h, expected %h", qtb_deq_data, f.record));
+          check(cycle - f.issued <= FET_LATENCY, $sformatf("fetch took %0d cycles", cycle - f.issued
+                ));
+          r.record = qtb_deq_data;
+          r.due    = cycle + $urandom_range(40, 10);
+          releases.push_back(r);
+        end
+      end
+
+      if (dsc_sch_refill_valid) begin
+        refill_t e;
+        if (expect_refill.size() == 0) begin
+          check(0, "refill answer without a request");
+        end else begin
+          e = expect_refill.pop_front();
+          check(
+              dsc_sch_refill_queue == e.queue && dsc_sch_refill_next == e.next &&
+                dsc_sch_refill_len == e.len,
+              $sformatf(
+              "refill %0d/%0d/%0d, expected queue %0d next %0d len %0d",
+              dsc_sch_refill_queue,
+              dsc_sch_refill_next,
+              dsc_sch_refill_len,
+              e.queue,
+              e.next,
+              e.len
+              ));
+          check(cycle - e.issued <= REF_LATENCY, $sformatf(
+                "refill took %0d cycles", cycle - e.issued));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Drivers standing in for admission, the scheduler and the release
+  // ==========================================================================
+  int unsigned last_enq;
+  int unsigned last_deq;
+  int unsigned last_ref;
+  int unsigned last_rel;
+  int unsigned refill_rate = 0;
+  bit          drive_enable;
+
+  always @(negedge clk) begin
+    adm_alloc            <= 1'b0;
+    adm_dsc_wr_valid     <= 1'b0;
+    adm_qtb_valid        <= 1'b0;
+    sch_dec_valid        <= 1'b0;
+    sch_dsc_refill_valid <= 1'b0;
+    deq_rel_valid        <= 1'b0;
+
+    if (rst_n && drive_enable) begin
+      // Enqueue: pop the offered descriptor, write it and link it
+      if (enq_req.size() != 0 && enq_req[0].at <= cycle && cycle - last_enq >= 2 &&
+          dsc_free_valid) begin
+        request_t              req;
+        logic     [DATA_W-1:0] data;
+        notice_t               n;
+        int unsigned desc, color, len;
+        req   = enq_req.pop_front();
+        desc  = dsc_free_desc;
+        color = $urandom_range(3);
+        len   = $urandom_range(MAX_LEN_LIMIT, 1);
+        data  = {color[COLOR_W-1:0], len[LEN_W-1:0], $urandom()};
+        check(!owned[desc], $sformatf("descriptor %0d offered while in use", desc));
+        owned[desc] = 1'b1;
+        owned_count++;
+        desc_data[desc] = data;
+        adm_alloc        <= 1'b1;
+        adm_dsc_wr_valid <= 1'b1;
+        adm_dsc_wr_desc  <= desc[DESC_W-1:0];
+        adm_dsc_wr_data  <= data;
+        adm_qtb_valid    <= 1'b1;
+        adm_qtb_queue    <= qnum[req.queue][QUEUE_W-1:0];
+        adm_qtb_desc     <= desc[DESC_W-1:0];
+        adm_qtb_len      <= data[HANDLE_W+:LEN_W];
+        n.queue = qnum[req.queue];
+        n.desc  = desc;
+        n.len   = data[HANDLE_W+:LEN_W];
+        expect_notice.push_back(n);
+        enqueued[req.queue]++;
+        last_enq = cycle;
+      end
+
+      // Decision on the head of a queue whose notice has arrived
+      if (deq_req.size() != 0 && deq_req[0].at <= cycle && cycle - last_deq >= 2 &&
+          known[deq_req[0].queue].size() != 0) begin
+        request_t                req;
+        logic        [DEC_W-1:0] dec;
+        fetch_t                  f;
+        int unsigned             desc;
+        req = deq_req.pop_front();
+        desc = known[req.queue].pop_front();
+        dec = {$urandom(), $urandom(), $urandom()};
+        dec[DEC_QUEUE_LSB+:QUEUE_W] = qnum[req.queue][QUEUE_W-1:0];
+        f.record = {
+          1'b0,
+          desc_data[desc][DATA_W-1-:COLOR_W],
+          desc_data[desc][HANDLE_W-1:0],
+          desc[DESC_W-1:0],
+          dec
+        };
+        f.issued = cycle;
+        expect_fetch.push_back(f);
+        sch_dec_valid <= 1'b1;
+        sch_dec_data  <= dec;
+        fetched[req.queue]++;
+        last_deq = cycle;
+      end
+
+      // Refill read of a linked descriptor whose successor has been noticed
+      if (cycle - last_ref >= 2 && $urandom_range(99) < refill_rate) begin
+        int i, k;
+        refill_t e;
+        i = $urandom_range(TB_QUEUES - 1);
+        if (known[i].size() >= 2) begin
+          k        = $urandom_range(known[i].size() - 2);
+          e.queue  = qnum[i];
+          e.next   = known[i][k+1];
+          e.len    = desc_data[known[i][k+1]][HANDLE_W+:LEN_W];
+          e.issued = cycle;
+          expect_refill.push_back(e);
+          sch_dsc_refill_valid <= 1'b1;
+          sch_dsc_refill_queue <= qnum[i][QUEUE_W-1:0];
+          sch_dsc_refill_desc  <= known[i][k][DESC_W-1:0];
+          last_ref = cycle;
+        end
+      end
+
+      // Release, in any order, at least ten cycles after the fetch
+      if (releases.size() != 0 && cycle - last_rel >= 2) begin
+        int pick;
+        pick = $urandom_range(releases.size() - 1);
+        if (releases[pick].due > cycle) pick = 0;
+        if (releases[pick].due <= cycle) begin
+          int unsigned desc;
+          desc = releases[pick].record[FET_DESC_LSB+:DESC_W];
+          check(owned[desc], $sformatf("release of descriptor %0d not in use", desc));
+          owned[desc] = 1'b0;
+          owned_count--;
+          deq_rel_valid <= 1'b1;
+          deq_rel_data  <= releases[pick].record;
+          releases.delete(pick);
+          last_rel = cycle;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  task automatic cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic enq(input int unsigned queue, input int unsigned at);
+    request_t r;
+    r.queue = queue;
+    r.at    = at;
+    enq_req.push_back(r);
+  endtask
+
+  task automatic deq(input int unsigned queue, input int unsigned at);
+    request_t r;
+    r.queue = queue;
+    r.at    = at;
+    deq_req.push_back(r);
+  endtask
+
+  task automatic settle();
+    while (enq_req.size() != 0 || deq_req.size() != 0 || expect_notice.size() != 0 ||
+           expect_fetch.size() != 0 || expect_refill.size() != 0)
+      @(posedge clk);
+    cycles(4);
+  endtask
+
+  task automatic drain_all();
+    settle();
+    for (int i = 0; i < TB_QUEUES; i++) begin
+      repeat (known[i].size()) deq(i, 0);
+      planned[i] = 0;
+    end
+    settle();
+    while (releases.size() != 0) @(posedge clk);
+    cycles(8);
+    for (int i = 0; i < TB_QUEUES; i++) begin
+      check(enqueued[i] == fetched[i], $sformatf(
+            "queue %0d: %0d enqueued, %0d fetched", qnum[i], enqueued[i], fetched[i]));
+    end
+    check(owned_count == 0, "descriptors still in use after the drain");
+  endtask
+
+  task automatic do_reset(input int unsigned hold);
+    rst_n        = 1'b0;
+    drive_enable = 1'b0;
+    cycles(hold);
+    model_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    while (!(qtb_init_done && dsc_init_done)) @(posedge clk);
+    last_enq     = cycle - 2;
+    last_deq     = cycle - 2;
+    last_ref     = cycle - 2;
+    last_rel     = cycle - 2;
+    drive_enable = 1'b1;
+  endtask
+
+  // Enqueue in the first cycle after initialization ends
+  task automatic first_enqueue();
+    enq(0, 0);
+    planned[0]++;
+    @(posedge clk);
+    check(adm_qtb_valid, "enqueue not taken in the first cycle after initialization");
+    settle();
+  endtask
+
+  // ==========================================================================
+  // Collisions on one queue at a given depth and slot offset
+  // ==========================================================================
+  task automatic collide(input int unsigned depth, input int offset, input int unsigned parity);
+    int unsigned t0;
+    settle();
+    repeat (depth) enq(1, 0);
+    settle();
+    check(known[1].size() == depth, "prefill not noticed");
+    t0 = cycle + 4;
+    if ((t0 % 2) != parity) t0++;
+    if (depth == 0) begin
+      // The dequeue follows the notice of the first enqueue as closely as
+      // the scheduler can, with further enqueues around it
+      enq(1, t0);
+      enq(1, t0 + 2 + offset + 4);
+      enq(1, t0 + 4 + offset + 4);
+      deq(1, t0);
+      deq(1, t0);
+    end else begin
+      for (int i = 0; i < 3; i++) enq(1, t0 + 2 * i);
+      for (int i = 0; i < depth + 1; i++) deq(1, t0 + offset + 4 + 2 * i);
+    end
+    settle();
+    drain_all();
+  endtask
+
+  // ==========================================================================
+  // Random traffic over a few queues
+  // ==========================================================================
+  task automatic random_traffic(input int unsigned count, input int unsigned enq_bias);
+    // A decision is only planned behind an enqueue of its queue, because it
+    // waits for that notice
+    for (int n = 0; n < count; n++) begin
+      int unsigned i;
+      i = $urandom_range(TB_QUEUES - 1);
+      if ($urandom_range(99) < enq_bias || planned[i] == 0) begin
+        enq(i, 0);
+        planned[i]++;
+      end else begin
+        deq(i, 0);
+        planned[i]--;
+      end
+      while (enq_req.size() > 4 || deq_req.size() > 4) @(posedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // Every descriptor handed out once, twice round, through the free list
+  // ==========================================================================
+  task automatic exhaust();
+    for (int pass = 0; pass < 2; pass++) begin
+      settle();
+      refill_rate = 60 * pass;
+      while (owned_count < NUM_DESCRIPTORS) begin
+        if (enq_req.size() < 2) enq($urandom_range(TB_QUEUES - 1), 0);
+        @(posedge clk);
+      end
+      enq_req.delete();
+      settle();
+      cycles(20);
+      check(!dsc_free_valid, "free descriptor offered with every descriptor in use");
+      check(owned_count == NUM_DESCRIPTORS, $sformatf(
+            "%0d descriptors handed out, %0d exist", owned_count, NUM_DESCRIPTORS));
+      refill_rate = 40;
+      drain_all();
+      refill_rate = 0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  string       mode;
+  int unsigned rounds;
+
+  initial begin
+    adm_alloc            = 1'b0;
+    adm_dsc_wr_valid     = 1'b0;
+    adm_qtb_valid        = 1'b0;
+    sch_dec_valid        = 1'b0;
+    sch_dsc_refill_valid = 1'b0;
+    deq_rel_valid        = 1'b0;
+    drive_enable         = 1'b0;
+    qnum[0]              = 0;
+    qnum[1]              = NUM_QUEUES - 1;
+    qnum[2]              = 1;
+    qnum[3]              = NUM_QUEUES / 2;
+    qnum[4]              = NUM_QUEUES / 2 + QUEUES_PER_SUBSCRIBER;
+    qnum[5]              = NUM_QUEUES - 2;
+    if (!$value$plusargs("test=%s", mode)) mode = "collide";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+
+    do_reset(5);
+    wait_init();
+    first_enqueue();
+
+    if (mode == "collide") begin
+      int depths[5] = '{0, 1, 2, 4, 5};
+      foreach (depths[d]) begin
+        for (int offset = -4; offset <= 4; offset++) begin
+          for (int parity = 0; parity < 2; parity++) collide(depths[d], offset, parity);
+        end
+      end
+      // Back-to-back decisions on one queue on every slot with enqueues between
+      refill_rate = 50;
+      repeat (6) enq(1, 0);
+      settle();
+      for (int i = 0; i < 40; i++) begin
+        enq(1, cycle + 2 * i);
+        deq(1, cycle + 2 * i + 1);
+      end
+      settle();
+      drain_all();
+    end else if (mode == "random") begin
+      for (int r = 0; r < rounds; r++) begin
+        refill_rate = $urandom_range(80, 10);
+        random_traffic(3000, $urandom_range(70, 40));
+        drain_all();
+      end
+    end else if (mode == "exhaust") begin
+      exhaust();
+    end else if (mode == "reset") begin
+      for (int r = 0; r < rounds; r++) begin
+        refill_rate = 40;
+        fork
+          random_traffic(2000, 60);
+          begin
+            cycles($urandom_range(1500, 200));
+            #0.4;
+            do_reset($urandom_range(5, 1));
+          end
+        join_any
+        disable fork;
+        while (!rst_n) @(posedge clk);
+        enq_req.delete();
+        deq_req.delete();
+        check(!qtb_init_done || NUM_QUEUES == 1,
+              "queue table ready in the first cycle after reset");
+        wait_init();
+        first_enqueue();
+        random_traffic(500, 60);
+        drain_all();
+      end
+    end else begin
+      $fatal(1, "unknown test mode %s", mode);
+    end
+
+    drain_all();
+    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    $finish;
+  end
+
+endmodule
