@@ -34,7 +34,7 @@ def candidates(path):
         for number, text in enumerate(handle, 1):
             line = text.rstrip("\n")
             code = line.split("//", 1)[0]
-            if not code.strip() or SKIP_RE.match(code):
+            if not code.strip() or SKIP_RE.search(code):
                 continue
             for old, new in OPERATORS:
                 index = code.find(old)

@@ -65,29 +65,30 @@ def run_row(row, root, timeout):
         handle.writelines(lines)
     lists = [os.path.join("dv", d, "tests.list") for d in os.listdir("dv")
              if os.path.exists(os.path.join("dv", d, "tests.list"))]
-    tests = [t for path in lists for t in run_tests.read_list(path) if t["name"] == row["test"]]
-    if len(tests) != 1:
+    names = row["test"].split(",")
+    tests = [t for path in lists for t in run_tests.read_list(path) if t["name"] in names]
+    if len(tests) != len(names):
         return row, "no-test"
-    elab = run_tests.command(tests[0], None)
-    elab = os.environ["SIM_ELAB"].split() + [w for w in elab[len(os.environ["SIM"].split()):]
+
+    # The copy must build before a failing test counts as a kill
+    sim_words = len(os.environ["SIM"].split())
+    elab = os.environ["SIM_ELAB"].split() + [w for w in run_tests.command(tests[0], None)[sim_words:]
                                             if w not in (os.environ["SIM_SEED_OPT"], tests[0]["seed"])]
     proc = subprocess.run(elab, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if proc.returncode != 0:
         return row, "no-build"
-    command = [sys.executable, "dv/run_tests.py", *lists, "--only", "^" + row["test"] + "$",
-               "--out", "build/run", "--jobs", "1", "--timeout", str(timeout), "--known", "/dev/null"]
-    proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    log_dir = os.path.join(work, "build", "run")
-    log = ""
-    if os.path.isdir(log_dir):
-        for name in os.listdir(log_dir):
-            with open(os.path.join(log_dir, name)) as handle:
-                log += handle.read()
-    if "wall-clock time-out" in log:
-        return row, "timeout"
-    if proc.returncode == 0:
-        return row, "survived"
-    return row, "killed"
+
+    for test in tests:
+        command = [sys.executable, "dv/run_tests.py", *lists, "--only", "^" + test["name"] + "$",
+                   "--out", "build/run", "--jobs", "1", "--timeout", str(timeout), "--known", "/dev/null"]
+        proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        log_path = os.path.join(work, "build", "run", test["name"] + ".log")
+        log = open(log_path).read() if os.path.exists(log_path) else ""
+        if "wall-clock time-out" in log:
+            return row, "timeout"
+        if proc.returncode != 0:
+            return row, "killed"
+    return row, "survived"
 
 
 def main():
