@@ -24,6 +24,9 @@ OPERATORS = [
     (" & ", " | "), (" | ", " & "), ("!", ""), ("~", ""),
 ]
 
+# Reset assignments of a replicated constant are left out: they survived as
+# equivalent faults (registers rewritten before any read)
+RESET_VALUE_RE = re.compile(r"<=\s*\{\w+\{1'b[01]\}\};")
 CONTROL_RE = re.compile(r"\b(if|case|valid|ready|state|done|busy|empty|full|grant|pop|push|enable)\b|_(valid|ready|en|done)\b")
 SKIP_RE = re.compile(r"(rst_n|^\s*(//|`|input|output|wire\s*\[?[^=]*;|reg\b|localparam|parameter|module|endmodule|\.|\)|genvar|integer|end|begin|else\s*begin\s*$))")
 
@@ -34,7 +37,7 @@ def candidates(path):
         for number, text in enumerate(handle, 1):
             line = text.rstrip("\n")
             code = line.split("//", 1)[0]
-            if not code.strip() or SKIP_RE.search(code):
+            if not code.strip() or SKIP_RE.search(code) or RESET_VALUE_RE.search(code):
                 continue
             for old, new in OPERATORS:
                 index = code.find(old)
