@@ -17,7 +17,7 @@ SLANG_LINT     := slang --top etm_top -Wextra --error-limit=50
 all: check
 
 # The test command of the README and of continuous integration
-check: lint elab test
+check: lint elab test mutants
 
 # Lint of every build point
 lint:
