@@ -251,7 +251,7 @@ Address        Name            Access  Reset       Fields
                                                    subscriber, [20:16] log2
                                                    descriptors
 0x0008         CTRL            RW      0           [0] ENABLE, [1] MODE_100G
-0x000C         STATUS          RO      0           [0] INIT_DONE, [1] FATAL,
+0x000C         STATUS          RO      0x4         [0] INIT_DONE, [1] FATAL,
                                                    [2] DRAINED, [3] ENABLE
 0x0010         MAX_LEN         RW      9216        [13:0] bytes
 0x0014         POOL_SIZE       RW      build       [16:0], reset is the number of

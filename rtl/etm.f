@@ -8,3 +8,8 @@ rtl/etm_deq.v
 rtl/etm_adm.v
 rtl/etm_dsc.v
 rtl/etm_qtb.v
+rtl/etm_cfg_recip.v
+rtl/etm_cfg_axil.v
+rtl/etm_cfg_regs.v
+rtl/etm_cfg_tbl.v
+rtl/etm_cfg.v

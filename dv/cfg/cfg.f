@@ -1,0 +1,8 @@
++incdir+dv/cfg
+dv/checkers/etm_fifo_chk.sv
+dv/checkers/etm_axil_chk.sv
+dv/checkers/etm_cfg_chk.sv
+dv/cfg/tb_etm_cfg_pkg.sv
+dv/cfg/tb_etm_cfg_unit.sv
+dv/cfg/tb_etm_cfg.sv
+dv/cfg/etm_cfg_hdr.c

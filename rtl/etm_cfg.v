@@ -1,0 +1,261 @@
+// ============================================================================
+// etm_cfg.v : configuration unit, registers and table access
+// ============================================================================
+
+module etm_cfg (
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    irq,
+    now,
+    cfg_enable,
+    cfg_mode_100g,
+    cfg_max_len,
+    cfg_pool_size,
+    cfg_prio_reserve,
+    cfg_dyn_shift,
+    cfg_port_rate,
+    cfg_port_burst,
+    cfg_port_overhead,
+    cfg_port_quantum,
+    cfg_tbl_adm_valid,
+    cfg_tbl_sch_valid,
+    cfg_tbl_tok_valid,
+    cfg_tbl_write,
+    cfg_tbl_id,
+    cfg_tbl_index,
+    cfg_tbl_wdata,
+    cfg_tbl_recip_peak,
+    cfg_tbl_recip_commit,
+    adm_tbl_done,
+    adm_tbl_rdata,
+    sch_tbl_done,
+    sch_tbl_busy,
+    sch_tbl_rdata,
+    tok_tbl_done,
+    tok_tbl_rdata,
+    init_done,
+    adm_used_count,
+    adm_evt_valid,
+    adm_evt_data,
+    adm_drop_invalid
+);
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  localparam integer DATA_W      = 32;
+  localparam integer STRB_W      = DATA_W / 8;
+  localparam integer PROT_W      = 3;
+  localparam integer RATE_W      = 16;
+  localparam integer BURST_W     = 24;
+  localparam integer SHIFT_W     = 12;
+  localparam integer TBL_INDEX_W = 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [AXI_ADDR_W-1:0] s_axil_awaddr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Protection attributes are accepted and ignored
+  input wire [PROT_W-1:0] s_axil_awprot;
+  input wire [PROT_W-1:0] s_axil_arprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [DATA_W-1:0] s_axil_wdata;
+  input wire [STRB_W-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [AXI_ADDR_W-1:0] s_axil_araddr;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [DATA_W-1:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+  output wire irq;
+  output wire [TIME_W-1:0] now;
+  output wire cfg_enable;
+  output wire cfg_mode_100g;
+  output wire [LEN_W-1:0] cfg_max_len;
+  output wire [COUNT_W-1:0] cfg_pool_size;
+  output wire [COUNT_W-1:0] cfg_prio_reserve;
+  output wire [SHIFT_W-1:0] cfg_dyn_shift;
+  output wire [NUM_PORTS*RATE_W-1:0] cfg_port_rate;
+  output wire [NUM_PORTS*BURST_W-1:0] cfg_port_burst;
+  output wire [NUM_PORTS*OVERHEAD_W-1:0] cfg_port_overhead;
+  output wire [NUM_PORTS*QUANTUM_W-1:0] cfg_port_quantum;
+  output wire cfg_tbl_adm_valid;
+  output wire cfg_tbl_sch_valid;
+  output wire cfg_tbl_tok_valid;
+  output wire cfg_tbl_write;
+  output wire [TBL_ID_W-1:0] cfg_tbl_id;
+  output wire [TBL_INDEX_W-1:0] cfg_tbl_index;
+  output wire [TBL_DATA_W-1:0] cfg_tbl_wdata;
+  output wire [RATE_CODE_W-1:0] cfg_tbl_recip_peak;
+  output wire [RATE_CODE_W-1:0] cfg_tbl_recip_commit;
+  input wire adm_tbl_done;
+  input wire [TBL_DATA_W-1:0] adm_tbl_rdata;
+  input wire sch_tbl_done;
+  input wire sch_tbl_busy;
+  input wire [TBL_DATA_W-1:0] sch_tbl_rdata;
+  input wire tok_tbl_done;
+  input wire [TBL_DATA_W-1:0] tok_tbl_rdata;
+  input wire init_done;
+  input wire [COUNT_W-1:0] adm_used_count;
+  input wire adm_evt_valid;
+  input wire [EVT_W-1:0] adm_evt_data;
+  input wire adm_drop_invalid;
+
+  // ==========================================================================
+  // AXI4-Lite front end
+  // ==========================================================================
+  wire                  wr_valid;
+  wire [AXI_ADDR_W-1:0] wr_addr;
+  wire [DATA_W-1:0]     wr_data;
+  wire [STRB_W-1:0]     wr_strb;
+  wire                  wr_done;
+  wire                  wr_error;
+  wire                  rd_valid;
+  wire [AXI_ADDR_W-1:0] rd_addr;
+  wire                  rd_done;
+  wire                  rd_error;
+  wire [DATA_W-1:0]     rd_data;
+
+  etm_cfg_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .wr_valid      (wr_valid),
+      .wr_addr       (wr_addr),
+      .wr_data       (wr_data),
+      .wr_strb       (wr_strb),
+      .wr_done       (wr_done),
+      .wr_error      (wr_error),
+      .rd_valid      (rd_valid),
+      .rd_addr       (rd_addr),
+      .rd_done       (rd_done),
+      .rd_error      (rd_error),
+      .rd_data       (rd_data)
+  );
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  wire                  tbl_start;
+  wire                  tbl_busy;
+  wire                  tbl_done;
+  wire [1:0]            tbl_result;
+  wire [TBL_DATA_W-1:0] tbl_rdata;
+
+  etm_cfg_regs u_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_valid         (wr_valid),
+      .wr_addr          (wr_addr),
+      .wr_data          (wr_data),
+      .wr_strb          (wr_strb),
+      .wr_done          (wr_done),
+      .wr_error         (wr_error),
+      .rd_valid         (rd_valid),
+      .rd_addr          (rd_addr),
+      .rd_done          (rd_done),
+      .rd_error         (rd_error),
+      .rd_data          (rd_data),
+      .irq              (irq),
+      .now              (now),
+      .cfg_enable       (cfg_enable),
+      .cfg_mode_100g    (cfg_mode_100g),
+      .cfg_max_len      (cfg_max_len),
+      .cfg_pool_size    (cfg_pool_size),
+      .cfg_prio_reserve (cfg_prio_reserve),
+      .cfg_dyn_shift    (cfg_dyn_shift),
+      .cfg_port_rate    (cfg_port_rate),
+      .cfg_port_burst   (cfg_port_burst),
+      .cfg_port_overhead(cfg_port_overhead),
+      .cfg_port_quantum (cfg_port_quantum),
+      .tbl_start        (tbl_start),
+      .tbl_write        (cfg_tbl_write),
+      .tbl_id           (cfg_tbl_id),
+      .tbl_index        (cfg_tbl_index),
+      .tbl_wdata        (cfg_tbl_wdata),
+      .tbl_busy         (tbl_busy),
+      .tbl_done         (tbl_done),
+      .tbl_result       (tbl_result),
+      .tbl_rdata        (tbl_rdata),
+      .init_done        (init_done),
+      .adm_used_count   (adm_used_count),
+      .adm_evt_valid    (adm_evt_valid),
+      .adm_evt_data     (adm_evt_data),
+      .adm_drop_invalid (adm_drop_invalid)
+  );
+
+  // ==========================================================================
+  // Table sequencer
+  // ==========================================================================
+  etm_cfg_tbl u_tbl (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (tbl_start),
+      .cmd_write           (cfg_tbl_write),
+      .cmd_id              (cfg_tbl_id),
+      .cmd_index           (cfg_tbl_index),
+      .cmd_peak_rate       (cfg_tbl_wdata[TE_PRATE_LSB+:RATE_CODE_W]),
+      .cmd_commit_rate     (cfg_tbl_wdata[TE_CRATE_LSB+:RATE_CODE_W]),
+      .busy                (tbl_busy),
+      .done                (tbl_done),
+      .result              (tbl_result),
+      .rdata               (tbl_rdata),
+      .init_done           (init_done),
+      .cfg_tbl_adm_valid   (cfg_tbl_adm_valid),
+      .cfg_tbl_sch_valid   (cfg_tbl_sch_valid),
+      .cfg_tbl_tok_valid   (cfg_tbl_tok_valid),
+      .cfg_tbl_recip_peak  (cfg_tbl_recip_peak),
+      .cfg_tbl_recip_commit(cfg_tbl_recip_commit),
+      .adm_tbl_done        (adm_tbl_done),
+      .adm_tbl_rdata       (adm_tbl_rdata),
+      .sch_tbl_done        (sch_tbl_done),
+      .sch_tbl_busy        (sch_tbl_busy),
+      .sch_tbl_rdata       (sch_tbl_rdata),
+      .tok_tbl_done        (tok_tbl_done),
+      .tok_tbl_rdata       (tok_tbl_rdata)
+  );
+
+endmodule

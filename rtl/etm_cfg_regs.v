@@ -1,0 +1,516 @@
+// ============================================================================
+// etm_cfg_regs.v : configuration registers, drop events and interrupt
+// ============================================================================
+
+module etm_cfg_regs (
+    clk,
+    rst_n,
+    wr_valid,
+    wr_addr,
+    wr_data,
+    wr_strb,
+    wr_done,
+    wr_error,
+    rd_valid,
+    rd_addr,
+    rd_done,
+    rd_error,
+    rd_data,
+    irq,
+    now,
+    cfg_enable,
+    cfg_mode_100g,
+    cfg_max_len,
+    cfg_pool_size,
+    cfg_prio_reserve,
+    cfg_dyn_shift,
+    cfg_port_rate,
+    cfg_port_burst,
+    cfg_port_overhead,
+    cfg_port_quantum,
+    tbl_start,
+    tbl_write,
+    tbl_id,
+    tbl_index,
+    tbl_wdata,
+    tbl_busy,
+    tbl_done,
+    tbl_result,
+    tbl_rdata,
+    init_done,
+    adm_used_count,
+    adm_evt_valid,
+    adm_evt_data,
+    adm_drop_invalid
+);
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  localparam integer DATA_W       = 32;
+  localparam integer STRB_W       = DATA_W / 8;
+  localparam integer RATE_W       = 16;
+  localparam integer BURST_W      = 24;
+  localparam integer SHIFT_W      = 12;
+  localparam integer LOST_W       = 16;
+  localparam integer EVENT_DEPTH  = 16;
+  localparam integer TBL_INDEX_W  = 16;
+  localparam integer TBL_WORDS    = TBL_DATA_W / DATA_W;
+  localparam integer TBL_WRITE_BIT = 8;
+
+  // Reset values
+  localparam [RATE_W-1:0]     PORT_RATE_RESET     = 16'h07D0;
+  localparam [BURST_W-1:0]    PORT_BURST_RESET    = 24'd16384;
+  localparam [OVERHEAD_W-1:0] PORT_OVERHEAD_RESET = 8'd20;
+  localparam [QUANTUM_W-1:0]  PORT_QUANTUM_RESET  = 16'd256;
+  localparam [QUANTUM_W-1:0]  PORT_QUANTUM_MIN    = 16'd256;
+  localparam [SHIFT_W-1:0]    DYN_SHIFT_RESET     = 12'h210;
+
+  localparam [DATA_W-1:0] BUILD_VALUE = {
+    11'd0,
+    DESC_IDX_W[4:0],
+    4'd0,
+    QUEUES_PER_SUBSCRIBER[3:0],
+    3'd0,
+    SUB_IDX_W[4:0]
+  };
+
+  // Port register block: 0x100 to 0x13F
+  localparam integer PORT_SEL_LSB = 6;
+
+  input wire clk;
+  input wire rst_n;
+  input wire wr_valid;
+  // Byte offsets within a word are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AXI_ADDR_W-1:0] wr_addr;
+  input wire [AXI_ADDR_W-1:0] rd_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [DATA_W-1:0] wr_data;
+  input wire [STRB_W-1:0] wr_strb;
+  output reg wr_done;
+  output reg wr_error;
+  input wire rd_valid;
+  output reg rd_done;
+  output reg rd_error;
+  output reg [DATA_W-1:0] rd_data;
+  output reg irq;
+  output reg [TIME_W-1:0] now;
+  output wire cfg_enable;
+  output wire cfg_mode_100g;
+  output wire [LEN_W-1:0] cfg_max_len;
+  output wire [COUNT_W-1:0] cfg_pool_size;
+  output wire [COUNT_W-1:0] cfg_prio_reserve;
+  output wire [SHIFT_W-1:0] cfg_dyn_shift;
+  output wire [NUM_PORTS*RATE_W-1:0] cfg_port_rate;
+  output wire [NUM_PORTS*BURST_W-1:0] cfg_port_burst;
+  output wire [NUM_PORTS*OVERHEAD_W-1:0] cfg_port_overhead;
+  output wire [NUM_PORTS*QUANTUM_W-1:0] cfg_port_quantum;
+  output reg tbl_start;
+  output wire tbl_write;
+  output wire [TBL_ID_W-1:0] tbl_id;
+  output wire [TBL_INDEX_W-1:0] tbl_index;
+  output wire [TBL_DATA_W-1:0] tbl_wdata;
+  input wire tbl_busy;
+  input wire tbl_done;
+  input wire [1:0] tbl_result;
+  input wire [TBL_DATA_W-1:0] tbl_rdata;
+  input wire init_done;
+  input wire [COUNT_W-1:0] adm_used_count;
+  input wire adm_evt_valid;
+  input wire [EVT_W-1:0] adm_evt_data;
+  input wire adm_drop_invalid;
+
+  function automatic [DATA_W-1:0] merge;
+    input [DATA_W-1:0] old_value;
+    input [DATA_W-1:0] new_value;
+    input [STRB_W-1:0] strobe;
+    integer b;
+    begin
+      for (b = 0; b < STRB_W; b = b + 1) begin
+        merge[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Register state
+  // ==========================================================================
+  reg                   enable_q;
+  reg                   mode_100g_q;
+  reg [LEN_W-1:0]       max_len_q;
+  reg [COUNT_W-1:0]     pool_size_q;
+  reg [COUNT_W-1:0]     prio_reserve_q;
+  reg [SHIFT_W-1:0]     dyn_shift_q;
+  reg [INT_W-1:0]       int_status_q;
+  reg [INT_W-1:0]       int_enable_q;
+  reg [LOST_W-1:0]      event_lost_q;
+  reg [DATA_W-1:0]      drop_invalid_q;
+  reg                   tbl_write_q;
+  reg [TBL_ID_W-1:0]    tbl_id_q;
+  reg [TBL_INDEX_W-1:0] tbl_index_q;
+  reg [DATA_W-1:0]      tbl_data_q      [0:TBL_WORDS-1];
+  reg [RATE_W-1:0]      port_rate_q     [0:NUM_PORTS-1];
+  reg [BURST_W-1:0]     port_burst_q    [0:NUM_PORTS-1];
+  reg [OVERHEAD_W-1:0]  port_overhead_q [0:NUM_PORTS-1];
+  reg [QUANTUM_W-1:0]   port_quantum_q  [0:NUM_PORTS-1];
+  reg                   init_done_q;
+
+  // ==========================================================================
+  // Drop event FIFO
+  // ==========================================================================
+  wire             event_empty;
+  wire             event_full;
+  wire [EVT_W-1:0] event_head;
+  wire             event_push = adm_evt_valid && !event_full;
+  wire             event_lost = adm_evt_valid && event_full;
+  wire             event_pop;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  etm_fifo #(
+      .DEPTH(EVENT_DEPTH),
+      .WIDTH(EVT_W)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (event_push),
+      .push_data(adm_evt_data),
+      .pop      (event_pop),
+      .pop_data (event_head),
+      .empty    (event_empty),
+      .full     (event_full),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Write decode
+  // ==========================================================================
+  wire [AXI_ADDR_W-1:0] wr_word      = {wr_addr[AXI_ADDR_W-1:2], 2'b00};
+  wire                  wr_port_blk  = (wr_word[AXI_ADDR_W-1:PORT_SEL_LSB] ==
+                                        REG_PORT_BASE[AXI_ADDR_W-1:PORT_SEL_LSB]);
+  wire [PORT_W-1:0]     wr_port      = wr_word[PORT_SEL_LSB-1-:PORT_W];
+  wire [AXI_ADDR_W-1:0] wr_port_reg  = {{(AXI_ADDR_W - 4) {1'b0}}, wr_word[3:0]};
+
+  // Byte-lane merge of every writable register. Bits above a field are
+  // reserved and dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DATA_W-1:0] ctrl_merged     = merge({{(DATA_W - 2) {1'b0}}, mode_100g_q, enable_q},
+                                            wr_data, wr_strb);
+  wire [DATA_W-1:0] max_len_merged  = merge({{(DATA_W - LEN_W) {1'b0}}, max_len_q}, wr_data, wr_strb);
+  wire [DATA_W-1:0] pool_merged     = merge({{(DATA_W - COUNT_W) {1'b0}}, pool_size_q}, wr_data,
+                                            wr_strb);
+  wire [DATA_W-1:0] reserve_merged  = merge({{(DATA_W - COUNT_W) {1'b0}}, prio_reserve_q}, wr_data,
+                                            wr_strb);
+  wire [DATA_W-1:0] shift_merged    = merge({{(DATA_W - SHIFT_W) {1'b0}}, dyn_shift_q}, wr_data,
+                                            wr_strb);
+  wire [DATA_W-1:0] enable_merged   = merge({{(DATA_W - INT_W) {1'b0}}, int_enable_q}, wr_data,
+                                            wr_strb);
+  wire [DATA_W-1:0] rate_merged     = merge({{(DATA_W - RATE_W) {1'b0}}, port_rate_q[wr_port]},
+                                            wr_data, wr_strb);
+  wire [DATA_W-1:0] burst_merged    = merge({{(DATA_W - BURST_W) {1'b0}}, port_burst_q[wr_port]},
+                                            wr_data, wr_strb);
+  wire [DATA_W-1:0] overhead_merged = merge({{(DATA_W - OVERHEAD_W) {1'b0}}, port_overhead_q[wr_port]},
+                                            wr_data, wr_strb);
+  wire [DATA_W-1:0] quantum_merged  = merge({{(DATA_W - QUANTUM_W) {1'b0}}, port_quantum_q[wr_port]},
+                                            wr_data, wr_strb);
+  wire [DATA_W-1:0] cmd_merged      = merge({{(DATA_W - TBL_WRITE_BIT - 1) {1'b0}}, tbl_write_q,
+                                             {(TBL_WRITE_BIT - TBL_ID_W) {1'b0}}, tbl_id_q}, wr_data,
+                                            wr_strb);
+  wire [DATA_W-1:0] index_merged    = merge({{(DATA_W - TBL_INDEX_W) {1'b0}}, tbl_index_q}, wr_data,
+                                            wr_strb);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire                  ctrl_refused = (ctrl_merged[1] != mode_100g_q) &&
+                                       (enable_q || ctrl_merged[0] ||
+                                        (adm_used_count != {COUNT_W{1'b0}}));
+
+  wire                  quantum_refused = (quantum_merged[QUANTUM_W-1:0] < PORT_QUANTUM_MIN);
+
+  reg                   wr_refused;
+  reg                   wr_table_cmd;
+
+  always @(*) begin
+    wr_refused   = 1'b0;
+    wr_table_cmd = 1'b0;
+    case (wr_word)
+      REG_ID, REG_BUILD, REG_STATUS, REG_EVENT, REG_TIME, REG_TBL_STATUS: wr_refused = 1'b1;
+      REG_CTRL:                                                          wr_refused = ctrl_refused;
+      REG_MAX_LEN, REG_POOL_SIZE, REG_PRIO_RESERVE, REG_DYN_SHIFT:       wr_refused = 1'b0;
+      REG_INT_STATUS, REG_INT_ENABLE, REG_EVENT_LOST, REG_DROP_INVALID:  wr_refused = 1'b0;
+      REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1:                       wr_refused = 1'b0;
+      REG_TBL_DATA2, REG_TBL_DATA3:                                      wr_refused = 1'b0;
+      REG_TBL_CMD:                                                       wr_table_cmd = 1'b1;
+      default: begin
+        if (wr_port_blk) begin
+          wr_refused = (wr_port_reg == REG_PORT_QUANTUM) && quantum_refused;
+        end else begin
+          wr_refused = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  wire wr_apply = wr_valid && !wr_refused;
+
+  // ==========================================================================
+  // Control and global registers
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q       <= 1'b0;
+      mode_100g_q    <= 1'b0;
+      max_len_q      <= DEFAULT_MAX_LEN[LEN_W-1:0];
+      pool_size_q    <= NUM_DESCRIPTORS[COUNT_W-1:0];
+      prio_reserve_q <= {COUNT_W{1'b0}};
+      dyn_shift_q    <= DYN_SHIFT_RESET;
+      int_enable_q   <= {INT_W{1'b0}};
+    end else if (wr_apply) begin
+      if (wr_word == REG_CTRL) begin
+        enable_q    <= ctrl_merged[0];
+        mode_100g_q <= ctrl_merged[1];
+      end
+      if (wr_word == REG_MAX_LEN) begin
+        max_len_q <= max_len_merged[LEN_W-1:0];
+      end
+      if (wr_word == REG_POOL_SIZE) begin
+        pool_size_q <= pool_merged[COUNT_W-1:0];
+      end
+      if (wr_word == REG_PRIO_RESERVE) begin
+        prio_reserve_q <= reserve_merged[COUNT_W-1:0];
+      end
+      if (wr_word == REG_DYN_SHIFT) begin
+        dyn_shift_q <= shift_merged[SHIFT_W-1:0];
+      end
+      if (wr_word == REG_INT_ENABLE) begin
+        int_enable_q <= enable_merged[INT_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Port registers
+  // ==========================================================================
+  integer p;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        port_rate_q[p]     <= PORT_RATE_RESET;
+        port_burst_q[p]    <= PORT_BURST_RESET;
+        port_overhead_q[p] <= PORT_OVERHEAD_RESET;
+        port_quantum_q[p]  <= PORT_QUANTUM_RESET;
+      end
+    end else if (wr_apply && wr_port_blk) begin
+      case (wr_port_reg)
+        REG_PORT_RATE:     port_rate_q[wr_port] <= rate_merged[RATE_W-1:0];
+        REG_PORT_BURST:    port_burst_q[wr_port] <= burst_merged[BURST_W-1:0];
+        REG_PORT_OVERHEAD: port_overhead_q[wr_port] <= overhead_merged[OVERHEAD_W-1:0];
+        default:           port_quantum_q[wr_port] <= quantum_merged[QUANTUM_W-1:0];
+      endcase
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_port
+      assign cfg_port_rate[g*RATE_W+:RATE_W]             = port_rate_q[g];
+      assign cfg_port_burst[g*BURST_W+:BURST_W]          = port_burst_q[g];
+      assign cfg_port_overhead[g*OVERHEAD_W+:OVERHEAD_W] = port_overhead_q[g];
+      assign cfg_port_quantum[g*QUANTUM_W+:QUANTUM_W]    = port_quantum_q[g];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Table command registers
+  // ==========================================================================
+  wire [1:0]        data_word    = wr_word[3:2];
+  wire [DATA_W-1:0] data_merged  = merge(tbl_data_q[data_word], wr_data, wr_strb);
+  wire              wr_tbl_data     = (wr_word[AXI_ADDR_W-1:4] == REG_TBL_DATA0[AXI_ADDR_W-1:4]);
+  wire              tbl_read_ok     = tbl_done && !tbl_write_q && (tbl_result == TBL_OK);
+
+  integer w;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_start   <= 1'b0;
+      tbl_write_q <= 1'b0;
+      tbl_id_q    <= {TBL_ID_W{1'b0}};
+      tbl_index_q <= {TBL_INDEX_W{1'b0}};
+      for (w = 0; w < TBL_WORDS; w = w + 1) begin
+        tbl_data_q[w] <= {DATA_W{1'b0}};
+      end
+    end else begin
+      tbl_start <= wr_valid && wr_table_cmd;
+      if (wr_valid && wr_table_cmd) begin
+        tbl_write_q <= cmd_merged[TBL_WRITE_BIT];
+        tbl_id_q    <= cmd_merged[TBL_ID_W-1:0];
+      end
+      if (wr_apply && (wr_word == REG_TBL_INDEX)) begin
+        tbl_index_q <= index_merged[TBL_INDEX_W-1:0];
+      end
+      if (wr_apply && wr_tbl_data) begin
+        tbl_data_q[data_word] <= data_merged;
+      end
+      if (tbl_read_ok) begin
+        for (w = 0; w < TBL_WORDS; w = w + 1) begin
+          tbl_data_q[w] <= tbl_rdata[w*DATA_W+:DATA_W];
+        end
+      end
+    end
+  end
+
+  assign tbl_write = tbl_write_q;
+  assign tbl_id    = tbl_id_q;
+  assign tbl_index = tbl_index_q;
+
+  generate
+    for (g = 0; g < TBL_WORDS; g = g + 1) begin : g_wdata
+      assign tbl_wdata[g*DATA_W+:DATA_W] = tbl_data_q[g];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Write response
+  // ==========================================================================
+  // A table command answers when the sequencer finishes. No other write can
+  // be outstanding meanwhile, so the two sources never meet.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_done  <= 1'b0;
+      wr_error <= 1'b0;
+    end else if (tbl_done) begin
+      wr_done  <= 1'b1;
+      wr_error <= (tbl_result != TBL_OK);
+    end else begin
+      wr_done  <= wr_valid && !wr_table_cmd;
+      wr_error <= wr_refused;
+    end
+  end
+
+  // ==========================================================================
+  // Interrupt status, counters and time
+  // ==========================================================================
+  wire [INT_W-1:0] int_set   = ({{(INT_W - 1) {1'b0}}, event_push} << INT_EVENT) |
+                               ({{(INT_W - 1) {1'b0}}, event_lost} << INT_EVENT_LOST) |
+                               ({{(INT_W - 1) {1'b0}}, init_done && !init_done_q} << INT_INIT_DONE);
+  wire [INT_W-1:0] int_clear = (wr_apply && (wr_word == REG_INT_STATUS) && wr_strb[0]) ?
+                               wr_data[INT_W-1:0] : {INT_W{1'b0}};
+  wire             lost_clear    = wr_apply && (wr_word == REG_EVENT_LOST);
+  wire             invalid_clear = wr_apply && (wr_word == REG_DROP_INVALID);
+
+  // A clear in the same cycle as a new count keeps the new count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q    <= 1'b0;
+      int_status_q   <= {INT_W{1'b0}};
+      irq            <= 1'b0;
+      event_lost_q   <= {LOST_W{1'b0}};
+      drop_invalid_q <= {DATA_W{1'b0}};
+      now            <= {TIME_W{1'b0}};
+    end else begin
+      init_done_q  <= init_done;
+      int_status_q <= (int_status_q & ~int_clear) | int_set;
+      irq          <= |(int_status_q & int_enable_q);
+      now          <= now + 1'b1;
+
+      if (lost_clear) begin
+        event_lost_q <= {{(LOST_W - 1) {1'b0}}, event_lost};
+      end else if (event_lost && !(&event_lost_q)) begin
+        event_lost_q <= event_lost_q + 1'b1;
+      end
+
+      if (invalid_clear) begin
+        drop_invalid_q <= {{(DATA_W - 1) {1'b0}}, adm_drop_invalid};
+      end else if (adm_drop_invalid && !(&drop_invalid_q)) begin
+        drop_invalid_q <= drop_invalid_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read
+  // ==========================================================================
+  wire [AXI_ADDR_W-1:0] rd_word     = {rd_addr[AXI_ADDR_W-1:2], 2'b00};
+  wire                  rd_port_blk = (rd_word[AXI_ADDR_W-1:PORT_SEL_LSB] ==
+                                       REG_PORT_BASE[AXI_ADDR_W-1:PORT_SEL_LSB]);
+  wire [PORT_W-1:0]     rd_port     = rd_word[PORT_SEL_LSB-1-:PORT_W];
+  wire [AXI_ADDR_W-1:0] rd_port_reg = {{(AXI_ADDR_W - 4) {1'b0}}, rd_word[3:0]};
+  wire                  drained     = (adm_used_count == {COUNT_W{1'b0}});
+
+  assign event_pop = rd_valid && (rd_word == REG_EVENT) && !event_empty;
+
+  reg [DATA_W-1:0] rd_value;
+  reg              rd_unmapped;
+
+  always @(*) begin
+    rd_value    = {DATA_W{1'b0}};
+    rd_unmapped = 1'b0;
+    case (rd_word)
+      REG_ID:           rd_value = ETM_ID_VALUE;
+      REG_BUILD:        rd_value = BUILD_VALUE;
+      REG_CTRL:         rd_value[1:0] = {mode_100g_q, enable_q};
+      REG_STATUS:       rd_value[3:0] = {enable_q, drained, 1'b0, init_done};
+      REG_MAX_LEN:      rd_value[LEN_W-1:0] = max_len_q;
+      REG_POOL_SIZE:    rd_value[COUNT_W-1:0] = pool_size_q;
+      REG_PRIO_RESERVE: rd_value[COUNT_W-1:0] = prio_reserve_q;
+      REG_DYN_SHIFT:    rd_value[SHIFT_W-1:0] = dyn_shift_q;
+      REG_INT_STATUS:   rd_value[INT_W-1:0] = int_status_q;
+      REG_INT_ENABLE:   rd_value[INT_W-1:0] = int_enable_q;
+      REG_EVENT: begin
+        rd_value[EVT_VALID_BIT] = !event_empty;
+        rd_value[EVT_W-1:0]     = event_empty ? {EVT_W{1'b0}} : event_head;
+      end
+      REG_EVENT_LOST:   rd_value[LOST_W-1:0] = event_lost_q;
+      REG_DROP_INVALID: rd_value = drop_invalid_q;
+      REG_TIME:         rd_value = now;
+      REG_TBL_CMD: begin
+        rd_value[TBL_WRITE_BIT]  = tbl_write_q;
+        rd_value[TBL_ID_W-1:0]   = tbl_id_q;
+      end
+      REG_TBL_INDEX:    rd_value[TBL_INDEX_W-1:0] = tbl_index_q;
+      REG_TBL_STATUS:   rd_value[2:0] = {tbl_result, tbl_busy || tbl_start};
+      REG_TBL_DATA0:    rd_value = tbl_data_q[0];
+      REG_TBL_DATA1:    rd_value = tbl_data_q[1];
+      REG_TBL_DATA2:    rd_value = tbl_data_q[2];
+      REG_TBL_DATA3:    rd_value = tbl_data_q[3];
+      default: begin
+        if (rd_port_blk) begin
+          case (rd_port_reg)
+            REG_PORT_RATE:     rd_value[RATE_W-1:0] = port_rate_q[rd_port];
+            REG_PORT_BURST:    rd_value[BURST_W-1:0] = port_burst_q[rd_port];
+            REG_PORT_OVERHEAD: rd_value[OVERHEAD_W-1:0] = port_overhead_q[rd_port];
+            default:           rd_value[QUANTUM_W-1:0] = port_quantum_q[rd_port];
+          endcase
+        end else begin
+          rd_unmapped = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_done  <= 1'b0;
+      rd_error <= 1'b0;
+      rd_data  <= {DATA_W{1'b0}};
+    end else begin
+      rd_done <= rd_valid;
+      if (rd_valid) begin
+        rd_error <= rd_unmapped;
+        rd_data  <= rd_value;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Global outputs
+  // ==========================================================================
+  assign cfg_enable       = enable_q;
+  assign cfg_mode_100g    = mode_100g_q;
+  assign cfg_max_len      = max_len_q;
+  assign cfg_pool_size    = pool_size_q;
+  assign cfg_prio_reserve = prio_reserve_q;
+  assign cfg_dyn_shift    = dyn_shift_q;
+
+endmodule
