@@ -167,8 +167,10 @@ and then retires the tag.
 Per level, the token engine sends one insertion request per release
 (``ins_valid[0]`` peak, ``ins_valid[1]`` committed, with the node and the two
 wake-up times). A peak request is made whenever the release leaves P below
-zero. A committed request is made whenever the release debited C and left it
-below zero. ``ins_pexact`` (``ins_cexact``) is low when the wait was longer
+zero. A committed request is made whenever the release leaves C below zero
+and the committed rate is not zero, whether or not this release debited C,
+so that a node whose committed wake-up was spent while its decisions were in
+flight is armed again. ``ins_pexact`` (``ins_cexact``) is low when the wait was longer
 than the coarse span and the time was cut to it. ``touch_valid`` marks both
 entries of a node as stale after a configuration write of its rates.
 
@@ -295,9 +297,12 @@ time plus one fine slot plus the drain backlog.
 For every queue, subscriber and group the scheduler holds a peak headroom
 P_h, a committed headroom C_h, the sum of the debits of its decisions in
 flight and their count. P_h and C_h are the last values returned for the node
-by a release or a wake-up. After reset P_h is the largest value and C_h is -1.
-A wake-up is applied only to a node with no decision in flight, and sets the
-headroom of its kind. A decision is in flight from its pick until the
+by a release or a wake-up. After reset P_h is 0 and C_h is -1, so a node
+takes one decision before its first release returns its real buckets. A
+configuration write of a node's rates or bursts reaches the scheduler's
+headroom at the node's next release. A peak wake-up is applied only to a
+node with no decision in flight, and sets P_h. A committed wake-up is always
+applied and sets C_h. A decision is in flight from its pick until the
 headroom of its own release has been applied.
 
 A node is peak-eligible when P_h minus its in-flight debits is at or above
@@ -423,16 +428,15 @@ The latency target is 32 cycles from the enqueue handshake of a priority
 packet on an idle port to its dequeue handshake. The budget is divided as
 follows.
 
-==============================  ======
-Step                            Cycles
-==============================  ======
-Admission and store             6
-Activation into the scheduler   6
-Decision                        8
-Descriptor fetch                6
-Staging and presentation        4
-Margin                          2
-==============================  ======
+=================================================  ======
+Step                                               Cycles
+=================================================  ======
+Enqueue handshake to length notice (adm, qtb)      6
+Length notice to decision (sch)                    14
+Decision to fetched record (qtb, dsc)              6
+Fetched record to dequeue handshake (deq)          4
+Margin                                             2
+=================================================  ======
 
 Priority work takes precedence in port select, in the dequeue arbiter and in
 the list engine, so a busy port adds no round-robin turn to this path.

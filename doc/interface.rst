@@ -182,10 +182,20 @@ or on idle full nodes.
 
 A node may be picked only while its peak headroom covers the debits of its
 decisions in flight at every level of its path. Headroom is the bucket value
-returned by the node's latest release or wake-up, so every released packet
-finds all its peak buckets at or above zero before its own debit. A node
-whose peak bucket is negative after its last release waits until the bucket
-has refilled to zero, and is then eligible again no earlier than that time.
+returned by the node's latest release or wake-up (0 after reset), so at every
+pick the node's peak bucket, less the debits of its decisions in flight, is
+at or above zero. A released packet therefore finds its peak buckets at or
+above zero before its own debit, except by the debits of priority releases
+of the same node that overtook it in the dequeue arbiter. A node whose peak
+bucket is negative after its last release waits until the bucket has
+refilled to zero, and is eligible again no earlier than that time.
+
+Rates and bursts count debit bytes. The output of a node in any window of T
+cycles, counted in packet LENGTH bytes, is at most rate x T + burst + 9,216
+bytes when the overhead plus the adjustment is at or above zero, because
+every packet's debit is at least its length and the last packet picked can
+overshoot the bucket by at most its own debit. Decisions in flight when a
+node's rates or bursts are written are not checked against the new values.
 
 5.4 Discipline
 --------------

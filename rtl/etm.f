@@ -13,3 +13,7 @@ rtl/etm_cfg_axil.v
 rtl/etm_cfg_regs.v
 rtl/etm_cfg_tbl.v
 rtl/etm_cfg.v
+rtl/etm_tok_refill.v
+rtl/etm_tok_wait.v
+rtl/etm_tok_lane.v
+rtl/etm_tok.v

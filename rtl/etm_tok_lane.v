@@ -1,0 +1,753 @@
+// ============================================================================
+// etm_tok_lane.v : bucket lane of one level
+// ============================================================================
+
+module etm_tok_lane (
+    clk,
+    rst_n,
+    now,
+    rel_valid,
+    rel_node,
+    rel_time,
+    rel_debit,
+    rel_commit,
+    tbl_valid,
+    tbl_write,
+    tbl_bucket,
+    tbl_node,
+    tbl_wdata,
+    tbl_recip_peak,
+    tbl_recip_commit,
+    tbl_done,
+    tbl_rdata,
+    hr_valid,
+    hr_peak,
+    hr_commit,
+    ins_valid,
+    ins_node,
+    ins_ptime,
+    ins_pexact,
+    ins_ctime,
+    ins_cexact,
+    touch_valid,
+    touch_node,
+    eval_valid,
+    eval_ready,
+    eval_node,
+    eval_kind,
+    evres_valid,
+    evres_node,
+    evres_kind,
+    evres_hr,
+    evres_time,
+    evres_exact,
+    init_done
+);
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  parameter integer NUM_NODES = 1024;
+
+  localparam integer NODE_W      = 16;
+  localparam integer ADDR_W      = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1;
+  localparam integer SUM_W       = TOKEN_W + 3;
+  localparam integer REFILL_W    = TOKEN_W + 2;
+  localparam integer STATE_W     = TIME_W + 2 * TOKEN_W;
+  localparam integer CFG_W       = 4 * RATE_CODE_W + 2 * BURST_CODE_W;
+  localparam integer LAST_STAGE  = 11;
+  localparam integer AGE_W       = 5;
+  localparam integer SWEEP_AGE_W = 4;
+  localparam integer LAST_INDEX  = NUM_NODES - 1;
+
+  // Operations
+  localparam [2:0] OP_RELEASE     = 3'd0;
+  localparam [2:0] OP_EVAL        = 3'd1;
+  localparam [2:0] OP_WRITE       = 3'd2;
+  localparam [2:0] OP_READ_CFG    = 3'd3;
+  localparam [2:0] OP_READ_BUCKET = 3'd4;
+  localparam [2:0] OP_REFRESH     = 3'd5;
+
+  // Configuration word
+  localparam integer CF_PRATE  = 0;
+  localparam integer CF_CRATE  = 16;
+  localparam integer CF_PRECIP = 32;
+  localparam integer CF_CRECIP = 48;
+  localparam integer CF_PBURST = 64;
+  localparam integer CF_CBURST = 76;
+
+  // State word
+  localparam integer ST_PEAK   = 0;
+  localparam integer ST_COMMIT = TOKEN_W;
+  localparam integer ST_TIME   = 2 * TOKEN_W;
+
+  // Largest burst, (256 + 255) x 2^15 bytes, in 1/256 bytes
+  localparam [TOKEN_W-1:0] TOKEN_MAX = 34'd511 << 23;
+
+  localparam [ADDR_W-1:0]       LAST_NODE  = LAST_INDEX[ADDR_W-1:0];
+  localparam [STATE_W-1:0]      STATE_INIT = {{TIME_W{1'b0}}, TOKEN_MAX, TOKEN_MAX};
+  localparam [CFG_W-1:0]        CFG_INIT   = {BURST_MAX, BURST_MAX, RECIP_NEVER, RECIP_ZERO,
+                                              RATE_ZERO, RATE_UNLIMITED};
+  localparam signed [SUM_W-1:0] SUM_FLOOR  = -(37'sd1 <<< 32);
+  localparam signed [SUM_W-1:0] NO_CAP     = 37'sd1 <<< 35;
+  localparam [AGE_W-1:0]        AGE_LIMIT  = 5'd24;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIME_W-1:0] now;
+
+  // Node numbers above the lane's own width are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rel_valid;
+  input wire [NODE_W-1:0] rel_node;
+  input wire [TIME_W-1:0] rel_time;
+  input wire [DEBIT_W-1:0] rel_debit;
+  input wire rel_commit;
+
+  input wire tbl_valid;
+  input wire tbl_write;
+  input wire tbl_bucket;
+  input wire [NODE_W-1:0] tbl_node;
+  input wire [TBL_DATA_W-1:0] tbl_wdata;
+  input wire [RATE_CODE_W-1:0] tbl_recip_peak;
+  input wire [RATE_CODE_W-1:0] tbl_recip_commit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire tbl_done;
+  output reg [TBL_DATA_W-1:0] tbl_rdata;
+
+  output wire hr_valid;
+  output wire [HR_W-1:0] hr_peak;
+  output wire [HR_W-1:0] hr_commit;
+
+  output wire [1:0] ins_valid;
+  output wire [NODE_W-1:0] ins_node;
+  output wire [TIME_W-1:0] ins_ptime;
+  output wire ins_pexact;
+  output wire [TIME_W-1:0] ins_ctime;
+  output wire ins_cexact;
+  output wire touch_valid;
+  output wire [NODE_W-1:0] touch_node;
+
+  input wire eval_valid;
+  output wire eval_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NODE_W-1:0] eval_node;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire eval_kind;
+  output wire evres_valid;
+  output wire [NODE_W-1:0] evres_node;
+  output wire evres_kind;
+  output wire [HR_W-1:0] evres_hr;
+  output wire [TIME_W-1:0] evres_time;
+  output wire evres_exact;
+
+  output reg init_done;
+
+  integer i;
+
+  function [TOKEN_W-1:0] burst_tokens;
+    input [BURST_CODE_W-1:0] code;
+    begin
+      burst_tokens = {{(TOKEN_W - BURST_FRAC_W - 1) {1'b0}}, 1'b1, code[0+:BURST_FRAC_W]}
+                     << (code[BURST_FRAC_W+:BURST_EXP_W] + 5'd8);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Initialization sweep
+  // ==========================================================================
+  reg              init_busy;
+  reg [ADDR_W-1:0] init_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_busy <= 1'b1;
+      init_addr <= {ADDR_W{1'b0}};
+      init_done <= 1'b0;
+    end else begin
+      if (init_busy) begin
+        init_addr <= init_addr + 1'b1;
+        if (init_addr == LAST_NODE) begin
+          init_busy <= 1'b0;
+        end
+      end
+      init_done <= !init_busy;
+    end
+  end
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+  // A release always takes the cycle it arrives in, so a background
+  // operation never sees a later time than a release behind it. A table
+  // request or the sweep that has waited too long goes ahead of evaluations,
+  // so that neither is starved by a busy wheel.
+  reg                   tbl_issued;
+  reg [AGE_W-1:0]       tbl_age;
+  reg [ADDR_W-1:0]      sweep_node;
+  reg [SWEEP_AGE_W-1:0] sweep_age;
+
+  wire tbl_pending  = tbl_valid && !tbl_issued;
+  wire tbl_urgent   = tbl_pending && (tbl_age >= AGE_LIMIT);
+  wire sweep_urgent = &sweep_age;
+  wire lane_free    = init_done && !rel_valid;
+
+  assign eval_ready = lane_free && !tbl_urgent && !sweep_urgent;
+
+  wire issue_release = init_done && rel_valid;
+  wire issue_eval    = eval_valid && eval_ready;
+  wire issue_tbl     = lane_free && tbl_pending && !issue_eval && !(sweep_urgent && !tbl_urgent);
+  wire issue_refresh = lane_free && !issue_eval && !issue_tbl;
+
+  reg               s0_valid;
+  reg [2:0]         s0_op;
+  reg [ADDR_W-1:0]  s0_node;
+  reg [TIME_W-1:0]  s0_time;
+  reg [DEBIT_W-1:0] s0_debit;
+  reg               s0_commit;
+  reg               s0_kind;
+
+  always @* begin
+    s0_valid  = issue_release || issue_eval || issue_tbl || issue_refresh;
+    s0_op     = OP_REFRESH;
+    s0_node   = sweep_node;
+    s0_time   = now;
+    s0_debit  = {DEBIT_W{1'b0}};
+    s0_commit = 1'b0;
+    s0_kind   = 1'b0;
+    if (issue_release) begin
+      s0_op     = OP_RELEASE;
+      s0_node   = rel_node[ADDR_W-1:0];
+      s0_time   = rel_time;
+      s0_debit  = rel_debit;
+      s0_commit = rel_commit;
+    end else if (issue_eval) begin
+      s0_op   = OP_EVAL;
+      s0_node = eval_node[ADDR_W-1:0];
+      s0_kind = eval_kind;
+    end else if (issue_tbl) begin
+      s0_op   = tbl_write ? OP_WRITE : (tbl_bucket ? OP_READ_BUCKET : OP_READ_CFG);
+      s0_node = tbl_node[ADDR_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_issued <= 1'b0;
+      tbl_age    <= {AGE_W{1'b0}};
+      sweep_node <= {ADDR_W{1'b0}};
+      sweep_age  <= {SWEEP_AGE_W{1'b0}};
+    end else begin
+      if (issue_tbl) begin
+        tbl_issued <= 1'b1;
+      end else if (tbl_done) begin
+        tbl_issued <= 1'b0;
+      end
+
+      if (!tbl_pending || issue_tbl) begin
+        tbl_age <= {AGE_W{1'b0}};
+      end else if (!(&tbl_age)) begin
+        tbl_age <= tbl_age + 1'b1;
+      end
+
+      if (issue_refresh) begin
+        sweep_node <= (sweep_node == LAST_NODE) ? {ADDR_W{1'b0}} : sweep_node + 1'b1;
+        sweep_age  <= {SWEEP_AGE_W{1'b0}};
+      end else if (init_done && !sweep_urgent) begin
+        sweep_age <= sweep_age + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bucket state and configuration RAMs
+  // ==========================================================================
+  // A configuration write stores its new codes in its own issue cycle. Its
+  // own read returns the old codes, and every later read the new ones.
+  wire [STATE_W-1:0] state_rd_data;
+  wire               state_wr_en;
+  wire [ADDR_W-1:0]  state_wr_addr;
+  wire [STATE_W-1:0] state_wr_data;
+  wire [CFG_W-1:0]   cfg_rd_data;
+  wire               cfg_wr_en;
+  wire [ADDR_W-1:0]  cfg_wr_addr;
+  wire [CFG_W-1:0]   cfg_wr_data;
+
+  wire [CFG_W-1:0] cfg_new = {tbl_wdata[TE_CBURST_LSB+:BURST_CODE_W],
+                              tbl_wdata[TE_PBURST_LSB+:BURST_CODE_W],
+                              tbl_recip_commit,
+                              tbl_recip_peak,
+                              tbl_wdata[TE_CRATE_LSB+:RATE_CODE_W],
+                              tbl_wdata[TE_PRATE_LSB+:RATE_CODE_W]};
+
+  assign cfg_wr_en   = init_busy || (issue_tbl && tbl_write);
+  assign cfg_wr_addr = init_busy ? init_addr : s0_node;
+  assign cfg_wr_data = init_busy ? CFG_INIT : cfg_new;
+
+  etm_ram #(
+      .DEPTH(NUM_NODES),
+      .WIDTH(STATE_W)
+  ) u_state_ram (
+      .clk    (clk),
+      .rd_en  (s0_valid),
+      .rd_addr(s0_node),
+      .rd_data(state_rd_data),
+      .wr_en  (state_wr_en),
+      .wr_addr(state_wr_addr),
+      .wr_data(state_wr_data)
+  );
+
+  etm_ram #(
+      .DEPTH(NUM_NODES),
+      .WIDTH(CFG_W)
+  ) u_cfg_ram (
+      .clk    (clk),
+      .rd_en  (s0_valid),
+      .rd_addr(s0_node),
+      .rd_data(cfg_rd_data),
+      .wr_en  (cfg_wr_en),
+      .wr_addr(cfg_wr_addr),
+      .wr_data(cfg_wr_data)
+  );
+
+  // ==========================================================================
+  // Writer track
+  // ==========================================================================
+  // Node and time of every operation that writes the state, by stage, for
+  // forwarding until the write is visible to a read.
+  reg              trk_write[2:LAST_STAGE];
+  reg [ADDR_W-1:0] trk_node[2:LAST_STAGE];
+  reg [TIME_W-1:0] trk_time[2:LAST_STAGE];
+
+  // ==========================================================================
+  // Stage 1: timestamp forwarding and elapsed time
+  // ==========================================================================
+  reg                    s1_valid;
+  reg [2:0]              s1_op;
+  reg [ADDR_W-1:0]       s1_node;
+  reg [TIME_W-1:0]       s1_time;
+  reg [DEBIT_W-1:0]      s1_debit;
+  reg                    s1_commit;
+  reg                    s1_kind;
+  reg [BURST_CODE_W-1:0] s1_new_pburst;
+  reg [BURST_CODE_W-1:0] s1_new_cburst;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= s0_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_op         <= s0_op;
+    s1_node       <= s0_node;
+    s1_time       <= s0_time;
+    s1_debit      <= s0_debit;
+    s1_commit     <= s0_commit;
+    s1_kind       <= s0_kind;
+    s1_new_pburst <= tbl_wdata[TE_PBURST_LSB+:BURST_CODE_W];
+    s1_new_cburst <= tbl_wdata[TE_CBURST_LSB+:BURST_CODE_W];
+  end
+
+  reg [TIME_W-1:0] s1_stamp;
+
+  always @* begin
+    s1_stamp = state_rd_data[ST_TIME+:TIME_W];
+    for (i = 7; i >= 2; i = i - 1) begin
+      if (trk_write[i] && (trk_node[i] == s1_node)) begin
+        s1_stamp = trk_time[i];
+      end
+    end
+  end
+
+  wire [TIME_W-1:0] s1_elapsed = s1_time - s1_stamp;
+  wire s1_writes = s1_valid && ((s1_op == OP_RELEASE) || (s1_op == OP_WRITE) ||
+                                ((s1_op == OP_REFRESH) && (|s1_elapsed[TIME_W-1:TIME_W-2])));
+
+  // The sweep keeps every timestamp younger than 2^31 cycles, so a longer
+  // elapsed time can only be a time before the last update. It refills nothing.
+  wire [TIME_W-1:0] s1_refill_time = s1_elapsed[TIME_W-1] ? {TIME_W{1'b0}} : s1_elapsed;
+
+  // ==========================================================================
+  // Stages 2 to 4: refill, bursts and debits
+  // ==========================================================================
+  wire [REFILL_W-1:0] refill_peak;
+  wire [REFILL_W-1:0] refill_commit;
+
+  etm_tok_refill u_refill_peak (
+      .clk      (clk),
+      .rate_code(cfg_rd_data[CF_PRATE+:RATE_CODE_W]),
+      .elapsed  (s1_refill_time),
+      .refill   (refill_peak)
+  );
+
+  etm_tok_refill u_refill_commit (
+      .clk      (clk),
+      .rate_code(cfg_rd_data[CF_CRATE+:RATE_CODE_W]),
+      .elapsed  (s1_refill_time),
+      .refill   (refill_commit)
+  );
+
+  // Control and operands carried alongside the refill
+  reg                   sv_valid[2:5];
+  reg [2:0]             sv_op[2:5];
+  reg [ADDR_W-1:0]      sv_node[2:5];
+  reg [TIME_W-1:0]      sv_time[2:5];
+  reg [DEBIT_W-1:0]     sv_debit[2:4];
+  reg                   sv_commit[2:5];
+  reg                   sv_kind[2:5];
+  reg [TIME_W-1:0]      sv_stamp[2:5];
+  reg [TOKEN_W-1:0]     sv_raw_peak[2:5];
+  reg [TOKEN_W-1:0]     sv_raw_commit[2:5];
+  reg [RATE_CODE_W-1:0] sv_precip[2:5];
+  reg [RATE_CODE_W-1:0] sv_crecip[2:5];
+  reg                   sv_czero[2:5];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 2; i <= 5; i = i + 1) begin
+        sv_valid[i] <= 1'b0;
+      end
+    end else begin
+      sv_valid[2] <= s1_valid;
+      for (i = 3; i <= 5; i = i + 1) begin
+        sv_valid[i] <= sv_valid[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    sv_op[2]         <= s1_op;
+    sv_node[2]       <= s1_node;
+    sv_time[2]       <= s1_time;
+    sv_debit[2]      <= s1_debit;
+    sv_commit[2]     <= s1_commit;
+    sv_kind[2]       <= s1_kind;
+    sv_stamp[2]      <= s1_stamp;
+    sv_raw_peak[2]   <= state_rd_data[ST_PEAK+:TOKEN_W];
+    sv_raw_commit[2] <= state_rd_data[ST_COMMIT+:TOKEN_W];
+    sv_precip[2]     <= cfg_rd_data[CF_PRECIP+:RATE_CODE_W];
+    sv_crecip[2]     <= cfg_rd_data[CF_CRECIP+:RATE_CODE_W];
+    sv_czero[2]      <= (cfg_rd_data[CF_CRATE+CODE_FRAC_W+:CODE_EXP_W] == {CODE_EXP_W{1'b0}});
+    for (i = 3; i <= 5; i = i + 1) begin
+      sv_op[i]         <= sv_op[i-1];
+      sv_node[i]       <= sv_node[i-1];
+      sv_time[i]       <= sv_time[i-1];
+      sv_commit[i]     <= sv_commit[i-1];
+      sv_kind[i]       <= sv_kind[i-1];
+      sv_stamp[i]      <= sv_stamp[i-1];
+      sv_raw_peak[i]   <= sv_raw_peak[i-1];
+      sv_raw_commit[i] <= sv_raw_commit[i-1];
+      sv_precip[i]     <= sv_precip[i-1];
+      sv_crecip[i]     <= sv_crecip[i-1];
+      sv_czero[i]      <= sv_czero[i-1];
+    end
+    for (i = 3; i <= 4; i = i + 1) begin
+      sv_debit[i] <= sv_debit[i-1];
+    end
+  end
+
+  // Burst caps, decoded in stage 2. A configuration write caps at the lower
+  // of the old and new burst, because the old refill is capped by the old one.
+  reg [BURST_CODE_W-1:0] s2_pburst_code;
+  reg [BURST_CODE_W-1:0] s2_cburst_code;
+  reg [BURST_CODE_W-1:0] s2_new_pburst;
+  reg [BURST_CODE_W-1:0] s2_new_cburst;
+
+  always @(posedge clk) begin
+    s2_pburst_code <= cfg_rd_data[CF_PBURST+:BURST_CODE_W];
+    s2_cburst_code <= cfg_rd_data[CF_CBURST+:BURST_CODE_W];
+    s2_new_pburst  <= s1_new_pburst;
+    s2_new_cburst  <= s1_new_cburst;
+  end
+
+  wire [TOKEN_W-1:0] s2_pburst     = burst_tokens(s2_pburst_code);
+  wire [TOKEN_W-1:0] s2_cburst     = burst_tokens(s2_cburst_code);
+  wire [TOKEN_W-1:0] s2_new_ptoken = burst_tokens(s2_new_pburst);
+  wire [TOKEN_W-1:0] s2_new_ctoken = burst_tokens(s2_new_cburst);
+
+  reg [TOKEN_W-1:0] s3_pburst;
+  reg [TOKEN_W-1:0] s3_cburst;
+  reg [TOKEN_W-1:0] s4_pburst;
+  reg [TOKEN_W-1:0] s4_cburst;
+
+  always @(posedge clk) begin
+    s3_pburst <= s2_pburst;
+    s3_cburst <= s2_cburst;
+    if (sv_op[2] == OP_WRITE) begin
+      if (s2_new_ptoken < s2_pburst) begin
+        s3_pburst <= s2_new_ptoken;
+      end
+      if (s2_new_ctoken < s2_cburst) begin
+        s3_cburst <= s2_new_ctoken;
+      end
+    end
+    s4_pburst <= s3_pburst;
+    s4_cburst <= s3_cburst;
+  end
+
+  // Stage 4: refill less debit, cap less debit
+  wire s4_read = (sv_op[4] == OP_READ_BUCKET) || (sv_op[4] == OP_READ_CFG);
+
+  wire [SUM_W-1:0] s4_debit_peak =
+      (sv_op[4] == OP_RELEASE) ? {{(SUM_W - DEBIT_W - 8) {1'b0}}, sv_debit[4], 8'd0} :
+                                 {SUM_W{1'b0}};
+  wire [SUM_W-1:0] s4_debit_commit =
+      (sv_commit[4] && (sv_op[4] == OP_RELEASE)) ? s4_debit_peak : {SUM_W{1'b0}};
+
+  reg signed [SUM_W-1:0] s5_gain_peak;
+  reg signed [SUM_W-1:0] s5_gain_commit;
+  reg signed [SUM_W-1:0] s5_cap_peak;
+  reg signed [SUM_W-1:0] s5_cap_commit;
+
+  always @(posedge clk) begin
+    if (s4_read) begin
+      s5_gain_peak   <= {SUM_W{1'b0}};
+      s5_gain_commit <= {SUM_W{1'b0}};
+      s5_cap_peak    <= NO_CAP;
+      s5_cap_commit  <= NO_CAP;
+    end else begin
+      s5_gain_peak   <= {1'b0, refill_peak} - s4_debit_peak;
+      s5_gain_commit <= {1'b0, refill_commit} - s4_debit_commit;
+      s5_cap_peak    <= {3'b000, s4_pburst} - s4_debit_peak;
+      s5_cap_commit  <= {3'b000, s4_cburst} - s4_debit_commit;
+    end
+  end
+
+  // Forwarding select for stage 5, youngest writer first
+  reg [5:0] s5_forward;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_forward <= 6'd0;
+    end else begin
+      for (i = 0; i < 6; i = i + 1) begin
+        s5_forward[i] <= trk_write[5+i] && (trk_node[5+i] == sv_node[4]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: the bucket update
+  // ==========================================================================
+  reg signed [TOKEN_W-1:0] hist_peak[6:LAST_STAGE];
+  reg signed [TOKEN_W-1:0] hist_commit[6:LAST_STAGE];
+  reg signed [TOKEN_W-1:0] s5_old_peak;
+  reg signed [TOKEN_W-1:0] s5_old_commit;
+
+  always @* begin
+    s5_old_peak   = sv_raw_peak[5];
+    s5_old_commit = sv_raw_commit[5];
+    for (i = 5; i >= 0; i = i - 1) begin
+      if (s5_forward[i]) begin
+        s5_old_peak   = hist_peak[6+i];
+        s5_old_commit = hist_commit[6+i];
+      end
+    end
+  end
+
+  wire signed [SUM_W-1:0] s5_wide_peak =
+      {{(SUM_W - TOKEN_W) {s5_old_peak[TOKEN_W-1]}}, s5_old_peak};
+  wire signed [SUM_W-1:0] s5_wide_commit =
+      {{(SUM_W - TOKEN_W) {s5_old_commit[TOKEN_W-1]}}, s5_old_commit};
+
+  wire signed [SUM_W-1:0] s5_sum_peak   = s5_wide_peak + s5_gain_peak;
+  wire signed [SUM_W-1:0] s5_sum_commit = s5_wide_commit + s5_gain_commit;
+
+  wire signed [SUM_W-1:0] s5_capped_peak =
+      (s5_sum_peak > s5_cap_peak) ? s5_cap_peak : s5_sum_peak;
+  wire signed [SUM_W-1:0] s5_capped_commit =
+      (s5_sum_commit > s5_cap_commit) ? s5_cap_commit : s5_sum_commit;
+
+  // Cap and floor bring the result back into the token width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] s5_new_peak =
+      (s5_capped_peak < SUM_FLOOR) ? SUM_FLOOR : s5_capped_peak;
+  wire signed [SUM_W-1:0] s5_new_commit =
+      (s5_capped_commit < SUM_FLOOR) ? SUM_FLOOR : s5_capped_commit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Stage 6: write back, headroom, table data
+  // ==========================================================================
+  reg                   s6_valid;
+  reg [2:0]             s6_op;
+  reg [ADDR_W-1:0]      s6_node;
+  reg [TIME_W-1:0]      s6_time;
+  reg                   s6_commit;
+  reg                   s6_kind;
+  reg                   s6_czero;
+  reg [RATE_CODE_W-1:0] s6_precip;
+  reg [RATE_CODE_W-1:0] s6_crecip;
+  reg [TIME_W-1:0]      s6_stamp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s6_valid <= 1'b0;
+    end else begin
+      s6_valid <= sv_valid[5];
+    end
+  end
+
+  always @(posedge clk) begin
+    s6_op          <= sv_op[5];
+    s6_node        <= sv_node[5];
+    s6_time        <= sv_time[5];
+    s6_commit      <= sv_commit[5];
+    s6_kind        <= sv_kind[5];
+    s6_czero       <= sv_czero[5];
+    s6_precip      <= sv_precip[5];
+    s6_crecip      <= sv_crecip[5];
+    s6_stamp       <= sv_stamp[5];
+    hist_peak[6]   <= s5_new_peak[TOKEN_W-1:0];
+    hist_commit[6] <= s5_new_commit[TOKEN_W-1:0];
+    for (i = 7; i <= LAST_STAGE; i = i + 1) begin
+      hist_peak[i]   <= hist_peak[i-1];
+      hist_commit[i] <= hist_commit[i-1];
+    end
+  end
+
+  wire signed [TOKEN_W-1:0] s6_peak         = hist_peak[6];
+  wire signed [TOKEN_W-1:0] s6_commit_token = hist_commit[6];
+  wire                      s6_writes       = trk_write[6];
+
+  assign state_wr_en   = init_busy || s6_writes;
+  assign state_wr_addr = init_busy ? init_addr : s6_node;
+  assign state_wr_data = init_busy ? STATE_INIT : {s6_time, s6_commit_token, s6_peak};
+
+  assign hr_valid  = s6_valid && (s6_op == OP_RELEASE);
+  assign hr_peak   = s6_peak[TOKEN_W-1:TOKEN_FRAC_W];
+  assign hr_commit = s6_czero ? {HR_W{1'b1}} : s6_commit_token[TOKEN_W-1:TOKEN_FRAC_W];
+
+  always @(posedge clk) begin
+    if (s1_valid && (s1_op == OP_READ_CFG || s1_op == OP_READ_BUCKET || s1_op == OP_WRITE)) begin
+      tbl_rdata <= {TBL_DATA_W{1'b0}};
+      if (s1_op == OP_READ_CFG) begin
+        tbl_rdata[TE_PRATE_LSB+:RATE_CODE_W]   <= cfg_rd_data[CF_PRATE+:RATE_CODE_W];
+        tbl_rdata[TE_CRATE_LSB+:RATE_CODE_W]   <= cfg_rd_data[CF_CRATE+:RATE_CODE_W];
+        tbl_rdata[TE_PBURST_LSB+:BURST_CODE_W] <= cfg_rd_data[CF_PBURST+:BURST_CODE_W];
+        tbl_rdata[TE_CBURST_LSB+:BURST_CODE_W] <= cfg_rd_data[CF_CBURST+:BURST_CODE_W];
+      end
+    end else if (s6_valid && (s6_op == OP_READ_BUCKET)) begin
+      tbl_rdata[TE_BC_LSB+:32] <= {{(32 - HR_W) {s6_commit_token[TOKEN_W-1]}},
+                                   s6_commit_token[TOKEN_W-1:TOKEN_FRAC_W]};
+      tbl_rdata[TE_BP_LSB+:32] <= {{(32 - HR_W) {s6_peak[TOKEN_W-1]}},
+                                   s6_peak[TOKEN_W-1:TOKEN_FRAC_W]};
+      tbl_rdata[TE_BTS_LSB+:TIME_W]          <= s6_stamp;
+      tbl_rdata[TE_BCFRAC_LSB+:TOKEN_FRAC_W] <= s6_commit_token[TOKEN_FRAC_W-1:0];
+      tbl_rdata[TE_BPFRAC_LSB+:TOKEN_FRAC_W] <= s6_peak[TOKEN_FRAC_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Stages 7 to 10: wake-up times
+  // ==========================================================================
+  // A zero committed rate never refills, whatever its reciprocal says.
+  wire [RATE_CODE_W-1:0] s6_commit_recip = s6_czero ? RECIP_NEVER : s6_crecip;
+
+  etm_tok_wait u_wait_peak (
+      .clk       (clk),
+      .token     (s6_peak),
+      .recip_code(s6_precip),
+      .start_time(s6_time),
+      .wake_time (ins_ptime),
+      .wake_exact(ins_pexact)
+  );
+
+  etm_tok_wait u_wait_commit (
+      .clk       (clk),
+      .token     (s6_commit_token),
+      .recip_code(s6_commit_recip),
+      .start_time(s6_time),
+      .wake_time (ins_ctime),
+      .wake_exact(ins_cexact)
+  );
+
+  reg              sw_valid[7:10];
+  reg [2:0]        sw_op[7:10];
+  reg [ADDR_W-1:0] sw_node[7:10];
+  reg              sw_kind[7:10];
+  reg              sw_neg_peak[7:10];
+  reg              sw_neg_commit[7:10];
+  reg [HR_W-1:0]   sw_eval_hr[7:10];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 7; i <= 10; i = i + 1) begin
+        sw_valid[i] <= 1'b0;
+      end
+    end else begin
+      sw_valid[7] <= s6_valid;
+      for (i = 8; i <= 10; i = i + 1) begin
+        sw_valid[i] <= sw_valid[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    sw_op[7]         <= s6_op;
+    sw_node[7]       <= s6_node;
+    sw_kind[7]       <= s6_kind;
+    sw_neg_peak[7]   <= s6_peak[TOKEN_W-1];
+    sw_neg_commit[7] <= !s6_czero && s6_commit_token[TOKEN_W-1];
+    sw_eval_hr[7]    <= s6_kind ? hr_commit : hr_peak;
+    for (i = 8; i <= 10; i = i + 1) begin
+      sw_op[i]         <= sw_op[i-1];
+      sw_node[i]       <= sw_node[i-1];
+      sw_kind[i]       <= sw_kind[i-1];
+      sw_neg_peak[i]   <= sw_neg_peak[i-1];
+      sw_neg_commit[i] <= sw_neg_commit[i-1];
+      sw_eval_hr[i]    <= sw_eval_hr[i-1];
+    end
+  end
+
+  wire [NODE_W-1:0] s10_node = {{(NODE_W - ADDR_W) {1'b0}}, sw_node[10]};
+  wire s10_release = sw_valid[10] && (sw_op[10] == OP_RELEASE);
+
+  assign ins_valid   = {s10_release && sw_neg_commit[10], s10_release && sw_neg_peak[10]};
+  assign ins_node    = s10_node;
+
+  // Touch leaves after the insertions of every earlier release, so that none
+  // of them is trusted at the old rate.
+  assign touch_valid = sw_valid[10] && (sw_op[10] == OP_WRITE);
+  assign touch_node  = s10_node;
+
+  assign evres_valid = sw_valid[10] && (sw_op[10] == OP_EVAL);
+  assign evres_node  = s10_node;
+  assign evres_kind  = sw_kind[10];
+  assign evres_hr    = sw_eval_hr[10];
+  assign evres_time  = sw_kind[10] ? ins_ctime : ins_ptime;
+  assign evres_exact = sw_kind[10] ? ins_cexact : ins_pexact;
+
+  assign tbl_done = sw_valid[10] &&
+                    ((sw_op[10] == OP_WRITE) || (sw_op[10] == OP_READ_CFG) ||
+                     (sw_op[10] == OP_READ_BUCKET));
+
+  // ==========================================================================
+  // Writer track shift
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 2; i <= LAST_STAGE; i = i + 1) begin
+        trk_write[i] <= 1'b0;
+      end
+    end else begin
+      trk_write[2] <= s1_writes;
+      for (i = 3; i <= LAST_STAGE; i = i + 1) begin
+        trk_write[i] <= trk_write[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    trk_node[2] <= s1_node;
+    trk_time[2] <= s1_time;
+    for (i = 3; i <= LAST_STAGE; i = i + 1) begin
+      trk_node[i] <= trk_node[i-1];
+      trk_time[i] <= trk_time[i-1];
+    end
+  end
+
+endmodule
