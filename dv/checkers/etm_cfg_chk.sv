@@ -87,8 +87,9 @@ module etm_cfg_chk (
   // ==========================================================================
   // Time base
   // ==========================================================================
+  // The first edge after reset release still samples the reset value
   a_now_counts : assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> now == $past(now) + 32'd1)
+      $past(rst_n) |-> now == $past(now) + 32'd1)
     else $error("time base skipped");
 
   a_now_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(now))

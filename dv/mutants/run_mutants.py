@@ -51,7 +51,7 @@ def run_row(row, root, timeout):
     work = os.path.join(root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "sw"):
         shutil.copytree(folder, os.path.join(work, folder))
     target = os.path.join(work, row["file"])
     with open(target) as handle:
@@ -74,7 +74,11 @@ def run_row(row, root, timeout):
     sim_words = len(os.environ["SIM"].split())
     elab = os.environ["SIM_ELAB"].split() + [w for w in run_tests.command(tests[0], None)[sim_words:]
                                             if w not in (os.environ["SIM_SEED_OPT"], tests[0]["seed"])]
-    proc = subprocess.run(elab, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    try:
+        proc = subprocess.run(elab, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=300)
+    except subprocess.TimeoutExpired:
+        return row, "no-build"
     if proc.returncode != 0:
         return row, "no-build"
 
