@@ -17,3 +17,5 @@ rtl/etm_tok_refill.v
 rtl/etm_tok_wait.v
 rtl/etm_tok_lane.v
 rtl/etm_tok.v
+rtl/etm_whl_lane.v
+rtl/etm_whl.v

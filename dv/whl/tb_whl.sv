@@ -1,0 +1,628 @@
+// ============================================================================
+// tb_whl.sv : timing wheel testbench with reference model
+// ============================================================================
+
+module tb_whl_bench #(
+    parameter int NODES = 256
+);
+
+  localparam int    HR_W      = 26;
+  localparam int    KINDS     = 2;
+  localparam int    ENTRIES   = NODES * KINDS;
+  localparam int    GUARD     = 48;
+  localparam longint FINE     = 16;
+  localparam longint FINE_SPAN   = 65536;
+  localparam longint COARSE_SPAN = 64'd1 << 28;
+
+  // ==========================================================================
+  // Clock, time and DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  longint            abs_now;
+  logic [31:0]       now;
+  logic [1:0]        ins_valid;
+  logic [15:0]       ins_node;
+  logic [31:0]       ins_ptime;
+  logic              ins_pexact;
+  logic [31:0]       ins_ctime;
+  logic              ins_cexact;
+  logic              touch_valid;
+  logic [15:0]       touch_node;
+  logic              eval_valid;
+  logic              eval_ready;
+  logic [15:0]       eval_node;
+  logic              eval_kind;
+  logic              evres_valid;
+  logic [15:0]       evres_node;
+  logic              evres_kind;
+  logic [HR_W-1:0]   evres_hr;
+  logic [31:0]       evres_time;
+  logic              evres_exact;
+  logic              wake_valid;
+  logic              wake_ready;
+  logic [15:0]       wake_node;
+  logic              wake_kind;
+  logic [HR_W-1:0]   wake_hr;
+  logic              init_done;
+
+  etm_whl #(
+      .NUM_NODES(NODES)
+  ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .ins_valid  (ins_valid),
+      .ins_node   (ins_node),
+      .ins_ptime  (ins_ptime),
+      .ins_pexact (ins_pexact),
+      .ins_ctime  (ins_ctime),
+      .ins_cexact (ins_cexact),
+      .touch_valid(touch_valid),
+      .touch_node (touch_node),
+      .eval_valid (eval_valid),
+      .eval_ready (eval_ready),
+      .eval_node  (eval_node),
+      .eval_kind  (eval_kind),
+      .evres_valid(evres_valid),
+      .evres_node (evres_node),
+      .evres_kind (evres_kind),
+      .evres_hr   (evres_hr),
+      .evres_time (evres_time),
+      .evres_exact(evres_exact),
+      .wake_valid (wake_valid),
+      .wake_ready (wake_ready),
+      .wake_node  (wake_node),
+      .wake_kind  (wake_kind),
+      .wake_hr    (wake_hr),
+      .init_done  (init_done)
+  );
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  // Per entry (node x 2 + kind): pending, stale, exact, the time of its list
+  // position, the true time its bucket is back at zero, and evaluation state.
+  bit     m_pend      [ENTRIES];
+  bit     m_stale     [ENTRIES];
+  bit     m_exact     [ENTRIES];
+  longint m_pos       [ENTRIES];
+  longint m_due       [ENTRIES];
+  longint m_true      [ENTRIES];
+  bit     m_eval      [ENTRIES];
+  bit     m_sent      [ENTRIES];
+  bit     m_expect    [ENTRIES];
+  int     m_expect_hr [ENTRIES];
+  longint m_order     [ENTRIES];
+
+  typedef struct {
+    int     entry;
+    longint send_at;
+  } result_t;
+
+  result_t results[$];
+
+  int     errors = 0;
+  int     checks = 0;
+  int     wakes = 0;
+  int     evals = 0;
+  int     inserts = 0;
+  int     stales = 0;
+  int     positives = 0;
+  int     negatives = 0;
+  int     touches = 0;
+  longint worst_late = 0;
+  longint order_seen[KINDS];
+  longint order_count = 0;
+  bit     check_order = 0;
+
+  // Settings
+  string  mode;
+  int     ops;
+  int     ready_pct;
+  int     slack;
+  int     gap;
+  int     hold;
+  int     every;
+  int     jitter;
+  longint watchdog;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s (now %0d)", text, abs_now);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    checks++;
+    if (!ok) begin
+      fail(text);
+    end
+  endfunction
+
+  function automatic int entry_of(int node, int kind);
+    return node * KINDS + kind;
+  endfunction
+
+  // A request may reach a pending entry only while the wheel surely still
+  // holds it: not yet due, or out for evaluation with no result sent.
+  function automatic bit may_request(int e);
+    if (!m_pend[e]) return 1;
+    if (m_expect[e]) return 0;
+    if (m_eval[e]) return !m_sent[e];
+    return m_pos[e] > abs_now + GUARD;
+  endfunction
+
+  function automatic void model_request(int e, longint at, bit exact, longint truth);
+    if (!m_pend[e]) begin
+      m_pend[e]  = 1;
+      m_stale[e] = 0;
+      m_exact[e] = exact;
+      m_pos[e]   = at;
+      m_due[e]   = (at > abs_now) ? at : abs_now;
+      m_true[e]  = truth;
+      m_order[e] = order_count++;
+      inserts++;
+    end else begin
+      m_stale[e] = 1;
+      m_true[e]  = truth;
+      stales++;
+    end
+  endfunction
+
+  function automatic void model_touch(int node, longint truth);
+    for (int k = 0; k < KINDS; k++) begin
+      int e = entry_of(node, k);
+      if (m_pend[e]) begin
+        m_stale[e] = 1;
+        m_true[e]  = truth;
+      end
+    end
+    touches++;
+  endfunction
+
+  function automatic longint late_limit(int e);
+    return m_due[e] + FINE + slack;
+  endfunction
+
+  function automatic void model_wake(int node, int kind, logic [HR_W-1:0] hr);
+    int e = entry_of(node, kind);
+    wakes++;
+    check(node < NODES, $sformatf("wake for node %0d out of range", node));
+    if (node >= NODES) return;
+    check(m_pend[e], $sformatf("wake for node %0d kind %0d, which is not pending", node, kind));
+    if (!m_pend[e]) return;
+    if (m_expect[e]) begin
+      check(int'($signed(hr)) == m_expect_hr[e],
+            $sformatf("wake node %0d kind %0d headroom %0d, expected %0d", node, kind,
+                      $signed(hr), m_expect_hr[e]));
+    end else begin
+      check(hr == '0, $sformatf("trusted wake node %0d kind %0d headroom %0d", node, kind,
+                                $signed(hr)));
+      check(!m_stale[e] && m_exact[e] && !m_eval[e],
+            $sformatf("wake for node %0d kind %0d that needed an evaluation", node, kind));
+      check(abs_now >= m_pos[e], $sformatf("wake node %0d kind %0d early, due %0d", node, kind,
+                                           m_pos[e]));
+      check(abs_now <= late_limit(e), $sformatf("wake node %0d kind %0d late, due %0d", node,
+                                                kind, m_pos[e]));
+      if (abs_now - m_due[e] > worst_late) worst_late = abs_now - m_due[e];
+      if (check_order) begin
+        check(m_order[e] > order_seen[kind],
+              $sformatf("wake node %0d kind %0d out of insertion order", node, kind));
+        order_seen[kind] = m_order[e];
+      end
+    end
+    m_pend[e]   = 0;
+    m_expect[e] = 0;
+  endfunction
+
+  function automatic void model_eval(int node, int kind, int delay);
+    int e = entry_of(node, kind);
+    result_t r;
+    evals++;
+    check(node < NODES, $sformatf("evaluation for node %0d out of range", node));
+    if (node >= NODES) return;
+    check(m_pend[e] && !m_eval[e] && !m_expect[e],
+          $sformatf("evaluation of node %0d kind %0d not expected", node, kind));
+    check(m_stale[e] || !m_exact[e],
+          $sformatf("evaluation of trusted node %0d kind %0d", node, kind));
+    check(abs_now >= m_pos[e], $sformatf("evaluation of node %0d kind %0d early, due %0d", node,
+                                         kind, m_pos[e]));
+    check(abs_now <= late_limit(e), $sformatf("evaluation of node %0d kind %0d late, due %0d",
+                                              node, kind, m_pos[e]));
+    m_eval[e]  = 1;
+    m_sent[e]  = 0;
+    m_stale[e] = 0;
+    r.entry    = e;
+    r.send_at  = abs_now + delay;
+    results.push_back(r);
+  endfunction
+
+  // ==========================================================================
+  // Token engine stand-in
+  // ==========================================================================
+  // The result refills the bucket to the evaluation cycle: at or above zero
+  // once the true time has passed, otherwise negative with that time.
+  task automatic send_result(int e);
+    longint at;
+    int hr;
+    evres_valid <= 1'b1;
+    evres_node  <= 16'(e / KINDS);
+    evres_kind  <= 1'(e % KINDS);
+    m_eval[e] = 0;
+    m_sent[e] = 1;
+    if (abs_now >= m_true[e]) begin
+      hr = $urandom_range(400, 0);
+      evres_hr    <= HR_W'(hr);
+      evres_time  <= now;
+      evres_exact <= 1'b1;
+      positives++;
+      if (m_stale[e]) begin
+        m_pos[e] = abs_now;
+        m_due[e] = abs_now;
+      end else begin
+        m_expect[e]    = 1;
+        m_expect_hr[e] = hr;
+      end
+    end else begin
+      hr = -int'($urandom_range(5000, 1));
+      at = m_true[e];
+      m_exact[e] = 1;
+      if (at - abs_now > COARSE_SPAN) begin
+        at = abs_now + COARSE_SPAN;
+        m_exact[e] = 0;
+      end
+      evres_hr    <= HR_W'(hr);
+      evres_time  <= 32'(at);
+      evres_exact <= m_exact[e];
+      m_pos[e] = at;
+      m_due[e] = (at > abs_now) ? at : abs_now;
+      negatives++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+  // Wait time drawn for the mode
+  function automatic longint draw_wait();
+    int pick = $urandom_range(99, 0);
+    case (mode)
+      "coarse": begin
+        if (pick < 20) return $urandom_range(65535, 0);
+        return 65536 + longint'($urandom_range(3 * 65536, 0));
+      end
+      "sustained": return hold + $urandom_range(jitter, 0);
+      default: begin
+        if (pick < 10) return -longint'($urandom_range(4000, 0));
+        if (pick < 25) return $urandom_range(64, 0);
+        if (pick < 90) return $urandom_range(65535, 0);
+        return 65536 + longint'($urandom_range(65536, 0));
+      end
+    endcase
+  endfunction
+
+  // One insertion request of both, one or no kinds for a node
+  task automatic request(int node, bit [1:0] kinds, bit allow_inexact);
+    longint at   [KINDS];
+    longint truth[KINDS];
+    bit     exact[KINDS];
+    for (int k = 0; k < KINDS; k++) begin
+      at[k]    = abs_now + draw_wait();
+      truth[k] = at[k];
+      exact[k] = 1;
+      if (mode == "coarse" && $urandom_range(49, 0) == 0) begin
+        // Wait beyond the coarse span, cut to it
+        at[k]    = abs_now + COARSE_SPAN - $urandom_range(1 << 20, 0);
+        truth[k] = at[k] + $urandom_range(1 << 20, 0);
+        exact[k] = 0;
+      end else if (allow_inexact && $urandom_range(9, 0) == 0) begin
+        // Cut wait: evaluated when drained, true time somewhat later
+        exact[k] = 0;
+        truth[k] = at[k] + $urandom_range(200000, 0);
+      end
+      if (!kinds[k]) continue;
+      model_request(entry_of(node, k), at[k], exact[k], truth[k]);
+    end
+    ins_valid  <= kinds;
+    ins_node   <= 16'(node);
+    ins_ptime  <= 32'(at[0]);
+    ins_pexact <= exact[0];
+    ins_ctime  <= 32'(at[1]);
+    ins_cexact <= exact[1];
+  endtask
+
+  function automatic bit node_free(int node, bit [1:0] kinds);
+    for (int k = 0; k < KINDS; k++) begin
+      if (kinds[k] && !may_request(entry_of(node, k))) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit node_idle(int node);
+    return !m_pend[entry_of(node, 0)] && !m_pend[entry_of(node, 1)];
+  endfunction
+
+  // Earliest time the wheel still owes something
+  function automatic longint next_event();
+    longint soonest = abs_now + COARSE_SPAN;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (m_pend[e]) begin
+        if (m_eval[e] || m_expect[e]) return abs_now;
+        if (m_pos[e] < soonest) soonest = m_pos[e];
+      end
+    end
+    return soonest;
+  endfunction
+
+  function automatic int pending_count();
+    int n = 0;
+    for (int e = 0; e < ENTRIES; e++) n += m_pend[e];
+    return n;
+  endfunction
+
+  function automatic void dump_pending();
+    int shown = 0;
+    for (int e = 0; e < ENTRIES && shown < 8; e++) begin
+      if (m_pend[e] && (m_eval[e] || m_expect[e] || m_pos[e] <= abs_now)) begin
+        $display("pending node %0d kind %0d: due %0d stale %0b exact %0b eval %0b sent %0b expect %0b",
+                 e / KINDS, e % KINDS, m_pos[e], m_stale[e], m_exact[e], m_eval[e], m_sent[e],
+                 m_expect[e]);
+        shown++;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Main loop
+  // ==========================================================================
+  longint cycle = 0;
+  longint step_until = 0;
+  int     issued = 0;
+  int     next_node = 0;
+  bit     stimulus_done = 0;
+  longint far_count = 0;
+  longint start_at = -1;
+  longint batch_at = 0;
+
+  task automatic stimulus();
+    int node;
+    bit [1:0] kinds;
+    case (mode)
+      "sameslot": begin
+        // Every node, both kinds, due in one fine slot; once all have woken,
+        // a second batch due in one slot beyond the fine span
+        if (issued == NODES && pending_count() != 0) begin
+          // Start of a turn two ahead, so the batch is inserted long before its
+          // coarse slot is first migrated
+          batch_at = (abs_now / FINE_SPAN + 2) * FINE_SPAN + 1000;
+        end else if (issued < 2 * NODES) begin
+          if (issued == 0) batch_at = abs_now + 2 * NODES + 3000;
+          node = issued % NODES;
+          for (int k = 0; k < KINDS; k++) model_request(entry_of(node, k), batch_at, 1'b1, batch_at);
+          ins_valid  <= 2'b11;
+          ins_node   <= 16'(node);
+          ins_ptime  <= 32'(batch_at);
+          ins_ctime  <= 32'(batch_at);
+          ins_pexact <= 1'b1;
+          ins_cexact <= 1'b1;
+          issued++;
+        end else begin
+          stimulus_done = 1;
+        end
+      end
+      "sustained": begin
+        // One release every slot (or as set), both kinds parked
+        if (issued < ops) begin
+          if (cycle % every == 0) begin
+            for (int tries = 0; tries < 8; tries++) begin
+              node = $urandom_range(NODES - 1, 0);
+              if (node_idle(node)) begin
+                request(node, 2'b11, 1'b0);
+                issued++;
+                break;
+              end
+            end
+          end
+        end else begin
+          stimulus_done = 1;
+        end
+      end
+      default: begin
+        if (issued < ops) begin
+          if ($urandom_range(gap - 1, 0) == 0) begin
+            node  = $urandom_range(NODES - 1, 0);
+            kinds = 2'($urandom_range(3, 1));
+            if (mode == "stale" && $urandom_range(3, 0) == 0) begin
+              // Touch after a rate change: new true time, maybe earlier
+              if (node_free(node, 2'b11)) begin
+                touch_valid <= 1'b1;
+                touch_node  <= 16'(node);
+                model_touch(node, abs_now + $urandom_range(30000, 0));
+              end
+            end else if (node_free(node, kinds)) begin
+              request(node, kinds, mode != "fine");
+              issued++;
+            end
+          end
+        end else begin
+          stimulus_done = 1;
+        end
+      end
+    endcase
+  endtask
+
+  initial begin
+    longint soonest;
+    int     step;
+
+    if (!$value$plusargs("mode=%s", mode)) mode = "fine";
+    if (!$value$plusargs("ops=%d", ops)) ops = 2000;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("slack=%d", slack)) slack = 64;
+    if (!$value$plusargs("gap=%d", gap)) gap = 4;
+    if (!$value$plusargs("hold=%d", hold)) hold = 3000;
+    if (!$value$plusargs("every=%d", every)) every = 2;
+    if (!$value$plusargs("jitter=%d", jitter)) jitter = 0;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
+    for (int k = 0; k < KINDS; k++) order_seen[k] = -1;
+    check_order = (mode == "sameslot");
+    if (mode == "sameslot") begin
+      // A full slot drains at one entry per cycle
+      slack = slack + 2 * NODES;
+    end
+    if (mode == "stale") begin
+      // Stale entries are re-queued behind the cursor and may wait a slot more
+      slack = slack + 32;
+    end
+
+    for (int e = 0; e < ENTRIES; e++) begin
+      m_pend[e]   = 0;
+      m_stale[e]  = 0;
+      m_exact[e]  = 1;
+      m_pos[e]    = 0;
+      m_due[e]    = 0;
+      m_true[e]   = 0;
+      m_eval[e]   = 0;
+      m_sent[e]   = 0;
+      m_expect[e] = 0;
+      m_order[e]  = 0;
+    end
+
+    abs_now     = 0;
+    now         = 0;
+    ins_valid   = '0;
+    ins_node    = '0;
+    ins_ptime   = '0;
+    ins_pexact  = 1'b0;
+    ins_ctime   = '0;
+    ins_cexact  = 1'b0;
+    touch_valid = 1'b0;
+    touch_node  = '0;
+    evres_valid = 1'b0;
+    evres_node  = '0;
+    evres_kind  = 1'b0;
+    evres_hr    = '0;
+    evres_time  = '0;
+    evres_exact = 1'b0;
+    wake_ready  = 1'b0;
+    eval_ready  = 1'b0;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Time counts from the cycle after reset, as the time base does
+    forever begin
+      @(negedge clk);
+      cycle++;
+      if (cycle > watchdog) begin
+        dump_pending();
+        $fatal(1, "watchdog: %0d cycles, %0d entries pending, next event %0d", cycle,
+               pending_count(), next_event());
+      end
+
+      ins_valid   <= '0;
+      touch_valid <= 1'b0;
+      evres_valid <= 1'b0;
+
+      // Scheduler side: wake-ups
+      wake_ready <= ($urandom_range(99, 0) < ready_pct);
+      #1;
+      if (wake_valid && wake_ready) begin
+        model_wake(int'(wake_node), int'(wake_kind), wake_hr);
+      end
+
+      // Token engine side: evaluations and results
+      eval_ready <= ($urandom_range(99, 0) < ready_pct);
+      #1;
+      if (eval_valid && eval_ready) begin
+        model_eval(int'(eval_node), int'(eval_kind), $urandom_range(40, 1));
+      end
+
+      // The cursor first catches up with the time spent in initialization
+      if (init_done && start_at < 0) begin
+        start_at = cycle + cycle / 4 + 64;
+      end
+
+      // Requests before results: the wheel applies them in that order
+      if (init_done && cycle >= start_at && !stimulus_done) begin
+        stimulus();
+      end
+      if (results.size() > 0 && results[0].send_at <= abs_now) begin
+        send_result(results.pop_front().entry);
+      end
+
+      // Skip idle stretches several cycles at a time
+      step = 1;
+      if (init_done && cycle % 64 == 0) begin
+        soonest = next_event();
+        step_until = soonest - 4096;
+        if (stimulus_done && soonest >= abs_now + COARSE_SPAN - 64) begin
+          break;
+        end
+      end
+      // A sustained run keeps real time, because migrations it leaves
+      // behind are not seen by the model.
+      if (stimulus_done && results.size() == 0 && abs_now < step_until &&
+          mode != "sustained") begin
+        step = 6;
+      end
+      now     <= 32'(abs_now + step);
+      abs_now = abs_now + step;
+
+      // Far entries never come due within the run
+      if (stimulus_done && cycle % 64 == 0 && next_event() > abs_now + 8 * FINE_SPAN) begin
+        break;
+      end
+    end
+
+    // Nothing lost: every entry still pending is due well after now
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (m_pend[e]) begin
+        far_count++;
+        check(!m_eval[e] && !m_expect[e] && m_pos[e] > abs_now,
+              $sformatf("node %0d kind %0d still pending, due %0d", e / KINDS, e % KINDS,
+                        m_pos[e]));
+      end
+    end
+    check(wakes > 0, "no wake-up seen");
+    if (mode == "stale") begin
+      check(stales > 0 && positives > 0 && negatives > 0 && touches > 0,
+            $sformatf("stale mix not reached: %0d stale, %0d positive, %0d negative, %0d touch",
+                      stales, positives, negatives, touches));
+    end
+    if (mode == "sameslot") begin
+      check(wakes == 4 * NODES, $sformatf("%0d wakes for %0d entries", wakes, 4 * NODES));
+    end
+    if (mode == "sustained") begin
+      check(wakes == 2 * issued, $sformatf("%0d wakes for %0d requests", wakes, 2 * issued));
+    end
+
+    $display("whl %s: %0d cycles, %0d inserts, %0d stale marks, %0d wakes, %0d evaluations",
+             mode, cycle, inserts, stales, wakes, evals);
+    $display("whl %s: %0d positive and %0d negative results, %0d touches, %0d far entries",
+             mode, positives, negatives, touches, far_count);
+    $display("whl %s: trusted wake-ups at most %0d cycles after their time", mode, worst_late);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
+
+module tb_whl_256;
+  tb_whl_bench #(.NODES(256)) u_bench ();
+endmodule
+
+module tb_whl_4k;
+  tb_whl_bench #(.NODES(4096)) u_bench ();
+endmodule
+
+module tb_whl_64k;
+  tb_whl_bench #(.NODES(65536)) u_bench ();
+endmodule

@@ -1,0 +1,758 @@
+// ============================================================================
+// etm_whl_lane.v : fine and coarse wheel of one wake-up kind
+// ============================================================================
+
+module etm_whl_lane (
+    clk,
+    rst_n,
+    now_slot,
+    ins_valid,
+    ins_node,
+    ins_time,
+    ins_exact,
+    touch_valid,
+    touch_node,
+    evres_valid,
+    evres_node,
+    evres_hr,
+    evres_time,
+    evres_exact,
+    wake_valid,
+    wake_ready,
+    wake_node,
+    wake_hr,
+    eval_valid,
+    eval_ready,
+    eval_node,
+    init_done
+);
+
+  parameter integer NUM_NODES = 256;
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  // ==========================================================================
+  // Geometry
+  // ==========================================================================
+  localparam integer NODE_W      = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1;
+  localparam integer CYCLE_BITS  = $clog2(FINE_SLOT_CYCLES);
+  localparam integer FINE_W      = $clog2(FINE_SLOTS);
+  localparam integer COARSE_W    = $clog2(COARSE_SLOTS);
+  localparam integer SLOT_W      = TIME_W - CYCLE_BITS;
+  localparam integer LISTS       = FINE_SLOTS + COARSE_SLOTS;
+  localparam integer HALF_TURN_I = FINE_SLOTS / 2;
+  localparam [FINE_W-1:0] HALF_TURN = HALF_TURN_I[FINE_W-1:0];
+  localparam integer LIST_W      = $clog2(LISTS);
+  localparam integer INIT_COUNT  = (LISTS > NUM_NODES) ? LISTS : NUM_NODES;
+  localparam integer INIT_W      = $clog2(INIT_COUNT);
+  localparam integer INIT_LAST_I = INIT_COUNT - 1;
+  localparam [INIT_W:0] INIT_LAST  = INIT_LAST_I[INIT_W:0];
+  localparam [INIT_W:0] INIT_NODES = NUM_NODES[INIT_W:0];
+
+  // Entry word: pending, stale, exact
+  localparam integer ENTRY_W     = 3;
+  localparam integer PENDING_BIT = 2;
+  localparam integer STALE_BIT   = 1;
+  localparam integer EXACT_BIT   = 0;
+
+  // Link word in the head and next tables: due slot, node
+  localparam integer LINK_W      = SLOT_W + NODE_W;
+
+  // Tail word: valid, node
+  localparam integer TAIL_W      = NODE_W + 1;
+
+  localparam integer QUEUE_DEPTH  = 4;
+  localparam integer EVAL_CREDITS = 4;
+  localparam integer OUT_W        = $clog2(EVAL_CREDITS + 1);
+  localparam integer FILL_W       = $clog2(QUEUE_DEPTH + 1) + 1;
+  localparam [FILL_W-1:0] QUEUE_LIMIT  = QUEUE_DEPTH[FILL_W-1:0];
+  localparam [OUT_W:0]    CREDIT_LIMIT = EVAL_CREDITS[OUT_W:0];
+
+  localparam [3:0] OP_NONE     = 4'd0;
+  localparam [3:0] OP_INSERT   = 4'd1;
+  localparam [3:0] OP_TOUCH    = 4'd2;
+  localparam [3:0] OP_RESULT   = 4'd3;
+  localparam [3:0] OP_MOVE     = 4'd4;
+  localparam [3:0] OP_DRAIN    = 4'd5;
+
+  // Detach, issued beside any operation that leaves the slot tables free
+  localparam [1:0] DETACH_NONE   = 2'd0;
+  localparam [1:0] DETACH_FINE   = 2'd1;
+  localparam [1:0] DETACH_COARSE = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SLOT_W-1:0] now_slot;
+
+  input wire ins_valid;
+  input wire [NODE_W-1:0] ins_node;
+  input wire [TIME_W-1:0] ins_time;
+  input wire ins_exact;
+
+  input wire touch_valid;
+  input wire [NODE_W-1:0] touch_node;
+
+  input wire evres_valid;
+  input wire [NODE_W-1:0] evres_node;
+  input wire [HR_W-1:0] evres_hr;
+  input wire [TIME_W-1:0] evres_time;
+  input wire evres_exact;
+
+  output wire wake_valid;
+  input wire wake_ready;
+  output wire [NODE_W-1:0] wake_node;
+  output wire [HR_W-1:0] wake_hr;
+
+  output wire eval_valid;
+  input wire eval_ready;
+  output wire [NODE_W-1:0] eval_node;
+
+  output reg init_done;
+
+  // Second stage
+  reg [3:0]          exec_op;
+  reg [NODE_W-1:0]   exec_node;
+  reg [SLOT_W-1:0]   exec_slot;
+  reg                exec_exact;
+  reg [HR_W-1:0]     exec_hr;
+  reg [LIST_W-1:0]   exec_list;
+  reg [1:0]          exec_detach;
+  reg [LIST_W-1:0]   exec_detach_list;
+  reg                exec_last;
+
+  // ==========================================================================
+  // Input queues
+  // ==========================================================================
+  // A time is kept as its fine slot number rounded up, modulo 2^28.
+  wire [SLOT_W-1:0] ins_slot   = ins_time[CYCLE_BITS+:SLOT_W] +
+                                 {{(SLOT_W - 1) {1'b0}}, |ins_time[CYCLE_BITS-1:0]};
+  wire [SLOT_W-1:0] evres_slot = evres_time[CYCLE_BITS+:SLOT_W] +
+                                 {{(SLOT_W - 1) {1'b0}}, |evres_time[CYCLE_BITS-1:0]};
+
+  localparam integer INS_W    = NODE_W + SLOT_W + 1;
+  localparam integer RESULT_W = NODE_W + HR_W + SLOT_W + 1;
+
+  wire                             unused_ins_full;
+  wire                             unused_touch_full;
+  wire                             unused_result_full;
+  wire                             unused_wake_full;
+  wire                             unused_eval_full;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] unused_ins_count;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] unused_touch_count;
+  wire [$clog2(EVAL_CREDITS+1)-1:0] unused_result_count;
+
+  wire               ins_pop;
+  wire [INS_W-1:0]   ins_head;
+  wire               ins_empty;
+  wire               touch_pop;
+  wire [NODE_W-1:0]  touch_head;
+  wire               touch_empty;
+  wire               result_pop;
+  wire [RESULT_W-1:0] result_head;
+  wire               result_empty;
+
+  etm_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(INS_W)
+  ) u_ins_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ins_valid),
+      .push_data({ins_node, ins_slot, ins_exact}),
+      .pop      (ins_pop),
+      .pop_data (ins_head),
+      .empty    (ins_empty),
+      .full     (unused_ins_full),
+      .count    (unused_ins_count)
+  );
+
+  etm_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(NODE_W)
+  ) u_touch_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (touch_valid),
+      .push_data(touch_node),
+      .pop      (touch_pop),
+      .pop_data (touch_head),
+      .empty    (touch_empty),
+      .full     (unused_touch_full),
+      .count    (unused_touch_count)
+  );
+
+  // Sized by the evaluation credits, so it never overflows.
+  etm_fifo #(
+      .DEPTH(EVAL_CREDITS),
+      .WIDTH(RESULT_W)
+  ) u_result_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (evres_valid),
+      .push_data({evres_node, evres_hr, evres_slot, evres_exact}),
+      .pop      (result_pop),
+      .pop_data (result_head),
+      .empty    (result_empty),
+      .full     (unused_result_full),
+      .count    (unused_result_count)
+  );
+
+  // ==========================================================================
+  // Output queues
+  // ==========================================================================
+  wire                             wake_push;
+  wire [NODE_W+HR_W-1:0]           wake_push_data;
+  wire                             wake_empty;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] wake_count;
+  wire [NODE_W+HR_W-1:0]           wake_head;
+  wire                             eval_push;
+  wire                             eval_empty;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] eval_count;
+
+  etm_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(NODE_W + HR_W)
+  ) u_wake_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wake_push),
+      .push_data(wake_push_data),
+      .pop      (wake_valid && wake_ready),
+      .pop_data (wake_head),
+      .empty    (wake_empty),
+      .full     (unused_wake_full),
+      .count    (wake_count)
+  );
+
+  etm_fifo #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(NODE_W)
+  ) u_eval_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (eval_push),
+      .push_data(exec_node),
+      .pop      (eval_valid && eval_ready),
+      .pop_data (eval_node),
+      .empty    (eval_empty),
+      .full     (unused_eval_full),
+      .count    (eval_count)
+  );
+
+  assign wake_valid = !wake_empty;
+  assign wake_node  = wake_head[HR_W+:NODE_W];
+  assign wake_hr    = wake_head[0+:HR_W];
+  assign eval_valid = !eval_empty;
+
+  // ==========================================================================
+  // Tables
+  // ==========================================================================
+  reg                 entry_rd_en;
+  reg  [NODE_W-1:0]   entry_rd_addr;
+  wire [ENTRY_W-1:0]  entry_rd_data;
+  reg                 entry_wr_en;
+  reg  [NODE_W-1:0]   entry_wr_addr;
+  reg  [ENTRY_W-1:0]  entry_wr_data;
+
+  reg                 next_rd_en;
+  reg  [NODE_W-1:0]   next_rd_addr;
+  wire [LINK_W-1:0]   next_rd_data;
+  reg                 next_wr_en;
+  reg  [NODE_W-1:0]   next_wr_addr;
+  reg  [LINK_W-1:0]   next_wr_data;
+
+  reg                 head_rd_en;
+  reg  [LIST_W-1:0]   head_rd_addr;
+  wire [LINK_W-1:0]   head_rd_data;
+  reg                 head_wr_en;
+  reg  [LIST_W-1:0]   head_wr_addr;
+  reg  [LINK_W-1:0]   head_wr_data;
+
+  reg                 tail_rd_en;
+  reg  [LIST_W-1:0]   tail_rd_addr;
+  wire [TAIL_W-1:0]   tail_rd_data;
+  reg                 tail_wr_en;
+  reg  [LIST_W-1:0]   tail_wr_addr;
+  reg  [TAIL_W-1:0]   tail_wr_data;
+
+  etm_ram #(
+      .DEPTH(NUM_NODES),
+      .WIDTH(ENTRY_W)
+  ) u_entry_ram (
+      .clk    (clk),
+      .rd_en  (entry_rd_en),
+      .rd_addr(entry_rd_addr),
+      .rd_data(entry_rd_data),
+      .wr_en  (entry_wr_en),
+      .wr_addr(entry_wr_addr),
+      .wr_data(entry_wr_data)
+  );
+
+  etm_ram #(
+      .DEPTH(NUM_NODES),
+      .WIDTH(LINK_W)
+  ) u_next_ram (
+      .clk    (clk),
+      .rd_en  (next_rd_en),
+      .rd_addr(next_rd_addr),
+      .rd_data(next_rd_data),
+      .wr_en  (next_wr_en),
+      .wr_addr(next_wr_addr),
+      .wr_data(next_wr_data)
+  );
+
+  etm_ram #(
+      .DEPTH(LISTS),
+      .WIDTH(LINK_W)
+  ) u_head_ram (
+      .clk    (clk),
+      .rd_en  (head_rd_en),
+      .rd_addr(head_rd_addr),
+      .rd_data(head_rd_data),
+      .wr_en  (head_wr_en),
+      .wr_addr(head_wr_addr),
+      .wr_data(head_wr_data)
+  );
+
+  etm_ram #(
+      .DEPTH(LISTS),
+      .WIDTH(TAIL_W)
+  ) u_tail_ram (
+      .clk    (clk),
+      .rd_en  (tail_rd_en),
+      .rd_addr(tail_rd_addr),
+      .rd_data(tail_rd_data),
+      .wr_en  (tail_wr_en),
+      .wr_addr(tail_wr_addr),
+      .wr_data(tail_wr_data)
+  );
+
+  // ==========================================================================
+  // Write forwarding
+  // ==========================================================================
+  // A read issued in the cycle of a write to the same address returns the old
+  // word, so the written word is kept for one cycle and used instead.
+  reg                 entry_hit_q;
+  reg  [ENTRY_W-1:0]  entry_written_q;
+  reg                 next_hit_q;
+  reg  [LINK_W-1:0]   next_written_q;
+  reg                 head_hit_q;
+  reg  [LINK_W-1:0]   head_written_q;
+  reg                 tail_hit_q;
+  reg  [TAIL_W-1:0]   tail_written_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_hit_q <= 1'b0;
+      next_hit_q  <= 1'b0;
+      head_hit_q  <= 1'b0;
+      tail_hit_q  <= 1'b0;
+    end else begin
+      entry_hit_q <= entry_rd_en && entry_wr_en && (entry_rd_addr == entry_wr_addr);
+      next_hit_q  <= next_rd_en && next_wr_en && (next_rd_addr == next_wr_addr);
+      head_hit_q  <= head_rd_en && head_wr_en && (head_rd_addr == head_wr_addr);
+      tail_hit_q  <= tail_rd_en && tail_wr_en && (tail_rd_addr == tail_wr_addr);
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_written_q <= entry_wr_data;
+    next_written_q  <= next_wr_data;
+    head_written_q  <= head_wr_data;
+    tail_written_q  <= tail_wr_data;
+  end
+
+  wire [ENTRY_W-1:0] entry_word = entry_hit_q ? entry_written_q : entry_rd_data;
+  wire [LINK_W-1:0]  next_word  = next_hit_q ? next_written_q : next_rd_data;
+  wire [LINK_W-1:0]  head_word  = head_hit_q ? head_written_q : head_rd_data;
+  wire [NODE_W-1:0]  next_node  = next_word[NODE_W-1:0];
+  wire [NODE_W-1:0]  head_node  = head_word[NODE_W-1:0];
+  wire [TAIL_W-1:0]  tail_word  = tail_hit_q ? tail_written_q : tail_rd_data;
+
+  // ==========================================================================
+  // Initialization sweep
+  // ==========================================================================
+  reg [INIT_W-1:0] init_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_index_q <= {INIT_W{1'b0}};
+      init_done    <= 1'b0;
+    end else if (!init_done) begin
+      init_index_q <= init_index_q + 1'b1;
+      if ({1'b0, init_index_q} == INIT_LAST) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cursor and chains
+  // ==========================================================================
+  // cursor_q is the next fine slot to detach. A detached fine list becomes
+  // the drain chain, or waits behind it as the next chain. A detached coarse
+  // list becomes the migration chain.
+  //
+  // A coarse slot is migrated twice: half a turn ahead, when only its first
+  // half fits the fine wheel and the rest goes back to it, and again when it
+  // falls due. This gives every migrated entry half a turn of lead, so a full
+  // coarse slot does not make the start of its turn late.
+  reg [SLOT_W-1:0]   cursor_q;
+  reg                coarse_due_q;
+  reg [COARSE_W-1:0] coarse_slot_q;
+  reg                due_q;
+
+  reg              drain_valid_q;
+  reg [NODE_W-1:0] drain_head_q;
+  reg [NODE_W-1:0] drain_tail_q;
+  reg              queued_valid_q;
+  reg [NODE_W-1:0] queued_head_q;
+  reg [NODE_W-1:0] queued_tail_q;
+  reg              move_valid_q;
+  reg [LINK_W-1:0] move_head_q;
+  reg [NODE_W-1:0] move_tail_q;
+
+  reg [OUT_W-1:0] eval_out_q;
+
+  // ==========================================================================
+  // Chain state seen by the issue stage
+  // ==========================================================================
+  // A drain in the second stage hands its successor straight to the next
+  // drain, so a chain drains at one entry per cycle. A detach in the second
+  // stage is not seen here yet. A move waits for its successor to be
+  // registered, which keeps the routing subtract off the table read path.
+  wire exec_drain = (exec_op == OP_DRAIN);
+  wire exec_move  = (exec_op == OP_MOVE);
+  wire exec_turn  = exec_drain && exec_last;
+
+  wire              drain_now_valid  = exec_turn ? queued_valid_q :
+                                       exec_drain ? 1'b1 : drain_valid_q;
+  wire [NODE_W-1:0] drain_now_head   = exec_turn ? queued_head_q :
+                                       exec_drain ? next_node : drain_head_q;
+  wire [NODE_W-1:0] drain_now_tail   = exec_turn ? queued_tail_q : drain_tail_q;
+  wire              queued_now_valid = exec_turn ? 1'b0 : queued_valid_q;
+
+  wire              move_busy        = exec_move ? !exec_last : move_valid_q;
+
+  // ==========================================================================
+  // Issue conditions
+  // ==========================================================================
+  wire exec_may_wake = exec_drain || (exec_op == OP_RESULT);
+  wire exec_may_eval = exec_drain;
+
+  wire [FILL_W-1:0] wake_fill   = {1'b0, wake_count} + {{(FILL_W - 1) {1'b0}}, exec_may_wake};
+  wire [FILL_W-1:0] eval_fill   = {1'b0, eval_count} + {{(FILL_W - 1) {1'b0}}, exec_may_eval};
+  wire [OUT_W:0]    credit_fill = {1'b0, eval_out_q} + {{OUT_W{1'b0}}, exec_may_eval};
+
+  wire wake_room   = wake_fill < QUEUE_LIMIT;
+  wire eval_room   = eval_fill < QUEUE_LIMIT;
+  wire credit_room = credit_fill < CREDIT_LIMIT;
+
+  wire can_ins    = init_done && !ins_empty;
+  wire can_touch  = init_done && !touch_empty;
+  wire can_result = init_done && !result_empty && wake_room;
+  wire can_move   = init_done && move_valid_q && !exec_move;
+  wire can_drain  = init_done && drain_now_valid && wake_room && eval_room && credit_room;
+
+  reg [3:0] issue_op;
+
+  always @(*) begin
+    if (can_ins) begin
+      issue_op = OP_INSERT;
+    end else if (can_touch) begin
+      issue_op = OP_TOUCH;
+    end else if (can_result) begin
+      issue_op = OP_RESULT;
+    end else if (can_drain) begin
+      issue_op = OP_DRAIN;
+    end else if (can_move) begin
+      issue_op = OP_MOVE;
+    end else begin
+      issue_op = OP_NONE;
+    end
+  end
+
+  assign ins_pop    = (issue_op == OP_INSERT);
+  assign touch_pop  = (issue_op == OP_TOUCH);
+  assign result_pop = (issue_op == OP_RESULT);
+
+  // One detach in flight at a time, which also covers the lag of due_q
+  wire lists_free  = (issue_op != OP_INSERT) && (issue_op != OP_RESULT) && (issue_op != OP_MOVE);
+  wire detach_idle = init_done && lists_free && (exec_detach == DETACH_NONE);
+  wire can_coarse  = detach_idle && coarse_due_q && !move_busy;
+  wire can_fine    = detach_idle && !coarse_due_q && !queued_now_valid && due_q;
+
+  wire [1:0]        issue_detach      = can_coarse ? DETACH_COARSE :
+                                        can_fine ? DETACH_FINE : DETACH_NONE;
+  wire [LIST_W-1:0] issue_detach_list = can_coarse ? {1'b1, coarse_slot_q} :
+                                                     {1'b0, cursor_q[FINE_W-1:0]};
+
+  // ==========================================================================
+  // Issue fields
+  // ==========================================================================
+  wire [NODE_W-1:0] result_node  = result_head[HR_W+SLOT_W+1+:NODE_W];
+  wire [HR_W-1:0]   result_hr    = result_head[SLOT_W+1+:HR_W];
+  wire [SLOT_W-1:0] result_slot  = result_head[1+:SLOT_W];
+  wire              result_exact = result_head[0];
+  wire              result_late  = result_hr[HR_W-1];
+
+  reg [NODE_W-1:0] issue_node;
+  reg [SLOT_W-1:0] issue_slot;
+  reg              issue_exact;
+  reg              issue_last;
+
+  always @(*) begin
+    issue_node  = {NODE_W{1'b0}};
+    issue_slot  = cursor_q;
+    issue_exact = 1'b0;
+    issue_last  = 1'b0;
+    case (issue_op)
+      OP_INSERT: begin
+        issue_node  = ins_head[SLOT_W+1+:NODE_W];
+        issue_slot  = ins_head[1+:SLOT_W];
+        issue_exact = ins_head[0];
+      end
+      OP_TOUCH: begin
+        issue_node = touch_head;
+      end
+      OP_RESULT: begin
+        // A result at or above zero is queued again only when it went stale
+        // during its evaluation, and then for the next slot due.
+        issue_node  = result_node;
+        issue_slot  = result_late ? result_slot : cursor_q;
+        issue_exact = result_exact;
+      end
+      OP_MOVE: begin
+        issue_node = move_head_q[NODE_W-1:0];
+        issue_slot = move_head_q[NODE_W+:SLOT_W];
+        issue_last = (move_head_q[NODE_W-1:0] == move_tail_q);
+      end
+      OP_DRAIN: begin
+        issue_node = drain_now_head;
+        issue_last = (drain_now_head == drain_now_tail);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Slot list of a time: behind the cursor to the cursor slot, within one
+  // turn to its fine slot, later to its coarse slot
+  wire [SLOT_W-1:0] issue_ahead = issue_slot - cursor_q;
+
+  reg [LIST_W-1:0] issue_list;
+
+  always @(*) begin
+    if (issue_ahead[SLOT_W-1]) begin
+      issue_list = {1'b0, cursor_q[FINE_W-1:0]};
+    end else if (issue_ahead[SLOT_W-2:FINE_W] == {(SLOT_W - 1 - FINE_W) {1'b0}}) begin
+      issue_list = {1'b0, issue_slot[FINE_W-1:0]};
+    end else begin
+      issue_list = {1'b1, issue_slot[FINE_W+:COARSE_W]};
+    end
+  end
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+  always @(*) begin
+    entry_rd_en   = (issue_op == OP_INSERT) || (issue_op == OP_TOUCH) || (issue_op == OP_RESULT) ||
+                    (issue_op == OP_DRAIN);
+    entry_rd_addr = issue_node;
+    next_rd_en    = (issue_op == OP_MOVE) || (issue_op == OP_DRAIN);
+    next_rd_addr  = issue_node;
+    head_rd_en    = (issue_detach != DETACH_NONE);
+    head_rd_addr  = issue_detach_list;
+    tail_rd_en    = !lists_free || (issue_detach != DETACH_NONE);
+    tail_rd_addr  = lists_free ? issue_detach_list : issue_list;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_op     <= OP_NONE;
+      exec_detach <= DETACH_NONE;
+    end else begin
+      exec_op     <= issue_op;
+      exec_detach <= issue_detach;
+    end
+  end
+
+  always @(posedge clk) begin
+    exec_node        <= issue_node;
+    exec_slot        <= issue_slot;
+    exec_exact       <= issue_exact;
+    exec_hr          <= result_hr;
+    exec_list        <= issue_list;
+    exec_last        <= issue_last;
+    exec_detach_list <= issue_detach_list;
+  end
+
+  // ==========================================================================
+  // Second stage decisions
+  // ==========================================================================
+  wire              pending    = entry_word[PENDING_BIT];
+  wire              stale      = entry_word[STALE_BIT];
+  wire              exact      = entry_word[EXACT_BIT];
+  wire              tail_valid = tail_word[NODE_W];
+  wire [NODE_W-1:0] tail_node  = tail_word[NODE_W-1:0];
+  wire              exec_late  = exec_hr[HR_W-1];
+
+  wire trusted   = pending && !stale && exact;
+
+  wire do_append = ((exec_op == OP_INSERT) && !pending) ||
+                   ((exec_op == OP_RESULT) && pending && (exec_late || stale)) ||
+                   exec_move;
+  wire do_wake   = (exec_drain && trusted) ||
+                   ((exec_op == OP_RESULT) && pending && !exec_late && !stale);
+  wire do_eval   = exec_drain && !trusted;
+  wire do_detach = (exec_detach != DETACH_NONE) && tail_valid;
+
+  assign wake_push      = do_wake;
+  assign wake_push_data = {exec_node, (exec_op == OP_RESULT) ? exec_hr : {HR_W{1'b0}}};
+  assign eval_push      = do_eval;
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+  always @(*) begin
+    entry_wr_en   = 1'b0;
+    entry_wr_addr = exec_node;
+    entry_wr_data = entry_word;
+    next_wr_en    = 1'b0;
+    next_wr_addr  = tail_node;
+    next_wr_data  = {exec_slot, exec_node};
+    head_wr_en    = 1'b0;
+    head_wr_addr  = exec_list;
+    head_wr_data  = {exec_slot, exec_node};
+    tail_wr_en    = 1'b0;
+    tail_wr_addr  = exec_list;
+    tail_wr_data  = {1'b1, exec_node};
+
+    if (!init_done) begin
+      entry_wr_en   = ({1'b0, init_index_q} < INIT_NODES);
+      entry_wr_addr = init_index_q[NODE_W-1:0];
+      entry_wr_data = {ENTRY_W{1'b0}};
+      tail_wr_en    = 1'b1;
+      tail_wr_addr  = init_index_q[LIST_W-1:0];
+      tail_wr_data  = {TAIL_W{1'b0}};
+    end else begin
+      // Entry state
+      case (exec_op)
+        OP_INSERT: begin
+          entry_wr_en = 1'b1;
+          if (pending) begin
+            entry_wr_data[STALE_BIT] = 1'b1;
+          end else begin
+            entry_wr_data = {1'b1, 1'b0, exec_exact};
+          end
+        end
+        OP_TOUCH: begin
+          entry_wr_en = pending;
+          entry_wr_data[STALE_BIT] = 1'b1;
+        end
+        OP_RESULT: begin
+          entry_wr_en = pending;
+          if (exec_late) begin
+            entry_wr_data = {1'b1, stale, exec_exact};
+          end else if (!stale) begin
+            entry_wr_data[PENDING_BIT] = 1'b0;
+          end
+        end
+        OP_DRAIN: begin
+          entry_wr_en = 1'b1;
+          entry_wr_data[STALE_BIT] = 1'b0;
+          if (trusted) begin
+            entry_wr_data[PENDING_BIT] = 1'b0;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      // List append or detach, never both in one cycle
+      if (do_append) begin
+        tail_wr_en = 1'b1;
+        next_wr_en = tail_valid;
+        head_wr_en = !tail_valid;
+      end else if (do_detach) begin
+        tail_wr_en   = 1'b1;
+        tail_wr_addr = exec_detach_list;
+        tail_wr_data = {1'b0, tail_node};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Cursor, chains and credits
+  // ==========================================================================
+  wire [SLOT_W-1:0] cursor_next = cursor_q + 1'b1;
+  wire [SLOT_W-1:0] due_margin  = now_slot - cursor_q;
+  wire              drain_fill  = (exec_detach == DETACH_FINE) && tail_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cursor_q       <= {SLOT_W{1'b0}};
+      coarse_due_q   <= 1'b0;
+      coarse_slot_q  <= {COARSE_W{1'b0}};
+      due_q          <= 1'b0;
+      drain_valid_q  <= 1'b0;
+      drain_head_q   <= {NODE_W{1'b0}};
+      drain_tail_q   <= {NODE_W{1'b0}};
+      queued_valid_q <= 1'b0;
+      queued_head_q  <= {NODE_W{1'b0}};
+      queued_tail_q  <= {NODE_W{1'b0}};
+      move_valid_q   <= 1'b0;
+      move_head_q    <= {LINK_W{1'b0}};
+      move_tail_q    <= {NODE_W{1'b0}};
+      eval_out_q     <= {OUT_W{1'b0}};
+    end else begin
+      // A slot is due once now has reached its first cycle
+      due_q <= !due_margin[SLOT_W-1];
+
+      if (issue_detach == DETACH_FINE) begin
+        cursor_q <= cursor_next;
+        if (cursor_next[FINE_W-1:0] == {FINE_W{1'b0}}) begin
+          coarse_due_q  <= 1'b1;
+          coarse_slot_q <= cursor_next[FINE_W+:COARSE_W];
+        end
+        if (cursor_next[FINE_W-1:0] == HALF_TURN) begin
+          coarse_due_q  <= 1'b1;
+          coarse_slot_q <= cursor_next[FINE_W+:COARSE_W] + 1'b1;
+        end
+      end
+      if (issue_detach == DETACH_COARSE) begin
+        coarse_due_q <= 1'b0;
+      end
+
+      // Drain chain and the chain queued behind it
+      drain_valid_q  <= drain_now_valid;
+      drain_head_q   <= drain_now_head;
+      drain_tail_q   <= drain_now_tail;
+      queued_valid_q <= queued_now_valid;
+      if (drain_fill && !drain_now_valid) begin
+        drain_valid_q <= 1'b1;
+        drain_head_q  <= head_node;
+        drain_tail_q  <= tail_node;
+      end else if (drain_fill) begin
+        queued_valid_q <= 1'b1;
+        queued_head_q  <= head_node;
+        queued_tail_q  <= tail_node;
+      end
+
+      // Migration chain
+      if ((exec_detach == DETACH_COARSE) && tail_valid) begin
+        move_valid_q <= 1'b1;
+        move_head_q  <= head_word;
+        move_tail_q  <= tail_node;
+      end else if (exec_move) begin
+        move_valid_q <= !exec_last;
+        move_head_q  <= next_word;
+      end
+
+      eval_out_q <= eval_out_q + {{(OUT_W - 1) {1'b0}}, do_eval} -
+                    {{(OUT_W - 1) {1'b0}}, (exec_op == OP_RESULT)};
+    end
+  end
+
+endmodule
