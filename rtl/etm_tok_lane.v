@@ -396,7 +396,7 @@ module etm_tok_lane (
   reg [ADDR_W-1:0]      sv_node[2:5];
   reg [TIME_W-1:0]      sv_time[2:5];
   reg [DEBIT_W-1:0]     sv_debit[2:4];
-  reg                   sv_commit[2:5];
+  reg                   sv_commit[2:4];
   reg                   sv_kind[2:5];
   reg [TIME_W-1:0]      sv_stamp[2:5];
   reg [TOKEN_W-1:0]     sv_raw_peak[2:5];
@@ -435,7 +435,6 @@ module etm_tok_lane (
       sv_op[i]         <= sv_op[i-1];
       sv_node[i]       <= sv_node[i-1];
       sv_time[i]       <= sv_time[i-1];
-      sv_commit[i]     <= sv_commit[i-1];
       sv_kind[i]       <= sv_kind[i-1];
       sv_stamp[i]      <= sv_stamp[i-1];
       sv_raw_peak[i]   <= sv_raw_peak[i-1];
@@ -445,7 +444,8 @@ module etm_tok_lane (
       sv_czero[i]      <= sv_czero[i-1];
     end
     for (i = 3; i <= 4; i = i + 1) begin
-      sv_debit[i] <= sv_debit[i-1];
+      sv_debit[i]  <= sv_debit[i-1];
+      sv_commit[i] <= sv_commit[i-1];
     end
   end
 
@@ -576,7 +576,6 @@ module etm_tok_lane (
   reg [2:0]             s6_op;
   reg [ADDR_W-1:0]      s6_node;
   reg [TIME_W-1:0]      s6_time;
-  reg                   s6_commit;
   reg                   s6_kind;
   reg                   s6_czero;
   reg [RATE_CODE_W-1:0] s6_precip;
@@ -595,7 +594,6 @@ module etm_tok_lane (
     s6_op          <= sv_op[5];
     s6_node        <= sv_node[5];
     s6_time        <= sv_time[5];
-    s6_commit      <= sv_commit[5];
     s6_kind        <= sv_kind[5];
     s6_czero       <= sv_czero[5];
     s6_precip      <= sv_precip[5];

@@ -56,11 +56,14 @@ def run_row(row, root, timeout):
     target = os.path.join(work, row["file"])
     with open(target) as handle:
         lines = handle.readlines()
-    current = lines[row["line"] - 1].strip() if row["line"] <= len(lines) else ""
-    if current != row["old"]:
-        return row, "line-gone"
-    text = lines[row["line"] - 1]
-    lines[row["line"] - 1] = text.replace(row["old"], row["new"], 1)
+    # A line that moved is found again by its text, if that is unique
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line-gone"
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
     lists = [os.path.join("dv", d, "tests.list") for d in os.listdir("dv")
