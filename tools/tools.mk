@@ -12,8 +12,9 @@ SIM_ASSERT_DEFINE := +define+ETM_ASSERT
 # Synthesis lint for elaboration checks
 ELAB_LINT         := gatesyn lint --rules chip --no-latches
 
-export SIM SIM_ELAB SIM_SEED_OPT SIM_RANDINIT_OPT SIM_ASSERT_DEFINE
+export SIM SIM_ELAB SIM_SEED_OPT SIM_RANDINIT_OPT SIM_ASSERT_DEFINE ELAB_LINT
 
 .PHONY: tools-check
 tools-check:
 	@bash tools/check.sh
+include tools/synth.mk
