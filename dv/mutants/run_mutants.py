@@ -73,7 +73,18 @@ def run_row(row, root, timeout):
     if len(tests) != len(names):
         return row, "no-test"
 
-    # The copy must build before a failing test counts as a kill
+    # The copy must pass synthesis lint and elaborate before a failing test
+    # counts as a kill: a fault that no synthesis accepts is not hardware
+    lint = os.environ["ELAB_LINT"].split() + ["--top", "etm_" + row["unit"], "-f",
+                                             "rtl/build/s256_q4_d4k.f", "-f", "rtl/etm.f"]
+    try:
+        proc = subprocess.run(lint, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=300)
+    except subprocess.TimeoutExpired:
+        return row, "no-build"
+    if proc.returncode != 0:
+        return row, "no-build"
+
     sim_words = len(os.environ["SIM"].split())
     elab = os.environ["SIM_ELAB"].split() + [w for w in run_tests.command(tests[0], None)[sim_words:]
                                             if w not in (os.environ["SIM_SEED_OPT"], tests[0]["seed"])]
