@@ -132,7 +132,14 @@ and class for each one.
 
 The scheduler reads a link entry with ``sch_dsc_refill_*`` (queue, descriptor)
 and receives ``dsc_sch_refill_*`` (queue echoed, successor, successor length)
-in request order within four cycles, at most one request per slot. The
+in request order within four cycles, at most one request per slot. With
+``sch_dsc_refill_chain`` set, the store ignores the descriptor and reads the
+link of the successor returned by the previous refill request, which must
+belong to the same queue. A refill returns one successor, and the next refill
+of the same queue needs that successor's number, so without chaining one deep
+queue gains one length per refill round trip (about six cycles). Chaining
+closes that loop inside the store in two cycles, so one queue can be refilled,
+and picked, on every slot. The
 scheduler owns the cache-tail pointer of every queue, because it is written
 by the same ordered pipeline that decides whether a length enters the cache.
 A refill reads the link of a descriptor that is still linked: it is issued

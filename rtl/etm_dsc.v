@@ -24,6 +24,7 @@ module etm_dsc (
     sch_dsc_refill_valid,
     sch_dsc_refill_queue,
     sch_dsc_refill_desc,
+    sch_dsc_refill_chain,
     dsc_sch_refill_valid,
     dsc_sch_refill_queue,
     dsc_sch_refill_next,
@@ -42,7 +43,7 @@ module etm_dsc (
   localparam integer SPILL_DEPTH = 2;
   localparam integer PREFETCH_DEPTH = 4;
   localparam integer REFILL_DEPTH = 2;
-  localparam integer REFILL_W = QUEUE_W + DESC_W;
+  localparam integer REFILL_W = 1 + QUEUE_W + DESC_W;
   localparam integer RECYCLE_CNT_W = $clog2(RECYCLE_DEPTH + 1);
   localparam integer SPILL_CNT_W = $clog2(SPILL_DEPTH + 1);
   localparam integer PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1);
@@ -72,6 +73,7 @@ module etm_dsc (
   input wire sch_dsc_refill_valid;
   input wire [QUEUE_W-1:0] sch_dsc_refill_queue;
   input wire [DESC_W-1:0] sch_dsc_refill_desc;
+  input wire sch_dsc_refill_chain;
   output reg dsc_sch_refill_valid;
   output reg [QUEUE_W-1:0] dsc_sch_refill_queue;
   output wire [DESC_W-1:0] dsc_sch_refill_next;
@@ -178,7 +180,7 @@ module etm_dsc (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (sch_dsc_refill_valid),
-      .push_data({sch_dsc_refill_queue, sch_dsc_refill_desc}),
+      .push_data({sch_dsc_refill_chain, sch_dsc_refill_queue, sch_dsc_refill_desc}),
       .pop      (refill_issue),
       .pop_data (refill_head),
       .empty    (refill_empty),
@@ -207,8 +209,18 @@ module etm_dsc (
 
   assign spill_pop = list_push;
 
+  // A chained refill reads the successor returned by the previous refill,
+  // taken from the RAM output in its answer cycle and from a copy later, so
+  // one deep queue can be refilled on every slot.
+  wire [DESC_W-1:0] link_next;
+  reg  [DESC_W-1:0] chain_next_q;
+  wire              refill_chain = refill_head[REFILL_W-1];
+  wire [DESC_W-1:0] refill_addr  = !refill_chain        ? refill_head[DESC_W-1:0] :
+                                   dsc_sch_refill_valid ? link_next :
+                                                          chain_next_q;
+
   wire [DESC_IDX_W-1:0] link_rd_addr = qtb_dsc_fetch_valid ? qtb_dsc_fetch_desc[DESC_IDX_W-1:0] :
-                                       refill_issue ? refill_head[DESC_IDX_W-1:0] :
+                                       refill_issue ? refill_addr[DESC_IDX_W-1:0] :
                                        list_head_q[DESC_IDX_W-1:0];
   wire [LINK_W-1:0] link_rd_data;
   wire [DESC_IDX_W-1:0] link_wr_addr = qtb_dsc_link_valid ? qtb_dsc_link_desc[DESC_IDX_W-1:0] :
@@ -230,8 +242,14 @@ module etm_dsc (
       .wr_data(link_wr_data)
   );
 
-  wire [DESC_W-1:0] link_next = link_rd_data[DESC_W-1:0];
+  assign link_next = link_rd_data[DESC_W-1:0];
   wire [ LEN_W-1:0] link_len = link_rd_data[DESC_W+:LEN_W];
+
+  always @(posedge clk) begin
+    if (dsc_sch_refill_valid) begin
+      chain_next_q <= link_next;
+    end
+  end
 
   // Fetch and refill returns
   always @(posedge clk or negedge rst_n) begin

@@ -16,7 +16,8 @@ module etm_dsc_chk #(
     input wire        fetch_valid,
     input wire [15:0] fetch_desc,
     input wire        refill_valid,
-    input wire [15:0] refill_desc,
+    input wire        refill_issue,
+    input wire [15:0] refill_addr,
     input wire        rel_valid,
     input wire [15:0] rel_desc,
     input wire        spill_push,
@@ -38,7 +39,7 @@ module etm_dsc_chk #(
       if (link_valid && !(taken[link_desc] && taken[link_next]))
         $error("link %0d -> %0d touches a free descriptor", link_desc, link_next);
       if (fetch_valid && !taken[fetch_desc]) $error("fetch of free descriptor %0d", fetch_desc);
-      if (refill_valid && !taken[refill_desc]) $error("refill of free descriptor %0d", refill_desc);
+      if (refill_issue && !taken[refill_addr]) $error("refill of free descriptor %0d", refill_addr);
       if (rel_valid) begin
         if (!taken[rel_desc]) $error("release of free descriptor %0d", rel_desc);
         taken[rel_desc] = 1'b0;
@@ -85,7 +86,8 @@ bind etm_dsc etm_dsc_chk #(
     .fetch_valid (qtb_dsc_fetch_valid),
     .fetch_desc  (qtb_dsc_fetch_desc),
     .refill_valid(sch_dsc_refill_valid),
-    .refill_desc (sch_dsc_refill_desc),
+    .refill_issue(refill_issue),
+    .refill_addr (refill_addr),
     .rel_valid   (deq_rel_valid),
     .rel_desc    (deq_rel_data[FET_DESC_LSB+:DESC_W]),
     .spill_push  (deq_rel_valid && recycle_full),

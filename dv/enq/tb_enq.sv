@@ -140,6 +140,7 @@ module tb_enq;
       .sch_dsc_refill_valid(1'b0),
       .sch_dsc_refill_queue({QUEUE_W{1'b0}}),
       .sch_dsc_refill_desc ({DESC_W{1'b0}}),
+      .sch_dsc_refill_chain(1'b0),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
       .dsc_sch_refill_next (dsc_sch_refill_next),

@@ -45,6 +45,7 @@ module tb_qd;
   logic               sch_dsc_refill_valid;
   logic [QUEUE_W-1:0] sch_dsc_refill_queue;
   logic [ DESC_W-1:0] sch_dsc_refill_desc;
+  logic               sch_dsc_refill_chain;
   wire                dsc_sch_refill_valid;
   wire  [QUEUE_W-1:0] dsc_sch_refill_queue;
   wire  [ DESC_W-1:0] dsc_sch_refill_next;
@@ -84,6 +85,7 @@ module tb_qd;
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
+      .sch_dsc_refill_chain(sch_dsc_refill_chain),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
       .dsc_sch_refill_next (dsc_sch_refill_next),
@@ -206,6 +208,7 @@ module tb_qd;
     expect_fetch.delete();
     releases.delete();
     expect_refill.delete();
+    chain_ok = 1'b0;
     enq_req.delete();
     deq_req.delete();
   endfunction
@@ -289,6 +292,10 @@ module tb_qd;
   int unsigned last_ref;
   int unsigned last_rel;
   int unsigned refill_rate = 0;
+  bit          chain_ok = 1'b0;
+  int          chain_queue;
+  logic [31:0] chain_from;
+  int unsigned chains = 0;
   bit          drive_enable;
 
   always @(negedge clk) begin
@@ -297,6 +304,7 @@ module tb_qd;
     adm_qtb_valid        <= 1'b0;
     sch_dec_valid        <= 1'b0;
     sch_dsc_refill_valid <= 1'b0;
+    sch_dsc_refill_chain <= 1'b0;
     deq_rel_valid        <= 1'b0;
 
     if (rst_n && drive_enable) begin
@@ -361,10 +369,24 @@ module tb_qd;
       // Refill read of a linked descriptor whose successor has been noticed
       if (cycle - last_ref >= 2 && $urandom_range(99) < refill_rate) begin
         int i, k;
+        bit chain;
         refill_t e;
         i = $urandom_range(TB_QUEUES - 1);
-        if (known[i].size() >= 2) begin
-          k        = $urandom_range(known[i].size() - 2);
+        k = -1;
+        chain = 1'b0;
+
+        // Chain from the previous refill's successor while it still has one
+        if (chain_ok && $urandom_range(1) == 1) begin
+          for (int n = 0; n + 1 < known[chain_queue].size(); n++) begin
+            if (known[chain_queue][n] == chain_from) begin
+              i = chain_queue;
+              k = n;
+              chain = 1'b1;
+            end
+          end
+        end
+        if (!chain && known[i].size() >= 2) k = $urandom_range(known[i].size() - 2);
+        if (k >= 0) begin
           e.queue  = qnum[i];
           e.next   = known[i][k+1];
           e.len    = desc_data[known[i][k+1]][HANDLE_W+:LEN_W];
@@ -372,7 +394,12 @@ module tb_qd;
           expect_refill.push_back(e);
           sch_dsc_refill_valid <= 1'b1;
           sch_dsc_refill_queue <= qnum[i][QUEUE_W-1:0];
-          sch_dsc_refill_desc  <= known[i][k][DESC_W-1:0];
+          sch_dsc_refill_desc  <= chain ? DESC_W'($urandom) : known[i][k][DESC_W-1:0];
+          sch_dsc_refill_chain <= chain;
+          chain_ok    = 1'b1;
+          chain_queue = i;
+          chain_from  = known[i][k+1];
+          chains      += chain;
           last_ref = cycle;
         end
       end
@@ -617,6 +644,7 @@ module tb_qd;
     end
 
     drain_all();
+    $display("chained refills %0d", chains);
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;
