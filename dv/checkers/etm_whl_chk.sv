@@ -59,7 +59,8 @@ module etm_whl_chk #(
   logic [LIST_W-1:0] move_list;
   int                sweep;
 
-  initial begin
+  // Shadow state starts empty after every reset, as the wheel does
+  task automatic clear_shadow();
     for (int i = 0; i < NUM_NODES; i++) begin
       where[i]   = AT_NONE;
       list_of[i] = '0;
@@ -69,10 +70,16 @@ module etm_whl_chk #(
     for (int i = 0; i < LISTS; i++) begin
       length[i] = 0;
     end
+    drain_left.delete();
+    drain_list.delete();
     move_left  = 0;
     move_list  = '0;
     sweep      = 0;
-  end
+  endtask
+
+  initial clear_shadow();
+
+  always @(negedge rst_n) clear_shadow();
 
   function automatic logic early(input logic [SLOT_W-1:0] slot);
     logic [SLOT_W-1:0] margin;
