@@ -19,3 +19,11 @@ rtl/etm_tok_lane.v
 rtl/etm_tok.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
+rtl/etm_sch_ram.v
+rtl/etm_sch_port.v
+rtl/etm_sch_list.v
+rtl/etm_sch_cache.v
+rtl/etm_sch_sub.v
+rtl/etm_sch_flight.v
+rtl/etm_sch.v
+rtl/etm_top.v

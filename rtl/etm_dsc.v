@@ -213,14 +213,14 @@ module etm_dsc (
   // taken from the RAM output in its answer cycle and from a copy later, so
   // one deep queue can be refilled on every slot.
   wire [DESC_W-1:0] link_next;
-  reg  [DESC_W-1:0] chain_next_q;
+  reg  [DESC_IDX_W-1:0] chain_next_q;
   wire              refill_chain = refill_head[REFILL_W-1];
-  wire [DESC_W-1:0] refill_addr  = !refill_chain        ? refill_head[DESC_W-1:0] :
-                                   dsc_sch_refill_valid ? link_next :
-                                                          chain_next_q;
+  wire [DESC_IDX_W-1:0] refill_addr = !refill_chain        ? refill_head[DESC_IDX_W-1:0] :
+                                      dsc_sch_refill_valid ? link_next[DESC_IDX_W-1:0] :
+                                                             chain_next_q;
 
   wire [DESC_IDX_W-1:0] link_rd_addr = qtb_dsc_fetch_valid ? qtb_dsc_fetch_desc[DESC_IDX_W-1:0] :
-                                       refill_issue ? refill_addr[DESC_IDX_W-1:0] :
+                                       refill_issue ? refill_addr :
                                        list_head_q[DESC_IDX_W-1:0];
   wire [LINK_W-1:0] link_rd_data;
   wire [DESC_IDX_W-1:0] link_wr_addr = qtb_dsc_link_valid ? qtb_dsc_link_desc[DESC_IDX_W-1:0] :
@@ -247,7 +247,7 @@ module etm_dsc (
 
   always @(posedge clk) begin
     if (dsc_sch_refill_valid) begin
-      chain_next_q <= link_next;
+      chain_next_q <= link_next[DESC_IDX_W-1:0];
     end
   end
 

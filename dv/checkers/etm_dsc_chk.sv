@@ -87,7 +87,7 @@ bind etm_dsc etm_dsc_chk #(
     .fetch_desc  (qtb_dsc_fetch_desc),
     .refill_valid(sch_dsc_refill_valid),
     .refill_issue(refill_issue),
-    .refill_addr (refill_addr),
+    .refill_addr (16'(refill_addr)),
     .rel_valid   (deq_rel_valid),
     .rel_desc    (deq_rel_data[FET_DESC_LSB+:DESC_W]),
     .spill_push  (deq_rel_valid && recycle_full),

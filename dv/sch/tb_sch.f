@@ -1,0 +1,3 @@
++incdir+dv/sch
+dv/checkers/etm_sch_chk.sv
+dv/sch/tb_sch.sv

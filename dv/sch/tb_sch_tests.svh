@@ -1,0 +1,673 @@
+// ============================================================================
+// tb_sch_tests.svh : directed and random scheduler tests
+// ============================================================================
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic int drr_queue(input int sub);
+    return sub * QPS + ((QPS > 1) ? 1 : 0);
+  endfunction
+
+  function automatic real ratio(input longint part, input longint whole);
+    return (whole == 0) ? 0.0 : real'(part) / real'(whole);
+  endfunction
+
+  // Bytes of one queue in the window against rate x time plus burst
+  task automatic check_rate(input string what, input longint bytes, input real rate, input int burst,
+                            input int packet);
+    real   expected;
+    real   low;
+    real   high;
+    expected = rate * real'(meas_end - meas_start);
+    low  = 0.85 * expected;
+    high = expected + real'(burst) + 2.0 * real'(packet);
+    $display("FIGURE %s bytes=%0d expected=%0.0f", what, bytes, expected);
+    check(real'(bytes) >= low && real'(bytes) <= high,
+          $sformatf("%s: %0d bytes in %0d cycles, expected %0.0f to %0.0f", what, bytes, meas_end - meas_start,
+                    low, high));
+  endtask
+
+  task automatic check_slot_use(input string what, input real minimum);
+    longint slots;
+    real    used;
+    slots = (meas_end - meas_start) / 2;
+    used  = ratio(meas_decisions, slots);
+    $display("FIGURE %s slot_use=%0.4f decisions=%0d spent=%0d slots=%0d", what, used, meas_decisions, meas_spent,
+             slots);
+    check(used >= minimum, $sformatf("%s: %0d decisions in %0d slots (%0.3f, at least %0.3f expected)", what,
+                                    meas_decisions, slots, used, minimum));
+  endtask
+
+  // Notices arrive at most one per slot, as fast as decisions, so backlog is
+  // built with decisions stopped.
+  task automatic fill_keep();
+    bit full;
+    cfg_enable <= 1'b0;
+    wait_cycles(LIST_DELAY);
+    do begin
+      @(posedge clk);
+      full = 1'b1;
+      foreach (keep_q[i]) if (backlog[keep_q[i]].size() < keep_depth) full = 1'b0;
+    end while (!full);
+    cfg_enable <= 1'b1;
+  endtask
+
+  // One packet through a shaped node makes the scheduler's headroom real
+  task automatic prime(input int queue);
+    enqueue(queue, 64);
+    drain(20000);
+  endtask
+
+  // ==========================================================================
+  // Smoke: enable gate, path, order, lengths and debits
+  // ==========================================================================
+  task automatic test_smoke();
+    int subs[3];
+    setup_port(0, 20, 256);
+    setup_port(1, 24, 512);
+    setup_group(1, 0, 1);
+    setup_group(2, 1, 2);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    setup_sub(2, 1, 1'b0, 8, 2);
+    setup_sub(3, 2, 1'b1, -4, 1);
+    subs = '{1, 2, 3};
+
+    for (int i = 0; i < 10; i++) enqueue(QPS + i % QPS, 100 + i);
+    wait_cycles(300);
+    check(dec_count == 0, "decision before cfg_enable");
+
+    cfg_enable <= 1'b1;
+    len_mode      = 2;
+    len_max       = 9216;
+    rel_delay_max = 30;
+    for (int i = 0; i < 400; i++) enqueue(subs[$urandom_range(2, 0)] * QPS + $urandom_range(QPS - 1, 0), next_len());
+    drain(200000);
+  endtask
+
+  // ==========================================================================
+  // One backlogged queue at 64 bytes is picked every slot
+  // ==========================================================================
+  task automatic test_line_rate();
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    cfg_enable <= 1'b1;
+
+    len_mode      = 0;
+    len_fixed     = 64;
+    keep_depth    = 12;
+    rel_delay_max = 2;
+    tok_delay_max = 2;
+    keep_q.push_back(drr_queue(1));
+    fill_keep();
+    wait_cycles(400);
+    start_measure();
+    wait_cycles(4000);
+    stop_measure();
+    check_slot_use("line_rate", 0.99);
+    drain(20000);
+  endtask
+
+  // ==========================================================================
+  // Priority latency and priority first, optionally in 1x100G mode
+  // ==========================================================================
+  task automatic test_priority(input bit mode_100g);
+    int prio_sub;
+    int prio_queue;
+    cfg_mode_100g <= mode_100g;
+    for (int p = 0; p < 4; p++) setup_port(p, 20, 256);
+    setup_group(1, 0, 1);
+    setup_group(2, mode_100g ? 0 : 1, 1);
+    setup_group(3, mode_100g ? 0 : 2, 1);
+    setup_group(4, mode_100g ? 0 : 3, 1);
+    setup_sub(10, 1, 1'b0, 0, 1);
+    setup_sub(11, 2, 1'b0, 0, 1);
+    setup_sub(12, 3, 1'b0, 0, 1);
+    prio_sub   = 20;
+    prio_queue = prio_sub * QPS;
+    setup_sub(prio_sub, 4, 1'b1, 0, 1);
+    // Normal work of the priority subscriber keeps its group busy too
+    if (QPS > 1) keep_q.push_back(drr_queue(prio_sub));
+    cfg_enable <= 1'b1;
+
+    len_mode      = 0;
+    len_fixed     = 64;
+    keep_depth    = 6;
+    rel_delay_max = 4;
+    keep_q.push_back(drr_queue(10));
+    keep_q.push_back(drr_queue(11));
+    keep_q.push_back(drr_queue(12));
+    fill_keep();
+    wait_cycles(600);
+    prio_latency_check = 1'b1;
+    for (int k = 0; k < 60; k++) begin
+      enqueue(prio_queue, (k % 3 == 0) ? 9216 : 64 + k);
+      if (k % 5 == 4) begin
+        enqueue(prio_queue, 128);
+        enqueue(prio_queue, 256);
+      end
+      wait_cycles($urandom_range(300, 80));
+    end
+    prio_latency_check = 1'b0;
+    $display("FIGURE priority worst_latency=%0d", prio_latency_worst);
+    drain(40000);
+  endtask
+
+  // ==========================================================================
+  // Committed before excess, committed flags and committed rate
+  // ==========================================================================
+  task automatic test_committed();
+    int qa, qb, qc, qd, qe;
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    setup_sub(2, 1, 1'b0, 0, 1);
+    setup_sub(3, 1, 1'b0, 0, 1);
+    setup_sub(4, 1, 1'b0, 0, 1);
+    setup_sub(5, 1, 1'b1, 0, 1);
+    qa = drr_queue(1);
+    qb = drr_queue(2);
+    qd = drr_queue(3);
+    qe = drr_queue(4);
+    qc = 5 * QPS;
+
+    set_rates(1, 1, -1.0, MAX_BURST, -1.0, MAX_BURST);
+    set_rates(0, qa, -1.0, MAX_BURST, -1.0, MAX_BURST);
+    set_rates(1, 3, -1.0, MAX_BURST, 0.5, 3000);
+    set_rates(0, qd, -1.0, MAX_BURST, -1.0, MAX_BURST);
+    set_rates(1, 5, -1.0, MAX_BURST, -1.0, MAX_BURST);
+    set_rates(0, qc, -1.0, MAX_BURST, -1.0, MAX_BURST);
+    cfg_enable <= 1'b1;
+
+    // First releases report the committed headrooms
+    enqueue(qa, 64);
+    enqueue(qb, 64);
+    enqueue(qc, 64);
+    enqueue(qd, 64);
+    enqueue(qe, 64);
+    drain(5000);
+
+    // A committed, B excess: B waits while A has backlog
+    len_mode   = 0;
+    len_fixed  = 64;
+    keep_depth = 20;
+    keep_q.push_back(qa);
+    keep_q.push_back(qb);
+    fill_keep();
+    keep_q.delete();
+    keep_q.push_back(qa);
+    wait_cycles(200);
+    start_measure();
+    wait_cycles(4000);
+    stop_measure();
+    $display("FIGURE committed a_bytes=%0d b_bytes=%0d", meas_bytes[qa], meas_bytes[qb]);
+    keep_depth = 8;
+    check(meas_bytes[qb] <= 2 * 84, $sformatf("excess subscriber got %0d bytes beside a backlogged committed one",
+                                              meas_bytes[qb]));
+    drain(5000);
+
+    // D committed at 0.5 bytes per cycle beside excess E
+    keep_q.push_back(qd);
+    keep_q.push_back(qe);
+    fill_keep();
+    start_measure();
+    wait_cycles(10000);
+    stop_measure();
+    // The committed band looks at C_h alone, so decisions in flight may overdraw it
+    check_rate("committed_rate", cflag_bytes[3], 0.5, 3000 + NORMAL_CREDIT * 84, 84);
+    drain(5000);
+
+    // Priority band with C_h at or above zero sets the flags
+    for (int k = 0; k < 20; k++) begin
+      enqueue(qc, 64 + k);
+      enqueue(qb, 64 + k);
+      wait_cycles($urandom_range(60, 10));
+    end
+    drain(5000);
+  endtask
+
+  // ==========================================================================
+  // DRR shares at port, group and subscriber level
+  // ==========================================================================
+  task automatic test_drr(input int quantum, input int mode, input int window);
+    int     queues[$];
+    real    share[$];
+    int     path_weight[$];
+    longint total;
+    real    g1, s1;
+    int     max_debit;
+
+    setup_port(0, 20, quantum);
+    setup_group(1, 0, 1);
+    setup_group(2, 0, 3);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    setup_sub(2, 1, 1'b0, 0, 2);
+    setup_sub(3, 2, 1'b0, 0, 0);
+    g1 = 0.25;
+    s1 = 1.0 / 3.0;
+    for (int c = 0; c < QPS; c++) write_queue(QPS + c, c + 1);
+    write_queue(drr_queue(2), 5);
+    write_queue(3 * QPS, 0);
+    cfg_enable <= 1'b1;
+
+    for (int c = 0; c < QPS; c++) begin
+      queues.push_back(QPS + c);
+      share.push_back(g1 * s1 * real'(c + 1) / real'(QPS * (QPS + 1) / 2));
+      path_weight.push_back(1 + 1 + c + 1);
+    end
+    queues.push_back(drr_queue(2));
+    share.push_back(g1 * (1.0 - s1));
+    path_weight.push_back(1 + 2 + 5);
+    queues.push_back(3 * QPS);
+    share.push_back(0.75);
+    path_weight.push_back(3 + 1 + 1);
+
+    len_mode   = mode;
+    len_fixed  = 64;
+    len_min    = 64;
+    len_max    = (mode == 1) ? 1500 : 9216;
+    // A queue that runs dry inside its turn loses the rest of its deficit, so
+    // the backlog must cover the largest quantum.
+    keep_depth = (quantum >= 1024) ? 48 : 6;
+    foreach (queues[i]) keep_q.push_back(queues[i]);
+    fill_keep();
+    wait_cycles(1000);
+    start_measure();
+    wait_cycles(window);
+    stop_measure();
+
+    total = 0;
+    foreach (queues[i]) total += meas_bytes[queues[i]];
+    max_debit = len_max + 20;
+    foreach (queues[i]) begin
+      real expected;
+      real slack;
+      expected = share[i] * real'(total);
+      // One quantum and one packet per level on each side of the window
+      slack = 0.03 * expected + 2.0 * real'(path_weight[i] * quantum + 3 * max_debit);
+      $display("FIGURE drr q%0d share=%0.4f expected=%0.4f", queues[i], ratio(meas_bytes[queues[i]], total), share[i]);
+      check(real'(meas_bytes[queues[i]]) >= expected - slack && real'(meas_bytes[queues[i]]) <= expected + slack,
+            $sformatf("DRR queue %0d: %0d bytes of %0d, expected %0.0f within %0.0f", queues[i],
+                      meas_bytes[queues[i]], total, expected, slack));
+    end
+    check_slot_use("drr", (mode == 0) ? 0.95 : (mode == 1) ? 0.9 : 0.0);
+    drain(100000);
+  endtask
+
+  // ==========================================================================
+  // Exhaustion: a shaped subscriber alone in G1 beside unshaped G2
+  // ==========================================================================
+  task automatic test_exhaust();
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_group(2, 0, 1);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    setup_sub(2, 2, 1'b0, 0, 1);
+    set_rates(1, 1, 2.0, 4000, 0.0, MAX_BURST);
+    cfg_enable <= 1'b1;
+    prime(drr_queue(1));
+
+    len_mode      = 0;
+    len_fixed     = 64;
+    keep_depth    = 8;
+    rel_delay_max = 4;
+    keep_q.push_back(drr_queue(1));
+    keep_q.push_back(drr_queue(2));
+    fill_keep();
+    wait_cycles(2000);
+    start_measure();
+    wait_cycles(12000);
+    stop_measure();
+    check_slot_use("exhaust", 0.97);
+    check_rate("exhaust_shaped", meas_bytes[drr_queue(1)], 2.0, 4000, 84);
+    drain(20000);
+  endtask
+
+  // ==========================================================================
+  // Parking and wake-up at each level
+  // ==========================================================================
+  task automatic test_park();
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_group(2, 0, 1);
+    setup_group(3, 0, 1);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    setup_sub(2, 2, 1'b0, 0, 1);
+    setup_sub(3, 3, 1'b0, 0, 1);
+    set_rates(1, 1, 0.5, 2000, 0.0, MAX_BURST);
+    set_rates(2, 2, 1.0, 3000, 0.0, MAX_BURST);
+    set_rates(0, drr_queue(3), 0.75, 2500, 0.0, MAX_BURST);
+    cfg_enable <= 1'b1;
+
+    len_mode        = 0;
+    len_fixed       = 256;
+    keep_depth      = 4;
+    wake_pick_limit = 40;
+
+    prime(drr_queue(1));
+    keep_q.push_back(drr_queue(1));
+    start_measure();
+    wait_cycles(10000);
+    stop_measure();
+    check_rate("park_subscriber", meas_bytes[drr_queue(1)], 0.5, 2000, 276);
+    drain(8000);
+
+    prime(drr_queue(2));
+    keep_q.push_back(drr_queue(2));
+    start_measure();
+    wait_cycles(8000);
+    stop_measure();
+    check_rate("park_group", meas_bytes[drr_queue(2)], 1.0, 3000, 276);
+    drain(8000);
+
+    prime(drr_queue(3));
+    keep_q.push_back(drr_queue(3));
+    start_measure();
+    wait_cycles(8000);
+    stop_measure();
+    check_rate("park_queue", meas_bytes[drr_queue(3)], 0.75, 2500, 276);
+    drain(8000);
+    wake_pick_limit = 0;
+  endtask
+
+  // ==========================================================================
+  // Many subscribers parking after every packet at line rate
+  // ==========================================================================
+  task automatic test_park_many();
+    int     nsubs;
+    longint total;
+    longint least;
+    nsubs = 96;
+    // Quantum unit above the debit, so that DRR skips do not mask list work
+    setup_port(0, 20, 1024);
+    for (int g = 1; g <= 4; g++) setup_group(g, 0, 1);
+    for (int i = 0; i < nsubs; i++) begin
+      setup_sub(100 + i, 1 + i % 4, 1'b0, 0, 1);
+      set_rates(1, 100 + i, 2.0, 256, 0.0, MAX_BURST);
+      keep_q.push_back(drr_queue(100 + i));
+    end
+    cfg_enable <= 1'b1;
+
+    len_mode   = 0;
+    len_fixed  = 280;
+    keep_depth = 2;
+    fill_keep();
+    wait_cycles(2000);
+    start_measure();
+    wait_cycles(10000);
+    stop_measure();
+
+    total = 0;
+    least = -1;
+    for (int i = 0; i < nsubs; i++) begin
+      total += meas_bytes[drr_queue(100 + i)];
+      if (least < 0 || meas_bytes[drr_queue(100 + i)] < least) least = meas_bytes[drr_queue(100 + i)];
+    end
+    $display("FIGURE park_many bytes=%0d least=%0d mean=%0d", total, least, total / nsubs);
+    check_slot_use("park_many", 0.9);
+    check(least * 2 >= total / nsubs, $sformatf("a parking subscriber got %0d bytes, mean %0d", least,
+                                                total / nsubs));
+    drain(20000);
+  endtask
+
+  // ==========================================================================
+  // Jumbo frames at headroom near one frame, then a long release stall
+  // ==========================================================================
+  task automatic test_jumbo();
+    setup_port(0, 20, 1024);
+    setup_group(1, 0, 1);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    setup_sub(2, 1, 1'b0, 0, 1);
+    set_rates(1, 1, 4.0, 10000, 0.0, MAX_BURST);
+    set_rates(2, 1, 6.0, 12000, 0.0, MAX_BURST);
+    cfg_enable <= 1'b1;
+    prime(drr_queue(1));
+    prime(drr_queue(2));
+
+    len_mode      = 0;
+    len_fixed     = 9216;
+    keep_depth    = 4;
+    rel_delay_max = 20;
+    keep_q.push_back(drr_queue(1));
+    keep_q.push_back(drr_queue(2));
+    fill_keep();
+    start_measure();
+    wait_cycles(20000);
+    stop_measure();
+    check_rate("jumbo_group", meas_bytes[drr_queue(1)] + meas_bytes[drr_queue(2)], 6.0, 12000 + 9236, 9236);
+
+    // Stalled dequeue: buckets refill, releases then come at once
+    rel_hold = 1'b1;
+    wait_cycles(6000);
+    rel_hold = 1'b0;
+    wait_cycles(6000);
+    drain(40000);
+  endtask
+
+  // ==========================================================================
+  // Configuration guard and read data
+  // ==========================================================================
+  task automatic test_cfg_guard();
+    bit busy;
+    logic [TBL_DATA_W-1:0] rdata;
+    int q;
+
+    setup_port(0, 20, 256);
+    setup_port(1, 20, 256);
+    setup_group(3, 0, 2);
+    setup_group(4, 1, 1);
+    setup_sub(5, 3, 1'b1, -4, 7);
+    q = drr_queue(5);
+
+    tbl_access(1'b0, TBL_SUB_CFG, 5, '0, busy, rdata);
+    check(rdata == sub_fields(3, 1'b1, -4, 7), $sformatf("subscriber read data %h", rdata));
+    tbl_access(1'b0, TBL_GROUP_CFG, 3, '0, busy, rdata);
+    check(rdata == group_fields(0, 2), $sformatf("group read data %h", rdata));
+    write_queue(q, 6);
+    tbl_access(1'b0, TBL_QUEUE_CFG, q, '0, busy, rdata);
+    check(rdata == queue_fields(6), $sformatf("queue read data %h", rdata));
+
+    // Backlog: guarded fields refused, others accepted
+    cfg_enable <= 1'b1;
+    rel_hold = 1'b1;
+    enqueue(q, 100);
+    enqueue(q, 200);
+    enqueue(5 * QPS, 150);
+    enqueue(5 * QPS, 250);
+    wait_cycles(100);
+    write_sub(5, 4, 1'b1, -4, 7, busy);
+    check(busy, "group change of a busy subscriber accepted");
+    write_sub(5, 3, 1'b0, -4, 7, busy);
+    check(busy, "priority enable change of a busy subscriber accepted");
+    write_sub(5, 3, 1'b1, 6, 9, busy);
+    check(!busy, "adjustment and weight change of a busy subscriber refused");
+    write_group(3, 1, 2, busy);
+    check(busy, "port change of a busy group accepted");
+    write_group(3, 0, 5, busy);
+    check(!busy, "weight change of a busy group refused");
+    tbl_access(1'b0, TBL_SUB_CFG, 5, '0, busy, rdata);
+    check(rdata == sub_fields(3, 1'b1, 6, 9), $sformatf("subscriber read data after refusal %h", rdata));
+    tbl_access(1'b0, TBL_GROUP_CFG, 3, '0, busy, rdata);
+    check(rdata == group_fields(0, 5), $sformatf("group read data after refusal %h", rdata));
+
+    // New traffic uses the new adjustment
+    enqueue(q, 300);
+    rel_hold = 1'b0;
+    drain(5000);
+
+    // Parked subscriber is not idle
+    set_rates(1, 5, 0.05, 256, 0.0, MAX_BURST);
+    enqueue(q, 1000);
+    wait_cycles(200);
+    check(m_ph[nid(1, 5)] < 0 && m_cnt[nid(1, 5)] == 0, "subscriber 5 did not park");
+    write_sub(5, 4, 1'b1, 6, 9, busy);
+    check(busy, "group change of a parked subscriber accepted");
+    drain(60000);
+    for (int k = 0; k < 40000 && m_ph[nid(1, 5)] < 0; k++) @(posedge clk);
+    check(m_ph[nid(1, 5)] >= 0, "subscriber 5 was not woken");
+    set_rates(1, 5, -1.0, MAX_BURST, 0.0, MAX_BURST);
+
+    // Idle again: guarded changes accepted
+    wait_cycles(100);
+    write_sub(5, 4, 1'b0, 6, 9, busy);
+    check(!busy, "group change of an idle subscriber refused");
+    write_group(3, 1, 5, busy);
+    check(!busy, "port change of an idle group refused");
+    activate(5);
+    enqueue(q, 400);
+    enqueue(5 * QPS, 500);
+    drain(5000);
+  endtask
+
+  // ==========================================================================
+  // Length notices racing picks on one queue
+  // ==========================================================================
+  task automatic test_cache_race();
+    int depths[5];
+    int seq;
+    int q;
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    q = drr_queue(1);
+    cfg_enable <= 1'b1;
+    depths = '{0, 1, 2, 4, 5};
+    seq = 0;
+    rel_delay_max = 3;
+    foreach (depths[i]) begin
+      for (int offset = 0; offset < 8; offset++) begin
+        for (int k = 0; k < depths[i]; k++) begin
+          enqueue(q, 64 + (seq * 37) % 9000);
+          seq++;
+        end
+        wait_cycles(2 * depths[i] + offset);
+        for (int k = 0; k < 6; k++) begin
+          enqueue(q, 64 + (seq * 37) % 9000);
+          seq++;
+          if (k == 2) wait_cycles(offset);
+        end
+        drain(3000);
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // 1x100G mode: every group is served on port 0
+  // ==========================================================================
+  task automatic test_mode_100g();
+    cfg_mode_100g <= 1'b1;
+    for (int p = 0; p < 4; p++) begin
+      setup_port(p, 10 + 7 * p, 256);
+      setup_group(p + 1, p, 1);
+      setup_sub(p + 1, p + 1, p == 2, 0, 1);
+    end
+    cfg_enable <= 1'b1;
+    for (int p = 1; p < 4; p++)
+      for (int k = 0; k < 20; k++) enqueue((p + 1) * QPS, 64 + k);
+    len_mode   = 0;
+    len_fixed  = 64;
+    keep_depth = 6;
+    keep_q.push_back(drr_queue(1));
+    fill_keep();
+    wait_cycles(3000);
+    drain(5000);
+  endtask
+
+  // ==========================================================================
+  // Random configuration, rates and traffic
+  // ==========================================================================
+  task automatic random_rates(input int level, input int index, input int limited_pct);
+    real peak;
+    real committed;
+    int  peak_burst;
+    int  committed_burst;
+    int  r;
+    peak       = -1.0;
+    peak_burst = MAX_BURST;
+    if ($urandom_range(99, 0) < limited_pct) begin
+      peak       = real'($urandom_range(1000, 200)) / 100.0;
+      peak_burst = $urandom_range(20000, 2000);
+    end
+    r = $urandom_range(99, 0);
+    committed       = 0.0;
+    committed_burst = MAX_BURST;
+    if (r >= 40 && r < 70) committed = -1.0;
+    if (r >= 70) begin
+      committed       = real'($urandom_range(400, 20)) / 100.0;
+      committed_burst = $urandom_range(20000, 1000);
+    end
+    set_rates(level, index, peak, peak_burst, committed, committed_burst);
+  endtask
+
+  task automatic test_random();
+    int nsubs;
+    int ngroups;
+    int npkts;
+    int quanta[4];
+    int groups[$];
+    int subs[$];
+    nsubs   = 24;
+    ngroups = 6;
+    npkts   = 1200;
+    void'($value$plusargs("subs=%d", nsubs));
+    void'($value$plusargs("packets=%d", npkts));
+    quanta = '{256, 512, 1024, 4096};
+
+    for (int p = 0; p < 4; p++) setup_port(p, $urandom_range(40, 0), quanta[$urandom_range(3, 0)]);
+    for (int g = 0; g < ngroups; g++) begin
+      groups.push_back(10 + g * 7);
+      setup_group(10 + g * 7, (g < 4) ? g : $urandom_range(3, 0), $urandom_range(5, 0));
+      random_rates(2, 10 + g * 7, 30);
+    end
+    for (int i = 0; i < nsubs; i++) begin
+      int s;
+      s = 3 + i * 5;
+      subs.push_back(s);
+      setup_sub(s, groups[$urandom_range(ngroups - 1, 0)], $urandom_range(99, 0) < 30,
+                $urandom_range(32, 0) - 16, $urandom_range(7, 0));
+      random_rates(1, s, 40);
+      for (int c = 0; c < QPS; c++) begin
+        write_queue(s * QPS + c, $urandom_range(7, 0));
+        random_rates(0, s * QPS + c, 25);
+      end
+    end
+    cfg_enable <= 1'b1;
+
+    len_mode       = 2;
+    len_max        = 4000;
+    notice_gap_max = 6;
+    rel_delay_max  = 40;
+    stall_chance   = 5;
+    stall_max      = 400;
+    for (int k = 0; k < npkts; k++) begin
+      enqueue(subs[$urandom_range(nsubs - 1, 0)] * QPS + $urandom_range(QPS - 1, 0), next_len());
+      if (k % 200 == 199) wait_cycles($urandom_range(2000, 0));
+    end
+    drain(300000);
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+  task automatic run_test(input string name);
+    case (name)
+      "smoke":        test_smoke();
+      "line_rate":    test_line_rate();
+      "priority":     test_priority(1'b0);
+      "priority_100g": test_priority(1'b1);
+      "committed":    test_committed();
+      "drr_small":    test_drr(256, 0, 12000);
+      "drr_mixed":    test_drr(256, 2, 20000);
+      "drr_large":    test_drr(4096, 1, 16000);
+      "exhaust":      test_exhaust();
+      "park":         test_park();
+      "park_many":    test_park_many();
+      "jumbo":        test_jumbo();
+      "cfg_guard":    test_cfg_guard();
+      "cache_race":   test_cache_race();
+      "mode_100g":    test_mode_100g();
+      "random":       test_random();
+      default:        fail($sformatf("unknown test %s", name));
+    endcase
+  endtask

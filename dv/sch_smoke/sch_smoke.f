@@ -1,0 +1,2 @@
+dv/checkers/etm_sch_chk.sv
+dv/sch_smoke/tb_sch_smoke.sv

@@ -1,0 +1,676 @@
+// ============================================================================
+// etm_sch.v : hierarchical scheduler
+// ============================================================================
+
+module etm_sch (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   init_done,
+    input  wire                   cfg_enable,
+    input  wire                   cfg_mode_100g,
+    input  wire [4*8-1:0]         cfg_port_overhead,
+    input  wire [4*16-1:0]        cfg_port_quantum,
+
+    // Table access
+    input  wire                   cfg_tbl_valid,
+    input  wire                   cfg_tbl_write,
+    input  wire [3:0]             cfg_tbl_id,
+    input  wire [15:0]            cfg_tbl_index,
+    input  wire [127:0]           cfg_tbl_wdata,
+    output reg                    sch_tbl_done,
+    output reg                    sch_tbl_busy,
+    output reg  [127:0]           sch_tbl_rdata,
+
+    // Length notices
+    input  wire                   qtb_sch_len_valid,
+    input  wire [15:0]            qtb_sch_len_queue,
+    input  wire [15:0]            qtb_sch_len_desc,
+    input  wire [13:0]            qtb_sch_len_len,
+
+    // Cache refill
+    output wire                   sch_dsc_refill_valid,
+    output wire [15:0]            sch_dsc_refill_queue,
+    output wire [15:0]            sch_dsc_refill_desc,
+    output wire                   sch_dsc_refill_chain,
+    input  wire                   dsc_sch_refill_valid,
+    input  wire [15:0]            dsc_sch_refill_queue,
+    input  wire [15:0]            dsc_sch_refill_next,
+    input  wire [13:0]            dsc_sch_refill_len,
+
+    // Decisions and monitor
+    output reg                    sch_dec_valid,
+    output reg  [86:0]            sch_dec_data,
+    output reg                    sch_mon_valid,
+    output reg                    sch_mon_spent,
+    output reg  [86:0]            sch_mon_data,
+
+    // Release and headroom return
+    input  wire                   deq_rel_valid,
+    input  wire [137:0]           deq_rel_data,
+    input  wire                   tok_sch_valid,
+    input  wire [6:0]             tok_sch_tag,
+    input  wire [6*26-1:0]        tok_sch_hr,
+
+    // Wake-ups
+    input  wire                   whl_q_wake_valid,
+    output wire                   sch_whl_q_wake_ready,
+    input  wire [15:0]            whl_q_wake_node,
+    input  wire                   whl_q_wake_kind,
+    input  wire [25:0]            whl_q_wake_hr,
+    input  wire                   whl_s_wake_valid,
+    output wire                   sch_whl_s_wake_ready,
+    input  wire [15:0]            whl_s_wake_node,
+    input  wire                   whl_s_wake_kind,
+    input  wire [25:0]            whl_s_wake_hr,
+    input  wire                   whl_g_wake_valid,
+    output wire                   sch_whl_g_wake_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Group numbers use the low nine bits of the node field
+    input  wire [15:0]            whl_g_wake_node,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                   whl_g_wake_kind,
+    input  wire [25:0]            whl_g_wake_hr,
+
+    output reg                    sch_init_done
+);
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  localparam [13:0]  INIT_LAST = NUM_SUBSCRIBERS[13:0] - 14'd1;
+  localparam integer ACT_SRCS = 5;
+
+  // Activation sources, highest priority first
+  localparam integer ACT_PRIO  = 0;
+  localparam integer ACT_CACHE = 1;
+  localparam integer ACT_REL   = 2;
+  localparam integer ACT_WQ    = 3;
+  localparam integer ACT_WS    = 4;
+
+  // ==========================================================================
+  // Slot phase and table initialization
+  // ==========================================================================
+  reg                  phase;
+  reg                  init_active;
+  reg  [13:0]          init_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase         <= 1'b0;
+      init_active   <= 1'b1;
+      init_addr     <= 14'd0;
+      sch_init_done <= 1'b0;
+    end else begin
+      phase <= !phase;
+      if (init_active) begin
+        init_addr <= init_addr + 1'b1;
+        if (init_addr == INIT_LAST) begin
+          init_active   <= 1'b0;
+          sch_init_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  wire run = init_done && cfg_enable && sch_init_done;
+
+  // ==========================================================================
+  // Wires between the levels
+  // ==========================================================================
+  wire [511:0]  ne_prio;
+  wire [511:0]  ne_commit;
+  wire [511:0]  ne_excess;
+  wire          sel_valid;
+  wire          sel_skip;
+  wire [1:0]    sel_port;
+  wire          sel_prio;
+  wire [8:0]    sel_group;
+  wire [1:0]    sel_band;
+  wire          sel_cflag;
+
+  wire          head_ne;
+  wire [13:0]   head_sub;
+  reg           s1_ne;
+  reg  [1:0]    s1_list;
+
+  wire          pick_moved;
+  wire [14:0]   pick_debit;
+  wire [86:0]   pick_dec;
+  wire          edit_valid;
+  wire          edit_remove;
+  wire          move_valid;
+  wire [1:0]    move_list;
+  wire          check_valid;
+  wire [15:0]   check_queue;
+  wire          check_full;
+  wire          rptr_valid;
+  wire [15:0]   rptr_queue;
+  wire [2:0]    rptr_value;
+  wire [8*39-1:0]   pick_append;
+  wire [8*4*14-1:0] pick_len;
+
+  wire          cache_act_valid;
+  wire [13:0]   cache_act_sub;
+  wire          cache_act_class0;
+  wire [33:0]   arr_data;
+  wire [2:0]    memb_data;
+
+  wire          rel_act_valid;
+  wire [13:0]   rel_act_sub;
+  wire          wq_act_valid;
+  wire [13:0]   wq_act_sub;
+  wire          ws_act_valid;
+  wire [13:0]   ws_act_sub;
+
+  wire [25:0]   aux_scfg;
+  wire [25:0]   aux_sph;
+  wire          aux_sch_sign;
+  wire [29:0]   aux_sflight;
+  wire [33:0]   aux_sdep;
+  wire [7:0]    aux_qweight;
+  wire [1:0]    grp_rd_port;
+  wire [7:0]    grp_rd_weight;
+  wire          grp_rd_idle;
+
+  reg           scfg_wr_valid;
+  reg  [25:0]   scfg_wr_data;
+  reg           qwt_wr_valid;
+  reg           grp_wr_valid;
+  reg  [2:0]    app_valid;
+  reg           fresh_wr;
+
+  reg  [13:0]   act_sub_sel;
+  reg  [15:0]   aux_queue_sel;
+
+  wire          pick_go = sel_valid && !sel_skip;
+
+  // ==========================================================================
+  // In-flight table and tags
+  // ==========================================================================
+  wire [7:0]        tag_count;
+  wire [TAG_W-1:0]  next_tag;
+  wire              rel_r1;
+  wire [15:0]       rel_r1_queue;
+  wire [14:0]       rel_r1_debit;
+  wire [4*HR_W-1:0] rel_r1_hr;
+  wire              rel_r2;
+  wire [8:0]        rel_r2_group;
+  wire [14:0]       rel_r2_debit;
+  wire [2*HR_W-1:0] rel_r2_hr;
+
+  etm_sch_flight u_flight (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phase        (phase),
+      .tok_sch_valid(tok_sch_valid),
+      .tok_sch_tag  (tok_sch_tag),
+      .tok_sch_hr   (tok_sch_hr),
+      .take         (phase && pick_moved),
+      .take_group   (sel_group),
+      .take_queue   (pick_dec[DEC_QUEUE_LSB+:QUEUE_W]),
+      .take_debit   (pick_debit),
+      .next_tag     (next_tag),
+      .tag_count    (tag_count),
+      .rel1_valid   (rel_r1),
+      .rel1_queue   (rel_r1_queue),
+      .rel1_debit   (rel_r1_debit),
+      .rel1_hr      (rel_r1_hr),
+      .rel2_valid   (rel_r2),
+      .rel2_group   (rel_r2_group),
+      .rel2_debit   (rel_r2_debit),
+      .rel2_hr      (rel_r2_hr)
+  );
+
+  // ==========================================================================
+  // Port level
+  // ==========================================================================
+  wire [7:0] act_count[0:ACT_SRCS-1];
+  // Releases cannot be held, so decisions stop while their activations queue.
+  wire       s0_hold   = (tag_count < 8'd3) || check_full || (act_count[ACT_REL] > 8'd16);
+
+  etm_sch_port u_port (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phase           (phase),
+      .run             (run),
+      .hold            (s0_hold),
+      .cfg_mode_100g   (cfg_mode_100g),
+      .cfg_port_quantum(cfg_port_quantum),
+      .list_ne_prio    (ne_prio),
+      .list_ne_commit  (ne_commit),
+      .list_ne_excess  (ne_excess),
+      .ret_valid       (deq_rel_valid),
+      .ret_port        (deq_rel_data[DEC_PORT_LSB+:PORT_W]),
+      .ret_prio        (deq_rel_data[DEC_PRIO_BIT]),
+      .refund_valid    (phase && pick_go && !pick_moved),
+      .refund_port     (sel_port),
+      .refund_prio     (sel_prio),
+      .late_valid      (phase && pick_go),
+      .late_group      (sel_group),
+      .late_moved      (pick_moved),
+      .late_excess     (sel_band == BAND_EXCESS),
+      .late_debit      (pick_debit),
+      .rel_valid       (rel_r2),
+      .rel_group       (rel_r2_group),
+      .rel_debit       (rel_r2_debit),
+      .rel_hr_peak     (rel_r2_hr[0+:HR_W]),
+      .rel_hr_commit   (rel_r2_hr[HR_W+:HR_W]),
+      .wake_valid      (whl_g_wake_valid),
+      .wake_ready      (sch_whl_g_wake_ready),
+      .wake_node       (whl_g_wake_node[8:0]),
+      .wake_kind       (whl_g_wake_kind),
+      .wake_hr         (whl_g_wake_hr),
+      .cfg_write       (grp_wr_valid),
+      .cfg_group       (cfg_tbl_index[8:0]),
+      .cfg_port        (cfg_tbl_wdata[TE_PORT_LSB+:2]),
+      .cfg_weight      (cfg_tbl_wdata[TE_WEIGHT_LSB+:WEIGHT_W]),
+      .cfg_rd_port     (grp_rd_port),
+      .cfg_rd_weight   (grp_rd_weight),
+      .cfg_rd_idle     (grp_rd_idle),
+      .sel_valid       (sel_valid),
+      .sel_skip        (sel_skip),
+      .sel_port        (sel_port),
+      .sel_prio        (sel_prio),
+      .sel_group       (sel_group),
+      .sel_band        (sel_band),
+      .sel_cflag       (sel_cflag)
+  );
+
+  // ==========================================================================
+  // Group lists
+  // ==========================================================================
+  wire [1:0] head_list = sel_prio ? 2'd0 : (ne_commit[sel_group] ? 2'd1 : 2'd2);
+  reg        aux_act;
+  reg  [13:0] aux_sub;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_ne   <= 1'b0;
+      s1_list <= 2'd0;
+    end else if (!phase) begin
+      s1_ne   <= head_ne && pick_go;
+      s1_list <= head_list;
+    end
+  end
+
+  etm_sch_list u_list (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .phase         (phase),
+      .init_active   (init_active),
+      .init_addr     (init_addr),
+      .pick_group    (sel_group),
+      .pick_list     (phase ? s1_list : head_list),
+      .pick_ne       (head_ne),
+      .pick_head     (head_sub),
+      .edit_valid    (edit_valid),
+      .edit_remove   (edit_remove),
+      .edit_group    (sel_group),
+      .edit_list     (s1_list),
+      .move_valid    (move_valid),
+      .move_list     (move_list),
+      .app_valid     (app_valid),
+      .app_group     (aux_scfg[17:9]),
+      .app_node      (aux_sub),
+      .memb_rd_en    (1'b1),
+      .memb_rd_node  (phase ? act_sub_sel : head_sub),
+      .memb_rd_data  (memb_data),
+      .list_ne_prio  (ne_prio),
+      .list_ne_commit(ne_commit),
+      .list_ne_excess(ne_excess)
+  );
+
+  // ==========================================================================
+  // Head-length cache
+  // ==========================================================================
+  wire act_room_cache = (act_count[ACT_PRIO] < 8'd28) && (act_count[ACT_CACHE] < 8'd28);
+
+  etm_sch_cache u_cache (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phase        (phase),
+      .init_active  (init_active),
+      .init_addr    (init_addr),
+      .len_valid    (qtb_sch_len_valid),
+      .len_queue    (qtb_sch_len_queue),
+      .len_desc     (qtb_sch_len_desc),
+      .len_len      (qtb_sch_len_len),
+      .refill_valid (sch_dsc_refill_valid),
+      .refill_queue (sch_dsc_refill_queue),
+      .refill_desc  (sch_dsc_refill_desc),
+      .refill_chain (sch_dsc_refill_chain),
+      .fill_valid   (dsc_sch_refill_valid),
+      .fill_queue   (dsc_sch_refill_queue),
+      .fill_next    (dsc_sch_refill_next),
+      .fill_len     (dsc_sch_refill_len),
+      .check_valid  (phase && check_valid),
+      .check_queue  (check_queue),
+      .check_full   (check_full),
+      .pick_rd_en   (!phase && pick_go),
+      .pick_rd_sub  (head_sub),
+      .pick_append  (pick_append),
+      .pick_len     (pick_len),
+      .pick_wr_valid(phase && rptr_valid),
+      .pick_wr_queue(rptr_queue),
+      .pick_wr_rptr (rptr_value),
+      .hold         (!act_room_cache),
+      .act_valid    (cache_act_valid),
+      .act_sub      (cache_act_sub),
+      .act_class0   (cache_act_class0),
+      .arr_rd_en    (phase),
+      .arr_rd_sub   (act_sub_sel),
+      .arr_rd_data  (arr_data)
+  );
+
+  // ==========================================================================
+  // Subscriber and queue level
+  // ==========================================================================
+  reg  wq_take;
+  reg  ws_take;
+  wire wake_room = (act_count[ACT_WQ] < 8'd28) && (act_count[ACT_WS] < 8'd28) && !init_active;
+
+  assign sch_whl_q_wake_ready = !phase && wake_room;
+  assign sch_whl_s_wake_ready = !phase && wake_room;
+
+  always @(*) begin
+    wq_take = whl_q_wake_valid && sch_whl_q_wake_ready;
+    ws_take = whl_s_wake_valid && sch_whl_s_wake_ready;
+  end
+
+  etm_sch_sub u_sub (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .phase            (phase),
+      .init_active      (init_active),
+      .init_addr        (init_addr),
+      .cfg_port_overhead(cfg_port_overhead),
+      .cfg_port_quantum (cfg_port_quantum),
+      .pick_valid       (pick_go),
+      .pick_ne          (phase ? s1_ne : head_ne),
+      .pick_head        (head_sub),
+      .pick_list        (s1_list),
+      .pick_port        (sel_port),
+      .pick_prio        (sel_prio),
+      .pick_group       (sel_group),
+      .pick_gband       (sel_band),
+      .pick_gcflag      (sel_cflag),
+      .pick_tag         (next_tag),
+      .pick_append      (pick_append),
+      .pick_len         (pick_len),
+      .pick_memb        (memb_data),
+      .pick_moved       (pick_moved),
+      .pick_debit       (pick_debit),
+      .pick_dec         (pick_dec),
+      .edit_valid       (edit_valid),
+      .edit_remove      (edit_remove),
+      .move_valid       (move_valid),
+      .move_list        (move_list),
+      .check_valid      (check_valid),
+      .check_queue      (check_queue),
+      .rptr_valid       (rptr_valid),
+      .rptr_queue       (rptr_queue),
+      .rptr_value       (rptr_value),
+      .rel_valid        (phase && rel_r1),
+      .rel_queue        (rel_r1_queue),
+      .rel_debit        (rel_r1_debit),
+      .rel_hr           (rel_r1_hr),
+      .rel_act_valid    (rel_act_valid),
+      .rel_act_sub      (rel_act_sub),
+      .wq_valid         (wq_take),
+      .wq_node          (whl_q_wake_node),
+      .wq_kind          (whl_q_wake_kind),
+      .wq_hr            (whl_q_wake_hr),
+      .ws_valid         (ws_take),
+      .ws_node          (whl_s_wake_node),
+      .ws_kind          (whl_s_wake_kind),
+      .ws_hr            (whl_s_wake_hr),
+      .wq_act_valid     (wq_act_valid),
+      .wq_act_sub       (wq_act_sub),
+      .ws_act_valid     (ws_act_valid),
+      .ws_act_sub       (ws_act_sub),
+      .aux_rd_en        (phase),
+      .aux_queue        (aux_queue_sel),
+      .aux_scfg         (aux_scfg),
+      .aux_sph          (aux_sph),
+      .aux_sch_sign     (aux_sch_sign),
+      .aux_sflight      (aux_sflight),
+      .aux_sdep         (aux_sdep),
+      .aux_qweight      (aux_qweight),
+      .scfg_wr_valid    (scfg_wr_valid),
+      .scfg_wr_sub      (aux_sub),
+      .scfg_wr_data     (scfg_wr_data),
+      .qwt_wr_valid     (qwt_wr_valid),
+      .qwt_wr_queue     (cfg_tbl_index),
+      .qwt_wr_data      (cfg_tbl_wdata[TE_WEIGHT_LSB+:WEIGHT_W]),
+      .fresh_wr_valid   (fresh_wr),
+      .fresh_wr_sub     (aux_sub)
+  );
+
+  // ==========================================================================
+  // Activation queues
+  // ==========================================================================
+  wire [ACT_SRCS-1:0] act_push;
+  wire [13:0]         act_push_sub[0:ACT_SRCS-1];
+  wire [ACT_SRCS-1:0] act_empty;
+  wire [13:0]         act_head[0:ACT_SRCS-1];
+  reg  [ACT_SRCS-1:0] act_pop;
+
+  assign act_push[ACT_PRIO]      = cache_act_valid && cache_act_class0;
+  assign act_push[ACT_CACHE]     = cache_act_valid && !cache_act_class0;
+  assign act_push[ACT_REL]       = rel_act_valid;
+  assign act_push[ACT_WQ]        = wq_act_valid;
+  assign act_push[ACT_WS]        = ws_act_valid;
+  assign act_push_sub[ACT_PRIO]  = cache_act_sub;
+  assign act_push_sub[ACT_CACHE] = cache_act_sub;
+  assign act_push_sub[ACT_REL]   = rel_act_sub;
+  assign act_push_sub[ACT_WQ]    = wq_act_sub;
+  assign act_push_sub[ACT_WS]    = ws_act_sub;
+
+  // Release activations get room for every tag, because a release cannot be
+  // held. The other sources are held back before their queue fills.
+  /* verilator lint_off PINCONNECTEMPTY */
+  genvar a;
+  generate
+    for (a = 0; a < ACT_SRCS; a = a + 1) begin : g_act
+      localparam integer ACT_DEPTH = (a == ACT_REL) ? NUM_TAGS : 32;
+
+      wire [$clog2(ACT_DEPTH+1)-1:0] count;
+
+      // An activation reads the subscriber state when it is served, so a
+      // repeat of the newest queued entry is dropped.
+      reg  [13:0] last_sub;
+      reg         last_queued;
+      wire        repeat_push = last_queued && !act_empty[a] && (last_sub == act_push_sub[a]);
+      wire        push        = act_push[a] && !repeat_push;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          last_sub    <= 14'd0;
+          last_queued <= 1'b0;
+        end else if (push) begin
+          last_sub    <= act_push_sub[a];
+          last_queued <= 1'b1;
+        end
+      end
+
+      etm_fifo #(
+          .DEPTH(ACT_DEPTH),
+          .WIDTH(14)
+      ) u_act_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (push),
+          .push_data(act_push_sub[a]),
+          .pop      (act_pop[a]),
+          .pop_data (act_head[a]),
+          .empty    (act_empty[a]),
+          .full     (),
+          .count    (count)
+      );
+
+      assign act_count[a] = {{(8 - $clog2(ACT_DEPTH + 1)) {1'b0}}, count};
+    end
+  endgenerate
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Activation and table access (read in phase 1, apply in phase 0)
+  // ==========================================================================
+  reg        cfg_start;
+  reg        cfg_active;
+  reg        cfg_wait;
+  reg        aux_cfg;
+  integer    s;
+
+  always @(*) begin
+    act_pop     = {ACT_SRCS{1'b0}};
+    act_sub_sel = act_head[ACT_SRCS-1];
+    cfg_start   = phase && sch_init_done && cfg_tbl_valid && !cfg_active && !cfg_wait;
+    for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
+      if (!act_empty[s]) begin
+        act_sub_sel = act_head[s];
+      end
+    end
+    if (cfg_start) begin
+      act_sub_sel = (cfg_tbl_id == TBL_QUEUE_CFG) ?
+                    ({{(14 - SUB_IDX_W) {1'b0}}, cfg_tbl_index[QUEUE_IDX_W-1-:SUB_IDX_W]}) :
+                    cfg_tbl_index[13:0];
+    end else if (phase) begin
+      for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
+        if (!act_empty[s]) begin
+          act_pop    = {ACT_SRCS{1'b0}};
+          act_pop[s] = 1'b1;
+        end
+      end
+    end
+    aux_queue_sel = (cfg_start && cfg_tbl_id == TBL_QUEUE_CFG) ? cfg_tbl_index :
+                    ({2'd0, act_sub_sel} << CLASS_IDX_W);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aux_act    <= 1'b0;
+      aux_cfg    <= 1'b0;
+      cfg_active <= 1'b0;
+      cfg_wait   <= 1'b0;
+    end else begin
+      aux_act  <= |act_pop;
+      aux_cfg  <= cfg_start;
+      cfg_wait <= sch_tbl_done;
+      if (cfg_start) begin
+        cfg_active <= 1'b1;
+      end else if (sch_tbl_done) begin
+        cfg_active <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase) begin
+      aux_sub <= act_sub_sel;
+    end
+  end
+
+  // Activation: append to the lists whose backlog exists and that the
+  // subscriber is not a member of yet
+  wire        aux_prio_en = aux_scfg[8];
+  wire        aux_elig    = $signed({{2{aux_sph[25]}}, aux_sph}) >= $signed({6'd0, aux_sflight[21:0]});
+  wire        back0       = (arr_data[16:0] != aux_sdep[16:0]);
+  wire        backn       = (arr_data[33:17] != aux_sdep[33:17]);
+  wire        want_prio   = aux_prio_en && back0;
+  wire        want_norm   = backn || (!aux_prio_en && back0);
+  wire        to_commit   = !aux_sch_sign;
+  wire        sub_idle    = !back0 && !backn && (aux_sflight[29:22] == 0) && !aux_sph[25] &&
+                            (memb_data == 3'b000);
+
+  always @(*) begin
+    app_valid = 3'b000;
+    fresh_wr  = 1'b0;
+    if (!phase && aux_act && aux_elig) begin
+      app_valid[0] = want_prio && !memb_data[0];
+      if (to_commit) begin
+        app_valid[1] = want_norm && !memb_data[1];
+      end else begin
+        app_valid[2] = want_norm && !memb_data[2];
+        fresh_wr     = want_norm && !memb_data[2];
+      end
+    end
+  end
+
+  // Table access
+  wire sub_guard = (cfg_tbl_wdata[TE_GROUP_LSB+:GROUP_W] != aux_scfg[17:9]) ||
+                   (cfg_tbl_wdata[TE_PRIO_EN_BIT] != aux_scfg[8]);
+  wire grp_guard = (cfg_tbl_wdata[TE_PORT_LSB+:2] != grp_rd_port);
+
+  always @(*) begin
+    scfg_wr_valid = 1'b0;
+    qwt_wr_valid  = 1'b0;
+    grp_wr_valid  = 1'b0;
+    scfg_wr_data  = {cfg_tbl_wdata[TE_WEIGHT_LSB+:8], cfg_tbl_wdata[TE_GROUP_LSB+:9],
+                     cfg_tbl_wdata[TE_PRIO_EN_BIT], cfg_tbl_wdata[TE_ADJ_LSB+:8]};
+    if (!phase && aux_cfg && cfg_tbl_write) begin
+      case (cfg_tbl_id)
+        TBL_QUEUE_CFG: qwt_wr_valid = 1'b1;
+        TBL_SUB_CFG:   scfg_wr_valid = !sub_guard || sub_idle;
+        TBL_GROUP_CFG: grp_wr_valid = !grp_guard || grp_rd_idle;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_tbl_done  <= 1'b0;
+      sch_tbl_busy  <= 1'b0;
+      sch_tbl_rdata <= 128'd0;
+    end else begin
+      sch_tbl_done <= !phase && aux_cfg;
+      if (!phase && aux_cfg) begin
+        sch_tbl_busy  <= 1'b0;
+        sch_tbl_rdata <= 128'd0;
+        case (cfg_tbl_id)
+          TBL_QUEUE_CFG: begin
+            sch_tbl_rdata[TE_WEIGHT_LSB+:8] <= aux_qweight;
+          end
+          TBL_SUB_CFG: begin
+            sch_tbl_busy                     <= cfg_tbl_write && sub_guard && !sub_idle;
+            sch_tbl_rdata[TE_GROUP_LSB+:9]   <= aux_scfg[17:9];
+            sch_tbl_rdata[TE_PRIO_EN_BIT]    <= aux_scfg[8];
+            sch_tbl_rdata[TE_ADJ_LSB+:8]     <= aux_scfg[7:0];
+            sch_tbl_rdata[TE_WEIGHT_LSB+:8]  <= aux_scfg[25:18];
+          end
+          TBL_GROUP_CFG: begin
+            sch_tbl_busy                     <= cfg_tbl_write && grp_guard && !grp_rd_idle;
+            sch_tbl_rdata[TE_PORT_LSB+:2]    <= grp_rd_port;
+            sch_tbl_rdata[TE_WEIGHT_LSB+:8]  <= grp_rd_weight;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Decision and monitor outputs
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_dec_valid <= 1'b0;
+      sch_dec_data  <= {DEC_W{1'b0}};
+      sch_mon_valid <= 1'b0;
+      sch_mon_spent <= 1'b0;
+      sch_mon_data  <= {DEC_W{1'b0}};
+    end else begin
+      sch_dec_valid <= phase && pick_moved;
+      sch_mon_valid <= phase && sel_valid;
+      sch_mon_spent <= !pick_moved;
+      if (phase) begin
+        sch_dec_data <= pick_dec;
+        sch_mon_data <= pick_dec;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,155 @@
+// ============================================================================
+// etm_sch_flight.v : in-flight table, tags and release stages
+// ============================================================================
+
+module etm_sch_flight (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              phase,
+
+    // Headroom return
+    input  wire              tok_sch_valid,
+    input  wire [6:0]        tok_sch_tag,
+    input  wire [6*26-1:0]   tok_sch_hr,
+
+    // Entry of a pick (phase 1)
+    input  wire              take,
+    input  wire [8:0]        take_group,
+    input  wire [15:0]       take_queue,
+    input  wire [14:0]       take_debit,
+    output reg  [6:0]        next_tag,
+    output reg  [7:0]        tag_count,
+
+    // Release, first stage (phase 1): queue and subscriber reads
+    output reg               rel1_valid,
+    output wire [15:0]       rel1_queue,
+    output wire [14:0]       rel1_debit,
+    output wire [4*26-1:0]   rel1_hr,
+
+    // Release, second stage (phase 0): writes and group update
+    output reg               rel2_valid,
+    output reg  [8:0]        rel2_group,
+    output reg  [14:0]       rel2_debit,
+    output reg  [2*26-1:0]   rel2_hr
+);
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  localparam integer ENTRY_W  = GROUP_W + QUEUE_W + DEBIT_W;
+  localparam integer TOK_W    = TAG_W + 6 * HR_W;
+  localparam integer EN_DEBIT_LSB = 0;
+  localparam integer EN_QUEUE_LSB = DEBIT_W;
+  localparam integer EN_GROUP_LSB = DEBIT_W + QUEUE_W;
+
+  reg  [NUM_TAGS-1:0] tag_free;
+  reg  [6*HR_W-1:0]   hr_q;
+  reg  [TAG_W-1:0]    tag_q;
+  reg  [TAG_W-1:0]    rel2_tag;
+  wire [ENTRY_W-1:0]  entry;
+  wire                tok_empty;
+  wire [TOK_W-1:0]    tok_data;
+  wire                tok_pop    = !phase && !tok_empty;
+  wire                tok_direct = !phase && tok_empty && tok_sch_valid;
+  wire                tok_take   = tok_pop || tok_direct;
+  wire [TOK_W-1:0]    tok_head   = tok_pop ? tok_data : {tok_sch_tag, tok_sch_hr};
+  integer t;
+
+  // ==========================================================================
+  // Tag allocation
+  // ==========================================================================
+  always @(*) begin
+    next_tag = {TAG_W{1'b0}};
+    for (t = NUM_TAGS - 1; t >= 0; t = t - 1) begin
+      if (tag_free[t]) begin
+        next_tag = t[TAG_W-1:0];
+      end
+    end
+  end
+
+  wire give = !phase && rel2_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_free  <= {NUM_TAGS{1'b1}};
+      tag_count <= NUM_TAGS[7:0];
+    end else begin
+      if (take) begin
+        tag_free[next_tag] <= 1'b0;
+      end
+      if (give) begin
+        tag_free[rel2_tag] <= 1'b1;
+      end
+      tag_count <= tag_count - {7'd0, take} + {7'd0, give};
+    end
+  end
+
+  // ==========================================================================
+  // Entries and returns
+  // ==========================================================================
+  etm_ram #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(ENTRY_W)
+  ) u_entry (
+      .clk    (clk),
+      .rd_en  (tok_take),
+      .rd_addr(tok_head[TOK_W-1-:TAG_W]),
+      .rd_data(entry),
+      .wr_en  (take),
+      .wr_addr(next_tag),
+      .wr_data({take_group, take_queue, take_debit})
+  );
+
+  // Returns come at most once per slot and leave at one per slot. A return
+  // that meets an empty FIFO in phase 0 bypasses it.
+  /* verilator lint_off PINCONNECTEMPTY */
+  etm_fifo #(
+      .DEPTH(8),
+      .WIDTH(TOK_W)
+  ) u_tok_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (tok_sch_valid && !tok_direct),
+      .push_data({tok_sch_tag, tok_sch_hr}),
+      .pop      (tok_pop),
+      .pop_data (tok_data),
+      .empty    (tok_empty),
+      .full     (),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Release stages
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel1_valid <= 1'b0;
+      rel2_valid <= 1'b0;
+    end else if (!phase) begin
+      rel1_valid <= tok_take;
+      rel2_valid <= 1'b0;
+    end else begin
+      rel1_valid <= 1'b0;
+      rel2_valid <= rel1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tok_take) begin
+      hr_q  <= tok_head[6*HR_W-1:0];
+      tag_q <= tok_head[TOK_W-1-:TAG_W];
+    end
+    if (phase) begin
+      rel2_hr    <= hr_q[4*HR_W+:2*HR_W];
+      rel2_tag   <= tag_q;
+      rel2_group <= entry[EN_GROUP_LSB+:GROUP_W];
+      rel2_debit <= entry[EN_DEBIT_LSB+:DEBIT_W];
+    end
+  end
+
+  assign rel1_queue = entry[EN_QUEUE_LSB+:QUEUE_W];
+  assign rel1_debit = entry[EN_DEBIT_LSB+:DEBIT_W];
+  assign rel1_hr    = hr_q[4*HR_W-1:0];
+
+endmodule

@@ -1,0 +1,222 @@
+// ============================================================================
+// etm_sch_list.v : subscriber lists of every group
+// ============================================================================
+
+module etm_sch_list (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  phase,
+
+    // Table initialization
+    input  wire                  init_active,
+    // Subscriber buses are 14 bits wide and smaller builds use the low bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [13:0]           init_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Head read of the picking decision (phase 0)
+    input  wire [8:0]            pick_group,
+    input  wire [1:0]            pick_list,
+    output wire                  pick_ne,
+    output wire [13:0]           pick_head,
+
+    // Pick edit (phase 1)
+    input  wire                  edit_valid,
+    input  wire                  edit_remove,
+    input  wire [8:0]            edit_group,
+    input  wire [1:0]            edit_list,
+    input  wire                  move_valid,
+    input  wire [1:0]            move_list,
+
+    // Appends of one activation (phase 0)
+    input  wire [2:0]            app_valid,
+    input  wire [8:0]            app_group,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [13:0]           app_node,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Membership read (head in phase 0, activation in phase 1)
+    input  wire                  memb_rd_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [13:0]           memb_rd_node,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [2:0]            memb_rd_data,
+
+    output wire [511:0]          list_ne_prio,
+    output wire [511:0]          list_ne_commit,
+    output wire [511:0]          list_ne_excess
+);
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  localparam integer NUM_LISTS = 3;
+
+  // Arrays are sized for four lists so that a two-bit list number never
+  // indexes past the end. The fourth list is never written and synthesis
+  // removes it.
+  localparam integer LIST_SLOTS = 4;
+
+  // ==========================================================================
+  // Head and tail flops
+  // ==========================================================================
+  reg [SUB_IDX_W-1:0] head_q[0:LIST_SLOTS*NUM_GROUPS-1];
+  reg [SUB_IDX_W-1:0] tail_q[0:LIST_SLOTS*NUM_GROUPS-1];
+  reg [NUM_GROUPS-1:0] ne_q[0:LIST_SLOTS-1];
+
+  assign list_ne_prio   = ne_q[0];
+  assign list_ne_commit = ne_q[1];
+  assign list_ne_excess = ne_q[2];
+
+  wire [10:0] pick_slot = {pick_list, pick_group};
+  wire [10:0] edit_slot = {edit_list, edit_group};
+
+  assign pick_ne   = ne_q[pick_list][pick_group];
+  assign pick_head = {{(14 - SUB_IDX_W) {1'b0}}, head_q[pick_slot]};
+
+  // ==========================================================================
+  // Link and membership RAMs
+  // ==========================================================================
+  wire [SUB_IDX_W-1:0] link_rd_data[0:LIST_SLOTS-1];
+
+  assign link_rd_data[LIST_SLOTS-1] = {SUB_IDX_W{1'b0}};
+  reg                  link_wr_en  [0:NUM_LISTS-1];
+  reg  [SUB_IDX_W-1:0] link_wr_addr[0:NUM_LISTS-1];
+  reg  [SUB_IDX_W-1:0] link_wr_data[0:NUM_LISTS-1];
+  reg                  memb_wr_en  [0:NUM_LISTS-1];
+  reg  [SUB_IDX_W-1:0] memb_wr_addr[0:NUM_LISTS-1];
+  reg                  memb_wr_data[0:NUM_LISTS-1];
+  wire                 memb_data   [0:NUM_LISTS-1];
+  assign memb_rd_data = {memb_data[2], memb_data[1], memb_data[0]};
+
+  genvar l;
+  generate
+    for (l = 0; l < NUM_LISTS; l = l + 1) begin : g_list
+      etm_sch_ram #(
+          .DEPTH(NUM_SUBSCRIBERS),
+          .WIDTH(SUB_IDX_W)
+      ) u_link (
+          .clk    (clk),
+          .rd_en  (!phase && pick_list == l),
+          .rd_addr(head_q[pick_slot]),
+          .rd_data(link_rd_data[l]),
+          .wr_en  (link_wr_en[l]),
+          .wr_addr(link_wr_addr[l]),
+          .wr_data(link_wr_data[l])
+      );
+
+      etm_sch_ram #(
+          .DEPTH(NUM_SUBSCRIBERS),
+          .WIDTH(1)
+      ) u_memb (
+          .clk    (clk),
+          .rd_en  (memb_rd_en),
+          .rd_addr(memb_rd_node[SUB_IDX_W-1:0]),
+          .rd_data(memb_data[l]),
+          .wr_en  (memb_wr_en[l]),
+          .wr_addr(memb_wr_addr[l]),
+          .wr_data(memb_wr_data[l])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Edit decode
+  // ==========================================================================
+  wire [SUB_IDX_W-1:0] edit_head  = head_q[edit_slot];
+  wire [SUB_IDX_W-1:0] edit_tail  = tail_q[edit_slot];
+  wire                 edit_alone = (edit_head == edit_tail);
+  wire                 edit_now   = phase && edit_valid && ne_q[edit_list][edit_group];
+  wire [SUB_IDX_W-1:0] app_sub    = app_node[SUB_IDX_W-1:0];
+  wire                 move_now   = edit_now && move_valid && (move_list != edit_list);
+  wire [10:0]          move_slot  = {move_list, edit_group};
+
+  integer k;
+  reg [1:0] kl;
+
+  always @(*) begin
+    for (k = 0; k < NUM_LISTS; k = k + 1) begin
+      kl              = k[1:0];
+      link_wr_en[k]   = 1'b0;
+      link_wr_addr[k] = tail_q[{k[1:0], app_group}];
+      link_wr_data[k] = app_sub;
+      memb_wr_en[k]   = 1'b0;
+      memb_wr_addr[k] = app_sub;
+      memb_wr_data[k] = 1'b1;
+      if (init_active) begin
+        memb_wr_en[k]   = 1'b1;
+        memb_wr_addr[k] = init_addr[SUB_IDX_W-1:0];
+        memb_wr_data[k] = 1'b0;
+      end else if (phase) begin
+        if (edit_now && edit_list == kl) begin
+          link_wr_en[k]   = !edit_remove && !edit_alone;
+          link_wr_addr[k] = edit_tail;
+          link_wr_data[k] = edit_head;
+          memb_wr_en[k]   = edit_remove;
+          memb_wr_addr[k] = edit_head;
+          memb_wr_data[k] = 1'b0;
+        end else if (move_now && move_list == kl) begin
+          link_wr_en[k]   = ne_q[k][edit_group];
+          link_wr_addr[k] = tail_q[{k[1:0], edit_group}];
+          link_wr_data[k] = edit_head;
+          memb_wr_en[k]   = 1'b1;
+          memb_wr_addr[k] = edit_head;
+          memb_wr_data[k] = 1'b1;
+        end
+      end else if (app_valid[k]) begin
+        link_wr_en[k] = ne_q[k][app_group];
+        memb_wr_en[k] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Head and tail update
+  // ==========================================================================
+  integer i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < LIST_SLOTS * NUM_GROUPS; i = i + 1) begin
+        head_q[i] <= {SUB_IDX_W{1'b0}};
+        tail_q[i] <= {SUB_IDX_W{1'b0}};
+      end
+      for (i = 0; i < LIST_SLOTS; i = i + 1) begin
+        ne_q[i] <= {NUM_GROUPS{1'b0}};
+      end
+    end else if (phase) begin
+      // A subscriber whose committed state no longer matches its normal list
+      // moves to the other one within the same edit.
+      if (move_now) begin
+        tail_q[move_slot] <= edit_head;
+        if (!ne_q[move_list][edit_group]) begin
+          head_q[move_slot]           <= edit_head;
+          ne_q[move_list][edit_group] <= 1'b1;
+        end
+      end
+      if (edit_now) begin
+        if (edit_remove) begin
+          if (edit_alone) begin
+            ne_q[edit_list][edit_group] <= 1'b0;
+          end else begin
+            head_q[edit_slot] <= link_rd_data[edit_list];
+          end
+        end else if (!edit_alone) begin
+          head_q[edit_slot] <= link_rd_data[edit_list];
+          tail_q[edit_slot] <= edit_head;
+        end
+      end
+    end else begin
+      for (i = 0; i < NUM_LISTS; i = i + 1) begin
+        if (app_valid[i]) begin
+          tail_q[{i[1:0], app_group}] <= app_sub;
+          if (!ne_q[i][app_group]) begin
+            head_q[{i[1:0], app_group}] <= app_sub;
+            ne_q[i][app_group]          <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
