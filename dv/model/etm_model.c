@@ -1,0 +1,1562 @@
+/* ============================================================================
+ * etm_model.c : Electra-TM transaction-level reference model
+ * ============================================================================
+ */
+#include "etm_model.h"
+
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* ----------------------------------------------------------------------------
+ * Constants
+ * ------------------------------------------------------------------------- */
+#define NUM_GROUPS      512
+#define NUM_PORTS       4
+#define NUM_LEVELS      3
+#define PRIO_CREDIT     4
+#define NORMAL_CREDIT   16
+#define EVENT_DEPTH     16
+#define MAX_BURST_BYTES 16744448LL
+#define TOKEN_FLOOR     (-(1LL << 32))   /* -2^24 bytes in 1/256 */
+#define PEAK_ALLOWANCE  9216LL
+
+/* Releases within this many cycles of an enqueue may or may not have been
+ * seen by admission, so a decision that depends on them is accepted either
+ * way and resolved from the free-return stream. */
+#define ADMIT_WINDOW    16
+
+/* Enable and disable take effect within this many cycles of the response. */
+#define ENABLE_LAG      32
+
+/* A release reaches the scheduler's headroom within this many cycles. */
+#define COMMIT_LAG      32
+#define RECENT_DEPTH    24
+
+#define REG_ID           0x0000
+#define REG_BUILD        0x0004
+#define REG_CTRL         0x0008
+#define REG_STATUS       0x000C
+#define REG_MAX_LEN      0x0010
+#define REG_POOL_SIZE    0x0014
+#define REG_PRIO_RESERVE 0x0018
+#define REG_DYN_SHIFT    0x001C
+#define REG_INT_STATUS   0x0020
+#define REG_INT_ENABLE   0x0024
+#define REG_EVENT        0x0028
+#define REG_EVENT_LOST   0x002C
+#define REG_DROP_INVALID 0x0030
+#define REG_TIME         0x0034
+#define REG_TBL_CMD      0x0080
+#define REG_TBL_INDEX    0x0084
+#define REG_TBL_STATUS   0x0088
+#define REG_TBL_DATA0    0x0090
+#define REG_PORT_BASE    0x0100
+
+#define ETM_ID_VALUE     0x45544D10u
+
+#define INT_EVENT        0
+#define INT_EVENT_LOST   1
+#define INT_INIT_DONE    5
+
+#define TBL_OK           0
+#define TBL_BAD_INDEX    1
+#define TBL_NODE_BUSY    2
+#define TBL_BAD_TABLE    3
+
+#define RESP_OKAY        0
+#define RESP_SLVERR      2
+#define RESP_EITHER      (-1)
+
+enum { D_PENDING = 0, D_ADMITTED, D_UNCERTAIN, D_DROPPED };
+
+/* ----------------------------------------------------------------------------
+ * State
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  uint32_t handle;
+  int      queue;
+  int      length;
+  int      color;
+  int64_t  t_enqueue;
+  int      state;
+  int      reason;        /* certain drop, or the drop of an uncertain one */
+  int      may_admit;     /* uncertain: admission is one of the outcomes */
+  int      next;          /* next entry of the queue list */
+  int      picked;
+  int      released;
+  int      dec_port;
+  int      dec_prio;
+  int      dec_cflag;
+  int      dec_debit;
+  int64_t  t_pick;
+} desc_t;
+
+typedef struct {
+  uint32_t entry[4];      /* configuration entry as written */
+  int64_t  peak;          /* 1/256 bytes */
+  int64_t  committed;
+  int64_t  ts;
+  int      ts_known;
+  int      peak_exact;
+  int      committed_exact;
+  int64_t  peak_alt;      /* second scenario after a write applied late */
+  int64_t  committed_alt;
+  int64_t  ts_alt;
+  int64_t  headroom_since; /* first release since reset or the last write */
+  int64_t  bound;         /* peak bound bucket, 1/256 bytes */
+  int      bound_valid;
+  int64_t  recent_time[RECENT_DEPTH]; /* latest committed debits */
+  int      recent_debit[RECENT_DEPTH];
+  int      recent_pos;
+  int64_t  bound_ts;
+  int64_t  pending_debit;
+  int      pending_count;
+  int64_t  packets;
+  int64_t  debit_bytes;
+  int64_t  first_release;
+  int64_t  last_release;
+  int64_t  first_debit;
+  int64_t  picks;
+  int64_t  committed_picks;
+  int64_t  peak_excess;   /* largest overshoot beyond rate x T + burst */
+} node_t;
+
+typedef struct {
+  int head;               /* oldest entry not yet released */
+  int pick;               /* oldest entry not yet picked */
+  int tail;
+  int occupancy;          /* admitted and released as applied to base */
+} queue_list_t;
+
+typedef struct {
+  int64_t time;
+  int     queue;
+  int     sub;
+} release_rec_t;
+
+typedef struct {
+  int *data;
+  int  head;
+  int  count;
+  int  size;
+} ring_t;
+
+static struct {
+  int subscribers;
+  int queues_per_sub;
+  int descriptors;
+  int queues;
+  int verbose;
+
+  /* registers */
+  uint32_t ctrl;
+  uint32_t max_len;
+  uint32_t pool_size;
+  uint32_t prio_reserve;
+  uint32_t dyn_shift;
+  uint32_t int_status;
+  uint32_t int_enable;
+  uint32_t event_lost;
+  uint32_t drop_invalid;
+  uint32_t tbl_cmd;
+  uint32_t tbl_index;
+  uint32_t tbl_status;
+  uint32_t tbl_data[4];
+  uint32_t tbl_data_mask[4];
+  uint32_t port_rate[NUM_PORTS];
+  uint32_t port_burst[NUM_PORTS];
+  uint32_t port_overhead[NUM_PORTS];
+  uint32_t port_quantum[NUM_PORTS];
+  int      init_done;
+  int64_t  enable_change;
+
+  /* events */
+  uint32_t events[EVENT_DEPTH];
+  int      event_head;
+  int      event_count;
+  int      event_fuzzy;
+  int      int_fuzzy;
+
+  /* tables */
+  node_t  *nodes[NUM_LEVELS];
+  int      node_count[NUM_LEVELS];
+
+  /* descriptors and queues */
+  desc_t       *desc;
+  int           desc_count;
+  int           desc_size;
+  queue_list_t *qlist;
+  int          *sub_occupancy;
+  int           used;
+  ring_t        pending;     /* enqueues not yet evaluated */
+  ring_t        expect_free; /* drops in drop order */
+  int          *uncertain;
+  int           uncertain_count;
+  int           uncertain_size;
+  release_rec_t *releases;
+  int           release_head;
+  int           release_count;
+  int           release_size;
+
+  /* in flight and ports */
+  int     credits[NUM_PORTS][2];
+  int64_t credit_full_time[NUM_PORTS];
+  int64_t budget[NUM_PORTS];
+  int64_t budget_time[NUM_PORTS];
+  int64_t pause_since[NUM_PORTS];
+  int64_t last_release_time;
+  int64_t last_enqueue_time;
+  int     band_check_lag;
+  int     last_debit;
+  int64_t last_step;
+
+  /* results */
+  int checks;
+  int errors;
+  int drops[16];
+} m;
+
+/* ----------------------------------------------------------------------------
+ * Reporting
+ * ------------------------------------------------------------------------- */
+static int fail(int64_t now, const char *format, ...) {
+  va_list args;
+  m.errors++;
+  if (m.errors <= 60) {
+    printf("MODEL ERROR @%lld: ", (long long)now);
+    va_start(args, format);
+    vprintf(format, args);
+    va_end(args);
+    printf("\n");
+    fflush(stdout);
+  }
+  return 1;
+}
+
+static int check(int64_t now, int good, const char *format, ...) {
+  va_list args;
+  m.checks++;
+  if (good) return 0;
+  m.errors++;
+  if (m.errors <= 60) {
+    printf("MODEL ERROR @%lld: ", (long long)now);
+    va_start(args, format);
+    vprintf(format, args);
+    va_end(args);
+    printf("\n");
+    fflush(stdout);
+  }
+  return 1;
+}
+
+/* ----------------------------------------------------------------------------
+ * Rings and lists
+ * ------------------------------------------------------------------------- */
+static void ring_clear(ring_t *ring) {
+  ring->head = 0;
+  ring->count = 0;
+}
+
+static void ring_push(ring_t *ring, int value) {
+  if (ring->count == ring->size) {
+    int  size = ring->size ? ring->size * 2 : 1024;
+    int *data = (int *)malloc(sizeof(int) * size);
+    for (int i = 0; i < ring->count; i++)
+      data[i] = ring->data[(ring->head + i) % ring->size];
+    free(ring->data);
+    ring->data = data;
+    ring->head = 0;
+    ring->size = size;
+  }
+  ring->data[(ring->head + ring->count) % ring->size] = value;
+  ring->count++;
+}
+
+static int ring_front(const ring_t *ring) { return ring->data[ring->head]; }
+
+static int ring_at(const ring_t *ring, int i) {
+  return ring->data[(ring->head + i) % ring->size];
+}
+
+static void ring_pop(ring_t *ring) {
+  ring->head = (ring->head + 1) % ring->size;
+  ring->count--;
+}
+
+/* ----------------------------------------------------------------------------
+ * Codes and bucket arithmetic
+ * ------------------------------------------------------------------------- */
+static int64_t burst_of(uint32_t code) {
+  int exponent = (code >> 8) & 0xF;
+  int fraction = code & 0xFF;
+  return ((int64_t)(256 + fraction) << exponent) << 8;
+}
+
+/* Refill to now, truncated to 8 fraction bits, capped at the burst */
+static int64_t refill(int64_t value, int64_t burst, uint32_t code, int64_t dt) {
+  int exponent = (code >> 11) & 0x1F;
+  int fraction = code & 0x7FF;
+  if (dt < 0) dt = 0;
+  if (exponent == 31) return burst;
+  if (exponent != 0) {
+    int64_t product = (int64_t)(2048 + fraction) * dt;
+    int     shift = exponent - 21;
+    value += shift >= 0 ? (product << shift) : (product >> -shift);
+  }
+  return value < burst ? value : burst;
+}
+
+static uint32_t peak_rate(const node_t *n) { return n->entry[1] & 0xFFFF; }
+static uint32_t committed_rate(const node_t *n) { return n->entry[1] >> 16; }
+static int64_t  peak_burst(const node_t *n) { return burst_of(n->entry[2] & 0xFFF); }
+static int64_t  committed_burst(const node_t *n) {
+  return burst_of((n->entry[2] >> 16) & 0xFFF);
+}
+
+double etm_model_rate_value(int code) {
+  int exponent = (code >> 11) & 0x1F;
+  int fraction = code & 0x7FF;
+  if (exponent == 0) return 0.0;
+  if (exponent == 31) return 1e30;
+  return (2048.0 + fraction) * ldexp(1.0, exponent - 29);
+}
+
+int etm_model_rate_code(double bytes_per_cycle) {
+  int    exponent;
+  double mantissa, scaled, whole;
+  long   fraction;
+  if (bytes_per_cycle <= 0.0) return 0;
+  mantissa = frexp(bytes_per_cycle, &exponent); /* value = mantissa x 2^exp */
+  exponent = exponent - 1 + 18;                 /* (2048+F) x 2^(E-29) */
+  scaled = (mantissa * 2.0 - 1.0) * 2048.0;
+  whole = floor(scaled);
+  fraction = (long)whole;
+  if (scaled - whole > 0.5 || (scaled - whole == 0.5 && (fraction & 1))) fraction++;
+  if (fraction == 2048) {
+    fraction = 0;
+    exponent++;
+  }
+  if (exponent < 1) return (1 << 11);
+  if (exponent > 30) return 0xF7FF;
+  return (exponent << 11) | (int)fraction;
+}
+
+int etm_model_burst_code(int bytes) {
+  for (int exponent = 0; exponent < 16; exponent++) {
+    int64_t units = ((int64_t)bytes + (1LL << exponent) - 1) >> exponent;
+    if (units <= 511) return (exponent << 8) | (units < 256 ? 0 : (int)(units - 256));
+  }
+  return 0xFFF;
+}
+
+/* ----------------------------------------------------------------------------
+ * Configuration tables
+ * ------------------------------------------------------------------------- */
+static const uint32_t entry_mask[3][4] = {
+    {0x8001FFFFu, 0xFFFFFFFFu, 0x0FFF0FFFu, 0x000000FFu},
+    {0xFF0101FFu, 0xFFFFFFFFu, 0x0FFF0FFFu, 0x01FFFFFFu},
+    {0x00000003u, 0xFFFFFFFFu, 0x0FFF0FFFu, 0x000000FFu},
+};
+
+static void node_defaults(int level, node_t *n) {
+  memset(n, 0, sizeof(*n));
+  n->entry[1] = 0x0000FFFFu;
+  n->entry[2] = 0x0FFF0FFFu;
+  n->entry[3] = 1;
+  if (level == ETM_LEVEL_QUEUE) n->entry[0] = 0x80000000u | (uint32_t)m.descriptors;
+  if (level == ETM_LEVEL_SUB) n->entry[3] |= (uint32_t)m.descriptors << 8;
+  n->peak = MAX_BURST_BYTES << 8;
+  n->committed = MAX_BURST_BYTES << 8;
+  n->ts = 0;
+  n->ts_known = 1;
+  n->peak_exact = 1;
+  n->committed_exact = 1;
+  n->peak_alt = n->peak;
+  n->committed_alt = n->committed;
+  n->ts_alt = 0;
+  n->headroom_since = -1;
+  n->first_release = -1;
+  for (int i = 0; i < RECENT_DEPTH; i++) n->recent_time[i] = -1000000;
+  n->last_release = -1;
+}
+
+static int sub_of(int queue) { return queue / m.queues_per_sub; }
+static int group_of_sub(int sub) { return m.nodes[ETM_LEVEL_SUB][sub].entry[0] & 0x1FF; }
+static int port_of_group(int group) {
+  if (m.ctrl & 2) return 0;
+  return m.nodes[ETM_LEVEL_GROUP][group].entry[0] & 0x3;
+}
+static int sub_prio_enable(int sub) { return (m.nodes[ETM_LEVEL_SUB][sub].entry[0] >> 16) & 1; }
+static int sub_adjust(int sub) { return (int8_t)(m.nodes[ETM_LEVEL_SUB][sub].entry[0] >> 24); }
+static int is_priority(int queue) {
+  return (queue % m.queues_per_sub) == 0 && sub_prio_enable(sub_of(queue));
+}
+
+/* ----------------------------------------------------------------------------
+ * Set-up
+ * ------------------------------------------------------------------------- */
+static void free_state(void) {
+  for (int level = 0; level < NUM_LEVELS; level++) {
+    free(m.nodes[level]);
+    m.nodes[level] = NULL;
+  }
+  free(m.qlist);
+  free(m.sub_occupancy);
+  m.qlist = NULL;
+  m.sub_occupancy = NULL;
+}
+
+void etm_model_reset(void) {
+  int counts[NUM_LEVELS] = {m.queues, m.subscribers, NUM_GROUPS};
+  free_state();
+  for (int level = 0; level < NUM_LEVELS; level++) {
+    m.node_count[level] = counts[level];
+    m.nodes[level] = (node_t *)malloc(sizeof(node_t) * counts[level]);
+    for (int i = 0; i < counts[level]; i++) node_defaults(level, &m.nodes[level][i]);
+  }
+  m.qlist = (queue_list_t *)malloc(sizeof(queue_list_t) * m.queues);
+  for (int q = 0; q < m.queues; q++) {
+    m.qlist[q].head = -1;
+    m.qlist[q].pick = -1;
+    m.qlist[q].tail = -1;
+    m.qlist[q].occupancy = 0;
+  }
+  m.sub_occupancy = (int *)calloc(m.subscribers, sizeof(int));
+  m.used = 0;
+  m.desc_count = 0;
+  ring_clear(&m.pending);
+  ring_clear(&m.expect_free);
+  m.uncertain_count = 0;
+  m.release_head = 0;
+  m.release_count = 0;
+
+  m.ctrl = 0;
+  m.max_len = 9216;
+  m.pool_size = m.descriptors;
+  m.prio_reserve = 0;
+  m.dyn_shift = 0x210;
+  m.int_status = 0;
+  m.int_enable = 0;
+  m.event_lost = 0;
+  m.drop_invalid = 0;
+  m.tbl_cmd = 0;
+  m.tbl_index = 0;
+  m.tbl_status = 0;
+  for (int i = 0; i < 4; i++) {
+    m.tbl_data[i] = 0;
+    m.tbl_data_mask[i] = 0xFFFFFFFFu;
+  }
+  for (int p = 0; p < NUM_PORTS; p++) {
+    m.port_rate[p] = 0x07D0;
+    m.port_burst[p] = 16384;
+    m.port_overhead[p] = 20;
+    m.port_quantum[p] = 256;
+    m.credits[p][0] = 0;
+    m.credits[p][1] = 0;
+    m.credit_full_time[p] = -1000000;
+    m.budget[p] = 0;
+    m.budget_time[p] = 0;
+    m.pause_since[p] = -1;
+  }
+  m.init_done = 0;
+  m.enable_change = 0;
+  m.event_head = 0;
+  m.event_count = 0;
+  m.event_fuzzy = 0;
+  m.int_fuzzy = 0;
+  m.last_release_time = -1000000;
+  m.last_enqueue_time = -1000000;
+}
+
+int etm_model_init(int subscribers, int queues_per_sub, int descriptors) {
+  m.subscribers = subscribers;
+  m.queues_per_sub = queues_per_sub;
+  m.descriptors = descriptors;
+  m.queues = subscribers * queues_per_sub;
+  m.checks = 0;
+  m.errors = 0;
+  memset(m.drops, 0, sizeof(m.drops));
+  etm_model_reset();
+  return 0;
+}
+
+void etm_model_set_verbose(int level) { m.verbose = level; }
+
+void etm_model_set_band_check(int lag) {
+  m.band_check_lag = lag;
+}
+
+void etm_model_init_done(int64_t now) {
+  (void)now;
+  if (!m.init_done) m.int_status |= 1u << INT_INIT_DONE;
+  m.init_done = 1;
+}
+
+int etm_model_checks(void) { return m.checks; }
+int etm_model_last_debit(void) { return m.last_debit; }
+int etm_model_errors(void) { return m.errors; }
+int etm_model_drops(int reason) { return reason >= 0 && reason < 16 ? m.drops[reason] : 0; }
+
+/* ----------------------------------------------------------------------------
+ * Admission
+ * ------------------------------------------------------------------------- */
+static void push_event(int queue, int reason, int color) {
+  if (m.event_count < EVENT_DEPTH) {
+    m.events[(m.event_head + m.event_count) % EVENT_DEPTH] =
+        0x80000000u | ((uint32_t)color << 20) | ((uint32_t)reason << 16) | (queue & 0xFFFF);
+    m.event_count++;
+    m.int_status |= 1u << INT_EVENT;
+  } else {
+    if (m.event_lost < 0xFFFF) m.event_lost++;
+    m.int_status |= 1u << INT_EVENT_LOST;
+  }
+}
+
+static int admit_check(const desc_t *d, int qocc, int socc, int used) {
+  int      queue = d->queue;
+  int      sub;
+  uint32_t free_count, shift, limit;
+  if (queue >= m.queues) return ETM_DROP_INVALID_QUEUE;
+  if (d->length == 0) return ETM_DROP_ZERO_LENGTH;
+  if ((uint32_t)d->length > m.max_len) return ETM_DROP_OVERSIZE;
+  if (d->color == 3) return ETM_DROP_COLOR;
+  if (!(m.nodes[ETM_LEVEL_QUEUE][queue].entry[0] >> 31)) return ETM_DROP_QUEUE_DISABLED;
+  if ((uint32_t)qocc >= (m.nodes[ETM_LEVEL_QUEUE][queue].entry[0] & 0x1FFFF))
+    return ETM_DROP_QUEUE_STATIC;
+  free_count = (uint32_t)used < m.pool_size ? m.pool_size - (uint32_t)used : 0;
+  shift = (m.dyn_shift >> (4 * d->color)) & 0xF;
+  if ((uint32_t)qocc >= (free_count >> shift)) return ETM_DROP_QUEUE_DYNAMIC;
+  sub = sub_of(queue);
+  if ((uint32_t)socc >= ((m.nodes[ETM_LEVEL_SUB][sub].entry[3] >> 8) & 0x1FFFF))
+    return ETM_DROP_SUB_STATIC;
+  limit = is_priority(queue) ? m.pool_size
+                             : (m.pool_size > m.prio_reserve ? m.pool_size - m.prio_reserve : 0);
+  if ((uint32_t)used >= limit) return ETM_DROP_POOL;
+  if (used >= m.descriptors) return ETM_DROP_NO_DESCRIPTOR;
+  return ETM_DROP_NONE;
+}
+
+static void count_in(int queue, int delta) {
+  m.qlist[queue].occupancy += delta;
+  m.sub_occupancy[sub_of(queue)] += delta;
+  m.used += delta;
+}
+
+static void list_append(int index) {
+  desc_t       *d = &m.desc[index];
+  queue_list_t *list = &m.qlist[d->queue];
+  d->next = -1;
+  if (list->tail >= 0) m.desc[list->tail].next = index;
+  list->tail = index;
+  if (list->head < 0) list->head = index;
+  if (list->pick < 0) list->pick = index;
+}
+
+static void record_drop(desc_t *d, int reason) {
+  d->state = D_DROPPED;
+  d->reason = reason;
+  m.drops[reason]++;
+  if (reason == ETM_DROP_INVALID_QUEUE) m.drop_invalid++;
+  push_event(d->queue, reason, d->color);
+}
+
+static void uncertain_remove(int index) {
+  for (int i = 0; i < m.uncertain_count; i++) {
+    if (m.uncertain[i] == index) {
+      m.uncertain[i] = m.uncertain[--m.uncertain_count];
+      return;
+    }
+  }
+}
+
+static void resolve(int index, int admitted) {
+  desc_t *d = &m.desc[index];
+  if (d->state != D_UNCERTAIN) return;
+  uncertain_remove(index);
+  if (admitted) {
+    d->state = D_ADMITTED;
+    count_in(d->queue, 1);
+  } else {
+    record_drop(d, d->reason);
+  }
+}
+
+/* Apply releases that admission has seen for certain */
+static void settle_releases(int64_t before) {
+  while (m.release_count > 0) {
+    release_rec_t *r = &m.releases[m.release_head];
+    if (r->time > before) break;
+    count_in(r->queue, -1);
+    m.release_head = (m.release_head + 1) % m.release_size;
+    m.release_count--;
+  }
+}
+
+static void evaluate(int index, int64_t now) {
+  desc_t *d = &m.desc[index];
+  int     qhi = 0, shi = 0, uhi, qlo, slo, ulo, hi, lo;
+  int     queue = d->queue < m.queues ? d->queue : 0;
+  int     sub = sub_of(queue);
+  int64_t horizon = d->t_enqueue + ADMIT_WINDOW;
+
+  settle_releases(d->t_enqueue - ADMIT_WINDOW);
+
+  /* Bounds of the occupancy that admission can have seen */
+  qhi = m.qlist[queue].occupancy;
+  shi = m.sub_occupancy[sub];
+  uhi = m.used;
+  for (int i = 0; i < m.uncertain_count; i++) {
+    desc_t *u = &m.desc[m.uncertain[i]];
+    if (!u->may_admit) continue;
+    if (u->queue == queue) qhi++;
+    if (sub_of(u->queue) == sub) shi++;
+    uhi++;
+  }
+  qlo = m.qlist[queue].occupancy;
+  slo = m.sub_occupancy[sub];
+  ulo = m.used;
+  for (int i = 0; i < m.release_count; i++) {
+    release_rec_t *r = &m.releases[(m.release_head + i) % m.release_size];
+    if (r->time > horizon || r->time > now) break;
+    if (r->queue == queue) qlo--;
+    if (r->sub == sub) slo--;
+    ulo--;
+  }
+
+  hi = admit_check(d, qhi, shi, uhi);
+  lo = admit_check(d, qlo, slo, ulo);
+
+  if (hi == lo && hi == ETM_DROP_NONE) {
+    d->state = D_ADMITTED;
+    count_in(d->queue, 1);
+    list_append(index);
+  } else if (hi == lo) {
+    record_drop(d, hi);
+    ring_push(&m.expect_free, index);
+  } else {
+    /* Both outcomes are possible: keep it open until the streams tell */
+    d->state = D_UNCERTAIN;
+    d->reason = hi;
+    d->may_admit = lo == ETM_DROP_NONE;
+    if (m.uncertain_count == m.uncertain_size) {
+      m.uncertain_size = m.uncertain_size ? m.uncertain_size * 2 : 64;
+      m.uncertain = (int *)realloc(m.uncertain, sizeof(int) * m.uncertain_size);
+    }
+    m.uncertain[m.uncertain_count++] = index;
+    m.event_fuzzy = 1;
+    m.int_fuzzy = 1;
+    if (d->may_admit) list_append(index);
+    ring_push(&m.expect_free, index);
+    if (m.verbose)
+      printf("MODEL @%lld: admission of handle %08x on queue %d is open (%d or %d)\n",
+             (long long)now, d->handle, d->queue, hi, lo);
+  }
+}
+
+static void evaluate_until(int64_t time, int64_t now) {
+  while (m.pending.count > 0) {
+    int index = ring_front(&m.pending);
+    if (m.desc[index].t_enqueue > time) break;
+    ring_pop(&m.pending);
+    evaluate(index, now);
+  }
+}
+
+int etm_model_enqueue(int handle, int queue, int length, int color, int64_t now) {
+  desc_t *d;
+  if (m.desc_count == m.desc_size) {
+    m.desc_size = m.desc_size ? m.desc_size * 2 : 4096;
+    m.desc = (desc_t *)realloc(m.desc, sizeof(desc_t) * m.desc_size);
+  }
+  d = &m.desc[m.desc_count];
+  memset(d, 0, sizeof(*d));
+  d->handle = (uint32_t)handle;
+  d->queue = queue & 0xFFFF;
+  d->length = length & 0x3FFF;
+  d->color = color & 3;
+  d->t_enqueue = now;
+  d->state = D_PENDING;
+  d->next = -1;
+  ring_push(&m.pending, m.desc_count);
+  m.desc_count++;
+  m.last_enqueue_time = now;
+  return 0;
+}
+
+int etm_model_step(int64_t now) {
+  m.last_step = now;
+  evaluate_until(now - ADMIT_WINDOW - 1, now);
+  return 0;
+}
+
+/* ----------------------------------------------------------------------------
+ * Free return
+ * ------------------------------------------------------------------------- */
+int etm_model_free(int handle, int64_t now) {
+  int errors = 0;
+  evaluate_until(now, now);
+  while (m.expect_free.count > 0) {
+    int     index = ring_front(&m.expect_free);
+    desc_t *d = &m.desc[index];
+    if (d->handle == (uint32_t)handle) {
+      ring_pop(&m.expect_free);
+      if (d->state == D_UNCERTAIN) resolve(index, 0);
+      m.checks++;
+      if (m.verbose > 1)
+        printf("MODEL @%lld: free return %08x reason %d\n", (long long)now, handle, d->reason);
+      return errors;
+    }
+    if (d->state == D_UNCERTAIN && d->may_admit) {
+      ring_pop(&m.expect_free);
+      resolve(index, 1);
+      continue;
+    }
+    /* A certain drop is missing: look a little ahead before giving up */
+    for (int i = 1; i < m.expect_free.count && i < 64; i++) {
+      desc_t *later = &m.desc[ring_at(&m.expect_free, i)];
+      if (later->handle == (uint32_t)handle) {
+        errors += fail(now, "free return out of order: got %08x, expected %08x (queue %d reason %d)",
+                       handle, d->handle, d->queue, d->reason);
+        ring_pop(&m.expect_free);
+        return errors;
+      }
+    }
+    break;
+  }
+  errors += fail(now, "unexpected free return of handle %08x (%d drops expected)", handle,
+                 m.expect_free.count);
+  return errors;
+}
+
+/* ----------------------------------------------------------------------------
+ * Decisions
+ * ------------------------------------------------------------------------- */
+static uint32_t field(int64_t low, int64_t high, int lsb, int width) {
+  uint64_t lo = (uint64_t)low, hi = (uint64_t)high;
+  uint64_t value;
+  if (lsb >= 64)
+    value = hi >> (lsb - 64);
+  else if (lsb + width <= 64)
+    value = lo >> lsb;
+  else
+    value = (lo >> lsb) | (hi << (64 - lsb));
+  return (uint32_t)(value & ((1ULL << width) - 1));
+}
+
+/* Largest and smallest value over the two scenarios of a node */
+static int64_t peak_now(const node_t *n, int64_t now) {
+  int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
+  int64_t b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
+  return a > b ? a : b;
+}
+
+static int64_t peak_low(const node_t *n, int64_t now) {
+  int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
+  int64_t b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
+  return a < b ? a : b;
+}
+
+static int64_t committed_now(const node_t *n, int64_t now) {
+  int64_t a = refill(n->committed, committed_burst(n), committed_rate(n), now - n->ts);
+  int64_t b = refill(n->committed_alt, committed_burst(n), committed_rate(n), now - n->ts_alt);
+  return a > b ? a : b;
+}
+
+static int debit_of(int queue, int length, int port) {
+  int debit = length + sub_adjust(sub_of(queue)) + (int)m.port_overhead[port];
+  return debit < 0 ? 0 : debit;
+}
+
+static int next_unpicked(int queue) {
+  int index = m.qlist[queue].pick;
+  while (index >= 0 && (m.desc[index].state == D_DROPPED || m.desc[index].picked))
+    index = m.desc[index].next;
+  m.qlist[queue].pick = index;
+  return index;
+}
+
+static void describe_path(int queue, int64_t now) {
+  int ids[3];
+  ids[ETM_LEVEL_QUEUE] = queue;
+  ids[ETM_LEVEL_SUB] = sub_of(queue);
+  ids[ETM_LEVEL_GROUP] = group_of_sub(sub_of(queue));
+  for (int level = 0; level < NUM_LEVELS; level++) {
+    node_t *n = &m.nodes[level][ids[level]];
+    printf("MODEL:   level %d node %d: peak %.1f bytes now (stored %.1f at %lld), committed %.1f, "
+           "%d decisions and %lld bytes in flight, %lld released, rates %04x/%04x\n",
+           level, ids[level], peak_now(n, now) / 256.0, n->peak / 256.0, (long long)n->ts,
+           committed_now(n, now) / 256.0, n->pending_count, (long long)n->pending_debit,
+           (long long)n->packets, peak_rate(n), committed_rate(n));
+  }
+}
+
+/* Peak headroom well clear of anything in flight */
+static int clear_peak(const node_t *n, int64_t now) {
+  int64_t margin = (int64_t)(16383 + 127 + 255) << 8;
+  return peak_low(n, now) - (n->pending_debit << 8) >= margin;
+}
+
+/* Committed headroom known to be at or above zero in the scheduler */
+static int clear_committed(const node_t *n, int64_t now) {
+  uint32_t exponent = (committed_rate(n) >> 11) & 0x1F;
+  return exponent != 0 && n->committed_exact && n->packets > 0 && n->committed >= 0 &&
+         now - n->last_release > m.band_check_lag && n->pending_count == 0;
+}
+
+/* A normal descriptor of the queue waiting longer than the lag */
+static int waiting_normal(int queue, int64_t now) {
+  int index;
+  if (is_priority(queue)) return 0;
+  index = next_unpicked(queue);
+  return index >= 0 && m.desc[index].state == D_ADMITTED &&
+         now - m.desc[index].t_enqueue >= m.band_check_lag &&
+         clear_peak(&m.nodes[ETM_LEVEL_QUEUE][queue], now);
+}
+
+static int waiting_normal_sub(int sub, int64_t now) {
+  if (!clear_peak(&m.nodes[ETM_LEVEL_SUB][sub], now)) return 0;
+  for (int c = 0; c < m.queues_per_sub; c++)
+    if (waiting_normal(sub * m.queues_per_sub + c, now)) return 1;
+  return 0;
+}
+
+/* A committed node passed over for an excess pick at the same level */
+static int passed_committed(int level, int port, int group, int sub, int64_t now) {
+  if (level == ETM_LEVEL_GROUP) {
+    for (int s = 0; s < m.subscribers; s++) {
+      int g = group_of_sub(s);
+      if (port_of_group(g) != port || !clear_committed(&m.nodes[ETM_LEVEL_GROUP][g], now)) continue;
+      if (clear_peak(&m.nodes[ETM_LEVEL_GROUP][g], now) && waiting_normal_sub(s, now)) return g;
+    }
+  } else if (level == ETM_LEVEL_SUB) {
+    for (int s = 0; s < m.subscribers; s++)
+      if (s != sub && group_of_sub(s) == group &&
+          clear_committed(&m.nodes[ETM_LEVEL_SUB][s], now) && waiting_normal_sub(s, now))
+        return s;
+  } else {
+    for (int c = 0; c < m.queues_per_sub; c++) {
+      int q = sub * m.queues_per_sub + c;
+      if (clear_committed(&m.nodes[ETM_LEVEL_QUEUE][q], now) && waiting_normal(q, now)) return q;
+    }
+  }
+  return -1;
+}
+
+/* Priority work that has waited too long behind a normal decision */
+static int starved_priority(int port, int64_t now) {
+  int lag = m.band_check_lag;
+  if (m.credits[port][1] >= PRIO_CREDIT || now - m.credit_full_time[port] < lag) return -1;
+  for (int sub = 0; sub < m.subscribers; sub++) {
+    int     queue, index, group;
+    node_t *nq, *ns, *ng;
+    int64_t margin = (int64_t)(16383 + 127 + 255) << 8;
+    if (!sub_prio_enable(sub)) continue;
+    group = group_of_sub(sub);
+    if (port_of_group(group) != port) continue;
+    queue = sub * m.queues_per_sub;
+    index = next_unpicked(queue);
+    if (index < 0 || m.desc[index].state != D_ADMITTED) continue;
+    if (now - m.desc[index].t_enqueue < lag) continue;
+    nq = &m.nodes[ETM_LEVEL_QUEUE][queue];
+    ns = &m.nodes[ETM_LEVEL_SUB][sub];
+    ng = &m.nodes[ETM_LEVEL_GROUP][group];
+    if (peak_low(nq, now - lag) - (nq->pending_debit << 8) < margin) continue;
+    if (peak_low(ns, now - lag) - (ns->pending_debit << 8) < margin) continue;
+    if (peak_low(ng, now - lag) - (ng->pending_debit << 8) < margin) continue;
+    return queue;
+  }
+  return -1;
+}
+
+int etm_model_decision(int64_t low, int64_t high, int spent, int64_t now) {
+  int      errors = 0;
+  int      port = field(low, high, 7, 2);
+  int      prio = field(low, high, 9, 1);
+  int      group = field(low, high, 10, 9);
+  int      sub = field(low, high, 19, 14);
+  int      queue = field(low, high, 33, 16);
+  int      length = field(low, high, 49, 14);
+  int      debit = field(low, high, 63, 15);
+  int      cflag = field(low, high, 78, 3);
+  int      bands[3];
+  int      index, expect_prio, expect_debit, expect_port;
+  int      ids[3];
+  desc_t  *d;
+
+  bands[ETM_LEVEL_QUEUE] = field(low, high, 85, 2);
+  bands[ETM_LEVEL_SUB] = field(low, high, 83, 2);
+  bands[ETM_LEVEL_GROUP] = field(low, high, 81, 2);
+
+  evaluate_until(now, now);
+  errors += check(now, (m.ctrl & 1) || now - m.enable_change < ENABLE_LAG,
+                  "decision while CTRL.ENABLE is 0");
+  if (spent) return errors;
+
+  if (check(now, queue < m.queues, "decision for queue %d beyond the build", queue)) return errors + 1;
+  errors += check(now, sub == sub_of(queue), "decision queue %d carries subscriber %d", queue, sub);
+  sub = sub_of(queue);
+  errors += check(now, group == group_of_sub(sub),
+                  "decision queue %d carries group %d, subscriber %d is in group %d", queue, group,
+                  sub, group_of_sub(sub));
+  group = group_of_sub(sub);
+  expect_port = port_of_group(group);
+  errors += check(now, port == expect_port, "decision queue %d on port %d, expected port %d", queue,
+                  port, expect_port);
+  port = expect_port;
+
+  /* Head of the queue */
+  index = next_unpicked(queue);
+  if (index >= 0 && m.desc[index].state == D_UNCERTAIN && m.desc[index].may_admit) resolve(index, 1);
+  if (index < 0 || m.desc[index].state != D_ADMITTED) {
+    return errors + fail(now, "pick of queue %d (subscriber %d, group %d, length %d) with no "
+                         "admitted descriptor left", queue, sub, group, length);
+  }
+  d = &m.desc[index];
+  errors += check(now, length == d->length,
+                  "decision length %d on queue %d, head descriptor %08x has length %d", length, queue,
+                  d->handle, d->length);
+
+  expect_debit = debit_of(queue, d->length, port);
+  errors += check(now, debit == expect_debit, "decision debit %d on queue %d, expected %d", debit,
+                  queue, expect_debit);
+
+  /* Bands and committed flags */
+  expect_prio = is_priority(queue);
+  errors += check(now, prio == expect_prio, "decision on queue %d has priority class %d, expected %d",
+                  queue, prio, expect_prio);
+  for (int level = 0; level < NUM_LEVELS; level++) {
+    int band = bands[level];
+    int flag = (cflag >> level) & 1;
+    if (expect_prio) {
+      errors += check(now, band == ETM_BAND_PRIO, "priority decision on queue %d: level %d band %d",
+                      queue, level, band);
+    } else {
+      errors += check(now, band == ETM_BAND_COMMITTED || band == ETM_BAND_EXCESS,
+                      "normal decision on queue %d: level %d band %d", queue, level, band);
+      errors += check(now, flag == (band == ETM_BAND_COMMITTED),
+                      "decision on queue %d: level %d band %d with committed flag %d", queue, level,
+                      band, flag);
+    }
+  }
+
+  /* Committed service needs committed headroom, allowing for releases
+   * that the scheduler has not applied yet */
+  for (int level = 0; level < NUM_LEVELS; level++) {
+    int     node_index = level == ETM_LEVEL_QUEUE ? queue : (level == ETM_LEVEL_SUB ? sub : group);
+    node_t *n = &m.nodes[level][node_index];
+    int64_t unapplied = 0;
+    if (!((cflag >> level) & 1)) continue;
+    for (int i = 0; i < RECENT_DEPTH; i++)
+      if (now - n->recent_time[i] <= COMMIT_LAG) unapplied += (int64_t)n->recent_debit[i] << 8;
+    errors += check(now, committed_now(n, now) + unapplied >= 0,
+                    "committed service of queue %d: level %d node %d has committed bucket %lld/256",
+                    queue, level, node_index, (long long)committed_now(n, now));
+  }
+
+  /* Peak conformance at every level, before this decision's own debit */
+  ids[ETM_LEVEL_QUEUE] = queue;
+  ids[ETM_LEVEL_SUB] = sub;
+  ids[ETM_LEVEL_GROUP] = group;
+  for (int level = 0; level < NUM_LEVELS; level++) {
+    node_t *n = &m.nodes[level][ids[level]];
+    /* Until the headroom of a release is applied the scheduler holds the
+     * largest value after reset, or its value from before a write. */
+    int seen = n->headroom_since >= 0 && now - n->headroom_since > COMMIT_LAG;
+    if (seen) {
+      int64_t headroom = peak_now(n, now) - (n->pending_debit << 8);
+      errors += check(now, headroom >= 0,
+                      "pick of queue %d: level %d node %d not peak-eligible (bucket %lld/256, %lld "
+                      "bytes in flight)",
+                      queue, level, ids[level], (long long)peak_now(n, now),
+                      (long long)n->pending_debit);
+    }
+    n->pending_debit += expect_debit;
+    n->pending_count++;
+    n->picks++;
+    if ((cflag >> level) & 1) n->committed_picks++;
+  }
+
+  /* Credits */
+  m.credits[port][prio]++;
+  errors += check(now, m.credits[port][prio] <= (prio ? PRIO_CREDIT : NORMAL_CREDIT),
+                  "port %d has %d %s decisions in flight", port, m.credits[port][prio],
+                  prio ? "priority" : "normal");
+  if (prio && m.credits[port][1] >= PRIO_CREDIT) m.credit_full_time[port] = now;
+
+  /* Priority first at port select */
+  if (!prio && m.band_check_lag > 0) {
+    int waiting = starved_priority(port, now);
+    if (check(now, waiting < 0,
+              "normal decision on port %d while priority queue %d has waited %d cycles", port,
+              waiting, m.band_check_lag)) {
+      errors++;
+      describe_path(waiting, now);
+      printf("MODEL: port %d has %d priority and %d normal decisions in flight\n", port,
+             m.credits[port][1], m.credits[port][0]);
+    }
+  }
+
+  if (errors > 0)
+    printf("MODEL: decision record port %d prio %d group %d sub %d queue %d length %d debit %d "
+           "cflag %d bands %d/%d/%d\n",
+           port, prio, group, sub, queue, length, debit, cflag, bands[ETM_LEVEL_GROUP],
+           bands[ETM_LEVEL_SUB], bands[ETM_LEVEL_QUEUE]);
+  /* Committed band ahead of the excess band at every level */
+  if (!prio && m.band_check_lag > 0) {
+    for (int level = ETM_LEVEL_GROUP; level >= 0; level--) {
+      int other;
+      if (bands[level] != ETM_BAND_EXCESS) continue;
+      other = passed_committed(level, port, group, sub, now);
+      if (check(now, other < 0,
+                "excess pick of queue %d at level %d while committed node %d has waited %d cycles",
+                queue, level, other, m.band_check_lag)) {
+        errors++;
+        describe_path(queue, now);
+      }
+    }
+  }
+
+  d->picked = 1;
+  d->dec_port = port;
+  d->dec_prio = prio;
+  d->dec_cflag = cflag;
+  d->dec_debit = expect_debit;
+  d->t_pick = now;
+  return errors;
+}
+
+/* ----------------------------------------------------------------------------
+ * Dequeue stream
+ * ------------------------------------------------------------------------- */
+static void budget_to(int port, int64_t now) {
+  int64_t burst = (int64_t)m.port_burst[port] << 8;
+  int64_t dt = now - m.budget_time[port];
+  if (dt > 0) {
+    int64_t value = m.budget[port] + (int64_t)m.port_rate[port] * dt;
+    if (m.budget[port] < burst) m.budget[port] = value < burst ? value : burst;
+    m.budget_time[port] = now;
+  }
+}
+
+int etm_model_pause(int port, int level, int64_t now) {
+  if (port < 0 || port >= NUM_PORTS) return 0;
+  m.pause_since[port] = level ? now : -1;
+  return 0;
+}
+
+int etm_model_present(int64_t low, int port, int64_t now) {
+  int errors = 0;
+  int slack = (int)m.port_rate[port] + 256;
+  (void)low;
+  budget_to(port, now);
+  errors += check(now, m.budget[port] + slack >= 0,
+                  "port %d presents a descriptor with byte budget %lld/256", port,
+                  (long long)m.budget[port]);
+  if (m.pause_since[port] >= 0)
+    errors += check(now, now - m.pause_since[port] <= 4,
+                    "port %d presents a descriptor %lld cycles into a pause", port,
+                    (long long)(now - m.pause_since[port]));
+  return errors;
+}
+
+static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int64_t ts,
+                             int debit, int committed, int64_t now) {
+  int64_t p = refill(*peak, peak_burst(n), peak_rate(n), now - ts) - ((int64_t)debit << 8);
+  int64_t c = refill(*comm, committed_burst(n), committed_rate(n), now - ts);
+  if (committed) c -= (int64_t)debit << 8;
+  *peak = p < TOKEN_FLOOR ? TOKEN_FLOOR : p;
+  *comm = c < TOKEN_FLOOR ? TOKEN_FLOOR : c;
+}
+
+static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
+  scenario_release(n, &n->peak, &n->committed, n->ts, debit, committed, now);
+  scenario_release(n, &n->peak_alt, &n->committed_alt, n->ts_alt, debit, committed, now);
+  n->ts = now;
+  n->ts_alt = now;
+  n->ts_known = 1;
+  if (n->headroom_since < 0) n->headroom_since = now;
+  n->peak_exact = n->peak == n->peak_alt;
+  n->committed_exact = n->committed == n->committed_alt;
+  if (committed) {
+    n->recent_time[n->recent_pos] = now;
+    n->recent_debit[n->recent_pos] = debit;
+    n->recent_pos = (n->recent_pos + 1) % RECENT_DEPTH;
+  }
+}
+
+/* Output in any window stays within rate x T + burst + one packet */
+static void bound_release(node_t *n, int level, int index, int debit, int64_t now) {
+  uint32_t code = peak_rate(n);
+  int64_t  depth = peak_burst(n) + (PEAK_ALLOWANCE << 8);
+  int64_t  excess;
+  if (((code >> 11) & 0x1F) == 31) return;
+  if (!n->bound_valid) {
+    n->bound = depth;
+    n->bound_ts = now;
+    n->bound_valid = 1;
+  }
+  n->bound = refill(n->bound, depth, code, now - n->bound_ts);
+  n->bound_ts = now;
+  n->bound -= (int64_t)debit << 8;
+  excess = (PEAK_ALLOWANCE << 8) - n->bound;
+  if (excess > n->peak_excess) n->peak_excess = excess;
+  if (n->bound < 0) {
+    fail(now, "level %d node %d sent more than rate x T + burst + 9216 bytes (over by %lld bytes)",
+         level, index, (long long)(-n->bound >> 8));
+    n->bound = 0;
+  }
+}
+
+int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enqueue_time) {
+  int      errors = 0;
+  uint32_t handle = (uint32_t)low;
+  int      queue = (int)((uint64_t)low >> 32) & 0xFFFF;
+  int      length = (int)((uint64_t)low >> 48) & 0x3FFF;
+  int      color = (int)((uint64_t)low >> 62) & 3;
+  int      index, sub, group, ids[3];
+  desc_t  *d;
+
+  *enqueue_time = now;
+  evaluate_until(now, now);
+  errors += check(now, user == 0, "TUSER %d on the release of handle %08x", user, handle);
+  if (queue >= m.queues) return errors + fail(now, "release of handle %08x on queue %d", handle, queue);
+
+  /* Oldest unreleased descriptor of the queue */
+  index = m.qlist[queue].head;
+  while (index >= 0 && (m.desc[index].state == D_DROPPED || m.desc[index].released))
+    index = m.desc[index].next;
+  m.qlist[queue].head = index;
+  if (index >= 0 && m.desc[index].state == D_UNCERTAIN && m.desc[index].handle == handle)
+    resolve(index, 1);
+  if (index < 0) return errors + fail(now, "release of handle %08x: queue %d holds nothing", handle, queue);
+  d = &m.desc[index];
+  if (d->handle != handle) {
+    int later = d->next;
+    while (later >= 0 && m.desc[later].handle != handle) later = m.desc[later].next;
+    errors += fail(now, "release of handle %08x on queue %d out of order, expected %08x%s", handle,
+                   queue, d->handle, later >= 0 ? "" : " (handle unknown)");
+    if (later < 0) return errors;
+    d = &m.desc[later];
+    index = later;
+  }
+  m.checks++;
+  errors += check(now, d->length == length && d->color == color,
+                  "release of handle %08x: length %d color %d, enqueued with %d %d", handle, length,
+                  color, d->length, d->color);
+  if (!d->picked) return errors + fail(now, "release of handle %08x without a decision", handle);
+  errors += check(now, port == d->dec_port, "release of handle %08x on port %d, decided for port %d",
+                  handle, port, d->dec_port);
+  d->released = 1;
+  *enqueue_time = d->t_enqueue;
+
+  /* Occupancy returns to admission */
+  if (m.release_count == m.release_size) {
+    int            size = m.release_size ? m.release_size * 2 : 1024;
+    release_rec_t *data = (release_rec_t *)malloc(sizeof(release_rec_t) * size);
+    for (int i = 0; i < m.release_count; i++)
+      data[i] = m.releases[(m.release_head + i) % m.release_size];
+    free(m.releases);
+    m.releases = data;
+    m.release_head = 0;
+    m.release_size = size;
+  }
+  {
+    release_rec_t *r = &m.releases[(m.release_head + m.release_count) % m.release_size];
+    r->time = now;
+    r->queue = queue;
+    r->sub = sub_of(queue);
+    m.release_count++;
+  }
+  m.last_release_time = now;
+  if (m.credits[d->dec_port][d->dec_prio] > 0) m.credits[d->dec_port][d->dec_prio]--;
+
+  /* Buckets and bounds */
+  sub = sub_of(queue);
+  group = group_of_sub(sub);
+  ids[ETM_LEVEL_QUEUE] = queue;
+  ids[ETM_LEVEL_SUB] = sub;
+  ids[ETM_LEVEL_GROUP] = group;
+  for (int level = 0; level < NUM_LEVELS; level++) {
+    node_t *n = &m.nodes[level][ids[level]];
+    bucket_release(n, d->dec_debit, (d->dec_cflag >> level) & 1, now);
+    bound_release(n, level, ids[level], d->dec_debit, now);
+    n->pending_debit -= d->dec_debit;
+    n->pending_count--;
+    if (n->packets == 0) {
+      n->first_release = now;
+      n->first_debit = d->dec_debit;
+    }
+    n->packets++;
+    n->debit_bytes += d->dec_debit;
+    n->last_release = now;
+  }
+
+  m.last_debit = d->dec_debit;
+
+  /* Port byte budget */
+  budget_to(port, now);
+  m.budget[port] -= (int64_t)d->dec_debit << 8;
+  return errors;
+}
+
+/* ----------------------------------------------------------------------------
+ * Registers
+ * ------------------------------------------------------------------------- */
+/* Descriptors stored in a subscriber, releases not yet settled included */
+static int sub_stored(int sub) {
+  int stored = m.sub_occupancy[sub];
+  for (int i = 0; i < m.release_count; i++)
+    if (m.releases[(m.release_head + i) % m.release_size].sub == sub) stored--;
+  return stored;
+}
+
+static int node_busy(int level, int index, int64_t now) {
+  node_t *n = &m.nodes[level][index];
+  int     stored = 0;
+  if (n->pending_count > 0) return 1;
+  if (level == ETM_LEVEL_SUB) stored = sub_stored(index);
+  if (level == ETM_LEVEL_GROUP) {
+    for (int s = 0; s < m.subscribers; s++)
+      if (group_of_sub(s) == index) stored += sub_stored(s);
+  }
+  if (stored > 0) return 1;
+  if (n->peak < 0 || n->peak_alt < 0) return peak_now(n, now) < 0 ? 1 : -1;
+  if (now - m.last_release_time < 64 || now - m.last_enqueue_time < 64 || m.uncertain_count)
+    return -1;
+  return 0;
+}
+
+/* Bucket state after a configuration write, applied at an unknown cycle
+ * between the request and the response: the first scenario applies it at
+ * the request, the second at the response. */
+static int settled(int64_t value, int64_t burst, uint32_t code) {
+  uint32_t exponent = (code >> 11) & 0x1F;
+  return value >= burst || exponent == 0 || exponent == 31;
+}
+
+static void config_buckets(node_t *n, const uint32_t *old_entry, int64_t start, int64_t end) {
+  int64_t pburst = peak_burst(n), cburst = committed_burst(n);
+  node_t  old = *n;
+  int64_t p_early, p_late, c_early, c_late;
+  memcpy(old.entry, old_entry, sizeof(old.entry));
+  p_early = refill(old.peak, peak_burst(&old), peak_rate(&old), start - old.ts);
+  c_early = refill(old.committed, committed_burst(&old), committed_rate(&old), start - old.ts);
+  p_late = refill(old.peak_alt, peak_burst(&old), peak_rate(&old), end - old.ts_alt);
+  c_late = refill(old.committed_alt, committed_burst(&old), committed_rate(&old), end - old.ts_alt);
+  n->peak = p_early < pburst ? p_early : pburst;
+  n->committed = c_early < cburst ? c_early : cburst;
+  n->peak_alt = p_late < pburst ? p_late : pburst;
+  n->committed_alt = c_late < cburst ? c_late : cburst;
+  n->ts = start;
+  n->ts_alt = end;
+  n->ts_known = 0;
+  n->peak_exact = n->peak == n->peak_alt && settled(n->peak, pburst, peak_rate(n));
+  n->committed_exact =
+      n->committed == n->committed_alt && settled(n->committed, cburst, committed_rate(n));
+  n->bound_valid = 0;
+  n->headroom_since = -1;
+}
+
+static int table_command(uint32_t command, int64_t end, int *either) {
+  int      table = command & 0xF;
+  int      write = (command >> 8) & 1;
+  int      index = m.tbl_index & 0xFFFF;
+  int      level;
+  node_t  *n;
+  uint32_t masked[4];
+  *either = 0;
+  if (table > 5 || (write && table >= 3)) return TBL_BAD_TABLE;
+  level = table % 3;
+  if (index >= m.node_count[level]) return TBL_BAD_INDEX;
+  n = &m.nodes[level][index];
+
+  if (!write && table < 3) {
+    for (int i = 0; i < 4; i++) {
+      m.tbl_data[i] = n->entry[i];
+      m.tbl_data_mask[i] = 0xFFFFFFFFu;
+    }
+    return TBL_OK;
+  }
+  if (!write) {
+    int64_t c = n->committed, p = n->peak;
+    m.tbl_data[0] = (uint32_t)(int32_t)(c >> 8);
+    m.tbl_data[1] = (uint32_t)(int32_t)(p >> 8);
+    m.tbl_data[2] = (uint32_t)n->ts;
+    m.tbl_data[3] = (uint32_t)(c & 0xFF) | ((uint32_t)(p & 0xFF) << 8);
+    m.tbl_data_mask[0] = n->committed_exact ? 0xFFFFFFFFu : 0;
+    m.tbl_data_mask[1] = n->peak_exact ? 0xFFFFFFFFu : 0;
+    m.tbl_data_mask[2] = n->ts_known ? 0xFFFFFFFFu : 0;
+    m.tbl_data_mask[3] = (n->committed_exact ? 0xFFu : 0) | (n->peak_exact ? 0xFF00u : 0);
+    return TBL_OK;
+  }
+
+  for (int i = 0; i < 4; i++) masked[i] = m.tbl_data[i] & entry_mask[level][i];
+
+  /* Guarded fields */
+  if (level == ETM_LEVEL_SUB && ((masked[0] ^ n->entry[0]) & 0x000101FFu)) {
+    int busy = node_busy(level, index, end);
+    if (busy == 1) return TBL_NODE_BUSY;
+    if (busy < 0) *either = 1;
+  }
+  if (level == ETM_LEVEL_GROUP && ((masked[0] ^ n->entry[0]) & 0x3u)) {
+    int busy = node_busy(level, index, end);
+    if (busy == 1) return TBL_NODE_BUSY;
+    if (busy < 0) *either = 1;
+  }
+  return TBL_OK;
+}
+
+static void table_apply(uint32_t command, int64_t start, int64_t end) {
+  int      level = (command & 0xF) % 3;
+  int      index = m.tbl_index & 0xFFFF;
+  node_t  *n = &m.nodes[level][index];
+  uint32_t old[4];
+  memcpy(old, n->entry, sizeof(old));
+  for (int i = 0; i < 4; i++) n->entry[i] = m.tbl_data[i] & entry_mask[level][i];
+  if (old[1] != n->entry[1] || old[2] != n->entry[2]) config_buckets(n, old, start, end);
+}
+
+static uint32_t merge(uint32_t old, uint32_t data, int strb) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; i++)
+    if ((strb >> i) & 1) mask |= 0xFFu << (8 * i);
+  return (old & ~mask) | (data & mask);
+}
+
+/* 1 drained, 0 not, -1 too close to traffic to tell */
+static int drained(int64_t now) {
+  int stored;
+  if (now - m.last_release_time < 32 || now - m.last_enqueue_time < 32) return -1;
+  evaluate_until(now, now);
+  stored = m.used + m.uncertain_count - m.release_count;
+  return stored == 0;
+}
+
+int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, int64_t end) {
+  uint32_t value = (uint32_t)data;
+  int      expect = RESP_OKAY, errors = 0, either = 0;
+  int      port = (addr - REG_PORT_BASE) >> 4;
+
+  evaluate_until(end, end);
+  switch (addr) {
+    case REG_ID:
+    case REG_BUILD:
+    case REG_STATUS:
+    case REG_EVENT:
+    case REG_TIME:
+    case REG_TBL_STATUS:
+      expect = RESP_SLVERR;
+      break;
+    case REG_CTRL: {
+      uint32_t next = merge(m.ctrl, value, strb) & 3;
+      if ((next ^ m.ctrl) & 2) {
+        int is_drained = drained(start);
+        if ((m.ctrl & 1) || (next & 1) || is_drained == 0) expect = RESP_SLVERR;
+        else if (is_drained < 0) either = 1;
+      }
+      if (resp == RESP_OKAY || (expect == RESP_OKAY && !either)) {
+        if ((next ^ m.ctrl) & 1) m.enable_change = end;
+        m.ctrl = next;
+      }
+      break;
+    }
+    case REG_MAX_LEN: m.max_len = merge(m.max_len, value, strb) & 0x3FFF; break;
+    case REG_POOL_SIZE: m.pool_size = merge(m.pool_size, value, strb) & 0x1FFFF; break;
+    case REG_PRIO_RESERVE: m.prio_reserve = merge(m.prio_reserve, value, strb) & 0x1FFFF; break;
+    case REG_DYN_SHIFT: m.dyn_shift = merge(m.dyn_shift, value, strb) & 0xFFF; break;
+    case REG_INT_STATUS: m.int_status &= ~(merge(0, value, strb) & 0x3F); break;
+    case REG_INT_ENABLE: m.int_enable = merge(m.int_enable, value, strb) & 0x3F; break;
+    case REG_EVENT_LOST: m.event_lost = 0; break;
+    case REG_DROP_INVALID: m.drop_invalid = 0; break;
+    case REG_TBL_INDEX: m.tbl_index = merge(m.tbl_index, value, strb) & 0xFFFF; break;
+    case REG_TBL_DATA0:
+    case REG_TBL_DATA0 + 4:
+    case REG_TBL_DATA0 + 8:
+    case REG_TBL_DATA0 + 12: {
+      int i = (addr - REG_TBL_DATA0) >> 2;
+      m.tbl_data[i] = merge(m.tbl_data[i], value, strb);
+      m.tbl_data_mask[i] = 0xFFFFFFFFu;
+      break;
+    }
+    case REG_TBL_CMD: {
+      uint32_t command = merge(m.tbl_cmd, value, strb) & 0x10F;
+      int      result = table_command(command, end, &either);
+      m.tbl_cmd = command;
+      if (either && resp == RESP_SLVERR) result = TBL_NODE_BUSY;
+      expect = result == TBL_OK ? RESP_OKAY : RESP_SLVERR;
+      if (result == TBL_OK && ((command >> 8) & 1)) table_apply(command, start, end);
+      m.tbl_status = (uint32_t)result << 1;
+      break;
+    }
+    default:
+      if (addr >= REG_PORT_BASE && addr < REG_PORT_BASE + 16 * NUM_PORTS && (addr & 3) == 0) {
+        switch (addr & 0xF) {
+          case 0x0:
+            budget_to(port, end);
+            m.port_rate[port] = merge(m.port_rate[port], value, strb) & 0xFFFF;
+            break;
+          case 0x4:
+            budget_to(port, end);
+            m.port_burst[port] = merge(m.port_burst[port], value, strb) & 0xFFFFFF;
+            break;
+          case 0x8: m.port_overhead[port] = merge(m.port_overhead[port], value, strb) & 0xFF; break;
+          default: {
+            uint32_t next = merge(m.port_quantum[port], value, strb) & 0xFFFF;
+            if (next < 256) expect = RESP_SLVERR;
+            else m.port_quantum[port] = next;
+          }
+        }
+      } else {
+        expect = RESP_SLVERR;
+      }
+  }
+  if (either) return errors;
+  errors += check(end, resp == expect, "write of %08x to register 0x%04x answered %d, expected %d",
+                  value, addr, resp, expect);
+  return errors;
+}
+
+int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end) {
+  uint32_t value = (uint32_t)data, expect = 0, mask = 0xFFFFFFFFu;
+  int      expect_resp = RESP_OKAY, errors = 0;
+  int      port = (addr - REG_PORT_BASE) >> 4;
+
+  evaluate_until(end, end);
+  switch (addr) {
+    case REG_ID: expect = ETM_ID_VALUE; break;
+    case REG_BUILD: {
+      int ls = 0, ld = 0;
+      while ((1 << ls) < m.subscribers) ls++;
+      while ((1 << ld) < m.descriptors) ld++;
+      expect = (uint32_t)ls | ((uint32_t)m.queues_per_sub << 8) | ((uint32_t)ld << 16);
+      break;
+    }
+    case REG_CTRL: expect = m.ctrl; break;
+    case REG_STATUS: {
+      int is_drained = drained(start);
+      expect = (m.init_done ? 1u : 0u) | ((uint32_t)(is_drained == 1) << 2) | ((m.ctrl & 1) << 3);
+      mask = 0xFFFFFFFAu | (m.init_done ? 1u : 0u) | (is_drained >= 0 ? 4u : 0u);
+      /* ENABLE may be read back one way or the other right after a write */
+      if (start - m.enable_change < 4) mask &= ~8u;
+      break;
+    }
+    case REG_MAX_LEN: expect = m.max_len; break;
+    case REG_POOL_SIZE: expect = m.pool_size; break;
+    case REG_PRIO_RESERVE: expect = m.prio_reserve; break;
+    case REG_DYN_SHIFT: expect = m.dyn_shift; break;
+    case REG_INT_STATUS:
+      expect = m.int_status;
+      if (!m.init_done) mask &= ~(1u << INT_INIT_DONE);
+      if (m.int_fuzzy || m.event_fuzzy) mask &= ~3u;
+      break;
+    case REG_INT_ENABLE: expect = m.int_enable; break;
+    case REG_EVENT:
+      if (m.event_count > 0) {
+        expect = m.events[m.event_head];
+        m.event_head = (m.event_head + 1) % EVENT_DEPTH;
+        m.event_count--;
+      }
+      if (m.event_fuzzy) mask = 0;
+      break;
+    case REG_EVENT_LOST:
+      expect = m.event_lost;
+      if (m.event_fuzzy) mask = 0;
+      break;
+    case REG_DROP_INVALID: expect = m.drop_invalid; break;
+    case REG_TIME:
+      errors += check(end, (int64_t)value >= start && (int64_t)value <= end,
+                      "TIME read %u outside the access window %lld..%lld", value,
+                      (long long)start, (long long)end);
+      mask = 0;
+      break;
+    case REG_TBL_CMD: expect = m.tbl_cmd; break;
+    case REG_TBL_INDEX: expect = m.tbl_index; break;
+    case REG_TBL_STATUS: expect = m.tbl_status; break;
+    case REG_TBL_DATA0:
+    case REG_TBL_DATA0 + 4:
+    case REG_TBL_DATA0 + 8:
+    case REG_TBL_DATA0 + 12: {
+      int i = (addr - REG_TBL_DATA0) >> 2;
+      expect = m.tbl_data[i];
+      mask = m.tbl_data_mask[i];
+      break;
+    }
+    default:
+      if (addr >= REG_PORT_BASE && addr < REG_PORT_BASE + 16 * NUM_PORTS && (addr & 3) == 0) {
+        switch (addr & 0xF) {
+          case 0x0: expect = m.port_rate[port]; break;
+          case 0x4: expect = m.port_burst[port]; break;
+          case 0x8: expect = m.port_overhead[port]; break;
+          default: expect = m.port_quantum[port];
+        }
+      } else {
+        expect_resp = RESP_SLVERR;
+      }
+  }
+  errors += check(end, resp == expect_resp, "read of register 0x%04x answered %d, expected %d", addr,
+                  resp, expect_resp);
+  errors += check(end, ((value ^ expect) & mask) == 0,
+                  "read of register 0x%04x returned %08x, expected %08x (mask %08x)", addr, value,
+                  expect, mask);
+  return errors;
+}
+
+/* ----------------------------------------------------------------------------
+ * Queries
+ * ------------------------------------------------------------------------- */
+int etm_model_outstanding(int64_t now) {
+  int count = 0;
+  evaluate_until(now, now);
+  for (int q = 0; q < m.queues; q++) {
+    for (int i = m.qlist[q].head; i >= 0; i = m.desc[i].next)
+      if (m.desc[i].state != D_DROPPED && !m.desc[i].released) count++;
+  }
+  return count + m.expect_free.count;
+}
+
+int etm_model_report_outstanding(int limit) {
+  int shown = 0;
+  for (int q = 0; q < m.queues && shown < limit; q++) {
+    for (int i = m.qlist[q].head; i >= 0 && shown < limit; i = m.desc[i].next) {
+      desc_t *d = &m.desc[i];
+      if (d->state == D_DROPPED || d->released) continue;
+      printf("MODEL: handle %08x on queue %d enqueued @%lld %s, never released\n", d->handle,
+             d->queue, (long long)d->t_enqueue, d->picked ? "picked" : "not picked");
+      if (shown == 0) describe_path(q, m.last_step);
+      shown++;
+    }
+  }
+  for (int i = 0; i < m.expect_free.count && shown < limit; i++, shown++) {
+    desc_t *d = &m.desc[ring_at(&m.expect_free, i)];
+    printf("MODEL: handle %08x dropped with reason %d @%lld, never returned\n", d->handle,
+           d->reason, (long long)d->t_enqueue);
+  }
+  return shown;
+}
+
+int64_t etm_model_stat(int level, int index, int what) {
+  node_t *n;
+  if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return 0;
+  n = &m.nodes[level][index];
+  switch (what) {
+    case ETM_STAT_PACKETS: return n->packets;
+    case ETM_STAT_DEBIT_BYTES: return n->debit_bytes;
+    case ETM_STAT_FIRST_RELEASE: return n->first_release;
+    case ETM_STAT_LAST_RELEASE: return n->last_release;
+    case ETM_STAT_PICKS: return n->picks;
+    case ETM_STAT_COMMITTED_PICKS: return n->committed_picks;
+    case ETM_STAT_PEAK_EXCESS: return n->peak_excess >> 8;
+    case ETM_STAT_DEBIT_AT_FIRST: return n->first_debit;
+    default: return 0;
+  }
+}
+
+int64_t etm_model_bucket(int level, int index, int committed) {
+  node_t *n;
+  if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return 0;
+  n = &m.nodes[level][index];
+  return committed ? n->committed : n->peak;
+}

@@ -1,0 +1,93 @@
+/* ============================================================================
+ * etm_model.h : Electra-TM transaction-level reference model
+ * ============================================================================
+ */
+#ifndef ETM_MODEL_H
+#define ETM_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ----------------------------------------------------------------------------
+ * Levels, drop reasons, bands
+ * ------------------------------------------------------------------------- */
+enum { ETM_LEVEL_QUEUE = 0, ETM_LEVEL_SUB = 1, ETM_LEVEL_GROUP = 2 };
+
+enum {
+  ETM_DROP_NONE = 0,
+  ETM_DROP_INVALID_QUEUE,
+  ETM_DROP_ZERO_LENGTH,
+  ETM_DROP_OVERSIZE,
+  ETM_DROP_COLOR,
+  ETM_DROP_QUEUE_DISABLED,
+  ETM_DROP_QUEUE_STATIC,
+  ETM_DROP_QUEUE_DYNAMIC,
+  ETM_DROP_SUB_STATIC,
+  ETM_DROP_POOL,
+  ETM_DROP_NO_DESCRIPTOR
+};
+
+enum { ETM_BAND_NONE = 0, ETM_BAND_PRIO, ETM_BAND_COMMITTED, ETM_BAND_EXCESS };
+
+/* Statistics selectors for etm_model_stat */
+enum {
+  ETM_STAT_PACKETS = 0,
+  ETM_STAT_DEBIT_BYTES,
+  ETM_STAT_FIRST_RELEASE,
+  ETM_STAT_LAST_RELEASE,
+  ETM_STAT_PICKS,
+  ETM_STAT_COMMITTED_PICKS,
+  ETM_STAT_PEAK_EXCESS,
+  ETM_STAT_DEBIT_AT_FIRST
+};
+
+/* ----------------------------------------------------------------------------
+ * Set-up and reset
+ * ------------------------------------------------------------------------- */
+int  etm_model_init(int subscribers, int queues_per_sub, int descriptors);
+void etm_model_reset(void);
+void etm_model_set_verbose(int level);
+void etm_model_init_done(int64_t now);
+
+/* ----------------------------------------------------------------------------
+ * Port events (each returns the number of mismatches found)
+ * ------------------------------------------------------------------------- */
+int etm_model_enqueue(int handle, int queue, int length, int color, int64_t now);
+int etm_model_free(int handle, int64_t now);
+int etm_model_decision(int64_t low, int64_t high, int spent, int64_t now);
+int etm_model_present(int64_t low, int port, int64_t now);
+int etm_model_release(int64_t low, int port, int user, int64_t now,
+                      int64_t *enqueue_time);
+int etm_model_pause(int port, int level, int64_t now);
+int etm_model_step(int64_t now);
+
+/* AXI4-Lite accesses as seen: request cycle, response cycle, response */
+int etm_model_reg_write(int addr, int data, int strb, int resp,
+                        int64_t start, int64_t end);
+int etm_model_reg_read(int addr, int data, int resp,
+                       int64_t start, int64_t end);
+
+/* ----------------------------------------------------------------------------
+ * Queries for tests
+ * ------------------------------------------------------------------------- */
+int     etm_model_outstanding(int64_t now);
+int     etm_model_report_outstanding(int limit);
+int64_t etm_model_stat(int level, int index, int what);
+int64_t etm_model_bucket(int level, int index, int committed);
+int     etm_model_checks(void);
+int     etm_model_last_debit(void);
+int     etm_model_errors(void);
+int     etm_model_drops(int reason);
+int     etm_model_rate_code(double bytes_per_cycle);
+int     etm_model_burst_code(int bytes);
+double  etm_model_rate_value(int code);
+void    etm_model_set_band_check(int lag);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,71 @@
+// ============================================================================
+// etm_tb_pkg.sv : reference model imports for the top-level testbench
+// ============================================================================
+
+package etm_tb_pkg;
+
+  // --------------------------------------------------------------------------
+  // Set-up and reset
+  // --------------------------------------------------------------------------
+  import "DPI-C" function int etm_model_init(int subscribers, int queues_per_sub,
+                                             int descriptors);
+  import "DPI-C" function void etm_model_reset();
+  import "DPI-C" function void etm_model_set_verbose(int level);
+  import "DPI-C" function void etm_model_init_done(longint now);
+  import "DPI-C" function void etm_model_set_band_check(int lag);
+
+  // --------------------------------------------------------------------------
+  // Port events
+  // --------------------------------------------------------------------------
+  import "DPI-C" function int etm_model_enqueue(int handle, int queue_number, int length, int color,
+                                                longint now);
+  import "DPI-C" function int etm_model_free(int handle, longint now);
+  import "DPI-C" function int etm_model_decision(longint low, longint high, int spent,
+                                                 longint now);
+  import "DPI-C" function int etm_model_present(longint low, int port, longint now);
+  import "DPI-C" function int etm_model_release(longint low, int port, int user, longint now,
+                                                output longint enqueue_time);
+  import "DPI-C" function int etm_model_pause(int port, int level, longint now);
+  import "DPI-C" function int etm_model_step(longint now);
+  import "DPI-C" function int etm_model_reg_write(int addr, int data, int strb, int resp,
+                                                  longint start, longint finish);
+  import "DPI-C" function int etm_model_reg_read(int addr, int data, int resp, longint start,
+                                                 longint finish);
+
+  // --------------------------------------------------------------------------
+  // Queries
+  // --------------------------------------------------------------------------
+  import "DPI-C" function int etm_model_outstanding(longint now);
+  import "DPI-C" function int etm_model_report_outstanding(int limit);
+  import "DPI-C" function longint etm_model_stat(int level, int index, int what);
+  import "DPI-C" function longint etm_model_bucket(int level, int index, int committed);
+  import "DPI-C" function int etm_model_checks();
+  import "DPI-C" function int etm_model_errors();
+  import "DPI-C" function int etm_model_drops(int reason);
+  import "DPI-C" function int etm_model_last_debit();
+  import "DPI-C" function int etm_model_rate_code(real bytes_per_cycle);
+  import "DPI-C" function int etm_model_burst_code(int bytes);
+  import "DPI-C" function real etm_model_rate_value(int code);
+
+  // --------------------------------------------------------------------------
+  // Model selectors
+  // --------------------------------------------------------------------------
+  localparam int LVL_QUEUE = 0;
+  localparam int LVL_SUB = 1;
+  localparam int LVL_GROUP = 2;
+
+  localparam int STAT_PACKETS = 0;
+  localparam int STAT_DEBIT_BYTES = 1;
+  localparam int STAT_FIRST_RELEASE = 2;
+  localparam int STAT_LAST_RELEASE = 3;
+  localparam int STAT_PICKS = 4;
+  localparam int STAT_COMMITTED_PICKS = 5;
+  localparam int STAT_PEAK_EXCESS = 6;
+  localparam int STAT_DEBIT_AT_FIRST = 7;
+
+  // Rates in bytes per cycle at 400 MHz
+  function automatic real gbps(real rate);
+    return rate * 1.0e9 / 8.0 / 400.0e6;
+  endfunction
+
+endpackage

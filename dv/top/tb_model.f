@@ -1,0 +1,3 @@
+dv/model/etm_model.c
+dv/top/etm_tb_pkg.sv
+dv/top/tb_model.sv

@@ -1,0 +1,1113 @@
+// ============================================================================
+// tb_tests.svh : directed and random top-level tests
+// ============================================================================
+
+  // ==========================================================================
+  // Common pieces
+  // ==========================================================================
+  localparam int NORMAL_CLASS = QUEUES_PER_SUBSCRIBER > 1 ? 1 : 0;
+  localparam int PORT_RATE_MAX = 16'hFFFF;
+
+  int packets_option;
+
+  function automatic int qid(int sub, int class_index);
+    return sub * QUEUES_PER_SUBSCRIBER + (class_index % QUEUES_PER_SUBSCRIBER);
+  endfunction
+
+  function automatic int rate(real bytes_per_cycle);
+    return etm_model_rate_code(bytes_per_cycle);
+  endfunction
+
+  function automatic int burst(int bytes);
+    return etm_model_burst_code(bytes);
+  endfunction
+
+  function automatic int packets(int fallback);
+    return packets_option > 0 ? packets_option : fallback;
+  endfunction
+
+  // Rate of a queue from its warm-up mark to its last release, bytes per cycle
+  function automatic real measured_rate(int queue);
+    if (!mark_time.exists(queue) || release_last[queue] <= mark_time[queue]) return 0.0;
+    return real'(release_bytes[queue] - mark_bytes[queue]) /
+           real'(release_last[queue] - mark_time[queue]);
+  endfunction
+
+  // Releases per slot between two traced releases
+  function automatic real slot_use(int first, int last);
+    if (trace_times.size() <= last) return 0.0;
+    return 2.0 * real'(last - first) / real'(trace_times[last] - trace_times[first]);
+  endfunction
+
+  function automatic real error_percent(real value, real target);
+    real error = (value - target) / target * 100.0;
+    return error < 0.0 ? -error : error;
+  endfunction
+
+  task automatic quiet(int cycles = 200);
+    wait_drained();
+    wait_cycles(cycles);
+  endtask
+
+  task automatic check_path_buckets(int queue);
+    int sub = queue / QUEUES_PER_SUBSCRIBER;
+    logic [127:0] entry;
+    check_buckets(LVL_QUEUE, queue);
+    check_buckets(LVL_SUB, sub);
+    table_read(TBL_SUB_CFG, sub, entry);
+    check_buckets(LVL_GROUP, int'(entry[TE_GROUP_LSB+:9]));
+  endtask
+
+  task automatic read_all_registers();
+    int value;
+    int addresses[$] = '{REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_MAX_LEN, REG_POOL_SIZE,
+                         REG_PRIO_RESERVE, REG_DYN_SHIFT, REG_INT_STATUS, REG_INT_ENABLE,
+                         REG_EVENT, REG_EVENT_LOST, REG_DROP_INVALID, REG_TIME, REG_TBL_CMD,
+                         REG_TBL_INDEX, REG_TBL_STATUS, REG_TBL_DATA0, REG_TBL_DATA1,
+                         REG_TBL_DATA2, REG_TBL_DATA3};
+    foreach (addresses[i]) rd(addresses[i], value);
+    for (int p = 0; p < 4; p++)
+      for (int r = 0; r < 16; r += 4) rd(REG_PORT_BASE + 16 * p + r, value);
+  endtask
+
+  // Wait for a number of releases, with a limit
+  task automatic wait_releases(longint count, int limit = 500000);
+    int waited = 0;
+    while (releases < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        expect_true(0, $sformatf("only %0d of %0d releases after %0d cycles", releases, count,
+                                 limit));
+        return;
+      end
+    end
+  endtask
+
+  // Send one probe and wait for it to leave
+  task automatic probe(int queue, int length = 64);
+    longint earlier = latency_count.exists(queue) ? latency_count[queue] : 0;
+    int waited = 0;
+    enqueue(queue, length);
+    while (!latency_count.exists(queue) || latency_count[queue] == earlier) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 100000) begin
+        expect_true(0, $sformatf("probe on queue %0d never left", queue));
+        return;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Smoke: reset values and one packet through
+  // ==========================================================================
+  task automatic test_smoke();
+    logic [127:0] entry;
+    int value;
+    int queue = qid(0, NORMAL_CLASS);
+    start();
+    read_all_registers();
+    table_read(TBL_QUEUE_CFG, queue, entry);
+    table_read(TBL_SUB_CFG, 0, entry);
+    table_read(TBL_GROUP_CFG, 0, entry);
+    check_path_buckets(queue);
+    set_enable(1'b1);
+    enqueue(queue, 64);
+    quiet();
+    check_path_buckets(queue);
+    expect_true(releases == 1, $sformatf("%0d releases for one packet", releases));
+    rd(REG_STATUS, value);
+  endtask
+
+  // ==========================================================================
+  // Registers and table commands
+  // ==========================================================================
+  task automatic test_registers();
+    int resp;
+    int value;
+    logic [127:0] entry;
+    int rw[$] = '{REG_MAX_LEN, REG_POOL_SIZE, REG_PRIO_RESERVE, REG_DYN_SHIFT, REG_INT_ENABLE,
+                  REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1, REG_TBL_DATA2, REG_TBL_DATA3};
+    int ro[$] = '{REG_ID, REG_BUILD, REG_STATUS, REG_EVENT, REG_TIME, REG_TBL_STATUS};
+    int unmapped[$] = '{16'h0038, 16'h007C, 16'h008C, 16'h00A0, 16'h00FC, 16'h0140, 16'h1000,
+                        16'hFFFC};
+    start();
+    read_all_registers();
+
+    // Read-write registers with random strobes
+    for (int round = 0; round < 4; round++) begin
+      foreach (rw[i]) begin
+        reg_write(rw[i], $urandom, round == 0 ? 4'hF : $urandom_range(15), resp);
+        rd(rw[i], value);
+      end
+      for (int p = 0; p < 4; p++)
+        for (int r = 0; r < 16; r += 4) begin
+          reg_write(REG_PORT_BASE + 16 * p + r, $urandom, round == 0 ? 4'hF : $urandom_range(15),
+                    resp);
+          rd(REG_PORT_BASE + 16 * p + r, value);
+        end
+    end
+    wr(REG_MAX_LEN, 9216);
+    wr(REG_POOL_SIZE, NUM_DESCRIPTORS);
+    wr(REG_PRIO_RESERVE, 0);
+    wr(REG_DYN_SHIFT, 32'h210);
+    wr(REG_INT_ENABLE, 0);
+    for (int p = 0; p < 4; p++) set_port(p);
+
+    // Quantum floor
+    reg_write(REG_PORT_BASE + REG_PORT_QUANTUM, 255, 4'hF, resp);
+    reg_write(REG_PORT_BASE + 16 + REG_PORT_QUANTUM, 0, 4'hF, resp);
+    rd(REG_PORT_BASE + REG_PORT_QUANTUM, value);
+
+    // Read-only and unmapped addresses
+    foreach (ro[i]) begin
+      reg_write(ro[i], $urandom, 4'hF, resp);
+      rd(ro[i], value);
+    end
+    foreach (unmapped[i]) begin
+      reg_write(unmapped[i], $urandom, 4'hF, resp);
+      rd(unmapped[i], value);
+    end
+
+    // Write-to-clear counters and interrupt status
+    wr(REG_EVENT_LOST, 1);
+    wr(REG_DROP_INVALID, 0);
+    rd(REG_INT_STATUS, value);
+    wr(REG_INT_ENABLE, 32'h20);
+    wait_cycles(4);
+    expect_true(irq === 1'b1, "irq low with INIT_DONE pending and enabled");
+    wr(REG_INT_STATUS, 32'h20);
+    wait_cycles(4);
+    expect_true(irq === 1'b0, "irq high after INT_STATUS was cleared");
+    rd(REG_INT_STATUS, value);
+    wr(REG_INT_ENABLE, 0);
+
+    // Port mode changes
+    reg_write(REG_CTRL, 2, 4'hF, resp);
+    reg_write(REG_CTRL, 3, 4'hF, resp);
+    reg_write(REG_CTRL, 1, 4'hF, resp);
+    reg_write(REG_CTRL, 2, 4'hF, resp);
+    reg_write(REG_CTRL, 0, 4'hF, resp);
+    rd(REG_CTRL, value);
+
+    // Table command errors
+    table_read(6, 0, entry);
+    table_read(7, 0, entry);
+    table_read(8, 0, entry);
+    table_read(15, 0, entry);
+    table_write(TBL_QUEUE_BUCKET, 0, '1, resp);
+    table_read(TBL_QUEUE_CFG, NUM_QUEUES, entry);
+    table_read(TBL_SUB_CFG, NUM_SUBSCRIBERS, entry);
+    table_read(TBL_GROUP_CFG, NUM_GROUPS, entry);
+    table_read(TBL_SUB_BUCKET, NUM_SUBSCRIBERS, entry);
+    table_write(TBL_QUEUE_CFG, NUM_QUEUES, '0, resp);
+    table_write(TBL_GROUP_CFG, 16'hFFFF, '0, resp);
+    rd(REG_TBL_STATUS, value);
+
+    // Random entries written and read back
+    for (int i = 0; i < 24; i++) begin
+      int table_id = i % 3;
+      int limit = table_id == 0 ? NUM_QUEUES : (table_id == 1 ? NUM_SUBSCRIBERS : NUM_GROUPS);
+      int index = $urandom_range(limit - 1);
+      entry = {$urandom, $urandom, $urandom, $urandom};
+      table_write(table_id, index, entry, resp);
+      table_read(table_id, index, entry);
+      check_buckets(table_id, index);
+    end
+  endtask
+
+  // ==========================================================================
+  // Admission: every drop reason, events, free return
+  // ==========================================================================
+  task automatic read_events(int count);
+    int value;
+    for (int i = 0; i < count; i++) rd(REG_EVENT, value);
+  endtask
+
+  task automatic test_admission();
+    int value;
+    int resp;
+    int stalled = 0;
+    int q = qid(2, NORMAL_CLASS);
+    start();
+    free_ready_pct = 80;
+
+    // Static checks
+    enqueue(NUM_QUEUES, 64);
+    enqueue(16'hFFFF, 64);
+    enqueue(q, 0);
+    wr(REG_MAX_LEN, 1000);
+    enqueue(q, 1001);
+    enqueue(q, 1000);
+    enqueue(q, 64, 3);
+    enqueue(q, 64, 2);
+    set_queue(qid(3, NORMAL_CLASS), .enable(0));
+    enqueue(qid(3, NORMAL_CLASS), 64);
+    wait_enqueued();
+    wait_cycles(64);
+    read_events(8);
+    rd(REG_DROP_INVALID, value);
+    wr(REG_MAX_LEN, 9216);
+
+    // Queue static maximum
+    set_queue(qid(4, NORMAL_CLASS), .static_max(3));
+    for (int i = 0; i < 5; i++) enqueue(qid(4, NORMAL_CLASS), 100 + i);
+
+    // Dynamic threshold, per color
+    wr(REG_DYN_SHIFT, 32'hA93);
+    for (int i = 0; i < 12; i++) enqueue(qid(5, NORMAL_CLASS), 64, i % 3);
+    wait_enqueued();
+    wait_cycles(64);
+    read_events(16);
+    wr(REG_DYN_SHIFT, 32'h210);
+
+    // Subscriber static maximum over two queues
+    set_sub(6, .static_max(4));
+    for (int i = 0; i < 6; i++) enqueue(qid(6, i), 64);
+    wait_enqueued();
+    wait_cycles(64);
+    read_events(4);
+
+    // Event FIFO overflow
+    for (int i = 0; i < 20; i++) enqueue(NUM_QUEUES + i, 64);
+    wait_enqueued();
+    wait_cycles(64);
+    rd(REG_EVENT_LOST, value);
+    rd(REG_INT_STATUS, value);
+    read_events(17);
+    wr(REG_EVENT_LOST, 0);
+    wr(REG_INT_STATUS, 32'h3);
+
+    // Free-return backpressure holds the enqueue stream
+    free_ready_pct = 0;
+    for (int i = 0; i < 64; i++) enqueue(16'hFFFF, 64);
+    for (int i = 0; i < 400; i++) begin
+      @(posedge clk);
+      if (enq_tvalid && !enq_tready) stalled++;
+    end
+    expect_true(stalled > 0, "enqueue TREADY stayed high with the free-return stream stalled");
+    free_ready_pct = 60;
+    wait_enqueued();
+    wait_cycles(200);
+    read_events(16);
+    wr(REG_EVENT_LOST, 0);
+    wr(REG_DROP_INVALID, 0);
+
+    // Pool and priority reserve
+    wr(REG_POOL_SIZE, 64);
+    wr(REG_PRIO_RESERVE, 8);
+    set_sub(7, .prio(1));
+    for (int i = 0; i < 70; i++) enqueue(qid(8 + i % 32, NORMAL_CLASS), 64);
+    for (int i = 0; i < 12; i++) enqueue(qid(7, 0), 64);
+    wait_enqueued();
+    wait_cycles(64);
+    read_events(16);
+    wr(REG_EVENT_LOST, 0);
+
+    // Descriptor store exhausted while the pool still allows more
+    wr(REG_POOL_SIZE, 17'h1FFFF);
+    for (int i = 0; i < NUM_DESCRIPTORS; i++)
+      enqueue(qid(8 + i % (NUM_SUBSCRIBERS - 8), NORMAL_CLASS + i % 2), 64);
+    for (int i = 0; i < 6; i++) enqueue(qid(7, 0), 64);
+    wait_enqueued(4 * NUM_DESCRIPTORS + 10000);
+    wait_cycles(64);
+    expect_true(etm_model_drops(10) > 0, "no descriptor was refused for an empty store");
+    wr(REG_POOL_SIZE, NUM_DESCRIPTORS);
+
+    // Drain everything
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    set_enable(1'b1);
+    quiet();
+    rd(REG_STATUS, value);
+    check_path_buckets(qid(7, 0));
+    check_path_buckets(qid(9, NORMAL_CLASS));
+    for (int reason = 1; reason <= 10; reason++)
+      $display("drops with reason %0d: %0d", reason, etm_model_drops(reason));
+  endtask
+
+  // ==========================================================================
+  // Random traffic
+  // ==========================================================================
+  int random_subs;
+  int random_prio[int];
+  int random_adjust[int];
+
+  task automatic random_config(int subs);
+    random_subs = subs;
+    for (int p = 0; p < 4; p++)
+      set_port(p, .quantum(256 * $urandom_range(1, 4)));
+    for (int g = 0; g < 16; g++) begin
+      int shaped = $urandom_range(3) == 0;
+      set_group(g, g % 4, shaped ? rate(gbps(8.0)) : 16'hFFFF, 0, burst(32768), burst(32768),
+                $urandom_range(1, 4));
+    end
+    for (int s = 0; s < subs; s++) begin
+      int kind = $urandom_range(3);
+      int peak = kind == 0 ? rate(gbps(2.0)) : (kind == 1 ? rate(gbps(5.0)) : 16'hFFFF);
+      int committed = $urandom_range(1) ? rate(gbps(1.0)) : 0;
+      random_prio[s] = $urandom_range(1);
+      random_adjust[s] = $urandom_range(16) - 8;
+      set_sub(s, s % 16, random_prio[s], random_adjust[s], peak, committed,
+              burst($urandom_range(4096, 65536)), burst(8192), $urandom_range(1, 4));
+    end
+    for (int i = 0; i < subs / 4; i++) begin
+      int s = $urandom_range(subs - 1);
+      set_queue(qid(s, $urandom_range(QUEUES_PER_SUBSCRIBER - 1)),
+                $urandom_range(1) ? rate(gbps(1.5)) : 16'hFFFF, 0, burst(16384), burst(16384),
+                $urandom_range(1, 3));
+    end
+  endtask
+
+  task automatic random_traffic(int count, int long_packets);
+    for (int i = 0; i < count; i++) begin
+      int choice = $urandom_range(99);
+      int sub = $urandom_range(random_subs - 1);
+      int length = $urandom_range(1) ? $urandom_range(64, 256) : $urandom_range(64, 1500);
+      int color = $urandom_range(99) < 80 ? 0 : $urandom_range(2);
+      if (long_packets && $urandom_range(19) == 0) length = $urandom_range(8000, 9196);
+      if (choice == 0) enqueue(NUM_QUEUES + $urandom_range(100), 64);
+      else if (choice == 1) enqueue(qid(sub, 0), 0);
+      else if (choice == 2) enqueue(qid(sub, 0), 64, 3);
+      else enqueue(qid(sub, $urandom_range(QUEUES_PER_SUBSCRIBER - 1)), length, color);
+      if (enq_fifo.size() > 64) wait_cycles(64);
+      if ($urandom_range(299) == 0) begin
+        int p = $urandom_range(3);
+        port_pause[p] <= 1'b1;
+        wait_cycles($urandom_range(100, 2000));
+        port_pause[p] <= 1'b0;
+      end
+    end
+  endtask
+
+  task automatic peak_bound_figure(int subs);
+    longint worst = 0;
+    for (int s = 0; s < subs; s++)
+      if (etm_model_stat(LVL_SUB, s, STAT_PEAK_EXCESS) > worst)
+        worst = etm_model_stat(LVL_SUB, s, STAT_PEAK_EXCESS);
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (etm_model_stat(LVL_GROUP, g, STAT_PEAK_EXCESS) > worst)
+        worst = etm_model_stat(LVL_GROUP, g, STAT_PEAK_EXCESS);
+    for (int q = 0; q < subs * QUEUES_PER_SUBSCRIBER; q++)
+      if (etm_model_stat(LVL_QUEUE, q, STAT_PEAK_EXCESS) > worst)
+        worst = etm_model_stat(LVL_QUEUE, q, STAT_PEAK_EXCESS);
+    figure("peak_bound", real'(worst), "bytes", 9216.0, 1'b0);
+  endtask
+
+  task automatic test_random();
+    int subs = NUM_SUBSCRIBERS < 64 ? NUM_SUBSCRIBERS : 64;
+    start();
+    etm_model_set_band_check(256);
+    random_config(subs);
+    set_enable(1'b1);
+    enq_valid_pct = 80;
+    deq_ready_pct = 85;
+    free_ready_pct = 70;
+    random_traffic(packets(3000), 1);
+    quiet();
+    for (int s = 0; s < subs; s += 3) check_path_buckets(qid(s, s));
+    peak_bound_figure(subs);
+  endtask
+
+  // Rate and burst writes on subscribers that carry traffic
+  task automatic test_config_under_traffic();
+    int subs = 16;
+    start();
+    random_config(subs);
+    set_enable(1'b1);
+    deq_ready_pct = 90;
+    fork
+      random_traffic(packets(1200), 0);
+      for (int i = 0; i < 12; i++) begin
+        int s = $urandom_range(subs - 1);
+        wait_cycles($urandom_range(300, 1500));
+        set_sub(s, s % 16, random_prio[s], random_adjust[s], rate(gbps(0.5 + $urandom_range(8))),
+                $urandom_range(1) ? rate(gbps(0.5)) : 0, burst($urandom_range(2048, 32768)),
+                burst(4096), $urandom_range(1, 4));
+      end
+    join
+    quiet();
+    for (int s = 0; s < subs; s += 3) check_path_buckets(qid(s, s));
+  endtask
+
+  task automatic test_randinit();
+    int subs = 16;
+    start();
+    random_config(subs);
+    set_enable(1'b1);
+    deq_ready_pct = 70;
+    free_ready_pct = 70;
+    random_traffic(packets(600), 0);
+    quiet();
+    for (int s = 0; s < subs; s += 2) check_path_buckets(qid(s, s));
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-traffic, access in the first cycle after reset
+  // ==========================================================================
+  task automatic first_cycle_read();
+    int     value;
+    longint start_cycle = now() + 1;
+    arvalid <= 1'b1;
+    araddr <= REG_TIME;
+    forever begin
+      @(posedge clk);
+      if (arvalid && arready) break;
+    end
+    arvalid <= 1'b0;
+    rready <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (rvalid && rready) break;
+    end
+    value = rdata;
+    rready <= 1'b0;
+    expect_true(start_cycle == 0, $sformatf("read offered in cycle %0d after reset", start_cycle));
+    note(etm_model_reg_read(REG_TIME, value, int'(rresp), start_cycle, now()),
+         "TIME read in the first cycle after reset");
+  endtask
+
+  task automatic test_reset();
+    int queue = qid(1, NORMAL_CLASS);
+    for (int round = 0; round < 2; round++) begin
+      start();
+      random_config(8);
+      set_enable(1'b1);
+      deq_ready_pct = round == 0 ? 90 : 10;
+      free_ready_pct = 50;
+      random_traffic(300, 0);
+      wait_cycles($urandom_range(50, 400));
+    end
+
+    // Reset with traffic in flight, then a read in the first cycle
+    apply_reset(5);
+    first_cycle_read();
+
+    // An enqueue already offered when TREADY first rises
+    enq_fifo.push_back({2'b00, 14'd64, queue[15:0], next_handle});
+    handle_queue[next_handle] = queue;
+    next_handle++;
+    while (!enq_tready) @(posedge clk);
+    @(posedge clk);
+    expect_true(enq_fifo.size() == 0, "enqueue offered before TREADY rose was not taken first");
+    wait_init();
+    set_enable(1'b1);
+    random_traffic(200, 0);
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
+  // ==========================================================================
+  // Corner cases
+  // ==========================================================================
+  // One subscriber dequeued on consecutive slots, with forwarding in its lane
+  task automatic test_consecutive_slots();
+    int queue = qid(0, NORMAL_CLASS);
+    int count = packets(600);
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    set_sub(0, .peak(rate(30.0)), .peak_burst(burst(4096)));
+    for (int i = 0; i < count; i++) enqueue(queue, 64);
+    wait_enqueued();
+    trace_queue = queue;
+    set_enable(1'b1);
+    quiet();
+    figure("consecutive_slot_use", slot_use(20, 120), "releases/slot", 0.999, 1'b1);
+    check_path_buckets(queue);
+  endtask
+
+  // Wake-up beyond the fine wheel span of 65,536 cycles
+  task automatic test_wake_beyond_fine();
+    int     queue = qid(1, NORMAL_CLASS);
+    real    bytes_per_cycle = 0.008;
+    longint late = 0;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    set_sub(1, .peak(rate(bytes_per_cycle)), .peak_burst(burst(256)));
+    set_enable(1'b1);
+    trace_queue = queue;
+    enqueue(queue, 1000);
+    wait_releases(1);
+    wait_cycles(100);
+    enqueue(queue, 1000);
+    enqueue(queue, 1000);
+    for (int i = 1; i < 3; i++) begin
+      longint bucket = etm_model_bucket(LVL_SUB, 1, 0);
+      longint ready = trace_times[i-1] +
+          longint'($ceil(real'(-bucket) / 256.0 / etm_model_rate_value(rate(bytes_per_cycle))));
+      expect_true(ready - trace_times[i-1] > 65536, "the wait is within the fine span");
+      wait_releases(i + 1, 400000);
+      if (trace_times.size() > i && trace_times[i] - ready > late) late = trace_times[i] - ready;
+    end
+    figure("wake_lateness", real'(late), "cycles", 200.0, 1'b0);
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
+  // Jumbo frames larger than the burst
+  task automatic test_jumbo_over_burst();
+    int queue = qid(2, NORMAL_CLASS);
+    start();
+    set_sub(2, .peak(rate(gbps(2.5))), .peak_burst(burst(256)), .committed(rate(gbps(1.0))),
+            .committed_burst(burst(256)));
+    set_queue(queue, .peak(rate(gbps(5.0))), .peak_burst(burst(512)));
+    set_enable(1'b1);
+    for (int i = 0; i < 4; i++) begin
+      enqueue(queue, 9000 + 50 * i);
+      enqueue(queue, 64);
+    end
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
+  // Free-list exhaustion with priority traffic arriving
+  task automatic test_free_exhaustion();
+    int reserve = 64;
+    int value;
+    start();
+    etm_model_set_band_check(256);
+    wr(REG_PRIO_RESERVE, reserve);
+    for (int g = 0; g < 4; g++) set_group(g, g);
+    for (int s = 0; s < 32; s++) set_sub(s, s % 4, 1);
+    for (int s = 32; s < 64; s++) set_sub(s, s % 4);
+    for (int i = 0; i < NUM_DESCRIPTORS; i++) enqueue(qid(32 + i % 32, NORMAL_CLASS + i % 3), 64);
+    wait_enqueued(4 * NUM_DESCRIPTORS + 10000);
+    for (int i = 0; i < reserve + 16; i++) enqueue(qid(i % 32, 0), 64);
+    wait_enqueued();
+    wait_cycles(64);
+    expect_true(etm_model_drops(9) > 0, "normal traffic was not held out of the reserve");
+    wr(REG_POOL_SIZE, NUM_DESCRIPTORS + 100);
+    for (int i = 0; i < 80; i++) enqueue(qid(i % 32, 0), 64);
+    wait_enqueued();
+    wait_cycles(64);
+    expect_true(etm_model_drops(10) > 0, "no priority descriptor met an empty store");
+    wr(REG_POOL_SIZE, NUM_DESCRIPTORS);
+    read_events(16);
+
+    // Priority leaves ahead of the normal backlog
+    for (int s = 0; s < 32; s++) probe_queue[qid(s, 0)] = 1'b1;
+    set_enable(1'b1);
+    for (int i = 0; i < 20; i++) begin
+      wait_cycles($urandom_range(100, 400));
+      enqueue(qid(i % 8, 0), 64);
+    end
+    quiet();
+    begin
+      longint worst = 0;
+      for (int s = 0; s < 32; s++)
+        if (latency_max.exists(qid(s, 0)) && latency_max[qid(s, 0)] > worst)
+          worst = latency_max[qid(s, 0)];
+      figure("exhaustion_prio_latency", real'(worst), "cycles", 1215.0, 1'b0);
+    end
+    rd(REG_STATUS, value);
+  endtask
+
+  // A long pause, after which the burst stays within the bucket
+  task automatic test_long_pause();
+    int     queue = qid(2, NORMAL_CLASS);
+    real    bytes_per_cycle = gbps(1.0);
+    int     burst_bytes = 2048;
+    longint resume;
+    longint earlier;
+    longint after_bytes;
+    real    allowed;
+    start();
+    set_group(1, 1);
+    set_sub(2, 1, .peak(rate(bytes_per_cycle)), .peak_burst(burst(burst_bytes)));
+    set_enable(1'b1);
+    add_feed(queue, 40, 64, 64);
+    feeding = 1'b1;
+    wait_cycles(20000);
+    port_pause[1] <= 1'b1;
+    wait_cycles(packets(60000));
+    earlier = release_bytes[queue];
+    port_pause[1] <= 1'b0;
+    resume = now();
+    wait_cycles(2000);
+    after_bytes = release_bytes[queue] - earlier;
+    allowed = real'(burst_bytes) + bytes_per_cycle * 2000.0 + 9216.0;
+    figure("resumed_burst", real'(after_bytes), "bytes", allowed, 1'b0);
+    wait_cycles(10000);
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
+  // ==========================================================================
+  // Targets
+  // ==========================================================================
+  // Slot use with every subscriber backlogged with 64-byte packets
+  task automatic test_throughput();
+    longint first;
+    longint window = packets(20000);
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23, 20);
+    for (int s = 0; s < NUM_SUBSCRIBERS; s++) enqueue(qid(s, NORMAL_CLASS), 64);
+    wait_enqueued(8 * NUM_SUBSCRIBERS + 10000);
+    for (int s = 0; s < NUM_SUBSCRIBERS; s++) enqueue(qid(s, NORMAL_CLASS), 64);
+    set_enable(1'b1);
+    wait_releases(200);
+    first = releases;
+    wait_cycles(int'(window));
+    figure("throughput", real'(releases - first) / (real'(window) / 2.0), "releases/slot", 0.999,
+           1'b1);
+    quiet();
+  endtask
+
+  task automatic latency_figure(string name, int queue, real target);
+    longint worst = latency_max.exists(queue) ? latency_max[queue] : 1000000;
+    figure(name, real'(worst), "cycles", target, 1'b0);
+    expect_true(latency_count.exists(queue), $sformatf("no probe left queue %0d", queue));
+  endtask
+
+  task automatic test_prio_latency_idle();
+    int queue = qid(1, 0);
+    start();
+    set_group(1, 1);
+    set_sub(1, 1, 1);
+    set_enable(1'b1);
+    probe_queue[queue] = 1'b1;
+    for (int i = 0; i < packets(50); i++) begin
+      probe(queue, $urandom_range(64, 1500));
+      wait_cycles($urandom_range(300, 600));
+    end
+    latency_figure("prio_latency_idle", queue, 32.0);
+    quiet();
+  endtask
+
+  // Priority probes behind backlogged jumbo traffic on the same port
+  task automatic loaded_latency(bit mode_100g, int probe_port, int probes);
+    int   queue = qid(1, 0);
+    real  port_rate = mode_100g ? 31.25 : 7.8125;
+    real  target = $ceil((9216.0 + 20.0) / port_rate) + 32.0;
+    if (mode_100g) set_port(0, 16'h1F40);
+    for (int g = 0; g < 4; g++) set_group(g, g);
+    set_sub(1, probe_port, 1);
+    for (int s = 2; s < 10; s++) begin
+      set_sub(s, probe_port);
+      add_feed(qid(s, NORMAL_CLASS), 3, 9216, 9216);
+    end
+    for (int s = 10; s < 22; s++) begin
+      set_sub(s, s % 4);
+      if (s % 4 != probe_port) add_feed(qid(s, NORMAL_CLASS), 8, 64, 64);
+    end
+    set_enable(1'b1, mode_100g);
+    feeding = 1'b1;
+    probe_queue[queue] = 1'b1;
+    wait_cycles(3000);
+    for (int i = 0; i < probes; i++) begin
+      probe(queue);
+      wait_cycles($urandom_range(200, 2500));
+    end
+    latency_figure(mode_100g ? "prio_latency_loaded_1x100g" : "prio_latency_loaded_4x25g", queue,
+                   target);
+    feeding = 1'b0;
+    quiet();
+  endtask
+
+  task automatic test_prio_latency_loaded();
+    start();
+    etm_model_set_band_check(64);
+    loaded_latency(1'b0, 3, packets(20));
+  endtask
+
+  task automatic test_prio_latency_100g();
+    start();
+    etm_model_set_band_check(64);
+    loaded_latency(1'b1, 0, packets(20));
+  endtask
+
+  // Long-term rates at 10 Mb/s, 1 Gb/s and 25 Gb/s
+  task automatic test_rate_accuracy();
+    real targets[3] = '{gbps(0.01), gbps(1.0), gbps(25.0)};
+    int  bursts[3] = '{256, 256, 4096};
+    string names[3] = '{"rate_10m", "rate_1g", "rate_25g"};
+    start();
+    warmup_releases = 6;
+    warmup_queue[qid(2, NORMAL_CLASS)] = 200;
+    for (int i = 0; i < 3; i++) begin
+      set_port(i, PORT_RATE_MAX, 1 << 20);
+      set_group(i, i);
+      set_sub(i, i, .peak(rate(targets[i])), .peak_burst(burst(bursts[i])));
+      add_feed(qid(i, NORMAL_CLASS), 6, 64, 64);
+    end
+    trace_queue = qid(2, NORMAL_CLASS);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_cycles(40000);
+    feeds.delete(2);
+    begin
+      longint gap = 0;
+      for (int i = 1; i < trace_times.size(); i++)
+        if (trace_times[i] - trace_times[i-1] > gap) gap = trace_times[i] - trace_times[i-1];
+      $display("25 Gb/s subscriber: %0d releases, longest gap %0d cycles", trace_times.size(), gap);
+    end
+    wait_cycles(packets(200000));
+    feeding = 1'b0;
+    for (int i = 0; i < 3; i++)
+      figure(names[i], error_percent(measured_rate(qid(i, NORMAL_CLASS)), targets[i]), "%", 0.5,
+             1'b0);
+    quiet();
+    for (int i = 0; i < 3; i++) check_path_buckets(qid(i, NORMAL_CLASS));
+  endtask
+
+  // Peak bound with shaped nodes, jumbo frames and stalls
+  task automatic test_peak_bound();
+    int subs = 16;
+    start();
+    for (int g = 0; g < 4; g++) set_group(g, g, rate(gbps(12.0)), 0, burst(16384));
+    for (int s = 0; s < subs; s++) begin
+      set_sub(s, s % 4, 0, 0, rate(gbps(1.0 + s % 5)), 0, burst(2048 << (s % 4)));
+      add_feed(qid(s, NORMAL_CLASS), 4, 64, 9196);
+    end
+    set_enable(1'b1);
+    deq_ready_pct = 90;
+    feeding = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      wait_cycles(packets(8000));
+      deq_ready_pct = i % 2 ? 90 : 0;
+    end
+    deq_ready_pct = 100;
+    feeding = 1'b0;
+    quiet();
+    peak_bound_figure(subs);
+    for (int s = 0; s < subs; s += 5) check_path_buckets(qid(s, NORMAL_CLASS));
+  endtask
+
+  // Excess shares of backlogged siblings against their weights
+  task automatic fairness(string name, int len_min, int len_max, int port_rate, int count);
+    longint start_bytes[4];
+    longint total = 0;
+    longint gained[4];
+    real    worst = 0.0;
+    start();
+    set_port(0, port_rate, 1 << 20, 20, 256);
+    for (int s = 0; s < 4; s++) begin
+      set_sub(s, 0, .weight(s + 1));
+      add_feed(qid(s, NORMAL_CLASS), 12, len_min, len_max);
+    end
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(400);
+    for (int s = 0; s < 4; s++) start_bytes[s] = release_bytes[qid(s, NORMAL_CLASS)];
+    wait_releases(400 + count, 4000000);
+    for (int s = 0; s < 4; s++) begin
+      gained[s] = release_bytes[qid(s, NORMAL_CLASS)] - start_bytes[s];
+      total += gained[s];
+    end
+    for (int s = 0; s < 4; s++) begin
+      real share = real'(gained[s]) / real'(total);
+      real error = error_percent(share, real'(s + 1) / 10.0);
+      $display("subscriber %0d weight %0d share %0.4f", s, s + 1, share);
+      if (error > worst) worst = error;
+    end
+    $display("spent decisions %0d of %0d", spent_decisions, decisions);
+    figure(name, worst, "%", 2.0, 1'b0);
+    feeding = 1'b0;
+    quiet();
+  endtask
+
+  task automatic test_fairness();
+    fairness("fairness_64", 64, 64, 16'h0FA0, packets(10000));
+  endtask
+
+  // ==========================================================================
+  // Design review findings
+  // ==========================================================================
+  // DR-1: enqueue against pick on one queue, every depth and slot offset
+  task automatic test_dr01();
+    int queue = qid(3, NORMAL_CLASS);
+    int depths[5] = '{0, 1, 2, 4, 5};
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    foreach (depths[d]) begin
+      for (int offset = 0; offset < 16; offset++) begin
+        for (int i = 0; i < depths[d]; i++) enqueue(queue, 64 + i);
+        wait_enqueued();
+        wait_cycles(8);
+        fork
+          set_enable(1'b1);
+          begin
+            wait_cycles(offset + 1);
+            enqueue(queue, 200 + offset);
+            wait_cycles($urandom_range(2));
+            enqueue(queue, 300 + offset);
+          end
+        join
+        wait_drained();
+        set_enable(1'b0);
+        wait_cycles(40);
+      end
+    end
+    check_path_buckets(queue);
+  endtask
+
+  // DR-2: one backlogged queue at 64 bytes gets one release per slot
+  task automatic test_dr02();
+    int queue = qid(4, NORMAL_CLASS);
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    for (int i = 0; i < packets(1200); i++) enqueue(queue, 64);
+    wait_enqueued();
+    trace_queue = queue;
+    set_enable(1'b1);
+    quiet();
+    figure("single_queue_slot_use", slot_use(100, 1100), "releases/slot", 0.999, 1'b1);
+  endtask
+
+  // Subscribers that park after every packet, all ports at once
+  task automatic parking_load(bit with_committed, int window);
+    int  subs = NUM_SUBSCRIBERS < 256 ? NUM_SUBSCRIBERS : 256;
+    real each = 0.9 * 42.0 / real'(subs);
+    real worst = 0.0;
+    start();
+    warmup_releases = 6;
+    for (int p = 0; p < 4; p++) set_port(p, PORT_RATE_MAX, 1 << 20);
+    for (int g = 0; g < 4; g++) set_group(g, g);
+    for (int s = 0; s < subs; s++) begin
+      int committed = !with_committed ? 0 : (s % 2 ? rate(each) : rate(each / 2.0));
+      set_sub(s, s % 4, 0, 0, rate(each), committed, burst(256), burst(256));
+      add_feed(qid(s, NORMAL_CLASS), 3, 64, 64);
+    end
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_cycles(window);
+    feeding = 1'b0;
+    for (int s = 0; s < subs; s++) begin
+      real error = error_percent(measured_rate(qid(s, NORMAL_CLASS)), each);
+      if (error > worst) worst = error;
+    end
+    figure(with_committed ? "parking_rate_error_committed" : "parking_rate_error", worst, "%",
+           0.5, 1'b0);
+    quiet();
+    for (int s = 0; s < subs; s += 37) check_path_buckets(qid(s, NORMAL_CLASS));
+  endtask
+
+  // DR-3: every subscriber parks on every packet at line rate
+  task automatic test_dr03();
+    parking_load(1'b0, packets(30000));
+  endtask
+
+  // DR-4: a shaped subscriber alone in its group beside an unshaped group
+  task automatic test_dr04();
+    longint first;
+    longint window = packets(20000);
+    int shaped = qid(0, NORMAL_CLASS);
+    start();
+    warmup_releases = 6;
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    set_group(1, 0);
+    set_group(2, 0);
+    set_sub(0, 1, .peak(rate(gbps(1.0))), .peak_burst(burst(256)));
+    add_feed(shaped, 4, 64, 64);
+    for (int s = 1; s < 9; s++) begin
+      set_sub(s, 2);
+      add_feed(qid(s, NORMAL_CLASS), 8, 64, 64);
+    end
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(400);
+    first = releases;
+    wait_cycles(int'(window));
+    figure("dr04_slot_use", real'(releases - first) / (real'(window) / 2.0), "releases/slot",
+           0.999, 1'b1);
+    figure("dr04_shaped_rate", error_percent(measured_rate(shaped), gbps(1.0)), "%", 0.5, 1'b0);
+    feeding = 1'b0;
+    quiet();
+  endtask
+
+  // DR-5: jumbo frames with headroom near one frame
+  task automatic test_dr05();
+    start();
+    for (int s = 0; s < 4; s++) begin
+      set_sub(s, 0, .peak(rate(gbps(5.0))), .peak_burst(burst(9216)));
+      add_feed(qid(s, NORMAL_CLASS), 3, 8000, 9196);
+    end
+    set_group(0, 0, rate(gbps(15.0)), 0, burst(9216));
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(packets(48), 2000000);
+    feeding = 1'b0;
+    quiet();
+    peak_bound_figure(4);
+    for (int s = 0; s < 4; s++) check_path_buckets(qid(s, NORMAL_CLASS));
+  endtask
+
+  // DR-6: long TREADY stall with a parked subscriber
+  task automatic test_dr06();
+    int     queue = qid(5, NORMAL_CLASS);
+    longint earlier;
+    start();
+    set_sub(5, .peak(rate(gbps(1.0))), .peak_burst(burst(512)));
+    set_enable(1'b1);
+    add_feed(queue, 30, 256, 256);
+    feeding = 1'b1;
+    wait_cycles(10000);
+    deq_ready_pct = 0;
+    earlier = releases;
+    wait_cycles(packets(100000));
+    expect_true(releases == earlier, "release during a TREADY stall");
+    deq_ready_pct = 100;
+    wait_cycles(5000);
+    feeding = 1'b0;
+    quiet();
+    check_path_buckets(queue);
+    peak_bound_figure(8);
+  endtask
+
+  // DR-7: the data error flag stays clear without memory faults
+  task automatic test_dr07();
+    int value;
+    start();
+    random_config(16);
+    set_enable(1'b1);
+    random_traffic(packets(400), 0);
+    quiet();
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set without a memory fault");
+    rd(REG_INT_STATUS, value);
+  endtask
+
+  // DR-8: priority enable refused while class 0 is staged
+  task automatic test_dr08();
+    logic [127:0] entry;
+    int resp;
+    int sub = 3;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    set_sub(sub, 0, 0);
+    port_pause[0] <= 1'b1;
+    set_enable(1'b1);
+    for (int i = 0; i < 6; i++) begin
+      enqueue(qid(sub, 0), 64 + i);
+      enqueue(qid(sub, NORMAL_CLASS), 128 + i);
+    end
+    wait_enqueued();
+    wait_cycles(200);
+    set_sub(sub, 0, 1);
+    rd(REG_TBL_STATUS, resp);
+    set_sub(sub, 5, 0);
+    table_read(TBL_SUB_CFG, sub, entry);
+    set_group(0, 2);
+    for (int i = 0; i < 4; i++) enqueue(qid(sub, 0), 256 + i);
+    wait_cycles(200);
+    port_pause[0] <= 1'b0;
+    quiet();
+    set_sub(sub, 0, 1);
+    table_read(TBL_SUB_CFG, sub, entry);
+    for (int i = 0; i < 4; i++) enqueue(qid(sub, 0), 512 + i);
+    quiet();
+  endtask
+
+  // DR-9: parking with equal and unequal committed and peak rates
+  task automatic test_dr09();
+    parking_load(1'b1, packets(30000));
+  endtask
+
+  // DR-10: committed 0 and half the parent rate, equal weights: 25/75
+  task automatic test_dr10();
+    real    parent = gbps(10.0);
+    longint start_bytes[2];
+    real    share;
+    start();
+    warmup_releases = 6;
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    set_group(0, 0, rate(parent), 0, burst(256));
+    set_sub(0, 0, 0, 0, rate(parent), 0, burst(1024), burst(256));
+    set_sub(1, 0, 0, 0, rate(parent), rate(parent / 2.0), burst(1024), burst(256));
+    add_feed(qid(0, NORMAL_CLASS), 8, 64, 64);
+    add_feed(qid(1, NORMAL_CLASS), 8, 64, 64);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(200);
+    start_bytes[0] = release_bytes[qid(0, NORMAL_CLASS)];
+    start_bytes[1] = release_bytes[qid(1, NORMAL_CLASS)];
+    wait_cycles(packets(60000));
+    share = real'(release_bytes[qid(1, NORMAL_CLASS)] - start_bytes[1]) /
+        real'(release_bytes[qid(1, NORMAL_CLASS)] - start_bytes[1] +
+              release_bytes[qid(0, NORMAL_CLASS)] - start_bytes[0]);
+    $display("committed subscriber share %0.4f", share);
+    for (int s = 0; s < 2; s++)
+      $display("subscriber %0d: %0d picks, %0d with its committed flag", s,
+               etm_model_stat(LVL_SUB, s, STAT_PICKS), etm_model_stat(LVL_SUB, s, STAT_COMMITTED_PICKS));
+    figure("dr10_committed_share_error", error_percent(share, 0.75), "%", 2.0, 1'b0);
+    feeding = 1'b0;
+    quiet();
+  endtask
+
+  // DR-11: fairness at mixed sizes up to 9,216 bytes with a small quantum
+  task automatic test_dr11();
+    fairness("fairness_mixed", 64, 9196, PORT_RATE_MAX, packets(10000));
+  endtask
+
+  // DR-12: priority on port 3 with ports 0 to 2 saturated, both modes
+  task automatic test_dr12();
+    int queue = qid(1, 0);
+    start();
+    etm_model_set_band_check(64);
+    for (int g = 0; g < 4; g++) set_group(g, g);
+    set_sub(1, 3, 1);
+    for (int s = 2; s < 14; s++) begin
+      set_sub(s, s % 3);
+      add_feed(qid(s, NORMAL_CLASS), 8, 64, 64);
+    end
+    set_enable(1'b1);
+    feeding = 1'b1;
+    probe_queue[queue] = 1'b1;
+    wait_cycles(2000);
+    for (int i = 0; i < packets(20); i++) begin
+      probe(queue);
+      wait_cycles($urandom_range(100, 400));
+    end
+    latency_figure("dr12_prio_latency_port3", queue, 32.0);
+    feeding = 1'b0;
+    quiet();
+    set_enable(1'b0);
+    wait_cycles(100);
+
+    // Same probes in 1x100G mode with every other queue backlogged
+    feeds.delete();
+    latency_max.delete();
+    latency_count.delete();
+    loaded_latency(1'b1, 0, packets(20) / 4);
+  endtask
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+  task automatic run_test(string name);
+    if (!$value$plusargs("PACKETS=%d", packets_option)) packets_option = 0;
+    case (name)
+      "smoke": test_smoke();
+      "registers": test_registers();
+      "admission": test_admission();
+      "random": test_random();
+      "randinit": test_randinit();
+      "config_under_traffic": test_config_under_traffic();
+      "reset": test_reset();
+      "consecutive_slots": test_consecutive_slots();
+      "wake_beyond_fine": test_wake_beyond_fine();
+      "jumbo_over_burst": test_jumbo_over_burst();
+      "free_exhaustion": test_free_exhaustion();
+      "long_pause": test_long_pause();
+      "throughput": test_throughput();
+      "prio_latency_idle": test_prio_latency_idle();
+      "prio_latency_loaded": test_prio_latency_loaded();
+      "prio_latency_100g": test_prio_latency_100g();
+      "rate_accuracy": test_rate_accuracy();
+      "peak_bound": test_peak_bound();
+      "fairness": test_fairness();
+      "dr01": test_dr01();
+      "dr02": test_dr02();
+      "dr03": test_dr03();
+      "dr04": test_dr04();
+      "dr05": test_dr05();
+      "dr06": test_dr06();
+      "dr07": test_dr07();
+      "dr08": test_dr08();
+      "dr09": test_dr09();
+      "dr10": test_dr10();
+      "dr11": test_dr11();
+      "dr12": test_dr12();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask

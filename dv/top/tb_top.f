@@ -1,0 +1,15 @@
++incdir+dv/top
+dv/checkers/etm_fifo_chk.sv
+dv/checkers/etm_axis_chk.sv
+dv/checkers/etm_axil_chk.sv
+dv/checkers/etm_adm_chk.sv
+dv/checkers/etm_dsc_chk.sv
+dv/checkers/etm_qtb_chk.sv
+dv/checkers/etm_deq_chk.sv
+dv/checkers/etm_sch_chk.sv
+dv/checkers/etm_tok_chk.sv
+dv/checkers/etm_whl_chk.sv
+dv/checkers/etm_cfg_chk.sv
+dv/model/etm_model.c
+dv/top/etm_tb_pkg.sv
+dv/top/tb_top.sv
