@@ -150,7 +150,7 @@ module etm_top (
   wire                        sch_dsc_refill_valid;
   wire [QUEUE_W-1:0]          sch_dsc_refill_queue;
   wire [DESC_W-1:0]           sch_dsc_refill_desc;
-  wire                        sch_dsc_refill_chain = 1'b0;
+  wire                        sch_dsc_refill_chain;
   wire                        sch_init_done;
 
   // Dequeue and release
@@ -383,6 +383,7 @@ module etm_top (
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
+      .sch_dsc_refill_chain(sch_dsc_refill_chain),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
       .dsc_sch_refill_next (dsc_sch_refill_next),
