@@ -19,13 +19,13 @@ module tb_sch;
   localparam longint NEVER         = 64'sh3fff_ffff_ffff_ffff;
   localparam longint FLOOR_FIX     = -(64'sd1 <<< 32);
 
-  // Band changes reach a pick within the activation and decision steps of the
-  // latency budget (6 + 8 cycles), plus one slot for the list engine.
+  // A band change reaches a pick within the scheduler's 14 cycles from notice
+  // to decision, plus one slot for the list engine.
   localparam integer LIST_DELAY    = 16;
   localparam integer PRIO_LATENCY  = 14;
 
   // Normal activations queue behind priority ones in the list engine, so a
-  // new committed node is given two more slots of list work per level.
+  // new committed node is allowed twice the priority delay.
   localparam integer APPEND_DELAY  = 32;
 
   // ==========================================================================
@@ -406,7 +406,6 @@ module tb_sch;
     return (old == NEVER) ? cycle : old;
   endfunction
 
-  // Band conditions of section 8.2 over the active nodes
   // Priority waits are timed from the later of the path's eligibility and the
   // notice of the oldest priority packet, because each packet has its own
   // activation delay.
@@ -485,6 +484,7 @@ module tb_sch;
   // Measurement
   // ==========================================================================
   longint dec_count = 0;
+  longint prio_count = 0;
   longint mon_count = 0;
   longint spent_count = 0;
   longint notice_count = 0;
@@ -631,6 +631,7 @@ module tb_sch;
     sband = dec[DEC_SBAND_LSB +: BAND_W];
     qband = dec[DEC_QBAND_LSB +: BAND_W];
     dec_count++;
+    if (prio) prio_count++;
 
     // Slot, enable and path
     check(cycle - last_dec >= 2, $sformatf("two decisions within one slot (cycles %0d and %0d)", last_dec, cycle));

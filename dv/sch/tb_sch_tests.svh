@@ -228,6 +228,100 @@
   endtask
 
   // ==========================================================================
+  // Credit class: priority credits spent, normal credits left
+  // ==========================================================================
+  task automatic test_credit_class();
+    int     pq;
+    int     nq;
+    longint prio_before;
+    longint normal_before;
+    longint prio_during;
+    longint normal_during;
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_sub(1, 1, 1'b1, 0, 1);
+    setup_sub(2, 1, 1'b0, 0, 1);
+    set_rates(1, 1, -1.0, MAX_BURST, -1.0, MAX_BURST);
+    set_rates(0, drr_queue(1), -1.0, MAX_BURST, -1.0, MAX_BURST);
+    pq = QPS;
+    nq = drr_queue(1);
+    cfg_enable <= 1'b1;
+
+    // Subscriber 1 heads the committed list
+    prime(nq);
+    prime(pq);
+    prime(drr_queue(2));
+
+    // Releases held: four priority decisions take every priority credit
+    rel_hold = 1'b1;
+    for (int k = 0; k < 4; k++) enqueue(pq, 100 + k);
+    wait_cycles(100);
+    check(credit_used[1] == PRIO_CREDIT, $sformatf("%0d priority decisions in flight, expected %0d",
+                                                   credit_used[1], PRIO_CREDIT));
+    prio_before   = prio_count;
+    normal_before = dec_count - prio_count;
+
+    // Priority and normal notices interleaved on the same subscriber
+    for (int k = 0; k < 10; k++) begin
+      enqueue(pq, 200 + k);
+      enqueue(nq, 300 + k);
+      if (k % 3 == 0) enqueue(drr_queue(2), 400 + k);
+      wait_cycles($urandom_range(6, 0));
+    end
+    wait_cycles(300);
+    prio_during   = prio_count - prio_before;
+    normal_during = dec_count - prio_count - normal_before;
+    $display("FIGURE credit_class prio=%0d normal=%0d while priority credits were spent", prio_during,
+             normal_during);
+    check(prio_during == 0, $sformatf("%0d priority decisions without priority credit", prio_during));
+    check(normal_during == 14, $sformatf("%0d normal decisions with normal credit left, expected 14",
+                                         normal_during));
+    rel_hold = 1'b0;
+    drain(10000);
+  endtask
+
+  // ==========================================================================
+  // Committed wake-up returns a node that waits in the excess list
+  // ==========================================================================
+  task automatic test_committed_return();
+    int qa;
+    int qb;
+    int qd;
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    setup_sub(2, 1, 1'b0, 0, 1);
+    setup_sub(3, 1, 1'b0, 0, 1);
+    qa = drr_queue(1);
+    qb = drr_queue(2);
+    qd = drr_queue(3);
+    set_rates(1, 1, -1.0, MAX_BURST, 0.5, 1000);
+    set_rates(1, 2, -1.0, MAX_BURST, -1.0, MAX_BURST);
+    for (int i = 1; i <= 3; i++) set_rates(0, drr_queue(i), -1.0, MAX_BURST, -1.0, MAX_BURST);
+    cfg_enable <= 1'b1;
+    prime(qa);
+    prime(qb);
+    prime(qd);
+
+    // A spends its committed burst, waits in the excess list behind D and
+    // must come back to the committed list at each committed wake-up
+    len_mode   = 0;
+    len_fixed  = 64;
+    keep_depth = 8;
+    keep_q.push_back(qa);
+    keep_q.push_back(qb);
+    keep_q.push_back(qd);
+    fill_keep();
+    wait_cycles(3000);
+    start_measure();
+    wait_cycles(10000);
+    stop_measure();
+    $display("FIGURE committed_return a=%0d b=%0d d=%0d", meas_bytes[qa], meas_bytes[qb], meas_bytes[qd]);
+    check_rate("committed_return", cflag_bytes[1], 0.5, NORMAL_CREDIT * 84, 84);
+    drain(10000);
+  endtask
+
+  // ==========================================================================
   // DRR shares at port, group and subscriber level
   // ==========================================================================
   task automatic test_drr(input int quantum, input int mode, input int window);
@@ -657,6 +751,8 @@
       "priority":     test_priority(1'b0);
       "priority_100g": test_priority(1'b1);
       "committed":    test_committed();
+      "credit_class": test_credit_class();
+      "committed_return": test_committed_return();
       "drr_small":    test_drr(256, 0, 12000);
       "drr_mixed":    test_drr(256, 2, 20000);
       "drr_large":    test_drr(4096, 1, 16000);
