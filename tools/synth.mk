@@ -1,0 +1,155 @@
+# ============================================================================
+# synth.mk : synthesis, layout and equivalence targets
+# ============================================================================
+
+# FLOW_HOME names the OpenROAD-flow-scripts flow folder of the machine
+ASAP7_DIR       = $(if $(FLOW_HOME),$(FLOW_HOME)/platforms/asap7,$(error FLOW_HOME is not set))
+ASAP7_LIB_DIR   = $(ASAP7_DIR)/lib/NLDM
+
+SYNTH_CMD      := gatesyn
+PNR_EXE         = $(shell command -v laypnr)
+EQUIV_CMD      := eqcheck
+
+SYNTH_BUILDS   ?= default s256_q4_d4k
+SYNTH_TOPS     ?= etm_adm etm_dsc etm_qtb etm_sch etm_deq etm_tok etm_whl etm_cfg etm_top
+SYNTH_THREADS  ?= 4
+SYNTH_DIR      := build/syn
+
+PNR_TOP        ?= etm_deq
+PNR_BUILD      ?= s256_q4_d4k
+PNR_DIR        := $(SYNTH_DIR)/pnr/$(PNR_BUILD)/$(PNR_TOP)
+PNR_MINUTES    ?= 20
+
+# ----------------------------------------------------------------------------
+# Libraries
+# ----------------------------------------------------------------------------
+# Slow corner RVT cells first, since the first library sets the time unit (ps)
+SYNTH_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+
+# Same list as DONT_USE_CELLS of the platform
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+# Units not yet in rtl/etm.f are picked up from rtl/ directly
+SYNTH_LISTED    = $(filter rtl/%.v,$(shell cat rtl/etm.f rtl/etm_asap7.f))
+SYNTH_EXTRA     = $(filter-out $(SYNTH_LISTED),$(wildcard rtl/etm_*.v))
+SYNTH_LISTS     = rtl/build/$(1).f rtl/etm_asap7.f rtl/etm.f
+
+
+# ----------------------------------------------------------------------------
+# One synthesis run: $(1) top, $(2) build, $(3) output folder, $(4) stages
+# ----------------------------------------------------------------------------
+define synth_run
+mkdir -p $(3) && \
+SYNTH_TOP='$(1)' \
+SYNTH_OUT='$(3)' \
+SYNTH_FILE_LISTS='$(call SYNTH_LISTS,$(2))' \
+SYNTH_SOURCES='$(SYNTH_EXTRA)' \
+SYNTH_LIBS='$(SYNTH_LIBS)' \
+SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+SYNTH_SDC='syn/etm.sdc' \
+SYNTH_THREADS='$(SYNTH_THREADS)' \
+SYNTH_TIE_LOW='TIELOx1_ASAP7_75t_R L' \
+SYNTH_TIE_HIGH='TIEHIx1_ASAP7_75t_R H' \
+SYNTH_STAGES='$(4)' \
+$(SYNTH_CMD) tools/synth.tcl > $(3)/synth.log 2>&1
+endef
+
+.PHONY: synth synth-one synth-summary pnr pnr-flow pnr-equiv
+
+# ----------------------------------------------------------------------------
+# Synthesis of every unit and the top at each build
+# ----------------------------------------------------------------------------
+synth:
+	@for build in $(SYNTH_BUILDS); do \
+	  for top in $(SYNTH_TOPS); do \
+	    out=$(SYNTH_DIR)/$$build/$$top; \
+	    rm -f $$out/summary.txt; \
+	    echo "synth $$top $$build"; \
+	    $(MAKE) --no-print-directory synth-one SYNTH_ONE_TOP=$$top SYNTH_ONE_BUILD=$$build \
+	      || echo "synth $$top $$build failed, see $$out/synth.log"; \
+	  done; \
+	done
+	@$(MAKE) --no-print-directory synth-summary
+
+synth-one:
+	@$(call synth_run,$(SYNTH_ONE_TOP),$(SYNTH_ONE_BUILD),$(SYNTH_DIR)/$(SYNTH_ONE_BUILD)/$(SYNTH_ONE_TOP),)
+
+synth-summary:
+	@{ printf '%-12s %-10s %8s %8s %6s %12s %10s %10s\n' \
+	    build top cells regs macros area slack_est slack_ideal; \
+	  for build in $(SYNTH_BUILDS); do \
+	    for top in $(SYNTH_TOPS); do \
+	      file=$(SYNTH_DIR)/$$build/$$top/summary.txt; \
+	      if [ -s $$file ]; then \
+	        printf '%-12s %s\n' $$build "$$(cat $$file)"; \
+	      else \
+	        printf '%-12s %-10s failed\n' $$build $$top; \
+	      fi; \
+	    done; \
+	  done; } | tee $(SYNTH_DIR)/summary.txt
+
+# ----------------------------------------------------------------------------
+# Layout of one unit, then equivalence of the routed netlist
+# ----------------------------------------------------------------------------
+PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_WORK    := $(abspath $(PNR_DIR)/flow)
+PNR_RESULTS := $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
+PNR_LOGS    := $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
+PNR_METRICS := detailedroute__route__drc_errors|detailedroute__antenna__violating__nets|finish__timing__(setup|hold)__ws|finish__timing__drv__(setup|hold)_violation_count|finish__design__instance__(area|utilization)
+
+pnr:
+	@$(MAKE) --no-print-directory pnr-flow
+	@$(MAKE) --no-print-directory pnr-equiv
+
+pnr-flow:
+	@echo "synth $(PNR_TOP) $(PNR_BUILD) for layout"
+	@$(call synth_run,$(PNR_TOP),$(PNR_BUILD),$(PNR_DIR)/synth,1)
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	timeout $(PNR_MINUTES)m $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  DESIGN_NAME=$(PNR_TOP) \
+	  WORK_HOME=$(PNR_WORK) \
+	  OPENROAD_EXE=$(PNR_EXE) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+	  NUM_CORES=$(SYNTH_THREADS) \
+	  > $(PNR_DIR)/flow.log 2>&1
+	@grep -hoE '"($(PNR_METRICS))": [^,}]*' $(PNR_LOGS)/5_2_route.json $(PNR_LOGS)/6_report.json \
+	  | tee $(PNR_DIR)/layout.txt
+
+# The checker wants its inputs one folder below where it runs
+PNR_EQUIV := $(PNR_DIR)/equiv
+
+pnr-equiv:
+	@rm -rf $(PNR_EQUIV) && mkdir -p $(PNR_EQUIV)/in
+	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV)/in/routed.v
+	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQUIV)/in/stages
+	$(SYNTH_CMD) ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	  --findings $(PNR_EQUIV)/in/ref.findings -o $(PNR_EQUIV)/in/ref.v \
+	  $(addprefix -f ,$(call SYNTH_LISTS,$(PNR_BUILD))) $(SYNTH_EXTRA) \
+	  > $(PNR_EQUIV)/ref.log 2>&1
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	   echo "liberty_files: [$$(printf "'%s', " $(SYNTH_LIBS) | sed 's/, $$//')]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "report_json: 'equiv.json'"; \
+	   echo "log_file: 'equiv.log'"; \
+	   echo "budget_wall_s: 900"; \
+	   echo "threads: $(SYNTH_THREADS)"; } > $(PNR_EQUIV)/job.yaml
+	cd $(PNR_EQUIV) && $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; \
+	  status=$$?; tail -n 5 equiv.out; exit $$status
