@@ -1,0 +1,37 @@
+# ============================================================================
+# config.mk : OpenROAD-flow-scripts settings for ASAP7 layouts
+# ============================================================================
+# DESIGN_NAME and the netlist (SYNTH_NETLIST_FILES) are given on the command
+# line, so one file serves every unit.
+
+SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= etm_deq
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE         = $(abspath $(SYN_DIR)etm.sdc)
+
+# ----------------------------------------------------------------------------
+# Corners and macros
+# ----------------------------------------------------------------------------
+export CORNER           = WC
+export CORNERS          = WC BC
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The register-file macros come as abstracts with no GDS
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
