@@ -17,7 +17,7 @@ SLANG_LINT     := slang --top etm_top -Wextra --error-limit=50
 all: check
 
 # The test command of the README and of continuous integration
-check: lint elab test mutants
+check: lint elab test mutants formal
 
 # Lint of every build point
 lint:
@@ -43,3 +43,16 @@ mutants:
 
 clean:
 	rm -rf build
+
+# ============================================================================
+# Formal proofs and coverage
+# ============================================================================
+.PHONY: formal coverage
+
+# SymbiYosys proofs of the free list, queue order and wheel at small sizes
+formal:
+	python3 dv/formal/run_formal.py --out build/fv/formal
+
+# Line and branch coverage of every test list, built with Verilator
+coverage:
+	python3 dv/coverage/run_coverage.py --jobs 4 --out build/fv/coverage

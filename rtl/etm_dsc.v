@@ -201,8 +201,13 @@ module etm_dsc (
   reg list_pending_q;
 
   wire prefetch_full;
-  wire                  list_pop = (list_count_q != {COUNT_W{1'b0}}) && !list_pending_q &&
-                                   !qtb_dsc_fetch_valid && refill_empty && !prefetch_full;
+  wire [DESC_W-1:0] link_next;
+
+  // While the successor of the last pop is on the RAM output it is the head,
+  // so pops can follow on consecutive cycles.
+  wire [DESC_W-1:0] list_front = list_pending_q ? link_next : list_head_q;
+  wire              list_pop   = (list_count_q != {COUNT_W{1'b0}}) &&
+                                 !qtb_dsc_fetch_valid && refill_empty && !prefetch_full;
   wire list_push = !spill_empty && !qtb_dsc_link_valid;
   wire [COUNT_W-1:0] list_left = list_count_q - {{(COUNT_W - 1) {1'b0}}, list_pop};
   wire list_write = list_push && (list_left != {COUNT_W{1'b0}});
@@ -212,7 +217,6 @@ module etm_dsc (
   // A chained refill reads the successor returned by the previous refill,
   // taken from the RAM output in its answer cycle and from a copy later, so
   // one deep queue can be refilled on every slot.
-  wire [DESC_W-1:0] link_next;
   reg  [DESC_IDX_W-1:0] chain_next_q;
   wire              refill_chain = refill_head[REFILL_W-1];
   wire [DESC_IDX_W-1:0] refill_addr = !refill_chain        ? refill_head[DESC_IDX_W-1:0] :
@@ -221,7 +225,7 @@ module etm_dsc (
 
   wire [DESC_IDX_W-1:0] link_rd_addr = qtb_dsc_fetch_valid ? qtb_dsc_fetch_desc[DESC_IDX_W-1:0] :
                                        refill_issue ? refill_addr :
-                                       list_head_q[DESC_IDX_W-1:0];
+                                       list_front[DESC_IDX_W-1:0];
   wire [LINK_W-1:0] link_rd_data;
   wire [DESC_IDX_W-1:0] link_wr_addr = qtb_dsc_link_valid ? qtb_dsc_link_desc[DESC_IDX_W-1:0] :
                                                             list_tail_q[DESC_IDX_W-1:0];
@@ -287,10 +291,10 @@ module etm_dsc (
       list_count_q   <= list_left + {{(COUNT_W - 1) {1'b0}}, list_push};
       list_pending_q <= list_pop && (list_count_q != {{(COUNT_W - 1) {1'b0}}, 1'b1});
 
-      if (list_pending_q) begin
-        list_head_q <= link_next;
-      end else if (list_push && !list_write) begin
+      if (list_push && !list_write) begin
         list_head_q <= spill_head;
+      end else if (list_pending_q) begin
+        list_head_q <= link_next;
       end
 
       if (list_push) begin
@@ -311,7 +315,7 @@ module etm_dsc (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (list_pop),
-      .push_data(list_head_q),
+      .push_data(list_front),
       .pop      (prefetch_pop),
       .pop_data (prefetch_head),
       .empty    (prefetch_empty),

@@ -1,0 +1,205 @@
+// ============================================================================
+// etm_fv_dsc.sv : descriptor store harness for the free-list proof
+// ============================================================================
+
+// Free inputs are wider than the built indices and some unit outputs are
+// not looked at, so unused bits are expected here.
+/* verilator lint_off UNUSEDSIGNAL */
+module etm_fv_dsc (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        want_alloc,
+    input wire        want_release,
+    input wire        want_link,
+    input wire        want_fetch,
+    input wire        want_refill,
+    input wire [15:0] pick_release,
+    input wire [15:0] pick_link,
+    input wire [15:0] pick_next,
+    input wire [15:0] pick_fetch,
+    input wire [15:0] pick_refill,
+    input wire [47:0] pick_data
+);
+
+  `include "etm_params.vh"
+  `include "etm_defs.vh"
+
+  localparam integer DATA_W = HANDLE_W + LEN_W + COLOR_W;
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // Every wish is masked to what admission, the queue table, the scheduler
+  // and the dequeue arbiter may do, so the free inputs need no assumptions.
+  wire                       dsc_free_valid;
+  wire [         DESC_W-1:0] dsc_free_desc;
+  reg  [NUM_DESCRIPTORS-1:0] held_q;
+  reg                        alloc_q;
+  reg                        release_q;
+  reg                        link_q;
+  reg                        fetch_q;
+  reg                        refill_q;
+
+  wire [DESC_IDX_W-1:0] release_index = pick_release[DESC_IDX_W-1:0];
+  wire [DESC_IDX_W-1:0] link_index = pick_link[DESC_IDX_W-1:0];
+  wire [DESC_IDX_W-1:0] next_index = pick_next[DESC_IDX_W-1:0];
+  wire [DESC_IDX_W-1:0] fetch_index = pick_fetch[DESC_IDX_W-1:0];
+  wire [DESC_IDX_W-1:0] refill_index = pick_refill[DESC_IDX_W-1:0];
+
+  localparam integer PAD_W = DESC_W - DESC_IDX_W;
+  wire [DESC_W-1:0] release_desc = {{PAD_W{1'b0}}, release_index};
+  wire [DESC_W-1:0] link_desc = {{PAD_W{1'b0}}, link_index};
+  wire [DESC_W-1:0] next_desc = {{PAD_W{1'b0}}, next_index};
+  wire [DESC_W-1:0] fetch_desc = {{PAD_W{1'b0}}, fetch_index};
+  wire [DESC_W-1:0] refill_desc = {{PAD_W{1'b0}}, refill_index};
+
+  wire adm_alloc = want_alloc && dsc_free_valid && !alloc_q;
+  wire deq_rel_valid = want_release && held_q[release_index] && !release_q;
+  wire link_valid = want_link && held_q[link_index] && held_q[next_index] && !link_q &&
+                    !(deq_rel_valid && (release_index == link_index));
+  wire fetch_valid = want_fetch && held_q[fetch_index] && !fetch_q;
+  wire refill_valid = want_refill && held_q[refill_index] && !refill_q;
+
+  // At most one of each per slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q    <= {NUM_DESCRIPTORS{1'b0}};
+      alloc_q   <= 1'b0;
+      release_q <= 1'b0;
+      link_q    <= 1'b0;
+      fetch_q   <= 1'b0;
+      refill_q  <= 1'b0;
+    end else begin
+      alloc_q   <= adm_alloc;
+      release_q <= deq_rel_valid;
+      link_q    <= link_valid;
+      fetch_q   <= fetch_valid;
+      refill_q  <= refill_valid;
+      if (adm_alloc) begin
+        held_q[dsc_free_desc[DESC_IDX_W-1:0]] <= 1'b1;
+      end
+      if (deq_rel_valid) begin
+        held_q[release_index] <= 1'b0;
+      end
+    end
+  end
+
+  // Release record with only the descriptor field set
+  wire [FET_W-1:0] rel_data = {{(FET_W - FET_DESC_LSB - DESC_W) {1'b0}},
+                               release_desc,
+                               {FET_DESC_LSB{1'b0}}};
+
+  // ==========================================================================
+  // Descriptor store
+  // ==========================================================================
+  wire              dsc_qtb_fetch_valid;
+  wire [DATA_W-1:0] dsc_qtb_fetch_data;
+  wire              dsc_qtb_fetch_err;
+  wire [DESC_W-1:0] dsc_qtb_fetch_next;
+  wire              dsc_sch_refill_valid;
+  wire [QUEUE_W-1:0] dsc_sch_refill_queue;
+  wire [DESC_W-1:0] dsc_sch_refill_next;
+  wire [ LEN_W-1:0] dsc_sch_refill_len;
+  wire              dsc_init_done;
+
+  etm_dsc u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dsc_free_valid      (dsc_free_valid),
+      .dsc_free_desc       (dsc_free_desc),
+      .adm_alloc           (adm_alloc),
+      .adm_dsc_wr_valid    (adm_alloc),
+      .adm_dsc_wr_desc     (dsc_free_desc),
+      .adm_dsc_wr_data     (pick_data[DATA_W-1:0]),
+      .qtb_dsc_link_valid  (link_valid),
+      .qtb_dsc_link_desc   (link_desc),
+      .qtb_dsc_link_next   (next_desc),
+      .qtb_dsc_link_len    (pick_data[LEN_W-1:0]),
+      .qtb_dsc_fetch_valid (fetch_valid),
+      .qtb_dsc_fetch_desc  (fetch_desc),
+      .dsc_qtb_fetch_valid (dsc_qtb_fetch_valid),
+      .dsc_qtb_fetch_data  (dsc_qtb_fetch_data),
+      .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
+      .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
+      .sch_dsc_refill_valid(refill_valid),
+      .sch_dsc_refill_queue(pick_link),
+      .sch_dsc_refill_desc (refill_desc),
+      .sch_dsc_refill_chain(1'b0),
+      .dsc_sch_refill_valid(dsc_sch_refill_valid),
+      .dsc_sch_refill_queue(dsc_sch_refill_queue),
+      .dsc_sch_refill_next (dsc_sch_refill_next),
+      .dsc_sch_refill_len  (dsc_sch_refill_len),
+      .deq_rel_valid       (deq_rel_valid),
+      .deq_rel_data        (rel_data),
+      .dsc_init_done       (dsc_init_done)
+  );
+
+  // ==========================================================================
+  // Reset of the proof and recycle FIFO lemmas
+  // ==========================================================================
+  // The lemmas hold only while the recycle FIFO never fills, which is the
+  // case for up to 16 descriptors.
+`ifdef FORMAL
+  reg start_q = 1'b1;
+
+  always @(posedge clk) begin
+    start_q <= 1'b0;
+  end
+
+  always @(*) begin
+    assume (rst_n == !start_q);
+  end
+
+  localparam integer RECYCLE_SLOTS = 16;
+
+  wire [COUNT_W-1:0] fresh = u_dut.fresh_q;
+  wire [3:0] rd_ptr = u_dut.u_recycle_fifo.rd_ptr_q;
+  wire [3:0] wr_ptr = u_dut.u_recycle_fifo.wr_ptr_q;
+  wire [4:0] rec_count = u_dut.u_recycle_fifo.count_q;
+  wire [NUM_DESCRIPTORS-1:0] owned = u_dut.u_fv_chk.owned_q;
+  reg [DESC_W-1:0] rec_slot[0:RECYCLE_SLOTS-1];
+  reg [RECYCLE_SLOTS-1:0] rec_valid;
+  reg [COUNT_W-1:0] owned_sum;
+  integer k;
+  integer m;
+
+  always @(*) begin
+    owned_sum = {COUNT_W{1'b0}};
+    for (k = 0; k < NUM_DESCRIPTORS; k = k + 1) begin
+      owned_sum = owned_sum + owned[k];
+    end
+    for (k = 0; k < RECYCLE_SLOTS; k = k + 1) begin
+      rec_slot[k]  = u_dut.u_recycle_fifo.slot_q[k];
+      rec_valid[k] = ((k[3:0] - rd_ptr) & 4'hF) < rec_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      lemma_shadow : assert (held_q == owned);
+      lemma_count : assert (owned_sum == u_dut.u_fv_chk.owned_total);
+      lemma_fresh : assert (fresh <= NUM_DESCRIPTORS);
+      lemma_no_list : assert (u_dut.spill_count == 0 && u_dut.list_count_q == 0 &&
+                              !u_dut.list_pending_q && u_dut.prefetch_count == 0);
+      lemma_pointers : assert (rec_count < RECYCLE_SLOTS && wr_ptr == rd_ptr + rec_count[3:0]);
+      lemma_free_out : assert (!dsc_free_valid || dsc_free_desc < fresh);
+      lemma_exhausted : assert (dsc_free_valid || u_dut.u_fv_chk.quiet_q == 0 ||
+                                (rec_count == 0 && fresh == NUM_DESCRIPTORS));
+      for (k = 0; k < NUM_DESCRIPTORS; k = k + 1) begin
+        assert (!owned[k] || k < fresh);
+      end
+      for (k = 0; k < RECYCLE_SLOTS; k = k + 1) begin
+        if (rec_valid[k]) begin
+          assert (rec_slot[k] < fresh && !owned[rec_slot[k][DESC_IDX_W-1:0]] &&
+                    !(dsc_free_valid && dsc_free_desc == rec_slot[k]));
+          for (m = k + 1; m < RECYCLE_SLOTS; m = m + 1) begin
+            assert (!rec_valid[m] || rec_slot[m] != rec_slot[k]);
+          end
+        end
+      end
+    end
+  end
+`endif
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,28 @@
+# ============================================================================
+# qtb.sby : per-queue order proof of queue table and store
+# ============================================================================
+
+[options]
+mode  bmc
+depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DETM_NUM_DESCRIPTORS=8 -DETM_NUM_SUBSCRIBERS=2 -DETM_QUEUES_PER_SUBSCRIBER=2 -I rtl/include --top etm_fv_qtb \
+  rtl/etm_ram.v rtl/etm_fifo.v rtl/etm_dsc.v rtl/etm_qtb.v \
+  dv/formal/etm_fv_qtb.sv dv/formal/etm_fv_qtb_chk.sv
+prep -top etm_fv_qtb
+flatten
+opt_clean
+
+[files]
+rtl/include/etm_params.vh rtl/include/etm_params.vh
+rtl/include/etm_defs.vh   rtl/include/etm_defs.vh
+rtl/etm_ram.v               rtl/etm_ram.v
+rtl/etm_fifo.v              rtl/etm_fifo.v
+rtl/etm_dsc.v               rtl/etm_dsc.v
+rtl/etm_qtb.v               rtl/etm_qtb.v
+dv/formal/etm_fv_qtb.sv     dv/formal/etm_fv_qtb.sv
+dv/formal/etm_fv_qtb_chk.sv dv/formal/etm_fv_qtb_chk.sv
