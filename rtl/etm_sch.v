@@ -78,14 +78,16 @@ module etm_sch (
 `include "etm_defs.vh"
 
   localparam [13:0]  INIT_LAST = NUM_SUBSCRIBERS[13:0] - 14'd1;
-  localparam integer ACT_SRCS = 5;
+  localparam integer ACT_SRCS = 7;
 
   // Activation sources, highest priority first
-  localparam integer ACT_PRIO  = 0;
-  localparam integer ACT_CACHE = 1;
-  localparam integer ACT_REL   = 2;
-  localparam integer ACT_WQ    = 3;
-  localparam integer ACT_WS    = 4;
+  localparam integer ACT_EXPRESS = 0;
+  localparam integer ACT_PRIO    = 1;
+  localparam integer ACT_CACHE   = 2;
+  localparam integer ACT_REL     = 3;
+  localparam integer ACT_WQ      = 4;
+  localparam integer ACT_WS      = 5;
+  localparam integer ACT_FILL    = 6;
 
   // ==========================================================================
   // Slot phase and table initialization
@@ -120,6 +122,7 @@ module etm_sch (
   wire [511:0]  ne_prio;
   wire [511:0]  ne_commit;
   wire [511:0]  ne_excess;
+  wire [2:0]    edit_ne_next;
   wire          sel_valid;
   wire          sel_skip;
   wire [1:0]    sel_port;
@@ -148,19 +151,24 @@ module etm_sch (
   wire [2:0]    rptr_value;
   wire [8*39-1:0]   pick_append;
   wire [8*4*14-1:0] pick_len;
+  wire [7:0]        pick_reading;
 
   wire          cache_act_valid;
   wire [13:0]   cache_act_sub;
   wire          cache_act_class0;
+  wire          cache_act_fill;
   wire [33:0]   arr_data;
   wire [2:0]    memb_data;
 
   wire          rel_act_valid;
   wire [13:0]   rel_act_sub;
+  wire          rel_act_prio;
   wire          wq_act_valid;
   wire [13:0]   wq_act_sub;
+  wire          wq_act_prio;
   wire          ws_act_valid;
   wire [13:0]   ws_act_sub;
+  wire          ws_act_prio;
 
   wire [25:0]   aux_scfg;
   wire [25:0]   aux_sph;
@@ -239,6 +247,9 @@ module etm_sch (
       .list_ne_prio    (ne_prio),
       .list_ne_commit  (ne_commit),
       .list_ne_excess  (ne_excess),
+      .edit_valid      (phase && edit_valid),
+      .edit_group      (sel_group),
+      .edit_ne_next    (edit_ne_next),
       .ret_valid       (deq_rel_valid),
       .ret_port        (deq_rel_data[DEC_PORT_LSB+:PORT_W]),
       .ret_prio        (deq_rel_data[DEC_PRIO_BIT]),
@@ -317,13 +328,20 @@ module etm_sch (
       .memb_rd_data  (memb_data),
       .list_ne_prio  (ne_prio),
       .list_ne_commit(ne_commit),
-      .list_ne_excess(ne_excess)
+      .list_ne_excess(ne_excess),
+      .edit_ne_next  (edit_ne_next)
   );
 
   // ==========================================================================
   // Head-length cache
   // ==========================================================================
-  wire act_room_cache = (act_count[ACT_PRIO] < 8'd28) && (act_count[ACT_CACHE] < 8'd28);
+  // Notices are never held, so their activations come right after the
+  // express queue in the service order and keep the room above this mark.
+  // Table accesses, which take an activation slot, stop at the mark. Fills
+  // stop while their own activation queue is nearly full.
+  wire [8:0] act_count_cache = {1'b0, act_count[ACT_PRIO]} + {1'b0, act_count[ACT_CACHE]};
+  wire       act_room_cfg    = (act_count_cache < 9'd16);
+  wire       act_room_fill   = (act_count[ACT_FILL] < 8'd12);
 
   etm_sch_cache u_cache (
       .clk          (clk),
@@ -350,13 +368,15 @@ module etm_sch (
       .pick_rd_sub  (head_sub),
       .pick_append  (pick_append),
       .pick_len     (pick_len),
+      .pick_reading (pick_reading),
       .pick_wr_valid(phase && rptr_valid),
       .pick_wr_queue(rptr_queue),
       .pick_wr_rptr (rptr_value),
-      .hold         (!act_room_cache),
+      .hold         (!act_room_fill),
       .act_valid    (cache_act_valid),
       .act_sub      (cache_act_sub),
       .act_class0   (cache_act_class0),
+      .act_fill     (cache_act_fill),
       .arr_rd_en    (phase),
       .arr_rd_sub   (act_sub_sel),
       .arr_rd_data  (arr_data)
@@ -397,6 +417,7 @@ module etm_sch (
       .pick_tag         (next_tag),
       .pick_append      (pick_append),
       .pick_len         (pick_len),
+      .pick_reading     (pick_reading),
       .pick_memb        (memb_data),
       .pick_moved       (pick_moved),
       .pick_debit       (pick_debit),
@@ -416,6 +437,7 @@ module etm_sch (
       .rel_hr           (rel_r1_hr),
       .rel_act_valid    (rel_act_valid),
       .rel_act_sub      (rel_act_sub),
+      .rel_act_prio     (rel_act_prio),
       .wq_valid         (wq_take),
       .wq_node          (whl_q_wake_node),
       .wq_kind          (whl_q_wake_kind),
@@ -426,8 +448,10 @@ module etm_sch (
       .ws_hr            (whl_s_wake_hr),
       .wq_act_valid     (wq_act_valid),
       .wq_act_sub       (wq_act_sub),
+      .wq_act_prio      (wq_act_prio),
       .ws_act_valid     (ws_act_valid),
       .ws_act_sub       (ws_act_sub),
+      .ws_act_prio      (ws_act_prio),
       .aux_rd_en        (phase),
       .aux_queue        (aux_queue_sel),
       .aux_scfg         (aux_scfg),
@@ -455,24 +479,40 @@ module etm_sch (
   wire [13:0]         act_head[0:ACT_SRCS-1];
   reg  [ACT_SRCS-1:0] act_pop;
 
-  assign act_push[ACT_PRIO]      = cache_act_valid && cache_act_class0;
-  assign act_push[ACT_CACHE]     = cache_act_valid && !cache_act_class0;
-  assign act_push[ACT_REL]       = rel_act_valid;
-  assign act_push[ACT_WQ]        = wq_act_valid;
-  assign act_push[ACT_WS]        = ws_act_valid;
-  assign act_push_sub[ACT_PRIO]  = cache_act_sub;
-  assign act_push_sub[ACT_CACHE] = cache_act_sub;
-  assign act_push_sub[ACT_REL]   = rel_act_sub;
-  assign act_push_sub[ACT_WQ]    = wq_act_sub;
-  assign act_push_sub[ACT_WS]    = ws_act_sub;
+  // Releases and wake-ups of priority subscribers take the express queue,
+  // served first, so that priority work never waits behind normal
+  // activations. It is used only while the notice activations are few, which
+  // keeps the bound on their queues.
+  wire express_room = (act_count_cache < 9'd8) && (act_count[ACT_EXPRESS] < 8'd4);
+  wire rel_express  = rel_act_valid && rel_act_prio && express_room;
+  wire ws_express   = ws_act_valid && ws_act_prio && express_room;
+  wire wq_express   = wq_act_valid && wq_act_prio && express_room && !ws_express;
+
+  assign act_push[ACT_EXPRESS]     = rel_express || ws_express || wq_express;
+  assign act_push[ACT_PRIO]        = cache_act_valid && !cache_act_fill && cache_act_class0;
+  assign act_push[ACT_CACHE]       = cache_act_valid && !cache_act_fill && !cache_act_class0;
+  assign act_push[ACT_FILL]        = cache_act_valid && cache_act_fill;
+  assign act_push[ACT_REL]         = rel_act_valid && !rel_express;
+  assign act_push[ACT_WQ]          = wq_act_valid && !wq_express;
+  assign act_push[ACT_WS]          = ws_act_valid && !ws_express;
+  assign act_push_sub[ACT_EXPRESS] = rel_express ? rel_act_sub :
+                                     ws_express  ? ws_act_sub : wq_act_sub;
+  assign act_push_sub[ACT_PRIO]    = cache_act_sub;
+  assign act_push_sub[ACT_CACHE]   = cache_act_sub;
+  assign act_push_sub[ACT_REL]     = rel_act_sub;
+  assign act_push_sub[ACT_WQ]      = wq_act_sub;
+  assign act_push_sub[ACT_WS]      = ws_act_sub;
+  assign act_push_sub[ACT_FILL]    = cache_act_sub;
 
   // Release activations get room for every tag, because a release cannot be
-  // held. The other sources are held back before their queue fills.
+  // held. Notice activations are bounded by their place in the service
+  // order, and the other sources are held back before their queue fills.
   /* verilator lint_off PINCONNECTEMPTY */
   genvar a;
   generate
     for (a = 0; a < ACT_SRCS; a = a + 1) begin : g_act
-      localparam integer ACT_DEPTH = (a == ACT_REL) ? NUM_TAGS : 32;
+      localparam integer ACT_DEPTH = (a == ACT_REL) ? NUM_TAGS :
+                                     (a == ACT_EXPRESS) ? 8 : (a == ACT_FILL) ? 16 : 32;
 
       wire [$clog2(ACT_DEPTH+1)-1:0] count;
 
@@ -525,7 +565,8 @@ module etm_sch (
   always @(*) begin
     act_pop     = {ACT_SRCS{1'b0}};
     act_sub_sel = act_head[ACT_SRCS-1];
-    cfg_start   = phase && sch_init_done && cfg_tbl_valid && !cfg_active && !cfg_wait;
+    cfg_start   = phase && sch_init_done && cfg_tbl_valid && !cfg_active && !cfg_wait &&
+                  act_room_cfg;
     for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
       if (!act_empty[s]) begin
         act_sub_sel = act_head[s];

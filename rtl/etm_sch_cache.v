@@ -40,6 +40,7 @@ module etm_sch_cache (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [8*39-1:0]                        pick_append,
     output wire [8*4*14-1:0]                      pick_len,
+    output reg  [7:0]                             pick_reading,
 
     // Read pointer written by the pick (phase 1), forwarded to the append side
     input  wire                                   pick_wr_valid,
@@ -51,6 +52,7 @@ module etm_sch_cache (
     output reg                                    act_valid,
     output reg  [13:0]                            act_sub,
     output reg                                    act_class0,
+    output reg                                    act_fill,
 
     // Arrival counts for the activation and table guard (phase 1 read)
     input  wire                                   arr_rd_en,
@@ -79,71 +81,53 @@ module etm_sch_cache (
   localparam [1:0] OP_CHECK  = 2'd2;
 
   // ==========================================================================
-  // Input FIFOs
+  // Input arbitration
   // ==========================================================================
-  // Notices arrive at most once per slot, fills only with room reserved for
-  // them, and requests only while the request FIFO has room, so full flags
-  // are left open and the FIFO checker asserts them.
-  wire        notice_empty;
-  wire [45:0] notice_data;
+  // Notices are taken in the cycle they arrive. They come at most once per
+  // slot and the append side runs one operation per cycle, so a notice never
+  // waits and none can be lost. Fills come next and wait only while their
+  // activation queue is busy. Checks take the cycles left and wait for
+  // request room. The request FIFO drains only as fills return, and the
+  // fills in flight fit in its spare entries, so fills do not wait for
+  // request room.
   wire        fill_empty;
   wire [45:0] fill_data;
   wire        check_empty;
   wire [15:0] check_data;
   wire        req_empty;
   wire [34:0] req_data;
-  wire [4:0]  req_count;
-  wire [2:0]  check_count;
+  wire [5:0]  req_count;
+  wire [4:0]  check_count;
 
   reg         op_valid;
   reg  [1:0]  op_kind;
   reg  [45:0] op_data;
   reg         req_push;
   reg  [34:0] req_push_data;
-
-  // Notices go first to keep the priority activation short. An input whose
-  // FIFO is empty is taken straight from the port to save a cycle. Notices
-  // and checks wait for request room. Fills do not, because the request FIFO
-  // drains only as fills return, and the outstanding fills fit in its spare
-  // entries.
-  wire req_room    = (req_count < 5'd8);
-  reg  [1:0] check_age;
-  wire check_due   = !check_empty && (check_age == 2'd3);
-  wire go          = !hold && req_room;
-  wire note_direct = go && !check_due && notice_empty && len_valid;
-  wire take_note   = go && !check_due && !notice_empty;
-  wire any_note    = note_direct || take_note;
-  wire fill_direct = !hold && !(check_due && req_room) && !any_note && fill_empty && fill_valid;
-  wire take_fill   = !hold && !(check_due && req_room) && !any_note && !fill_empty;
-  wire any_fill    = fill_direct || take_fill;
-  wire take_chk    = go && !any_note && !any_fill && !check_empty;
-  // A refill read is issued only while its answer has room in the fill FIFO,
-  // so answers are never lost when the append side is held.
-  reg  req_sent;
-  reg  burst_on;
+  reg         req_sent;
+  reg         burst_on;
   reg  [15:0] burst_queue;
   reg  [2:0]  burst_left;
+
+  // A check goes ahead of fills while no refill read is waiting, because a
+  // read slot left idle is lost for good.
+  wire req_room    = (req_count < 6'd6);
+  wire any_note    = len_valid;
+  wire chk_urgent  = !check_empty && req_empty && !burst_on && req_room;
+  wire fill_go     = !hold && !any_note && !chk_urgent;
+  wire fill_direct = fill_go && fill_empty && fill_valid;
+  wire take_fill   = fill_go && !fill_empty;
+  wire any_fill    = fill_direct || take_fill;
+  wire take_chk    = req_room && !any_note && !any_fill && !check_empty;
+
+  // A refill read is issued only while its answer has room in the fill FIFO,
+  // so answers are never lost when the append side is held.
   reg  [2:0] fill_owed;
   wire [2:0] fill_count;
   wire req_pop     = (burst_on || !req_empty) && !req_sent &&
                      ({1'b0, fill_owed} + {1'b0, fill_count} < 4'd4);
 
   /* verilator lint_off PINCONNECTEMPTY */
-  etm_fifo #(
-      .DEPTH(16),
-      .WIDTH(46)
-  ) u_notice_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (len_valid && !note_direct),
-      .push_data({len_queue, len_desc, len_len}),
-      .pop      (take_note),
-      .pop_data (notice_data),
-      .empty    (notice_empty),
-      .full     (),
-      .count    ()
-  );
-
   etm_fifo #(
       .DEPTH(4),
       .WIDTH(46)
@@ -160,46 +144,64 @@ module etm_sch_cache (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Refill checks: a pick posts one per queue, duplicates are merged
-  reg  [3:0]  check_busy;
-  reg  [15:0] check_slot[0:3];
-  reg  [1:0]  check_head;
-  reg  [1:0]  check_free;
+  // Refill checks: a pick posts one per queue and duplicates are merged.
+  // Checks may wait long beside a notice and a fill in every slot, and most
+  // are then taken over by the notice or fill of their own queue.
+  localparam integer CHECK_SLOTS = 16;
+
+  reg  [CHECK_SLOTS-1:0] check_busy;
+  reg  [15:0]            check_slot[0:CHECK_SLOTS-1];
+  reg  [3:0]             check_head;
+  reg  [3:0]             check_free;
+  reg  [4:0]             check_sum;
   reg         check_hit;
   integer     j;
 
   always @(*) begin
     check_hit  = 1'b0;
-    check_head = 2'd0;
-    check_free = 2'd0;
-    for (j = 3; j >= 0; j = j - 1) begin
+    check_head = 4'd0;
+    check_free = 4'd0;
+    check_sum  = 5'd0;
+    for (j = CHECK_SLOTS - 1; j >= 0; j = j - 1) begin
+      check_sum = check_sum + {4'd0, check_busy[j]};
       if (check_busy[j] && check_slot[j] == check_queue) begin
         check_hit = 1'b1;
       end
       if (check_busy[j]) begin
-        check_head = j[1:0];
+        check_head = j[3:0];
       end else begin
-        check_free = j[1:0];
+        check_free = j[3:0];
       end
     end
   end
 
-  assign check_empty = (check_busy == 4'b0000);
+  assign check_empty = (check_busy == {CHECK_SLOTS{1'b0}});
   assign check_data  = check_slot[check_head];
-  assign check_count = {2'b00, check_busy[0]} + {2'b00, check_busy[1]} +
-                       {2'b00, check_busy[2]} + {2'b00, check_busy[3]};
+  assign check_count = check_sum;
+
+  // A notice or fill of a queue does the work of its pending check, because
+  // every operation ends with the refill decision.
+  wire        merge_valid = any_note || any_fill;
+  wire [15:0] merge_queue = any_note  ? len_queue :
+                            take_fill ? fill_data[45:30] : fill_queue;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_busy <= 4'b0000;
-      for (j = 0; j < 4; j = j + 1) begin
+      check_busy <= {CHECK_SLOTS{1'b0}};
+      for (j = 0; j < CHECK_SLOTS; j = j + 1) begin
         check_slot[j] <= 16'd0;
       end
     end else begin
       if (take_chk) begin
         check_busy[check_head] <= 1'b0;
       end
-      if (check_valid && !check_hit && check_count != 3'd4) begin
+      for (j = 0; j < CHECK_SLOTS; j = j + 1) begin
+        if (merge_valid && check_slot[j] == merge_queue) begin
+          check_busy[j] <= 1'b0;
+        end
+      end
+      if (check_valid && !check_hit && check_count != CHECK_SLOTS[4:0] &&
+          !(merge_valid && check_queue == merge_queue)) begin
         check_busy[check_free] <= 1'b1;
         check_slot[check_free] <= check_queue;
       end
@@ -207,29 +209,115 @@ module etm_sch_cache (
   end
 
   // Refill bursts: the first read names the cache-tail, the others chain on
-  // the successor of the read before, so they leave back to back.
-  wire       req_load = req_pop && !burst_on;
+  // the successor of the read before, so they leave back to back. While the
+  // last read sent belongs to a queue, later refills of that queue extend the
+  // chain instead of waiting for the answers.
+  wire        req_load = req_pop && !burst_on;
+  reg         last_valid;
+  reg  [15:0] last_queue;
+  reg         extend;
+  reg  [2:0]  extend_count;
+  reg         chain_break;
+  wire [15:0] extend_queue = op_data[45:30];
+  wire        chain_live   = burst_on ? (burst_queue == extend_queue) :
+                                        (last_valid && last_queue == extend_queue && !req_load);
+  wire [2:0]  burst_taken  = burst_left - {2'd0, req_pop && burst_on};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_on    <= 1'b0;
       burst_queue <= 16'd0;
       burst_left  <= 3'd0;
-    end else if (req_pop) begin
-      if (!burst_on) begin
-        burst_on    <= (req_data[2:0] > 3'd1);
-        burst_queue <= req_data[34:19];
-        burst_left  <= req_data[2:0] - 3'd1;
-      end else begin
-        burst_on   <= (burst_left > 3'd1);
-        burst_left <= burst_left - 3'd1;
+      last_valid  <= 1'b0;
+      last_queue  <= 16'd0;
+    end else begin
+      if (extend) begin
+        burst_on    <= 1'b1;
+        burst_queue <= extend_queue;
+        burst_left  <= (burst_on ? burst_taken : 3'd0) + extend_count;
+      end else if (req_pop) begin
+        if (!burst_on) begin
+          burst_on    <= (req_data[2:0] > 3'd1);
+          burst_queue <= req_data[34:19];
+          burst_left  <= req_data[2:0] - 3'd1;
+        end else begin
+          burst_on   <= (burst_left > 3'd1);
+          burst_left <= burst_left - 3'd1;
+        end
+      end
+      if (req_pop) begin
+        last_valid <= 1'b1;
+        last_queue <= refill_queue;
+      end else if (chain_break) begin
+        last_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Reads sent and not yet appended, oldest first. The answer to the oldest
+  // is the next fill, because the store answers in order. A class of the
+  // picked subscriber with such a read has already sent the read of its
+  // cache-tail link, so the pick may take the cache-tail entry.
+  localparam integer READ_SLOTS = 8;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [2:0] read_class(input [15:0] queue);
+    if (CLASS_IDX_W > 0) begin
+      read_class = queue[2:0] & (QUEUES_PER_SUBSCRIBER[2:0] - 3'd1);
+    end else begin
+      read_class = 3'd0;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg  [READ_SLOTS-1:0] read_busy;
+  reg  [15:0]           read_queue[0:READ_SLOTS-1];
+  reg  [2:0]            read_wr_ptr;
+  reg  [2:0]            read_rd_ptr;
+  wire                  read_done = op_valid && (op_kind == OP_FILL);
+  integer               r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_busy   <= {READ_SLOTS{1'b0}};
+      read_wr_ptr <= 3'd0;
+      read_rd_ptr <= 3'd0;
+      for (r = 0; r < READ_SLOTS; r = r + 1) begin
+        read_queue[r] <= 16'd0;
+      end
+    end else begin
+      if (read_done) begin
+        read_busy[read_rd_ptr] <= 1'b0;
+        read_rd_ptr            <= read_rd_ptr + 3'd1;
+      end
+      if (req_pop) begin
+        read_busy[read_wr_ptr]  <= 1'b1;
+        read_queue[read_wr_ptr] <= refill_queue;
+        read_wr_ptr             <= read_wr_ptr + 3'd1;
+      end
+    end
+  end
+
+  reg [SUB_IDX_W-1:0] pick_sub_q;
+
+  always @(posedge clk) begin
+    if (pick_rd_en) begin
+      pick_sub_q <= pick_rd_sub[SUB_IDX_W-1:0];
+    end
+  end
+
+  always @(*) begin
+    pick_reading = 8'd0;
+    for (r = 0; r < READ_SLOTS; r = r + 1) begin
+      if (read_busy[r] && read_queue[r][QUEUE_IDX_W-1-:SUB_IDX_W] == pick_sub_q) begin
+        pick_reading[read_class(read_queue[r])] = 1'b1;
       end
     end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
   etm_fifo #(
-      .DEPTH(16),
+      .DEPTH(32),
       .WIDTH(35)
   ) u_req_fifo (
       .clk      (clk),
@@ -244,8 +332,11 @@ module etm_sch_cache (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Leave room for the check of the pick in flight.
-  assign check_full   = (check_count >= 3'd3);
+  // Picks stop early enough that the check of the pick in flight and the
+  // requests of every queue already short of lengths still find room: at
+  // most one per check slot, one per read in flight and two for the picks
+  // in flight, 29 entries in all.
+  assign check_full   = (check_count >= CHECK_SLOTS[4:0] - 5'd2) || !req_room;
 
   assign refill_valid = req_pop;
   assign refill_chain = burst_on;
@@ -255,15 +346,9 @@ module etm_sch_cache (
     if (!rst_n) begin
       req_sent  <= 1'b0;
       fill_owed <= 3'd0;
-      check_age <= 2'd0;
     end else begin
       req_sent  <= req_pop;
       fill_owed <= fill_owed + {2'd0, req_pop} - {2'd0, fill_valid};
-      if (check_empty || take_chk) begin
-        check_age <= 2'd0;
-      end else if (check_age != 2'd3) begin
-        check_age <= check_age + 2'd1;
-      end
     end
   end
   assign refill_queue = burst_on ? burst_queue : req_data[34:19];
@@ -272,8 +357,7 @@ module etm_sch_cache (
   // ==========================================================================
   // Operation issue (read cycle)
   // ==========================================================================
-  wire [45:0] issue_data = take_note   ? notice_data :
-                           note_direct ? {len_queue, len_desc, len_len} :
+  wire [45:0] issue_data = any_note    ? {len_queue, len_desc, len_len} :
                            take_fill   ? fill_data :
                            fill_direct ? {fill_queue, fill_next, fill_len} : {check_data, 30'd0};
   wire [1:0]  issue_kind = any_note ? OP_NOTICE : any_fill ? OP_FILL : OP_CHECK;
@@ -451,9 +535,23 @@ module etm_sch_cache (
   // ==========================================================================
   // An operation computing in phase 1 runs beside the pick of the same slot
   // and is ordered after it, so it takes the pick's new read pointer.
-  wire [APPEND_W-1:0] cur      = append_rd[op_class];
+  wire [APPEND_W-1:0] cur;
+  wire [2:0]          rptr_bank;
+
+  // A single bank is named directly, because a one-bit class would index
+  // past the end of it.
+  generate
+    if (QPS > 1) begin : g_op_bank
+      assign cur       = append_rd[op_class];
+      assign rptr_bank = rptr_rd[op_class];
+    end else begin : g_op_one
+      assign cur       = append_rd[0];
+      assign rptr_bank = rptr_rd[0];
+    end
+  endgenerate
+
   wire                pick_hit = phase && pick_wr_valid && (pick_wr_queue == op_data[45:30]);
-  wire [2:0]          rptr     = pick_hit ? pick_wr_rptr : rptr_rd[op_class];
+  wire [2:0]          rptr     = pick_hit ? pick_wr_rptr : rptr_bank;
   wire [2:0]          wptr     = cur[AP_WPTR_LSB+:3];
   wire [16:0]         uncached = cur[AP_UNC_LSB+:17];
   wire [15:0]         tail     = cur[AP_TAIL_LSB+:16];
@@ -469,6 +567,7 @@ module etm_sch_cache (
   reg        want_refill;
   reg [2:0]  burst;
   reg [2:0]  room;
+  reg [16:0] unasked;
 
   always @(*) begin
     do_append = 1'b0;
@@ -495,13 +594,22 @@ module etm_sch_cache (
     endcase
     new_wptr    = wptr + {2'b00, do_append};
     new_occ     = occ + {2'b00, do_append};
-    // A new burst starts once the previous one is answered, for as many
-    // descriptors as are uncached and fit in the cache.
-    room        = CACHE_DEPTH[2:0] - new_occ;
-    burst       = (new_unc < {14'd0, room}) ? new_unc[2:0] : room;
-    want_refill = (new_unc != 0) && (new_occ < CACHE_DEPTH[2:0]) && (new_owed == 0);
-    if (want_refill) begin
-      new_owed = burst;
+    // Refill as many descriptors as are uncached and not yet asked for and
+    // fit in the cache beside the reads already owed. They extend the live
+    // chain of this queue, or start a new burst once every read is answered.
+    room         = ({1'b0, new_occ} + {1'b0, new_owed} < {1'b0, CACHE_DEPTH[2:0]}) ?
+                   (CACHE_DEPTH[2:0] - new_occ - new_owed) : 3'd0;
+    unasked      = (new_unc > {14'd0, new_owed}) ? (new_unc - {14'd0, new_owed}) : 17'd0;
+    burst        = (unasked < {14'd0, room}) ? unasked[2:0] : room;
+    // A notice appended behind the last answer moves the cache-tail away
+    // from the successor that a chained read would follow.
+    chain_break  = op_valid && (op_kind == OP_NOTICE) && do_append &&
+                   (op_data[45:30] == last_queue);
+    extend       = op_valid && (burst != 0) && chain_live;
+    extend_count = burst;
+    want_refill  = (burst != 0) && !chain_live && (new_owed == 0);
+    if (extend || want_refill) begin
+      new_owed = new_owed + burst;
     end
 
     op_wr     = op_valid;
@@ -527,10 +635,12 @@ module etm_sch_cache (
       act_valid  <= 1'b0;
       act_sub    <= 14'd0;
       act_class0 <= 1'b0;
+      act_fill   <= 1'b0;
     end else begin
       act_valid  <= op_valid && do_append && (occ == 0);
       act_sub    <= {{(14 - SUB_IDX_W) {1'b0}}, op_sub};
       act_class0 <= (op_class == 0);
+      act_fill   <= (op_kind == OP_FILL);
     end
   end
 

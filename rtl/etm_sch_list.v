@@ -42,6 +42,7 @@ module etm_sch_list (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [2:0]            memb_rd_data,
 
+    output reg  [2:0]            edit_ne_next,
     output wire [511:0]          list_ne_prio,
     output wire [511:0]          list_ne_commit,
     output wire [511:0]          list_ne_excess
@@ -166,6 +167,21 @@ module etm_sch_list (
       end else if (app_valid[k]) begin
         link_wr_en[k] = ne_q[k][app_group];
         memb_wr_en[k] = 1'b1;
+      end
+    end
+  end
+
+  // Lists of the edited group after this edit, for the port level check
+  integer n;
+
+  always @(*) begin
+    for (n = 0; n < NUM_LISTS; n = n + 1) begin
+      edit_ne_next[n] = ne_q[n][edit_group];
+      if (edit_now && edit_remove && edit_alone && edit_list == n[1:0]) begin
+        edit_ne_next[n] = 1'b0;
+      end
+      if (move_now && move_list == n[1:0]) begin
+        edit_ne_next[n] = 1'b1;
       end
     end
   end

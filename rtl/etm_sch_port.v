@@ -15,6 +15,9 @@ module etm_sch_port (
     input  wire [511:0]              list_ne_prio,
     input  wire [511:0]              list_ne_commit,
     input  wire [511:0]              list_ne_excess,
+    input  wire                      edit_valid,
+    input  wire [8:0]                edit_group,
+    input  wire [2:0]                edit_ne_next,
 
     // Credit return at release and refund of spent decisions
     input  wire                      ret_valid,
@@ -236,10 +239,18 @@ module etm_sch_port (
   // ==========================================================================
   // A release lands between the two phases, so the candidate is checked again.
   wire signed [MARGIN_W-1:0] cand_margin = group_margin[cand_group];
-  wire cand_still = !cand_margin[MARGIN_W-1] &&
-                    ((cand_band == BAND_PRIO)      ? band_prio[cand_group] :
-                     (cand_band == BAND_COMMITTED) ? band_commit[cand_group] :
-                                                     band_excess[cand_group]);
+  // The pick edit of the slot before lands in this cycle, so its result is
+  // taken for the candidate instead of the list bits.
+  wire       cand_edited = edit_valid && (edit_group == cand_group);
+  wire [2:0] cand_ne     = cand_edited ? edit_ne_next :
+                           {list_ne_excess[cand_group], list_ne_commit[cand_group],
+                            list_ne_prio[cand_group]};
+  wire       cand_norm   = cand_ne[1] || cand_ne[2];
+  wire       cand_cneg   = group_commit[cand_group][HR_W-1];
+  wire       cand_still  = !cand_margin[MARGIN_W-1] &&
+                           ((cand_band == BAND_PRIO)      ? cand_ne[0] :
+                            (cand_band == BAND_COMMITTED) ? (!cand_cneg && cand_norm) :
+                                                            (cand_cneg && cand_norm));
 
   wire [QUANTUM_W-1:0] cand_unit   = cfg_port_quantum[cand_port*16 +: 16];
   wire [WEIGHT_W-1:0]  cand_wraw   = group_weight[cand_group];

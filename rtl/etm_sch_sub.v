@@ -29,6 +29,7 @@ module etm_sch_sub (
     input  wire [6:0]           pick_tag,
     input  wire [8*39-1:0]      pick_append,
     input  wire [8*4*14-1:0]    pick_len,
+    input  wire [7:0]           pick_reading,
     input  wire [2:0]           pick_memb,
     output reg                  pick_moved,
     output reg  [14:0]          pick_debit,
@@ -50,6 +51,7 @@ module etm_sch_sub (
     input  wire [4*26-1:0]      rel_hr,
     output reg                  rel_act_valid,
     output wire [13:0]          rel_act_sub,
+    output wire                 rel_act_prio,
 
     // Wake-ups: reads in phase 0, writes in phase 1
     input  wire                 wq_valid,
@@ -65,8 +67,10 @@ module etm_sch_sub (
     input  wire [25:0]          ws_hr,
     output reg                  wq_act_valid,
     output wire [13:0]          wq_act_sub,
+    output wire                 wq_act_prio,
     output reg                  ws_act_valid,
     output wire [13:0]          ws_act_sub,
+    output wire                 ws_act_prio,
 
     // Activation and table access: reads in phase 1, writes in phase 0
     input  wire                 aux_rd_en,
@@ -122,13 +126,16 @@ module etm_sch_sub (
   //   sub deficit    -                 activation        pick
   //   sub pointers   -                 -                 pick
   //   sub departures activation/table  -                 pick
+  //   sub prio en.   release           table             -
+  //   sub prio en. q -                 table             -
   //   queue pick     -                 -                 pick
   //   queue flight   release           release           pick
   //   queue fl. copy wake-up (phase 0) release           pick
   //   queue headroom release           release           wake-up
   //   queue weight   table             table             -
   //
-  // The wake-up reads its flight copy in phase 0 beside the pick.
+  // The wake-up reads its flight copy in phase 0 beside the pick, and the
+  // two priority enable copies in phase 0 as well.
 
   // ==========================================================================
   // Addresses
@@ -318,6 +325,37 @@ module etm_sch_sub (
       .wr_data(init_active ? 34'd0 : sdep_new)
   );
 
+  // Priority enable copies for the express activation queue
+  wire spen_wr_en = init_active || (!phase && scfg_wr_valid);
+  wire [SUB_IDX_W-1:0] spen_wr_addr = init_active ? init_sub : scfg_wr_sub[SUB_IDX_W-1:0];
+  wire spen_wr_data = !init_active && scfg_wr_data[8];
+  wire spen_rd;
+  wire spen_q_rd;
+
+  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(1)) u_spen (
+      .clk    (clk),
+      .rd_en  (rel_rd || (!phase && ws_valid)),
+      .rd_addr(phase ? rel_sub : ws_node[SUB_IDX_W-1:0]),
+      .rd_data(spen_rd),
+      .wr_en  (spen_wr_en),
+      .wr_addr(spen_wr_addr),
+      .wr_data(spen_wr_data)
+  );
+
+  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(1)) u_spen_q (
+      .clk    (clk),
+      .rd_en  (!phase && wq_valid),
+      .rd_addr(sub_of(wq_node)),
+      .rd_data(spen_q_rd),
+      .wr_en  (spen_wr_en),
+      .wr_addr(spen_wr_addr),
+      .wr_data(spen_wr_data)
+  );
+
+  assign rel_act_prio = spen_rd;
+  assign ws_act_prio  = spen_rd;
+  assign wq_act_prio  = spen_q_rd;
+
   assign aux_scfg    = scfg_rd;
   assign aux_sph     = sphx_rd;
   assign aux_sch_sign = schx_rd[HR_W-1];
@@ -422,13 +460,31 @@ module etm_sch_sub (
     end
   endgenerate
 
+  // The one-queue build has a single bank and no class to select
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [CLASS_W-1:0] aux_cls_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   always @(posedge clk) begin
     if (phase) begin
       aux_cls_q <= aux_cls;
     end
   end
-  assign aux_qweight = qwt_rd[aux_cls_q];
+  // Class banks of the release and the table read. A single bank is named
+  // directly, because a one-bit class would index past the end of it.
+  wire [HR_W-1:0]     rel_qph;
+  wire [FLIGHT_W-1:0] rel_qflight;
+
+  generate
+    if (QPS > 1) begin : g_bank_sel
+      assign rel_qph     = qph_rd[wr_rel_cls];
+      assign rel_qflight = qflight_rd[wr_rel_cls];
+      assign aux_qweight = qwt_rd[aux_cls_q];
+    end else begin : g_bank_one
+      assign rel_qph     = qph_rd[0];
+      assign rel_qflight = qflight_rd[0];
+      assign aux_qweight = qwt_rd[0];
+    end
+  endgenerate
 
   // ==========================================================================
   // Stage registers
@@ -556,9 +612,11 @@ module etm_sch_sub (
       q_app       = pick_append[k*APPEND_W+:APPEND_W];
       q_rptr[k]   = cpick_rd[k][CPICK_W-1-:3];
       q_occ[k]    = q_app[2:0] - q_rptr[k];
-      // While descriptors stay uncached, the cache-tail entry waits for the
-      // read of its link, so that no descriptor is picked before that read.
-      q_serv[k]   = (q_occ[k] > 1) || ((q_occ[k] == 1) && (q_app[19:3] == 0));
+      // While descriptors stay uncached, the cache-tail entry waits until
+      // the read of its link has been sent, so that no descriptor is freed
+      // before that read.
+      q_serv[k]   = (q_occ[k] > 1) ||
+                    ((q_occ[k] == 1) && ((q_app[19:3] == 0) || pick_reading[k]));
       q_more[k]   = (q_occ[k] > 1) || (q_app[19:3] != 0);
       q_wait[k]   = !q_serv[k] && ((q_app[19:3] != 0) || (q_occ[k] != 0));
       q_margin[k] = $signed({{2{qph_rd[k][HR_W-1]}}, qph_rd[k]}) -
@@ -744,10 +802,9 @@ module etm_sch_sub (
   wire signed [MARGIN_W-1:0] rel_s_old = $signed({{2{sph_rd[HR_W-1]}}, sph_rd}) -
                                          $signed({6'd0, sflight_rd[SUM_W-1:0]});
   wire signed [MARGIN_W-1:0] rel_q_old =
-      $signed({{2{qph_rd[wr_rel_cls][HR_W-1]}}, qph_rd[wr_rel_cls]}) -
-      $signed({6'd0, qflight_rd[wr_rel_cls][SUM_W-1:0]});
+      $signed({{2{rel_qph[HR_W-1]}}, rel_qph}) - $signed({6'd0, rel_qflight[SUM_W-1:0]});
   wire [SUM_W-1:0] rel_s_sum = sflight_rd[SUM_W-1:0] - {7'd0, rel_debit_q};
-  wire [SUM_W-1:0] rel_q_sum = qflight_rd[wr_rel_cls][SUM_W-1:0] - {7'd0, rel_debit_q};
+  wire [SUM_W-1:0] rel_q_sum = rel_qflight[SUM_W-1:0] - {7'd0, rel_debit_q};
   wire [HR_W-1:0]  hr_qp     = rel_hr_q[0+:HR_W];
   wire [HR_W-1:0]  hr_sp     = rel_hr_q[2*HR_W+:HR_W];
   wire [HR_W-1:0]  hr_sc     = rel_hr_q[3*HR_W+:HR_W];
@@ -759,7 +816,7 @@ module etm_sch_sub (
   always @(*) begin
     rel_wr          = !phase && rel_q;
     rel_sflight_new = {sflight_rd[FLIGHT_W-1-:8] - 8'd1, rel_s_sum};
-    rel_qflight_new = {qflight_rd[wr_rel_cls][FLIGHT_W-1-:8] - 8'd1, rel_q_sum};
+    rel_qflight_new = {rel_qflight[FLIGHT_W-1-:8] - 8'd1, rel_q_sum};
     rel_act_valid   = rel_wr && !rel_s_new[MARGIN_W-1] && !rel_q_new[MARGIN_W-1] &&
                       (rel_s_old[MARGIN_W-1] || rel_q_old[MARGIN_W-1] ||
                        (sch_rd[HR_W-1] && !hr_sc[HR_W-1]));

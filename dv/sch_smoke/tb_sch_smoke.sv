@@ -444,6 +444,9 @@ module tb_sch_smoke;
   // ==========================================================================
   // Table access
   // ==========================================================================
+  int table_wait_limit = 100;
+  int table_wait_most  = 0;
+
   task automatic table_op(input bit write, input logic [3:0] id, input int index,
                           input logic [127:0] data, output logic [127:0] rdata,
                           output bit busy);
@@ -458,8 +461,9 @@ module tb_sch_smoke;
     do begin
       @(posedge clk);
       waited++;
-    end while (!sch_tbl_done && waited < 100);
+    end while (!sch_tbl_done && waited < table_wait_limit);
     check(sch_tbl_done, "table access not answered");
+    if (waited > table_wait_most) table_wait_most = waited;
     rdata = sch_tbl_rdata;
     busy  = sch_tbl_busy;
     cfg_tbl_valid <= 1'b0;
@@ -645,6 +649,32 @@ module tb_sch_smoke;
     check(r == w, "group read back");
   endtask
 
+  // Notices one per slot to fresh queues of many subscribers, so that
+  // notice and release activations together pass one per slot while table
+  // reads take activation slots. No length may be lost or moved.
+  task automatic test_storm();
+    int nsub;
+    logic [127:0] r;
+    bit b;
+    nsub = (NUM_SUBSCRIBERS < 512) ? NUM_SUBSCRIBERS : 512;
+    for (int g = 0; g < 16; g++) set_group(g, g % 4);
+    cfg_enable <= 1'b1;
+    // Table accesses wait while the notice activations keep their queue
+    // above its mark, which a storm to fresh queues can hold for long.
+    table_wait_limit = 20000;
+    fork
+      for (int i = 0; i < 2000; i++) begin
+        enqueue($urandom_range(0, nsub * QPS - 1), $urandom_range(64, 9216));
+      end
+      for (int i = 0; i < 150; i++) begin
+        table_op(1'b0, TBL_QUEUE_CFG, $urandom_range(0, nsub * QPS - 1), '0, r, b);
+        check(r == (128'd1 << TE_WEIGHT_LSB), "queue weight read during the notice burst");
+      end
+    join
+    $display("FIGURE storm: longest table access %0d cycles", table_wait_most);
+    drain(200000);
+  endtask
+
   initial begin
     void'($value$plusargs("mode=%d", mode));
     trace = $test$plusargs("trace");
@@ -658,6 +688,7 @@ module tb_sch_smoke;
       2: test_prio();
       3: test_park();
       5: test_shaped();
+      6: test_storm();
       default: test_cfg();
     endcase
     repeat (20) @(posedge clk);
