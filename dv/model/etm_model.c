@@ -35,6 +35,10 @@
 #define COMMIT_LAG      32
 #define RECENT_DEPTH    24
 
+/* Port select runs this many cycles ahead of the decision monitor, so a
+ * priority credit returned in that time was not yet free at the choice. */
+#define SELECT_LAG      6
+
 #define REG_ID           0x0000
 #define REG_BUILD        0x0004
 #define REG_CTRL         0x0008
@@ -204,6 +208,8 @@ static struct {
   /* in flight and ports */
   int     credits[NUM_PORTS][2];
   int64_t credit_full_time[NUM_PORTS];
+  int64_t prio_release_time[NUM_PORTS][PRIO_CREDIT];
+  int     prio_release_pos[NUM_PORTS];
   int64_t budget[NUM_PORTS];
   int64_t budget_time[NUM_PORTS];
   int64_t pause_since[NUM_PORTS];
@@ -457,6 +463,8 @@ void etm_model_reset(void) {
     m.credits[p][0] = 0;
     m.credits[p][1] = 0;
     m.credit_full_time[p] = -1000000;
+    for (int i = 0; i < PRIO_CREDIT; i++) m.prio_release_time[p][i] = -1000000;
+    m.prio_release_pos[p] = 0;
     m.budget[p] = 0;
     m.budget_time[p] = 0;
     m.pause_since[p] = -1;
@@ -845,6 +853,11 @@ static int passed_committed(int level, int port, int group, int sub, int64_t now
   return -1;
 }
 
+static int first_headroom_pending(const node_t *n, int64_t now) {
+  if (n->headroom_since < 0) return n->pending_count > 0;
+  return now - n->headroom_since <= COMMIT_LAG;
+}
+
 /* Priority work that has waited too long behind a normal decision */
 static int starved_priority(int port, int64_t now) {
   int lag = m.band_check_lag;
@@ -863,6 +876,12 @@ static int starved_priority(int port, int64_t now) {
     nq = &m.nodes[ETM_LEVEL_QUEUE][queue];
     ns = &m.nodes[ETM_LEVEL_SUB][sub];
     ng = &m.nodes[ETM_LEVEL_GROUP][group];
+    /* Headroom is 0 until the first release of a node has been applied, so
+     * a decision in flight until then makes it ineligible whatever its
+     * bucket holds */
+    if (first_headroom_pending(nq, now) || first_headroom_pending(ns, now) ||
+        first_headroom_pending(ng, now))
+      continue;
     if (peak_low(nq, now - lag) - (nq->pending_debit << 8) < margin) continue;
     if (peak_low(ns, now - lag) - (ns->pending_debit << 8) < margin) continue;
     if (peak_low(ng, now - lag) - (ng->pending_debit << 8) < margin) continue;
@@ -985,6 +1004,12 @@ int etm_model_decision(int64_t low, int64_t high, int spent, int64_t now) {
                   "port %d has %d %s decisions in flight", port, m.credits[port][prio],
                   prio ? "priority" : "normal");
   if (prio && m.credits[port][1] >= PRIO_CREDIT) m.credit_full_time[port] = now;
+  if (!prio) {
+    int seen = m.credits[port][1];
+    for (int i = 0; i < PRIO_CREDIT; i++)
+      if (now - m.prio_release_time[port][i] <= SELECT_LAG) seen++;
+    if (seen >= PRIO_CREDIT) m.credit_full_time[port] = now;
+  }
 
   /* Priority first at port select */
   if (!prio && m.band_check_lag > 0) {
@@ -1172,6 +1197,10 @@ int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enq
   }
   m.last_release_time = now;
   if (m.credits[d->dec_port][d->dec_prio] > 0) m.credits[d->dec_port][d->dec_prio]--;
+  if (d->dec_prio) {
+    m.prio_release_time[d->dec_port][m.prio_release_pos[d->dec_port]] = now;
+    m.prio_release_pos[d->dec_port] = (m.prio_release_pos[d->dec_port] + 1) % PRIO_CREDIT;
+  }
 
   /* Buckets and bounds */
   sub = sub_of(queue);

@@ -860,7 +860,11 @@
     real each = 0.9 * 42.0 / real'(subs);
     real worst = 0.0;
     start();
-    warmup_releases = 6;
+
+    // The first bursts of every subscriber queue up behind a port loaded to 90 %
+    // and drain in about 20,000 cycles, with the buckets refilling meanwhile.
+    // The rate is measured from the 40th release to leave that behind.
+    warmup_releases = 40;
     for (int p = 0; p < 4; p++) set_port(p, PORT_RATE_MAX, 1 << 20);
     for (int g = 0; g < 4; g++) set_group(g, g);
     for (int s = 0; s < subs; s++) begin
@@ -884,7 +888,7 @@
 
   // DR-3: every subscriber parks on every packet at line rate
   task automatic test_dr03();
-    parking_load(1'b0, packets(30000));
+    parking_load(1'b0, packets(40000));
   endtask
 
   // DR-4: a shaped subscriber alone in its group beside an unshaped group
@@ -1000,7 +1004,7 @@
 
   // DR-9: parking with equal and unequal committed and peak rates
   task automatic test_dr09();
-    parking_load(1'b1, packets(30000));
+    parking_load(1'b1, packets(40000));
   endtask
 
   // DR-10: committed 0 and half the parent rate, equal weights: 25/75
@@ -1071,6 +1075,357 @@
     loaded_latency(1'b1, 0, packets(20) / 4);
   endtask
 
+  // DR-13: priority credits used up while normal credits remain
+  task automatic test_dr13();
+    int prio_sub = 1;
+    int other = 2;
+    int prio_queue = qid(prio_sub, 0);
+    int normal_queue = qid(prio_sub, NORMAL_CLASS);
+    int mismatches = 0;
+    int checked = 0;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    set_sub(prio_sub, 0, 1, .committed(rate(gbps(10.0))), .committed_burst(burst(65536)));
+    set_sub(other, 0, 0, .committed(rate(gbps(10.0))), .committed_burst(burst(65536)));
+    set_enable(1'b1);
+
+    // Headroom is real only after a release through every node
+    enqueue(prio_queue, 64);
+    enqueue(normal_queue, 64);
+    enqueue(qid(other, NORMAL_CLASS), 64);
+    quiet(50);
+
+    log_decisions = 1'b1;
+    for (int offset = 0; offset < 8; offset++) begin
+      int first = decision_log.size();
+      int prio_picks = 0;
+      int normal_picks = 0;
+      port_pause[0] <= 1'b1;
+      wait_cycles(8);
+
+      // Four priority decisions staged, two more held in the queue
+      for (int i = 0; i < 6; i++) enqueue(prio_queue, 64 + i);
+      wait_enqueued();
+      wait_cycles(40);
+
+      // Normal work on the same subscriber, priority arriving some slots later
+      enqueue(normal_queue, 100 + offset);
+      wait_cycles(2 * offset);
+      enqueue(prio_queue, 200 + offset);
+      enqueue(qid(other, NORMAL_CLASS), 300 + offset);
+      enqueue(normal_queue, 400 + offset);
+      wait_enqueued();
+      wait_cycles(100);
+
+      for (int i = first; i < decision_log.size(); i++) begin
+        if (decision_log[i].spent || decision_log[i].sub != prio_sub) continue;
+        if (decision_log[i].prio) prio_picks++;
+        else normal_picks++;
+      end
+      expect_true(prio_picks == 4 && normal_picks >= 2,
+                  $sformatf("round %0d: %0d priority and %0d normal decisions in the pause",
+                            offset, prio_picks, normal_picks));
+      port_pause[0] <= 1'b0;
+      wait_drained();
+    end
+
+    // PRIO bit against the class of the queue served
+    foreach (decision_log[i]) begin
+      if (decision_log[i].spent) continue;
+      checked++;
+      if (decision_log[i].prio != (decision_log[i].queue == prio_queue)) mismatches++;
+    end
+    $display("%0d decisions checked, %0d with a PRIO bit that does not match the queue class",
+             checked, mismatches);
+    expect_true(mismatches == 0, "descriptor carried by a decision of the other credit class");
+    quiet();
+    check_path_buckets(prio_queue);
+  endtask
+
+  // DR-14: two committed packets in flight, then the committed wake-up
+  task automatic test_dr14();
+    int     sub = 1;
+    int     sibling = 2;
+    int     queue = qid(sub, NORMAL_CLASS);
+    int     code = rate(gbps(0.01));
+    longint period = longint'($ceil(84.0 / etm_model_rate_value(code)));
+    longint window = 5 * period + 5000;
+    longint bucket;
+    longint zero_time;
+    longint first_pick = -1;
+    longint pick_times[$];
+    int     returned = 0;
+    start();
+    set_sub(sub, 0, .committed(code), .committed_burst(burst(256)));
+    set_sub(sibling, 0, .committed(rate(10.0)));
+    set_enable(1'b1);
+
+    // First release is served in excess, the second leaves C at about 100 bytes
+    enqueue(queue, 136);
+    quiet(50);
+    enqueue(queue, 136);
+    quiet(50);
+    bucket = etm_model_bucket(LVL_SUB, sub, 1);
+    expect_true(bucket >= 90 * 256 && bucket <= 110 * 256,
+                $sformatf("committed bucket %0.1f bytes before the 1,500-byte packets",
+                          real'(bucket) / 256.0));
+
+    // Two 1,500-byte packets picked back to back. The port is paused so that
+    // both are in flight on committed tokens however far apart the picks are.
+    set_enable(1'b0);
+    enqueue(queue, 1500);
+    enqueue(queue, 1500);
+    wait_enqueued();
+    wait_cycles(20);
+    clear_stats();
+    log_decisions = 1'b1;
+    trace_queue = queue;
+    port_pause[0] <= 1'b1;
+    set_enable(1'b1);
+    wait_cycles(200);
+    port_pause[0] <= 1'b0;
+    wait_releases(2);
+    wait_cycles(100);
+    foreach (decision_log[i])
+      if (!decision_log[i].spent && decision_log[i].sub == sub) begin
+        pick_times.push_back(decision_log[i].cycle);
+        expect_true(decision_log[i].cflag[1],
+                    "1,500-byte packet not served on committed tokens");
+      end
+    expect_true(pick_times.size() == 2 && trace_times.size() == 2 &&
+                pick_times[1] < trace_times[0],
+                "second 1,500-byte packet not picked before the first release");
+    if (pick_times.size() == 2 && trace_times.size() == 2)
+      $display("1,500-byte packets picked at %0d and %0d, released at %0d and %0d", pick_times[0],
+               pick_times[1], trace_times[0], trace_times[1]);
+    expect_true(trace_times.size() == 2 && trace_times[1] - trace_times[0] == 2,
+                "1,500-byte packets not released on consecutive slots");
+
+    bucket = etm_model_bucket(LVL_SUB, sub, 1);
+    zero_time = etm_model_stat(LVL_SUB, sub, STAT_LAST_RELEASE) +
+        longint'($ceil(real'(-bucket) / 256.0 / etm_model_rate_value(code)));
+    $display("committed bucket %0.1f bytes after the second release, back at zero at cycle %0d",
+             real'(bucket) / 256.0, zero_time);
+    expect_true(bucket < 0, "committed bucket not negative after the 1,500-byte packets");
+
+    // Sibling keeps the committed list busy, the subscriber waits behind it
+    add_feed(qid(sibling, NORMAL_CLASS), 32, 1500, 1500);
+    feeding = 1'b1;
+    wait_cycles(300);
+    add_feed(queue, 4, 64, 64);
+    while (now() < zero_time + window) wait_cycles(1000);
+
+    foreach (decision_log[i]) begin
+      if (decision_log[i].spent || decision_log[i].sub != sub) continue;
+      if (decision_log[i].cycle <= trace_times[0]) continue;
+      if (!decision_log[i].cflag[1]) continue;
+      if (first_pick < 0) first_pick = decision_log[i].cycle;
+      if (decision_log[i].cycle <= zero_time + window) returned++;
+    end
+    expect_true(first_pick < 0 || first_pick >= zero_time - 1,
+                $sformatf("committed pick at cycle %0d, before C returned to zero at %0d",
+                          first_pick, zero_time));
+    figure("dr14_committed_return", real'(first_pick < 0 ? window : first_pick - zero_time),
+           "cycles", 400.0, 1'b0);
+    figure("dr14_committed_picks", real'(returned), "picks", 5.0, 1'b1);
+    feeding = 1'b0;
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
+  // DR-15: committed wake-up of a node waiting behind others in the excess list
+  task automatic test_dr15();
+    int     a = 1;
+    int     b = 2;
+    int     d = 3;
+    int     qa = qid(a, NORMAL_CLASS);
+    int     qb = qid(b, NORMAL_CLASS);
+    int     qd = qid(d, NORMAL_CLASS);
+    int     code = rate(4.6875);
+    int     picks = 0;
+    int     waited = 0;
+    longint bucket;
+    longint zero_time;
+    longint start_count[3];
+    longint gained[3];
+    real    share;
+    start();
+    set_group(0, 0);
+    set_sub(a, 0, .committed(code), .committed_burst(burst(256)));
+    set_sub(b, 0, .committed(rate(10.0)));
+    set_sub(d, 0);
+    set_enable(1'b1);
+
+    // Committed headroom is real only after a release
+    enqueue(qa, 64);
+    enqueue(qb, 64);
+    enqueue(qd, 64);
+    quiet(50);
+
+    // B fills the port on committed tokens, D waits in the excess list
+    log_decisions = 1'b1;
+    add_feed(qb, 32, 64, 64);
+    add_feed(qd, 8, 64, 64);
+    feeding = 1'b1;
+    wait_cycles(500);
+
+    // Jumbo frames on committed tokens drive A far below zero
+    enqueue(qa, 9196);
+    enqueue(qa, 9196);
+    add_feed(qa, 32, 64, 64);
+    forever begin
+      wait_cycles(20);
+      waited += 20;
+      picks = 0;
+      foreach (decision_log[i])
+        if (!decision_log[i].spent && decision_log[i].queue == qa) picks++;
+      if (release_count.exists(qa) && release_count[qa] >= 3 &&
+          release_count[qa] == longint'(picks) + 1)
+        break;
+      if (waited > 50000) break;
+    end
+    bucket = etm_model_bucket(LVL_SUB, a, 1);
+    zero_time = etm_model_stat(LVL_SUB, a, STAT_LAST_RELEASE) +
+        longint'($ceil(real'(-bucket) / 256.0 / etm_model_rate_value(code)));
+    expect_true(bucket < 0, $sformatf("committed bucket of A at %0.1f bytes after the jumbo frames",
+                                      real'(bucket) / 256.0));
+    $display("A: %0d picks released, committed bucket %0.1f bytes, back at zero at cycle %0d",
+             picks, real'(bucket) / 256.0, zero_time);
+
+    // A and B alternate once A is back
+    while (now() < zero_time + 1000) wait_cycles(10);
+    start_count[0] = release_count[qa];
+    start_count[1] = release_count[qb];
+    start_count[2] = release_count.exists(qd) ? release_count[qd] : 0;
+    wait_cycles(packets(8000));
+    gained[0] = release_count[qa] - start_count[0];
+    gained[1] = release_count[qb] - start_count[1];
+    gained[2] = (release_count.exists(qd) ? release_count[qd] : 0) - start_count[2];
+    share = real'(gained[0]) / real'(gained[0] + gained[1] > 0 ? gained[0] + gained[1] : 1);
+    $display("releases after A's return: A %0d, B %0d, D %0d, A's share %0.4f", gained[0],
+             gained[1], gained[2], share);
+    figure("dr15_committed_share_error", error_percent(share, 0.5), "%", 2.0, 1'b0);
+    feeding = 1'b0;
+    quiet();
+    check_path_buckets(qa);
+  endtask
+
+  // DR-16: priority packet behind seven staged jumbo frames on a 100G port
+  task automatic test_dr16();
+    int  sub = 1;
+    int  normal = qid(sub, NORMAL_CLASS);
+    int  prio_queue = qid(sub, 0);
+    int  staged = 0;
+    int  waited = 0;
+    real target = $ceil((9216.0 + 20.0) / 31.25) + 32.0;
+    start();
+    set_port(0, 'h1F40);
+    set_sub(sub, 0, 1, .peak(rate(gbps(25.0))), .peak_burst(burst(56064)));
+    set_enable(1'b1, 1'b1);
+
+    // Peak headroom after one release covers seven jumbo debits, not eight
+    enqueue(normal, 64);
+    quiet(50);
+
+    port_pause[0] <= 1'b1;
+    log_decisions = 1'b1;
+    for (int i = 0; i < 7; i++) enqueue(normal, 9216);
+    while (staged < 7 && waited < 2000) begin
+      wait_cycles(10);
+      waited += 10;
+      staged = 0;
+      foreach (decision_log[i])
+        if (!decision_log[i].spent && decision_log[i].queue == normal) staged++;
+    end
+    expect_true(staged == 7, $sformatf("%0d jumbo frames staged, expected 7", staged));
+
+    // Priority arrival as the port resumes
+    probe_queue[prio_queue] = 1'b1;
+    port_pause[0] <= 1'b0;
+    probe(prio_queue);
+    latency_figure("dr16_prio_latency", prio_queue, target);
+    quiet();
+  endtask
+
+  // DR-17: peak rate raised on a parked subscriber
+  task automatic test_dr17();
+    int     sub = 5;
+    int     queue = qid(sub, NORMAL_CLASS);
+    int     slow = rate(gbps(0.000256));
+    int     fast = rate(gbps(1.0));
+    longint bucket;
+    longint write_time;
+    longint zero_time;
+    longint old_wake;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    set_sub(sub, 0, .peak(slow), .peak_burst(burst(256)));
+    set_enable(1'b1);
+    trace_queue = queue;
+    enqueue(queue, 9216);
+    enqueue(queue, 64);
+    wait_releases(1);
+    wait_cycles(50);
+    bucket = etm_model_bucket(LVL_SUB, sub, 0);
+    old_wake = trace_times[0] +
+        longint'($ceil(real'(-bucket) / 256.0 / etm_model_rate_value(slow)));
+    expect_true(bucket < 0 && releases == 1, "subscriber not parked after the 9,216-byte packet");
+
+    // Rate raised 1 ms after the release
+    while (now() < trace_times[0] + 400000) wait_cycles(1000);
+    set_sub(sub, 0, .peak(fast), .peak_burst(burst(256)));
+    write_time = now();
+    bucket += longint'($floor(etm_model_rate_value(slow) * 256.0 *
+                              real'(write_time - trace_times[0])));
+    zero_time = write_time + longint'($ceil(real'(-bucket) / 256.0 / etm_model_rate_value(fast)));
+    $display("peak bucket %0.1f bytes at the write (cycle %0d), zero at cycle %0d", real'(bucket) /
+             256.0, write_time, zero_time);
+    $display("old wake-up at cycle %0d", old_wake);
+
+    while (trace_times.size() < 2 && now() < zero_time + 20000) wait_cycles(100);
+    if (trace_times.size() >= 2) begin
+      expect_true(trace_times[1] >= zero_time, "served before the bucket returned to zero");
+      figure("dr17_wake_after_raise", real'(trace_times[1] - zero_time), "cycles", 200.0, 1'b0);
+      quiet();
+      check_path_buckets(queue);
+    end else begin
+      // The backlog stays until the old wake-up, far beyond the test
+      $display("not served %0d cycles after the bucket returned to zero", now() - zero_time);
+      figure("dr17_wake_after_raise", real'(now() - zero_time), "cycles", 200.0, 1'b0);
+    end
+  endtask
+
+  // DR-18: every class-1 queue deep, enqueue and dequeue at one per slot
+  task automatic test_dr18();
+    int     subs = NUM_SUBSCRIBERS < 64 ? NUM_SUBSCRIBERS : 64;
+    int     depth = 10;
+    int     shallowest = depth;
+    longint window = longint'(packets(20000));
+    longint first_release;
+    longint first_enqueue;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23);
+    for (int s = 0; s < subs; s++) add_feed(qid(s, NORMAL_CLASS), depth, 64, 64);
+    feeding = 1'b1;
+    wait_cycles(2 * depth * subs + 200);
+    set_enable(1'b1);
+    wait_releases(400);
+    first_release = releases;
+    first_enqueue = enqueues;
+    for (longint elapsed = 0; elapsed < window; elapsed += 100) begin
+      wait_cycles(100);
+      foreach (feeds[i])
+        if (backlog[feeds[i].queue] < shallowest) shallowest = backlog[feeds[i].queue];
+    end
+    $display("enqueues per slot %0.4f, fewest descriptors in a queue %0d",
+             real'(enqueues - first_enqueue) / (real'(window) / 2.0), shallowest);
+    expect_true(shallowest > 4, $sformatf("a queue fell to %0d descriptors", shallowest));
+    figure("dr18_slot_use", real'(releases - first_release) / (real'(window) / 2.0),
+           "releases/slot", 0.999, 1'b1);
+    feeding = 1'b0;
+    quiet();
+  endtask
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -1108,6 +1463,12 @@
       "dr10": test_dr10();
       "dr11": test_dr11();
       "dr12": test_dr12();
+      "dr13": test_dr13();
+      "dr14": test_dr14();
+      "dr15": test_dr15();
+      "dr16": test_dr16();
+      "dr17": test_dr17();
+      "dr18": test_dr18();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

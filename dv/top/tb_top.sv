@@ -135,6 +135,7 @@ module tb_top;
 
   // Release statistics, per queue and in total
   longint      releases = 0;
+  longint      enqueues = 0;
   longint      decisions = 0;
   longint      spent_decisions = 0;
   longint      release_count[int];
@@ -151,6 +152,19 @@ module tb_top;
   int          warmup_queue[int];
   longint      mark_bytes[int];
   longint      mark_time[int];
+
+  // Decisions as seen on the monitor, kept while logging is on
+  typedef struct {
+    longint   cycle;
+    bit       spent;
+    bit       prio;
+    int       queue;
+    int       sub;
+    bit [2:0] cflag;
+  } decision_t;
+
+  decision_t   decision_log[$];
+  bit          log_decisions = 1'b0;
 
   // Stream state of the previous cycle
   bit          prev_deq_valid = 1'b0;
@@ -226,6 +240,7 @@ module tb_top;
         note(etm_model_enqueue(handle, int'(enq_tdata[47:32]), int'(enq_tdata[61:48]),
                                int'(enq_tdata[63:62]), t), "enqueue");
         void'(enq_fifo.pop_front());
+        enqueues++;
       end
 
       // Dequeue stream rules
@@ -291,6 +306,16 @@ module tb_top;
       if (dut.sch_mon_valid) begin
         decisions++;
         if (dut.sch_mon_spent) spent_decisions++;
+        if (log_decisions) begin
+          decision_t entry;
+          entry.cycle = t;
+          entry.spent = dut.sch_mon_spent;
+          entry.prio = dut.sch_mon_data[DEC_PRIO_BIT];
+          entry.queue = int'(dut.sch_mon_data[DEC_QUEUE_LSB+:16]);
+          entry.sub = int'(dut.sch_mon_data[DEC_SUB_LSB+:14]);
+          entry.cflag = dut.sch_mon_data[DEC_CFLAG_LSB+:3];
+          decision_log.push_back(entry);
+        end
         note(etm_model_decision(dut.sch_mon_data[63:0], longint'(dut.sch_mon_data[DEC_W-1:64]),
                                 int'(dut.sch_mon_spent), t), "decision");
       end
@@ -412,7 +437,9 @@ module tb_top;
     mark_time.delete();
     warmup_queue.delete();
     trace_times.delete();
+    decision_log.delete();
     releases = 0;
+    enqueues = 0;
     decisions = 0;
     spent_decisions = 0;
   endtask
