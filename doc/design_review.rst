@@ -33,62 +33,62 @@ The findings of the first review are listed below.
      - A one-packet queue is picked and then enqueued before the pop. The new length is lost, so its descriptor never leaves, or is counted twice, so an empty queue is popped.
      - High
      - Every admitted length reaches the subscriber level in order. A count of uncached descriptors per queue and one ordered pipeline for appends, refills and picks decide where each length goes.
-     - top_dr01_enqueue_pick_race, enq_collide (queue table and store), sch_cache_race
+     - top_dr01_enqueue_pick_race, enq_qd_collide_q4, enq_qd_collide_q1, sch_cache_race
    * - DR-2
      - A two-entry length cache cannot feed one queue picked every slot. About one slot in three is lost.
      - High
      - Four cached lengths cover a refill round trip of up to eight cycles.
-     - top_dr02_single_queue_rate, sch_single_queue
+     - top_dr02_head_cache_refill, top_consecutive_slots, sch_line_rate
    * - DR-3
      - Rotations, mid-list removals, wake-up appends and band moves need three to four list edits per release against two per slot, so edits back up and priority activations wait.
      - High
      - Singly linked lists edited only at a head or tail. A node leaves at the pick that exhausts it. One pick edit and two appends per slot, priority first.
-     - top_dr03_all_park
+     - top_dr03_list_edit_load
    * - DR-4
      - A subscriber blocked only by headroom stays at the head of its group's only list, so the group stays eligible and the port spends about 12% of its slots on empty turns.
      - High
      - The exhausting pick removes the node, and the parent's band bits follow list emptiness.
-     - top_dr04_shaped_beside_unshaped, sch_exhaust_return
+     - top_dr04_shaped_alone_in_group, sch_exhaust
    * - DR-5
      - A decision leaves the in-flight table at its release, but its headroom arrives later. A pick in between uses stale headroom and the peak bound is exceeded by one packet.
      - High
      - The in-flight entry stays until the headroom of its own release (tag echoed) has been applied.
-     - top_dr05_jumbo_headroom, sch_inflight_headroom
+     - top_dr05_jumbo_headroom, sch_jumbo
    * - DR-6
      - Buckets are debited when a descriptor enters the output register. Under a 1 ms TREADY stall the node refills and a second frame follows at once, beyond the peak bound.
      - High
      - The release is the dequeue handshake, and every update happens in that cycle.
-     - top_dr06_long_stall, deq_stall
+     - top_dr06_tready_stall, deq_stall_dr06
    * - DR-7
      - An uncorrectable error in a link is followed, so one descriptor ends up in two queues and others are lost.
      - High
      - Pointer errors are fatal: stop, report, recover by reset. Data errors are only flagged in TUSER.
-     - Not built (memory protection is later work)
+     - top_dr07_data_error_flag checks only that no error is flagged; memory protection is not built
    * - DR-8
      - Priority enable is set while class 0 has a packet in normal staging, so the next packet overtakes it through the priority FIFO.
      - High
      - Priority enable, group and port change only on an idle node, otherwise SLVERR.
-     - top_dr08_prio_enable_busy, sch_cfg_guard
+     - top_dr08_prio_enable_busy, sch_cfg_guard, sch_smoke_table
    * - DR-9
      - Peak and committed wake-ups per release need two insertions and evaluations per slot and level against one, so wake-ups fall behind or nodes are lost.
      - High
      - C is debited only for committed service and a parked P only refills, so wake-up times are exact. Each wheel takes two insertions and two drains per slot.
-     - top_dr09_all_park_rates, whl_sustained
+     - top_dr09_wheel_parking_load, whl_sustained_4k, whl_sustained_coarse
    * - DR-10
      - C is charged for excess service, so a node whose excess share exceeds its committed rate stays in the excess band and the split is 50/50 instead of 75/25.
      - High
      - C is debited only on committed tokens, recorded per level in the decision.
-     - top_dr10_committed_split, tok_committed_flag
+     - top_dr10_committed_split, tok_directed
    * - DR-11
      - A quantum floor of one maximum packet gives 110 packets per turn at 64 bytes, a 9% fairness error over 10,000 packets.
      - High
      - The quantum unit is independent of the largest packet (256 bytes or more). A head still without positive deficit moves on with another quantum, spending that decision.
-     - top_dr11_fairness_small, sch_drr_skip
+     - top_dr11_small_quantum_fairness, top_fairness, sch_drr_small, sch_drr_mixed
    * - DR-12
      - In 4x25G mode a priority packet for an idle port waits a round-robin turn behind three busy ports twice, 42 cycles against 32.
      - High
      - Priority work first in port select, in the dequeue arbiter and in the list engine.
-     - top_dr12_prio_latency_4x25, deq_prio_bypass
+     - top_dr12_prio_latency_port3, deq_prio_bypass_25g_dr12, deq_prio_bypass_100g_dr12, sch_priority
 
 The findings of the second review are listed below.
 
@@ -110,7 +110,7 @@ The findings of the second review are listed below.
      - Two committed packets in flight: the second release leaves C more negative but sets no wake-up, the first wake-up is early, and the node then stays in the excess band.
      - High
      - A committed insertion is requested at every release that debits C and leaves it negative. The wheel keeps one entry per node and kind and marks it stale instead, and a stale entry is evaluated and re-inserted while C is negative.
-     - top_dr14_committed_rewake, whl_stale
+     - top_dr14_committed_rewake, whl_stale_256, tok_random_q4
    * - DR-15
      - A node whose committed wake-up drains while it sits behind others in the excess list gets no committed service while a sibling with a large burst keeps the committed list busy.
      - Medium
@@ -130,7 +130,7 @@ The findings of the second review are listed below.
      - The queue-state banks of the subscriber level need about three accesses per slot against two, limiting the block to about 67 Gb/s.
      - High
      - State is split by writer (arrival, pick, refill, headroom) into separate RAMs, each within one read and one write per cycle.
-     - sch_single_queue, top_throughput
+     - top_dr18_class1_bank_budget, sch_line_rate, top_throughput
 
 2. Changes to the plan
 ======================
