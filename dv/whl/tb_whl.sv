@@ -386,6 +386,8 @@ module tb_whl_bench #(
   longint far_count = 0;
   longint start_at = -1;
   longint batch_at = 0;
+  int     batch_offset;
+  int     batch_kinds;
 
   task automatic stimulus();
     int node;
@@ -397,12 +399,12 @@ module tb_whl_bench #(
         if (issued == NODES && pending_count() != 0) begin
           // Start of a turn two ahead, so the batch is inserted long before its
           // coarse slot is first migrated
-          batch_at = (abs_now / FINE_SPAN + 2) * FINE_SPAN + 1000;
+          batch_at = (abs_now / FINE_SPAN + 2) * FINE_SPAN + batch_offset;
         end else if (issued < 2 * NODES) begin
           if (issued == 0) batch_at = abs_now + 2 * NODES + 3000;
           node = issued % NODES;
-          for (int k = 0; k < KINDS; k++) model_request(entry_of(node, k), batch_at, 1'b1, batch_at);
-          ins_valid  <= 2'b11;
+          for (int k = 0; k < batch_kinds; k++) model_request(entry_of(node, k), batch_at, 1'b1, batch_at);
+          ins_valid  <= (batch_kinds == 1) ? 2'b01 : 2'b11;
           ins_node   <= 16'(node);
           ins_ptime  <= 32'(batch_at);
           ins_ctime  <= 32'(batch_at);
@@ -463,15 +465,17 @@ module tb_whl_bench #(
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("slack=%d", slack)) slack = 64;
     if (!$value$plusargs("gap=%d", gap)) gap = 4;
+    if (!$value$plusargs("offset=%d", batch_offset)) batch_offset = 1000;
     if (!$value$plusargs("hold=%d", hold)) hold = 3000;
     if (!$value$plusargs("every=%d", every)) every = 2;
     if (!$value$plusargs("jitter=%d", jitter)) jitter = 0;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
     for (int k = 0; k < KINDS; k++) order_seen[k] = -1;
     check_order = (mode == "sameslot");
+    if (!$value$plusargs("kinds=%d", batch_kinds)) batch_kinds = KINDS;
     if (mode == "sameslot") begin
       // A full slot drains at one entry per cycle
-      slack = slack + 2 * NODES;
+      slack = slack + batch_kinds * NODES;
     end
     if (mode == "stale") begin
       // Stale entries are re-queued behind the cursor and may wait a slot more
@@ -594,7 +598,8 @@ module tb_whl_bench #(
                       stales, positives, negatives, touches));
     end
     if (mode == "sameslot") begin
-      check(wakes == 4 * NODES, $sformatf("%0d wakes for %0d entries", wakes, 4 * NODES));
+      check(wakes == 2 * batch_kinds * NODES, $sformatf("%0d wakes for %0d entries", wakes,
+                                                    2 * batch_kinds * NODES));
     end
     if (mode == "sustained") begin
       check(wakes == 2 * issued, $sformatf("%0d wakes for %0d requests", wakes, 2 * issued));
