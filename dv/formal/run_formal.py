@@ -123,7 +123,7 @@ def main():
             kind = describe(sby_options(sby))
             print(f"{state:5s} {name:18s} {kind:24s} {status:9s} {seconds:7.1f} s  {log}",
                   flush=True)
-    print(f"{len(proofs) - failed} proved, {failed} failed")
+    print(f"formal: {len(proofs) - failed} passed, {failed} failed")
     return 1 if failed else 0
 
 
