@@ -91,8 +91,11 @@ Every drop reason, every limit at its boundary,     enq_adm_directed_q4, enq_adm
 each color, the priority reserve                    top_admission, top_free_exhaustion_prio
 Enqueue and dequeue of one queue at depths 0, 1,    enq_qd_collide_q4, enq_qd_collide_q1,
 2, 4, 5 at every slot offset                        top_dr01_enqueue_pick_race
-Free-list exhaustion and refill, recycle FIFO       enq_qd_exhaust_q4, enq_qd_exhaust_q1
-spill, chained refill reads
+Free-list exhaustion and refill, chained refill    enq_qd_exhaust_q4, enq_qd_exhaust_q1
+reads
+Allocation, fetch and refill on every slot with     enq_qd_linerate_q4, enq_qd_linerate_q1,
+no refusal while the bench counts a free            fv_dsc_sim
+descriptor
 Free-return and dequeue backpressure, long          enq_adm_random_q4, deq_stall_dr06,
 TREADY stall                                        top_dr06_tready_stall
 Pause per port, both port modes, port budget at     deq_pause, deq_rate_25g, deq_rate_100g,
@@ -184,12 +187,6 @@ top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,
                                     against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
                                     takes effect when the old wheel entry drains.
-fv_dsc_sim                          With fetch and refill reads filling the link RAM read
-                                    port, the linked free list is popped too slowly, so the
-                                    store can offer no descriptor while descriptors are free.
-                                    Releases bound fetches through the credits, so the
-                                    window is short in the block, but admission can drop a
-                                    descriptor for NO_DESCRIPTOR in it.
 Timing                              ``make synth``: the scheduler misses 2.5 ns by about 1.3 ns
                                     at the default build (list tails and 512-group selection in
                                     flops, group margin updates). Every other unit meets it in

@@ -20,8 +20,10 @@ module etm_dsc_chk #(
     input wire [15:0] refill_addr,
     input wire        rel_valid,
     input wire [15:0] rel_desc,
-    input wire        spill_push,
-    input wire        spill_full,
+    input wire        free_push,
+    input wire        free_full,
+    input wire        prefetch_push,
+    input wire        prefetch_full,
     input wire        refill_full
 );
 
@@ -58,9 +60,13 @@ module etm_dsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_valid)
   else $error("pop without a free descriptor");
 
-  a_spill_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !(spill_push && spill_full))
-  else $error("free list spill FIFO overflow");
+  a_free_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !(free_push && free_full))
+  else $error("free list RAM overflow");
+
+  a_prefetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !(prefetch_push && prefetch_full))
+  else $error("free list prefetch FIFO overflow");
 
   a_refill_room :
   assert property (@(posedge clk) disable iff (!rst_n) !(refill_valid && refill_full))
@@ -75,22 +81,24 @@ endmodule
 bind etm_dsc etm_dsc_chk #(
     .NUM_DESC(NUM_DESCRIPTORS)
 ) u_dsc_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .free_valid  (dsc_free_valid),
-    .free_desc   (dsc_free_desc),
-    .alloc       (adm_alloc),
-    .link_valid  (qtb_dsc_link_valid),
-    .link_desc   (qtb_dsc_link_desc),
-    .link_next   (qtb_dsc_link_next),
-    .fetch_valid (qtb_dsc_fetch_valid),
-    .fetch_desc  (qtb_dsc_fetch_desc),
-    .refill_valid(sch_dsc_refill_valid),
-    .refill_issue(refill_issue),
-    .refill_addr (16'(refill_addr)),
-    .rel_valid   (deq_rel_valid),
-    .rel_desc    (deq_rel_data[FET_DESC_LSB+:DESC_W]),
-    .spill_push  (deq_rel_valid && recycle_full),
-    .spill_full  (spill_full),
-    .refill_full (refill_full)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .free_valid   (dsc_free_valid),
+    .free_desc    (dsc_free_desc),
+    .alloc        (adm_alloc),
+    .link_valid   (qtb_dsc_link_valid),
+    .link_desc    (qtb_dsc_link_desc),
+    .link_next    (qtb_dsc_link_next),
+    .fetch_valid  (qtb_dsc_fetch_valid),
+    .fetch_desc   (qtb_dsc_fetch_desc),
+    .refill_valid (sch_dsc_refill_valid),
+    .refill_issue (refill_issue),
+    .refill_addr  (16'(refill_addr)),
+    .rel_valid    (deq_rel_valid),
+    .rel_desc     (deq_rel_data[FET_DESC_LSB+:DESC_W]),
+    .free_push    (free_push),
+    .free_full    (free_full),
+    .prefetch_push(free_read_q),
+    .prefetch_full(prefetch_full),
+    .refill_full  (refill_full)
 );

@@ -13,6 +13,7 @@ module tb_qd;
   localparam integer WATCHDOG = 4000000;
   localparam integer FET_LATENCY = 6;
   localparam integer REF_LATENCY = 4;
+  localparam integer REUSE_LATENCY = 4;
   localparam integer TB_QUEUES = 6;
 
   // ==========================================================================
@@ -189,6 +190,10 @@ module tb_qd;
   refill_t                  expect_refill[              $];
   request_t                 enq_req      [              $];
   request_t                 deq_req      [              $];
+  int unsigned              rel_cycles   [              $];
+  bit                       watch_refusal;
+  int unsigned              refusals;
+  int unsigned              offers;
 
   function automatic int tb_index(input int unsigned queue);
     for (int i = 0; i < TB_QUEUES; i++) if (qnum[i] == queue) return i;
@@ -211,6 +216,7 @@ module tb_qd;
     chain_ok = 1'b0;
     enq_req.delete();
     deq_req.delete();
+    rel_cycles.delete();
   endfunction
 
   // ==========================================================================
@@ -285,6 +291,17 @@ module tb_qd;
   end
 
   // ==========================================================================
+  // Free descriptors as the bench counts them
+  // ==========================================================================
+  // A release counts as free from REUSE_LATENCY cycles on. Every slot with an
+  // enqueue waiting and a descriptor free by this count must see one offered.
+  function automatic int unsigned bench_free();
+    while (rel_cycles.size() != 0 && cycle - rel_cycles[0] >= REUSE_LATENCY)
+      void'(rel_cycles.pop_front());
+    return NUM_DESCRIPTORS - owned_count - rel_cycles.size();
+  endfunction
+
+  // ==========================================================================
   // Drivers standing in for admission, the scheduler and the release
   // ==========================================================================
   int unsigned last_enq;
@@ -308,6 +325,14 @@ module tb_qd;
     deq_rel_valid        <= 1'b0;
 
     if (rst_n && drive_enable) begin
+      // Refusal check ahead of the enqueue that it concerns
+      if (watch_refusal && enq_req.size() != 0 && enq_req[0].at <= cycle &&
+          cycle - last_enq >= 2 && bench_free() != 0) begin
+        offers++;
+        check(dsc_free_valid, $sformatf("no descriptor offered with %0d free", bench_free()));
+        refusals += !dsc_free_valid;
+      end
+
       // Enqueue: pop the offered descriptor, write it and link it
       if (enq_req.size() != 0 && enq_req[0].at <= cycle && cycle - last_enq >= 2 &&
           dsc_free_valid) begin
@@ -415,6 +440,7 @@ module tb_qd;
           check(owned[desc], $sformatf("release of descriptor %0d not in use", desc));
           owned[desc] = 1'b0;
           owned_count--;
+          rel_cycles.push_back(cycle);
           deq_rel_valid <= 1'b1;
           deq_rel_data  <= releases[pick].record;
           releases.delete(pick);
@@ -566,6 +592,51 @@ module tb_qd;
   endtask
 
   // ==========================================================================
+  // Store at line rate with the pool nearly used up
+  // ==========================================================================
+  // An enqueue, a decision, a refill and a release are offered on every slot
+  // while the pool hovers at exhaustion, so each free descriptor is reused
+  // as soon as the store can offer it.
+  task automatic line_rate(input int unsigned slots);
+    int unsigned busy_slots;
+    settle();
+    while (owned_count < NUM_DESCRIPTORS - 8) begin
+      if (enq_req.size() < 2) enq($urandom_range(TB_QUEUES - 1), 0);
+      @(posedge clk);
+    end
+    enq_req.delete();
+    settle();
+    refill_rate = 100;
+    watch_refusal = 1'b1;
+    busy_slots = 0;
+    offers = 0;
+    refusals = 0;
+    for (int n = 0; n < slots; n++) begin
+      int unsigned i;
+      i = $urandom_range(TB_QUEUES - 1);
+      if (enq_req.size() < 2) enq(i, 0);
+      if (deq_req.size() < 2) begin
+        int unsigned j;
+        j = $urandom_range(TB_QUEUES - 1);
+        if (known[j].size() > 4) deq(j, 0);
+      end
+      busy_slots += (last_enq == cycle - 1 || last_enq == cycle - 2) &&
+                    (last_deq == cycle - 1 || last_deq == cycle - 2) &&
+                    (last_ref == cycle - 1 || last_ref == cycle - 2);
+      cycles(2);
+    end
+    watch_refusal = 1'b0;
+    enq_req.delete();
+    deq_req.delete();
+    check(offers > slots / 4, $sformatf("only %0d enqueue slots with a free descriptor", offers));
+    $display("line rate: %0d of %0d slots with enqueue, decision and refill, %0d offers, %0d refused",
+             busy_slots, slots, offers, refusals);
+    refill_rate = 40;
+    drain_all();
+    refill_rate = 0;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   string       mode;
@@ -579,6 +650,9 @@ module tb_qd;
     sch_dsc_refill_valid = 1'b0;
     deq_rel_valid        = 1'b0;
     drive_enable         = 1'b0;
+    watch_refusal        = 1'b0;
+    refusals             = 0;
+    offers               = 0;
     qnum[0]              = 0;
     qnum[1]              = NUM_QUEUES - 1;
     qnum[2]              = 1;
@@ -617,6 +691,8 @@ module tb_qd;
       end
     end else if (mode == "exhaust") begin
       exhaust();
+    end else if (mode == "linerate") begin
+      for (int r = 0; r < rounds; r++) line_rate(4000);
     end else if (mode == "reset") begin
       for (int r = 0; r < rounds; r++) begin
         refill_rate = 40;

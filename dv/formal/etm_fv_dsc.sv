@@ -135,10 +135,11 @@ module etm_fv_dsc (
   );
 
   // ==========================================================================
-  // Reset of the proof and recycle FIFO lemmas
+  // Reset of the proof and free list lemmas
   // ==========================================================================
-  // The lemmas hold only while the recycle FIFO never fills, which is the
-  // case for up to 16 descriptors.
+  // Every place that can hold a free descriptor is one entry below: the free
+  // list RAM, the read in flight, the prefetch FIFO and the output. Valid
+  // entries are distinct, below the fresh counter and not allocated.
 `ifdef FORMAL
   reg start_q = 1'b1;
 
@@ -150,28 +151,42 @@ module etm_fv_dsc (
     assume (rst_n == !start_q);
   end
 
-  localparam integer RECYCLE_SLOTS = 16;
+  localparam integer PREFETCH_SLOTS = 4;
+  localparam integer ENTRIES = NUM_DESCRIPTORS + PREFETCH_SLOTS + 2;
 
   wire [COUNT_W-1:0] fresh = u_dut.fresh_q;
-  wire [3:0] rd_ptr = u_dut.u_recycle_fifo.rd_ptr_q;
-  wire [3:0] wr_ptr = u_dut.u_recycle_fifo.wr_ptr_q;
-  wire [4:0] rec_count = u_dut.u_recycle_fifo.count_q;
+  wire [COUNT_W-1:0] queued = u_dut.free_count_q;
+  wire [DESC_IDX_W-1:0] queue_rd = u_dut.free_rd_ptr_q;
+  wire [DESC_IDX_W-1:0] queue_wr = u_dut.free_wr_ptr_q;
+  wire [1:0] pre_rd = u_dut.u_prefetch_fifo.rd_ptr_q;
+  wire [1:0] pre_wr = u_dut.u_prefetch_fifo.wr_ptr_q;
+  wire [2:0] pre_count = u_dut.u_prefetch_fifo.count_q;
   wire [NUM_DESCRIPTORS-1:0] owned = u_dut.u_fv_chk.owned_q;
-  reg [DESC_W-1:0] rec_slot[0:RECYCLE_SLOTS-1];
-  reg [RECYCLE_SLOTS-1:0] rec_valid;
+  reg [DESC_W-1:0] entry[0:ENTRIES-1];
+  reg [ENTRIES-1:0] entry_valid;
   reg [COUNT_W-1:0] owned_sum;
+  reg [DESC_IDX_W-1:0] queue_offset;
+  reg [1:0] pre_offset;
   integer k;
   integer m;
 
   always @(*) begin
     owned_sum = {COUNT_W{1'b0}};
     for (k = 0; k < NUM_DESCRIPTORS; k = k + 1) begin
-      owned_sum = owned_sum + owned[k];
+      owned_sum       = owned_sum + owned[k];
+      queue_offset    = k[DESC_IDX_W-1:0] - queue_rd;
+      entry[k]        = u_dut.u_free_ram.g_flops.mem[k];
+      entry_valid[k]  = {1'b0, queue_offset} < queued;
     end
-    for (k = 0; k < RECYCLE_SLOTS; k = k + 1) begin
-      rec_slot[k]  = u_dut.u_recycle_fifo.slot_q[k];
-      rec_valid[k] = ((k[3:0] - rd_ptr) & 4'hF) < rec_count;
+    for (k = 0; k < PREFETCH_SLOTS; k = k + 1) begin
+      pre_offset                           = k[1:0] - pre_rd;
+      entry[NUM_DESCRIPTORS+k]             = u_dut.u_prefetch_fifo.slot_q[k];
+      entry_valid[NUM_DESCRIPTORS+k]       = {1'b0, pre_offset} < pre_count;
     end
+    entry[ENTRIES-2]       = u_dut.free_rd_data;
+    entry_valid[ENTRIES-2] = u_dut.free_read_q;
+    entry[ENTRIES-1]       = dsc_free_desc;
+    entry_valid[ENTRIES-1] = dsc_free_valid;
   end
 
   always @(posedge clk) begin
@@ -179,21 +194,17 @@ module etm_fv_dsc (
       lemma_shadow : assert (held_q == owned);
       lemma_count : assert (owned_sum == u_dut.u_fv_chk.owned_total);
       lemma_fresh : assert (fresh <= NUM_DESCRIPTORS);
-      lemma_no_list : assert (u_dut.spill_count == 0 && u_dut.list_count_q == 0 &&
-                              !u_dut.list_pending_q && u_dut.prefetch_count == 0);
-      lemma_pointers : assert (rec_count < RECYCLE_SLOTS && wr_ptr == rd_ptr + rec_count[3:0]);
-      lemma_free_out : assert (!dsc_free_valid || dsc_free_desc < fresh);
-      lemma_exhausted : assert (dsc_free_valid || u_dut.u_fv_chk.quiet_q == 0 ||
-                                (rec_count == 0 && fresh == NUM_DESCRIPTORS));
+      lemma_queue : assert (queued <= NUM_DESCRIPTORS &&
+                            queue_wr == queue_rd + queued[DESC_IDX_W-1:0]);
+      lemma_prefetch : assert (pre_count <= PREFETCH_SLOTS && pre_wr == pre_rd + pre_count[1:0]);
       for (k = 0; k < NUM_DESCRIPTORS; k = k + 1) begin
         assert (!owned[k] || k < fresh);
       end
-      for (k = 0; k < RECYCLE_SLOTS; k = k + 1) begin
-        if (rec_valid[k]) begin
-          assert (rec_slot[k] < fresh && !owned[rec_slot[k][DESC_IDX_W-1:0]] &&
-                    !(dsc_free_valid && dsc_free_desc == rec_slot[k]));
-          for (m = k + 1; m < RECYCLE_SLOTS; m = m + 1) begin
-            assert (!rec_valid[m] || rec_slot[m] != rec_slot[k]);
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        if (entry_valid[k]) begin
+          assert (entry[k] < fresh && !owned[entry[k][DESC_IDX_W-1:0]]);
+          for (m = k + 1; m < ENTRIES; m = m + 1) begin
+            assert (!entry_valid[m] || entry[m] != entry[k]);
           end
         end
       end

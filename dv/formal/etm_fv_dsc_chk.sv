@@ -19,9 +19,8 @@ module etm_fv_dsc_chk #(
     input wire               alloc,
     input wire               rel_valid,
     input wire [       15:0] rel_desc,
-    input wire [        4:0] recycle_count,
-    input wire [        1:0] spill_count,
-    input wire [COUNT_W-1:0] list_count,
+    input wire [COUNT_W-1:0] queued_count,
+    input wire               read_pending,
     input wire [        2:0] prefetch_count,
     input wire [COUNT_W-1:0] fresh_count
 );
@@ -56,9 +55,8 @@ module etm_fv_dsc_chk #(
   end
 
   always @(*) begin
-    free_total = TOTAL_W'(free_valid) + TOTAL_W'(recycle_count) + TOTAL_W'(spill_count) +
-                 TOTAL_W'(list_count) + TOTAL_W'(prefetch_count) + TOTAL_W'(NUM_DESC) -
-                 TOTAL_W'(fresh_count);
+    free_total = TOTAL_W'(free_valid) + TOTAL_W'(queued_count) + TOTAL_W'(read_pending) +
+                 TOTAL_W'(prefetch_count) + TOTAL_W'(NUM_DESC) - TOTAL_W'(fresh_count);
   end
 
   wire offered_free = !free_valid || !owned_q[free_desc[INDEX_W-1:0]];
@@ -129,9 +127,8 @@ bind etm_dsc etm_fv_dsc_chk #(
     .alloc         (adm_alloc),
     .rel_valid     (deq_rel_valid),
     .rel_desc      (deq_rel_data[FET_DESC_LSB+:DESC_W]),
-    .recycle_count (recycle_count),
-    .spill_count   (spill_count),
-    .list_count    (list_count_q),
+    .queued_count  (free_count_q),
+    .read_pending  (free_read_q),
     .prefetch_count(prefetch_count),
     .fresh_count   (fresh_q)
 );
