@@ -200,9 +200,10 @@ Not built                           Statistics counters, shadow tables with per-
                                     pointer-error stop (DR-7). TUSER is always 0.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
-Formal depth                        ``make formal`` proves the free list, queue order and wheel
-                                    conservation as bounded proofs only (depths 20, 20 and 24
-                                    cycles). Induction and PDR did not finish.
+Formal depth                        ``make formal`` proves queue order and wheel conservation
+                                    as bounded proofs only (depths 20 and 24 cycles), because
+                                    induction and PDR did not finish. The free list is proved
+                                    unbounded by k-induction over 12 cycles.
 Coverage                            ``make coverage`` measured 99.9% of lines and 99.8% of
                                     branches in one run made before the last scheduler
                                     changes. It is not part of the check: that run took 39

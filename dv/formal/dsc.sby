@@ -3,8 +3,8 @@
 # ============================================================================
 
 [options]
-mode  bmc
-depth 20
+mode  prove
+depth 12
 
 [engines]
 smtbmc yices

@@ -33,6 +33,8 @@ module etm_fv_dsc_chk #(
   reg [NUM_DESC-1:0] owned_q;
   reg [ COUNT_W-1:0] owned_total;
   reg [         3:0] quiet_q;
+  reg [         2:0] recent_q;
+  reg                started_q;
   reg [ TOTAL_W-1:0] free_total;
 
   always @(posedge clk or negedge rst_n) begin
@@ -40,8 +42,12 @@ module etm_fv_dsc_chk #(
       owned_q     <= {NUM_DESC{1'b0}};
       owned_total <= {COUNT_W{1'b0}};
       quiet_q     <= 4'd0;
+      recent_q    <= 3'd0;
+      started_q   <= 1'b0;
     end else begin
       owned_total <= owned_total + COUNT_W'(alloc) - COUNT_W'(rel_valid);
+      recent_q    <= {recent_q[1:0], rel_valid};
+      started_q   <= 1'b1;
       if (alloc) begin
         owned_q[free_desc[INDEX_W-1:0]] <= 1'b1;
       end
@@ -64,6 +70,11 @@ module etm_fv_dsc_chk #(
   wire conserved = (TOTAL_W'(owned_total) + free_total == TOTAL_W'(NUM_DESC));
   wire exhausted_only_when_used = free_valid || (quiet_q < 4'(QUIET)) || all_owned;
 
+  // Releases of the last three cycles are free but may not be offered yet
+  wire [COUNT_W-1:0] not_offerable = owned_total + COUNT_W'(recent_q[0]) +
+                                     COUNT_W'(recent_q[1]) + COUNT_W'(recent_q[2]);
+  wire offered_when_free = free_valid || !started_q || (not_offerable == COUNT_W'(NUM_DESC));
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -73,6 +84,7 @@ module etm_fv_dsc_chk #(
       p_offered_free : assert (offered_free);
       p_conserved : assert (conserved);
       p_exhausted : assert (exhausted_only_when_used);
+      p_offered_when_free : assert (offered_when_free);
     end
   end
 `else
@@ -85,7 +97,7 @@ module etm_fv_dsc_chk #(
   end
 
   always @(posedge clk) begin
-    if (rst_n) checks <= checks + 3;
+    if (rst_n) checks <= checks + 4;
   end
 
   a_offered_free :
@@ -108,6 +120,15 @@ module etm_fv_dsc_chk #(
   else begin
     failures++;
     $error("no free descriptor offered with only %0d of %0d allocated", owned_total, NUM_DESC);
+  end
+
+  a_offered_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && !free_valid |->
+      not_offerable == COUNT_W'(NUM_DESC))
+  else begin
+    failures++;
+    $error("no free descriptor offered with %0d allocated or just released of %0d",
+           not_offerable, NUM_DESC);
   end
 `endif
 
