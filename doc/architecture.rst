@@ -64,13 +64,14 @@ Unit   Name                        Function
 adm    Admission                   Checks, limits, color-aware drop, free return,
                                    drop events, per-queue and per-subscriber
                                    occupancy, pool accounting
-dsc    Descriptor store            Descriptor data and link RAMs, free list behind a
-                                   recycle FIFO, successor length in each link
+dsc    Descriptor store            Data RAM, free-list index FIFO, link RAM in a fetch
+                                   copy and a refill copy, refill chains
 qtb    Queue table                 Head, tail and depth of every queue, descriptor
                                    fetch, enqueue and dequeue collisions
 sch    Scheduler                   Port select, port level, group lists, subscriber
                                    level, head-length cache with its cache-tail
-                                   pointers, in-flight table, decision credit
+                                   pointers and chain table, in-flight table,
+                                   decision credit
 deq    Dequeue and port arbiter    Staging per port and class, port byte budget,
                                    pause, release
 tok    Token engine                Queue, subscriber and group lanes, lazy refill and
@@ -85,7 +86,8 @@ Statistics and SECDED protection are not built yet (see the known-issues list
 of the verification plan). The RAM wrapper has one read port and one write
 port with a registered read. A read and a write of one address in the same
 cycle return the old data. Two reads and two writes per slot is the budget of
-every RAM.
+every RAM. Section 12 gives the port use of every RAM of the store and the
+scheduler.
 
 3.1 Time base
 -------------
@@ -130,21 +132,39 @@ and class for each one.
 4.3 Head-length cache refill
 ----------------------------
 
-The scheduler reads a link entry with ``sch_dsc_refill_*`` (queue, descriptor)
-and receives ``dsc_sch_refill_*`` (queue echoed, successor, successor length)
-in request order within four cycles, at most one request per slot. With
-``sch_dsc_refill_chain`` set, the store ignores the descriptor and reads the
-link of the successor returned by the previous refill request, which must
-belong to the same queue. A refill returns one successor, and the next refill
-of the same queue needs that successor's number, so without chaining one deep
-queue gains one length per refill round trip (about six cycles). Chaining
-closes that loop inside the store in two cycles, so one queue can be refilled,
-and picked, on every slot. The
-scheduler owns the cache-tail pointer of every queue, because it is written
-by the same ordered pipeline that decides whether a length enters the cache.
-A refill reads the link of a descriptor that is still linked: it is issued
-no later than the pick of that descriptor, and a descriptor is freed only at
-its release, at least ten cycles after the pick.
+The scheduler asks the store for link entries by refill chain. A chain
+belongs to one queue while that queue has refill reads owed, and the store
+follows it from the successor of its own previous read (section 9.3). The
+signals are listed below. Every request is accepted.
+
+===========================  ==========  ========================================
+Signal                       Direction   Meaning
+===========================  ==========  ========================================
+sch_dsc_refill_valid         sch to dsc  One request in this cycle
+sch_dsc_refill_chain[2:0]    sch to dsc  Chain number
+sch_dsc_refill_start         sch to dsc  Start the chain at the descriptor,
+                                         otherwise add reads to it
+sch_dsc_refill_queue[15:0]   sch to dsc  Queue of the chain (start)
+sch_dsc_refill_desc[15:0]    sch to dsc  Cache-tail of the queue (start)
+sch_dsc_refill_count[3:0]    sch to dsc  Reads added, 1 to HCACHE_DEPTH
+sch_dsc_refill_hold          sch to dsc  No read is issued while set (level)
+dsc_sch_refill_sent          dsc to sch  A read of the chain was issued
+dsc_sch_refill_sent_chain    dsc to sch  Chain of that read
+dsc_sch_refill_valid         dsc to sch  One answer
+dsc_sch_refill_queue[15:0]   dsc to sch  Queue of the chain
+dsc_sch_refill_desc[15:0]    dsc to sch  Descriptor whose link was read
+dsc_sch_refill_next[15:0]    dsc to sch  Its successor
+dsc_sch_refill_len[13:0]     dsc to sch  Length of the successor
+===========================  ==========  ========================================
+
+A start names a chain that has no reads owed. Answers of one chain are in
+request order, and answers of different chains may interleave. The store
+issues at most one refill read per slot. The scheduler owns the cache-tail
+pointer of every queue and the chain table, because both are written by the
+ordered pipeline that decides whether a length enters the cache. A refill
+reads the link of a descriptor that is still linked: the cache-tail entry is
+picked only after the read of its link has been issued (``sent``), and a
+descriptor is freed only at its release, at least ten cycles after the pick.
 
 4.4 Release
 -----------
@@ -415,8 +435,130 @@ one of its class and the release returns it. The in-flight table has 128
 tags. Each entry holds the queue, subscriber, group, debit and committed flags
 of one decision from its pick until its headroom has been applied.
 
-9. Dequeue and port arbiter
-===========================
+8.8 Head-length cache and refill
+--------------------------------
+
+The cache holds the lengths of the first HCACHE_DEPTH (8) descriptors of
+every queue, so a pick never waits on a pointer chase. Per queue it keeps
+the append word and a read pointer, and per chain a register. Their fields
+are given below.
+
+==================  ======  ==================================================
+Field               Bits    Meaning
+==================  ======  ==================================================
+write pointer       4       Lengths appended, modulo 16 (append word)
+uncached            17      Descriptors of the queue behind the cached ones
+                            (append word)
+cache-tail          16      Last descriptor whose length is cached (append
+                            word)
+read pointer        4       Lengths picked, modulo 16 (written by the pick)
+chain queue         16      Queue of a busy chain
+owed                4       Reads requested and not yet appended
+pending             4       Reads not yet requested from the store
+sent                4       Reads issued by the store and not yet appended
+==================  ======  ==================================================
+
+The occupancy is the write pointer minus the read pointer. Three kinds of
+operation change the cache of a queue, and all of them pass through one
+ordered pipeline, so each length enters the cache exactly once:
+
+1. A length notice appends its length directly when the queue has no
+   uncached descriptor and room in the cache, and moves the cache-tail to
+   the new descriptor. Otherwise it adds one to the uncached count.
+2. A refill answer appends its length, moves the cache-tail to the answered
+   successor and lowers uncached, owed and sent by one. An answer is
+   appended even when every cached length of the queue has been picked.
+3. A pick advances the read pointer.
+
+Each operation ends with the refill decision of its queue. The room is
+HCACHE_DEPTH minus the occupancy minus owed, and the unasked count is
+uncached minus owed. When both are above zero the smaller of the two is
+added to owed and to pending. If the queue has no busy chain, a free chain
+is taken and the request starts it at the cache-tail. A chain is freed when
+an answer brings owed to zero and no reads are added. One request per cycle
+leaves for the store, taken round robin from the chains with pending reads.
+
+The pipeline takes one notice or answer per cycle and notices first, because
+notices cannot be held. Each reads the append word in one cycle and writes it
+in the next. The pick reads a copy of the append word in phase 0 and decides
+in phase 1. It is ordered after the operation written in phase 0, whose
+result it takes by forwarding, and before the operation written in phase 1,
+which takes the pick's read pointer and chain update.
+
+These rules keep two facts true. Owed never exceeds uncached, so a direct
+append, which needs uncached at zero, never meets a busy chain, and a chain
+always starts from an exact cache-tail. Room is left unrequested only while
+every uncached descriptor has been requested, so only a pick starts a chain.
+Decisions stop while fewer than three chains are free, which keeps a chain
+ready for every pick in flight.
+
+When every cached length of a queue but the cache-tail has been picked and
+uncached descriptors remain, the cache-tail entry is served only when its
+chain has a read sent. The answers are held in a four-entry FIFO, and the
+scheduler sets ``sch_dsc_refill_hold`` while it holds two or more, which
+leaves room for the answers of the reads already issued.
+
+9. Descriptor store
+===================
+
+9.1 RAMs
+--------
+
+The store holds four RAMs of NUM_DESCRIPTORS entries. Every descriptor has
+its data in the data RAM and its link (successor and successor length) in two
+link copies, which are written together at every link. Fetch reads the fetch
+copy for the next head, and refill chains read the refill copy, so neither
+waits for the other. Free descriptor numbers are kept in an index FIFO RAM.
+Each RAM leaves one read per slot unused at line rate for the scrubber of the
+memory protection.
+
+=====================  ============================  =============================
+RAM                    Entry                         Use
+=====================  ============================  =============================
+Data                   Handle, length, color         Written at allocation, read
+                                                     by fetch
+Free-list FIFO         Descriptor number             Pushed at release, popped at
+                                                     allocation
+Link, fetch copy       Successor, successor length   Written at link, read by fetch
+Link, refill copy      Successor, successor length   Written at link, read by
+                                                     refill chains
+=====================  ============================  =============================
+
+9.2 Free list
+-------------
+
+After reset the free output takes fresh numbers from a counter until every
+number has been used once. A released descriptor is pushed into the index
+FIFO, and allocation pops the FIFO first. Because the list is a FIFO, a
+descriptor released in one slot is handed out again only after every number
+released before it.
+
+9.3 Refill chains
+-----------------
+
+The store has eight refill chains. Each holds a queue, a position (the
+descriptor whose link it reads next), a flag that the position is known and
+a count of reads to issue. A start request sets the queue, the position and
+the count, and an added request raises the count. A chain is ready when its
+count is above zero and its position is known. The store issues at most one
+refill read per slot, in the refill cycle of its own slot phase, and picks
+the chain round robin among the ready ones. The other cycle of the slot is
+the scrubber's.
+
+A read issued in cycle r leaves the link entry on the RAM output in cycle
+r + 1, where it becomes the chain's position, so the chain is ready again in
+cycle r + 2, the next slot. A chain therefore issues a read on every slot
+from its own previous answer, and no queue waits for the answers of another.
+The answer (queue, the descriptor read, successor, length) leaves in cycle
+r + 2 and the sent notice in cycle r + 1. Eight chains cover the refill round
+trip of five slots with room to spare.
+
+While ``sch_dsc_refill_hold`` is set, no read is issued. Chains keep their
+state through a hold, and a reset clears every chain, together with the
+scheduler's chain table.
+
+10. Dequeue and port arbiter
+============================
 
 Each port has a priority and a normal staging FIFO, sized by the credits. The
 arbiter presents at most one descriptor per slot. It chooses a port with a
@@ -428,7 +570,7 @@ budget of each port is refilled every cycle by the port rate (8.8 fixed point
 bytes per cycle), capped at the port burst and debited by the decision's
 debit in the handshake cycle. In 1x100G mode only port 0 is used.
 
-10. Latency budget
+11. Latency budget
 ==================
 
 The latency target is 32 cycles from the enqueue handshake of a priority
@@ -447,3 +589,69 @@ Margin                                             2
 
 Priority work takes precedence in port select, in the dequeue arbiter and in
 the list engine, so a busy port adds no round-robin turn to this path.
+
+The head-length cache must hold enough lengths for a queue picked on every
+slot to be picked again before its first refill is back. The time from a
+pick to the first pick that can use the length refilled for it is given
+below, with the cycle of the pick as 0.
+
+=================================================  ======
+Step                                               Cycle
+=================================================  ======
+Pick decides in phase 1, chain pending             0
+Request on the interface                           2
+Chain ready in the store                           3
+Refill read issued (refill cycle of the slot)      3 to 4
+Answer at the scheduler                            5 to 6
+Answer written into the cache (a notice goes       6 to 8
+first)
+Next phase 0 read of the pick                      7 to 9
+Pick decides with the refilled length              8 to 10
+=================================================  ======
+
+The budget is ten cycles (five slots) when the read is issued in the first
+refill cycle after the chain is ready. A queue picked on every slot from a full cache uses six lengths
+in that time, so HCACHE_DEPTH is eight. The two spare lengths cover two slots
+of round-robin wait among chains.
+
+12. RAM port budget
+===================
+
+Every RAM has one read port and one write port, two reads and two writes per
+slot. The port use at line rate is given below as reads and writes per slot.
+
+==========================  =========================  ======  ======
+RAM                         Clients                    Reads   Writes
+==========================  =========================  ======  ======
+dsc data                    fetch, allocation          1       1
+dsc free-list FIFO          allocation, release        1       1
+dsc link fetch copy         fetch, link                1       1
+dsc link refill copy        refill chain, link         1       1
+sch cache append            pipeline (2)               2       2
+sch cache append copy       pick, pipeline (2)         1       2
+sch cache read pointer      pipeline (2), pick         2       1
+sch cache lengths (x8)      pick, pipeline (2)         1       2
+sch cache arrivals          pipeline (2), notice       2       1
+sch cache arrival copy      activation, notice         1       1
+sch list link (x3)          pick, edit and append      1       2
+sch list membership (x3)    pick, activation, edits    2       2
+sch sub config              pick, activation, table    2       1
+sch sub flight              pick, release              2       2
+sch sub flight copy         pick, activation, release  2       2
+sch sub headroom (x2)       pick, release, wake-up     2       2
+sch sub headroom copy (x2)  pick, activation, wake-up  2       2
+sch sub deficit             pick, activation           1       2
+sch sub pointers            pick                       1       1
+sch sub departures          pick, activation           2       1
+sch sub prio enable (x2)    pick, release, table       2       1
+sch queue pick              pick                       1       1
+sch queue flight            pick, release              2       2
+sch queue flight copy       wake-up, release, pick     1       2
+sch queue headroom (x2)     pick, release, wake-up     2       2
+sch queue weight            pick, table                2       1
+sch flight entries          return, pick               1       1
+==========================  =========================  ======  ======
+
+Every store RAM keeps one read per slot for the scrubber. The scheduler RAMs
+are not protected and use the second read where it is listed.
+
