@@ -505,10 +505,10 @@ leaves room for the answers of the reads already issued.
 --------
 
 The store holds four RAMs of NUM_DESCRIPTORS entries. Every descriptor has
-its data in the data RAM and its link (successor and successor length) in two
-link copies, which are written together at every link. Fetch reads the fetch
-copy for the next head, and refill chains read the refill copy, so neither
-waits for the other. Free descriptor numbers are kept in an index FIFO RAM.
+its data in the data RAM and its link in two link copies, which are written
+together at every link. Fetch reads the fetch copy for the next head, and
+refill chains read the refill copy, so neither waits for the other. The fetch
+never uses the successor length, so its copy holds the successor only. Free descriptor numbers are kept in an index FIFO RAM.
 Each RAM leaves one read per slot unused at line rate for the scrubber of the
 memory protection.
 
@@ -519,7 +519,7 @@ Data                   Handle, length, color         Written at allocation, read
                                                      by fetch
 Free-list FIFO         Descriptor number             Pushed at release, popped at
                                                      allocation
-Link, fetch copy       Successor, successor length   Written at link, read by fetch
+Link, fetch copy       Successor                     Written at link, read by fetch
 Link, refill copy      Successor, successor length   Written at link, read by
                                                      refill chains
 =====================  ============================  =============================
@@ -527,11 +527,21 @@ Link, refill copy      Successor, successor length   Written at link, read by
 9.2 Free list
 -------------
 
-After reset the free output takes fresh numbers from a counter until every
-number has been used once. A released descriptor is pushed into the index
-FIFO, and allocation pops the FIFO first. Because the list is a FIFO, a
-descriptor released in one slot is handed out again only after every number
-released before it.
+After reset every descriptor is free. Numbers that have never been used come
+from a counter, so the store needs no initialization sweep. A released
+descriptor is pushed into the index FIFO, which is as deep as the pool, so a
+release is never held back. The index FIFO is read into a four-entry prefetch
+FIFO while that has room, and the free output takes the prefetch FIFO first
+and a fresh number only while the prefetch FIFO is empty. Because the list is
+a FIFO, a descriptor released in one slot is handed out again only after
+every number released before it.
+
+The free output holds its number until admission pops it with ``adm_alloc``
+and is reloaded in the same cycle, so pops can follow on consecutive cycles.
+A released descriptor with nothing queued ahead of it is offered from the
+fourth cycle after its release. The free output is therefore low only while
+every descriptor is allocated or was released in the last three cycles,
+whatever the enqueue, fetch and refill load.
 
 9.3 Refill chains
 -----------------
