@@ -34,8 +34,6 @@ module etm_fv_dsc (
   wire                       dsc_free_valid;
   wire [         DESC_W-1:0] dsc_free_desc;
   reg  [NUM_DESCRIPTORS-1:0] held_q;
-  reg                        alloc_q;
-  reg                        release_q;
   reg                        link_q;
   reg                        fetch_q;
   reg                        refill_q;
@@ -53,25 +51,22 @@ module etm_fv_dsc (
   wire [DESC_W-1:0] fetch_desc = {{PAD_W{1'b0}}, fetch_index};
   wire [DESC_W-1:0] refill_desc = {{PAD_W{1'b0}}, refill_index};
 
-  wire adm_alloc = want_alloc && dsc_free_valid && !alloc_q;
-  wire deq_rel_valid = want_release && held_q[release_index] && !release_q;
+  wire adm_alloc = want_alloc && dsc_free_valid;
+  wire deq_rel_valid = want_release && held_q[release_index];
   wire link_valid = want_link && held_q[link_index] && held_q[next_index] && !link_q &&
                     !(deq_rel_valid && (release_index == link_index));
   wire fetch_valid = want_fetch && held_q[fetch_index] && !fetch_q;
   wire refill_valid = want_refill && held_q[refill_index] && !refill_q;
 
-  // At most one of each per slot
+  // Allocations and releases may follow on consecutive cycles, the other
+  // requests come at most once per slot
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q    <= {NUM_DESCRIPTORS{1'b0}};
-      alloc_q   <= 1'b0;
-      release_q <= 1'b0;
       link_q    <= 1'b0;
       fetch_q   <= 1'b0;
       refill_q  <= 1'b0;
     end else begin
-      alloc_q   <= adm_alloc;
-      release_q <= deq_rel_valid;
       link_q    <= link_valid;
       fetch_q   <= fetch_valid;
       refill_q  <= refill_valid;
