@@ -595,12 +595,12 @@ module tb_qd;
   // Store at line rate with the pool nearly used up
   // ==========================================================================
   // An enqueue, a decision, a refill and a release are offered on every slot
-  // while the pool hovers at exhaustion, so each free descriptor is reused
-  // as soon as the store can offer it.
-  task automatic line_rate(input int unsigned slots);
+  // with only a few descriptors spare. With one or two spare the pool runs
+  // dry often, so each release is reused as soon as the store can offer it.
+  task automatic line_rate(input int unsigned slots, input int unsigned spare);
     int unsigned busy_slots;
     settle();
-    while (owned_count < NUM_DESCRIPTORS - 8) begin
+    while (owned_count < NUM_DESCRIPTORS - spare) begin
       if (enq_req.size() < 2) enq($urandom_range(TB_QUEUES - 1), 0);
       @(posedge clk);
     end
@@ -628,9 +628,12 @@ module tb_qd;
     watch_refusal = 1'b0;
     enq_req.delete();
     deq_req.delete();
-    check(offers > slots / 4, $sformatf("only %0d enqueue slots with a free descriptor", offers));
-    $display("line rate: %0d of %0d slots with enqueue, decision and refill, %0d offers, %0d refused",
-             busy_slots, slots, offers, refusals);
+    check(offers > slots / 8, $sformatf("only %0d enqueue slots with a free descriptor", offers));
+    if (spare >= 8)
+      check(busy_slots > slots * 3 / 4, $sformatf(
+            "only %0d of %0d slots with enqueue, decision and refill", busy_slots, slots));
+    $display("line rate, %0d spare: %0d of %0d slots with enqueue, decision and refill, %0d offers, %0d refused",
+             spare, busy_slots, slots, offers, refusals);
     refill_rate = 40;
     drain_all();
     refill_rate = 0;
@@ -692,7 +695,7 @@ module tb_qd;
     end else if (mode == "exhaust") begin
       exhaust();
     end else if (mode == "linerate") begin
-      for (int r = 0; r < rounds; r++) line_rate(4000);
+      for (int r = 0; r < rounds; r++) line_rate(4000, (r % 3 == 0) ? 8 : 3 - r % 3);
     end else if (mode == "reset") begin
       for (int r = 0; r < rounds; r++) begin
         refill_rate = 40;
