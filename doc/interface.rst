@@ -200,10 +200,382 @@ node's rates or bursts are written are not checked against the new values.
 5.4 Discipline
 --------------
 
-The scheduling discipline is given in the Electra-TM Architecture, Section 8:
-port select with priority first, bands (priority, committed, excess) at each
-level, round robin and DRR with skips, the port level's one-decision lag,
-exhaustion, parking and wake-up, head corrections and the committed flags.
+5.4.1 Slot pipeline
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler works on a slot of two cycles. The slot phase is 0 in the
+cycles in which the time base is even and 1 when it is odd. A decision passes
+through four stages, one cycle each, and a new decision starts in every slot,
+so two decisions are in the pipeline at any time. The stages of a decision
+reported with ``sch_mon_valid`` in cycle t are listed below.
+
+==================  =====  =====  ==============================================
+Stage               Cycle  Phase  Work
+==================  =====  =====  ==============================================
+Port select         t-4    0      Chooses the port, the class and a candidate
+                                  group (section 5.4.3)
+Group check         t-3    1      Checks the candidate again, makes the group
+                                  DRR skip or the pick, spends the credit and
+                                  moves the port-level pointers
+Head read           t-2    0      Chooses the group's list and reads the head
+                                  subscriber with its own and its queues' state
+Subscriber level    t-1    1      Chooses the queue, edits the list and writes
+                                  the subscriber and queue state
+Report              t      0      ``sch_mon_valid``, and ``sch_dec_valid`` for
+                                  a decision that moves a descriptor
+==================  =====  =====  ==============================================
+
+S(c) denotes the scheduler state at the start of cycle c, which holds every
+update applied in the cycles before c. Each stage reads the state of its own
+cycle, so the port select of a decision does not see the list edit of the
+decision one slot ahead of it, which is made in the same cycle as its group
+check. The group check sees that edit.
+
+A slot is unused, and gives no record, when the port select finds no
+candidate, when the candidate fails its group check, and while decisions are
+held. Decisions are held while fewer than three in-flight tags are free,
+while the refill checks of the head-length cache are nearly full and while
+more than 16 release activations wait. Holds cannot be seen at the ports, so
+a model accepts an unused slot wherever it predicts a decision. An unused
+slot changes no state, so the next decision is predicted from the state at
+its own cycles.
+
+5.4.2 State
+~~~~~~~~~~~
+
+The scheduler keeps the state below. A model that predicts every decision
+mirrors all of it.
+
+=============  ================================================  ============
+Node           State                                             Reset
+=============  ================================================  ============
+Each port      Priority and normal decision credits              4 and 16
+Each port      Round-robin pointers RP (priority band) and RC    0
+               (committed band), DRR pointer RD (excess band),
+               each a group number
+Block          Port pointers PP (priority) and PN (normal)       0
+Group          Peak and committed headroom P_h and C_h           0 and -1
+Group          Margin and count of decisions in flight           0 and 0
+Group          Deficit D and a fresh flag                        fresh
+Group          Priority, committed and excess list of            empty
+               subscribers, each in order
+Subscriber     P_h, C_h, debit sum and count in flight           0, -1, 0, 0
+Subscriber     Membership bit per list                           0
+Subscriber     Deficit D and a fresh flag                        fresh
+Subscriber     Committed class pointer CP and excess class       0 and 0
+               pointer XP
+Subscriber     Arrivals and departures, for class 0 and for      0
+               the other classes together
+Queue          P_h, C_h, debit sum and count in flight           0, -1, 0, 0
+Queue          Deficit D and a fresh flag                        fresh
+Queue          Head-length cache (section 5.4.7)                 empty
+=============  ================================================  ============
+
+P_h and C_h are the headrooms returned by the node's latest release or
+applied wake-up (section 5.4.8). The margin of a subscriber or queue is P_h
+minus the debit sum in flight. The margin of a group is P_h minus the debits
+of its decisions in flight, where a decision counts the largest debit, 16,765
+bytes (16,383 + 127 + 255), from its group check until the group check of
+the next slot, and its own debit after that. A node is peak-eligible while
+its margin is at or above zero.
+
+A deficit whose fresh flag is set reads as the node's quantum Q. Q is the
+node's weight (0 counts as 1) times PORT_QUANTUM of the decision's port. Every
+pointer moves cyclically: a group pointer over the 512 groups and a class
+pointer over the queues per subscriber.
+
+5.4.3 Port select and group check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The band of a group is decided from its margin, its C_h and its lists as
+follows. A group can be in the priority band and in one normal band at the
+same time.
+
+=========  ============================================================
+Band       Condition
+=========  ============================================================
+Priority   Margin at or above 0, priority list not empty
+Committed  Margin at or above 0, C_h at or above 0, committed or excess
+           list not empty
+Excess     Margin at or above 0, C_h below 0, committed or excess list
+           not empty
+=========  ============================================================
+
+A group is on port p when its port field is p. In 1x100G mode every group is
+on port 0 and only port 0 takes part. A port has priority work when one of
+its groups is in the priority band and it holds a priority credit, and normal
+work when one of its groups is in the committed or excess band and it holds a
+normal credit.
+
+The port select reads S(t-4). When a port has priority work, the port is the
+first with priority work in the order PP, PP + 1, and so on modulo 4, and the
+decision is of the priority class. Otherwise the port is the first with
+normal work from PN, and the decision is of the normal class. The candidate
+group is then taken on that port as follows:
+
+* Priority class. The first priority-band group at or above RP[p], wrapping
+  to the lowest number.
+* Normal class with a committed-band group on the port. The first
+  committed-band group at or above RC[p], wrapping.
+* Otherwise. The first excess-band group at or above RD[p], wrapping.
+
+The group check reads S(t-3) with the list edit of the decision one slot ahead
+applied. The candidate passes when its margin is at or above zero and it is
+still in its band. A candidate that fails leaves the slot unused. A candidate
+in the excess band whose deficit is at or below zero is skipped: D is raised
+by Q, RD[p] is set to the group plus one, no credit is spent, and the slot
+gives a spent record that holds only TAG, PORT, PRIO, GROUP and GBAND. Any
+other candidate is picked with the updates below.
+
+* The credit of the class on port p is decremented.
+* Priority class. PP is set to p + 1 and RP[p] to the group plus one.
+* Committed band. PN is set to p + 1 and RC[p] to the group plus one.
+* Excess band. PN is set to p + 1 and RD[p] to the group itself.
+* The group's margin is lowered by 16,765 and its count raised by one.
+
+The outcome of a pick reaches the port level one slot later, in the group
+check cycle of the next slot (t-1), after that check has read the state. A
+pick that moved a descriptor raises the margin by 16,765 less its debit. A
+spent pick raises it by 16,765, lowers the count by one and refunds the
+credit. A moved pick in the excess band lowers D by its debit (D read as Q
+when fresh), and when D is then at or below zero, raises D by Q and sets
+RD[p] to the group plus one. When this rotation lands in the same cycle as a
+pick or skip on the same port, RD[p] takes the rotation's value. As a result
+the pick one slot after an excess pick sees the group's deficit and RD from
+before that pick, and can take the same group once more.
+
+A group's fresh flag is set in every phase 1 cycle in which both its normal
+lists are empty and its deficit is not updated, and cleared by every deficit
+update. A credit comes back in the cycle of ``deq_rel_valid`` for the
+decision.
+
+5.4.4 Group level
+~~~~~~~~~~~~~~~~~
+
+The head read reads S(t-2). A priority decision takes the priority list. A
+normal decision takes the committed list when it is not empty and the excess
+list otherwise, whatever the group's band. The decision goes on with the head
+subscriber of that list. When the list is empty the decision is spent and
+its record holds no subscriber.
+
+Lists are edited only at the head, by the subscriber level of a decision, and
+appended only at the tail. An edit either removes the head, or moves it to
+the tail of the same list (a rotation), or removes it and appends it to the
+tail of the other normal list (a move). A move is made only when the
+subscriber is not a member of the target list already, and otherwise the
+head is only removed. A subscriber can be a member of the committed and the
+excess list of its group at the same time.
+
+5.4.5 Subscriber level
+~~~~~~~~~~~~~~~~~~~~~~
+
+The subscriber level reads the state of the head subscriber s and of its
+queues in the head read cycle t-2, including the updates applied in that
+cycle, and the outstanding refill reads of section 5.4.7 in cycle t-1. Each
+class k of s is described by the flags below.
+
+==========  ===============================================================
+Flag        Meaning
+==========  ===============================================================
+Normal      Not class 0 of a subscriber with priority enable
+Eligible    Queue margin at or above zero
+Committed   Queue C_h at or above zero
+Servable    The queue's cache can give a length now (section 5.4.7)
+Waiting     The queue has backlog and is not servable
+==========  ===============================================================
+
+A priority decision finds class 0 when the subscriber has priority enable
+and class 0 is servable and eligible, and it waits when class 0 is waiting
+and eligible instead. A normal decision looks for a committed queue first:
+the first class at or after CP that is normal, servable, eligible and
+committed. Failing that it takes the first class at or after XP that is
+normal, eligible, not committed, and servable or waiting. It finds that
+class when it is servable. A normal decision waits when any normal eligible
+class is waiting.
+
+The outcome is the first of the cases below that applies.
+
+1. The list is the committed list and C_h of s is below zero. The head is
+   removed and the decision is spent. When the margin of s is at or above
+   zero and a class was found or waits, s is moved to the excess list, and
+   its deficit becomes fresh.
+2. The margin of s is at or above zero, no class was found and one waits.
+   The decision is spent. The head rotates in the committed list and stays
+   in place in the priority and excess lists.
+3. The margin of s is below zero, or no class was found. The head is
+   removed and the decision is spent.
+4. The list is the excess list and D of s is at or below zero. The head
+   rotates, D is raised by Q of s and the decision is spent.
+5. The class was taken as excess and its D is at or below zero. D of the
+   queue is raised by its Q, XP is set to the class plus one and the
+   decision is spent. The head stays in place.
+6. Otherwise the head descriptor of the class moves.
+
+The debit of a moved descriptor is its length plus the subscriber's
+adjustment plus the port's wire overhead, and 0 when that is negative. The
+move makes the updates below.
+
+* Queue and subscriber. The debit is added to the sums in flight and the
+  counts are raised by one. The departures of the class are raised by one.
+* Committed queue. CP is set to the class plus one.
+* Excess queue. D of the queue is lowered by the debit. When it is then at
+  or below zero it is raised by Q and XP is set to the class plus one,
+  otherwise XP is set to the class.
+* Queue fresh flag. Set when the queue has no further descriptor known to
+  its cache, cleared otherwise. The deficit is stored as read, so a fresh
+  deficit is stored as Q.
+
+After a move the subscriber keeps its place when its margin less the debit is
+at or above zero and work of the list's kind remains. For the priority list
+that is class 0 servable or waiting and eligible. For the normal lists it is
+any normal class servable or waiting and eligible. The moved class counts as
+servable only when it has a further descriptor and as eligible only when its
+margin less the debit is at or above zero. The list edit is then as follows.
+
+* Priority and committed list. The head rotates when it keeps its place and
+  is removed otherwise. D of s does not change.
+* Excess list, when s does not keep its place or C_h of s is at or above
+  zero. The head is removed and D of s is stored as read. When s keeps its
+  place, it is moved to the committed list.
+* Excess list otherwise. D of s is lowered by the debit. When it is then at
+  or below zero the head rotates and D is raised by Q, otherwise the head
+  stays in place.
+
+5.4.6 Activations
+~~~~~~~~~~~~~~~~~
+
+A subscriber enters a list through an activation. The events below push an
+activation of the subscriber into one of seven activation queues.
+
+==============  ===================================================  ===========
+Queue           Pushed by                                            Cycle
+==============  ===================================================  ===========
+Express         A release or wake-up activation of a subscriber      as below
+                with priority enable, while fewer than 8 notice
+                activations and fewer than 4 express activations
+                wait
+Class 0 notice  A length appended to the empty cache of a class 0    N + 2
+                queue by a notice in cycle N
+Notice          The same for the other classes                       N + 2
+Release         A headroom after which the margins of the queue and  T + 2
+                the subscriber are at or above zero, when one of
+                them was below zero before or C_h of the
+                subscriber rises from below zero to zero or more
+Queue wake-up   A peak wake-up of a queue that is applied            W + 1
+Sub wake-up     A wake-up of a subscriber that is applied            W + 1
+Fill            A length appended to an empty cache by a refill      fill + 1
+==============  ===================================================  ===========
+
+T and W are defined in section 5.4.8. A queue wake-up and a subscriber
+wake-up that both qualify for the express queue in one cycle put the
+subscriber wake-up there and the queue wake-up in its own queue. A push that
+names the same subscriber as the newest entry still waiting in the same queue
+is dropped.
+
+One activation is served per slot, in the phase 1 cycle P, taken from the
+first non-empty queue in the order of the table above. A table access of the
+scheduler (section 7.1) takes the slot instead when one waits. An activation
+pushed in cycle X can be served from cycle X + 1. The served activation reads
+the subscriber's state in cycle P, including the decision whose subscriber
+level runs in P, and appends in cycle P + 1 as follows, when the margin of s
+is at or above zero:
+
+* Priority list, when s has priority enable, class 0 has backlog (arrivals
+  differ from departures) and s is not a member.
+* Committed list, when C_h of s is at or above zero, s has normal backlog
+  (the other classes, or class 0 without priority enable) and s is not a
+  member.
+* Excess list, when C_h of s is below zero, s has normal backlog and s is
+  not a member. The deficit of s becomes fresh.
+
+An append in cycle P + 1 comes after the list edit of the decision reported
+in P + 1 and before the edit of the decision reported in P + 3. It is seen by
+the port select in P + 2 and first by the decision reported in P + 6. Two
+appends of one activation go to different lists, so their order does not
+matter. Note that an activation checks only the subscriber's margin, so a
+subscriber whose backlog sits in queues that are not eligible is appended
+and then removed by its first decision (case 3 of section 5.4.5).
+
+5.4.7 Head-length cache
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The descriptors of a queue that have been notified and not picked are its
+backlog. The oldest of them, up to four, are cached and the rest are
+uncached. A notice is cached when the queue has no uncached descriptor and
+fewer than four cached ones, and is uncached otherwise. A fill caches the
+oldest uncached descriptor. A pick takes the oldest cached one. Notices are
+applied in the cycle after ``qtb_sch_len_valid``. A fill is applied in order
+in the cycle after ``dsc_sch_refill_valid`` at the earliest, later when a
+notice is applied in that cycle or fill activations are backed up.
+
+A queue is servable when it has two or more cached descriptors, or exactly
+one and either no uncached descriptor or a refill read outstanding. A refill
+read of the queue is outstanding from the cycle after its
+``sch_dsc_refill_valid`` until its fill is applied. A queue that has held at
+most four descriptors of backlog since it was last empty has no uncached
+descriptor, so it is servable exactly when its backlog is not zero. A model
+that does not follow the refill reads and fills accepts either servable or
+waiting for any other queue with backlog.
+
+5.4.8 Timing of inputs
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each input updates the scheduler state in a fixed cycle after its event, and
+each stage of a decision reads the state of its own cycle (section 5.4.1).
+The table below gives the cycle of each update and the first decision that
+can see it, as the cycle t of its record.
+
+=========================  ==============================  =========  ============================
+Event                      Update                          Applied    First record that sees it
+=========================  ==============================  =========  ============================
+Notice, cycle N            Cache and arrivals of the       N + 1      t >= N + 3
+(``qtb_sch_len_valid``)    queue
+Notice, cycle N            Activation (section 5.4.6)      N + 2      t >= N + 10 (N even),
+                                                                      N + 11 (N odd), when served
+                                                                      at once
+Headroom, taken in T       Queue and subscriber P_h, C_h   T + 2      t >= T + 4
+(``tok_sch_valid``)        and sums, tag freed
+Headroom, taken in T       Group P_h, C_h, margin, count   T + 2      check: t >= T + 6,
+                                                                      port select: t >= T + 8
+Headroom, taken in T       Activation                      T + 2      t >= T + 10
+Release, cycle R           Credit of the decision's port   R          t >= R + 5
+(``deq_rel_valid``)        and class
+Group wake-up, cycle W     Group P_h or C_h and margin     W          check: t >= W + 4,
+                                                                      port select: t >= W + 6
+Queue or subscriber        P_h or C_h                      W + 1      t >= W + 4
+wake-up, cycle W
+Queue or subscriber        Activation                      W + 1      t >= W + 10
+wake-up, cycle W
+Table write, done in D     Subscriber and queue fields     D - 1      t >= D + 1
+(``sch_tbl_done``)
+Table write, done in D     Group weight                    D - 1      check: t >= D + 3
+Table write, done in D     Group port                      D - 1      port select: t >= D + 5
+=========================  ==============================  =========  ============================
+
+A headroom return is taken in T, the first phase 0 cycle at or after its
+``tok_sch_valid`` in which no older return waits. Returns are taken one per
+slot in arrival order. A wake-up is taken in a cycle W in which its valid
+and ready are both high, which is always a phase 0 cycle. A peak wake-up is
+applied only to a node with no decision in flight: for a group, a count of
+zero in W and no release of the group taken in W, and for a queue or
+subscriber, a count of zero in W and no move of the node in W + 1. A
+committed wake-up is always applied. An applied wake-up sets the headroom of
+its kind, and a peak wake-up sets the margin to the headroom.
+
+A headroom return sets P_h and C_h of the queue, subscriber and group of its
+tag and lowers their sums in flight by the decision's debit and their counts
+by one. Where the activation column says "when served at once", a later
+record is also correct when the activation waited behind others (section
+5.4.6).
+
+Taken together, the required outcome of every slot is a function of the
+events before it: the state each stage reads is the reset state updated by
+every earlier decision and by every event applied before that stage's cycle,
+in the cycles of the table above. The only freedoms left to the design are an
+unused slot while decisions are held, the cycle in which a waiting
+activation is served where a model does not mirror the activation queues or
+observe the appends, and the servability of a queue with uncached
+descriptors where a model does not follow the refill reads.
 
 5.5 Port budget
 ---------------
@@ -221,7 +593,7 @@ never withdraws a descriptor already presented.
 The decision monitor is a set of internal signals of ``etm_top`` for
 verification. ``sch_mon_valid`` is high for one cycle for every decision
 slot used. ``sch_mon_spent`` is high with it for a decision that moves no
-descriptor (a DRR skip or a head correction). ``sch_mon_data`` holds the
+descriptor (a DRR skip, a wait or a head correction). ``sch_mon_data`` holds the
 decision record below. ``sch_dec_valid`` and ``sch_dec_data`` carry the same
 record for decisions that move a descriptor.
 
@@ -243,6 +615,64 @@ Bits    Name    Meaning
 ======  ======  ==========================================================
 
 Band codes are 1 priority, 2 committed and 3 excess.
+
+GBAND is the band of the candidate group. SBAND is priority for a priority
+decision and otherwise committed when C_h of the subscriber was at or above
+zero in the head read and excess when it was below, whichever list the
+subscriber came from. QBAND is the band in which the queue was taken. CFLAG
+bit 80 is set when C_h of the group was at or above zero at the group check
+and GBAND is not excess. Bit 79 is set when C_h of the subscriber was at or
+above zero, and bit 78 when C_h of the chosen queue was. The token engine
+debits the committed buckets of exactly these levels (section 5.2).
+
+A spent record holds the fields that its decision reached. A group skip
+holds PORT, PRIO, GROUP and GBAND. A decision that found its list empty holds
+the same. A decision spent at the subscriber level adds SUB, SBAND and bit 79,
+and when a class was found (cases 1, 4 and 5 of section 5.4.5) QUEUE, LEN,
+DEBIT, QBAND and bit 78 as well. TAG has no meaning in a spent record.
+
+The internal interfaces below carry the events that change the scheduler's
+state (section 5.4.8), so that a model can time them exactly. They are
+signals of ``etm_top``, except the list appends, which are signals of its
+scheduler instance ``u_sch``. Index l of the wake-up arrays is 0 for queues,
+1 for subscribers and 2 for groups.
+
+==================================  ======  ================================================
+Signal                              Width   Meaning
+==================================  ======  ================================================
+qtb_sch_len_valid                   1       Length notice
+qtb_sch_len_queue                   16      Queue of the notice
+qtb_sch_len_desc                    16      Descriptor of the notice
+qtb_sch_len_len                     14      Length of the notice
+deq_rel_valid                       1       Release, one cycle after the dequeue handshake
+deq_rel_data                        138     Fetched record, with the decision record in
+                                            bits 86:0
+tok_sch_valid                       1       Headroom return
+tok_sch_tag                         7       Tag of the returned decision
+tok_sch_hr                          156     Queue P, queue C, subscriber P, subscriber C,
+                                            group P, group C headroom from bit 0, 26 bits
+                                            each, signed whole bytes
+whl_sch_wake_valid[l]               1       Wake-up offered
+sch_whl_wake_ready[l]               1       Wake-up taken when high with valid
+whl_sch_wake_node[l]                16      Node number
+whl_sch_wake_kind[l]                1       0 peak, 1 committed
+whl_sch_wake_hr[l]                  26      Headroom of the wake-up
+sch_tbl_done                        1       Table command done at the scheduler
+sch_tbl_busy                        1       Command refused for a guarded field (with done)
+sch_dsc_refill_valid                1       Refill read sent
+sch_dsc_refill_queue                16      Queue of the refill read
+dsc_sch_refill_valid                1       Fill returned
+dsc_sch_refill_queue                16      Queue of the fill
+u_sch.app_valid                     3       List appends of an activation in this cycle,
+                                            bit 0 priority, 1 committed, 2 excess list
+u_sch.aux_sub                       14      Subscriber of those appends
+==================================  ======  ================================================
+
+The list appends are given so that a model that does not mirror the
+activation queues can place each append exactly. A model that uses them
+still checks every append against the rules of section 5.4.6 and checks
+that no activation it expects is missing for longer than the activation
+queues can hold it.
 
 6. Registers
 ============
