@@ -339,6 +339,13 @@ peak-eligible. A subscriber or group with eligible priority backlog is in its
 parent's priority band whatever its committed state, and it can at the same
 time be in the committed or excess band for its normal backlog.
 
+The scheduler does not search for eligible backlog. A group counts as having
+it while the matching subscriber list is not empty, and a subscriber while
+one of its queues has backlog in the head-length cache and is peak-eligible.
+A subscriber enters a list only when it is peak-eligible, and a listed
+subscriber that has lost its eligible backlog is removed when it next reaches
+the head.
+
 8.3 Decision
 ------------
 
@@ -365,7 +372,13 @@ A decision is made in four steps.
    port's wire overhead.
 
 A decision that finds no servable work below the chosen node (a stale list
-head, a DRR skip) is spent: it occupies its slot and no descriptor leaves.
+head, a DRR skip, a queue whose next length is still being refilled) is
+spent. It occupies its slot and no descriptor leaves. Port select reads the
+group state one cycle before the group check, so the check is made again on
+the candidate. A candidate that no longer passes leaves its slot unused,
+without a decision. The exact rules, and the cycle in which every input
+reaches each step, are given in the Electra-TM Interface Specification,
+Section 5.4.
 
 8.4 Round robin and DRR
 -----------------------
@@ -380,25 +393,34 @@ decision the head h is examined. When D(h) is above zero, h is served and
 D(h) is lowered by the debit. When D(h) is then at or below zero, h moves to
 the tail and D(h) is raised by Q. When D(h) is at or below zero at the
 decision, h moves to the tail with D(h) raised by Q and the decision is
-spent. A node appended to an excess list after leaving it starts with D = Q.
+spent. A subscriber starts with D = Q each time it is appended to an excess
+list. A queue starts with D = Q after a pick has taken its last known
+descriptor, and a group after both its normal lists have been empty.
 
 At the port level the debit of a decision is known one slot after the pick.
 It is applied to the group's deficit then, so the pick in the next slot sees
-the deficit without it.
+the deficit without it. The DRR pointer of the port moves past the group at
+the same time, and that move takes precedence over a pick or skip on the
+same port in that cycle.
 
 8.5 List edits
 --------------
 
 Edits are made only at a head or a tail. After a pick the served node leaves
-the list it was picked from when it has no eligible backlog of that band or
-is no longer peak-eligible. The parent's band bits follow the emptiness of
-its lists. A node is appended again when new backlog arrives, when a release
-or a wake-up makes it peak-eligible, or when its committed headroom returns
-to zero or above (committed list). A node that reaches a head in a state that
+the list it was picked from when it has no eligible backlog of that list's
+kind (priority, or normal for both normal lists) or is no longer
+peak-eligible. A subscriber served from the excess list while its C_h is at
+or above zero leaves it and is appended to the committed list. The parent's
+band bits follow the emptiness of its lists. A node is appended again when a
+length reaches the empty cache of one of its queues, when a release or a
+wake-up makes it peak-eligible, or when its committed headroom returns to
+zero or above (committed list). A node that reaches a head in a state that
 does not match the list is served there if its current band permits it, and
 otherwise is removed and the decision is spent. The list engine applies one
-pick edit and up to two appends per slot, priority activations first, and
-forwards pending edits to the next pick.
+pick edit and one activation per slot. An activation appends its subscriber
+to at most two lists, the priority list and one normal list. Activations are
+served priority first, and the pick edit of one slot is forwarded to the
+group check of the next.
 
 8.6 Committed flags
 -------------------
@@ -411,9 +433,13 @@ C_h was at or above zero.
 -------------------------------
 
 Every port has 4 priority and 16 normal decision credits. A decision spends
-one of its class and the release returns it. The in-flight table has 128
-tags. Each entry holds the queue, subscriber, group, debit and committed flags
-of one decision from its pick until its headroom has been applied.
+one of its class at the group check and the release returns it. A decision
+that turns out to be spent returns its credit one slot later, and a DRR skip
+at the group check spends none. The in-flight table has 128 tags. Each entry
+holds the queue, group and debit of one decision that moves a descriptor,
+from its subscriber level until its headroom has been applied. The
+subscriber follows from the queue, and the committed flags travel in the
+decision record.
 
 9. Dequeue and port arbiter
 ===========================
