@@ -450,7 +450,7 @@ activation of the subscriber into one of seven activation queues.
 ==============  ===================================================  ===========
 Queue           Pushed by                                            Cycle
 ==============  ===================================================  ===========
-Express         A release or wake-up activation of a subscriber      as below
+Express         A release or wake-up activation of a subscriber      as source
                 with priority enable, while fewer than 8 notice
                 activations and fewer than 4 express activations
                 wait
@@ -556,11 +556,13 @@ A headroom return is taken in T, the first phase 0 cycle at or after its
 ``tok_sch_valid`` in which no older return waits. Returns are taken one per
 slot in arrival order. A wake-up is taken in a cycle W in which its valid
 and ready are both high, which is always a phase 0 cycle. A peak wake-up is
-applied only to a node with no decision in flight: for a group, a count of
-zero in W and no release of the group taken in W, and for a queue or
-subscriber, a count of zero in W and no move of the node in W + 1. A
-committed wake-up is always applied. An applied wake-up sets the headroom of
-its kind, and a peak wake-up sets the margin to the headroom.
+applied only to a node with no decision in flight. For a group that is a
+count of zero in W. For a queue or subscriber it is a count of zero in W,
+after a headroom return applied in W, and no move of the node in W + 1. A
+committed wake-up is applied whatever the count. A group wake-up of either
+kind is dropped when a headroom return of the same group is applied in W,
+because the return carries the newer bucket. An applied wake-up sets the
+headroom of its kind, and a peak wake-up sets the margin to the headroom.
 
 A headroom return sets P_h and C_h of the queue, subscriber and group of its
 tag and lowers their sums in flight by the decision's debit and their counts
