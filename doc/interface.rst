@@ -232,8 +232,8 @@ decision one slot ahead of it, which is made in the same cycle as its group
 check. The group check sees that edit.
 
 A slot is unused, and gives no record, when the port select finds no
-candidate, when the candidate fails its group check, and while decisions are
-held. Decisions are held while fewer than three in-flight tags are free,
+candidate, when the candidate fails its group check, while CTRL.ENABLE is 0
+or initialization runs, and while decisions are held. Decisions are held while fewer than three in-flight tags are free,
 while the refill checks of the head-length cache are nearly full and while
 more than 16 release activations wait. Holds cannot be seen at the ports, so
 a model accepts an unused slot wherever it predicts a decision. An unused
@@ -276,8 +276,11 @@ applied wake-up (section 5.4.8). The margin of a subscriber or queue is P_h
 minus the debit sum in flight. The margin of a group is P_h minus the debits
 of its decisions in flight, where a decision counts the largest debit, 16,765
 bytes (16,383 + 127 + 255), from its group check until the group check of
-the next slot, and its own debit after that. A node is peak-eligible while
-its margin is at or above zero.
+the next slot, and its own debit after that. A spent decision leaves the
+group's margin and count at that second check. A decision that moves a
+descriptor is in flight at the group from its group check, and at the
+subscriber and queue from its subscriber level, until its headroom return is
+applied. A node is peak-eligible while its margin is at or above zero.
 
 A deficit whose fresh flag is set reads as the node's quantum Q. Q is the
 node's weight (0 counts as 1) times PORT_QUANTUM of the decision's port. Every
@@ -322,10 +325,10 @@ group is then taken on that port as follows:
 The group check reads S(t-3) with the list edit of the decision one slot ahead
 applied. The candidate passes when its margin is at or above zero and it is
 still in its band. A candidate that fails leaves the slot unused. A candidate
-in the excess band whose deficit is at or below zero is skipped: D is raised
-by Q, RD[p] is set to the group plus one, no credit is spent, and the slot
-gives a spent record that holds only TAG, PORT, PRIO, GROUP and GBAND. Any
-other candidate is picked with the updates below.
+in the excess band whose deficit (Q when fresh) is at or below zero is
+skipped: D is raised by Q, RD[p] is set to the group plus one, no credit is
+spent, and the slot gives a spent record that holds PORT, PRIO, GROUP and
+GBAND. Any other candidate is picked with the updates below.
 
 * The credit of the class on port p is decremented.
 * Priority class. PP is set to p + 1 and RP[p] to the group plus one.
@@ -344,9 +347,9 @@ pick or skip on the same port, RD[p] takes the rotation's value. As a result
 the pick one slot after an excess pick sees the group's deficit and RD from
 before that pick, and can take the same group once more.
 
-A group's fresh flag is set in every phase 1 cycle in which both its normal
-lists are empty and its deficit is not updated, and cleared by every deficit
-update. A credit comes back in the cycle of ``deq_rel_valid`` for the
+A group's fresh flag is set in every phase 1 cycle c in which both its normal
+lists are empty in S(c) and its deficit is not updated, and cleared by every
+deficit update. A credit comes back in the cycle of ``deq_rel_valid`` for the
 decision.
 
 5.4.4 Group level
@@ -633,8 +636,14 @@ the same. A decision spent at the subscriber level adds SUB, SBAND and bit 79,
 and when a class was found (cases 1, 4 and 5 of section 5.4.5) QUEUE, LEN,
 DEBIT, QBAND and bit 78 as well. TAG has no meaning in a spent record.
 
-The internal interfaces below carry the events that change the scheduler's
-state (section 5.4.8), so that a model can time them exactly. They are
+Of the events that change the scheduler's state (section 5.4.8), only the
+release is fixed to a port: ``deq_rel_valid`` follows the dequeue handshake by
+one cycle. A length notice follows the enqueue handshake after a delay that
+depends on admission and the queue table, a headroom return follows its
+release within eight cycles, wake-ups come from the timing wheel, and a table
+write reaches the scheduler some cycles after its AXI4-Lite handshake. The
+internal interfaces below carry these events, so that a model can time them
+exactly. They are
 signals of ``etm_top``, except the list appends, which are signals of its
 scheduler instance ``u_sch``. Index l of the wake-up arrays is 0 for queues,
 1 for subscribers and 2 for groups.
