@@ -308,8 +308,10 @@ by a release or a wake-up. After reset P_h is 0 and C_h is -1, so a node
 takes one decision before its first release returns its real buckets. A
 configuration write of a node's rates or bursts reaches the scheduler's
 headroom at the node's next release. A peak wake-up is applied only to a
-node with no decision in flight, and sets P_h. A committed wake-up is always
-applied and sets C_h. A decision is in flight from its pick until the
+node with no decision in flight, and sets P_h. A committed wake-up is applied
+whatever is in flight and sets C_h. A group wake-up of either kind that meets
+a release of the same group in one cycle is dropped, because the release
+carries the newer bucket. A decision is in flight from its pick until the
 headroom of its own release has been applied.
 
 A node is peak-eligible when P_h minus its in-flight debits is at or above

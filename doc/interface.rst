@@ -280,7 +280,9 @@ the next slot, and its own debit after that. A spent decision leaves the
 group's margin and count at that second check. A decision that moves a
 descriptor is in flight at the group from its group check, and at the
 subscriber and queue from its subscriber level, until its headroom return is
-applied. A node is peak-eligible while its margin is at or above zero.
+applied. A node is peak-eligible while its margin is at or above zero. A
+node that is not peak-eligible is exhausted while it has decisions in flight
+and parked while it has none, until a wake-up (section 5.4.8).
 
 A deficit whose fresh flag is set reads as the node's quantum Q. Q is the
 node's weight (0 counts as 1) times PORT_QUANTUM of the decision's port. Every
