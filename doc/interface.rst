@@ -462,13 +462,14 @@ Express         A release or wake-up activation of a subscriber      as source
 Class 0 notice  A length appended to the empty cache of a class 0    N + 2
                 queue by a notice in cycle N
 Notice          The same for the other classes                       N + 2
-Release         A headroom after which the margins of the queue and  T + 2
-                the subscriber are at or above zero, when one of
-                them was below zero before or C_h of the
+Release         A headroom return after which the margins of the     T + 2
+                queue and the subscriber are at or above zero, when
+                one of them was below zero before or C_h of the
                 subscriber rises from below zero to zero or more
 Queue wake-up   A peak wake-up of a queue that is applied            W + 1
 Sub wake-up     A wake-up of a subscriber that is applied            W + 1
-Fill            A length appended to an empty cache by a refill      fill + 1
+Fill            A length appended to an empty cache by a fill        F + 1
+                applied in cycle F (section 5.4.7)
 ==============  ===================================================  ===========
 
 T and W are defined in section 5.4.8. A queue wake-up and a subscriber
