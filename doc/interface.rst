@@ -347,7 +347,9 @@ when fresh), and when D is then at or below zero, raises D by Q and sets
 RD[p] to the group plus one. When this rotation lands in the same cycle as a
 pick or skip on the same port, RD[p] takes the rotation's value. As a result
 the pick one slot after an excess pick sees the group's deficit and RD from
-before that pick, and can take the same group once more.
+before that pick, and can take the same group once more. When the group check
+of that cycle skips the same group, the update above is made to the deficit
+from before the skip, and the skip's raise by Q is lost.
 
 A group's fresh flag is set in every phase 1 cycle c in which both its normal
 lists are empty in S(c) and its deficit is not updated, and cleared by every
