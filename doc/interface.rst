@@ -512,9 +512,11 @@ backlog. The oldest of them, up to four, are cached and the rest are
 uncached. A notice is cached when the queue has no uncached descriptor and
 fewer than four cached ones, and is uncached otherwise. A fill caches the
 oldest uncached descriptor. A pick takes the oldest cached one. Notices are
-applied in the cycle after ``qtb_sch_len_valid``. A fill is applied in order
-in the cycle after ``dsc_sch_refill_valid`` at the earliest, later when a
-notice is applied in that cycle or fill activations are backed up.
+applied in the cycle after ``qtb_sch_len_valid``. Fills are applied in the
+order of their ``dsc_sch_refill_valid``, each in the cycle after it at the
+earliest. A fill waits while a notice arrives, while a refill check is taken
+ahead of it because no refill read is pending, and while 12 or more fill
+activations wait.
 
 A queue is servable when it has two or more cached descriptors, or exactly
 one and either no uncached descriptor or a refill read outstanding. A refill
