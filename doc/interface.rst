@@ -411,11 +411,11 @@ The outcome is the first of the cases below that applies.
    in place in the priority and excess lists.
 3. The margin of s is below zero, or no class was found. The head is
    removed and the decision is spent.
-4. The list is the excess list and D of s is at or below zero. The head
-   rotates, D is raised by Q of s and the decision is spent.
-5. The class was taken as excess and its D is at or below zero. D of the
-   queue is raised by its Q, XP is set to the class plus one and the
-   decision is spent. The head stays in place.
+4. The list is the excess list and D of s (Q when fresh) is at or below
+   zero. The head rotates, D is raised by Q of s and the decision is spent.
+5. The class was found as an excess queue and its D (Q when fresh) is at or
+   below zero. D of the queue is raised by its Q, XP is set to the class
+   plus one and the decision is spent. The head stays in place.
 6. Otherwise the head descriptor of the class moves.
 
 The debit of a moved descriptor is its length plus the subscriber's
@@ -425,26 +425,26 @@ move makes the updates below.
 * Queue and subscriber. The debit is added to the sums in flight and the
   counts are raised by one. The departures of the class are raised by one.
 * Committed queue. CP is set to the class plus one.
-* Excess queue. D of the queue is lowered by the debit. When it is then at
-  or below zero it is raised by Q and XP is set to the class plus one,
-  otherwise XP is set to the class.
-* Queue fresh flag. Set when the queue has no further descriptor known to
-  its cache, cleared otherwise. The deficit is stored as read, so a fresh
-  deficit is stored as Q.
+* Excess queue. D of the queue (Q when fresh) is lowered by the debit. When
+  it is then at or below zero it is raised by Q and XP is set to the class
+  plus one, otherwise XP is set to the class.
+* Queue fresh flag. Set when the moved descriptor was the queue's whole
+  backlog as read in t-2, cleared otherwise. A committed or priority move
+  stores the deficit as read, so a fresh deficit is stored as Q.
 
 After a move the subscriber keeps its place when its margin less the debit is
 at or above zero and work of the list's kind remains. For the priority list
 that is class 0 servable or waiting and eligible. For the normal lists it is
 any normal class servable or waiting and eligible. The moved class counts as
-servable only when it has a further descriptor and as eligible only when its
-margin less the debit is at or above zero. The list edit is then as follows.
+servable only when its backlog read in t-2 was two or more, and as eligible
+only when its margin less the debit is at or above zero. The list edit is then as follows.
 
 * Priority and committed list. The head rotates when it keeps its place and
   is removed otherwise. D of s does not change.
 * Excess list, when s does not keep its place or C_h of s is at or above
-  zero. The head is removed and D of s is stored as read. When s keeps its
+  zero. The head is removed and D of s is stored as read (Q when fresh). When s keeps its
   place, it is moved to the committed list.
-* Excess list otherwise. D of s is lowered by the debit. When it is then at
+* Excess list otherwise. D of s (Q when fresh) is lowered by the debit. When it is then at
   or below zero the head rotates and D is raised by Q, otherwise the head
   stays in place.
 
