@@ -461,8 +461,8 @@ Express         A release or wake-up activation of a subscriber      as source
                 with priority enable, while fewer than 8 notice
                 activations and fewer than 4 express activations
                 wait
-Class 0 notice  A length appended to the empty cache of a class 0    N + 2
-                queue by a notice in cycle N
+Class 0 notice  A notice of a class 0 queue in cycle N that finds    N + 2
+                the queue's backlog empty when it is applied
 Notice          The same for the other classes                       N + 2
 Release         A headroom return after which the margins of the     T + 2
                 queue and the subscriber are at or above zero, when
@@ -470,8 +470,8 @@ Release         A headroom return after which the margins of the     T + 2
                 subscriber rises from below zero to zero or more
 Queue wake-up   A peak wake-up of a queue that is applied            W + 1
 Sub wake-up     A wake-up of a subscriber that is applied            W + 1
-Fill            A length appended to an empty cache by a fill        F + 1
-                applied in cycle F (section 5.4.7)
+Fill            A fill applied in cycle F that finds no cached       F + 1
+                descriptor of its queue (section 5.4.7)
 ==============  ===================================================  ===========
 
 T and W are defined in section 5.4.8. A queue wake-up and a subscriber
@@ -583,11 +583,13 @@ record is also correct when the activation waited behind others (section
 Taken together, the required outcome of every slot is a function of the
 events before it: the state each stage reads is the reset state updated by
 every earlier decision and by every event applied before that stage's cycle,
-in the cycles of the table above. The only freedoms left to the design are an
-unused slot while decisions are held, the cycle in which a waiting
-activation is served where a model does not mirror the activation queues or
-observe the appends, and the servability of a queue with uncached
-descriptors where a model does not follow the refill reads.
+in the cycles of the table above, and by the activations served in the
+order of section 5.4.6. The only freedoms left to the design are an unused
+slot while decisions are held, and the servability of a queue with uncached
+descriptors, and so the cycle of a fill activation, where a model does not
+follow the refill reads and fills. A model that does not mirror the
+activation queues takes the cycle of each append from the list appends of
+section 5.6 instead.
 
 5.5 Port budget
 ---------------
