@@ -482,7 +482,9 @@ is dropped.
 
 One activation is served per slot, in the phase 1 cycle P, taken from the
 first non-empty queue in the order of the table above. A table access of the
-scheduler (section 7.1) takes the slot instead when one waits. An activation
+scheduler (section 7.1) takes the slot instead when one waits and fewer than
+16 notice activations wait. Such an access is served in P = D - 2, where D is
+the cycle of its ``sch_tbl_done``. An activation
 pushed in cycle X can be served from cycle X + 1. The served activation reads
 the subscriber's state in cycle P, including the decision whose subscriber
 level runs in P, and appends in cycle P + 1 as follows, when the margin of s
