@@ -478,7 +478,7 @@ T and W are defined in section 5.4.8. A queue wake-up and a subscriber
 wake-up that both qualify for the express queue in one cycle put the
 subscriber wake-up there and the queue wake-up in its own queue. A push that
 names the same subscriber as the newest entry still waiting in the same queue
-is dropped.
+(or served in that cycle) is dropped.
 
 One activation is served per slot, in the phase 1 cycle P, taken from the
 first non-empty queue in the order of the table above. A table access of the
