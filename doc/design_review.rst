@@ -132,6 +132,40 @@ The findings of the second review are listed below.
      - State is split by writer (arrival, pick, refill, headroom) into separate RAMs, each within one read and one write per cycle.
      - top_dr18_class1_bank_budget, sch_line_rate, top_throughput
 
+The descriptor store and the refill path of the head-length cache were later
+restructured into two link copies and refill chains, and the new structure
+was reviewed in the same way. The findings of that review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-19
+     - A queue is refilling (occupancy 3, ten uncached) when reset is asserted. Reset clears the chains but not the append word, read pointer and lengths, which are RAM. The first enqueue to that queue after reset is counted as uncached and starts a chain at the stale cache-tail, so the new descriptor is never cached and stale lengths are picked for descriptors the queue does not hold.
+     - High
+     - The per-queue cache state is cleared after reset, either by a sweep during which the enqueue port is not ready, or by a notice into an empty queue that rewrites the append word (write pointer set to the read pointer, nothing uncached, cache-tail set to the new descriptor) instead of updating it.
+     - top_dr19_reset_refilling_queue
+   * - DR-20
+     - One queue is refilled on every slot and a notice for another queue delays one answer by a cycle, so two answers of the chain pass the pipeline in consecutive cycles. The second reads the append word in the cycle the first writes it and gets the old word, so the first length is overwritten, the lengths of the queue shift by one descriptor and uncached stays one too high. The same happens to a notice read one cycle after an answer of its queue.
+     - High
+     - The pipeline compares the queue of the operation being written with that of the operation being read and forwards the written append word and length into it.
+     - top_dr20_refill_answers_back_to_back
+   * - DR-21
+     - A queue with a full cache and nothing uncached is picked, and a notice for it is read in the cycle the pick decides. The notice reads the read pointer before the pick writes it, sees a full cache and leaves its descriptor uncached with no chain and no request. The next notice of the queue then starts a chain, which the stop at fewer than three free chains does not count. Chain state sampled in that cycle would also miss the pick's added reads.
+     - Medium
+     - The pick's read pointer and chain update are forwarded into the operation read in its decide cycle as well as the one written in it, and chain registers are sampled in the write cycle.
+     - top_dr21_notice_in_pick_cycle, and the assertion of the scheduler unit test that only a pick starts a chain
+   * - DR-22
+     - The store has no initialization sweep, so after power-up the data RAM above the fresh counter, the free-list FIFO outside its contents and the link entry of every descriptor that never had a successor hold random check bits. A scrubber reading them reports uncorrectable errors with no fault present.
+     - Medium
+     - The scrubber covers only descriptor numbers below the fresh counter and FIFO entries between its pointers, and allocation writes a null link with valid check bits into both link copies.
+     - None yet, memory protection is not built
+
 2. Changes to the plan
 ======================
 
