@@ -1469,6 +1469,278 @@
       "dr16": test_dr16();
       "dr17": test_dr17();
       "dr18": test_dr18();
+      default: run_store_test(name);
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Store and refill structure
+  // ==========================================================================
+  // A 64-byte packet with 192 bytes of overhead debits exactly one quantum
+  // unit, so every DRR turn serves one packet and the next node follows.
+  localparam int ONE_PACKET_OVERHEAD = 256 - 64;
+
+  // Handshake cycle of every release since the test last cleared the list
+  longint release_times[$];
+
+  always @(posedge clk)
+    if (!in_reset && model_live && deq_tvalid && deq_tready) release_times.push_back(now());
+
+  function automatic real release_slot_use(int first, int last);
+    if (release_times.size() <= last) return 0.0;
+    return 2.0 * real'(last - first) / real'(release_times[last] - release_times[first]);
+  endfunction
+
+  // Releases per slot over a number of releases after a warm-up, counted
+  // from the list cleared with the statistics after start
+  task automatic slot_use_figure(string name, int warm, int count);
+    wait_releases(warm + count + 1);
+    figure(name, release_slot_use(warm, warm + count), "releases/slot", 0.999, 1'b1);
+  endtask
+
+  // Share of consecutive moving decisions that change queue or subscriber
+  function automatic real switch_share(bit by_sub);
+    int moves = 0;
+    int changes = 0;
+    int last = -1;
+    foreach (decision_log[i]) begin
+      int node;
+      if (decision_log[i].spent) continue;
+      node = by_sub ? decision_log[i].sub : decision_log[i].queue;
+      if (last >= 0) begin
+        moves++;
+        if (node != last) changes++;
+      end
+      last = node;
+    end
+    return moves == 0 ? 0.0 : real'(changes) / real'(moves);
+  endfunction
+
+  // DRR among deep queues of one subscriber, one packet per turn
+  task automatic slot_drr(int queues);
+    string name = $sformatf("slot_drr_%0dq", queues);
+    int    count = packets(2000);
+    int    depth = (count + 600) / queues + 8;
+    real   share;
+    start();
+    release_times.delete();
+    expect_true(QUEUES_PER_SUBSCRIBER >= queues,
+                $sformatf("build has %0d queues per subscriber", QUEUES_PER_SUBSCRIBER));
+    set_port(0, PORT_RATE_MAX, 1 << 23, ONE_PACKET_OVERHEAD);
+    for (int i = 0; i < depth; i++)
+      for (int c = 0; c < queues; c++) enqueue(qid(0, c), 64);
+    wait_enqueued(4 * depth * queues + 10000);
+    set_enable(1'b1);
+    wait_releases(200);
+    log_decisions = 1'b1;
+    slot_use_figure({name, "_slot_use"}, 200, count);
+    log_decisions = 1'b0;
+    share = switch_share(1'b0);
+    $display("%s: queue changed on %0.4f of decisions", name, share);
+    expect_true(share > 0.99, $sformatf("queue changed on only %0.4f of decisions", share));
+    quiet();
+    check_path_buckets(qid(0, queues - 1));
+  endtask
+
+  // DRR among deep subscribers of one group, one packet per turn
+  task automatic test_slot_16_subs();
+    int  subs = 16;
+    int  count = packets(2000);
+    int  depth = (count + 600) / subs + 8;
+    real share;
+    start();
+    release_times.delete();
+    set_port(0, PORT_RATE_MAX, 1 << 23, ONE_PACKET_OVERHEAD);
+    for (int i = 0; i < depth; i++)
+      for (int s = 0; s < subs; s++) enqueue(qid(s, NORMAL_CLASS), 64);
+    wait_enqueued(4 * depth * subs + 10000);
+    set_enable(1'b1);
+    wait_releases(200);
+    log_decisions = 1'b1;
+    slot_use_figure("slot_16_subs_slot_use", 200, count);
+    log_decisions = 1'b0;
+    share = switch_share(1'b1);
+    $display("slot_16_subs: subscriber changed on %0.4f of decisions", share);
+    expect_true(share > 0.99, $sformatf("subscriber changed on only %0.4f of decisions", share));
+    quiet();
+    check_path_buckets(qid(subs - 1, NORMAL_CLASS));
+  endtask
+
+  // One deep queue on every slot once the lengths cached before its first
+  // pick are used up. The port is paused after every burst, and the next
+  // burst is measured from its 24th release.
+  task automatic test_slot_one_queue_after_burst();
+    int  queue = qid(5, NORMAL_CLASS);
+    int  bursts = 3;
+    int  burst_length = 400;
+    real worst = 2.0;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23);
+    for (int i = 0; i < bursts * burst_length + 200; i++) enqueue(queue, 64);
+    wait_enqueued();
+    trace_queue = queue;
+    set_enable(1'b1);
+    for (int b = 0; b < bursts; b++) begin
+      int  first = b * burst_length + 24;
+      real measured;
+      wait_releases((b + 1) * burst_length);
+      measured = slot_use(first, first + burst_length - 40);
+      $display("burst %0d: %0.4f releases/slot from release %0d", b, measured, first);
+      if (measured < worst) worst = measured;
+      port_pause[0] <= 1'b1;
+      wait_cycles(300);
+      port_pause[0] <= 1'b0;
+    end
+    figure("slot_one_queue_after_burst_slot_use", worst, "releases/slot", 0.999, 1'b1);
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
+  // Enqueues at one per slot into empty queues while 64 deep queues drain.
+  // Every class of the other subscribers is fed one descriptor at a time, so
+  // each enqueue finds its queue empty. The window is counted in cycles so
+  // that a stalled scheduler cannot let the arrivals fill the pool.
+  task automatic test_slot_enqueue_into_empty();
+    int     deep = 64;
+    int     depth = 40;
+    int     window = packets(3000);
+    longint first_enqueue;
+    longint first_release;
+    real    arrivals;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23, ONE_PACKET_OVERHEAD);
+    for (int i = 0; i < depth; i++)
+      for (int s = 0; s < deep; s++) enqueue(qid(s, NORMAL_CLASS), 64);
+    wait_enqueued();
+    for (int s = deep; s < NUM_SUBSCRIBERS; s++)
+      for (int c = 0; c < QUEUES_PER_SUBSCRIBER; c++) add_feed(qid(s, c), 1, 64, 64);
+    set_enable(1'b1);
+    wait_releases(100);
+    feeding = 1'b1;
+    wait_cycles(400);
+    first_enqueue = enqueues;
+    first_release = releases;
+    wait_cycles(window);
+    figure("slot_enqueue_into_empty_slot_use", real'(releases - first_release) /
+           (real'(window) / 2.0), "releases/slot", 0.999, 1'b1);
+    arrivals = real'(enqueues - first_enqueue) / (real'(window) / 2.0);
+    $display("enqueues into empty queues per slot %0.4f", arrivals);
+    expect_true(arrivals > 0.95, $sformatf("only %0.4f enqueues per slot", arrivals));
+    for (int s = 0; s < deep; s++)
+      expect_true(backlog[qid(s, NORMAL_CLASS)] > 0,
+                  $sformatf("deep queue of subscriber %0d ran dry in the window", s));
+    feeding = 1'b0;
+    quiet();
+    check_path_buckets(qid(deep, NORMAL_CLASS));
+  endtask
+
+  // DR-19: reset while refill chains run, then an enqueue offered before
+  // TREADY rises into a queue that was refilling
+  task automatic test_dr19();
+    int queue = qid(2, NORMAL_CLASS);
+    int rounds = 6;
+    for (int round = 0; round < rounds; round++) begin
+      start();
+      release_times.delete();
+      set_port(0, PORT_RATE_MAX, 1 << 23, ONE_PACKET_OVERHEAD);
+      for (int i = 0; i < 300; i++)
+        for (int s = 2; s < 6; s++) enqueue(qid(s, NORMAL_CLASS), 64);
+      wait_enqueued();
+      set_enable(1'b1);
+      if (round == 0) slot_use_figure("dr19_slot_use_before_reset", 100, 800);
+      else wait_releases(20 + 37 * round);
+      wait_cycles(round % 2);
+      apply_reset(5);
+
+      enqueue(queue, 100);
+      while (!enq_tready) @(posedge clk);
+      @(posedge clk);
+      expect_true(enq_fifo.size() == 0, "enqueue offered before TREADY rose was not taken first");
+      wait_init();
+      for (int i = 0; i < 12; i++) enqueue(queue, 64 + i);
+      for (int s = 3; s < 6; s++) enqueue(qid(s, NORMAL_CLASS), 90 + s);
+      set_port(0, PORT_RATE_MAX, 1 << 23);
+      set_enable(1'b1);
+      quiet();
+      expect_true(releases == 16, $sformatf("round %0d: %0d releases after reset for 16 descriptors",
+                                            round, releases));
+      check_path_buckets(queue);
+    end
+  endtask
+
+  // DR-20: one queue refilled on every slot while notices of other queues,
+  // held behind a paused port, and of the same queue pass the pipeline
+  // between its answers. Lengths vary so that a shifted cache is seen.
+  task automatic test_dr20();
+    int queue = qid(0, NORMAL_CLASS);
+    int depth = 3000;
+    int count = packets(2000);
+    start();
+    release_times.delete();
+    set_port(0, PORT_RATE_MAX, 1 << 23);
+    set_group(1, 1);
+    for (int s = 1; s < 9; s++) set_sub(s, 1);
+    port_pause[1] <= 1'b1;
+    for (int i = 0; i < depth; i++) enqueue(queue, $urandom_range(72, 64));
+    wait_enqueued(4 * depth + 10000);
+    add_feed(queue, depth + 100, 64, 72);
+    for (int s = 1; s < 9; s++) add_feed(qid(s, NORMAL_CLASS), 200, 64, 72);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    slot_use_figure("dr20_slot_use", 50, count);
+    expect_true(backlog[queue] > 0, "the refilled queue ran dry in the window");
+    feeding = 1'b0;
+    port_pause[1] <= 1'b0;
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
+  // DR-21: a queue with a full cache and nothing uncached is picked while
+  // notices for it start at a different offset in every round
+  task automatic test_dr21();
+    int     queue = qid(0, NORMAL_CLASS);
+    int     background = 15;
+    int     rounds = 40;
+    longint measured = 0;
+    longint cycles = 0;
+    start();
+    release_times.delete();
+    set_port(0, PORT_RATE_MAX, 1 << 23, ONE_PACKET_OVERHEAD);
+    for (int offset = 0; offset < rounds; offset++) begin
+      int base;
+      set_enable(1'b0);
+      for (int i = 0; i < 8; i++) enqueue(queue, 64);
+      for (int i = 0; i < 12; i++)
+        for (int s = 1; s <= background; s++) enqueue(qid(s, NORMAL_CLASS), 64);
+      wait_enqueued();
+      base = release_times.size();
+      fork
+        set_enable(1'b1);
+        begin
+          wait_cycles(offset);
+          for (int i = 0; i < 24; i++) enqueue(queue, 64);
+        end
+      join
+      while (release_times.size() <= base + 170) @(posedge clk);
+      measured += 160;
+      cycles += release_times[base + 170] - release_times[base + 10];
+      quiet(20);
+    end
+    figure("dr21_slot_use", 2.0 * real'(measured) / real'(cycles), "releases/slot", 0.999, 1'b1);
+    check_path_buckets(queue);
+  endtask
+
+  task automatic run_store_test(string name);
+    case (name)
+      "slot_drr_2q": slot_drr(2);
+      "slot_drr_4q": slot_drr(4);
+      "slot_drr_8q": slot_drr(8);
+      "slot_16_subs": test_slot_16_subs();
+      "slot_one_queue_after_burst": test_slot_one_queue_after_burst();
+      "slot_enqueue_into_empty": test_slot_enqueue_into_empty();
+      "dr19": test_dr19();
+      "dr20": test_dr20();
+      "dr21": test_dr21();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
