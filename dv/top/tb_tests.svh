@@ -1730,6 +1730,31 @@
     check_path_buckets(queue);
   endtask
 
+  // Arrivals into empty queues go on until the pool is full, so that
+  // QUEUE_DYNAMIC drops meet the scheduler catching up on a long backlog.
+  // Every drop must come back on the free-return stream.
+  task automatic test_pool_fill_notice_storm();
+    int deep = 64;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23, ONE_PACKET_OVERHEAD);
+    for (int i = 0; i < 40; i++)
+      for (int s = 0; s < deep; s++) enqueue(qid(s, NORMAL_CLASS), 64);
+    wait_enqueued();
+    for (int s = deep; s < NUM_SUBSCRIBERS; s++)
+      for (int c = 0; c < QUEUES_PER_SUBSCRIBER; c++) add_feed(qid(s, c), 1, 64, 64);
+    set_enable(1'b1);
+    wait_releases(100);
+    feeding = 1'b1;
+    while (enqueues < NUM_DESCRIPTORS + 3000) @(posedge clk);
+    feeding = 1'b0;
+    wait_enqueued();
+    $display("drops for QUEUE_DYNAMIC %0d, POOL %0d, NO_DESCRIPTOR %0d", etm_model_drops(7),
+             etm_model_drops(9), etm_model_drops(10));
+    expect_true(etm_model_drops(7) + etm_model_drops(9) + etm_model_drops(10) > 0,
+                "the pool never filled");
+    quiet();
+  endtask
+
   task automatic run_store_test(string name);
     case (name)
       "slot_drr_2q": slot_drr(2);
@@ -1741,6 +1766,7 @@
       "dr19": test_dr19();
       "dr20": test_dr20();
       "dr21": test_dr21();
+      "pool_fill_notice_storm": test_pool_fill_notice_storm();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
