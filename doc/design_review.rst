@@ -159,7 +159,7 @@ was reviewed in the same way. The findings of that review are listed below.
      - A queue with a full cache and nothing uncached is picked, and a notice for it is read in the cycle the pick decides. The notice reads the read pointer before the pick writes it, sees a full cache and leaves its descriptor uncached with no chain and no request. The next notice of the queue then starts a chain, which the stop at fewer than three free chains does not count. Chain state sampled in that cycle would also miss the pick's added reads.
      - Medium
      - The pick's read pointer and chain update are forwarded into the operation read in its decide cycle as well as the one written in it, and chain registers are sampled in the write cycle.
-     - top_dr21_notice_in_pick_cycle, and the assertion of the scheduler unit test that only a pick starts a chain
+     - top_dr21_notice_in_pick_cycle, which sees only the slot use. The rule that only a pick starts a chain needs a check in the scheduler unit tests.
    * - DR-22
      - The store has no initialization sweep, so after power-up the data RAM above the fresh counter, the free-list FIFO outside its contents and the link entry of every descriptor that never had a successor hold random check bits. A scrubber reading them reports uncorrectable errors with no fault present.
      - Medium

@@ -140,6 +140,14 @@ Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        0.9
 group, slot use
 Arrivals at one per slot on 64         top_dr18_class1_bank_budget           0.986       0.999         Missed
 class-1 queues, slot use
+DRR among 2, 4 and 8 deep queues of    top_slot_drr_2q, top_slot_drr_4q,     1.000       0.999         Met
+one subscriber, one packet per turn    top_slot_drr_8q
+DRR among 16 deep subscribers of one   top_slot_16_subs                      1.000       0.999         Met
+group, one packet per turn
+One deep queue on every slot after     top_slot_one_queue_after_burst        1.000       0.999         Met
+its cached lengths are used up
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.029       0.999         Missed
+queues while 64 deep queues drain
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
 Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,187       1,215         Met
 Priority latency, loaded port, 1x100G  top_prio_latency_100g                 159         328           Met
@@ -176,6 +184,16 @@ sch_exhaust,                        slot. Switching between deep queues breaks t
 top_dr04_shaped_alone_in_group,     refill chain, and four cached lengths leave no slack for
 top_dr18_class1_bank_budget         the delay from pick to usable length. A chain per queue in
                                     the store or a deeper cache is needed.
+top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues arrive at one
+                                    per slot into empty queues, decisions almost stop although
+                                    64 deep queues are backlogged on the ready port. They
+                                    resume only when the arrivals end or the pool is full.
+top_dr21_notice_in_pick_cycle       Slot use 0.958 against 0.999. A queue fed at one per slot
+                                    loses 10 to 14 cycles of decisions near its 50th release
+                                    in every round, when its cache starts refilling.
+top_pool_fill_notice_storm          Sixteen descriptors that the model drops for QUEUE_DYNAMIC
+                                    while the pool fills behind the stalled scheduler are
+                                    neither returned on the free-return stream nor released.
 top_dr09_wheel_parking_load         Committed picks with the committed bucket about 45 bytes
                                     below zero, about 600 cycles early. A committed wake-up
                                     computed before a release of the same node can reach the
