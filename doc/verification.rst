@@ -148,6 +148,8 @@ One deep queue on every slot after     top_slot_one_queue_after_burst        1.0
 its cached lengths are used up
 Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.029       0.999         Missed
 queues while 64 deep queues drain
+Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
+the store
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
 Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,187       1,215         Met
 Priority latency, loaded port, 1x100G  top_prio_latency_100g                 159         328           Met
@@ -191,9 +193,13 @@ top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues
 top_dr21_notice_in_pick_cycle       Slot use 0.958 against 0.999. A queue fed at one per slot
                                     loses 10 to 14 cycles of decisions near its 50th release
                                     in every round, when its cache starts refilling.
-top_pool_fill_notice_storm          Sixteen descriptors that the model drops for QUEUE_DYNAMIC
-                                    while the pool fills behind the stalled scheduler are
-                                    neither returned on the free-return stream nor released.
+top_pool_fill_notice_storm,         The reference model keeps an admission that it could not
+top_slot_pool_exhausted             decide (a release inside its admission window) among the
+                                    expected free returns after the decision shows that it was
+                                    admitted. The drain check then counts descriptors that the
+                                    design released (16 and 6,144). In both tests releases
+                                    plus drops equal enqueues, and the slot use of
+                                    top_slot_pool_exhausted (1.000) is met.
 top_dr09_wheel_parking_load         Committed picks with the committed bucket about 45 bytes
                                     below zero, about 600 cycles early. A committed wake-up
                                     computed before a release of the same node can reach the

@@ -1755,6 +1755,30 @@
     quiet();
   endtask
 
+  // Line rate with the store empty of free descriptors. POOL_SIZE is set
+  // above the store, so that only NO_DESCRIPTOR drops hold arrivals back,
+  // and every release is handed out again while fetch and refill reads run.
+  task automatic test_slot_pool_exhausted();
+    int     subs = 16;
+    int     count = packets(6000);
+    longint first_drops;
+    start();
+    release_times.delete();
+    wr(REG_POOL_SIZE, 2 * NUM_DESCRIPTORS);
+    set_port(0, PORT_RATE_MAX, 1 << 23, ONE_PACKET_OVERHEAD);
+    for (int s = 0; s < subs; s++) add_feed(qid(s, NORMAL_CLASS), NUM_DESCRIPTORS, 64, 64);
+    feeding = 1'b1;
+    while (etm_model_drops(10) == 0) @(posedge clk);
+    set_enable(1'b1);
+    wait_releases(200);
+    first_drops = etm_model_drops(10);
+    slot_use_figure("slot_pool_exhausted_slot_use", 200, count);
+    $display("NO_DESCRIPTOR drops in the window %0d", etm_model_drops(10) - first_drops);
+    feeding = 1'b0;
+    quiet();
+    check_path_buckets(qid(subs - 1, NORMAL_CLASS));
+  endtask
+
   task automatic run_store_test(string name);
     case (name)
       "slot_drr_2q": slot_drr(2);
@@ -1767,6 +1791,7 @@
       "dr20": test_dr20();
       "dr21": test_dr21();
       "pool_fill_notice_storm": test_pool_fill_notice_storm();
+      "slot_pool_exhausted": test_slot_pool_exhausted();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
