@@ -1753,6 +1753,8 @@
     expect_true(etm_model_drops(7) + etm_model_drops(9) + etm_model_drops(10) > 0,
                 "the pool never filled");
     quiet();
+    $display("enqueues %0d, releases %0d, drops %0d", enqueues, releases,
+             etm_model_drops(7) + etm_model_drops(9) + etm_model_drops(10));
   endtask
 
   // Line rate with the store empty of free descriptors. POOL_SIZE is set
