@@ -1491,8 +1491,8 @@
     return 2.0 * real'(last - first) / real'(release_times[last] - release_times[first]);
   endfunction
 
-  // Releases per slot over a number of releases after a warm-up, counted
-  // from the list cleared with the statistics after start
+  // Slot use over count releases after the first warm ones. The tests clear
+  // the release list right after start, so its index is the release count.
   task automatic slot_use_figure(string name, int warm, int count);
     wait_releases(warm + count + 1);
     figure(name, release_slot_use(warm, warm + count), "releases/slot", 0.999, 1'b1);
