@@ -119,7 +119,14 @@ AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, 
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
-                                                    top_randinit
+                                                    top_randinit, top_dr19_reset_refilling_queue
+Queue or subscriber changing on every slot, one     top_slot_drr_2q, top_slot_drr_4q,
+queue after its cached lengths are used, notices    top_slot_drr_8q, top_slot_16_subs,
+between refill answers, enqueue into empty queues,  top_slot_one_queue_after_burst,
+no free descriptor at line rate                     top_dr20_refill_answers_back_to_back,
+                                                    top_dr21_notice_in_pick_cycle,
+                                                    top_slot_enqueue_into_empty,
+                                                    top_slot_pool_exhausted
 ==================================================  ==========================================
 
 5. Targets
