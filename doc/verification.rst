@@ -162,6 +162,9 @@ Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,1
 Priority latency, loaded port, 1x100G  top_prio_latency_100g                 159         328           Met
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
+Priority latency, idle port while      top_prio_latency_notice_storm         3,462       32 cycles     Missed
+another port takes enqueues into
+empty queues
 Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%      0.5%          Met
 Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.026%      0.5%          Met
 Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.006%      0.5%          Met
@@ -197,6 +200,10 @@ top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues
                                     per slot into empty queues, decisions almost stop although
                                     64 deep queues are backlogged on the ready port. They
                                     resume only when the arrivals end or the pool is full.
+top_prio_latency_notice_storm       Priority latency 3,462 cycles against 32 on an idle port.
+                                    While enqueues at one per slot go into empty queues of new
+                                    subscribers on another port, decisions stop for every
+                                    port.
 top_dr21_notice_in_pick_cycle       Slot use 0.958 against 0.999. A queue fed at one per slot
                                     loses 10 to 14 cycles of decisions near its 50th release
                                     in every round, when its cache starts refilling.

@@ -1781,6 +1781,32 @@
     check_path_buckets(qid(subs - 1, NORMAL_CLASS));
   endtask
 
+  // Priority probes on an idle port while enqueues at one per slot go into
+  // empty queues of new subscribers on another port
+  task automatic test_prio_latency_notice_storm();
+    int deep = 64;
+    int queue = qid(1, 0);
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23, ONE_PACKET_OVERHEAD);
+    set_group(1, 1);
+    set_sub(1, 1, 1);
+    for (int i = 0; i < 40; i++)
+      for (int s = 2; s < deep; s++) enqueue(qid(s, NORMAL_CLASS), 64);
+    wait_enqueued();
+    for (int s = deep; s < NUM_SUBSCRIBERS; s++) add_feed(qid(s, NORMAL_CLASS), 1, 64, 64);
+    set_enable(1'b1);
+    wait_releases(100);
+    feeding = 1'b1;
+    probe_queue[queue] = 1'b1;
+    for (int i = 0; i < packets(8); i++) begin
+      wait_cycles($urandom_range(300, 600));
+      probe(queue, 64);
+    end
+    feeding = 1'b0;
+    latency_figure("prio_latency_notice_storm", queue, 32.0);
+    quiet();
+  endtask
+
   task automatic run_store_test(string name);
     case (name)
       "slot_drr_2q": slot_drr(2);
@@ -1794,6 +1820,7 @@
       "dr21": test_dr21();
       "pool_fill_notice_storm": test_pool_fill_notice_storm();
       "slot_pool_exhausted": test_slot_pool_exhausted();
+      "prio_latency_notice_storm": test_prio_latency_notice_storm();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
