@@ -122,7 +122,14 @@ AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, 
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
-                                                    top_randinit
+                                                    top_randinit, top_dr19_reset_refilling_queue
+Queue or subscriber changing on every slot, one     top_slot_drr_2q, top_slot_drr_4q,
+queue after its cached lengths are used, notices    top_slot_drr_8q, top_slot_16_subs,
+between refill answers, enqueue into empty queues,  top_slot_one_queue_after_burst,
+no free descriptor at line rate                     top_dr20_refill_answers_back_to_back,
+                                                    top_dr21_notice_in_pick_cycle,
+                                                    top_slot_enqueue_into_empty,
+                                                    top_slot_pool_exhausted
 ==================================================  ==========================================
 
 5. Targets
@@ -143,11 +150,24 @@ Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        0.9
 group, slot use
 Arrivals at one per slot on 64         top_dr18_class1_bank_budget           0.986       0.999         Missed
 class-1 queues, slot use
+DRR among 2, 4 and 8 deep queues of    top_slot_drr_2q, top_slot_drr_4q,     1.000       0.999         Met
+one subscriber, one packet per turn    top_slot_drr_8q
+DRR among 16 deep subscribers of one   top_slot_16_subs                      1.000       0.999         Met
+group, one packet per turn
+One deep queue on every slot after     top_slot_one_queue_after_burst        1.000       0.999         Met
+its cached lengths are used up
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.029       0.999         Missed
+queues while 64 deep queues drain
+Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
+the store
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
 Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,187       1,215         Met
 Priority latency, loaded port, 1x100G  top_prio_latency_100g                 159         328           Met
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
+Priority latency, idle port while      top_prio_latency_notice_storm         3,462       32 cycles     Missed
+another port takes enqueues into
+empty queues
 Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%      0.5%          Met
 Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.026%      0.5%          Met
 Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.006%      0.5%          Met
@@ -179,6 +199,24 @@ sch_exhaust,                        slot. Switching between deep queues breaks t
 top_dr04_shaped_alone_in_group,     refill chain, and four cached lengths leave no slack for
 top_dr18_class1_bank_budget         the delay from pick to usable length. A chain per queue in
                                     the store or a deeper cache is needed.
+top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues arrive at one
+                                    per slot into empty queues, decisions almost stop although
+                                    64 deep queues are backlogged on the ready port. They
+                                    resume only when the arrivals end or the pool is full.
+top_prio_latency_notice_storm       Priority latency 3,462 cycles against 32 on an idle port.
+                                    While enqueues at one per slot go into empty queues of new
+                                    subscribers on another port, decisions stop for every
+                                    port.
+top_dr21_notice_in_pick_cycle       Slot use 0.958 against 0.999. A queue fed at one per slot
+                                    loses 10 to 14 cycles of decisions near its 50th release
+                                    in every round, when its cache starts refilling.
+top_pool_fill_notice_storm,         The reference model keeps an admission that it could not
+top_slot_pool_exhausted             decide (a release inside its admission window) among the
+                                    expected free returns after the decision shows that it was
+                                    admitted. The drain check then counts descriptors that the
+                                    design released (16 and 6,144). In both tests releases
+                                    plus drops equal enqueues, and the slot use of
+                                    top_slot_pool_exhausted (1.000) is met.
 top_dr09_wheel_parking_load         Committed picks with the committed bucket about 45 bytes
                                     below zero, about 600 cycles early. A committed wake-up
                                     computed before a release of the same node can reach the
