@@ -6,6 +6,7 @@ rtl/etm_fifo.v
 rtl/etm_deq_budget.v
 rtl/etm_deq.v
 rtl/etm_adm.v
+rtl/etm_dsc_refill.v
 rtl/etm_dsc.v
 rtl/etm_qtb.v
 rtl/etm_cfg_recip.v

@@ -22,11 +22,17 @@ module etm_dsc (
     dsc_qtb_fetch_err,
     dsc_qtb_fetch_next,
     sch_dsc_refill_valid,
+    sch_dsc_refill_chain,
+    sch_dsc_refill_start,
     sch_dsc_refill_queue,
     sch_dsc_refill_desc,
-    sch_dsc_refill_chain,
+    sch_dsc_refill_count,
+    sch_dsc_refill_hold,
+    dsc_sch_refill_sent,
+    dsc_sch_refill_sent_chain,
     dsc_sch_refill_valid,
     dsc_sch_refill_queue,
+    dsc_sch_refill_desc,
     dsc_sch_refill_next,
     dsc_sch_refill_len,
     deq_rel_valid,
@@ -40,10 +46,7 @@ module etm_dsc (
   localparam integer DATA_W = HANDLE_W + LEN_W + COLOR_W;
   localparam integer LINK_W = DESC_W + LEN_W;
   localparam integer PREFETCH_DEPTH = 4;
-  localparam integer REFILL_DEPTH = 2;
-  localparam integer REFILL_W = 1 + QUEUE_W + DESC_W;
   localparam integer PREFETCH_CNT_W = $clog2(PREFETCH_DEPTH + 1);
-  localparam integer REFILL_CNT_W = $clog2(REFILL_DEPTH + 1);
   localparam [COUNT_W-1:0] POOL_SIZE = NUM_DESCRIPTORS[COUNT_W-1:0];
   localparam [PREFETCH_CNT_W-1:0] PREFETCH_SLOTS = PREFETCH_DEPTH[PREFETCH_CNT_W-1:0];
 
@@ -69,11 +72,17 @@ module etm_dsc (
   output wire [DESC_W-1:0] dsc_qtb_fetch_next;
 
   input wire sch_dsc_refill_valid;
+  input wire [HCACHE_CHAIN_W-1:0] sch_dsc_refill_chain;
+  input wire sch_dsc_refill_start;
   input wire [QUEUE_W-1:0] sch_dsc_refill_queue;
   input wire [DESC_W-1:0] sch_dsc_refill_desc;
-  input wire sch_dsc_refill_chain;
-  output reg dsc_sch_refill_valid;
-  output reg [QUEUE_W-1:0] dsc_sch_refill_queue;
+  input wire [HCACHE_PTR_W-1:0] sch_dsc_refill_count;
+  input wire sch_dsc_refill_hold;
+  output wire dsc_sch_refill_sent;
+  output wire [HCACHE_CHAIN_W-1:0] dsc_sch_refill_sent_chain;
+  output wire dsc_sch_refill_valid;
+  output wire [QUEUE_W-1:0] dsc_sch_refill_queue;
+  output wire [DESC_W-1:0] dsc_sch_refill_desc;
   output wire [DESC_W-1:0] dsc_sch_refill_next;
   output wire [LEN_W-1:0] dsc_sch_refill_len;
 
@@ -146,75 +155,28 @@ module etm_dsc (
   // ==========================================================================
   // Refill path
   // ==========================================================================
-  // Request FIFO, refill copy of the link RAM and chaining. Nothing outside
-  // this section reads its signals.
-  wire                    refill_empty;
-  wire                    refill_full;
-  wire [    REFILL_W-1:0] refill_head;
-  wire [REFILL_CNT_W-1:0] refill_count;
-  wire                    refill_issue = !refill_empty;
-
-  etm_fifo #(
-      .DEPTH(REFILL_DEPTH),
-      .WIDTH(REFILL_W)
-  ) u_refill_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (sch_dsc_refill_valid),
-      .push_data({sch_dsc_refill_chain, sch_dsc_refill_queue, sch_dsc_refill_desc}),
-      .pop      (refill_issue),
-      .pop_data (refill_head),
-      .empty    (refill_empty),
-      .full     (refill_full),
-      .count    (refill_count)
+  // Refill chains and the refill copy of the link RAM
+  etm_dsc_refill u_refill (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_valid(qtb_dsc_link_valid),
+      .link_desc (qtb_dsc_link_desc[DESC_IDX_W-1:0]),
+      .link_data (link_wr_data),
+      .req_valid (sch_dsc_refill_valid),
+      .req_chain (sch_dsc_refill_chain),
+      .req_start (sch_dsc_refill_start),
+      .req_queue (sch_dsc_refill_queue),
+      .req_desc  (sch_dsc_refill_desc),
+      .req_count (sch_dsc_refill_count),
+      .hold      (sch_dsc_refill_hold),
+      .sent_valid(dsc_sch_refill_sent),
+      .sent_chain(dsc_sch_refill_sent_chain),
+      .ans_valid (dsc_sch_refill_valid),
+      .ans_queue (dsc_sch_refill_queue),
+      .ans_desc  (dsc_sch_refill_desc),
+      .ans_next  (dsc_sch_refill_next),
+      .ans_len   (dsc_sch_refill_len)
   );
-
-  // A chained refill reads the successor returned by the previous refill,
-  // taken from the RAM output in its answer cycle and from a copy later, so
-  // one deep queue can be refilled on every slot.
-  reg [DESC_IDX_W-1:0] chain_next_q;
-  wire [LINK_W-1:0] refill_link_rd_data;
-  wire [DESC_W-1:0] refill_link_next = refill_link_rd_data[DESC_W-1:0];
-  wire refill_chain = refill_head[REFILL_W-1];
-  wire [DESC_IDX_W-1:0] refill_addr = !refill_chain        ? refill_head[DESC_IDX_W-1:0] :
-                                      dsc_sch_refill_valid ? refill_link_next[DESC_IDX_W-1:0] :
-                                                             chain_next_q;
-
-  etm_ram #(
-      .DEPTH(NUM_DESCRIPTORS),
-      .WIDTH(LINK_W)
-  ) u_refill_link_ram (
-      .clk    (clk),
-      .rd_en  (refill_issue),
-      .rd_addr(refill_addr),
-      .rd_data(refill_link_rd_data),
-      .wr_en  (qtb_dsc_link_valid),
-      .wr_addr(qtb_dsc_link_desc[DESC_IDX_W-1:0]),
-      .wr_data(link_wr_data)
-  );
-
-  always @(posedge clk) begin
-    if (dsc_sch_refill_valid) begin
-      chain_next_q <= refill_link_next[DESC_IDX_W-1:0];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dsc_sch_refill_valid <= 1'b0;
-    end else begin
-      dsc_sch_refill_valid <= refill_issue;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (refill_issue) begin
-      dsc_sch_refill_queue <= refill_head[DESC_W+:QUEUE_W];
-    end
-  end
-
-  assign dsc_sch_refill_next = refill_link_next;
-  assign dsc_sch_refill_len  = refill_link_rd_data[DESC_W+:LEN_W];
 
   // ==========================================================================
   // Free list RAM
@@ -325,9 +287,6 @@ module etm_dsc (
   // Status bits for the bound checker and record fields of other units
   wire unused_dsc = &{
     1'b0,
-    refill_full,
-    refill_count,
-    refill_head,
     prefetch_full,
     free_full,
     deq_rel_data,

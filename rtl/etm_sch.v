@@ -29,9 +29,14 @@ module etm_sch (
 
     // Cache refill
     output wire                   sch_dsc_refill_valid,
+    output wire [2:0]             sch_dsc_refill_chain,
+    output wire                   sch_dsc_refill_start,
     output wire [15:0]            sch_dsc_refill_queue,
     output wire [15:0]            sch_dsc_refill_desc,
-    output wire                   sch_dsc_refill_chain,
+    output wire [3:0]             sch_dsc_refill_count,
+    output wire                   sch_dsc_refill_hold,
+    input  wire                   dsc_sch_refill_sent,
+    input  wire [2:0]             dsc_sch_refill_sent_chain,
     input  wire                   dsc_sch_refill_valid,
     input  wire [15:0]            dsc_sch_refill_queue,
     input  wire [15:0]            dsc_sch_refill_next,
@@ -143,14 +148,12 @@ module etm_sch (
   wire          edit_remove;
   wire          move_valid;
   wire [1:0]    move_list;
-  wire          check_valid;
-  wire [15:0]   check_queue;
-  wire          check_full;
+  wire          chain_full;
   wire          rptr_valid;
   wire [15:0]   rptr_queue;
-  wire [2:0]    rptr_value;
-  wire [8*39-1:0]   pick_append;
-  wire [8*4*14-1:0] pick_len;
+  wire [3:0]    rptr_value;
+  wire [8*37-1:0]   pick_append;
+  wire [8*8*14-1:0] pick_len;
   wire [7:0]        pick_reading;
 
   wire          cache_act_valid;
@@ -234,7 +237,7 @@ module etm_sch (
   // ==========================================================================
   wire [7:0] act_count[0:ACT_SRCS-1];
   // Releases cannot be held, so decisions stop while their activations queue.
-  wire       s0_hold   = (tag_count < 8'd3) || check_full || (act_count[ACT_REL] > 8'd16);
+  wire       s0_hold   = (tag_count < 8'd3) || chain_full || (act_count[ACT_REL] > 8'd16);
 
   etm_sch_port u_port (
       .clk             (clk),
@@ -354,16 +357,19 @@ module etm_sch (
       .len_desc     (qtb_sch_len_desc),
       .len_len      (qtb_sch_len_len),
       .refill_valid (sch_dsc_refill_valid),
+      .refill_chain (sch_dsc_refill_chain),
+      .refill_start (sch_dsc_refill_start),
       .refill_queue (sch_dsc_refill_queue),
       .refill_desc  (sch_dsc_refill_desc),
-      .refill_chain (sch_dsc_refill_chain),
+      .refill_count (sch_dsc_refill_count),
+      .refill_hold  (sch_dsc_refill_hold),
+      .sent_valid   (dsc_sch_refill_sent),
+      .sent_chain   (dsc_sch_refill_sent_chain),
       .fill_valid   (dsc_sch_refill_valid),
       .fill_queue   (dsc_sch_refill_queue),
       .fill_next    (dsc_sch_refill_next),
       .fill_len     (dsc_sch_refill_len),
-      .check_valid  (phase && check_valid),
-      .check_queue  (check_queue),
-      .check_full   (check_full),
+      .chain_full   (chain_full),
       .pick_rd_en   (!phase && pick_go),
       .pick_rd_sub  (head_sub),
       .pick_append  (pick_append),
@@ -426,8 +432,6 @@ module etm_sch (
       .edit_remove      (edit_remove),
       .move_valid       (move_valid),
       .move_list        (move_list),
-      .check_valid      (check_valid),
-      .check_queue      (check_queue),
       .rptr_valid       (rptr_valid),
       .rptr_queue       (rptr_queue),
       .rptr_value       (rptr_value),

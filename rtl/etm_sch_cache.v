@@ -1,5 +1,5 @@
 // ============================================================================
-// etm_sch_cache.v : head-length cache, cache-tail and refill
+// etm_sch_cache.v : head-length cache, cache-tail and refill chains
 // ============================================================================
 
 module etm_sch_cache (
@@ -14,38 +14,43 @@ module etm_sch_cache (
     input  wire [13:0]                            init_addr,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Length notices and refill reads
+    // Length notices
     input  wire                                   len_valid,
     input  wire [15:0]                            len_queue,
     input  wire [15:0]                            len_desc,
     input  wire [13:0]                            len_len,
-    output wire                                   refill_valid,
-    output wire [15:0]                            refill_queue,
-    output wire [15:0]                            refill_desc,
-    output wire                                   refill_chain,
+
+    // Refill requests, sent notices and answers
+    output reg                                    refill_valid,
+    output reg  [2:0]                             refill_chain,
+    output reg                                    refill_start,
+    output reg  [15:0]                            refill_queue,
+    output reg  [15:0]                            refill_desc,
+    output reg  [3:0]                             refill_count,
+    output wire                                   refill_hold,
+    input  wire                                   sent_valid,
+    input  wire [2:0]                             sent_chain,
     input  wire                                   fill_valid,
     input  wire [15:0]                            fill_queue,
     input  wire [15:0]                            fill_next,
     input  wire [13:0]                            fill_len,
 
-    // Refill check after a pick
-    input  wire                                   check_valid,
-    input  wire [15:0]                            check_queue,
-    output wire                                   check_full,
+    // Decisions stop while few chains are free
+    output reg                                    chain_full,
 
     // Pick side: append state and lengths of every class (phase 0 read)
     input  wire                                   pick_rd_en,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [13:0]                            pick_rd_sub,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [8*39-1:0]                        pick_append,
-    output wire [8*4*14-1:0]                      pick_len,
+    output wire [8*37-1:0]                        pick_append,
+    output wire [8*8*14-1:0]                      pick_len,
     output reg  [7:0]                             pick_reading,
 
-    // Read pointer written by the pick (phase 1), forwarded to the append side
+    // Read pointer written by the pick (phase 1)
     input  wire                                   pick_wr_valid,
     input  wire [15:0]                            pick_wr_queue,
-    input  wire [2:0]                             pick_wr_rptr,
+    input  wire [3:0]                             pick_wr_rptr,
 
     // New servable backlog
     input  wire                                   hold,
@@ -66,71 +71,67 @@ module etm_sch_cache (
 `include "etm_defs.vh"
 
   localparam integer QPS      = QUEUES_PER_SUBSCRIBER;
-  localparam integer APPEND_W = 39;
+  localparam integer APPEND_W = HCACHE_APPEND_W;
+  localparam integer DEPTH    = HCACHE_DEPTH;
+  localparam integer PTR_W    = HCACHE_PTR_W;
+  localparam integer UNC_W    = HCACHE_UNC_W;
+  localparam integer CHAINS   = HCACHE_CHAINS;
+  localparam integer CHAIN_W  = HCACHE_CHAIN_W;
   localparam integer ARR_W    = 34;
-  localparam integer CACHE_DEPTH = 4;
+  localparam integer OP_W     = 46;
+  localparam integer FILL_DEPTH = 4;
 
-  // Append word fields
-  localparam integer AP_WPTR_LSB  = 0;
-  localparam integer AP_UNC_LSB   = 3;
-  localparam integer AP_TAIL_LSB  = 20;
-  localparam integer AP_OWED_LSB  = 36;
+  localparam [PTR_W-1:0] DEPTH_P   = DEPTH[PTR_W-1:0];
+  localparam [PTR_W-1:0] PTR_ONE   = {{(PTR_W - 1) {1'b0}}, 1'b1};
+  localparam [PTR_W-1:0] PTR_ZERO  = {PTR_W{1'b0}};
+  localparam [3:0]       FREE_MIN  = 4'd3;
 
-  localparam [1:0] OP_NOTICE = 2'd0;
-  localparam [1:0] OP_FILL   = 2'd1;
-  localparam [1:0] OP_CHECK  = 2'd2;
+  localparam OP_NOTICE = 1'b0;
+  localparam OP_FILL   = 1'b1;
+
+  // Builds with one queue per subscriber have no class bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [CLASS_W-1:0] class_of(input [15:0] queue);
+    if (CLASS_IDX_W > 0) begin
+      class_of = queue[CLASS_W-1:0];
+    end else begin
+      class_of = {CLASS_W{1'b0}};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic [PTR_W-1:0] smaller(input [PTR_W-1:0] space, input [UNC_W-1:0] wanted);
+    begin
+      if (wanted < {{(UNC_W - PTR_W) {1'b0}}, space}) begin
+        smaller = wanted[PTR_W-1:0];
+      end else begin
+        smaller = space;
+      end
+    end
+  endfunction
 
   // ==========================================================================
-  // Input arbitration
+  // Operation issue
   // ==========================================================================
   // Notices are taken in the cycle they arrive. They come at most once per
-  // slot and the append side runs one operation per cycle, so a notice never
-  // waits and none can be lost. Fills come next and wait only while their
-  // activation queue is busy. Checks take the cycles left and wait for
-  // request room. The request FIFO drains only as fills return, and the
-  // fills in flight fit in its spare entries, so fills do not wait for
-  // request room.
-  wire        fill_empty;
-  wire [45:0] fill_data;
-  wire        check_empty;
-  wire [15:0] check_data;
-  wire        req_empty;
-  wire [34:0] req_data;
-  wire [5:0]  req_count;
-  wire [4:0]  check_count;
+  // slot, so a notice never waits. Answers take the other cycles and wait
+  // only while their activation queue is full.
+  wire                 fill_empty;
+  wire [OP_W-1:0]      fill_data;
+  wire [2:0]           fill_count;
 
-  reg         op_valid;
-  reg  [1:0]  op_kind;
-  reg  [45:0] op_data;
-  reg         req_push;
-  reg  [34:0] req_push_data;
-  reg         req_sent;
-  reg         burst_on;
-  reg  [15:0] burst_queue;
-  reg  [2:0]  burst_left;
+  reg                  op_valid;
+  reg                  op_kind;
+  reg  [OP_W-1:0]      op_data;
 
-  // A check goes ahead of fills while no refill read is waiting, because a
-  // read slot left idle is lost for good.
-  wire req_room    = (req_count < 6'd6);
-  wire any_note    = len_valid;
-  wire chk_urgent  = !check_empty && req_empty && !burst_on && req_room;
-  wire fill_go     = !hold && !any_note && !chk_urgent;
-  wire fill_direct = fill_go && fill_empty && fill_valid;
-  wire take_fill   = fill_go && !fill_empty;
-  wire any_fill    = fill_direct || take_fill;
-  wire take_chk    = req_room && !any_note && !any_fill && !check_empty;
-
-  // A refill read is issued only while its answer has room in the fill FIFO,
-  // so answers are never lost when the append side is held.
-  reg  [2:0] fill_owed;
-  wire [2:0] fill_count;
-  wire req_pop     = (burst_on || !req_empty) && !req_sent &&
-                     ({1'b0, fill_owed} + {1'b0, fill_count} < 4'd4);
+  wire                 fill_go     = !hold && !len_valid;
+  wire                 fill_direct = fill_go && fill_empty && fill_valid;
+  wire                 take_fill   = fill_go && !fill_empty;
 
   /* verilator lint_off PINCONNECTEMPTY */
   etm_fifo #(
-      .DEPTH(4),
-      .WIDTH(46)
+      .DEPTH(FILL_DEPTH),
+      .WIDTH(OP_W)
   ) u_fill_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -144,227 +145,16 @@ module etm_sch_cache (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Refill checks: a pick posts one per queue and duplicates are merged.
-  // Checks may wait long beside a notice and a fill in every slot, and most
-  // are then taken over by the notice or fill of their own queue.
-  localparam integer CHECK_SLOTS = 16;
+  // A read issued before the hold reaches the store still answers, and at
+  // most one does, so two free entries are enough.
+  assign refill_hold = (fill_count >= 3'd2);
 
-  reg  [CHECK_SLOTS-1:0] check_busy;
-  reg  [15:0]            check_slot[0:CHECK_SLOTS-1];
-  reg  [3:0]             check_head;
-  reg  [3:0]             check_free;
-  reg  [4:0]             check_sum;
-  reg         check_hit;
-  integer     j;
+  wire [OP_W-1:0] issue_data = len_valid ? {len_queue, len_desc, len_len} :
+                               take_fill ? fill_data : {fill_queue, fill_next, fill_len};
+  wire            issue      = len_valid || take_fill || fill_direct;
 
-  always @(*) begin
-    check_hit  = 1'b0;
-    check_head = 4'd0;
-    check_free = 4'd0;
-    check_sum  = 5'd0;
-    for (j = CHECK_SLOTS - 1; j >= 0; j = j - 1) begin
-      check_sum = check_sum + {4'd0, check_busy[j]};
-      if (check_busy[j] && check_slot[j] == check_queue) begin
-        check_hit = 1'b1;
-      end
-      if (check_busy[j]) begin
-        check_head = j[3:0];
-      end else begin
-        check_free = j[3:0];
-      end
-    end
-  end
-
-  assign check_empty = (check_busy == {CHECK_SLOTS{1'b0}});
-  assign check_data  = check_slot[check_head];
-  assign check_count = check_sum;
-
-  // A notice or fill of a queue does the work of its pending check, because
-  // every operation ends with the refill decision.
-  wire        merge_valid = any_note || any_fill;
-  wire [15:0] merge_queue = any_note  ? len_queue :
-                            take_fill ? fill_data[45:30] : fill_queue;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_busy <= {CHECK_SLOTS{1'b0}};
-      for (j = 0; j < CHECK_SLOTS; j = j + 1) begin
-        check_slot[j] <= 16'd0;
-      end
-    end else begin
-      if (take_chk) begin
-        check_busy[check_head] <= 1'b0;
-      end
-      for (j = 0; j < CHECK_SLOTS; j = j + 1) begin
-        if (merge_valid && check_slot[j] == merge_queue) begin
-          check_busy[j] <= 1'b0;
-        end
-      end
-      if (check_valid && !check_hit && check_count != CHECK_SLOTS[4:0] &&
-          !(merge_valid && check_queue == merge_queue)) begin
-        check_busy[check_free] <= 1'b1;
-        check_slot[check_free] <= check_queue;
-      end
-    end
-  end
-
-  // Refill bursts: the first read names the cache-tail, the others chain on
-  // the successor of the read before, so they leave back to back. While the
-  // last read sent belongs to a queue, later refills of that queue extend the
-  // chain instead of waiting for the answers.
-  wire        req_load = req_pop && !burst_on;
-  reg         last_valid;
-  reg  [15:0] last_queue;
-  reg         extend;
-  reg  [2:0]  extend_count;
-  reg         chain_break;
-  wire [15:0] extend_queue = op_data[45:30];
-  wire        chain_live   = burst_on ? (burst_queue == extend_queue) :
-                                        (last_valid && last_queue == extend_queue && !req_load);
-  wire [2:0]  burst_taken  = burst_left - {2'd0, req_pop && burst_on};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      burst_on    <= 1'b0;
-      burst_queue <= 16'd0;
-      burst_left  <= 3'd0;
-      last_valid  <= 1'b0;
-      last_queue  <= 16'd0;
-    end else begin
-      if (extend) begin
-        burst_on    <= 1'b1;
-        burst_queue <= extend_queue;
-        burst_left  <= (burst_on ? burst_taken : 3'd0) + extend_count;
-      end else if (req_pop) begin
-        if (!burst_on) begin
-          burst_on    <= (req_data[2:0] > 3'd1);
-          burst_queue <= req_data[34:19];
-          burst_left  <= req_data[2:0] - 3'd1;
-        end else begin
-          burst_on   <= (burst_left > 3'd1);
-          burst_left <= burst_left - 3'd1;
-        end
-      end
-      if (req_pop) begin
-        last_valid <= 1'b1;
-        last_queue <= refill_queue;
-      end else if (chain_break) begin
-        last_valid <= 1'b0;
-      end
-    end
-  end
-
-  // Reads sent and not yet appended, oldest first. The answer to the oldest
-  // is the next fill, because the store answers in order. A class of the
-  // picked subscriber with such a read has already sent the read of its
-  // cache-tail link, so the pick may take the cache-tail entry.
-  localparam integer READ_SLOTS = 8;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [2:0] read_class(input [15:0] queue);
-    if (CLASS_IDX_W > 0) begin
-      read_class = queue[2:0] & (QUEUES_PER_SUBSCRIBER[2:0] - 3'd1);
-    end else begin
-      read_class = 3'd0;
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg  [READ_SLOTS-1:0] read_busy;
-  reg  [15:0]           read_queue[0:READ_SLOTS-1];
-  reg  [2:0]            read_wr_ptr;
-  reg  [2:0]            read_rd_ptr;
-  wire                  read_done = op_valid && (op_kind == OP_FILL);
-  integer               r;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_busy   <= {READ_SLOTS{1'b0}};
-      read_wr_ptr <= 3'd0;
-      read_rd_ptr <= 3'd0;
-      for (r = 0; r < READ_SLOTS; r = r + 1) begin
-        read_queue[r] <= 16'd0;
-      end
-    end else begin
-      if (read_done) begin
-        read_busy[read_rd_ptr] <= 1'b0;
-        read_rd_ptr            <= read_rd_ptr + 3'd1;
-      end
-      if (req_pop) begin
-        read_busy[read_wr_ptr]  <= 1'b1;
-        read_queue[read_wr_ptr] <= refill_queue;
-        read_wr_ptr             <= read_wr_ptr + 3'd1;
-      end
-    end
-  end
-
-  reg [SUB_IDX_W-1:0] pick_sub_q;
-
-  always @(posedge clk) begin
-    if (pick_rd_en) begin
-      pick_sub_q <= pick_rd_sub[SUB_IDX_W-1:0];
-    end
-  end
-
-  always @(*) begin
-    pick_reading = 8'd0;
-    for (r = 0; r < READ_SLOTS; r = r + 1) begin
-      if (read_busy[r] && read_queue[r][QUEUE_IDX_W-1-:SUB_IDX_W] == pick_sub_q) begin
-        pick_reading[read_class(read_queue[r])] = 1'b1;
-      end
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  etm_fifo #(
-      .DEPTH(32),
-      .WIDTH(35)
-  ) u_req_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (req_push),
-      .push_data(req_push_data),
-      .pop      (req_load),
-      .pop_data (req_data),
-      .empty    (req_empty),
-      .full     (),
-      .count    (req_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Picks stop early enough that the check of the pick in flight and the
-  // requests of every queue already short of lengths still find room: at
-  // most one per check slot, one per read in flight and two for the picks
-  // in flight, 29 entries in all.
-  assign check_full   = (check_count >= CHECK_SLOTS[4:0] - 5'd2) || !req_room;
-
-  assign refill_valid = req_pop;
-  assign refill_chain = burst_on;
-
-  // At most one refill read per slot
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_sent  <= 1'b0;
-      fill_owed <= 3'd0;
-    end else begin
-      req_sent  <= req_pop;
-      fill_owed <= fill_owed + {2'd0, req_pop} - {2'd0, fill_valid};
-    end
-  end
-  assign refill_queue = burst_on ? burst_queue : req_data[34:19];
-  assign refill_desc  = req_data[18:3];
-
-  // ==========================================================================
-  // Operation issue (read cycle)
-  // ==========================================================================
-  wire [45:0] issue_data = any_note    ? {len_queue, len_desc, len_len} :
-                           take_fill   ? fill_data :
-                           fill_direct ? {fill_queue, fill_next, fill_len} : {check_data, 30'd0};
-  wire [1:0]  issue_kind = any_note ? OP_NOTICE : any_fill ? OP_FILL : OP_CHECK;
-  wire        issue      = any_note || any_fill || take_chk;
-
-  wire [QUEUE_IDX_W-1:0] issue_queue = issue_data[30+:QUEUE_IDX_W];
-  wire [SUB_IDX_W-1:0]   issue_sub   = issue_queue[QUEUE_IDX_W-1-:SUB_IDX_W];
+  wire [SUB_IDX_W-1:0]   issue_sub   = issue_data[30+CLASS_IDX_W+:SUB_IDX_W];
+  wire [CLASS_W-1:0]     issue_class = class_of(issue_data[45:30]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,7 +162,7 @@ module etm_sch_cache (
       op_kind  <= OP_NOTICE;
     end else begin
       op_valid <= issue;
-      op_kind  <= issue_kind;
+      op_kind  <= len_valid ? OP_NOTICE : OP_FILL;
     end
   end
 
@@ -383,60 +173,29 @@ module etm_sch_cache (
   // ==========================================================================
   // RAMs, one bank per class indexed by subscriber
   // ==========================================================================
-  // Port use per slot and bank, with the pick reading in phase 0 and writing
-  // in phase 1 and the append side running one operation per cycle:
-  //
-  //   RAM          Reads                     Writes
-  //   append       2 append operations       2 append operations
-  //   append copy  1 pick                    2 append operations
-  //   read pointer 2 append operations       1 pick
-  //   lengths x4   1 pick                    2 append operations
-  //   arrivals     2 notices                 2 notices
-  //   arrival copy 1 activation or table     2 notices
-  //
-  // Every read-modify-write closes in one cycle through the forwarding RAM.
-  wire [QUEUE_IDX_W-1:0] op_queue = op_data[30+:QUEUE_IDX_W];
-  wire [SUB_IDX_W-1:0]   op_sub   = op_queue[QUEUE_IDX_W-1-:SUB_IDX_W];
-  wire [CLASS_W-1:0]     op_class;
-  wire [CLASS_W-1:0]     issue_class;
+  wire [15:0]            op_queue = op_data[45:30];
+  wire [SUB_IDX_W-1:0]   op_sub   = op_data[30+CLASS_IDX_W+:SUB_IDX_W];
+  wire [CLASS_W-1:0]     op_class = class_of(op_queue);
 
-  generate
-    if (CLASS_IDX_W > 0) begin : g_class
-      assign op_class    = op_queue[CLASS_W-1:0];
-      assign issue_class = issue_queue[CLASS_W-1:0];
-    end else begin : g_single
-      assign op_class    = 1'b0;
-      assign issue_class = 1'b0;
-    end
-  endgenerate
-
-  wire [APPEND_W-1:0] append_rd   [0:QPS-1];
-  wire [2:0]          rptr_rd     [0:QPS-1];
-  reg                 op_wr;
+  wire [APPEND_W-1:0] append_rd[0:QPS-1];
+  wire [PTR_W-1:0]    rptr_rd  [0:QPS-1];
+  wire [APPEND_W-1:0] pick_word[0:QPS-1];
   reg  [APPEND_W-1:0] op_append;
-  reg  [1:0]          op_slot;
   reg                 op_len_wr;
-  reg  [13:0]         op_len;
+  reg  [HCACHE_IDX_W-1:0] op_slot;
   wire [ARR_W-1:0]    arr_op_rd;
   reg  [ARR_W-1:0]    arr_op_new;
   reg                 arr_op_wr;
 
-  wire [SUB_IDX_W-1:0] pick_wr_sub = pick_wr_queue[QUEUE_IDX_W-1-:SUB_IDX_W];
-  wire [CLASS_W-1:0]   pick_wr_class;
 
-  generate
-    if (CLASS_IDX_W > 0) begin : g_pick_class
-      assign pick_wr_class = pick_wr_queue[CLASS_W-1:0];
-    end else begin : g_pick_single
-      assign pick_wr_class = 1'b0;
-    end
-  endgenerate
+  wire [SUB_IDX_W-1:0] pick_wr_sub   = pick_wr_queue[QUEUE_IDX_W-1-:SUB_IDX_W];
+  wire [CLASS_W-1:0]   pick_wr_class = class_of(pick_wr_queue);
 
   genvar c;
   genvar e;
   generate
     for (c = 0; c < QPS; c = c + 1) begin : g_bank
-      wire                 bank_op = op_wr && (op_class == c);
+      wire                 bank_op = op_valid && (op_class == c);
       wire                 wr_en   = init_active || bank_op;
       wire [SUB_IDX_W-1:0] wr_addr = init_active ? init_addr[SUB_IDX_W-1:0] : op_sub;
       wire [APPEND_W-1:0]  wr_data = init_active ? {APPEND_W{1'b0}} : op_append;
@@ -461,15 +220,17 @@ module etm_sch_cache (
           .clk    (clk),
           .rd_en  (pick_rd_en),
           .rd_addr(pick_rd_sub[SUB_IDX_W-1:0]),
-          .rd_data(pick_append[c*APPEND_W +: APPEND_W]),
+          .rd_data(pick_word[c]),
           .wr_en  (wr_en),
           .wr_addr(wr_addr),
           .wr_data(wr_data)
       );
 
+      assign pick_append[c*APPEND_W+:APPEND_W] = pick_word[c];
+
       etm_sch_ram #(
           .DEPTH(NUM_SUBSCRIBERS),
-          .WIDTH(3)
+          .WIDTH(PTR_W)
       ) u_rptr (
           .clk    (clk),
           .rd_en  (issue && issue_class == c),
@@ -477,10 +238,10 @@ module etm_sch_cache (
           .rd_data(rptr_rd[c]),
           .wr_en  (init_active || (pick_wr_valid && pick_wr_class == c)),
           .wr_addr(init_active ? init_addr[SUB_IDX_W-1:0] : pick_wr_sub),
-          .wr_data(init_active ? 3'd0 : pick_wr_rptr)
+          .wr_data(init_active ? PTR_ZERO : pick_wr_rptr)
       );
 
-      for (e = 0; e < CACHE_DEPTH; e = e + 1) begin : g_entry
+      for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
         etm_sch_ram #(
             .DEPTH(NUM_SUBSCRIBERS),
             .WIDTH(14)
@@ -488,10 +249,10 @@ module etm_sch_cache (
             .clk    (clk),
             .rd_en  (pick_rd_en),
             .rd_addr(pick_rd_sub[SUB_IDX_W-1:0]),
-            .rd_data(pick_len[(c*CACHE_DEPTH+e)*14 +: 14]),
+            .rd_data(pick_len[(c*DEPTH+e)*14+:14]),
             .wr_en  (op_len_wr && (op_class == c) && (op_slot == e)),
             .wr_addr(op_sub),
-            .wr_data(op_len)
+            .wr_data(op_data[13:0])
         );
       end
     end
@@ -499,8 +260,8 @@ module etm_sch_cache (
 
   generate
     if (QPS < 8) begin : g_pad
-      assign pick_append[8*APPEND_W-1:QPS*APPEND_W]          = {((8 - QPS) * APPEND_W) {1'b0}};
-      assign pick_len[8*CACHE_DEPTH*14-1:QPS*CACHE_DEPTH*14] = {((8 - QPS) * CACHE_DEPTH * 14) {1'b0}};
+      assign pick_append[8*APPEND_W-1:QPS*APPEND_W] = {((8 - QPS) * APPEND_W) {1'b0}};
+      assign pick_len[8*DEPTH*14-1:QPS*DEPTH*14]    = {((8 - QPS) * DEPTH * 14) {1'b0}};
     end
   endgenerate
 
@@ -531,12 +292,108 @@ module etm_sch_cache (
   );
 
   // ==========================================================================
+  // Chain table
+  // ==========================================================================
+  reg  [CHAINS-1:0]  ch_busy;
+  reg  [15:0]        ch_queue[0:CHAINS-1];
+  reg  [PTR_W-1:0]   ch_owed [0:CHAINS-1];
+  reg  [PTR_W-1:0]   ch_pend [0:CHAINS-1];
+  reg  [PTR_W-1:0]   ch_sent [0:CHAINS-1];
+  reg  [CHAINS-1:0]  ch_start;
+  reg  [15:0]        ch_desc [0:CHAINS-1];
+  reg  [CHAIN_W-1:0] send_rr;
+
+  // State after the pick, which is ordered ahead of the operation written in
+  // the same cycle
+  reg  [CHAINS-1:0]  mid_busy;
+  reg  [15:0]        mid_queue[0:CHAINS-1];
+  reg  [PTR_W-1:0]   mid_owed [0:CHAINS-1];
+
+  reg  [CHAINS-1:0]  nxt_busy;
+  reg  [15:0]        nxt_queue[0:CHAINS-1];
+  reg  [PTR_W-1:0]   nxt_owed [0:CHAINS-1];
+  reg  [PTR_W-1:0]   nxt_pend [0:CHAINS-1];
+  reg  [PTR_W-1:0]   nxt_sent [0:CHAINS-1];
+  reg  [CHAINS-1:0]  nxt_start;
+  reg  [15:0]        nxt_desc [0:CHAINS-1];
+  reg  [3:0]         nxt_free;
+
+  integer i;
+
+  // ==========================================================================
+  // Pick refill decision (phase 1)
+  // ==========================================================================
+  // The pick's copy of the append word already holds the operation written
+  // in phase 0, because the RAM forwards a write to a read of the same cycle.
+  reg  [APPEND_W-1:0] pk_word;
+  reg                 pk_hit;
+  reg  [CHAIN_W-1:0]  pk_idx;
+  reg                 pk_free_ok;
+  reg  [CHAIN_W-1:0]  pk_free;
+  reg  [PTR_W-1:0]    pk_owed;
+  reg  [PTR_W-1:0]    pk_occ;
+  reg  [PTR_W-1:0]    pk_room;
+  reg  [UNC_W-1:0]    pk_unasked;
+  reg  [PTR_W-1:0]    pk_burst;
+  reg                 pk_add;
+  reg                 pk_new;
+  reg  [CHAIN_W-1:0]  pk_chain;
+
+  generate
+    if (QPS > 1) begin : g_pick_word
+      always @(*) pk_word = pick_word[pick_wr_class];
+    end else begin : g_pick_one
+      always @(*) pk_word = pick_word[0];
+    end
+  endgenerate
+
+  always @(*) begin
+    pk_hit     = 1'b0;
+    pk_idx     = {CHAIN_W{1'b0}};
+    pk_free_ok = 1'b0;
+    pk_free    = {CHAIN_W{1'b0}};
+    for (i = CHAINS - 1; i >= 0; i = i - 1) begin
+      if (ch_busy[i] && ch_queue[i] == pick_wr_queue) begin
+        pk_hit = 1'b1;
+        pk_idx = i[CHAIN_W-1:0];
+      end
+      if (!ch_busy[i]) begin
+        pk_free_ok = 1'b1;
+        pk_free    = i[CHAIN_W-1:0];
+      end
+    end
+
+    pk_owed    = pk_hit ? ch_owed[pk_idx] : PTR_ZERO;
+    pk_occ     = pk_word[HCACHE_AP_WPTR_LSB+:PTR_W] - pick_wr_rptr;
+    pk_room    = ({1'b0, pk_occ} + {1'b0, pk_owed} < {1'b0, DEPTH_P}) ?
+                 (DEPTH_P - pk_occ - pk_owed) : PTR_ZERO;
+    pk_unasked = (pk_word[HCACHE_AP_UNC_LSB+:UNC_W] > {{(UNC_W - PTR_W) {1'b0}}, pk_owed}) ?
+                 (pk_word[HCACHE_AP_UNC_LSB+:UNC_W] - {{(UNC_W - PTR_W) {1'b0}}, pk_owed}) :
+                 {UNC_W{1'b0}};
+    pk_burst   = smaller(pk_room, pk_unasked);
+    pk_add     = pick_wr_valid && (pk_burst != PTR_ZERO) && (pk_hit || pk_free_ok);
+    pk_new     = pk_add && !pk_hit;
+    pk_chain   = pk_hit ? pk_idx : pk_free;
+
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      mid_busy[i]  = ch_busy[i];
+      mid_queue[i] = ch_queue[i];
+      mid_owed[i]  = ch_owed[i];
+    end
+    if (pk_add) begin
+      mid_busy[pk_chain]  = 1'b1;
+      mid_queue[pk_chain] = pick_wr_queue;
+      mid_owed[pk_chain]  = pk_owed + pk_burst;
+    end
+  end
+
+  // ==========================================================================
   // Operation compute (write cycle)
   // ==========================================================================
   // An operation computing in phase 1 runs beside the pick of the same slot
-  // and is ordered after it, so it takes the pick's new read pointer.
+  // and is ordered after it, so it takes the pick's read pointer and chains.
   wire [APPEND_W-1:0] cur;
-  wire [2:0]          rptr_bank;
+  wire [PTR_W-1:0]    rptr_bank;
 
   // A single bank is named directly, because a one-bit class would index
   // past the end of it.
@@ -550,73 +407,84 @@ module etm_sch_cache (
     end
   endgenerate
 
-  wire                pick_hit = phase && pick_wr_valid && (pick_wr_queue == op_data[45:30]);
-  wire [2:0]          rptr     = pick_hit ? pick_wr_rptr : rptr_bank;
-  wire [2:0]          wptr     = cur[AP_WPTR_LSB+:3];
-  wire [16:0]         uncached = cur[AP_UNC_LSB+:17];
-  wire [15:0]         tail     = cur[AP_TAIL_LSB+:16];
-  wire [2:0]          owed     = cur[AP_OWED_LSB+:3];
-  wire [2:0]          occ      = wptr - rptr;
+  wire              pick_hit = phase && pick_wr_valid && (pick_wr_queue == op_queue);
+  wire [PTR_W-1:0]  rptr     = pick_hit ? pick_wr_rptr : rptr_bank;
+  wire [PTR_W-1:0]  wptr     = cur[HCACHE_AP_WPTR_LSB+:PTR_W];
+  wire [UNC_W-1:0]  uncached = cur[HCACHE_AP_UNC_LSB+:UNC_W];
+  wire [15:0]       tail     = cur[HCACHE_AP_TAIL_LSB+:16];
+  wire [PTR_W-1:0]  occ      = wptr - rptr;
 
-  reg        do_append;
-  reg [2:0]  new_wptr;
-  reg [16:0] new_unc;
-  reg [15:0] new_tail;
-  reg [2:0]  new_owed;
-  reg [2:0]  new_occ;
-  reg        want_refill;
-  reg [2:0]  burst;
-  reg [2:0]  room;
-  reg [16:0] unasked;
+  reg               op_hit;
+  reg [CHAIN_W-1:0] op_idx;
+  reg               op_free_ok;
+  reg [CHAIN_W-1:0] op_free;
+  reg               do_append;
+  reg [UNC_W-1:0]   new_unc;
+  reg [15:0]        new_tail;
+  reg [PTR_W-1:0]   new_owed;
+  reg [PTR_W-1:0]   new_occ;
+  reg [PTR_W-1:0]   room;
+  reg [UNC_W-1:0]   unasked;
+  reg [PTR_W-1:0]   burst;
+  reg               op_add;
+  reg               op_new;
+  reg               op_done;
+  reg               op_filled;
+  reg [CHAIN_W-1:0] op_chain;
 
   always @(*) begin
+    op_hit     = 1'b0;
+    op_idx     = {CHAIN_W{1'b0}};
+    op_free_ok = 1'b0;
+    op_free    = {CHAIN_W{1'b0}};
+    for (i = CHAINS - 1; i >= 0; i = i - 1) begin
+      if (mid_busy[i] && mid_queue[i] == op_queue) begin
+        op_hit = 1'b1;
+        op_idx = i[CHAIN_W-1:0];
+      end
+      if (!mid_busy[i]) begin
+        op_free_ok = 1'b1;
+        op_free    = i[CHAIN_W-1:0];
+      end
+    end
+
     do_append = 1'b0;
     new_unc   = uncached;
     new_tail  = tail;
-    new_owed  = owed;
-    case (op_kind)
-      OP_NOTICE: begin
-        if (uncached == 0 && occ < CACHE_DEPTH[2:0]) begin
-          do_append = 1'b1;
-          new_tail  = op_data[29:14];
-        end else begin
-          new_unc = uncached + 1'b1;
-        end
-      end
-      OP_FILL: begin
+    new_owed  = op_hit ? mid_owed[op_idx] : PTR_ZERO;
+    op_filled = op_valid && (op_kind == OP_FILL) && op_hit;
+    if (op_kind == OP_NOTICE) begin
+      if (uncached == {UNC_W{1'b0}} && occ < DEPTH_P) begin
         do_append = 1'b1;
         new_tail  = op_data[29:14];
-        new_unc   = uncached - 1'b1;
-        new_owed  = owed - 3'd1;
+      end else begin
+        new_unc = uncached + 1'b1;
       end
-      default: begin
-      end
-    endcase
-    new_wptr    = wptr + {2'b00, do_append};
-    new_occ     = occ + {2'b00, do_append};
-    // Refill as many descriptors as are uncached and not yet asked for and
-    // fit in the cache beside the reads already owed. They extend the live
-    // chain of this queue, or start a new burst once every read is answered.
-    room         = ({1'b0, new_occ} + {1'b0, new_owed} < {1'b0, CACHE_DEPTH[2:0]}) ?
-                   (CACHE_DEPTH[2:0] - new_occ - new_owed) : 3'd0;
-    unasked      = (new_unc > {14'd0, new_owed}) ? (new_unc - {14'd0, new_owed}) : 17'd0;
-    burst        = (unasked < {14'd0, room}) ? unasked[2:0] : room;
-    // A notice appended behind the last answer moves the cache-tail away
-    // from the successor that a chained read would follow.
-    chain_break  = op_valid && (op_kind == OP_NOTICE) && do_append &&
-                   (op_data[45:30] == last_queue);
-    extend       = op_valid && (burst != 0) && chain_live;
-    extend_count = burst;
-    want_refill  = (burst != 0) && !chain_live && (new_owed == 0);
-    if (extend || want_refill) begin
-      new_owed = new_owed + burst;
+    end else begin
+      do_append = 1'b1;
+      new_tail  = op_data[29:14];
+      new_unc   = uncached - 1'b1;
+      new_owed  = new_owed - PTR_ONE;
     end
+    new_occ = occ + {{(PTR_W - 1) {1'b0}}, do_append};
 
-    op_wr     = op_valid;
-    op_append = {new_owed, new_tail, new_unc, new_wptr};
-    op_slot   = wptr[1:0];
+    // Request what is uncached and not yet asked for, as far as it fits
+    room     = ({1'b0, new_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P}) ?
+               (DEPTH_P - new_occ - new_owed) : PTR_ZERO;
+    unasked  = (new_unc > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
+               (new_unc - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
+    burst    = smaller(room, unasked);
+    op_add   = op_valid && (burst != PTR_ZERO) && (op_hit || op_free_ok);
+    op_new   = op_add && !op_hit;
+    op_chain = op_hit ? op_idx : op_free;
+    op_done  = op_filled && (new_owed == PTR_ZERO) && !op_add;
+
+    op_append = {APPEND_W{1'b0}};
+    op_append[HCACHE_AP_WPTR_LSB+:PTR_W] = wptr + {{(PTR_W - 1) {1'b0}}, do_append};
+    op_append[HCACHE_AP_UNC_LSB+:UNC_W]  = new_unc;
+    op_append[HCACHE_AP_TAIL_LSB+:16]    = new_tail;
     op_len_wr = op_valid && do_append;
-    op_len    = op_data[13:0];
+    op_slot   = wptr[HCACHE_IDX_W-1:0];
 
     arr_op_wr  = op_valid && (op_kind == OP_NOTICE);
     arr_op_new = arr_op_rd;
@@ -625,9 +493,6 @@ module etm_sch_cache (
     end else begin
       arr_op_new[33:17] = arr_op_rd[33:17] + 1'b1;
     end
-
-    req_push      = op_valid && want_refill;
-    req_push_data = {op_data[45:30], new_tail, burst};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -637,10 +502,149 @@ module etm_sch_cache (
       act_class0 <= 1'b0;
       act_fill   <= 1'b0;
     end else begin
-      act_valid  <= op_valid && do_append && (occ == 0);
+      act_valid  <= op_valid && do_append && (occ == PTR_ZERO);
       act_sub    <= {{(14 - SUB_IDX_W) {1'b0}}, op_sub};
       act_class0 <= (op_class == 0);
       act_fill   <= (op_kind == OP_FILL);
+    end
+  end
+
+  // ==========================================================================
+  // Requests to the store
+  // ==========================================================================
+  // One chain with pending reads is sent per cycle, round robin. Reads added
+  // in the cycle a chain is sent stay pending for a later request.
+  reg               send_any;
+  reg [CHAIN_W-1:0] send_idx;
+  reg [CHAIN_W-1:0] send_probe;
+
+  always @(*) begin
+    send_any = 1'b0;
+    send_idx = {CHAIN_W{1'b0}};
+    for (i = CHAINS - 1; i >= 0; i = i - 1) begin
+      send_probe = send_rr + i[CHAIN_W-1:0];
+      if (ch_pend[send_probe] != PTR_ZERO) begin
+        send_any = 1'b1;
+        send_idx = send_probe;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      nxt_busy[i]  = mid_busy[i];
+      nxt_queue[i] = mid_queue[i];
+      nxt_owed[i]  = mid_owed[i];
+      nxt_pend[i]  = (send_any && send_idx == i[CHAIN_W-1:0]) ? PTR_ZERO : ch_pend[i];
+      nxt_start[i] = (send_any && send_idx == i[CHAIN_W-1:0]) ? 1'b0 : ch_start[i];
+      nxt_desc[i]  = ch_desc[i];
+      nxt_sent[i]  = ch_sent[i];
+      if (sent_valid && sent_chain == i[CHAIN_W-1:0]) begin
+        nxt_sent[i] = nxt_sent[i] + PTR_ONE;
+      end
+    end
+
+    if (pk_add) begin
+      nxt_pend[pk_chain] = nxt_pend[pk_chain] + pk_burst;
+      if (pk_new) begin
+        nxt_start[pk_chain] = 1'b1;
+        nxt_desc[pk_chain]  = pk_word[HCACHE_AP_TAIL_LSB+:16];
+      end
+    end
+
+    if (op_filled) begin
+      nxt_sent[op_idx] = nxt_sent[op_idx] - PTR_ONE;
+    end
+    if (op_add) begin
+      nxt_busy[op_chain]  = 1'b1;
+      nxt_queue[op_chain] = op_queue;
+      nxt_owed[op_chain]  = new_owed + burst;
+      nxt_pend[op_chain]  = nxt_pend[op_chain] + burst;
+      if (op_new) begin
+        nxt_start[op_chain] = 1'b1;
+        nxt_desc[op_chain]  = new_tail;
+      end
+    end else if (op_filled) begin
+      nxt_owed[op_idx] = new_owed;
+      if (op_done) begin
+        nxt_busy[op_idx] = 1'b0;
+      end
+    end
+
+    nxt_free = 4'd0;
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      nxt_free = nxt_free + {3'd0, !nxt_busy[i]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_busy      <= {CHAINS{1'b0}};
+      ch_start     <= {CHAINS{1'b0}};
+      send_rr      <= {CHAIN_W{1'b0}};
+      chain_full   <= 1'b0;
+      refill_valid <= 1'b0;
+      refill_chain <= 3'd0;
+      refill_start <= 1'b0;
+      refill_queue <= 16'd0;
+      refill_desc  <= 16'd0;
+      refill_count <= 4'd0;
+      for (i = 0; i < CHAINS; i = i + 1) begin
+        ch_queue[i] <= 16'd0;
+        ch_owed[i]  <= PTR_ZERO;
+        ch_pend[i]  <= PTR_ZERO;
+        ch_sent[i]  <= PTR_ZERO;
+        ch_desc[i]  <= 16'd0;
+      end
+    end else begin
+      ch_busy    <= nxt_busy;
+      ch_start   <= nxt_start;
+      chain_full <= (nxt_free < FREE_MIN);
+      for (i = 0; i < CHAINS; i = i + 1) begin
+        ch_queue[i] <= nxt_queue[i];
+        ch_owed[i]  <= nxt_owed[i];
+        ch_pend[i]  <= nxt_pend[i];
+        ch_sent[i]  <= nxt_sent[i];
+        ch_desc[i]  <= nxt_desc[i];
+      end
+
+      refill_valid <= send_any;
+      if (send_any) begin
+        send_rr      <= send_idx + 1'b1;
+        refill_chain <= send_idx;
+        refill_start <= ch_start[send_idx];
+        refill_queue <= ch_queue[send_idx];
+        refill_desc  <= ch_desc[send_idx];
+        refill_count <= ch_pend[send_idx];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sent reads seen by the pick
+  // ==========================================================================
+  // A class of the picked subscriber whose chain has a read sent has issued
+  // the read of its cache-tail link, so the pick may take the cache-tail
+  // entry.
+  reg [SUB_IDX_W-1:0] pick_sub_q;
+
+  always @(posedge clk) begin
+    if (pick_rd_en) begin
+      pick_sub_q <= pick_rd_sub[SUB_IDX_W-1:0];
+    end
+  end
+
+  reg [2:0] reading_class;
+
+  always @(*) begin
+    pick_reading  = 8'd0;
+    reading_class = 3'd0;
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      reading_class[CLASS_W-1:0] = class_of(ch_queue[i]);
+      if (ch_busy[i] && ch_sent[i] != PTR_ZERO &&
+          ch_queue[i][CLASS_IDX_W+:SUB_IDX_W] == pick_sub_q) begin
+        pick_reading[reading_class] = 1'b1;
+      end
     end
   end
 

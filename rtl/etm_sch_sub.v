@@ -27,8 +27,8 @@ module etm_sch_sub (
     input  wire [1:0]           pick_gband,
     input  wire                 pick_gcflag,
     input  wire [6:0]           pick_tag,
-    input  wire [8*39-1:0]      pick_append,
-    input  wire [8*4*14-1:0]    pick_len,
+    input  wire [8*37-1:0]      pick_append,
+    input  wire [8*8*14-1:0]    pick_len,
     input  wire [7:0]           pick_reading,
     input  wire [2:0]           pick_memb,
     output reg                  pick_moved,
@@ -38,11 +38,9 @@ module etm_sch_sub (
     output reg                  edit_remove,
     output reg                  move_valid,
     output reg  [1:0]           move_list,
-    output reg                  check_valid,
-    output reg  [15:0]          check_queue,
     output reg                  rptr_valid,
     output reg  [15:0]          rptr_queue,
-    output reg  [2:0]           rptr_value,
+    output reg  [3:0]           rptr_value,
 
     // Release: reads in phase 1, writes in phase 0
     input  wire                 rel_valid,
@@ -99,11 +97,11 @@ module etm_sch_sub (
 `include "etm_defs.vh"
 
   localparam integer QPS      = QUEUES_PER_SUBSCRIBER;
-  localparam integer APPEND_W = 39;
+  localparam integer APPEND_W = HCACHE_APPEND_W;
   localparam integer FLIGHT_W = 30;
   localparam integer SUM_W    = 22;
   localparam integer DEF_W    = DEFICIT_W + 1;
-  localparam integer CPICK_W  = DEFICIT_W + 4;
+  localparam integer CPICK_W  = DEFICIT_W + 1 + HCACHE_PTR_W;
   localparam integer MARGIN_W = HR_W + 2;
   localparam [1:0]   LIST_PRIO   = 2'd0;
   localparam [1:0]   LIST_COMMIT = 2'd1;
@@ -405,7 +403,7 @@ module etm_sch_sub (
           .rd_data(cpick_rd[c]),
           .wr_en  (init_active || (phase && cpick_wr && cpick_cls == c)),
           .wr_addr(init_active ? init_sub : head_q),
-          .wr_data(init_active ? {3'd0, 1'b1, {DEFICIT_W{1'b0}}} : cpick_new)
+          .wr_data(init_active ? {{HCACHE_PTR_W{1'b0}}, 1'b1, {DEFICIT_W{1'b0}}} : cpick_new)
       );
 
       etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(FLIGHT_W)) u_qflight (
@@ -559,8 +557,8 @@ module etm_sch_sub (
   reg [7:0]                  q_com;
   reg [7:0]                  q_norm;
   reg [7:0]                  q_wait;
-  reg [2:0]                  q_occ   [0:7];
-  reg [2:0]                  q_rptr  [0:7];
+  reg [HCACHE_PTR_W-1:0]     q_occ   [0:7];
+  reg [HCACHE_PTR_W-1:0]     q_rptr  [0:7];
   reg signed [MARGIN_W-1:0]  q_margin[0:7];
   reg signed [DEFICIT_W-1:0] q_quant [0:7];
   reg signed [DEFICIT_W-1:0] q_def   [0:7];
@@ -602,23 +600,25 @@ module etm_sch_sub (
       q_com[k]    = 1'b0;
       q_norm[k]   = 1'b0;
       q_wait[k]   = 1'b0;
-      q_occ[k]    = 3'd0;
-      q_rptr[k]   = 3'd0;
+      q_occ[k]    = {HCACHE_PTR_W{1'b0}};
+      q_rptr[k]   = {HCACHE_PTR_W{1'b0}};
       q_margin[k] = {MARGIN_W{1'b0}};
       q_quant[k]  = {DEFICIT_W{1'b0}};
       q_def[k]    = {DEFICIT_W{1'b0}};
     end
     for (k = 0; k < QPS; k = k + 1) begin
       q_app       = pick_append[k*APPEND_W+:APPEND_W];
-      q_rptr[k]   = cpick_rd[k][CPICK_W-1-:3];
-      q_occ[k]    = q_app[2:0] - q_rptr[k];
+      q_rptr[k]   = cpick_rd[k][CPICK_W-1-:HCACHE_PTR_W];
+      q_occ[k]    = q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] - q_rptr[k];
       // While descriptors stay uncached, the cache-tail entry waits until
       // the read of its link has been sent, so that no descriptor is freed
       // before that read.
       q_serv[k]   = (q_occ[k] > 1) ||
-                    ((q_occ[k] == 1) && ((q_app[19:3] == 0) || pick_reading[k]));
-      q_more[k]   = (q_occ[k] > 1) || (q_app[19:3] != 0);
-      q_wait[k]   = !q_serv[k] && ((q_app[19:3] != 0) || (q_occ[k] != 0));
+                    ((q_occ[k] == 1) && ((q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W] == 0) ||
+                                         pick_reading[k]));
+      q_more[k]   = (q_occ[k] > 1) || (q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W] != 0);
+      q_wait[k]   = !q_serv[k] && ((q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W] != 0) ||
+                                   (q_occ[k] != 0));
       q_margin[k] = $signed({{2{qph_rd[k][HR_W-1]}}, qph_rd[k]}) -
                     $signed({6'd0, qflight_rd[k][SUM_W-1:0]});
       q_elig[k]   = !q_margin[k][MARGIN_W-1];
@@ -655,8 +655,7 @@ module etm_sch_sub (
     waiting = pick_prio ? (prio_en && q_wait[0] && q_elig[0]) : |(q_norm & q_wait & q_elig);
 
     // Length and debit
-    q_app     = pick_append[chosen*APPEND_W+:APPEND_W];
-    len       = pick_len[({chosen, q_rptr[chosen][1:0]})*14+:14];
+    len       = pick_len[({chosen, q_rptr[chosen][HCACHE_IDX_W-1:0]})*14+:14];
     debit_raw = $signed({2'b00, len}) + $signed({{8{s_adj[7]}}, s_adj}) +
                 $signed({8'd0, overhead});
     pick_debit = debit_raw[15] ? 15'd0 : debit_raw[14:0];
@@ -719,7 +718,7 @@ module etm_sch_sub (
       pick_moved = 1'b1;
       s_wr       = 1'b1;
       cpick_wr   = 1'b1;
-      cpick_new  = {q_rptr[chosen] + 3'd1, !q_more[chosen], q_def[chosen]};
+      cpick_new  = {q_rptr[chosen] + 1'b1, !q_more[chosen], q_def[chosen]};
       if (qband == BAND_COMMITTED) begin
         sptr_new[2:0] = (chosen + 3'd1) & CLASS_MASK;
       end else if (qband == BAND_EXCESS) begin
@@ -769,9 +768,7 @@ module etm_sch_sub (
     queue_num   = ({{(16 - SUB_IDX_W) {1'b0}}, head_q} << CLASS_IDX_W) | {13'd0, chosen};
     rptr_valid  = pick_moved;
     rptr_queue  = queue_num;
-    rptr_value  = q_rptr[chosen] + 3'd1;
-    check_valid = pick_moved && (q_app[19:3] != 0) && (q_app[38:36] == 3'd0);
-    check_queue = queue_num;
+    rptr_value  = q_rptr[chosen] + 1'b1;
 
     // Decision record
     pick_dec                                = {DEC_W{1'b0}};

@@ -120,8 +120,14 @@ module etm_top (
   wire [HANDLE_W+LEN_W+COLOR_W-1:0] dsc_qtb_fetch_data;
   wire                        dsc_qtb_fetch_err;
   wire [DESC_W-1:0]           dsc_qtb_fetch_next;
+  wire                        dsc_sch_refill_sent;
+  wire [HCACHE_CHAIN_W-1:0]   dsc_sch_refill_sent_chain;
   wire                        dsc_sch_refill_valid;
   wire [QUEUE_W-1:0]          dsc_sch_refill_queue;
+  // The descriptor of a refill answer is for the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DESC_W-1:0]           dsc_sch_refill_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [DESC_W-1:0]           dsc_sch_refill_next;
   wire [LEN_W-1:0]            dsc_sch_refill_len;
   wire                        dsc_init_done;
@@ -148,9 +154,12 @@ module etm_top (
   wire                        sch_mon_spent;
   wire [DEC_W-1:0]            sch_mon_data;
   wire                        sch_dsc_refill_valid;
+  wire [HCACHE_CHAIN_W-1:0]   sch_dsc_refill_chain;
+  wire                        sch_dsc_refill_start;
   wire [QUEUE_W-1:0]          sch_dsc_refill_queue;
   wire [DESC_W-1:0]           sch_dsc_refill_desc;
-  wire                        sch_dsc_refill_chain;
+  wire [HCACHE_PTR_W-1:0]     sch_dsc_refill_count;
+  wire                        sch_dsc_refill_hold;
   wire                        sch_init_done;
 
   // Dequeue and release
@@ -317,11 +326,17 @@ module etm_top (
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
+      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_start(sch_dsc_refill_start),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
-      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_count(sch_dsc_refill_count),
+      .sch_dsc_refill_hold (sch_dsc_refill_hold),
+      .dsc_sch_refill_sent (dsc_sch_refill_sent),
+      .dsc_sch_refill_sent_chain(dsc_sch_refill_sent_chain),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
+      .dsc_sch_refill_desc (dsc_sch_refill_desc),
       .dsc_sch_refill_next (dsc_sch_refill_next),
       .dsc_sch_refill_len  (dsc_sch_refill_len),
       .deq_rel_valid       (deq_rel_valid),
@@ -381,9 +396,14 @@ module etm_top (
       .qtb_sch_len_desc    (qtb_sch_len_desc),
       .qtb_sch_len_len     (qtb_sch_len_len),
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
+      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_start(sch_dsc_refill_start),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
-      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_count(sch_dsc_refill_count),
+      .sch_dsc_refill_hold (sch_dsc_refill_hold),
+      .dsc_sch_refill_sent (dsc_sch_refill_sent),
+      .dsc_sch_refill_sent_chain(dsc_sch_refill_sent_chain),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
       .dsc_sch_refill_next (dsc_sch_refill_next),

@@ -15,7 +15,6 @@ module etm_dsc_chk #(
     input wire [15:0] link_next,
     input wire        fetch_valid,
     input wire [15:0] fetch_desc,
-    input wire        refill_valid,
     input wire        refill_issue,
     input wire [15:0] refill_addr,
     input wire        rel_valid,
@@ -23,8 +22,7 @@ module etm_dsc_chk #(
     input wire        free_push,
     input wire        free_full,
     input wire        prefetch_push,
-    input wire        prefetch_full,
-    input wire        refill_full
+    input wire        prefetch_full
 );
 
   // Shadow ownership: set while a descriptor is out of the free pool
@@ -68,13 +66,10 @@ module etm_dsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(prefetch_push && prefetch_full))
   else $error("free list prefetch FIFO overflow");
 
-  a_refill_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !(refill_valid && refill_full))
-  else $error("refill request FIFO overflow");
-
+  // The refill copy keeps one read of every slot for the scrubber
   a_refill_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) refill_valid |=> !refill_valid)
-  else $error("two refill requests in one slot");
+  assert property (@(posedge clk) disable iff (!rst_n) refill_issue |=> !refill_issue)
+  else $error("two refill reads in one slot");
 
 endmodule
 
@@ -91,14 +86,12 @@ bind etm_dsc etm_dsc_chk #(
     .link_next    (qtb_dsc_link_next),
     .fetch_valid  (qtb_dsc_fetch_valid),
     .fetch_desc   (qtb_dsc_fetch_desc),
-    .refill_valid (sch_dsc_refill_valid),
-    .refill_issue (refill_issue),
-    .refill_addr  (16'(refill_addr)),
+    .refill_issue (u_refill.issue),
+    .refill_addr  (16'(u_refill.pos_q[u_refill.issue_chain])),
     .rel_valid    (deq_rel_valid),
     .rel_desc     (deq_rel_data[FET_DESC_LSB+:DESC_W]),
     .free_push    (free_push),
     .free_full    (free_full),
     .prefetch_push(free_read_q),
-    .prefetch_full(prefetch_full),
-    .refill_full  (refill_full)
+    .prefetch_full(prefetch_full)
 );

@@ -33,12 +33,6 @@ module etm_sch_chk (
     input wire [511:0]                  ne_prio,
     input wire [511:0]                  ne_commit,
     input wire [511:0]                  ne_excess,
-    input wire                          refill_valid,
-    input wire                          refill_chain,
-    input wire [15:0]                   refill_queue,
-    input wire                          chain_valid,
-    input wire [15:0]                   chain_queue,
-    input wire                          read_full,
     input wire [8:0]                    notice_acts
 );
 
@@ -112,16 +106,8 @@ module etm_sch_chk (
   end
 
   // ==========================================================================
-  // Refill chain and bounds
+  // Activation bounds
   // ==========================================================================
-  a_chain_same_queue : assert property (@(posedge clk) disable iff (!rst_n)
-      (refill_valid && refill_chain) |-> (chain_valid && chain_queue == refill_queue))
-    else $error("chained refill of queue %0d after a read of another queue", refill_queue);
-
-  a_read_slots : assert property (@(posedge clk) disable iff (!rst_n)
-      refill_valid |-> !read_full)
-    else $error("refill read sent with every read slot in use");
-
   // Notices are never held, so their activations must stay well inside the
   // queues whatever else is going on.
   a_notice_acts : assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,11 +199,5 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .ne_prio      (ne_prio),
     .ne_commit    (ne_commit),
     .ne_excess    (ne_excess),
-    .refill_valid (sch_dsc_refill_valid),
-    .refill_chain (sch_dsc_refill_chain),
-    .refill_queue (sch_dsc_refill_queue),
-    .chain_valid  (u_cache.last_valid),
-    .chain_queue  (u_cache.last_queue),
-    .read_full    (u_cache.read_busy[u_cache.read_wr_ptr]),
     .notice_acts  (act_count_cache)
 );

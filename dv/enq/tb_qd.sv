@@ -14,7 +14,12 @@ module tb_qd;
   localparam integer FET_LATENCY = 6;
   localparam integer REF_LATENCY = 4;
   localparam integer REUSE_LATENCY = 4;
+`ifdef TB_QD_QUEUES
+  localparam integer TB_QUEUES = `TB_QD_QUEUES;
+`else
   localparam integer TB_QUEUES = 6;
+`endif
+  localparam integer CHAINS = HCACHE_CHAINS;
 
   // ==========================================================================
   // Clock, reset and DUT cluster
@@ -44,11 +49,17 @@ module tb_qd;
   wire                dsc_qtb_fetch_err;
   wire  [ DESC_W-1:0] dsc_qtb_fetch_next;
   logic               sch_dsc_refill_valid;
+  logic [HCACHE_CHAIN_W-1:0] sch_dsc_refill_chain;
+  logic               sch_dsc_refill_start;
   logic [QUEUE_W-1:0] sch_dsc_refill_queue;
   logic [ DESC_W-1:0] sch_dsc_refill_desc;
-  logic               sch_dsc_refill_chain;
+  logic [HCACHE_PTR_W-1:0] sch_dsc_refill_count;
+  logic               sch_dsc_refill_hold;
+  wire                dsc_sch_refill_sent;
+  wire  [HCACHE_CHAIN_W-1:0] dsc_sch_refill_sent_chain;
   wire                dsc_sch_refill_valid;
   wire  [QUEUE_W-1:0] dsc_sch_refill_queue;
+  wire  [ DESC_W-1:0] dsc_sch_refill_desc;
   wire  [ DESC_W-1:0] dsc_sch_refill_next;
   wire  [  LEN_W-1:0] dsc_sch_refill_len;
   wire                qtb_sch_len_valid;
@@ -84,11 +95,17 @@ module tb_qd;
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
+      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_start(sch_dsc_refill_start),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
-      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_count(sch_dsc_refill_count),
+      .sch_dsc_refill_hold (sch_dsc_refill_hold),
+      .dsc_sch_refill_sent (dsc_sch_refill_sent),
+      .dsc_sch_refill_sent_chain(dsc_sch_refill_sent_chain),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
+      .dsc_sch_refill_desc (dsc_sch_refill_desc),
       .dsc_sch_refill_next (dsc_sch_refill_next),
       .dsc_sch_refill_len  (dsc_sch_refill_len),
       .deq_rel_valid       (deq_rel_valid),
@@ -165,9 +182,10 @@ module tb_qd;
 
   typedef struct {
     int unsigned queue;
+    int unsigned desc;
     int unsigned next;
     int unsigned len;
-    int unsigned issued;
+    int unsigned asked;
   } refill_t;
 
   typedef struct {
@@ -187,7 +205,23 @@ module tb_qd;
   notice_t                  expect_notice[              $];
   fetch_t                   expect_fetch [              $];
   release_t                 releases     [              $];
-  refill_t                  expect_refill[              $];
+  // Refill chains as the bench drives them: answers expected in order per
+  // chain, descriptors still to be read, and the chain of every sent read
+  bit                       chain_busy   [         CHAINS];
+  int                       chain_tbq    [         CHAINS];
+  int unsigned              chain_end    [         CHAINS];
+  refill_t                  chain_expect [         CHAINS] [$];
+  int unsigned              chain_unread [         CHAINS] [$];
+  int unsigned              sent_chains  [              $];
+  int unsigned              refill_rate = 0;
+  int                       kick_chain = -1;
+  bit                       quiet = 1'b0;
+  int unsigned              refill_reads;
+  int unsigned              refill_tail_links;
+  int unsigned              refill_tail_starts;
+  int unsigned              refill_tail_ends;
+  int                       desc_tbq     [NUM_DESCRIPTORS];
+  int unsigned              refill_most_live;
   request_t                 enq_req      [              $];
   request_t                 deq_req      [              $];
   int unsigned              rel_cycles   [              $];
@@ -212,8 +246,12 @@ module tb_qd;
     expect_notice.delete();
     expect_fetch.delete();
     releases.delete();
-    expect_refill.delete();
-    chain_ok = 1'b0;
+    for (int k = 0; k < CHAINS; k++) begin
+      chain_busy[k] = 1'b0;
+      chain_expect[k].delete();
+      chain_unread[k].delete();
+    end
+    sent_chains.delete();
     enq_req.delete();
     deq_req.delete();
     rel_cycles.delete();
@@ -245,6 +283,11 @@ module tb_qd;
               ));
           i = tb_index(n.queue);
           known[i].push_back(n.desc);
+          for (int k = 0; k < CHAINS; k++) begin
+            if (chain_busy[k] && chain_tbq[k] == i && chain_end[k] == known[i][known[i].size()-2] &&
+                refill_rate != 0)
+              kick_chain = k;
+          end
         end
       end
 
@@ -265,30 +308,68 @@ module tb_qd;
         end
       end
 
+      // Sent reads, in issue order across chains
+      if (dsc_sch_refill_sent) begin
+        int unsigned k;
+        k = dsc_sch_refill_sent_chain;
+        sent_chains.push_back(k);
+        refill_reads++;
+        if (chain_unread[k].size() == 0) check(0, $sformatf("read sent on chain %0d with none asked", k));
+        else void'(chain_unread[k].pop_front());
+      end
+
       if (dsc_sch_refill_valid) begin
-        refill_t e;
-        if (expect_refill.size() == 0) begin
-          check(0, "refill answer without a request");
+        refill_t     e;
+        int unsigned k;
+        if (sent_chains.size() == 0) begin
+          check(0, "refill answer without a sent read");
         end else begin
-          e = expect_refill.pop_front();
-          check(
-              dsc_sch_refill_queue == e.queue && dsc_sch_refill_next == e.next &&
-                dsc_sch_refill_len == e.len,
-              $sformatf(
-              "refill %0d/%0d/%0d, expected queue %0d next %0d len %0d",
-              dsc_sch_refill_queue,
-              dsc_sch_refill_next,
-              dsc_sch_refill_len,
-              e.queue,
-              e.next,
-              e.len
-              ));
-          check(cycle - e.issued <= REF_LATENCY, $sformatf(
-                "refill took %0d cycles", cycle - e.issued));
+          k = sent_chains.pop_front();
+          if (chain_expect[k].size() == 0) begin
+            check(0, $sformatf("refill answer on chain %0d with none expected", k));
+          end else begin
+            e = chain_expect[k].pop_front();
+            check(
+                dsc_sch_refill_queue == e.queue && dsc_sch_refill_desc == e.desc &&
+                  dsc_sch_refill_next == e.next && dsc_sch_refill_len == e.len,
+                $sformatf(
+                "refill %0d/%0d/%0d/%0d on chain %0d, expected queue %0d desc %0d next %0d len %0d",
+                dsc_sch_refill_queue,
+                dsc_sch_refill_desc,
+                dsc_sch_refill_next,
+                dsc_sch_refill_len,
+                k,
+                e.queue,
+                e.desc,
+                e.next,
+                e.len
+                ));
+            if (chain_expect[k].size() == 0) chain_busy[k] = 1'b0;
+          end
         end
+      end
+
+      // Chain reads, starts and ends in the cycle their queue links a new tail
+      if (qtb_dsc_link_valid) begin
+        int li;
+        li = desc_tbq[qtb_dsc_link_desc];
+        if (u_dsc.u_refill.issue && chain_tbq[u_dsc.u_refill.issue_chain] == li)
+          refill_tail_links++;
+        if (sch_dsc_refill_valid && sch_dsc_refill_start && chain_tbq[sch_dsc_refill_chain] == li)
+          refill_tail_starts++;
+        if (dsc_sch_refill_valid && tb_index(dsc_sch_refill_queue) == li) refill_tail_ends++;
       end
     end
   end
+
+  // A descriptor may leave its queue only after every read of its link is
+  // sent, as the scheduler's cache-tail rule ensures.
+  function automatic bit unread(input int unsigned desc);
+    for (int k = 0; k < CHAINS; k++) begin
+      for (int n = 0; n < chain_unread[k].size(); n++) if (chain_unread[k][n] == desc) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // ==========================================================================
   // Free descriptors as the bench counts them
@@ -308,12 +389,33 @@ module tb_qd;
   int unsigned last_deq;
   int unsigned last_ref;
   int unsigned last_rel;
-  int unsigned refill_rate = 0;
-  bit          chain_ok = 1'b0;
-  int          chain_queue;
-  logic [31:0] chain_from;
-  int unsigned chains = 0;
+  int unsigned want_slots;
   bit          drive_enable;
+
+  function automatic bit queue_chained(input int i);
+    for (int k = 0; k < CHAINS; k++) if (chain_busy[k] && chain_tbq[k] == i) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int where(input int i, input int unsigned desc);
+    for (int n = 0; n < known[i].size(); n++) if (known[i][n] == desc) return n;
+    return -1;
+  endfunction
+
+  // Ask chain k for the links of known[i][m] onwards, n of them
+  function automatic void ask(input int k, input int i, input int m, input int n);
+    refill_t e;
+    for (int j = 0; j < n; j++) begin
+      e.queue = qnum[i];
+      e.desc  = known[i][m+j];
+      e.next  = known[i][m+j+1];
+      e.len   = desc_data[known[i][m+j+1]][HANDLE_W+:LEN_W];
+      e.asked = cycle;
+      chain_expect[k].push_back(e);
+      chain_unread[k].push_back(known[i][m+j]);
+    end
+    chain_end[k] = known[i][m+n];
+  endfunction
 
   always @(negedge clk) begin
     adm_alloc            <= 1'b0;
@@ -321,7 +423,7 @@ module tb_qd;
     adm_qtb_valid        <= 1'b0;
     sch_dec_valid        <= 1'b0;
     sch_dsc_refill_valid <= 1'b0;
-    sch_dsc_refill_chain <= 1'b0;
+    sch_dsc_refill_start <= 1'b0;
     deq_rel_valid        <= 1'b0;
 
     if (rst_n && drive_enable) begin
@@ -349,6 +451,7 @@ module tb_qd;
         owned[desc] = 1'b1;
         owned_count++;
         desc_data[desc] = data;
+        desc_tbq[desc]  = req.queue;
         adm_alloc        <= 1'b1;
         adm_dsc_wr_valid <= 1'b1;
         adm_dsc_wr_desc  <= desc[DESC_W-1:0];
@@ -367,7 +470,7 @@ module tb_qd;
 
       // Decision on the head of a queue whose notice has arrived
       if (deq_req.size() != 0 && deq_req[0].at <= cycle && cycle - last_deq >= 2 &&
-          known[deq_req[0].queue].size() != 0) begin
+          known[deq_req[0].queue].size() != 0 && !unread(known[deq_req[0].queue][0])) begin
         request_t                req;
         logic        [DEC_W-1:0] dec;
         fetch_t                  f;
@@ -391,41 +494,53 @@ module tb_qd;
         last_deq = cycle;
       end
 
-      // Refill read of a linked descriptor whose successor has been noticed
-      if (cycle - last_ref >= 2 && $urandom_range(99) < refill_rate) begin
-        int i, k;
-        bit chain;
-        refill_t e;
-        i = $urandom_range(TB_QUEUES - 1);
-        k = -1;
-        chain = 1'b0;
-
-        // Chain from the previous refill's successor while it still has one
-        if (chain_ok && $urandom_range(1) == 1) begin
-          for (int n = 0; n + 1 < known[chain_queue].size(); n++) begin
-            if (known[chain_queue][n] == chain_from) begin
-              i = chain_queue;
-              k = n;
-              chain = 1'b1;
-            end
+      // Refill chains: a chain that has asked for every known link of its
+      // queue is extended on the notice of a new tail, otherwise a chain is
+      // started or extended at random
+      begin
+        int k;
+        int live;
+        live = 0;
+        for (int c = 0; c < CHAINS; c++) live += chain_busy[c];
+        if (live > refill_most_live) refill_most_live = live;
+        k = 0;
+        for (int c = 0; c < CHAINS; c++) k += (chain_unread[c].size() != 0);
+        want_slots += (cycle % 2 == 0) && (k != 0);
+        k = quiet ? -1 : kick_chain;
+        kick_chain = -1;
+        if (k < 0 && !quiet && $urandom_range(99) < refill_rate) k = $urandom_range(CHAINS - 1);
+        if (k >= 0 && !chain_busy[k]) begin
+          int i, m, n;
+          i = $urandom_range(TB_QUEUES - 1);
+          if (!queue_chained(i) && known[i].size() >= 2) begin
+            // Half the starts are at the queue's tail but one
+            m = ($urandom_range(1) == 1) ? known[i].size() - 2 : $urandom_range(known[i].size() - 2);
+            n = $urandom_range((known[i].size() - 1 - m > HCACHE_DEPTH) ? HCACHE_DEPTH :
+                               known[i].size() - 1 - m, 1);
+            chain_busy[k] = 1'b1;
+            chain_tbq[k]  = i;
+            ask(k, i, m, n);
+            sch_dsc_refill_valid <= 1'b1;
+            sch_dsc_refill_chain <= HCACHE_CHAIN_W'(k);
+            sch_dsc_refill_start <= 1'b1;
+            sch_dsc_refill_queue <= qnum[i][QUEUE_W-1:0];
+            sch_dsc_refill_desc  <= known[i][m][DESC_W-1:0];
+            sch_dsc_refill_count <= HCACHE_PTR_W'(n);
+            last_ref = cycle;
           end
-        end
-        if (!chain && known[i].size() >= 2) k = $urandom_range(known[i].size() - 2);
-        if (k >= 0) begin
-          e.queue  = qnum[i];
-          e.next   = known[i][k+1];
-          e.len    = desc_data[known[i][k+1]][HANDLE_W+:LEN_W];
-          e.issued = cycle;
-          expect_refill.push_back(e);
-          sch_dsc_refill_valid <= 1'b1;
-          sch_dsc_refill_queue <= qnum[i][QUEUE_W-1:0];
-          sch_dsc_refill_desc  <= chain ? DESC_W'($urandom) : known[i][k][DESC_W-1:0];
-          sch_dsc_refill_chain <= chain;
-          chain_ok    = 1'b1;
-          chain_queue = i;
-          chain_from  = known[i][k+1];
-          chains      += chain;
-          last_ref = cycle;
+        end else if (k >= 0) begin
+          int i, m, n, room;
+          i = chain_tbq[k];
+          m = where(i, chain_end[k]);
+          room = HCACHE_DEPTH - chain_unread[k].size();
+          if (m >= 0 && known[i].size() - 1 - m > 0 && room > 0) begin
+            n = $urandom_range((known[i].size() - 1 - m > room) ? room : known[i].size() - 1 - m, 1);
+            ask(k, i, m, n);
+            sch_dsc_refill_valid <= 1'b1;
+            sch_dsc_refill_chain <= HCACHE_CHAIN_W'(k);
+            sch_dsc_refill_count <= HCACHE_PTR_W'(n);
+            last_ref = cycle;
+          end
         end
       end
 
@@ -471,10 +586,17 @@ module tb_qd;
     deq_req.push_back(r);
   endtask
 
+  function automatic bit chains_busy();
+    for (int k = 0; k < CHAINS; k++) if (chain_busy[k]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic settle();
+    quiet = 1'b1;
     while (enq_req.size() != 0 || deq_req.size() != 0 || expect_notice.size() != 0 ||
-           expect_fetch.size() != 0 || expect_refill.size() != 0)
+           expect_fetch.size() != 0 || chains_busy())
       @(posedge clk);
+    quiet = 1'b0;
     cycles(4);
   endtask
 
@@ -648,10 +770,18 @@ module tb_qd;
     adm_qtb_valid        = 1'b0;
     sch_dec_valid        = 1'b0;
     sch_dsc_refill_valid = 1'b0;
+    sch_dsc_refill_start = 1'b0;
+    sch_dsc_refill_hold  = 1'b0;
     deq_rel_valid        = 1'b0;
     drive_enable         = 1'b0;
     watch_refusal        = 1'b0;
     refusals             = 0;
+    refill_reads         = 0;
+    refill_most_live     = 0;
+    refill_tail_links    = 0;
+    refill_tail_starts   = 0;
+    refill_tail_ends     = 0;
+    want_slots           = 0;
     offers               = 0;
     qnum[0]              = 0;
     qnum[1]              = NUM_QUEUES - 1;
@@ -659,6 +789,7 @@ module tb_qd;
     qnum[3]              = NUM_QUEUES / 2;
     qnum[4]              = NUM_QUEUES / 2 + QUEUES_PER_SUBSCRIBER;
     qnum[5]              = NUM_QUEUES - 2;
+    for (int i = 6; i < TB_QUEUES; i++) qnum[i] = NUM_QUEUES / 4 + i;
     if (!$value$plusargs("test=%s", mode)) mode = "collide";
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
 
@@ -691,6 +822,32 @@ module tb_qd;
       end
     end else if (mode == "exhaust") begin
       exhaust();
+    end else if (mode == "chains") begin
+      // Every queue deep, with chains from all of them live at once and
+      // enqueues landing on live chains
+      for (int r = 0; r < rounds; r++) begin
+        int unsigned reads0, want0;
+        for (int i = 0; i < TB_QUEUES; i++) begin
+          repeat (10) begin
+            enq(i, 0);
+            planned[i]++;
+          end
+        end
+        settle();
+        refill_rate = 100;
+        reads0 = refill_reads;
+        want0  = want_slots;
+        random_traffic(3000, 52);
+        $display("FIGURE chains round %0d: %0d refill reads in %0d slots with a read asked", r,
+                 refill_reads - reads0, want_slots - want0);
+        drain_all();
+        refill_rate = 0;
+      end
+      $display("FIGURE chains: most live %0d, reads beside a link of their queue %0d, starts %0d, answers %0d",
+               refill_most_live, refill_tail_links, refill_tail_starts, refill_tail_ends);
+      check(refill_most_live == CHAINS, $sformatf("at most %0d chains live at once", refill_most_live));
+      check(refill_tail_links != 0 && refill_tail_starts != 0 && refill_tail_ends != 0,
+            "no chain read, start or answer met a link of its queue");
     end else if (mode == "linerate") begin
       for (int r = 0; r < rounds; r++) line_rate(4000);
     end else if (mode == "reset") begin
@@ -720,7 +877,7 @@ module tb_qd;
     end
 
     drain_all();
-    $display("chained refills %0d", chains);
+    $display("refill reads %0d", refill_reads);
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;

@@ -11,7 +11,7 @@ smtbmc yices
 
 [script]
 read_slang -DFORMAL -DETM_NUM_DESCRIPTORS=8 -I rtl/include --top etm_fv_dsc \
-  rtl/etm_ram.v rtl/etm_fifo.v rtl/etm_dsc.v \
+  rtl/etm_ram.v rtl/etm_fifo.v rtl/etm_dsc_refill.v rtl/etm_dsc.v \
   dv/formal/etm_fv_dsc.sv dv/formal/etm_fv_dsc_chk.sv
 prep -top etm_fv_dsc
 flatten
@@ -22,6 +22,7 @@ rtl/include/etm_params.vh rtl/include/etm_params.vh
 rtl/include/etm_defs.vh   rtl/include/etm_defs.vh
 rtl/etm_ram.v               rtl/etm_ram.v
 rtl/etm_fifo.v              rtl/etm_fifo.v
+rtl/etm_dsc_refill.v        rtl/etm_dsc_refill.v
 rtl/etm_dsc.v               rtl/etm_dsc.v
 dv/formal/etm_fv_dsc.sv     dv/formal/etm_fv_dsc.sv
 dv/formal/etm_fv_dsc_chk.sv dv/formal/etm_fv_dsc_chk.sv

@@ -96,8 +96,11 @@ module etm_fv_dsc (
   wire [DATA_W-1:0] dsc_qtb_fetch_data;
   wire              dsc_qtb_fetch_err;
   wire [DESC_W-1:0] dsc_qtb_fetch_next;
+  wire              dsc_sch_refill_sent;
+  wire [HCACHE_CHAIN_W-1:0] dsc_sch_refill_sent_chain;
   wire              dsc_sch_refill_valid;
   wire [QUEUE_W-1:0] dsc_sch_refill_queue;
+  wire [DESC_W-1:0] dsc_sch_refill_desc;
   wire [DESC_W-1:0] dsc_sch_refill_next;
   wire [ LEN_W-1:0] dsc_sch_refill_len;
   wire              dsc_init_done;
@@ -122,11 +125,17 @@ module etm_fv_dsc (
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
       .sch_dsc_refill_valid(refill_valid),
+      .sch_dsc_refill_chain({HCACHE_CHAIN_W{1'b0}}),
+      .sch_dsc_refill_start(1'b1),
       .sch_dsc_refill_queue(pick_link),
       .sch_dsc_refill_desc (refill_desc),
-      .sch_dsc_refill_chain(1'b0),
+      .sch_dsc_refill_count({{(HCACHE_PTR_W - 1) {1'b0}}, 1'b1}),
+      .sch_dsc_refill_hold (1'b0),
+      .dsc_sch_refill_sent (dsc_sch_refill_sent),
+      .dsc_sch_refill_sent_chain(dsc_sch_refill_sent_chain),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
+      .dsc_sch_refill_desc (dsc_sch_refill_desc),
       .dsc_sch_refill_next (dsc_sch_refill_next),
       .dsc_sch_refill_len  (dsc_sch_refill_len),
       .deq_rel_valid       (deq_rel_valid),

@@ -1,3 +1,4 @@
 +incdir+dv/sch
 dv/checkers/etm_sch_chk.sv
+dv/checkers/etm_sch_cache_chk.sv
 dv/sch/tb_sch.sv

@@ -53,9 +53,14 @@ module tb_sch;
   reg  [DESC_W-1:0]           qtb_sch_len_desc = '0;
   reg  [LEN_W-1:0]            qtb_sch_len_len = '0;
   wire                        sch_dsc_refill_valid;
+  wire [HCACHE_CHAIN_W-1:0]   sch_dsc_refill_chain;
+  wire                        sch_dsc_refill_start;
   wire [QUEUE_W-1:0]          sch_dsc_refill_queue;
   wire [DESC_W-1:0]           sch_dsc_refill_desc;
-  wire                        sch_dsc_refill_chain;
+  wire [HCACHE_PTR_W-1:0]     sch_dsc_refill_count;
+  wire                        sch_dsc_refill_hold;
+  reg                         dsc_sch_refill_sent = 1'b0;
+  reg  [HCACHE_CHAIN_W-1:0]   dsc_sch_refill_sent_chain = '0;
   reg                         dsc_sch_refill_valid = 1'b0;
   reg  [QUEUE_W-1:0]          dsc_sch_refill_queue = '0;
   reg  [DESC_W-1:0]           dsc_sch_refill_next = '0;
@@ -79,10 +84,6 @@ module tb_sch;
 
   assign init_done = sch_init_done;
 
-`ifdef ETM_SCH_NO_REFILL_CHAIN
-  assign sch_dsc_refill_chain = 1'b0;
-`endif
-
   etm_sch u_sch (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -104,11 +105,14 @@ module tb_sch;
       .qtb_sch_len_desc    (qtb_sch_len_desc),
       .qtb_sch_len_len     (qtb_sch_len_len),
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
+      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_start(sch_dsc_refill_start),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
-`ifndef ETM_SCH_NO_REFILL_CHAIN
-      .sch_dsc_refill_chain(sch_dsc_refill_chain),
-`endif
+      .sch_dsc_refill_count(sch_dsc_refill_count),
+      .sch_dsc_refill_hold (sch_dsc_refill_hold),
+      .dsc_sch_refill_sent (dsc_sch_refill_sent),
+      .dsc_sch_refill_sent_chain(dsc_sch_refill_sent_chain),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
       .dsc_sch_refill_next (dsc_sch_refill_next),
@@ -820,9 +824,10 @@ module tb_sch;
   endtask
 
   // ==========================================================================
-  // Descriptor store stand-in: refill reads
+  // Descriptor store stand-in: refill chains
   // ==========================================================================
   typedef struct {
+    int     chain;
     int     queue;
     int     next;
     int     len;
@@ -830,46 +835,75 @@ module tb_sch;
   } refill_t;
   refill_t refill_q[$];
   longint  refill_last_due = 0;
-  int      refill_last_queue = -1;
   int      refill_count = 0;
   int      refill_chained = 0;
-  int      refill_last_desc = -1;
+  bit      chain_live[HCACHE_CHAINS];
+  bit      chain_first[HCACHE_CHAINS];
+  int      chain_queue[HCACHE_CHAINS];
+  int      chain_pos[HCACHE_CHAINS];
+  int      chain_left[HCACHE_CHAINS];
+  int      chain_flight[HCACHE_CHAINS];
+  int      chain_rr = 0;
 
   task automatic observe_refill();
     refill_t r;
-    int q;
+    int k;
     int d;
-    if (!sch_dsc_refill_valid) return;
-    q = sch_dsc_refill_queue;
-    d = sch_dsc_refill_desc;
-    check(cycle - last_refill >= 2, "two refill reads within one slot");
+    dsc_sch_refill_sent <= 1'b0;
 
-    refill_count++;
-
-    // A chained read follows the successor of the previous read
-    if (sch_dsc_refill_chain) begin
-      refill_chained++;
-      check(refill_last_queue == q, $sformatf("chained refill of queue %0d after a read of queue %0d", q,
-                                              refill_last_queue));
-      d = (refill_last_desc >= 0 && d_link[refill_last_desc]) ? d_next[refill_last_desc] : NUM_DESCRIPTORS;
+    // Requests start a chain at the cache-tail or add reads to it
+    if (sch_dsc_refill_valid) begin
+      k = sch_dsc_refill_chain;
+      check(sch_dsc_refill_count != 0, $sformatf("refill request of no reads on chain %0d", k));
+      if (sch_dsc_refill_start) begin
+        check(chain_left[k] == 0 && chain_flight[k] == 0,
+              $sformatf("chain %0d started with %0d reads left and %0d answers owed", k,
+                        chain_left[k], chain_flight[k]));
+        chain_live[k]  = 1'b1;
+        chain_first[k] = 1'b1;
+        chain_queue[k] = sch_dsc_refill_queue;
+        chain_pos[k]   = sch_dsc_refill_desc;
+        chain_left[k]  = sch_dsc_refill_count;
+      end else begin
+        check(chain_live[k], $sformatf("reads added to chain %0d, which was never started", k));
+        chain_left[k] += sch_dsc_refill_count;
+      end
     end
+
+    // One read per slot, round robin over the chains with reads left
+    if (sch_dsc_refill_hold || cycle - last_refill < 2) return;
+    k = -1;
+    for (int n = HCACHE_CHAINS - 1; n >= 0; n--) begin
+      if (chain_left[(chain_rr + n) % HCACHE_CHAINS] != 0) k = (chain_rr + n) % HCACHE_CHAINS;
+    end
+    if (k < 0) return;
+    chain_rr = (k + 1) % HCACHE_CHAINS;
+    d = chain_pos[k];
     last_refill = cycle;
-    r.queue = q;
+    refill_count++;
+    refill_chained += !chain_first[k];
+    chain_first[k] = 1'b0;
+    chain_left[k]--;
+    chain_flight[k]++;
+    dsc_sch_refill_sent       <= 1'b1;
+    dsc_sch_refill_sent_chain <= HCACHE_CHAIN_W'(k);
+
+    r.chain = k;
+    r.queue = chain_queue[k];
     r.next  = 0;
     r.len   = 0;
     if (d >= NUM_DESCRIPTORS || !d_used[d]) begin
-      fail($sformatf("refill of queue %0d reads descriptor %0d that is not linked", q, d));
-    end else if (d_queue[d] != q) begin
-      fail($sformatf("refill of queue %0d reads descriptor %0d of queue %0d", q, d, d_queue[d]));
+      fail($sformatf("refill of queue %0d reads descriptor %0d that is not linked", r.queue, d));
+    end else if (d_queue[d] != r.queue) begin
+      fail($sformatf("refill of queue %0d reads descriptor %0d of queue %0d", r.queue, d, d_queue[d]));
     end else if (!d_link[d]) begin
-      fail($sformatf("refill of queue %0d reads descriptor %0d, which has no successor", q, d));
+      fail($sformatf("refill of queue %0d reads descriptor %0d, which has no successor", r.queue, d));
     end else begin
       r.next = d_next[d];
       r.len  = d_nlen[d];
     end
-    refill_last_queue = q;
-    refill_last_desc  = (d < NUM_DESCRIPTORS) ? d : -1;
-    r.due = cycle + $urandom_range(3, 0);
+    chain_pos[k] = r.next;
+    r.due = cycle + 1 + $urandom_range(2, 0);
     if (r.due <= refill_last_due) r.due = refill_last_due + 1;
     refill_last_due = r.due;
     refill_q.push_back(r);
@@ -880,6 +914,7 @@ module tb_sch;
     dsc_sch_refill_valid <= 1'b0;
     if (refill_q.size() == 0 || refill_q[0].due > cycle) return;
     r = refill_q.pop_front();
+    chain_flight[r.chain]--;
     dsc_sch_refill_valid <= 1'b1;
     dsc_sch_refill_queue <= QUEUE_W'(r.queue);
     dsc_sch_refill_next  <= DESC_W'(r.next);
@@ -1320,6 +1355,12 @@ module tb_sch;
   task automatic reset_dut();
     int waited_cycles;
     init_model();
+    refill_q.delete();
+    for (int k = 0; k < HCACHE_CHAINS; k++) begin
+      chain_live[k]   = 1'b0;
+      chain_left[k]   = 0;
+      chain_flight[k] = 0;
+    end
     rst_n = 1'b0;
     wait_cycles(5);
     rst_n <= 1'b1;

@@ -34,9 +34,14 @@ module tb_sch_smoke;
   reg  [15:0]            len_desc = '0;
   reg  [13:0]            len_len = '0;
   wire                   refill_valid;
+  wire [2:0]             refill_chain;
+  wire                   refill_start;
   wire [15:0]            refill_queue;
   wire [15:0]            refill_desc;
-  wire                   refill_chain;
+  wire [3:0]             refill_count;
+  wire                   refill_hold;
+  reg                    sent_valid = 1'b0;
+  reg  [2:0]             sent_chain = '0;
   reg                    fill_valid = 1'b0;
   reg  [15:0]            fill_queue = '0;
   reg  [15:0]            fill_next = '0;
@@ -79,9 +84,14 @@ module tb_sch_smoke;
       .qtb_sch_len_desc    (len_desc),
       .qtb_sch_len_len     (len_len),
       .sch_dsc_refill_valid(refill_valid),
+      .sch_dsc_refill_chain(refill_chain),
+      .sch_dsc_refill_start(refill_start),
       .sch_dsc_refill_queue(refill_queue),
       .sch_dsc_refill_desc (refill_desc),
-      .sch_dsc_refill_chain(refill_chain),
+      .sch_dsc_refill_count(refill_count),
+      .sch_dsc_refill_hold (refill_hold),
+      .dsc_sch_refill_sent (sent_valid),
+      .dsc_sch_refill_sent_chain(sent_chain),
       .dsc_sch_refill_valid(fill_valid),
       .dsc_sch_refill_queue(fill_queue),
       .dsc_sch_refill_next (fill_next),
@@ -182,7 +192,7 @@ module tb_sch_smoke;
     len_valid <= 1'b0;
   endtask
 
-  // Refill responses three cycles after the request
+  // Refill chains: one read per slot, answered three cycles later
   typedef struct {
     longint due;
     int     queue;
@@ -190,26 +200,39 @@ module tb_sch_smoke;
   } refill_t;
   refill_t refills[$];
   longint last_refill = -10;
-  int     chain_desc = -1;
-  int     chain_queue = -1;
+  int     chain_queue[8];
+  int     chain_pos[8];
+  int     chain_left[8];
 
   always @(posedge clk) begin
     fill_valid <= 1'b0;
+    sent_valid <= 1'b0;
     if (rst_n && refill_valid) begin
-      int d;
-      check(cycle - last_refill >= 2, "two refill reads in one slot");
-      last_refill = cycle;
-      d = refill_desc;
-      // A chained read follows the successor of the read before
-      if (refill_chain) begin
-        check(chain_queue == refill_queue, "chained refill after a read of another queue");
-        d = link_next.exists(chain_desc) ? link_next[chain_desc] : -1;
+      if (refill_start) begin
+        check(chain_left[refill_chain] == 0, "refill chain started with reads left");
+        chain_queue[refill_chain] = refill_queue;
+        chain_pos[refill_chain]   = refill_desc;
+        chain_left[refill_chain]  = refill_count;
+      end else begin
+        chain_left[refill_chain] += refill_count;
       end
-      check(linked.exists(d) && linked[d], $sformatf("refill reads unlinked descriptor %0d", d));
-      check(link_next.exists(d), "refill of a descriptor without successor");
-      chain_desc  = d;
-      chain_queue = refill_queue;
-      refills.push_back('{cycle + 3, refill_queue, d});
+    end
+    if (rst_n && !refill_hold && cycle - last_refill >= 2) begin
+      int k;
+      int d;
+      k = -1;
+      for (int n = 7; n >= 0; n--) if (chain_left[n] != 0) k = n;
+      if (k >= 0) begin
+        last_refill = cycle;
+        d = chain_pos[k];
+        check(linked.exists(d) && linked[d], $sformatf("refill reads unlinked descriptor %0d", d));
+        check(link_next.exists(d), "refill of a descriptor without successor");
+        chain_left[k]--;
+        chain_pos[k] = link_next.exists(d) ? link_next[d] : -1;
+        sent_valid <= 1'b1;
+        sent_chain <= 3'(k);
+        refills.push_back('{cycle + 3, chain_queue[k], d});
+      end
     end
     if (refills.size() > 0 && refills[0].due <= cycle) begin
       refill_t r;

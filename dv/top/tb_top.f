@@ -4,9 +4,11 @@ dv/checkers/etm_axis_chk.sv
 dv/checkers/etm_axil_chk.sv
 dv/checkers/etm_adm_chk.sv
 dv/checkers/etm_dsc_chk.sv
+dv/checkers/etm_dsc_refill_chk.sv
 dv/checkers/etm_qtb_chk.sv
 dv/checkers/etm_deq_chk.sv
 dv/checkers/etm_sch_chk.sv
+dv/checkers/etm_sch_cache_chk.sv
 dv/checkers/etm_tok_chk.sv
 dv/checkers/etm_whl_chk.sv
 dv/checkers/etm_cfg_chk.sv

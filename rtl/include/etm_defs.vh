@@ -66,16 +66,20 @@ localparam [1:0] LEVEL_GROUP = 2'd2;
 // Head-length cache of the scheduler
 // ----------------------------------------------------------------------------
 // Pointers carry one bit above the entry index, so full and empty differ.
-// The append word is shared by the cache and the subscriber level.
-localparam integer HCACHE_DEPTH       = 4;
-localparam integer HCACHE_IDX_W       = 2;
+// The append word is shared by the cache and the subscriber level. Refill
+// reads owed by a queue are counted in its chain, not in the append word.
+localparam integer HCACHE_DEPTH       = 8;
+localparam integer HCACHE_IDX_W       = 3;
 localparam integer HCACHE_PTR_W       = HCACHE_IDX_W + 1;
 localparam integer HCACHE_UNC_W       = 17;
 localparam integer HCACHE_AP_WPTR_LSB = 0;
 localparam integer HCACHE_AP_UNC_LSB  = HCACHE_AP_WPTR_LSB + HCACHE_PTR_W;
 localparam integer HCACHE_AP_TAIL_LSB = HCACHE_AP_UNC_LSB + HCACHE_UNC_W;
-localparam integer HCACHE_AP_OWED_LSB = HCACHE_AP_TAIL_LSB + 16;
-localparam integer HCACHE_APPEND_W    = HCACHE_AP_OWED_LSB + HCACHE_PTR_W;
+localparam integer HCACHE_APPEND_W    = HCACHE_AP_TAIL_LSB + 16;
+
+// Refill chains, shared by the cache and the descriptor store
+localparam integer HCACHE_CHAINS      = 8;
+localparam integer HCACHE_CHAIN_W     = 3;
 
 // ----------------------------------------------------------------------------
 // Decision record (scheduler to queue table, and the decision monitor)

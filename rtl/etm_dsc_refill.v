@@ -1,0 +1,194 @@
+// ============================================================================
+// etm_dsc_refill.v : refill chains over the refill link copy
+// ============================================================================
+
+module etm_dsc_refill (
+    clk,
+    rst_n,
+    link_valid,
+    link_desc,
+    link_data,
+    req_valid,
+    req_chain,
+    req_start,
+    req_queue,
+    req_desc,
+    req_count,
+    hold,
+    sent_valid,
+    sent_chain,
+    ans_valid,
+    ans_queue,
+    ans_desc,
+    ans_next,
+    ans_len
+);
+
+  `include "etm_params.vh"
+  `include "etm_defs.vh"
+
+  localparam integer LINK_W = DESC_W + LEN_W;
+  localparam integer CHAINS = HCACHE_CHAINS;
+  localparam integer CHAIN_W = HCACHE_CHAIN_W;
+  localparam integer READS_W = HCACHE_PTR_W;
+
+  localparam [READS_W-1:0] READS_ZERO = {READS_W{1'b0}};
+  localparam [READS_W-1:0] READS_ONE = {{(READS_W - 1) {1'b0}}, 1'b1};
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire link_valid;
+  input wire [DESC_IDX_W-1:0] link_desc;
+  input wire [LINK_W-1:0] link_data;
+
+  input wire req_valid;
+  input wire [CHAIN_W-1:0] req_chain;
+  input wire req_start;
+  input wire [QUEUE_W-1:0] req_queue;
+  input wire [DESC_W-1:0] req_desc;
+  input wire [READS_W-1:0] req_count;
+  input wire hold;
+
+  output reg sent_valid;
+  output reg [CHAIN_W-1:0] sent_chain;
+  output reg ans_valid;
+  output reg [QUEUE_W-1:0] ans_queue;
+  output reg [DESC_W-1:0] ans_desc;
+  output reg [DESC_W-1:0] ans_next;
+  output reg [LEN_W-1:0] ans_len;
+
+  // ==========================================================================
+  // Chain table
+  // ==========================================================================
+  // A chain's position is the descriptor whose link it reads next. After a
+  // read the position is unknown until the link leaves the RAM one cycle
+  // later, and the chain is ready again in the next slot.
+  reg [CHAINS-1:0] known_q;
+  reg [QUEUE_W-1:0] queue_q[0:CHAINS-1];
+  reg [DESC_W-1:0] pos_q[0:CHAINS-1];
+  reg [READS_W-1:0] count_q[0:CHAINS-1];
+
+  // The second read of every slot is left to the scrubber
+  reg read_cycle_q;
+
+  reg issue;
+  reg [CHAIN_W-1:0] issue_chain;
+  reg [CHAIN_W-1:0] probe;
+  reg [CHAIN_W-1:0] rr_q;
+  integer i;
+
+  always @(*) begin
+    issue       = 1'b0;
+    issue_chain = {CHAIN_W{1'b0}};
+    for (i = CHAINS - 1; i >= 0; i = i - 1) begin
+      probe = rr_q + i[CHAIN_W-1:0];
+      if (known_q[probe] && count_q[probe] != READS_ZERO) begin
+        issue       = read_cycle_q && !hold;
+        issue_chain = probe;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Refill copy of the link RAM
+  // ==========================================================================
+  wire [ LINK_W-1:0] rd_data;
+  reg                rd_valid_q;
+  reg                rd_keep_q;
+  reg  [CHAIN_W-1:0] rd_chain_q;
+  reg  [QUEUE_W-1:0] rd_queue_q;
+  reg  [ DESC_W-1:0] rd_desc_q;
+
+  etm_ram #(
+      .DEPTH(NUM_DESCRIPTORS),
+      .WIDTH(LINK_W)
+  ) u_refill_link_ram (
+      .clk    (clk),
+      .rd_en  (issue),
+      .rd_addr(pos_q[issue_chain][DESC_IDX_W-1:0]),
+      .rd_data(rd_data),
+      .wr_en  (link_valid),
+      .wr_addr(link_desc),
+      .wr_data(link_data)
+  );
+
+  wire [DESC_W-1:0] rd_next = rd_data[DESC_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_cycle_q <= 1'b0;
+      rr_q         <= {CHAIN_W{1'b0}};
+      known_q      <= {CHAINS{1'b0}};
+      rd_valid_q   <= 1'b0;
+      rd_keep_q    <= 1'b0;
+      rd_chain_q   <= {CHAIN_W{1'b0}};
+      for (i = 0; i < CHAINS; i = i + 1) begin
+        queue_q[i] <= {QUEUE_W{1'b0}};
+        pos_q[i]   <= {DESC_W{1'b0}};
+        count_q[i] <= READS_ZERO;
+      end
+    end else begin
+      read_cycle_q <= !read_cycle_q;
+      rd_valid_q   <= issue;
+      rd_keep_q    <= issue && !(req_valid && req_start && req_chain == issue_chain);
+      if (issue) begin
+        rr_q       <= issue_chain + 1'b1;
+        rd_chain_q <= issue_chain;
+      end
+
+      for (i = 0; i < CHAINS; i = i + 1) begin
+        // A start in the cycle of a read of the same chain wins, and the
+        // link of that read is not taken as the new position.
+        if (req_valid && req_chain == i[CHAIN_W-1:0] && req_start) begin
+          queue_q[i] <= req_queue;
+          pos_q[i]   <= req_desc;
+          known_q[i] <= 1'b1;
+          count_q[i] <= req_count;
+        end else begin
+          count_q[i] <= count_q[i] - ((issue && issue_chain == i[CHAIN_W-1:0]) ? READS_ONE : READS_ZERO) +
+                        ((req_valid && req_chain == i[CHAIN_W-1:0]) ? req_count : READS_ZERO);
+          if (issue && issue_chain == i[CHAIN_W-1:0]) begin
+            known_q[i] <= 1'b0;
+          end else if (rd_keep_q && rd_chain_q == i[CHAIN_W-1:0]) begin
+            known_q[i] <= 1'b1;
+            pos_q[i]   <= rd_next;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      rd_queue_q <= queue_q[issue_chain];
+      rd_desc_q  <= pos_q[issue_chain];
+    end
+  end
+
+  // ==========================================================================
+  // Sent notice and answer
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid <= 1'b0;
+      ans_valid  <= 1'b0;
+    end else begin
+      sent_valid <= issue;
+      ans_valid  <= rd_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      sent_chain <= issue_chain;
+    end
+    if (rd_valid_q) begin
+      ans_queue <= rd_queue_q;
+      ans_desc  <= rd_desc_q;
+      ans_next  <= rd_next;
+      ans_len   <= rd_data[DESC_W+:LEN_W];
+    end
+  end
+
+endmodule
