@@ -8,6 +8,12 @@ module etm_sch_cache_chk #(
 ) (
     input wire              clk,
     input wire              rst_n,
+    input wire              phase,
+    input wire              pick_add,
+    input wire [2:0]        pick_chain,
+    input wire [3:0]        pick_owed,
+    input wire              fill_append,
+    input wire [2:0]        fill_chain,
     input wire              fill_op,
     input wire              fill_hit,
     input wire              pick_wants,
@@ -58,6 +64,71 @@ module etm_sch_cache_chk #(
     end
   end
 
+  // ==========================================================================
+  // Pick-to-pickable latency
+  // ==========================================================================
+  // A pick that asks for reads gets the first of them as answer number owed
+  // plus one of its chain. The length can be picked from the cycle after the
+  // phase 0 read that first sees it, and a write in phase 0 is seen by the
+  // read of the same cycle.
+  typedef struct {
+    int     chain;
+    longint target;
+    longint picked;
+  } wait_t;
+
+  longint cycle = 0;
+  longint answers[CHAINS];
+  wait_t  waits[$];
+  longint lat_count = 0;
+  longint lat_sum = 0;
+  longint lat_min = 0;
+  longint lat_max = 0;
+  bit     report;
+
+  initial report = $test$plusargs("refill_latency");
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      waits.delete();
+      for (int k = 0; k < CHAINS; k++) answers[k] = 0;
+    end else begin
+      if (pick_add) begin
+        wait_t w;
+        w.chain  = pick_chain;
+        w.target = answers[pick_chain] + pick_owed + 1;
+        w.picked = cycle;
+        waits.push_back(w);
+      end
+      if (fill_append) begin
+        answers[fill_chain]++;
+        for (int n = waits.size() - 1; n >= 0; n--) begin
+          if (waits[n].chain == fill_chain && waits[n].target == answers[fill_chain]) begin
+            longint lat;
+            lat = cycle + (phase ? 2 : 1) - waits[n].picked;
+            if (lat_count == 0 || lat < lat_min) lat_min = lat;
+            if (lat > lat_max) lat_max = lat;
+            lat_sum += lat;
+            lat_count++;
+            waits.delete(n);
+          end
+        end
+      end
+    end
+  end
+
+  final begin
+    if (report) begin
+      $display("FIGURE pick_to_pickable samples=%0d min=%0d max=%0d mean=%0.2f cycles, cache depth %0d",
+               lat_count, lat_min, lat_max, (lat_count != 0) ? real'(lat_sum) / lat_count : 0.0, DEPTH);
+      assert (lat_count != 0)
+      else $error("no pick-to-pickable latency measured");
+      assert (lat_max <= 2 * (DEPTH - 1))
+      else $error("pick-to-pickable latency of %0d cycles exceeds what %0d lengths cover", lat_max, DEPTH);
+    end
+  end
+
 endmodule
 
 bind etm_sch_cache etm_sch_cache_chk #(
@@ -66,6 +137,12 @@ bind etm_sch_cache etm_sch_cache_chk #(
 ) u_cache_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .phase        (phase),
+    .pick_add     (pk_add),
+    .pick_chain   (pk_chain),
+    .pick_owed    (pk_owed),
+    .fill_append  (op_filled),
+    .fill_chain   (op_idx),
     .fill_op      (op_valid && op_kind == OP_FILL),
     .fill_hit     (op_hit),
     .pick_wants   (pick_wr_valid && pk_burst != 0),
