@@ -152,7 +152,8 @@ dsc_sch_refill_sent          dsc to sch  A read of the chain was issued
 dsc_sch_refill_sent_chain    dsc to sch  Chain of that read
 dsc_sch_refill_valid         dsc to sch  One answer
 dsc_sch_refill_queue[15:0]   dsc to sch  Queue of the chain
-dsc_sch_refill_desc[15:0]    dsc to sch  Descriptor whose link was read
+dsc_sch_refill_desc[15:0]    dsc out     Descriptor whose link was read, for the
+                                         bound checker
 dsc_sch_refill_next[15:0]    dsc to sch  Its successor
 dsc_sch_refill_len[13:0]     dsc to sch  Length of the successor
 ===========================  ==========  ========================================
@@ -505,8 +506,9 @@ leaves room for the answers of the reads already issued.
 --------
 
 The store holds four RAMs of NUM_DESCRIPTORS entries. Every descriptor has
-its data in the data RAM and its link (successor and successor length) in two
-link copies, which are written together at every link. Fetch reads the fetch
+its data in the data RAM and its link in two copies, which are written
+together at every link. The fetch copy holds the successor and the refill
+copy the successor and its length. Fetch reads the fetch
 copy for the next head, and refill chains read the refill copy, so neither
 waits for the other. Free descriptor numbers are kept in an index FIFO RAM.
 Each RAM leaves one read per slot unused at line rate for the scrubber of the
@@ -519,7 +521,7 @@ Data                   Handle, length, color         Written at allocation, read
                                                      by fetch
 Free-list FIFO         Descriptor number             Pushed at release, popped at
                                                      allocation
-Link, fetch copy       Successor, successor length   Written at link, read by fetch
+Link, fetch copy       Successor                     Written at link, read by fetch
 Link, refill copy      Successor, successor length   Written at link, read by
                                                      refill chains
 =====================  ============================  =============================

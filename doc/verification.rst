@@ -91,8 +91,12 @@ Every drop reason, every limit at its boundary,     enq_adm_directed_q4, enq_adm
 each color, the priority reserve                    top_admission, top_free_exhaustion_prio
 Enqueue and dequeue of one queue at depths 0, 1,    enq_qd_collide_q4, enq_qd_collide_q1,
 2, 4, 5 at every slot offset                        top_dr01_enqueue_pick_race
-Free-list exhaustion and refill, chained refill    enq_qd_exhaust_q4, enq_qd_exhaust_q1
+Free-list exhaustion and refill, chained refill     enq_qd_exhaust_q4, enq_qd_exhaust_q1
 reads
+Refill chains of eight queues live at once, a       enq_qd_chains_q4, enq_qd_chains_q1
+chain read, start or answer in the cycle its
+queue links a new tail
+Pick-to-pickable latency within the cache depth     top_refill_latency, sch_refill_latency
 Allocation, fetch and refill on every slot with     enq_qd_linerate_q4, enq_qd_linerate_q1,
 no refusal while the bench counts a free            fv_dsc_sim
 descriptor
@@ -139,9 +143,9 @@ Target                                 Test (``make test``)                  Fig
 Throughput, 16,384 backlogged          top_throughput (default build)        1.000       0.999 of      Met
 subscribers, 64-byte packets                                                 per slot    slots
 One deep queue on every slot           top_dr02_head_cache_refill            1.000       0.999         Met
-Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        0.955       0.999         Missed
+Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        0.9925      0.999         Missed
 group, slot use
-Arrivals at one per slot on 64         top_dr18_class1_bank_budget           0.986       0.999         Missed
+Arrivals at one per slot on 64         top_dr18_class1_bank_budget           1.000       0.999         Met
 class-1 queues, slot use
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
 Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,187       1,215         Met
@@ -164,6 +168,13 @@ rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
 
+The pick-to-pickable latency of the head-length cache is printed by
+top_refill_latency (8 cycles for one deep queue picked on every slot, with
+the store) and sch_refill_latency (6 to 10 cycles with queues switching on
+every slot, with the store stand-in of the scheduler testbench). Both checks
+fail above 14 cycles, the time that eight cached lengths cover, and the budget
+in the Electra-TM Architecture, section 11, is 10 cycles.
+
 6. Known issues
 ===============
 
@@ -174,11 +185,12 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-sch_drr_small, sch_drr_large,       Slot use 0.87 to 0.99 where a decision is due on every
-sch_exhaust,                        slot. Switching between deep queues breaks the store's
-top_dr04_shaped_alone_in_group,     refill chain, and four cached lengths leave no slack for
-top_dr18_class1_bank_budget         the delay from pick to usable length. A chain per queue in
-                                    the store or a deeper cache is needed.
+sch_exhaust,                        Slot use 0.953 against 0.97 and 0.9925 against 0.999.
+top_dr04_shaped_alone_in_group      After each pick of the shaped group the port level takes
+                                    the same group as the next slot's candidate from band
+                                    bits that do not yet show its exhaustion, and the phase 1
+                                    recheck drops the decision. No refill read is needed in
+                                    these tests.
 top_dr09_wheel_parking_load         Committed picks with the committed bucket about 45 bytes
                                     below zero, about 600 cycles early. A committed wake-up
                                     computed before a release of the same node can reach the
