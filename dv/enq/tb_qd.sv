@@ -214,6 +214,7 @@ module tb_qd;
   int unsigned              chain_unread [         CHAINS] [$];
   int unsigned              sent_chains  [              $];
   int unsigned              refill_rate = 0;
+  int unsigned              last_read;
   int                       kick_chain = -1;
   bit                       quiet = 1'b0;
   int unsigned              refill_reads;
@@ -314,6 +315,7 @@ module tb_qd;
         k = dsc_sch_refill_sent_chain;
         sent_chains.push_back(k);
         refill_reads++;
+        last_read = cycle;
         if (chain_unread[k].size() == 0) check(0, $sformatf("read sent on chain %0d with none asked", k));
         else void'(chain_unread[k].pop_front());
       end
@@ -744,7 +746,7 @@ module tb_qd;
       end
       busy_slots += (last_enq == cycle - 1 || last_enq == cycle - 2) &&
                     (last_deq == cycle - 1 || last_deq == cycle - 2) &&
-                    (last_ref == cycle - 1 || last_ref == cycle - 2);
+                    (last_read == cycle - 1 || last_read == cycle - 2);
       cycles(2);
     end
     watch_refusal = 1'b0;
