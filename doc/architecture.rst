@@ -481,10 +481,13 @@ leaves for the store, taken round robin from the chains with pending reads.
 
 The pipeline takes one notice or answer per cycle and notices first, because
 notices cannot be held. Each reads the append word in one cycle and writes it
-in the next. The pick reads a copy of the append word in phase 0 and decides
-in phase 1. It is ordered after the operation written in phase 0, whose
-result it takes by forwarding, and before the operation written in phase 1,
-which takes the pick's read pointer and chain update.
+in the next. An operation written in phase 1 runs beside the pick of the same
+slot and takes the pick's read pointer. The pick reads a copy of the append
+word in phase 0 and makes its own refill decision from registers in the cycle
+after it picks. That decision takes the result of the operation written
+beside the pick by forwarding and is ordered ahead of the operation written
+with it. A room that an operation has claimed is counted in owed, so it is
+never claimed twice.
 
 These rules keep two facts true. Owed never exceeds uncached, so a direct
 append, which needs uncached at zero, never meets a busy chain, and a chain
@@ -610,19 +613,23 @@ below, with the cycle of the pick as 0.
 =================================================  ======
 Step                                               Cycle
 =================================================  ======
-Pick decides in phase 1, chain pending             0
-Request on the interface                           2
-Chain ready in the store                           3
-Refill read issued (refill cycle of the slot)      3 to 4
-Answer at the scheduler                            5 to 6
-Answer written into the cache (a notice goes       6 to 8
+Pick decides in phase 1                            0
+Refill decision, chain pending                     0 to 1
+Request on the interface                           2 to 3
+Chain ready in the store                           3 to 4
+Refill read issued (refill cycle of the slot)      3 to 5
+Answer at the scheduler                            5 to 7
+Answer written into the cache (a notice goes       6 to 9
 first)
 Next phase 0 read of the pick                      7 to 9
 Pick decides with the refilled length              8 to 10
 =================================================  ======
 
-The budget is ten cycles (five slots) when the read is issued in the first
-refill cycle after the chain is ready. A queue picked on every slot from a full cache uses six lengths
+The refill decision is made beside the pick when an operation of the same
+queue is written in that cycle, and otherwise one cycle later. A phase 0
+read sees a write of the same cycle, so the later steps meet again at the
+next phase 0 read. The budget is ten cycles (five slots) when the read is
+issued in the first refill cycle after the chain is ready. A queue picked on every slot from a full cache uses six lengths
 in that time, so HCACHE_DEPTH is eight. The two spare lengths cover two slots
 of round-robin wait among chains.
 

@@ -321,10 +321,22 @@ module etm_sch_cache (
   integer i;
 
   // ==========================================================================
-  // Pick refill decision (phase 1)
+  // Pick refill decision (cycle after the pick)
   // ==========================================================================
-  // The pick's copy of the append word already holds the operation written
-  // in phase 0, because the RAM forwards a write to a read of the same cycle.
+  // The pick's refill decision is taken from registers one cycle after the
+  // pick, to keep it off the end of the pick compute. It is ordered after the
+  // operation written beside the pick, whose result it takes by forwarding,
+  // and ahead of the operation written with it. The pick's copy of the append
+  // word already holds the operation written before the pick, because the
+  // RAM forwards a write to a read of the same cycle.
+  wire [APPEND_W-1:0] pick_view;
+  reg                 pk_valid_q;
+  reg  [15:0]         pk_queue_q;
+  reg  [PTR_W-1:0]    pk_rptr_q;
+  reg  [APPEND_W-1:0] pk_view_q;
+  reg                 fwd_valid_q;
+  reg  [15:0]         fwd_queue_q;
+  reg  [APPEND_W-1:0] fwd_word_q;
   reg  [APPEND_W-1:0] pk_word;
   reg                 pk_hit;
   reg  [CHAIN_W-1:0]  pk_idx;
@@ -341,19 +353,38 @@ module etm_sch_cache (
 
   generate
     if (QPS > 1) begin : g_pick_word
-      always @(*) pk_word = pick_word[pick_wr_class];
+      assign pick_view = pick_word[pick_wr_class];
     end else begin : g_pick_one
-      always @(*) pk_word = pick_word[0];
+      assign pick_view = pick_word[0];
     end
   endgenerate
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_valid_q  <= 1'b0;
+      fwd_valid_q <= 1'b0;
+    end else begin
+      pk_valid_q  <= pick_wr_valid;
+      fwd_valid_q <= op_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    pk_queue_q  <= pick_wr_queue;
+    pk_rptr_q   <= pick_wr_rptr;
+    pk_view_q   <= pick_view;
+    fwd_queue_q <= op_queue;
+    fwd_word_q  <= op_append;
+  end
+
   always @(*) begin
+    pk_word    = (fwd_valid_q && fwd_queue_q == pk_queue_q) ? fwd_word_q : pk_view_q;
     pk_hit     = 1'b0;
     pk_idx     = {CHAIN_W{1'b0}};
     pk_free_ok = 1'b0;
     pk_free    = {CHAIN_W{1'b0}};
     for (i = CHAINS - 1; i >= 0; i = i - 1) begin
-      if (ch_busy[i] && ch_queue[i] == pick_wr_queue) begin
+      if (ch_busy[i] && ch_queue[i] == pk_queue_q) begin
         pk_hit = 1'b1;
         pk_idx = i[CHAIN_W-1:0];
       end
@@ -364,14 +395,14 @@ module etm_sch_cache (
     end
 
     pk_owed    = pk_hit ? ch_owed[pk_idx] : PTR_ZERO;
-    pk_occ     = pk_word[HCACHE_AP_WPTR_LSB+:PTR_W] - pick_wr_rptr;
+    pk_occ     = pk_word[HCACHE_AP_WPTR_LSB+:PTR_W] - pk_rptr_q;
     pk_room    = ({1'b0, pk_occ} + {1'b0, pk_owed} < {1'b0, DEPTH_P}) ?
                  (DEPTH_P - pk_occ - pk_owed) : PTR_ZERO;
     pk_unasked = (pk_word[HCACHE_AP_UNC_LSB+:UNC_W] > {{(UNC_W - PTR_W) {1'b0}}, pk_owed}) ?
                  (pk_word[HCACHE_AP_UNC_LSB+:UNC_W] - {{(UNC_W - PTR_W) {1'b0}}, pk_owed}) :
                  {UNC_W{1'b0}};
     pk_burst   = smaller(pk_room, pk_unasked);
-    pk_add     = pick_wr_valid && (pk_burst != PTR_ZERO) && (pk_hit || pk_free_ok);
+    pk_add     = pk_valid_q && (pk_burst != PTR_ZERO) && (pk_hit || pk_free_ok);
     pk_new     = pk_add && !pk_hit;
     pk_chain   = pk_hit ? pk_idx : pk_free;
 
@@ -382,7 +413,7 @@ module etm_sch_cache (
     end
     if (pk_add) begin
       mid_busy[pk_chain]  = 1'b1;
-      mid_queue[pk_chain] = pick_wr_queue;
+      mid_queue[pk_chain] = pk_queue_q;
       mid_owed[pk_chain]  = pk_owed + pk_burst;
     end
   end
@@ -391,7 +422,9 @@ module etm_sch_cache (
   // Operation compute (write cycle)
   // ==========================================================================
   // An operation computing in phase 1 runs beside the pick of the same slot
-  // and is ordered after it, so it takes the pick's read pointer and chains.
+  // and takes the pick's read pointer. The pick's refill decision follows in
+  // the next cycle from the state this operation leaves, so a room that the
+  // operation claims is not claimed twice.
   wire [APPEND_W-1:0] cur;
   wire [PTR_W-1:0]    rptr_bank;
 

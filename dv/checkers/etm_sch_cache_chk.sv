@@ -67,8 +67,8 @@ module etm_sch_cache_chk #(
   // ==========================================================================
   // Pick-to-pickable latency
   // ==========================================================================
-  // A pick that asks for reads gets the first of them as answer number owed
-  // plus one of its chain. The length can be picked from the cycle after the
+  // A pick that asks for reads, one cycle after the pick, gets the first of
+  // them as answer number owed plus one of its chain. The length can be picked from the cycle after the
   // phase 0 read that first sees it, and a write in phase 0 is seen by the
   // read of the same cycle.
   typedef struct {
@@ -98,7 +98,7 @@ module etm_sch_cache_chk #(
         wait_t w;
         w.chain  = pick_chain;
         w.target = answers[pick_chain] + pick_owed + 1;
-        w.picked = cycle;
+        w.picked = cycle - 1;
         waits.push_back(w);
       end
       if (fill_append) begin
@@ -131,33 +131,33 @@ module etm_sch_cache_chk #(
 
 endmodule
 
-bind etm_sch_cache etm_sch_cache_chk #(
+bind etm_sch etm_sch_cache_chk #(
     .CHAINS(HCACHE_CHAINS),
     .DEPTH (HCACHE_DEPTH)
 ) u_cache_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .phase        (phase),
-    .pick_add     (pk_add),
-    .pick_chain   (pk_chain),
-    .pick_owed    (pk_owed),
-    .fill_append  (op_filled),
-    .fill_chain   (op_idx),
-    .fill_op      (op_valid && op_kind == OP_FILL),
-    .fill_hit     (op_hit),
-    .pick_wants   (pick_wr_valid && pk_burst != 0),
-    .pick_chain_ok(pk_hit || pk_free_ok),
-    .op_wants     (op_valid && burst != 0),
-    .op_chain_ok  (op_hit || op_free_ok),
-    .fill_push    (fill_valid && !fill_direct),
-    .fill_count   (fill_count),
-    .busy         (ch_busy),
-    .queue        ({ch_queue[7], ch_queue[6], ch_queue[5], ch_queue[4],
-                    ch_queue[3], ch_queue[2], ch_queue[1], ch_queue[0]}),
-    .owed         ({ch_owed[7], ch_owed[6], ch_owed[5], ch_owed[4],
-                    ch_owed[3], ch_owed[2], ch_owed[1], ch_owed[0]}),
-    .pend         ({ch_pend[7], ch_pend[6], ch_pend[5], ch_pend[4],
-                    ch_pend[3], ch_pend[2], ch_pend[1], ch_pend[0]}),
-    .sent         ({ch_sent[7], ch_sent[6], ch_sent[5], ch_sent[4],
-                    ch_sent[3], ch_sent[2], ch_sent[1], ch_sent[0]})
+    .pick_add     (u_cache.pk_add),
+    .pick_chain   (u_cache.pk_chain),
+    .pick_owed    (u_cache.pk_owed),
+    .fill_append  (u_cache.op_filled),
+    .fill_chain   (u_cache.op_idx),
+    .fill_op      (u_cache.op_valid && u_cache.op_kind),
+    .fill_hit     (u_cache.op_hit),
+    .pick_wants   (u_cache.pk_valid_q && u_cache.pk_burst != 0),
+    .pick_chain_ok(u_cache.pk_hit || u_cache.pk_free_ok),
+    .op_wants     (u_cache.op_valid && u_cache.burst != 0),
+    .op_chain_ok  (u_cache.op_hit || u_cache.op_free_ok),
+    .fill_push    (u_cache.fill_valid && !u_cache.fill_direct),
+    .fill_count   (u_cache.fill_count),
+    .busy         (u_cache.ch_busy),
+    .queue        ({u_cache.ch_queue[7], u_cache.ch_queue[6], u_cache.ch_queue[5], u_cache.ch_queue[4],
+                    u_cache.ch_queue[3], u_cache.ch_queue[2], u_cache.ch_queue[1], u_cache.ch_queue[0]}),
+    .owed         ({u_cache.ch_owed[7], u_cache.ch_owed[6], u_cache.ch_owed[5], u_cache.ch_owed[4],
+                    u_cache.ch_owed[3], u_cache.ch_owed[2], u_cache.ch_owed[1], u_cache.ch_owed[0]}),
+    .pend         ({u_cache.ch_pend[7], u_cache.ch_pend[6], u_cache.ch_pend[5], u_cache.ch_pend[4],
+                    u_cache.ch_pend[3], u_cache.ch_pend[2], u_cache.ch_pend[1], u_cache.ch_pend[0]}),
+    .sent         ({u_cache.ch_sent[7], u_cache.ch_sent[6], u_cache.ch_sent[5], u_cache.ch_sent[4],
+                    u_cache.ch_sent[3], u_cache.ch_sent[2], u_cache.ch_sent[1], u_cache.ch_sent[0]})
 );
