@@ -37,8 +37,8 @@ The findings of the first review are listed below.
    * - DR-2
      - A two-entry length cache cannot feed one queue picked every slot. About one slot in three is lost.
      - High
-     - Four cached lengths cover a refill round trip of up to eight cycles.
-     - top_dr02_head_cache_refill, top_consecutive_slots, sch_line_rate
+     - Eight cached lengths cover the ten cycles from a pick to the first pick of its refilled length, plus one slot. Refill chains in the store keep one read per slot for every queue with reads owed.
+     - top_dr02_head_cache_refill, top_consecutive_slots, sch_line_rate, top_refill_latency, sch_refill_latency
    * - DR-3
      - Rotations, mid-list removals, wake-up appends and band moves need three to four list edits per release against two per slot, so edits back up and priority activations wait.
      - High
