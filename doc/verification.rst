@@ -21,7 +21,8 @@ written from the specification without reading the RTL.
 Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
 equal to chain length, one decision per slot, credits within range, results
-in order, no wheel entry lost or drained early. Every test runs with the
+in order, no wheel entry lost or drained early, every refill answer the link
+of the queue and descriptor it names. Every test runs with the
 checkers bound, on fixed seeds, and prints ``TEST PASSED checks=N`` only when
 no check failed and at least one was made. A cycle watchdog ends a test that
 stops making progress.
@@ -170,7 +171,7 @@ Specification states.
 
 The pick-to-pickable latency of the head-length cache is printed by
 top_refill_latency (8 cycles for one deep queue picked on every slot, with
-the store) and sch_refill_latency (6 to 10 cycles with queues switching on
+the store) and sch_refill_latency (8 to 10 cycles with queues switching on
 every slot, with the store stand-in of the scheduler testbench). Both checks
 fail above 14 cycles, the time that eight cached lengths cover, and the budget
 in the Electra-TM Architecture, section 11, is 10 cycles.
