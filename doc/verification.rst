@@ -75,6 +75,8 @@ dv/whl          Timing wheel                        Entry model: never early, ne
 dv/sch          Scheduler                           Model of the discipline with stand-ins for
                                                     every neighbouring unit
 dv/sch_smoke    Scheduler main path                 Directed expectations
+dv/dsc          Head-length cache with the store's  Per-queue descriptor order: every picked
+                refill chains                       length is that of the queue's head
 dv/top          Whole block                         C reference model over DPI-C
 ==============  ==================================  =========================================
 
@@ -98,6 +100,10 @@ Refill chains of eight queues live at once, a       enq_qd_chains_q4, enq_qd_cha
 chain read, start or answer in the cycle its
 queue links a new tail
 Pick-to-pickable latency within the cache depth     top_refill_latency, sch_refill_latency
+A notice on a live chain, an answer that ends a     dsc_refill_cases_q4, dsc_refill_cases_q1,
+chain beside a pick of its queue, a chain           dsc_refill_reset_q4
+restarted by a pick within three cycles of its
+end, reset in mid-traffic
 Allocation, fetch and refill on every slot with     enq_qd_linerate_q4, enq_qd_linerate_q1,
 no refusal while the bench counts a free            fv_dsc_sim
 descriptor

@@ -13,14 +13,14 @@ module etm_dsc_refill_chk #(
     input wire [15:0] link_next,
     input wire [13:0] link_len,
     input wire        req_valid,
-    input wire [2:0]  req_chain,
+    input wire [ 2:0] req_chain,
     input wire        req_start,
     input wire [15:0] req_queue,
     input wire [15:0] req_desc,
-    input wire [3:0]  req_count,
+    input wire [ 3:0] req_count,
     input wire        issue,
     input wire        sent_valid,
-    input wire [2:0]  sent_chain,
+    input wire [ 2:0] sent_chain,
     input wire        ans_valid,
     input wire [15:0] ans_queue,
     input wire [15:0] ans_desc,
@@ -32,12 +32,12 @@ module etm_dsc_refill_chk #(
   logic [15:0] shadow_next[NUM_DESC];
   logic [13:0] shadow_len [NUM_DESC];
   logic        shadow_set [NUM_DESC];
-  logic [15:0] chain_queue[CHAINS];
-  logic [15:0] chain_pos  [CHAINS];
-  int          chain_owed [CHAINS];
-  int          chain_sent [CHAINS];
+  logic [15:0] chain_queue[  CHAINS];
+  logic [15:0] chain_pos  [  CHAINS];
+  int          chain_owed [  CHAINS];
+  int          chain_sent [  CHAINS];
   logic        ans_due;
-  logic [2:0]  ans_chain;
+  logic [ 2:0] ans_chain;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,11 +54,22 @@ module etm_dsc_refill_chk #(
         assert (ans_due)
         else $error("refill answer without a sent read");
         assert (ans_queue == chain_queue[k] && ans_desc == chain_pos[k])
-        else $error("refill answer names queue %0d descriptor %0d, chain %0d is at queue %0d descriptor %0d",
-                    ans_queue, ans_desc, k, chain_queue[k], chain_pos[k]);
-        assert (shadow_set[ans_desc[$clog2(NUM_DESC)-1:0]] &&
-                ans_next == shadow_next[ans_desc[$clog2(NUM_DESC)-1:0]] &&
-                ans_len == shadow_len[ans_desc[$clog2(NUM_DESC)-1:0]])
+        else
+          $error(
+              "refill answer names queue %0d descriptor %0d, chain %0d is at queue %0d descriptor %0d",
+              ans_queue,
+              ans_desc,
+              k,
+              chain_queue[k],
+              chain_pos[k]
+          );
+        assert (shadow_set[ans_desc[$clog2(
+            NUM_DESC
+        )-1:0]] && ans_next == shadow_next[ans_desc[$clog2(
+            NUM_DESC
+        )-1:0]] && ans_len == shadow_len[ans_desc[$clog2(
+            NUM_DESC
+        )-1:0]])
         else $error("refill answer of descriptor %0d is not its link", ans_desc);
         chain_pos[k]  = ans_next;
         chain_sent[k] = chain_sent[k] - 1;
