@@ -85,7 +85,8 @@ cfg    Configuration               AXI4-Lite registers, time base, table access,
 Statistics and SECDED protection are not built yet (see the known-issues list
 of the verification plan). The RAM wrapper has one read port and one write
 port with a registered read. A read and a write of one address in the same
-cycle return the old data. Two reads and two writes per slot is the budget of
+cycle return the old data. The scheduler's RAM wrapper forwards the write to
+such a read instead. Two reads and two writes per slot is the budget of
 every RAM. Section 12 gives the port use of every RAM of the store and the
 scheduler.
 
@@ -489,12 +490,25 @@ beside the pick by forwarding and is ordered ahead of the operation written
 with it. A room that an operation has claimed is counted in owed, so it is
 never claimed twice.
 
+The cache RAMs forward a write to a read of the same address in the same
+cycle. An operation read in the cycle in which the operation before it
+writes the same queue therefore gets the new append word, and an operation
+read in the cycle of a pick gets the pick's read pointer. The chain table is
+read and written in the write cycle of an operation.
+
 These rules keep two facts true. Owed never exceeds uncached, so a direct
 append, which needs uncached at zero, never meets a busy chain, and a chain
 always starts from an exact cache-tail. Room is left unrequested only while
-every uncached descriptor has been requested, so only a pick starts a chain.
-Decisions stop while fewer than three chains are free, which keeps a chain
-ready for every pick in flight.
+every uncached descriptor has been requested, so a chain is started only for
+room that a pick makes, by the pick's decision or by the operation written
+beside the pick. Decisions stop while fewer than three chains are free,
+which keeps a chain ready for every pick in flight.
+
+After reset the scheduler sweeps every subscriber and clears the append
+word, its copy and the read pointer of every class. The lengths need no
+clearing. The block accepts no enqueue until the sweep has ended, after
+NUM_SUBSCRIBERS cycles, and the chain tables of the scheduler and the store
+are reset.
 
 When every cached length of a queue but the cache-tail has been picked and
 uncached descriptors remain, the cache-tail entry is served only when its
@@ -516,6 +530,13 @@ never uses the successor length, so its copy holds the successor only. Free
 descriptor numbers are kept in an index FIFO RAM.
 Each RAM leaves one read per slot unused at line rate for the scrubber of the
 memory protection.
+
+The scrubber, which comes with the memory protection, reads only words
+written since reset: the data RAM and both link copies below the fresh
+counter, and the free-list FIFO between its pointers. At allocation a null
+link is written into both link copies, so the link of a queue tail holds
+valid check bits. That is the second write of the slot on the link copies,
+so a scrub write-back waits for a slot without an allocation.
 
 =====================  ============================  =============================
 RAM                    Entry                         Use

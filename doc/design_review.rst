@@ -132,6 +132,39 @@ The findings of the second review are listed below.
      - State is split by writer (arrival, pick, refill, headroom) into separate RAMs, each within one read and one write per cycle.
      - top_dr18_class1_bank_budget, sch_line_rate, top_throughput
 
+The refill chains and the cache of eight lengths were reviewed in the same
+way. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-19
+     - A queue is refilling when the block is reset. Its append word, read pointer and lengths are RAM, so the first notice after reset meets the old uncached count and starts a chain at a freed cache-tail.
+     - High
+     - The scheduler's sweep after reset clears the append word, its copy and the read pointer of every queue before the first enqueue is taken. The specification now states it.
+     - top_reset_mid_traffic, dsc_refill_reset_q4
+   * - DR-20
+     - Two operations of one queue follow in consecutive cycles, the second read in the cycle the first writes. Without a bypass the second sees the old append word, so a length is overwritten and one uncached descriptor is counted twice.
+     - High
+     - The scheduler's RAMs forward a write to a read of the same cycle, so the second operation sees the first one's word. The specification now states it.
+     - dsc_refill_cases_q4, dsc_refill_cases_q1 (answers held behind notices and the hold), sch_drr_large
+   * - DR-21
+     - A notice is read in the cycle in which a pick of its queue writes the read pointer. Reading the old pointer, it finds the cache full, leaves the pick's room unrequested, and a later notice starts a chain that the stop on free chains does not count.
+     - Medium
+     - The read-pointer RAM forwards the pick's write, and the chain table is read in the write cycle. A chain starts only for a pick's room, which a checker asserts.
+     - dsc_refill_cases_q4, every scheduler test (checker of the cache)
+   * - DR-22
+     - After reset the scrubber reads data and link words that were never written, such as the link of a queue tail, and reports an uncorrectable error with no fault present.
+     - Medium
+     - The scrubber reads only words written since reset, and a null link is written into both link copies at allocation. Memory protection is not built yet.
+     - None yet
+
 2. Changes to the plan
 ======================
 

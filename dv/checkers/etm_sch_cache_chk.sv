@@ -16,7 +16,7 @@ module etm_sch_cache_chk #(
     input wire [          2:0] fill_chain,
     input wire                 notice_extend,
     input wire                 end_beside_pick,
-    input wire                 start_after_op,
+    input wire                 op_starts,
     input wire                 fill_op,
     input wire                 fill_hit,
     input wire                 pick_wants,
@@ -43,6 +43,13 @@ module etm_sch_cache_chk #(
   a_op_chain :
   assert property (@(posedge clk) disable iff (!rst_n) op_wants |-> op_chain_ok)
   else $error("cache operation found no free refill chain");
+
+  // A chain is started only for room that a pick makes, by the pick's
+  // decision or by the operation beside the pick, so the stop on free chains
+  // covers every start
+  a_start_at_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) !op_starts)
+  else $error("refill chain started away from a pick");
 
   a_fill_room :
   assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> fill_count < 3'd4)
@@ -95,7 +102,6 @@ module etm_sch_cache_chk #(
   longint lat_max = 0;
   longint live_extends = 0;
   longint ends = 0;
-  longint restarts = 0;
   bit     report;
 
   initial report = $test$plusargs("refill_latency");
@@ -108,7 +114,6 @@ module etm_sch_cache_chk #(
     end else begin
       live_extends += notice_extend;
       ends += end_beside_pick;
-      restarts += start_after_op;
       if (pick_add) begin
         wait_t w;
         w.chain  = pick_chain;
@@ -139,8 +144,8 @@ module etm_sch_cache_chk #(
           "FIGURE pick_to_pickable samples=%0d min=%0d max=%0d mean=%0.2f cycles, cache depth %0d",
           lat_count, lat_min, lat_max, (lat_count != 0) ? real'(lat_sum) / lat_count : 0.0, DEPTH);
       $display(
-          "FIGURE refill_cases notices_on_live_chain=%0d chain_ends_beside_pick=%0d pick_starts_after_op=%0d",
-          live_extends, ends, restarts);
+          "FIGURE refill_cases notices_on_live_chain=%0d chain_ends_beside_pick=%0d", live_extends,
+          ends);
       assert (lat_count != 0)
       else $error("no pick-to-pickable latency measured");
       assert (lat_max <= 2 * (DEPTH - 1))
@@ -167,8 +172,7 @@ bind etm_sch etm_sch_cache_chk #(
     .fill_chain(u_cache.op_idx),
     .notice_extend(u_cache.op_valid && !u_cache.op_kind && u_cache.op_hit && u_cache.op_add),
     .end_beside_pick(u_cache.op_done && u_cache.pick_hit),
-    .start_after_op(u_cache.pk_new && u_cache.fwd_valid_q &&
-                    u_cache.fwd_queue_q == u_cache.pk_queue_q),
+    .op_starts(u_cache.op_new && !u_cache.pick_hit),
     .fill_op(u_cache.op_valid && u_cache.op_kind),
     .fill_hit(u_cache.op_hit),
     .pick_wants(u_cache.pk_valid_q && u_cache.pk_burst != 0),

@@ -332,6 +332,8 @@ module tb_refill;
           ) && cycle - ended_at[u_cache.pk_queue_q] <= 3)
         restarts++;
       if (u_cache.op_done) ended_at[u_cache.op_queue] = cycle;
+      if (u_cache.op_new && !u_cache.pick_hit)
+        check(1'b0, $sformatf("queue %0d: a chain started away from a pick", u_cache.op_queue));
     end
   end
 
