@@ -85,7 +85,8 @@ cfg    Configuration               AXI4-Lite registers, time base, table access,
 Statistics and SECDED protection are not built yet (see the known-issues list
 of the verification plan). The RAM wrapper has one read port and one write
 port with a registered read. A read and a write of one address in the same
-cycle return the old data. Two reads and two writes per slot is the budget of
+cycle return the old data. The scheduler's RAM wrapper forwards the write to
+such a read instead. Two reads and two writes per slot is the budget of
 every RAM. Section 12 gives the port use of every RAM of the store and the
 scheduler.
 
@@ -152,7 +153,8 @@ dsc_sch_refill_sent          dsc to sch  A read of the chain was issued
 dsc_sch_refill_sent_chain    dsc to sch  Chain of that read
 dsc_sch_refill_valid         dsc to sch  One answer
 dsc_sch_refill_queue[15:0]   dsc to sch  Queue of the chain
-dsc_sch_refill_desc[15:0]    dsc to sch  Descriptor whose link was read
+dsc_sch_refill_desc[15:0]    dsc out     Descriptor whose link was read, for the
+                                         bound checker
 dsc_sch_refill_next[15:0]    dsc to sch  Its successor
 dsc_sch_refill_len[13:0]     dsc to sch  Length of the successor
 ===========================  ==========  ========================================
@@ -508,17 +510,33 @@ leaves for the store, taken round robin from the chains with pending reads.
 
 The pipeline takes one notice or answer per cycle and notices first, because
 notices cannot be held. Each reads the append word in one cycle and writes it
-in the next. The pick reads a copy of the append word in phase 0 and decides
-in phase 1. It is ordered after the operation written in phase 0, whose
-result it takes by forwarding, and before the operation written in phase 1,
-which takes the pick's read pointer and chain update.
+in the next. An operation written in phase 1 runs beside the pick of the same
+slot and takes the pick's read pointer. The pick reads a copy of the append
+word in phase 0 and makes its own refill decision from registers in the cycle
+after it picks. That decision takes the result of the operation written
+beside the pick by forwarding and is ordered ahead of the operation written
+with it. A room that an operation has claimed is counted in owed, so it is
+never claimed twice.
+
+The cache RAMs forward a write to a read of the same address in the same
+cycle. An operation read in the cycle in which the operation before it
+writes the same queue therefore gets the new append word, and an operation
+read in the cycle of a pick gets the pick's read pointer. The chain table is
+read and written in the write cycle of an operation.
 
 These rules keep two facts true. Owed never exceeds uncached, so a direct
 append, which needs uncached at zero, never meets a busy chain, and a chain
 always starts from an exact cache-tail. Room is left unrequested only while
-every uncached descriptor has been requested, so only a pick starts a chain.
-Decisions stop while fewer than three chains are free, which keeps a chain
-ready for every pick in flight.
+every uncached descriptor has been requested, so a chain is started only for
+room that a pick makes, by the pick's decision or by the operation written
+beside the pick. Decisions stop while fewer than three chains are free,
+which keeps a chain ready for every pick in flight.
+
+After reset the scheduler sweeps every subscriber and clears the append
+word, its copy and the read pointer of every class. The lengths need no
+clearing. The block accepts no enqueue until the sweep has ended, after
+NUM_SUBSCRIBERS cycles, and the chain tables of the scheduler and the store
+are reset.
 
 When every cached length of a queue but the cache-tail has been picked and
 uncached descriptors remain, the cache-tail entry is served only when its
@@ -533,12 +551,20 @@ leaves room for the answers of the reads already issued.
 --------
 
 The store holds four RAMs of NUM_DESCRIPTORS entries. Every descriptor has
-its data in the data RAM and its link in two link copies, which are written
+its data in the data RAM and its link in two copies, which are written
 together at every link. Fetch reads the fetch copy for the next head, and
 refill chains read the refill copy, so neither waits for the other. The fetch
-never uses the successor length, so its copy holds the successor only. Free descriptor numbers are kept in an index FIFO RAM.
+never uses the successor length, so its copy holds the successor only. Free
+descriptor numbers are kept in an index FIFO RAM.
 Each RAM leaves one read per slot unused at line rate for the scrubber of the
 memory protection.
+
+The scrubber, which comes with the memory protection, reads only words
+written since reset: the data RAM and both link copies below the fresh
+counter, and the free-list FIFO between its pointers. At allocation a null
+link is written into both link copies, so the link of a queue tail holds
+valid check bits. That is the second write of the slot on the link copies,
+so a scrub write-back waits for a slot without an allocation.
 
 =====================  ============================  =============================
 RAM                    Entry                         Use
@@ -636,19 +662,23 @@ below, with the cycle of the pick as 0.
 =================================================  ======
 Step                                               Cycle
 =================================================  ======
-Pick decides in phase 1, chain pending             0
-Request on the interface                           2
-Chain ready in the store                           3
-Refill read issued (refill cycle of the slot)      3 to 4
-Answer at the scheduler                            5 to 6
-Answer written into the cache (a notice goes       6 to 8
+Pick decides in phase 1                            0
+Refill decision, chain pending                     0 to 1
+Request on the interface                           2 to 3
+Chain ready in the store                           3 to 4
+Refill read issued (refill cycle of the slot)      3 to 5
+Answer at the scheduler                            5 to 7
+Answer written into the cache (a notice goes       6 to 9
 first)
 Next phase 0 read of the pick                      7 to 9
 Pick decides with the refilled length              8 to 10
 =================================================  ======
 
-The budget is ten cycles (five slots) when the read is issued in the first
-refill cycle after the chain is ready. A queue picked on every slot from a full cache uses six lengths
+The refill decision is made beside the pick when an operation of the same
+queue is written in that cycle, and otherwise one cycle later. A phase 0
+read sees a write of the same cycle, so the later steps meet again at the
+next phase 0 read. The budget is ten cycles (five slots) when the read is
+issued in the first refill cycle after the chain is ready. A queue picked on every slot from a full cache uses six lengths
 in that time, so HCACHE_DEPTH is eight. The two spare lengths cover two slots
 of round-robin wait among chains.
 

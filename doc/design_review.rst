@@ -37,8 +37,8 @@ The findings of the first review are listed below.
    * - DR-2
      - A two-entry length cache cannot feed one queue picked every slot. About one slot in three is lost.
      - High
-     - Four cached lengths cover a refill round trip of up to eight cycles.
-     - top_dr02_head_cache_refill, top_consecutive_slots, sch_line_rate
+     - Eight cached lengths cover the ten cycles from a pick to the first pick of its refilled length, plus one slot. Refill chains in the store keep one read per slot for every queue with reads owed.
+     - top_dr02_head_cache_refill, top_consecutive_slots, sch_line_rate, top_refill_latency, sch_refill_latency
    * - DR-3
      - Rotations, mid-list removals, wake-up appends and band moves need three to four list edits per release against two per slot, so edits back up and priority activations wait.
      - High
@@ -146,25 +146,25 @@ was reviewed in the same way. The findings of that review are listed below.
      - Fix
      - Test or run
    * - DR-19
-     - A queue is refilling (occupancy 3, ten uncached) when reset is asserted. Reset clears the chains but not the append word, read pointer and lengths, which are RAM. The first enqueue to that queue after reset is counted as uncached and starts a chain at the stale cache-tail, so the new descriptor is never cached and stale lengths are picked for descriptors the queue does not hold.
+     - A queue is refilling when the block is reset. Its append word, read pointer and lengths are RAM, so the first notice after reset meets the old uncached count and starts a chain at a freed cache-tail.
      - High
-     - The per-queue cache state is cleared after reset, either by a sweep during which the enqueue port is not ready, or by a notice into an empty queue that rewrites the append word (write pointer set to the read pointer, nothing uncached, cache-tail set to the new descriptor) instead of updating it.
-     - top_dr19_reset_refilling_queue
+     - The scheduler's sweep after reset clears the append word, its copy and the read pointer of every queue before the first enqueue is taken. The specification now states it.
+     - top_dr19_reset_refilling_queue, top_reset_mid_traffic, dsc_refill_reset_q4
    * - DR-20
-     - One queue is refilled on every slot and a notice for another queue delays one answer by a cycle, so two answers of the chain pass the pipeline in consecutive cycles. The second reads the append word in the cycle the first writes it and gets the old word, so the first length is overwritten, the lengths of the queue shift by one descriptor and uncached stays one too high. The same happens to a notice read one cycle after an answer of its queue.
+     - Two operations of one queue follow in consecutive cycles, the second read in the cycle the first writes. Without a bypass the second sees the old append word, so a length is overwritten and one uncached descriptor is counted twice.
      - High
-     - The pipeline compares the queue of the operation being written with that of the operation being read and forwards the written append word and length into it.
-     - top_dr20_refill_answers_back_to_back
+     - The scheduler's RAMs forward a write to a read of the same cycle, so the second operation sees the first one's word. The specification now states it.
+     - top_dr20_refill_answers_back_to_back, dsc_refill_cases_q4, dsc_refill_cases_q1 (answers held behind notices and the hold), sch_drr_large
    * - DR-21
-     - A queue with a full cache and nothing uncached is picked, and a notice for it is read in the cycle the pick decides. The notice reads the read pointer before the pick writes it, sees a full cache and leaves its descriptor uncached with no chain and no request. The next notice of the queue then starts a chain, which the stop at fewer than three free chains does not count. Chain state sampled in that cycle would also miss the pick's added reads.
+     - A notice is read in the cycle in which a pick of its queue writes the read pointer. Reading the old pointer, it finds the cache full, leaves the pick's room unrequested, and a later notice starts a chain that the stop on free chains does not count.
      - Medium
-     - The pick's read pointer and chain update are forwarded into the operation read in its decide cycle as well as the one written in it, and chain registers are sampled in the write cycle.
-     - top_dr21_notice_in_pick_cycle, which sees only the slot use. The rule that only a pick starts a chain needs a check in the scheduler unit tests.
+     - The read-pointer RAM forwards the pick's write, and the chain table is read in the write cycle. A chain starts only for a pick's room, which a checker asserts.
+     - top_dr21_notice_in_pick_cycle, dsc_refill_cases_q4, every scheduler test (checker of the cache)
    * - DR-22
-     - The store has no initialization sweep, so after power-up the data RAM above the fresh counter, the free-list FIFO outside its contents and the link entry of every descriptor that never had a successor hold random check bits. A scrubber reading them reports uncorrectable errors with no fault present.
+     - After reset the scrubber reads data and link words that were never written, such as the link of a queue tail, and reports an uncorrectable error with no fault present.
      - Medium
-     - The scrubber covers only descriptor numbers below the fresh counter and FIFO entries between its pointers, and allocation writes a null link with valid check bits into both link copies.
-     - None yet, memory protection is not built
+     - The scrubber reads only words written since reset, and a null link is written into both link copies at allocation. Memory protection is not built yet.
+     - None yet
 
 2. Changes to the plan
 ======================

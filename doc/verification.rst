@@ -21,7 +21,8 @@ written from the specification without reading the RTL.
 Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
 equal to chain length, one decision per slot, credits within range, results
-in order, no wheel entry lost or drained early. Every test runs with the
+in order, no wheel entry lost or drained early, every refill answer the link
+of the queue and descriptor it names. Every test runs with the
 checkers bound, on fixed seeds, and prints ``TEST PASSED checks=N`` only when
 no check failed and at least one was made. A cycle watchdog ends a test that
 stops making progress.
@@ -74,6 +75,8 @@ dv/whl          Timing wheel                        Entry model: never early, ne
 dv/sch          Scheduler                           Model of the discipline with stand-ins for
                                                     every neighbouring unit
 dv/sch_smoke    Scheduler main path                 Directed expectations
+dv/dsc          Head-length cache with the store's  Per-queue descriptor order: every picked
+                refill chains                       length is that of the queue's head
 dv/top          Whole block                         C reference model over DPI-C
 ==============  ==================================  =========================================
 
@@ -91,8 +94,16 @@ Every drop reason, every limit at its boundary,     enq_adm_directed_q4, enq_adm
 each color, the priority reserve                    top_admission, top_free_exhaustion_prio
 Enqueue and dequeue of one queue at depths 0, 1,    enq_qd_collide_q4, enq_qd_collide_q1,
 2, 4, 5 at every slot offset                        top_dr01_enqueue_pick_race
-Free-list exhaustion and refill, chained refill    enq_qd_exhaust_q4, enq_qd_exhaust_q1
+Free-list exhaustion and refill, chained refill     enq_qd_exhaust_q4, enq_qd_exhaust_q1
 reads
+Refill chains of eight queues live at once, a       enq_qd_chains_q4, enq_qd_chains_q1
+chain read, start or answer in the cycle its
+queue links a new tail
+Pick-to-pickable latency within the cache depth     top_refill_latency, sch_refill_latency
+A notice on a live chain, an answer that ends a     dsc_refill_cases_q4, dsc_refill_cases_q1,
+chain beside a pick of its queue, a chain           dsc_refill_reset_q4
+restarted by a pick within three cycles of its
+end, reset in mid-traffic
 Allocation, fetch and refill on every slot with     enq_qd_linerate_q4, enq_qd_linerate_q1,
 no refusal while the bench counts a free            fv_dsc_sim
 descriptor
@@ -146,9 +157,9 @@ Target                                 Test (``make test``)                  Fig
 Throughput, 16,384 backlogged          top_throughput (default build)        1.000       0.999 of      Met
 subscribers, 64-byte packets                                                 per slot    slots
 One deep queue on every slot           top_dr02_head_cache_refill            1.000       0.999         Met
-Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        0.955       0.999         Missed
+Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        0.9925      0.999         Missed
 group, slot use
-Arrivals at one per slot on 64         top_dr18_class1_bank_budget           0.986       0.999         Missed
+Arrivals at one per slot on 64         top_dr18_class1_bank_budget           1.000       0.999         Met
 class-1 queues, slot use
 DRR among 2, 4 and 8 deep queues of    top_slot_drr_2q, top_slot_drr_4q,     1.000       0.999         Met
 one subscriber, one packet per turn    top_slot_drr_8q
@@ -184,6 +195,13 @@ rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
 
+The pick-to-pickable latency of the head-length cache is printed by
+top_refill_latency (8 cycles for one deep queue picked on every slot, with
+the store) and sch_refill_latency (8 to 10 cycles with queues switching on
+every slot, with the store stand-in of the scheduler testbench). Both checks
+fail above 14 cycles, the time that eight cached lengths cover, and the budget
+in the Electra-TM Architecture, section 11, is 10 cycles.
+
 6. Known issues
 ===============
 
@@ -194,11 +212,12 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-sch_drr_small, sch_drr_large,       Slot use 0.87 to 0.99 where a decision is due on every
-sch_exhaust,                        slot. Switching between deep queues breaks the store's
-top_dr04_shaped_alone_in_group,     refill chain, and four cached lengths leave no slack for
-top_dr18_class1_bank_budget         the delay from pick to usable length. A chain per queue in
-                                    the store or a deeper cache is needed.
+sch_exhaust,                        Slot use 0.953 against 0.97 and 0.9925 against 0.999.
+top_dr04_shaped_alone_in_group      After each pick of the shaped group the port level takes
+                                    the same group as the next slot's candidate from band
+                                    bits that do not yet show its exhaustion, and the phase 1
+                                    recheck drops the decision. No refill read is needed in
+                                    these tests.
 top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues arrive at one
                                     per slot into empty queues, decisions almost stop although
                                     64 deep queues are backlogged on the ready port. They
@@ -207,9 +226,6 @@ top_prio_latency_notice_storm       Priority latency 3,462 cycles against 32 on 
                                     While enqueues at one per slot go into empty queues of new
                                     subscribers on another port, decisions stop for every
                                     port.
-top_dr21_notice_in_pick_cycle       Slot use 0.958 against 0.999. A queue fed at one per slot
-                                    loses 10 to 14 cycles of decisions near its 50th release
-                                    in every round, when its cache starts refilling.
 top_pool_fill_notice_storm,         The reference model keeps an admission that it could not
 top_slot_pool_exhausted             decide (a release inside its admission window) among the
                                     expected free returns after the decision shows that it was
