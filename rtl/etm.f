@@ -17,6 +17,7 @@ rtl/etm_tok_refill.v
 rtl/etm_tok_wait.v
 rtl/etm_tok_lane.v
 rtl/etm_tok.v
+rtl/etm_whl_queue.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
 rtl/etm_sch_ram.v

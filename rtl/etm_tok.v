@@ -39,6 +39,9 @@ module etm_tok (
     q_evres_hr,
     q_evres_time,
     q_evres_exact,
+    q_evres_stale,
+    q_notice_valid,
+    q_notice_node,
     s_ins_valid,
     s_ins_node,
     s_ins_ptime,
@@ -57,6 +60,9 @@ module etm_tok (
     s_evres_hr,
     s_evres_time,
     s_evres_exact,
+    s_evres_stale,
+    s_notice_valid,
+    s_notice_node,
     g_ins_valid,
     g_ins_node,
     g_ins_ptime,
@@ -75,6 +81,9 @@ module etm_tok (
     g_evres_hr,
     g_evres_time,
     g_evres_exact,
+    g_evres_stale,
+    g_notice_valid,
+    g_notice_node,
     tok_init_done
 );
 
@@ -127,6 +136,9 @@ module etm_tok (
   output wire [HR_W-1:0] q_evres_hr;
   output wire [TIME_W-1:0] q_evres_time;
   output wire q_evres_exact;
+  output wire q_evres_stale;
+  output wire q_notice_valid;
+  output wire [NODE_W-1:0] q_notice_node;
 
   output wire [1:0] s_ins_valid;
   output wire [NODE_W-1:0] s_ins_node;
@@ -146,6 +158,9 @@ module etm_tok (
   output wire [HR_W-1:0] s_evres_hr;
   output wire [TIME_W-1:0] s_evres_time;
   output wire s_evres_exact;
+  output wire s_evres_stale;
+  output wire s_notice_valid;
+  output wire [NODE_W-1:0] s_notice_node;
 
   output wire [1:0] g_ins_valid;
   output wire [NODE_W-1:0] g_ins_node;
@@ -165,6 +180,9 @@ module etm_tok (
   output wire [HR_W-1:0] g_evres_hr;
   output wire [TIME_W-1:0] g_evres_time;
   output wire g_evres_exact;
+  output wire g_evres_stale;
+  output wire g_notice_valid;
+  output wire [NODE_W-1:0] g_notice_node;
 
   output wire tok_init_done;
 
@@ -285,6 +303,9 @@ module etm_tok (
       .evres_hr        (q_evres_hr),
       .evres_time      (q_evres_time),
       .evres_exact     (q_evres_exact),
+      .evres_stale     (q_evres_stale),
+      .notice_valid    (q_notice_valid),
+      .notice_node     (q_notice_node),
       .init_done       (lane_init_done[LEVEL_QUEUE])
   );
 
@@ -329,6 +350,9 @@ module etm_tok (
       .evres_hr        (s_evres_hr),
       .evres_time      (s_evres_time),
       .evres_exact     (s_evres_exact),
+      .evres_stale     (s_evres_stale),
+      .notice_valid    (s_notice_valid),
+      .notice_node     (s_notice_node),
       .init_done       (lane_init_done[LEVEL_SUB])
   );
 
@@ -373,6 +397,9 @@ module etm_tok (
       .evres_hr        (g_evres_hr),
       .evres_time      (g_evres_time),
       .evres_exact     (g_evres_exact),
+      .evres_stale     (g_evres_stale),
+      .notice_valid    (g_notice_valid),
+      .notice_node     (g_notice_node),
       .init_done       (lane_init_done[LEVEL_GROUP])
   );
 

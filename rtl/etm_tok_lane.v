@@ -41,6 +41,9 @@ module etm_tok_lane (
     evres_hr,
     evres_time,
     evres_exact,
+    evres_stale,
+    notice_valid,
+    notice_node,
     init_done
 );
 
@@ -140,6 +143,9 @@ module etm_tok_lane (
   output wire [HR_W-1:0] evres_hr;
   output wire [TIME_W-1:0] evres_time;
   output wire evres_exact;
+  output wire evres_stale;
+  output wire notice_valid;
+  output wire [NODE_W-1:0] notice_node;
 
   output reg init_done;
 
@@ -718,6 +724,33 @@ module etm_tok_lane (
   assign evres_hr    = sw_eval_hr[10];
   assign evres_time  = sw_kind[10] ? ins_ctime : ins_ptime;
   assign evres_exact = sw_kind[10] ? ins_cexact : ins_pexact;
+
+  // A release that entered the lane after an evaluation is not in its
+  // result, so the wheel must not trust the result for a wake-up.
+  reg s10_overtaken;
+
+  always @* begin
+    s10_overtaken = (s1_op == OP_RELEASE) && s1_valid && (s1_node == sw_node[10]);
+    for (i = 2; i <= 5; i = i + 1) begin
+      if (sv_valid[i] && (sv_op[i] == OP_RELEASE) && (sv_node[i] == sw_node[10])) begin
+        s10_overtaken = 1'b1;
+      end
+    end
+    if (s6_valid && (s6_op == OP_RELEASE) && (s6_node == sw_node[10])) begin
+      s10_overtaken = 1'b1;
+    end
+    for (i = 7; i <= 9; i = i + 1) begin
+      if (sw_valid[i] && (sw_op[i] == OP_RELEASE) && (sw_node[i] == sw_node[10])) begin
+        s10_overtaken = 1'b1;
+      end
+    end
+  end
+
+  assign evres_stale = s10_overtaken;
+
+  // Release notice, one cycle after the release enters the lane
+  assign notice_valid = s1_valid && (s1_op == OP_RELEASE);
+  assign notice_node  = {{(NODE_W - ADDR_W) {1'b0}}, s1_node};
 
   assign tbl_done = sw_valid[10] &&
                     ((sw_op[10] == OP_WRITE) || (sw_op[10] == OP_READ_CFG) ||

@@ -179,6 +179,9 @@ module etm_top (
   wire [HR_W-1:0]             tok_whl_evres_hr[0:2];
   wire [TIME_W-1:0]           tok_whl_evres_time[0:2];
   wire                        tok_whl_evres_exact[0:2];
+  wire                        tok_whl_evres_stale[0:2];
+  wire                        tok_whl_notice_valid[0:2];
+  wire [15:0]                 tok_whl_notice_node[0:2];
 
   // Timing wheels
   wire                        whl_tok_eval_valid[0:2];
@@ -479,6 +482,9 @@ module etm_top (
       .q_evres_hr          (tok_whl_evres_hr[0]),
       .q_evres_time        (tok_whl_evres_time[0]),
       .q_evres_exact       (tok_whl_evres_exact[0]),
+      .q_evres_stale       (tok_whl_evres_stale[0]),
+      .q_notice_valid      (tok_whl_notice_valid[0]),
+      .q_notice_node       (tok_whl_notice_node[0]),
       .s_ins_valid         (tok_whl_ins_valid[1]),
       .s_ins_node          (tok_whl_ins_node[1]),
       .s_ins_ptime         (tok_whl_ins_ptime[1]),
@@ -497,6 +503,9 @@ module etm_top (
       .s_evres_hr          (tok_whl_evres_hr[1]),
       .s_evres_time        (tok_whl_evres_time[1]),
       .s_evres_exact       (tok_whl_evres_exact[1]),
+      .s_evres_stale       (tok_whl_evres_stale[1]),
+      .s_notice_valid      (tok_whl_notice_valid[1]),
+      .s_notice_node       (tok_whl_notice_node[1]),
       .g_ins_valid         (tok_whl_ins_valid[2]),
       .g_ins_node          (tok_whl_ins_node[2]),
       .g_ins_ptime         (tok_whl_ins_ptime[2]),
@@ -515,6 +524,9 @@ module etm_top (
       .g_evres_hr          (tok_whl_evres_hr[2]),
       .g_evres_time        (tok_whl_evres_time[2]),
       .g_evres_exact       (tok_whl_evres_exact[2]),
+      .g_evres_stale       (tok_whl_evres_stale[2]),
+      .g_notice_valid      (tok_whl_notice_valid[2]),
+      .g_notice_node       (tok_whl_notice_node[2]),
       .tok_init_done       (tok_init_done)
   );
 
@@ -552,6 +564,9 @@ module etm_top (
           .evres_hr    (tok_whl_evres_hr[level]),
           .evres_time  (tok_whl_evres_time[level]),
           .evres_exact (tok_whl_evres_exact[level]),
+          .evres_stale (tok_whl_evres_stale[level]),
+          .notice_valid(tok_whl_notice_valid[level]),
+          .notice_node (tok_whl_notice_node[level]),
           .wake_valid  (whl_sch_wake_valid[level]),
           .wake_ready  (sch_whl_wake_ready[level]),
           .wake_node   (whl_sch_wake_node[level]),

@@ -24,6 +24,9 @@ module etm_whl (
     evres_hr,
     evres_time,
     evres_exact,
+    evres_stale,
+    notice_valid,
+    notice_node,
     wake_valid,
     wake_ready,
     wake_node,
@@ -66,6 +69,10 @@ module etm_whl (
   input wire [HR_W-1:0] evres_hr;
   input wire [TIME_W-1:0] evres_time;
   input wire evres_exact;
+  input wire evres_stale;
+
+  input wire notice_valid;
+  input wire [NODE_PORT_W-1:0] notice_node;
 
   output wire wake_valid;
   input wire wake_ready;
@@ -124,6 +131,9 @@ module etm_whl (
           .evres_hr   (evres_hr),
           .evres_time (evres_time),
           .evres_exact(evres_exact),
+          .evres_stale(evres_stale),
+          .notice_valid(notice_valid),
+          .notice_node(notice_node[NODE_W-1:0]),
           .wake_valid (lane_wake_valid[kind]),
           .wake_ready (lane_wake_ready[kind]),
           .wake_node  (lane_wake_node[kind]),
@@ -139,18 +149,20 @@ module etm_whl (
   assign init_done = &lane_init_done;
 
   // Node bits above the built range are zero
-  wire [3*NODE_PORT_W+CYCLE_BITS-1:0] unused_bits = {
-    ins_node, touch_node, evres_node, now[CYCLE_BITS-1:0]
+  wire [4*NODE_PORT_W+CYCLE_BITS-1:0] unused_bits = {
+    ins_node, touch_node, evres_node, notice_node, now[CYCLE_BITS-1:0]
   };
 
   // ==========================================================================
   // Wake-up merge
   // ==========================================================================
-  // Round robin between the lanes. A presented wake-up is held until taken.
+  // Round robin between the lanes. A presented wake-up is held until taken,
+  // unless a release withdraws it, and then the other lane may go.
   reg  wake_turn_q;
   reg  wake_hold_q;
   reg  wake_held_q;
-  wire wake_pick = wake_hold_q ? wake_held_q :
+  wire wake_keep = wake_hold_q && lane_wake_valid[wake_held_q];
+  wire wake_pick = wake_keep ? wake_held_q :
                    (&lane_wake_valid) ? wake_turn_q : lane_wake_valid[1];
 
   always @(posedge clk or negedge rst_n) begin

@@ -17,6 +17,9 @@ module etm_whl_lane (
     evres_hr,
     evres_time,
     evres_exact,
+    evres_stale,
+    notice_valid,
+    notice_node,
     wake_valid,
     wake_ready,
     wake_node,
@@ -69,6 +72,10 @@ module etm_whl_lane (
   localparam [FILL_W-1:0] QUEUE_LIMIT  = QUEUE_DEPTH[FILL_W-1:0];
   localparam [OUT_W:0]    CREDIT_LIMIT = EVAL_CREDITS[OUT_W:0];
 
+  // Release notices kept for drains: a release's insertion request reaches
+  // the second stage at most eleven cycles after its notice
+  localparam integer NOTICE_DEPTH = 12;
+
   localparam [3:0] OP_NONE     = 4'd0;
   localparam [3:0] OP_INSERT   = 4'd1;
   localparam [3:0] OP_TOUCH    = 4'd2;
@@ -98,6 +105,10 @@ module etm_whl_lane (
   input wire [HR_W-1:0] evres_hr;
   input wire [TIME_W-1:0] evres_time;
   input wire evres_exact;
+  input wire evres_stale;
+
+  input wire notice_valid;
+  input wire [NODE_W-1:0] notice_node;
 
   output wire wake_valid;
   input wire wake_ready;
@@ -120,6 +131,7 @@ module etm_whl_lane (
   reg [1:0]          exec_detach;
   reg [LIST_W-1:0]   exec_detach_list;
   reg                exec_last;
+  reg                exec_overtaken;
 
   // ==========================================================================
   // Input queues
@@ -131,12 +143,10 @@ module etm_whl_lane (
                                  {{(SLOT_W - 1) {1'b0}}, |evres_time[CYCLE_BITS-1:0]};
 
   localparam integer INS_W    = NODE_W + SLOT_W + 1;
-  localparam integer RESULT_W = NODE_W + HR_W + SLOT_W + 1;
+  localparam integer RESULT_W = HR_W + SLOT_W + 1;
 
   wire                             unused_ins_full;
   wire                             unused_touch_full;
-  wire                             unused_result_full;
-  wire                             unused_wake_full;
   wire                             unused_eval_full;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] unused_ins_count;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] unused_touch_count;
@@ -149,7 +159,9 @@ module etm_whl_lane (
   wire [NODE_W-1:0]  touch_head;
   wire               touch_empty;
   wire               result_pop;
+  wire [NODE_W-1:0]  result_node;
   wire [RESULT_W-1:0] result_head;
+  wire               result_mark;
   wire               result_empty;
 
   etm_fifo #(
@@ -183,46 +195,60 @@ module etm_whl_lane (
   );
 
   // Sized by the evaluation credits, so it never overflows.
-  etm_fifo #(
-      .DEPTH(EVAL_CREDITS),
-      .WIDTH(RESULT_W)
+  etm_whl_queue #(
+      .DEPTH (EVAL_CREDITS),
+      .NODE_W(NODE_W),
+      .DATA_W(RESULT_W)
   ) u_result_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (evres_valid),
-      .push_data({evres_node, evres_hr, evres_slot, evres_exact}),
-      .pop      (result_pop),
-      .pop_data (result_head),
-      .empty    (result_empty),
-      .full     (unused_result_full),
-      .count    (unused_result_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .notice_valid(notice_valid),
+      .notice_node (notice_node),
+      .push        (evres_valid),
+      .push_node   (evres_node),
+      .push_data   ({evres_hr, evres_slot, evres_exact}),
+      .push_mark   (evres_stale),
+      .pop         (result_pop),
+      .pop_node    (result_node),
+      .pop_data    (result_head),
+      .pop_mark    (result_mark),
+      .empty       (result_empty),
+      .count       (unused_result_count)
   );
 
   // ==========================================================================
   // Output queues
   // ==========================================================================
   wire                             wake_push;
-  wire [NODE_W+HR_W-1:0]           wake_push_data;
+  wire [HR_W-1:0]                  wake_push_hr;
   wire                             wake_empty;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] wake_count;
-  wire [NODE_W+HR_W-1:0]           wake_head;
+  wire                             wake_mark;
   wire                             eval_push;
   wire                             eval_empty;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] eval_count;
 
-  etm_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(NODE_W + HR_W)
+  // A wake-up marked by a later release is dropped before it is taken. The
+  // release's own headroom and insertion request stand in for it.
+  etm_whl_queue #(
+      .DEPTH (QUEUE_DEPTH),
+      .NODE_W(NODE_W),
+      .DATA_W(HR_W)
   ) u_wake_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (wake_push),
-      .push_data(wake_push_data),
-      .pop      (wake_valid && wake_ready),
-      .pop_data (wake_head),
-      .empty    (wake_empty),
-      .full     (unused_wake_full),
-      .count    (wake_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .notice_valid(notice_valid),
+      .notice_node (notice_node),
+      .push        (wake_push),
+      .push_node   (exec_node),
+      .push_data   (wake_push_hr),
+      .push_mark   (1'b0),
+      .pop         ((wake_valid && wake_ready) || (!wake_empty && wake_mark)),
+      .pop_node    (wake_node),
+      .pop_data    (wake_hr),
+      .pop_mark    (wake_mark),
+      .empty       (wake_empty),
+      .count       (wake_count)
   );
 
   etm_fifo #(
@@ -240,9 +266,7 @@ module etm_whl_lane (
       .count    (eval_count)
   );
 
-  assign wake_valid = !wake_empty;
-  assign wake_node  = wake_head[HR_W+:NODE_W];
-  assign wake_hr    = wake_head[0+:HR_W];
+  assign wake_valid = !wake_empty && !wake_mark;
   assign eval_valid = !eval_empty;
 
   // ==========================================================================
@@ -491,7 +515,6 @@ module etm_whl_lane (
   // ==========================================================================
   // Issue fields
   // ==========================================================================
-  wire [NODE_W-1:0] result_node  = result_head[HR_W+SLOT_W+1+:NODE_W];
   wire [HR_W-1:0]   result_hr    = result_head[SLOT_W+1+:HR_W];
   wire [SLOT_W-1:0] result_slot  = result_head[1+:SLOT_W];
   wire              result_exact = result_head[0];
@@ -554,6 +577,47 @@ module etm_whl_lane (
   end
 
   // ==========================================================================
+  // Releases seen since a wake-up was computed
+  // ==========================================================================
+  // A result is overtaken when a release of its node was noticed after its
+  // evaluation. A trusted entry cannot tell, because the insertion request
+  // of a later release may still be on its way, so a drain is evaluated
+  // instead whenever its node was noticed in the last NOTICE_DEPTH cycles.
+  reg              notice_seen_q[1:NOTICE_DEPTH];
+  reg [NODE_W-1:0] notice_node_q[1:NOTICE_DEPTH];
+  reg              notice_recent;
+  integer          k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 1; k <= NOTICE_DEPTH; k = k + 1) begin
+        notice_seen_q[k] <= 1'b0;
+      end
+    end else begin
+      notice_seen_q[1] <= notice_valid;
+      for (k = 2; k <= NOTICE_DEPTH; k = k + 1) begin
+        notice_seen_q[k] <= notice_seen_q[k-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    notice_node_q[1] <= notice_node;
+    for (k = 2; k <= NOTICE_DEPTH; k = k + 1) begin
+      notice_node_q[k] <= notice_node_q[k-1];
+    end
+  end
+
+  always @(*) begin
+    notice_recent = 1'b0;
+    for (k = 1; k <= NOTICE_DEPTH; k = k + 1) begin
+      if (notice_seen_q[k] && (notice_node_q[k] == exec_node)) begin
+        notice_recent = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Reads
   // ==========================================================================
   always @(*) begin
@@ -585,6 +649,7 @@ module etm_whl_lane (
     exec_hr          <= result_hr;
     exec_list        <= issue_list;
     exec_last        <= issue_last;
+    exec_overtaken   <= (issue_op == OP_RESULT) && result_mark;
     exec_detach_list <= issue_detach_list;
   end
 
@@ -598,19 +663,27 @@ module etm_whl_lane (
   wire [NODE_W-1:0] tail_node  = tail_word[NODE_W-1:0];
   wire              exec_late  = exec_hr[HR_W-1];
 
-  wire trusted   = pending && !stale && exact;
+  // A drain or result overtaken by a release counts as stale. The notice of
+  // the issue cycle is the first one kept.
+  wire exec_noticed = notice_valid && (notice_node == exec_node);
+  wire issue_noticed = notice_seen_q[1] && (notice_node_q[1] == exec_node);
+  wire overtaken    = ((exec_op == OP_RESULT) && (exec_overtaken || issue_noticed || exec_noticed)) ||
+                      (exec_drain && (notice_recent || exec_noticed));
+  wire stale_seen   = stale || overtaken;
+
+  wire trusted   = pending && !stale_seen && exact;
 
   wire do_append = ((exec_op == OP_INSERT) && !pending) ||
-                   ((exec_op == OP_RESULT) && pending && (exec_late || stale)) ||
+                   ((exec_op == OP_RESULT) && pending && (exec_late || stale_seen)) ||
                    exec_move;
   wire do_wake   = (exec_drain && trusted) ||
-                   ((exec_op == OP_RESULT) && pending && !exec_late && !stale);
+                   ((exec_op == OP_RESULT) && pending && !exec_late && !stale_seen);
   wire do_eval   = exec_drain && !trusted;
   wire do_detach = (exec_detach != DETACH_NONE) && tail_valid;
 
-  assign wake_push      = do_wake;
-  assign wake_push_data = {exec_node, (exec_op == OP_RESULT) ? exec_hr : {HR_W{1'b0}}};
-  assign eval_push      = do_eval;
+  assign wake_push    = do_wake;
+  assign wake_push_hr = (exec_op == OP_RESULT) ? exec_hr : {HR_W{1'b0}};
+  assign eval_push    = do_eval;
 
   // ==========================================================================
   // Writes
@@ -654,9 +727,11 @@ module etm_whl_lane (
         OP_RESULT: begin
           entry_wr_en = pending;
           if (exec_late) begin
-            entry_wr_data = {1'b1, stale, exec_exact};
-          end else if (!stale) begin
+            entry_wr_data = {1'b1, stale_seen, exec_exact};
+          end else if (!stale_seen) begin
             entry_wr_data[PENDING_BIT] = 1'b0;
+          end else begin
+            entry_wr_data[STALE_BIT] = 1'b1;
           end
         end
         OP_DRAIN: begin

@@ -11,7 +11,7 @@ abc bmc3
 
 [script]
 read_slang -DFORMAL -I rtl/include --top etm_fv_whl \
-  rtl/etm_ram.v rtl/etm_fifo.v rtl/etm_whl_lane.v rtl/etm_whl.v \
+  rtl/etm_ram.v rtl/etm_fifo.v rtl/etm_whl_queue.v rtl/etm_whl_lane.v rtl/etm_whl.v \
   dv/formal/etm_fv_whl.sv dv/formal/etm_fv_whl_chk.sv
 prep -top etm_fv_whl
 flatten
@@ -22,6 +22,7 @@ rtl/include/etm_params.vh build/fv/include_whl/etm_params.vh
 rtl/include/etm_defs.vh   build/fv/include_whl/etm_defs.vh
 rtl/etm_ram.v               rtl/etm_ram.v
 rtl/etm_fifo.v              rtl/etm_fifo.v
+rtl/etm_whl_queue.v         rtl/etm_whl_queue.v
 rtl/etm_whl_lane.v          rtl/etm_whl_lane.v
 rtl/etm_whl.v               rtl/etm_whl.v
 dv/formal/etm_fv_whl.sv     dv/formal/etm_fv_whl.sv

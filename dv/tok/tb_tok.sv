@@ -77,6 +77,9 @@ module tb_tok;
   wire [HR_W-1:0]   evres_hr[0:2];
   wire [TIME_W-1:0] evres_time[0:2];
   wire              evres_exact[0:2];
+  wire              evres_stale[0:2];
+  wire              notice_valid[0:2];
+  wire [15:0]       notice_node[0:2];
 
   etm_tok u_dut (
       .clk                 (clk),
@@ -115,6 +118,9 @@ module tb_tok;
       .q_evres_hr          (evres_hr[0]),
       .q_evres_time        (evres_time[0]),
       .q_evres_exact       (evres_exact[0]),
+      .q_evres_stale       (evres_stale[0]),
+      .q_notice_valid      (notice_valid[0]),
+      .q_notice_node       (notice_node[0]),
       .s_ins_valid         (ins_valid[1]),
       .s_ins_node          (ins_node[1]),
       .s_ins_ptime         (ins_ptime[1]),
@@ -133,6 +139,9 @@ module tb_tok;
       .s_evres_hr          (evres_hr[1]),
       .s_evres_time        (evres_time[1]),
       .s_evres_exact       (evres_exact[1]),
+      .s_evres_stale       (evres_stale[1]),
+      .s_notice_valid      (notice_valid[1]),
+      .s_notice_node       (notice_node[1]),
       .g_ins_valid         (ins_valid[2]),
       .g_ins_node          (ins_node[2]),
       .g_ins_ptime         (ins_ptime[2]),
@@ -151,6 +160,9 @@ module tb_tok;
       .g_evres_hr          (evres_hr[2]),
       .g_evres_time        (evres_time[2]),
       .g_evres_exact       (evres_exact[2]),
+      .g_evres_stale       (evres_stale[2]),
+      .g_notice_valid      (notice_valid[2]),
+      .g_notice_node       (notice_node[2]),
       .tok_init_done       (tok_init_done)
   );
 
@@ -327,7 +339,19 @@ module tb_tok;
     bit              negative;
     bit [TIME_W-1:0] time_;
     bit              exact;
+    longint          issued;
   } evres_t;
+
+  // Release entry cycle and node per level, for the notices and the
+  // stale marks of evaluation results
+  typedef struct {
+    longint at;
+    int     node;
+  } seen_t;
+
+  seen_t  seen_rel[0:2][$];
+  int     seen_notices = 0;
+  int     seen_overtaken = 0;
 
   sch_t   exp_sch[$];
   ins_t   exp_ins[0:2][$];
@@ -366,6 +390,8 @@ module tb_tok;
       m_tok[level][1][node] = bucket_step(m_tok[level][1][node], m_rate[level][1][node], elapsed,
                                           burst_tokens(m_burst[level][1][node]), cdebit);
       m_ts[level][node] = rel_time;
+      seen_rel[level].push_back('{at: longint'(cycle), node: node});
+      if (seen_rel[level].size() > 16) void'(seen_rel[level].pop_front());
       if (m_tok[level][0][node] == FLOOR) seen_floor++;
       if (m_tok[level][0][node] == burst_tokens(m_burst[level][0][node]) - longint'(debit) * 256 &&
           m_rate[level][0][node] != RATE_UNLIMITED && elapsed > 0) seen_cap++;
@@ -447,6 +473,7 @@ module tb_tok;
     cycles       = wait_cycles(czero ? -1 : token, recip, exact);
     res.time_    = TIME_W'(longint'(now) + cycles);
     res.exact    = exact;
+    res.issued   = longint'(cycle);
     if (res.negative && exact && !czero) check_wait_bounds(level, kind, node, token, cycles);
     exp_evres[level].push_back(res);
     if (res.negative) seen_eval_negative++;
@@ -471,6 +498,35 @@ module tb_tok;
   // ==========================================================================
   // Output monitors
   // ==========================================================================
+  // A release enters the lane in the cycle it is driven. Its notice follows
+  // one cycle later, and it overtakes an evaluation that entered before it
+  // and whose result has not left yet.
+  function automatic bit overtaken(int level, int node, longint issued);
+    foreach (seen_rel[level][k]) begin
+      if (seen_rel[level][k].node == node && seen_rel[level][k].at > issued &&
+          seen_rel[level][k].at < longint'(cycle)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_notice(int level);
+    bit expected = 1'b0;
+    int node = 0;
+    foreach (seen_rel[level][k]) begin
+      if (seen_rel[level][k].at == longint'(cycle) - 1) begin
+        expected = 1'b1;
+        node     = seen_rel[level][k].node;
+      end
+    end
+    check(notice_valid[level] == expected && (!expected || int'(notice_node[level]) == node),
+          $sformatf("level %0d notice %b node %0d, expected %b node %0d", level,
+                    notice_valid[level], notice_node[level], expected, node));
+    if (expected) seen_notices++;
+    if (evres_valid[level] && evres_stale[level]) seen_overtaken++;
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (tok_sch_valid) begin
@@ -519,6 +575,9 @@ module tb_tok;
                   $sformatf("level %0d evaluation node %0d kind %0d hr %0d, expected %0d %0d %0d",
                             level, evres_node[level], evres_kind[level],
                             $signed(evres_hr[level]), res.node, res.kind, $signed(res.hr)));
+            check(evres_stale[level] == overtaken(level, int'(res.node), res.issued),
+                  $sformatf("level %0d evaluation node %0d stale %b, releases after cycle %0d",
+                            level, res.node, evres_stale[level], res.issued));
             if (res.negative) begin
               check(evres_time[level] == res.time_ && evres_exact[level] == res.exact,
                     $sformatf("level %0d evaluation node %0d time %0d/%b, expected %0d/%b",
@@ -530,6 +589,7 @@ module tb_tok;
         if (touch_valid[level]) begin
           touch_seen[level].push_back(int'(touch_node[level]));
         end
+        check_notice(level);
       end
     end
   end
@@ -836,6 +896,33 @@ module tb_tok;
       idle($urandom_range(0, 40));
     end
     wait_drained();
+
+    // A release of the evaluated node one to twelve cycles after the
+    // evaluation, or one cycle before it. Only the first nine overtake it.
+    for (int gap = -1; gap <= 12; gap++) begin
+      int marks = seen_overtaken;
+      if (gap < 0) begin
+        idle(3);
+        fork
+          release_path(1, 100, 3'b011);
+          begin
+            @(negedge clk);
+            start_eval(0, 1, 1'b1);
+          end
+        join
+        while (eval_valid[0]) @(negedge clk);
+      end else begin
+        start_eval(0, 1, 1'(gap));
+        while (eval_valid[0]) @(negedge clk);
+        idle(gap);
+        release_path(1, 100, 3'b011);
+      end
+      wait_drained();
+      idle(4);
+      check((seen_overtaken != marks) == (gap >= 0 && gap < 9),
+            $sformatf("release %0d cycles after an evaluation: stale %b", gap,
+                      seen_overtaken != marks));
+    end
   endtask
 
   // ==========================================================================
@@ -1019,8 +1106,10 @@ module tb_tok;
     wait_drained();
     idle(20);
     check(exp_sch.size() == 0, "headroom results missing");
-    $display("releases %0d, evaluations %0d (negative %0d)", releases_sent, evals_sent,
-             seen_eval_negative);
+    check(seen_notices == 3 * releases_sent,
+          $sformatf("%0d notices for %0d releases on three levels", seen_notices, releases_sent));
+    $display("releases %0d, evaluations %0d (negative %0d, overtaken %0d)", releases_sent,
+             evals_sent, seen_eval_negative, seen_overtaken);
     $display("insertions peak %0d committed %0d inexact %0d, floor %0d, refilled to cap %0d",
              seen_peak_ins, seen_commit_ins, seen_inexact, seen_floor, seen_cap);
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);

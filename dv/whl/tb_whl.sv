@@ -42,6 +42,9 @@ module tb_whl_bench #(
   logic [HR_W-1:0]   evres_hr;
   logic [31:0]       evres_time;
   logic              evres_exact;
+  logic              evres_stale;
+  logic              notice_valid;
+  logic [15:0]       notice_node;
   logic              wake_valid;
   logic              wake_ready;
   logic [15:0]       wake_node;
@@ -72,7 +75,10 @@ module tb_whl_bench #(
       .evres_kind (evres_kind),
       .evres_hr   (evres_hr),
       .evres_time (evres_time),
-      .evres_exact(evres_exact),
+      .evres_exact (evres_exact),
+      .evres_stale (evres_stale),
+      .notice_valid(notice_valid),
+      .notice_node (notice_node),
       .wake_valid (wake_valid),
       .wake_ready (wake_ready),
       .wake_node  (wake_node),
@@ -511,6 +517,9 @@ module tb_whl_bench #(
     evres_hr    = '0;
     evres_time  = '0;
     evres_exact = 1'b0;
+    evres_stale = 1'b0;
+    notice_valid = 1'b0;
+    notice_node = '0;
     wake_ready  = 1'b0;
     eval_ready  = 1'b0;
 
