@@ -381,6 +381,179 @@ module tb_whl_bench #(
     end
   endfunction
 
+
+  // ==========================================================================
+  // Release notices against wake-ups
+  // ==========================================================================
+  // A wake-up computed before a release of its node may be taken in the
+  // notice cycle. From the next cycle on it is dropped when it has left its
+  // entry, and evaluated again while the entry is pending.
+  task automatic tick();
+    @(negedge clk);
+    ins_valid    <= '0;
+    touch_valid  <= 1'b0;
+    evres_valid  <= 1'b0;
+    evres_stale  <= 1'b0;
+    notice_valid <= 1'b0;
+    abs_now++;
+    now <= 32'(abs_now);
+    #1;
+  endtask
+
+  task automatic insert_one(int node, int kind, longint at, bit exact);
+    ins_valid  <= 2'(1 << kind);
+    ins_node   <= 16'(node);
+    ins_ptime  <= 32'(at);
+    ins_ctime  <= 32'(at);
+    ins_pexact <= exact;
+    ins_cexact <= exact;
+  endtask
+
+  task automatic notice(int node);
+    notice_valid <= 1'b1;
+    notice_node  <= 16'(node);
+  endtask
+
+  task automatic answer(int node, int kind, int hr, bit overtaken);
+    evres_valid <= 1'b1;
+    evres_node  <= 16'(node);
+    evres_kind  <= 1'(kind);
+    evres_hr    <= HR_W'(hr);
+    evres_time  <= now;
+    evres_exact <= 1'b1;
+    evres_stale <= overtaken;
+  endtask
+
+  // Runs until an evaluation or wake-up of the node leaves, or the limit
+  task automatic next_out(int node, int kind, int limit, output bit woke, output bit evaluated,
+                          output int hr);
+    woke = 0;
+    evaluated = 0;
+    hr = 0;
+    for (int c = 0; c < limit && !woke && !evaluated; c++) begin
+      if (c > 0) tick();
+      #1;
+      if (wake_valid && wake_ready && int'(wake_node) == node && int'(wake_kind) == kind) begin
+        woke = 1;
+        hr   = int'($signed(wake_hr));
+      end
+      if (eval_valid && eval_ready && int'(eval_node) == node && int'(eval_kind) == kind) begin
+        evaluated = 1;
+      end
+    end
+  endtask
+
+  // Inexact entry evaluated to a result at or above zero, its wake-up held
+  // by the scheduler
+  task automatic held_result(int node, int kind, int hr);
+    bit woke, evaluated;
+    int seen;
+    wake_ready <= 1'b0;
+    eval_ready <= 1'b1;
+    insert_one(node, kind, abs_now + 40, 1'b0);
+    next_out(node, kind, 400, woke, evaluated, seen);
+    check(evaluated, $sformatf("node %0d: inexact entry not evaluated", node));
+    repeat (3) tick();
+    answer(node, kind, hr, 1'b0);
+    repeat (12) tick();
+    check(wake_valid && int'(wake_node) == node && int'(wake_kind) == kind,
+          $sformatf("node %0d: wake-up not presented", node));
+  endtask
+
+  task automatic notice_cases();
+    bit woke, evaluated;
+    int hr;
+
+    // Notice and take in the same cycle: the wake-up goes
+    held_result(3, 1, 7);
+    notice(3);
+    wake_ready <= 1'b1;
+    #1;
+    check(wake_valid && int'(wake_node) == 3 && int'($signed(wake_hr)) == 7,
+          "same cycle: wake-up withdrawn");
+    tick();
+    next_out(3, 1, 200, woke, evaluated, hr);
+    check(!woke && !evaluated, "same cycle: a second wake-up or evaluation");
+
+    // Take one cycle before the notice: the wake-up goes
+    held_result(4, 1, 9);
+    wake_ready <= 1'b1;
+    #1;
+    check(wake_valid && int'(wake_node) == 4 && int'($signed(wake_hr)) == 9,
+          "take before notice: wake-up not taken");
+    tick();
+    notice(4);
+    next_out(4, 1, 200, woke, evaluated, hr);
+    check(!woke && !evaluated, "take before notice: a second wake-up or evaluation");
+
+    // Notice one cycle before the take: the wake-up is dropped, and a new
+    // insertion finds no pending entry
+    held_result(5, 0, 11);
+    notice(5);
+    tick();
+    wake_ready <= 1'b1;
+    next_out(5, 0, 200, woke, evaluated, hr);
+    check(!woke && !evaluated, "notice before take: wake-up not dropped");
+    insert_one(5, 0, abs_now + 64, 1'b1);
+    next_out(5, 0, 400, woke, evaluated, hr);
+    check(woke && hr == 0, "notice before take: later entry not trusted");
+
+    // Result of an overtaken evaluation: evaluated again
+    wake_ready <= 1'b1;
+    insert_one(6, 1, abs_now + 40, 1'b0);
+    next_out(6, 1, 400, woke, evaluated, hr);
+    check(evaluated, "overtaken result: entry not evaluated");
+    tick();
+    notice(6);
+    repeat (3) tick();
+    answer(6, 1, 5, 1'b1);
+    next_out(6, 1, 400, woke, evaluated, hr);
+    check(evaluated && !woke, "overtaken result: not evaluated again");
+    repeat (2) tick();
+    answer(6, 1, 3, 1'b0);
+    next_out(6, 1, 400, woke, evaluated, hr);
+    check(woke && hr == 3, $sformatf("overtaken result: wake-up headroom %0d, expected 3", hr));
+
+    // Result in the wheel when the notice comes: evaluated again
+    wake_ready <= 1'b1;
+    insert_one(7, 0, abs_now + 40, 1'b0);
+    next_out(7, 0, 400, woke, evaluated, hr);
+    check(evaluated, "noticed result: entry not evaluated");
+    repeat (2) tick();
+    answer(7, 0, 8, 1'b0);
+    tick();
+    notice(7);
+    next_out(7, 0, 400, woke, evaluated, hr);
+    check(evaluated && !woke, "noticed result: not evaluated again");
+    repeat (2) tick();
+    answer(7, 0, 2, 1'b0);
+    next_out(7, 0, 400, woke, evaluated, hr);
+    check(woke && hr == 2, $sformatf("noticed result: wake-up headroom %0d, expected 2", hr));
+
+    // Trusted entry drained just after a notice: evaluated instead
+    begin
+      longint due = (abs_now / FINE + 8) * FINE;
+      insert_one(8, 1, due, 1'b1);
+      while (abs_now < due - 1) tick();
+      notice(8);
+      next_out(8, 1, 400, woke, evaluated, hr);
+      check(evaluated && !woke, "noticed trusted entry: not evaluated");
+      repeat (2) tick();
+      answer(8, 1, 0, 1'b0);
+      next_out(8, 1, 400, woke, evaluated, hr);
+      check(woke && hr == 0, "noticed trusted entry: no wake-up after its evaluation");
+    end
+
+    // The same entry a turn later, noticed well before it is due: trusted
+    begin
+      longint due = (abs_now / FINE + 8) * FINE;
+      insert_one(8, 1, due, 1'b1);
+      notice(8);
+      next_out(8, 1, 400, woke, evaluated, hr);
+      check(woke && !evaluated && hr == 0, "early notice: trusted entry not woken");
+    end
+  endtask
+
   // ==========================================================================
   // Main loop
   // ==========================================================================
@@ -525,6 +698,17 @@ module tb_whl_bench #(
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    if (mode == "notice") begin
+      while (!init_done) tick();
+      // The cursor first catches up with the time spent in initialization
+      repeat (int'(abs_now) / 4 + 64) tick();
+      notice_cases();
+      $display("whl notice: %0d checks", checks);
+      if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+      else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+      $finish;
+    end
 
     // Time counts from the cycle after reset, as the time base does
     forever begin
