@@ -72,9 +72,10 @@ module etm_whl_lane (
   localparam [FILL_W-1:0] QUEUE_LIMIT  = QUEUE_DEPTH[FILL_W-1:0];
   localparam [OUT_W:0]    CREDIT_LIMIT = EVAL_CREDITS[OUT_W:0];
 
-  // Release notices kept for drains: a release's insertion request reaches
-  // the second stage at most eleven cycles after its notice
-  localparam integer NOTICE_DEPTH = 12;
+  // Notices kept for drains. A release's insertion request is issued ten
+  // cycles after its notice, and a drain issued up to then misses it. The
+  // notice of the release that made the entry is always older.
+  localparam integer NOTICE_DEPTH = 10;
 
   localparam [3:0] OP_NONE     = 4'd0;
   localparam [3:0] OP_INSERT   = 4'd1;
@@ -580,9 +581,8 @@ module etm_whl_lane (
   // Releases seen since a wake-up was computed
   // ==========================================================================
   // A result is overtaken when a release of its node was noticed after its
-  // evaluation. A trusted entry cannot tell, because the insertion request
-  // of a later release may still be on its way, so a drain is evaluated
-  // instead whenever its node was noticed in the last NOTICE_DEPTH cycles.
+  // evaluation. A trusted entry is evaluated instead when its node was
+  // noticed while the release's insertion request may still be on its way.
   reg              notice_seen_q[1:NOTICE_DEPTH];
   reg [NODE_W-1:0] notice_node_q[1:NOTICE_DEPTH];
   reg              notice_recent;
