@@ -15,9 +15,13 @@ rtl/etm_cfg_tbl.v
 rtl/etm_cfg.v
 rtl/etm_tok_refill.v
 rtl/etm_tok_wait.v
+rtl/etm_tok_issue.v
+rtl/etm_tok_wake.v
 rtl/etm_tok_lane.v
 rtl/etm_tok.v
 rtl/etm_whl_queue.v
+rtl/etm_whl_tables.v
+rtl/etm_whl_chain.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
 rtl/etm_sch_ram.v

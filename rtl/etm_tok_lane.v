@@ -49,6 +49,7 @@ module etm_tok_lane (
 
 `include "etm_params.vh"
 `include "etm_defs.vh"
+`include "etm_tok_defs.vh"
 
   parameter integer NUM_NODES = 1024;
 
@@ -59,30 +60,7 @@ module etm_tok_lane (
   localparam integer STATE_W     = TIME_W + 2 * TOKEN_W;
   localparam integer CFG_W       = 4 * RATE_CODE_W + 2 * BURST_CODE_W;
   localparam integer LAST_STAGE  = 11;
-  localparam integer AGE_W       = 5;
-  localparam integer SWEEP_AGE_W = 4;
   localparam integer LAST_INDEX  = NUM_NODES - 1;
-
-  // Operations
-  localparam [2:0] OP_RELEASE     = 3'd0;
-  localparam [2:0] OP_EVAL        = 3'd1;
-  localparam [2:0] OP_WRITE       = 3'd2;
-  localparam [2:0] OP_READ_CFG    = 3'd3;
-  localparam [2:0] OP_READ_BUCKET = 3'd4;
-  localparam [2:0] OP_REFRESH     = 3'd5;
-
-  // Configuration word
-  localparam integer CF_PRATE  = 0;
-  localparam integer CF_CRATE  = 16;
-  localparam integer CF_PRECIP = 32;
-  localparam integer CF_CRECIP = 48;
-  localparam integer CF_PBURST = 64;
-  localparam integer CF_CBURST = 76;
-
-  // State word
-  localparam integer ST_PEAK   = 0;
-  localparam integer ST_COMMIT = TOKEN_W;
-  localparam integer ST_TIME   = 2 * TOKEN_W;
 
   // Largest burst, (256 + 255) x 2^15 bytes, in 1/256 bytes
   localparam [TOKEN_W-1:0] TOKEN_MAX = 34'd511 << 23;
@@ -93,7 +71,6 @@ module etm_tok_lane (
                                               RATE_ZERO, RATE_UNLIMITED};
   localparam signed [SUM_W-1:0] SUM_FLOOR  = -(37'sd1 <<< 32);
   localparam signed [SUM_W-1:0] NO_CAP     = 37'sd1 <<< 35;
-  localparam [AGE_W-1:0]        AGE_LIMIT  = 5'd24;
 
   input wire clk;
   input wire rst_n;
@@ -184,86 +161,55 @@ module etm_tok_lane (
   // ==========================================================================
   // Issue
   // ==========================================================================
-  // A release always takes the cycle it arrives in, so a background
-  // operation never sees a later time than a release behind it. A table
-  // request or the sweep that has waited too long goes ahead of evaluations,
-  // so that neither is starved by a busy wheel.
-  reg                   tbl_issued;
-  reg [AGE_W-1:0]       tbl_age;
-  reg [ADDR_W-1:0]      sweep_node;
-  reg [SWEEP_AGE_W-1:0] sweep_age;
+  wire                issue_release;
+  wire                issue_tbl;
+  wire                s0_valid;
+  wire [TOK_OP_W-1:0] s0_op;
+  wire [ADDR_W-1:0]   s0_node;
+  wire [TIME_W-1:0]   s0_time;
+  wire [DEBIT_W-1:0]  s0_debit;
+  wire                s0_commit;
+  wire                s0_kind;
 
-  wire tbl_pending  = tbl_valid && !tbl_issued;
-  wire tbl_urgent   = tbl_pending && (tbl_age >= AGE_LIMIT);
-  wire sweep_urgent = &sweep_age;
-  wire lane_free    = init_done && !rel_valid;
+  etm_tok_issue #(
+      .NUM_NODES(NUM_NODES)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .init_done    (init_done),
+      .rel_valid    (rel_valid),
+      .rel_node     (rel_node),
+      .rel_time     (rel_time),
+      .rel_debit    (rel_debit),
+      .rel_commit   (rel_commit),
+      .tbl_valid    (tbl_valid),
+      .tbl_write    (tbl_write),
+      .tbl_bucket   (tbl_bucket),
+      .tbl_node     (tbl_node),
+      .tbl_done     (tbl_done),
+      .eval_valid   (eval_valid),
+      .eval_ready   (eval_ready),
+      .eval_node    (eval_node),
+      .eval_kind    (eval_kind),
+      .issue_release(issue_release),
+      .issue_tbl    (issue_tbl),
+      .s0_valid     (s0_valid),
+      .s0_op        (s0_op),
+      .s0_node      (s0_node),
+      .s0_time      (s0_time),
+      .s0_debit     (s0_debit),
+      .s0_commit    (s0_commit),
+      .s0_kind      (s0_kind)
+  );
 
-  assign eval_ready = lane_free && !tbl_urgent && !sweep_urgent;
-
-  wire issue_release = init_done && rel_valid;
-  wire issue_eval    = eval_valid && eval_ready;
-  wire issue_tbl     = lane_free && tbl_pending && !issue_eval && !(sweep_urgent && !tbl_urgent);
-  wire issue_refresh = lane_free && !issue_eval && !issue_tbl;
-
-  reg               s0_valid;
-  reg [2:0]         s0_op;
-  reg [ADDR_W-1:0]  s0_node;
-  reg [TIME_W-1:0]  s0_time;
-  reg [DEBIT_W-1:0] s0_debit;
-  reg               s0_commit;
-  reg               s0_kind;
-
-  always @* begin
-    s0_valid  = issue_release || issue_eval || issue_tbl || issue_refresh;
-    s0_op     = OP_REFRESH;
-    s0_node   = sweep_node;
-    s0_time   = now;
-    s0_debit  = {DEBIT_W{1'b0}};
-    s0_commit = 1'b0;
-    s0_kind   = 1'b0;
-    if (issue_release) begin
-      s0_op     = OP_RELEASE;
-      s0_node   = rel_node[ADDR_W-1:0];
-      s0_time   = rel_time;
-      s0_debit  = rel_debit;
-      s0_commit = rel_commit;
-    end else if (issue_eval) begin
-      s0_op   = OP_EVAL;
-      s0_node = eval_node[ADDR_W-1:0];
-      s0_kind = eval_kind;
-    end else if (issue_tbl) begin
-      s0_op   = tbl_write ? OP_WRITE : (tbl_bucket ? OP_READ_BUCKET : OP_READ_CFG);
-      s0_node = tbl_node[ADDR_W-1:0];
+  // A release marks every evaluation ahead of it in the lane
+  function mark_hit;
+    input [ADDR_W-1:0] node;
+    begin
+      mark_hit = issue_release && (s0_node == node);
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_issued <= 1'b0;
-      tbl_age    <= {AGE_W{1'b0}};
-      sweep_node <= {ADDR_W{1'b0}};
-      sweep_age  <= {SWEEP_AGE_W{1'b0}};
-    end else begin
-      if (issue_tbl) begin
-        tbl_issued <= 1'b1;
-      end else if (tbl_done) begin
-        tbl_issued <= 1'b0;
-      end
-
-      if (!tbl_pending || issue_tbl) begin
-        tbl_age <= {AGE_W{1'b0}};
-      end else if (!(&tbl_age)) begin
-        tbl_age <= tbl_age + 1'b1;
-      end
-
-      if (issue_refresh) begin
-        sweep_node <= (sweep_node == LAST_NODE) ? {ADDR_W{1'b0}} : sweep_node + 1'b1;
-        sweep_age  <= {SWEEP_AGE_W{1'b0}};
-      end else if (init_done && !sweep_urgent) begin
-        sweep_age <= sweep_age + 1'b1;
-      end
-    end
-  end
+  endfunction
 
   // ==========================================================================
   // Bucket state and configuration RAMs
@@ -329,7 +275,7 @@ module etm_tok_lane (
   // Stage 1: timestamp forwarding and elapsed time
   // ==========================================================================
   reg                    s1_valid;
-  reg [2:0]              s1_op;
+  reg [TOK_OP_W-1:0]     s1_op;
   reg [ADDR_W-1:0]       s1_node;
   reg [TIME_W-1:0]       s1_time;
   reg [DEBIT_W-1:0]      s1_debit;
@@ -398,7 +344,7 @@ module etm_tok_lane (
 
   // Control and operands carried alongside the refill
   reg                   sv_valid[2:5];
-  reg [2:0]             sv_op[2:5];
+  reg [TOK_OP_W-1:0]    sv_op[2:5];
   reg [ADDR_W-1:0]      sv_node[2:5];
   reg [TIME_W-1:0]      sv_time[2:5];
   reg [DEBIT_W-1:0]     sv_debit[2:4];
@@ -410,6 +356,7 @@ module etm_tok_lane (
   reg [RATE_CODE_W-1:0] sv_precip[2:5];
   reg [RATE_CODE_W-1:0] sv_crecip[2:5];
   reg                   sv_czero[2:5];
+  reg                   sv_marked[2:5];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,6 +384,7 @@ module etm_tok_lane (
     sv_precip[2]     <= cfg_rd_data[CF_PRECIP+:RATE_CODE_W];
     sv_crecip[2]     <= cfg_rd_data[CF_CRECIP+:RATE_CODE_W];
     sv_czero[2]      <= (cfg_rd_data[CF_CRATE+CODE_FRAC_W+:CODE_EXP_W] == {CODE_EXP_W{1'b0}});
+    sv_marked[2]     <= mark_hit(s1_node);
     for (i = 3; i <= 5; i = i + 1) begin
       sv_op[i]         <= sv_op[i-1];
       sv_node[i]       <= sv_node[i-1];
@@ -448,6 +396,7 @@ module etm_tok_lane (
       sv_precip[i]     <= sv_precip[i-1];
       sv_crecip[i]     <= sv_crecip[i-1];
       sv_czero[i]      <= sv_czero[i-1];
+      sv_marked[i]     <= sv_marked[i-1] || mark_hit(sv_node[i-1]);
     end
     for (i = 3; i <= 4; i = i + 1) begin
       sv_debit[i]  <= sv_debit[i-1];
@@ -579,7 +528,7 @@ module etm_tok_lane (
   // Stage 6: write back, headroom, table data
   // ==========================================================================
   reg                   s6_valid;
-  reg [2:0]             s6_op;
+  reg [TOK_OP_W-1:0]    s6_op;
   reg [ADDR_W-1:0]      s6_node;
   reg [TIME_W-1:0]      s6_time;
   reg                   s6_kind;
@@ -587,6 +536,7 @@ module etm_tok_lane (
   reg [RATE_CODE_W-1:0] s6_precip;
   reg [RATE_CODE_W-1:0] s6_crecip;
   reg [TIME_W-1:0]      s6_stamp;
+  reg                   s6_marked;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -605,6 +555,7 @@ module etm_tok_lane (
     s6_precip      <= sv_precip[5];
     s6_crecip      <= sv_crecip[5];
     s6_stamp       <= sv_stamp[5];
+    s6_marked      <= sv_marked[5] || mark_hit(sv_node[5]);
     hist_peak[6]   <= s5_new_peak[TOKEN_W-1:0];
     hist_commit[6] <= s5_new_commit[TOKEN_W-1:0];
     for (i = 7; i <= LAST_STAGE; i = i + 1) begin
@@ -646,115 +597,48 @@ module etm_tok_lane (
   end
 
   // ==========================================================================
-  // Stages 7 to 10: wake-up times
+  // Stages 7 to 10: wake-up times and results
   // ==========================================================================
-  // A zero committed rate never refills, whatever its reciprocal says.
-  wire [RATE_CODE_W-1:0] s6_commit_recip = s6_czero ? RECIP_NEVER : s6_crecip;
-
-  etm_tok_wait u_wait_peak (
-      .clk       (clk),
-      .token     (s6_peak),
-      .recip_code(s6_precip),
-      .start_time(s6_time),
-      .wake_time (ins_ptime),
-      .wake_exact(ins_pexact)
+  etm_tok_wake #(
+      .NUM_NODES(NUM_NODES)
+  ) u_wake (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .release_valid  (issue_release),
+      .release_node   (s0_node),
+      .s6_valid       (s6_valid),
+      .s6_op          (s6_op),
+      .s6_node        (s6_node),
+      .s6_time        (s6_time),
+      .s6_kind        (s6_kind),
+      .s6_czero       (s6_czero),
+      .s6_precip      (s6_precip),
+      .s6_crecip      (s6_crecip),
+      .s6_peak        (s6_peak),
+      .s6_commit_token(s6_commit_token),
+      .s6_eval_hr     (s6_kind ? hr_commit : hr_peak),
+      .s6_marked      (s6_marked),
+      .ins_valid      (ins_valid),
+      .ins_node       (ins_node),
+      .ins_ptime      (ins_ptime),
+      .ins_pexact     (ins_pexact),
+      .ins_ctime      (ins_ctime),
+      .ins_cexact     (ins_cexact),
+      .touch_valid    (touch_valid),
+      .touch_node     (touch_node),
+      .evres_valid    (evres_valid),
+      .evres_node     (evres_node),
+      .evres_kind     (evres_kind),
+      .evres_hr       (evres_hr),
+      .evres_time     (evres_time),
+      .evres_exact    (evres_exact),
+      .evres_stale    (evres_stale),
+      .tbl_done       (tbl_done)
   );
-
-  etm_tok_wait u_wait_commit (
-      .clk       (clk),
-      .token     (s6_commit_token),
-      .recip_code(s6_commit_recip),
-      .start_time(s6_time),
-      .wake_time (ins_ctime),
-      .wake_exact(ins_cexact)
-  );
-
-  reg              sw_valid[7:10];
-  reg [2:0]        sw_op[7:10];
-  reg [ADDR_W-1:0] sw_node[7:10];
-  reg              sw_kind[7:10];
-  reg              sw_neg_peak[7:10];
-  reg              sw_neg_commit[7:10];
-  reg [HR_W-1:0]   sw_eval_hr[7:10];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 7; i <= 10; i = i + 1) begin
-        sw_valid[i] <= 1'b0;
-      end
-    end else begin
-      sw_valid[7] <= s6_valid;
-      for (i = 8; i <= 10; i = i + 1) begin
-        sw_valid[i] <= sw_valid[i-1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    sw_op[7]         <= s6_op;
-    sw_node[7]       <= s6_node;
-    sw_kind[7]       <= s6_kind;
-    sw_neg_peak[7]   <= s6_peak[TOKEN_W-1];
-    sw_neg_commit[7] <= !s6_czero && s6_commit_token[TOKEN_W-1];
-    sw_eval_hr[7]    <= s6_kind ? hr_commit : hr_peak;
-    for (i = 8; i <= 10; i = i + 1) begin
-      sw_op[i]         <= sw_op[i-1];
-      sw_node[i]       <= sw_node[i-1];
-      sw_kind[i]       <= sw_kind[i-1];
-      sw_neg_peak[i]   <= sw_neg_peak[i-1];
-      sw_neg_commit[i] <= sw_neg_commit[i-1];
-      sw_eval_hr[i]    <= sw_eval_hr[i-1];
-    end
-  end
-
-  wire [NODE_W-1:0] s10_node = {{(NODE_W - ADDR_W) {1'b0}}, sw_node[10]};
-  wire s10_release = sw_valid[10] && (sw_op[10] == OP_RELEASE);
-
-  assign ins_valid   = {s10_release && sw_neg_commit[10], s10_release && sw_neg_peak[10]};
-  assign ins_node    = s10_node;
-
-  // Touch leaves after the insertions of every earlier release, so that none
-  // of them is trusted at the old rate.
-  assign touch_valid = sw_valid[10] && (sw_op[10] == OP_WRITE);
-  assign touch_node  = s10_node;
-
-  assign evres_valid = sw_valid[10] && (sw_op[10] == OP_EVAL);
-  assign evres_node  = s10_node;
-  assign evres_kind  = sw_kind[10];
-  assign evres_hr    = sw_eval_hr[10];
-  assign evres_time  = sw_kind[10] ? ins_ctime : ins_ptime;
-  assign evres_exact = sw_kind[10] ? ins_cexact : ins_pexact;
-
-  // A release that entered the lane after an evaluation is not in its
-  // result, so the wheel must not trust the result for a wake-up.
-  reg s10_overtaken;
-
-  always @* begin
-    s10_overtaken = (s1_op == OP_RELEASE) && s1_valid && (s1_node == sw_node[10]);
-    for (i = 2; i <= 5; i = i + 1) begin
-      if (sv_valid[i] && (sv_op[i] == OP_RELEASE) && (sv_node[i] == sw_node[10])) begin
-        s10_overtaken = 1'b1;
-      end
-    end
-    if (s6_valid && (s6_op == OP_RELEASE) && (s6_node == sw_node[10])) begin
-      s10_overtaken = 1'b1;
-    end
-    for (i = 7; i <= 9; i = i + 1) begin
-      if (sw_valid[i] && (sw_op[i] == OP_RELEASE) && (sw_node[i] == sw_node[10])) begin
-        s10_overtaken = 1'b1;
-      end
-    end
-  end
-
-  assign evres_stale = s10_overtaken;
 
   // Release notice, one cycle after the release enters the lane
   assign notice_valid = s1_valid && (s1_op == OP_RELEASE);
   assign notice_node  = {{(NODE_W - ADDR_W) {1'b0}}, s1_node};
-
-  assign tbl_done = sw_valid[10] &&
-                    ((sw_op[10] == OP_WRITE) || (sw_op[10] == OP_READ_CFG) ||
-                     (sw_op[10] == OP_READ_BUCKET));
 
   // ==========================================================================
   // Writer track shift

@@ -44,8 +44,6 @@ module etm_whl_lane (
   localparam integer COARSE_W    = $clog2(COARSE_SLOTS);
   localparam integer SLOT_W      = TIME_W - CYCLE_BITS;
   localparam integer LISTS       = FINE_SLOTS + COARSE_SLOTS;
-  localparam integer HALF_TURN_I = FINE_SLOTS / 2;
-  localparam [FINE_W-1:0] HALF_TURN = HALF_TURN_I[FINE_W-1:0];
   localparam integer LIST_W      = $clog2(LISTS);
   localparam integer INIT_COUNT  = (LISTS > NUM_NODES) ? LISTS : NUM_NODES;
   localparam integer INIT_W      = $clog2(INIT_COUNT);
@@ -275,125 +273,69 @@ module etm_whl_lane (
   // ==========================================================================
   reg                 entry_rd_en;
   reg  [NODE_W-1:0]   entry_rd_addr;
-  wire [ENTRY_W-1:0]  entry_rd_data;
   reg                 entry_wr_en;
   reg  [NODE_W-1:0]   entry_wr_addr;
   reg  [ENTRY_W-1:0]  entry_wr_data;
 
   reg                 next_rd_en;
   reg  [NODE_W-1:0]   next_rd_addr;
-  wire [LINK_W-1:0]   next_rd_data;
   reg                 next_wr_en;
   reg  [NODE_W-1:0]   next_wr_addr;
   reg  [LINK_W-1:0]   next_wr_data;
 
   reg                 head_rd_en;
   reg  [LIST_W-1:0]   head_rd_addr;
-  wire [LINK_W-1:0]   head_rd_data;
   reg                 head_wr_en;
   reg  [LIST_W-1:0]   head_wr_addr;
   reg  [LINK_W-1:0]   head_wr_data;
 
   reg                 tail_rd_en;
   reg  [LIST_W-1:0]   tail_rd_addr;
-  wire [TAIL_W-1:0]   tail_rd_data;
   reg                 tail_wr_en;
   reg  [LIST_W-1:0]   tail_wr_addr;
   reg  [TAIL_W-1:0]   tail_wr_data;
 
-  etm_ram #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(ENTRY_W)
-  ) u_entry_ram (
-      .clk    (clk),
-      .rd_en  (entry_rd_en),
-      .rd_addr(entry_rd_addr),
-      .rd_data(entry_rd_data),
-      .wr_en  (entry_wr_en),
-      .wr_addr(entry_wr_addr),
-      .wr_data(entry_wr_data)
+  wire [ENTRY_W-1:0] entry_word;
+  wire [LINK_W-1:0]  next_word;
+  wire [LINK_W-1:0]  head_word;
+  wire [TAIL_W-1:0]  tail_word;
+
+  etm_whl_tables #(
+      .NUM_NODES(NUM_NODES),
+      .LISTS    (LISTS),
+      .ENTRY_W  (ENTRY_W),
+      .LINK_W   (LINK_W)
+  ) u_tables (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .entry_rd_en  (entry_rd_en),
+      .entry_rd_addr(entry_rd_addr),
+      .entry_wr_en  (entry_wr_en),
+      .entry_wr_addr(entry_wr_addr),
+      .entry_wr_data(entry_wr_data),
+      .entry_word   (entry_word),
+      .next_rd_en   (next_rd_en),
+      .next_rd_addr (next_rd_addr),
+      .next_wr_en   (next_wr_en),
+      .next_wr_addr (next_wr_addr),
+      .next_wr_data (next_wr_data),
+      .next_word    (next_word),
+      .head_rd_en   (head_rd_en),
+      .head_rd_addr (head_rd_addr),
+      .head_wr_en   (head_wr_en),
+      .head_wr_addr (head_wr_addr),
+      .head_wr_data (head_wr_data),
+      .head_word    (head_word),
+      .tail_rd_en   (tail_rd_en),
+      .tail_rd_addr (tail_rd_addr),
+      .tail_wr_en   (tail_wr_en),
+      .tail_wr_addr (tail_wr_addr),
+      .tail_wr_data (tail_wr_data),
+      .tail_word    (tail_word)
   );
 
-  etm_ram #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(LINK_W)
-  ) u_next_ram (
-      .clk    (clk),
-      .rd_en  (next_rd_en),
-      .rd_addr(next_rd_addr),
-      .rd_data(next_rd_data),
-      .wr_en  (next_wr_en),
-      .wr_addr(next_wr_addr),
-      .wr_data(next_wr_data)
-  );
-
-  etm_ram #(
-      .DEPTH(LISTS),
-      .WIDTH(LINK_W)
-  ) u_head_ram (
-      .clk    (clk),
-      .rd_en  (head_rd_en),
-      .rd_addr(head_rd_addr),
-      .rd_data(head_rd_data),
-      .wr_en  (head_wr_en),
-      .wr_addr(head_wr_addr),
-      .wr_data(head_wr_data)
-  );
-
-  etm_ram #(
-      .DEPTH(LISTS),
-      .WIDTH(TAIL_W)
-  ) u_tail_ram (
-      .clk    (clk),
-      .rd_en  (tail_rd_en),
-      .rd_addr(tail_rd_addr),
-      .rd_data(tail_rd_data),
-      .wr_en  (tail_wr_en),
-      .wr_addr(tail_wr_addr),
-      .wr_data(tail_wr_data)
-  );
-
-  // ==========================================================================
-  // Write forwarding
-  // ==========================================================================
-  // A read issued in the cycle of a write to the same address returns the old
-  // word, so the written word is kept for one cycle and used instead.
-  reg                 entry_hit_q;
-  reg  [ENTRY_W-1:0]  entry_written_q;
-  reg                 next_hit_q;
-  reg  [LINK_W-1:0]   next_written_q;
-  reg                 head_hit_q;
-  reg  [LINK_W-1:0]   head_written_q;
-  reg                 tail_hit_q;
-  reg  [TAIL_W-1:0]   tail_written_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_hit_q <= 1'b0;
-      next_hit_q  <= 1'b0;
-      head_hit_q  <= 1'b0;
-      tail_hit_q  <= 1'b0;
-    end else begin
-      entry_hit_q <= entry_rd_en && entry_wr_en && (entry_rd_addr == entry_wr_addr);
-      next_hit_q  <= next_rd_en && next_wr_en && (next_rd_addr == next_wr_addr);
-      head_hit_q  <= head_rd_en && head_wr_en && (head_rd_addr == head_wr_addr);
-      tail_hit_q  <= tail_rd_en && tail_wr_en && (tail_rd_addr == tail_wr_addr);
-    end
-  end
-
-  always @(posedge clk) begin
-    entry_written_q <= entry_wr_data;
-    next_written_q  <= next_wr_data;
-    head_written_q  <= head_wr_data;
-    tail_written_q  <= tail_wr_data;
-  end
-
-  wire [ENTRY_W-1:0] entry_word = entry_hit_q ? entry_written_q : entry_rd_data;
-  wire [LINK_W-1:0]  next_word  = next_hit_q ? next_written_q : next_rd_data;
-  wire [LINK_W-1:0]  head_word  = head_hit_q ? head_written_q : head_rd_data;
-  wire [NODE_W-1:0]  next_node  = next_word[NODE_W-1:0];
-  wire [NODE_W-1:0]  head_node  = head_word[NODE_W-1:0];
-  wire [TAIL_W-1:0]  tail_word  = tail_hit_q ? tail_written_q : tail_rd_data;
+  wire              tail_valid = tail_word[NODE_W];
+  wire [NODE_W-1:0] tail_node  = tail_word[NODE_W-1:0];
 
   // ==========================================================================
   // Initialization sweep
@@ -415,50 +357,56 @@ module etm_whl_lane (
   // ==========================================================================
   // Cursor and chains
   // ==========================================================================
-  // cursor_q is the next fine slot to detach. A detached fine list becomes
-  // the drain chain, or waits behind it as the next chain. A detached coarse
-  // list becomes the migration chain.
-  //
-  // A coarse slot is migrated twice: half a turn ahead, when only its first
-  // half fits the fine wheel and the rest goes back to it, and again when it
-  // falls due. This gives every migrated entry half a turn of lead, so a full
-  // coarse slot does not make the start of its turn late.
-  reg [SLOT_W-1:0]   cursor_q;
-  reg                coarse_due_q;
-  reg [COARSE_W-1:0] coarse_slot_q;
-  reg                due_q;
+  wire [SLOT_W-1:0]   cursor_q;
+  wire                coarse_due_q;
+  wire [COARSE_W-1:0] coarse_slot_q;
+  wire                due_q;
+  wire                drain_now_valid;
+  wire [NODE_W-1:0]   drain_now_head;
+  wire [NODE_W-1:0]   drain_now_tail;
+  wire                queued_now_valid;
+  wire                move_valid_q;
+  wire [LINK_W-1:0]   move_head_q;
+  wire [NODE_W-1:0]   move_tail_q;
+  wire                move_busy;
+  wire [1:0]          issue_detach;
 
-  reg              drain_valid_q;
-  reg [NODE_W-1:0] drain_head_q;
-  reg [NODE_W-1:0] drain_tail_q;
-  reg              queued_valid_q;
-  reg [NODE_W-1:0] queued_head_q;
-  reg [NODE_W-1:0] queued_tail_q;
-  reg              move_valid_q;
-  reg [LINK_W-1:0] move_head_q;
-  reg [NODE_W-1:0] move_tail_q;
-
-  reg [OUT_W-1:0] eval_out_q;
-
-  // ==========================================================================
-  // Chain state seen by the issue stage
-  // ==========================================================================
-  // A drain in the second stage hands its successor straight to the next
-  // drain, so a chain drains at one entry per cycle. A detach in the second
-  // stage is not seen here yet. A move waits for its successor to be
-  // registered, which keeps the routing subtract off the table read path.
   wire exec_drain = (exec_op == OP_DRAIN);
   wire exec_move  = (exec_op == OP_MOVE);
-  wire exec_turn  = exec_drain && exec_last;
 
-  wire              drain_now_valid  = exec_turn ? queued_valid_q :
-                                       exec_drain ? 1'b1 : drain_valid_q;
-  wire [NODE_W-1:0] drain_now_head   = exec_turn ? queued_head_q :
-                                       exec_drain ? next_node : drain_head_q;
-  wire [NODE_W-1:0] drain_now_tail   = exec_turn ? queued_tail_q : drain_tail_q;
-  wire              queued_now_valid = exec_turn ? 1'b0 : queued_valid_q;
+  etm_whl_chain #(
+      .NUM_NODES(NUM_NODES)
+  ) u_chain (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now_slot           (now_slot),
+      .issue_detach_fine  (issue_detach == DETACH_FINE),
+      .issue_detach_coarse(issue_detach == DETACH_COARSE),
+      .exec_detach_fine   (exec_detach == DETACH_FINE),
+      .exec_detach_coarse (exec_detach == DETACH_COARSE),
+      .exec_drain         (exec_drain),
+      .exec_move          (exec_move),
+      .exec_last          (exec_last),
+      .tail_valid         (tail_valid),
+      .head_word          (head_word),
+      .tail_node          (tail_node),
+      .next_word          (next_word),
+      .cursor_q           (cursor_q),
+      .coarse_due_q       (coarse_due_q),
+      .coarse_slot_q      (coarse_slot_q),
+      .due_q              (due_q),
+      .drain_now_valid    (drain_now_valid),
+      .drain_now_head     (drain_now_head),
+      .drain_now_tail     (drain_now_tail),
+      .queued_now_valid   (queued_now_valid),
+      .move_valid_q       (move_valid_q),
+      .move_head_q        (move_head_q),
+      .move_tail_q        (move_tail_q),
+      .move_busy          (move_busy)
+  );
 
-  wire              move_busy        = exec_move ? !exec_last : move_valid_q;
+  // Evaluations out and results not yet back
+  reg [OUT_W-1:0] eval_out_q;
 
   // ==========================================================================
   // Issue conditions
@@ -508,8 +456,8 @@ module etm_whl_lane (
   wire can_coarse  = detach_idle && coarse_due_q && !move_busy;
   wire can_fine    = detach_idle && !coarse_due_q && !queued_now_valid && due_q;
 
-  wire [1:0]        issue_detach      = can_coarse ? DETACH_COARSE :
-                                        can_fine ? DETACH_FINE : DETACH_NONE;
+  assign issue_detach = can_coarse ? DETACH_COARSE :
+                        can_fine ? DETACH_FINE : DETACH_NONE;
   wire [LIST_W-1:0] issue_detach_list = can_coarse ? {1'b1, coarse_slot_q} :
                                                      {1'b0, cursor_q[FINE_W-1:0]};
 
@@ -659,8 +607,6 @@ module etm_whl_lane (
   wire              pending    = entry_word[PENDING_BIT];
   wire              stale      = entry_word[STALE_BIT];
   wire              exact      = entry_word[EXACT_BIT];
-  wire              tail_valid = tail_word[NODE_W];
-  wire [NODE_W-1:0] tail_node  = tail_word[NODE_W-1:0];
   wire              exec_late  = exec_hr[HR_W-1];
 
   // A drain or result overtaken by a release counts as stale. The notice of
@@ -759,72 +705,12 @@ module etm_whl_lane (
   end
 
   // ==========================================================================
-  // Cursor, chains and credits
+  // Evaluation credits
   // ==========================================================================
-  wire [SLOT_W-1:0] cursor_next = cursor_q + 1'b1;
-  wire [SLOT_W-1:0] due_margin  = now_slot - cursor_q;
-  wire              drain_fill  = (exec_detach == DETACH_FINE) && tail_valid;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cursor_q       <= {SLOT_W{1'b0}};
-      coarse_due_q   <= 1'b0;
-      coarse_slot_q  <= {COARSE_W{1'b0}};
-      due_q          <= 1'b0;
-      drain_valid_q  <= 1'b0;
-      drain_head_q   <= {NODE_W{1'b0}};
-      drain_tail_q   <= {NODE_W{1'b0}};
-      queued_valid_q <= 1'b0;
-      queued_head_q  <= {NODE_W{1'b0}};
-      queued_tail_q  <= {NODE_W{1'b0}};
-      move_valid_q   <= 1'b0;
-      move_head_q    <= {LINK_W{1'b0}};
-      move_tail_q    <= {NODE_W{1'b0}};
-      eval_out_q     <= {OUT_W{1'b0}};
+      eval_out_q <= {OUT_W{1'b0}};
     end else begin
-      // A slot is due once now has reached its first cycle
-      due_q <= !due_margin[SLOT_W-1];
-
-      if (issue_detach == DETACH_FINE) begin
-        cursor_q <= cursor_next;
-        if (cursor_next[FINE_W-1:0] == {FINE_W{1'b0}}) begin
-          coarse_due_q  <= 1'b1;
-          coarse_slot_q <= cursor_next[FINE_W+:COARSE_W];
-        end
-        if (cursor_next[FINE_W-1:0] == HALF_TURN) begin
-          coarse_due_q  <= 1'b1;
-          coarse_slot_q <= cursor_next[FINE_W+:COARSE_W] + 1'b1;
-        end
-      end
-      if (issue_detach == DETACH_COARSE) begin
-        coarse_due_q <= 1'b0;
-      end
-
-      // Drain chain and the chain queued behind it
-      drain_valid_q  <= drain_now_valid;
-      drain_head_q   <= drain_now_head;
-      drain_tail_q   <= drain_now_tail;
-      queued_valid_q <= queued_now_valid;
-      if (drain_fill && !drain_now_valid) begin
-        drain_valid_q <= 1'b1;
-        drain_head_q  <= head_node;
-        drain_tail_q  <= tail_node;
-      end else if (drain_fill) begin
-        queued_valid_q <= 1'b1;
-        queued_head_q  <= head_node;
-        queued_tail_q  <= tail_node;
-      end
-
-      // Migration chain
-      if ((exec_detach == DETACH_COARSE) && tail_valid) begin
-        move_valid_q <= 1'b1;
-        move_head_q  <= head_word;
-        move_tail_q  <= tail_node;
-      end else if (exec_move) begin
-        move_valid_q <= !exec_last;
-        move_head_q  <= next_word;
-      end
-
       eval_out_q <= eval_out_q + {{(OUT_W - 1) {1'b0}}, do_eval} -
                     {{(OUT_W - 1) {1'b0}}, (exec_op == OP_RESULT)};
     end
