@@ -20,6 +20,9 @@ module etm_fv_whl (
     input wire [25:0] pick_hr,
     input wire [31:0] pick_rwait,
     input wire        pick_rexact,
+    input wire        pick_rstale,
+    input wire        want_notice,
+    input wire [15:0] pick_notice,
     input wire        pick_wake_ready,
     input wire        pick_eval_ready
 );
@@ -61,6 +64,10 @@ module etm_fv_whl (
   wire touch_valid = want_touch && !touch_q && init_done;
   wire [15:0] ins_node = {{(16 - NODE_W) {1'b0}}, pick_node[NODE_W-1:0]};
   wire [15:0] touch_node = {{(16 - NODE_W) {1'b0}}, pick_touch[NODE_W-1:0]};
+
+  // Release notices of any node in any cycle
+  wire notice_valid = want_notice && init_done;
+  wire [15:0] notice_node = {{(16 - NODE_W) {1'b0}}, pick_notice[NODE_W-1:0]};
   wire [TIME_W-1:0] ins_ptime = now_q + {{(TIME_W - SPAN_W) {1'b0}}, pick_pwait[SPAN_W-1:0]} + 1'b1;
   wire [TIME_W-1:0] ins_ctime = now_q + {{(TIME_W - SPAN_W) {1'b0}}, pick_cwait[SPAN_W-1:0]} + 1'b1;
 
@@ -144,9 +151,9 @@ module etm_fv_whl (
       .evres_hr   (pick_hr[HR_W-1:0]),
       .evres_time (evres_time),
       .evres_exact (pick_rexact),
-      .evres_stale (1'b0),
-      .notice_valid(1'b0),
-      .notice_node (16'd0),
+      .evres_stale (pick_rstale),
+      .notice_valid(notice_valid),
+      .notice_node (notice_node),
       .wake_valid (wake_valid),
       .wake_ready (wake_ready),
       .wake_node  (wake_node),

@@ -196,7 +196,7 @@ bind etm_whl_lane etm_fv_whl_chk #(
     .node    (exec_node),
     .slot    (exec_slot),
     .pending (pending),
-    .stale   (stale),
+    .stale   (stale_seen),
     .exact   (exact),
     .late    (exec_late)
 );
