@@ -191,6 +191,13 @@ and sends a wake-up for a result at or above zero. A trusted entry drains as
 a wake-up with headroom 0. Wake-ups go to the scheduler with ``wake_valid``
 and ``wake_ready`` (node, kind, headroom).
 
+The token engine announces every release to the wheel of each level one
+cycle after the release reaches it (``notice_valid``, ``notice_node``). An
+evaluation result carries ``evres_stale`` when a release of its node reached
+the token engine after the evaluation was issued. With these the wheel holds
+back every wake-up that a later release has overtaken (section 7.1), so a
+presented wake-up can be withdrawn before it is taken.
+
 4.7 Configuration tables
 ------------------------
 
@@ -295,6 +302,54 @@ per slot, and accept up to two insertions per slot. A wake-up is never
 earlier than its time and, for an exact trusted entry, no later than its
 time plus one fine slot plus the drain backlog.
 
+7.1 Wake-ups and releases of one node
+-------------------------------------
+
+A wake-up carries the bucket as it was when the wake-up was computed, which
+is the evaluation cycle for a result and the inserting release for a trusted
+entry. A later release through the node changes the bucket, and its headroom
+must not be replaced by the older wake-up. The token engine and the wheel
+keep this order, and the scheduler applies what it receives.
+
+A release that reaches the token engine in cycle r is noticed by the wheels
+in r+1. Its headroom leaves in r+7 and is applied by the scheduler in r+9 or
+later. Its insertion request is issued by the wheel in r+11. A wake-up taken
+by the scheduler in cycle w is applied by w+1. The wheel treats a wake-up
+computed before the release as follows:
+
+* An evaluation issued in r-9 to r-1 returns with ``evres_stale``. The entry
+  stays pending and stale, is queued for the next slot due and is evaluated
+  again. An evaluation issued after r reads the bucket with the release in
+  it, because the release takes the lane in its own cycle.
+* A result that waits in the wheel's result queue or second stage when the
+  notice arrives is handled in the same way.
+* A wake-up that waits in the wake queue when the notice arrives is dropped
+  from r+2 on. Its entry is no longer held, so the release's headroom stands
+  for it, followed by the release's own insertion request when the bucket is
+  still negative.
+* A trusted entry whose drain is issued in r to r+10 is evaluated instead
+  of woken, because the release's insertion request has not reached the
+  entry yet. The notice of the release that made an entry is always older
+  than that, so no entry is sent to evaluation by its own release.
+
+The outcome for a wake-up computed before the release depends on the cycle
+in which the scheduler takes it, as the table below shows.
+
+=================  ============================================================
+Wake-up taken      Outcome
+=================  ============================================================
+r-1 or earlier     Applied by r, then replaced by the release's headroom
+r                  Applied in r+1, then replaced by the release's headroom
+r+1                Applied in r+2, then replaced by the release's headroom
+r+2 or later       Not taken: dropped, or its entry is evaluated again
+=================  ============================================================
+
+A release that leaves the bucket at or above zero sends no insertion
+request. A trusted entry of that node that drains more than ten cycles later
+still wakes with headroom 0. The release has already returned a headroom at
+or above zero, so the committed band does not change, and a peak headroom of
+0 is below the true bucket.
+
 8. Scheduler
 ============
 
@@ -309,8 +364,10 @@ takes one decision before its first release returns its real buckets. A
 configuration write of a node's rates or bursts reaches the scheduler's
 headroom at the node's next release. A peak wake-up is applied only to a
 node with no decision in flight, and sets P_h. A committed wake-up is always
-applied and sets C_h. A decision is in flight from its pick until the
-headroom of its own release has been applied.
+applied and sets C_h. A wake-up taken in cycle w reflects every release of
+its node that reached the token engine by w-2 (section 7.1). A decision is
+in flight from its pick until the headroom of its own release has been
+applied.
 
 A node is peak-eligible when P_h minus its in-flight debits is at or above
 zero. Until a decision's debit is known at the port level, the group counts

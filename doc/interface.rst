@@ -190,6 +190,13 @@ of the same node that overtook it in the dequeue arbiter. A node whose peak
 bucket is negative after its last release waits until the bucket has
 refilled to zero, and is eligible again no earlier than that time.
 
+A wake-up restores a node's headroom from its bucket as it was when the
+wake-up was computed. A release's headroom is never replaced by a wake-up
+computed before that release. A decision is therefore served on committed
+tokens at a level only when the node's committed bucket, refilled to the
+pick, is at or above zero, apart from the committed debits of releases whose
+headroom the scheduler has not applied yet.
+
 Rates and bursts count debit bytes. The output of a node in any window of T
 cycles, counted in packet LENGTH bytes, is at most rate x T + burst + 9,216
 bytes when the overhead plus the adjustment is at or above zero, because
@@ -428,6 +435,10 @@ The outcomes below hold where requests meet on one address or resource.
   depth (0, 1, 2, 4 or more) and the cycle offset between the two.
 * Releases through one node on consecutive slots. Each release refills and
   debits the buckets as of its own handshake cycle, in handshake order.
+* A release and a wake-up of one node, in the same cycle or one cycle apart
+  in either order. The headroom that remains is the release's, or that of a
+  later wake-up that was computed after the release. A wake-up computed
+  before the release never takes effect after it (section 5.3).
 * A configuration write against traffic on the same node. The write takes
   effect at one cycle between its AXI4-Lite handshake and its write
   response. Releases before that cycle use the old codes, releases after it

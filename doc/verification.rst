@@ -105,6 +105,8 @@ Wake-ups in the fine span, beyond it, beyond the    whl_fine_*, whl_coarse_*,
 coarse span, stale entries, backpressure            whl_stale_*, whl_backpressure,
                                                     top_wake_beyond_fine
 Two insertions and two drains per slot sustained    whl_sustained_4k, whl_sustained_coarse
+A release and a wake-up or evaluation of one node   tok_directed, whl_notice_256,
+in the same cycle and one cycle apart, both orders  top_dr09_wheel_parking_load
 Band order, priority propagation, credit class      sch_priority, sch_committed,
                                                     sch_credit_class, top_dr12_prio_latency_port3
 DRR with small and large quanta and skips           sch_drr_small, sch_drr_large, sch_drr_mixed,
@@ -176,10 +178,13 @@ sch_exhaust,                        slot. Switching between deep queues breaks t
 top_dr04_shaped_alone_in_group,     refill chain, and four cached lengths leave no slack for
 top_dr18_class1_bank_budget         the delay from pick to usable length. A chain per queue in
                                     the store or a deeper cache is needed.
-top_dr09_wheel_parking_load         Committed picks with the committed bucket about 45 bytes
-                                    below zero, about 600 cycles early. A committed wake-up
-                                    computed before a release of the same node can reach the
-                                    scheduler after that release's headroom.
+top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
+                                    missed: 8.1% against 0.5%. The subscribers run below their
+                                    rate from their 10th to their 40th release and above it in
+                                    the measured window of 26 packets that follows, as tokens
+                                    saved during the initial backlog would give. Whether the
+                                    window or the service during the backlog is at fault is
+                                    open.
 top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,550 cycles
                                     against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
@@ -213,6 +218,6 @@ Coverage                            ``make coverage`` measured 99.9% of lines an
                                     in Verilator too.
 Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
-File size                           etm_sch_sub, etm_sch, etm_tok_lane and etm_whl_lane are
-                                    past 600 lines including declarations.
+File size                           etm_sch_sub and etm_sch are past 600 lines including
+                                    declarations.
 ==================================  ==========================================================
