@@ -36,12 +36,12 @@ module etm_whl_chain (
 `include "etm_params.vh"
 `include "etm_defs.vh"
 
-  localparam integer NODE_W     = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1;
-  localparam integer CYCLE_BITS = $clog2(FINE_SLOT_CYCLES);
-  localparam integer FINE_W     = $clog2(FINE_SLOTS);
-  localparam integer COARSE_W   = $clog2(COARSE_SLOTS);
-  localparam integer SLOT_W     = TIME_W - CYCLE_BITS;
-  localparam integer LINK_W     = SLOT_W + NODE_W;
+  localparam integer NODE_W      = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1;
+  localparam integer CYCLE_BITS  = $clog2(FINE_SLOT_CYCLES);
+  localparam integer FINE_W      = $clog2(FINE_SLOTS);
+  localparam integer COARSE_W    = $clog2(COARSE_SLOTS);
+  localparam integer SLOT_W      = TIME_W - CYCLE_BITS;
+  localparam integer LINK_W      = SLOT_W + NODE_W;
   localparam integer HALF_TURN_I = FINE_SLOTS / 2;
   localparam [FINE_W-1:0] HALF_TURN = HALF_TURN_I[FINE_W-1:0];
 

@@ -612,9 +612,9 @@ module etm_whl_lane (
   // A drain or result overtaken by a release counts as stale. The notice of
   // the issue cycle is the first one kept.
   wire exec_noticed = notice_valid && (notice_node == exec_node);
-  wire issue_noticed = notice_seen_q[1] && (notice_node_q[1] == exec_node);
-  wire overtaken    = ((exec_op == OP_RESULT) && (exec_overtaken || issue_noticed || exec_noticed)) ||
-                      (exec_drain && (notice_recent || exec_noticed));
+  wire prev_noticed = notice_seen_q[1] && (notice_node_q[1] == exec_node);
+  wire overtaken    = ((exec_op == OP_RESULT) && (exec_overtaken || prev_noticed)) ||
+                      (exec_drain && notice_recent) || exec_noticed;
   wire stale_seen   = stale || overtaken;
 
   wire trusted   = pending && !stale_seen && exact;
