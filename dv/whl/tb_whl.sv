@@ -135,6 +135,9 @@ module tb_whl_bench #(
   int     every;
   int     jitter;
   longint watchdog;
+  int     notice_pct;
+  int     notices = 0;
+  longint noticed_at[NODES];
 
   function automatic void fail(string text);
     errors++;
@@ -340,7 +343,10 @@ module tb_whl_bench #(
     ins_cexact <= exact[1];
   endtask
 
+  // A node is not requested again soon after a notice, because a trusted
+  // entry that drains within ten cycles of its node's notice is evaluated.
   function automatic bit node_free(int node, bit [1:0] kinds);
+    if (abs_now - noticed_at[node] <= 16) return 0;
     for (int k = 0; k < KINDS; k++) begin
       if (kinds[k] && !may_request(entry_of(node, k))) return 0;
     end
@@ -649,6 +655,8 @@ module tb_whl_bench #(
     if (!$value$plusargs("every=%d", every)) every = 2;
     if (!$value$plusargs("jitter=%d", jitter)) jitter = 0;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
+    if (!$value$plusargs("notices=%d", notice_pct)) notice_pct = 0;
+    for (int n = 0; n < NODES; n++) noticed_at[n] = -1000;
     for (int k = 0; k < KINDS; k++) order_seen[k] = -1;
     check_order = (mode == "sameslot");
     if (!$value$plusargs("kinds=%d", batch_kinds)) batch_kinds = KINDS;
@@ -747,6 +755,18 @@ module tb_whl_bench #(
       if (init_done && cycle >= start_at && !stimulus_done) begin
         stimulus();
       end
+
+      // Notices of nodes that the wheel does not hold change nothing
+      notice_valid <= 1'b0;
+      if (init_done && !stimulus_done && $urandom_range(99, 0) < notice_pct) begin
+        int node = $urandom_range(NODES - 1, 0);
+        if (node_idle(node)) begin
+          notice_valid      <= 1'b1;
+          notice_node       <= 16'(node);
+          noticed_at[node] = abs_now;
+          notices++;
+        end
+      end
       if (results.size() > 0 && results[0].send_at <= abs_now) begin
         send_result(results.pop_front().entry);
       end
@@ -794,6 +814,9 @@ module tb_whl_bench #(
       check(wakes == 2 * batch_kinds * NODES, $sformatf("%0d wakes for %0d entries", wakes,
                                                     2 * batch_kinds * NODES));
     end
+    if (notice_pct > 0) begin
+      check(notices > 0, "no notice sent");
+    end
     if (mode == "sustained") begin
       check(wakes == 2 * issued, $sformatf("%0d wakes for %0d requests", wakes, 2 * issued));
     end
@@ -802,7 +825,8 @@ module tb_whl_bench #(
              mode, cycle, inserts, stales, wakes, evals);
     $display("whl %s: %0d positive and %0d negative results, %0d touches, %0d far entries",
              mode, positives, negatives, touches, far_count);
-    $display("whl %s: trusted wake-ups at most %0d cycles after their time", mode, worst_late);
+    $display("whl %s: trusted wake-ups at most %0d cycles after their time, %0d notices", mode,
+             worst_late, notices);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
