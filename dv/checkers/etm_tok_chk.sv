@@ -86,7 +86,11 @@ module etm_tok_lane_chk #(
     input wire [ADDR_W-1:0] s5_node,
     input wire [33:0]       s5_old_peak,
     input wire [33:0]       s5_old_commit,
-    input wire [31:0]       s5_stamp
+    input wire [31:0]       s5_stamp,
+    input wire              issue_release,
+    input wire [ADDR_W-1:0] s0_node,
+    input wire              notice_valid,
+    input wire [15:0]       notice_node
 );
 
   // ==========================================================================
@@ -112,6 +116,14 @@ module etm_tok_lane_chk #(
   a_release_first : assert property (@(posedge clk) disable iff (!rst_n)
                                      rel_valid |-> !eval_ready)
     else $error("evaluation accepted in a release cycle");
+
+  a_notice_follows : assert property (@(posedge clk) disable iff (!rst_n)
+                                      notice_valid == $past(issue_release))
+    else $error("release notice not one cycle after its release");
+
+  a_notice_node : assert property (@(posedge clk) disable iff (!rst_n)
+                                   notice_valid |-> notice_node[ADDR_W-1:0] == $past(s0_node))
+    else $error("release notice for the wrong node");
 
 endmodule
 
@@ -142,5 +154,9 @@ bind etm_tok_lane etm_tok_lane_chk #(
     .s5_node      (sv_node[5]),
     .s5_old_peak  (s5_old_peak),
     .s5_old_commit(s5_old_commit),
-    .s5_stamp     (sv_stamp[5])
+    .s5_stamp     (sv_stamp[5]),
+    .issue_release(issue_release),
+    .s0_node      (s0_node),
+    .notice_valid (notice_valid),
+    .notice_node  (notice_node)
 );

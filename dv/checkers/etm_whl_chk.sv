@@ -27,7 +27,12 @@ module etm_whl_chk #(
     input logic               do_eval,
     input logic               entry_wr_en,
     input logic [NODE_W-1:0]  entry_wr_addr,
-    input logic [ENTRY_W-1:0] entry_wr_data
+    input logic [ENTRY_W-1:0] entry_wr_data,
+    input logic               notice_valid,
+    input logic [NODE_W-1:0]  notice_node,
+    input logic               wake_valid,
+    input logic               wake_ready,
+    input logic [NODE_W-1:0]  wake_node
 );
 
   localparam int LISTS = 1 << LIST_W;
@@ -59,6 +64,11 @@ module etm_whl_chk #(
   logic [LIST_W-1:0] move_list;
   int                sweep;
 
+  // Cycle of each node's last notice and of its last wake-up push
+  longint            cycle_count;
+  longint            noticed_at[NUM_NODES];
+  longint            pushed_at [NUM_NODES];
+
   // Shadow state starts empty after every reset, as the wheel does
   task automatic clear_shadow();
     for (int i = 0; i < NUM_NODES; i++) begin
@@ -70,6 +80,11 @@ module etm_whl_chk #(
     for (int i = 0; i < LISTS; i++) begin
       length[i] = 0;
     end
+    for (int i = 0; i < NUM_NODES; i++) begin
+      noticed_at[i] = -1;
+      pushed_at[i]  = -1;
+    end
+    cycle_count = 0;
     drain_left.delete();
     drain_list.delete();
     move_left  = 0;
@@ -181,6 +196,18 @@ module etm_whl_chk #(
       pending[entry_wr_addr] = entry_wr_data[PENDING_BIT];
     end
 
+    // A wake-up pushed before a notice of its node is not taken after the
+    // notice cycle
+    if (rst_n) begin
+      if (wake_valid && wake_ready && noticed_at[wake_node] > pushed_at[wake_node]) begin
+        $error("whl: wake-up of node %0d pushed in cycle %0d taken after its notice in %0d",
+               wake_node, pushed_at[wake_node], noticed_at[wake_node]);
+      end
+      if (do_wake) pushed_at[exec_node] = cycle_count;
+      if (notice_valid) noticed_at[notice_node] = cycle_count;
+      cycle_count++;
+    end
+
     // Pending entries and list contents agree, one node per cycle
     if (rst_n && init_done) begin
       if (pending[sweep] != (where[sweep] != AT_NONE)) begin
@@ -217,5 +244,43 @@ bind etm_whl_lane etm_whl_chk #(
     .do_eval         (do_eval),
     .entry_wr_en     (entry_wr_en),
     .entry_wr_addr   (entry_wr_addr),
-    .entry_wr_data   (entry_wr_data)
+    .entry_wr_data   (entry_wr_data),
+    .notice_valid    (notice_valid),
+    .notice_node     (notice_node),
+    .wake_valid      (wake_valid),
+    .wake_ready      (wake_ready),
+    .wake_node       (wake_node)
+);
+
+module etm_whl_queue_chk #(
+    parameter int DEPTH   = 4,
+    parameter int COUNT_W = 3
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               push,
+    input logic               pop,
+    input logic               empty,
+    input logic [COUNT_W-1:0] count
+);
+
+  a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
+                                   push |-> count < COUNT_W'(DEPTH))
+    else $error("wheel queue push while full");
+
+  a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n) !(pop && empty))
+    else $error("wheel queue pop while empty");
+
+endmodule
+
+bind etm_whl_queue etm_whl_queue_chk #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_queue_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .pop  (pop),
+    .empty(empty),
+    .count(count)
 );
