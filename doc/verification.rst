@@ -218,6 +218,11 @@ Coverage                            ``make coverage`` measured 99.9% of lines an
                                     in Verilator too.
 Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
+Mutant M35                          Survives as an equivalent fault. It changes the reset value
+                                    of the wheel's due flag, which is rewritten in every cycle
+                                    and read only after initialization. The waiver list is
+                                    full, and eqy finds the flag's own partition unequal,
+                                    because the argument needs the initialization sequence.
 File size                           etm_sch_sub and etm_sch are past 600 lines including
                                     declarations.
 ==================================  ==========================================================
