@@ -179,12 +179,13 @@ top_dr04_shaped_alone_in_group,     refill chain, and four cached lengths leave 
 top_dr18_class1_bank_budget         the delay from pick to usable length. A chain per queue in
                                     the store or a deeper cache is needed.
 top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
-                                    missed: 8.1% against 0.5%. While the first bursts are
-                                    backlogged, slot use is 0.89 to 0.92 with committed rates
-                                    set, against 0.98 to 1.0 in top_dr03_list_edit_load
-                                    without them. The subscribers fall behind their rate up to
-                                    their 40th release and spend the saved tokens in the
-                                    measured window of 26 packets that follows.
+                                    missed: 8.1% against 0.5%. The scheduler's wake-up ready
+                                    is low in about 40% of cycles, because its wake-up
+                                    activation queues stay full (one activation per slot), so
+                                    subscriber peak wake-ups arrive about 1,000 cycles late.
+                                    The subscribers save tokens meanwhile and spend them in
+                                    the measured window of 26 packets. Without committed
+                                    rates (top_dr03_list_edit_load) the ready stays high.
 top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,550 cycles
                                     against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
