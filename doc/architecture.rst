@@ -364,8 +364,9 @@ takes one decision before its first release returns its real buckets. A
 configuration write of a node's rates or bursts reaches the scheduler's
 headroom at the node's next release. A peak wake-up is applied only to a
 node with no decision in flight, and sets P_h. A committed wake-up is always
-applied and sets C_h. A wake-up taken in cycle w reflects every release of
-its node that reached the token engine by w-2 (section 7.1). A decision is
+applied and sets C_h. A wake-up taken in cycle w was computed after every
+release of its node that reached the token engine by w-2, apart from a
+release that left the bucket at or above zero (section 7.1). A decision is
 in flight from its pick until the headroom of its own release has been
 applied.
 
