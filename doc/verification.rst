@@ -119,6 +119,8 @@ Wake-ups in the fine span, beyond it, beyond the    whl_fine_*, whl_coarse_*,
 coarse span, stale entries, backpressure            whl_stale_*, whl_backpressure,
                                                     top_wake_beyond_fine
 Two insertions and two drains per slot sustained    whl_sustained_4k, whl_sustained_coarse
+A release and a wake-up or evaluation of one node   tok_directed, whl_notice_256,
+in the same cycle and one cycle apart, both orders  top_dr09_wheel_parking_load
 Band order, priority propagation, credit class      sch_priority, sch_committed,
                                                     sch_credit_class, top_dr12_prio_latency_port3
 DRR with small and large quanta and skips           sch_drr_small, sch_drr_large, sch_drr_mixed,
@@ -233,10 +235,14 @@ top_slot_pool_exhausted             decide (a release inside its admission windo
                                     design released (16 and 6,144). In both tests releases
                                     plus drops equal enqueues, and the slot use of
                                     top_slot_pool_exhausted (1.000) is met.
-top_dr09_wheel_parking_load         Committed picks with the committed bucket about 45 bytes
-                                    below zero, about 600 cycles early. A committed wake-up
-                                    computed before a release of the same node can reach the
-                                    scheduler after that release's headroom.
+top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
+                                    missed: 8.1% against 0.5%. The scheduler's wake-up ready
+                                    is low in about 40% of cycles, because its wake-up
+                                    activation queues stay full (one activation per slot), so
+                                    subscriber peak wake-ups arrive about 1,000 cycles late.
+                                    The subscribers save tokens meanwhile and spend them in
+                                    the measured window of 26 packets. Without committed
+                                    rates (top_dr03_list_edit_load) the ready stays high.
 top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,550 cycles
                                     against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
@@ -265,6 +271,11 @@ Coverage                            ``make coverage`` measured 99.9% of lines an
                                     in Verilator too.
 Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
-File size                           etm_sch_sub, etm_sch, etm_tok_lane and etm_whl_lane are
-                                    past 600 lines including declarations.
+Mutant M41                          Waived as an equivalent fault. It changes the reset value
+                                    of the wheel's due flag, which is rewritten in every cycle
+                                    and read only after initialization. eqy finds the flag's
+                                    own partition unequal, because the argument needs the
+                                    initialization sequence.
+File size                           etm_sch_sub and etm_sch are past 600 lines including
+                                    declarations.
 ==================================  ==========================================================
