@@ -24,10 +24,6 @@ module tb_sch;
   localparam integer LIST_DELAY    = 16;
   localparam integer PRIO_LATENCY  = 14;
 
-  // Normal activations queue behind priority ones in the list engine, so a
-  // new committed node is allowed twice the priority delay.
-  localparam integer APPEND_DELAY  = 32;
-
   // ==========================================================================
   // Clock, reset and DUT ports
   // ==========================================================================
@@ -193,6 +189,15 @@ module tb_sch;
     int value;
     sub   = queue / QPS;
     value = len + sub_adj[sub] + port_ovh[port_of(sub_group[sub])];
+    return (value < 0) ? 0 : value;
+  endfunction
+
+  int     adj_old [NUM_SUBSCRIBERS];
+  longint adj_when[NUM_SUBSCRIBERS];
+
+  function automatic int old_debit_of(input int queue, input int len);
+    int value;
+    value = len + adj_old[queue / QPS] + port_ovh[port_of(sub_group[queue / QPS])];
     return (value < 0) ? 0 : value;
   endfunction
 
@@ -378,107 +383,17 @@ module tb_sch;
   endtask
 
   // ==========================================================================
-  // Active nodes and band tracking
+  // Active subscribers
   // ==========================================================================
   int act_s[$];
-  int act_g[$];
   bit is_act_s[NUM_SUBSCRIBERS];
-  bit is_act_g[NUM_GROUPS];
-
-  longint comm_since[NODES];
-  longint prio_since[NODES];
-  longint prio_age[NODES];
-  longint pcredit_since[4];
 
   task automatic activate(input int sub);
     if (!is_act_s[sub]) begin
       is_act_s[sub] = 1'b1;
       act_s.push_back(sub);
     end
-    if (!is_act_g[sub_group[sub]]) begin
-      is_act_g[sub_group[sub]] = 1'b1;
-      act_g.push_back(sub_group[sub]);
-    end
   endtask
-
-  function automatic longint since(input longint old, input bit cond);
-    if (!cond) return NEVER;
-    return (old == NEVER) ? cycle : old;
-  endfunction
-
-  // Priority waits are timed from the later of the path's eligibility and the
-  // notice of the oldest priority packet, because each packet has its own
-  // activation delay.
-  task automatic track_bands();
-    bit     g_prio[NUM_GROUPS];
-    bit     g_norm[NUM_GROUPS];
-    longint g_oldest[NUM_GROUPS];
-    bit     run;
-    run = cfg_enable;
-    foreach (act_g[i]) begin
-      g_prio[act_g[i]]   = 1'b0;
-      g_norm[act_g[i]]   = 1'b0;
-      g_oldest[act_g[i]] = NEVER;
-    end
-    foreach (act_s[i]) begin
-      int     s;
-      int     ns;
-      bit     s_pe;
-      bit     s_prio;
-      bit     s_norm;
-      longint start;
-      s     = act_s[i];
-      ns    = nid(1, s);
-      s_pe  = peak_ok(1, s, cycle);
-      s_prio = 1'b0;
-      s_norm = 1'b0;
-      for (int c = 0; c < QPS; c++) begin
-        int q;
-        bit ok;
-        q  = s * QPS + c;
-        ok = backlog[q].size() > 0 && peak_ok(0, q, cycle);
-        if (is_prio_queue(q)) begin
-          s_prio |= ok;
-          comm_since[nid(0, q)] = NEVER;
-        end else begin
-          s_norm |= ok;
-          comm_since[nid(0, q)] = since(comm_since[nid(0, q)], ok && run && m_ch[nid(0, q)] >= 0);
-        end
-      end
-      s_prio = s_prio && s_pe && run;
-      s_norm = s_norm && s_pe && run;
-      prio_since[ns] = since(prio_since[ns], s_prio);
-      comm_since[ns] = since(comm_since[ns], s_norm && m_ch[ns] >= 0);
-      if (s_prio) begin
-        start = backlog[s * QPS][0].when;
-        if (prio_since[ns] > start) start = prio_since[ns];
-        if (start < g_oldest[sub_group[s]]) g_oldest[sub_group[s]] = start;
-        g_prio[sub_group[s]] = 1'b1;
-      end
-      if (s_norm) g_norm[sub_group[s]] = 1'b1;
-    end
-    foreach (act_g[i]) begin
-      int g;
-      int ng;
-      bit g_pe;
-      g    = act_g[i];
-      ng   = nid(2, g);
-      g_pe = peak_ok(2, g, cycle);
-      prio_since[ng] = since(prio_since[ng], g_prio[g] && g_pe);
-      prio_age[ng]   = g_oldest[g];
-      comm_since[ng] = since(comm_since[ng], g_norm[g] && g_pe && m_ch[ng] >= 0);
-    end
-    for (int p = 0; p < 4; p++)
-      pcredit_since[p] = since(pcredit_since[p], credit_used[p*2+1] <= PRIO_CREDIT - 2);
-  endtask
-
-  function automatic bit waited(input longint start, input longint at);
-    return start != NEVER && start <= at - LIST_DELAY;
-  endfunction
-
-  function automatic bit waited_append(input longint start, input longint at);
-    return start != NEVER && start <= at - APPEND_DELAY;
-  endfunction
 
   // ==========================================================================
   // Measurement
@@ -546,68 +461,6 @@ module tb_sch;
     end
   endtask
 
-  task automatic check_order(input int port, input int group, input int sub, input int queue,
-                             input bit prio, input int gband, input int sband, input int qband);
-    // Priority first at port select
-    if (!prio) begin
-      for (int p = 0; p < 4; p++) begin
-        if (cfg_mode_100g && p != 0) continue;
-        if (!waited(pcredit_since[p], cycle)) continue;
-        foreach (act_g[i]) begin
-          if (port_of(act_g[i]) == p && waited(prio_since[nid(2, act_g[i])], cycle) &&
-              waited(prio_age[nid(2, act_g[i])], cycle))
-            fail($sformatf("normal decision on port %0d while group %0d of port %0d waits with priority work",
-                           port, act_g[i], p));
-        end
-      end
-    end
-
-    // Committed before excess at every level
-    if (!prio && gband == BAND_EXCESS) begin
-      foreach (act_g[i]) begin
-        if (port_of(act_g[i]) == port && waited_append(comm_since[nid(2, act_g[i])], cycle))
-          fail($sformatf("group %0d picked in excess band while group %0d of port %0d is committed",
-                         group, act_g[i], port));
-      end
-    end
-    if (!prio && sband == BAND_EXCESS) begin
-      foreach (act_s[i]) begin
-        if (sub_group[act_s[i]] == group && waited_append(comm_since[nid(1, act_s[i])], cycle))
-          fail($sformatf("subscriber %0d picked in excess band while subscriber %0d of group %0d is committed",
-                         sub, act_s[i], group));
-      end
-    end
-    if (!prio && qband == BAND_EXCESS) begin
-      for (int c = 0; c < QPS; c++) begin
-        int q;
-        q = sub * QPS + c;
-        if (q != queue && waited_append(comm_since[nid(0, q)], cycle))
-          fail($sformatf("queue %0d picked in excess band while queue %0d is committed", queue, q));
-      end
-    end
-  endtask
-
-  // A pick that leaves only fresh notices behind may take the node off its
-  // list, and the notices then wait for their own activation.
-  function automatic bit old_backlog(input int queue);
-    return backlog[queue].size() > 0 && backlog[queue][0].when <= cycle - LIST_DELAY;
-  endfunction
-
-  function automatic bit sub_old_backlog(input int sub);
-    for (int c = 0; c < QPS; c++)
-      if (!is_prio_queue(sub * QPS + c) && old_backlog(sub * QPS + c)) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  task automatic restart_bands(input int queue, input int sub, input int group);
-    bit any;
-    if (!old_backlog(queue)) comm_since[nid(0, queue)] = NEVER;
-    if (!sub_old_backlog(sub)) comm_since[nid(1, sub)] = NEVER;
-    any = 1'b0;
-    foreach (act_s[i]) if (sub_group[act_s[i]] == group && sub_old_backlog(act_s[i])) any = 1'b1;
-    if (!any) comm_since[nid(2, group)] = NEVER;
-  endtask
-
   task automatic observe_decision();
     logic [DEC_W-1:0] dec;
     int tag, port, group, sub, queue, len, debit, gband, sband, qband;
@@ -661,18 +514,19 @@ module tb_sch;
     head = backlog[queue].pop_front();
     check(len == head.len, $sformatf("queue %0d: length %0d, expected %0d (descriptor %0d)",
                                      queue, len, head.len, head.desc));
-    check(debit == debit_of(queue, head.len), $sformatf("queue %0d: debit %0d, expected %0d",
-                                                        queue, debit, debit_of(queue, head.len)));
-    debit = debit_of(queue, head.len);
+    // An adjustment write reaches picks within the table delay
+    if (cycle - adj_when[sub] <= LIST_DELAY && debit == old_debit_of(queue, head.len)) begin
+      debit = old_debit_of(queue, head.len);
+    end else begin
+      check(debit == debit_of(queue, head.len), $sformatf("queue %0d: debit %0d, expected %0d",
+                                                          queue, debit, debit_of(queue, head.len)));
+      debit = debit_of(queue, head.len);
+    end
 
     // Credits and tag
     check(credit_used[port*2 + prio] < (prio ? PRIO_CREDIT : NORMAL_CREDIT),
           $sformatf("port %0d class %0d decided without credit", port, prio));
     credit_used[port*2 + prio]++;
-
-    // Picks still inside the scheduler hold credits the model cannot see yet,
-    // so priority credit counts as free only with two left.
-    if (prio && credit_used[port*2 + 1] > PRIO_CREDIT - 2) pcredit_since[port] = NEVER;
     check(!flight[tag].valid, $sformatf("tag %0d reused while in flight", tag));
 
     // Peak headroom minus in-flight debits at every level
@@ -688,7 +542,6 @@ module tb_sch;
     check_band(0, queue, qband, cflag[0], prio);
     check_band(1, sub, sband, cflag[1], prio);
     check_band(2, group, gband, cflag[2], prio);
-    check_order(port, group, sub, queue, prio, gband, sband, qband);
 
     if (prio && prio_latency_check) begin
       if (cycle - head.when > prio_latency_worst) prio_latency_worst = int'(cycle - head.when);
@@ -727,7 +580,6 @@ module tb_sch;
     if (group == trace_group)
       $display("trace %0d: pick tag %0d queue %0d debit %0d, group P_h %0d in flight %0d", cycle, tag, queue, debit,
                m_ph[nid(2, group)], m_infl[nid(2, group)]);
-    restart_bands(queue, sub, group);
     g_last_pick[group]  = cycle;
     g_last_debit[group] = debit;
 
@@ -1126,12 +978,15 @@ module tb_sch;
     end
   endtask
 
+  `include "tb_sch_model.svh"
+
   // ==========================================================================
   // Cycle loop
   // ==========================================================================
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (rst_n) begin
+      model_step();
       if (cfg_enable) begin
         ever_enabled = 1'b1;
         last_enabled = cycle;
@@ -1144,7 +999,6 @@ module tb_sch;
       drive_release();
       drive_tok();
       drive_notice();
-      track_bands();
     end
   end
 
@@ -1215,6 +1069,8 @@ module tb_sch;
     mask = sub_mask();
     tbl_access(1'b1, TBL_SUB_CFG, sub, (noise() & ~mask) | sub_fields(group, prio, adj, weight), busy, rdata);
     if (!busy) begin
+      adj_old[sub]   = sub_adj[sub];
+      adj_when[sub]  = cycle;
       sub_group[sub] = group;
       sub_prio[sub]  = prio;
       sub_adj[sub]   = adj;
@@ -1275,9 +1131,6 @@ module tb_sch;
       m_infl[n]      = 0;
       m_cnt[n]       = 0;
       last_tok[n]    = -NEVER;
-      comm_since[n]  = NEVER;
-      prio_since[n]  = NEVER;
-      prio_age[n]    = NEVER;
       p_rate[n]      = -1;
       c_rate[n]      = 0;
       p_burst[n]     = longint'(MAX_BURST) * 256;
@@ -1292,6 +1145,8 @@ module tb_sch;
       sub_group[s] = 0;
       sub_prio[s]  = 1'b0;
       sub_adj[s]   = 0;
+      adj_old[s]   = 0;
+      adj_when[s]  = -NEVER;
       wake_seen[s] = NEVER;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -1305,7 +1160,6 @@ module tb_sch;
     end
     for (int i = 0; i < 8; i++) credit_used[i] = 0;
     for (int p = 0; p < 4; p++) begin
-      pcredit_since[p] = NEVER;
       port_hold[p]     = 1'b0;
       setup_port(p, 0, 256);
     end
@@ -1320,6 +1174,7 @@ module tb_sch;
   task automatic reset_dut();
     int waited_cycles;
     init_model();
+    model_reset();
     rst_n = 1'b0;
     wait_cycles(5);
     rst_n <= 1'b1;
@@ -1377,6 +1232,10 @@ module tb_sch;
     check(mon_count - spent_count == dec_count, $sformatf("%0d monitor pulses without spent for %0d decisions",
                                                           mon_count - spent_count, dec_count));
     check(refill_q.size() == 0, "refill answers left");
+    check(model_exact > 0, "no decision predicted exactly");
+    check(!model_lost, "model lost its place");
+    $display("FIGURE %s exact_moved=%0d exact_spent=%0d holds=%0d appends=%0d ambiguous=%0d", test_name,
+             model_exact, model_exact_spent, model_holds, model_appends, model_ambiguous);
   endtask
 
   // ==========================================================================
@@ -1389,6 +1248,8 @@ module tb_sch;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("trace_group=%d", trace_group));
     void'($value$plusargs("trace_sub=%d", trace_sub));
+    void'($value$plusargs("model_trace=%d", model_trace_from));
+    void'($value$plusargs("model_trace_to=%d", model_trace_to));
     $display("test %s", test_name);
     reset_dut();
     run_test(test_name);

@@ -742,6 +742,174 @@
   endtask
 
   // ==========================================================================
+  // Random mix on three or more siblings per level, with table writes
+  // ==========================================================================
+  int mix_writes = 0;
+  int mix_moves = 0;
+
+  // A subscriber with nothing queued, in flight or parked may change group
+  function automatic bit sub_idle(input int sub);
+    return !has_backlog(sub) && m_cnt[nid(1, sub)] == 0 && m_ph[nid(1, sub)] >= 0;
+  endfunction
+
+  task automatic mix_write(input int groups[$], input int subs[$]);
+    int  s;
+    int  g;
+    int  q;
+    bit  busy;
+    case ($urandom_range(4, 0))
+      0: begin
+        q = subs[$urandom_range(subs.size() - 1, 0)] * QPS + $urandom_range(QPS - 1, 0);
+        write_queue(q, $urandom_range(3, 0));
+      end
+      1: begin
+        s = subs[$urandom_range(subs.size() - 1, 0)];
+        write_sub(s, sub_group[s], sub_prio[s], $urandom_range(32, 0) - 16, $urandom_range(3, 0), busy);
+        check(!busy, $sformatf("weight and adjustment write of subscriber %0d refused", s));
+      end
+      2: begin
+        g = groups[$urandom_range(groups.size() - 1, 0)];
+        write_group(g, grp_port[g], $urandom_range(3, 0), busy);
+        check(!busy, $sformatf("weight write of group %0d refused", g));
+      end
+      default: begin
+        s = subs[$urandom_range(subs.size() - 1, 0)];
+        if (sub_idle(s)) begin
+          write_sub(s, groups[$urandom_range(groups.size() - 1, 0)], $urandom_range(99, 0) < 30, sub_adj[s],
+                    $urandom_range(3, 0), busy);
+          if (!busy) activate(s);
+          mix_moves++;
+        end
+      end
+    endcase
+    mix_writes++;
+  endtask
+
+  task automatic test_mix();
+    int groups[$];
+    int subs[$];
+    int per_port;
+    int per_group;
+    int npkts;
+    per_port  = 3;
+    per_group = 3;
+    npkts     = 3000;
+    void'($value$plusargs("groups_per_port=%d", per_port));
+    void'($value$plusargs("subs_per_group=%d", per_group));
+    void'($value$plusargs("packets=%d", npkts));
+
+    // Small quanta against packets up to 1,500 bytes give DRR skips
+    for (int p = 0; p < 4; p++) setup_port(p, $urandom_range(40, 0), ($urandom_range(1, 0) == 0) ? 256 : 512);
+    for (int p = 0; p < 4; p++) begin
+      for (int k = 0; k < per_port; k++) begin
+        int g;
+        g = 1 + p * per_port + k;
+        groups.push_back(g);
+        setup_group(g, p, $urandom_range(3, 0));
+        random_rates(2, g, 25);
+      end
+    end
+    foreach (groups[i]) begin
+      for (int k = 0; k < per_group; k++) begin
+        int s;
+        s = 2 + (i * per_group + k) * 3 % (NUM_SUBSCRIBERS - 2);
+        subs.push_back(s);
+        setup_sub(s, groups[i], $urandom_range(99, 0) < 30, $urandom_range(32, 0) - 16, $urandom_range(3, 0));
+        random_rates(1, s, 30);
+        for (int c = 0; c < QPS; c++) begin
+          write_queue(s * QPS + c, $urandom_range(3, 0));
+          random_rates(0, s * QPS + c, 20);
+        end
+      end
+    end
+    cfg_enable <= 1'b1;
+
+    len_mode       = 2;
+    len_max        = 4000;
+    notice_gap_max = 4;
+    rel_delay_max  = 30;
+    stall_chance   = 3;
+    stall_max      = 300;
+    for (int k = 0; k < npkts; k++) begin
+      enqueue(subs[$urandom_range(subs.size() - 1, 0)] * QPS + $urandom_range(QPS - 1, 0), next_len());
+      if (k % 50 == 49) begin
+        wait_cycles($urandom_range(200, 0));
+        mix_write(groups, subs);
+      end
+      if (k % 600 == 599) wait_cycles($urandom_range(3000, 0));
+    end
+    drain(400000);
+    $display("FIGURE mix writes=%0d moves=%0d", mix_writes, mix_moves);
+  endtask
+
+  // ==========================================================================
+  // Round robin, DRR skips and tail appends on three siblings per level
+  // ==========================================================================
+  // Committed rates of every node: none, unlimited, or finite and different
+  task automatic discipline_rates(input int mode, input int groups[$], input int subs[$]);
+    foreach (groups[i])
+      set_rates(2, groups[i], -1.0, MAX_BURST, (mode == 0) ? 0.0 : (mode == 1) ? -1.0 : 2.0 + i % 3, 3000);
+    foreach (subs[i]) begin
+      set_rates(1, subs[i], -1.0, MAX_BURST, (mode == 0) ? 0.0 : (mode == 1) ? -1.0 : 1.0 + i % 3, 2000);
+      for (int c = 0; c < QPS; c++)
+        set_rates(0, subs[i] * QPS + c, -1.0, MAX_BURST, (mode == 0) ? 0.0 : (mode == 1) ? -1.0 : 0.5 * (c + 1),
+                  1500);
+    end
+  endtask
+
+  task automatic test_discipline(input int nports);
+    int groups[$];
+    int subs[$];
+    int queues[$];
+    int rounds;
+    rounds = 12;
+    void'($value$plusargs("rounds=%d", rounds));
+
+    for (int p = 0; p < nports; p++) setup_port(p, 20, 256);
+    for (int p = 0; p < nports; p++) begin
+      for (int k = 0; k < 3; k++) begin
+        int g;
+        g = 1 + p * 3 + k;
+        groups.push_back(g);
+        setup_group(g, p, k + 1);
+      end
+    end
+    foreach (groups[i]) begin
+      for (int k = 0; k < 3; k++) begin
+        int s;
+        s = 1 + i * 3 + k;
+        subs.push_back(s);
+        // The last subscriber of a group also sends priority traffic
+        setup_sub(s, groups[i], k == 2, 0, k);
+        for (int c = 0; c < QPS; c++) begin
+          write_queue(s * QPS + c, c % 3);
+          if (!(k == 2 && c == 0)) queues.push_back(s * QPS + c);
+        end
+      end
+    end
+    cfg_enable <= 1'b1;
+
+    // Every queue backlogged, then a third of them leave and come back
+    len_mode      = 1;
+    len_min       = 64;
+    len_max       = 1500;
+    keep_depth    = 3;
+    rel_delay_max = 6;
+    foreach (queues[i]) keep_q.push_back(queues[i]);
+    for (int r = 0; r < rounds; r++) begin
+      discipline_rates(r % 3, groups, subs);
+      wait_cycles(1500);
+      keep_q.delete();
+      foreach (queues[i]) if ((i + r) % 3 != 0) keep_q.push_back(queues[i]);
+      for (int k = 0; k < 4; k++) enqueue((3 + 3 * $urandom_range(groups.size() - 1, 0)) * QPS, 64 + k);
+      wait_cycles(1500);
+      keep_q.delete();
+      foreach (queues[i]) keep_q.push_back(queues[i]);
+    end
+    drain(100000);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run_test(input string name);
@@ -764,6 +932,9 @@
       "cache_race":   test_cache_race();
       "mode_100g":    test_mode_100g();
       "random":       test_random();
+      "mix":          test_mix();
+      "discipline":   test_discipline(1);
+      "discipline_ports": test_discipline(4);
       default:        fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -1,0 +1,1106 @@
+// ============================================================================
+// tb_sch_model.svh : cycle model of the scheduling discipline
+// ============================================================================
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  // The model runs this many cycles behind the bench, so that the record of
+  // every slot it starts is already known and an unused slot changes nothing.
+  localparam integer MODEL_LAG        = 6;
+  localparam integer GROUP_HOLD       = LARGEST_DEBIT;
+  localparam integer CACHE_EXACT      = 4;
+  localparam integer ACTIVATION_LIMIT = 1000;
+
+  localparam integer LIST_PRIO        = 0;
+  localparam integer LIST_COMMITTED   = 1;
+  localparam integer LIST_EXCESS      = 2;
+  localparam integer LIST_NONE        = 3;
+
+  localparam integer EVENT_NOTICE     = 0;
+  localparam integer EVENT_HEADROOM   = 1;
+  localparam integer EVENT_WAKE       = 2;
+  localparam integer EVENT_CREDIT     = 3;
+  localparam integer EVENT_TABLE      = 4;
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+  typedef struct {
+    int                    kind;
+    longint                at;
+    int                    first;
+    int                    second;
+    int                    third;
+    logic [6*HR_W-1:0]     hr;
+    logic [TBL_DATA_W-1:0] data;
+  } model_event_t;
+
+  typedef struct {
+    bit       spent;
+    int       tag;
+    int       port;
+    bit       prio;
+    int       group;
+    int       sub;
+    int       queue;
+    int       len;
+    int       debit;
+    bit [2:0] cflag;
+    int       band[3];
+  } model_record_t;
+
+  // One decision on its way through the four stages
+  typedef struct {
+    longint        report;
+    bit            used;
+    bit            done;
+    bit            picked;
+    int            port;
+    bit            prio;
+    int            group;
+    int            gband;
+    int            list;
+    int            sub;
+    bit            moved;
+    int            debit;
+    model_record_t want;
+    int            fields;
+  } model_slot_t;
+
+  // Fields a record holds: group level, subscriber, queue, everything
+  localparam integer FIELDS_GROUP = 0;
+  localparam integer FIELDS_SUB   = 1;
+  localparam integer FIELDS_QUEUE = 2;
+  localparam integer FIELDS_ALL   = 3;
+
+  typedef struct {
+    int  kase;
+    int  found;
+    int  qband;
+    bit  waits;
+  } model_outcome_t;
+
+  typedef struct {
+    int  queue;
+    int  sub;
+    int  group;
+    int  debit;
+  } model_flight_t;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  model_event_t  model_events[$];
+  model_record_t model_records[longint];
+  int            model_append_bits[longint];
+  int            model_append_sub[longint];
+  bit            model_append_ok[longint];
+  model_slot_t   model_slots[$];
+  model_flight_t model_flight[NUM_TAGS];
+  bit            model_flight_valid[NUM_TAGS];
+
+  // Headroom returns waiting to be taken
+  int                model_hr_tag[$];
+  logic [6*HR_W-1:0] model_hr_value[$];
+  longint            model_hr_arrival[$];
+
+  longint model_ph      [NODES];
+  longint model_ch      [NODES];
+  longint model_sum     [NODES];
+  int     model_count   [NODES];
+  longint model_deficit [NODES];
+  bit     model_fresh   [NODES];
+  int     model_weight  [NODES];
+  bit     model_member  [NUM_SUBSCRIBERS][3];
+  int     model_cp      [NUM_SUBSCRIBERS];
+  int     model_xp      [NUM_SUBSCRIBERS];
+  int     model_list    [NUM_GROUPS][3][$];
+  int     model_backlog [NUM_QUEUES][$];
+  bit     model_deep    [NUM_QUEUES];
+  longint model_missing [NUM_SUBSCRIBERS];
+
+  int     model_group   [NUM_SUBSCRIBERS];
+  bit     model_prio_en [NUM_SUBSCRIBERS];
+  int     model_adjust  [NUM_SUBSCRIBERS];
+  int     model_port    [NUM_GROUPS];
+
+  int     model_credit  [4][2];
+  int     model_rp      [4];
+  int     model_rc      [4];
+  int     model_rd      [4];
+  int     model_pp;
+  int     model_pn;
+
+  // Per-cycle marks
+  bit     model_group_empty[NUM_GROUPS];
+  bit     model_deficit_set[NUM_GROUPS];
+  longint model_skip_before[NUM_GROUPS];
+  int     model_moved_node[2];
+  int     model_released_group;
+
+  longint model_now        = 0;
+  longint model_phase_base = -1;
+  bit     model_lost       = 1'b0;
+  longint model_exact      = 0;
+  longint model_exact_spent = 0;
+  longint model_holds      = 0;
+  longint model_appends    = 0;
+  longint model_ambiguous  = 0;
+  longint model_trace_from = -1;
+  longint model_trace_to   = -1;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  task automatic model_reset();
+    model_events.delete();
+    model_records.delete();
+    model_append_bits.delete();
+    model_append_sub.delete();
+    model_append_ok.delete();
+    model_slots.delete();
+    model_hr_tag.delete();
+    model_hr_value.delete();
+    model_hr_arrival.delete();
+    for (int n = 0; n < NODES; n++) begin
+      model_ph[n]      = 0;
+      model_ch[n]      = -1;
+      model_sum[n]     = 0;
+      model_count[n]   = 0;
+      model_deficit[n] = 0;
+      model_fresh[n]   = 1'b1;
+      model_weight[n]  = 1;
+    end
+    for (int s = 0; s < NUM_SUBSCRIBERS; s++) begin
+      for (int b = 0; b < 3; b++) model_member[s][b] = 1'b0;
+      model_cp[s]      = 0;
+      model_xp[s]      = 0;
+      model_group[s]   = 0;
+      model_prio_en[s] = 1'b0;
+      model_adjust[s]  = 0;
+      model_missing[s] = -1;
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int b = 0; b < 3; b++) model_list[g][b].delete();
+      model_port[g] = 0;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      model_backlog[q].delete();
+      model_deep[q] = 1'b0;
+    end
+    for (int p = 0; p < 4; p++) begin
+      model_credit[p][0] = NORMAL_CREDIT;
+      model_credit[p][1] = PRIO_CREDIT;
+      model_rp[p] = 0;
+      model_rc[p] = 0;
+      model_rd[p] = 0;
+    end
+    for (int t = 0; t < NUM_TAGS; t++) model_flight_valid[t] = 1'b0;
+    model_pp         = 0;
+    model_pn         = 0;
+    model_now        = 0;
+    model_phase_base = -1;
+    model_lost       = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Paths, quanta, margins and bands
+  // ==========================================================================
+  function automatic int model_port_of(input int group);
+    return cfg_mode_100g ? 0 : model_port[group];
+  endfunction
+
+  function automatic longint model_quantum(input int level, input int index, input int port);
+    int weight;
+    weight = model_weight[nid(level, index)];
+    if (weight == 0) weight = 1;
+    return longint'(weight) * longint'(cfg_port_quantum[port*QUANTUM_W +: QUANTUM_W]);
+  endfunction
+
+  function automatic longint model_read_deficit(input int level, input int index, input int port);
+    int n;
+    n = nid(level, index);
+    return model_fresh[n] ? model_quantum(level, index, port) : model_deficit[n];
+  endfunction
+
+  function automatic longint model_margin(input int level, input int index);
+    int n;
+    n = nid(level, index);
+    return model_ph[n] - model_sum[n];
+  endfunction
+
+  function automatic bit model_normal_lists(input int group);
+    return model_list[group][LIST_COMMITTED].size() + model_list[group][LIST_EXCESS].size() > 0;
+  endfunction
+
+  // Band test of a group, LIST_PRIO to LIST_EXCESS
+  function automatic bit model_in_band(input int group, input int band);
+    int n;
+    n = nid(2, group);
+    if (model_margin(2, group) < 0) return 1'b0;
+    if (band == LIST_PRIO) return model_list[group][LIST_PRIO].size() > 0;
+    if (!model_normal_lists(group)) return 1'b0;
+    if (band == LIST_COMMITTED) return model_ch[n] >= 0;
+    return model_ch[n] < 0;
+  endfunction
+
+  function automatic bit model_normal_class(input int queue);
+    return !((queue % QPS == 0) && model_prio_en[queue / QPS]);
+  endfunction
+
+  function automatic bit model_normal_backlog(input int sub);
+    for (int c = 0; c < QPS; c++)
+      if (model_normal_class(sub * QPS + c) && model_backlog[sub * QPS + c].size() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int model_code(input int band);
+    if (band == LIST_PRIO) return BAND_PRIO;
+    if (band == LIST_COMMITTED) return BAND_COMMITTED;
+    if (band == LIST_EXCESS) return BAND_EXCESS;
+    return BAND_NONE;
+  endfunction
+
+  function automatic bit model_phase0(input longint at);
+    return model_phase_base >= 0 && ((at - model_phase_base) % 2 == 0);
+  endfunction
+
+  function automatic bit model_tracing(input longint at);
+    return model_trace_from >= 0 && at >= model_trace_from && (model_trace_to < 0 || at <= model_trace_to);
+  endfunction
+
+  // ==========================================================================
+  // Mismatch report
+  // ==========================================================================
+  function automatic string model_text(input model_record_t r);
+    return $sformatf("%s port %0d class %0d group %0d sub %0d queue %0d len %0d debit %0d bands %0d/%0d/%0d cflag %b",
+                     r.spent ? "spent" : "moved", r.port, r.prio, r.group, r.sub, r.queue, r.len, r.debit,
+                     r.band[2], r.band[1], r.band[0], r.cflag);
+  endfunction
+
+  task automatic model_mismatch(input string what);
+    fail($sformatf("model cycle %0d: %s", model_now, what));
+    for (int g = 0; g < NUM_GROUPS; g++)
+      for (int b = 0; b < 3; b++)
+        if (model_list[g][b].size() > 0)
+          $display("  group %0d list %0d: %p (margin %0d C_h %0d D %0d fresh %0d)", g, b, model_list[g][b],
+                   model_margin(2, g), model_ch[nid(2, g)], model_deficit[nid(2, g)], model_fresh[nid(2, g)]);
+    $display("  pointers PP %0d PN %0d RP %p RC %p RD %p credits %p", model_pp, model_pn, model_rp, model_rc,
+             model_rd, model_credit);
+    model_lost = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Sampling of the scheduler's inputs and outputs
+  // ==========================================================================
+  task automatic model_post(input model_event_t e);
+    int at;
+    at = model_events.size();
+    while (at > 0 && (model_events[at-1].at > e.at || (model_events[at-1].at == e.at && model_events[at-1].kind > e.kind)))
+      at--;
+    model_events.insert(at, e);
+  endtask
+
+  task automatic model_sample();
+    model_event_t     e;
+    model_record_t    r;
+    logic [DEC_W-1:0] mon;
+    e.hr    = '0;
+    e.data  = '0;
+    e.third = 0;
+
+    if (qtb_sch_len_valid) begin
+      e.kind   = EVENT_NOTICE;
+      e.at     = cycle + 1;
+      e.first  = qtb_sch_len_queue;
+      e.second = qtb_sch_len_len;
+      model_post(e);
+    end
+    if (tok_sch_valid) begin
+      model_hr_tag.push_back(tok_sch_tag);
+      model_hr_value.push_back(tok_sch_hr);
+      model_hr_arrival.push_back(cycle);
+    end
+    for (int level = 0; level < 3; level++) begin
+      if (wake_valid[level] && wake_ready[level]) begin
+        e.kind   = EVENT_WAKE;
+        e.at     = (level == 2) ? cycle : cycle + 1;
+        e.first  = level;
+        e.second = (level == 2) ? wake_node[level] % NUM_GROUPS : wake_node[level];
+        e.third  = wake_kind[level];
+        e.hr     = '0;
+        e.hr[HR_W-1:0] = wake_hr[level];
+        // The taking cycle W, for the in-flight test of a peak wake-up
+        e.data   = TBL_DATA_W'(cycle);
+        model_post(e);
+        if (model_phase_base >= 0 && !model_phase0(cycle))
+          fail($sformatf("wake-up of level %0d taken in a phase 1 cycle", level));
+      end
+    end
+    if (deq_rel_valid) begin
+      e.kind   = EVENT_CREDIT;
+      e.at     = cycle;
+      e.first  = deq_rel_data[DEC_PORT_LSB +: PORT_W];
+      e.second = deq_rel_data[DEC_PRIO_BIT];
+      model_post(e);
+    end
+    if (cfg_tbl_valid && cfg_tbl_write && sch_tbl_done && !sch_tbl_busy) begin
+      e.kind   = EVENT_TABLE;
+      e.at     = cycle - 1;
+      e.first  = cfg_tbl_id;
+      e.second = cfg_tbl_index;
+      e.data   = cfg_tbl_wdata;
+      model_post(e);
+    end
+    if (u_sch.app_valid != 0) begin
+      model_append_bits[cycle] = u_sch.app_valid;
+      model_append_sub[cycle]  = u_sch.aux_sub;
+    end
+    if (sch_mon_valid) begin
+      mon        = sch_mon_data;
+      r.spent    = sch_mon_spent;
+      r.tag      = mon[DEC_TAG_LSB +: TAG_W];
+      r.port     = mon[DEC_PORT_LSB +: PORT_W];
+      r.prio     = mon[DEC_PRIO_BIT];
+      r.group    = mon[DEC_GROUP_LSB +: GROUP_W];
+      r.sub      = mon[DEC_SUB_LSB +: SUB_W];
+      r.queue    = mon[DEC_QUEUE_LSB +: QUEUE_W];
+      r.len      = mon[DEC_LEN_LSB +: LEN_W];
+      r.debit    = mon[DEC_DEBIT_LSB +: DEBIT_W];
+      r.cflag    = mon[DEC_CFLAG_LSB +: 3];
+      r.band[2]  = mon[DEC_GBAND_LSB +: BAND_W];
+      r.band[1]  = mon[DEC_SBAND_LSB +: BAND_W];
+      r.band[0]  = mon[DEC_QBAND_LSB +: BAND_W];
+      model_records[cycle] = r;
+      // Records come in phase 0 cycles
+      if (model_phase_base < 0) model_phase_base = cycle;
+      else if (!model_phase0(cycle)) fail("decision record in a phase 1 cycle");
+    end
+  endtask
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  task automatic model_apply(input model_event_t e);
+    if (model_tracing(e.at) && (e.kind != EVENT_NOTICE || trace_sub < 0 || e.first / QPS == trace_sub))
+      $display("model %0d: event %0d args %0d %0d %0d", e.at, e.kind, e.first, e.second, e.third);
+    case (e.kind)
+      EVENT_NOTICE: begin
+        model_backlog[e.first].push_back(e.second);
+        if (model_backlog[e.first].size() > CACHE_EXACT) model_deep[e.first] = 1'b1;
+      end
+      EVENT_HEADROOM: model_headroom(e.first, e.hr);
+      EVENT_WAKE: model_wake(e.first, e.second, e.third, $signed(e.hr[HR_W-1:0]), longint'(e.data[63:0]));
+      EVENT_CREDIT: model_credit[e.first][e.second]++;
+      EVENT_TABLE: model_table(e.first, e.second, e.data);
+      default: ;
+    endcase
+  endtask
+
+  task automatic model_headroom(input int tag, input logic [6*HR_W-1:0] hr);
+    int idx[3];
+    if (!model_flight_valid[tag]) begin
+      model_mismatch($sformatf("headroom for tag %0d, which the model has not in flight", tag));
+      return;
+    end
+    idx[0] = model_flight[tag].queue;
+    idx[1] = model_flight[tag].sub;
+    idx[2] = model_flight[tag].group;
+    for (int level = 0; level < 3; level++) begin
+      int n;
+      n = nid(level, idx[level]);
+      model_ph[n]  = $signed(hr[(2*level) * HR_W +: HR_W]);
+      model_ch[n]  = $signed(hr[(2*level + 1) * HR_W +: HR_W]);
+      model_sum[n] -= model_flight[tag].debit;
+      model_count[n]--;
+    end
+    model_flight_valid[tag] = 1'b0;
+    model_released_group = idx[2];
+  endtask
+
+  // A peak wake-up is dropped while the node has a decision in flight
+  task automatic model_wake(input int level, input int node, input int kind, input longint value,
+                            input longint taken);
+    int n;
+    n = nid(level, node);
+    if (level == 2 && model_released_group == node) return;
+    if (kind == WAKE_COMMITTED) begin
+      model_ch[n] = value;
+      return;
+    end
+    if (model_count[n] != 0) return;
+    if (level < 2 && model_moved_node[level] == node) return;
+    model_ph[n]  = value;
+    model_sum[n] = 0;
+  endtask
+
+  task automatic model_table(input int id, input int index, input logic [TBL_DATA_W-1:0] data);
+    case (id)
+      TBL_QUEUE_CFG: model_weight[nid(0, index)] = data[TE_WEIGHT_LSB +: WEIGHT_W];
+      TBL_SUB_CFG: begin
+        model_group[index]          = data[TE_GROUP_LSB +: GROUP_W];
+        model_prio_en[index]        = data[TE_PRIO_EN_BIT];
+        model_adjust[index]         = $signed(data[TE_ADJ_LSB +: ADJ_W]);
+        model_weight[nid(1, index)] = data[TE_WEIGHT_LSB +: WEIGHT_W];
+      end
+      TBL_GROUP_CFG: begin
+        model_port[index]           = data[TE_PORT_LSB +: PORT_W];
+        model_weight[nid(2, index)] = data[TE_WEIGHT_LSB +: WEIGHT_W];
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Record comparison
+  // ==========================================================================
+  function automatic bit model_same(input model_record_t want, input model_record_t seen, input int fields);
+    if (want.spent != seen.spent || want.port != seen.port || want.prio != seen.prio) return 1'b0;
+    if (want.group != seen.group || want.band[2] != seen.band[2]) return 1'b0;
+    if (fields >= FIELDS_SUB && (want.sub != seen.sub || want.band[1] != seen.band[1] ||
+                                 want.cflag[1] != seen.cflag[1])) return 1'b0;
+    if (fields >= FIELDS_QUEUE && (want.queue != seen.queue || want.len != seen.len || want.debit != seen.debit ||
+                                   want.band[0] != seen.band[0] || want.cflag[0] != seen.cflag[0])) return 1'b0;
+    if (fields >= FIELDS_ALL && want.cflag[2] != seen.cflag[2]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int model_find_slot(input longint report);
+    foreach (model_slots[i]) if (model_slots[i].report == report) return i;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Port select, phase 0
+  // ==========================================================================
+  task automatic model_port_select(input longint at);
+    model_slot_t slot;
+    bit any_band[4][3];
+    bit prio_work[4];
+    bit normal_work[4];
+    bit any_prio;
+    int band;
+
+    slot.report = at + 4;
+    slot.used   = 1'b0;
+    slot.done   = 1'b0;
+    slot.picked = 1'b0;
+    slot.moved  = 1'b0;
+    slot.port   = 0;
+    slot.prio   = 1'b0;
+    slot.group  = 0;
+    slot.gband  = LIST_NONE;
+    slot.list   = LIST_NONE;
+    slot.sub    = 0;
+    slot.debit  = 0;
+    slot.fields = FIELDS_GROUP;
+    slot.want   = '{default: 0};
+
+    for (int p = 0; p < 4; p++)
+      for (int b = 0; b < 3; b++) any_band[p][b] = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++)
+      for (int b = 0; b < 3; b++)
+        if (model_in_band(g, b)) any_band[model_port_of(g)][b] = 1'b1;
+    any_prio = 1'b0;
+    for (int p = 0; p < 4; p++) begin
+      prio_work[p]   = any_band[p][LIST_PRIO] && model_credit[p][1] > 0;
+      normal_work[p] = (any_band[p][LIST_COMMITTED] || any_band[p][LIST_EXCESS]) && model_credit[p][0] > 0;
+      any_prio      |= prio_work[p];
+    end
+
+    slot.port = -1;
+    for (int k = 0; k < 4 && slot.port < 0; k++) begin
+      int p;
+      p = (any_prio ? model_pp : model_pn) + k;
+      p = p % 4;
+      if (any_prio ? prio_work[p] : normal_work[p]) slot.port = p;
+    end
+    if (slot.port >= 0) begin
+      int start;
+      slot.prio = any_prio;
+      if (any_prio) begin
+        band  = LIST_PRIO;
+        start = model_rp[slot.port];
+      end else if (any_band[slot.port][LIST_COMMITTED]) begin
+        band  = LIST_COMMITTED;
+        start = model_rc[slot.port];
+      end else begin
+        band  = LIST_EXCESS;
+        start = model_rd[slot.port];
+      end
+      for (int k = 0; k < NUM_GROUPS; k++) begin
+        int g;
+        g = (start + k) % NUM_GROUPS;
+        if (model_port_of(g) == slot.port && model_in_band(g, band)) begin
+          slot.group = g;
+          slot.gband = band;
+          slot.used  = 1'b1;
+          break;
+        end
+      end
+    end
+    model_slots.push_back(slot);
+  endtask
+
+  // ==========================================================================
+  // Group check, phase 1
+  // ==========================================================================
+  task automatic model_group_check(input longint at);
+    int          i;
+    bit          seen;
+    bit          pass;
+    int          p;
+    int          g;
+    int          n;
+    longint      quantum;
+    model_record_t r;
+
+    i = model_find_slot(at + 3);
+    if (i < 0) return;
+    seen = model_records.exists(at + 3);
+    if (seen) r = model_records[at + 3];
+    p = model_slots[i].port;
+    g = model_slots[i].group;
+    n = nid(2, g);
+    pass = model_slots[i].used && model_in_band(g, model_slots[i].gband);
+    if (!pass) begin
+      model_slots[i].done = 1'b1;
+      if (seen) model_mismatch($sformatf("expected an unused slot at %0d, seen %s", at + 3, model_text(r)));
+      return;
+    end
+    if (!seen) begin
+      model_holds++;
+      model_slots[i].done = 1'b1;
+      return;
+    end
+
+    model_slots[i].want.port    = p;
+    model_slots[i].want.prio    = model_slots[i].prio;
+    model_slots[i].want.group   = g;
+    model_slots[i].want.band[2] = model_code(model_slots[i].gband);
+    model_slots[i].want.cflag[2] = model_ch[n] >= 0 && model_slots[i].gband != LIST_EXCESS;
+    quantum = model_quantum(2, g, p);
+    if (model_tracing(at))
+      $display("model %0d: check report %0d port %0d class %0d group %0d band %0d D %0d fresh %0d margin %0d, seen %s",
+               at, at + 3, p, model_slots[i].prio, g, model_slots[i].gband, model_deficit[n], model_fresh[n],
+               model_margin(2, g), model_text(r));
+
+    // DRR skip of the group
+    if (model_slots[i].gband == LIST_EXCESS && model_read_deficit(2, g, p) <= 0) begin
+      model_slots[i].want.spent = 1'b1;
+      model_slots[i].done       = 1'b1;
+      if (!model_same(model_slots[i].want, r, FIELDS_GROUP)) begin
+        model_mismatch($sformatf("group skip expected %s, seen %s", model_text(model_slots[i].want), model_text(r)));
+        return;
+      end
+      model_skip_before[g] = model_deficit[n];
+      model_deficit[n]     = model_read_deficit(2, g, p) + quantum;
+      model_fresh[n]       = 1'b0;
+      model_deficit_set[g] = 1'b1;
+      model_rd[p]          = (g + 1) % NUM_GROUPS;
+      model_exact_spent++;
+      checks++;
+      return;
+    end
+
+    // Pick
+    if (r.port != p || r.prio != model_slots[i].prio || r.group != g || r.band[2] != model_slots[i].want.band[2]) begin
+      model_mismatch($sformatf("group pick expected port %0d class %0d group %0d band %0d, seen %s", p,
+                               model_slots[i].prio, g, model_slots[i].want.band[2], model_text(r)));
+      return;
+    end
+    model_slots[i].picked = 1'b1;
+    model_credit[p][model_slots[i].prio]--;
+    if (model_slots[i].gband == LIST_PRIO) begin
+      model_pp    = (p + 1) % 4;
+      model_rp[p] = (g + 1) % NUM_GROUPS;
+    end else if (model_slots[i].gband == LIST_COMMITTED) begin
+      model_pn    = (p + 1) % 4;
+      model_rc[p] = (g + 1) % NUM_GROUPS;
+    end else begin
+      model_pn    = (p + 1) % 4;
+      model_rd[p] = g;
+    end
+    model_sum[n] += GROUP_HOLD;
+    model_count[n]++;
+  endtask
+
+  // Port-level outcome one slot after the pick
+  task automatic model_group_outcome(input longint at);
+    int i;
+    int p;
+    int g;
+    int n;
+    i = model_find_slot(at + 1);
+    if (i < 0 || !model_slots[i].picked) return;
+    p = model_slots[i].port;
+    g = model_slots[i].group;
+    n = nid(2, g);
+    if (model_tracing(at))
+      $display("model %0d: outcome report %0d group %0d moved %0d debit %0d D %0d fresh %0d", at, at + 1, g,
+               model_slots[i].moved, model_slots[i].debit, model_deficit[n], model_fresh[n]);
+    if (model_slots[i].moved) begin
+      model_sum[n] -= GROUP_HOLD - model_slots[i].debit;
+      if (model_slots[i].gband == LIST_EXCESS) begin
+        // A skip of the same group in this cycle loses its raise
+        if (model_deficit_set[g]) begin
+          model_deficit[n] = model_skip_before[g];
+          model_fresh[n]   = 1'b0;
+        end
+        model_deficit[n]     = model_read_deficit(2, g, p) - model_slots[i].debit;
+        model_fresh[n]       = 1'b0;
+        model_deficit_set[g] = 1'b1;
+        if (model_deficit[n] <= 0) begin
+          model_deficit[n] += model_quantum(2, g, p);
+          model_rd[p]       = (g + 1) % NUM_GROUPS;
+        end
+      end
+    end else begin
+      model_sum[n] -= GROUP_HOLD;
+      model_count[n]--;
+      model_credit[p][model_slots[i].prio]++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Head read, phase 0
+  // ==========================================================================
+  task automatic model_head_read(input longint at);
+    int i;
+    int g;
+    i = model_find_slot(at + 2);
+    if (i < 0 || !model_slots[i].picked) return;
+    g = model_slots[i].group;
+    if (model_slots[i].prio) model_slots[i].list = LIST_PRIO;
+    else if (model_list[g][LIST_COMMITTED].size() > 0) model_slots[i].list = LIST_COMMITTED;
+    else model_slots[i].list = LIST_EXCESS;
+    if (model_list[g][model_slots[i].list].size() == 0) model_slots[i].list = LIST_NONE;
+    else model_slots[i].sub = model_list[g][model_slots[i].list][0];
+  endtask
+
+  // ==========================================================================
+  // Subscriber level, phase 1
+  // ==========================================================================
+  // Servable is exact for a queue whose backlog stayed within the exact cache
+  // depth since it was last empty, and taken from the mask otherwise.
+  function automatic model_outcome_t model_evaluate(input int sub, input bit prio, input int list,
+                                                    input int port, input int mask);
+    model_outcome_t o;
+    bit normal[8];
+    bit eligible[8];
+    bit committed[8];
+    bit servable[8];
+    bit waiting[8];
+    o.kase  = 6;
+    o.found = -1;
+    o.qband = LIST_NONE;
+    o.waits = 1'b0;
+    for (int c = 0; c < QPS; c++) begin
+      int q;
+      bit has;
+      q            = sub * QPS + c;
+      has          = model_backlog[q].size() > 0;
+      normal[c]    = model_normal_class(q);
+      eligible[c]  = model_margin(0, q) >= 0;
+      committed[c] = model_ch[nid(0, q)] >= 0;
+      servable[c]  = has && (!model_deep[q] || mask[c]);
+      waiting[c]   = has && !servable[c];
+    end
+
+    if (prio) begin
+      if (model_prio_en[sub] && servable[0] && eligible[0]) begin
+        o.found = 0;
+        o.qband = LIST_PRIO;
+      end else if (model_prio_en[sub] && waiting[0] && eligible[0]) o.waits = 1'b1;
+    end else begin
+      for (int k = 0; k < QPS && o.found < 0; k++) begin
+        int c;
+        c = (model_cp[sub] + k) % QPS;
+        if (normal[c] && servable[c] && eligible[c] && committed[c]) begin
+          o.found = c;
+          o.qband = LIST_COMMITTED;
+        end
+      end
+      if (o.found < 0) begin
+        for (int k = 0; k < QPS; k++) begin
+          int c;
+          c = (model_xp[sub] + k) % QPS;
+          if (normal[c] && eligible[c] && !committed[c] && (servable[c] || waiting[c])) begin
+            if (servable[c]) begin
+              o.found = c;
+              o.qband = LIST_EXCESS;
+            end
+            break;
+          end
+        end
+      end
+      for (int c = 0; c < QPS; c++) if (normal[c] && eligible[c] && waiting[c]) o.waits = 1'b1;
+    end
+
+    if (list == LIST_COMMITTED && model_ch[nid(1, sub)] < 0) o.kase = 1;
+    else if (model_margin(1, sub) >= 0 && o.found < 0 && o.waits) o.kase = 2;
+    else if (model_margin(1, sub) < 0 || o.found < 0) o.kase = 3;
+    else if (list == LIST_EXCESS && model_read_deficit(1, sub, port) <= 0) o.kase = 4;
+    else if (o.qband == LIST_EXCESS && model_read_deficit(0, sub * QPS + o.found, port) <= 0) o.kase = 5;
+    return o;
+  endfunction
+
+  function automatic int model_debit(input int sub, input int len, input int port);
+    int value;
+    value = len + model_adjust[sub] + int'(cfg_port_overhead[port*OVERHEAD_W +: OVERHEAD_W]);
+    return (value < 0) ? 0 : value;
+  endfunction
+
+  // Expected record of an outcome
+  task automatic model_fill(inout model_slot_t slot, input model_outcome_t o);
+    int q;
+    slot.want.spent   = o.kase != 6;
+    slot.want.sub     = slot.sub;
+    slot.want.band[1] = slot.prio ? BAND_PRIO : (model_ch[nid(1, slot.sub)] >= 0) ? BAND_COMMITTED : BAND_EXCESS;
+    slot.want.cflag[1] = model_ch[nid(1, slot.sub)] >= 0;
+    slot.fields = FIELDS_SUB;
+    if (o.found >= 0 && (o.kase == 1 || o.kase >= 4)) begin
+      q = slot.sub * QPS + o.found;
+      slot.fields        = (o.kase == 6) ? FIELDS_ALL : FIELDS_QUEUE;
+      slot.want.queue    = q;
+      slot.want.len      = model_backlog[q][0];
+      slot.want.debit    = model_debit(slot.sub, slot.want.len, slot.port);
+      slot.want.band[0]  = model_code(o.qband);
+      slot.want.cflag[0] = model_ch[nid(0, q)] >= 0;
+    end
+  endtask
+
+  task automatic model_remove_head(input int group, input int list, input int sub);
+    void'(model_list[group][list].pop_front());
+    model_member[sub][list] = 1'b0;
+  endtask
+
+  task automatic model_rotate_head(input int group, input int list);
+    int sub;
+    sub = model_list[group][list].pop_front();
+    model_list[group][list].push_back(sub);
+  endtask
+
+  task automatic model_join(input int group, input int list, input int sub);
+    model_list[group][list].push_back(sub);
+    model_member[sub][list] = 1'b1;
+    if (list == LIST_EXCESS) model_fresh[nid(1, sub)] = 1'b1;
+  endtask
+
+  task automatic model_sub_level(input longint at);
+    int             i;
+    model_record_t  r;
+    model_outcome_t o;
+    model_outcome_t first;
+    model_slot_t    slot;
+    int             ambiguous[$];
+    int             s;
+    int             g;
+    int             p;
+    int             list;
+    bit             matched;
+
+    i = model_find_slot(at + 1);
+    if (i < 0 || !model_slots[i].picked) return;
+    r    = model_records[at + 1];
+    slot = model_slots[i];
+    g    = slot.group;
+    p    = slot.port;
+    list = slot.list;
+    model_slots[i].done = 1'b1;
+
+    // Empty list
+    if (list == LIST_NONE) begin
+      slot.want.spent = 1'b1;
+      if (!model_same(slot.want, r, FIELDS_GROUP))
+        model_mismatch($sformatf("empty list expected %s, seen %s", model_text(slot.want), model_text(r)));
+      else begin
+        model_exact_spent++;
+        checks++;
+      end
+      return;
+    end
+
+    // Try the deep queues as servable first, then the other ways
+    s = slot.sub;
+    for (int c = 0; c < QPS; c++)
+      if (model_deep[s * QPS + c] && model_backlog[s * QPS + c].size() > 0) ambiguous.push_back(c);
+    if (ambiguous.size() > 4) ambiguous = ambiguous[0:3];
+    matched = 1'b0;
+    for (int combo = 0; combo < (1 << ambiguous.size()) && !matched; combo++) begin
+      int mask;
+      mask = '1;
+      foreach (ambiguous[k]) if (combo[k]) mask[ambiguous[k]] = 1'b0;
+      o = model_evaluate(s, slot.prio, list, p, mask);
+      model_fill(slot, o);
+      if (combo == 0) first = o;
+      if (model_same(slot.want, r, slot.fields)) begin
+        matched = 1'b1;
+        if (combo != 0) model_ambiguous++;
+      end
+    end
+    if (!matched) begin
+      model_fill(slot, first);
+      model_mismatch($sformatf("case %0d expected %s, seen %s", first.kase, model_text(slot.want), model_text(r)));
+      return;
+    end
+    model_slots[i] = slot;
+    if (model_tracing(at))
+      $display("model %0d: sub level report %0d case %0d list %0d %s", at, at + 1, o.kase, list, model_text(r));
+    if (o.kase == 6) model_exact++;
+    else model_exact_spent++;
+    checks++;
+    model_apply_sub(i, o);
+  endtask
+
+  task automatic model_apply_sub(input int i, input model_outcome_t o);
+    int     s;
+    int     ns;
+    int     g;
+    int     p;
+    int     list;
+    int     q;
+    int     nq;
+    int     debit;
+    bit     keep;
+    longint quantum;
+    s    = model_slots[i].sub;
+    ns   = nid(1, s);
+    g    = model_slots[i].group;
+    p    = model_slots[i].port;
+    list = model_slots[i].list;
+    q    = (o.found >= 0) ? s * QPS + o.found : 0;
+    nq   = nid(0, q);
+
+    case (o.kase)
+      1: begin
+        model_remove_head(g, LIST_COMMITTED, s);
+        if (model_margin(1, s) >= 0 && (o.found >= 0 || o.waits) && !model_member[s][LIST_EXCESS])
+          model_join(g, LIST_EXCESS, s);
+      end
+      2: if (list == LIST_COMMITTED) model_rotate_head(g, list);
+      3: model_remove_head(g, list, s);
+      4: begin
+        model_deficit[ns] = model_read_deficit(1, s, p) + model_quantum(1, s, p);
+        model_fresh[ns]   = 1'b0;
+        model_rotate_head(g, list);
+      end
+      5: begin
+        model_deficit[nq] = model_read_deficit(0, q, p) + model_quantum(0, q, p);
+        model_fresh[nq]   = 1'b0;
+        model_xp[s]       = (o.found + 1) % QPS;
+      end
+      default: begin
+        debit = model_slots[i].want.debit;
+        model_slots[i].moved = 1'b1;
+        model_slots[i].debit = debit;
+
+        // Queue and subscriber
+        keep = model_margin(1, s) - debit >= 0;
+        model_sum[nq] += debit;
+        model_sum[ns] += debit;
+        model_count[nq]++;
+        model_count[ns]++;
+        void'(model_backlog[q].pop_front());
+        if (model_backlog[q].size() == 0) model_deep[q] = 1'b0;
+        model_moved_node[0] = q;
+        model_moved_node[1] = s;
+
+        // Class pointers and queue deficit
+        quantum = model_quantum(0, q, p);
+        if (o.qband == LIST_EXCESS) begin
+          model_deficit[nq] = model_read_deficit(0, q, p) - debit;
+          if (model_deficit[nq] <= 0) begin
+            model_deficit[nq] += quantum;
+            model_xp[s] = (o.found + 1) % QPS;
+          end else model_xp[s] = o.found;
+        end else begin
+          model_deficit[nq] = model_read_deficit(0, q, p);
+          if (o.qband == LIST_COMMITTED) model_cp[s] = (o.found + 1) % QPS;
+        end
+        model_fresh[nq] = model_backlog[q].size() == 0;
+
+        // Work of the list's kind left behind the move
+        if (keep) begin
+          bit work;
+          work = 1'b0;
+          for (int c = 0; c < QPS; c++) begin
+            int k;
+            k = s * QPS + c;
+            if (list == LIST_PRIO && c != 0) continue;
+            if (list != LIST_PRIO && !model_normal_class(k)) continue;
+            if (model_backlog[k].size() > 0 && model_margin(0, k) >= 0) work = 1'b1;
+          end
+          keep = work;
+        end
+
+        // List edit
+        if (list != LIST_EXCESS) begin
+          if (keep) model_rotate_head(g, list);
+          else model_remove_head(g, list, s);
+        end else if (!keep || model_ch[ns] >= 0) begin
+          model_deficit[ns] = model_read_deficit(1, s, p);
+          model_fresh[ns]   = 1'b0;
+          model_remove_head(g, list, s);
+          if (keep && !model_member[s][LIST_COMMITTED]) model_join(g, LIST_COMMITTED, s);
+        end else begin
+          model_deficit[ns] = model_read_deficit(1, s, p) - debit;
+          model_fresh[ns]   = 1'b0;
+          if (model_deficit[ns] <= 0) begin
+            model_deficit[ns] += model_quantum(1, s, p);
+            model_rotate_head(g, list);
+          end
+        end
+
+        // In flight under the record's tag
+        if (model_flight_valid[model_records[model_slots[i].report].tag])
+          model_mismatch($sformatf("tag %0d reused while in flight", model_records[model_slots[i].report].tag));
+        model_flight_valid[model_records[model_slots[i].report].tag] = 1'b1;
+        model_flight[model_records[model_slots[i].report].tag].queue = q;
+        model_flight[model_records[model_slots[i].report].tag].sub   = s;
+        model_flight[model_records[model_slots[i].report].tag].group = g;
+        model_flight[model_records[model_slots[i].report].tag].debit = debit;
+      end
+    endcase
+  endtask
+
+  // ==========================================================================
+  // Activations seen as list appends
+  // ==========================================================================
+  // The activation reads the subscriber with every update of the cycle
+  // before its appends, the notices of that cycle included.
+  task automatic model_append_rules(input longint at);
+    int s;
+    int bits;
+    int want;
+    int ns;
+    if (!model_append_bits.exists(at + 1)) return;
+    s    = model_append_sub[at + 1];
+    bits = model_append_bits[at + 1];
+    ns   = nid(1, s);
+    want = 0;
+    if (s < NUM_SUBSCRIBERS && model_margin(1, s) >= 0) begin
+      if (model_prio_en[s] && model_backlog[s * QPS].size() > 0 && !model_member[s][LIST_PRIO]) want |= 1;
+      if (model_ch[ns] >= 0 && model_normal_backlog(s) && !model_member[s][LIST_COMMITTED]) want |= 2;
+      if (model_ch[ns] < 0 && model_normal_backlog(s) && !model_member[s][LIST_EXCESS]) want |= 4;
+    end
+    model_append_ok[at + 1] = (want == bits);
+    if (want != bits) begin
+      string depth;
+      depth = "";
+      for (int c = 0; c < QPS && s < NUM_SUBSCRIBERS; c++) depth = {depth, $sformatf(" %0d", model_backlog[s * QPS + c].size())};
+      model_mismatch($sformatf("appends %b of subscriber %0d at %0d, expected %b (margin %0d C_h %0d members %b%b%b priority %0d backlog%s)",
+                               bits[2:0], s, at + 1, want[2:0], model_margin(1, s), model_ch[ns],
+                               model_member[s][2], model_member[s][1], model_member[s][0], model_prio_en[s], depth));
+    end
+  endtask
+
+  task automatic model_append(input longint at);
+    int s;
+    int bits;
+    if (!model_append_bits.exists(at)) return;
+    s    = model_append_sub[at];
+    bits = model_append_bits[at];
+    model_append_bits.delete(at);
+    model_append_sub.delete(at);
+    if (model_append_ok.exists(at)) model_append_ok.delete(at);
+    if (s >= NUM_SUBSCRIBERS) return;
+    if (model_tracing(at)) $display("model %0d: appends %b subscriber %0d", at, bits[2:0], s);
+    for (int b = 0; b < 3; b++) begin
+      if (bits[b]) begin
+        model_join(model_group[s], b, s);
+        model_appends++;
+      end
+    end
+  endtask
+
+  // Work that no list holds must be activated within the queues' capacity
+  task automatic model_liveness(input longint at);
+    foreach (act_s[i]) begin
+      int s;
+      bit prio_work;
+      bit normal_work;
+      s = act_s[i];
+      prio_work   = 1'b0;
+      normal_work = 1'b0;
+      if (model_margin(1, s) >= 0) begin
+        for (int c = 0; c < QPS; c++) begin
+          int q;
+          q = s * QPS + c;
+          if (model_backlog[q].size() == 0 || model_margin(0, q) < 0) continue;
+          if (model_normal_class(q)) normal_work = 1'b1;
+          else prio_work = 1'b1;
+        end
+      end
+      if ((prio_work && !model_member[s][LIST_PRIO]) ||
+          (normal_work && !model_member[s][LIST_COMMITTED] && !model_member[s][LIST_EXCESS])) begin
+        if (model_missing[s] < 0) model_missing[s] = at;
+        else if (at - model_missing[s] > ACTIVATION_LIMIT) begin
+          model_mismatch($sformatf("subscriber %0d has eligible work and no list since cycle %0d", s,
+                                   model_missing[s]));
+          return;
+        end
+      end else model_missing[s] = -1;
+    end
+  endtask
+
+  // ==========================================================================
+  // One cycle of the model
+  // ==========================================================================
+  task automatic model_cycle(input longint at);
+    bit phase0;
+    bit phase1;
+    phase0 = model_phase0(at);
+    phase1 = model_phase_base >= 0 && !phase0;
+    model_released_group = -1;
+    model_moved_node[0]  = -1;
+    model_moved_node[1]  = -1;
+    if (phase1)
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        model_group_empty[g] = !model_normal_lists(g);
+        model_deficit_set[g] = 1'b0;
+      end
+
+    // Stages
+    if (phase0) begin
+      model_head_read(at);
+      model_port_select(at);
+      if (model_hr_tag.size() > 0 && model_hr_arrival[0] <= at) begin
+        model_event_t e;
+        e.kind  = EVENT_HEADROOM;
+        e.at    = at + 2;
+        e.first = model_hr_tag.pop_front();
+        e.hr    = model_hr_value.pop_front();
+        e.data  = '0;
+        void'(model_hr_arrival.pop_front());
+        model_post(e);
+      end
+    end
+    if (phase1) model_sub_level(at);
+    if (phase1 && !model_lost) begin
+      model_group_check(at);
+      model_group_outcome(at);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (model_group_empty[g] && !model_deficit_set[g]) model_fresh[nid(2, g)] = 1'b1;
+      end
+    end
+
+    // Updates of this cycle
+    model_append(at);
+    while (model_events.size() > 0 && model_events[0].at <= at) model_apply(model_events.pop_front());
+    model_append_rules(at);
+    if (phase0) model_liveness(at);
+
+    while (model_slots.size() > 0 && model_slots[0].report <= at) void'(model_slots.pop_front());
+    if (model_records.exists(at - 8)) model_records.delete(at - 8);
+  endtask
+
+  task automatic model_step();
+    model_sample();
+    if (model_now == 0) model_now = cycle;
+    while (!model_lost && model_now <= cycle - MODEL_LAG) begin
+      model_cycle(model_now);
+      model_now++;
+    end
+  endtask
