@@ -18,6 +18,12 @@ at every release, and checks the scheduling discipline through the decision
 monitor. The reference model and the top-level and scheduler testbenches were
 written from the specification without reading the RTL.
 
+The scheduler testbench runs a cycle model of the discipline beside the
+scheduler. From the scheduler's inputs and its list appends it predicts the
+record of every decision slot, a moved descriptor or a spent decision with all
+the fields it holds, so any other choice fails the test. Each of its tests
+prints the number of records checked this way on a ``FIGURE`` line.
+
 Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
 equal to chain length, one decision per slot, credits within range, results
@@ -71,8 +77,8 @@ dv/cfg          AXI4-Lite, registers, table         Register model, exact recipr
                 sequencer, reciprocal               over all 65,536 codes
 dv/tok          Token engine                        Bucket model with exact refill arithmetic
 dv/whl          Timing wheel                        Entry model: never early, never lost
-dv/sch          Scheduler                           Model of the discipline with stand-ins for
-                                                    every neighbouring unit
+dv/sch          Scheduler                           Cycle model of every decision slot, with
+                                                    stand-ins for every neighbouring unit
 dv/sch_smoke    Scheduler main path                 Directed expectations
 dv/top          Whole block                         C reference model over DPI-C
 ==============  ==================================  =========================================
@@ -108,7 +114,14 @@ Two insertions and two drains per slot sustained    whl_sustained_4k, whl_sustai
 Band order, priority propagation, credit class      sch_priority, sch_committed,
                                                     sch_credit_class, top_dr12_prio_latency_port3
 DRR with small and large quanta and skips           sch_drr_small, sch_drr_large, sch_drr_mixed,
-                                                    top_fairness, top_dr11_small_quantum_fairness
+                                                    sch_discipline, top_fairness,
+                                                    top_dr11_small_quantum_fairness
+Round robin and DRR with three siblings per level,  sch_discipline, sch_discipline_ports
+appends to non-empty lists, committed rates
+switched between none, unlimited and finite
+Random weights, priority, committed and excess      sch_mix_q1, sch_mix_q4, sch_mix_q8,
+traffic, parking and table writes under traffic     sch_mix_full
+on every build point
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
                                                     top_dr09_wheel_parking_load
@@ -211,6 +224,16 @@ Coverage                            ``make coverage`` measured 99.9% of lines an
                                     changes. It is not part of the check: that run took 39
                                     minutes and fails on the tests listed above, which fail
                                     in Verilator too.
+Scheduler cycle model freedoms      The scheduler testbench accepts an unused slot wherever it
+                                    predicts a decision, because holds cannot be seen at the
+                                    ports, and prints the count as ``holds``. It does not
+                                    follow refill reads and fills, so for a queue that held
+                                    more than four descriptors it accepts a servable or a
+                                    waiting class (``ambiguous``). It places list appends
+                                    from the scheduler's append signals, checks each against
+                                    the activation rules and fails work left out of every
+                                    list for more than 1,000 cycles, but does not check the
+                                    order in which waiting activations are served.
 Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
 File size                           etm_sch_sub, etm_sch, etm_tok_lane and etm_whl_lane are
