@@ -54,7 +54,6 @@
   typedef struct {
     longint        report;
     bit            used;
-    bit            done;
     bit            picked;
     int            port;
     bit            prio;
@@ -75,7 +74,7 @@
   localparam integer FIELDS_ALL   = 3;
 
   typedef struct {
-    int  kase;
+    int  rule;
     int  found;
     int  qband;
     bit  waits;
@@ -95,7 +94,6 @@
   model_record_t model_records[longint];
   int            model_append_bits[longint];
   int            model_append_sub[longint];
-  bit            model_append_ok[longint];
   model_slot_t   model_slots[$];
   model_flight_t model_flight[NUM_TAGS];
   bit            model_flight_valid[NUM_TAGS];
@@ -158,7 +156,6 @@
     model_records.delete();
     model_append_bits.delete();
     model_append_sub.delete();
-    model_append_ok.delete();
     model_slots.delete();
     model_hr_tag.delete();
     model_hr_value.delete();
@@ -331,8 +328,6 @@
         e.third  = wake_kind[level];
         e.hr     = '0;
         e.hr[HR_W-1:0] = wake_hr[level];
-        // The taking cycle W, for the in-flight test of a peak wake-up
-        e.data   = TBL_DATA_W'(cycle);
         model_post(e);
         if (model_phase_base >= 0 && !model_phase0(cycle))
           fail($sformatf("wake-up of level %0d taken in a phase 1 cycle", level));
@@ -357,6 +352,10 @@
       model_append_bits[cycle] = u_sch.app_valid;
       model_append_sub[cycle]  = u_sch.aux_sub;
     end
+    // The decision output carries the monitor record of every move
+    if (sch_dec_valid != (sch_mon_valid && !sch_mon_spent) || (sch_dec_valid && sch_dec_data != sch_mon_data))
+      fail($sformatf("decision output %0d %h against monitor %0d spent %0d %h", sch_dec_valid, sch_dec_data,
+                     sch_mon_valid, sch_mon_spent, sch_mon_data));
     if (sch_mon_valid) begin
       mon        = sch_mon_data;
       r.spent    = sch_mon_spent;
@@ -391,7 +390,7 @@
         if (model_backlog[e.first].size() > CACHE_EXACT) model_deep[e.first] = 1'b1;
       end
       EVENT_HEADROOM: model_headroom(e.first, e.hr);
-      EVENT_WAKE: model_wake(e.first, e.second, e.third, $signed(e.hr[HR_W-1:0]), longint'(e.data[63:0]));
+      EVENT_WAKE: model_wake(e.first, e.second, e.third, $signed(e.hr[HR_W-1:0]));
       EVENT_CREDIT: model_credit[e.first][e.second]++;
       EVENT_TABLE: model_table(e.first, e.second, e.data);
       default: ;
@@ -420,8 +419,7 @@
   endtask
 
   // A peak wake-up is dropped while the node has a decision in flight
-  task automatic model_wake(input int level, input int node, input int kind, input longint value,
-                            input longint taken);
+  task automatic model_wake(input int level, input int node, input int kind, input longint value);
     int n;
     n = nid(level, node);
     if (level == 2 && model_released_group == node) return;
@@ -484,7 +482,6 @@
 
     slot.report = at + 4;
     slot.used   = 1'b0;
-    slot.done   = 1'b0;
     slot.picked = 1'b0;
     slot.moved  = 1'b0;
     slot.port   = 0;
@@ -565,13 +562,14 @@
     n = nid(2, g);
     pass = model_slots[i].used && model_in_band(g, model_slots[i].gband);
     if (!pass) begin
-      model_slots[i].done = 1'b1;
       if (seen) model_mismatch($sformatf("expected an unused slot at %0d, seen %s", at + 3, model_text(r)));
       return;
     end
     if (!seen) begin
+      if (model_tracing(at))
+        $display("model %0d: hold of the slot reported in %0d, port %0d class %0d group %0d band %0d", at, at + 3, p,
+                 model_slots[i].prio, g, model_slots[i].gband);
       model_holds++;
-      model_slots[i].done = 1'b1;
       return;
     end
 
@@ -589,7 +587,6 @@
     // DRR skip of the group
     if (model_slots[i].gband == LIST_EXCESS && model_read_deficit(2, g, p) <= 0) begin
       model_slots[i].want.spent = 1'b1;
-      model_slots[i].done       = 1'b1;
       if (!model_same(model_slots[i].want, r, FIELDS_GROUP)) begin
         model_mismatch($sformatf("group skip expected %s, seen %s", model_text(model_slots[i].want), model_text(r)));
         return;
@@ -692,7 +689,7 @@
     bit committed[8];
     bit servable[8];
     bit waiting[8];
-    o.kase  = 6;
+    o.rule  = 6;
     o.found = -1;
     o.qband = LIST_NONE;
     o.waits = 1'b0;
@@ -738,11 +735,11 @@
       for (int c = 0; c < QPS; c++) if (normal[c] && eligible[c] && waiting[c]) o.waits = 1'b1;
     end
 
-    if (list == LIST_COMMITTED && model_ch[nid(1, sub)] < 0) o.kase = 1;
-    else if (model_margin(1, sub) >= 0 && o.found < 0 && o.waits) o.kase = 2;
-    else if (model_margin(1, sub) < 0 || o.found < 0) o.kase = 3;
-    else if (list == LIST_EXCESS && model_read_deficit(1, sub, port) <= 0) o.kase = 4;
-    else if (o.qband == LIST_EXCESS && model_read_deficit(0, sub * QPS + o.found, port) <= 0) o.kase = 5;
+    if (list == LIST_COMMITTED && model_ch[nid(1, sub)] < 0) o.rule = 1;
+    else if (model_margin(1, sub) >= 0 && o.found < 0 && o.waits) o.rule = 2;
+    else if (model_margin(1, sub) < 0 || o.found < 0) o.rule = 3;
+    else if (list == LIST_EXCESS && model_read_deficit(1, sub, port) <= 0) o.rule = 4;
+    else if (o.qband == LIST_EXCESS && model_read_deficit(0, sub * QPS + o.found, port) <= 0) o.rule = 5;
     return o;
   endfunction
 
@@ -755,14 +752,14 @@
   // Expected record of an outcome
   task automatic model_fill(inout model_slot_t slot, input model_outcome_t o);
     int q;
-    slot.want.spent   = o.kase != 6;
+    slot.want.spent   = o.rule != 6;
     slot.want.sub     = slot.sub;
     slot.want.band[1] = slot.prio ? BAND_PRIO : (model_ch[nid(1, slot.sub)] >= 0) ? BAND_COMMITTED : BAND_EXCESS;
     slot.want.cflag[1] = model_ch[nid(1, slot.sub)] >= 0;
     slot.fields = FIELDS_SUB;
-    if (o.found >= 0 && (o.kase == 1 || o.kase >= 4)) begin
+    if (o.found >= 0 && (o.rule == 1 || o.rule >= 4)) begin
       q = slot.sub * QPS + o.found;
-      slot.fields        = (o.kase == 6) ? FIELDS_ALL : FIELDS_QUEUE;
+      slot.fields        = (o.rule == 6) ? FIELDS_ALL : FIELDS_QUEUE;
       slot.want.queue    = q;
       slot.want.len      = model_backlog[q][0];
       slot.want.debit    = model_debit(slot.sub, slot.want.len, slot.port);
@@ -808,7 +805,6 @@
     g    = slot.group;
     p    = slot.port;
     list = slot.list;
-    model_slots[i].done = 1'b1;
 
     // Empty list
     if (list == LIST_NONE) begin
@@ -842,13 +838,13 @@
     end
     if (!matched) begin
       model_fill(slot, first);
-      model_mismatch($sformatf("case %0d expected %s, seen %s", first.kase, model_text(slot.want), model_text(r)));
+      model_mismatch($sformatf("case %0d expected %s, seen %s", first.rule, model_text(slot.want), model_text(r)));
       return;
     end
     model_slots[i] = slot;
     if (model_tracing(at))
-      $display("model %0d: sub level report %0d case %0d list %0d %s", at, at + 1, o.kase, list, model_text(r));
-    if (o.kase == 6) model_exact++;
+      $display("model %0d: sub level report %0d case %0d list %0d %s", at, at + 1, o.rule, list, model_text(r));
+    if (o.rule == 6) model_exact++;
     else model_exact_spent++;
     checks++;
     model_apply_sub(i, o);
@@ -873,7 +869,7 @@
     q    = (o.found >= 0) ? s * QPS + o.found : 0;
     nq   = nid(0, q);
 
-    case (o.kase)
+    case (o.rule)
       1: begin
         model_remove_head(g, LIST_COMMITTED, s);
         if (model_margin(1, s) >= 0 && (o.found >= 0 || o.waits) && !model_member[s][LIST_EXCESS])
@@ -985,7 +981,6 @@
       if (model_ch[ns] >= 0 && model_normal_backlog(s) && !model_member[s][LIST_COMMITTED]) want |= 2;
       if (model_ch[ns] < 0 && model_normal_backlog(s) && !model_member[s][LIST_EXCESS]) want |= 4;
     end
-    model_append_ok[at + 1] = (want == bits);
     if (want != bits) begin
       string depth;
       depth = "";
@@ -1004,7 +999,6 @@
     bits = model_append_bits[at];
     model_append_bits.delete(at);
     model_append_sub.delete(at);
-    if (model_append_ok.exists(at)) model_append_ok.delete(at);
     if (s >= NUM_SUBSCRIBERS) return;
     if (model_tracing(at)) $display("model %0d: appends %b subscriber %0d", at, bits[2:0], s);
     for (int b = 0; b < 3; b++) begin
