@@ -1234,8 +1234,9 @@ module tb_sch;
     check(refill_q.size() == 0, "refill answers left");
     check(model_exact > 0, "no decision predicted exactly");
     check(!model_lost, "model lost its place");
-    $display("FIGURE %s exact_moved=%0d exact_spent=%0d holds=%0d appends=%0d ambiguous=%0d", test_name,
-             model_exact, model_exact_spent, model_holds, model_appends, model_ambiguous);
+    $display("FIGURE %s exact_moved=%0d exact_spent=%0d release_holds=%0d refill_holds=%0d activations=%0d fill_activations=%0d ambiguous=%0d",
+             test_name, model_exact, model_exact_spent, model_holds, model_refill_holds, model_activations,
+             model_fills, model_ambiguous);
   endtask
 
   // ==========================================================================

@@ -11,6 +11,11 @@
   localparam integer GROUP_HOLD       = LARGEST_DEBIT;
   localparam integer CACHE_EXACT      = 4;
   localparam integer ACTIVATION_LIMIT = 1000;
+  localparam integer RELEASE_HOLD     = 16;
+
+  // Refill checks cannot be seen, so a hold is accepted this long after the
+  // last refill read or fill.
+  localparam integer REFILL_HOLD      = 64;
 
   localparam integer LIST_PRIO        = 0;
   localparam integer LIST_COMMITTED   = 1;
@@ -22,6 +27,15 @@
   localparam integer EVENT_WAKE       = 2;
   localparam integer EVENT_CREDIT     = 3;
   localparam integer EVENT_TABLE      = 4;
+
+  // Activation queues in service order, the fill queue last and not mirrored
+  localparam integer ACT_EXPRESS      = 0;
+  localparam integer ACT_CLASS0       = 1;
+  localparam integer ACT_NOTICE       = 2;
+  localparam integer ACT_RELEASE      = 3;
+  localparam integer ACT_QUEUE_WAKE   = 4;
+  localparam integer ACT_SUB_WAKE     = 5;
+  localparam integer ACT_QUEUES       = 6;
 
   // ==========================================================================
   // Types
@@ -54,6 +68,7 @@
   typedef struct {
     longint        report;
     bit            used;
+    bit            held;
     bit            picked;
     int            port;
     bit            prio;
@@ -97,6 +112,22 @@
   model_slot_t   model_slots[$];
   model_flight_t model_flight[NUM_TAGS];
   bit            model_flight_valid[NUM_TAGS];
+
+  // Activation queues, pushes of this cycle and notice pushes to come
+  int     model_act_sub[ACT_QUEUES][$];
+  longint model_act_at [ACT_QUEUES][$];
+  int     model_push_kind[$];
+  int     model_push_sub[$];
+  int     model_notice_sub[longint];
+  int     model_notice_kind[longint];
+  int     model_served_kind;
+  int     model_served_sub;
+  bit     model_table_slot[longint];
+  longint model_disabled = 0;
+  longint model_refill_seen = -1000;
+  longint model_refill_holds = 0;
+  longint model_activations = 0;
+  longint model_fills = 0;
 
   // Headroom returns waiting to be taken
   int                model_hr_tag[$];
@@ -160,6 +191,15 @@
     model_hr_tag.delete();
     model_hr_value.delete();
     model_hr_arrival.delete();
+    for (int k = 0; k < ACT_QUEUES; k++) begin
+      model_act_sub[k].delete();
+      model_act_at[k].delete();
+    end
+    model_push_kind.delete();
+    model_push_sub.delete();
+    model_notice_sub.delete();
+    model_notice_kind.delete();
+    model_table_slot.delete();
     for (int n = 0; n < NODES; n++) begin
       model_ph[n]      = 0;
       model_ch[n]      = -1;
@@ -340,6 +380,7 @@
       e.second = deq_rel_data[DEC_PRIO_BIT];
       model_post(e);
     end
+    if (cfg_tbl_valid && sch_tbl_done) model_table_slot[cycle - 2] = 1'b1;
     if (cfg_tbl_valid && cfg_tbl_write && sch_tbl_done && !sch_tbl_busy) begin
       e.kind   = EVENT_TABLE;
       e.at     = cycle - 1;
@@ -348,10 +389,16 @@
       e.data   = cfg_tbl_wdata;
       model_post(e);
     end
+    // Appends, like records, come in phase 0 cycles
     if (u_sch.app_valid != 0) begin
       model_append_bits[cycle] = u_sch.app_valid;
       model_append_sub[cycle]  = u_sch.aux_sub;
+      if (model_phase_base < 0) model_phase_base = cycle;
+      else if (!model_phase0(cycle)) fail("list appends in a phase 1 cycle");
     end
+    if (!cfg_enable || !init_done) model_disabled = cycle;
+    if (sch_dsc_refill_valid || dsc_sch_refill_valid) model_refill_seen = cycle;
+
     // The decision output carries the monitor record of every move
     if (sch_dec_valid != (sch_mon_valid && !sch_mon_spent) || (sch_dec_valid && sch_dec_data != sch_mon_data))
       fail($sformatf("decision output %0d %h against monitor %0d spent %0d %h", sch_dec_valid, sch_dec_data,
@@ -386,6 +433,10 @@
       $display("model %0d: event %0d args %0d %0d %0d", e.at, e.kind, e.first, e.second, e.third);
     case (e.kind)
       EVENT_NOTICE: begin
+        if (model_backlog[e.first].size() == 0) begin
+          model_notice_sub[e.at + 1]  = e.first / QPS;
+          model_notice_kind[e.at + 1] = (e.first % QPS == 0) ? ACT_CLASS0 : ACT_NOTICE;
+        end
         model_backlog[e.first].push_back(e.second);
         if (model_backlog[e.first].size() > CACHE_EXACT) model_deep[e.first] = 1'b1;
       end
@@ -398,7 +449,9 @@
   endtask
 
   task automatic model_headroom(input int tag, input logic [6*HR_W-1:0] hr);
-    int idx[3];
+    int     idx[3];
+    bit     below;
+    longint ch_before;
     if (!model_flight_valid[tag]) begin
       model_mismatch($sformatf("headroom for tag %0d, which the model has not in flight", tag));
       return;
@@ -406,6 +459,8 @@
     idx[0] = model_flight[tag].queue;
     idx[1] = model_flight[tag].sub;
     idx[2] = model_flight[tag].group;
+    below     = model_margin(0, idx[0]) < 0 || model_margin(1, idx[1]) < 0;
+    ch_before = model_ch[nid(1, idx[1])];
     for (int level = 0; level < 3; level++) begin
       int n;
       n = nid(level, idx[level]);
@@ -416,6 +471,11 @@
     end
     model_flight_valid[tag] = 1'b0;
     model_released_group = idx[2];
+    if (model_margin(0, idx[0]) >= 0 && model_margin(1, idx[1]) >= 0 &&
+        (below || (ch_before < 0 && model_ch[nid(1, idx[1])] >= 0))) begin
+      model_push_kind.push_back(ACT_RELEASE);
+      model_push_sub.push_back(idx[1]);
+    end
   endtask
 
   // A peak wake-up is dropped while the node has a decision in flight
@@ -425,12 +485,20 @@
     if (level == 2 && model_released_group == node) return;
     if (kind == WAKE_COMMITTED) begin
       model_ch[n] = value;
-      return;
+    end else begin
+      if (model_count[n] != 0) return;
+      if (level < 2 && model_moved_node[level] == node) return;
+      model_ph[n]  = value;
+      model_sum[n] = 0;
     end
-    if (model_count[n] != 0) return;
-    if (level < 2 && model_moved_node[level] == node) return;
-    model_ph[n]  = value;
-    model_sum[n] = 0;
+    if (level == 0 && kind == WAKE_PEAK) begin
+      model_push_kind.push_back(ACT_QUEUE_WAKE);
+      model_push_sub.push_back(node / QPS);
+    end
+    if (level == 1) begin
+      model_push_kind.push_back(ACT_SUB_WAKE);
+      model_push_sub.push_back(node);
+    end
   endtask
 
   task automatic model_table(input int id, input int index, input logic [TBL_DATA_W-1:0] data);
@@ -482,6 +550,7 @@
 
     slot.report = at + 4;
     slot.used   = 1'b0;
+    slot.held   = model_act_sub[ACT_RELEASE].size() > RELEASE_HOLD;
     slot.picked = 1'b0;
     slot.moved  = 1'b0;
     slot.port   = 0;
@@ -565,11 +634,21 @@
       if (seen) model_mismatch($sformatf("expected an unused slot at %0d, seen %s", at + 3, model_text(r)));
       return;
     end
+    // Holds: release activations are mirrored, refill checks are not
     if (!seen) begin
+      if (at - model_disabled <= MODEL_LAG) return;
       if (model_tracing(at))
         $display("model %0d: hold of the slot reported in %0d, port %0d class %0d group %0d band %0d", at, at + 3, p,
                  model_slots[i].prio, g, model_slots[i].gband);
-      model_holds++;
+      if (model_slots[i].held) model_holds++;
+      else if (at - model_refill_seen <= REFILL_HOLD) model_refill_holds++;
+      else model_mismatch($sformatf("slot reported in %0d unused with no hold, expected port %0d class %0d group %0d",
+                                    at + 3, p, model_slots[i].prio, g));
+      return;
+    end
+    if (model_slots[i].held) begin
+      model_mismatch($sformatf("decision %s while more than %0d release activations wait", model_text(r),
+                               RELEASE_HOLD));
       return;
     end
 
@@ -964,31 +1043,121 @@
   // ==========================================================================
   // Activations seen as list appends
   // ==========================================================================
-  // The activation reads the subscriber with every update of the cycle
-  // before its appends, the notices of that cycle included.
-  task automatic model_append_rules(input longint at);
-    int s;
-    int bits;
+  // Lists an activation appends to, read with every update of its cycle
+  function automatic int model_append_want(input int s);
     int want;
     int ns;
-    if (!model_append_bits.exists(at + 1)) return;
-    s    = model_append_sub[at + 1];
-    bits = model_append_bits[at + 1];
-    ns   = nid(1, s);
     want = 0;
+    ns   = nid(1, s);
     if (s < NUM_SUBSCRIBERS && model_margin(1, s) >= 0) begin
       if (model_prio_en[s] && model_backlog[s * QPS].size() > 0 && !model_member[s][LIST_PRIO]) want |= 1;
       if (model_ch[ns] >= 0 && model_normal_backlog(s) && !model_member[s][LIST_COMMITTED]) want |= 2;
       if (model_ch[ns] < 0 && model_normal_backlog(s) && !model_member[s][LIST_EXCESS]) want |= 4;
     end
-    if (want != bits) begin
-      string depth;
-      depth = "";
-      for (int c = 0; c < QPS && s < NUM_SUBSCRIBERS; c++) depth = {depth, $sformatf(" %0d", model_backlog[s * QPS + c].size())};
-      model_mismatch($sformatf("appends %b of subscriber %0d at %0d, expected %b (margin %0d C_h %0d members %b%b%b priority %0d backlog%s)",
-                               bits[2:0], s, at + 1, want[2:0], model_margin(1, s), model_ch[ns],
-                               model_member[s][2], model_member[s][1], model_member[s][0], model_prio_en[s], depth));
+    return want;
+  endfunction
+
+  function automatic string model_sub_text(input int s);
+    string depth;
+    depth = "";
+    for (int c = 0; c < QPS && s < NUM_SUBSCRIBERS; c++) depth = {depth, $sformatf(" %0d", model_backlog[s * QPS + c].size())};
+    return $sformatf("margin %0d C_h %0d members %b%b%b priority %0d backlog%s", model_margin(1, s),
+                     model_ch[nid(1, s)], model_member[s][2], model_member[s][1], model_member[s][0],
+                     model_prio_en[s], depth);
+  endfunction
+
+  // One activation per slot, in the phase 1 cycle
+  task automatic model_activate(input longint at);
+    int  kind;
+    int  s;
+    int  want;
+    bit  seen;
+    int  bits;
+    int  seen_sub;
+    model_served_kind = -1;
+    model_served_sub  = -1;
+    seen     = model_append_bits.exists(at + 1);
+    bits     = seen ? model_append_bits[at + 1] : 0;
+    seen_sub = seen ? model_append_sub[at + 1] : -1;
+
+    // Slot taken by a table access
+    if (model_table_slot.exists(at)) begin
+      model_table_slot.delete(at);
+      if (seen) model_mismatch($sformatf("appends %b of subscriber %0d in the slot of a table access", bits[2:0],
+                                         seen_sub));
+      return;
     end
+
+    kind = -1;
+    for (int k = 0; k < ACT_QUEUES && kind < 0; k++)
+      if (model_act_sub[k].size() > 0 && model_act_at[k][0] < at) kind = k;
+
+    // Only a fill activation can be served when every other queue is empty
+    if (kind < 0) begin
+      if (!seen) return;
+      model_fills++;
+      want = model_append_want(seen_sub);
+      if (want != bits)
+        model_mismatch($sformatf("fill activation appends %b of subscriber %0d, expected %b (%s)", bits[2:0],
+                                 seen_sub, want[2:0], model_sub_text(seen_sub)));
+      return;
+    end
+
+    s = model_act_sub[kind].pop_front();
+    void'(model_act_at[kind].pop_front());
+    model_served_kind = kind;
+    model_served_sub  = s;
+    model_activations++;
+    want = model_append_want(s);
+    if (model_tracing(at)) $display("model %0d: activation of subscriber %0d from queue %0d appends %b", at, s, kind,
+                                    want[2:0]);
+    if (want != bits || (want != 0 && seen_sub != s))
+      model_mismatch($sformatf("activation of subscriber %0d from queue %0d: expected appends %b, seen %b of subscriber %0d (%s)",
+                               s, kind, want[2:0], bits[2:0], seen_sub, model_sub_text(s)));
+  endtask
+
+  // Pushes of this cycle into the activation queues
+  task automatic model_push(input int kind, input int s);
+    int last;
+    if (model_tracing(model_now))
+      $display("model %0d: push subscriber %0d to queue %0d (%0d waiting)", model_now, s, kind, model_act_sub[kind].size());
+    // The newest entry of the queue is its tail, or the entry served in this
+    // cycle when that emptied the queue.
+    last = model_act_sub[kind].size() - 1;
+    if (last >= 0 && model_act_sub[kind][last] == s) return;
+    if (last < 0 && model_served_kind == kind && model_served_sub == s) return;
+    model_act_sub[kind].push_back(s);
+    model_act_at[kind].push_back(model_now);
+  endtask
+
+  task automatic model_pushes(input longint at);
+    bit queue_wake_express;
+    bit sub_wake_express;
+    if (model_notice_sub.exists(at)) begin
+      model_push(model_notice_kind[at], model_notice_sub[at]);
+      model_notice_sub.delete(at);
+      model_notice_kind.delete(at);
+    end
+
+    // A subscriber wake-up takes the express queue before a queue wake-up of the same cycle
+    queue_wake_express = 1'b0;
+    sub_wake_express   = 1'b0;
+    foreach (model_push_kind[i]) begin
+      if (model_prio_en[model_push_sub[i]] && model_push_kind[i] == ACT_QUEUE_WAKE) queue_wake_express = 1'b1;
+      if (model_prio_en[model_push_sub[i]] && model_push_kind[i] == ACT_SUB_WAKE) sub_wake_express = 1'b1;
+    end
+    foreach (model_push_kind[i]) begin
+      int kind;
+      kind = model_push_kind[i];
+      if (model_prio_en[model_push_sub[i]] &&
+          model_act_sub[ACT_CLASS0].size() + model_act_sub[ACT_NOTICE].size() < 8 &&
+          model_act_sub[ACT_EXPRESS].size() < 4 &&
+          !(kind == ACT_QUEUE_WAKE && sub_wake_express))
+        kind = ACT_EXPRESS;
+      model_push(kind, model_push_sub[i]);
+    end
+    model_push_kind.delete();
+    model_push_sub.delete();
   endtask
 
   task automatic model_append(input longint at);
@@ -1083,7 +1252,9 @@
     // Updates of this cycle
     model_append(at);
     while (model_events.size() > 0 && model_events[0].at <= at) model_apply(model_events.pop_front());
-    model_append_rules(at);
+    model_served_kind = -1;
+    if (phase1 && !model_lost) model_activate(at);
+    model_pushes(at);
     if (phase0) model_liveness(at);
 
     while (model_slots.size() > 0 && model_slots[0].report <= at) void'(model_slots.pop_front());
