@@ -19,10 +19,11 @@ monitor. The reference model and the top-level and scheduler testbenches were
 written from the specification without reading the RTL.
 
 The scheduler testbench runs a cycle model of the discipline beside the
-scheduler. From the scheduler's inputs and its list appends it predicts the
-record of every decision slot, a moved descriptor or a spent decision with all
-the fields it holds, so any other choice fails the test. Each of its tests
-prints the number of records checked this way on a ``FIGURE`` line.
+scheduler. From the scheduler's inputs it predicts the record of every
+decision slot, a moved descriptor or a spent decision with all the fields it
+holds, every unused slot and every list append, so any other choice fails the
+test. Each of its tests prints the number of records checked this way on a
+``FIGURE`` line.
 
 Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
@@ -224,16 +225,13 @@ Coverage                            ``make coverage`` measured 99.9% of lines an
                                     changes. It is not part of the check: that run took 39
                                     minutes and fails on the tests listed above, which fail
                                     in Verilator too.
-Scheduler cycle model freedoms      The scheduler testbench accepts an unused slot wherever it
-                                    predicts a decision, because holds cannot be seen at the
-                                    ports, and prints the count as ``holds``. It does not
-                                    follow refill reads and fills, so for a queue that held
-                                    more than four descriptors it accepts a servable or a
-                                    waiting class (``ambiguous``). It places list appends
-                                    from the scheduler's append signals, checks each against
-                                    the activation rules and fails work left out of every
-                                    list for more than 1,000 cycles, but does not check the
-                                    order in which waiting activations are served.
+Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads and
+                                    fills. For a queue that held more than four descriptors
+                                    it accepts a servable or a waiting class (``ambiguous``),
+                                    it accepts an unused slot within 64 cycles of refill
+                                    traffic (``refill_holds``), and it accepts any fill
+                                    activation that keeps the activation rules. Holds for
+                                    release activations are predicted exactly.
 Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
 File size                           etm_sch_sub, etm_sch, etm_tok_lane and etm_whl_lane are
