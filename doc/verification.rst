@@ -123,6 +123,9 @@ switched between none, unlimited and finite
 Random weights, priority, committed and excess      sch_mix_q1, sch_mix_q4, sch_mix_q8,
 traffic, parking and table writes under traffic     sch_mix_full
 on every build point
+Every activation queue, the express limits, queue   sch_storm, sch_storm_q8
+and subscriber wake-ups in one cycle, release
+holds, table accesses taking activation slots
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
                                                     top_dr09_wheel_parking_load

@@ -1237,6 +1237,10 @@ module tb_sch;
     $display("FIGURE %s exact_moved=%0d exact_spent=%0d release_holds=%0d refill_holds=%0d activations=%0d fill_activations=%0d ambiguous=%0d",
              test_name, model_exact, model_exact_spent, model_holds, model_refill_holds, model_activations,
              model_fills, model_ambiguous);
+    $display("FIGURE %s activations express=%0d class0_notice=%0d notice=%0d release=%0d queue_wake=%0d sub_wake=%0d",
+             test_name, model_served_by_kind[ACT_EXPRESS], model_served_by_kind[ACT_CLASS0],
+             model_served_by_kind[ACT_NOTICE], model_served_by_kind[ACT_RELEASE], model_served_by_kind[ACT_QUEUE_WAKE],
+             model_served_by_kind[ACT_SUB_WAKE]);
   endtask
 
   // ==========================================================================

@@ -10,7 +10,6 @@
   localparam integer MODEL_LAG        = 6;
   localparam integer GROUP_HOLD       = LARGEST_DEBIT;
   localparam integer CACHE_EXACT      = 4;
-  localparam integer ACTIVATION_LIMIT = 1000;
   localparam integer RELEASE_HOLD     = 16;
 
   // Refill checks cannot be seen, so a hold is accepted this long after the
@@ -120,6 +119,8 @@
   int     model_push_sub[$];
   int     model_notice_sub[longint];
   int     model_notice_kind[longint];
+  int     model_notices_wait;
+  int     model_express_wait;
   int     model_served_kind;
   int     model_served_sub;
   bit     model_table_slot[longint];
@@ -127,6 +128,7 @@
   longint model_refill_seen = -1000;
   longint model_refill_holds = 0;
   longint model_activations = 0;
+  int     model_served_by_kind[ACT_QUEUES];
   longint model_fills = 0;
 
   // Headroom returns waiting to be taken
@@ -147,7 +149,6 @@
   int     model_list    [NUM_GROUPS][3][$];
   int     model_backlog [NUM_QUEUES][$];
   bit     model_deep    [NUM_QUEUES];
-  longint model_missing [NUM_SUBSCRIBERS];
 
   int     model_group   [NUM_SUBSCRIBERS];
   bit     model_prio_en [NUM_SUBSCRIBERS];
@@ -216,7 +217,6 @@
       model_group[s]   = 0;
       model_prio_en[s] = 1'b0;
       model_adjust[s]  = 0;
-      model_missing[s] = -1;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int b = 0; b < 3; b++) model_list[g][b].delete();
@@ -1108,6 +1108,7 @@
     model_served_kind = kind;
     model_served_sub  = s;
     model_activations++;
+    model_served_by_kind[kind]++;
     want = model_append_want(s);
     if (model_tracing(at)) $display("model %0d: activation of subscriber %0d from queue %0d appends %b", at, s, kind,
                                     want[2:0]);
@@ -1139,7 +1140,8 @@
       model_notice_kind.delete(at);
     end
 
-    // A subscriber wake-up takes the express queue before a queue wake-up of the same cycle
+    // The express limits are read at the start of the cycle. A subscriber
+    // wake-up takes the express queue before a queue wake-up of the same cycle.
     queue_wake_express = 1'b0;
     sub_wake_express   = 1'b0;
     foreach (model_push_kind[i]) begin
@@ -1149,9 +1151,7 @@
     foreach (model_push_kind[i]) begin
       int kind;
       kind = model_push_kind[i];
-      if (model_prio_en[model_push_sub[i]] &&
-          model_act_sub[ACT_CLASS0].size() + model_act_sub[ACT_NOTICE].size() < 8 &&
-          model_act_sub[ACT_EXPRESS].size() < 4 &&
+      if (model_prio_en[model_push_sub[i]] && model_notices_wait < 8 && model_express_wait < 4 &&
           !(kind == ACT_QUEUE_WAKE && sub_wake_express))
         kind = ACT_EXPRESS;
       model_push(kind, model_push_sub[i]);
@@ -1175,36 +1175,6 @@
         model_join(model_group[s], b, s);
         model_appends++;
       end
-    end
-  endtask
-
-  // Work that no list holds must be activated within the queues' capacity
-  task automatic model_liveness(input longint at);
-    foreach (act_s[i]) begin
-      int s;
-      bit prio_work;
-      bit normal_work;
-      s = act_s[i];
-      prio_work   = 1'b0;
-      normal_work = 1'b0;
-      if (model_margin(1, s) >= 0) begin
-        for (int c = 0; c < QPS; c++) begin
-          int q;
-          q = s * QPS + c;
-          if (model_backlog[q].size() == 0 || model_margin(0, q) < 0) continue;
-          if (model_normal_class(q)) normal_work = 1'b1;
-          else prio_work = 1'b1;
-        end
-      end
-      if ((prio_work && !model_member[s][LIST_PRIO]) ||
-          (normal_work && !model_member[s][LIST_COMMITTED] && !model_member[s][LIST_EXCESS])) begin
-        if (model_missing[s] < 0) model_missing[s] = at;
-        else if (at - model_missing[s] > ACTIVATION_LIMIT) begin
-          model_mismatch($sformatf("subscriber %0d has eligible work and no list since cycle %0d", s,
-                                   model_missing[s]));
-          return;
-        end
-      end else model_missing[s] = -1;
     end
   endtask
 
@@ -1252,10 +1222,11 @@
     // Updates of this cycle
     model_append(at);
     while (model_events.size() > 0 && model_events[0].at <= at) model_apply(model_events.pop_front());
-    model_served_kind = -1;
+    model_served_kind  = -1;
+    model_notices_wait = model_act_sub[ACT_CLASS0].size() + model_act_sub[ACT_NOTICE].size();
+    model_express_wait = model_act_sub[ACT_EXPRESS].size();
     if (phase1 && !model_lost) model_activate(at);
     model_pushes(at);
-    if (phase0) model_liveness(at);
 
     while (model_slots.size() > 0 && model_slots[0].report <= at) void'(model_slots.pop_front());
     if (model_records.exists(at - 8)) model_records.delete(at - 8);

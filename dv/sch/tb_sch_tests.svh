@@ -910,6 +910,37 @@
   endtask
 
   // ==========================================================================
+  // Activation storm: parking priority subscribers, notices and table writes
+  // ==========================================================================
+  task automatic test_storm();
+    int nsubs;
+    nsubs = 64;
+    for (int p = 0; p < 4; p++) setup_port(p, 20, 1024);
+    for (int g = 1; g <= 4; g++) setup_group(g, g - 1, 1);
+    for (int i = 0; i < nsubs; i++) begin
+      int s;
+      s = 100 + i;
+      setup_sub(s, 1 + i % 4, 1'b1, 0, 1);
+      set_rates(1, s, 2.0, 256, 0.0, MAX_BURST);
+      set_rates(0, s * QPS + QPS - 1, 3.0, 256, 0.0, MAX_BURST);
+      keep_q.push_back(s * QPS);
+      if (QPS > 1) keep_q.push_back(s * QPS + QPS - 1);
+    end
+    cfg_enable <= 1'b1;
+
+    len_mode      = 0;
+    len_fixed     = 280;
+    keep_depth    = 1;
+    rel_delay_max = 2;
+    tok_delay_max = 2;
+    for (int k = 0; k < 300; k++) begin
+      write_queue((100 + $urandom_range(nsubs - 1, 0)) * QPS, $urandom_range(3, 0));
+      wait_cycles($urandom_range(20, 0));
+    end
+    drain(40000);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run_test(input string name);
@@ -933,6 +964,7 @@
       "mode_100g":    test_mode_100g();
       "random":       test_random();
       "mix":          test_mix();
+      "storm":        test_storm();
       "discipline":   test_discipline(1);
       "discipline_ports": test_discipline(4);
       default:        fail($sformatf("unknown test %s", name));
