@@ -235,6 +235,11 @@ Scheduler cycle model freedoms      The scheduler testbench does not follow refi
                                     traffic (``refill_holds``), and it accepts any fill
                                     activation that keeps the activation rules. Holds for
                                     release activations are predicted exactly.
+Activation order                    Wake-up activations are served after notice and release
+                                    activations. In sch_storm a subscriber wake-up activation
+                                    waited 1,188 cycles and a class 0 notice activation 154
+                                    cycles (FIGURE activation_wait), so under a storm of
+                                    notices a parked subscriber is listed late and loses rate.
 Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
 File size                           etm_sch_sub, etm_sch, etm_tok_lane and etm_whl_lane are

@@ -1241,6 +1241,10 @@ module tb_sch;
              test_name, model_served_by_kind[ACT_EXPRESS], model_served_by_kind[ACT_CLASS0],
              model_served_by_kind[ACT_NOTICE], model_served_by_kind[ACT_RELEASE], model_served_by_kind[ACT_QUEUE_WAKE],
              model_served_by_kind[ACT_SUB_WAKE]);
+    $display("FIGURE %s activation_wait express=%0d class0_notice=%0d notice=%0d release=%0d queue_wake=%0d sub_wake=%0d",
+             test_name, model_wait_by_kind[ACT_EXPRESS], model_wait_by_kind[ACT_CLASS0],
+             model_wait_by_kind[ACT_NOTICE], model_wait_by_kind[ACT_RELEASE], model_wait_by_kind[ACT_QUEUE_WAKE],
+             model_wait_by_kind[ACT_SUB_WAKE]);
   endtask
 
   // ==========================================================================

@@ -129,6 +129,7 @@
   longint model_refill_holds = 0;
   longint model_activations = 0;
   int     model_served_by_kind[ACT_QUEUES];
+  longint model_wait_by_kind[ACT_QUEUES];
   longint model_fills = 0;
 
   // Headroom returns waiting to be taken
@@ -1104,6 +1105,7 @@
     end
 
     s = model_act_sub[kind].pop_front();
+    if (at - model_act_at[kind][0] > model_wait_by_kind[kind]) model_wait_by_kind[kind] = at - model_act_at[kind][0];
     void'(model_act_at[kind].pop_front());
     model_served_kind = kind;
     model_served_sub  = s;
