@@ -1042,7 +1042,7 @@
   endtask
 
   // ==========================================================================
-  // Activations seen as list appends
+  // Activations
   // ==========================================================================
   // Lists an activation appends to, read with every update of its cycle
   function automatic int model_append_want(input int s);
