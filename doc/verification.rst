@@ -18,6 +18,13 @@ at every release, and checks the scheduling discipline through the decision
 monitor. The reference model and the top-level and scheduler testbenches were
 written from the specification without reading the RTL.
 
+The scheduler testbench runs a cycle model of the discipline beside the
+scheduler. From the scheduler's inputs it predicts the record of every
+decision slot, a moved descriptor or a spent decision with all the fields it
+holds, every unused slot and every list append, so any other choice fails the
+test. Each of its tests prints the number of records checked this way on a
+``FIGURE`` line.
+
 Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
 equal to chain length, one decision per slot, credits within range, results
@@ -72,8 +79,8 @@ dv/cfg          AXI4-Lite, registers, table         Register model, exact recipr
                 sequencer, reciprocal               over all 65,536 codes
 dv/tok          Token engine                        Bucket model with exact refill arithmetic
 dv/whl          Timing wheel                        Entry model: never early, never lost
-dv/sch          Scheduler                           Model of the discipline with stand-ins for
-                                                    every neighbouring unit
+dv/sch          Scheduler                           Cycle model of every decision slot, with
+                                                    stand-ins for every neighbouring unit
 dv/sch_smoke    Scheduler main path                 Directed expectations
 dv/dsc          Head-length cache with the store's  Per-queue descriptor order: every picked
                 refill chains                       length is that of the queue's head
@@ -124,7 +131,17 @@ in the same cycle and one cycle apart, both orders  top_dr09_wheel_parking_load
 Band order, priority propagation, credit class      sch_priority, sch_committed,
                                                     sch_credit_class, top_dr12_prio_latency_port3
 DRR with small and large quanta and skips           sch_drr_small, sch_drr_large, sch_drr_mixed,
-                                                    top_fairness, top_dr11_small_quantum_fairness
+                                                    sch_discipline, top_fairness,
+                                                    top_dr11_small_quantum_fairness
+Round robin and DRR with three siblings per level,  sch_discipline, sch_discipline_ports
+appends to non-empty lists, committed rates
+switched between none, unlimited and finite
+Random weights, priority, committed and excess      sch_mix_q1, sch_mix_q4, sch_mix_q8,
+traffic, parking and table writes under traffic     sch_mix_full
+on every build point
+Every activation queue, the express limits, queue   sch_storm, sch_storm_q8
+and subscriber wake-ups in one cycle, release
+holds, table accesses taking activation slots
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
                                                     top_dr09_wheel_parking_load
@@ -269,6 +286,18 @@ Coverage                            ``make coverage`` measured 99.9% of lines an
                                     changes. It is not part of the check: that run took 39
                                     minutes and fails on the tests listed above, which fail
                                     in Verilator too.
+Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads and
+                                    fills. For a queue that held more than four descriptors
+                                    it accepts a servable or a waiting class (``ambiguous``),
+                                    it accepts an unused slot within 64 cycles of refill
+                                    traffic (``refill_holds``), and it accepts any fill
+                                    activation that keeps the activation rules. Holds for
+                                    release activations are predicted exactly.
+Activation order                    Wake-up activations are served after notice and release
+                                    activations. In sch_storm a subscriber wake-up activation
+                                    waited 1,188 cycles and a class 0 notice activation 154
+                                    cycles (FIGURE activation_wait), so under a storm of
+                                    notices a parked subscriber is listed late and loses rate.
 Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
 Mutant M41                          Waived as an equivalent fault. It changes the reset value
