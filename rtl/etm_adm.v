@@ -38,6 +38,7 @@ module etm_adm (
     adm_evt_valid,
     adm_evt_data,
     adm_drop_invalid,
+    adm_drop_len,
     adm_used_count,
     adm_init_done
 );
@@ -100,6 +101,7 @@ module etm_adm (
   output wire adm_evt_valid;
   output wire [EVT_W-1:0] adm_evt_data;
   output wire adm_drop_invalid;
+  output wire [LEN_W-1:0] adm_drop_len;
   output wire [COUNT_W-1:0] adm_used_count;
   output wire adm_init_done;
 
@@ -500,6 +502,7 @@ module etm_adm (
   assign adm_evt_valid    = drop_out;
   assign adm_evt_data     = {w_color_q, w_reason_q, w_queue_q};
   assign adm_drop_invalid = drop_out && (w_reason_q == DROP_INVALID_QUEUE);
+  assign adm_drop_len     = w_len_q;
 
   // ==========================================================================
   // Free return

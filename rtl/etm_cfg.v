@@ -52,6 +52,10 @@ module etm_cfg (
     sch_tbl_rdata,
     tok_tbl_done,
     tok_tbl_rdata,
+    cfg_tbl_sts_valid,
+    cfg_tbl_clear,
+    sts_tbl_done,
+    sts_tbl_rdata,
     init_done,
     adm_used_count,
     adm_evt_valid,
@@ -122,6 +126,10 @@ module etm_cfg (
   input wire [TBL_DATA_W-1:0] sch_tbl_rdata;
   input wire tok_tbl_done;
   input wire [TBL_DATA_W-1:0] tok_tbl_rdata;
+  output wire cfg_tbl_sts_valid;
+  output wire cfg_tbl_clear;
+  input wire sts_tbl_done;
+  input wire [TBL_DATA_W-1:0] sts_tbl_rdata;
   input wire init_done;
   input wire [COUNT_W-1:0] adm_used_count;
   input wire adm_evt_valid;
@@ -213,6 +221,7 @@ module etm_cfg (
       .cfg_port_quantum (cfg_port_quantum),
       .tbl_start        (tbl_start),
       .tbl_write        (cfg_tbl_write),
+      .tbl_clear        (cfg_tbl_clear),
       .tbl_id           (cfg_tbl_id),
       .tbl_index        (cfg_tbl_index),
       .tbl_wdata        (cfg_tbl_wdata),
@@ -255,7 +264,10 @@ module etm_cfg (
       .sch_tbl_busy        (sch_tbl_busy),
       .sch_tbl_rdata       (sch_tbl_rdata),
       .tok_tbl_done        (tok_tbl_done),
-      .tok_tbl_rdata       (tok_tbl_rdata)
+      .tok_tbl_rdata       (tok_tbl_rdata),
+      .cfg_tbl_sts_valid   (cfg_tbl_sts_valid),
+      .sts_tbl_done        (sts_tbl_done),
+      .sts_tbl_rdata       (sts_tbl_rdata)
   );
 
 endmodule

@@ -30,6 +30,7 @@ module etm_cfg_regs (
     cfg_port_quantum,
     tbl_start,
     tbl_write,
+    tbl_clear,
     tbl_id,
     tbl_index,
     tbl_wdata,
@@ -57,6 +58,7 @@ module etm_cfg_regs (
   localparam integer TBL_INDEX_W  = 16;
   localparam integer TBL_WORDS    = TBL_DATA_W / DATA_W;
   localparam integer TBL_WRITE_BIT = 8;
+  localparam integer TBL_CLEAR_BIT = 9;
 
   // Reset values
   localparam [RATE_W-1:0]     PORT_RATE_RESET     = 16'h07D0;
@@ -108,6 +110,7 @@ module etm_cfg_regs (
   output wire [NUM_PORTS*QUANTUM_W-1:0] cfg_port_quantum;
   output reg tbl_start;
   output wire tbl_write;
+  output wire tbl_clear;
   output wire [TBL_ID_W-1:0] tbl_id;
   output wire [TBL_INDEX_W-1:0] tbl_index;
   output wire [TBL_DATA_W-1:0] tbl_wdata;
@@ -147,6 +150,7 @@ module etm_cfg_regs (
   reg [LOST_W-1:0]      event_lost_q;
   reg [DATA_W-1:0]      drop_invalid_q;
   reg                   tbl_write_q;
+  reg                   tbl_clear_q;
   reg [TBL_ID_W-1:0]    tbl_id_q;
   reg [TBL_INDEX_W-1:0] tbl_index_q;
   reg [DATA_W-1:0]      tbl_data_q      [0:TBL_WORDS-1];
@@ -214,7 +218,8 @@ module etm_cfg_regs (
                                             wr_data, wr_strb);
   wire [DATA_W-1:0] quantum_merged  = merge({{(DATA_W - QUANTUM_W) {1'b0}}, port_quantum_q[wr_port]},
                                             wr_data, wr_strb);
-  wire [DATA_W-1:0] cmd_merged      = merge({{(DATA_W - TBL_WRITE_BIT - 1) {1'b0}}, tbl_write_q,
+  wire [DATA_W-1:0] cmd_merged      = merge({{(DATA_W - TBL_CLEAR_BIT - 1) {1'b0}}, tbl_clear_q,
+                                             tbl_write_q,
                                              {(TBL_WRITE_BIT - TBL_ID_W) {1'b0}}, tbl_id_q}, wr_data,
                                             wr_strb);
   wire [DATA_W-1:0] index_merged    = merge({{(DATA_W - TBL_INDEX_W) {1'b0}}, tbl_index_q}, wr_data,
@@ -335,6 +340,7 @@ module etm_cfg_regs (
     if (!rst_n) begin
       tbl_start   <= 1'b0;
       tbl_write_q <= 1'b0;
+      tbl_clear_q <= 1'b0;
       tbl_id_q    <= {TBL_ID_W{1'b0}};
       tbl_index_q <= {TBL_INDEX_W{1'b0}};
       for (w = 0; w < TBL_WORDS; w = w + 1) begin
@@ -344,6 +350,7 @@ module etm_cfg_regs (
       tbl_start <= wr_valid && wr_table_cmd;
       if (wr_valid && wr_table_cmd) begin
         tbl_write_q <= cmd_merged[TBL_WRITE_BIT];
+        tbl_clear_q <= cmd_merged[TBL_CLEAR_BIT];
         tbl_id_q    <= cmd_merged[TBL_ID_W-1:0];
       end
       if (wr_apply && (wr_word == REG_TBL_INDEX)) begin
@@ -361,6 +368,7 @@ module etm_cfg_regs (
   end
 
   assign tbl_write = tbl_write_q;
+  assign tbl_clear = tbl_clear_q;
   assign tbl_id    = tbl_id_q;
   assign tbl_index = tbl_index_q;
 
@@ -466,6 +474,7 @@ module etm_cfg_regs (
       REG_TIME:         rd_value = now;
       REG_TBL_CMD: begin
         rd_value[TBL_WRITE_BIT]  = tbl_write_q;
+        rd_value[TBL_CLEAR_BIT]  = tbl_clear_q;
         rd_value[TBL_ID_W-1:0]   = tbl_id_q;
       end
       REG_TBL_INDEX:    rd_value[TBL_INDEX_W-1:0] = tbl_index_q;

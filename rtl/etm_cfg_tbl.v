@@ -27,7 +27,10 @@ module etm_cfg_tbl (
     sch_tbl_busy,
     sch_tbl_rdata,
     tok_tbl_done,
-    tok_tbl_rdata
+    tok_tbl_rdata,
+    cfg_tbl_sts_valid,
+    sts_tbl_done,
+    sts_tbl_rdata
 );
 
 `include "etm_params.vh"
@@ -66,6 +69,9 @@ module etm_cfg_tbl (
   input wire [TBL_DATA_W-1:0] sch_tbl_rdata;
   input wire tok_tbl_done;
   input wire [TBL_DATA_W-1:0] tok_tbl_rdata;
+  output wire cfg_tbl_sts_valid;
+  input wire sts_tbl_done;
+  input wire [TBL_DATA_W-1:0] sts_tbl_rdata;
 
   // ==========================================================================
   // Command decode
@@ -74,14 +80,18 @@ module etm_cfg_tbl (
                       (cmd_id == TBL_GROUP_CFG);
   wire bucket_table = (cmd_id == TBL_QUEUE_BUCKET) || (cmd_id == TBL_SUB_BUCKET) ||
                       (cmd_id == TBL_GROUP_BUCKET);
-  wire queue_table  = (cmd_id == TBL_QUEUE_CFG) || (cmd_id == TBL_QUEUE_BUCKET);
-  wire sub_table    = (cmd_id == TBL_SUB_CFG) || (cmd_id == TBL_SUB_BUCKET);
+  wire stats_table  = (cmd_id == TBL_QUEUE_STATS) || (cmd_id == TBL_SUB_STATS) ||
+                      (cmd_id == TBL_QUEUE_DROPS) || (cmd_id == TBL_SUB_DROPS);
+  wire queue_table  = (cmd_id == TBL_QUEUE_CFG) || (cmd_id == TBL_QUEUE_BUCKET) ||
+                      (cmd_id == TBL_QUEUE_STATS) || (cmd_id == TBL_QUEUE_DROPS);
+  wire sub_table    = (cmd_id == TBL_SUB_CFG) || (cmd_id == TBL_SUB_BUCKET) ||
+                      (cmd_id == TBL_SUB_STATS) || (cmd_id == TBL_SUB_DROPS);
 
   wire [TBL_INDEX_W:0] index_limit = queue_table ? NUM_QUEUES[TBL_INDEX_W:0] :
                                      sub_table ? NUM_SUBSCRIBERS[TBL_INDEX_W:0] :
                                      NUM_GROUPS[TBL_INDEX_W:0];
 
-  wire bad_table = !(cfg_table || (bucket_table && !cmd_write));
+  wire bad_table = !(cfg_table || ((bucket_table || stats_table) && !cmd_write));
   wire bad_index = ({1'b0, cmd_index} >= index_limit);
 
   // Units that own fields of the table
@@ -123,19 +133,22 @@ module etm_cfg_tbl (
   reg                  adm_pend_q;
   reg                  sch_pend_q;
   reg                  tok_pend_q;
+  reg                  sts_pend_q;
   reg [TBL_DATA_W-1:0] gather_q;
 
   wire adm_hit = adm_pend_q && adm_tbl_done;
   wire sch_hit = sch_pend_q && sch_tbl_done;
   wire tok_hit = cfg_tbl_tok_valid && tok_tbl_done;
+  wire sts_hit = sts_pend_q && sts_tbl_done;
 
   wire [TBL_DATA_W-1:0] gathered = gather_q |
                                    (adm_hit ? adm_tbl_rdata : {TBL_DATA_W{1'b0}}) |
                                    (sch_hit ? sch_tbl_rdata : {TBL_DATA_W{1'b0}}) |
-                                   (tok_hit ? tok_tbl_rdata : {TBL_DATA_W{1'b0}});
+                                   (tok_hit ? tok_tbl_rdata : {TBL_DATA_W{1'b0}}) |
+                                   (sts_hit ? sts_tbl_rdata : {TBL_DATA_W{1'b0}});
 
   wire units_left = (adm_pend_q && !adm_hit) || (sch_pend_q && !sch_hit) ||
-                    (tok_pend_q && !tok_hit);
+                    (tok_pend_q && !tok_hit) || (sts_pend_q && !sts_hit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +156,7 @@ module etm_cfg_tbl (
       adm_pend_q <= 1'b0;
       sch_pend_q <= 1'b0;
       tok_pend_q <= 1'b0;
+      sts_pend_q <= 1'b0;
       gather_q   <= {TBL_DATA_W{1'b0}};
       done       <= 1'b0;
       result     <= TBL_OK;
@@ -171,7 +185,8 @@ module etm_cfg_tbl (
               state_q    <= ST_UNITS;
               adm_pend_q <= use_adm;
               sch_pend_q <= use_sch;
-              tok_pend_q <= 1'b1;
+              tok_pend_q <= !stats_table;
+              sts_pend_q <= stats_table;
             end
           end
         end
@@ -203,6 +218,9 @@ module etm_cfg_tbl (
           if (tok_hit) begin
             tok_pend_q <= 1'b0;
           end
+          if (sts_hit) begin
+            sts_pend_q <= 1'b0;
+          end
           if (!units_left) begin
             state_q <= ST_IDLE;
             done    <= 1'b1;
@@ -218,5 +236,6 @@ module etm_cfg_tbl (
   assign cfg_tbl_adm_valid = adm_pend_q;
   assign cfg_tbl_sch_valid = sch_pend_q;
   assign cfg_tbl_tok_valid = tok_pend_q && (recip_ready || !cmd_write);
+  assign cfg_tbl_sts_valid = sts_pend_q;
 
 endmodule

@@ -110,6 +110,7 @@ module etm_top (
   wire                        adm_evt_valid;
   wire [EVT_W-1:0]            adm_evt_data;
   wire                        adm_drop_invalid;
+  wire [LEN_W-1:0]            adm_drop_len;
   wire [COUNT_W-1:0]          adm_used_count;
   wire                        adm_init_done;
 
@@ -191,8 +192,15 @@ module etm_top (
   wire [HR_W-1:0]             whl_sch_wake_hr[0:2];
   wire [2:0]                  whl_init_done;
 
+  // Statistics
+  wire                        cfg_tbl_sts_valid;
+  wire                        cfg_tbl_clear;
+  wire                        sts_tbl_done;
+  wire [TBL_DATA_W-1:0]       sts_tbl_rdata;
+  wire                        sts_init_done;
+
   wire init_done = adm_init_done & dsc_init_done & qtb_init_done & sch_init_done &
-                   tok_init_done & (&whl_init_done);
+                   tok_init_done & (&whl_init_done) & sts_init_done;
 
   // ==========================================================================
   // Configuration
@@ -247,6 +255,10 @@ module etm_top (
       .sch_tbl_rdata       (sch_tbl_rdata),
       .tok_tbl_done        (tok_tbl_done),
       .tok_tbl_rdata       (tok_tbl_rdata),
+      .cfg_tbl_sts_valid   (cfg_tbl_sts_valid),
+      .cfg_tbl_clear       (cfg_tbl_clear),
+      .sts_tbl_done        (sts_tbl_done),
+      .sts_tbl_rdata       (sts_tbl_rdata),
       .init_done           (init_done),
       .adm_used_count      (adm_used_count),
       .adm_evt_valid       (adm_evt_valid),
@@ -293,6 +305,7 @@ module etm_top (
       .adm_evt_valid     (adm_evt_valid),
       .adm_evt_data      (adm_evt_data),
       .adm_drop_invalid  (adm_drop_invalid),
+      .adm_drop_len      (adm_drop_len),
       .adm_used_count    (adm_used_count),
       .adm_init_done     (adm_init_done)
   );
@@ -516,6 +529,26 @@ module etm_top (
       .g_evres_time        (tok_whl_evres_time[2]),
       .g_evres_exact       (tok_whl_evres_exact[2]),
       .tok_init_done       (tok_init_done)
+  );
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+  etm_sts u_sts (
+      .clk          (clk),
+      .rst_n        (rst_core_n),
+      .deq_rel_valid(deq_rel_valid),
+      .deq_rel_data (deq_rel_data),
+      .adm_evt_valid(adm_evt_valid),
+      .adm_evt_data (adm_evt_data),
+      .adm_drop_len (adm_drop_len),
+      .cfg_tbl_valid(cfg_tbl_sts_valid),
+      .cfg_tbl_id   (cfg_tbl_id),
+      .cfg_tbl_index(cfg_tbl_index),
+      .cfg_tbl_clear(cfg_tbl_clear),
+      .sts_tbl_done (sts_tbl_done),
+      .sts_tbl_rdata(sts_tbl_rdata),
+      .sts_init_done(sts_init_done)
   );
 
   // ==========================================================================

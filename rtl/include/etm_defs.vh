@@ -116,6 +116,8 @@ localparam [3:0] TBL_SUB_BUCKET   = 4'd4;
 localparam [3:0] TBL_GROUP_BUCKET = 4'd5;
 localparam [3:0] TBL_QUEUE_STATS  = 4'd6;
 localparam [3:0] TBL_SUB_STATS    = 4'd7;
+localparam [3:0] TBL_QUEUE_DROPS  = 4'd8;
+localparam [3:0] TBL_SUB_DROPS    = 4'd9;
 
 localparam integer TBL_DATA_W = 128;
 
@@ -139,6 +141,10 @@ localparam integer TE_BP_LSB        = 32;    // peak whole bytes, signed 32
 localparam integer TE_BTS_LSB       = 64;    // timestamp
 localparam integer TE_BCFRAC_LSB    = 96;
 localparam integer TE_BPFRAC_LSB    = 104;
+
+// Counter entries (read only)
+localparam integer TE_PACKETS_LSB   = 0;     // packets, 64 bits
+localparam integer TE_BYTES_LSB     = 64;    // bytes, 64 bits
 
 // Table command results
 localparam [1:0] TBL_OK        = 2'd0;
