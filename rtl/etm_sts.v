@@ -269,6 +269,6 @@ module etm_sts (
 
   // Record fields other units use
   wire unused_sts = &{1'b0, deq_rel_data, adm_evt_data, rel_queue, drop_queue, cfg_tbl_index,
-                      rel_sub_wide, drop_sub_wide};
+                      rel_sub_wide, drop_sub_wide, sw_index_q};
 
 endmodule
