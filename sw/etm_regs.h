@@ -121,6 +121,7 @@
  * ------------------------------------------------------------------------- */
 #define ETM_TBL_CMD_TABLE_MASK    0x0000000Fu
 #define ETM_TBL_CMD_WRITE         (1u << 8)
+#define ETM_TBL_CMD_CLEAR         (1u << 9)
 #define ETM_TBL_INDEX_MASK        0x0000FFFFu
 #define ETM_TBL_STATUS_BUSY       (1u << 0)
 #define ETM_TBL_STATUS_RESULT_SHIFT 1u
@@ -141,6 +142,8 @@
 #define ETM_TBL_GROUP_BUCKET      5u
 #define ETM_TBL_QUEUE_STATS       6u
 #define ETM_TBL_SUB_STATS         7u
+#define ETM_TBL_QUEUE_DROPS       8u
+#define ETM_TBL_SUB_DROPS         9u
 
 #define ETM_TBL_WORDS             4u
 
@@ -170,6 +173,10 @@
 #define ETM_TE_BTS_LSB            64u
 #define ETM_TE_BCFRAC_LSB         96u
 #define ETM_TE_BPFRAC_LSB         104u
+
+/* Counter entries, read only, 64 bits each */
+#define ETM_TE_PACKETS_LSB        0u
+#define ETM_TE_BYTES_LSB          64u
 
 /* ----------------------------------------------------------------------------
  * Rate, reciprocal and burst codes

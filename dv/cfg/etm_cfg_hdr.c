@@ -104,6 +104,11 @@ static const unsigned header_values[] = {
     ETM_MAX_LEN_RESET,
     ETM_NUM_PORTS,
     ETM_TBL_WORDS,
+    ETM_TBL_QUEUE_DROPS,
+    ETM_TBL_SUB_DROPS,
+    ETM_TE_PACKETS_LSB,
+    ETM_TE_BYTES_LSB,
+    ETM_TBL_CMD_CLEAR,
 };
 
 unsigned etm_hdr_count(void)

@@ -100,6 +100,10 @@ module tb_etm_cfg;
   logic [127:0] sch_rdata;
   logic         tok_done;
   logic [127:0] tok_rdata;
+  logic         sts_valid;
+  logic         tbl_clear;
+  logic         sts_done;
+  logic [127:0] sts_rdata;
   logic         init_done = 1'b0;
   logic [16:0]  used_count = '0;
   logic         evt_valid = 1'b0;
@@ -156,6 +160,10 @@ module tb_etm_cfg;
       .sch_tbl_rdata       (sch_rdata),
       .tok_tbl_done        (tok_done),
       .tok_tbl_rdata       (tok_rdata),
+      .cfg_tbl_sts_valid   (sts_valid),
+      .cfg_tbl_clear       (tbl_clear),
+      .sts_tbl_done        (sts_done),
+      .sts_tbl_rdata       (sts_rdata),
       .init_done           (init_done),
       .adm_used_count      (used_count),
       .adm_evt_valid       (evt_valid),
@@ -220,11 +228,30 @@ module tb_etm_cfg;
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  tb_etm_cfg_unit u_sts (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cycle       (cycle),
+      .valid       (sts_valid),
+      .write       (tbl_write),
+      .id          (tbl_id),
+      .index       (tbl_index),
+      .wdata       (tbl_wdata),
+      .recip_peak  (recip_peak),
+      .recip_commit(recip_commit),
+      .done        (sts_done),
+      .busy        (),
+      .rdata       (sts_rdata)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Any table request while initialization runs is counted
   int unsigned early_requests = 0;
 
   always @(posedge clk) begin
-    if (rst_n && !init_done && (adm_valid || sch_valid || tok_valid)) early_requests++;
+    if (rst_n && !init_done && (adm_valid || sch_valid || tok_valid || sts_valid))
+      early_requests++;
   end
 
   // Time base against the count of the testbench
@@ -369,7 +396,7 @@ module tb_etm_cfg;
       16'h0018: return 32'h0001FFFF;
       16'h001C: return 32'h00000FFF;
       16'h0024: return 32'h0000003F;
-      16'h0080: return 32'h0000010F;
+      16'h0080: return 32'h0000030F;
       16'h0084: return 32'h0000FFFF;
       16'h0090, 16'h0094, 16'h0098, 16'h009C: return 32'hFFFFFFFF;
       default: return 32'h0;
@@ -725,8 +752,10 @@ module tb_etm_cfg;
   // ==========================================================================
   function automatic int unsigned table_limit(input bit [3:0] id);
     case (id)
-      TBL_QUEUE_CFG, TBL_QUEUE_BUCKET: return `ETM_NUM_SUBSCRIBERS * `ETM_QUEUES_PER_SUBSCRIBER;
-      TBL_SUB_CFG, TBL_SUB_BUCKET:     return `ETM_NUM_SUBSCRIBERS;
+      TBL_QUEUE_CFG, TBL_QUEUE_BUCKET, TBL_QUEUE_STATS, TBL_QUEUE_DROPS:
+        return `ETM_NUM_SUBSCRIBERS * `ETM_QUEUES_PER_SUBSCRIBER;
+      TBL_SUB_CFG, TBL_SUB_BUCKET, TBL_SUB_STATS, TBL_SUB_DROPS:
+        return `ETM_NUM_SUBSCRIBERS;
       default:                         return 512;
     endcase
   endfunction
@@ -749,7 +778,7 @@ module tb_etm_cfg;
     bit   [1:0]     expected_result;
     bit   [127:0]   expected_rdata;
     bit   [31:0]    command;
-    bit             use_adm, use_sch, use_tok, guarded, refused;
+    bit             use_adm, use_sch, use_tok, use_sts, guarded, refused;
     table_request_t request;
 
     data = {$urandom, $urandom, $urandom, $urandom};
@@ -761,23 +790,27 @@ module tb_etm_cfg;
     u_adm.requests.delete();
     u_sch.requests.delete();
     u_tok.requests.delete();
+    u_sts.requests.delete();
     u_adm.max_delay = $urandom_range(6, 0);
     u_sch.max_delay = $urandom_range(6, 0);
     u_tok.max_delay = $urandom_range(6, 0);
+    u_sts.max_delay = $urandom_range(6, 0);
     u_sch.refuse_percent = 35;
 
     command       = $urandom;
     command[8]    = write;
     command[3:0]  = id;
     axi_write(16'h0080, command, 4'hF, response);
-    model[16'h0080] = command & 32'h10F;
+    model[16'h0080] = command & 32'h30F;
+    check(tbl_clear == command[9], "clear option not passed on with the command");
 
     // Expected outcome from the table rules
     use_adm = id inside {TBL_QUEUE_CFG, TBL_SUB_CFG};
     use_sch = id inside {TBL_QUEUE_CFG, TBL_SUB_CFG, TBL_GROUP_CFG};
-    use_tok = 1'b1;
+    use_sts = id inside {TBL_QUEUE_STATS, TBL_SUB_STATS, TBL_QUEUE_DROPS, TBL_SUB_DROPS};
+    use_tok = !use_sts;
     guarded = write && id inside {TBL_SUB_CFG, TBL_GROUP_CFG};
-    if (id > TBL_GROUP_BUCKET || (write && id > TBL_GROUP_CFG)) expected_result = TBL_BAD_TABLE;
+    if (id > TBL_SUB_DROPS || (write && id > TBL_GROUP_CFG)) expected_result = TBL_BAD_TABLE;
     else if (index >= table_limit(id)) expected_result = TBL_BAD_INDEX;
     else expected_result = TBL_OK;
 
@@ -786,6 +819,7 @@ module tb_etm_cfg;
       use_adm = 1'b0;
       use_sch = 1'b0;
       use_tok = 1'b0;
+      use_sts = 1'b0;
     end else if (guarded) begin
       check(u_sch.requests.size() == 1, "guarded write: no scheduler request");
       if (u_sch.requests.size() == 1 && u_sch.requests[0].busy) begin
@@ -806,15 +840,18 @@ module tb_etm_cfg;
                                                      u_sch.requests.size()));
     check(u_tok.requests.size() == use_tok, $sformatf("table %0d: %0d token engine requests", id,
                                                      u_tok.requests.size()));
+    check(u_sts.requests.size() == use_sts, $sformatf("table %0d: %0d statistics requests", id,
+                                                     u_sts.requests.size()));
 
     // Payload seen by every unit, reciprocals at the token engine
     expected_rdata = '0;
-    for (int u = 0; u < 3; u++) begin
+    for (int u = 0; u < 4; u++) begin
       table_request_t queue[$];
       case (u)
         0:       queue = u_adm.requests;
         1:       queue = u_sch.requests;
-        default: queue = u_tok.requests;
+        2:       queue = u_tok.requests;
+        default: queue = u_sts.requests;
       endcase
       foreach (queue[r]) begin
         request = queue[r];
@@ -871,7 +908,7 @@ module tb_etm_cfg;
     end
 
     // Each table at its last index and one past it
-    for (int t = 0; t < 8; t++) begin
+    for (int t = 0; t < 10; t++) begin
       for (int w = 0; w < 2; w++) begin
         run_command(w, t, table_limit(t) - 1);
         if (table_limit(t) < 65536) run_command(w, t, table_limit(t));
@@ -917,7 +954,7 @@ module tb_etm_cfg;
           wait (finished);
         end
       join
-      model[16'h0080] = command & 32'h10F;
+      model[16'h0080] = command & 32'h30F;
       check(response == ((c == 2) ? SLVERR : OKAY), $sformatf("table command 0x%03h: response %0d",
                                                                command, response));
       if (c != 2) begin
@@ -1262,7 +1299,8 @@ module tb_etm_cfg;
         TE_PRATE_LSB, TE_CRATE_LSB, TE_PBURST_LSB, TE_CBURST_LSB, TE_WEIGHT_LSB, TE_SSTATIC_LSB,
         TE_BC_LSB, TE_BP_LSB, TE_BTS_LSB, TE_BCFRAC_LSB, TE_BPFRAC_LSB,
         CODE_FRAC_W, RATE_BIAS, RECIP_BIAS, RATE_ZERO, RATE_UNLIMITED, RECIP_ZERO, RECIP_NEVER,
-        BURST_FRAC_W, BURST_MAX, DEFAULT_MAX_LEN, NUM_PORTS, TBL_DATA_W / 32
+        BURST_FRAC_W, BURST_MAX, DEFAULT_MAX_LEN, NUM_PORTS, TBL_DATA_W / 32,
+        TBL_QUEUE_DROPS, TBL_SUB_DROPS, TE_PACKETS_LSB, TE_BYTES_LSB, 1 << 9
     };
     check(etm_hdr_count() == rtl_values.size(),
           $sformatf("header lists %0d values, RTL %0d", etm_hdr_count(), rtl_values.size()));

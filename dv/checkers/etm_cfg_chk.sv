@@ -18,15 +18,21 @@ module etm_cfg_chk (
     input wire [15:0]  cfg_tbl_recip_commit,
     input wire         adm_tbl_done,
     input wire         sch_tbl_done,
-    input wire         tok_tbl_done
+    input wire         tok_tbl_done,
+    input wire         cfg_tbl_sts_valid,
+    input wire         sts_tbl_done
 );
 
   localparam [3:0] TBL_QUEUE_CFG    = 4'd0;
   localparam [3:0] TBL_SUB_CFG      = 4'd1;
   localparam [3:0] TBL_GROUP_CFG    = 4'd2;
   localparam [3:0] TBL_GROUP_BUCKET = 4'd5;
+  localparam [3:0] TBL_QUEUE_STATS  = 4'd6;
+  localparam [3:0] TBL_SUB_DROPS    = 4'd9;
 
-  wire any_valid = cfg_tbl_adm_valid || cfg_tbl_sch_valid || cfg_tbl_tok_valid;
+  wire any_valid = cfg_tbl_adm_valid || cfg_tbl_sch_valid || cfg_tbl_tok_valid ||
+                   cfg_tbl_sts_valid;
+  wire stats_id  = (cfg_tbl_id >= TBL_QUEUE_STATS) && (cfg_tbl_id <= TBL_SUB_DROPS);
   wire guarded   = cfg_tbl_write && ((cfg_tbl_id == TBL_SUB_CFG) || (cfg_tbl_id == TBL_GROUP_CFG));
 
   // ==========================================================================
@@ -43,6 +49,14 @@ module etm_cfg_chk (
   a_tok_hold : assert property (@(posedge clk) disable iff (!rst_n)
       cfg_tbl_tok_valid && !tok_tbl_done |=> cfg_tbl_tok_valid)
     else $error("token engine table request withdrawn before done");
+
+  a_sts_hold : assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_tbl_sts_valid && !sts_tbl_done |=> cfg_tbl_sts_valid)
+    else $error("statistics table request withdrawn before done");
+
+  a_sts_drop : assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_tbl_sts_valid && sts_tbl_done |=> !cfg_tbl_sts_valid)
+    else $error("statistics table request held after done");
 
   a_adm_drop : assert property (@(posedge clk) disable iff (!rst_n)
       cfg_tbl_adm_valid && adm_tbl_done |=> !cfg_tbl_adm_valid)
@@ -70,7 +84,7 @@ module etm_cfg_chk (
     else $error("reciprocal codes changed while the token engine request is pending");
 
   a_known_table : assert property (@(posedge clk) disable iff (!rst_n)
-      any_valid |-> (cfg_tbl_id <= TBL_GROUP_BUCKET) && !(cfg_tbl_write && cfg_tbl_id > TBL_GROUP_CFG))
+      any_valid |-> (cfg_tbl_id <= TBL_SUB_DROPS) && !(cfg_tbl_write && cfg_tbl_id > TBL_GROUP_CFG))
     else $error("request for an unbuilt or read-only table");
 
   a_sch_alone : assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,6 +94,11 @@ module etm_cfg_chk (
   a_adm_tables : assert property (@(posedge clk) disable iff (!rst_n)
       cfg_tbl_adm_valid |-> (cfg_tbl_id == TBL_QUEUE_CFG) || (cfg_tbl_id == TBL_SUB_CFG))
     else $error("admission asked for a table it does not hold");
+
+  a_sts_tables : assert property (@(posedge clk) disable iff (!rst_n)
+      any_valid |-> (cfg_tbl_sts_valid == stats_id) &&
+                    !(stats_id && (cfg_tbl_adm_valid || cfg_tbl_sch_valid || cfg_tbl_tok_valid)))
+    else $error("statistics table request sent to the wrong unit");
 
   a_after_init : assert property (@(posedge clk) disable iff (!rst_n) any_valid |-> init_done)
     else $error("table request before initialization finished");
@@ -113,7 +132,9 @@ bind etm_cfg etm_cfg_chk u_cfg_chk (
     .cfg_tbl_recip_commit(cfg_tbl_recip_commit),
     .adm_tbl_done        (adm_tbl_done),
     .sch_tbl_done        (sch_tbl_done),
-    .tok_tbl_done        (tok_tbl_done)
+    .tok_tbl_done        (tok_tbl_done),
+    .cfg_tbl_sts_valid   (cfg_tbl_sts_valid),
+    .sts_tbl_done        (sts_tbl_done)
 );
 
 bind etm_cfg etm_axil_chk #(
