@@ -1427,6 +1427,208 @@
   endtask
 
   // ==========================================================================
+  // Statistics counters against the port traffic
+  // ==========================================================================
+  // Counts kept from the ports: releases at the dequeue handshake, drops at
+  // the free-return handshake through the handle seen at the enqueue.
+  typedef struct {
+    longint unsigned packets;
+    longint unsigned bytes;
+  } stat_pair_t;
+
+  stat_pair_t  stat_seen[4][int];
+  stat_pair_t  stat_read[4][int];
+  longint      stat_handle_len[int];
+  int          stat_handle_queue[int];
+
+  function automatic void stat_count(int table_index, int node, int length);
+    stat_pair_t value = '{0, 0};
+    if (stat_seen[table_index].exists(node)) value = stat_seen[table_index][node];
+    value.packets += 1;
+    value.bytes += longint'(length);
+    stat_seen[table_index][node] = value;
+  endfunction
+
+  always @(posedge clk) begin
+    int queue;
+    int handle;
+    if (in_reset) begin
+      foreach (stat_seen[i]) stat_seen[i].delete();
+      stat_handle_len.delete();
+      stat_handle_queue.delete();
+    end else begin
+      if (enq_tvalid && enq_tready) begin
+        handle = int'(enq_tdata[31:0]);
+        stat_handle_len[handle] = longint'(enq_tdata[61:48]);
+        stat_handle_queue[handle] = int'(enq_tdata[47:32]);
+      end
+      if (deq_tvalid && deq_tready) begin
+        queue = int'(deq_tdata[47:32]);
+        stat_count(0, queue, int'(deq_tdata[61:48]));
+        stat_count(1, queue / QUEUES_PER_SUBSCRIBER, int'(deq_tdata[61:48]));
+      end
+      if (free_tvalid && free_tready && stat_handle_queue.exists(int'(free_tdata))) begin
+        handle = int'(free_tdata);
+        queue = stat_handle_queue[handle];
+        if (queue < NUM_QUEUES) begin
+          stat_count(2, queue, int'(stat_handle_len[handle]));
+          stat_count(3, queue / QUEUES_PER_SUBSCRIBER, int'(stat_handle_len[handle]));
+        end
+      end
+    end
+  end
+
+  function automatic int stat_table(int table_index);
+    int ids[4] = '{TBL_QUEUE_STATS, TBL_SUB_STATS, TBL_QUEUE_DROPS, TBL_SUB_DROPS};
+    return ids[table_index];
+  endfunction
+
+  // AXI4-Lite access that the reference model does not see, because it does
+  // not hold the counter tables. Nothing checked by the model may follow.
+  task automatic stat_axil_write(int addr, int data, output int resp);
+    int cycles = 0;
+    @(posedge clk);
+    awvalid <= 1'b1;
+    awaddr <= addr[15:0];
+    wvalid <= 1'b1;
+    wdata <= data;
+    wstrb <= 4'hF;
+    bready <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (awvalid && awready) awvalid <= 1'b0;
+      if (wvalid && wready) wvalid <= 1'b0;
+      if (bvalid && bready) begin
+        resp = int'(bresp);
+        break;
+      end
+      if (++cycles > AXI_TIMEOUT) $fatal(1, "write to 0x%04x got no response", addr);
+    end
+    bready <= 1'b0;
+  endtask
+
+  task automatic stat_axil_read(int addr, output int data);
+    int cycles = 0;
+    @(posedge clk);
+    arvalid <= 1'b1;
+    araddr <= addr[15:0];
+    rready <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (arvalid && arready) arvalid <= 1'b0;
+      if (rvalid && rready) begin
+        data = rdata;
+        break;
+      end
+      if (++cycles > AXI_TIMEOUT) $fatal(1, "read of 0x%04x got no data", addr);
+    end
+    rready <= 1'b0;
+  endtask
+
+  task automatic stat_command(int id, int index, bit clear, bit write, output int resp,
+                              output stat_pair_t value);
+    int word[4];
+    stat_axil_write(REG_TBL_INDEX, index, resp);
+    stat_axil_write(REG_TBL_CMD, id | (int'(write) << 8) | (int'(clear) << 9), resp);
+    for (int i = 0; i < 4; i++) stat_axil_read(REG_TBL_DATA0 + 4 * i, word[i]);
+    value.packets = {word[1], word[0]};
+    value.bytes = {word[3], word[2]};
+  endtask
+
+  // A clear adds what it returned to the node's cleared sum. A plain read
+  // plus that sum must equal what the ports saw.
+  task automatic stat_take(int table_index, int node, bit clear);
+    stat_pair_t value;
+    stat_pair_t cleared = '{0, 0};
+    stat_pair_t seen = '{0, 0};
+    int         resp;
+    stat_command(stat_table(table_index), node, clear, 1'b0, resp, value);
+    expect_true(resp == 0, $sformatf("table %0d index %0d answered %0d", stat_table(table_index),
+                                     node, resp));
+    if (stat_read[table_index].exists(node)) cleared = stat_read[table_index][node];
+    if (stat_seen[table_index].exists(node)) seen = stat_seen[table_index][node];
+    if (clear) begin
+      cleared.packets += value.packets;
+      cleared.bytes += value.bytes;
+      stat_read[table_index][node] = cleared;
+    end else begin
+      expect_true(value.packets + cleared.packets == seen.packets &&
+                  value.bytes + cleared.bytes == seen.bytes,
+                  $sformatf("table %0d node %0d: %0d packets %0d bytes, %0d and %0d cleared, seen %0d and %0d",
+                            stat_table(table_index), node, value.packets, value.bytes,
+                            cleared.packets, cleared.bytes, seen.packets, seen.bytes));
+    end
+  endtask
+
+  task automatic test_statistics();
+    int subs[4] = '{3, 7, 8, NUM_SUBSCRIBERS - 1};
+    int queues[$];
+    int resp;
+    stat_pair_t value;
+    start();
+    foreach (stat_read[i]) stat_read[i].delete();
+    foreach (subs[i]) for (int c = 0; c < QUEUES_PER_SUBSCRIBER; c++) queues.push_back(qid(subs[i], c));
+    set_queue(queues[1], .static_max(3));
+    set_queue(queues[2], .static_max(6));
+    set_queue(queues[queues.size() - 1], .enable(0));
+    wr(REG_MAX_LEN, 9000);
+    set_enable(1'b1);
+    deq_ready_pct = 35;
+    free_ready_pct = 60;
+
+    // Traffic with drops of every kind, read-and-clear of busy nodes under it
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 150; i++) begin
+        int pick = $urandom_range(99);
+        int queue = queues[$urandom_range(queues.size() - 1)];
+        if (pick < 3) enqueue(NUM_QUEUES + $urandom_range(100), 64);
+        else if (pick < 6) enqueue(queue, 0);
+        else if (pick < 9) enqueue(queue, 9001 + $urandom_range(7000));
+        else if (pick < 12) enqueue(queue, 64, 3);
+        else enqueue(queue, $urandom_range(1500, 40));
+      end
+      repeat (8) begin
+        int table_index = $urandom_range(3);
+        int queue = queues[$urandom_range(queues.size() - 1)];
+        wait_cycles($urandom_range(200, 20));
+        stat_take(table_index, table_index % 2 ? queue / QUEUES_PER_SUBSCRIBER : queue, 1'b1);
+      end
+    end
+    deq_ready_pct = 100;
+    free_ready_pct = 100;
+    quiet();
+
+    // Every touched counter, an untouched one, and a clear that leaves zero
+    for (int t = 0; t < 4; t++) begin
+      foreach (queues[i]) stat_take(t, t % 2 ? queues[i] / QUEUES_PER_SUBSCRIBER : queues[i], 1'b0);
+      stat_take(t, t % 2 ? 5 : qid(5, 0), 1'b0);
+    end
+    stat_take(0, queues[0], 1'b1);
+    stat_take(0, queues[0], 1'b0);
+    stat_command(TBL_QUEUE_STATS, queues[0], 1'b0, 1'b0, resp, value);
+    expect_true(resp == 0 && value.packets == 0 && value.bytes == 0,
+                "counter not zero after read-and-clear");
+    expect_true(stat_seen[0].exists(queues[0]) && stat_seen[0][queues[0]].packets > 0,
+                "no release seen on the first queue");
+
+    for (int t = 0; t < 4; t++) begin
+      longint packets = 0;
+      foreach (stat_seen[t][node]) packets += stat_seen[t][node].packets;
+      $display("table %0d: %0d packets counted at the ports over %0d nodes", stat_table(t), packets,
+               stat_seen[t].num());
+      expect_true(packets > 0, $sformatf("no traffic for table %0d", stat_table(t)));
+    end
+
+    // Refused commands
+    stat_command(TBL_QUEUE_STATS, NUM_QUEUES, 1'b0, 1'b0, resp, value);
+    expect_true(resp == 2, "counter read beyond the last queue not refused");
+    stat_command(TBL_SUB_DROPS, NUM_SUBSCRIBERS, 1'b1, 1'b0, resp, value);
+    expect_true(resp == 2, "counter clear beyond the last subscriber not refused");
+    stat_command(TBL_QUEUE_DROPS, 0, 1'b0, 1'b1, resp, value);
+    expect_true(resp == 2, "counter table write not refused");
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run_test(string name);
@@ -1469,6 +1671,7 @@
       "dr16": test_dr16();
       "dr17": test_dr17();
       "dr18": test_dr18();
+      "statistics": test_statistics();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
