@@ -79,10 +79,12 @@ whl    Timing wheel                One instance per level, fine and coarse wheel
                                    peak and committed wake-ups
 cfg    Configuration               AXI4-Lite registers, time base, table access,
                                    reciprocal, drop events, interrupt
+sts    Statistics                  Sent and dropped packet and byte counters per
+                                   queue and subscriber, read-and-clear
 =====  ==========================  ===================================================
 
-Statistics and SECDED protection are not built yet (see the known-issues list
-of the verification plan). The RAM wrapper has one read port and one write
+SECDED protection is not built yet (see the known-issues list of the
+verification plan). The RAM wrapper has one read port and one write
 port with a registered read. A read and a write of one address in the same
 cycle return the old data. Two reads and two writes per slot is the budget of
 every RAM.
@@ -153,8 +155,9 @@ its release, at least ten cycles after the pick.
 one cycle after each dequeue handshake. ``deq_rel_time`` is ``now`` in the
 handshake cycle. The store frees the descriptor, admission lowers the
 occupancy of the queue, subscriber and pool, the scheduler returns the
-decision credit of the port and class, and the token engine updates the
-buckets of the queue, subscriber and group.
+decision credit of the port and class, the token engine updates the
+buckets of the queue, subscriber and group, and the statistics unit counts
+the packet.
 
 4.5 Headroom return
 -------------------
@@ -191,7 +194,16 @@ and sends a wake-up for a result at or above zero. A trusted entry drains as
 a wake-up with headroom 0. Wake-ups go to the scheduler with ``wake_valid``
 and ``wake_ready`` (node, kind, headroom).
 
-4.7 Configuration tables
+4.7 Drops
+---------
+
+Admission reports every drop decision with ``adm_evt_valid`` and
+``adm_evt_data`` (queue, reason, color), at most one per slot, and gives the
+packet length on ``adm_drop_len`` in the same cycle. The configuration unit
+takes the drop event and counts invalid-queue drops. The statistics unit
+counts every other drop.
+
+4.8 Configuration tables
 ------------------------
 
 The configuration unit drives a table request (``cfg_tbl_write``,
@@ -218,7 +230,12 @@ Subscriber      rates, bursts                                tok
 Group           port, weight                                 sch
 Group           rates, bursts                                tok
 Buckets         committed, peak, timestamp (read only)       tok
+Counters        sent and dropped packets and bytes (read     sts
+                only, optional clear)
 ==============  ===========================================  ===============
+
+A counter read carries ``cfg_tbl_clear``, the clear option of the command.
+Counter tables go to the statistics unit alone.
 
 5. Rate, burst and reciprocal codes
 ===================================
@@ -428,7 +445,53 @@ budget of each port is refilled every cycle by the port rate (8.8 fixed point
 bytes per cycle), capped at the port burst and debited by the decision's
 debit in the handshake cycle. In 1x100G mode only port 0 is used.
 
-10. Latency budget
+10. Statistics
+==============
+
+Four counter banks hold the counters: sent and dropped per queue, sent and
+dropped per subscriber. An entry is 128 bits, the 64-bit packet count below
+the 64-bit byte count, so a read or clear always sees both counts of one
+node together. The banks are listed below.
+
+===========  ==========================  ==================  ===============
+Bank         Entries                     Updated by          Table
+===========  ==========================  ==================  ===============
+Queue sent   NUM_SUBSCRIBERS x QUEUES    release record      6 QUEUE_STATS
+Sub sent     NUM_SUBSCRIBERS             release record      7 SUB_STATS
+Queue drop   NUM_SUBSCRIBERS x QUEUES    drop report         8 QUEUE_DROPS
+Sub drop     NUM_SUBSCRIBERS             drop report         9 SUB_DROPS
+===========  ==========================  ==================  ===============
+
+Each bank is one RAM behind the RAM wrapper and runs a five-stage
+read-modify-write. An operation enters in stage 0, where the RAM is read,
+adds to the low 32 bits of both counts in stage 1, adds the carries to the
+high 32 bits in stage 2 and writes the entry in stage 3. Stage 4 holds the
+value written. Releases and drops update different banks, each at most once
+per slot, so traffic uses one read and one write of a bank per slot, and the
+other read and write of the slot are left to software.
+
+An operation reads the RAM before the three operations ahead of it have
+written it. Stage 1 therefore takes the entry from stage 3 or 4, or the low
+halves from stage 2, when they hold the same node, the newest first. When the
+match is in stage 2, its high halves are taken one cycle later from stage 3.
+Updates of one node on consecutive slots are applied in order with no stall.
+
+Release and drop reports are registered once in the unit and enter their
+banks the next cycle. A table command enters its bank in a cycle without a
+traffic update, which is the first or the second cycle after the command is
+taken, because updates come at most once per slot. A read writes the entry
+back unchanged, and a read-and-clear writes zero and returns the value it
+replaced. Every update is therefore either ahead of the clear in the
+pipeline, and in the value returned, or behind it, and in the cleared
+counter. An update that reaches the unit in the cycle in which the command
+is taken, or earlier, is in the value returned. The result leaves five or
+six cycles after the command is taken.
+
+After reset an initialization sweep writes zero to every entry, one entry
+per cycle over NUM_SUBSCRIBERS x QUEUES_PER_SUBSCRIBER cycles, and the
+unit's init-done joins those of the other units. Counters wrap at 2^64.
+
+11. Latency budget
 ==================
 
 The latency target is 32 cycles from the enqueue handshake of a priority

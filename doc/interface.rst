@@ -137,7 +137,8 @@ enqueue handshake, and every decision counts for the next enqueue.
 
 A drop sends the handle to the free-return stream, writes a drop event
 (queue, reason, color) to the event FIFO and, for reason 1, counts the drop
-in DROP_INVALID. An admitted descriptor is counted in the queue, subscriber
+in DROP_INVALID. Every other drop is counted in the dropped counters of its
+queue and subscriber (section 7.3). An admitted descriptor is counted in the queue, subscriber
 and block occupancy until its release.
 
 5. Shaping and scheduling
@@ -278,7 +279,8 @@ Address        Name            Access  Reset       Fields
                                                    saturating
 0x0030         DROP_INVALID    RO/WC   0           [31:0] invalid-queue drops
 0x0034         TIME            RO      0           Cycle counter
-0x0080         TBL_CMD         RW      0           [3:0] table, [8] write
+0x0080         TBL_CMD         RW      0           [3:0] table, [8] write,
+                                                   [9] clear
 0x0084         TBL_INDEX       RW      0           [15:0] entry index
 0x0088         TBL_STATUS      RO      0           [0] busy, [2:1] result
 0x0090-0x009C  TBL_DATA0..3    RW      0           Entry bits 0-127
@@ -307,7 +309,8 @@ or in flight. The port p registers are at 0x0100 plus 16 times p.
 
 Tables are reached through the indirect registers. Software writes
 TBL_INDEX and, for a write, TBL_DATA0 to TBL_DATA3, then writes TBL_CMD with
-the table number and the write bit. The AXI4-Lite write response of TBL_CMD
+the table number, the write bit and, for a counter read, the clear bit. The
+AXI4-Lite write response of TBL_CMD
 is returned when the command has completed: OKAY, or SLVERR when it was
 refused. TBL_STATUS holds the result of the last command, and a read command
 leaves the entry in TBL_DATA0 to TBL_DATA3. A write writes every field of the
@@ -345,9 +348,13 @@ Table  Name            Index    Access
 3      QUEUE_BUCKET    queue    read only
 4      SUB_BUCKET      sub      read only
 5      GROUP_BUCKET    group    read only
-6      QUEUE_STATS     queue    not built (BAD_TABLE)
-7      SUB_STATS       sub      not built (BAD_TABLE)
+6      QUEUE_STATS     queue    read only, read-and-clear
+7      SUB_STATS       sub      read only, read-and-clear
+8      QUEUE_DROPS     queue    read only, read-and-clear
+9      SUB_DROPS       sub      read only, read-and-clear
 =====  ==============  =======  ============================
+
+Tables 10 to 15 are unknown and answer BAD_TABLE.
 
 The configuration entries hold the fields below. Every field not listed
 reads as 0.
@@ -381,6 +388,28 @@ Bits      Field
 111:104   Peak bucket fraction
 ========  ==========================================
 
+7.3 Counters
+------------
+
+Every queue and every subscriber has four 64-bit counters: packets and
+bytes sent, packets and bytes dropped. A release adds one packet and its
+LENGTH to the sent counters of its queue and subscriber. A drop for any
+reason other than INVALID_QUEUE adds one packet and its LENGTH (0 for a
+ZERO_LENGTH drop) to the dropped counters of its queue and subscriber.
+Counters are zero after initialization and wrap from 2^64 - 1 to 0. Their
+entries are laid out as follows.
+
+========  ======================================
+Bits      Field
+========  ======================================
+63:0      Packets
+127:64    Bytes
+========  ======================================
+
+A read with the clear bit set returns the entry and sets both counters of
+the entry to zero in one operation. The clear bit is ignored by the other
+tables and by writes.
+
 8. Interrupts
 =============
 
@@ -410,7 +439,8 @@ enqueue TREADY, dequeue TVALID and free-return TVALID are low, and the
 AXI4-Lite port accepts nothing. Every register returns to its reset value and
 every stored descriptor is lost (the buffer manager reclaims the handles).
 
-After reset an initialization sequence writes every table, which takes about
+After reset an initialization sequence writes every table, the counters
+included, which takes about
 as many cycles as there are queues (65,536 in the default build). The
 AXI4-Lite port accepts and answers register accesses from the first cycle
 after the internal reset is released. Table commands wait until
@@ -437,5 +467,14 @@ The outcomes below hold where requests meet on one address or resource.
 * Drop events against a full event FIFO. The event is lost and counted in
   EVENT_LOST. The drop itself (free return, counters) is never lost.
 * A release and an admission on one queue in one cycle. Both are counted.
-* Read-and-clear against a counter update, and scrubbing against a normal
-  access, concern statistics and memory protection, which are not built.
+* Read-and-clear against a release or drop on the same node. The clear
+  takes effect at one cycle between the AXI4-Lite handshake of TBL_CMD and
+  its write response. Every release and every drop is counted exactly once,
+  either in the value returned or in the counter after the clear, so the
+  values returned by successive clears plus a final read equal the total.
+  A release or drop whose dequeue or enqueue handshake is no later than the
+  TBL_CMD handshake is in the value returned. One whose handshake follows
+  the write response is in the cleared counter.
+* Counter updates of one node on consecutive slots. Each is counted.
+* Scrubbing against a normal access concerns memory protection, which is
+  not built.
