@@ -51,7 +51,10 @@ Target                 Check                                               State
 The mutant table holds deliberate test bugs. Each row is applied to a copy
 of the tree, never to the product, and counts as killed only when the copy
 passes the synthesis lint, elaborates and then fails its test. A survivor
-gets a new test, or is waived with a reason (two at most).
+gets a new test, or is proved equivalent by an eqy proof that the mutant run
+repeats on the copy (M34 of the statistics unit, whose length operand is
+zero-extended whatever its padding), or is waived with a reason (two at
+most).
 
 3. Test environments
 ====================
@@ -69,6 +72,7 @@ dv/enq          Admission alone, queue table with   Admission model, per-queue c
 dv/deq          Dequeue and port arbiter            Cycle model of staging, budget and pause
 dv/cfg          AXI4-Lite, registers, table         Register model, exact reciprocal search
                 sequencer, reciprocal               over all 65,536 codes
+dv/sts          Statistics                          Counter model per node in the testbench
 dv/tok          Token engine                        Bucket model with exact refill arithmetic
 dv/whl          Timing wheel                        Entry model: never early, never lost
 dv/sch          Scheduler                           Model of the discipline with stand-ins for
@@ -115,11 +119,18 @@ Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_p
 Jumbo frames at headroom near one frame             sch_jumbo, top_dr05_jumbo_headroom,
                                                     top_jumbo_over_burst
 Guarded table writes on busy nodes                  sch_cfg_guard, top_dr08_prio_enable_busy
+Counter updates every slot on few and many nodes,   sts_random_few, sts_random_many,
+one node on consecutive slots                       sts_random_q1, sts_random_q8, sts_one_node
+Read-and-clear at every offset from an update of    sts_clear_offsets, top_statistics
+the same node, under traffic
+Counter carry from bit 31 to 32 and 64-bit wrap     sts_carry
+Counters against the ports, every drop reason,      top_statistics
+refused counter commands
 AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, cfg_reset_values,
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
-                                                    top_randinit
+                                                    top_randinit, sts_init_reset
 ==================================================  ==========================================
 
 5. Targets
@@ -198,7 +209,12 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-Not built                           Statistics counters, shadow tables with per-node commit,
+top_registers                       The reference model still answers BAD_TABLE for tables
+                                    6 to 9 and holds no counters, so the table-error step,
+                                    which reads tables 6, 7 and 8, mismatches. The model
+                                    needs the counter tables of the Interface
+                                    Specification, Section 7.3, and the clear bit of TBL_CMD.
+Not built                           Shadow tables with per-node commit,
                                     SECDED with scrubbing, error counters and the fatal
                                     pointer-error stop (DR-7). TUSER is always 0.
 Activation bandwidth                One activation per slot. Under a storm of notices, table

@@ -6,7 +6,8 @@
 of the tree and run against its test. A row whose line no longer holds its
 old text, or whose copy does not build, is reported and counts as neither
 killed nor survived. A wall-clock time-out is no kill. A survivor fails the
-run unless it is waived with a reason."""
+run unless it is waived with a reason, or listed as equivalent and its
+equivalence proof passes again on the copy."""
 
 import argparse
 import concurrent.futures
@@ -21,6 +22,8 @@ import run_tests  # noqa: E402
 TABLE = "dv/mutants/mutants.tsv"
 ENABLED = "dv/mutants/enabled_units.list"
 WAIVED = "dv/mutants/waived.list"
+EQUIVALENT = "dv/mutants/equivalent.list"
+PROOFS = "dv/mutants/eqy"
 
 
 def read_rows(path):
@@ -109,6 +112,27 @@ def run_row(row, root, timeout):
     return row, "survived"
 
 
+def prove_equivalent(row, root, timeout):
+    """Runs the row's equivalence proof, the unmutated tree against the copy."""
+    work = os.path.abspath(os.path.join(root, row["id"]))
+    template = os.path.join(PROOFS, row["id"] + ".eqy")
+    if not os.path.exists(template):
+        return False
+    text = open(template).read().replace("%GOLD%", os.getcwd()).replace("%GATE%", work)
+    proof_dir = os.path.join(work, "proof")
+    os.makedirs(proof_dir, exist_ok=True)
+    with open(os.path.join(proof_dir, "equiv.eqy"), "w") as handle:
+        handle.write(text)
+    try:
+        proc = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=proof_dir, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=timeout)
+    except (subprocess.TimeoutExpired, FileNotFoundError):
+        return False
+    with open(os.path.join(proof_dir, "equiv.log"), "w") as handle:
+        handle.write(proc.stdout)
+    return proc.returncode == 0 and "DONE (PASS" in proc.stdout
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -119,6 +143,7 @@ def main():
     rows = read_rows(TABLE)
     enabled = read_names(ENABLED)
     waived = read_names(WAIVED)
+    equivalent = read_names(EQUIVALENT)
     selected = [r for r in rows if r["unit"] in enabled]
     if not selected:
         print("no mutant rows enabled")
@@ -130,12 +155,14 @@ def main():
         for row, state in pool.map(lambda r: run_row(r, opts.out, opts.timeout), selected):
             if state == "survived" and row["id"] in waived:
                 state = "waived"
+            elif state == "survived" and row["id"] in equivalent:
+                state = "equivalent" if prove_equivalent(row, opts.out, opts.timeout) else "survived"
             counts[state] = counts.get(state, 0) + 1
             print(f"{row['id']:5s} {row['unit']:4s} {state:10s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}", flush=True)
 
     bad = counts.get("no-test", 0) + counts.get("survived", 0) + counts.get("timeout", 0) + counts.get("no-build", 0) + counts.get("line-gone", 0)
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items())))
-    print(f"{counts.get('killed', 0) + counts.get('waived', 0)} passed, {bad} failed")
+    print(f"{counts.get('killed', 0) + counts.get('waived', 0) + counts.get('equivalent', 0)} passed, {bad} failed")
     return 1 if bad else 0
 
 
