@@ -441,10 +441,10 @@ every stored descriptor is lost (the buffer manager reclaims the handles).
 
 After reset an initialization sequence writes every table, the counters
 included, which takes about as many cycles as there are queues (65,536 in
-the default build). The AXI4-Lite port accepts and answers register accesses from the first cycle
-after the internal reset is released. Table commands wait until
-initialization ends, and enqueue TREADY stays low until then. STATUS.INIT_DONE
-and INT_STATUS.INIT_DONE rise when it ends. A transfer offered in the first
+the default build). The AXI4-Lite port accepts and answers register
+accesses from the first cycle after the internal reset is released. Table
+commands wait until initialization ends, and enqueue TREADY stays low until
+then. STATUS.INIT_DONE and INT_STATUS.INIT_DONE rise when it ends. A transfer offered in the first
 cycle in which TREADY is high is accepted normally.
 
 10. Concurrent requests
