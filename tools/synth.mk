@@ -11,7 +11,7 @@ PNR_EXE         = $(shell command -v laypnr)
 EQUIV_CMD      := eqcheck
 
 SYNTH_BUILDS   ?= default s256_q4_d4k
-SYNTH_TOPS     ?= etm_adm etm_dsc etm_qtb etm_sch etm_deq etm_tok etm_whl etm_cfg etm_top
+SYNTH_TOPS     ?= etm_adm etm_dsc etm_qtb etm_sch etm_deq etm_tok etm_whl etm_cfg etm_sts etm_top
 SYNTH_THREADS  ?= 4
 SYNTH_DIR      := build/syn
 
