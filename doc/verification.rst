@@ -52,7 +52,7 @@ The mutant table holds deliberate test bugs. Each row is applied to a copy
 of the tree, never to the product, and counts as killed only when the copy
 passes the synthesis lint, elaborates and then fails its test. A survivor
 gets a new test, or is proved equivalent by an eqy proof that the mutant run
-repeats on the copy (M34 of the statistics unit, whose length operand is
+repeats on the copy (M46 of the statistics unit, whose length operand is
 zero-extended whatever its padding), or is waived with a reason (two at
 most).
 

@@ -1,4 +1,4 @@
-# M34 against the unmutated bank at four entries; the line does not depend on the depth
+# M46 against the unmutated bank at four entries; the line does not depend on the depth
 [gold]
 read_slang -I%GOLD%/rtl/include -G DEPTH=4 --top etm_sts_bank %GOLD%/rtl/etm_sts_bank.v %GOLD%/rtl/etm_ram.v
 prep -top etm_sts_bank
