@@ -64,13 +64,14 @@ Unit   Name                        Function
 adm    Admission                   Checks, limits, color-aware drop, free return,
                                    drop events, per-queue and per-subscriber
                                    occupancy, pool accounting
-dsc    Descriptor store            Descriptor data and link RAMs, free list behind a
-                                   recycle FIFO, successor length in each link
+dsc    Descriptor store            Data RAM, free-list index FIFO, link RAM in a fetch
+                                   copy and a refill copy, refill chains
 qtb    Queue table                 Head, tail and depth of every queue, descriptor
                                    fetch, enqueue and dequeue collisions
 sch    Scheduler                   Port select, port level, group lists, subscriber
                                    level, head-length cache with its cache-tail
-                                   pointers, in-flight table, decision credit
+                                   pointers and chain table, in-flight table,
+                                   decision credit
 deq    Dequeue and port arbiter    Staging per port and class, port byte budget,
                                    pause, release
 tok    Token engine                Queue, subscriber and group lanes, lazy refill and
@@ -86,8 +87,10 @@ sts    Statistics                  Sent and dropped packet and byte counters per
 SECDED protection is not built yet (see the known-issues list of the
 verification plan). The RAM wrapper has one read port and one write
 port with a registered read. A read and a write of one address in the same
-cycle return the old data. Two reads and two writes per slot is the budget of
-every RAM.
+cycle return the old data. The scheduler's RAM wrapper forwards the write to
+such a read instead. Two reads and two writes per slot is the budget of
+every RAM. Section 13 gives the port use of every RAM of the store and the
+scheduler.
 
 3.1 Time base
 -------------
@@ -132,21 +135,40 @@ and class for each one.
 4.3 Head-length cache refill
 ----------------------------
 
-The scheduler reads a link entry with ``sch_dsc_refill_*`` (queue, descriptor)
-and receives ``dsc_sch_refill_*`` (queue echoed, successor, successor length)
-in request order within four cycles, at most one request per slot. With
-``sch_dsc_refill_chain`` set, the store ignores the descriptor and reads the
-link of the successor returned by the previous refill request, which must
-belong to the same queue. A refill returns one successor, and the next refill
-of the same queue needs that successor's number, so without chaining one deep
-queue gains one length per refill round trip (about six cycles). Chaining
-closes that loop inside the store in two cycles, so one queue can be refilled,
-and picked, on every slot. The
-scheduler owns the cache-tail pointer of every queue, because it is written
-by the same ordered pipeline that decides whether a length enters the cache.
-A refill reads the link of a descriptor that is still linked: it is issued
-no later than the pick of that descriptor, and a descriptor is freed only at
-its release, at least ten cycles after the pick.
+The scheduler asks the store for link entries by refill chain. A chain
+belongs to one queue while that queue has refill reads owed, and the store
+follows it from the successor of its own previous read (section 9.3). The
+signals are listed below. Every request is accepted.
+
+===========================  ==========  ========================================
+Signal                       Direction   Meaning
+===========================  ==========  ========================================
+sch_dsc_refill_valid         sch to dsc  One request in this cycle
+sch_dsc_refill_chain[2:0]    sch to dsc  Chain number
+sch_dsc_refill_start         sch to dsc  Start the chain at the descriptor,
+                                         otherwise add reads to it
+sch_dsc_refill_queue[15:0]   sch to dsc  Queue of the chain (start)
+sch_dsc_refill_desc[15:0]    sch to dsc  Cache-tail of the queue (start)
+sch_dsc_refill_count[3:0]    sch to dsc  Reads added, 1 to HCACHE_DEPTH
+sch_dsc_refill_hold          sch to dsc  No read is issued while set (level)
+dsc_sch_refill_sent          dsc to sch  A read of the chain was issued
+dsc_sch_refill_sent_chain    dsc to sch  Chain of that read
+dsc_sch_refill_valid         dsc to sch  One answer
+dsc_sch_refill_queue[15:0]   dsc to sch  Queue of the chain
+dsc_sch_refill_desc[15:0]    dsc out     Descriptor whose link was read, for the
+                                         bound checker
+dsc_sch_refill_next[15:0]    dsc to sch  Its successor
+dsc_sch_refill_len[13:0]     dsc to sch  Length of the successor
+===========================  ==========  ========================================
+
+A start names a chain that has no reads owed. Answers of one chain are in
+request order, and answers of different chains may interleave. The store
+issues at most one refill read per slot. The scheduler owns the cache-tail
+pointer of every queue and the chain table, because both are written by the
+ordered pipeline that decides whether a length enters the cache. A refill
+reads the link of a descriptor that is still linked: the cache-tail entry is
+picked only after the read of its link has been issued (``sent``), and a
+descriptor is freed only at its release, at least ten cycles after the pick.
 
 4.4 Release
 -----------
@@ -193,6 +215,13 @@ negative, the new exact wake-up time. The wheel re-inserts a negative result
 and sends a wake-up for a result at or above zero. A trusted entry drains as
 a wake-up with headroom 0. Wake-ups go to the scheduler with ``wake_valid``
 and ``wake_ready`` (node, kind, headroom).
+
+The token engine announces every release to the wheel of each level one
+cycle after the release reaches it (``notice_valid``, ``notice_node``). An
+evaluation result carries ``evres_stale`` when a release of its node reached
+the token engine after the evaluation was issued. With these the wheel holds
+back every wake-up that a later release has overtaken (section 7.1), so a
+presented wake-up can be withdrawn before it is taken.
 
 4.7 Drops
 ---------
@@ -312,6 +341,54 @@ per slot, and accept up to two insertions per slot. A wake-up is never
 earlier than its time and, for an exact trusted entry, no later than its
 time plus one fine slot plus the drain backlog.
 
+7.1 Wake-ups and releases of one node
+-------------------------------------
+
+A wake-up carries the bucket as it was when the wake-up was computed, which
+is the evaluation cycle for a result and the inserting release for a trusted
+entry. A later release through the node changes the bucket, and its headroom
+must not be replaced by the older wake-up. The token engine and the wheel
+keep this order, and the scheduler applies what it receives.
+
+A release that reaches the token engine in cycle r is noticed by the wheels
+in r+1. Its headroom leaves in r+7 and is applied by the scheduler in r+9 or
+later. Its insertion request is issued by the wheel in r+11. A wake-up taken
+by the scheduler in cycle w is applied by w+1. The wheel treats a wake-up
+computed before the release as follows:
+
+* An evaluation issued in r-9 to r-1 returns with ``evres_stale``. The entry
+  stays pending and stale, is queued for the next slot due and is evaluated
+  again. An evaluation issued after r reads the bucket with the release in
+  it, because the release takes the lane in its own cycle.
+* A result that waits in the wheel's result queue or second stage when the
+  notice arrives is handled in the same way.
+* A wake-up that waits in the wake queue when the notice arrives is dropped
+  from r+2 on. Its entry is no longer held, so the release's headroom stands
+  for it, followed by the release's own insertion request when the bucket is
+  still negative.
+* A trusted entry whose drain is issued in r to r+10 is evaluated instead
+  of woken, because the release's insertion request has not reached the
+  entry yet. The notice of the release that made an entry is always older
+  than that, so no entry is sent to evaluation by its own release.
+
+The outcome for a wake-up computed before the release depends on the cycle
+in which the scheduler takes it, as the table below shows.
+
+=================  ============================================================
+Wake-up taken      Outcome
+=================  ============================================================
+r-1 or earlier     Applied by r, then replaced by the release's headroom
+r                  Applied in r+1, then replaced by the release's headroom
+r+1                Applied in r+2, then replaced by the release's headroom
+r+2 or later       Not taken: dropped, or its entry is evaluated again
+=================  ============================================================
+
+A release that leaves the bucket at or above zero sends no insertion
+request. A trusted entry of that node that drains more than ten cycles later
+still wakes with headroom 0. The release has already returned a headroom at
+or above zero, so the committed band does not change, and a peak headroom of
+0 is below the true bucket.
+
 8. Scheduler
 ============
 
@@ -325,9 +402,14 @@ by a release or a wake-up. After reset P_h is 0 and C_h is -1, so a node
 takes one decision before its first release returns its real buckets. A
 configuration write of a node's rates or bursts reaches the scheduler's
 headroom at the node's next release. A peak wake-up is applied only to a
-node with no decision in flight, and sets P_h. A committed wake-up is always
-applied and sets C_h. A decision is in flight from its pick until the
-headroom of its own release has been applied.
+node with no decision in flight, and sets P_h. A committed wake-up is
+applied whatever is in flight and sets C_h. A group wake-up of either kind that
+meets a release of the same group in one cycle is dropped, because the release
+carries the newer bucket. A wake-up taken in cycle w was computed after every
+release of its node that reached the token engine by w-2, apart from a
+release that left the bucket at or above zero (section 7.1). A decision is
+in flight from its pick until the headroom of its own release has been
+applied.
 
 A node is peak-eligible when P_h minus its in-flight debits is at or above
 zero. Until a decision's debit is known at the port level, the group counts
@@ -356,6 +438,13 @@ peak-eligible. A subscriber or group with eligible priority backlog is in its
 parent's priority band whatever its committed state, and it can at the same
 time be in the committed or excess band for its normal backlog.
 
+The scheduler does not search for eligible backlog. A group counts as having
+it while the matching subscriber list is not empty, and a subscriber while
+one of its queues has backlog in the head-length cache and is peak-eligible.
+A subscriber enters a list only when it is peak-eligible, and a listed
+subscriber that has lost its eligible backlog is removed when it next reaches
+the head.
+
 8.3 Decision
 ------------
 
@@ -382,7 +471,13 @@ A decision is made in four steps.
    port's wire overhead.
 
 A decision that finds no servable work below the chosen node (a stale list
-head, a DRR skip) is spent: it occupies its slot and no descriptor leaves.
+head, a DRR skip, a queue whose next length is still being refilled) is
+spent. It occupies its slot and no descriptor leaves. Port select reads the
+group state one cycle before the group check, so the check is made again on
+the candidate. A candidate that no longer passes leaves its slot unused,
+without a decision. The exact rules, and the cycle in which every input
+reaches each step, are given in the Electra-TM Interface Specification,
+Section 5.4.
 
 8.4 Round robin and DRR
 -----------------------
@@ -397,25 +492,34 @@ decision the head h is examined. When D(h) is above zero, h is served and
 D(h) is lowered by the debit. When D(h) is then at or below zero, h moves to
 the tail and D(h) is raised by Q. When D(h) is at or below zero at the
 decision, h moves to the tail with D(h) raised by Q and the decision is
-spent. A node appended to an excess list after leaving it starts with D = Q.
+spent. A subscriber starts with D = Q each time it is appended to an excess
+list. A queue starts with D = Q after a pick has taken its last known
+descriptor, and a group after both its normal lists have been empty.
 
 At the port level the debit of a decision is known one slot after the pick.
 It is applied to the group's deficit then, so the pick in the next slot sees
-the deficit without it.
+the deficit without it. The DRR pointer of the port moves past the group at
+the same time, and that move takes precedence over a pick or skip on the
+same port in that cycle.
 
 8.5 List edits
 --------------
 
 Edits are made only at a head or a tail. After a pick the served node leaves
-the list it was picked from when it has no eligible backlog of that band or
-is no longer peak-eligible. The parent's band bits follow the emptiness of
-its lists. A node is appended again when new backlog arrives, when a release
-or a wake-up makes it peak-eligible, or when its committed headroom returns
-to zero or above (committed list). A node that reaches a head in a state that
+the list it was picked from when it has no eligible backlog of that list's
+kind (priority, or normal for both normal lists) or is no longer
+peak-eligible. A subscriber served from the excess list while its C_h is at
+or above zero leaves it and is appended to the committed list. The parent's
+band bits follow the emptiness of its lists. A node is appended again when a
+length reaches the empty cache of one of its queues, when a release or a
+wake-up makes it peak-eligible, or when its committed headroom returns to
+zero or above (committed list). A node that reaches a head in a state that
 does not match the list is served there if its current band permits it, and
 otherwise is removed and the decision is spent. The list engine applies one
-pick edit and up to two appends per slot, priority activations first, and
-forwards pending edits to the next pick.
+pick edit and one activation per slot. An activation appends its subscriber
+to at most two lists, the priority list and one normal list. Activations are
+served priority first, and the pick edit of one slot is forwarded to the
+group check of the next.
 
 8.6 Committed flags
 -------------------
@@ -428,12 +532,172 @@ C_h was at or above zero.
 -------------------------------
 
 Every port has 4 priority and 16 normal decision credits. A decision spends
-one of its class and the release returns it. The in-flight table has 128
-tags. Each entry holds the queue, subscriber, group, debit and committed flags
-of one decision from its pick until its headroom has been applied.
+one of its class at the group check and the release returns it. A decision
+that turns out to be spent returns its credit one slot later, and a DRR skip
+at the group check spends none. The in-flight table has 128 tags. Each entry
+holds the queue, group and debit of one decision that moves a descriptor,
+from its subscriber level until its headroom has been applied. The
+subscriber follows from the queue, and the committed flags travel in the
+decision record.
 
-9. Dequeue and port arbiter
-===========================
+8.8 Head-length cache and refill
+--------------------------------
+
+The cache holds the lengths of the first HCACHE_DEPTH (8) descriptors of
+every queue, so a pick never waits on a pointer chase. Per queue it keeps
+the append word and a read pointer, and per chain a register. Their fields
+are given below.
+
+==================  ======  ==================================================
+Field               Bits    Meaning
+==================  ======  ==================================================
+write pointer       4       Lengths appended, modulo 16 (append word)
+uncached            17      Descriptors of the queue behind the cached ones
+                            (append word)
+cache-tail          16      Last descriptor whose length is cached (append
+                            word)
+read pointer        4       Lengths picked, modulo 16 (written by the pick)
+chain queue         16      Queue of a busy chain
+owed                4       Reads requested and not yet appended
+pending             4       Reads not yet requested from the store
+sent                4       Reads issued by the store and not yet appended
+==================  ======  ==================================================
+
+The occupancy is the write pointer minus the read pointer. Three kinds of
+operation change the cache of a queue, and all of them pass through one
+ordered pipeline, so each length enters the cache exactly once:
+
+1. A length notice appends its length directly when the queue has no
+   uncached descriptor and room in the cache, and moves the cache-tail to
+   the new descriptor. Otherwise it adds one to the uncached count.
+2. A refill answer appends its length, moves the cache-tail to the answered
+   successor and lowers uncached, owed and sent by one. An answer is
+   appended even when every cached length of the queue has been picked.
+3. A pick advances the read pointer.
+
+Each operation ends with the refill decision of its queue. The room is
+HCACHE_DEPTH minus the occupancy minus owed, and the unasked count is
+uncached minus owed. When both are above zero the smaller of the two is
+added to owed and to pending. If the queue has no busy chain, a free chain
+is taken and the request starts it at the cache-tail. A chain is freed when
+an answer brings owed to zero and no reads are added. One request per cycle
+leaves for the store, taken round robin from the chains with pending reads.
+
+The pipeline takes one notice or answer per cycle and notices first, because
+notices cannot be held. Each reads the append word in one cycle and writes it
+in the next. An operation written in phase 1 runs beside the pick of the same
+slot and takes the pick's read pointer. The pick reads a copy of the append
+word in phase 0 and makes its own refill decision from registers in the cycle
+after it picks. That decision takes the result of the operation written
+beside the pick by forwarding and is ordered ahead of the operation written
+with it. A room that an operation has claimed is counted in owed, so it is
+never claimed twice.
+
+The cache RAMs forward a write to a read of the same address in the same
+cycle. An operation read in the cycle in which the operation before it
+writes the same queue therefore gets the new append word, and an operation
+read in the cycle of a pick gets the pick's read pointer. The chain table is
+read and written in the write cycle of an operation.
+
+These rules keep two facts true. Owed never exceeds uncached, so a direct
+append, which needs uncached at zero, never meets a busy chain, and a chain
+always starts from an exact cache-tail. Room is left unrequested only while
+every uncached descriptor has been requested, so a chain is started only for
+room that a pick makes, by the pick's decision or by the operation written
+beside the pick. Decisions stop while fewer than three chains are free,
+which keeps a chain ready for every pick in flight.
+
+After reset the scheduler sweeps every subscriber and clears the append
+word, its copy and the read pointer of every class. The lengths need no
+clearing. The block accepts no enqueue until the sweep has ended, after
+NUM_SUBSCRIBERS cycles, and the chain tables of the scheduler and the store
+are reset.
+
+When every cached length of a queue but the cache-tail has been picked and
+uncached descriptors remain, the cache-tail entry is served only when its
+chain has a read sent. The answers are held in a four-entry FIFO, and the
+scheduler sets ``sch_dsc_refill_hold`` while it holds two or more, which
+leaves room for the answers of the reads already issued.
+
+9. Descriptor store
+===================
+
+9.1 RAMs
+--------
+
+The store holds four RAMs of NUM_DESCRIPTORS entries. Every descriptor has
+its data in the data RAM and its link in two copies, which are written
+together at every link. Fetch reads the fetch copy for the next head, and
+refill chains read the refill copy, so neither waits for the other. The fetch
+never uses the successor length, so its copy holds the successor only. Free
+descriptor numbers are kept in an index FIFO RAM.
+Each RAM leaves one read per slot unused at line rate for the scrubber of the
+memory protection.
+
+The scrubber, which comes with the memory protection, reads only words
+written since reset: the data RAM and both link copies below the fresh
+counter, and the free-list FIFO between its pointers. At allocation a null
+link is written into both link copies, so the link of a queue tail holds
+valid check bits. That is the second write of the slot on the link copies,
+so a scrub write-back waits for a slot without an allocation.
+
+=====================  ============================  =============================
+RAM                    Entry                         Use
+=====================  ============================  =============================
+Data                   Handle, length, color         Written at allocation, read
+                                                     by fetch
+Free-list FIFO         Descriptor number             Pushed at release, popped at
+                                                     allocation
+Link, fetch copy       Successor                     Written at link, read by fetch
+Link, refill copy      Successor, successor length   Written at link, read by
+                                                     refill chains
+=====================  ============================  =============================
+
+9.2 Free list
+-------------
+
+After reset every descriptor is free. Numbers that have never been used come
+from a counter, so the store needs no initialization sweep. A released
+descriptor is pushed into the index FIFO, which is as deep as the pool, so a
+release is never held back. The index FIFO is read into a four-entry prefetch
+FIFO while that has room, and the free output takes the prefetch FIFO first
+and a fresh number only while the prefetch FIFO is empty. Because the list is
+a FIFO, a descriptor released in one slot is handed out again only after
+every number released before it.
+
+The free output holds its number until admission pops it with ``adm_alloc``
+and is reloaded in the same cycle, so pops can follow on consecutive cycles.
+A released descriptor with nothing queued ahead of it is offered from the
+fourth cycle after its release. The free output is therefore low only while
+every descriptor is allocated or was released in the last three cycles,
+whatever the enqueue, fetch and refill load.
+
+9.3 Refill chains
+-----------------
+
+The store has eight refill chains. Each holds a queue, a position (the
+descriptor whose link it reads next), a flag that the position is known and
+a count of reads to issue. A start request sets the queue, the position and
+the count, and an added request raises the count. A chain is ready when its
+count is above zero and its position is known. The store issues at most one
+refill read per slot, in the refill cycle of its own slot phase, and picks
+the chain round robin among the ready ones. The other cycle of the slot is
+the scrubber's.
+
+A read issued in cycle r leaves the link entry on the RAM output in cycle
+r + 1, where it becomes the chain's position, so the chain is ready again in
+cycle r + 2, the next slot. A chain therefore issues a read on every slot
+from its own previous answer, and no queue waits for the answers of another.
+The answer (queue, the descriptor read, successor, length) leaves in cycle
+r + 2 and the sent notice in cycle r + 1. Eight chains cover the refill round
+trip of five slots with room to spare.
+
+While ``sch_dsc_refill_hold`` is set, no read is issued. Chains keep their
+state through a hold, and a reset clears every chain, together with the
+scheduler's chain table.
+
+10. Dequeue and port arbiter
+============================
 
 Each port has a priority and a normal staging FIFO, sized by the credits. The
 arbiter presents at most one descriptor per slot. It chooses a port with a
@@ -445,9 +709,8 @@ budget of each port is refilled every cycle by the port rate (8.8 fixed point
 bytes per cycle), capped at the port burst and debited by the decision's
 debit in the handshake cycle. In 1x100G mode only port 0 is used.
 
-10. Statistics
-==============
-
+11. Statistics
+=======
 Four counter banks hold the counters: sent and dropped per queue, sent and
 dropped per subscriber. An entry is 128 bits, the 64-bit packet count below
 the 64-bit byte count, so a read or clear always sees both counts of one
@@ -491,7 +754,8 @@ After reset an initialization sweep writes zero to every entry, one entry
 per cycle over NUM_SUBSCRIBERS x QUEUES_PER_SUBSCRIBER cycles, and the
 unit's init-done joins those of the other units. Counters wrap at 2^64.
 
-11. Latency budget
+=======
+12. Latency budget
 ==================
 
 The latency target is 32 cycles from the enqueue handshake of a priority
@@ -510,3 +774,76 @@ Margin                                             2
 
 Priority work takes precedence in port select, in the dequeue arbiter and in
 the list engine, so a busy port adds no round-robin turn to this path.
+
+The head-length cache must hold enough lengths for a queue picked on every
+slot to be picked again before its first refill is back. The time from a
+pick to the first pick that can use the length refilled for it is given
+below, with the cycle of the pick as 0.
+
+=================================================  ======
+Step                                               Cycle
+=================================================  ======
+Pick decides in phase 1                            0
+Refill decision, chain pending                     0 to 1
+Request on the interface                           2 to 3
+Chain ready in the store                           3 to 4
+Refill read issued (refill cycle of the slot)      3 to 5
+Answer at the scheduler                            5 to 7
+Answer written into the cache (a notice goes       6 to 9
+first)
+Next phase 0 read of the pick                      7 to 9
+Pick decides with the refilled length              8 to 10
+=================================================  ======
+
+The refill decision is made beside the pick when an operation of the same
+queue is written in that cycle, and otherwise one cycle later. A phase 0
+read sees a write of the same cycle, so the later steps meet again at the
+next phase 0 read. The budget is ten cycles (five slots) when the read is
+issued in the first refill cycle after the chain is ready. A queue picked on every slot from a full cache uses six lengths
+in that time, so HCACHE_DEPTH is eight. The two spare lengths cover two slots
+of round-robin wait among chains.
+
+13. RAM port budget
+===================
+
+Every RAM has one read port and one write port, two reads and two writes per
+slot. The port use at line rate is given below as reads and writes per slot.
+
+==========================  =========================  ======  ======
+RAM                         Clients                    Reads   Writes
+==========================  =========================  ======  ======
+dsc data                    fetch, allocation          1       1
+dsc free-list FIFO          allocation, release        1       1
+dsc link fetch copy         fetch, link                1       1
+dsc link refill copy        refill chain, link         1       1
+sch cache append            pipeline (2)               2       2
+sch cache append copy       pick, pipeline (2)         1       2
+sch cache read pointer      pipeline (2), pick         2       1
+sch cache lengths (x8)      pick, pipeline (2)         1       2
+sch cache arrivals          pipeline (2), notice       2       1
+sch cache arrival copy      activation, notice         1       1
+sch list link (x3)          pick, edit and append      1       2
+sch list membership (x3)    pick, activation, edits    2       2
+sch sub config              pick, activation, table    2       1
+sch sub flight              pick, release              2       2
+sch sub flight copy         pick, activation, release  2       2
+sch sub headroom (x2)       pick, release, wake-up     2       2
+sch sub headroom copy (x2)  pick, activation, wake-up  2       2
+sch sub deficit             pick, activation           1       2
+sch sub pointers            pick                       1       1
+sch sub departures          pick, activation           2       1
+sch sub prio enable (x2)    pick, release, table       2       1
+sch queue pick              pick                       1       1
+sch queue flight            pick, release              2       2
+sch queue flight copy       wake-up, release, pick     1       2
+sch queue headroom (x2)     pick, release, wake-up     2       2
+sch queue weight            pick, table                2       1
+sch flight entries          return, pick               1       1
+sts counters (x4)           traffic, table command     1       1
+==========================  =========================  ======  ======
+
+A counter bank takes one traffic update per slot and a table command in a
+spare cycle, so software uses the second read and write only now and then.
+Every store RAM keeps one read per slot for the scrubber. The scheduler RAMs
+are not protected and use the second read where it is listed.
+

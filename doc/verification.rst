@@ -21,7 +21,8 @@ written from the specification without reading the RTL.
 Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
 equal to chain length, one decision per slot, credits within range, results
-in order, no wheel entry lost or drained early. Every test runs with the
+in order, no wheel entry lost or drained early, every refill answer the link
+of the queue and descriptor it names. Every test runs with the
 checkers bound, on fixed seeds, and prints ``TEST PASSED checks=N`` only when
 no check failed and at least one was made. A cycle watchdog ends a test that
 stops making progress.
@@ -78,6 +79,8 @@ dv/whl          Timing wheel                        Entry model: never early, ne
 dv/sch          Scheduler                           Model of the discipline with stand-ins for
                                                     every neighbouring unit
 dv/sch_smoke    Scheduler main path                 Directed expectations
+dv/dsc          Head-length cache with the store's  Per-queue descriptor order: every picked
+                refill chains                       length is that of the queue's head
 dv/top          Whole block                         C reference model over DPI-C
 ==============  ==================================  =========================================
 
@@ -95,8 +98,19 @@ Every drop reason, every limit at its boundary,     enq_adm_directed_q4, enq_adm
 each color, the priority reserve                    top_admission, top_free_exhaustion_prio
 Enqueue and dequeue of one queue at depths 0, 1,    enq_qd_collide_q4, enq_qd_collide_q1,
 2, 4, 5 at every slot offset                        top_dr01_enqueue_pick_race
-Free-list exhaustion and refill, recycle FIFO       enq_qd_exhaust_q4, enq_qd_exhaust_q1
-spill, chained refill reads
+Free-list exhaustion and refill, chained refill     enq_qd_exhaust_q4, enq_qd_exhaust_q1
+reads
+Refill chains of eight queues live at once, a       enq_qd_chains_q4, enq_qd_chains_q1
+chain read, start or answer in the cycle its
+queue links a new tail
+Pick-to-pickable latency within the cache depth     top_refill_latency, sch_refill_latency
+A notice on a live chain, an answer that ends a     dsc_refill_cases_q4, dsc_refill_cases_q1,
+chain beside a pick of its queue, a chain           dsc_refill_reset_q4
+restarted by a pick within three cycles of its
+end, reset in mid-traffic
+Allocation, fetch and refill on every slot with     enq_qd_linerate_q4, enq_qd_linerate_q1,
+no refusal while the bench counts a free            fv_dsc_sim
+descriptor
 Free-return and dequeue backpressure, long          enq_adm_random_q4, deq_stall_dr06,
 TREADY stall                                        top_dr06_tready_stall
 Pause per port, both port modes, port budget at     deq_pause, deq_rate_25g, deq_rate_100g,
@@ -109,6 +123,8 @@ Wake-ups in the fine span, beyond it, beyond the    whl_fine_*, whl_coarse_*,
 coarse span, stale entries, backpressure            whl_stale_*, whl_backpressure,
                                                     top_wake_beyond_fine
 Two insertions and two drains per slot sustained    whl_sustained_4k, whl_sustained_coarse
+A release and a wake-up or evaluation of one node   tok_directed, whl_notice_256,
+in the same cycle and one cycle apart, both orders  top_dr09_wheel_parking_load
 Band order, priority propagation, credit class      sch_priority, sch_committed,
                                                     sch_credit_class, top_dr12_prio_latency_port3
 DRR with small and large quanta and skips           sch_drr_small, sch_drr_large, sch_drr_mixed,
@@ -130,7 +146,15 @@ AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, 
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
-                                                    top_randinit, sts_init_reset
+                                                    top_randinit, top_dr19_reset_refilling_queue,
+                                                    sts_init_reset
+Queue or subscriber changing on every slot, one     top_slot_drr_2q, top_slot_drr_4q,
+queue after its cached lengths are used, notices    top_slot_drr_8q, top_slot_16_subs,
+between refill answers, enqueue into empty queues,  top_slot_one_queue_after_burst,
+no free descriptor at line rate                     top_dr20_refill_answers_back_to_back,
+                                                    top_dr21_notice_in_pick_cycle,
+                                                    top_slot_enqueue_into_empty,
+                                                    top_slot_pool_exhausted
 ==================================================  ==========================================
 
 5. Targets
@@ -147,15 +171,28 @@ Target                                 Test (``make test``)                  Fig
 Throughput, 16,384 backlogged          top_throughput (default build)        1.000       0.999 of      Met
 subscribers, 64-byte packets                                                 per slot    slots
 One deep queue on every slot           top_dr02_head_cache_refill            1.000       0.999         Met
-Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        0.955       0.999         Missed
+Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        0.9925      0.999         Missed
 group, slot use
-Arrivals at one per slot on 64         top_dr18_class1_bank_budget           0.986       0.999         Missed
+Arrivals at one per slot on 64         top_dr18_class1_bank_budget           1.000       0.999         Met
 class-1 queues, slot use
+DRR among 2, 4 and 8 deep queues of    top_slot_drr_2q, top_slot_drr_4q,     1.000       0.999         Met
+one subscriber, one packet per turn    top_slot_drr_8q
+DRR among 16 deep subscribers of one   top_slot_16_subs                      1.000       0.999         Met
+group, one packet per turn
+One deep queue on every slot after     top_slot_one_queue_after_burst        1.000       0.999         Met
+its cached lengths are used up
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.029       0.999         Missed
+queues while 64 deep queues drain
+Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
+the store
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
 Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,187       1,215         Met
 Priority latency, loaded port, 1x100G  top_prio_latency_100g                 159         328           Met
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
+Priority latency, idle port while      top_prio_latency_notice_storm         3,462       32 cycles     Missed
+another port takes enqueues into
+empty queues
 Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%      0.5%          Met
 Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.026%      0.5%          Met
 Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.006%      0.5%          Met
@@ -172,6 +209,13 @@ rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
 
+The pick-to-pickable latency of the head-length cache is printed by
+top_refill_latency (8 cycles for one deep queue picked on every slot, with
+the store) and sch_refill_latency (8 to 10 cycles with queues switching on
+every slot, with the store stand-in of the scheduler testbench). Both checks
+fail above 14 cycles, the time that eight cached lengths cover, and the budget
+in the Electra-TM Architecture, section 12, is 10 cycles.
+
 6. Known issues
 ===============
 
@@ -182,25 +226,39 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-sch_drr_small, sch_drr_large,       Slot use 0.87 to 0.99 where a decision is due on every
-sch_exhaust,                        slot. Switching between deep queues breaks the store's
-top_dr04_shaped_alone_in_group,     refill chain, and four cached lengths leave no slack for
-top_dr18_class1_bank_budget         the delay from pick to usable length. A chain per queue in
-                                    the store or a deeper cache is needed.
-top_dr09_wheel_parking_load         Committed picks with the committed bucket about 45 bytes
-                                    below zero, about 600 cycles early. A committed wake-up
-                                    computed before a release of the same node can reach the
-                                    scheduler after that release's headroom.
+sch_exhaust,                        Slot use 0.953 against 0.97 and 0.9925 against 0.999.
+top_dr04_shaped_alone_in_group      After each pick of the shaped group the port level takes
+                                    the same group as the next slot's candidate from band
+                                    bits that do not yet show its exhaustion, and the phase 1
+                                    recheck drops the decision. No refill read is needed in
+                                    these tests.
+top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues arrive at one
+                                    per slot into empty queues, decisions almost stop although
+                                    64 deep queues are backlogged on the ready port. They
+                                    resume only when the arrivals end or the pool is full.
+top_prio_latency_notice_storm       Priority latency 3,462 cycles against 32 on an idle port.
+                                    While enqueues at one per slot go into empty queues of new
+                                    subscribers on another port, decisions stop for every
+                                    port.
+top_pool_fill_notice_storm,         The reference model keeps an admission that it could not
+top_slot_pool_exhausted             decide (a release inside its admission window) among the
+                                    expected free returns after the decision shows that it was
+                                    admitted. The drain check then counts descriptors that the
+                                    design released (16 and 6,144). In both tests releases
+                                    plus drops equal enqueues, and the slot use of
+                                    top_slot_pool_exhausted (1.000) is met.
+top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
+                                    missed: 8.1% against 0.5%. The scheduler's wake-up ready
+                                    is low in about 40% of cycles, because its wake-up
+                                    activation queues stay full (one activation per slot), so
+                                    subscriber peak wake-ups arrive about 1,000 cycles late.
+                                    The subscribers save tokens meanwhile and spend them in
+                                    the measured window of 26 packets. Without committed
+                                    rates (top_dr03_list_edit_load) the ready stays high.
 top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,550 cycles
                                     against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
                                     takes effect when the old wheel entry drains.
-fv_dsc_sim                          With fetch and refill reads filling the link RAM read
-                                    port, the linked free list is popped too slowly, so the
-                                    store can offer no descriptor while descriptors are free.
-                                    Releases bound fetches through the credits, so the
-                                    window is short in the block, but admission can drop a
-                                    descriptor for NO_DESCRIPTOR in it.
 Timing                              ``make synth``: the scheduler misses 2.5 ns by about 1.3 ns
                                     at the default build (list tails and 512-group selection in
                                     flops, group margin updates). Every other unit meets it in
@@ -219,9 +277,10 @@ Not built                           Shadow tables with per-node commit,
                                     pointer-error stop (DR-7). TUSER is always 0.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
-Formal depth                        ``make formal`` proves the free list, queue order and wheel
-                                    conservation as bounded proofs only (depths 20, 20 and 24
-                                    cycles). Induction and PDR did not finish.
+Formal depth                        ``make formal`` proves queue order and wheel conservation
+                                    as bounded proofs only (depths 20 and 24 cycles), because
+                                    induction and PDR did not finish. The free list is proved
+                                    unbounded by k-induction over 12 cycles.
 Coverage                            ``make coverage`` measured 99.9% of lines and 99.8% of
                                     branches in one run made before the last scheduler
                                     changes. It is not part of the check: that run took 39
@@ -229,6 +288,11 @@ Coverage                            ``make coverage`` measured 99.9% of lines an
                                     in Verilator too.
 Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
-File size                           etm_sch_sub, etm_sch, etm_tok_lane and etm_whl_lane are
-                                    past 600 lines including declarations.
+Mutant M41                          Waived as an equivalent fault. It changes the reset value
+                                    of the wheel's due flag, which is rewritten in every cycle
+                                    and read only after initialization. eqy finds the flag's
+                                    own partition unequal, because the argument needs the
+                                    initialization sequence.
+File size                           etm_sch_sub and etm_sch are past 600 lines including
+                                    declarations.
 ==================================  ==========================================================

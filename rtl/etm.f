@@ -6,6 +6,7 @@ rtl/etm_fifo.v
 rtl/etm_deq_budget.v
 rtl/etm_deq.v
 rtl/etm_adm.v
+rtl/etm_dsc_refill.v
 rtl/etm_dsc.v
 rtl/etm_qtb.v
 rtl/etm_cfg_recip.v
@@ -15,8 +16,13 @@ rtl/etm_cfg_tbl.v
 rtl/etm_cfg.v
 rtl/etm_tok_refill.v
 rtl/etm_tok_wait.v
+rtl/etm_tok_issue.v
+rtl/etm_tok_wake.v
 rtl/etm_tok_lane.v
 rtl/etm_tok.v
+rtl/etm_whl_queue.v
+rtl/etm_whl_tables.v
+rtl/etm_whl_chain.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
 rtl/etm_sch_ram.v

@@ -121,8 +121,14 @@ module etm_top (
   wire [HANDLE_W+LEN_W+COLOR_W-1:0] dsc_qtb_fetch_data;
   wire                        dsc_qtb_fetch_err;
   wire [DESC_W-1:0]           dsc_qtb_fetch_next;
+  wire                        dsc_sch_refill_sent;
+  wire [HCACHE_CHAIN_W-1:0]   dsc_sch_refill_sent_chain;
   wire                        dsc_sch_refill_valid;
   wire [QUEUE_W-1:0]          dsc_sch_refill_queue;
+  // The descriptor of a refill answer is for the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DESC_W-1:0]           dsc_sch_refill_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [DESC_W-1:0]           dsc_sch_refill_next;
   wire [LEN_W-1:0]            dsc_sch_refill_len;
   wire                        dsc_init_done;
@@ -149,9 +155,12 @@ module etm_top (
   wire                        sch_mon_spent;
   wire [DEC_W-1:0]            sch_mon_data;
   wire                        sch_dsc_refill_valid;
+  wire [HCACHE_CHAIN_W-1:0]   sch_dsc_refill_chain;
+  wire                        sch_dsc_refill_start;
   wire [QUEUE_W-1:0]          sch_dsc_refill_queue;
   wire [DESC_W-1:0]           sch_dsc_refill_desc;
-  wire                        sch_dsc_refill_chain;
+  wire [HCACHE_PTR_W-1:0]     sch_dsc_refill_count;
+  wire                        sch_dsc_refill_hold;
   wire                        sch_init_done;
 
   // Dequeue and release
@@ -180,6 +189,9 @@ module etm_top (
   wire [HR_W-1:0]             tok_whl_evres_hr[0:2];
   wire [TIME_W-1:0]           tok_whl_evres_time[0:2];
   wire                        tok_whl_evres_exact[0:2];
+  wire                        tok_whl_evres_stale[0:2];
+  wire                        tok_whl_notice_valid[0:2];
+  wire [15:0]                 tok_whl_notice_node[0:2];
 
   // Timing wheels
   wire                        whl_tok_eval_valid[0:2];
@@ -330,11 +342,17 @@ module etm_top (
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
+      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_start(sch_dsc_refill_start),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
-      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_count(sch_dsc_refill_count),
+      .sch_dsc_refill_hold (sch_dsc_refill_hold),
+      .dsc_sch_refill_sent (dsc_sch_refill_sent),
+      .dsc_sch_refill_sent_chain(dsc_sch_refill_sent_chain),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
+      .dsc_sch_refill_desc (dsc_sch_refill_desc),
       .dsc_sch_refill_next (dsc_sch_refill_next),
       .dsc_sch_refill_len  (dsc_sch_refill_len),
       .deq_rel_valid       (deq_rel_valid),
@@ -394,9 +412,14 @@ module etm_top (
       .qtb_sch_len_desc    (qtb_sch_len_desc),
       .qtb_sch_len_len     (qtb_sch_len_len),
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
+      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_start(sch_dsc_refill_start),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
-      .sch_dsc_refill_chain(sch_dsc_refill_chain),
+      .sch_dsc_refill_count(sch_dsc_refill_count),
+      .sch_dsc_refill_hold (sch_dsc_refill_hold),
+      .dsc_sch_refill_sent (dsc_sch_refill_sent),
+      .dsc_sch_refill_sent_chain(dsc_sch_refill_sent_chain),
       .dsc_sch_refill_valid(dsc_sch_refill_valid),
       .dsc_sch_refill_queue(dsc_sch_refill_queue),
       .dsc_sch_refill_next (dsc_sch_refill_next),
@@ -492,6 +515,9 @@ module etm_top (
       .q_evres_hr          (tok_whl_evres_hr[0]),
       .q_evres_time        (tok_whl_evres_time[0]),
       .q_evres_exact       (tok_whl_evres_exact[0]),
+      .q_evres_stale       (tok_whl_evres_stale[0]),
+      .q_notice_valid      (tok_whl_notice_valid[0]),
+      .q_notice_node       (tok_whl_notice_node[0]),
       .s_ins_valid         (tok_whl_ins_valid[1]),
       .s_ins_node          (tok_whl_ins_node[1]),
       .s_ins_ptime         (tok_whl_ins_ptime[1]),
@@ -510,6 +536,9 @@ module etm_top (
       .s_evres_hr          (tok_whl_evres_hr[1]),
       .s_evres_time        (tok_whl_evres_time[1]),
       .s_evres_exact       (tok_whl_evres_exact[1]),
+      .s_evres_stale       (tok_whl_evres_stale[1]),
+      .s_notice_valid      (tok_whl_notice_valid[1]),
+      .s_notice_node       (tok_whl_notice_node[1]),
       .g_ins_valid         (tok_whl_ins_valid[2]),
       .g_ins_node          (tok_whl_ins_node[2]),
       .g_ins_ptime         (tok_whl_ins_ptime[2]),
@@ -528,6 +557,9 @@ module etm_top (
       .g_evres_hr          (tok_whl_evres_hr[2]),
       .g_evres_time        (tok_whl_evres_time[2]),
       .g_evres_exact       (tok_whl_evres_exact[2]),
+      .g_evres_stale       (tok_whl_evres_stale[2]),
+      .g_notice_valid      (tok_whl_notice_valid[2]),
+      .g_notice_node       (tok_whl_notice_node[2]),
       .tok_init_done       (tok_init_done)
   );
 
@@ -585,6 +617,9 @@ module etm_top (
           .evres_hr    (tok_whl_evres_hr[level]),
           .evres_time  (tok_whl_evres_time[level]),
           .evres_exact (tok_whl_evres_exact[level]),
+          .evres_stale (tok_whl_evres_stale[level]),
+          .notice_valid(tok_whl_notice_valid[level]),
+          .notice_node (tok_whl_notice_node[level]),
           .wake_valid  (whl_sch_wake_valid[level]),
           .wake_ready  (sch_whl_wake_ready[level]),
           .wake_node   (whl_sch_wake_node[level]),

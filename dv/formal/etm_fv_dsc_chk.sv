@@ -19,9 +19,8 @@ module etm_fv_dsc_chk #(
     input wire               alloc,
     input wire               rel_valid,
     input wire [       15:0] rel_desc,
-    input wire [        4:0] recycle_count,
-    input wire [        1:0] spill_count,
-    input wire [COUNT_W-1:0] list_count,
+    input wire [COUNT_W-1:0] queued_count,
+    input wire               read_pending,
     input wire [        2:0] prefetch_count,
     input wire [COUNT_W-1:0] fresh_count
 );
@@ -34,6 +33,8 @@ module etm_fv_dsc_chk #(
   reg [NUM_DESC-1:0] owned_q;
   reg [ COUNT_W-1:0] owned_total;
   reg [         3:0] quiet_q;
+  reg [         2:0] recent_q;
+  reg                started_q;
   reg [ TOTAL_W-1:0] free_total;
 
   always @(posedge clk or negedge rst_n) begin
@@ -41,8 +42,12 @@ module etm_fv_dsc_chk #(
       owned_q     <= {NUM_DESC{1'b0}};
       owned_total <= {COUNT_W{1'b0}};
       quiet_q     <= 4'd0;
+      recent_q    <= 3'd0;
+      started_q   <= 1'b0;
     end else begin
       owned_total <= owned_total + COUNT_W'(alloc) - COUNT_W'(rel_valid);
+      recent_q    <= {recent_q[1:0], rel_valid};
+      started_q   <= 1'b1;
       if (alloc) begin
         owned_q[free_desc[INDEX_W-1:0]] <= 1'b1;
       end
@@ -56,15 +61,19 @@ module etm_fv_dsc_chk #(
   end
 
   always @(*) begin
-    free_total = TOTAL_W'(free_valid) + TOTAL_W'(recycle_count) + TOTAL_W'(spill_count) +
-                 TOTAL_W'(list_count) + TOTAL_W'(prefetch_count) + TOTAL_W'(NUM_DESC) -
-                 TOTAL_W'(fresh_count);
+    free_total = TOTAL_W'(free_valid) + TOTAL_W'(queued_count) + TOTAL_W'(read_pending) +
+                 TOTAL_W'(prefetch_count) + TOTAL_W'(NUM_DESC) - TOTAL_W'(fresh_count);
   end
 
   wire offered_free = !free_valid || !owned_q[free_desc[INDEX_W-1:0]];
   wire all_owned = (owned_total == COUNT_W'(NUM_DESC));
   wire conserved = (TOTAL_W'(owned_total) + free_total == TOTAL_W'(NUM_DESC));
   wire exhausted_only_when_used = free_valid || (quiet_q < 4'(QUIET)) || all_owned;
+
+  // Releases of the last three cycles are free but may not be offered yet
+  wire [COUNT_W-1:0] not_offerable = owned_total + COUNT_W'(recent_q[0]) +
+                                     COUNT_W'(recent_q[1]) + COUNT_W'(recent_q[2]);
+  wire offered_when_free = free_valid || !started_q || (not_offerable == COUNT_W'(NUM_DESC));
 
   // ==========================================================================
   // Properties
@@ -75,6 +84,7 @@ module etm_fv_dsc_chk #(
       p_offered_free : assert (offered_free);
       p_conserved : assert (conserved);
       p_exhausted : assert (exhausted_only_when_used);
+      p_offered_when_free : assert (offered_when_free);
     end
   end
 `else
@@ -87,7 +97,7 @@ module etm_fv_dsc_chk #(
   end
 
   always @(posedge clk) begin
-    if (rst_n) checks <= checks + 3;
+    if (rst_n) checks <= checks + 4;
   end
 
   a_offered_free :
@@ -111,6 +121,15 @@ module etm_fv_dsc_chk #(
     failures++;
     $error("no free descriptor offered with only %0d of %0d allocated", owned_total, NUM_DESC);
   end
+
+  a_offered_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && !free_valid |->
+      not_offerable == COUNT_W'(NUM_DESC))
+  else begin
+    failures++;
+    $error("no free descriptor offered with %0d allocated or just released of %0d",
+           not_offerable, NUM_DESC);
+  end
 `endif
 
 endmodule
@@ -129,9 +148,8 @@ bind etm_dsc etm_fv_dsc_chk #(
     .alloc         (adm_alloc),
     .rel_valid     (deq_rel_valid),
     .rel_desc      (deq_rel_data[FET_DESC_LSB+:DESC_W]),
-    .recycle_count (recycle_count),
-    .spill_count   (spill_count),
-    .list_count    (list_count_q),
+    .queued_count  (free_count_q),
+    .read_pending  (free_read_q),
     .prefetch_count(prefetch_count),
     .fresh_count   (fresh_q)
 );
