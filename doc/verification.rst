@@ -272,9 +272,9 @@ top_registers                       The reference model still answers BAD_TABLE 
                                     which reads tables 6, 7 and 8, mismatches. The model
                                     needs the counter tables of the Interface
                                     Specification, Section 7.3, and the clear bit of TBL_CMD.
-Not built                           Shadow tables with per-node commit,
-                                    SECDED with scrubbing, error counters and the fatal
-                                    pointer-error stop (DR-7). TUSER is always 0.
+Not built                           Shadow tables with per-node commit, SECDED with
+                                    scrubbing, error counters and the fatal pointer-error
+                                    stop (DR-7). TUSER is always 0.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
