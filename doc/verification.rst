@@ -59,7 +59,10 @@ Target                 Check                                               State
 The mutant table holds deliberate test bugs. Each row is applied to a copy
 of the tree, never to the product, and counts as killed only when the copy
 passes the synthesis lint, elaborates and then fails its test. A survivor
-gets a new test, or is waived with a reason (two at most).
+gets a new test, or is proved equivalent by an eqy proof that the mutant run
+repeats on the copy (M46 of the statistics unit, whose length operand is
+zero-extended whatever its padding), or is waived with a reason (two at
+most).
 
 3. Test environments
 ====================
@@ -77,6 +80,7 @@ dv/enq          Admission alone, queue table with   Admission model, per-queue c
 dv/deq          Dequeue and port arbiter            Cycle model of staging, budget and pause
 dv/cfg          AXI4-Lite, registers, table         Register model, exact reciprocal search
                 sequencer, reciprocal               over all 65,536 codes
+dv/sts          Statistics                          Counter model per node in the testbench
 dv/tok          Token engine                        Bucket model with exact refill arithmetic
 dv/whl          Timing wheel                        Entry model: never early, never lost
 dv/sch          Scheduler                           Cycle model of every decision slot, with
@@ -148,11 +152,19 @@ Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_p
 Jumbo frames at headroom near one frame             sch_jumbo, top_dr05_jumbo_headroom,
                                                     top_jumbo_over_burst
 Guarded table writes on busy nodes                  sch_cfg_guard, top_dr08_prio_enable_busy
+Counter updates every slot on few and many nodes,   sts_random_few, sts_random_many,
+one node on consecutive slots                       sts_random_q1, sts_random_q8, sts_one_node
+Read-and-clear at every offset from an update of    sts_clear_offsets, top_statistics
+the same node, under traffic
+Counter carry from bit 31 to 32 and 64-bit wrap     sts_carry
+Counters against the ports, every drop reason,      top_statistics
+refused counter commands
 AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, cfg_reset_values,
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
-                                                    top_randinit, top_dr19_reset_refilling_queue
+                                                    top_randinit, top_dr19_reset_refilling_queue,
+                                                    sts_init_reset
 Queue or subscriber changing on every slot, one     top_slot_drr_2q, top_slot_drr_4q,
 queue after its cached lengths are used, notices    top_slot_drr_8q, top_slot_16_subs,
 between refill answers, enqueue into empty queues,  top_slot_one_queue_after_burst,
@@ -219,7 +231,7 @@ top_refill_latency (8 cycles for one deep queue picked on every slot, with
 the store) and sch_refill_latency (8 to 10 cycles with queues switching on
 every slot, with the store stand-in of the scheduler testbench). Both checks
 fail above 14 cycles, the time that eight cached lengths cover, and the budget
-in the Electra-TM Architecture, section 11, is 10 cycles.
+in the Electra-TM Architecture, section 12, is 10 cycles.
 
 6. Known issues
 ===============
@@ -272,9 +284,14 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-Not built                           Statistics counters, shadow tables with per-node commit,
-                                    SECDED with scrubbing, error counters and the fatal
-                                    pointer-error stop (DR-7). TUSER is always 0.
+top_registers                       The reference model still answers BAD_TABLE for tables
+                                    6 to 9 and holds no counters, so the table-error step,
+                                    which reads tables 6, 7 and 8, mismatches. The model
+                                    needs the counter tables of the Interface
+                                    Specification, Section 7.3, and the clear bit of TBL_CMD.
+Not built                           Shadow tables with per-node commit, SECDED with
+                                    scrubbing, error counters and the fatal pointer-error
+                                    stop (DR-7). TUSER is always 0.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
