@@ -201,6 +201,9 @@ localparam [15:0] REG_PORT_RATE    = 16'h0000;
 localparam [15:0] REG_PORT_BURST   = 16'h0004;
 localparam [15:0] REG_PORT_OVERHEAD = 16'h0008;
 localparam [15:0] REG_PORT_QUANTUM = 16'h000C;
+localparam [15:0] REG_ECC_BASE     = 16'h0200;   // + 8 x table
+localparam [15:0] REG_ECC_COUNT    = 16'h0000;
+localparam [15:0] REG_ECC_ADDR     = 16'h0004;
 
 localparam [31:0] ETM_ID_VALUE     = 32'h45544D10;
 
@@ -212,4 +215,31 @@ localparam integer INT_ECC_CORR    = 3;
 localparam integer INT_ECC_UNCORR  = 4;
 localparam integer INT_INIT_DONE   = 5;
 localparam integer INT_W           = 6;
+
+// ----------------------------------------------------------------------------
+// Memory protection
+// ----------------------------------------------------------------------------
+// Status bus of one protected table, from its RAM wrapper to the registers
+localparam integer ECC_COUNT_W        = 16;
+localparam integer ECC_ADDR_W         = 16;
+localparam integer ECC_ST_CORR_LSB    = 0;
+localparam integer ECC_ST_UNCORR_LSB  = 16;
+localparam integer ECC_ST_ADDR_LSB    = 32;
+localparam integer ECC_ST_VALID_BIT   = 48;
+localparam integer ECC_ST_KIND_BIT    = 49;   // captured error is uncorrectable
+localparam integer ECC_ST_CORR_EVT    = 50;
+localparam integer ECC_ST_UNCORR_EVT  = 51;
+localparam integer ECC_ST_W           = 52;
+
+// Table numbers of the ECC register block
+localparam integer ECC_TABLES         = 8;
+localparam integer ECC_TBL_DSC_DATA   = 0;
+localparam integer ECC_TBL_DSC_FREE   = 1;
+localparam integer ECC_TBL_DSC_FLINK  = 2;
+localparam integer ECC_TBL_DSC_RLINK  = 3;
+localparam integer ECC_TBL_QTB_DEPTH  = 4;
+localparam integer ECC_TBL_QTB_HEAD   = 5;
+localparam integer ECC_TBL_QTB_TAIL   = 6;
+localparam integer ECC_DSC_TABLES     = 3;    // data, free list, fetch link
+localparam integer ECC_QTB_TABLES     = 3;
 /* verilator lint_on UNUSEDPARAM */
