@@ -53,6 +53,9 @@ module etm_cfg (
     tok_tbl_done,
     tok_tbl_rdata,
     init_done,
+    fatal,
+    ecc_status,
+    cfg_ecc_clear,
     adm_used_count,
     adm_evt_valid,
     adm_evt_data,
@@ -123,6 +126,9 @@ module etm_cfg (
   input wire tok_tbl_done;
   input wire [TBL_DATA_W-1:0] tok_tbl_rdata;
   input wire init_done;
+  input wire fatal;
+  input wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status;
+  output wire [ECC_TABLES-1:0] cfg_ecc_clear;
   input wire [COUNT_W-1:0] adm_used_count;
   input wire adm_evt_valid;
   input wire [EVT_W-1:0] adm_evt_data;
@@ -221,6 +227,9 @@ module etm_cfg (
       .tbl_result       (tbl_result),
       .tbl_rdata        (tbl_rdata),
       .init_done        (init_done),
+      .fatal            (fatal),
+      .ecc_status       (ecc_status),
+      .ecc_clear        (cfg_ecc_clear),
       .adm_used_count   (adm_used_count),
       .adm_evt_valid    (adm_evt_valid),
       .adm_evt_data     (adm_evt_data),

@@ -38,6 +38,9 @@ module etm_cfg_regs (
     tbl_result,
     tbl_rdata,
     init_done,
+    fatal,
+    ecc_status,
+    ecc_clear,
     adm_used_count,
     adm_evt_valid,
     adm_evt_data,
@@ -78,6 +81,12 @@ module etm_cfg_regs (
   // Port register block: 0x100 to 0x13F
   localparam integer PORT_SEL_LSB = 6;
 
+  // ECC register block: 0x200 to 0x23F, two words per table
+  localparam integer ECC_SEL_LSB = 6;
+  localparam integer ECC_TBL_W = 3;
+  localparam integer ECC_ADDR_VALID_BIT = 31;
+  localparam integer ECC_ADDR_KIND_BIT = 30;
+
   input wire clk;
   input wire rst_n;
   input wire wr_valid;
@@ -116,6 +125,9 @@ module etm_cfg_regs (
   input wire [1:0] tbl_result;
   input wire [TBL_DATA_W-1:0] tbl_rdata;
   input wire init_done;
+  input wire fatal;
+  input wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status;
+  output reg [ECC_TABLES-1:0] ecc_clear;
   input wire [COUNT_W-1:0] adm_used_count;
   input wire adm_evt_valid;
   input wire [EVT_W-1:0] adm_evt_data;
@@ -155,6 +167,7 @@ module etm_cfg_regs (
   reg [OVERHEAD_W-1:0]  port_overhead_q [0:NUM_PORTS-1];
   reg [QUANTUM_W-1:0]   port_quantum_q  [0:NUM_PORTS-1];
   reg                   init_done_q;
+  reg                   fatal_q;
 
   // ==========================================================================
   // Drop event FIFO
@@ -191,6 +204,10 @@ module etm_cfg_regs (
                                         REG_PORT_BASE[AXI_ADDR_W-1:PORT_SEL_LSB]);
   wire [PORT_W-1:0]     wr_port      = wr_word[PORT_SEL_LSB-1-:PORT_W];
   wire [AXI_ADDR_W-1:0] wr_port_reg  = {{(AXI_ADDR_W - 4) {1'b0}}, wr_word[3:0]};
+  wire                  wr_ecc_blk   = (wr_word[AXI_ADDR_W-1:ECC_SEL_LSB] ==
+                                        REG_ECC_BASE[AXI_ADDR_W-1:ECC_SEL_LSB]);
+  wire [ECC_TBL_W-1:0]  wr_ecc_table = wr_word[ECC_SEL_LSB-1-:ECC_TBL_W];
+  wire                  wr_ecc_count = (wr_word[2:0] == REG_ECC_COUNT[2:0]);
 
   // Byte-lane merge of every writable register. Bits above a field are
   // reserved and dropped.
@@ -244,6 +261,8 @@ module etm_cfg_regs (
       default: begin
         if (wr_port_blk) begin
           wr_refused = (wr_port_reg == REG_PORT_QUANTUM) && quantum_refused;
+        end else if (wr_ecc_blk) begin
+          wr_refused = !wr_ecc_count;
         end else begin
           wr_refused = 1'b1;
         end
@@ -371,6 +390,19 @@ module etm_cfg_regs (
   endgenerate
 
   // ==========================================================================
+  // ECC counter clear
+  // ==========================================================================
+  // A write of any value to a table's count word clears its counters and
+  // its captured address.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_clear <= {ECC_TABLES{1'b0}};
+    end else begin
+      ecc_clear <= {{(ECC_TABLES - 1) {1'b0}}, wr_apply && wr_ecc_blk} << wr_ecc_table;
+    end
+  end
+
+  // ==========================================================================
   // Write response
   // ==========================================================================
   // A table command answers when the sequencer finishes. No other write can
@@ -391,8 +423,22 @@ module etm_cfg_regs (
   // ==========================================================================
   // Interrupt status, counters and time
   // ==========================================================================
+  reg [ECC_TABLES-1:0] ecc_corr_events;
+  reg [ECC_TABLES-1:0] ecc_uncorr_events;
+  integer t;
+
+  always @(*) begin
+    for (t = 0; t < ECC_TABLES; t = t + 1) begin
+      ecc_corr_events[t]   = ecc_status[t*ECC_ST_W+ECC_ST_CORR_EVT];
+      ecc_uncorr_events[t] = ecc_status[t*ECC_ST_W+ECC_ST_UNCORR_EVT];
+    end
+  end
+
   wire [INT_W-1:0] int_set   = ({{(INT_W - 1) {1'b0}}, event_push} << INT_EVENT) |
                                ({{(INT_W - 1) {1'b0}}, event_lost} << INT_EVENT_LOST) |
+                               ({{(INT_W - 1) {1'b0}}, fatal && !fatal_q} << INT_FATAL) |
+                               ({{(INT_W - 1) {1'b0}}, |ecc_corr_events} << INT_ECC_CORR) |
+                               ({{(INT_W - 1) {1'b0}}, |ecc_uncorr_events} << INT_ECC_UNCORR) |
                                ({{(INT_W - 1) {1'b0}}, init_done && !init_done_q} << INT_INIT_DONE);
   wire [INT_W-1:0] int_clear = (wr_apply && (wr_word == REG_INT_STATUS) && wr_strb[0]) ?
                                wr_data[INT_W-1:0] : {INT_W{1'b0}};
@@ -403,6 +449,7 @@ module etm_cfg_regs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done_q    <= 1'b0;
+      fatal_q        <= 1'b0;
       int_status_q   <= {INT_W{1'b0}};
       irq            <= 1'b0;
       event_lost_q   <= {LOST_W{1'b0}};
@@ -410,6 +457,7 @@ module etm_cfg_regs (
       now            <= {TIME_W{1'b0}};
     end else begin
       init_done_q  <= init_done;
+      fatal_q      <= fatal;
       int_status_q <= (int_status_q & ~int_clear) | int_set;
       irq          <= |(int_status_q & int_enable_q);
       now          <= now + 1'b1;
@@ -436,6 +484,11 @@ module etm_cfg_regs (
                                        REG_PORT_BASE[AXI_ADDR_W-1:PORT_SEL_LSB]);
   wire [PORT_W-1:0]     rd_port     = rd_word[PORT_SEL_LSB-1-:PORT_W];
   wire [AXI_ADDR_W-1:0] rd_port_reg = {{(AXI_ADDR_W - 4) {1'b0}}, rd_word[3:0]};
+  wire                  rd_ecc_blk  = (rd_word[AXI_ADDR_W-1:ECC_SEL_LSB] ==
+                                       REG_ECC_BASE[AXI_ADDR_W-1:ECC_SEL_LSB]);
+  wire [ECC_TBL_W-1:0]  rd_ecc_table = rd_word[ECC_SEL_LSB-1-:ECC_TBL_W];
+  wire                  rd_ecc_count = (rd_word[2:0] == REG_ECC_COUNT[2:0]);
+  wire [ECC_ST_W-1:0]   rd_ecc_status = ecc_status[rd_ecc_table*ECC_ST_W+:ECC_ST_W];
   wire                  drained     = (adm_used_count == {COUNT_W{1'b0}});
 
   assign event_pop = rd_valid && (rd_word == REG_EVENT) && !event_empty;
@@ -450,7 +503,7 @@ module etm_cfg_regs (
       REG_ID:           rd_value = ETM_ID_VALUE;
       REG_BUILD:        rd_value = BUILD_VALUE;
       REG_CTRL:         rd_value[1:0] = {mode_100g_q, enable_q};
-      REG_STATUS:       rd_value[3:0] = {enable_q, drained, 1'b0, init_done};
+      REG_STATUS:       rd_value[3:0] = {enable_q, drained, fatal, init_done};
       REG_MAX_LEN:      rd_value[LEN_W-1:0] = max_len_q;
       REG_POOL_SIZE:    rd_value[COUNT_W-1:0] = pool_size_q;
       REG_PRIO_RESERVE: rd_value[COUNT_W-1:0] = prio_reserve_q;
@@ -482,6 +535,15 @@ module etm_cfg_regs (
             REG_PORT_OVERHEAD: rd_value[OVERHEAD_W-1:0] = port_overhead_q[rd_port];
             default:           rd_value[QUANTUM_W-1:0] = port_quantum_q[rd_port];
           endcase
+        end else if (rd_ecc_blk && rd_ecc_count) begin
+          rd_value[2*ECC_COUNT_W-1:0] = {
+            rd_ecc_status[ECC_ST_UNCORR_LSB+:ECC_COUNT_W],
+            rd_ecc_status[ECC_ST_CORR_LSB+:ECC_COUNT_W]
+          };
+        end else if (rd_ecc_blk) begin
+          rd_value[ECC_ADDR_VALID_BIT] = rd_ecc_status[ECC_ST_VALID_BIT];
+          rd_value[ECC_ADDR_KIND_BIT]  = rd_ecc_status[ECC_ST_KIND_BIT];
+          rd_value[ECC_ADDR_W-1:0]     = rd_ecc_status[ECC_ST_ADDR_LSB+:ECC_ADDR_W];
         end else begin
           rd_unmapped = 1'b1;
         end

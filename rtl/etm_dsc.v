@@ -21,6 +21,7 @@ module etm_dsc (
     dsc_qtb_fetch_data,
     dsc_qtb_fetch_err,
     dsc_qtb_fetch_next,
+    dsc_qtb_fetch_next_err,
     sch_dsc_refill_valid,
     sch_dsc_refill_queue,
     sch_dsc_refill_desc,
@@ -31,6 +32,9 @@ module etm_dsc (
     dsc_sch_refill_len,
     deq_rel_valid,
     deq_rel_data,
+    dsc_fatal,
+    cfg_dsc_ecc_clear,
+    dsc_ecc_status,
     dsc_init_done
 );
 
@@ -67,6 +71,7 @@ module etm_dsc (
   output wire [DATA_W-1:0] dsc_qtb_fetch_data;
   output wire dsc_qtb_fetch_err;
   output wire [DESC_W-1:0] dsc_qtb_fetch_next;
+  output wire dsc_qtb_fetch_next_err;
 
   input wire sch_dsc_refill_valid;
   input wire [QUEUE_W-1:0] sch_dsc_refill_queue;
@@ -80,39 +85,50 @@ module etm_dsc (
   input wire deq_rel_valid;
   input wire [FET_W-1:0] deq_rel_data;
 
-  output reg dsc_init_done;
+  output wire dsc_fatal;
+  input wire [ECC_DSC_TABLES-1:0] cfg_dsc_ecc_clear;
+  output wire [ECC_DSC_TABLES*ECC_ST_W-1:0] dsc_ecc_status;
+  output wire dsc_init_done;
 
-  // Nothing to sweep, because fresh descriptors come from a counter
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dsc_init_done <= 1'b0;
-    end else begin
-      dsc_init_done <= 1'b1;
-    end
-  end
+  // The protected RAMs clear themselves after reset. Fresh descriptors come
+  // from a counter, so the free list needs no sweep of its own.
+  wire data_init_done;
+  wire fetch_link_init_done;
+  wire free_init_done;
+
+  assign dsc_init_done = data_init_done && fetch_link_init_done && free_init_done;
 
   // ==========================================================================
   // Data RAM
   // ==========================================================================
   // The fetch latency is one cycle. Data and successor come straight from
   // the RAM output registers in the cycle after the request.
+  // An uncorrectable data word is passed on as the data-error flag of the
+  // fetched record. The scrubbers take every cycle without an owner read.
   wire [DATA_W-1:0] data_rd_data;
+  wire              data_rd_corr;
 
-  etm_ram #(
+  etm_ram_ecc #(
       .DEPTH(NUM_DESCRIPTORS),
       .WIDTH(DATA_W)
   ) u_data_ram (
-      .clk    (clk),
-      .rd_en  (qtb_dsc_fetch_valid),
-      .rd_addr(qtb_dsc_fetch_desc[DESC_IDX_W-1:0]),
-      .rd_data(data_rd_data),
-      .wr_en  (adm_dsc_wr_valid),
-      .wr_addr(adm_dsc_wr_desc[DESC_IDX_W-1:0]),
-      .wr_data(adm_dsc_wr_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (qtb_dsc_fetch_valid),
+      .rd_addr    (qtb_dsc_fetch_desc[DESC_IDX_W-1:0]),
+      .rd_data    (data_rd_data),
+      .wr_en      (adm_dsc_wr_valid),
+      .wr_addr    (adm_dsc_wr_desc[DESC_IDX_W-1:0]),
+      .wr_data    (adm_dsc_wr_data),
+      .rd_corr    (data_rd_corr),
+      .rd_uncorr  (dsc_qtb_fetch_err),
+      .scrub_spare(1'b1),
+      .err_clear  (cfg_dsc_ecc_clear[ECC_TBL_DSC_DATA]),
+      .err_status (dsc_ecc_status[ECC_TBL_DSC_DATA*ECC_ST_W+:ECC_ST_W]),
+      .init_done  (data_init_done)
   );
 
   assign dsc_qtb_fetch_data = data_rd_data;
-  assign dsc_qtb_fetch_err  = 1'b0;
 
   // ==========================================================================
   // Link RAM, fetch copy
@@ -120,19 +136,29 @@ module etm_dsc (
   // Both link copies take every link write, so the fetch and the refill each
   // have a read port of their own. The fetch never uses the successor
   // length, so its copy holds the successor only.
+  // An uncorrectable successor is reported to the queue table, which alone
+  // knows whether the successor is used.
   wire [LINK_W-1:0] link_wr_data = {qtb_dsc_link_len, qtb_dsc_link_next};
+  wire              fetch_link_rd_corr;
 
-  etm_ram #(
+  etm_ram_ecc #(
       .DEPTH(NUM_DESCRIPTORS),
       .WIDTH(DESC_W)
   ) u_fetch_link_ram (
-      .clk    (clk),
-      .rd_en  (qtb_dsc_fetch_valid),
-      .rd_addr(qtb_dsc_fetch_desc[DESC_IDX_W-1:0]),
-      .rd_data(dsc_qtb_fetch_next),
-      .wr_en  (qtb_dsc_link_valid),
-      .wr_addr(qtb_dsc_link_desc[DESC_IDX_W-1:0]),
-      .wr_data(qtb_dsc_link_next)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (qtb_dsc_fetch_valid),
+      .rd_addr    (qtb_dsc_fetch_desc[DESC_IDX_W-1:0]),
+      .rd_data    (dsc_qtb_fetch_next),
+      .wr_en      (qtb_dsc_link_valid),
+      .wr_addr    (qtb_dsc_link_desc[DESC_IDX_W-1:0]),
+      .wr_data    (qtb_dsc_link_next),
+      .rd_corr    (fetch_link_rd_corr),
+      .rd_uncorr  (dsc_qtb_fetch_next_err),
+      .scrub_spare(1'b1),
+      .err_clear  (cfg_dsc_ecc_clear[ECC_TBL_DSC_FLINK]),
+      .err_status (dsc_ecc_status[ECC_TBL_DSC_FLINK*ECC_ST_W+:ECC_ST_W]),
+      .init_done  (fetch_link_init_done)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -241,19 +267,32 @@ module etm_dsc (
   wire free_read = (free_count_q != {COUNT_W{1'b0}}) && (prefetch_claimed < PREFETCH_SLOTS);
   wire free_full = (free_count_q == POOL_SIZE);
   wire [DESC_W-1:0] free_rd_data;
+  wire free_rd_corr;
+  wire free_rd_uncorr;
 
-  etm_ram #(
+  etm_ram_ecc #(
       .DEPTH(NUM_DESCRIPTORS),
       .WIDTH(DESC_W)
   ) u_free_ram (
-      .clk    (clk),
-      .rd_en  (free_read),
-      .rd_addr(free_rd_ptr_q),
-      .rd_data(free_rd_data),
-      .wr_en  (free_push),
-      .wr_addr(free_wr_ptr_q),
-      .wr_data(rel_desc)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (free_read),
+      .rd_addr    (free_rd_ptr_q),
+      .rd_data    (free_rd_data),
+      .wr_en      (free_push),
+      .wr_addr    (free_wr_ptr_q),
+      .wr_data    (rel_desc),
+      .rd_corr    (free_rd_corr),
+      .rd_uncorr  (free_rd_uncorr),
+      .scrub_spare(1'b1),
+      .err_clear  (cfg_dsc_ecc_clear[ECC_TBL_DSC_FREE]),
+      .err_status (dsc_ecc_status[ECC_TBL_DSC_FREE*ECC_ST_W+:ECC_ST_W]),
+      .init_done  (free_init_done)
   );
+
+  // A free-list entry that cannot be corrected is a lost descriptor number.
+  // It stops the block and is kept out of the prefetch FIFO.
+  assign dsc_fatal = free_rd_uncorr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,7 +319,7 @@ module etm_dsc (
   ) u_prefetch_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (free_read_q),
+      .push     (free_read_q && !free_rd_uncorr),
       .push_data(free_rd_data),
       .pop      (prefetch_pop),
       .pop_data (prefetch_head),
@@ -331,6 +370,9 @@ module etm_dsc (
     prefetch_full,
     free_full,
     deq_rel_data,
+    data_rd_corr,
+    fetch_link_rd_corr,
+    free_rd_corr,
     adm_dsc_wr_desc,
     qtb_dsc_link_desc,
     qtb_dsc_fetch_desc

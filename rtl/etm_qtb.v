@@ -25,8 +25,12 @@ module etm_qtb (
     dsc_qtb_fetch_data,
     dsc_qtb_fetch_err,
     dsc_qtb_fetch_next,
+    dsc_qtb_fetch_next_err,
     qtb_deq_valid,
     qtb_deq_data,
+    qtb_fatal,
+    cfg_qtb_ecc_clear,
+    qtb_ecc_status,
     qtb_init_done
 );
 
@@ -37,9 +41,9 @@ module etm_qtb (
   localparam integer ENQ_REC_W = QUEUE_W + DESC_W + LEN_W;
   localparam integer IN_DEPTH = 2;
   localparam integer IN_CNT_W = $clog2(IN_DEPTH + 1);
-  localparam integer INIT_W = QUEUE_IDX_W + 1;
-
-  localparam [INIT_W-1:0] INIT_LAST = NUM_QUEUES[INIT_W-1:0] - 1'b1;
+  localparam integer DEPTH_ST_LSB = (ECC_TBL_QTB_DEPTH - ECC_TBL_QTB_DEPTH) * ECC_ST_W;
+  localparam integer HEAD_ST_LSB = (ECC_TBL_QTB_HEAD - ECC_TBL_QTB_DEPTH) * ECC_ST_W;
+  localparam integer TAIL_ST_LSB = (ECC_TBL_QTB_TAIL - ECC_TBL_QTB_DEPTH) * ECC_ST_W;
 
   // Enqueues read in phase 0 and dequeues in phase 1
   localparam PHASE_ENQ = 1'b0;
@@ -72,34 +76,30 @@ module etm_qtb (
   input wire [DATA_W-1:0] dsc_qtb_fetch_data;
   input wire dsc_qtb_fetch_err;
   input wire [DESC_W-1:0] dsc_qtb_fetch_next;
+  input wire dsc_qtb_fetch_next_err;
 
   output wire qtb_deq_valid;
   output wire [FET_W-1:0] qtb_deq_data;
 
+  output wire qtb_fatal;
+  input wire [ECC_QTB_TABLES-1:0] cfg_qtb_ecc_clear;
+  output wire [ECC_QTB_TABLES*ECC_ST_W-1:0] qtb_ecc_status;
   output wire qtb_init_done;
 
   // ==========================================================================
-  // Slot phase and depth initialization
+  // Slot phase
   // ==========================================================================
-  reg              phase_q;
-  reg [INIT_W-1:0] init_index_q;
-  reg              init_busy_q;
+  // The protected RAMs clear themselves after reset, which sets every depth
+  // to zero.
+  reg phase_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q      <= PHASE_ENQ;
-      init_index_q <= {INIT_W{1'b0}};
-      init_busy_q  <= 1'b1;
+      phase_q <= PHASE_ENQ;
     end else begin
       phase_q <= !phase_q;
-      if (init_busy_q) begin
-        init_index_q <= init_index_q + 1'b1;
-        init_busy_q  <= (init_index_q != INIT_LAST);
-      end
     end
   end
-
-  assign qtb_init_done = !init_busy_q;
 
   // ==========================================================================
   // Operation inputs
@@ -182,43 +182,78 @@ module etm_qtb (
   wire [QUEUE_IDX_W-1:0] tail_wr_addr;
   wire [DESC_W-1:0] tail_wr_data;
 
-  etm_ram #(
+  wire depth_rd_corr;
+  wire depth_rd_uncorr;
+  wire head_rd_corr;
+  wire head_rd_uncorr;
+  wire tail_rd_corr;
+  wire tail_rd_uncorr;
+  wire depth_init_done;
+  wire head_init_done;
+  wire tail_init_done;
+
+  assign qtb_init_done = depth_init_done && head_init_done && tail_init_done;
+
+  // The depth RAM is read in both phases, so its scrubber runs only in
+  // slots without an enqueue or a dequeue in that phase.
+  etm_ram_ecc #(
       .DEPTH(NUM_QUEUES),
       .WIDTH(COUNT_W)
   ) u_depth_ram (
-      .clk    (clk),
-      .rd_en  (enq_op || deq_op),
-      .rd_addr(enq_op ? enq_queue[QUEUE_IDX_W-1:0] : deq_queue[QUEUE_IDX_W-1:0]),
-      .rd_data(depth_rd_data),
-      .wr_en  (init_busy_q || depth_wr_en),
-      .wr_addr(init_busy_q ? init_index_q[QUEUE_IDX_W-1:0] : depth_wr_addr),
-      .wr_data(init_busy_q ? {COUNT_W{1'b0}} : depth_wr_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (enq_op || deq_op),
+      .rd_addr    (enq_op ? enq_queue[QUEUE_IDX_W-1:0] : deq_queue[QUEUE_IDX_W-1:0]),
+      .rd_data    (depth_rd_data),
+      .wr_en      (depth_wr_en),
+      .wr_addr    (depth_wr_addr),
+      .wr_data    (depth_wr_data),
+      .rd_corr    (depth_rd_corr),
+      .rd_uncorr  (depth_rd_uncorr),
+      .scrub_spare(1'b1),
+      .err_clear  (cfg_qtb_ecc_clear[ECC_TBL_QTB_DEPTH-ECC_TBL_QTB_DEPTH]),
+      .err_status (qtb_ecc_status[DEPTH_ST_LSB+:ECC_ST_W]),
+      .init_done  (depth_init_done)
   );
 
-  etm_ram #(
+  etm_ram_ecc #(
       .DEPTH(NUM_QUEUES),
       .WIDTH(DESC_W)
   ) u_head_ram (
-      .clk    (clk),
-      .rd_en  (deq_op),
-      .rd_addr(deq_queue[QUEUE_IDX_W-1:0]),
-      .rd_data(head_rd_data),
-      .wr_en  (head_wr_en),
-      .wr_addr(head_wr_addr),
-      .wr_data(head_wr_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (deq_op),
+      .rd_addr    (deq_queue[QUEUE_IDX_W-1:0]),
+      .rd_data    (head_rd_data),
+      .wr_en      (head_wr_en),
+      .wr_addr    (head_wr_addr),
+      .wr_data    (head_wr_data),
+      .rd_corr    (head_rd_corr),
+      .rd_uncorr  (head_rd_uncorr),
+      .scrub_spare(1'b1),
+      .err_clear  (cfg_qtb_ecc_clear[ECC_TBL_QTB_HEAD-ECC_TBL_QTB_DEPTH]),
+      .err_status (qtb_ecc_status[HEAD_ST_LSB+:ECC_ST_W]),
+      .init_done  (head_init_done)
   );
 
-  etm_ram #(
+  etm_ram_ecc #(
       .DEPTH(NUM_QUEUES),
       .WIDTH(DESC_W)
   ) u_tail_ram (
-      .clk    (clk),
-      .rd_en  (enq_op),
-      .rd_addr(enq_queue[QUEUE_IDX_W-1:0]),
-      .rd_data(tail_rd_data),
-      .wr_en  (tail_wr_en),
-      .wr_addr(tail_wr_addr),
-      .wr_data(tail_wr_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (enq_op),
+      .rd_addr    (enq_queue[QUEUE_IDX_W-1:0]),
+      .rd_data    (tail_rd_data),
+      .wr_en      (tail_wr_en),
+      .wr_addr    (tail_wr_addr),
+      .wr_data    (tail_wr_data),
+      .rd_corr    (tail_rd_corr),
+      .rd_uncorr  (tail_rd_uncorr),
+      .scrub_spare(1'b1),
+      .err_clear  (cfg_qtb_ecc_clear[ECC_TBL_QTB_TAIL-ECC_TBL_QTB_DEPTH]),
+      .err_status (qtb_ecc_status[TAIL_ST_LSB+:ECC_ST_W]),
+      .init_done  (tail_init_done)
   );
 
   // Depth written in the previous cycle, forwarded past the RAM's old data
@@ -264,7 +299,7 @@ module etm_qtb (
                                    depth_fwd_data_q : depth_rd_data;
   wire e_empty = (e_depth == {COUNT_W{1'b0}});
 
-  assign qtb_dsc_link_valid = e_valid_q && !e_empty;
+  assign qtb_dsc_link_valid = e_valid_q && !e_empty && !tail_rd_uncorr;
   assign qtb_dsc_link_desc  = tail_rd_data;
   assign qtb_dsc_link_next  = e_desc_q;
   assign qtb_dsc_link_len   = e_len_q;
@@ -362,11 +397,25 @@ module etm_qtb (
   assign depth_wr_data = e_valid_q ? e_depth + 1'b1 : x_depth - 1'b1;
 
   wire head_from_enq = e_valid_q && e_empty;
-  wire head_from_deq = g_valid_q && g_more_q;
+  wire head_from_deq = g_valid_q && g_more_q && !dsc_qtb_fetch_next_err;
 
   assign head_wr_en = head_from_enq || head_from_deq;
   assign head_wr_addr = head_from_enq ? e_index : g_index_q;
   assign head_wr_data = head_from_enq ? e_desc_q : dsc_qtb_fetch_next;
+
+  // ==========================================================================
+  // Pointer errors
+  // ==========================================================================
+  // A depth, head, tail or successor that cannot be corrected stops the
+  // block. A bad tail is not linked and a bad successor is not written as
+  // the head. A value replaced by forwarding is not used, so its error is
+  // not counted as fatal.
+  wire depth_fatal = depth_rd_uncorr;
+  wire head_fatal = x_valid_q && !succ_hit && head_rd_uncorr;
+  wire tail_fatal = e_valid_q && !e_empty && tail_rd_uncorr;
+  wire link_fatal = g_valid_q && g_more_q && dsc_qtb_fetch_next_err;
+
+  assign qtb_fatal = depth_fatal || head_fatal || tail_fatal || link_fatal;
 
   // ==========================================================================
   // Fetched record
@@ -391,7 +440,10 @@ module etm_qtb (
     deq_fifo_count,
     enq_queue,
     deq_queue,
-    x_queue
+    x_queue,
+    depth_rd_corr,
+    head_rd_corr,
+    tail_rd_corr
   };
 
 endmodule

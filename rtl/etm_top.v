@@ -120,6 +120,9 @@ module etm_top (
   wire [HANDLE_W+LEN_W+COLOR_W-1:0] dsc_qtb_fetch_data;
   wire                        dsc_qtb_fetch_err;
   wire [DESC_W-1:0]           dsc_qtb_fetch_next;
+  wire                        dsc_qtb_fetch_next_err;
+  wire                        dsc_fatal;
+  wire [ECC_DSC_TABLES*ECC_ST_W-1:0] dsc_ecc_status;
   wire                        dsc_sch_refill_valid;
   wire [QUEUE_W-1:0]          dsc_sch_refill_queue;
   wire [DESC_W-1:0]           dsc_sch_refill_next;
@@ -139,7 +142,20 @@ module etm_top (
   wire [LEN_W-1:0]            qtb_sch_len_len;
   wire                        qtb_deq_valid;
   wire [FET_W-1:0]            qtb_deq_data;
+  wire                        qtb_fatal;
+  wire [ECC_QTB_TABLES*ECC_ST_W-1:0] qtb_ecc_status;
   wire                        qtb_init_done;
+
+  // Memory protection
+  wire [ECC_TABLES-1:0]       cfg_ecc_clear;
+  wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status;
+  wire                        fatal;
+
+  // Port-side stream signals of the units
+  wire                        adm_enq_tvalid;
+  wire                        adm_enq_tready;
+  wire                        deq_out_tvalid;
+  wire                        deq_out_tready;
 
   // Scheduler
   wire                        sch_dec_valid;
@@ -195,6 +211,45 @@ module etm_top (
                    tok_init_done & (&whl_init_done);
 
   // ==========================================================================
+  // Pointer errors
+  // ==========================================================================
+  // An uncorrectable pointer stops enqueue and release from the next cycle
+  // until reset. A dequeue transfer already presented keeps TVALID until its
+  // handshake, as the stream protocol requires, and nothing follows it.
+  reg fatal_q;
+  reg deq_presented_q;
+
+  always @(posedge clk or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      fatal_q         <= 1'b0;
+      deq_presented_q <= 1'b0;
+    end else begin
+      fatal_q         <= fatal_q || dsc_fatal || qtb_fatal;
+      deq_presented_q <= m_axis_deq_tvalid && !m_axis_deq_tready;
+    end
+  end
+
+  assign fatal = fatal_q;
+
+  wire deq_stop = fatal_q && !deq_presented_q;
+
+  assign adm_enq_tvalid    = s_axis_enq_tvalid && !fatal_q;
+  assign s_axis_enq_tready = adm_enq_tready && !fatal_q;
+  assign m_axis_deq_tvalid = deq_out_tvalid && !deq_stop;
+  assign deq_out_tready    = m_axis_deq_tready && !deq_stop;
+
+  // Tables not built yet have no counters to clear
+  wire unused_ecc_clear = &{1'b0, cfg_ecc_clear[ECC_TBL_DSC_RLINK], cfg_ecc_clear[ECC_TABLES-1]};
+
+  // ECC status of every table, in register order
+  assign ecc_status = {
+    {((ECC_TABLES - ECC_TBL_QTB_TAIL - 1) * ECC_ST_W) {1'b0}},
+    qtb_ecc_status,
+    {ECC_ST_W{1'b0}},
+    dsc_ecc_status
+  };
+
+  // ==========================================================================
   // Configuration
   // ==========================================================================
   etm_cfg u_cfg (
@@ -248,6 +303,9 @@ module etm_top (
       .tok_tbl_done        (tok_tbl_done),
       .tok_tbl_rdata       (tok_tbl_rdata),
       .init_done           (init_done),
+      .fatal               (fatal),
+      .ecc_status          (ecc_status),
+      .cfg_ecc_clear       (cfg_ecc_clear),
       .adm_used_count      (adm_used_count),
       .adm_evt_valid       (adm_evt_valid),
       .adm_evt_data        (adm_evt_data),
@@ -260,8 +318,8 @@ module etm_top (
   etm_adm u_adm (
       .clk               (clk),
       .rst_n             (rst_core_n),
-      .s_axis_enq_tvalid (s_axis_enq_tvalid),
-      .s_axis_enq_tready (s_axis_enq_tready),
+      .s_axis_enq_tvalid (adm_enq_tvalid),
+      .s_axis_enq_tready (adm_enq_tready),
       .s_axis_enq_tdata  (s_axis_enq_tdata),
       .m_axis_free_tvalid(m_axis_free_tvalid),
       .m_axis_free_tready(m_axis_free_tready),
@@ -316,6 +374,7 @@ module etm_top (
       .dsc_qtb_fetch_data  (dsc_qtb_fetch_data),
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
+      .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
@@ -326,6 +385,9 @@ module etm_top (
       .dsc_sch_refill_len  (dsc_sch_refill_len),
       .deq_rel_valid       (deq_rel_valid),
       .deq_rel_data        (deq_rel_data),
+      .dsc_fatal           (dsc_fatal),
+      .cfg_dsc_ecc_clear   (cfg_ecc_clear[ECC_DSC_TABLES-1:0]),
+      .dsc_ecc_status      (dsc_ecc_status),
       .dsc_init_done       (dsc_init_done)
   );
 
@@ -352,8 +414,12 @@ module etm_top (
       .dsc_qtb_fetch_data (dsc_qtb_fetch_data),
       .dsc_qtb_fetch_err  (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next (dsc_qtb_fetch_next),
+      .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .qtb_deq_valid      (qtb_deq_valid),
       .qtb_deq_data       (qtb_deq_data),
+      .qtb_fatal          (qtb_fatal),
+      .cfg_qtb_ecc_clear  (cfg_ecc_clear[ECC_TBL_QTB_TAIL:ECC_TBL_QTB_DEPTH]),
+      .qtb_ecc_status     (qtb_ecc_status),
       .qtb_init_done      (qtb_init_done)
   );
 
@@ -429,8 +495,8 @@ module etm_top (
       .port_pause       (port_pause),
       .qtb_deq_valid    (qtb_deq_valid),
       .qtb_deq_data     (qtb_deq_data),
-      .m_axis_deq_tvalid(m_axis_deq_tvalid),
-      .m_axis_deq_tready(m_axis_deq_tready),
+      .m_axis_deq_tvalid(deq_out_tvalid),
+      .m_axis_deq_tready(deq_out_tready),
       .m_axis_deq_tdata (m_axis_deq_tdata),
       .m_axis_deq_tdest (m_axis_deq_tdest),
       .m_axis_deq_tuser (m_axis_deq_tuser),

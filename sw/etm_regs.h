@@ -37,6 +37,12 @@
 #define ETM_REG_PORT_OVERHEAD(p)  (ETM_REG_PORT_BASE + ETM_REG_PORT_STRIDE * (p) + 0x8u)
 #define ETM_REG_PORT_QUANTUM(p)   (ETM_REG_PORT_BASE + ETM_REG_PORT_STRIDE * (p) + 0xCu)
 
+#define ETM_ECC_TABLES            8u
+#define ETM_REG_ECC_BASE          0x0200u
+#define ETM_REG_ECC_STRIDE        0x0008u
+#define ETM_REG_ECC_COUNT(t)      (ETM_REG_ECC_BASE + ETM_REG_ECC_STRIDE * (t) + 0x0u)
+#define ETM_REG_ECC_ADDR(t)       (ETM_REG_ECC_BASE + ETM_REG_ECC_STRIDE * (t) + 0x4u)
+
 /* ----------------------------------------------------------------------------
  * Register fields and reset values
  * ------------------------------------------------------------------------- */
@@ -115,6 +121,26 @@
 #define ETM_PORT_QUANTUM_MASK     0x0000FFFFu
 #define ETM_PORT_QUANTUM_RESET    256u
 #define ETM_PORT_QUANTUM_MIN      256u
+
+/* ECC_COUNT: any write clears the table's counters and captured address */
+#define ETM_ECC_CORR_SHIFT        0u
+#define ETM_ECC_CORR_MASK         0x0000FFFFu
+#define ETM_ECC_UNCORR_SHIFT      16u
+#define ETM_ECC_UNCORR_MASK       0xFFFF0000u
+
+/* ECC_ADDR */
+#define ETM_ECC_ADDR_MASK         0x0000FFFFu
+#define ETM_ECC_ADDR_UNCORR       (1u << 30)
+#define ETM_ECC_ADDR_VALID        (1u << 31)
+
+/* Protected tables */
+#define ETM_ECC_DSC_DATA          0u
+#define ETM_ECC_DSC_FREE          1u
+#define ETM_ECC_DSC_FETCH_LINK    2u
+#define ETM_ECC_DSC_REFILL_LINK   3u
+#define ETM_ECC_QTB_DEPTH         4u
+#define ETM_ECC_QTB_HEAD          5u
+#define ETM_ECC_QTB_TAIL          6u
 
 /* ----------------------------------------------------------------------------
  * Table access

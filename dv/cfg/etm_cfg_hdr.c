@@ -104,6 +104,17 @@ static const unsigned header_values[] = {
     ETM_MAX_LEN_RESET,
     ETM_NUM_PORTS,
     ETM_TBL_WORDS,
+    ETM_REG_ECC_BASE,
+    ETM_REG_ECC_COUNT(0) - ETM_REG_ECC_BASE,
+    ETM_REG_ECC_ADDR(0) - ETM_REG_ECC_BASE,
+    ETM_ECC_TABLES,
+    ETM_ECC_DSC_DATA,
+    ETM_ECC_DSC_FREE,
+    ETM_ECC_DSC_FETCH_LINK,
+    ETM_ECC_DSC_REFILL_LINK,
+    ETM_ECC_QTB_DEPTH,
+    ETM_ECC_QTB_HEAD,
+    ETM_ECC_QTB_TAIL,
 };
 
 unsigned etm_hdr_count(void)

@@ -105,6 +105,9 @@ module tb_etm_cfg;
   logic         evt_valid = 1'b0;
   logic [21:0]  evt_data = '0;
   logic         drop_invalid = 1'b0;
+  logic         fatal = 1'b0;
+  logic [ECC_TABLES*ECC_ST_W-1:0] ecc_status = '0;
+  wire  [ECC_TABLES-1:0] ecc_clear;
 
   etm_cfg dut (
       .clk                 (clk),
@@ -157,6 +160,9 @@ module tb_etm_cfg;
       .tok_tbl_done        (tok_done),
       .tok_tbl_rdata       (tok_rdata),
       .init_done           (init_done),
+      .fatal               (fatal),
+      .ecc_status          (ecc_status),
+      .cfg_ecc_clear       (ecc_clear),
       .adm_used_count      (used_count),
       .adm_evt_valid       (evt_valid),
       .adm_evt_data        (evt_data),
@@ -397,9 +403,21 @@ module tb_etm_cfg;
     return word inside {16'h0000, 16'h0004, 16'h000C, 16'h0028, 16'h0034, 16'h0088};
   endfunction
 
+  function automatic bit is_ecc(input bit [15:0] word);
+    return word >= 16'h0200 && word < 16'h0240;
+  endfunction
+
   function automatic bit is_mapped(input bit [15:0] word);
-    return rw_mask(word) != 0 || is_read_only(word) ||
+    return rw_mask(word) != 0 || is_read_only(word) || is_ecc(word) ||
            word inside {16'h0020, 16'h002C, 16'h0030};
+  endfunction
+
+  // ECC register words from the status bus of each table
+  function automatic bit [31:0] ecc_word(input bit [15:0] word);
+    bit [ECC_ST_W-1:0] status;
+    status = ecc_status[word[5:3]*ECC_ST_W+:ECC_ST_W];
+    if (word[2] == 1'b0) return {status[31:16], status[15:0]};
+    return {status[48], status[49], 14'd0, status[47:32]};
   endfunction
 
   function automatic void model_clear();
@@ -435,7 +453,7 @@ module tb_etm_cfg;
         return OKAY;
       end
       16'h002C, 16'h0030: return OKAY;
-      default: return SLVERR;
+      default: return (is_ecc(word) && word[2:0] == 3'd0) ? OKAY : SLVERR;
     endcase
   endfunction
 
@@ -445,9 +463,9 @@ module tb_etm_cfg;
     case (word)
       16'h0000: return ETM_ID_VALUE;
       16'h0004: return build_value();
-      16'h000C: return {28'd0, model[16'h0008][0], used_count == 0, 1'b0, init_done};
+      16'h000C: return {28'd0, model[16'h0008][0], used_count == 0, fatal, init_done};
       16'h0020: return model_int_status;
-      default:  return 0;
+      default:  return is_ecc(word) ? ecc_word(word) : 0;
     endcase
   endfunction
 
@@ -1131,6 +1149,80 @@ module tb_etm_cfg;
   endtask
 
   // ==========================================================================
+  // Test: ECC counters, clears and the fatal status
+  // ==========================================================================
+  int unsigned ecc_clears[ECC_TABLES];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < ECC_TABLES; t++) ecc_clears[t] += ecc_clear[t];
+    end
+  end
+
+  task automatic pulse_ecc_event(input int table_index, input int bit_index);
+    @(negedge clk);
+    ecc_status[table_index*ECC_ST_W+bit_index] = 1'b1;
+    @(negedge clk);
+    ecc_status[table_index*ECC_ST_W+bit_index] = 1'b0;
+  endtask
+
+  task automatic test_ecc();
+    // Counters and captured addresses of every table
+    repeat (6) begin
+      for (int t = 0; t < ECC_TABLES; t++) begin
+        ecc_status[t*ECC_ST_W+:50] = {$urandom, $urandom};
+      end
+      for (int a = 16'h0200; a < 16'h0240; a += 4) read_check(a[15:0]);
+    end
+
+    // A write of any value to a count word clears that table alone
+    for (int t = 0; t < ECC_TABLES; t++) ecc_clears[t] = 0;
+    for (int t = 0; t < ECC_TABLES; t++) begin
+      write_check(16'h0200 + 8 * t, $urandom, $urandom);
+      write_check(16'h0204 + 8 * t, $urandom, 4'hF);
+      repeat (2) @(negedge clk);
+      for (int u = 0; u < ECC_TABLES; u++) begin
+        check(ecc_clears[u] == (u <= t), $sformatf("table %0d cleared %0d times after the clear of table %0d",
+                                                   u, ecc_clears[u], t));
+      end
+    end
+
+    // Event bits raise their interrupt causes
+    write_check(16'h0024, 32'h1C, 4'hF);
+    for (int t = 0; t < ECC_TABLES; t++) begin
+      pulse_ecc_event(t, ECC_ST_CORR_EVT);
+      model_int_status[INT_ECC_CORR] = 1'b1;
+      expect_irq(1'b1, 3);
+      read_check(16'h0020);
+      write_check(16'h0020, 32'h08, 4'hF);
+      expect_irq(1'b0, 3);
+      pulse_ecc_event(t, ECC_ST_UNCORR_EVT);
+      model_int_status[INT_ECC_UNCORR] = 1'b1;
+      expect_irq(1'b1, 3);
+      read_check(16'h0020);
+      write_check(16'h0020, 32'h10, 4'hF);
+      expect_irq(1'b0, 3);
+    end
+
+    // Fatal status holds and raises its cause once
+    read_check(16'h000C);
+    @(negedge clk);
+    fatal = 1'b1;
+    model_int_status[INT_FATAL] = 1'b1;
+    expect_irq(1'b1, 3);
+    read_check(16'h000C);
+    read_check(16'h0020);
+    write_check(16'h0020, 32'h04, 4'hF);
+    expect_irq(1'b0, 3);
+    read_check(16'h0020);
+    read_check(16'h000C);
+    apply_reset(2);
+    fatal = 1'b0;
+    ecc_status = '0;
+    read_check(16'h000C);
+  endtask
+
+  // ==========================================================================
   // Test: reset in mid-access and access in the first cycle after reset
   // ==========================================================================
   task automatic first_cycle_access();
@@ -1262,7 +1354,9 @@ module tb_etm_cfg;
         TE_PRATE_LSB, TE_CRATE_LSB, TE_PBURST_LSB, TE_CBURST_LSB, TE_WEIGHT_LSB, TE_SSTATIC_LSB,
         TE_BC_LSB, TE_BP_LSB, TE_BTS_LSB, TE_BCFRAC_LSB, TE_BPFRAC_LSB,
         CODE_FRAC_W, RATE_BIAS, RECIP_BIAS, RATE_ZERO, RATE_UNLIMITED, RECIP_ZERO, RECIP_NEVER,
-        BURST_FRAC_W, BURST_MAX, DEFAULT_MAX_LEN, NUM_PORTS, TBL_DATA_W / 32
+        BURST_FRAC_W, BURST_MAX, DEFAULT_MAX_LEN, NUM_PORTS, TBL_DATA_W / 32,
+        REG_ECC_BASE, REG_ECC_COUNT, REG_ECC_ADDR, ECC_TABLES, ECC_TBL_DSC_DATA, ECC_TBL_DSC_FREE,
+        ECC_TBL_DSC_FLINK, ECC_TBL_DSC_RLINK, ECC_TBL_QTB_DEPTH, ECC_TBL_QTB_HEAD, ECC_TBL_QTB_TAIL
     };
     check(etm_hdr_count() == rtl_values.size(),
           $sformatf("header lists %0d values, RTL %0d", etm_hdr_count(), rtl_values.size()));
@@ -1305,6 +1399,11 @@ module tb_etm_cfg;
       init_done = 1'b0;
       event_queue.delete();
       test_irq();
+    end
+    if (name == "ecc" || name == "all") begin
+      apply_reset(2);
+      event_queue.delete();
+      test_ecc();
     end
     if (name == "reset" || name == "all") test_reset();
     if (name == "header" || name == "all") test_header();

@@ -4,6 +4,8 @@
 
 module tb_ecc;
 
+  import etm_ecc_ref_pkg::*;
+
 `ifdef TB_ECC_WIDE
   localparam integer DEPTH = 256;
   localparam integer WIDTH = 48;
@@ -12,7 +14,6 @@ module tb_ecc;
   localparam integer WIDTH = 12;
 `endif
   localparam integer ADDR_W = $clog2(DEPTH);
-  localparam integer MODEL_W = 128;
   localparam integer ST_W = 52;
   localparam integer SMALL_COUNT_W = 3;
 
@@ -39,44 +40,6 @@ module tb_ecc;
   end
 
   // ==========================================================================
-  // Reference code
-  // ==========================================================================
-  // Textbook construction: data in the Hamming positions that are not powers
-  // of two, check bit i at position 2^i as the parity of every position with
-  // bit i set, overall parity over the whole word. The result is laid out as
-  // {overall, check bits, data}.
-  function automatic int model_check_bits(input int width);
-    int bits = 0;
-    while ((1 << bits) < width + bits + 1) bits++;
-    return bits;
-  endfunction
-
-  function automatic bit [MODEL_W-1:0] model_encode(input bit [MODEL_W-1:0] data, input int width);
-    int  bits = model_check_bits(width);
-    int  last = width + bits;
-    bit  hamming[MODEL_W];
-    bit  overall = 1'b0;
-    bit  [MODEL_W-1:0] code = '0;
-    int  next = 0;
-    for (int position = 1; position <= last; position++) begin
-      if ((position & (position - 1)) == 0) hamming[position] = 1'b0;
-      else hamming[position] = data[next++];
-    end
-    for (int i = 0; i < bits; i++) begin
-      bit parity = 1'b0;
-      for (int position = 1; position <= last; position++) begin
-        if (position[i]) parity ^= hamming[position];
-      end
-      hamming[1 << i] = parity;
-    end
-    for (int position = 1; position <= last; position++) overall ^= hamming[position];
-    for (int k = 0; k < width; k++) code[k] = data[k];
-    for (int i = 0; i < bits; i++) code[width+i] = hamming[1<<i];
-    code[width+bits] = overall;
-    return code;
-  endfunction
-
-  // ==========================================================================
   // Codec at several widths
   // ==========================================================================
   // Every single flip of every code bit is corrected and every double flip
@@ -87,7 +50,7 @@ module tb_ecc;
   generate
     for (w = 0; w < 4; w = w + 1) begin : g_codec
       localparam integer DW = CODEC_WIDTHS[w];
-      localparam integer CW = DW + model_check_bits(DW) + 1;
+      localparam integer CW = DW + ecc_ref_check_bits(DW) + 1;
 
       reg  [DW-1:0] enc_data;
       wire [CW-1:0] enc_code;
@@ -113,7 +76,7 @@ module tb_ecc;
       );
 
       initial begin : codec
-        bit [MODEL_W-1:0] expected;
+        bit [ECC_MODEL_W-1:0] expected;
         bit [DW-1:0] value;
         int first_bad;
         first_bad = errors;
@@ -121,7 +84,7 @@ module tb_ecc;
           value = (trial == 0) ? '0 : (trial == 1) ? '1 : {$urandom, $urandom};
           enc_data = value;
           #1;
-          expected = model_encode(value, DW);
+          expected = ecc_ref_encode(value, DW);
           check(enc_code === expected[CW-1:0],
                 $sformatf("width %0d encode of %h: %h, model %h", DW, value, enc_code, expected[CW-1:0]));
           dec_code = expected[CW-1:0];
@@ -161,7 +124,7 @@ module tb_ecc;
   // ==========================================================================
   // Protected RAM
   // ==========================================================================
-  localparam integer CODE_W = WIDTH + model_check_bits(WIDTH) + 1;
+  localparam integer CODE_W = WIDTH + ecc_ref_check_bits(WIDTH) + 1;
 
   reg               rd_en = 1'b0;
   reg  [ADDR_W-1:0] rd_addr = '0;
@@ -216,7 +179,7 @@ module tb_ecc;
   endtask
 
   function automatic bit stored_clean(input integer addr);
-    bit [MODEL_W-1:0] expected = model_encode(model[addr], WIDTH);
+    bit [ECC_MODEL_W-1:0] expected = ecc_ref_encode(model[addr], WIDTH);
     return u_ram_ecc.u_ram.g_flops.mem[addr] === expected[CODE_W-1:0];
   endfunction
 
@@ -293,7 +256,7 @@ module tb_ecc;
   // Stimulus
   // ==========================================================================
   initial begin : main
-    bit [MODEL_W-1:0] expected;
+    bit [ECC_MODEL_W-1:0] expected;
     bit [WIDTH-1:0] last_expected;
     int first_addr_seen;
     int flipped[$];

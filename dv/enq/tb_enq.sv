@@ -76,6 +76,11 @@ module tb_enq;
   logic [     FET_W-1:0] deq_rel_data;
   wire                   dsc_init_done;
   wire                   qtb_init_done;
+  wire                   dsc_qtb_fetch_next_err;
+  wire                   dsc_fatal;
+  wire                   qtb_fatal;
+  wire  [ECC_DSC_TABLES*ECC_ST_W-1:0] dsc_ecc_status;
+  wire  [ECC_QTB_TABLES*ECC_ST_W-1:0] qtb_ecc_status;
   wire                   init_done = adm_init_done & dsc_init_done & qtb_init_done;
 
   etm_adm u_adm (
@@ -137,6 +142,7 @@ module tb_enq;
       .dsc_qtb_fetch_data  (dsc_qtb_fetch_data),
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
+      .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .sch_dsc_refill_valid(1'b0),
       .sch_dsc_refill_queue({QUEUE_W{1'b0}}),
       .sch_dsc_refill_desc ({DESC_W{1'b0}}),
@@ -147,6 +153,9 @@ module tb_enq;
       .dsc_sch_refill_len  (dsc_sch_refill_len),
       .deq_rel_valid       (deq_rel_valid),
       .deq_rel_data        (deq_rel_data),
+      .dsc_fatal(dsc_fatal),
+      .cfg_dsc_ecc_clear({ECC_DSC_TABLES{1'b0}}),
+      .dsc_ecc_status(dsc_ecc_status),
       .dsc_init_done       (dsc_init_done)
   );
 
@@ -173,8 +182,12 @@ module tb_enq;
       .dsc_qtb_fetch_data (dsc_qtb_fetch_data),
       .dsc_qtb_fetch_err  (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next (dsc_qtb_fetch_next),
+      .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .qtb_deq_valid      (qtb_deq_valid),
       .qtb_deq_data       (qtb_deq_data),
+      .qtb_fatal(qtb_fatal),
+      .cfg_qtb_ecc_clear({ECC_QTB_TABLES{1'b0}}),
+      .qtb_ecc_status(qtb_ecc_status),
       .qtb_init_done      (qtb_init_done)
   );
 

@@ -1,4 +1,5 @@
 dv/checkers/etm_fifo_chk.sv
 dv/checkers/etm_dsc_chk.sv
+dv/checkers/etm_ram_ecc_chk.sv
 dv/checkers/etm_qtb_chk.sv
 dv/enq/tb_qd.sv

@@ -63,6 +63,13 @@ module tb_qd;
   logic [  FET_W-1:0] deq_rel_data;
   wire                dsc_init_done;
   wire                qtb_init_done;
+  wire                dsc_qtb_fetch_next_err;
+  wire                dsc_fatal;
+  wire                qtb_fatal;
+  wire  [ECC_DSC_TABLES*ECC_ST_W-1:0] dsc_ecc_status;
+  wire  [ECC_QTB_TABLES*ECC_ST_W-1:0] qtb_ecc_status;
+  logic [ECC_DSC_TABLES-1:0] dsc_ecc_clear = '0;
+  logic [ECC_QTB_TABLES-1:0] qtb_ecc_clear = '0;
 
   etm_dsc u_dsc (
       .clk                 (clk),
@@ -83,6 +90,7 @@ module tb_qd;
       .dsc_qtb_fetch_data  (dsc_qtb_fetch_data),
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
+      .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .sch_dsc_refill_valid(sch_dsc_refill_valid),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
       .sch_dsc_refill_desc (sch_dsc_refill_desc),
@@ -93,6 +101,9 @@ module tb_qd;
       .dsc_sch_refill_len  (dsc_sch_refill_len),
       .deq_rel_valid       (deq_rel_valid),
       .deq_rel_data        (deq_rel_data),
+      .dsc_fatal(dsc_fatal),
+      .cfg_dsc_ecc_clear(dsc_ecc_clear),
+      .dsc_ecc_status(dsc_ecc_status),
       .dsc_init_done       (dsc_init_done)
   );
 
@@ -119,8 +130,12 @@ module tb_qd;
       .dsc_qtb_fetch_data (dsc_qtb_fetch_data),
       .dsc_qtb_fetch_err  (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next (dsc_qtb_fetch_next),
+      .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .qtb_deq_valid      (qtb_deq_valid),
       .qtb_deq_data       (qtb_deq_data),
+      .qtb_fatal(qtb_fatal),
+      .cfg_qtb_ecc_clear(qtb_ecc_clear),
+      .qtb_ecc_status(qtb_ecc_status),
       .qtb_init_done      (qtb_init_done)
   );
 
