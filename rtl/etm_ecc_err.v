@@ -67,6 +67,7 @@ module etm_ecc_err (
       end else if (clear) begin
         first_valid  <= 1'b0;
         first_uncorr <= 1'b0;
+        first_addr   <= {ADDR_W{1'b0}};
       end
     end
   end

@@ -101,6 +101,22 @@ module etm_qtb (
     end
   end
 
+  // A pointer error stops the table until reset. Requests still drain from
+  // the input FIFOs but read and write nothing, and operations in flight
+  // fetch, link and notify nothing from the cycle of the error on.
+  reg  stop_q;
+  wire stop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= 1'b0;
+    end else if (qtb_fatal) begin
+      stop_q <= 1'b1;
+    end
+  end
+
+  assign stop = stop_q || qtb_fatal;
+
   // ==========================================================================
   // Operation inputs
   // ==========================================================================
@@ -121,7 +137,7 @@ module etm_qtb (
   ) u_enq_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (adm_qtb_valid && !enq_bypass),
+      .push     (adm_qtb_valid && !enq_bypass && !stop_q),
       .push_data({adm_qtb_queue, adm_qtb_desc, adm_qtb_len}),
       .pop      (enq_fifo_pop),
       .pop_data (enq_fifo_head),
@@ -143,7 +159,7 @@ module etm_qtb (
   ) u_deq_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (sch_dec_valid && !deq_bypass),
+      .push     (sch_dec_valid && !deq_bypass && !stop_q),
       .push_data(sch_dec_data),
       .pop      (deq_fifo_pop),
       .pop_data (deq_fifo_head),
@@ -154,11 +170,11 @@ module etm_qtb (
 
   wire [ENQ_REC_W-1:0]   enq_rec = enq_fifo_pop ? enq_fifo_head :
                                    {adm_qtb_queue, adm_qtb_desc, adm_qtb_len};
-  wire enq_op = enq_fifo_pop || enq_bypass;
+  wire enq_op = (enq_fifo_pop || enq_bypass) && !stop_q;
   wire [QUEUE_W-1:0] enq_queue = enq_rec[DESC_W+LEN_W+:QUEUE_W];
 
   wire [DEC_W-1:0] deq_rec = deq_fifo_pop ? deq_fifo_head : sch_dec_data;
-  wire deq_op = deq_fifo_pop || deq_bypass;
+  wire deq_op = (deq_fifo_pop || deq_bypass) && !stop_q;
   wire [QUEUE_W-1:0] deq_queue = deq_rec[DEC_QUEUE_LSB+:QUEUE_W];
 
   // ==========================================================================
@@ -299,7 +315,7 @@ module etm_qtb (
                                    depth_fwd_data_q : depth_rd_data;
   wire e_empty = (e_depth == {COUNT_W{1'b0}});
 
-  assign qtb_dsc_link_valid = e_valid_q && !e_empty && !tail_rd_uncorr;
+  assign qtb_dsc_link_valid = e_valid_q && !e_empty && !stop;
   assign qtb_dsc_link_desc  = tail_rd_data;
   assign qtb_dsc_link_next  = e_desc_q;
   assign qtb_dsc_link_len   = e_len_q;
@@ -313,7 +329,7 @@ module etm_qtb (
     if (!rst_n) begin
       qtb_sch_len_valid <= 1'b0;
     end else begin
-      qtb_sch_len_valid <= e_valid_q;
+      qtb_sch_len_valid <= e_valid_q && !stop;
     end
   end
 
@@ -372,8 +388,8 @@ module etm_qtb (
       qtb_dsc_fetch_valid <= 1'b0;
       g_valid_q           <= 1'b0;
     end else begin
-      f_valid_q           <= x_valid_q;
-      qtb_dsc_fetch_valid <= x_valid_q;
+      f_valid_q           <= x_valid_q && !stop;
+      qtb_dsc_fetch_valid <= x_valid_q && !stop;
       g_valid_q           <= f_valid_q;
     end
   end
@@ -397,9 +413,9 @@ module etm_qtb (
   assign depth_wr_data = e_valid_q ? e_depth + 1'b1 : x_depth - 1'b1;
 
   wire head_from_enq = e_valid_q && e_empty;
-  wire head_from_deq = g_valid_q && g_more_q && !dsc_qtb_fetch_next_err;
+  wire head_from_deq = g_valid_q && g_more_q && !stop;
 
-  assign head_wr_en = head_from_enq || head_from_deq;
+  assign head_wr_en   = head_from_enq || head_from_deq;
   assign head_wr_addr = head_from_enq ? e_index : g_index_q;
   assign head_wr_data = head_from_enq ? e_desc_q : dsc_qtb_fetch_next;
 

@@ -96,7 +96,7 @@ bind etm_qtb etm_qtb_chk #(
     .NUM_DESC(NUM_DESCRIPTORS)
 ) u_qtb_chk (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (rst_n && !stop),
     .enq_in       (adm_qtb_valid),
     .deq_in       (sch_dec_valid),
     .enq_step     (e_valid_q),
@@ -110,8 +110,8 @@ bind etm_qtb etm_qtb_chk #(
     .deq_head     (x_head),
     .depth_write  (depth_wr_en),
     .depth_value  (depth_wr_data),
-    .enq_fifo_push(adm_qtb_valid && !enq_bypass),
+    .enq_fifo_push(adm_qtb_valid && !enq_bypass && !stop_q),
     .enq_fifo_full(enq_fifo_full),
-    .deq_fifo_push(sch_dec_valid && !deq_bypass),
+    .deq_fifo_push(sch_dec_valid && !deq_bypass && !stop_q),
     .deq_fifo_full(deq_fifo_full)
 );

@@ -407,7 +407,7 @@ module tb_ecc;
     check(small_corr_count == 3'd1 && small_uncorr_count == 3'd0, "clear with an event in the same cycle");
     check(small_valid && !small_kind && small_first == 8'h55, "capture of the event at the clear");
     small_event(1'b0, 1'b0, 1'b1, 8'h00);
-    check(!small_valid && small_corr_count == 0, "clear");
+    check(!small_valid && small_corr_count == 0 && small_first == 0, "clear");
 
     // Reset in mid-traffic, then a write in the first cycle after initialization
     @(negedge clk);

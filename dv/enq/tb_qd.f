@@ -1,3 +1,4 @@
+dv/common/etm_ecc_ref_pkg.sv
 dv/checkers/etm_fifo_chk.sv
 dv/checkers/etm_dsc_chk.sv
 dv/checkers/etm_ram_ecc_chk.sv

@@ -6,6 +6,8 @@
 
 module tb_qd;
 
+  import etm_ecc_ref_pkg::*;
+
   `include "etm_params.vh"
   `include "etm_defs.vh"
 
@@ -196,6 +198,7 @@ module tb_qd;
   int unsigned              fetched      [      TB_QUEUES];
   int unsigned              planned      [      TB_QUEUES];
   logic        [DATA_W-1:0] desc_data    [NUM_DESCRIPTORS];
+  bit                       desc_bad     [NUM_DESCRIPTORS];
   bit                       owned        [NUM_DESCRIPTORS];
   int unsigned              owned_count;
 
@@ -222,7 +225,10 @@ module tb_qd;
       fetched[i]  = 0;
       planned[i]  = 0;
     end
-    for (int d = 0; d < NUM_DESCRIPTORS; d++) owned[d] = 1'b0;
+    for (int d = 0; d < NUM_DESCRIPTORS; d++) begin
+      owned[d]    = 1'b0;
+      desc_bad[d] = 1'b0;
+    end
     owned_count = 0;
     expect_notice.delete();
     expect_fetch.delete();
@@ -364,6 +370,7 @@ module tb_qd;
         owned[desc] = 1'b1;
         owned_count++;
         desc_data[desc] = data;
+        desc_bad[desc]  = 1'b0;
         adm_alloc        <= 1'b1;
         adm_dsc_wr_valid <= 1'b1;
         adm_dsc_wr_desc  <= desc[DESC_W-1:0];
@@ -392,7 +399,7 @@ module tb_qd;
         dec = {$urandom(), $urandom(), $urandom()};
         dec[DEC_QUEUE_LSB+:QUEUE_W] = qnum[req.queue][QUEUE_W-1:0];
         f.record = {
-          1'b0,
+          desc_bad[desc],
           desc_data[desc][DATA_W-1-:COLOR_W],
           desc_data[desc][HANDLE_W-1:0],
           desc[DESC_W-1:0],
@@ -655,6 +662,313 @@ module tb_qd;
   endtask
 
   // ==========================================================================
+  // Memory protection
+  // ==========================================================================
+  // Tables in the order of the status buses: store data, free list, fetch
+  // link, then queue depth, head and tail. Bits are flipped in the RAM
+  // models, and a word is clean when it is the code word of its data bits.
+  localparam int ECC_TB_TABLES = 6;
+  localparam int T_DATA = 0;
+  localparam int T_FREE = 1;
+  localparam int T_LINK = 2;
+  localparam int T_DEPTH = 3;
+  localparam int T_HEAD = 4;
+  localparam int T_TAIL = 5;
+
+  function automatic int table_width(input int t);
+    case (t)
+      T_DATA:  return DATA_W;
+      T_DEPTH: return COUNT_W;
+      default: return DESC_W;
+    endcase
+  endfunction
+
+  function automatic int table_depth(input int t);
+    return (t < T_DEPTH) ? NUM_DESCRIPTORS : NUM_QUEUES;
+  endfunction
+
+  function automatic bit [ECC_MODEL_W-1:0] stored(input int t, input int a);
+    case (t)
+      T_DATA:  return u_dsc.u_data_ram.u_ram.g_flops.mem[a];
+      T_FREE:  return u_dsc.u_free_ram.u_ram.g_flops.mem[a];
+      T_LINK:  return u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[a];
+      T_DEPTH: return u_qtb.u_depth_ram.u_ram.g_flops.mem[a];
+      T_HEAD:  return u_qtb.u_head_ram.u_ram.g_flops.mem[a];
+      default: return u_qtb.u_tail_ram.u_ram.g_flops.mem[a];
+    endcase
+  endfunction
+
+  task automatic flip(input int t, input int a, input int b);
+    case (t)
+      T_DATA:  u_dsc.u_data_ram.u_ram.g_flops.mem[a][b] = !u_dsc.u_data_ram.u_ram.g_flops.mem[a][b];
+      T_FREE:  u_dsc.u_free_ram.u_ram.g_flops.mem[a][b] = !u_dsc.u_free_ram.u_ram.g_flops.mem[a][b];
+      T_LINK:
+      u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[a][b] = !u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[a][b];
+      T_DEPTH: u_qtb.u_depth_ram.u_ram.g_flops.mem[a][b] = !u_qtb.u_depth_ram.u_ram.g_flops.mem[a][b];
+      T_HEAD:  u_qtb.u_head_ram.u_ram.g_flops.mem[a][b] = !u_qtb.u_head_ram.u_ram.g_flops.mem[a][b];
+      default: u_qtb.u_tail_ram.u_ram.g_flops.mem[a][b] = !u_qtb.u_tail_ram.u_ram.g_flops.mem[a][b];
+    endcase
+  endtask
+
+  function automatic bit word_clean(input int t, input int a);
+    return ecc_ref_clean(stored(t, a), table_width(t));
+  endfunction
+
+  function automatic bit [ECC_ST_W-1:0] ecc_status(input int t);
+    if (t < T_DEPTH) return dsc_ecc_status[t*ECC_ST_W+:ECC_ST_W];
+    return qtb_ecc_status[(t-T_DEPTH)*ECC_ST_W+:ECC_ST_W];
+  endfunction
+
+  function automatic int corr_count(input int t);
+    return ecc_status(t)[ECC_ST_CORR_LSB+:ECC_COUNT_W];
+  endfunction
+
+  function automatic int uncorr_count(input int t);
+    return ecc_status(t)[ECC_ST_UNCORR_LSB+:ECC_COUNT_W];
+  endfunction
+
+  task automatic clear_ecc();
+    @(negedge clk);
+    dsc_ecc_clear = '1;
+    qtb_ecc_clear = '1;
+    @(negedge clk);
+    dsc_ecc_clear = '0;
+    qtb_ecc_clear = '0;
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      check(corr_count(t) == 0 && uncorr_count(t) == 0 && !ecc_status(t)[ECC_ST_VALID_BIT],
+            $sformatf("table %0d not cleared", t));
+    end
+  endtask
+
+  // Two full scrub passes of the largest table without reads
+  task automatic scrub_wait();
+    cycles(2 * ((NUM_DESCRIPTORS > NUM_QUEUES) ? NUM_DESCRIPTORS : NUM_QUEUES) + 16);
+  endtask
+
+  function automatic bit in_bench(input int queue);
+    return tb_index(queue) >= 0;
+  endfunction
+
+  task automatic check_all_clean(input string when);
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      int dirty = 0;
+      for (int a = 0; a < table_depth(t); a++) dirty += !word_clean(t, a);
+      check(dirty == 0, $sformatf("%s: %0d words of table %0d not clean", when, dirty, t));
+    end
+  endtask
+
+  // Fatal pulses seen since the last reset
+  int unsigned fatal_seen = 0;
+  int unsigned dsc_fatal_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (dsc_fatal || qtb_fatal)) fatal_seen++;
+    if (rst_n && dsc_fatal) dsc_fatal_seen++;
+  end
+
+  // Idle queue of the bench's range that no test uses
+  function automatic int idle_queue();
+    int queue;
+    do queue = $urandom_range(NUM_QUEUES - 1); while (in_bench(queue));
+    return queue;
+  endfunction
+
+  // Single flips in idle words, found and corrected by the scrubbers alone
+  task automatic ecc_idle_single();
+    int flipped[ECC_TB_TABLES];
+    int first[ECC_TB_TABLES];
+    settle();
+    repeat (30) enq($urandom_range(TB_QUEUES - 1), 0);
+    settle();
+    clear_ecc();
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      int used[int];
+      flipped[t] = 0;
+      first[t] = -1;
+      repeat (12) begin
+        int a = $urandom_range(table_depth(t) - 1);
+        if (!used.exists(a)) begin
+          used[a] = 1;
+          flip(t, a, $urandom_range(ecc_ref_code_bits(table_width(t)) - 1));
+          flipped[t]++;
+        end
+      end
+    end
+    scrub_wait();
+    check_all_clean("single flips after two scrub passes");
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      check(corr_count(t) == flipped[t] && uncorr_count(t) == 0,
+            $sformatf("table %0d: %0d corrected, %0d uncorrectable, %0d flipped", t, corr_count(t),
+                      uncorr_count(t), flipped[t]));
+      check(ecc_status(t)[ECC_ST_VALID_BIT] && !ecc_status(t)[ECC_ST_KIND_BIT],
+            $sformatf("table %0d: no corrected address captured", t));
+    end
+    check(fatal_seen == 0, "fatal error from single flips");
+    drain_all();
+  endtask
+
+  // Double flips in words nobody reads: counted, never fatal, left in place
+  task automatic ecc_idle_double();
+    int addr[ECC_TB_TABLES];
+    settle();
+    clear_ecc();
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      int code_w = ecc_ref_code_bits(table_width(t));
+      int b = $urandom_range(code_w - 1);
+      if (t < T_DEPTH) addr[t] = $urandom_range(NUM_DESCRIPTORS - 1);
+      else addr[t] = idle_queue();
+      flip(t, addr[t], b);
+      flip(t, addr[t], (b + 1 + $urandom_range(code_w - 2)) % code_w);
+    end
+    scrub_wait();
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      check(uncorr_count(t) >= 1 && corr_count(t) == 0,
+            $sformatf("table %0d: %0d uncorrectable, %0d corrected", t, uncorr_count(t), corr_count(t)));
+      check(ecc_status(t)[ECC_ST_VALID_BIT] && ecc_status(t)[ECC_ST_KIND_BIT] &&
+            ecc_status(t)[ECC_ST_ADDR_LSB+:ECC_ADDR_W] == addr[t],
+            $sformatf("table %0d: captured address %0d, flipped %0d", t,
+                      ecc_status(t)[ECC_ST_ADDR_LSB+:ECC_ADDR_W], addr[t]));
+      check(!word_clean(t, addr[t]), $sformatf("table %0d: uncorrectable word rewritten", t));
+    end
+    check(fatal_seen == 0, "fatal error from words nobody reads");
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      bit [ECC_MODEL_W-1:0] clean = ecc_ref_encode('0, table_width(t));
+      case (t)
+        T_DATA:  u_dsc.u_data_ram.u_ram.g_flops.mem[addr[t]] = clean;
+        T_FREE:  u_dsc.u_free_ram.u_ram.g_flops.mem[addr[t]] = clean;
+        T_LINK:  u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[addr[t]] = clean;
+        T_DEPTH: u_qtb.u_depth_ram.u_ram.g_flops.mem[addr[t]] = clean;
+        T_HEAD:  u_qtb.u_head_ram.u_ram.g_flops.mem[addr[t]] = clean;
+        default: u_qtb.u_tail_ram.u_ram.g_flops.mem[addr[t]] = clean;
+      endcase
+    end
+    clear_ecc();
+  endtask
+
+  // Single flips on clean words of every table during traffic
+  task automatic ecc_traffic_single();
+    int injected[ECC_TB_TABLES];
+    int total = 0;
+    settle();
+    clear_ecc();
+    for (int t = 0; t < ECC_TB_TABLES; t++) injected[t] = 0;
+    refill_rate = 40;
+    fork
+      random_traffic(3000, 55);
+      forever begin
+        int t = $urandom_range(ECC_TB_TABLES - 1);
+        int a;
+        cycles($urandom_range(12, 2));
+        @(negedge clk);
+        if (t >= T_DEPTH) a = qnum[$urandom_range(TB_QUEUES - 1)];
+        else a = $urandom_range(table_depth(t) - 1);
+        if (word_clean(t, a)) begin
+          flip(t, a, $urandom_range(ecc_ref_code_bits(table_width(t)) - 1));
+          injected[t]++;
+        end
+      end
+    join_any
+    disable fork;
+    drain_all();
+    scrub_wait();
+    check_all_clean("single flips in traffic");
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      check(uncorr_count(t) == 0 && corr_count(t) <= injected[t],
+            $sformatf("table %0d in traffic: %0d corrected, %0d uncorrectable, %0d injected", t,
+                      corr_count(t), uncorr_count(t), injected[t]));
+      total += corr_count(t);
+    end
+    check(total > 100, $sformatf("only %0d corrections in traffic", total));
+    check(fatal_seen == 0, "fatal error from single flips in traffic");
+    $display("single flips in traffic: %0d injected, %0d corrected",
+             injected.sum(), total);
+  endtask
+
+  // A double flip in the data of a queued descriptor: flagged at fetch, the
+  // handle as stored, and the descriptor still fetched and released
+  task automatic ecc_data_double();
+    int d;
+    settle();
+    clear_ecc();
+    repeat (4) enq(2, 0);
+    settle();
+    d = known[2][1];
+    flip(T_DATA, d, 0);
+    flip(T_DATA, d, 5);
+    desc_data[d][0] = !desc_data[d][0];
+    desc_data[d][5] = !desc_data[d][5];
+    desc_bad[d] = 1'b1;
+    drain_all();
+    check(uncorr_count(T_DATA) >= 1, "data error not counted");
+    check(fatal_seen == 0, "data error taken as fatal");
+  endtask
+
+  // A double flip in a pointer stops the cluster, then a reset recovers it
+  task automatic ecc_pointer(input int t);
+    int unsigned seen;
+    int queue;
+    settle();
+    queue = qnum[3];
+    repeat (3) enq(3, 0);
+    settle();
+    fatal_seen = 0;
+    case (t)
+      T_LINK: begin
+        flip(T_LINK, known[3][0], 1);
+        flip(T_LINK, known[3][0], 2);
+        deq(3, 0);
+      end
+      T_HEAD: begin
+        flip(T_HEAD, queue, 0);
+        flip(T_HEAD, queue, 3);
+        deq(3, 0);
+      end
+      T_TAIL: begin
+        flip(T_TAIL, queue, 4);
+        flip(T_TAIL, queue, 7);
+        enq(3, 0);
+      end
+      T_DEPTH: begin
+        flip(T_DEPTH, queue, 0);
+        flip(T_DEPTH, queue, 9);
+        enq(3, 0);
+      end
+      default: begin
+        // Entry the free list reads next, filled by more releases than the
+        // prefetch FIFO holds
+        repeat (5) enq(3, 0);
+        settle();
+        repeat (8) deq(3, 0);
+        settle();
+        while (releases.size() != 0) @(posedge clk);
+        cycles(8);
+        check(u_dsc.free_count_q != 0, "no entry waiting in the free list RAM");
+        flip(T_FREE, u_dsc.free_rd_ptr_q, 0);
+        flip(T_FREE, u_dsc.free_rd_ptr_q, 6);
+        repeat (8) enq(4, 0);
+      end
+    endcase
+    dsc_fatal_seen = 0;
+    seen = cycle;
+    while (fatal_seen == 0 && cycle - seen < 200) @(posedge clk);
+    cycles(4);
+    check(fatal_seen != 0, $sformatf("pointer error in table %0d not fatal", t));
+    check((dsc_fatal_seen != 0) == (t == T_FREE),
+          $sformatf("pointer error in table %0d reported by the wrong unit", t));
+    check(uncorr_count(t) >= 1, $sformatf("pointer error in table %0d not counted", t));
+
+    // Reset, then traffic from the first cycle after initialization
+    do_reset(2);
+    fatal_seen = 0;
+    wait_init();
+    first_enqueue();
+    random_traffic(400, 60);
+    drain_all();
+    check(fatal_seen == 0, "fatal error after the reset");
+    check_all_clean("after the reset");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   string       mode;
@@ -709,6 +1023,16 @@ module tb_qd;
       end
     end else if (mode == "exhaust") begin
       exhaust();
+    end else if (mode == "ecc") begin
+      ecc_idle_single();
+      ecc_idle_double();
+      ecc_traffic_single();
+      ecc_data_double();
+      ecc_pointer(T_LINK);
+      ecc_pointer(T_HEAD);
+      ecc_pointer(T_TAIL);
+      ecc_pointer(T_DEPTH);
+      ecc_pointer(T_FREE);
     end else if (mode == "linerate") begin
       for (int r = 0; r < rounds; r++) line_rate(4000, (r % 3 == 0) ? 8 : 3 - r % 3);
     end else if (mode == "reset") begin
