@@ -58,11 +58,16 @@
 #define REG_TBL_STATUS   0x0088
 #define REG_TBL_DATA0    0x0090
 #define REG_PORT_BASE    0x0100
+#define REG_ECC_BASE     0x0200
+#define REG_ECC_END      0x0240
 
 #define ETM_ID_VALUE     0x45544D10u
 
 #define INT_EVENT        0
 #define INT_EVENT_LOST   1
+#define INT_FATAL        2
+#define INT_ECC_CORR     3
+#define INT_ECC_UNCORR   4
 #define INT_INIT_DONE    5
 
 #define TBL_OK           0
@@ -183,6 +188,7 @@ static struct {
   int      event_count;
   int      event_fuzzy;
   int      int_fuzzy;
+  int      fault_planted;
 
   /* tables */
   node_t  *nodes[NUM_LEVELS];
@@ -475,6 +481,7 @@ void etm_model_reset(void) {
   m.event_count = 0;
   m.event_fuzzy = 0;
   m.int_fuzzy = 0;
+  m.fault_planted = 0;
   m.last_release_time = -1000000;
   m.last_enqueue_time = -1000000;
 }
@@ -1364,6 +1371,15 @@ static int drained(int64_t now) {
   return stored == 0;
 }
 
+/* A test that plants a memory fault says so. The model does not follow the
+   faults, so the ECC registers and the fatal and ECC causes are then left
+   to the test. Without a fault they must read as 0. */
+void etm_model_fault_planted(void) { m.fault_planted = 1; }
+
+static int ecc_register(int addr) {
+  return addr >= REG_ECC_BASE && addr < REG_ECC_END && (addr & 3) == 0;
+}
+
 int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, int64_t end) {
   uint32_t value = (uint32_t)data;
   int      expect = RESP_OKAY, errors = 0, either = 0;
@@ -1438,6 +1454,8 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
             else m.port_quantum[port] = next;
           }
         }
+      } else if (ecc_register(addr)) {
+        if (addr & 4) expect = RESP_SLVERR;
       } else {
         expect = RESP_SLVERR;
       }
@@ -1468,6 +1486,7 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
       int is_drained = drained(start);
       expect = (m.init_done ? 1u : 0u) | ((uint32_t)(is_drained == 1) << 2) | ((m.ctrl & 1) << 3);
       mask = 0xFFFFFFFAu | (m.init_done ? 1u : 0u) | (is_drained >= 0 ? 4u : 0u);
+      if (m.fault_planted) mask &= ~2u;
       /* ENABLE may be read back one way or the other right after a write */
       if (start - m.enable_change < 4) mask &= ~8u;
       break;
@@ -1480,6 +1499,7 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
       expect = m.int_status;
       if (!m.init_done) mask &= ~(1u << INT_INIT_DONE);
       if (m.int_fuzzy || m.event_fuzzy) mask &= ~3u;
+      if (m.fault_planted) mask &= ~((1u << INT_FATAL) | (1u << INT_ECC_CORR) | (1u << INT_ECC_UNCORR));
       break;
     case REG_INT_ENABLE: expect = m.int_enable; break;
     case REG_EVENT:
@@ -1521,6 +1541,8 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
           case 0x8: expect = m.port_overhead[port]; break;
           default: expect = m.port_quantum[port];
         }
+      } else if (ecc_register(addr)) {
+        if (m.fault_planted) mask = 0;
       } else {
         expect_resp = RESP_SLVERR;
       }

@@ -51,6 +51,7 @@ int  etm_model_init(int subscribers, int queues_per_sub, int descriptors);
 void etm_model_reset(void);
 void etm_model_set_verbose(int level);
 void etm_model_init_done(int64_t now);
+void etm_model_fault_planted(void);
 
 /* ----------------------------------------------------------------------------
  * Port events (each returns the number of mismatches found)

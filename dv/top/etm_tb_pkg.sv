@@ -12,6 +12,7 @@ package etm_tb_pkg;
   import "DPI-C" function void etm_model_reset();
   import "DPI-C" function void etm_model_set_verbose(int level);
   import "DPI-C" function void etm_model_init_done(longint now);
+  import "DPI-C" function void etm_model_fault_planted();
   import "DPI-C" function void etm_model_set_band_check(int lag);
 
   // --------------------------------------------------------------------------
