@@ -958,9 +958,39 @@
     peak_bound_figure(8);
   endtask
 
-  // DR-7: the data error flag stays clear without memory faults
+  // ==========================================================================
+  // Memory protection
+  // ==========================================================================
+  // Faults are planted as bit flips in the RAM models. The store's data word
+  // is {color, length, handle} in bits 47:0 of the code word, its check bits
+  // lie in 53:48 and the overall parity in 54.
+  localparam int DATA_CHECK_LSB = 48;
+
+  // Descriptor number of a stored handle, by a search of the data RAM model
+  function automatic int desc_of_handle(int handle);
+    for (int d = 0; d < NUM_DESCRIPTORS; d++)
+      if (dut.u_dsc.u_data_ram.u_ram.g_flops.mem[d][31:0] == handle[31:0]) return d;
+    return -1;
+  endfunction
+
+  task automatic flip_data(int desc, int bit_index);
+    dut.u_dsc.u_data_ram.u_ram.g_flops.mem[desc][bit_index] =
+        !dut.u_dsc.u_data_ram.u_ram.g_flops.mem[desc][bit_index];
+  endtask
+
+  task automatic flip_fetch_link(int desc, int bit_index);
+    dut.u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[desc][bit_index] =
+        !dut.u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[desc][bit_index];
+  endtask
+
+  // DR-7: no data error flag without memory faults, then a double-bit error
+  // in one queued descriptor's data flags its release in TUSER
   task automatic test_dr07();
     int value;
+    int queue = qid(2, NORMAL_CLASS);
+    int first;
+    int bad_desc;
+    int fixed_desc;
     start();
     random_config(16);
     set_enable(1'b1);
@@ -968,7 +998,142 @@
     quiet();
     rd(REG_STATUS, value);
     expect_true(value[1] == 1'b0, "STATUS.FATAL set without a memory fault");
+    expect_true(tuser_releases == 0, "TUSER set without a memory fault");
+    rd(REG_ECC_BASE + 8 * ECC_TBL_DSC_DATA + REG_ECC_COUNT, value);
+    expect_true(value == 0, $sformatf("ECC_COUNT of the data table %08x without a fault", value));
+
+    // The double flip is placed in check bits, so the handle stays intact and
+    // the model can follow the queue's order
+    start();
+    set_enable(1'b0);
+    first = next_handle;
+    for (int i = 0; i < 8; i++) enqueue(queue, 64 + 8 * i);
+    wait_enqueued();
+    wait_cycles(50);
+    bad_desc = desc_of_handle(first + 2);
+    fixed_desc = desc_of_handle(first + 5);
+    expect_true(bad_desc >= 0 && fixed_desc >= 0, "queued handles not found in the data RAM");
+    etm_model_fault_planted();
+    flip_data(bad_desc, DATA_CHECK_LSB + 1);
+    flip_data(bad_desc, DATA_CHECK_LSB + 5);
+    flip_data(fixed_desc, 7);
+    expect_tuser[first + 2] = 1'b1;
+    wr(REG_INT_ENABLE, (1 << INT_ECC_CORR) | (1 << INT_ECC_UNCORR));
+    set_enable(1'b1);
+    quiet();
+    expect_true(tuser_releases == 1, $sformatf("%0d releases with TUSER, expected 1", tuser_releases));
+    rd(REG_ECC_BASE + 8 * ECC_TBL_DSC_DATA + REG_ECC_COUNT, value);
+    expect_true(value[15:0] >= 1 && value[31:16] >= 1,
+                $sformatf("data table ECC_COUNT %08x after a single and a double flip", value));
+    rd(REG_ECC_BASE + 8 * ECC_TBL_DSC_DATA + REG_ECC_ADDR, value);
+    expect_true(value[31] && value[30] && value[15:0] == bad_desc,
+                $sformatf("data table ECC_ADDR %08x, descriptor %0d", value, bad_desc));
     rd(REG_INT_STATUS, value);
+    expect_true(value[INT_ECC_CORR] && value[INT_ECC_UNCORR] && !value[INT_FATAL],
+                $sformatf("INT_STATUS %02x after data errors", value));
+    expect_true(irq == 1'b1, "irq low with ECC causes enabled");
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set by a data error");
+    // The uncorrectable word stays in the released descriptor, so the
+    // scrubber may find it again at once after the clear
+    wr(REG_ECC_BASE + 8 * ECC_TBL_DSC_DATA + REG_ECC_COUNT, 0);
+    rd(REG_ECC_BASE + 8 * ECC_TBL_DSC_DATA + REG_ECC_COUNT, value);
+    expect_true(value[15:0] == 0 && value[31:16] <= 1,
+                $sformatf("data table ECC_COUNT %08x after its clear", value));
+    rd(REG_ECC_BASE + 8 * ECC_TBL_DSC_DATA + REG_ECC_ADDR, value);
+    expect_true(value == 0 || value == (32'hC000_0000 | bad_desc),
+                $sformatf("data table ECC_ADDR %08x after its clear", value));
+  endtask
+
+  // A double-bit error in a successor pointer stops enqueue and release at
+  // once, and a reset recovers the block
+  task automatic test_ecc_fatal();
+    int     value;
+    int     queue_a = qid(3, NORMAL_CLASS);
+    int     queue_b = qid(4, NORMAL_CLASS);
+    int     first;
+    int     bad_desc;
+    int     waited;
+    int     after_stop;
+    int     seen[int];
+    start();
+    wr(REG_INT_ENABLE, 1 << INT_FATAL);
+    set_enable(1'b0);
+    first = next_handle;
+    for (int i = 0; i < 6; i++) begin
+      enqueue(queue_a, 64);
+      enqueue(queue_b, 64);
+    end
+    wait_enqueued();
+    wait_cycles(50);
+
+    // Queue A holds handles first, first + 2, ... in order. The third one's
+    // successor is made uncorrectable.
+    bad_desc = desc_of_handle(first + 4);
+    expect_true(bad_desc >= 0, "queued handle not found in the data RAM");
+    etm_model_fault_planted();
+    flip_fetch_link(bad_desc, 1);
+    flip_fetch_link(bad_desc, 3);
+    for (int i = 0; i < 40; i++) enqueue(queue_b, 64);
+    set_enable(1'b1);
+    waited = 0;
+    while (!dut.fatal && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(dut.fatal, "pointer error did not stop the block");
+
+    // The model stops here. Only a descriptor already presented may still
+    // complete its handshake, and no enqueue is taken.
+    model_live = 1'b0;
+    deq_tready <= 1'b1;
+    after_stop = 0;
+    for (int i = 0; i < 3000; i++) begin
+      @(posedge clk);
+      if (enq_tready) begin
+        expect_true(0, "enqueue TREADY high in the fatal state");
+        break;
+      end
+      if (deq_tvalid && deq_tready) after_stop++;
+    end
+    expect_true(after_stop <= 1, $sformatf("%0d descriptors released after the fatal stop", after_stop));
+    expect_true(released_handles.size() > 0, "nothing released before the stop");
+    foreach (released_handles[i]) begin
+      int handle = released_handles[i];
+      expect_true(!seen.exists(handle), $sformatf("handle %08x released twice", handle));
+      seen[handle] = 1;
+      if (handle_queue[handle] == queue_a)
+        expect_true(handle <= first + 4, $sformatf("handle %08x followed from a bad successor", handle));
+    end
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b1, "STATUS.FATAL clear in the fatal state");
+    rd(REG_INT_STATUS, value);
+    expect_true(value[INT_FATAL], "INT_STATUS.FATAL clear in the fatal state");
+    expect_true(irq == 1'b1, "irq low in the fatal state");
+    rd(REG_ECC_BASE + 8 * ECC_TBL_DSC_FLINK + REG_ECC_ADDR, value);
+    expect_true(value[31] && value[30] && value[15:0] == bad_desc,
+                $sformatf("fetch link ECC_ADDR %08x, descriptor %0d", value, bad_desc));
+
+    // Reset, a read in its first cycle and an enqueue waiting for TREADY
+    apply_reset(5);
+    first_cycle_read();
+    enq_fifo.push_back({2'b00, 14'd64, queue_a[15:0], next_handle});
+    handle_queue[next_handle] = queue_a;
+    next_handle++;
+    while (!enq_tready) @(posedge clk);
+    @(posedge clk);
+    expect_true(enq_fifo.size() == 0, "enqueue offered before TREADY rose was not taken first");
+    wait_init();
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set after the reset");
+    rd(REG_ECC_BASE + 8 * ECC_TBL_DSC_FLINK + REG_ECC_COUNT, value);
+    expect_true(value == 0, "ECC counters kept through the reset");
+    random_config(8);
+    set_enable(1'b1);
+    random_traffic(300, 0);
+    quiet();
+    expect_true(!dut.fatal && tuser_releases == 0, "errors after the recovery");
+    expect_true(releases > 200, $sformatf("only %0d releases after the recovery", releases));
   endtask
 
   // DR-8: priority enable refused while class 0 is staged
@@ -1458,6 +1623,7 @@
       "dr05": test_dr05();
       "dr06": test_dr06();
       "dr07": test_dr07();
+      "ecc_fatal": test_ecc_fatal();
       "dr08": test_dr08();
       "dr09": test_dr09();
       "dr10": test_dr10();

@@ -123,6 +123,9 @@ module tb_top;
   int          free_ready_pct = 100;
   bit   [63:0] enq_fifo[$];
   int          next_handle = 32'h1000_0000;
+  bit          expect_tuser[int];
+  int          released_handles[$];
+  longint      tuser_releases = 0;
   int          handle_queue[int];
   int          backlog[int];
   feed_t       feeds[$];
@@ -257,7 +260,14 @@ module tb_top;
       // Release
       if (deq_tvalid && deq_tready) begin
         queue = int'(deq_tdata[47:32]);
-        errors = etm_model_release(deq_tdata, int'(deq_tdest), int'(deq_tuser), t, enqueue_time);
+        // A data error planted by the test is expected in TUSER, so the model
+        // is told only whether TUSER differs from that expectation.
+        handle = deq_tdata[31:0];
+        tuser_releases += deq_tuser;
+        released_handles.push_back(handle);
+        errors = etm_model_release(deq_tdata, int'(deq_tdest),
+                                   int'(deq_tuser) ^ int'(expect_tuser.exists(handle)), t,
+                                   enqueue_time);
         note(errors, "release");
         releases++;
         if (backlog.exists(queue)) backlog[queue]--;
@@ -666,6 +676,9 @@ module tb_top;
     feeding = 1'b0;
     init_seen = 1'b0;
     mode_now = 1'b0;
+    expect_tuser.delete();
+    released_handles.delete();
+    tuser_releases = 0;
     clear_stats();
     etm_model_reset();
     repeat (cycles) @(posedge clk);
