@@ -415,7 +415,7 @@ module etm_qtb (
   wire head_from_enq = e_valid_q && e_empty;
   wire head_from_deq = g_valid_q && g_more_q && !stop;
 
-  assign head_wr_en   = head_from_enq || head_from_deq;
+  assign head_wr_en = head_from_enq || head_from_deq;
   assign head_wr_addr = head_from_enq ? e_index : g_index_q;
   assign head_wr_data = head_from_enq ? e_desc_q : dsc_qtb_fetch_next;
 
