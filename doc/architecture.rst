@@ -82,9 +82,10 @@ cfg    Configuration               AXI4-Lite registers, time base, table access,
                                    reciprocal, drop events, interrupt
 =====  ==========================  ===================================================
 
-Statistics and SECDED protection are not built yet (see the known-issues list
-of the verification plan). The RAM wrapper has one read port and one write
-port with a registered read. A read and a write of one address in the same
+Statistics are not built yet, and memory protection covers the store and the
+queue table so far (see the known-issues list of the verification plan and
+section 13). The RAM wrapper has one read port and one write port with a
+registered read. A read and a write of one address in the same
 cycle return the old data. Two reads and two writes per slot is the budget of
 every RAM. Section 12 gives the port use of every RAM of the store and the
 scheduler.
@@ -508,9 +509,10 @@ The store holds four RAMs of NUM_DESCRIPTORS entries. Every descriptor has
 its data in the data RAM and its link in two link copies, which are written
 together at every link. Fetch reads the fetch copy for the next head, and
 refill chains read the refill copy, so neither waits for the other. The fetch
-never uses the successor length, so its copy holds the successor only. Free descriptor numbers are kept in an index FIFO RAM.
-Each RAM leaves one read per slot unused at line rate for the scrubber of the
-memory protection.
+never uses the successor length, so its copy holds the successor only. Free
+descriptor numbers are kept in an index FIFO RAM. The data RAM, the index
+FIFO RAM and the fetch copy are protected (section 13). Each RAM leaves one
+read per slot unused at line rate for its scrubber.
 
 =====================  ============================  =============================
 RAM                    Entry                         Use
@@ -528,7 +530,9 @@ Link, refill copy      Successor, successor length   Written at link, read by
 -------------
 
 After reset every descriptor is free. Numbers that have never been used come
-from a counter, so the store needs no initialization sweep. A released
+from a counter, so the free list itself needs no initialization. The
+protected RAMs still clear themselves to the zero code word after reset
+(section 13.3). A released
 descriptor is pushed into the index FIFO, which is as deep as the pool, so a
 release is never held back. The index FIFO is read into a four-entry prefetch
 FIFO while that has room, and the free output takes the prefetch FIFO first
@@ -665,3 +669,106 @@ sch flight entries          return, pick               1       1
 Every store RAM keeps one read per slot for the scrubber. The scheduler RAMs
 are not protected and use the second read where it is listed.
 
+13. Memory protection
+=====================
+
+13.1 Protected RAM wrapper
+--------------------------
+
+A protected table uses ``etm_ram_ecc`` in place of ``etm_ram``. Its ports are
+those of ``etm_ram`` with the same one-cycle read, plus the error flags of the
+read, a scrub enable from the owner, the counter clear and the status bus.
+Every protected table uses the same parts: an encoder on the write port, a
+decoder on the read data, a write-back register, a scrubber and an error
+block with the counters.
+
+The code is an extended Hamming code (SECDED). A word of W data bits carries
+C check bits, with 2^C at least W + C + 1, and one overall parity bit. The
+stored word is {overall parity, check bits, data}, so the data bits are kept
+as they are. Data bit k takes the k-th Hamming position that is not a power
+of two, and check bit i is the parity of the data bits whose position has
+bit i set. The code widths of the protected tables are given below.
+
+==================  ==========  ==========  ==========
+Table               Data bits   Check bits  Code bits
+==================  ==========  ==========  ==========
+Store data          48          6           55
+Free-list FIFO      16          5           22
+Link, fetch copy    16          5           22
+Queue depth         17          5           23
+Queue head, tail    16          5           22
+==================  ==========  ==========  ==========
+
+The decoder forms the syndrome and the overall parity in the cycle of the read
+data. Odd parity with a syndrome that names a position is a single error,
+which is corrected on the read data. Even parity with a nonzero syndrome, or
+odd parity with a syndrome past the last position, is uncorrectable and the
+data are passed on as stored. The decoder adds about six XOR levels and a
+compare to the read data path, and the encoder about six XOR levels to the
+write path. The longest such path is the queue depth update (decode, forward
+select, increment, encode). Synthesis timing has not been rerun with the
+protection in place.
+
+13.2 Write-back and scrubbing
+-----------------------------
+
+A corrected word, found by an owner read or by the scrubber, is loaded into a
+one-word write-back register and written in the next cycle in which the owner
+does not write. An owner write to the same address cancels it. A correction
+that finds the register busy is dropped, and the scrubber finds that word
+again on its next pass. A read that meets a write of its address in the same
+cycle returns the old word, which is being replaced, so it reports no error
+and is not written back.
+
+The scrubber walks the addresses in order and issues a read in every cycle in
+which the owner does not read and its scrub enable is set. Every owner holds
+the enable high, because each table leaves one read per slot free at line
+rate except the queue depth RAM, which is read by enqueues and dequeues in
+both phases. The pass times are given in the Electra-TM Interface
+Specification.
+
+13.3 Initialization
+-------------------
+
+After reset each wrapper writes the zero code word, which is all zeros, to
+every address, one per cycle, and raises its own init-done. The owners take
+no traffic until then. The sweep replaces the depth initialization of the
+queue table and gives every word of the store a valid code, so neither the
+scrubber nor a read of a never-written link word (the tail's own link) can
+report an error on power-up contents. Initialization takes the larger of
+NUM_DESCRIPTORS and NUM_QUEUES cycles.
+
+13.4 Error handling
+-------------------
+
+The owners act on the read flags as given below.
+
+======================  ===================================  ================================
+Read                    Uncorrectable error used when        Action
+======================  ===================================  ================================
+Store data at fetch     Always                               Data-error flag in the fetched
+                                                             record, TUSER at release
+Free list to prefetch   Always                               Fatal, number not pushed
+Fetch link at fetch     The queue has a successor            Fatal, head not written
+Queue depth             Always (a forwarded depth reports    Fatal
+                        nothing)
+Queue head at dequeue   Not replaced by the forwarded        Fatal
+                        successor
+Queue tail at enqueue   The queue is not empty               Fatal, link not written
+======================  ===================================  ================================
+
+The fatal flags of the store and the queue table set a sticky flag in
+``etm_top``. From the next cycle enqueue TREADY is held low and no new
+dequeue transfer is presented, and the flag holds until reset. An
+uncorrectable word found by the scrubber alone is counted but not fatal,
+because an idle entry may never be read again.
+
+13.5 Not protected
+------------------
+
+The refill copy of the link RAM is still a plain ``etm_ram``. The swap needs
+its instance to become ``etm_ram_ecc`` with the refill read enable, the
+status slot of table 3 and a fatal flag for an uncorrectable successor or
+length of an answered refill. The token engine's bucket and configuration
+RAMs are not protected yet, and table 7 of the register block is kept for
+them. The scheduler RAMs and the flop FIFOs are not protected.

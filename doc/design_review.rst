@@ -63,7 +63,7 @@ The findings of the first review are listed below.
      - An uncorrectable error in a link is followed, so one descriptor ends up in two queues and others are lost.
      - High
      - Pointer errors are fatal: stop, report, recover by reset. Data errors are only flagged in TUSER.
-     - top_dr07_data_error_flag checks only that no error is flagged; memory protection is not built
+     - top_dr07_data_error_flag, top_ecc_pointer_fatal, enq_qd_ecc_q4
    * - DR-8
      - Priority enable is set while class 0 has a packet in normal staging, so the next packet overtakes it through the priority FIFO.
      - High

@@ -74,15 +74,16 @@ Bits     Name    Meaning
 
 A queue number is the subscriber number times the queues per subscriber
 plus the class. On the dequeue stream TDATA is the descriptor as it was
-enqueued, TDEST is the port of the queue's group and TUSER is 0 (it is
-reserved for a data error once memory protection is built).
+enqueued, TDEST is the port of the queue's group and TUSER is 0. TUSER is 1
+when the stored handle, length and color of the descriptor had an
+uncorrectable error (section 11.4).
 
 3.2 Enqueue
 -----------
 
 The block accepts at most one descriptor every two cycles. TREADY is low
-while the block is in reset or initializing, and while the free-return FIFO
-cannot take another drop. Every accepted descriptor is either admitted into
+while the block is in reset or initializing, in the fatal state (section
+11.5), and while the free-return FIFO cannot take another drop. Every accepted descriptor is either admitted into
 its queue or dropped (section 4).
 
 3.3 Dequeue
@@ -287,6 +288,10 @@ Address        Name            Access  Reset       Fields
 0x0104+16p     PORT_BURST      RW      16384       [23:0] bytes
 0x0108+16p     PORT_OVERHEAD   RW      20          [7:0] wire overhead bytes
 0x010C+16p     PORT_QUANTUM    RW      256         [15:0] DRR quantum unit
+0x0200+8t      ECC_COUNT       RO/WC   0           [15:0] corrected, [31:16]
+                                                   uncorrectable, saturating
+0x0204+8t      ECC_ADDR        RO      0           [15:0] address, [30]
+                                                   uncorrectable, [31] valid
 =============  ==============  ======  ==========  ===========================
 
 RO/WC registers are cleared by any write, which returns OKAY. CTRL.ENABLE
@@ -298,6 +303,9 @@ port 0 whatever its port field, and software sets PORT_RATE of port 0 to
 31.25 bytes per cycle (0x1F40). A write of PORT_QUANTUM below 256 returns
 SLVERR and changes nothing. STATUS.DRAINED is 1 when no descriptor is stored
 or in flight. The port p registers are at 0x0100 plus 16 times p.
+STATUS.FATAL is 1 in the fatal state (section 11.5). The ECC registers of
+table t (section 11.1) are at 0x0200 plus 8 times t, and a write to ECC_COUNT
+clears both counters and ECC_ADDR of that table.
 
 7. Tables
 =========
@@ -392,9 +400,9 @@ Bit  Name          Set when
 ===  ============  =================================================
 0    EVENT         A drop event is written to the event FIFO
 1    EVENT_LOST    A drop event is lost because the FIFO is full
-2    FATAL         Reserved for pointer errors (memory protection)
-3    ECC_CORR      Reserved for corrected memory errors
-4    ECC_UNCORR    Reserved for uncorrectable memory errors
+2    FATAL         The block enters the fatal state
+3    ECC_CORR      A protected table counts a corrected error
+4    ECC_UNCORR    A protected table counts an uncorrectable error
 5    INIT_DONE     Initialization has completed
 ===  ============  =================================================
 
@@ -411,7 +419,8 @@ AXI4-Lite port accepts nothing. Every register returns to its reset value and
 every stored descriptor is lost (the buffer manager reclaims the handles).
 
 After reset an initialization sequence writes every table, which takes about
-as many cycles as there are queues (65,536 in the default build). The
+as many cycles as the larger of the queue and descriptor counts (65,536 in
+the default build). The
 AXI4-Lite port accepts and answers register accesses from the first cycle
 after the internal reset is released. Table commands wait until
 initialization ends, and enqueue TREADY stays low until then. STATUS.INIT_DONE
@@ -437,5 +446,118 @@ The outcomes below hold where requests meet on one address or resource.
 * Drop events against a full event FIFO. The event is lost and counted in
   EVENT_LOST. The drop itself (free return, counters) is never lost.
 * A release and an admission on one queue in one cycle. Both are counted.
-* Read-and-clear against a counter update, and scrubbing against a normal
-  access, concern statistics and memory protection, which are not built.
+* Scrubbing against a normal access. The normal read always takes the port,
+  and a corrected word is written back only in a cycle without a normal
+  write. A normal write to a word whose correction is waiting cancels the
+  correction, so the written value is kept.
+* A normal read and a write of one protected word in one cycle. The read
+  returns the old word as for an unprotected RAM, and reports no error.
+* ECC_COUNT clear against a new error of that table. The new error is
+  counted after the clear and, when the captured address is empty, captured.
+* Read-and-clear of statistics counters concerns statistics, which are not
+  built.
+
+11. Memory protection
+=====================
+
+11.1 Protected tables
+---------------------
+
+The tables below are protected by a SECDED code. A single-bit error is
+corrected on every read and written back, and a double-bit error is detected.
+Each table has its own scrubber, counters and captured address. Table 3 and
+table 7 read as 0.
+
+=====  ===============  ===============  =============  ==============
+Table  Name             Entries          Word           Error class
+=====  ===============  ===============  =============  ==============
+0      DSC_DATA         descriptors      Handle,        Data
+                                         length, color
+1      DSC_FREE         descriptors      Descriptor     Pointer
+2      DSC_FETCH_LINK   descriptors      Successor      Pointer
+3      DSC_REFILL_LINK  (not protected)
+4      QTB_DEPTH        queues           Depth          Pointer
+5      QTB_HEAD         queues           Head           Pointer
+6      QTB_TAIL         queues           Tail           Pointer
+7      (reserved)
+=====  ===============  ===============  =============  ==============
+
+11.2 Scrubbing
+--------------
+
+The scrubber of a table reads one word in every cycle in which the table has
+no normal read, walking the addresses in order, and corrects a single-bit
+error in place. An uncorrectable word is counted each time a pass finds it
+and is left as it is. The worst-case pass times at the default build are
+given below for line rate with 64-byte packets (148.8 million per second)
+and port rates summing to at most 100 Gb/s. The store tables and the head
+and tail tables are read in at most one cycle of each two-cycle slot. The
+depth table is read by every admitted enqueue and every decision, and its
+worst case is the pool filling at one enqueue per slot while the ports
+dequeue at line rate.
+
+===============  ==============  ==========
+Table            Cycles          Time
+===============  ==============  ==========
+DSC_DATA         131,072         328 us
+DSC_FREE         131,080         328 us
+DSC_FETCH_LINK   131,072         328 us
+QTB_HEAD         131,072         328 us
+QTB_TAIL         131,072         328 us
+QTB_DEPTH        512,100         1.28 ms
+===============  ==============  ==========
+
+With no traffic a pass takes as many cycles as the table has entries.
+
+11.3 Counters and captured address
+----------------------------------
+
+ECC_COUNT holds a corrected and an uncorrectable count, each saturating at
+65,535. Every error found by a normal read or by the scrubber is counted
+once. A corrected word read again before its write-back is not counted
+again. ECC_ADDR captures the entry of the first error after a clear, and an
+uncorrectable error replaces a captured corrected one. Each count raises
+INT_STATUS.ECC_CORR or ECC_UNCORR.
+
+11.4 Data errors
+----------------
+
+An uncorrectable error in a descriptor's data word is found when the queue
+table fetches the descriptor. The descriptor is still presented and released
+in its queue's order, and its number returns to the free list. TUSER is 1 on
+its transfer. TDATA carries the handle and color as read, which can be
+wrong. QUEUE and LENGTH are unaffected, because they are taken from the
+decision.
+
+11.5 Pointer errors and the fatal state
+---------------------------------------
+
+An uncorrectable error in a pointer that the block is about to use is fatal.
+The pointers are a free-list entry taken for allocation, the successor of a
+fetched descriptor that has one, the depth of a queue at any enqueue or
+dequeue, the head of a queue at a dequeue and the tail of a non-empty queue
+at an enqueue. An uncorrectable pointer found by the scrubber alone is only
+counted.
+
+The block enters the fatal state in the second cycle after the read that
+finds the error, and stays in it until ``rst_n`` is asserted. Nothing is
+written through the bad pointer, and no descriptor reached through it is
+released. In the fatal state the ports behave as follows.
+
+====================  ========================================================
+Port                  Behaviour in the fatal state
+====================  ========================================================
+s_axis_enq_tready     Low
+m_axis_deq_tvalid     A descriptor already presented stays until its
+                      handshake, then low. No further descriptor is released.
+m_axis_free_tvalid    Handles of descriptors dropped before the fatal state
+                      still leave, then low
+port_pause            No effect
+s_axil_*              Normal. STATUS.FATAL is 1, INT_STATUS.FATAL is set once
+irq                   As INT_STATUS and INT_ENABLE give
+====================  ========================================================
+
+Every descriptor stored or in flight is lost, as after a reset. A reset
+recovers fully. The protected tables are rewritten during initialization,
+the counters and captured addresses are cleared, STATUS.FATAL returns to 0
+and traffic resumes when enqueue TREADY rises (section 9).

@@ -62,8 +62,10 @@ list of each folder.
 ==============  ==================================  =========================================
 Folder          Scope                               Expected values from
 ==============  ==================================  =========================================
-dv/common       RAM, FIFO and synchronizer          Array and queue models in the testbench
-                wrappers, RAM macro mapping
+dv/common       RAM, FIFO and synchronizer          Array and queue models in the testbench,
+                wrappers, RAM macro mapping,        a textbook Hamming encoder for the
+                SECDED codec, protected RAM         SECDED code
+                wrapper, scrubber, error counters
 dv/enq          Admission alone, queue table with   Admission model, per-queue chain model
                 store, the whole enqueue path
 dv/deq          Dequeue and port arbiter            Cycle model of staging, budget and pause
@@ -123,6 +125,18 @@ response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, to
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
                                                     top_randinit
+Every single-bit position corrected and written     ecc_seed1, ecc_wide
+back, double flips detected, scrub pass on an
+idle RAM, saturation and capture of the counters
+Single and double flips in idle words and single    enq_qd_ecc_q4, enq_qd_ecc_q1
+flips in traffic in every protected table of the
+store and queue table, a data double error
+flagged at fetch, a fatal double error in each
+pointer table and recovery by reset
+ECC registers, clears and interrupt causes          cfg_ecc
+Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
+fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal
+access in the first cycle after reset
 ==================================================  ==========================================
 
 5. Targets
@@ -195,13 +209,22 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-Not built                           Statistics counters, shadow tables with per-node commit,
-                                    SECDED with scrubbing, error counters and the fatal
-                                    pointer-error stop (DR-7). TUSER is always 0.
+Not built                           Statistics counters and shadow tables with per-node
+                                    commit.
+Memory protection, partial          The refill copy of the store's link RAM (ECC table 3) and
+                                    the token engine's bucket and configuration RAMs (table 7)
+                                    are not protected yet, so an error in them is neither
+                                    corrected nor reported.
+Timing with memory protection       Synthesis has not been rerun since the SECDED decoder was
+                                    placed on the read data of the store and queue table. The
+                                    queue depth update (decode, increment, encode) is the
+                                    longest new path.
+Fault injection in macro builds     Bits are flipped in the flop array of the RAM model. The
+                                    macro-mapped build has no fault test.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
-                                    as bounded proofs only (depths 20 and 24 cycles), because
+                                    as bounded proofs only (depth 24 cycles each), because
                                     induction and PDR did not finish. The free list is proved
                                     unbounded by k-induction over 12 cycles.
 Coverage                            ``make coverage`` measured 99.9% of lines and 99.8% of
