@@ -214,7 +214,9 @@ Not built                           Statistics counters and shadow tables with p
 Memory protection, partial          The refill copy of the store's link RAM (ECC table 3) and
                                     the token engine's bucket and configuration RAMs (table 7)
                                     are not protected yet, so an error in them is neither
-                                    corrected nor reported.
+                                    corrected nor reported. The scheduler's cache-tail
+                                    pointers lie in its unprotected append RAM, so an error
+                                    there is not fatal as the requirements ask.
 Timing with memory protection       Synthesis has not been rerun since the SECDED decoder was
                                     placed on the read data of the store and queue table. The
                                     queue depth update (decode, increment, encode) is the
