@@ -51,12 +51,14 @@ module etm_fv_dsc (
   wire [DESC_W-1:0] fetch_desc = {{PAD_W{1'b0}}, fetch_index};
   wire [DESC_W-1:0] refill_desc = {{PAD_W{1'b0}}, refill_index};
 
-  wire adm_alloc = want_alloc && dsc_free_valid;
-  wire deq_rel_valid = want_release && held_q[release_index];
-  wire link_valid = want_link && held_q[link_index] && held_q[next_index] && !link_q &&
+  // Nothing is asked of the store before its RAMs have been cleared
+  wire ready;
+  wire adm_alloc = ready && want_alloc && dsc_free_valid;
+  wire deq_rel_valid = ready && want_release && held_q[release_index];
+  wire link_valid = ready && want_link && held_q[link_index] && held_q[next_index] && !link_q &&
                     !(deq_rel_valid && (release_index == link_index));
-  wire fetch_valid = want_fetch && held_q[fetch_index] && !fetch_q;
-  wire refill_valid = want_refill && held_q[refill_index] && !refill_q;
+  wire fetch_valid = ready && want_fetch && held_q[fetch_index] && !fetch_q;
+  wire refill_valid = ready && want_refill && held_q[refill_index] && !refill_q;
 
   // Allocations and releases may follow on consecutive cycles, the other
   // requests come at most once per slot
@@ -96,6 +98,11 @@ module etm_fv_dsc (
   wire [DESC_W-1:0] dsc_sch_refill_next;
   wire [ LEN_W-1:0] dsc_sch_refill_len;
   wire              dsc_init_done;
+  wire              dsc_qtb_fetch_next_err;
+  wire              dsc_fatal;
+  wire [ECC_DSC_TABLES*ECC_ST_W-1:0] dsc_ecc_status;
+
+  assign ready = dsc_init_done;
 
   etm_dsc u_dut (
       .clk                 (clk),
@@ -116,6 +123,7 @@ module etm_fv_dsc (
       .dsc_qtb_fetch_data  (dsc_qtb_fetch_data),
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
+      .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .sch_dsc_refill_valid(refill_valid),
       .sch_dsc_refill_queue(pick_link),
       .sch_dsc_refill_desc (refill_desc),
@@ -126,6 +134,9 @@ module etm_fv_dsc (
       .dsc_sch_refill_len  (dsc_sch_refill_len),
       .deq_rel_valid       (deq_rel_valid),
       .deq_rel_data        (rel_data),
+      .dsc_fatal           (dsc_fatal),
+      .cfg_dsc_ecc_clear   ({ECC_DSC_TABLES{1'b0}}),
+      .dsc_ecc_status      (dsc_ecc_status),
       .dsc_init_done       (dsc_init_done)
   );
 
@@ -170,7 +181,7 @@ module etm_fv_dsc (
     for (k = 0; k < NUM_DESCRIPTORS; k = k + 1) begin
       owned_sum       = owned_sum + owned[k];
       queue_offset    = k[DESC_IDX_W-1:0] - queue_rd;
-      entry[k]        = u_dut.u_free_ram.g_flops.mem[k];
+      entry[k]        = u_dut.u_free_ram.u_ram.g_flops.mem[k][DESC_W-1:0];
       entry_valid[k]  = {1'b0, queue_offset} < queued;
     end
     for (k = 0; k < PREFETCH_SLOTS; k = k + 1) begin
@@ -182,6 +193,53 @@ module etm_fv_dsc (
     entry_valid[ENTRIES-2] = u_dut.free_read_q;
     entry[ENTRIES-1]       = dsc_free_desc;
     entry_valid[ENTRIES-1] = dsc_free_valid;
+  end
+
+  // The free list RAM holds code words. Every word is one after the clear,
+  // so no correction is ever made and the decoded entry is the stored one.
+  localparam integer FREE_CODE_W = DESC_W + 6;
+
+  wire [FREE_CODE_W-1:0] free_word[0:NUM_DESCRIPTORS-1];
+  wire [FREE_CODE_W-1:0] free_code[0:NUM_DESCRIPTORS-1];
+  wire [FREE_CODE_W-1:0] out_word = u_dut.u_free_ram.read_code;
+  wire [FREE_CODE_W-1:0] out_code;
+  wire                   clearing = u_dut.u_free_ram.init_busy_q;
+  wire [DESC_IDX_W-1:0]  cleared = u_dut.u_free_ram.init_addr_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_DESCRIPTORS; g = g + 1) begin : g_code
+      assign free_word[g] = u_dut.u_free_ram.u_ram.g_flops.mem[g];
+
+      etm_ecc_enc #(
+          .DATA_W(DESC_W)
+      ) u_enc (
+          .data(free_word[g][DESC_W-1:0]),
+          .code(free_code[g])
+      );
+    end
+  endgenerate
+
+  etm_ecc_enc #(
+      .DATA_W(DESC_W)
+  ) u_out_enc (
+      .data(out_word[DESC_W-1:0]),
+      .code(out_code)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      lemma_clearing : assert (!clearing || (queued == 0 && !u_dut.free_read_q &&
+                                             !u_dut.u_free_ram.scrub_q));
+      lemma_no_fix : assert (!u_dut.u_free_ram.fix_valid_q);
+      lemma_out_word : assert (!(u_dut.u_free_ram.read_q || u_dut.u_free_ram.scrub_q) ||
+                               out_word == out_code);
+      for (k = 0; k < NUM_DESCRIPTORS; k = k + 1) begin
+        if (!clearing || k < cleared) begin
+          assert (free_word[k] == free_code[k]);
+        end
+      end
+    end
   end
 
   always @(posedge clk) begin

@@ -42,6 +42,11 @@ module etm_fv_qtb (
   wire [ DESC_W-1:0] dsc_sch_refill_next;
   wire [  LEN_W-1:0] dsc_sch_refill_len;
   wire               dsc_init_done;
+  wire               dsc_qtb_fetch_next_err;
+  wire               dsc_fatal;
+  wire               qtb_fatal;
+  wire [ECC_DSC_TABLES*ECC_ST_W-1:0] dsc_ecc_status;
+  wire [ECC_QTB_TABLES*ECC_ST_W-1:0] qtb_ecc_status;
   wire               qtb_sch_len_valid;
   wire [QUEUE_W-1:0] qtb_sch_len_queue;
   wire [ DESC_W-1:0] qtb_sch_len_desc;
@@ -76,6 +81,7 @@ module etm_fv_qtb (
       .dsc_qtb_fetch_data  (dsc_qtb_fetch_data),
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
+      .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .sch_dsc_refill_valid(1'b0),
       .sch_dsc_refill_queue({QUEUE_W{1'b0}}),
       .sch_dsc_refill_desc ({DESC_W{1'b0}}),
@@ -86,6 +92,9 @@ module etm_fv_qtb (
       .dsc_sch_refill_len  (dsc_sch_refill_len),
       .deq_rel_valid       (deq_rel_valid),
       .deq_rel_data        (deq_rel_data),
+      .dsc_fatal           (dsc_fatal),
+      .cfg_dsc_ecc_clear   ({ECC_DSC_TABLES{1'b0}}),
+      .dsc_ecc_status      (dsc_ecc_status),
       .dsc_init_done       (dsc_init_done)
   );
 
@@ -112,8 +121,12 @@ module etm_fv_qtb (
       .dsc_qtb_fetch_data (dsc_qtb_fetch_data),
       .dsc_qtb_fetch_err  (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next (dsc_qtb_fetch_next),
+      .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .qtb_deq_valid      (qtb_deq_valid),
       .qtb_deq_data       (qtb_deq_data),
+      .qtb_fatal          (qtb_fatal),
+      .cfg_qtb_ecc_clear  ({ECC_QTB_TABLES{1'b0}}),
+      .qtb_ecc_status     (qtb_ecc_status),
       .qtb_init_done      (qtb_init_done)
   );
 
@@ -122,7 +135,7 @@ module etm_fv_qtb (
   // ==========================================================================
   reg enq_q;
 
-  assign adm_enq   = want_enq && dsc_free_valid && qtb_init_done && !enq_q;
+  assign adm_enq   = want_enq && dsc_free_valid && qtb_init_done && dsc_init_done && !enq_q;
   assign enq_queue = {{(QUEUE_W - QUEUE_IDX_W) {1'b0}}, pick_enq_queue[QUEUE_IDX_W-1:0]};
 
   // ==========================================================================
