@@ -79,6 +79,11 @@ dv/sch_smoke    Scheduler main path                 Directed expectations
 dv/top          Whole block                         C reference model over DPI-C
 ==============  ==================================  =========================================
 
+Memory faults are planted by flipping bits of the stored code words in the
+RAM models, through hierarchical references from the testbench. The flop
+array of ``etm_ram`` is written directly, and the register-file model has a
+``flip_bit`` task. Nothing in the product is added for it.
+
 4. Cover points
 ===============
 
@@ -93,7 +98,7 @@ Every drop reason, every limit at its boundary,     enq_adm_directed_q4, enq_adm
 each color, the priority reserve                    top_admission, top_free_exhaustion_prio
 Enqueue and dequeue of one queue at depths 0, 1,    enq_qd_collide_q4, enq_qd_collide_q1,
 2, 4, 5 at every slot offset                        top_dr01_enqueue_pick_race
-Free-list exhaustion and refill, chained refill    enq_qd_exhaust_q4, enq_qd_exhaust_q1
+Free-list exhaustion and refill, chained refill     enq_qd_exhaust_q4, enq_qd_exhaust_q1
 reads
 Allocation, fetch and refill on every slot with     enq_qd_linerate_q4, enq_qd_linerate_q1,
 no refusal while the bench counts a free            fv_dsc_sim
@@ -125,9 +130,10 @@ response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, to
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
                                                     top_randinit
-Every single-bit position corrected and written     ecc_seed1, ecc_wide
-back, double flips detected, scrub pass on an
-idle RAM, saturation and capture of the counters
+Every single-bit position corrected and written     ecc_seed1, ecc_wide,
+back, double flips detected, scrub pass on an       ecc_macro
+idle RAM, saturation and capture of the counters,
+flop and register-file macro mapping
 Single and double flips in idle words and single    enq_qd_ecc_q4, enq_qd_ecc_q1
 flips in traffic in every protected table of the
 store and queue table, a data double error
@@ -221,8 +227,6 @@ Timing with memory protection       Synthesis has not been rerun since the SECDE
                                     placed on the read data of the store and queue table. The
                                     queue depth update (decode, increment, encode) is the
                                     longest new path.
-Fault injection in macro builds     Bits are flipped in the flop array of the RAM model. The
-                                    macro-mapped build has no fault test.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation

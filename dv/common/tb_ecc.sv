@@ -173,14 +173,36 @@ module tb_ecc;
     if (u_ram_ecc.u_scrub.pass_done) passes <= passes + 1;
   end
 
-  // Fault injection and inspection through the RAM model
+  // Fault injection and inspection through the RAM model. A macro build has
+  // two register-file tiles of 128 words, reached through the model's task.
+`ifdef ETM_ASAP7_MACROS
+  localparam integer TILE_DEPTH = 128;
+
+  task automatic flip(input integer addr, input integer bit_index);
+    if (addr < TILE_DEPTH)
+      u_ram_ecc.u_ram.g_macro.u_macro.g_row[0].g_column[0].u_macro.flip_bit(addr, bit_index);
+    else
+      u_ram_ecc.u_ram.g_macro.u_macro.g_row[1].g_column[0].u_macro.flip_bit(addr - TILE_DEPTH,
+                                                                            bit_index);
+  endtask
+
+  function automatic bit [CODE_W-1:0] stored(input integer addr);
+    if (addr < TILE_DEPTH) return u_ram_ecc.u_ram.g_macro.u_macro.g_row[0].g_column[0].u_macro.mem[addr];
+    return u_ram_ecc.u_ram.g_macro.u_macro.g_row[1].g_column[0].u_macro.mem[addr-TILE_DEPTH];
+  endfunction
+`else
   task automatic flip(input integer addr, input integer bit_index);
     u_ram_ecc.u_ram.g_flops.mem[addr][bit_index] = !u_ram_ecc.u_ram.g_flops.mem[addr][bit_index];
   endtask
 
+  function automatic bit [CODE_W-1:0] stored(input integer addr);
+    return u_ram_ecc.u_ram.g_flops.mem[addr];
+  endfunction
+`endif
+
   function automatic bit stored_clean(input integer addr);
     bit [ECC_MODEL_W-1:0] expected = ecc_ref_encode(model[addr], WIDTH);
-    return u_ram_ecc.u_ram.g_flops.mem[addr] === expected[CODE_W-1:0];
+    return stored(addr) === expected[CODE_W-1:0];
   endfunction
 
   task automatic clear_errors();
@@ -277,7 +299,7 @@ module tb_ecc;
     check(cycle - start >= DEPTH && cycle - start <= DEPTH + 2,
           $sformatf("initialization took %0d cycles", cycle - start));
     for (int a = 0; a < DEPTH; a++) begin
-      check(u_ram_ecc.u_ram.g_flops.mem[a] === '0, $sformatf("word %0d not cleared", a));
+      check(stored(a) === '0, $sformatf("word %0d not cleared", a));
       model[a] = '0;
     end
 
@@ -313,11 +335,11 @@ module tb_ecc;
       if (first_addr_seen < 0) first_addr_seen = addr;
       flip(addr, a);
       flip(addr, b);
-      held_word = u_ram_ecc.u_ram.g_flops.mem[addr];
+      held_word = stored(addr);
       read_word(addr);
       check(rd_uncorr === 1'b1 && rd_corr === 1'b0, $sformatf("double flip %0d,%0d at %0d missed", a, b, addr));
       repeat (2) @(negedge clk);
-      check(u_ram_ecc.u_ram.g_flops.mem[addr] === held_word, "uncorrectable word was rewritten");
+      check(stored(addr) === held_word, "uncorrectable word was rewritten");
       write_word(addr, {$urandom, $urandom});
     end
     check(uncorr_count == 50 && corr_count == 0, $sformatf("uncorrectable count %0d", uncorr_count));

@@ -30,4 +30,13 @@ module fakeregfile_128x64 (
     end
   end
 
+  // Fault injection, called by testbenches through a hierarchical reference
+  task flip_bit;
+    input integer addr;
+    input integer bit_index;
+    begin
+      mem[addr][bit_index] = !mem[addr][bit_index];
+    end
+  endtask
+
 endmodule
