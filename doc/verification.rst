@@ -223,10 +223,12 @@ Memory protection, partial          The refill copy of the store's link RAM (ECC
                                     corrected nor reported. The scheduler's cache-tail
                                     pointers lie in its unprotected append RAM, so an error
                                     there is not fatal as the requirements ask.
-Timing with memory protection       Synthesis has not been rerun since the SECDED decoder was
-                                    placed on the read data of the store and queue table. The
-                                    queue depth update (decode, increment, encode) is the
-                                    longest new path.
+Timing with memory protection       With the SECDED decoder on the read data, the synthesis
+                                    estimate at the default build meets 2.5 ns with 70 ps to
+                                    spare in etm_dsc (macro read mux and decoder to the fetch
+                                    data) and 29 ps in etm_qtb (depth RAM read to the head RAM
+                                    write data). etm_cfg and etm_top were not synthesized
+                                    again.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
