@@ -1,10 +1,9 @@
 // ============================================================================
 // etm_ram_ecc.v : SECDED-protected RAM wrapper with scrubber
 // ============================================================================
-// Same read timing as etm_ram. Read data is corrected in the cycle after
-// rd_en and is valid only in that cycle, because scrub reads share the RAM
-// output register. The RAM is cleared to the zero code word after reset
-// and takes no write until init_done.
+// Unlike etm_ram, read data is valid only in the cycle after rd_en, because
+// scrub reads share the RAM output register. Owners wait for init_done,
+// since the clear after reset holds the write port until then.
 
 module etm_ram_ecc (
     clk,
