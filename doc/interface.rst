@@ -492,6 +492,8 @@ and is left as it is. The worst-case pass times at the default build are
 given below for line rate with 64-byte packets (148.8 million per second)
 and port rates summing to at most 100 Gb/s. The store tables and the head
 and tail tables are read in at most one cycle of each two-cycle slot. The
+free list can be read on up to four cycles in a row to fill its prefetch
+FIFO, which adds 8 cycles to its pass. The
 depth table is read by every admitted enqueue and every decision, and its
 worst case is the pool filling at one enqueue per slot while the ports
 dequeue at line rate.
@@ -550,8 +552,8 @@ Port                  Behaviour in the fatal state
 s_axis_enq_tready     Low
 m_axis_deq_tvalid     A descriptor already presented stays until its
                       handshake, then low. No further descriptor is released.
-m_axis_free_tvalid    Handles of descriptors dropped before the fatal state
-                      still leave, then low
+m_axis_free_tvalid    Handles of descriptors accepted before the fatal state
+                      and dropped still leave, then low
 port_pause            No effect
 s_axil_*              Normal. STATUS.FATAL is 1, INT_STATUS.FATAL is set once
 irq                   As INT_STATUS and INT_ENABLE give
