@@ -509,7 +509,10 @@ QTB_TAIL         131,072         328 us
 QTB_DEPTH        512,100         1.28 ms
 ===============  ==============  ==========
 
-With no traffic a pass takes as many cycles as the table has entries.
+With no traffic a pass takes as many cycles as the table has entries. An
+admitted enqueue and a decision on every slot, which is above line rate,
+leave the depth table no free read, and its scrubber waits until the load
+drops.
 
 11.3 Counters and captured address
 ----------------------------------

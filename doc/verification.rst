@@ -139,6 +139,9 @@ flips in traffic in every protected table of the
 store and queue table, a data double error
 flagged at fetch, a fatal double error in each
 pointer table and recovery by reset
+Scrub pass of every table but the depth table       enq_qd_scrub_linerate_q4,
+within two cycles an entry under a full load of     enq_qd_scrub_linerate_q1
+enqueues, decisions and refills
 ECC registers, clears and interrupt causes          cfg_ecc
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
 fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal

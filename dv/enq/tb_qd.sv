@@ -968,6 +968,56 @@ module tb_qd;
     check_all_clean("after the reset");
   endtask
 
+  // Scrub passes timed while the line-rate load runs. A pass counts only
+  // when it starts and ends inside one load phase.
+  wire [ECC_TB_TABLES-1:0] pass_done = {
+    u_qtb.u_tail_ram.u_scrub.pass_done,
+    u_qtb.u_head_ram.u_scrub.pass_done,
+    u_qtb.u_depth_ram.u_scrub.pass_done,
+    u_dsc.u_fetch_link_ram.u_scrub.pass_done,
+    u_dsc.u_free_ram.u_scrub.pass_done,
+    u_dsc.u_data_ram.u_scrub.pass_done
+  };
+  int unsigned pass_start[ECC_TB_TABLES];
+  int unsigned pass_max[ECC_TB_TABLES];
+  int unsigned pass_count[ECC_TB_TABLES];
+  bit          pass_open[ECC_TB_TABLES];
+
+  always @(posedge clk) begin
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      if (!watch_refusal) begin
+        pass_open[t] = 1'b0;
+      end else if (pass_done[t]) begin
+        if (pass_open[t]) begin
+          pass_count[t]++;
+          if (cycle - pass_start[t] > pass_max[t]) pass_max[t] = cycle - pass_start[t];
+        end
+        pass_open[t]  = 1'b1;
+        pass_start[t] = cycle;
+      end
+    end
+  end
+
+  // Every table but the depth table has a read free in each slot, so a pass
+  // takes at most two cycles an entry, and the free list 8 more
+  task automatic scrub_rate();
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      pass_max[t]   = 0;
+      pass_count[t] = 0;
+    end
+    line_rate(3 * NUM_DESCRIPTORS, 8);
+    for (int t = 0; t < ECC_TB_TABLES; t++) begin
+      int unsigned bound = 2 * table_depth(t) + ((t == T_FREE) ? 8 : 0);
+      $display("table %0d: %0d scrub passes under load, longest %0d cycles", t, pass_count[t],
+               pass_max[t]);
+      if (t != T_DEPTH) begin
+        check(pass_count[t] != 0, $sformatf("table %0d: no scrub pass under load", t));
+        check(pass_max[t] <= bound, $sformatf("table %0d: scrub pass of %0d cycles under load, bound %0d",
+                                              t, pass_max[t], bound));
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1033,6 +1083,8 @@ module tb_qd;
       ecc_pointer(T_TAIL);
       ecc_pointer(T_DEPTH);
       ecc_pointer(T_FREE);
+    end else if (mode == "scrubrate") begin
+      scrub_rate();
     end else if (mode == "linerate") begin
       for (int r = 0; r < rounds; r++) line_rate(4000, (r % 3 == 0) ? 8 : 3 - r % 3);
     end else if (mode == "reset") begin
