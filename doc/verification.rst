@@ -226,6 +226,11 @@ Memory protection, partial          The refill copy of the store's link RAM (ECC
                                     corrected nor reported. The scheduler's cache-tail
                                     pointers lie in its unprotected append RAM, so an error
                                     there is not fatal as the requirements ask.
+Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
+                                    both phases of a slot, so its scrubber gets no read while
+                                    both fill every slot (above line rate, as in
+                                    enq_qd_scrub_linerate_q4). Its pass time is bounded only
+                                    at line rate.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
                                     estimate at the default build meets 2.5 ns with 70 ps to
                                     spare in etm_dsc (macro read mux and decoder to the fetch
