@@ -73,8 +73,10 @@ list of each folder.
 ==============  ==================================  =========================================
 Folder          Scope                               Expected values from
 ==============  ==================================  =========================================
-dv/common       RAM, FIFO and synchronizer          Array and queue models in the testbench
-                wrappers, RAM macro mapping
+dv/common       RAM, FIFO and synchronizer          Array and queue models in the testbench,
+                wrappers, RAM macro mapping,        a textbook Hamming encoder for the
+                SECDED codec, protected RAM         SECDED code
+                wrapper, scrubber, error counters
 dv/enq          Admission alone, queue table with   Admission model, per-queue chain model
                 store, the whole enqueue path
 dv/deq          Dequeue and port arbiter            Cycle model of staging, budget and pause
@@ -90,6 +92,11 @@ dv/dsc          Head-length cache with the store's  Per-queue descriptor order: 
                 refill chains                       length is that of the queue's head
 dv/top          Whole block                         C reference model over DPI-C
 ==============  ==================================  =========================================
+
+Memory faults are planted by flipping bits of the stored code words in the
+RAM models, through hierarchical references from the testbench. The flop
+array of ``etm_ram`` is written directly, and the register-file model has a
+``flip_bit`` task. Nothing in the product is added for it.
 
 4. Cover points
 ===============
@@ -172,6 +179,22 @@ no free descriptor at line rate                     top_dr20_refill_answers_back
                                                     top_dr21_notice_in_pick_cycle,
                                                     top_slot_enqueue_into_empty,
                                                     top_slot_pool_exhausted
+Every single-bit position corrected and written     ecc_seed1, ecc_wide,
+back, double flips detected, scrub pass on an       ecc_macro
+idle RAM, saturation and capture of the counters,
+flop and register-file macro mapping
+Single and double flips in idle words and single    enq_qd_ecc_q4, enq_qd_ecc_q1
+flips in traffic in every protected table of the
+store and queue table, a data double error
+flagged at fetch, a fatal double error in each
+pointer table and recovery by reset
+Scrub pass of every table but the depth table       enq_qd_scrub_linerate_q4,
+within two cycles an entry under a full load of     enq_qd_scrub_linerate_q1
+enqueues, decisions and refills
+ECC registers, clears and interrupt causes          cfg_ecc
+Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
+fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal
+access in the first cycle after reset
 ==================================================  ==========================================
 
 5. Targets
@@ -289,13 +312,28 @@ top_registers                       The reference model still answers BAD_TABLE 
                                     which reads tables 6, 7 and 8, mismatches. The model
                                     needs the counter tables of the Interface
                                     Specification, Section 7.3, and the clear bit of TBL_CMD.
-Not built                           Shadow tables with per-node commit, SECDED with
-                                    scrubbing, error counters and the fatal pointer-error
-                                    stop (DR-7). TUSER is always 0.
+Not built                           Shadow tables with per-node commit.
+Memory protection, partial          The refill copy of the store's link RAM (ECC table 3) and
+                                    the token engine's bucket and configuration RAMs (table 7)
+                                    are not protected yet, so an error in them is neither
+                                    corrected nor reported. The scheduler's cache-tail
+                                    pointers lie in its unprotected append RAM, so an error
+                                    there is not fatal as the requirements ask.
+Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
+                                    both phases of a slot, so its scrubber gets no read while
+                                    both fill every slot (above line rate, as in
+                                    enq_qd_scrub_linerate_q4). Its pass time is bounded only
+                                    at line rate.
+Timing with memory protection       With the SECDED decoder on the read data, the synthesis
+                                    estimate at the default build meets 2.5 ns with 70 ps to
+                                    spare in etm_dsc (macro read mux and decoder to the fetch
+                                    data) and 29 ps in etm_qtb (depth RAM read to the head RAM
+                                    write data). etm_cfg and etm_top were not synthesized
+                                    again.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
-                                    as bounded proofs only (depths 20 and 24 cycles), because
+                                    as bounded proofs only (depth 24 cycles each), because
                                     induction and PDR did not finish. The free list is proved
                                     unbounded by k-induction over 12 cycles.
 Coverage                            ``make coverage`` measured 99.9% of lines and 99.8% of

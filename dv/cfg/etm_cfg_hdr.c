@@ -109,6 +109,17 @@ static const unsigned header_values[] = {
     ETM_TE_PACKETS_LSB,
     ETM_TE_BYTES_LSB,
     ETM_TBL_CMD_CLEAR,
+    ETM_REG_ECC_BASE,
+    ETM_REG_ECC_COUNT(0) - ETM_REG_ECC_BASE,
+    ETM_REG_ECC_ADDR(0) - ETM_REG_ECC_BASE,
+    ETM_ECC_TABLES,
+    ETM_ECC_DSC_DATA,
+    ETM_ECC_DSC_FREE,
+    ETM_ECC_DSC_FETCH_LINK,
+    ETM_ECC_DSC_REFILL_LINK,
+    ETM_ECC_QTB_DEPTH,
+    ETM_ECC_QTB_HEAD,
+    ETM_ECC_QTB_TAIL,
 };
 
 unsigned etm_hdr_count(void)
