@@ -8,6 +8,7 @@ module etm_adm (
     s_axis_enq_tvalid,
     s_axis_enq_tready,
     s_axis_enq_tdata,
+    enq_stop,
     m_axis_free_tvalid,
     m_axis_free_tready,
     m_axis_free_tdata,
@@ -71,6 +72,7 @@ module etm_adm (
   output wire [FREE_W-1:0] m_axis_free_tdata;
 
   input wire init_done;
+  input wire enq_stop;
   input wire [LEN_W-1:0] cfg_max_len;
   input wire [COUNT_W-1:0] cfg_pool_size;
   input wire [COUNT_W-1:0] cfg_prio_reserve;
@@ -533,7 +535,8 @@ module etm_adm (
                                      {{FREE_CNT_W{1'b0}}, d_valid_q && d_admit_q} +
                                      {{FREE_CNT_W{1'b0}}, w_valid_q};
 
-  assign s_axis_enq_tready = init_done && !init_busy_q && !s1_valid_q && (free_claimed < FREE_LIMIT);
+  assign s_axis_enq_tready = init_done && !enq_stop && !init_busy_q && !s1_valid_q &&
+                             (free_claimed < FREE_LIMIT);
 
   // ==========================================================================
   // Table access

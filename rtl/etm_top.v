@@ -253,8 +253,8 @@ module etm_top (
 
   wire deq_stop = fatal_q && !deq_presented_q;
 
-  assign adm_enq_tvalid    = s_axis_enq_tvalid && !fatal_q;
-  assign s_axis_enq_tready = adm_enq_tready && !fatal_q;
+  assign adm_enq_tvalid    = s_axis_enq_tvalid;
+  assign s_axis_enq_tready = adm_enq_tready;
   assign m_axis_deq_tvalid = deq_out_tvalid && !deq_stop;
   assign deq_out_tready    = m_axis_deq_tready && !deq_stop;
 
@@ -345,6 +345,7 @@ module etm_top (
       .s_axis_enq_tvalid (adm_enq_tvalid),
       .s_axis_enq_tready (adm_enq_tready),
       .s_axis_enq_tdata  (s_axis_enq_tdata),
+      .enq_stop          (fatal_q),
       .m_axis_free_tvalid(m_axis_free_tvalid),
       .m_axis_free_tready(m_axis_free_tready),
       .m_axis_free_tdata (m_axis_free_tdata),

@@ -89,6 +89,7 @@ module tb_enq;
       .s_axis_enq_tvalid (enq_tvalid),
       .s_axis_enq_tready (enq_tready),
       .s_axis_enq_tdata  (enq_tdata),
+      .enq_stop          (1'b0),
       .m_axis_free_tvalid(free_tvalid),
       .m_axis_free_tready(free_tready),
       .m_axis_free_tdata (free_tdata),
