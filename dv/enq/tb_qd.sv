@@ -425,6 +425,11 @@ module tb_qd;
     return -1;
   endfunction
 
+  function automatic bit deq_pending(input int i);
+    foreach (deq_req[n]) if (deq_req[n].queue == i) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Ask chain k for the links of known[i][m] onwards, n of them
   function automatic void ask(input int k, input int i, input int m, input int n);
     refill_t e;
@@ -761,10 +766,16 @@ module tb_qd;
       int unsigned i;
       i = $urandom_range(TB_QUEUES - 1);
       if (enq_req.size() < 2) enq(i, 0);
+      // Decisions go only to queues whose head has no refill read owed, as
+      // the scheduler's picks do. Queued behind a chain that started at its
+      // queue's head, a decision would hold all later ones to that chain's
+      // share of the refill reads.
       if (deq_req.size() < 2) begin
-        int unsigned j;
-        j = $urandom_range(TB_QUEUES - 1);
-        if (known[j].size() > 4) deq(j, 0);
+        int ready[$];
+        for (int j = 0; j < TB_QUEUES; j++) begin
+          if (known[j].size() > 4 && !unread(known[j][0]) && !deq_pending(j)) ready.push_back(j);
+        end
+        if (ready.size() != 0) deq(ready[$urandom_range(ready.size()-1)], 0);
       end
       busy_slots += (last_enq == cycle - 1 || last_enq == cycle - 2) &&
                     (last_deq == cycle - 1 || last_deq == cycle - 2) &&
