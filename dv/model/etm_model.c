@@ -3,6 +3,7 @@
  * ============================================================================
  */
 #include "etm_model.h"
+#include "etm_disc.h"
 
 #include <math.h>
 #include <stdarg.h>
@@ -397,6 +398,13 @@ static int port_of_group(int group) {
 }
 static int sub_prio_enable(int sub) { return (m.nodes[ETM_LEVEL_SUB][sub].entry[0] >> 16) & 1; }
 static int sub_adjust(int sub) { return (int8_t)(m.nodes[ETM_LEVEL_SUB][sub].entry[0] >> 24); }
+/* ----------------------------------------------------------------------------
+ * Configuration for the discipline model
+ * ------------------------------------------------------------------------- */
+int etm_cfg_quantum(int port) { return (int)m.port_quantum[port]; }
+int etm_cfg_overhead(int port) { return (int)m.port_overhead[port]; }
+int etm_cfg_mode_100g(void) { return (int)((m.ctrl >> 1) & 1); }
+
 static int is_priority(int queue) {
   return (queue % m.queues_per_sub) == 0 && sub_prio_enable(sub_of(queue));
 }
@@ -477,6 +485,7 @@ void etm_model_reset(void) {
   m.int_fuzzy = 0;
   m.last_release_time = -1000000;
   m.last_enqueue_time = -1000000;
+  disc_reset();
 }
 
 int etm_model_init(int subscribers, int queues_per_sub, int descriptors) {
@@ -487,14 +496,65 @@ int etm_model_init(int subscribers, int queues_per_sub, int descriptors) {
   m.checks = 0;
   m.errors = 0;
   memset(m.drops, 0, sizeof(m.drops));
+  disc_init(subscribers, queues_per_sub);
   etm_model_reset();
   return 0;
 }
 
-void etm_model_set_verbose(int level) { m.verbose = level; }
+void etm_model_set_verbose(int level) {
+  m.verbose = level;
+  disc_set_verbose(level);
+}
 
 void etm_model_set_band_check(int lag) {
   m.band_check_lag = lag;
+}
+
+void etm_model_set_discipline(int on) { disc_set_check(on); }
+
+int etm_model_discipline(int what) { return disc_count(what); }
+
+/* ----------------------------------------------------------------------------
+ * Scheduler events, sampled every cycle
+ * ------------------------------------------------------------------------- */
+void etm_model_sched_notice(int64_t now, int queue, int length) {
+  disc_notice(now, queue, length);
+}
+
+void etm_model_sched_refill(int64_t now, int queue) { disc_refill(now, queue); }
+
+void etm_model_sched_fill(int64_t now, int queue) { disc_fill(now, queue); }
+
+void etm_model_sched_release(int64_t now, int tag, int port, int prio) {
+  disc_release(now, tag, port, prio);
+}
+
+void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t queue_committed,
+                              int64_t sub_peak, int64_t sub_committed, int64_t group_peak,
+                              int64_t group_committed) {
+  int64_t value[6] = {queue_peak, queue_committed, sub_peak, sub_committed, group_peak,
+                      group_committed};
+  disc_headroom(now, tag, value);
+}
+
+void etm_model_sched_wake(int64_t now, int level, int node, int kind, int64_t value) {
+  disc_wake(now, level, node, kind, value);
+}
+
+void etm_model_sched_table(int64_t now, int busy, int table, int write, int index, int word0,
+                           int word1, int word2, int word3) {
+  uint32_t entry[4] = {(uint32_t)word0, (uint32_t)word1, (uint32_t)word2, (uint32_t)word3};
+  disc_table(now, busy, table, write, index, entry);
+}
+
+void etm_model_sched_table_pending(int64_t now) { disc_table_pending(now, 1); }
+
+void etm_model_sched_append(int64_t now, int bits, int sub) { disc_append(now, bits, sub); }
+
+int etm_model_sched_tick(int64_t now, int valid, int spent, int64_t low, int64_t high) {
+  int errors = disc_tick(now, valid, spent, (uint64_t)low, (uint64_t)high);
+  m.errors += errors;
+  return errors;
 }
 
 void etm_model_init_done(int64_t now) {
@@ -1112,6 +1172,19 @@ static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
   }
 }
 
+/* Whole bytes rounded down, over both scenarios of a write */
+static void release_headroom(const node_t *n, int level, disc_headroom_t *h) {
+  int64_t plo = n->peak < n->peak_alt ? n->peak : n->peak_alt;
+  int64_t phi = n->peak < n->peak_alt ? n->peak_alt : n->peak;
+  int64_t clo = n->committed < n->committed_alt ? n->committed : n->committed_alt;
+  int64_t chi = n->committed < n->committed_alt ? n->committed_alt : n->committed;
+  int     committed_zero = ((committed_rate(n) >> 11) & 0x1F) == 0;
+  h->low[2 * level] = plo >> 8;
+  h->high[2 * level] = phi >> 8;
+  h->low[2 * level + 1] = committed_zero ? -1 : clo >> 8;
+  h->high[2 * level + 1] = committed_zero ? -1 : chi >> 8;
+}
+
 /* Output in any window stays within rate x T + burst + one packet */
 static void bound_release(node_t *n, int level, int index, int debit, int64_t now) {
   uint32_t code = peak_rate(n);
@@ -1224,6 +1297,14 @@ int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enq
   }
 
   m.last_debit = d->dec_debit;
+
+  /* Headroom as the scheduler will see it */
+  {
+    disc_headroom_t headroom;
+    for (int level = 0; level < NUM_LEVELS; level++)
+      release_headroom(&m.nodes[level][ids[level]], level, &headroom);
+    disc_release_result(&headroom);
+  }
 
   /* Port byte budget */
   budget_to(port, now);

@@ -64,6 +64,21 @@ int etm_model_release(int64_t low, int port, int user, int64_t now,
 int etm_model_pause(int port, int level, int64_t now);
 int etm_model_step(int64_t now);
 
+/* Scheduler events at the internal interfaces, in the cycle they are seen */
+void etm_model_sched_notice(int64_t now, int queue, int length);
+void etm_model_sched_refill(int64_t now, int queue);
+void etm_model_sched_fill(int64_t now, int queue);
+void etm_model_sched_release(int64_t now, int tag, int port, int prio);
+void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t queue_committed,
+                              int64_t sub_peak, int64_t sub_committed, int64_t group_peak,
+                              int64_t group_committed);
+void etm_model_sched_wake(int64_t now, int level, int node, int kind, int64_t value);
+void etm_model_sched_table(int64_t now, int busy, int table, int write, int index, int word0,
+                           int word1, int word2, int word3);
+void etm_model_sched_table_pending(int64_t now);
+void etm_model_sched_append(int64_t now, int bits, int sub);
+int  etm_model_sched_tick(int64_t now, int valid, int spent, int64_t low, int64_t high);
+
 /* AXI4-Lite accesses as seen: request cycle, response cycle, response */
 int etm_model_reg_write(int addr, int data, int strb, int resp,
                         int64_t start, int64_t end);
@@ -85,6 +100,8 @@ int     etm_model_rate_code(double bytes_per_cycle);
 int     etm_model_burst_code(int bytes);
 double  etm_model_rate_value(int code);
 void    etm_model_set_band_check(int lag);
+void    etm_model_set_discipline(int on);
+int     etm_model_discipline(int what);
 
 #ifdef __cplusplus
 }

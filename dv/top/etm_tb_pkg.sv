@@ -13,6 +13,7 @@ package etm_tb_pkg;
   import "DPI-C" function void etm_model_set_verbose(int level);
   import "DPI-C" function void etm_model_init_done(longint now);
   import "DPI-C" function void etm_model_set_band_check(int lag);
+  import "DPI-C" function void etm_model_set_discipline(int on);
 
   // --------------------------------------------------------------------------
   // Port events
@@ -27,6 +28,25 @@ package etm_tb_pkg;
                                                 output longint enqueue_time);
   import "DPI-C" function int etm_model_pause(int port, int level, longint now);
   import "DPI-C" function int etm_model_step(longint now);
+  import "DPI-C" function void etm_model_sched_notice(longint now, int queue_number, int length);
+  import "DPI-C" function void etm_model_sched_refill(longint now, int queue_number);
+  import "DPI-C" function void etm_model_sched_fill(longint now, int queue_number);
+  import "DPI-C" function void etm_model_sched_release(longint now, int tag, int port, int prio);
+  import "DPI-C" function void etm_model_sched_headroom(longint now, int tag, longint queue_peak,
+                                                        longint queue_committed,
+                                                        longint sub_peak,
+                                                        longint sub_committed,
+                                                        longint group_peak,
+                                                        longint group_committed);
+  import "DPI-C" function void etm_model_sched_wake(longint now, int level, int node, int kind,
+                                                    longint value);
+  import "DPI-C" function void etm_model_sched_table(longint now, int busy, int table_id,
+                                                     int write, int index, int word0, int word1,
+                                                     int word2, int word3);
+  import "DPI-C" function void etm_model_sched_table_pending(longint now);
+  import "DPI-C" function void etm_model_sched_append(longint now, int bits, int sub);
+  import "DPI-C" function int etm_model_sched_tick(longint now, int valid, int spent,
+                                                   longint low, longint high);
   import "DPI-C" function int etm_model_reg_write(int addr, int data, int strb, int resp,
                                                   longint start, longint finish);
   import "DPI-C" function int etm_model_reg_read(int addr, int data, int resp, longint start,
@@ -43,6 +63,7 @@ package etm_tb_pkg;
   import "DPI-C" function int etm_model_errors();
   import "DPI-C" function int etm_model_drops(int reason);
   import "DPI-C" function int etm_model_last_debit();
+  import "DPI-C" function int etm_model_discipline(int what);
   import "DPI-C" function int etm_model_rate_code(real bytes_per_cycle);
   import "DPI-C" function int etm_model_burst_code(int bytes);
   import "DPI-C" function real etm_model_rate_value(int code);
@@ -62,6 +83,12 @@ package etm_tb_pkg;
   localparam int STAT_COMMITTED_PICKS = 5;
   localparam int STAT_PEAK_EXCESS = 6;
   localparam int STAT_DEBIT_AT_FIRST = 7;
+
+  localparam int DISC_EXACT = 0;
+  localparam int DISC_WINDOW = 1;
+  localparam int DISC_WRONG = 2;
+  localparam int DISC_SPENT = 3;
+  localparam int DISC_UNUSED = 4;
 
   // Rates in bytes per cycle at 400 MHz
   function automatic real gbps(real rate);

@@ -176,6 +176,16 @@ module tb_top;
   bit   [31:0] prev_free_data = '0;
   bit   [3:0]  prev_pause = '0;
 
+  // Table command in progress, as the scheduler will apply it
+  int           table_cmd_id = 0;
+  int           table_cmd_write = 0;
+  int           table_cmd_index = 0;
+  logic [127:0] table_cmd_entry = '0;
+
+  function automatic longint headroom(int index);
+    return longint'(signed'(dut.tok_sch_hr[26*index+:26]));
+  endfunction
+
   function automatic void note(int errors, string what);
     if (errors > 0) begin
       tb_errors += errors;
@@ -319,6 +329,32 @@ module tb_top;
         note(etm_model_decision(dut.sch_mon_data[63:0], longint'(dut.sch_mon_data[DEC_W-1:64]),
                                 int'(dut.sch_mon_spent), t), "decision");
       end
+
+      // Scheduler events at the internal interfaces
+      if (dut.qtb_sch_len_valid)
+        etm_model_sched_notice(t, int'(dut.qtb_sch_len_queue), int'(dut.qtb_sch_len_len));
+      if (dut.sch_dsc_refill_valid) etm_model_sched_refill(t, int'(dut.sch_dsc_refill_queue));
+      if (dut.dsc_sch_refill_valid) etm_model_sched_fill(t, int'(dut.dsc_sch_refill_queue));
+      if (dut.deq_rel_valid)
+        etm_model_sched_release(t, int'(dut.deq_rel_data[DEC_TAG_LSB+:7]),
+                                int'(dut.deq_rel_data[DEC_PORT_LSB+:2]),
+                                int'(dut.deq_rel_data[DEC_PRIO_BIT]));
+      if (dut.tok_sch_valid)
+        etm_model_sched_headroom(t, int'(dut.tok_sch_tag), headroom(0), headroom(1), headroom(2),
+                                 headroom(3), headroom(4), headroom(5));
+      for (int l = 0; l < 3; l++)
+        if (dut.whl_sch_wake_valid[l] && dut.sch_whl_wake_ready[l])
+          etm_model_sched_wake(t, l, int'(dut.whl_sch_wake_node[l]), int'(dut.whl_sch_wake_kind[l]),
+                               longint'(signed'(dut.whl_sch_wake_hr[l])));
+      if (dut.sch_tbl_done)
+        etm_model_sched_table(t, int'(dut.sch_tbl_busy), table_cmd_id, table_cmd_write,
+                              table_cmd_index, table_cmd_entry[31:0], table_cmd_entry[63:32],
+                              table_cmd_entry[95:64], table_cmd_entry[127:96]);
+      if (dut.u_sch.app_valid != 0)
+        etm_model_sched_append(t, int'(dut.u_sch.app_valid), int'(dut.u_sch.aux_sub));
+      note(etm_model_sched_tick(t, int'(dut.sch_mon_valid), int'(dut.sch_mon_spent),
+                                dut.sch_mon_data[63:0], longint'(dut.sch_mon_data[DEC_W-1:64])),
+           "scheduler discipline");
 
       // Pause inputs as driven
       for (int p = 0; p < 4; p++)
@@ -575,6 +611,11 @@ module tb_top;
   task automatic table_write(int table_id, int index, logic [127:0] entry, output int resp);
     wr(REG_TBL_INDEX, index);
     for (int i = 0; i < 4; i++) wr(REG_TBL_DATA0 + 4 * i, entry[32*i+:32]);
+    table_cmd_id = table_id;
+    table_cmd_write = 1;
+    table_cmd_index = index;
+    table_cmd_entry = entry;
+    etm_model_sched_table_pending(now());
     reg_write(REG_TBL_CMD, 32'h100 | table_id, 4'hF, resp);
   endtask
 
@@ -582,6 +623,10 @@ module tb_top;
     int resp;
     int word;
     wr(REG_TBL_INDEX, index);
+    table_cmd_id = table_id;
+    table_cmd_write = 0;
+    table_cmd_index = index;
+    etm_model_sched_table_pending(now());
     reg_write(REG_TBL_CMD, table_id, 4'hF, resp);
     for (int i = 0; i < 4; i++) begin
       rd(REG_TBL_DATA0 + 4 * i, word);
@@ -717,6 +762,11 @@ module tb_top;
     int checks = etm_model_checks() + tb_checks;
     $display("decisions %0d (spent %0d), releases %0d, model checks %0d", decisions,
              spent_decisions, releases, etm_model_checks());
+    $display("FIGURE discipline exact=%0d window=%0d", etm_model_discipline(DISC_EXACT),
+             etm_model_discipline(DISC_WINDOW));
+    $display("discipline: %0d wrong, %0d spent, %0d predicted slots unused",
+             etm_model_discipline(DISC_WRONG), etm_model_discipline(DISC_SPENT),
+             etm_model_discipline(DISC_UNUSED));
     if (tb_errors == 0 && model_errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin

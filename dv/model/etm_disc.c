@@ -1,0 +1,1409 @@
+/* ============================================================================
+ * etm_disc.c : scheduler state mirror and decision prediction
+ * ============================================================================
+ */
+#include "etm_disc.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* ----------------------------------------------------------------------------
+ * Constants
+ * ------------------------------------------------------------------------- */
+#define NUM_GROUPS     512
+#define NUM_PORTS      4
+#define NUM_TAGS       128
+#define PRIO_CREDITS   4
+#define NORMAL_CREDITS 16
+#define LARGEST_DEBIT  16765
+#define CACHE_DEPTH    4
+#define RING           16
+
+/* The mirror runs this many cycles behind the design, so that the record of
+ * every decision whose stages it steps through is already known. */
+#define LAG            4
+
+enum { LIST_PRIO = 0, LIST_COMMITTED, LIST_EXCESS, LIST_COUNT };
+enum { BAND_NONE = 0, BAND_PRIO, BAND_COMMITTED, BAND_EXCESS };
+enum { MAYBE = 2 };
+
+/* Activation queues in service order */
+enum { AQ_EXPRESS = 0, AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WAKE, AQ_SUB_WAKE, AQ_FILL,
+       AQ_COUNT };
+
+/* Timed updates, in their order within one cycle */
+enum {
+  EV_TAKEN = 0,
+  EV_HEADROOM,
+  EV_GROUP_WAKE,
+  EV_WAKE_TAKEN,
+  EV_SUB_WAKE,
+  EV_QUEUE_WAKE,
+  EV_NOTICE,
+  EV_REFILL,
+  EV_CREDIT,
+  EV_TABLE,
+  EV_PORT_FIELD,
+  EV_APPEND,
+  EV_PUSH
+};
+
+/* Decision record fields */
+#define REC_TAG(r)    ((int)((r)->low & 0x7F))
+#define REC_PORT(r)   ((int)(((r)->low >> 7) & 0x3))
+#define REC_PRIO(r)   ((int)(((r)->low >> 9) & 0x1))
+#define REC_GROUP(r)  ((int)(((r)->low >> 10) & 0x1FF))
+#define REC_SUB(r)    ((int)(((r)->low >> 19) & 0x3FFF))
+#define REC_QUEUE(r)  ((int)(((r)->low >> 33) & 0xFFFF))
+#define REC_LEN(r)    ((int)(((r)->low >> 49) & 0x3FFF))
+#define REC_DEBIT(r)  ((int)((((r)->low >> 63) | ((r)->high << 1)) & 0x7FFF))
+#define REC_CFLAG(r)  ((int)(((r)->high >> 14) & 0x7))
+#define REC_GBAND(r)  ((int)(((r)->high >> 17) & 0x3))
+#define REC_SBAND(r)  ((int)(((r)->high >> 19) & 0x3))
+#define REC_QBAND(r)  ((int)(((r)->high >> 21) & 0x3))
+
+/* ----------------------------------------------------------------------------
+ * State
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  int64_t cycle;
+  uint64_t seq;
+  int     kind;
+  int     a, b, c, d;
+  int64_t value[6];
+  uint32_t entry[4];
+} event_t;
+
+typedef struct {
+  int64_t peak, committed, flight;
+  int     count;
+  int64_t deficit;
+  int     fresh;
+  int     weight;
+  int     cached, uncached;
+  int     first, last;      /* backlog lengths, oldest first */
+  int     refills;
+  int64_t moved;
+} queue_t;
+
+typedef struct {
+  int64_t peak, committed, flight;
+  int     count;
+  int64_t deficit;
+  int     fresh;
+  int     weight, group, prio, adjust;
+  int     member[LIST_COUNT];
+  int     next[LIST_COUNT];
+  int     prev[LIST_COUNT];
+  int     cp, xp;
+  int64_t arrivals[2], departures[2];
+  int64_t moved;
+} sub_t;
+
+typedef struct {
+  int64_t peak, committed, flight;
+  int     count;
+  int64_t deficit;
+  int     fresh;
+  int     weight, port;
+  int     head[LIST_COUNT], tail[LIST_COUNT], size[LIST_COUNT];
+  int64_t taken;
+  int64_t updated;
+} group_t;
+
+typedef struct {
+  int     valid;
+  int     queue, sub, group, port, prio, debit;
+  int     have_range;
+  disc_headroom_t range;
+} tag_t;
+
+typedef struct {
+  int     sub;
+  int64_t pushed;
+} activation_t;
+
+typedef struct {
+  activation_t *item;
+  int           head, count, size;
+} aqueue_t;
+
+typedef struct {
+  int      valid, spent;
+  uint64_t low, high;
+} record_t;
+
+/* One decision on its way through the stages */
+typedef struct {
+  int64_t  t;
+  int      live;        /* the design reported a record */
+  int      failed;      /* a mismatch was reported */
+  int      window;      /* an alternative inside a stated window was taken */
+  int      port, prio, group, band;
+  int      picked;      /* passed the group check and took a credit */
+  int      skipped;
+  int      list, sub;
+  int      moved, debit;
+  int      committed_group;
+  record_t record;
+} decision_t;
+
+typedef struct {
+  int len;
+  int next;
+} length_t;
+
+static struct {
+  int       subscribers, queues_per_sub, queues;
+  int       check, verbose;
+  queue_t  *queue;
+  sub_t    *sub;
+  group_t   group[NUM_GROUPS];
+  int       credit[NUM_PORTS][2];
+  int       rp[NUM_PORTS], rc[NUM_PORTS], rd[NUM_PORTS];
+  int       pp, pn;
+  tag_t     tag[NUM_TAGS];
+
+  event_t **heap;
+  int       heap_count, heap_size;
+  uint64_t  seq;
+
+  length_t *length;
+  int       length_free, length_size;
+
+  int      *fill_queue;
+  int64_t  *fill_ready;
+  int       fill_head, fill_count, fill_size;
+  int64_t   notice_cycle;
+
+  aqueue_t  act[AQ_COUNT];
+  int       expect_sub, expect_bits;
+  int64_t   expect_cycle;
+  int       expect_queue;
+  int64_t   expect_pushed;
+  int64_t   table_since, table_done;
+
+  disc_headroom_t *results;
+  int       result_head, result_count, result_size;
+  int64_t   last_taken;
+
+  record_t  records[RING];
+  decision_t decisions[RING];
+  int64_t   processed;
+
+  int       exact, window, wrong, spent, unused;
+} d;
+
+/* ----------------------------------------------------------------------------
+ * Reporting
+ * ------------------------------------------------------------------------- */
+static void describe(const decision_t *x) {
+  const record_t *r = &x->record;
+  printf("MODEL:   record @%lld: %s port %d prio %d group %d gband %d sub %d sband %d queue %d "
+         "qband %d len %d debit %d cflag %d\n",
+         (long long)x->t, r->spent ? "spent" : "moved", REC_PORT(r), REC_PRIO(r), REC_GROUP(r),
+         REC_GBAND(r), REC_SUB(r), REC_SBAND(r), REC_QUEUE(r), REC_QBAND(r), REC_LEN(r),
+         REC_DEBIT(r), REC_CFLAG(r));
+}
+
+static void mismatch(decision_t *x, const char *format, int expect, int seen) {
+  if (x->failed) return;
+  x->failed = 1;
+  if (d.wrong < 40) {
+    printf("MODEL ERROR @%lld: discipline: ", (long long)x->t);
+    printf(format, expect, seen);
+    printf("\n");
+    describe(x);
+    fflush(stdout);
+  }
+}
+
+static int alarms;
+
+static void alarm(int64_t cycle, const char *format, int a, int b, int c) {
+  alarms++;
+  if (alarms <= 40) {
+    printf("MODEL ERROR @%lld: scheduler state: ", (long long)cycle);
+    printf(format, a, b, c);
+    printf("\n");
+    fflush(stdout);
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Timed updates
+ * ------------------------------------------------------------------------- */
+static int event_less(const event_t *a, const event_t *b) {
+  if (a->cycle != b->cycle) return a->cycle < b->cycle;
+  if (a->kind != b->kind) return a->kind < b->kind;
+  return a->seq < b->seq;
+}
+
+static event_t *schedule(int64_t cycle, int kind) {
+  event_t *event = (event_t *)calloc(1, sizeof(event_t));
+  int      i;
+  event->cycle = cycle;
+  event->kind = kind;
+  event->seq = d.seq++;
+  if (d.heap_count == d.heap_size) {
+    d.heap_size = d.heap_size ? 2 * d.heap_size : 1024;
+    d.heap = (event_t **)realloc(d.heap, sizeof(event_t *) * d.heap_size);
+  }
+  i = d.heap_count++;
+  d.heap[i] = event;
+  while (i > 0 && event_less(d.heap[i], d.heap[(i - 1) / 2])) {
+    event_t *swap = d.heap[i];
+    d.heap[i] = d.heap[(i - 1) / 2];
+    d.heap[(i - 1) / 2] = swap;
+    i = (i - 1) / 2;
+  }
+  return event;
+}
+
+static event_t *next_event(int64_t cycle, int last_kind) {
+  event_t *top;
+  int      i = 0;
+  if (d.heap_count == 0) return NULL;
+  top = d.heap[0];
+  if (top->cycle > cycle || top->kind > last_kind) return NULL;
+  d.heap[0] = d.heap[--d.heap_count];
+  for (;;) {
+    int least = i, left = 2 * i + 1, right = 2 * i + 2;
+    if (left < d.heap_count && event_less(d.heap[left], d.heap[least])) least = left;
+    if (right < d.heap_count && event_less(d.heap[right], d.heap[least])) least = right;
+    if (least == i) break;
+    {
+      event_t *swap = d.heap[i];
+      d.heap[i] = d.heap[least];
+      d.heap[least] = swap;
+    }
+    i = least;
+  }
+  return top;
+}
+
+/* ----------------------------------------------------------------------------
+ * Backlog lengths
+ * ------------------------------------------------------------------------- */
+static void length_push(queue_t *q, int len) {
+  int index;
+  if (d.length_free < 0) {
+    int size = d.length_size ? 2 * d.length_size : 8192;
+    d.length = (length_t *)realloc(d.length, sizeof(length_t) * size);
+    for (int i = d.length_size; i < size; i++) d.length[i].next = i + 1 < size ? i + 1 : -1;
+    d.length_free = d.length_size;
+    d.length_size = size;
+  }
+  index = d.length_free;
+  d.length_free = d.length[index].next;
+  d.length[index].len = len;
+  d.length[index].next = -1;
+  if (q->last >= 0) d.length[q->last].next = index;
+  else q->first = index;
+  q->last = index;
+}
+
+static int length_pop(queue_t *q) {
+  int index = q->first, len;
+  if (index < 0) return -1;
+  len = d.length[index].len;
+  q->first = d.length[index].next;
+  if (q->first < 0) q->last = -1;
+  d.length[index].next = d.length_free;
+  d.length_free = index;
+  return len;
+}
+
+/* ----------------------------------------------------------------------------
+ * Nodes
+ * ------------------------------------------------------------------------- */
+static int64_t margin_queue(int q) { return d.queue[q].peak - d.queue[q].flight; }
+static int64_t margin_sub(int s) { return d.sub[s].peak - d.sub[s].flight; }
+static int64_t margin_group(int g) { return d.group[g].peak - d.group[g].flight; }
+
+static int     backlog(int q) { return d.queue[q].cached + d.queue[q].uncached; }
+static int     class_of(int q) { return q % d.queues_per_sub; }
+static int     sub_of(int q) { return q / d.queues_per_sub; }
+static int     weight1(int weight) { return weight ? weight : 1; }
+
+static int64_t quantum(int weight, int port) {
+  return (int64_t)weight1(weight) * etm_cfg_quantum(port);
+}
+
+static int on_port(int g, int port) {
+  if (etm_cfg_mode_100g()) return port == 0;
+  return d.group[g].port == port;
+}
+
+static int normal_class(int s, int k) { return !(k == 0 && d.sub[s].prio); }
+
+static int normal_backlog(int s) {
+  sub_t *n = &d.sub[s];
+  if (n->arrivals[1] != n->departures[1]) return 1;
+  return !n->prio && n->arrivals[0] != n->departures[0];
+}
+
+/* ----------------------------------------------------------------------------
+ * Subscriber lists of a group
+ * ------------------------------------------------------------------------- */
+static void list_append(int s, int list) {
+  sub_t   *n = &d.sub[s];
+  group_t *g = &d.group[n->group];
+  if (n->member[list]) return;
+  n->member[list] = 1;
+  n->next[list] = -1;
+  n->prev[list] = g->tail[list];
+  if (g->tail[list] >= 0) d.sub[g->tail[list]].next[list] = s;
+  else g->head[list] = s;
+  g->tail[list] = s;
+  g->size[list]++;
+}
+
+static void list_remove(int s, int list) {
+  sub_t   *n = &d.sub[s];
+  group_t *g = &d.group[n->group];
+  if (!n->member[list]) return;
+  if (n->prev[list] >= 0) d.sub[n->prev[list]].next[list] = n->next[list];
+  else g->head[list] = n->next[list];
+  if (n->next[list] >= 0) d.sub[n->next[list]].prev[list] = n->prev[list];
+  else g->tail[list] = n->prev[list];
+  n->member[list] = 0;
+  g->size[list]--;
+}
+
+static void list_rotate(int s, int list) {
+  list_remove(s, list);
+  list_append(s, list);
+}
+
+/* ----------------------------------------------------------------------------
+ * Activations
+ * ------------------------------------------------------------------------- */
+static void aq_push(int which, int s, int64_t cycle) {
+  aqueue_t *q = &d.act[which];
+  if (q->count > 0 && q->item[(q->head + q->count - 1) % q->size].sub == s) return;
+  if (q->count == q->size) {
+    int           size = q->size ? 2 * q->size : 64;
+    activation_t *item = (activation_t *)malloc(sizeof(activation_t) * size);
+    for (int i = 0; i < q->count; i++) item[i] = q->item[(q->head + i) % q->size];
+    free(q->item);
+    q->item = item;
+    q->head = 0;
+    q->size = size;
+  }
+  q->item[(q->head + q->count) % q->size].sub = s;
+  q->item[(q->head + q->count) % q->size].pushed = cycle;
+  q->count++;
+}
+
+static void aq_push_front(int which, int s, int64_t pushed) {
+  aqueue_t *q = &d.act[which];
+  aq_push(which, s, pushed);
+  if (q->count == 1) return;
+  /* rotate the new entry to the front */
+  {
+    activation_t item = q->item[(q->head + q->count - 1) % q->size];
+    for (int i = q->count - 1; i > 0; i--)
+      q->item[(q->head + i) % q->size] = q->item[(q->head + i - 1) % q->size];
+    q->item[q->head] = item;
+  }
+}
+
+static int express_room(void) {
+  return d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count < 8 && d.act[AQ_EXPRESS].count < 4;
+}
+
+static void activate(int which, int s, int64_t cycle) {
+  event_t *event = schedule(cycle, EV_PUSH);
+  event->a = which;
+  event->b = s;
+}
+
+/* Lists an activation of s appends to, read in the cycle it is served */
+static int append_bits(int s) {
+  sub_t *n = &d.sub[s];
+  int    bits = 0;
+  if (margin_sub(s) < 0) return 0;
+  if (n->prio && n->arrivals[0] != n->departures[0] && !n->member[LIST_PRIO]) bits |= 1;
+  if (n->committed >= 0 && normal_backlog(s) && !n->member[LIST_COMMITTED]) bits |= 2;
+  if (n->committed < 0 && normal_backlog(s) && !n->member[LIST_EXCESS]) bits |= 4;
+  return bits;
+}
+
+static void serve_activation(int64_t cycle) {
+  d.expect_bits = 0;
+  d.expect_sub = -1;
+  d.expect_queue = -1;
+  d.expect_cycle = cycle + 1;
+  for (int which = 0; which < AQ_COUNT; which++) {
+    aqueue_t *q = &d.act[which];
+    if (q->count == 0 || q->item[q->head].pushed >= cycle) continue;
+    d.expect_sub = q->item[q->head].sub;
+    d.expect_pushed = q->item[q->head].pushed;
+    d.expect_queue = which;
+    d.expect_bits = append_bits(d.expect_sub);
+    if (d.verbose > 1)
+      printf("MODEL @%lld: serves activation of subscriber %d from queue %d, appends %d\n",
+             (long long)cycle, d.expect_sub, which, d.expect_bits);
+    q->head = (q->head + 1) % q->size;
+    q->count--;
+    return;
+  }
+}
+
+static void apply_appends(int bits, int s) {
+  if (bits & 1) list_append(s, LIST_PRIO);
+  if (bits & 2) list_append(s, LIST_COMMITTED);
+  if (bits & 4) {
+    list_append(s, LIST_EXCESS);
+    d.sub[s].fresh = 1;
+  }
+}
+
+/* Appends seen in this cycle against the activation served one cycle before */
+static void check_appends(int64_t cycle, int bits, int s) {
+  int table_waits = d.table_since >= 0 && d.table_since <= cycle - 1 &&
+                    (d.table_done < 0 || d.table_done >= cycle - 1);
+  if (bits == d.expect_bits && (bits == 0 || s == d.expect_sub)) {
+    apply_appends(bits, s);
+  } else if (bits == 0 && table_waits) {
+    /* The table access took the slot: the activation is served later */
+    aq_push_front(d.expect_queue, d.expect_sub, d.expect_pushed);
+  } else {
+    alarm(cycle, "appends %d of subscriber %d where the activation queues give %d", bits, s,
+          d.expect_bits);
+    if (d.expect_sub >= 0 && d.expect_sub != s) printf("MODEL:   expected subscriber %d\n",
+                                                       d.expect_sub);
+    if (alarms <= 40) {
+      sub_t *n = &d.sub[s];
+      printf("MODEL:   subscriber %d: margin %lld C_h %lld members %d%d%d arrivals %lld/%lld "
+             "departures %lld/%lld\n", s, (long long)margin_sub(s), (long long)n->committed,
+             n->member[0], n->member[1], n->member[2], (long long)n->arrivals[0],
+             (long long)n->arrivals[1], (long long)n->departures[0], (long long)n->departures[1]);
+      for (int which = 0; which < AQ_COUNT; which++)
+        if (d.act[which].count) printf("MODEL:   activation queue %d holds %d\n", which,
+                                       d.act[which].count);
+    }
+    apply_appends(bits, s);
+  }
+  d.expect_bits = 0;
+  d.expect_sub = -1;
+}
+
+/* ----------------------------------------------------------------------------
+ * Set-up
+ * ------------------------------------------------------------------------- */
+void disc_init(int subscribers, int queues_per_sub) {
+  d.subscribers = subscribers;
+  d.queues_per_sub = queues_per_sub;
+  d.queues = subscribers * queues_per_sub;
+  d.check = 1;
+  d.exact = d.window = d.wrong = d.spent = d.unused = 0;
+  alarms = 0;
+  free(d.queue);
+  free(d.sub);
+  d.queue = (queue_t *)calloc(d.queues, sizeof(queue_t));
+  d.sub = (sub_t *)calloc(subscribers, sizeof(sub_t));
+  disc_reset();
+}
+
+void disc_reset(void) {
+  for (int i = 0; i < d.heap_count; i++) free(d.heap[i]);
+  d.heap_count = 0;
+  free(d.length);
+  d.length = NULL;
+  d.length_size = 0;
+  d.length_free = -1;
+  for (int q = 0; q < d.queues; q++) {
+    queue_t *n = &d.queue[q];
+    memset(n, 0, sizeof(*n));
+    n->committed = -1;
+    n->fresh = 1;
+    n->weight = 1;
+    n->first = n->last = -1;
+    n->moved = -1;
+  }
+  for (int s = 0; s < d.subscribers; s++) {
+    sub_t *n = &d.sub[s];
+    memset(n, 0, sizeof(*n));
+    n->committed = -1;
+    n->fresh = 1;
+    n->weight = 1;
+    n->moved = -1;
+    for (int l = 0; l < LIST_COUNT; l++) n->next[l] = n->prev[l] = -1;
+  }
+  for (int g = 0; g < NUM_GROUPS; g++) {
+    group_t *n = &d.group[g];
+    memset(n, 0, sizeof(*n));
+    n->committed = -1;
+    n->fresh = 1;
+    n->weight = 1;
+    n->taken = -1;
+    n->updated = -1;
+    for (int l = 0; l < LIST_COUNT; l++) n->head[l] = n->tail[l] = -1;
+  }
+  for (int p = 0; p < NUM_PORTS; p++) {
+    d.credit[p][1] = PRIO_CREDITS;
+    d.credit[p][0] = NORMAL_CREDITS;
+    d.rp[p] = d.rc[p] = d.rd[p] = 0;
+  }
+  d.pp = d.pn = 0;
+  memset(d.tag, 0, sizeof(d.tag));
+  d.fill_head = d.fill_count = 0;
+  d.notice_cycle = -1;
+  for (int i = 0; i < AQ_COUNT; i++) d.act[i].head = d.act[i].count = 0;
+  d.expect_bits = 0;
+  d.expect_sub = -1;
+  d.expect_queue = -1;
+  d.table_since = d.table_done = -1;
+  d.result_head = d.result_count = 0;
+  d.last_taken = -1000;
+  memset(d.records, 0, sizeof(d.records));
+  memset(d.decisions, 0, sizeof(d.decisions));
+  d.processed = -1;
+}
+
+void disc_set_check(int on) { d.check = on; }
+void disc_set_verbose(int level) { d.verbose = level; }
+
+int disc_count(int what) {
+  switch (what) {
+    case DISC_EXACT: return d.exact;
+    case DISC_WINDOW: return d.window;
+    case DISC_WRONG: return d.wrong + alarms;
+    case DISC_SPENT: return d.spent;
+    default: return d.unused;
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Inputs of one cycle
+ * ------------------------------------------------------------------------- */
+void disc_release_result(const disc_headroom_t *headroom) {
+  if (d.result_count == d.result_size) {
+    int size = d.result_size ? 2 * d.result_size : 64;
+    disc_headroom_t *item = (disc_headroom_t *)malloc(sizeof(disc_headroom_t) * size);
+    for (int i = 0; i < d.result_count; i++)
+      item[i] = d.results[(d.result_head + i) % d.result_size];
+    free(d.results);
+    d.results = item;
+    d.result_head = 0;
+    d.result_size = size;
+  }
+  d.results[(d.result_head + d.result_count) % d.result_size] = *headroom;
+  d.result_count++;
+}
+
+void disc_notice(int64_t now, int queue, int length) {
+  event_t *event = schedule(now + 1, EV_NOTICE);
+  event->a = queue;
+  event->b = length;
+}
+
+void disc_refill(int64_t now, int queue) {
+  event_t *event = schedule(now + 1, EV_REFILL);
+  event->a = queue;
+}
+
+void disc_fill(int64_t now, int queue) {
+  if (d.fill_count == d.fill_size) {
+    int      size = d.fill_size ? 2 * d.fill_size : 64;
+    int     *queues = (int *)malloc(sizeof(int) * size);
+    int64_t *ready = (int64_t *)malloc(sizeof(int64_t) * size);
+    for (int i = 0; i < d.fill_count; i++) {
+      queues[i] = d.fill_queue[(d.fill_head + i) % d.fill_size];
+      ready[i] = d.fill_ready[(d.fill_head + i) % d.fill_size];
+    }
+    free(d.fill_queue);
+    free(d.fill_ready);
+    d.fill_queue = queues;
+    d.fill_ready = ready;
+    d.fill_head = 0;
+    d.fill_size = size;
+  }
+  d.fill_queue[(d.fill_head + d.fill_count) % d.fill_size] = queue;
+  d.fill_ready[(d.fill_head + d.fill_count) % d.fill_size] = now + 1;
+  d.fill_count++;
+}
+
+void disc_release(int64_t now, int tag, int port, int prio) {
+  event_t *event = schedule(now, EV_CREDIT);
+  event->a = port;
+  event->b = prio;
+  if (d.result_count > 0) {
+    d.tag[tag].range = d.results[d.result_head];
+    d.tag[tag].have_range = 1;
+    d.result_head = (d.result_head + 1) % d.result_size;
+    d.result_count--;
+  }
+}
+
+void disc_headroom(int64_t now, int tag, const int64_t value[6]) {
+  tag_t   *x = &d.tag[tag];
+  int64_t  taken = (now + 1) & ~1LL;
+  event_t *event;
+  static const char *names[6] = {"queue peak", "queue committed", "subscriber peak",
+                                 "subscriber committed", "group peak", "group committed"};
+  if (taken < d.last_taken + 2) taken = d.last_taken + 2;
+  d.last_taken = taken;
+  if (!x->valid) {
+    alarm(now, "headroom for tag %d with no decision in flight%d%d", tag, 0, 0);
+    return;
+  }
+  if (x->have_range) {
+    for (int i = 0; i < 6; i++) {
+      if (value[i] >= x->range.low[i] && value[i] <= x->range.high[i]) continue;
+      alarms++;
+      if (alarms <= 40)
+        printf("MODEL ERROR @%lld: headroom of tag %d: %s %lld, bucket gives %lld to %lld\n",
+               (long long)now, tag, names[i], (long long)value[i], (long long)x->range.low[i],
+               (long long)x->range.high[i]);
+    }
+  }
+  event = schedule(taken, EV_TAKEN);
+  event->a = x->group;
+  event = schedule(taken + 2, EV_HEADROOM);
+  event->a = x->queue;
+  event->b = x->sub;
+  event->c = x->group;
+  event->d = x->debit;
+  memcpy(event->value, value, sizeof(event->value));
+  x->valid = 0;
+}
+
+void disc_wake(int64_t now, int level, int node, int kind, int64_t value) {
+  event_t *event;
+  if (value < 0) alarm(now, "wake-up of level %d node %d with headroom %d", level, node, (int)value);
+  if (level == 2) {
+    event = schedule(now, EV_GROUP_WAKE);
+  } else {
+    event = schedule(now, EV_WAKE_TAKEN);
+  }
+  event->a = level;
+  event->b = node;
+  event->c = kind;
+  event->value[0] = value;
+}
+
+void disc_table(int64_t now, int busy, int table, int write, int index, const uint32_t entry[4]) {
+  event_t *event;
+  d.table_done = now;
+  if (busy || !write || table > 2) return;
+  event = schedule(now - 1, EV_TABLE);
+  event->a = table;
+  event->b = index;
+  memcpy(event->entry, entry, sizeof(event->entry));
+  if (table == 2) {
+    event = schedule(now, EV_PORT_FIELD);
+    event->b = index;
+    event->c = (int)(entry[0] & 3);
+  }
+}
+
+void disc_table_pending(int64_t now, int pending) {
+  if (pending) {
+    d.table_since = now;
+    d.table_done = -1;
+  }
+}
+
+void disc_append(int64_t now, int bits, int sub) {
+  event_t *event = schedule(now, EV_APPEND);
+  event->a = bits;
+  event->b = sub;
+}
+
+/* ----------------------------------------------------------------------------
+ * Updates of one cycle
+ * ------------------------------------------------------------------------- */
+static void apply_headroom(const event_t *e, int64_t cycle) {
+  queue_t *q = &d.queue[e->a];
+  sub_t   *s = &d.sub[e->b];
+  group_t *g = &d.group[e->c];
+  int64_t  queue_before = margin_queue(e->a), sub_before = margin_sub(e->b);
+  int64_t  committed_before = s->committed;
+
+  q->peak = e->value[0];
+  q->committed = e->value[1];
+  q->flight -= e->d;
+  q->count--;
+  s->peak = e->value[2];
+  s->committed = e->value[3];
+  s->flight -= e->d;
+  s->count--;
+  g->peak = e->value[4];
+  g->committed = e->value[5];
+  g->flight -= e->d;
+  g->count--;
+
+  if (margin_queue(e->a) >= 0 && margin_sub(e->b) >= 0 &&
+      (queue_before < 0 || sub_before < 0 || (committed_before < 0 && s->committed >= 0)))
+    activate(s->prio && express_room() ? AQ_EXPRESS : AQ_RELEASE, e->b, cycle);
+}
+
+static void apply_group_wake(const event_t *e, int64_t cycle) {
+  group_t *g = &d.group[e->b];
+  if (e->c) {
+    g->committed = e->value[0];
+  } else if (g->count == 0 && g->taken != cycle) {
+    g->peak = e->value[0];
+    g->flight = 0;
+  }
+}
+
+/* Queue and subscriber wake-ups taken in W apply in W + 1 */
+static void take_wake(const event_t *e, int64_t cycle) {
+  event_t *next = schedule(cycle + 1, e->a == 0 ? EV_QUEUE_WAKE : EV_SUB_WAKE);
+  int      count = e->a == 0 ? d.queue[e->b].count : d.sub[e->b].count;
+  next->a = e->a;
+  next->b = e->b;
+  next->c = e->c;
+  next->d = count == 0;
+  next->value[0] = e->value[0];
+}
+
+static int express_claimed;
+
+static void apply_node_wake(const event_t *e, int64_t cycle) {
+  int applied = 1;
+  if (e->a == 0) {
+    queue_t *q = &d.queue[e->b];
+    int      s = sub_of(e->b);
+    if (e->c) {
+      q->committed = e->value[0];
+      return;
+    }
+    if (!e->d || q->moved == cycle) return;
+    q->peak = e->value[0];
+    q->flight = 0;
+    /* A subscriber wake-up of the same cycle has the express queue first */
+    activate(d.sub[s].prio && express_room() && !express_claimed ? AQ_EXPRESS : AQ_QUEUE_WAKE, s,
+             cycle);
+  } else {
+    sub_t *s = &d.sub[e->b];
+    if (e->c) {
+      s->committed = e->value[0];
+    } else if (e->d && s->moved != cycle) {
+      s->peak = e->value[0];
+      s->flight = 0;
+    } else {
+      applied = 0;
+    }
+    if (applied) {
+      int express = s->prio && express_room();
+      if (express) express_claimed = 1;
+      activate(express ? AQ_EXPRESS : AQ_SUB_WAKE, e->b, cycle);
+    }
+  }
+}
+
+static void apply_notice(const event_t *e, int64_t cycle) {
+  queue_t *q = &d.queue[e->a];
+  int      s = sub_of(e->a), k = class_of(e->a);
+  length_push(q, e->b);
+  d.sub[s].arrivals[k == 0 ? 0 : 1]++;
+  d.notice_cycle = cycle;
+  if (q->uncached == 0 && q->cached < CACHE_DEPTH) {
+    q->cached++;
+    if (q->cached == 1) activate(k == 0 ? AQ_CLASS0 : AQ_NOTICE, s, cycle + 1);
+  } else {
+    q->uncached++;
+  }
+}
+
+/* One fill per cycle in order, held by a notice applied in the same cycle */
+static void apply_fill(int64_t cycle) {
+  int      index;
+  queue_t *q;
+  if (d.fill_count == 0 || d.notice_cycle == cycle) return;
+  if (d.fill_ready[d.fill_head] > cycle) return;
+  index = d.fill_queue[d.fill_head];
+  d.fill_head = (d.fill_head + 1) % d.fill_size;
+  d.fill_count--;
+  if (index >= d.queues) return;
+  q = &d.queue[index];
+  if (q->refills > 0) q->refills--;
+  if (q->uncached == 0) return;
+  q->uncached--;
+  q->cached++;
+  if (q->cached == 1) activate(AQ_FILL, sub_of(index), cycle + 1);
+}
+
+static void apply_table(const event_t *e) {
+  int table = e->a, index = e->b;
+  int weight = (int)(e->entry[3] & 0xFF);
+  if (table == 0 && index < d.queues) {
+    d.queue[index].weight = weight;
+  } else if (table == 1 && index < d.subscribers) {
+    sub_t *s = &d.sub[index];
+    s->weight = weight;
+    s->group = (int)(e->entry[0] & 0x1FF);
+    s->prio = (int)((e->entry[0] >> 16) & 1);
+    s->adjust = (int8_t)(e->entry[0] >> 24);
+  } else if (table == 2 && index < NUM_GROUPS) {
+    d.group[index].weight = weight;
+  }
+}
+
+static void updates(int64_t cycle, int last_kind) {
+  event_t *e;
+  while ((e = next_event(cycle, last_kind)) != NULL) {
+    switch (e->kind) {
+      case EV_TAKEN: d.group[e->a].taken = cycle; break;
+      case EV_HEADROOM: apply_headroom(e, cycle); break;
+      case EV_GROUP_WAKE: apply_group_wake(e, cycle); break;
+      case EV_WAKE_TAKEN: take_wake(e, cycle); break;
+      case EV_SUB_WAKE:
+      case EV_QUEUE_WAKE: apply_node_wake(e, cycle); break;
+      case EV_REFILL:
+        if (e->a < d.queues) d.queue[e->a].refills++;
+        break;
+      case EV_NOTICE: apply_notice(e, cycle); break;
+      case EV_CREDIT: d.credit[e->a][e->b]++; break;
+      case EV_TABLE: apply_table(e); break;
+      case EV_PORT_FIELD: d.group[e->b].port = e->c; break;
+      case EV_APPEND: check_appends(cycle, e->a, e->b); break;
+      default:
+        if (d.verbose > 1)
+          printf("MODEL @%lld: activation of subscriber %d in queue %d\n", (long long)cycle,
+                 e->b, e->a);
+        aq_push(e->a, e->b, cycle);
+        break;
+    }
+    free(e);
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Port select
+ * ------------------------------------------------------------------------- */
+static int group_band_ok(int g, int band) {
+  group_t *n = &d.group[g];
+  int      normal = n->size[LIST_COMMITTED] > 0 || n->size[LIST_EXCESS] > 0;
+  if (margin_group(g) < 0) return 0;
+  switch (band) {
+    case BAND_PRIO: return n->size[LIST_PRIO] > 0;
+    case BAND_COMMITTED: return n->committed >= 0 && normal;
+    default: return n->committed < 0 && normal;
+  }
+}
+
+static int first_group(int port, int band, int from) {
+  for (int i = 0; i < NUM_GROUPS; i++) {
+    int g = (from + i) % NUM_GROUPS;
+    if (on_port(g, port) && group_band_ok(g, band)) return g;
+  }
+  return -1;
+}
+
+static int port_work(int port, int prio) {
+  if (etm_cfg_mode_100g() && port != 0) return 0;
+  if (d.credit[port][prio] <= 0) return 0;
+  if (prio) return first_group(port, BAND_PRIO, 0) >= 0;
+  return first_group(port, BAND_COMMITTED, 0) >= 0 || first_group(port, BAND_EXCESS, 0) >= 0;
+}
+
+static void port_select(decision_t *x) {
+  x->port = -1;
+  for (int prio = 1; prio >= 0 && x->port < 0; prio--) {
+    int from = prio ? d.pp : d.pn;
+    for (int i = 0; i < NUM_PORTS; i++) {
+      int p = (from + i) % NUM_PORTS;
+      if (port_work(p, prio)) {
+        x->port = p;
+        x->prio = prio;
+        break;
+      }
+    }
+  }
+  if (x->port < 0) return;
+  if (x->prio) {
+    x->band = BAND_PRIO;
+    x->group = first_group(x->port, BAND_PRIO, d.rp[x->port]);
+  } else {
+    x->band = BAND_COMMITTED;
+    x->group = first_group(x->port, BAND_COMMITTED, d.rc[x->port]);
+    if (x->group < 0) {
+      x->band = BAND_EXCESS;
+      x->group = first_group(x->port, BAND_EXCESS, d.rd[x->port]);
+    }
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Group check and port-level outcome
+ * ------------------------------------------------------------------------- */
+static int64_t read_deficit(int64_t deficit, int fresh, int64_t q) { return fresh ? q : deficit; }
+
+static void group_check(decision_t *x, int64_t cycle) {
+  group_t *g = &d.group[x->group];
+  const record_t *r = &x->record;
+  int64_t  q = quantum(g->weight, x->port);
+  if (!group_band_ok(x->group, x->band)) {
+    mismatch(x, "group check: candidate %d fails its check, but the slot was used (%d)",
+             x->group, 0);
+    return;
+  }
+  x->committed_group = g->committed >= 0 && x->band != BAND_EXCESS;
+  if (x->band == BAND_EXCESS && read_deficit(g->deficit, g->fresh, q) <= 0) {
+    x->skipped = 1;
+    g->deficit = read_deficit(g->deficit, g->fresh, q) + q;
+    g->fresh = 0;
+    g->updated = cycle;
+    d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
+    if (!r->spent || REC_SBAND(r) != 0)
+      mismatch(x, "group %d is skipped by DRR, the record is not a group skip (%d)", x->group, 0);
+    return;
+  }
+  x->picked = 1;
+  d.credit[x->port][x->prio]--;
+  if (x->prio) {
+    d.pp = (x->port + 1) % NUM_PORTS;
+    d.rp[x->port] = (x->group + 1) % NUM_GROUPS;
+  } else if (x->band == BAND_COMMITTED) {
+    d.pn = (x->port + 1) % NUM_PORTS;
+    d.rc[x->port] = (x->group + 1) % NUM_GROUPS;
+  } else {
+    d.pn = (x->port + 1) % NUM_PORTS;
+    d.rd[x->port] = x->group;
+  }
+  g->flight += LARGEST_DEBIT;
+  g->count++;
+}
+
+static void port_outcome(decision_t *x, int64_t cycle) {
+  group_t *g = &d.group[x->group];
+  if (!x->picked) return;
+  if (!x->moved) {
+    g->flight -= LARGEST_DEBIT;
+    g->count--;
+    d.credit[x->port][x->prio]++;
+    return;
+  }
+  g->flight += x->debit - LARGEST_DEBIT;
+  if (x->band == BAND_EXCESS) {
+    int64_t q = quantum(g->weight, x->port);
+    g->deficit = read_deficit(g->deficit, g->fresh, q) - x->debit;
+    g->fresh = 0;
+    g->updated = cycle;
+    if (g->deficit <= 0) {
+      g->deficit += q;
+      d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
+    }
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Head read
+ * ------------------------------------------------------------------------- */
+static void head_read(decision_t *x) {
+  group_t *g = &d.group[x->group];
+  const record_t *r = &x->record;
+  if (x->prio) x->list = LIST_PRIO;
+  else x->list = g->size[LIST_COMMITTED] > 0 ? LIST_COMMITTED : LIST_EXCESS;
+  x->sub = g->head[x->list];
+  if (x->sub < 0) {
+    if (!r->spent || REC_SBAND(r) != 0)
+      mismatch(x, "head read: list %d of the group is empty, the record has subscriber %d",
+               x->list, REC_SUB(r));
+    return;
+  }
+  if (r->spent && REC_SBAND(r) == 0)
+    mismatch(x, "head read: head subscriber %d, the record is spent at the group (%d)", x->sub, 0);
+  else if (REC_SUB(r) != x->sub)
+    mismatch(x, "head read: head subscriber %d, the record has %d", x->sub, REC_SUB(r));
+}
+
+/* ----------------------------------------------------------------------------
+ * Subscriber level
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  int found;       /* class, or -1 */
+  int band;        /* band the class was taken in */
+  int waits;
+  int outcome;     /* case 1 to 6 */
+} outcome_t;
+
+static int servable_guess(int q, int64_t cycle, int *sure) {
+  queue_t *n = &d.queue[q];
+  (void)cycle;
+  *sure = n->uncached == 0;
+  if (n->uncached == 0) return n->cached > 0;
+  return n->cached >= 2 || (n->cached == 1 && n->refills > 0);
+}
+
+static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o) {
+  sub_t *s = &d.sub[x->sub];
+  int    base = x->sub * d.queues_per_sub;
+  int    qps = d.queues_per_sub;
+  int64_t q_sub;
+  o->found = -1;
+  o->band = BAND_NONE;
+  o->waits = 0;
+  if (x->prio) {
+    if (s->prio && margin_queue(base) >= 0) {
+      if (servable[0]) {
+        o->found = 0;
+        o->band = BAND_PRIO;
+      } else if (backlog(base) > 0) {
+        o->waits = 1;
+      }
+    }
+  } else {
+    for (int i = 0; i < qps && o->found < 0; i++) {
+      int k = (s->cp + i) % qps, q = base + k;
+      if (normal_class(x->sub, k) && servable[k] && margin_queue(q) >= 0 &&
+          d.queue[q].committed >= 0) {
+        o->found = k;
+        o->band = BAND_COMMITTED;
+      }
+    }
+    for (int i = 0; i < qps && o->found < 0; i++) {
+      int k = (s->xp + i) % qps, q = base + k;
+      if (normal_class(x->sub, k) && margin_queue(q) >= 0 && d.queue[q].committed < 0 &&
+          (servable[k] || backlog(q) > 0)) {
+        if (servable[k]) {
+          o->found = k;
+          o->band = BAND_EXCESS;
+        }
+        break;
+      }
+    }
+    for (int k = 0; k < qps; k++)
+      if (normal_class(x->sub, k) && margin_queue(base + k) >= 0 && !servable[k] &&
+          backlog(base + k) > 0)
+        o->waits = 1;
+  }
+
+  q_sub = quantum(s->weight, x->port);
+  if (x->list == LIST_COMMITTED && s->committed < 0) o->outcome = 1;
+  else if (margin_sub(x->sub) >= 0 && o->found < 0 && o->waits) o->outcome = 2;
+  else if (margin_sub(x->sub) < 0 || o->found < 0) o->outcome = 3;
+  else if (x->list == LIST_EXCESS && read_deficit(s->deficit, s->fresh, q_sub) <= 0)
+    o->outcome = 4;
+  else if (o->band == BAND_EXCESS &&
+           read_deficit(d.queue[base + o->found].deficit, d.queue[base + o->found].fresh,
+                        quantum(d.queue[base + o->found].weight, x->port)) <= 0)
+    o->outcome = 5;
+  else o->outcome = 6;
+}
+
+static int debit_of(int s, int len, int port) {
+  int debit = len + d.sub[s].adjust + etm_cfg_overhead(port);
+  return debit < 0 ? 0 : debit;
+}
+
+static int head_length(int q) {
+  int index = d.queue[q].first;
+  return index < 0 ? -1 : d.length[index].len;
+}
+
+/* Whether the record is the outcome o: every field the record carries */
+static int record_matches(const decision_t *x, const outcome_t *o) {
+  const record_t *r = &x->record;
+  sub_t *s = &d.sub[x->sub];
+  int    sband = x->prio ? BAND_PRIO : (s->committed >= 0 ? BAND_COMMITTED : BAND_EXCESS);
+  int    carries_class = o->outcome == 1 || o->outcome == 4 || o->outcome == 5 || o->outcome == 6;
+  if (r->spent != (o->outcome != 6)) return 0;
+  if (REC_SBAND(r) != sband) return 0;
+  if (((REC_CFLAG(r) >> 1) & 1) != (s->committed >= 0)) return 0;
+  if (carries_class && o->found >= 0) {
+    int q = x->sub * d.queues_per_sub + o->found;
+    if (REC_QUEUE(r) != q || REC_QBAND(r) != o->band) return 0;
+    if ((REC_CFLAG(r) & 1) != (d.queue[q].committed >= 0)) return 0;
+  }
+  return 1;
+}
+
+static void sub_level(decision_t *x, int64_t cycle) {
+  sub_t   *s = &d.sub[x->sub];
+  int      base = x->sub * d.queues_per_sub;
+  int      qps = d.queues_per_sub;
+  int      guess[8] = {0}, sure[8] = {0}, unsure[8], unsure_count = 0;
+  int      chosen[8];
+  int      matched = 0;
+  outcome_t o, first;
+
+  for (int k = 0; k < qps; k++) {
+    guess[k] = servable_guess(base + k, cycle, &sure[k]);
+    if (!sure[k]) unsure[unsure_count++] = k;
+  }
+
+  /* The model's own guess first, then every other reading of the queues
+   * whose servability the specification leaves open */
+  memcpy(chosen, guess, sizeof(chosen));
+  evaluate_sub(x, chosen, &first);
+  o = first;
+  if (record_matches(x, &o)) {
+    matched = 1;
+  } else if (unsure_count > 0) {
+    for (int combo = 1; combo < (1 << unsure_count) && !matched; combo++) {
+      memcpy(chosen, guess, sizeof(chosen));
+      for (int i = 0; i < unsure_count; i++)
+        if ((combo >> i) & 1) chosen[unsure[i]] = !chosen[unsure[i]];
+      evaluate_sub(x, chosen, &o);
+      if (record_matches(x, &o)) {
+        matched = 1;
+        x->window = 1;
+      }
+    }
+    if (!matched) o = first;
+  }
+  if (!matched) {
+    char text[200];
+    snprintf(text, sizeof(text),
+             "subscriber level: expected case %%d (class %d band %d, waits %d), record differs "
+             "(%%d)",
+             first.found, first.band, first.waits);
+    mismatch(x, text, first.outcome, 0);
+    if (d.wrong < 40) {
+      for (int k = 0; k < qps; k++) {
+        queue_t *n = &d.queue[base + k];
+        printf("MODEL:   class %d: margin %lld C_h %lld cached %d uncached %d refills %d D %lld%s\n",
+               k, (long long)margin_queue(base + k), (long long)n->committed, n->cached,
+               n->uncached, n->refills, (long long)n->deficit, n->fresh ? " fresh" : "");
+      }
+      printf("MODEL:   subscriber %d: margin %lld C_h %lld D %lld%s CP %d XP %d list %d\n", x->sub,
+             (long long)margin_sub(x->sub), (long long)s->committed, (long long)s->deficit,
+             s->fresh ? " fresh" : "", s->cp, s->xp, x->list);
+    }
+  }
+
+  /* Length and debit of a class that was found */
+  if (o.found >= 0 && (o.outcome == 1 || o.outcome >= 4)) {
+    int q = base + o.found;
+    int len = head_length(q);
+    int debit = debit_of(x->sub, len, x->port);
+    if (REC_LEN(&x->record) != len)
+      mismatch(x, "subscriber level: head length %d, the record has %d", len,
+               REC_LEN(&x->record));
+    else if (REC_DEBIT(&x->record) != debit)
+      mismatch(x, "subscriber level: debit %d, the record has %d", debit, REC_DEBIT(&x->record));
+    x->debit = debit;
+  }
+
+  /* Edits */
+  switch (o.outcome) {
+    case 1:
+      list_remove(x->sub, LIST_COMMITTED);
+      if (margin_sub(x->sub) >= 0 && (o.found >= 0 || o.waits) && !s->member[LIST_EXCESS]) {
+        list_append(x->sub, LIST_EXCESS);
+        s->fresh = 1;
+      }
+      break;
+    case 2:
+      if (x->list == LIST_COMMITTED) list_rotate(x->sub, LIST_COMMITTED);
+      break;
+    case 3:
+      list_remove(x->sub, x->list);
+      break;
+    case 4: {
+      int64_t q_sub = quantum(s->weight, x->port);
+      list_rotate(x->sub, LIST_EXCESS);
+      s->deficit = read_deficit(s->deficit, s->fresh, q_sub) + q_sub;
+      s->fresh = 0;
+      break;
+    }
+    case 5: {
+      queue_t *q = &d.queue[base + o.found];
+      int64_t  q_queue = quantum(q->weight, x->port);
+      q->deficit = read_deficit(q->deficit, q->fresh, q_queue) + q_queue;
+      q->fresh = 0;
+      s->xp = (o.found + 1) % qps;
+      break;
+    }
+    default: {
+      int      k = o.found, index = base + k;
+      queue_t *q = &d.queue[index];
+      int64_t  q_queue = quantum(q->weight, x->port);
+      int64_t  read = read_deficit(q->deficit, q->fresh, q_queue);
+      int      keep, work = 0;
+      int64_t  sub_margin = margin_sub(x->sub) - x->debit;
+      int64_t  queue_margin = margin_queue(index) - x->debit;
+
+      x->moved = 1;
+      q->flight += x->debit;
+      q->count++;
+      s->flight += x->debit;
+      s->count++;
+      s->departures[k == 0 ? 0 : 1]++;
+      q->moved = cycle;
+      s->moved = cycle;
+      if (q->cached > 0) q->cached--;
+      length_pop(q);
+      if (o.band == BAND_COMMITTED) {
+        s->cp = (k + 1) % qps;
+        q->deficit = read;
+      } else if (o.band == BAND_EXCESS) {
+        q->deficit = read - x->debit;
+        if (q->deficit <= 0) {
+          q->deficit += q_queue;
+          s->xp = (k + 1) % qps;
+        } else {
+          s->xp = k;
+        }
+      } else {
+        q->deficit = read;
+      }
+      q->fresh = backlog(index) == 0;
+
+      /* Work of the list's kind after the move */
+      for (int j = 0; j < qps; j++) {
+        int qj = base + j;
+        int has = backlog(qj) > 0;
+        int eligible = j == k ? queue_margin >= 0 : margin_queue(qj) >= 0;
+        if (x->list == LIST_PRIO ? j != 0 || !s->prio : !normal_class(x->sub, j)) continue;
+        if (has && eligible) work = 1;
+      }
+      keep = sub_margin >= 0 && work;
+
+      if (x->list != LIST_EXCESS) {
+        if (keep) list_rotate(x->sub, x->list);
+        else list_remove(x->sub, x->list);
+      } else if (!keep || s->committed >= 0) {
+        int64_t q_sub = quantum(s->weight, x->port);
+        s->deficit = read_deficit(s->deficit, s->fresh, q_sub);
+        s->fresh = 0;
+        list_remove(x->sub, LIST_EXCESS);
+        if (keep) list_append(x->sub, LIST_COMMITTED);
+      } else {
+        int64_t q_sub = quantum(s->weight, x->port);
+        s->deficit = read_deficit(s->deficit, s->fresh, q_sub) - x->debit;
+        s->fresh = 0;
+        if (s->deficit <= 0) {
+          list_rotate(x->sub, LIST_EXCESS);
+          s->deficit += q_sub;
+        }
+      }
+
+      /* In-flight tag of the move */
+      {
+        tag_t *t = &d.tag[REC_TAG(&x->record)];
+        if (t->valid) alarm(cycle, "tag %d reused while in flight%d%d", REC_TAG(&x->record), 0, 0);
+        t->valid = 1;
+        t->have_range = 0;
+        t->queue = index;
+        t->sub = x->sub;
+        t->group = x->group;
+        t->port = x->port;
+        t->prio = x->prio;
+        t->debit = x->debit;
+      }
+    }
+  }
+}
+
+/* ----------------------------------------------------------------------------
+ * Stages of one cycle
+ * ------------------------------------------------------------------------- */
+static decision_t *slot(int64_t t) { return &d.decisions[t % RING]; }
+
+static void start_decision(int64_t cycle) {
+  decision_t *x = slot(cycle + 4);
+  const record_t *r = &d.records[(cycle + 4) % RING];
+  memset(x, 0, sizeof(*x));
+  x->t = cycle + 4;
+  x->record = *r;
+  x->live = r->valid;
+  x->group = -1;
+  x->sub = -1;
+  port_select(x);
+  if (!x->live) {
+    if (x->port >= 0) d.unused++;
+    return;
+  }
+  if (x->port < 0) {
+    mismatch(x, "port select finds no candidate, the record has port %d%d", REC_PORT(r), 0);
+    x->live = 0;
+    return;
+  }
+  if (REC_PORT(r) != x->port || REC_PRIO(r) != x->prio)
+    mismatch(x, "port select: port %d class %d expected", x->port, x->prio);
+  else if (REC_GROUP(r) != x->group || REC_GBAND(r) != x->band)
+    mismatch(x, "port select: group %d band %d expected", x->group, x->band);
+
+  /* After a mismatch the mirror follows the design, so that one fault is
+   * reported once */
+  if (x->failed) {
+    x->port = REC_PORT(r);
+    x->prio = REC_PRIO(r);
+    x->group = REC_GROUP(r);
+    x->band = REC_GBAND(r) ? REC_GBAND(r) : BAND_EXCESS;
+  }
+}
+
+static void finish(decision_t *x) {
+  if (!x->live) return;
+  if (x->record.spent) d.spent++;
+  if (x->failed) d.wrong++;
+  else if (x->window) d.window++;
+  else d.exact++;
+  if (d.verbose > 1)
+    printf("MODEL @%lld: decision %s port %d group %d sub %d%s%s\n", (long long)x->t,
+           x->record.spent ? "spent" : "moved", x->port, x->group, x->sub,
+           x->window ? " (window)" : "", x->failed ? " (wrong)" : "");
+}
+
+static void step(int64_t cycle) {
+  if ((cycle & 1) == 0) {
+    decision_t *x;
+    start_decision(cycle);
+    x = slot(cycle + 2);
+    if (x->t == cycle + 2 && x->live) {
+      if (x->picked) {
+        head_read(x);
+      } else {
+        finish(x);
+        x->live = 0;
+      }
+    }
+    updates(cycle, EV_PUSH);
+    apply_fill(cycle);
+  } else {
+    decision_t *sub_stage = slot(cycle + 1);
+    decision_t *check = slot(cycle + 3);
+    int         empty[NUM_GROUPS];
+    for (int g = 0; g < NUM_GROUPS; g++)
+      empty[g] = d.group[g].size[LIST_COMMITTED] == 0 && d.group[g].size[LIST_EXCESS] == 0;
+
+    if (sub_stage->t == cycle + 1 && sub_stage->live && sub_stage->picked) {
+      if (sub_stage->sub >= 0) sub_level(sub_stage, cycle);
+    }
+    if (check->t == cycle + 3 && check->live) group_check(check, cycle);
+    if (sub_stage->t == cycle + 1 && sub_stage->live) {
+      port_outcome(sub_stage, cycle);
+      if (sub_stage->picked) {
+        int cflag = REC_CFLAG(&sub_stage->record);
+        if (((cflag >> 2) & 1) != sub_stage->committed_group)
+          mismatch(sub_stage, "group committed flag %d expected, record has %d",
+                   sub_stage->committed_group, (cflag >> 2) & 1);
+      }
+      finish(sub_stage);
+      sub_stage->live = 0;
+    }
+    express_claimed = 0;
+    updates(cycle, EV_PUSH);
+    apply_fill(cycle);
+    serve_activation(cycle);
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (empty[g] && d.group[g].updated != cycle) d.group[g].fresh = 1;
+  }
+}
+
+int disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high) {
+  int before = d.wrong + alarms;
+  record_t *r = &d.records[now % RING];
+  if (now < 0) return 0;
+  r->valid = valid;
+  r->spent = spent;
+  r->low = low;
+  r->high = high;
+  if (valid && (now & 1)) alarm(now, "decision reported in phase 1%d%d%d", 0, 0, 0);
+  if (d.processed < now - LAG - 1) d.processed = now - LAG - 1;
+  while (d.processed < now - LAG) {
+    d.processed++;
+    if (d.processed >= 0) step(d.processed);
+  }
+  return d.check ? d.wrong + alarms - before : 0;
+}

@@ -1,0 +1,46 @@
+/* ============================================================================
+ * etm_disc.h : scheduling discipline model, internal interface
+ * ============================================================================
+ */
+#ifndef ETM_DISC_H
+#define ETM_DISC_H
+
+#include <stdint.h>
+
+/* ----------------------------------------------------------------------------
+ * Registers of the reference model that the scheduler reads
+ * ------------------------------------------------------------------------- */
+int etm_cfg_quantum(int port);
+int etm_cfg_overhead(int port);
+int etm_cfg_mode_100g(void);
+
+/* ----------------------------------------------------------------------------
+ * Bucket values after a release, whole bytes, as a range
+ * ------------------------------------------------------------------------- */
+typedef struct {
+  int64_t low[6];
+  int64_t high[6];
+} disc_headroom_t;
+
+void disc_init(int subscribers, int queues_per_sub);
+void disc_reset(void);
+void disc_set_check(int on);
+void disc_set_verbose(int level);
+int  disc_count(int what);
+
+/* Events of one cycle, then the tick of that cycle */
+void disc_release_result(const disc_headroom_t *headroom);
+void disc_notice(int64_t now, int queue, int length);
+void disc_refill(int64_t now, int queue);
+void disc_fill(int64_t now, int queue);
+void disc_release(int64_t now, int tag, int port, int prio);
+void disc_headroom(int64_t now, int tag, const int64_t value[6]);
+void disc_wake(int64_t now, int level, int node, int kind, int64_t value);
+void disc_table(int64_t now, int busy, int table, int write, int index, const uint32_t entry[4]);
+void disc_table_pending(int64_t now, int pending);
+void disc_append(int64_t now, int bits, int sub);
+int  disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high);
+
+enum { DISC_EXACT = 0, DISC_WINDOW, DISC_WRONG, DISC_SPENT, DISC_UNUSED };
+
+#endif
