@@ -32,11 +32,13 @@ enum { MAYBE = 2 };
 enum { AQ_EXPRESS = 0, AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WAKE, AQ_SUB_WAKE, AQ_FILL,
        AQ_COUNT };
 
-/* Timed updates, in their order within one cycle */
+/* Timed updates, in their order within one cycle. A group wake-up and a
+ * headroom return of the same group can land in one cycle, and the headroom
+ * is written last because it is the newer bucket value. */
 enum {
   EV_TAKEN = 0,
-  EV_HEADROOM,
   EV_GROUP_WAKE,
+  EV_HEADROOM,
   EV_WAKE_TAKEN,
   EV_SUB_WAKE,
   EV_QUEUE_WAKE,
@@ -110,6 +112,9 @@ typedef struct {
   int     head[LIST_COUNT], tail[LIST_COUNT], size[LIST_COUNT];
   int64_t taken;
   int64_t updated;
+  int64_t skipped;
+  int64_t skip_deficit;
+  int     skip_fresh;
 } group_t;
 
 typedef struct {
@@ -193,6 +198,7 @@ static struct {
   int64_t   processed;
 
   int       exact, window, wrong, spent, unused;
+  int       cover[DISC_COVER_COUNT];
 } d;
 
 /* ----------------------------------------------------------------------------
@@ -453,6 +459,9 @@ static void serve_activation(int64_t cycle) {
 }
 
 static void apply_appends(int bits, int s) {
+  group_t *g = &d.group[d.sub[s].group];
+  for (int l = 0; l < LIST_COUNT; l++)
+    if (((bits >> l) & 1) && g->size[l] > 0) d.cover[COVER_APPEND_BEHIND]++;
   if (bits & 1) list_append(s, LIST_PRIO);
   if (bits & 2) list_append(s, LIST_COMMITTED);
   if (bits & 4) {
@@ -463,6 +472,9 @@ static void apply_appends(int bits, int s) {
 
 /* Appends seen in this cycle against the activation served one cycle before */
 static void check_appends(int64_t cycle, int bits, int s) {
+  if (d.verbose > 1 && bits)
+    printf("MODEL @%lld: appends %d of subscriber %d to group %d\n", (long long)cycle, bits, s,
+           d.sub[s].group);
   int table_waits = d.table_since >= 0 && d.table_since <= cycle - 1 &&
                     (d.table_done < 0 || d.table_done >= cycle - 1);
   if (bits == d.expect_bits && (bits == 0 || s == d.expect_sub)) {
@@ -489,6 +501,7 @@ static void check_appends(int64_t cycle, int bits, int s) {
   }
   d.expect_bits = 0;
   d.expect_sub = -1;
+  d.expect_cycle = -1;
 }
 
 /* ----------------------------------------------------------------------------
@@ -500,6 +513,7 @@ void disc_init(int subscribers, int queues_per_sub) {
   d.queues = subscribers * queues_per_sub;
   d.check = 1;
   d.exact = d.window = d.wrong = d.spent = d.unused = 0;
+  memset(d.cover, 0, sizeof(d.cover));
   alarms = 0;
   free(d.queue);
   free(d.sub);
@@ -541,6 +555,7 @@ void disc_reset(void) {
     n->weight = 1;
     n->taken = -1;
     n->updated = -1;
+    n->skipped = -1;
     for (int l = 0; l < LIST_COUNT; l++) n->head[l] = n->tail[l] = -1;
   }
   for (int p = 0; p < NUM_PORTS; p++) {
@@ -556,6 +571,7 @@ void disc_reset(void) {
   d.expect_bits = 0;
   d.expect_sub = -1;
   d.expect_queue = -1;
+  d.expect_cycle = -1;
   d.table_since = d.table_done = -1;
   d.result_head = d.result_count = 0;
   d.last_taken = -1000;
@@ -573,7 +589,10 @@ int disc_count(int what) {
     case DISC_WINDOW: return d.window;
     case DISC_WRONG: return d.wrong + alarms;
     case DISC_SPENT: return d.spent;
-    default: return d.unused;
+    case DISC_UNUSED: return d.unused;
+    default:
+      return what >= DISC_COVER && what < DISC_COVER + DISC_COVER_COUNT ? d.cover[what - DISC_COVER]
+                                                                       : 0;
   }
 }
 
@@ -734,6 +753,11 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
   s->count--;
   g->peak = e->value[4];
   g->committed = e->value[5];
+  if (d.verbose > 2)
+    printf("MODEL @%lld: headroom of queue %d sub %d group %d: %lld/%lld %lld/%lld %lld/%lld\n",
+           (long long)cycle, e->a, e->b, e->c, (long long)e->value[0], (long long)e->value[1],
+           (long long)e->value[2], (long long)e->value[3], (long long)e->value[4],
+           (long long)e->value[5]);
   g->flight -= e->d;
   g->count--;
 
@@ -744,6 +768,9 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
 
 static void apply_group_wake(const event_t *e, int64_t cycle) {
   group_t *g = &d.group[e->b];
+  if (d.verbose > 2)
+    printf("MODEL @%lld: wake-up of group %d kind %d headroom %lld, count %d\n", (long long)cycle,
+           e->b, e->c, (long long)e->value[0], g->count);
   if (e->c) {
     g->committed = e->value[0];
   } else if (g->count == 0 && g->taken != cycle) {
@@ -767,6 +794,9 @@ static int express_claimed;
 
 static void apply_node_wake(const event_t *e, int64_t cycle) {
   int applied = 1;
+  if (d.verbose > 2)
+    printf("MODEL @%lld: wake-up of level %d node %d kind %d headroom %lld, count zero %d\n",
+           (long long)cycle, e->a, e->b, e->c, (long long)e->value[0], e->d);
   if (e->a == 0) {
     queue_t *q = &d.queue[e->b];
     int      s = sub_of(e->b);
@@ -904,7 +934,15 @@ static int port_work(int port, int prio) {
   return first_group(port, BAND_COMMITTED, 0) >= 0 || first_group(port, BAND_EXCESS, 0) >= 0;
 }
 
+static int groups_in_band(int port, int band) {
+  int count = 0;
+  for (int g = 0; g < NUM_GROUPS; g++)
+    if (on_port(g, port) && group_band_ok(g, band)) count++;
+  return count;
+}
+
 static void port_select(decision_t *x) {
+  int ports = 0;
   x->port = -1;
   for (int prio = 1; prio >= 0 && x->port < 0; prio--) {
     int from = prio ? d.pp : d.pn;
@@ -918,6 +956,8 @@ static void port_select(decision_t *x) {
     }
   }
   if (x->port < 0) return;
+  for (int p = 0; p < NUM_PORTS; p++) ports += port_work(p, x->prio);
+  if (x->live && ports > 1) d.cover[COVER_PORT_POINTER]++;
   if (x->prio) {
     x->band = BAND_PRIO;
     x->group = first_group(x->port, BAND_PRIO, d.rp[x->port]);
@@ -929,6 +969,7 @@ static void port_select(decision_t *x) {
       x->group = first_group(x->port, BAND_EXCESS, d.rd[x->port]);
     }
   }
+  if (x->live && groups_in_band(x->port, x->band) > 2) d.cover[COVER_GROUP_POINTER]++;
 }
 
 /* ----------------------------------------------------------------------------
@@ -946,8 +987,16 @@ static void group_check(decision_t *x, int64_t cycle) {
     return;
   }
   x->committed_group = g->committed >= 0 && x->band != BAND_EXCESS;
+  if (d.verbose > 1)
+    printf("MODEL @%lld: group check of %d band %d: D %lld%s Q %lld margin %lld RD %d\n",
+           (long long)cycle, x->group, x->band, (long long)g->deficit, g->fresh ? " fresh" : "",
+           (long long)q, (long long)margin_group(x->group), d.rd[x->port]);
   if (x->band == BAND_EXCESS && read_deficit(g->deficit, g->fresh, q) <= 0) {
     x->skipped = 1;
+    d.cover[COVER_GROUP_SKIP]++;
+    g->skipped = cycle;
+    g->skip_deficit = g->deficit;
+    g->skip_fresh = g->fresh;
     g->deficit = read_deficit(g->deficit, g->fresh, q) + q;
     g->fresh = 0;
     g->updated = cycle;
@@ -982,8 +1031,17 @@ static void port_outcome(decision_t *x, int64_t cycle) {
     return;
   }
   g->flight += x->debit - LARGEST_DEBIT;
+  if (d.verbose > 1)
+    printf("MODEL @%lld: outcome of group %d debit %d, D %lld%s\n", (long long)cycle, x->group,
+           x->debit, (long long)g->deficit, g->fresh ? " fresh" : "");
   if (x->band == BAND_EXCESS) {
     int64_t q = quantum(g->weight, x->port);
+    /* A skip of the same group in this cycle loses its deficit write to the
+     * outcome, as RD does */
+    if (g->skipped == cycle) {
+      g->deficit = g->skip_deficit;
+      g->fresh = g->skip_fresh;
+    }
     g->deficit = read_deficit(g->deficit, g->fresh, q) - x->debit;
     g->fresh = 0;
     g->updated = cycle;
@@ -1000,6 +1058,15 @@ static void port_outcome(decision_t *x, int64_t cycle) {
 static void head_read(decision_t *x) {
   group_t *g = &d.group[x->group];
   const record_t *r = &x->record;
+  if (d.verbose > 1) {
+    printf("MODEL @%lld: head read of group %d:", (long long)x->t - 2, x->group);
+    for (int l = 0; l < LIST_COUNT; l++) {
+      printf(" [");
+      for (int s = g->head[l]; s >= 0; s = d.sub[s].next[l]) printf(" %d", s);
+      printf(" ]");
+    }
+    printf("\n");
+  }
   if (x->prio) x->list = LIST_PRIO;
   else x->list = g->size[LIST_COMMITTED] > 0 ? LIST_COMMITTED : LIST_EXCESS;
   x->sub = g->head[x->list];
@@ -1099,6 +1166,8 @@ static int head_length(int q) {
   return index < 0 ? -1 : d.length[index].len;
 }
 
+static int g_list_size(const decision_t *x) { return d.group[x->group].size[x->list]; }
+
 /* Whether the record is the outcome o: every field the record carries */
 static int record_matches(const decision_t *x, const outcome_t *o) {
   const record_t *r = &x->record;
@@ -1134,6 +1203,12 @@ static void sub_level(decision_t *x, int64_t cycle) {
    * whose servability the specification leaves open */
   memcpy(chosen, guess, sizeof(chosen));
   evaluate_sub(x, chosen, &first);
+  if (!x->prio) {
+    int ready = 0;
+    for (int k = 0; k < qps; k++)
+      if (normal_class(x->sub, k) && chosen[k] && margin_queue(base + k) >= 0) ready++;
+    if (ready > 2) d.cover[COVER_CLASS_POINTER]++;
+  }
   o = first;
   if (record_matches(x, &o)) {
     matched = 1;
@@ -1200,6 +1275,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
       break;
     case 4: {
       int64_t q_sub = quantum(s->weight, x->port);
+      d.cover[COVER_SUB_SKIP]++;
       list_rotate(x->sub, LIST_EXCESS);
       s->deficit = read_deficit(s->deficit, s->fresh, q_sub) + q_sub;
       s->fresh = 0;
@@ -1207,6 +1283,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
     }
     case 5: {
       queue_t *q = &d.queue[base + o.found];
+      d.cover[COVER_QUEUE_SKIP]++;
       int64_t  q_queue = quantum(q->weight, x->port);
       q->deficit = read_deficit(q->deficit, q->fresh, q_queue) + q_queue;
       q->fresh = 0;
@@ -1272,6 +1349,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
         s->deficit = read_deficit(s->deficit, s->fresh, q_sub) - x->debit;
         s->fresh = 0;
         if (s->deficit <= 0) {
+          if (g_list_size(x) > 1) d.cover[COVER_ROTATE_BEHIND]++;
           list_rotate(x->sub, LIST_EXCESS);
           s->deficit += q_sub;
         }
@@ -1310,7 +1388,7 @@ static void start_decision(int64_t cycle) {
   x->sub = -1;
   port_select(x);
   if (!x->live) {
-    if (x->port >= 0) d.unused++;
+    if (x->port >= 0 && etm_cfg_enabled()) d.unused++;
     return;
   }
   if (x->port < 0) {
@@ -1359,6 +1437,7 @@ static void step(int64_t cycle) {
       }
     }
     updates(cycle, EV_PUSH);
+    if (d.expect_cycle == cycle) check_appends(cycle, 0, -1);
     apply_fill(cycle);
   } else {
     decision_t *sub_stage = slot(cycle + 1);

@@ -13,6 +13,7 @@
 int etm_cfg_quantum(int port);
 int etm_cfg_overhead(int port);
 int etm_cfg_mode_100g(void);
+int etm_cfg_enabled(void);
 
 /* ----------------------------------------------------------------------------
  * Bucket values after a release, whole bytes, as a range
@@ -41,6 +42,19 @@ void disc_table_pending(int64_t now, int pending);
 void disc_append(int64_t now, int bits, int sub);
 int  disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high);
 
-enum { DISC_EXACT = 0, DISC_WINDOW, DISC_WRONG, DISC_SPENT, DISC_UNUSED };
+enum { DISC_EXACT = 0, DISC_WINDOW, DISC_WRONG, DISC_SPENT, DISC_UNUSED, DISC_COVER = 8 };
+
+/* Situations in which a discipline fault changes a choice */
+enum {
+  COVER_PORT_POINTER = 0,
+  COVER_GROUP_POINTER,
+  COVER_CLASS_POINTER,
+  COVER_GROUP_SKIP,
+  COVER_SUB_SKIP,
+  COVER_QUEUE_SKIP,
+  COVER_APPEND_BEHIND,
+  COVER_ROTATE_BEHIND,
+  DISC_COVER_COUNT
+};
 
 #endif

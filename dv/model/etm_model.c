@@ -404,6 +404,7 @@ static int sub_adjust(int sub) { return (int8_t)(m.nodes[ETM_LEVEL_SUB][sub].ent
 int etm_cfg_quantum(int port) { return (int)m.port_quantum[port]; }
 int etm_cfg_overhead(int port) { return (int)m.port_overhead[port]; }
 int etm_cfg_mode_100g(void) { return (int)((m.ctrl >> 1) & 1); }
+int etm_cfg_enabled(void) { return (int)(m.ctrl & 1); }
 
 static int is_priority(int queue) {
   return (queue % m.queues_per_sub) == 0 && sub_prio_enable(sub_of(queue));

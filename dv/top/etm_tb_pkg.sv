@@ -89,6 +89,16 @@ package etm_tb_pkg;
   localparam int DISC_WRONG = 2;
   localparam int DISC_SPENT = 3;
   localparam int DISC_UNUSED = 4;
+  localparam int DISC_COVER = 8;
+
+  localparam int COVER_PORT_POINTER = 0;
+  localparam int COVER_GROUP_POINTER = 1;
+  localparam int COVER_CLASS_POINTER = 2;
+  localparam int COVER_GROUP_SKIP = 3;
+  localparam int COVER_SUB_SKIP = 4;
+  localparam int COVER_QUEUE_SKIP = 5;
+  localparam int COVER_APPEND_BEHIND = 6;
+  localparam int COVER_ROTATE_BEHIND = 7;
 
   // Rates in bytes per cycle at 400 MHz
   function automatic real gbps(real rate);

@@ -1427,6 +1427,102 @@
   endtask
 
   // ==========================================================================
+  // Discipline: every decision against the model's exact choice
+  // ==========================================================================
+  int disc_groups = 12;
+  int disc_sub_peak[int];
+  int disc_sub_committed[int];
+  int disc_queue_peak[int];
+  int disc_queue_committed[int];
+
+  task automatic disc_set_sub(int s, int weight);
+    set_sub(s, s % disc_groups, s % 4 == 0, (s % 7) - 3, disc_sub_peak[s], disc_sub_committed[s],
+            burst(4096), burst(4096), weight);
+  endtask
+
+  task automatic disc_set_group(int g, int weight);
+    set_group(g, g % 4, g % 6 == 5 ? rate(gbps(6.0)) : 16'hFFFF,
+              g % 3 == 0 ? rate(gbps(3.0)) : 0, burst(16384), burst(8192), weight);
+  endtask
+
+  task automatic disc_set_queue(int q, int weight);
+    set_queue(q, disc_queue_peak[q], disc_queue_committed[q], burst(8192), burst(4096), weight);
+  endtask
+
+  function automatic int disc_length();
+    int pick = $urandom_range(99);
+    if (pick < 65) return $urandom_range(64, 256);
+    if (pick < 95) return $urandom_range(257, 1500);
+    return $urandom_range(8000, 9200);
+  endfunction
+
+  task automatic test_discipline();
+    int subs = NUM_SUBSCRIBERS < 96 ? NUM_SUBSCRIBERS : 96;
+    int count = packets(4000);
+    int checked[$] = '{COVER_PORT_POINTER, COVER_GROUP_POINTER, COVER_GROUP_SKIP,
+                       COVER_SUB_SKIP, COVER_APPEND_BEHIND, COVER_ROTATE_BEHIND};
+    string names[8] = '{"port_pointer", "group_pointer", "class_pointer", "group_skip",
+                        "sub_skip", "queue_skip", "append_behind", "rotate_behind"};
+    start();
+    if (QUEUES_PER_SUBSCRIBER >= 4) begin
+      checked.push_back(COVER_CLASS_POINTER);
+      checked.push_back(COVER_QUEUE_SKIP);
+    end
+
+    // Three groups per port, mixed weights, committed, shaped and priority nodes
+    for (int p = 0; p < 4; p++) set_port(p, .quantum(256));
+    for (int g = 0; g < disc_groups; g++) disc_set_group(g, 1 + g % 4);
+    for (int s = 0; s < subs; s++) begin
+      disc_sub_peak[s] = s % 5 == 0 ? rate(gbps(2.0)) : 16'hFFFF;
+      disc_sub_committed[s] = s % 3 == 1 ? rate(gbps(0.5)) : 0;
+      disc_set_sub(s, 1 + s % 4);
+      for (int k = 0; k < QUEUES_PER_SUBSCRIBER; k++) begin
+        int q = qid(s, k);
+        disc_queue_peak[q] = q % 7 == 3 ? rate(gbps(2.0)) : 16'hFFFF;
+        disc_queue_committed[q] = k == 1 || k == 2 ? rate(gbps(0.3)) : 0;
+        disc_set_queue(q, 1 + q % 3);
+      end
+    end
+    set_enable(1'b1);
+    deq_ready_pct = 90;
+
+    // Bursts on a few subscribers at a time, so that lists fill and drain
+    for (int i = 0; i < count; i++) begin
+      int s = $urandom_range(subs - 1);
+      int burst_size = $urandom_range(1, 6);
+      for (int j = 0; j < burst_size; j++)
+        enqueue(qid(s, $urandom_range(QUEUES_PER_SUBSCRIBER - 1)), disc_length());
+      if (enq_fifo.size() > 48) wait_cycles($urandom_range(20, 120));
+
+      // Weights written under traffic
+      if (i % 300 == 150) begin
+        disc_set_sub($urandom_range(subs - 1), $urandom_range(0, 5));
+        disc_set_group($urandom_range(disc_groups - 1), $urandom_range(0, 5));
+        disc_set_queue(qid($urandom_range(subs - 1), $urandom_range(QUEUES_PER_SUBSCRIBER - 1)),
+                       $urandom_range(0, 4));
+      end
+      if ($urandom_range(499) == 0) begin
+        int p = $urandom_range(3);
+        port_pause[p] <= 1'b1;
+        wait_cycles($urandom_range(100, 1500));
+        port_pause[p] <= 1'b0;
+      end
+    end
+
+    // Shaped queues hold jumbo frames, so draining takes longer than usual
+    wait_drained(2000000);
+    wait_cycles(200);
+
+    foreach (names[i]) $display("discipline cover %s %0d", names[i], etm_model_discipline(DISC_COVER + i));
+    foreach (checked[i])
+      expect_true(etm_model_discipline(DISC_COVER + checked[i]) > 0,
+                  $sformatf("discipline situation %s never reached", names[checked[i]]));
+    expect_true(etm_model_discipline(DISC_EXACT) > count / 2,
+                $sformatf("only %0d decisions checked exactly", etm_model_discipline(DISC_EXACT)));
+    for (int s = 0; s < subs; s += 11) check_path_buckets(qid(s, s));
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run_test(string name);
@@ -1469,6 +1565,7 @@
       "dr16": test_dr16();
       "dr17": test_dr17();
       "dr18": test_dr18();
+      "discipline": test_discipline();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
