@@ -14,9 +14,32 @@ a unit-level model written from the specification, and the scheduler and the
 token engine have testbenches of their own. The top level is checked against
 a transaction-level reference model in C, called over DPI-C, which predicts
 every admit or drop decision, the free-return handles and every bucket value
-at every release, and checks the scheduling discipline through the decision
-monitor. The reference model and the top-level and scheduler testbenches were
-written from the specification without reading the RTL.
+at every release, and the exact outcome of every scheduling decision. The
+reference model and the top-level and scheduler testbenches were written from
+the specification without reading the RTL.
+
+The model predicts decisions by mirroring the scheduler state of section 5.4
+of the Electra-TM Interface Specification: credits and port pointers, the
+group lists, the subscriber class pointers, deficits with their fresh flags,
+headrooms and in-flight sums, the head-length cache counts and the activation
+queues. It takes the internal event interfaces named there (length notices,
+refill reads and fills, releases, headroom returns, wake-ups, table command
+completions and list appends) in the cycle in which they occur, and steps the
+four decision stages four cycles behind the design, so that the record of
+every decision it predicts is already known. Every field of every record is
+compared with the prediction, including spent records. An alternative outcome
+is accepted only where the specification leaves the design a freedom:
+
+* an unused slot where a decision was predicted, because holds are not seen,
+* an activation served one slot later while a table command waits,
+* the servability of a queue that holds uncached descriptors.
+
+Each top-level test prints ``FIGURE discipline exact=N window=M``. N counts
+the decisions that matched the model's own prediction and M those that
+matched only through the third freedom. Any other decision fails the test.
+The mirror also checks every list append against the activation rules,
+every headroom return against the bucket model, and every applied wake-up
+against the bucket it claims to have refilled.
 
 Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
@@ -117,6 +140,10 @@ Jumbo frames at headroom near one frame             sch_jumbo, top_dr05_jumbo_he
 Guarded table writes on busy nodes                  sch_cfg_guard, top_dr08_prio_enable_busy
 AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, cfg_reset_values,
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
+Port, group and class pointers with three or more  top_discipline, top_discipline_s256_q4,
+competitors, DRR skips of groups, subscribers and   top_discipline_s256_q1,
+queues, appends and rotations behind other list     top_discipline_s2k_q8 (counted in the
+members                                             log, each count checked above zero)
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
                                                     top_randinit

@@ -117,6 +117,16 @@ typedef struct {
   int     skip_fresh;
 } group_t;
 
+/* Second reading of one group's deficit and RD where the specification does
+ * not say which of two writes in one cycle wins */
+typedef struct {
+  int     valid;
+  int     group;
+  int64_t deficit;
+  int     fresh;
+  int     rd;
+} reading_t;
+
 typedef struct {
   int     valid;
   int     queue, sub, group, port, prio, debit;
@@ -168,6 +178,7 @@ static struct {
   int       credit[NUM_PORTS][2];
   int       rp[NUM_PORTS], rc[NUM_PORTS], rd[NUM_PORTS];
   int       pp, pn;
+  reading_t other[NUM_PORTS];
   tag_t     tag[NUM_TAGS];
 
   event_t **heap;
@@ -564,6 +575,7 @@ void disc_reset(void) {
     d.rp[p] = d.rc[p] = d.rd[p] = 0;
   }
   d.pp = d.pn = 0;
+  memset(d.other, 0, sizeof(d.other));
   memset(d.tag, 0, sizeof(d.tag));
   d.fill_head = d.fill_count = 0;
   d.notice_cycle = -1;
@@ -694,6 +706,7 @@ void disc_headroom(int64_t now, int tag, const int64_t value[6]) {
 void disc_wake(int64_t now, int level, int node, int kind, int64_t value) {
   event_t *event;
   if (value < 0) alarm(now, "wake-up of level %d node %d with headroom %d", level, node, (int)value);
+
   if (level == 2) {
     event = schedule(now, EV_GROUP_WAKE);
   } else {
@@ -703,6 +716,18 @@ void disc_wake(int64_t now, int level, int node, int kind, int64_t value) {
   event->b = node;
   event->c = kind;
   event->value[0] = value;
+  event->value[1] = etm_bucket_high(level, node, kind, now);
+}
+
+/* An applied wake-up is never earlier than its bucket's return to its
+ * headroom, with the bucket as it stood when the wake-up was taken */
+static void check_wake(const event_t *e, int64_t cycle) {
+  if (e->value[0] <= e->value[1]) return;
+  alarms++;
+  if (alarms <= 40)
+    printf("MODEL ERROR @%lld: %s wake-up of level %d node %d applied with headroom %lld, the "
+           "bucket holds %lld bytes\n", (long long)cycle, e->c ? "committed" : "peak", e->a, e->b,
+           (long long)e->value[0], (long long)e->value[1]);
 }
 
 void disc_table(int64_t now, int busy, int table, int write, int index, const uint32_t entry[4]) {
@@ -772,8 +797,10 @@ static void apply_group_wake(const event_t *e, int64_t cycle) {
     printf("MODEL @%lld: wake-up of group %d kind %d headroom %lld, count %d\n", (long long)cycle,
            e->b, e->c, (long long)e->value[0], g->count);
   if (e->c) {
+    check_wake(e, cycle);
     g->committed = e->value[0];
   } else if (g->count == 0 && g->taken != cycle) {
+    check_wake(e, cycle);
     g->peak = e->value[0];
     g->flight = 0;
   }
@@ -788,6 +815,7 @@ static void take_wake(const event_t *e, int64_t cycle) {
   next->c = e->c;
   next->d = count == 0;
   next->value[0] = e->value[0];
+  next->value[1] = e->value[1];
 }
 
 static int express_claimed;
@@ -801,10 +829,12 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     queue_t *q = &d.queue[e->b];
     int      s = sub_of(e->b);
     if (e->c) {
+      check_wake(e, cycle);
       q->committed = e->value[0];
       return;
     }
     if (!e->d || q->moved == cycle) return;
+    check_wake(e, cycle);
     q->peak = e->value[0];
     q->flight = 0;
     /* A subscriber wake-up of the same cycle has the express queue first */
@@ -813,8 +843,10 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
   } else {
     sub_t *s = &d.sub[e->b];
     if (e->c) {
+      check_wake(e, cycle);
       s->committed = e->value[0];
     } else if (e->d && s->moved != cycle) {
+      check_wake(e, cycle);
       s->peak = e->value[0];
       s->flight = 0;
     } else {
@@ -957,7 +989,7 @@ static void port_select(decision_t *x) {
   }
   if (x->port < 0) return;
   for (int p = 0; p < NUM_PORTS; p++) ports += port_work(p, x->prio);
-  if (x->live && ports > 1) d.cover[COVER_PORT_POINTER]++;
+  if (x->live && ports > 1) d.cover[x->prio ? COVER_PRIO_PORT : COVER_NORMAL_PORT]++;
   if (x->prio) {
     x->band = BAND_PRIO;
     x->group = first_group(x->port, BAND_PRIO, d.rp[x->port]);
@@ -969,13 +1001,23 @@ static void port_select(decision_t *x) {
       x->group = first_group(x->port, BAND_EXCESS, d.rd[x->port]);
     }
   }
-  if (x->live && groups_in_band(x->port, x->band) > 2) d.cover[COVER_GROUP_POINTER]++;
+  if (x->live && groups_in_band(x->port, x->band) > 2)
+    d.cover[COVER_PRIO_GROUP + x->band - BAND_PRIO]++;
 }
 
 /* ----------------------------------------------------------------------------
  * Group check and port-level outcome
  * ------------------------------------------------------------------------- */
 static int64_t read_deficit(int64_t deficit, int fresh, int64_t q) { return fresh ? q : deficit; }
+
+/* Takes the second reading of a port as the state */
+static void adopt_other(int port) {
+  reading_t *o = &d.other[port];
+  d.group[o->group].deficit = o->deficit;
+  d.group[o->group].fresh = o->fresh;
+  d.rd[port] = o->rd;
+  o->valid = 0;
+}
 
 static void group_check(decision_t *x, int64_t cycle) {
   group_t *g = &d.group[x->group];
@@ -991,6 +1033,27 @@ static void group_check(decision_t *x, int64_t cycle) {
     printf("MODEL @%lld: group check of %d band %d: D %lld%s Q %lld margin %lld RD %d\n",
            (long long)cycle, x->group, x->band, (long long)g->deficit, g->fresh ? " fresh" : "",
            (long long)q, (long long)margin_group(x->group), d.rd[x->port]);
+  if (x->band == BAND_EXCESS && d.other[x->port].valid && d.other[x->port].group == x->group) {
+    reading_t *o = &d.other[x->port];
+    int        skip = read_deficit(g->deficit, g->fresh, q) <= 0;
+    int        other_skip = read_deficit(o->deficit, o->fresh, q) <= 0;
+    if (skip != other_skip) {
+      int record_skip = r->spent && REC_SBAND(r) == 0;
+      if (record_skip == other_skip) adopt_other(x->port);
+      else o->valid = 0;
+      x->window = 1;
+    } else if (skip) {
+      o->deficit = read_deficit(o->deficit, o->fresh, q) + q;
+      o->fresh = 0;
+      o->rd = (x->group + 1) % NUM_GROUPS;
+    } else {
+      o->rd = x->group;
+    }
+  } else if (x->band == BAND_EXCESS && d.other[x->port].valid) {
+    /* Other groups move RD the same way in both readings */
+    d.other[x->port].rd = read_deficit(g->deficit, g->fresh, q) <= 0
+                              ? (x->group + 1) % NUM_GROUPS : x->group;
+  }
   if (x->band == BAND_EXCESS && read_deficit(g->deficit, g->fresh, q) <= 0) {
     x->skipped = 1;
     d.cover[COVER_GROUP_SKIP]++;
@@ -1035,12 +1098,27 @@ static void port_outcome(decision_t *x, int64_t cycle) {
     printf("MODEL @%lld: outcome of group %d debit %d, D %lld%s\n", (long long)cycle, x->group,
            x->debit, (long long)g->deficit, g->fresh ? " fresh" : "");
   if (x->band == BAND_EXCESS) {
-    int64_t q = quantum(g->weight, x->port);
-    /* A skip of the same group in this cycle loses its deficit write to the
-     * outcome, as RD does */
+    int64_t    q = quantum(g->weight, x->port);
+    reading_t *o = &d.other[x->port];
+
+    /* A skip of the same group in this cycle also writes D. Both writes are
+     * applied, and the reading in which the outcome's write replaces the
+     * skip's is kept as well until a decision tells them apart. */
     if (g->skipped == cycle) {
-      g->deficit = g->skip_deficit;
-      g->fresh = g->skip_fresh;
+      int64_t deficit = read_deficit(g->skip_deficit, g->skip_fresh, q) - x->debit;
+      if (deficit <= 0) deficit += q;
+      o->valid = 1;
+      o->group = x->group;
+      o->deficit = deficit;
+      o->fresh = 0;
+      o->rd = (x->group + 1) % NUM_GROUPS;
+    } else if (o->valid && o->group == x->group) {
+      o->deficit = read_deficit(o->deficit, o->fresh, q) - x->debit;
+      o->fresh = 0;
+      if (o->deficit <= 0) {
+        o->deficit += q;
+        o->rd = (x->group + 1) % NUM_GROUPS;
+      }
     }
     g->deficit = read_deficit(g->deficit, g->fresh, q) - x->debit;
     g->fresh = 0;
@@ -1048,7 +1126,10 @@ static void port_outcome(decision_t *x, int64_t cycle) {
     if (g->deficit <= 0) {
       g->deficit += q;
       d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
+      if (o->valid && o->group != x->group) o->rd = d.rd[x->port];
     }
+    if (o->valid && o->group == x->group && o->deficit == g->deficit && o->rd == d.rd[x->port])
+      o->valid = 0;
   }
 }
 
@@ -1204,10 +1285,12 @@ static void sub_level(decision_t *x, int64_t cycle) {
   memcpy(chosen, guess, sizeof(chosen));
   evaluate_sub(x, chosen, &first);
   if (!x->prio) {
-    int ready = 0;
+    int ready[2] = {0, 0};
     for (int k = 0; k < qps; k++)
-      if (normal_class(x->sub, k) && chosen[k] && margin_queue(base + k) >= 0) ready++;
-    if (ready > 2) d.cover[COVER_CLASS_POINTER]++;
+      if (normal_class(x->sub, k) && chosen[k] && margin_queue(base + k) >= 0)
+        ready[d.queue[base + k].committed >= 0]++;
+    if (ready[1] > 2) d.cover[COVER_COMMITTED_CLASS]++;
+    if (ready[0] > 2) d.cover[COVER_EXCESS_CLASS]++;
   }
   o = first;
   if (record_matches(x, &o)) {
@@ -1387,6 +1470,24 @@ static void start_decision(int64_t cycle) {
   x->group = -1;
   x->sub = -1;
   port_select(x);
+
+  /* The second reading of RD can give another candidate */
+  if (x->live && x->port >= 0 && d.other[x->port].valid && d.other[x->port].rd != d.rd[x->port]) {
+    int  port = x->port, saved = d.rd[port];
+    decision_t other = *x;
+    d.rd[port] = d.other[port].rd;
+    port_select(&other);
+    d.rd[port] = saved;
+    if (other.group != x->group) {
+      if (REC_GROUP(r) == other.group && REC_PORT(r) == other.port) {
+        adopt_other(port);
+        *x = other;
+        x->window = 1;
+      } else if (REC_GROUP(r) == x->group) {
+        d.other[port].valid = 0;
+      }
+    }
+  }
   if (!x->live) {
     if (x->port >= 0 && etm_cfg_enabled()) d.unused++;
     return;
@@ -1467,6 +1568,10 @@ static void step(int64_t cycle) {
     serve_activation(cycle);
     for (int g = 0; g < NUM_GROUPS; g++)
       if (empty[g] && d.group[g].updated != cycle) d.group[g].fresh = 1;
+    for (int p = 0; p < NUM_PORTS; p++) {
+      reading_t *o = &d.other[p];
+      if (o->valid && d.group[o->group].fresh && o->rd == d.rd[p]) o->valid = 0;
+    }
   }
 }
 

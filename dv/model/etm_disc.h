@@ -14,6 +14,7 @@ int etm_cfg_quantum(int port);
 int etm_cfg_overhead(int port);
 int etm_cfg_mode_100g(void);
 int etm_cfg_enabled(void);
+int64_t etm_bucket_high(int level, int index, int committed, int64_t now);
 
 /* ----------------------------------------------------------------------------
  * Bucket values after a release, whole bytes, as a range
@@ -46,9 +47,13 @@ enum { DISC_EXACT = 0, DISC_WINDOW, DISC_WRONG, DISC_SPENT, DISC_UNUSED, DISC_CO
 
 /* Situations in which a discipline fault changes a choice */
 enum {
-  COVER_PORT_POINTER = 0,
-  COVER_GROUP_POINTER,
-  COVER_CLASS_POINTER,
+  COVER_PRIO_PORT = 0,
+  COVER_NORMAL_PORT,
+  COVER_PRIO_GROUP,
+  COVER_COMMITTED_GROUP,
+  COVER_EXCESS_GROUP,
+  COVER_COMMITTED_CLASS,
+  COVER_EXCESS_CLASS,
   COVER_GROUP_SKIP,
   COVER_SUB_SKIP,
   COVER_QUEUE_SKIP,

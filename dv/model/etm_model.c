@@ -834,6 +834,14 @@ static int64_t committed_now(const node_t *n, int64_t now) {
   return a > b ? a : b;
 }
 
+/* Largest bucket value at a wake-up, whole bytes, for the wake-up check */
+int64_t etm_bucket_high(int level, int index, int committed, int64_t now) {
+  const node_t *n;
+  if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return 0;
+  n = &m.nodes[level][index];
+  return (committed ? committed_now(n, now) : peak_now(n, now)) >> 8;
+}
+
 static int debit_of(int queue, int length, int port) {
   int debit = length + sub_adjust(sub_of(queue)) + (int)m.port_overhead[port];
   return debit < 0 ? 0 : debit;

@@ -91,14 +91,19 @@ package etm_tb_pkg;
   localparam int DISC_UNUSED = 4;
   localparam int DISC_COVER = 8;
 
-  localparam int COVER_PORT_POINTER = 0;
-  localparam int COVER_GROUP_POINTER = 1;
-  localparam int COVER_CLASS_POINTER = 2;
-  localparam int COVER_GROUP_SKIP = 3;
-  localparam int COVER_SUB_SKIP = 4;
-  localparam int COVER_QUEUE_SKIP = 5;
-  localparam int COVER_APPEND_BEHIND = 6;
-  localparam int COVER_ROTATE_BEHIND = 7;
+  localparam int COVER_PRIO_PORT = 0;
+  localparam int COVER_NORMAL_PORT = 1;
+  localparam int COVER_PRIO_GROUP = 2;
+  localparam int COVER_COMMITTED_GROUP = 3;
+  localparam int COVER_EXCESS_GROUP = 4;
+  localparam int COVER_COMMITTED_CLASS = 5;
+  localparam int COVER_EXCESS_CLASS = 6;
+  localparam int COVER_GROUP_SKIP = 7;
+  localparam int COVER_SUB_SKIP = 8;
+  localparam int COVER_QUEUE_SKIP = 9;
+  localparam int COVER_APPEND_BEHIND = 10;
+  localparam int COVER_ROTATE_BEHIND = 11;
+  localparam int COVER_COUNT = 12;
 
   // Rates in bytes per cycle at 400 MHz
   function automatic real gbps(real rate);

@@ -1429,24 +1429,34 @@
   // ==========================================================================
   // Discipline: every decision against the model's exact choice
   // ==========================================================================
-  int disc_groups = 12;
+  int disc_groups = 24;
+  int disc_dry = 0;
   int disc_sub_peak[int];
   int disc_sub_committed[int];
   int disc_queue_peak[int];
   int disc_queue_committed[int];
 
+  // Six groups per port, three of them with a committed rate. Priority
+  // subscribers sit in every group, so every port and group competes. The
+  // committed bursts are the largest unless DRY is set, so that committed
+  // nodes stay in the committed band and no committed wake-up is made.
+  function automatic int disc_committed_burst();
+    return disc_dry ? burst(4096) : 12'hFFF;
+  endfunction
+
   task automatic disc_set_sub(int s, int weight);
-    set_sub(s, s % disc_groups, s % 4 == 0, (s % 7) - 3, disc_sub_peak[s], disc_sub_committed[s],
-            burst(4096), burst(4096), weight);
+    set_sub(s, s % disc_groups, s % 5 == 0, (s % 7) - 3, disc_sub_peak[s], disc_sub_committed[s],
+            burst(4096), disc_committed_burst(), weight);
   endtask
 
   task automatic disc_set_group(int g, int weight);
-    set_group(g, g % 4, g % 6 == 5 ? rate(gbps(6.0)) : 16'hFFFF,
-              g % 3 == 0 ? rate(gbps(3.0)) : 0, burst(16384), burst(8192), weight);
+    set_group(g, g % 4, g % 7 == 5 ? rate(gbps(6.0)) : 16'hFFFF,
+              g < 12 ? rate(gbps(2.0)) : 0, burst(16384), disc_committed_burst(), weight);
   endtask
 
   task automatic disc_set_queue(int q, int weight);
-    set_queue(q, disc_queue_peak[q], disc_queue_committed[q], burst(8192), burst(4096), weight);
+    set_queue(q, disc_queue_peak[q], disc_queue_committed[q], burst(8192), disc_committed_burst(),
+              weight);
   endtask
 
   function automatic int disc_length();
@@ -1459,27 +1469,32 @@
   task automatic test_discipline();
     int subs = NUM_SUBSCRIBERS < 96 ? NUM_SUBSCRIBERS : 96;
     int count = packets(4000);
-    int checked[$] = '{COVER_PORT_POINTER, COVER_GROUP_POINTER, COVER_GROUP_SKIP,
-                       COVER_SUB_SKIP, COVER_APPEND_BEHIND, COVER_ROTATE_BEHIND};
-    string names[8] = '{"port_pointer", "group_pointer", "class_pointer", "group_skip",
-                        "sub_skip", "queue_skip", "append_behind", "rotate_behind"};
+    int checked[$] = '{COVER_PRIO_PORT, COVER_NORMAL_PORT, COVER_PRIO_GROUP,
+                       COVER_COMMITTED_GROUP, COVER_EXCESS_GROUP, COVER_GROUP_SKIP,
+                       COVER_SUB_SKIP, COVER_QUEUE_SKIP, COVER_APPEND_BEHIND,
+                       COVER_ROTATE_BEHIND};
+    string names[COVER_COUNT] = '{"prio_port", "normal_port", "prio_group", "committed_group",
+                                  "excess_group", "committed_class", "excess_class",
+                                  "group_skip", "sub_skip", "queue_skip", "append_behind",
+                                  "rotate_behind"};
+    bit full_pool = $test$plusargs("FULL_POOL");
+    disc_dry = $test$plusargs("DRY");
     start();
-    if (QUEUES_PER_SUBSCRIBER >= 4) begin
-      checked.push_back(COVER_CLASS_POINTER);
-      checked.push_back(COVER_QUEUE_SKIP);
-    end
+    if (QUEUES_PER_SUBSCRIBER >= 4) checked.push_back(COVER_COMMITTED_CLASS);
+    if (QUEUES_PER_SUBSCRIBER >= 8 || (disc_dry && QUEUES_PER_SUBSCRIBER >= 4))
+      checked.push_back(COVER_EXCESS_CLASS);
 
     // Three groups per port, mixed weights, committed, shaped and priority nodes
     for (int p = 0; p < 4; p++) set_port(p, .quantum(256));
     for (int g = 0; g < disc_groups; g++) disc_set_group(g, 1 + g % 4);
     for (int s = 0; s < subs; s++) begin
       disc_sub_peak[s] = s % 5 == 0 ? rate(gbps(2.0)) : 16'hFFFF;
-      disc_sub_committed[s] = s % 3 == 1 ? rate(gbps(0.5)) : 0;
+      disc_sub_committed[s] = s % 7 < 4 ? rate(gbps(1.0)) : 0;
       disc_set_sub(s, 1 + s % 4);
       for (int k = 0; k < QUEUES_PER_SUBSCRIBER; k++) begin
         int q = qid(s, k);
         disc_queue_peak[q] = q % 7 == 3 ? rate(gbps(2.0)) : 16'hFFFF;
-        disc_queue_committed[q] = k == 1 || k == 2 ? rate(gbps(0.3)) : 0;
+        disc_queue_committed[q] = k >= 1 && k <= 3 ? rate(gbps(0.5)) : 0;
         disc_set_queue(q, 1 + q % 3);
       end
     end
@@ -1494,6 +1509,10 @@
         enqueue(qid(s, $urandom_range(QUEUES_PER_SUBSCRIBER - 1)), disc_length());
       if (enq_fifo.size() > 48) wait_cycles($urandom_range(20, 120));
 
+      // Hold the stored descriptors below a quarter of the store, away from the
+      // dynamic thresholds, unless the full pool is wanted
+      while (!full_pool && etm_model_outstanding(now()) > NUM_DESCRIPTORS / 4) wait_cycles(100);
+
       // Weights written under traffic
       if (i % 300 == 150) begin
         disc_set_sub($urandom_range(subs - 1), $urandom_range(0, 5));
@@ -1506,6 +1525,17 @@
         port_pause[p] <= 1'b1;
         wait_cycles($urandom_range(100, 1500));
         port_pause[p] <= 1'b0;
+      end
+
+      // Priority work piles up in several groups of every port while paused
+      if (i % 400 == 200) begin
+        port_pause <= 4'hF;
+        for (int s = 0; s < subs; s += 5) begin
+          enqueue(qid(s, 0), $urandom_range(64, 512));
+          enqueue(qid(s, 0), $urandom_range(64, 512));
+        end
+        wait_cycles(400);
+        port_pause <= 4'h0;
       end
     end
 
