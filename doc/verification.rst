@@ -34,9 +34,16 @@ is accepted only where the specification leaves the design a freedom:
 * an activation served one slot later while a table command waits,
 * the servability of a queue that holds uncached descriptors.
 
+The specification does not yet say which write wins when a group DRR skip
+and the port-level outcome of an excess pick of the same group change its
+deficit in the same cycle. The model applies both and keeps the reading in
+which only the outcome's write takes effect as a second state of that group,
+until a decision tells the two apart.
+
 Each top-level test prints ``FIGURE discipline exact=N window=M``. N counts
 the decisions that matched the model's own prediction and M those that
-matched only through the third freedom. Any other decision fails the test.
+matched only through the third freedom or the second deficit reading. Any
+other decision fails the test.
 The mirror also checks every list append against the activation rules,
 every headroom return against the bucket model, and every applied wake-up
 against the bucket it claims to have refilled.
@@ -203,10 +210,19 @@ sch_exhaust,                        slot. Switching between deep queues breaks t
 top_dr04_shaped_alone_in_group,     refill chain, and four cached lengths leave no slack for
 top_dr18_class1_bank_budget         the delay from pick to usable length. A chain per queue in
                                     the store or a deeper cache is needed.
-top_dr09_wheel_parking_load         Committed picks with the committed bucket about 45 bytes
-                                    below zero, about 600 cycles early. A committed wake-up
-                                    computed before a release of the same node can reach the
-                                    scheduler after that release's headroom.
+top_dr09_wheel_parking_load,        Committed picks with the committed bucket below zero. A
+top_discipline_dry_s256_q4,         committed wake-up computed before a release of the same
+top_discipline_dry_s2k_q8           node reaches the scheduler after that release's headroom,
+                                    and the scheduler applies it with headroom 0 while the
+                                    bucket is 45 to 1,500 bytes below zero. The model reports
+                                    each such wake-up. Every decision of these tests matches
+                                    the model.
+top_discipline_dense_full_pool      Committed wake-ups as above. Besides, with the store near
+                                    its dynamic thresholds, the handle of one descriptor that
+                                    the model drops for QUEUE_DYNAMIC (queue 168, cycle
+                                    76,248) is neither returned nor released, and the free
+                                    returns after it no longer match. It is not yet decided
+                                    whether the model or the design is wrong.
 top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,550 cycles
                                     against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate

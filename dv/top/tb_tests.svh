@@ -1431,6 +1431,7 @@
   // ==========================================================================
   int disc_groups = 24;
   int disc_dry = 0;
+  int disc_dense = 0;
   int disc_sub_peak[int];
   int disc_sub_committed[int];
   int disc_queue_peak[int];
@@ -1445,7 +1446,8 @@
   endfunction
 
   task automatic disc_set_sub(int s, int weight);
-    set_sub(s, s % disc_groups, s % 5 == 0, (s % 7) - 3, disc_sub_peak[s], disc_sub_committed[s],
+    set_sub(s, s % disc_groups, disc_dense ? s % 3 == 0 : s % 5 == 0, (s % 7) - 3,
+            disc_sub_peak[s], disc_sub_committed[s],
             burst(4096), disc_committed_burst(), weight);
   endtask
 
@@ -1469,9 +1471,8 @@
   task automatic test_discipline();
     int subs = NUM_SUBSCRIBERS < 96 ? NUM_SUBSCRIBERS : 96;
     int count = packets(4000);
-    int checked[$] = '{COVER_PRIO_PORT, COVER_NORMAL_PORT, COVER_PRIO_GROUP,
-                       COVER_COMMITTED_GROUP, COVER_EXCESS_GROUP, COVER_GROUP_SKIP,
-                       COVER_SUB_SKIP, COVER_QUEUE_SKIP, COVER_APPEND_BEHIND,
+    int checked[$] = '{COVER_NORMAL_PORT, COVER_COMMITTED_GROUP, COVER_EXCESS_GROUP,
+                       COVER_GROUP_SKIP, COVER_SUB_SKIP, COVER_QUEUE_SKIP, COVER_APPEND_BEHIND,
                        COVER_ROTATE_BEHIND};
     string names[COVER_COUNT] = '{"prio_port", "normal_port", "prio_group", "committed_group",
                                   "excess_group", "committed_class", "excess_class",
@@ -1479,6 +1480,11 @@
                                   "rotate_behind"};
     bit full_pool = $test$plusargs("FULL_POOL");
     disc_dry = $test$plusargs("DRY");
+
+    // Dense: four groups per port and every subscriber of a group of one kind
+    disc_dense = $test$plusargs("DENSE");
+    if (disc_dense) disc_groups = 16;
+    else checked = {checked, COVER_PRIO_PORT, COVER_PRIO_GROUP};
     start();
     if (QUEUES_PER_SUBSCRIBER >= 4) checked.push_back(COVER_COMMITTED_CLASS);
     if (QUEUES_PER_SUBSCRIBER >= 8 || (disc_dry && QUEUES_PER_SUBSCRIBER >= 4))
@@ -1489,12 +1495,13 @@
     for (int g = 0; g < disc_groups; g++) disc_set_group(g, 1 + g % 4);
     for (int s = 0; s < subs; s++) begin
       disc_sub_peak[s] = s % 5 == 0 ? rate(gbps(2.0)) : 16'hFFFF;
-      disc_sub_committed[s] = s % 7 < 4 ? rate(gbps(1.0)) : 0;
+      disc_sub_committed[s] = (disc_dense ? s % 3 != 2 : s % 7 < 4) ? rate(gbps(1.0)) : 0;
       disc_set_sub(s, 1 + s % 4);
       for (int k = 0; k < QUEUES_PER_SUBSCRIBER; k++) begin
         int q = qid(s, k);
         disc_queue_peak[q] = q % 7 == 3 ? rate(gbps(2.0)) : 16'hFFFF;
-        disc_queue_committed[q] = k >= 1 && k <= 3 ? rate(gbps(0.5)) : 0;
+        disc_queue_committed[q] = (disc_dense ? k > 0 && k % 4 != 0 : k >= 1 && k <= 3) ?
+            rate(gbps(0.5)) : 0;
         disc_set_queue(q, 1 + q % 3);
       end
     end
@@ -1528,7 +1535,7 @@
       end
 
       // Priority work piles up in several groups of every port while paused
-      if (i % 400 == 200) begin
+      if (i % 400 == 200 && !disc_dense) begin
         port_pause <= 4'hF;
         for (int s = 0; s < subs; s += 5) begin
           enqueue(qid(s, 0), $urandom_range(64, 512));
