@@ -236,11 +236,11 @@ static void mismatch(decision_t *x, const char *format, int expect, int seen) {
   }
 }
 
-static int alarms;
+static int state_errors;
 
-static void alarm(int64_t cycle, const char *format, int a, int b, int c) {
-  alarms++;
-  if (alarms <= 40) {
+static void state_error(int64_t cycle, const char *format, int a, int b, int c) {
+  state_errors++;
+  if (state_errors <= 40) {
     printf("MODEL ERROR @%lld: scheduler state: ", (long long)cycle);
     printf(format, a, b, c);
     printf("\n");
@@ -494,11 +494,11 @@ static void check_appends(int64_t cycle, int bits, int s) {
     /* The table access took the slot: the activation is served later */
     aq_push_front(d.expect_queue, d.expect_sub, d.expect_pushed);
   } else {
-    alarm(cycle, "appends %d of subscriber %d where the activation queues give %d", bits, s,
+    state_error(cycle, "appends %d of subscriber %d where the activation queues give %d", bits, s,
           d.expect_bits);
     if (d.expect_sub >= 0 && d.expect_sub != s) printf("MODEL:   expected subscriber %d\n",
                                                        d.expect_sub);
-    if (alarms <= 40) {
+    if (state_errors <= 40) {
       sub_t *n = &d.sub[s];
       printf("MODEL:   subscriber %d: margin %lld C_h %lld members %d%d%d arrivals %lld/%lld "
              "departures %lld/%lld\n", s, (long long)margin_sub(s), (long long)n->committed,
@@ -525,7 +525,7 @@ void disc_init(int subscribers, int queues_per_sub) {
   d.check = 1;
   d.exact = d.window = d.wrong = d.spent = d.unused = 0;
   memset(d.cover, 0, sizeof(d.cover));
-  alarms = 0;
+  state_errors = 0;
   free(d.queue);
   free(d.sub);
   d.queue = (queue_t *)calloc(d.queues, sizeof(queue_t));
@@ -599,7 +599,7 @@ int disc_count(int what) {
   switch (what) {
     case DISC_EXACT: return d.exact;
     case DISC_WINDOW: return d.window;
-    case DISC_WRONG: return d.wrong + alarms;
+    case DISC_WRONG: return d.wrong + state_errors;
     case DISC_SPENT: return d.spent;
     case DISC_UNUSED: return d.unused;
     default:
@@ -679,14 +679,14 @@ void disc_headroom(int64_t now, int tag, const int64_t value[6]) {
   if (taken < d.last_taken + 2) taken = d.last_taken + 2;
   d.last_taken = taken;
   if (!x->valid) {
-    alarm(now, "headroom for tag %d with no decision in flight%d%d", tag, 0, 0);
+    state_error(now, "headroom for tag %d with no decision in flight%d%d", tag, 0, 0);
     return;
   }
   if (x->have_range) {
     for (int i = 0; i < 6; i++) {
       if (value[i] >= x->range.low[i] && value[i] <= x->range.high[i]) continue;
-      alarms++;
-      if (alarms <= 40)
+      state_errors++;
+      if (state_errors <= 40)
         printf("MODEL ERROR @%lld: headroom of tag %d: %s %lld, bucket gives %lld to %lld\n",
                (long long)now, tag, names[i], (long long)value[i], (long long)x->range.low[i],
                (long long)x->range.high[i]);
@@ -705,7 +705,7 @@ void disc_headroom(int64_t now, int tag, const int64_t value[6]) {
 
 void disc_wake(int64_t now, int level, int node, int kind, int64_t value) {
   event_t *event;
-  if (value < 0) alarm(now, "wake-up of level %d node %d with headroom %d", level, node, (int)value);
+  if (value < 0) state_error(now, "wake-up of level %d node %d with headroom %d", level, node, (int)value);
 
   if (level == 2) {
     event = schedule(now, EV_GROUP_WAKE);
@@ -723,8 +723,8 @@ void disc_wake(int64_t now, int level, int node, int kind, int64_t value) {
  * headroom, with the bucket as it stood when the wake-up was taken */
 static void check_wake(const event_t *e, int64_t cycle) {
   if (e->value[0] <= e->value[1]) return;
-  alarms++;
-  if (alarms <= 40)
+  state_errors++;
+  if (state_errors <= 40)
     printf("MODEL ERROR @%lld: %s wake-up of level %d node %d applied with headroom %lld, the "
            "bucket holds %lld bytes\n", (long long)cycle, e->c ? "committed" : "peak", e->a, e->b,
            (long long)e->value[0], (long long)e->value[1]);
@@ -1173,9 +1173,8 @@ typedef struct {
   int outcome;     /* case 1 to 6 */
 } outcome_t;
 
-static int servable_guess(int q, int64_t cycle, int *sure) {
+static int servable_guess(int q, int *sure) {
   queue_t *n = &d.queue[q];
-  (void)cycle;
   *sure = n->uncached == 0;
   if (n->uncached == 0) return n->cached > 0;
   return n->cached >= 2 || (n->cached == 1 && n->refills > 0);
@@ -1276,7 +1275,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
   outcome_t o, first;
 
   for (int k = 0; k < qps; k++) {
-    guess[k] = servable_guess(base + k, cycle, &sure[k]);
+    guess[k] = servable_guess(base + k, &sure[k]);
     if (!sure[k]) unsure[unsure_count++] = k;
   }
 
@@ -1441,7 +1440,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
       /* In-flight tag of the move */
       {
         tag_t *t = &d.tag[REC_TAG(&x->record)];
-        if (t->valid) alarm(cycle, "tag %d reused while in flight%d%d", REC_TAG(&x->record), 0, 0);
+        if (t->valid) state_error(cycle, "tag %d reused while in flight%d%d", REC_TAG(&x->record), 0, 0);
         t->valid = 1;
         t->have_range = 0;
         t->queue = index;
@@ -1576,18 +1575,18 @@ static void step(int64_t cycle) {
 }
 
 int disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high) {
-  int before = d.wrong + alarms;
+  int before = d.wrong + state_errors;
   record_t *r = &d.records[now % RING];
   if (now < 0) return 0;
   r->valid = valid;
   r->spent = spent;
   r->low = low;
   r->high = high;
-  if (valid && (now & 1)) alarm(now, "decision reported in phase 1%d%d%d", 0, 0, 0);
+  if (valid && (now & 1)) state_error(now, "decision reported in phase 1%d%d%d", 0, 0, 0);
   if (d.processed < now - LAG - 1) d.processed = now - LAG - 1;
   while (d.processed < now - LAG) {
     d.processed++;
     if (d.processed >= 0) step(d.processed);
   }
-  return d.check ? d.wrong + alarms - before : 0;
+  return d.check ? d.wrong + state_errors - before : 0;
 }
