@@ -783,6 +783,12 @@ int etm_model_free(int handle, int64_t now) {
       resolve(index, 1);
       continue;
     }
+
+    /* Resolved as admitted by its pick or release in the meantime */
+    if (d->state == D_ADMITTED) {
+      ring_pop(&m.expect_free);
+      continue;
+    }
     /* A certain drop is missing: look a little ahead before giving up */
     for (int i = 1; i < m.expect_free.count && i < 64; i++) {
       desc_t *later = &m.desc[ring_at(&m.expect_free, i)];
