@@ -212,17 +212,11 @@ top_dr18_class1_bank_budget         the delay from pick to usable length. A chai
                                     the store or a deeper cache is needed.
 top_dr09_wheel_parking_load,        Committed picks with the committed bucket below zero. A
 top_discipline_dry_s256_q4,         committed wake-up computed before a release of the same
-top_discipline_dry_s2k_q8           node reaches the scheduler after that release's headroom,
-                                    and the scheduler applies it with headroom 0 while the
+top_discipline_dry_s2k_q8,          node reaches the scheduler after that release's headroom,
+top_discipline_dense_full_pool      and the scheduler applies it with headroom 0 while the
                                     bucket is 45 to 1,500 bytes below zero. The model reports
                                     each such wake-up. Every decision of these tests matches
                                     the model.
-top_discipline_dense_full_pool      Committed wake-ups as above. Besides, with the store near
-                                    its dynamic thresholds, the handle of one descriptor that
-                                    the model drops for QUEUE_DYNAMIC (queue 168, cycle
-                                    76,248) is neither returned nor released, and the free
-                                    returns after it no longer match. It is not yet decided
-                                    whether the model or the design is wrong.
 top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,550 cycles
                                     against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
