@@ -147,10 +147,10 @@ Jumbo frames at headroom near one frame             sch_jumbo, top_dr05_jumbo_he
 Guarded table writes on busy nodes                  sch_cfg_guard, top_dr08_prio_enable_busy
 AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, cfg_reset_values,
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
-Port, group and class pointers with three or more  top_discipline, top_discipline_s256_q4,
-competitors, DRR skips of groups, subscribers and   top_discipline_s256_q1,
-queues, appends and rotations behind other list     top_discipline_s2k_q8 (counted in the
-members                                             log, each count checked above zero)
+Port, group and class pointers with three or        top_discipline, top_discipline_s256_q4,
+more competitors, DRR skips of groups,              top_discipline_s256_q1,
+subscribers and queues, appends and rotations       top_discipline_s2k_q8 (counted in the
+behind other list members                           log, each count checked above zero)
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
                                                     top_randinit
