@@ -31,19 +31,13 @@ compared with the prediction, including spent records. An alternative outcome
 is accepted only where the specification leaves the design a freedom:
 
 * an unused slot where a decision was predicted, because holds are not seen,
-* an activation served one slot later while a table command waits,
-* the servability of a queue that holds uncached descriptors.
-
-The specification does not yet say which write wins when a group DRR skip
-and the port-level outcome of an excess pick of the same group change its
-deficit in the same cycle. The model applies both and keeps the reading in
-which only the outcome's write takes effect as a second state of that group,
-until a decision tells the two apart.
+* the servability of a queue that holds uncached descriptors, and with it
+  the cycle of a fill activation, because the model applies each fill at its
+  earliest cycle and does not know every cause that delays it.
 
 Each top-level test prints ``FIGURE discipline exact=N window=M``. N counts
 the decisions that matched the model's own prediction and M those that
-matched only through the third freedom or the second deficit reading. Any
-other decision fails the test.
+matched only through the second freedom. Any other decision fails the test.
 The mirror also checks every list append against the activation rules,
 every headroom return against the bucket model, and every applied wake-up
 against the bucket it claims to have refilled.

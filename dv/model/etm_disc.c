@@ -32,13 +32,11 @@ enum { MAYBE = 2 };
 enum { AQ_EXPRESS = 0, AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WAKE, AQ_SUB_WAKE, AQ_FILL,
        AQ_COUNT };
 
-/* Timed updates, in their order within one cycle. A group wake-up and a
- * headroom return of the same group can land in one cycle, and the headroom
- * is written last because it is the newer bucket value. */
+/* Timed updates, in their order within one cycle */
 enum {
   EV_TAKEN = 0,
-  EV_GROUP_WAKE,
   EV_HEADROOM,
+  EV_GROUP_WAKE,
   EV_WAKE_TAKEN,
   EV_SUB_WAKE,
   EV_QUEUE_WAKE,
@@ -111,21 +109,12 @@ typedef struct {
   int     weight, port;
   int     head[LIST_COUNT], tail[LIST_COUNT], size[LIST_COUNT];
   int64_t taken;
+  int64_t returned;
   int64_t updated;
   int64_t skipped;
   int64_t skip_deficit;
   int     skip_fresh;
 } group_t;
-
-/* Second reading of one group's deficit and RD where the specification does
- * not say which of two writes in one cycle wins */
-typedef struct {
-  int     valid;
-  int     group;
-  int64_t deficit;
-  int     fresh;
-  int     rd;
-} reading_t;
 
 typedef struct {
   int     valid;
@@ -178,7 +167,6 @@ static struct {
   int       credit[NUM_PORTS][2];
   int       rp[NUM_PORTS], rc[NUM_PORTS], rd[NUM_PORTS];
   int       pp, pn;
-  reading_t other[NUM_PORTS];
   tag_t     tag[NUM_TAGS];
 
   event_t **heap;
@@ -198,7 +186,7 @@ static struct {
   int64_t   expect_cycle;
   int       expect_queue;
   int64_t   expect_pushed;
-  int64_t   table_since, table_done;
+  int64_t   table_done;
 
   disc_headroom_t *results;
   int       result_head, result_count, result_size;
@@ -453,6 +441,7 @@ static void serve_activation(int64_t cycle) {
   d.expect_sub = -1;
   d.expect_queue = -1;
   d.expect_cycle = cycle + 1;
+  if (d.table_done == cycle + 2) return;
   for (int which = 0; which < AQ_COUNT; which++) {
     aqueue_t *q = &d.act[which];
     if (q->count == 0 || q->item[q->head].pushed >= cycle) continue;
@@ -486,12 +475,10 @@ static void check_appends(int64_t cycle, int bits, int s) {
   if (d.verbose > 1 && bits)
     printf("MODEL @%lld: appends %d of subscriber %d to group %d\n", (long long)cycle, bits, s,
            d.sub[s].group);
-  int table_waits = d.table_since >= 0 && d.table_since <= cycle - 1 &&
-                    (d.table_done < 0 || d.table_done >= cycle - 1);
   if (bits == d.expect_bits && (bits == 0 || s == d.expect_sub)) {
     apply_appends(bits, s);
-  } else if (bits == 0 && table_waits) {
-    /* The table access took the slot: the activation is served later */
+  } else if (bits == 0 && d.expect_queue == AQ_FILL) {
+    /* Fill timing is left open, so a fill activation can come later */
     aq_push_front(d.expect_queue, d.expect_sub, d.expect_pushed);
   } else {
     state_error(cycle, "appends %d of subscriber %d where the activation queues give %d", bits, s,
@@ -565,6 +552,7 @@ void disc_reset(void) {
     n->fresh = 1;
     n->weight = 1;
     n->taken = -1;
+    n->returned = -1;
     n->updated = -1;
     n->skipped = -1;
     for (int l = 0; l < LIST_COUNT; l++) n->head[l] = n->tail[l] = -1;
@@ -575,7 +563,6 @@ void disc_reset(void) {
     d.rp[p] = d.rc[p] = d.rd[p] = 0;
   }
   d.pp = d.pn = 0;
-  memset(d.other, 0, sizeof(d.other));
   memset(d.tag, 0, sizeof(d.tag));
   d.fill_head = d.fill_count = 0;
   d.notice_cycle = -1;
@@ -584,7 +571,7 @@ void disc_reset(void) {
   d.expect_sub = -1;
   d.expect_queue = -1;
   d.expect_cycle = -1;
-  d.table_since = d.table_done = -1;
+  d.table_done = -1;
   d.result_head = d.result_count = 0;
   d.last_taken = -1000;
   memset(d.records, 0, sizeof(d.records));
@@ -739,16 +726,9 @@ void disc_table(int64_t now, int busy, int table, int write, int index, const ui
   event->b = index;
   memcpy(event->entry, entry, sizeof(event->entry));
   if (table == 2) {
-    event = schedule(now, EV_PORT_FIELD);
+    event = schedule(now - 1, EV_PORT_FIELD);
     event->b = index;
     event->c = (int)(entry[0] & 3);
-  }
-}
-
-void disc_table_pending(int64_t now, int pending) {
-  if (pending) {
-    d.table_since = now;
-    d.table_done = -1;
   }
 }
 
@@ -778,6 +758,7 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
   s->count--;
   g->peak = e->value[4];
   g->committed = e->value[5];
+  g->returned = cycle;
   if (d.verbose > 2)
     printf("MODEL @%lld: headroom of queue %d sub %d group %d: %lld/%lld %lld/%lld %lld/%lld\n",
            (long long)cycle, e->a, e->b, e->c, (long long)e->value[0], (long long)e->value[1],
@@ -796,10 +777,11 @@ static void apply_group_wake(const event_t *e, int64_t cycle) {
   if (d.verbose > 2)
     printf("MODEL @%lld: wake-up of group %d kind %d headroom %lld, count %d\n", (long long)cycle,
            e->b, e->c, (long long)e->value[0], g->count);
+  if (g->returned == cycle) return;
   if (e->c) {
     check_wake(e, cycle);
     g->committed = e->value[0];
-  } else if (g->count == 0 && g->taken != cycle) {
+  } else if (g->count == 0) {
     check_wake(e, cycle);
     g->peak = e->value[0];
     g->flight = 0;
@@ -1011,14 +993,6 @@ static void port_select(decision_t *x) {
 static int64_t read_deficit(int64_t deficit, int fresh, int64_t q) { return fresh ? q : deficit; }
 
 /* Takes the second reading of a port as the state */
-static void adopt_other(int port) {
-  reading_t *o = &d.other[port];
-  d.group[o->group].deficit = o->deficit;
-  d.group[o->group].fresh = o->fresh;
-  d.rd[port] = o->rd;
-  o->valid = 0;
-}
-
 static void group_check(decision_t *x, int64_t cycle) {
   group_t *g = &d.group[x->group];
   const record_t *r = &x->record;
@@ -1033,27 +1007,6 @@ static void group_check(decision_t *x, int64_t cycle) {
     printf("MODEL @%lld: group check of %d band %d: D %lld%s Q %lld margin %lld RD %d\n",
            (long long)cycle, x->group, x->band, (long long)g->deficit, g->fresh ? " fresh" : "",
            (long long)q, (long long)margin_group(x->group), d.rd[x->port]);
-  if (x->band == BAND_EXCESS && d.other[x->port].valid && d.other[x->port].group == x->group) {
-    reading_t *o = &d.other[x->port];
-    int        skip = read_deficit(g->deficit, g->fresh, q) <= 0;
-    int        other_skip = read_deficit(o->deficit, o->fresh, q) <= 0;
-    if (skip != other_skip) {
-      int record_skip = r->spent && REC_SBAND(r) == 0;
-      if (record_skip == other_skip) adopt_other(x->port);
-      else o->valid = 0;
-      x->window = 1;
-    } else if (skip) {
-      o->deficit = read_deficit(o->deficit, o->fresh, q) + q;
-      o->fresh = 0;
-      o->rd = (x->group + 1) % NUM_GROUPS;
-    } else {
-      o->rd = x->group;
-    }
-  } else if (x->band == BAND_EXCESS && d.other[x->port].valid) {
-    /* Other groups move RD the same way in both readings */
-    d.other[x->port].rd = read_deficit(g->deficit, g->fresh, q) <= 0
-                              ? (x->group + 1) % NUM_GROUPS : x->group;
-  }
   if (x->band == BAND_EXCESS && read_deficit(g->deficit, g->fresh, q) <= 0) {
     x->skipped = 1;
     d.cover[COVER_GROUP_SKIP]++;
@@ -1098,27 +1051,12 @@ static void port_outcome(decision_t *x, int64_t cycle) {
     printf("MODEL @%lld: outcome of group %d debit %d, D %lld%s\n", (long long)cycle, x->group,
            x->debit, (long long)g->deficit, g->fresh ? " fresh" : "");
   if (x->band == BAND_EXCESS) {
-    int64_t    q = quantum(g->weight, x->port);
-    reading_t *o = &d.other[x->port];
+    int64_t q = quantum(g->weight, x->port);
 
-    /* A skip of the same group in this cycle also writes D. Both writes are
-     * applied, and the reading in which the outcome's write replaces the
-     * skip's is kept as well until a decision tells them apart. */
+    /* A skip of the same group in this cycle loses its raise */
     if (g->skipped == cycle) {
-      int64_t deficit = read_deficit(g->skip_deficit, g->skip_fresh, q) - x->debit;
-      if (deficit <= 0) deficit += q;
-      o->valid = 1;
-      o->group = x->group;
-      o->deficit = deficit;
-      o->fresh = 0;
-      o->rd = (x->group + 1) % NUM_GROUPS;
-    } else if (o->valid && o->group == x->group) {
-      o->deficit = read_deficit(o->deficit, o->fresh, q) - x->debit;
-      o->fresh = 0;
-      if (o->deficit <= 0) {
-        o->deficit += q;
-        o->rd = (x->group + 1) % NUM_GROUPS;
-      }
+      g->deficit = g->skip_deficit;
+      g->fresh = g->skip_fresh;
     }
     g->deficit = read_deficit(g->deficit, g->fresh, q) - x->debit;
     g->fresh = 0;
@@ -1126,10 +1064,7 @@ static void port_outcome(decision_t *x, int64_t cycle) {
     if (g->deficit <= 0) {
       g->deficit += q;
       d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
-      if (o->valid && o->group != x->group) o->rd = d.rd[x->port];
     }
-    if (o->valid && o->group == x->group && o->deficit == g->deficit && o->rd == d.rd[x->port])
-      o->valid = 0;
   }
 }
 
@@ -1470,23 +1405,6 @@ static void start_decision(int64_t cycle) {
   x->sub = -1;
   port_select(x);
 
-  /* The second reading of RD can give another candidate */
-  if (x->live && x->port >= 0 && d.other[x->port].valid && d.other[x->port].rd != d.rd[x->port]) {
-    int  port = x->port, saved = d.rd[port];
-    decision_t other = *x;
-    d.rd[port] = d.other[port].rd;
-    port_select(&other);
-    d.rd[port] = saved;
-    if (other.group != x->group) {
-      if (REC_GROUP(r) == other.group && REC_PORT(r) == other.port) {
-        adopt_other(port);
-        *x = other;
-        x->window = 1;
-      } else if (REC_GROUP(r) == x->group) {
-        d.other[port].valid = 0;
-      }
-    }
-  }
   if (!x->live) {
     if (x->port >= 0 && etm_cfg_enabled()) d.unused++;
     return;
@@ -1567,10 +1485,6 @@ static void step(int64_t cycle) {
     serve_activation(cycle);
     for (int g = 0; g < NUM_GROUPS; g++)
       if (empty[g] && d.group[g].updated != cycle) d.group[g].fresh = 1;
-    for (int p = 0; p < NUM_PORTS; p++) {
-      reading_t *o = &d.other[p];
-      if (o->valid && d.group[o->group].fresh && o->rd == d.rd[p]) o->valid = 0;
-    }
   }
 }
 

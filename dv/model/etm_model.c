@@ -548,8 +548,6 @@ void etm_model_sched_table(int64_t now, int busy, int table, int write, int inde
   disc_table(now, busy, table, write, index, entry);
 }
 
-void etm_model_sched_table_pending(int64_t now) { disc_table_pending(now, 1); }
-
 void etm_model_sched_append(int64_t now, int bits, int sub) { disc_append(now, bits, sub); }
 
 int etm_model_sched_tick(int64_t now, int valid, int spent, int64_t low, int64_t high) {

@@ -75,7 +75,6 @@ void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t 
 void etm_model_sched_wake(int64_t now, int level, int node, int kind, int64_t value);
 void etm_model_sched_table(int64_t now, int busy, int table, int write, int index, int word0,
                            int word1, int word2, int word3);
-void etm_model_sched_table_pending(int64_t now);
 void etm_model_sched_append(int64_t now, int bits, int sub);
 int  etm_model_sched_tick(int64_t now, int valid, int spent, int64_t low, int64_t high);
 

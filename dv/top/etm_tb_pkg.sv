@@ -43,7 +43,6 @@ package etm_tb_pkg;
   import "DPI-C" function void etm_model_sched_table(longint now, int busy, int table_id,
                                                      int write, int index, int word0, int word1,
                                                      int word2, int word3);
-  import "DPI-C" function void etm_model_sched_table_pending(longint now);
   import "DPI-C" function void etm_model_sched_append(longint now, int bits, int sub);
   import "DPI-C" function int etm_model_sched_tick(longint now, int valid, int spent,
                                                    longint low, longint high);

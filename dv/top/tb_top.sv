@@ -615,7 +615,6 @@ module tb_top;
     table_cmd_write = 1;
     table_cmd_index = index;
     table_cmd_entry = entry;
-    etm_model_sched_table_pending(now());
     reg_write(REG_TBL_CMD, 32'h100 | table_id, 4'hF, resp);
   endtask
 
@@ -626,7 +625,6 @@ module tb_top;
     table_cmd_id = table_id;
     table_cmd_write = 0;
     table_cmd_index = index;
-    etm_model_sched_table_pending(now());
     reg_write(REG_TBL_CMD, table_id, 4'hF, resp);
     for (int i = 0; i < 4; i++) begin
       rd(REG_TBL_DATA0 + 4 * i, word);
