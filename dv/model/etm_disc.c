@@ -34,8 +34,7 @@ enum { AQ_EXPRESS = 0, AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WAKE, AQ_SUB_W
 
 /* Timed updates, in their order within one cycle */
 enum {
-  EV_TAKEN = 0,
-  EV_HEADROOM,
+  EV_HEADROOM = 0,
   EV_GROUP_WAKE,
   EV_WAKE_TAKEN,
   EV_SUB_WAKE,
@@ -108,7 +107,6 @@ typedef struct {
   int     fresh;
   int     weight, port;
   int     head[LIST_COUNT], tail[LIST_COUNT], size[LIST_COUNT];
-  int64_t taken;
   int64_t returned;
   int64_t updated;
   int64_t skipped;
@@ -551,7 +549,6 @@ void disc_reset(void) {
     n->committed = -1;
     n->fresh = 1;
     n->weight = 1;
-    n->taken = -1;
     n->returned = -1;
     n->updated = -1;
     n->skipped = -1;
@@ -679,8 +676,6 @@ void disc_headroom(int64_t now, int tag, const int64_t value[6]) {
                (long long)x->range.high[i]);
     }
   }
-  event = schedule(taken, EV_TAKEN);
-  event->a = x->group;
   event = schedule(taken + 2, EV_HEADROOM);
   event->a = x->queue;
   event->b = x->sub;
@@ -894,7 +889,6 @@ static void updates(int64_t cycle, int last_kind) {
   event_t *e;
   while ((e = next_event(cycle, last_kind)) != NULL) {
     switch (e->kind) {
-      case EV_TAKEN: d.group[e->a].taken = cycle; break;
       case EV_HEADROOM: apply_headroom(e, cycle); break;
       case EV_GROUP_WAKE: apply_group_wake(e, cycle); break;
       case EV_WAKE_TAKEN: take_wake(e, cycle); break;
