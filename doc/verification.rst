@@ -14,9 +14,33 @@ a unit-level model written from the specification, and the scheduler and the
 token engine have testbenches of their own. The top level is checked against
 a transaction-level reference model in C, called over DPI-C, which predicts
 every admit or drop decision, the free-return handles and every bucket value
-at every release, and checks the scheduling discipline through the decision
-monitor. The reference model and the top-level and scheduler testbenches were
-written from the specification without reading the RTL.
+at every release, and the exact outcome of every scheduling decision. The
+reference model and the top-level and scheduler testbenches were written from
+the specification without reading the RTL.
+
+The model predicts decisions by mirroring the scheduler state of section 5.4
+of the Electra-TM Interface Specification: credits and port pointers, the
+group lists, the subscriber class pointers, deficits with their fresh flags,
+headrooms and in-flight sums, the head-length cache counts and the activation
+queues. It takes the internal event interfaces named there (length notices,
+refill reads and fills, releases, headroom returns, wake-ups, table command
+completions and list appends) in the cycle in which they occur, and steps the
+four decision stages four cycles behind the design, so that the record of
+every decision it predicts is already known. Every field of every record is
+compared with the prediction, including spent records. An alternative outcome
+is accepted only where the specification leaves the design a freedom:
+
+* an unused slot where a decision was predicted, because holds are not seen,
+* the servability of a queue that holds uncached descriptors, and with it
+  the cycle of a fill activation, because the model applies each fill at its
+  earliest cycle and does not know every cause that delays it.
+
+Each top-level test prints ``FIGURE discipline exact=N window=M``. N counts
+the decisions that matched the model's own prediction and M those that
+matched only through the second freedom. Any other decision fails the test.
+The mirror also checks every list append against the activation rules,
+every headroom return against the bucket model, and every applied wake-up
+against the bucket it claims to have refilled.
 
 The scheduler testbench runs a cycle model of the discipline beside the
 scheduler. From the scheduler's inputs it predicts the record of every
@@ -168,6 +192,10 @@ Counters against the ports, every drop reason,      top_statistics
 refused counter commands
 AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, cfg_reset_values,
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
+Port, group and class pointers with three or        top_discipline, top_discipline_s256_q4,
+more competitors, DRR skips of groups,              top_discipline_s256_q1,
+subscribers and queues, appends and rotations       top_discipline_s2k_q8 (counted in the
+behind other list members                           log, each count checked above zero)
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
                                                     top_randinit, top_dr19_reset_refilling_queue,
@@ -295,6 +323,9 @@ top_dr09_wheel_parking_load         No committed pick below zero is left. The ra
                                     The subscribers save tokens meanwhile and spend them in
                                     the measured window of 26 packets. Without committed
                                     rates (top_dr03_list_edit_load) the ready stays high.
+top_discipline_dry_s256_q4,         Committed wake-ups applied with headroom 0 while the
+top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below zero. Every
+top_discipline_dense_full_pool      decision of these tests matches the model.
 top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,550 cycles
                                     against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate

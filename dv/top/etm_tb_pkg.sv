@@ -14,6 +14,7 @@ package etm_tb_pkg;
   import "DPI-C" function void etm_model_init_done(longint now);
   import "DPI-C" function void etm_model_fault_planted();
   import "DPI-C" function void etm_model_set_band_check(int lag);
+  import "DPI-C" function void etm_model_set_discipline(int on);
 
   // --------------------------------------------------------------------------
   // Port events
@@ -28,6 +29,24 @@ package etm_tb_pkg;
                                                 output longint enqueue_time);
   import "DPI-C" function int etm_model_pause(int port, int level, longint now);
   import "DPI-C" function int etm_model_step(longint now);
+  import "DPI-C" function void etm_model_sched_notice(longint now, int queue_number, int length);
+  import "DPI-C" function void etm_model_sched_refill(longint now, int queue_number);
+  import "DPI-C" function void etm_model_sched_fill(longint now, int queue_number);
+  import "DPI-C" function void etm_model_sched_release(longint now, int tag, int port, int prio);
+  import "DPI-C" function void etm_model_sched_headroom(longint now, int tag, longint queue_peak,
+                                                        longint queue_committed,
+                                                        longint sub_peak,
+                                                        longint sub_committed,
+                                                        longint group_peak,
+                                                        longint group_committed);
+  import "DPI-C" function void etm_model_sched_wake(longint now, int level, int node, int kind,
+                                                    longint value);
+  import "DPI-C" function void etm_model_sched_table(longint now, int busy, int table_id,
+                                                     int write, int index, int word0, int word1,
+                                                     int word2, int word3);
+  import "DPI-C" function void etm_model_sched_append(longint now, int bits, int sub);
+  import "DPI-C" function int etm_model_sched_tick(longint now, int valid, int spent,
+                                                   longint low, longint high);
   import "DPI-C" function int etm_model_reg_write(int addr, int data, int strb, int resp,
                                                   longint start, longint finish);
   import "DPI-C" function int etm_model_reg_read(int addr, int data, int resp, longint start,
@@ -44,6 +63,7 @@ package etm_tb_pkg;
   import "DPI-C" function int etm_model_errors();
   import "DPI-C" function int etm_model_drops(int reason);
   import "DPI-C" function int etm_model_last_debit();
+  import "DPI-C" function int etm_model_discipline(int what);
   import "DPI-C" function int etm_model_rate_code(real bytes_per_cycle);
   import "DPI-C" function int etm_model_burst_code(int bytes);
   import "DPI-C" function real etm_model_rate_value(int code);
@@ -63,6 +83,27 @@ package etm_tb_pkg;
   localparam int STAT_COMMITTED_PICKS = 5;
   localparam int STAT_PEAK_EXCESS = 6;
   localparam int STAT_DEBIT_AT_FIRST = 7;
+
+  localparam int DISC_EXACT = 0;
+  localparam int DISC_WINDOW = 1;
+  localparam int DISC_WRONG = 2;
+  localparam int DISC_SPENT = 3;
+  localparam int DISC_UNUSED = 4;
+  localparam int DISC_COVER = 8;
+
+  localparam int COVER_PRIO_PORT = 0;
+  localparam int COVER_NORMAL_PORT = 1;
+  localparam int COVER_PRIO_GROUP = 2;
+  localparam int COVER_COMMITTED_GROUP = 3;
+  localparam int COVER_EXCESS_GROUP = 4;
+  localparam int COVER_COMMITTED_CLASS = 5;
+  localparam int COVER_EXCESS_CLASS = 6;
+  localparam int COVER_GROUP_SKIP = 7;
+  localparam int COVER_SUB_SKIP = 8;
+  localparam int COVER_QUEUE_SKIP = 9;
+  localparam int COVER_APPEND_BEHIND = 10;
+  localparam int COVER_ROTATE_BEHIND = 11;
+  localparam int COVER_COUNT = 12;
 
   // Rates in bytes per cycle at 400 MHz
   function automatic real gbps(real rate);

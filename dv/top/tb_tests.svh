@@ -1794,6 +1794,139 @@
   endtask
 
   // ==========================================================================
+  // Discipline: every decision against the model's exact choice
+  // ==========================================================================
+  int disc_groups = 24;
+  int disc_dry = 0;
+  int disc_dense = 0;
+  int disc_sub_peak[int];
+  int disc_sub_committed[int];
+  int disc_queue_peak[int];
+  int disc_queue_committed[int];
+
+  // Six groups per port, three of them with a committed rate. Priority
+  // subscribers sit in every group, so every port and group competes. The
+  // committed bursts are the largest unless DRY is set, so that committed
+  // nodes stay in the committed band and no committed wake-up is made.
+  function automatic int disc_committed_burst();
+    return disc_dry ? burst(4096) : 12'hFFF;
+  endfunction
+
+  task automatic disc_set_sub(int s, int weight);
+    set_sub(s, s % disc_groups, disc_dense ? s % 3 == 0 : s % 5 == 0, (s % 7) - 3,
+            disc_sub_peak[s], disc_sub_committed[s],
+            burst(4096), disc_committed_burst(), weight);
+  endtask
+
+  task automatic disc_set_group(int g, int weight);
+    set_group(g, g % 4, g % 7 == 5 ? rate(gbps(6.0)) : 16'hFFFF,
+              g < 12 ? rate(gbps(2.0)) : 0, burst(16384), disc_committed_burst(), weight);
+  endtask
+
+  task automatic disc_set_queue(int q, int weight);
+    set_queue(q, disc_queue_peak[q], disc_queue_committed[q], burst(8192), disc_committed_burst(),
+              weight);
+  endtask
+
+  function automatic int disc_length();
+    int pick = $urandom_range(99);
+    if (pick < 65) return $urandom_range(64, 256);
+    if (pick < 95) return $urandom_range(257, 1500);
+    return $urandom_range(8000, 9200);
+  endfunction
+
+  task automatic test_discipline();
+    int subs = NUM_SUBSCRIBERS < 96 ? NUM_SUBSCRIBERS : 96;
+    int count = packets(4000);
+    int checked[$] = '{COVER_NORMAL_PORT, COVER_COMMITTED_GROUP, COVER_EXCESS_GROUP,
+                       COVER_GROUP_SKIP, COVER_SUB_SKIP, COVER_QUEUE_SKIP, COVER_APPEND_BEHIND,
+                       COVER_ROTATE_BEHIND};
+    string names[COVER_COUNT] = '{"prio_port", "normal_port", "prio_group", "committed_group",
+                                  "excess_group", "committed_class", "excess_class",
+                                  "group_skip", "sub_skip", "queue_skip", "append_behind",
+                                  "rotate_behind"};
+    bit full_pool = $test$plusargs("FULL_POOL");
+    disc_dry = $test$plusargs("DRY");
+
+    // Dense: four groups per port and every subscriber of a group of one kind
+    disc_dense = $test$plusargs("DENSE");
+    if (disc_dense) disc_groups = 16;
+    else checked = {checked, COVER_PRIO_PORT, COVER_PRIO_GROUP};
+    start();
+    if (QUEUES_PER_SUBSCRIBER >= 4) checked.push_back(COVER_COMMITTED_CLASS);
+    if (QUEUES_PER_SUBSCRIBER >= 8 || (disc_dry && QUEUES_PER_SUBSCRIBER >= 4))
+      checked.push_back(COVER_EXCESS_CLASS);
+
+    // Three groups per port, mixed weights, committed, shaped and priority nodes
+    for (int p = 0; p < 4; p++) set_port(p, .quantum(256));
+    for (int g = 0; g < disc_groups; g++) disc_set_group(g, 1 + g % 4);
+    for (int s = 0; s < subs; s++) begin
+      disc_sub_peak[s] = s % 5 == 0 ? rate(gbps(2.0)) : 16'hFFFF;
+      disc_sub_committed[s] = (disc_dense ? s % 3 != 2 : s % 7 < 4) ? rate(gbps(1.0)) : 0;
+      disc_set_sub(s, 1 + s % 4);
+      for (int k = 0; k < QUEUES_PER_SUBSCRIBER; k++) begin
+        int q = qid(s, k);
+        disc_queue_peak[q] = q % 7 == 3 ? rate(gbps(2.0)) : 16'hFFFF;
+        disc_queue_committed[q] = (disc_dense ? k > 0 && k % 4 != 0 : k >= 1 && k <= 3) ?
+            rate(gbps(0.5)) : 0;
+        disc_set_queue(q, 1 + q % 3);
+      end
+    end
+    set_enable(1'b1);
+    deq_ready_pct = 90;
+
+    // Bursts on a few subscribers at a time, so that lists fill and drain
+    for (int i = 0; i < count; i++) begin
+      int s = $urandom_range(subs - 1);
+      int burst_size = $urandom_range(1, 6);
+      for (int j = 0; j < burst_size; j++)
+        enqueue(qid(s, $urandom_range(QUEUES_PER_SUBSCRIBER - 1)), disc_length());
+      if (enq_fifo.size() > 48) wait_cycles($urandom_range(20, 120));
+
+      // Hold the stored descriptors below a quarter of the store, away from the
+      // dynamic thresholds, unless the full pool is wanted
+      while (!full_pool && etm_model_outstanding(now()) > NUM_DESCRIPTORS / 4) wait_cycles(100);
+
+      // Weights written under traffic
+      if (i % 300 == 150) begin
+        disc_set_sub($urandom_range(subs - 1), $urandom_range(0, 5));
+        disc_set_group($urandom_range(disc_groups - 1), $urandom_range(0, 5));
+        disc_set_queue(qid($urandom_range(subs - 1), $urandom_range(QUEUES_PER_SUBSCRIBER - 1)),
+                       $urandom_range(0, 4));
+      end
+      if ($urandom_range(499) == 0) begin
+        int p = $urandom_range(3);
+        port_pause[p] <= 1'b1;
+        wait_cycles($urandom_range(100, 1500));
+        port_pause[p] <= 1'b0;
+      end
+
+      // Priority work piles up in several groups of every port while paused
+      if (i % 400 == 200 && !disc_dense) begin
+        port_pause <= 4'hF;
+        for (int s = 0; s < subs; s += 5) begin
+          enqueue(qid(s, 0), $urandom_range(64, 512));
+          enqueue(qid(s, 0), $urandom_range(64, 512));
+        end
+        wait_cycles(400);
+        port_pause <= 4'h0;
+      end
+    end
+
+    // Shaped queues hold jumbo frames, so draining takes longer than usual
+    wait_drained(2000000);
+    wait_cycles(200);
+
+    foreach (names[i]) $display("discipline cover %s %0d", names[i], etm_model_discipline(DISC_COVER + i));
+    foreach (checked[i])
+      expect_true(etm_model_discipline(DISC_COVER + checked[i]) > 0,
+                  $sformatf("discipline situation %s never reached", names[checked[i]]));
+    expect_true(etm_model_discipline(DISC_EXACT) > count / 2,
+                $sformatf("only %0d decisions checked exactly", etm_model_discipline(DISC_EXACT)));
+    for (int s = 0; s < subs; s += 11) check_path_buckets(qid(s, s));
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run_test(string name);
@@ -1837,6 +1970,7 @@
       "dr16": test_dr16();
       "dr17": test_dr17();
       "dr18": test_dr18();
+      "discipline": test_discipline();
       "statistics": test_statistics();
       default: run_store_test(name);
     endcase
