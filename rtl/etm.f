@@ -23,6 +23,7 @@ rtl/etm_sch_ram.v
 rtl/etm_sch_port.v
 rtl/etm_sch_list.v
 rtl/etm_sch_cache.v
+rtl/etm_sch_pick.v
 rtl/etm_sch_sub.v
 rtl/etm_sch_flight.v
 rtl/etm_sch.v

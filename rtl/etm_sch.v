@@ -148,10 +148,10 @@ module etm_sch (
   wire          check_full;
   wire          rptr_valid;
   wire [15:0]   rptr_queue;
-  wire [2:0]    rptr_value;
-  wire [8*39-1:0]   pick_append;
-  wire [8*4*14-1:0] pick_len;
-  wire [7:0]        pick_reading;
+  wire [HCACHE_PTR_W-1:0] rptr_value;
+  wire [8*HCACHE_APPEND_W-1:0]    pick_append;
+  wire [8*HCACHE_DEPTH*LEN_W-1:0] pick_len;
+  wire [7:0]                      pick_reading;
 
   wire          cache_act_valid;
   wire [13:0]   cache_act_sub;

@@ -3,113 +3,179 @@
 // ============================================================================
 
 module etm_sch_sub (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 phase,
-    input  wire                 init_active,
-    // Subscriber buses are 14 bits wide and smaller builds use the low bits
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [13:0]          init_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [4*8-1:0]       cfg_port_overhead,
-    input  wire [4*16-1:0]      cfg_port_quantum,
-
-    // Pick: head read in phase 0, compute and write in phase 1
-    input  wire                 pick_valid,
-    input  wire                 pick_ne,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [13:0]          pick_head,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [1:0]           pick_list,
-    input  wire [1:0]           pick_port,
-    input  wire                 pick_prio,
-    input  wire [8:0]           pick_group,
-    input  wire [1:0]           pick_gband,
-    input  wire                 pick_gcflag,
-    input  wire [6:0]           pick_tag,
-    input  wire [8*39-1:0]      pick_append,
-    input  wire [8*4*14-1:0]    pick_len,
-    input  wire [7:0]           pick_reading,
-    input  wire [2:0]           pick_memb,
-    output reg                  pick_moved,
-    output reg  [14:0]          pick_debit,
-    output reg  [86:0]          pick_dec,
-    output reg                  edit_valid,
-    output reg                  edit_remove,
-    output reg                  move_valid,
-    output reg  [1:0]           move_list,
-    output reg                  check_valid,
-    output reg  [15:0]          check_queue,
-    output reg                  rptr_valid,
-    output reg  [15:0]          rptr_queue,
-    output reg  [2:0]           rptr_value,
-
-    // Release: reads in phase 1, writes in phase 0
-    input  wire                 rel_valid,
-    input  wire [15:0]          rel_queue,
-    input  wire [14:0]          rel_debit,
-    input  wire [4*26-1:0]      rel_hr,
-    output reg                  rel_act_valid,
-    output wire [13:0]          rel_act_sub,
-    output wire                 rel_act_prio,
-
-    // Wake-ups: reads in phase 0, writes in phase 1
-    input  wire                 wq_valid,
-    input  wire [15:0]          wq_node,
-    input  wire                 wq_kind,
-    input  wire [25:0]          wq_hr,
-    input  wire                 ws_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Subscriber numbers use the low bits of the node field
-    input  wire [15:0]          ws_node,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                 ws_kind,
-    input  wire [25:0]          ws_hr,
-    output reg                  wq_act_valid,
-    output wire [13:0]          wq_act_sub,
-    output wire                 wq_act_prio,
-    output reg                  ws_act_valid,
-    output wire [13:0]          ws_act_sub,
-    output wire                 ws_act_prio,
-
-    // Activation and table access: reads in phase 1, writes in phase 0
-    input  wire                 aux_rd_en,
-    input  wire [15:0]          aux_queue,
-    output wire [25:0]          aux_scfg,
-    output wire [25:0]          aux_sph,
-    output wire                 aux_sch_sign,
-    output wire [29:0]          aux_sflight,
-    output wire [33:0]          aux_sdep,
-    output wire [7:0]           aux_qweight,
-    input  wire                 scfg_wr_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [13:0]          scfg_wr_sub,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [25:0]          scfg_wr_data,
-    input  wire                 qwt_wr_valid,
-    input  wire [15:0]          qwt_wr_queue,
-    input  wire [7:0]           qwt_wr_data,
-    input  wire                 fresh_wr_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [13:0]          fresh_wr_sub
-    /* verilator lint_on UNUSEDSIGNAL */
+    clk,
+    rst_n,
+    phase,
+    init_active,
+    init_addr,
+    cfg_port_overhead,
+    cfg_port_quantum,
+    pick_valid,
+    pick_ne,
+    pick_head,
+    pick_list,
+    pick_port,
+    pick_prio,
+    pick_group,
+    pick_gband,
+    pick_gcflag,
+    pick_tag,
+    pick_append,
+    pick_len,
+    pick_reading,
+    pick_memb,
+    pick_moved,
+    pick_debit,
+    pick_dec,
+    edit_valid,
+    edit_remove,
+    move_valid,
+    move_list,
+    check_valid,
+    check_queue,
+    rptr_valid,
+    rptr_queue,
+    rptr_value,
+    rel_valid,
+    rel_queue,
+    rel_debit,
+    rel_hr,
+    rel_act_valid,
+    rel_act_sub,
+    rel_act_prio,
+    wq_valid,
+    wq_node,
+    wq_kind,
+    wq_hr,
+    ws_valid,
+    ws_node,
+    ws_kind,
+    ws_hr,
+    wq_act_valid,
+    wq_act_sub,
+    wq_act_prio,
+    ws_act_valid,
+    ws_act_sub,
+    ws_act_prio,
+    aux_rd_en,
+    aux_queue,
+    aux_scfg,
+    aux_sph,
+    aux_sch_sign,
+    aux_sflight,
+    aux_sdep,
+    aux_qweight,
+    scfg_wr_valid,
+    scfg_wr_sub,
+    scfg_wr_data,
+    qwt_wr_valid,
+    qwt_wr_queue,
+    qwt_wr_data,
+    fresh_wr_valid,
+    fresh_wr_sub
 );
 
 `include "etm_params.vh"
 `include "etm_defs.vh"
 
   localparam integer QPS      = QUEUES_PER_SUBSCRIBER;
-  localparam integer APPEND_W = 39;
   localparam integer FLIGHT_W = 30;
   localparam integer SUM_W    = 22;
   localparam integer DEF_W    = DEFICIT_W + 1;
-  localparam integer CPICK_W  = DEFICIT_W + 4;
+  localparam integer CPICK_W  = DEFICIT_W + 1 + HCACHE_PTR_W;
   localparam integer MARGIN_W = HR_W + 2;
-  localparam [1:0]   LIST_PRIO   = 2'd0;
-  localparam [1:0]   LIST_COMMIT = 2'd1;
-  localparam [1:0]   LIST_EXCESS = 2'd2;
-  localparam [25:0]  SCFG_RESET  = 26'h0040000;
-  localparam [2:0]   CLASS_MASK  = QPS[2:0] - 3'd1;
+  localparam [25:0]  SCFG_RESET = 26'h0040000;
+
+  input  wire                             clk;
+  input  wire                             rst_n;
+  input  wire                             phase;
+  input  wire                             init_active;
+  // Subscriber buses are 14 bits wide and smaller builds use the low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire  [13:0]                     init_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire  [4*8-1:0]                  cfg_port_overhead;
+  input  wire  [4*16-1:0]                 cfg_port_quantum;
+
+  // Pick: head read in phase 0, compute and write in phase 1
+  input  wire                             pick_valid;
+  input  wire                             pick_ne;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire  [13:0]                     pick_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire  [1:0]                      pick_list;
+  input  wire  [1:0]                      pick_port;
+  input  wire                             pick_prio;
+  input  wire  [8:0]                      pick_group;
+  input  wire  [1:0]                      pick_gband;
+  input  wire                             pick_gcflag;
+  input  wire  [6:0]                      pick_tag;
+  input  wire  [8*HCACHE_APPEND_W-1:0]    pick_append;
+  input  wire  [8*HCACHE_DEPTH*LEN_W-1:0] pick_len;
+  input  wire  [7:0]                      pick_reading;
+  input  wire  [2:0]                      pick_memb;
+  output wire pick_moved;
+  output wire [14:0]                     pick_debit;
+  output wire [86:0]                     pick_dec;
+  output wire edit_valid;
+  output wire edit_remove;
+  output wire move_valid;
+  output wire [1:0]                      move_list;
+  output wire check_valid;
+  output wire [15:0]                     check_queue;
+  output wire rptr_valid;
+  output wire [15:0]                     rptr_queue;
+  output wire [HCACHE_PTR_W-1:0]         rptr_value;
+
+  // Release: reads in phase 1, writes in phase 0
+  input  wire                             rel_valid;
+  input  wire  [15:0]                     rel_queue;
+  input  wire  [14:0]                     rel_debit;
+  input  wire  [4*26-1:0]                 rel_hr;
+  output reg  rel_act_valid;
+  output wire [13:0]                     rel_act_sub;
+  output wire rel_act_prio;
+
+  // Wake-ups: reads in phase 0, writes in phase 1
+  input  wire                             wq_valid;
+  input  wire  [15:0]                     wq_node;
+  input  wire                             wq_kind;
+  input  wire  [25:0]                     wq_hr;
+  input  wire                             ws_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Subscriber numbers use the low bits of the node field
+  input  wire  [15:0]                     ws_node;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                             ws_kind;
+  input  wire  [25:0]                     ws_hr;
+  output reg  wq_act_valid;
+  output wire [13:0]                     wq_act_sub;
+  output wire wq_act_prio;
+  output reg  ws_act_valid;
+  output wire [13:0]                     ws_act_sub;
+  output wire ws_act_prio;
+
+  // Activation and table access: reads in phase 1, writes in phase 0
+  input  wire                             aux_rd_en;
+  input  wire  [15:0]                     aux_queue;
+  output wire [25:0]                     aux_scfg;
+  output wire [25:0]                     aux_sph;
+  output wire aux_sch_sign;
+  output wire [29:0]                     aux_sflight;
+  output wire [33:0]                     aux_sdep;
+  output wire [7:0]                      aux_qweight;
+  input  wire                             scfg_wr_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire  [13:0]                     scfg_wr_sub;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire  [25:0]                     scfg_wr_data;
+  input  wire                             qwt_wr_valid;
+  input  wire  [15:0]                     qwt_wr_queue;
+  input  wire  [7:0]                      qwt_wr_data;
+  input  wire                             fresh_wr_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire  [13:0]                     fresh_wr_sub;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Port use per slot
@@ -195,12 +261,12 @@ module etm_sch_sub (
   wire [33:0]         sdep_rd;
   wire [FLIGHT_W-1:0] sflightx_rd;
 
-  reg                 s_wr;
-  reg  [FLIGHT_W-1:0] sflight_new;
-  reg                 sdef_wr;
-  reg  [DEF_W-1:0]    sdef_new;
-  reg  [5:0]          sptr_new;
-  reg  [33:0]         sdep_new;
+  wire                s_wr;
+  wire [FLIGHT_W-1:0] sflight_new;
+  wire                sdef_wr;
+  wire [DEF_W-1:0]    sdef_new;
+  wire [5:0]          sptr_new;
+  wire [33:0]         sdep_new;
   reg                 rel_wr;
   reg  [FLIGHT_W-1:0] rel_sflight_new;
   reg  [FLIGHT_W-1:0] rel_qflight_new;
@@ -372,12 +438,18 @@ module etm_sch_sub (
   wire [HR_W-1:0]     qch_rd     [0:QPS-1];
   wire [7:0]          qwt_rd     [0:QPS-1];
 
-  reg                 q_wr;
-  reg  [CLASS_W-1:0]  q_cls;
-  reg                 cpick_wr;
-  reg  [CLASS_W-1:0]  cpick_cls;
-  reg  [CPICK_W-1:0]  cpick_new;
-  reg  [FLIGHT_W-1:0] qflight_new;
+  wire                q_wr;
+  wire [CLASS_W-1:0]  q_cls;
+  wire                cpick_wr;
+  wire [CLASS_W-1:0]  cpick_cls;
+  wire [CPICK_W-1:0]  cpick_new;
+  wire [FLIGHT_W-1:0] qflight_new;
+
+  wire [QPS*CPICK_W-1:0]  cpick_all;
+  wire [QPS*FLIGHT_W-1:0] qflight_all;
+  wire [QPS*HR_W-1:0]     qph_all;
+  wire [QPS*HR_W-1:0]     qch_all;
+  wire [QPS*WEIGHT_W-1:0] qwt_all;
 
   genvar c;
   generate
@@ -457,6 +529,12 @@ module etm_sch_sub (
           .wr_addr(init_active ? init_sub : sub_of(qwt_wr_queue)),
           .wr_data(init_active ? 8'd1 : qwt_wr_data)
       );
+
+      assign cpick_all[c*CPICK_W+:CPICK_W]     = cpick_rd[c];
+      assign qflight_all[c*FLIGHT_W+:FLIGHT_W] = qflight_rd[c];
+      assign qph_all[c*HR_W+:HR_W]             = qph_rd[c];
+      assign qch_all[c*HR_W+:HR_W]             = qch_rd[c];
+      assign qwt_all[c*WEIGHT_W+:WEIGHT_W]     = qwt_rd[c];
     end
   endgenerate
 
@@ -518,283 +596,63 @@ module etm_sch_sub (
   end
 
   // ==========================================================================
-  // Class round robin
-  // ==========================================================================
-  function automatic [3:0] rr_class(input [7:0] req, input [2:0] ptr);
-    integer i;
-    reg [2:0] slot;
-    reg hit;
-    begin
-      hit      = 1'b0;
-      rr_class = 4'd0;
-      for (i = 0; i < QPS; i = i + 1) begin
-        slot = (ptr + i[2:0]) & CLASS_MASK;
-        if (!hit && req[slot]) begin
-          hit      = 1'b1;
-          rr_class = {1'b1, slot};
-        end
-      end
-    end
-  endfunction
-
-  // ==========================================================================
   // Pick compute (phase 1)
   // ==========================================================================
-  wire [QUANTUM_W-1:0] unit     = cfg_port_quantum[pick_port*16+:16];
-  wire [OVERHEAD_W-1:0] overhead = cfg_port_overhead[pick_port*8+:8];
-  wire [7:0]           s_adj    = scfg_rd[7:0];
-  wire                 prio_en  = scfg_rd[8];
-  wire [7:0]           s_wraw   = scfg_rd[25:18];
-  wire [7:0]           s_weight = (s_wraw == 0) ? 8'd1 : s_wraw;
-  wire [23:0]          s_prod   = s_weight * unit;
-  wire signed [DEFICIT_W-1:0] s_quantum = $signed({2'b00, s_prod});
-  wire signed [DEFICIT_W-1:0] s_def = sdef_rd[DEFICIT_W] ? s_quantum : sdef_rd[DEFICIT_W-1:0];
-  wire signed [MARGIN_W-1:0] s_margin =
-      $signed({{2{sph_rd[HR_W-1]}}, sph_rd}) - $signed({6'd0, sflight_rd[SUM_W-1:0]});
-  wire s_commit = !sch_rd[HR_W-1];
-
-  reg [7:0]                  q_serv;
-  reg [7:0]                  q_more;
-  reg [7:0]                  q_elig;
-  reg [7:0]                  q_com;
-  reg [7:0]                  q_norm;
-  reg [7:0]                  q_wait;
-  reg [2:0]                  q_occ   [0:7];
-  reg [2:0]                  q_rptr  [0:7];
-  reg signed [MARGIN_W-1:0]  q_margin[0:7];
-  reg signed [DEFICIT_W-1:0] q_quant [0:7];
-  reg signed [DEFICIT_W-1:0] q_def   [0:7];
-  reg [23:0]                 q_prod;
-  reg [7:0]                  q_wt;
-  // The cache-tail field of the append word is not needed by the pick
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [APPEND_W-1:0]         q_app;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg [3:0]                  com_pick;
-  reg [3:0]                  exc_pick;
-  reg                        found;
-  reg [2:0]                  chosen;
-  reg [1:0]                  qband;
-  reg                        q_skip;
-  reg                        s_skip;
-  reg                        waiting;
-  reg signed [15:0]          debit_raw;
-  reg [13:0]                 len;
-  reg signed [MARGIN_W-1:0]  s_after;
-  reg signed [MARGIN_W-1:0]  q_after;
-  reg signed [DEFICIT_W-1:0] q_def_after;
-  reg signed [DEFICIT_W-1:0] s_def_after;
-  reg                        remain;
-  reg                        keep;
-  reg [7:0]                  serv_after;
-  reg [7:0]                  elig_after;
-  reg [15:0]                 queue_num;
-
-  integer k;
-
-  always @(*) begin
-    // Class state
-    for (k = 0; k < 8; k = k + 1) begin
-      q_serv[k]   = 1'b0;
-      q_more[k]   = 1'b0;
-      q_elig[k]   = 1'b0;
-      q_com[k]    = 1'b0;
-      q_norm[k]   = 1'b0;
-      q_wait[k]   = 1'b0;
-      q_occ[k]    = 3'd0;
-      q_rptr[k]   = 3'd0;
-      q_margin[k] = {MARGIN_W{1'b0}};
-      q_quant[k]  = {DEFICIT_W{1'b0}};
-      q_def[k]    = {DEFICIT_W{1'b0}};
-    end
-    for (k = 0; k < QPS; k = k + 1) begin
-      q_app       = pick_append[k*APPEND_W+:APPEND_W];
-      q_rptr[k]   = cpick_rd[k][CPICK_W-1-:3];
-      q_occ[k]    = q_app[2:0] - q_rptr[k];
-      // While descriptors stay uncached, the cache-tail entry waits until
-      // the read of its link has been sent, so that no descriptor is freed
-      // before that read.
-      q_serv[k]   = (q_occ[k] > 1) ||
-                    ((q_occ[k] == 1) && ((q_app[19:3] == 0) || pick_reading[k]));
-      q_more[k]   = (q_occ[k] > 1) || (q_app[19:3] != 0);
-      q_wait[k]   = !q_serv[k] && ((q_app[19:3] != 0) || (q_occ[k] != 0));
-      q_margin[k] = $signed({{2{qph_rd[k][HR_W-1]}}, qph_rd[k]}) -
-                    $signed({6'd0, qflight_rd[k][SUM_W-1:0]});
-      q_elig[k]   = !q_margin[k][MARGIN_W-1];
-      q_com[k]    = !qch_rd[k][HR_W-1];
-      q_norm[k]   = !(k == 0 && prio_en);
-      q_wt        = (qwt_rd[k] == 0) ? 8'd1 : qwt_rd[k];
-      q_prod      = q_wt * unit;
-      q_quant[k]  = $signed({2'b00, q_prod});
-      q_def[k]    = cpick_rd[k][DEFICIT_W] ? q_quant[k] : cpick_rd[k][DEFICIT_W-1:0];
-    end
-
-    // Queue choice
-    com_pick = rr_class(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
-    // A queue whose next length is being refilled keeps its DRR turn
-    exc_pick = rr_class(q_norm & (q_serv | q_wait) & q_elig & ~q_com, sptr_rd[5:3]);
-    found    = 1'b0;
-    chosen   = 3'd0;
-    qband    = BAND_NONE;
-    q_skip   = 1'b0;
-    if (pick_prio) begin
-      found = prio_en && q_serv[0] && q_elig[0];
-      qband = BAND_PRIO;
-    end else if (com_pick[3]) begin
-      found  = 1'b1;
-      chosen = com_pick[2:0];
-      qband  = BAND_COMMITTED;
-    end else if (exc_pick[3]) begin
-      found  = q_serv[exc_pick[2:0]];
-      chosen = exc_pick[2:0];
-      qband  = BAND_EXCESS;
-      q_skip = (q_def[exc_pick[2:0]] <= 0);
-    end
-    s_skip = !pick_prio && (pick_list == LIST_EXCESS) && (s_def <= 0);
-    waiting = pick_prio ? (prio_en && q_wait[0] && q_elig[0]) : |(q_norm & q_wait & q_elig);
-
-    // Length and debit
-    q_app     = pick_append[chosen*APPEND_W+:APPEND_W];
-    len       = pick_len[({chosen, q_rptr[chosen][1:0]})*14+:14];
-    debit_raw = $signed({2'b00, len}) + $signed({{8{s_adj[7]}}, s_adj}) +
-                $signed({8'd0, overhead});
-    pick_debit = debit_raw[15] ? 15'd0 : debit_raw[14:0];
-
-    // State after the pick
-    s_after     = s_margin - $signed({13'd0, pick_debit});
-    q_after     = q_margin[chosen] - $signed({13'd0, pick_debit});
-    q_def_after = q_def[chosen] - $signed({11'd0, pick_debit});
-    s_def_after = s_def - $signed({11'd0, pick_debit});
-    serv_after  = q_serv | q_wait;
-    elig_after  = q_elig;
-    serv_after[chosen] = q_more[chosen];
-    elig_after[chosen] = !q_after[MARGIN_W-1];
-    remain = (pick_list == LIST_PRIO) ? (prio_en && serv_after[0] && elig_after[0]) :
-                                        |(q_norm & serv_after & elig_after);
-    keep   = !s_after[MARGIN_W-1] && remain;
-
-    // Outcome and list edit
-    pick_moved  = 1'b0;
-    edit_valid  = 1'b0;
-    edit_remove = 1'b0;
-    move_valid  = 1'b0;
-    move_list   = (pick_list == LIST_COMMIT) ? LIST_EXCESS : LIST_COMMIT;
-    s_wr        = 1'b0;
-    sdef_wr     = 1'b0;
-    sdef_new    = {1'b0, s_def};
-    cpick_wr    = 1'b0;
-    cpick_cls   = chosen[CLASS_W-1:0];
-    cpick_new   = {q_rptr[chosen], 1'b0, q_def[chosen]};
-    sptr_new    = sptr_rd;
-    if (!pick_valid || !phase || !pick_ne) begin
-      edit_valid = 1'b0;
-    end else if (pick_list == LIST_COMMIT && !s_commit) begin
-      // An excess subscriber at the head of the committed list is not served
-      // while committed siblings may wait. It moves to the excess list and
-      // the decision is spent.
-      edit_valid  = 1'b1;
-      edit_remove = 1'b1;
-      move_valid  = !s_margin[MARGIN_W-1] && (found || waiting) && !pick_memb[LIST_EXCESS];
-      sdef_wr     = move_valid;
-      sdef_new    = {1'b1, s_def};
-    end else if (!s_margin[MARGIN_W-1] && !found && waiting) begin
-      // The next length of the head is still being refilled. A priority or
-      // excess head waits in place so that it keeps its turn and its deficit,
-      // and a committed head passes its turn on.
-      edit_valid = (pick_list == LIST_COMMIT);
-    end else if (s_margin[MARGIN_W-1] || !found) begin
-      edit_valid  = 1'b1;
-      edit_remove = 1'b1;
-    end else if (s_skip) begin
-      edit_valid = 1'b1;
-      sdef_wr    = 1'b1;
-      sdef_new   = {1'b0, s_def + s_quantum};
-    end else if (q_skip) begin
-      cpick_wr  = 1'b1;
-      cpick_new = {q_rptr[chosen], 1'b0, q_def[chosen] + q_quant[chosen]};
-      s_wr      = 1'b1;
-      sptr_new[5:3] = (chosen + 3'd1) & CLASS_MASK;
-    end else begin
-      pick_moved = 1'b1;
-      s_wr       = 1'b1;
-      cpick_wr   = 1'b1;
-      cpick_new  = {q_rptr[chosen] + 3'd1, !q_more[chosen], q_def[chosen]};
-      if (qband == BAND_COMMITTED) begin
-        sptr_new[2:0] = (chosen + 3'd1) & CLASS_MASK;
-      end else if (qband == BAND_EXCESS) begin
-        if (q_def_after <= 0) begin
-          cpick_new[DEFICIT_W-1:0] = q_def_after + q_quant[chosen];
-          sptr_new[5:3] = (chosen + 3'd1) & CLASS_MASK;
-        end else begin
-          cpick_new[DEFICIT_W-1:0] = q_def_after;
-          sptr_new[5:3] = chosen;
-        end
-      end
-      if (pick_list == LIST_PRIO) begin
-        edit_valid  = 1'b1;
-        edit_remove = !keep;
-      end else if (pick_list == LIST_COMMIT) begin
-        edit_valid  = 1'b1;
-        edit_remove = !keep;
-      end else begin
-        sdef_wr = 1'b1;
-        if (!keep || s_commit) begin
-          edit_valid  = 1'b1;
-          edit_remove = 1'b1;
-          move_valid  = keep && s_commit && !pick_memb[LIST_COMMIT];
-        end else if (s_def_after <= 0) begin
-          edit_valid = 1'b1;
-          sdef_new   = {1'b0, s_def_after + s_quantum};
-        end else begin
-          sdef_new = {1'b0, s_def_after};
-        end
-      end
-    end
-
-    // Flight sums and departures
-    q_wr        = pick_moved;
-    q_cls       = chosen[CLASS_W-1:0];
-    qflight_new = {qflight_rd[q_cls][FLIGHT_W-1-:8] + 8'd1,
-                   qflight_rd[q_cls][SUM_W-1:0] + {7'd0, pick_debit}};
-    sflight_new = {sflight_rd[FLIGHT_W-1-:8] + 8'd1, sflight_rd[SUM_W-1:0] + {7'd0, pick_debit}};
-    sdep_new    = sdep_rd;
-    if (chosen == 0) begin
-      sdep_new[16:0] = sdep_rd[16:0] + 1'b1;
-    end else begin
-      sdep_new[33:17] = sdep_rd[33:17] + 1'b1;
-    end
-
-    // Cache side
-    queue_num   = ({{(16 - SUB_IDX_W) {1'b0}}, head_q} << CLASS_IDX_W) | {13'd0, chosen};
-    rptr_valid  = pick_moved;
-    rptr_queue  = queue_num;
-    rptr_value  = q_rptr[chosen] + 3'd1;
-    check_valid = pick_moved && (q_app[19:3] != 0) && (q_app[38:36] == 3'd0);
-    check_queue = queue_num;
-
-    // Decision record
-    pick_dec                                = {DEC_W{1'b0}};
-    pick_dec[DEC_TAG_LSB+:TAG_W]            = pick_tag;
-    pick_dec[DEC_PORT_LSB+:PORT_W]          = pick_port;
-    pick_dec[DEC_PRIO_BIT]                  = pick_prio;
-    pick_dec[DEC_GROUP_LSB+:GROUP_W]        = pick_group;
-    pick_dec[DEC_GBAND_LSB+:BAND_W]         = pick_gband;
-    pick_dec[DEC_CFLAG_LSB+2]               = pick_gcflag;
-    if (pick_ne) begin
-      pick_dec[DEC_SUB_LSB+:SUB_W]          = {{(SUB_W - SUB_IDX_W) {1'b0}}, head_q};
-      pick_dec[DEC_SBAND_LSB+:BAND_W]       = pick_prio ? BAND_PRIO :
-                                              s_commit ? BAND_COMMITTED : BAND_EXCESS;
-      pick_dec[DEC_CFLAG_LSB+1]             = s_commit;
-      if (found) begin
-        pick_dec[DEC_QUEUE_LSB+:QUEUE_W]    = queue_num;
-        pick_dec[DEC_LEN_LSB+:LEN_W]        = len;
-        pick_dec[DEC_DEBIT_LSB+:DEBIT_W]    = pick_debit;
-        pick_dec[DEC_QBAND_LSB+:BAND_W]     = qband;
-        pick_dec[DEC_CFLAG_LSB+0]           = q_com[chosen];
-      end
-    end
-  end
+  etm_sch_pick u_pick (
+      .phase            (phase),
+      .cfg_port_overhead(cfg_port_overhead),
+      .cfg_port_quantum (cfg_port_quantum),
+      .pick_valid       (pick_valid),
+      .pick_ne          (pick_ne),
+      .pick_sub         (head_q),
+      .pick_list        (pick_list),
+      .pick_port        (pick_port),
+      .pick_prio        (pick_prio),
+      .pick_group       (pick_group),
+      .pick_gband       (pick_gband),
+      .pick_gcflag      (pick_gcflag),
+      .pick_tag         (pick_tag),
+      .pick_append      (pick_append),
+      .pick_len         (pick_len),
+      .pick_reading     (pick_reading),
+      .pick_memb        (pick_memb),
+      .scfg_rd          (scfg_rd),
+      .sflight_rd       (sflight_rd),
+      .sph_rd           (sph_rd),
+      .sch_rd           (sch_rd),
+      .sdef_rd          (sdef_rd),
+      .sptr_rd          (sptr_rd),
+      .sdep_rd          (sdep_rd),
+      .cpick_rd         (cpick_all),
+      .qflight_rd       (qflight_all),
+      .qph_rd           (qph_all),
+      .qch_rd           (qch_all),
+      .qwt_rd           (qwt_all),
+      .pick_moved       (pick_moved),
+      .pick_debit       (pick_debit),
+      .pick_dec         (pick_dec),
+      .edit_valid       (edit_valid),
+      .edit_remove      (edit_remove),
+      .move_valid       (move_valid),
+      .move_list        (move_list),
+      .check_valid      (check_valid),
+      .check_queue      (check_queue),
+      .rptr_valid       (rptr_valid),
+      .rptr_queue       (rptr_queue),
+      .rptr_value       (rptr_value),
+      .s_wr             (s_wr),
+      .sflight_new      (sflight_new),
+      .sdef_wr          (sdef_wr),
+      .sdef_new         (sdef_new),
+      .sptr_new         (sptr_new),
+      .sdep_new         (sdep_new),
+      .q_wr             (q_wr),
+      .q_cls            (q_cls),
+      .qflight_new      (qflight_new),
+      .cpick_wr         (cpick_wr),
+      .cpick_cls        (cpick_cls),
+      .cpick_new        (cpick_new)
+  );
 
   // ==========================================================================
   // Release compute (phase 0)
@@ -829,7 +687,7 @@ module etm_sch_sub (
   // ==========================================================================
   // A peak wake-up is dropped for a node with a decision in flight, including
   // the pick of this slot. A committed wake-up is always applied.
-  wire wq_pick = pick_moved && (queue_num == wq_node_q);
+  wire wq_pick = pick_moved && (rptr_queue == wq_node_q);
   wire ws_pick = pick_moved && (head_q == ws_node_q);
 
   always @(*) begin

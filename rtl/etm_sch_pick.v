@@ -1,0 +1,434 @@
+// ============================================================================
+// etm_sch_pick.v : subscriber and queue choice of one decision
+// ============================================================================
+
+module etm_sch_pick (
+    phase,
+    cfg_port_overhead,
+    cfg_port_quantum,
+    pick_valid,
+    pick_ne,
+    pick_sub,
+    pick_list,
+    pick_port,
+    pick_prio,
+    pick_group,
+    pick_gband,
+    pick_gcflag,
+    pick_tag,
+    pick_append,
+    pick_len,
+    pick_reading,
+    pick_memb,
+    scfg_rd,
+    sflight_rd,
+    sph_rd,
+    sch_rd,
+    sdef_rd,
+    sptr_rd,
+    sdep_rd,
+    cpick_rd,
+    qflight_rd,
+    qph_rd,
+    qch_rd,
+    qwt_rd,
+    pick_moved,
+    pick_debit,
+    pick_dec,
+    edit_valid,
+    edit_remove,
+    move_valid,
+    move_list,
+    check_valid,
+    check_queue,
+    rptr_valid,
+    rptr_queue,
+    rptr_value,
+    s_wr,
+    sflight_new,
+    sdef_wr,
+    sdef_new,
+    sptr_new,
+    sdep_new,
+    q_wr,
+    q_cls,
+    qflight_new,
+    cpick_wr,
+    cpick_cls,
+    cpick_new
+);
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  localparam integer QPS       = QUEUES_PER_SUBSCRIBER;
+  localparam integer FLIGHT_W  = 30;
+  localparam integer SUM_W     = 22;
+  localparam integer DEF_W     = DEFICIT_W + 1;
+  localparam integer CPICK_W   = DEFICIT_W + 1 + HCACHE_PTR_W;
+  localparam integer MARGIN_W  = HR_W + 2;
+  localparam integer SCFG_W    = 26;
+  localparam integer SPTR_W    = 6;
+  localparam integer SDEP_W    = 34;
+  localparam [1:0]   LIST_PRIO   = 2'd0;
+  localparam [1:0]   LIST_COMMIT = 2'd1;
+  localparam [1:0]   LIST_EXCESS = 2'd2;
+  localparam [2:0]   CLASS_MASK  = QPS[2:0] - 3'd1;
+
+  input  wire                              phase;
+  input  wire [NUM_PORTS*OVERHEAD_W-1:0]   cfg_port_overhead;
+  input  wire [NUM_PORTS*QUANTUM_W-1:0]    cfg_port_quantum;
+
+  // Decision context from the port and group levels
+  input  wire                              pick_valid;
+  input  wire                              pick_ne;
+  input  wire [SUB_IDX_W-1:0]              pick_sub;
+  input  wire [1:0]                        pick_list;
+  input  wire [PORT_W-1:0]                 pick_port;
+  input  wire                              pick_prio;
+  input  wire [GROUP_W-1:0]                pick_group;
+  input  wire [BAND_W-1:0]                 pick_gband;
+  input  wire                              pick_gcflag;
+  input  wire [TAG_W-1:0]                  pick_tag;
+  input  wire [8*HCACHE_APPEND_W-1:0]      pick_append;
+  input  wire [8*HCACHE_DEPTH*LEN_W-1:0]   pick_len;
+  input  wire [7:0]                        pick_reading;
+  input  wire [2:0]                        pick_memb;
+
+  // Subscriber and queue state read in phase 0
+  // The group field of the configuration word is used by activations only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [SCFG_W-1:0]                 scfg_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire [FLIGHT_W-1:0]               sflight_rd;
+  input  wire [HR_W-1:0]                   sph_rd;
+  input  wire [HR_W-1:0]                   sch_rd;
+  input  wire [DEF_W-1:0]                  sdef_rd;
+  input  wire [SPTR_W-1:0]                 sptr_rd;
+  input  wire [SDEP_W-1:0]                 sdep_rd;
+  input  wire [QPS*CPICK_W-1:0]            cpick_rd;
+  input  wire [QPS*FLIGHT_W-1:0]           qflight_rd;
+  input  wire [QPS*HR_W-1:0]               qph_rd;
+  input  wire [QPS*HR_W-1:0]               qch_rd;
+  input  wire [QPS*WEIGHT_W-1:0]           qwt_rd;
+
+  // Outcome
+  output reg                               pick_moved;
+  output reg  [DEBIT_W-1:0]                pick_debit;
+  output reg  [DEC_W-1:0]                  pick_dec;
+  output reg                               edit_valid;
+  output reg                               edit_remove;
+  output reg                               move_valid;
+  output reg  [1:0]                        move_list;
+  output reg                               check_valid;
+  output reg  [QUEUE_W-1:0]                check_queue;
+  output reg                               rptr_valid;
+  output reg  [QUEUE_W-1:0]                rptr_queue;
+  output reg  [HCACHE_PTR_W-1:0]           rptr_value;
+
+  // State written in phase 1
+  output reg                               s_wr;
+  output reg  [FLIGHT_W-1:0]               sflight_new;
+  output reg                               sdef_wr;
+  output reg  [DEF_W-1:0]                  sdef_new;
+  output reg  [SPTR_W-1:0]                 sptr_new;
+  output reg  [SDEP_W-1:0]                 sdep_new;
+  output reg                               q_wr;
+  output reg  [CLASS_W-1:0]                q_cls;
+  output reg  [FLIGHT_W-1:0]               qflight_new;
+  output reg                               cpick_wr;
+  output reg  [CLASS_W-1:0]                cpick_cls;
+  output reg  [CPICK_W-1:0]                cpick_new;
+
+  // ==========================================================================
+  // Class round robin
+  // ==========================================================================
+  function automatic [3:0] rr_class(input [7:0] req, input [2:0] ptr);
+    integer i;
+    reg [2:0] slot;
+    reg hit;
+    begin
+      hit      = 1'b0;
+      rr_class = 4'd0;
+      for (i = 0; i < QPS; i = i + 1) begin
+        slot = (ptr + i[2:0]) & CLASS_MASK;
+        if (!hit && req[slot]) begin
+          hit      = 1'b1;
+          rr_class = {1'b1, slot};
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Subscriber operands
+  // ==========================================================================
+  wire [QUANTUM_W-1:0]        unit     = cfg_port_quantum[pick_port*QUANTUM_W+:QUANTUM_W];
+  wire [OVERHEAD_W-1:0]       overhead = cfg_port_overhead[pick_port*OVERHEAD_W+:OVERHEAD_W];
+  wire [ADJ_W-1:0]            s_adj    = scfg_rd[7:0];
+  wire                        prio_en  = scfg_rd[8];
+  wire [WEIGHT_W-1:0]         s_wraw   = scfg_rd[25:18];
+  wire [WEIGHT_W-1:0]         s_weight = (s_wraw == 0) ? 8'd1 : s_wraw;
+  wire [23:0]                 s_prod   = s_weight * unit;
+  wire signed [DEFICIT_W-1:0] s_quantum = $signed({2'b00, s_prod});
+  wire signed [DEFICIT_W-1:0] s_def = sdef_rd[DEFICIT_W] ? s_quantum : sdef_rd[DEFICIT_W-1:0];
+  wire signed [MARGIN_W-1:0]  s_margin =
+      $signed({{2{sph_rd[HR_W-1]}}, sph_rd}) - $signed({6'd0, sflight_rd[SUM_W-1:0]});
+  wire                        s_commit = !sch_rd[HR_W-1];
+
+  // ==========================================================================
+  // Pick compute (phase 1)
+  // ==========================================================================
+  reg [7:0]                  q_serv;
+  reg [7:0]                  q_more;
+  reg [7:0]                  q_elig;
+  reg [7:0]                  q_com;
+  reg [7:0]                  q_norm;
+  reg [7:0]                  q_wait;
+  reg [HCACHE_PTR_W-1:0]     q_occ   [0:7];
+  reg [HCACHE_PTR_W-1:0]     q_rptr  [0:7];
+  reg signed [MARGIN_W-1:0]  q_margin[0:7];
+  reg signed [DEFICIT_W-1:0] q_quant [0:7];
+  reg signed [DEFICIT_W-1:0] q_def   [0:7];
+  reg [DEF_W-1:0]            q_cpick;
+  reg [HR_W-1:0]             q_ph;
+  reg [SUM_W-1:0]            q_flight;
+  reg [23:0]                 q_prod;
+  reg [WEIGHT_W-1:0]         q_wt;
+  // The cache-tail field of the append word is not needed by the pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [HCACHE_APPEND_W-1:0]  q_app;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [HCACHE_UNC_W-1:0]     q_unc;
+
+  reg [3:0]                  com_pick;
+  reg [3:0]                  exc_pick;
+  reg                        found;
+  reg [2:0]                  chosen;
+  reg [1:0]                  qband;
+  reg                        q_skip;
+  reg                        s_skip;
+  reg                        waiting;
+  reg signed [15:0]          debit_raw;
+  reg [LEN_W-1:0]            len;
+  reg signed [MARGIN_W-1:0]  s_after;
+  reg signed [MARGIN_W-1:0]  q_after;
+  reg signed [DEFICIT_W-1:0] q_def_after;
+  reg signed [DEFICIT_W-1:0] s_def_after;
+  reg                        remain;
+  reg                        keep;
+  reg [7:0]                  serv_after;
+  reg [7:0]                  elig_after;
+  reg [QUEUE_W-1:0]          queue_num;
+  reg [FLIGHT_W-1:0]         chosen_flight;
+
+  integer k;
+
+  always @(*) begin
+    // Class state
+    for (k = 0; k < 8; k = k + 1) begin
+      q_serv[k]   = 1'b0;
+      q_more[k]   = 1'b0;
+      q_elig[k]   = 1'b0;
+      q_com[k]    = 1'b0;
+      q_norm[k]   = 1'b0;
+      q_wait[k]   = 1'b0;
+      q_occ[k]    = {HCACHE_PTR_W{1'b0}};
+      q_rptr[k]   = {HCACHE_PTR_W{1'b0}};
+      q_margin[k] = {MARGIN_W{1'b0}};
+      q_quant[k]  = {DEFICIT_W{1'b0}};
+      q_def[k]    = {DEFICIT_W{1'b0}};
+    end
+    for (k = 0; k < QPS; k = k + 1) begin
+      q_app       = pick_append[k*HCACHE_APPEND_W+:HCACHE_APPEND_W];
+      q_unc       = q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W];
+      q_cpick     = cpick_rd[k*CPICK_W+:DEF_W];
+      q_rptr[k]   = cpick_rd[k*CPICK_W+DEF_W+:HCACHE_PTR_W];
+      q_occ[k]    = q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] - q_rptr[k];
+      // While descriptors stay uncached, the cache-tail entry waits until
+      // the read of its link has been sent, so that no descriptor is freed
+      // before that read.
+      q_serv[k]   = (q_occ[k] > 1) || ((q_occ[k] == 1) && ((q_unc == 0) || pick_reading[k]));
+      q_more[k]   = (q_occ[k] > 1) || (q_unc != 0);
+      q_wait[k]   = !q_serv[k] && ((q_unc != 0) || (q_occ[k] != 0));
+      q_ph        = qph_rd[k*HR_W+:HR_W];
+      q_flight    = qflight_rd[k*FLIGHT_W+:SUM_W];
+      q_margin[k] = $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight});
+      q_elig[k]   = !q_margin[k][MARGIN_W-1];
+      q_com[k]    = !qch_rd[k*HR_W+HR_W-1];
+      q_norm[k]   = !(k == 0 && prio_en);
+      q_wt        = (qwt_rd[k*WEIGHT_W+:WEIGHT_W] == 0) ? 8'd1 : qwt_rd[k*WEIGHT_W+:WEIGHT_W];
+      q_prod      = q_wt * unit;
+      q_quant[k]  = $signed({2'b00, q_prod});
+      q_def[k]    = q_cpick[DEFICIT_W] ? q_quant[k] : q_cpick[DEFICIT_W-1:0];
+    end
+
+    // Queue choice
+    com_pick = rr_class(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
+    // A queue whose next length is being refilled keeps its DRR turn
+    exc_pick = rr_class(q_norm & (q_serv | q_wait) & q_elig & ~q_com, sptr_rd[5:3]);
+    found    = 1'b0;
+    chosen   = 3'd0;
+    qband    = BAND_NONE;
+    q_skip   = 1'b0;
+    if (pick_prio) begin
+      found = prio_en && q_serv[0] && q_elig[0];
+      qband = BAND_PRIO;
+    end else if (com_pick[3]) begin
+      found  = 1'b1;
+      chosen = com_pick[2:0];
+      qband  = BAND_COMMITTED;
+    end else if (exc_pick[3]) begin
+      found  = q_serv[exc_pick[2:0]];
+      chosen = exc_pick[2:0];
+      qband  = BAND_EXCESS;
+      q_skip = (q_def[exc_pick[2:0]] <= 0);
+    end
+    s_skip = !pick_prio && (pick_list == LIST_EXCESS) && (s_def <= 0);
+    waiting = pick_prio ? (prio_en && q_wait[0] && q_elig[0]) : |(q_norm & q_wait & q_elig);
+
+    // Length and debit
+    q_app     = pick_append[chosen*HCACHE_APPEND_W+:HCACHE_APPEND_W];
+    len       = pick_len[{chosen, q_rptr[chosen][HCACHE_IDX_W-1:0]}*LEN_W+:LEN_W];
+    debit_raw = $signed({2'b00, len}) + $signed({{8{s_adj[7]}}, s_adj}) +
+                $signed({8'd0, overhead});
+    pick_debit = debit_raw[15] ? 15'd0 : debit_raw[14:0];
+
+    // State after the pick
+    s_after     = s_margin - $signed({13'd0, pick_debit});
+    q_after     = q_margin[chosen] - $signed({13'd0, pick_debit});
+    q_def_after = q_def[chosen] - $signed({11'd0, pick_debit});
+    s_def_after = s_def - $signed({11'd0, pick_debit});
+    serv_after  = q_serv | q_wait;
+    elig_after  = q_elig;
+    serv_after[chosen] = q_more[chosen];
+    elig_after[chosen] = !q_after[MARGIN_W-1];
+    remain = (pick_list == LIST_PRIO) ? (prio_en && serv_after[0] && elig_after[0]) :
+                                        |(q_norm & serv_after & elig_after);
+    keep   = !s_after[MARGIN_W-1] && remain;
+
+    // Outcome and list edit
+    pick_moved  = 1'b0;
+    edit_valid  = 1'b0;
+    edit_remove = 1'b0;
+    move_valid  = 1'b0;
+    move_list   = (pick_list == LIST_COMMIT) ? LIST_EXCESS : LIST_COMMIT;
+    s_wr        = 1'b0;
+    sdef_wr     = 1'b0;
+    sdef_new    = {1'b0, s_def};
+    cpick_wr    = 1'b0;
+    cpick_cls   = chosen[CLASS_W-1:0];
+    cpick_new   = {q_rptr[chosen], 1'b0, q_def[chosen]};
+    sptr_new    = sptr_rd;
+    if (!pick_valid || !phase || !pick_ne) begin
+      edit_valid = 1'b0;
+    end else if (pick_list == LIST_COMMIT && !s_commit) begin
+      // An excess subscriber at the head of the committed list is not served
+      // while committed siblings may wait. It moves to the excess list and
+      // the decision is spent.
+      edit_valid  = 1'b1;
+      edit_remove = 1'b1;
+      move_valid  = !s_margin[MARGIN_W-1] && (found || waiting) && !pick_memb[LIST_EXCESS];
+      sdef_wr     = move_valid;
+      sdef_new    = {1'b1, s_def};
+    end else if (!s_margin[MARGIN_W-1] && !found && waiting) begin
+      // The next length of the head is still being refilled. A priority or
+      // excess head waits in place so that it keeps its turn and its deficit,
+      // and a committed head passes its turn on.
+      edit_valid = (pick_list == LIST_COMMIT);
+    end else if (s_margin[MARGIN_W-1] || !found) begin
+      edit_valid  = 1'b1;
+      edit_remove = 1'b1;
+    end else if (s_skip) begin
+      edit_valid = 1'b1;
+      sdef_wr    = 1'b1;
+      sdef_new   = {1'b0, s_def + s_quantum};
+    end else if (q_skip) begin
+      cpick_wr  = 1'b1;
+      cpick_new = {q_rptr[chosen], 1'b0, q_def[chosen] + q_quant[chosen]};
+      s_wr      = 1'b1;
+      sptr_new[5:3] = (chosen + 3'd1) & CLASS_MASK;
+    end else begin
+      pick_moved = 1'b1;
+      s_wr       = 1'b1;
+      cpick_wr   = 1'b1;
+      cpick_new  = {q_rptr[chosen] + 1'b1, !q_more[chosen], q_def[chosen]};
+      if (qband == BAND_COMMITTED) begin
+        sptr_new[2:0] = (chosen + 3'd1) & CLASS_MASK;
+      end else if (qband == BAND_EXCESS) begin
+        if (q_def_after <= 0) begin
+          cpick_new[DEFICIT_W-1:0] = q_def_after + q_quant[chosen];
+          sptr_new[5:3] = (chosen + 3'd1) & CLASS_MASK;
+        end else begin
+          cpick_new[DEFICIT_W-1:0] = q_def_after;
+          sptr_new[5:3] = chosen;
+        end
+      end
+      if (pick_list == LIST_PRIO) begin
+        edit_valid  = 1'b1;
+        edit_remove = !keep;
+      end else if (pick_list == LIST_COMMIT) begin
+        edit_valid  = 1'b1;
+        edit_remove = !keep;
+      end else begin
+        sdef_wr = 1'b1;
+        if (!keep || s_commit) begin
+          edit_valid  = 1'b1;
+          edit_remove = 1'b1;
+          move_valid  = keep && s_commit && !pick_memb[LIST_COMMIT];
+        end else if (s_def_after <= 0) begin
+          edit_valid = 1'b1;
+          sdef_new   = {1'b0, s_def_after + s_quantum};
+        end else begin
+          sdef_new = {1'b0, s_def_after};
+        end
+      end
+    end
+
+    // Flight sums and departures
+    q_wr          = pick_moved;
+    q_cls         = chosen[CLASS_W-1:0];
+    chosen_flight = qflight_rd[q_cls*FLIGHT_W+:FLIGHT_W];
+    qflight_new   = {chosen_flight[FLIGHT_W-1-:8] + 8'd1,
+                     chosen_flight[SUM_W-1:0] + {7'd0, pick_debit}};
+    sflight_new   = {sflight_rd[FLIGHT_W-1-:8] + 8'd1, sflight_rd[SUM_W-1:0] + {7'd0, pick_debit}};
+    sdep_new      = sdep_rd;
+    if (chosen == 0) begin
+      sdep_new[16:0] = sdep_rd[16:0] + 1'b1;
+    end else begin
+      sdep_new[33:17] = sdep_rd[33:17] + 1'b1;
+    end
+
+    // Cache side
+    queue_num   = ({{(16 - SUB_IDX_W) {1'b0}}, pick_sub} << CLASS_IDX_W) | {13'd0, chosen};
+    rptr_valid  = pick_moved;
+    rptr_queue  = queue_num;
+    rptr_value  = q_rptr[chosen] + 1'b1;
+    check_valid = pick_moved && (q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W] != 0) &&
+                  (q_app[HCACHE_AP_OWED_LSB+:HCACHE_PTR_W] == 0);
+    check_queue = queue_num;
+
+    // Decision record
+    pick_dec                                = {DEC_W{1'b0}};
+    pick_dec[DEC_TAG_LSB+:TAG_W]            = pick_tag;
+    pick_dec[DEC_PORT_LSB+:PORT_W]          = pick_port;
+    pick_dec[DEC_PRIO_BIT]                  = pick_prio;
+    pick_dec[DEC_GROUP_LSB+:GROUP_W]        = pick_group;
+    pick_dec[DEC_GBAND_LSB+:BAND_W]         = pick_gband;
+    pick_dec[DEC_CFLAG_LSB+2]               = pick_gcflag;
+    if (pick_ne) begin
+      pick_dec[DEC_SUB_LSB+:SUB_W]          = {{(SUB_W - SUB_IDX_W) {1'b0}}, pick_sub};
+      pick_dec[DEC_SBAND_LSB+:BAND_W]       = pick_prio ? BAND_PRIO :
+                                              s_commit ? BAND_COMMITTED : BAND_EXCESS;
+      pick_dec[DEC_CFLAG_LSB+1]             = s_commit;
+      if (found) begin
+        pick_dec[DEC_QUEUE_LSB+:QUEUE_W]    = queue_num;
+        pick_dec[DEC_LEN_LSB+:LEN_W]        = len;
+        pick_dec[DEC_DEBIT_LSB+:DEBIT_W]    = pick_debit;
+        pick_dec[DEC_QBAND_LSB+:BAND_W]     = qband;
+        pick_dec[DEC_CFLAG_LSB+0]           = q_com[chosen];
+      end
+    end
+  end
+
+endmodule
