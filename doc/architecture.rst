@@ -347,9 +347,11 @@ A decision is made in four steps.
 1. Port select. Ports with a group in the priority band and a priority
    credit are chosen first, round robin among them. Otherwise a port with a
    group in the committed or excess band and a normal credit is chosen,
-   round robin. In 1x100G mode only port 0 takes part. The chosen band class
-   (priority or normal) is carried with the decision and decides the credit
-   it spends.
+   round robin. A port takes part in normal select only while its budget
+   ahead, less the debits of its normal decisions in flight, is at or above
+   zero (Electra-TM Interface Specification, section 5.5). In 1x100G mode
+   only port 0 takes part. The chosen band class (priority or normal) is
+   carried with the decision and decides the credit it spends.
 2. Port level. Within the port the highest non-empty band of the credited
    class is taken. A group is chosen round robin in the priority and
    committed bands and by DRR in the excess band.
@@ -427,6 +429,15 @@ A presented descriptor stays on the stream until its handshake. The byte
 budget of each port is refilled every cycle by the port rate (8.8 fixed point
 bytes per cycle), capped at the port burst and debited by the decision's
 debit in the handshake cycle. In 1x100G mode only port 0 is used.
+
+Every cycle the arbiter also sends the scheduler each port's budget ahead,
+the budget refilled for 16 more cycles and capped at the burst, in whole
+bytes. The scheduler adds the debit of each normal decision to its port's
+in-flight sum one cycle after the pick, takes the debit of each normal
+release off it, and compares the two in a register that the port select
+reads. Without this check a paused port could collect a full set of normal
+credits of jumbo frames, whose debits in flight hold a subscriber's headroom
+away from its priority queue long after the pause ends.
 
 10. Latency budget
 ==================

@@ -119,7 +119,7 @@ The findings of the second review are listed below.
    * - DR-16
      - Seven jumbo frames in normal staging ahead of a conforming subscriber's priority packet make it wait far longer than one jumbo plus 32 cycles.
      - Medium
-     - Not fixed. The limit is stated in the known-issues list. The proposed fix issues a normal decision only when the port budget less debits in flight covers it.
+     - A normal decision is made only while the port's budget 16 cycles ahead, less the debits of its normal decisions in flight, is at or above zero. The credits still bound the staging FIFOs.
      - top_dr16_prio_behind_jumbos
    * - DR-17
      - A rate raised on a parked node takes effect only at the old wake-up time, up to 671 ms later.

@@ -215,6 +215,19 @@ descriptor only while it is not paused and its budget is at or above zero.
 Pause takes effect three cycles after it is asserted (synchronizer) and
 never withdraws a descriptor already presented.
 
+The budget also holds back normal decisions, so that normal descriptors do
+not pile up in staging ahead of priority work that shares their nodes. A
+normal decision is made for a port only while the port's budget ahead, less
+the debits of the port's normal decisions in flight, is at or above zero.
+The budget ahead is the budget refilled for 16 more cycles by PORT_RATE and
+capped at PORT_BURST, which is about the time from a decision to its
+descriptor reaching the arbiter. A normal decision is in flight from its pick
+to its handshake. The port select of a slot sees the handshakes made at least
+three cycles before it and the normal decisions made at least three slots
+before it, so up to two normal decisions can be made beyond the limit. The
+decision credits still bound the staging FIFOs, and priority decisions are
+not held by the budget.
+
 5.6 Decision monitor
 --------------------
 

@@ -141,8 +141,10 @@ group, slot use
 Arrivals at one per slot on 64         top_dr18_class1_bank_budget           0.986       0.999         Missed
 class-1 queues, slot use
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,187       1,215         Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                 159         328           Met
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded               837         1,215         Met
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                 154         328           Met
+Priority latency after a pause with    top_dr16_prio_behind_jumbos           72          328           Met
+seven jumbo frames queued
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
 Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%      0.5%          Met
@@ -150,7 +152,7 @@ Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.0
 Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.006%      0.5%          Met
 Peak bound excess over rate x T +      top_peak_bound                        9,067       9,216 bytes   Met
 burst
-Fairness, 64-byte packets, 10,000      top_fairness                          1.00%       2%            Met
+Fairness, 64-byte packets, 10,000      top_fairness                          0.07%       2%            Met
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.08%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
@@ -180,8 +182,6 @@ top_dr09_wheel_parking_load         Committed picks with the committed bucket ab
                                     below zero, about 600 cycles early. A committed wake-up
                                     computed before a release of the same node can reach the
                                     scheduler after that release's headroom.
-top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,550 cycles
-                                    against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
                                     takes effect when the old wheel entry drains.
 fv_dsc_sim                          With fetch and refill reads filling the link RAM read

@@ -19,7 +19,8 @@ module etm_deq (
     m_axis_deq_tuser,
     deq_rel_valid,
     deq_rel_data,
-    deq_rel_time
+    deq_rel_time,
+    deq_sch_budget
 );
 
 `include "etm_params.vh"
@@ -45,6 +46,7 @@ module etm_deq (
   output reg                          deq_rel_valid;
   output reg  [FET_W-1:0]             deq_rel_data;
   output reg  [TIME_W-1:0]            deq_rel_time;
+  output wire [NUM_PORTS*HR_W-1:0]    deq_sch_budget;
 
   localparam [PORT_W-1:0] LAST_PORT = {PORT_W{1'b1}};
 
@@ -141,7 +143,8 @@ module etm_deq (
           .burst      (cfg_port_burst[p*BURST_W+:BURST_W]),
           .debit_valid(handshake && (out_port == p)),
           .debit      (out_debit),
-          .negative   (budget_negative[p])
+          .negative   (budget_negative[p]),
+          .ahead      (deq_sch_budget[p*HR_W+:HR_W])
       );
     end
   endgenerate

@@ -9,7 +9,8 @@ module etm_deq_budget (
     burst,
     debit_valid,
     debit,
-    negative
+    negative,
+    ahead
 );
 
 `include "etm_params.vh"
@@ -20,6 +21,9 @@ module etm_deq_budget (
   localparam integer BUDGET_W = 34;
   localparam integer RATE_W   = 16;
   localparam integer BURST_W  = 24;
+  // The scheduler sees the budget 16 cycles ahead, about the time from a
+  // port select to the descriptor reaching the arbiter.
+  localparam integer LEAD_SHIFT = 4;
 
   input  wire               clk;
   input  wire               rst_n;
@@ -28,6 +32,7 @@ module etm_deq_budget (
   input  wire               debit_valid;
   input  wire [DEBIT_W-1:0] debit;
   output wire               negative;
+  output reg  [HR_W-1:0]    ahead;
 
   reg signed [BUDGET_W-1:0] budget_q;
 
@@ -68,5 +73,19 @@ module etm_deq_budget (
   end
 
   assign negative = budget_q[BUDGET_W-1];
+
+  // ==========================================================================
+  // Budget ahead for the scheduler
+  // ==========================================================================
+  wire signed [BUDGET_W-1:0] projected  = budget_q + (rate_ext <<< LEAD_SHIFT);
+  wire                       ahead_over = projected > cap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead <= {HR_W{1'b0}};
+    end else begin
+      ahead <= ahead_over ? cap[TOKEN_FRAC_W+:HR_W] : projected[TOKEN_FRAC_W+:HR_W];
+    end
+  end
 
 endmodule

@@ -47,6 +47,7 @@ module etm_sch (
     // Release and headroom return
     input  wire                   deq_rel_valid,
     input  wire [137:0]           deq_rel_data,
+    input  wire [4*26-1:0]        deq_sch_budget,
     input  wire                   tok_sch_valid,
     input  wire [6:0]             tok_sch_tag,
     input  wire [6*26-1:0]        tok_sch_hr,
@@ -256,6 +257,8 @@ module etm_sch (
       .refund_valid    (phase && pick_go && !pick_moved),
       .refund_port     (sel_port),
       .refund_prio     (sel_prio),
+      .ret_debit       (deq_rel_data[DEC_DEBIT_LSB+:DEBIT_W]),
+      .budget_ahead    (deq_sch_budget),
       .late_valid      (phase && pick_go),
       .late_group      (sel_group),
       .late_moved      (pick_moved),

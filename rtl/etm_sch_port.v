@@ -26,6 +26,8 @@ module etm_sch_port (
     input  wire                      refund_valid,
     input  wire [1:0]                refund_port,
     input  wire                      refund_prio,
+    input  wire [14:0]               ret_debit,
+    input  wire [4*26-1:0]           budget_ahead,
 
     // Debit of the previous pick, one slot late
     input  wire                      late_valid,
@@ -73,6 +75,7 @@ module etm_sch_port (
   localparam integer MARGIN_W  = HR_W + 2;
   localparam integer MAX_DEBIT = MAX_LEN_LIMIT + 127 + 255;
   localparam integer GCOUNT_W  = 8;
+  localparam integer NFLIGHT_W = 20;
 
   // ==========================================================================
   // Group state
@@ -93,6 +96,8 @@ module etm_sch_port (
   reg [GROUP_IDX_W-1:0] drr_ptr    [0:NUM_PORTS-1];
   reg [1:0]           port_rr_prio;
   reg [1:0]           port_rr_norm;
+  reg [NFLIGHT_W-1:0] norm_flight  [0:NUM_PORTS-1];
+  reg                 norm_open    [0:NUM_PORTS-1];
 
   // ==========================================================================
   // Bands
@@ -178,7 +183,8 @@ module etm_sch_port (
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       port_has_prio[p] = |(band_prio & on_port[p]) && (prio_credit[p] != 0);
-      port_has_norm[p] = |((band_commit | band_excess) & on_port[p]) && (norm_credit[p] != 0);
+      port_has_norm[p] = |((band_commit | band_excess) & on_port[p]) && (norm_credit[p] != 0) &&
+                         norm_open[p];
     end
     if (cfg_mode_100g) begin
       port_has_prio[3:1] = 3'b000;
@@ -425,6 +431,47 @@ module etm_sch_port (
                           {{(CREDIT_W - 1) {1'b0}}, ret_valid && !ret_prio && ret_port == p[1:0]} +
                           {{(CREDIT_W - 1) {1'b0}}, refund_valid && !refund_prio &&
                                                     refund_port == p[1:0]};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Normal debits in flight against the port budget
+  // ==========================================================================
+  // The debit of a normal pick is counted one cycle after the pick, and
+  // the port select of a slot sees the sum of the cycle before, so a slot
+  // sees the normal picks made up to three slots earlier.
+  reg                  norm_take;
+  reg [1:0]            norm_take_port;
+  reg [DEBIT_W-1:0]    norm_take_debit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_take       <= 1'b0;
+      norm_take_port  <= 2'd0;
+      norm_take_debit <= {DEBIT_W{1'b0}};
+    end else begin
+      norm_take       <= phase && late_valid && late_moved && !sel_prio;
+      norm_take_port  <= sel_port;
+      norm_take_debit <= late_debit;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        norm_flight[p] <= {NFLIGHT_W{1'b0}};
+        norm_open[p]   <= 1'b1;
+      end
+    end else begin
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        norm_flight[p] <= norm_flight[p] +
+                          ((norm_take && norm_take_port == p[1:0]) ?
+                           {{(NFLIGHT_W - DEBIT_W) {1'b0}}, norm_take_debit} : {NFLIGHT_W{1'b0}}) -
+                          ((ret_valid && !ret_prio && ret_port == p[1:0]) ?
+                           {{(NFLIGHT_W - DEBIT_W) {1'b0}}, ret_debit} : {NFLIGHT_W{1'b0}});
+        norm_open[p]   <= $signed({budget_ahead[p*HR_W+HR_W-1], budget_ahead[p*HR_W+:HR_W]}) >=
+                          $signed({1'b0, {(HR_W - NFLIGHT_W) {1'b0}}, norm_flight[p]});
       end
     end
   end

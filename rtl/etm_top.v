@@ -157,6 +157,7 @@ module etm_top (
   wire                        deq_rel_valid;
   wire [FET_W-1:0]            deq_rel_data;
   wire [TIME_W-1:0]           deq_rel_time;
+  wire [NUM_PORTS*HR_W-1:0]   deq_sch_budget;
 
   // Token engine
   wire                        tok_sch_valid;
@@ -395,6 +396,7 @@ module etm_top (
       .sch_mon_data        (sch_mon_data),
       .deq_rel_valid       (deq_rel_valid),
       .deq_rel_data        (deq_rel_data),
+      .deq_sch_budget      (deq_sch_budget),
       .tok_sch_valid       (tok_sch_valid),
       .tok_sch_tag         (tok_sch_tag),
       .tok_sch_hr          (tok_sch_hr),
@@ -436,7 +438,8 @@ module etm_top (
       .m_axis_deq_tuser (m_axis_deq_tuser),
       .deq_rel_valid    (deq_rel_valid),
       .deq_rel_data     (deq_rel_data),
-      .deq_rel_time     (deq_rel_time)
+      .deq_rel_time     (deq_rel_time),
+      .deq_sch_budget   (deq_sch_budget)
   );
 
   // ==========================================================================

@@ -41,6 +41,7 @@ module tb_deq;
   wire                          deq_rel_valid;
   wire  [FET_W-1:0]             deq_rel_data;
   wire  [TIME_W-1:0]            deq_rel_time;
+  wire  [NUM_PORTS*HR_W-1:0]    deq_sch_budget;
 
   always #5 clk = ~clk;
 
@@ -61,7 +62,8 @@ module tb_deq;
       .m_axis_deq_tuser (m_axis_deq_tuser),
       .deq_rel_valid    (deq_rel_valid),
       .deq_rel_data     (deq_rel_data),
-      .deq_rel_time     (deq_rel_time)
+      .deq_rel_time     (deq_rel_time),
+      .deq_sch_budget   (deq_sch_budget)
   );
 
   // ==========================================================================
@@ -227,6 +229,7 @@ module tb_deq;
   record_t              model_prio[NUM_PORTS][$];
   record_t              model_normal[NUM_PORTS][$];
   longint               model_budget[NUM_PORTS];
+  longint               model_ahead[NUM_PORTS];
   logic [NUM_PORTS-1:0] model_pause_meta;
   logic [NUM_PORTS-1:0] model_pause_sync;
   bit                   model_out_valid;
@@ -242,6 +245,7 @@ module tb_deq;
       model_prio[p].delete();
       model_normal[p].delete();
       model_budget[p] = 0;
+      model_ahead[p]  = 0;
     end
     model_pause_meta  = '0;
     model_pause_sync  = '0;
@@ -289,6 +293,14 @@ module tb_deq;
           picked            = 1'b1;
         end
       end
+    end
+
+    // Budget ahead for the scheduler: 16 cycles of refill, capped, in whole
+    // bytes rounded down
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      level = model_budget[p] + 16 * rate_of(p);
+      if (level > burst_of(p) * 256) level = burst_of(p) * 256;
+      model_ahead[p] = level >>> 8;
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -351,6 +363,11 @@ module tb_deq;
       check(m_axis_deq_tuser === model_out_record[FET_ERR_BIT], "TUSER differs from the model");
     end
     check(deq_rel_valid === model_rel_valid, "Release strobe differs from the model");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check($signed(deq_sch_budget[p*HR_W+:HR_W]) == model_ahead[p], $sformatf(
+            "Port %0d budget ahead %0d, model %0d", p, $signed(deq_sch_budget[p*HR_W+:HR_W]),
+            model_ahead[p]));
+    end
     if (model_rel_valid && deq_rel_valid) begin
       check(deq_rel_data === model_rel_record, "Release record differs from the model");
       check(deq_rel_time === model_rel_time, "Release time differs from the model");

@@ -120,6 +120,7 @@ module tb_sch;
       .sch_mon_data        (sch_mon_data),
       .deq_rel_valid       (deq_rel_valid),
       .deq_rel_data        (deq_rel_data),
+      .deq_sch_budget      ({4{26'h0FFFFFF}}),
       .tok_sch_valid       (tok_sch_valid),
       .tok_sch_tag         (tok_sch_tag),
       .tok_sch_hr          (tok_sch_hr),

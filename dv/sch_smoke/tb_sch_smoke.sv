@@ -93,6 +93,7 @@ module tb_sch_smoke;
       .sch_mon_data        (mon_data),
       .deq_rel_valid       (rel_valid),
       .deq_rel_data        (rel_data),
+      .deq_sch_budget      ({4{26'h0FFFFFF}}),
       .tok_sch_valid       (tok_valid),
       .tok_sch_tag         (tok_tag),
       .tok_sch_hr          (tok_hr),

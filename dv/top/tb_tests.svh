@@ -1327,17 +1327,21 @@
     enqueue(normal, 64);
     quiet(50);
 
+    // The paused port's budget ahead (its 16,384-byte burst) admits two
+    // jumbo decisions, and the two slots before the sum of the in-flight
+    // debits catches up may add two more.
     port_pause[0] <= 1'b1;
     log_decisions = 1'b1;
     for (int i = 0; i < 7; i++) enqueue(normal, 9216);
-    while (staged < 7 && waited < 2000) begin
+    while (waited < 2000) begin
       wait_cycles(10);
       waited += 10;
-      staged = 0;
-      foreach (decision_log[i])
-        if (!decision_log[i].spent && decision_log[i].queue == normal) staged++;
     end
-    expect_true(staged == 7, $sformatf("%0d jumbo frames staged, expected 7", staged));
+    foreach (decision_log[i])
+      if (!decision_log[i].spent && decision_log[i].queue == normal) staged++;
+    $display("%0d jumbo frames decided while the port is paused", staged);
+    expect_true(staged >= 1 && staged <= 4,
+                $sformatf("%0d jumbo frames decided against a 16,384-byte budget", staged));
 
     // Priority arrival as the port resumes
     probe_queue[prio_queue] = 1'b1;
