@@ -100,9 +100,38 @@ module etm_sch_port (
   reg                 norm_open    [0:NUM_PORTS-1];
 
   // ==========================================================================
+  // Late debit, captured in phase 1 and applied in the next phase 0
+  // ==========================================================================
+  // The debit of a pick is known one slot after it. Its effect on the group
+  // is decided in phase 1 from the group state of that cycle, and written in
+  // the phase 0 that follows. The port select of that phase 0 takes the new
+  // margin sign and DRR pointer of the group from these registers.
+  reg                        late_q;
+  reg [GROUP_IDX_W-1:0]      late_q_group;
+  reg [1:0]                  late_q_port;
+  reg                        late_q_moved;
+  reg                        late_q_drr;
+  reg                        late_q_rotate;
+  reg                        late_q_neg;
+  reg [DEBIT_W-1:0]          late_q_debit;
+  reg signed [DEFICIT_W-1:0] late_q_base;
+  reg signed [DEFICIT_W-1:0] late_q_quantum;
+
+  reg                        mode_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= 1'b0;
+    end else begin
+      mode_q <= cfg_mode_100g;
+    end
+  end
+
+  // ==========================================================================
   // Bands
   // ==========================================================================
   // In 1x100G mode every group belongs to port 0 whatever its port field.
+  reg [NUM_GROUPS-1:0] margin_neg;
   reg [NUM_GROUPS-1:0] band_prio;
   reg [NUM_GROUPS-1:0] band_commit;
   reg [NUM_GROUPS-1:0] band_excess;
@@ -113,15 +142,17 @@ module etm_sch_port (
 
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      band_prio[g]   = !group_margin[g][MARGIN_W-1] && list_ne_prio[g];
-      band_commit[g] = !group_margin[g][MARGIN_W-1] && !group_commit[g][HR_W-1] &&
+      margin_neg[g]  = (late_q && late_q_group == g[GROUP_IDX_W-1:0]) ? late_q_neg :
+                                                                      group_margin[g][MARGIN_W-1];
+      band_prio[g]   = !margin_neg[g] && list_ne_prio[g];
+      band_commit[g] = !margin_neg[g] && !group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
-      band_excess[g] = !group_margin[g][MARGIN_W-1] && group_commit[g][HR_W-1] &&
+      band_excess[g] = !margin_neg[g] && group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
     end
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        on_port[p][g] = cfg_mode_100g ? (p == 0) : (group_port[g] == p[1:0]);
+        on_port[p][g] = mode_q ? (p == 0) : (group_port[g] == p[1:0]);
       end
     end
   end
@@ -129,29 +160,50 @@ module etm_sch_port (
   // ==========================================================================
   // Round-robin helpers
   // ==========================================================================
-  function automatic [GROUP_IDX_W:0] rr_pick(input [NUM_GROUPS-1:0] req,
-                                             input [GROUP_IDX_W-1:0] ptr);
+  localparam integer BLOCK_W    = 16;
+  localparam integer NUM_BLOCKS = NUM_GROUPS / BLOCK_W;
+
+  // Lowest set bit of 512 in two levels of 16 and 32
+  function automatic [GROUP_IDX_W:0] first_set(input [NUM_GROUPS-1:0] req);
+    integer b;
     integer i;
-    reg found_hi;
-    reg found_lo;
-    reg [GROUP_IDX_W-1:0] hi;
-    reg [GROUP_IDX_W-1:0] lo;
+    reg [NUM_BLOCKS-1:0] block_any;
+    reg [3:0]            block_first[0:NUM_BLOCKS-1];
+    reg [4:0]            block;
     begin
-      found_hi = 1'b0;
-      found_lo = 1'b0;
-      hi = {GROUP_IDX_W{1'b0}};
-      lo = {GROUP_IDX_W{1'b0}};
-      for (i = NUM_GROUPS - 1; i >= 0; i = i - 1) begin
-        if (req[i]) begin
-          found_lo = 1'b1;
-          lo = i[GROUP_IDX_W-1:0];
-          if (i >= ptr) begin
-            found_hi = 1'b1;
-            hi = i[GROUP_IDX_W-1:0];
+      for (b = 0; b < NUM_BLOCKS; b = b + 1) begin
+        block_any[b]   = |req[b*BLOCK_W+:BLOCK_W];
+        block_first[b] = 4'd0;
+        for (i = BLOCK_W - 1; i >= 0; i = i - 1) begin
+          if (req[b*BLOCK_W+i]) begin
+            block_first[b] = i[3:0];
           end
         end
       end
-      rr_pick = found_hi ? {1'b1, hi} : {found_lo, lo};
+      block = 5'd0;
+      for (b = NUM_BLOCKS - 1; b >= 0; b = b - 1) begin
+        if (block_any[b]) begin
+          block = b[4:0];
+        end
+      end
+      first_set = {|block_any, block, block_first[block]};
+    end
+  endfunction
+
+  // First request at or after the pointer, else the first request
+  function automatic [GROUP_IDX_W:0] rr_pick(input [NUM_GROUPS-1:0] req,
+                                             input [GROUP_IDX_W-1:0] ptr);
+    integer i;
+    reg [NUM_GROUPS-1:0] upper;
+    reg [GROUP_IDX_W:0]  hi;
+    reg [GROUP_IDX_W:0]  lo;
+    begin
+      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
+        upper[i] = req[i] && (i >= ptr);
+      end
+      hi      = first_set(upper);
+      lo      = first_set(req);
+      rr_pick = hi[GROUP_IDX_W] ? hi : lo;
     end
   endfunction
 
@@ -175,18 +227,33 @@ module etm_sch_port (
   // ==========================================================================
   // Port select (phase 0)
   // ==========================================================================
-  reg [3:0] port_has_prio;
-  reg [3:0] port_has_norm;
-  reg [2:0] port_prio_pick;
-  reg [2:0] port_norm_pick;
+  // Every port's group picks are made beside the port select, which then
+  // only chooses among them.
+  reg [3:0]             port_has_prio;
+  reg [3:0]             port_has_norm;
+  reg [2:0]             port_prio_pick;
+  reg [2:0]             port_norm_pick;
+  reg [GROUP_IDX_W-1:0] drr_ptr_now    [0:NUM_PORTS-1];
+  // The found bit of the priority and excess picks is implied by the port
+  // select, which saw the same band bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   port_prio_group  [0:NUM_PORTS-1];
+  reg [GROUP_IDX_W:0]   port_excess_group[0:NUM_PORTS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   port_commit_group[0:NUM_PORTS-1];
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      port_has_prio[p] = |(band_prio & on_port[p]) && (prio_credit[p] != 0);
-      port_has_norm[p] = |((band_commit | band_excess) & on_port[p]) && (norm_credit[p] != 0) &&
-                         norm_open[p];
+      drr_ptr_now[p] = (late_q && late_q_rotate && late_q_port == p[1:0]) ?
+                       late_q_group + 1'b1 : drr_ptr[p];
+      port_has_prio[p]     = |(band_prio & on_port[p]) && (prio_credit[p] != 0);
+      port_has_norm[p]     = |((band_commit | band_excess) & on_port[p]) &&
+                             (norm_credit[p] != 0) && norm_open[p];
+      port_prio_group[p]   = rr_pick(band_prio & on_port[p], rr_prio[p]);
+      port_commit_group[p] = rr_pick(band_commit & on_port[p], rr_commit[p]);
+      port_excess_group[p] = rr_pick(band_excess & on_port[p], drr_ptr_now[p]);
     end
-    if (cfg_mode_100g) begin
+    if (mode_q) begin
       port_has_prio[3:1] = 3'b000;
       port_has_norm[3:1] = 3'b000;
     end
@@ -197,18 +264,6 @@ module etm_sch_port (
   wire       pick_any  = port_prio_pick[2] || port_norm_pick[2];
   wire       pick_prio = port_prio_pick[2];
   wire [1:0] pick_port = pick_prio ? port_prio_pick[1:0] : port_norm_pick[1:0];
-
-  wire [NUM_GROUPS-1:0] mask_prio   = band_prio & on_port[pick_port];
-  wire [NUM_GROUPS-1:0] mask_commit = band_commit & on_port[pick_port];
-  wire [NUM_GROUPS-1:0] mask_excess = band_excess & on_port[pick_port];
-
-  // The found bit of the priority and excess picks is implied by the port
-  // select, which saw the same band bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [GROUP_IDX_W:0] pick_prio_group   = rr_pick(mask_prio, rr_prio[pick_port]);
-  wire [GROUP_IDX_W:0] pick_excess_group = rr_pick(mask_excess, drr_ptr[pick_port]);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [GROUP_IDX_W:0] pick_commit_group = rr_pick(mask_commit, rr_commit[pick_port]);
 
   reg                   cand_valid;
   reg [1:0]             cand_port;
@@ -229,13 +284,13 @@ module etm_sch_port (
       cand_prio  <= pick_prio;
       if (pick_prio) begin
         cand_band  <= BAND_PRIO;
-        cand_group <= pick_prio_group[GROUP_IDX_W-1:0];
-      end else if (pick_commit_group[GROUP_IDX_W]) begin
+        cand_group <= port_prio_group[pick_port][GROUP_IDX_W-1:0];
+      end else if (port_commit_group[pick_port][GROUP_IDX_W]) begin
         cand_band  <= BAND_COMMITTED;
-        cand_group <= pick_commit_group[GROUP_IDX_W-1:0];
+        cand_group <= port_commit_group[pick_port][GROUP_IDX_W-1:0];
       end else begin
         cand_band  <= BAND_EXCESS;
-        cand_group <= pick_excess_group[GROUP_IDX_W-1:0];
+        cand_group <= port_excess_group[pick_port][GROUP_IDX_W-1:0];
       end
     end
   end
@@ -258,16 +313,15 @@ module etm_sch_port (
                             (cand_band == BAND_COMMITTED) ? (!cand_cneg && cand_norm) :
                                                             (cand_cneg && cand_norm));
 
+  // A fresh deficit is one quantum, which is above zero unless the unit is
+  // zero, so the skip test needs no product.
   wire [QUANTUM_W-1:0] cand_unit   = cfg_port_quantum[cand_port*16 +: 16];
-  wire [WEIGHT_W-1:0]  cand_wraw   = group_weight[cand_group];
-  wire [WEIGHT_W-1:0]  cand_weight = (cand_wraw == 0) ? 8'd1 : cand_wraw;
-  wire [23:0]          cand_product = cand_weight * cand_unit;
-  wire signed [DEFICIT_W-1:0] cand_quantum = $signed({2'b00, cand_product});
-  wire signed [DEFICIT_W-1:0] cand_deficit = group_fresh[cand_group] ? cand_quantum :
-                                                                      group_deficit[cand_group];
+  wire                 cand_fresh  = group_fresh[cand_group];
+  wire signed [DEFICIT_W-1:0] cand_stored = group_deficit[cand_group];
+  wire                 cand_empty  = cand_fresh ? (cand_unit == 0) : (cand_stored <= 0);
 
   wire cand_go   = phase && cand_valid && cand_still;
-  wire cand_skip = (cand_band == BAND_EXCESS) && (cand_deficit <= 0);
+  wire cand_skip = (cand_band == BAND_EXCESS) && cand_empty;
   wire pick_now  = cand_go && !cand_skip;
   wire skip_now  = cand_go && cand_skip;
 
@@ -292,9 +346,34 @@ module etm_sch_port (
   end
 
   // ==========================================================================
-  // Late debit quantum
+  // Quantum products
   // ==========================================================================
-  wire [1:0]           late_port    = cfg_mode_100g ? 2'd0 : group_port[late_group];
+  // The skip of a candidate adds its quantum one cycle later, in phase 0,
+  // from these registers.
+  wire [WEIGHT_W-1:0]  cand_wraw    = group_weight[cand_group];
+  wire [WEIGHT_W-1:0]  cand_weight  = (cand_wraw == 0) ? 8'd1 : cand_wraw;
+  wire [23:0]          cand_product = cand_weight * cand_unit;
+
+  reg                        skip_q;
+  reg [GROUP_IDX_W-1:0]      skip_q_group;
+  reg signed [DEFICIT_W-1:0] skip_q_deficit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q         <= 1'b0;
+      skip_q_group   <= {GROUP_IDX_W{1'b0}};
+      skip_q_deficit <= {DEFICIT_W{1'b0}};
+    end else begin
+      skip_q         <= skip_now;
+      skip_q_group   <= cand_group;
+      skip_q_deficit <= (cand_fresh ? 26'sd0 : cand_stored) + $signed({2'b00, cand_product});
+    end
+  end
+
+  // ==========================================================================
+  // Late debit capture (phase 1)
+  // ==========================================================================
+  wire [1:0]           late_port    = mode_q ? 2'd0 : group_port[late_group];
   wire [QUANTUM_W-1:0] late_unit    = cfg_port_quantum[late_port*16 +: 16];
   wire [WEIGHT_W-1:0]  late_wraw    = group_weight[late_group];
   wire [WEIGHT_W-1:0]  late_weight  = (late_wraw == 0) ? 8'd1 : late_wraw;
@@ -302,26 +381,71 @@ module etm_sch_port (
   wire signed [DEFICIT_W-1:0] late_quantum = $signed({2'b00, late_product});
   wire signed [DEFICIT_W-1:0] late_base    = group_fresh[late_group] ? late_quantum :
                                                                       group_deficit[late_group];
-  wire signed [DEFICIT_W-1:0] late_after   = late_base - $signed({11'd0, late_debit});
-  wire late_drr    = phase && late_valid && late_moved && late_excess;
-  wire late_rotate = late_drr && (late_after <= 0);
+  wire signed [DEFICIT_W+1:0] late_after   = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1],
+                                              late_base} - $signed({13'd0, late_debit});
+  wire late_drr  = late_valid && late_moved && late_excess;
 
+  // Margin sign after this debit, with a pick of this cycle on the same group
+  wire signed [MARGIN_W-1:0] late_margin = group_margin[late_group];
+  wire signed [MARGIN_W:0]   late_lifted = $signed({late_margin[MARGIN_W-1], late_margin}) +
+                                           $signed({1'b0, MAX_DEBIT[MARGIN_W-1:0]});
+  wire                       late_same   = pick_now && (cand_group == late_group);
+  wire signed [MARGIN_W:0]   late_start  = late_same ?
+                                           $signed({late_margin[MARGIN_W-1], late_margin}) :
+                                           late_lifted;
+  wire signed [MARGIN_W+1:0] late_end    = $signed({late_start[MARGIN_W], late_start}) -
+                                           $signed({14'd0, late_moved ? late_debit : 15'd0});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q         <= 1'b0;
+      late_q_group   <= {GROUP_IDX_W{1'b0}};
+      late_q_port    <= 2'd0;
+      late_q_moved   <= 1'b0;
+      late_q_drr     <= 1'b0;
+      late_q_rotate  <= 1'b0;
+      late_q_neg     <= 1'b0;
+      late_q_debit   <= {DEBIT_W{1'b0}};
+      late_q_base    <= {DEFICIT_W{1'b0}};
+      late_q_quantum <= {DEFICIT_W{1'b0}};
+    end else begin
+      late_q         <= late_valid;
+      late_q_group   <= late_group;
+      late_q_port    <= late_port;
+      late_q_moved   <= late_moved;
+      late_q_drr     <= late_drr;
+      late_q_rotate  <= late_drr && (late_after <= 0);
+      late_q_neg     <= late_end[MARGIN_W+1];
+      late_q_debit   <= late_debit;
+      late_q_base    <= late_base;
+      late_q_quantum <= late_quantum;
+    end
+  end
+
+  // ==========================================================================
+  // Late debit, release and wake-up deltas (phase 0)
+  // ==========================================================================
   wire signed [MARGIN_W-1:0] pick_delta = -MAX_DEBIT[MARGIN_W-1:0];
-  wire signed [MARGIN_W-1:0] late_delta = late_moved ?
-      $signed(MAX_DEBIT[MARGIN_W-1:0] - {13'd0, late_debit}) : $signed(MAX_DEBIT[MARGIN_W-1:0]);
+  wire signed [MARGIN_W-1:0] late_delta = late_q_moved ?
+      $signed(MAX_DEBIT[MARGIN_W-1:0] - {13'd0, late_q_debit}) : $signed(MAX_DEBIT[MARGIN_W-1:0]);
+  wire signed [DEFICIT_W-1:0] late_q_after = late_q_base - $signed({11'd0, late_q_debit});
+  wire signed [DEFICIT_W-1:0] late_deficit = late_q_rotate ? late_q_after + late_q_quantum :
+                                                             late_q_after;
+  wire late_spent = late_q && !late_q_moved;
 
-  // ==========================================================================
-  // Release and wake-up deltas (phase 0)
-  // ==========================================================================
   wire signed [MARGIN_W-1:0] rel_delta = $signed({{2{rel_hr_peak[HR_W-1]}}, rel_hr_peak}) -
                                          $signed({{2{group_peak[rel_group][HR_W-1]}},
                                                   group_peak[rel_group]}) +
                                          $signed({13'd0, rel_debit});
   wire                       rel_now    = !phase && rel_valid;
   wire                       wake_fire  = wake_valid && wake_ready;
-  // A peak wake-up is applied only to a group with nothing in flight
+  // A peak wake-up is applied only to a group with nothing in flight. The
+  // late debit of a spent pick has already taken that pick off the count.
+  wire [GCOUNT_W-1:0]        wake_count = group_count[wake_node] -
+                                          {{(GCOUNT_W - 1) {1'b0}},
+                                           late_spent && late_q_group == wake_node};
   wire                       wake_apply = wake_fire && ((wake_kind != WAKE_PEAK) ||
-                                          ((group_count[wake_node] == 0) &&
+                                          ((wake_count == 0) &&
                                            !(rel_now && (rel_group == wake_node))));
   wire signed [MARGIN_W-1:0] wake_delta = $signed({{2{wake_hr[HR_W-1]}}, wake_hr}) -
                                           $signed({{2{group_peak[wake_node][HR_W-1]}},
@@ -332,6 +456,33 @@ module etm_sch_port (
   // ==========================================================================
   // Group state update
   // ==========================================================================
+  // Phase 1 takes the pick and the skip of the candidate. Phase 0 takes the
+  // late debit, the deficit of the skip, a release and a wake-up. Each
+  // targets one group, so the new margins are formed once and written.
+  wire                       rel_on_late  = rel_now && (rel_group == late_q_group);
+  wire                       wake_margin  = wake_apply && (wake_kind == WAKE_PEAK) &&
+                                            !(rel_now && (rel_group == wake_node));
+  wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
+  wire signed [MARGIN_W-1:0] late_sum     = late_delta +
+                                            (rel_on_late ? rel_delta : {MARGIN_W{1'b0}}) +
+                                            (wake_on_late ? wake_delta : {MARGIN_W{1'b0}});
+  wire signed [MARGIN_W-1:0] margin_pick  = cand_margin + pick_delta;
+  wire signed [MARGIN_W-1:0] margin_late  = group_margin[late_q_group] + late_sum;
+  wire signed [MARGIN_W-1:0] margin_rel   = group_margin[rel_group] + rel_delta;
+  wire signed [MARGIN_W-1:0] margin_wake  = group_margin[wake_node] + wake_delta;
+
+  reg [NUM_GROUPS-1:0] up_late;
+  reg [NUM_GROUPS-1:0] up_rel;
+  reg [NUM_GROUPS-1:0] up_wake;
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      up_late[g] = late_q && late_q_group == g[GROUP_IDX_W-1:0];
+      up_rel[g]  = rel_now && rel_group == g[GROUP_IDX_W-1:0];
+      up_wake[g] = wake_margin && wake_node == g[GROUP_IDX_W-1:0];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
@@ -347,32 +498,38 @@ module etm_sch_port (
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (phase) begin
-          group_margin[g] <= group_margin[g] +
-                             ((pick_now && cand_group == g[GROUP_IDX_W-1:0]) ? pick_delta : 0) +
-                             ((late_valid && late_group == g[GROUP_IDX_W-1:0]) ? late_delta : 0);
-          group_count[g]  <= group_count[g] +
-                             {{(GCOUNT_W - 1) {1'b0}}, pick_now && cand_group == g[GROUP_IDX_W-1:0]} -
-                             {{(GCOUNT_W - 1) {1'b0}}, late_valid && !late_moved &&
-                                                       late_group == g[GROUP_IDX_W-1:0]};
-          if (late_drr && late_group == g[GROUP_IDX_W-1:0]) begin
-            group_deficit[g] <= late_rotate ? late_after + late_quantum : late_after;
-            group_fresh[g]   <= 1'b0;
-          end else if (skip_now && cand_group == g[GROUP_IDX_W-1:0]) begin
-            group_deficit[g] <= cand_deficit + cand_quantum;
-            group_fresh[g]   <= 1'b0;
+          if (pick_now && cand_group == g[GROUP_IDX_W-1:0]) begin
+            group_margin[g] <= margin_pick;
+            group_count[g]  <= group_count[g] + 1'b1;
+          end
+          if (skip_now && cand_group == g[GROUP_IDX_W-1:0]) begin
+            group_fresh[g] <= 1'b0;
           end else if (!list_ne_commit[g] && !list_ne_excess[g]) begin
             group_fresh[g] <= 1'b1;
           end
         end else begin
-          if (rel_now && rel_group == g[GROUP_IDX_W-1:0]) begin
-            group_margin[g] <= group_margin[g] + rel_delta;
+          if (up_late[g]) begin
+            group_margin[g] <= margin_late;
+          end else if (up_rel[g]) begin
+            group_margin[g] <= margin_rel;
+          end else if (up_wake[g]) begin
+            group_margin[g] <= margin_wake;
+          end
+          group_count[g] <= group_count[g] -
+                            {{(GCOUNT_W - 1) {1'b0}}, up_late[g] && late_spent} -
+                            {{(GCOUNT_W - 1) {1'b0}}, up_rel[g]};
+          if (up_late[g] && late_q_drr) begin
+            group_deficit[g] <= late_deficit;
+            group_fresh[g]   <= 1'b0;
+          end else if (skip_q && skip_q_group == g[GROUP_IDX_W-1:0]) begin
+            group_deficit[g] <= skip_q_deficit;
+          end
+          if (up_rel[g]) begin
             group_peak[g]   <= rel_hr_peak;
             group_commit[g] <= rel_hr_commit;
-            group_count[g]  <= group_count[g] - 1'b1;
           end else if (wake_apply && wake_node == g[GROUP_IDX_W-1:0]) begin
             if (wake_kind == WAKE_PEAK) begin
-              group_margin[g] <= group_margin[g] + wake_delta;
-              group_peak[g]   <= wake_hr;
+              group_peak[g] <= wake_hr;
             end else begin
               group_commit[g] <= wake_hr;
             end
@@ -417,8 +574,8 @@ module etm_sch_port (
       if (skip_now) begin
         drr_ptr[cand_port] <= cand_group + 1'b1;
       end
-      if (late_rotate) begin
-        drr_ptr[late_port] <= late_group + 1'b1;
+      if (!phase && late_q && late_q_rotate) begin
+        drr_ptr[late_q_port] <= late_q_group + 1'b1;
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         prio_credit[p] <= prio_credit[p] -
@@ -481,8 +638,11 @@ module etm_sch_port (
   // ==========================================================================
   assign cfg_rd_port   = group_port[cfg_group];
   assign cfg_rd_weight = group_weight[cfg_group];
+  wire [GCOUNT_W-1:0] cfg_count = group_count[cfg_group] -
+                                 {{(GCOUNT_W - 1) {1'b0}}, late_spent && late_q_group == cfg_group};
+
   assign cfg_rd_idle   = !list_ne_prio[cfg_group] && !list_ne_commit[cfg_group] &&
-                         !list_ne_excess[cfg_group] && (group_count[cfg_group] == 0) &&
+                         !list_ne_excess[cfg_group] && (cfg_count == 0) &&
                          !group_peak[cfg_group][HR_W-1];
 
 endmodule
