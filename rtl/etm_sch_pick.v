@@ -165,64 +165,75 @@ module etm_sch_pick (
   // ==========================================================================
   wire [QUANTUM_W-1:0]        unit     = cfg_port_quantum[pick_port*QUANTUM_W+:QUANTUM_W];
   wire [OVERHEAD_W-1:0]       overhead = cfg_port_overhead[pick_port*OVERHEAD_W+:OVERHEAD_W];
+  wire                        unit_zero = (unit == 0);
   wire [ADJ_W-1:0]            s_adj    = scfg_rd[7:0];
   wire                        prio_en  = scfg_rd[8];
   wire [WEIGHT_W-1:0]         s_wraw   = scfg_rd[25:18];
   wire [WEIGHT_W-1:0]         s_weight = (s_wraw == 0) ? 8'd1 : s_wraw;
   wire [23:0]                 s_prod   = s_weight * unit;
   wire signed [DEFICIT_W-1:0] s_quantum = $signed({2'b00, s_prod});
-  wire signed [DEFICIT_W-1:0] s_def = sdef_rd[DEFICIT_W] ? s_quantum : sdef_rd[DEFICIT_W-1:0];
-  wire signed [MARGIN_W-1:0]  s_margin =
-      $signed({{2{sph_rd[HR_W-1]}}, sph_rd}) - $signed({6'd0, sflight_rd[SUM_W-1:0]});
+  wire                        s_fresh  = sdef_rd[DEFICIT_W];
+  wire signed [DEFICIT_W-1:0] s_stored = sdef_rd[DEFICIT_W-1:0];
+  wire signed [DEFICIT_W-1:0] s_def    = s_fresh ? s_quantum : s_stored;
+  // A quantum is above zero unless the unit is zero
+  wire                        s_empty  = s_fresh ? unit_zero : (s_stored <= 0);
+  wire signed [MARGIN_W-1:0]  s_hr     = $signed({{2{sph_rd[HR_W-1]}}, sph_rd});
+  wire signed [MARGIN_W-1:0]  s_sum    = $signed({6'd0, sflight_rd[SUM_W-1:0]});
+  wire signed [MARGIN_W-1:0]  s_margin = s_hr - s_sum;
   wire                        s_commit = !sch_rd[HR_W-1];
+  wire signed [15:0]          adj_oh   = $signed({{8{s_adj[7]}}, s_adj}) + $signed({8'd0, overhead});
 
   // ==========================================================================
-  // Pick compute (phase 1)
+  // Class state and the outcome of serving each class (phase 1)
   // ==========================================================================
+  // Every class is worked out as if it were chosen, beside the class round
+  // robin, and the choice then selects one set of results.
   reg [7:0]                  q_serv;
   reg [7:0]                  q_more;
   reg [7:0]                  q_elig;
   reg [7:0]                  q_com;
   reg [7:0]                  q_norm;
   reg [7:0]                  q_wait;
+  reg [7:0]                  q_empty;
+  reg [7:0]                  q_check;
   reg [HCACHE_PTR_W-1:0]     q_occ   [0:7];
   reg [HCACHE_PTR_W-1:0]     q_rptr  [0:7];
   reg signed [MARGIN_W-1:0]  q_margin[0:7];
-  reg signed [DEFICIT_W-1:0] q_quant [0:7];
   reg signed [DEFICIT_W-1:0] q_def   [0:7];
+  reg [LEN_W-1:0]            q_len   [0:7];
+  reg [DEBIT_W-1:0]          q_debit [0:7];
+  reg [FLIGHT_W-1:0]         q_flight_new[0:7];
+  reg [FLIGHT_W-1:0]         s_flight_new[0:7];
+  reg signed [DEFICIT_W-1:0] q_def_next[0:7];
+  reg signed [DEFICIT_W-1:0] q_def_skip[0:7];
+  reg signed [DEFICIT_W-1:0] s_def_next[0:7];
+  reg [7:0]                  q_rotate;
+  reg [7:0]                  s_rotate;
+  reg [7:0]                  q_keep;
   reg [DEF_W-1:0]            q_cpick;
   reg [HR_W-1:0]             q_ph;
-  reg [SUM_W-1:0]            q_flight;
+  reg [FLIGHT_W-1:0]         q_flight;
   reg [23:0]                 q_prod;
   reg [WEIGHT_W-1:0]         q_wt;
+  reg signed [DEFICIT_W-1:0] q_quant;
+  reg signed [DEFICIT_W-1:0] q_stored;
+  reg                        q_fresh;
   // The cache-tail field of the append word is not needed by the pick
   /* verilator lint_off UNUSEDSIGNAL */
   reg [HCACHE_APPEND_W-1:0]  q_app;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [HCACHE_UNC_W-1:0]     q_unc;
-
-  reg [3:0]                  com_pick;
-  reg [3:0]                  exc_pick;
-  reg                        found;
-  reg [2:0]                  chosen;
-  reg [1:0]                  qband;
-  reg                        q_skip;
-  reg                        s_skip;
-  reg                        waiting;
   reg signed [15:0]          debit_raw;
-  reg [LEN_W-1:0]            len;
-  reg signed [MARGIN_W-1:0]  s_after;
   reg signed [MARGIN_W-1:0]  q_after;
+  reg signed [MARGIN_W-1:0]  s_after;
   reg signed [DEFICIT_W-1:0] q_def_after;
   reg signed [DEFICIT_W-1:0] s_def_after;
-  reg                        remain;
-  reg                        keep;
   reg [7:0]                  serv_after;
   reg [7:0]                  elig_after;
-  reg [QUEUE_W-1:0]          queue_num;
-  reg [FLIGHT_W-1:0]         chosen_flight;
+  reg                        remain;
 
   integer k;
+  integer j;
 
   always @(*) begin
     // Class state
@@ -233,11 +244,14 @@ module etm_sch_pick (
       q_com[k]    = 1'b0;
       q_norm[k]   = 1'b0;
       q_wait[k]   = 1'b0;
+      q_empty[k]  = 1'b0;
+      q_check[k]  = 1'b0;
       q_occ[k]    = {HCACHE_PTR_W{1'b0}};
       q_rptr[k]   = {HCACHE_PTR_W{1'b0}};
       q_margin[k] = {MARGIN_W{1'b0}};
-      q_quant[k]  = {DEFICIT_W{1'b0}};
       q_def[k]    = {DEFICIT_W{1'b0}};
+      q_len[k]    = {LEN_W{1'b0}};
+      q_debit[k]  = {DEBIT_W{1'b0}};
     end
     for (k = 0; k < QPS; k = k + 1) begin
       q_app       = pick_append[k*HCACHE_APPEND_W+:HCACHE_APPEND_W];
@@ -251,19 +265,88 @@ module etm_sch_pick (
       q_serv[k]   = (q_occ[k] > 1) || ((q_occ[k] == 1) && ((q_unc == 0) || pick_reading[k]));
       q_more[k]   = (q_occ[k] > 1) || (q_unc != 0);
       q_wait[k]   = !q_serv[k] && ((q_unc != 0) || (q_occ[k] != 0));
+      q_check[k]  = (q_unc != 0) && (q_app[HCACHE_AP_OWED_LSB+:HCACHE_PTR_W] == 0);
       q_ph        = qph_rd[k*HR_W+:HR_W];
-      q_flight    = qflight_rd[k*FLIGHT_W+:SUM_W];
-      q_margin[k] = $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight});
+      q_flight    = qflight_rd[k*FLIGHT_W+:FLIGHT_W];
+      q_margin[k] = $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight[SUM_W-1:0]});
       q_elig[k]   = !q_margin[k][MARGIN_W-1];
       q_com[k]    = !qch_rd[k*HR_W+HR_W-1];
       q_norm[k]   = !(k == 0 && prio_en);
       q_wt        = (qwt_rd[k*WEIGHT_W+:WEIGHT_W] == 0) ? 8'd1 : qwt_rd[k*WEIGHT_W+:WEIGHT_W];
       q_prod      = q_wt * unit;
-      q_quant[k]  = $signed({2'b00, q_prod});
-      q_def[k]    = q_cpick[DEFICIT_W] ? q_quant[k] : q_cpick[DEFICIT_W-1:0];
+      q_quant     = $signed({2'b00, q_prod});
+      q_fresh     = q_cpick[DEFICIT_W];
+      q_stored    = q_cpick[DEFICIT_W-1:0];
+      q_def[k]    = q_fresh ? q_quant : q_stored;
+      q_empty[k]  = q_fresh ? unit_zero : (q_stored <= 0);
+
+      // Length and debit of this class
+      q_len[k]    = pick_len[{k[2:0], q_rptr[k][HCACHE_IDX_W-1:0]}*LEN_W+:LEN_W];
+      debit_raw   = $signed({2'b00, q_len[k]}) + adj_oh;
+      q_debit[k]  = debit_raw[15] ? {DEBIT_W{1'b0}} : debit_raw[14:0];
+
+      // State after serving this class
+      q_def_skip[k] = q_def[k] + q_quant;
+      q_def_after = q_def[k] - $signed({11'd0, q_debit[k]});
+      s_def_after = s_def - $signed({11'd0, q_debit[k]});
+      q_rotate[k] = (q_def_after <= 0);
+      s_rotate[k] = (s_def_after <= 0);
+      q_def_next[k] = q_rotate[k] ? q_def_after + q_quant : q_def_after;
+      s_def_next[k] = s_rotate[k] ? s_def_after + s_quantum : s_def_after;
+      q_flight_new[k] = {q_flight[FLIGHT_W-1-:8] + 8'd1,
+                         q_flight[SUM_W-1:0] + {7'd0, q_debit[k]}};
+      s_flight_new[k] = {sflight_rd[FLIGHT_W-1-:8] + 8'd1,
+                         sflight_rd[SUM_W-1:0] + {7'd0, q_debit[k]}};
+      q_keep[k]   = 1'b0;
+    end
+    for (k = QPS; k < 8; k = k + 1) begin
+      q_rotate[k]     = 1'b0;
+      s_rotate[k]     = 1'b0;
+      q_def_next[k]   = {DEFICIT_W{1'b0}};
+      q_def_skip[k]   = {DEFICIT_W{1'b0}};
+      s_def_next[k]   = {DEFICIT_W{1'b0}};
+      q_flight_new[k] = {FLIGHT_W{1'b0}};
+      s_flight_new[k] = {FLIGHT_W{1'b0}};
+      q_keep[k]       = 1'b0;
     end
 
-    // Queue choice
+    // Whether the subscriber stays in its list after serving each class
+    for (k = 0; k < QPS; k = k + 1) begin
+      q_after     = q_margin[k] - $signed({13'd0, q_debit[k]});
+      s_after     = s_margin - $signed({13'd0, q_debit[k]});
+      serv_after  = q_serv | q_wait;
+      elig_after  = q_elig;
+      for (j = 0; j < 8; j = j + 1) begin
+        if (j == k) begin
+          serv_after[j] = q_more[j];
+          elig_after[j] = !q_after[MARGIN_W-1];
+        end
+      end
+      remain = (pick_list == LIST_PRIO) ? (prio_en && serv_after[0] && elig_after[0]) :
+                                          |(q_norm & serv_after & elig_after);
+      q_keep[k] = !s_after[MARGIN_W-1] && remain;
+    end
+  end
+
+  // ==========================================================================
+  // Queue choice and outcome (phase 1)
+  // ==========================================================================
+  reg [3:0]                  com_pick;
+  reg [3:0]                  exc_pick;
+  reg                        found;
+  reg [2:0]                  chosen;
+  reg [1:0]                  qband;
+  reg                        q_skip;
+  reg                        s_skip;
+  reg                        waiting;
+  reg                        keep;
+  reg [QUEUE_W-1:0]          queue_num;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [MARGIN_W-1:0]  q_margin_chosen;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
     com_pick = rr_class(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
     // A queue whose next length is being refilled keeps its DRR turn
     exc_pick = rr_class(q_norm & (q_serv | q_wait) & q_elig & ~q_com, sptr_rd[5:3]);
@@ -282,30 +365,12 @@ module etm_sch_pick (
       found  = q_serv[exc_pick[2:0]];
       chosen = exc_pick[2:0];
       qband  = BAND_EXCESS;
-      q_skip = (q_def[exc_pick[2:0]] <= 0);
+      q_skip = q_empty[exc_pick[2:0]];
     end
-    s_skip = !pick_prio && (pick_list == LIST_EXCESS) && (s_def <= 0);
+    s_skip  = !pick_prio && (pick_list == LIST_EXCESS) && s_empty;
     waiting = pick_prio ? (prio_en && q_wait[0] && q_elig[0]) : |(q_norm & q_wait & q_elig);
-
-    // Length and debit
-    q_app     = pick_append[chosen*HCACHE_APPEND_W+:HCACHE_APPEND_W];
-    len       = pick_len[{chosen, q_rptr[chosen][HCACHE_IDX_W-1:0]}*LEN_W+:LEN_W];
-    debit_raw = $signed({2'b00, len}) + $signed({{8{s_adj[7]}}, s_adj}) +
-                $signed({8'd0, overhead});
-    pick_debit = debit_raw[15] ? 15'd0 : debit_raw[14:0];
-
-    // State after the pick
-    s_after     = s_margin - $signed({13'd0, pick_debit});
-    q_after     = q_margin[chosen] - $signed({13'd0, pick_debit});
-    q_def_after = q_def[chosen] - $signed({11'd0, pick_debit});
-    s_def_after = s_def - $signed({11'd0, pick_debit});
-    serv_after  = q_serv | q_wait;
-    elig_after  = q_elig;
-    serv_after[chosen] = q_more[chosen];
-    elig_after[chosen] = !q_after[MARGIN_W-1];
-    remain = (pick_list == LIST_PRIO) ? (prio_en && serv_after[0] && elig_after[0]) :
-                                        |(q_norm & serv_after & elig_after);
-    keep   = !s_after[MARGIN_W-1] && remain;
+    keep    = q_keep[chosen];
+    q_margin_chosen = q_margin[chosen];
 
     // Outcome and list edit
     pick_moved  = 1'b0;
@@ -345,7 +410,7 @@ module etm_sch_pick (
       sdef_new   = {1'b0, s_def + s_quantum};
     end else if (q_skip) begin
       cpick_wr  = 1'b1;
-      cpick_new = {q_rptr[chosen], 1'b0, q_def[chosen] + q_quant[chosen]};
+      cpick_new = {q_rptr[chosen], 1'b0, q_def_skip[chosen]};
       s_wr      = 1'b1;
       sptr_new[5:3] = (chosen + 3'd1) & CLASS_MASK;
     end else begin
@@ -356,13 +421,8 @@ module etm_sch_pick (
       if (qband == BAND_COMMITTED) begin
         sptr_new[2:0] = (chosen + 3'd1) & CLASS_MASK;
       end else if (qband == BAND_EXCESS) begin
-        if (q_def_after <= 0) begin
-          cpick_new[DEFICIT_W-1:0] = q_def_after + q_quant[chosen];
-          sptr_new[5:3] = (chosen + 3'd1) & CLASS_MASK;
-        end else begin
-          cpick_new[DEFICIT_W-1:0] = q_def_after;
-          sptr_new[5:3] = chosen;
-        end
+        cpick_new[DEFICIT_W-1:0] = q_def_next[chosen];
+        sptr_new[5:3] = q_rotate[chosen] ? ((chosen + 3'd1) & CLASS_MASK) : chosen;
       end
       if (pick_list == LIST_PRIO) begin
         edit_valid  = 1'b1;
@@ -376,23 +436,20 @@ module etm_sch_pick (
           edit_valid  = 1'b1;
           edit_remove = 1'b1;
           move_valid  = keep && s_commit && !pick_memb[LIST_COMMIT];
-        end else if (s_def_after <= 0) begin
-          edit_valid = 1'b1;
-          sdef_new   = {1'b0, s_def_after + s_quantum};
         end else begin
-          sdef_new = {1'b0, s_def_after};
+          edit_valid = s_rotate[chosen];
+          sdef_new   = {1'b0, s_def_next[chosen]};
         end
       end
     end
 
     // Flight sums and departures
-    q_wr          = pick_moved;
-    q_cls         = chosen[CLASS_W-1:0];
-    chosen_flight = qflight_rd[q_cls*FLIGHT_W+:FLIGHT_W];
-    qflight_new   = {chosen_flight[FLIGHT_W-1-:8] + 8'd1,
-                     chosen_flight[SUM_W-1:0] + {7'd0, pick_debit}};
-    sflight_new   = {sflight_rd[FLIGHT_W-1-:8] + 8'd1, sflight_rd[SUM_W-1:0] + {7'd0, pick_debit}};
-    sdep_new      = sdep_rd;
+    pick_debit  = q_debit[chosen];
+    q_wr        = pick_moved;
+    q_cls       = chosen[CLASS_W-1:0];
+    qflight_new = q_flight_new[chosen];
+    sflight_new = s_flight_new[chosen];
+    sdep_new    = sdep_rd;
     if (chosen == 0) begin
       sdep_new[16:0] = sdep_rd[16:0] + 1'b1;
     end else begin
@@ -404,8 +461,7 @@ module etm_sch_pick (
     rptr_valid  = pick_moved;
     rptr_queue  = queue_num;
     rptr_value  = q_rptr[chosen] + 1'b1;
-    check_valid = pick_moved && (q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W] != 0) &&
-                  (q_app[HCACHE_AP_OWED_LSB+:HCACHE_PTR_W] == 0);
+    check_valid = pick_moved && q_check[chosen];
     check_queue = queue_num;
 
     // Decision record
@@ -423,7 +479,7 @@ module etm_sch_pick (
       pick_dec[DEC_CFLAG_LSB+1]             = s_commit;
       if (found) begin
         pick_dec[DEC_QUEUE_LSB+:QUEUE_W]    = queue_num;
-        pick_dec[DEC_LEN_LSB+:LEN_W]        = len;
+        pick_dec[DEC_LEN_LSB+:LEN_W]        = q_len[chosen];
         pick_dec[DEC_DEBIT_LSB+:DEBIT_W]    = pick_debit;
         pick_dec[DEC_QBAND_LSB+:BAND_W]     = qband;
         pick_dec[DEC_CFLAG_LSB+0]           = q_com[chosen];

@@ -16,7 +16,7 @@ module etm_sch_chk (
     input wire                          pick_moved,
     input wire [14:0]                   pick_debit,
     input wire signed [27:0]            sub_margin,
-    input wire signed [27:0]            queue_after,
+    input wire signed [27:0]            queue_margin,
     input wire                          group_pick,
     input wire signed [27:0]            group_margin,
     input wire                          edit_valid,
@@ -66,7 +66,7 @@ module etm_sch_chk (
     else $error("pick of a subscriber beyond its headroom");
 
   a_queue_headroom : assert property (@(posedge clk) disable iff (!rst_n)
-      (phase && pick_moved) |-> !(queue_after + $signed({13'd0, pick_debit}) < 0))
+      (phase && pick_moved) |-> !queue_margin[27])
     else $error("pick of a queue beyond its headroom");
 
   a_group_headroom : assert property (@(posedge clk) disable iff (!rst_n)
@@ -196,7 +196,7 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .pick_moved   (pick_moved),
     .pick_debit   (pick_debit),
     .sub_margin   (u_sub.u_pick.s_margin),
-    .queue_after  (u_sub.u_pick.q_after),
+    .queue_margin (u_sub.u_pick.q_margin_chosen),
     .group_pick   (u_port.pick_now),
     .group_margin (u_port.cand_margin),
     .edit_valid   (edit_valid),
