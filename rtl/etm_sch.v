@@ -131,6 +131,7 @@ module etm_sch (
   wire [8:0]    sel_group;
   wire [1:0]    sel_band;
   wire          sel_cflag;
+  wire [8:0]    cand_group;
 
   wire          head_ne;
   wire [13:0]   head_sub;
@@ -287,13 +288,14 @@ module etm_sch (
       .sel_prio        (sel_prio),
       .sel_group       (sel_group),
       .sel_band        (sel_band),
-      .sel_cflag       (sel_cflag)
+      .sel_cflag       (sel_cflag),
+      .next_group      (cand_group)
   );
 
   // ==========================================================================
   // Group lists
   // ==========================================================================
-  wire [1:0] head_list = sel_prio ? 2'd0 : (ne_commit[sel_group] ? 2'd1 : 2'd2);
+  wire [1:0] head_list;
   reg        aux_act;
   reg  [13:0] aux_sub;
 
@@ -313,8 +315,10 @@ module etm_sch (
       .phase         (phase),
       .init_active   (init_active),
       .init_addr     (init_addr),
+      .next_group    (cand_group),
       .pick_group    (sel_group),
-      .pick_list     (phase ? s1_list : head_list),
+      .pick_prio     (sel_prio),
+      .pick_list     (head_list),
       .pick_ne       (head_ne),
       .pick_head     (head_sub),
       .edit_valid    (edit_valid),

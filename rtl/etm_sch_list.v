@@ -14,9 +14,12 @@ module etm_sch_list (
     input  wire [13:0]           init_addr,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Head read of the picking decision (phase 0)
+    // Heads of the next candidate group (phase 1), head read of the picking
+    // decision (phase 0)
+    input  wire [8:0]            next_group,
     input  wire [8:0]            pick_group,
-    input  wire [1:0]            pick_list,
+    input  wire                  pick_prio,
+    output wire [1:0]            pick_list,
     output wire                  pick_ne,
     output wire [13:0]           pick_head,
 
@@ -69,11 +72,8 @@ module etm_sch_list (
   assign list_ne_commit = ne_q[1];
   assign list_ne_excess = ne_q[2];
 
-  wire [10:0] pick_slot = {pick_list, pick_group};
   wire [10:0] edit_slot = {edit_list, edit_group};
-
-  assign pick_ne   = ne_q[pick_list][pick_group];
-  assign pick_head = {{(14 - SUB_IDX_W) {1'b0}}, head_q[pick_slot]};
+  wire [SUB_IDX_W-1:0] pick_sub;
 
   // ==========================================================================
   // Link and membership RAMs
@@ -99,7 +99,7 @@ module etm_sch_list (
       ) u_link (
           .clk    (clk),
           .rd_en  (!phase && pick_list == l),
-          .rd_addr(head_q[pick_slot]),
+          .rd_addr(pick_sub),
           .rd_data(link_rd_data[l]),
           .wr_en  (link_wr_en[l]),
           .wr_addr(link_wr_addr[l]),
@@ -124,8 +124,8 @@ module etm_sch_list (
   // ==========================================================================
   // Edit decode
   // ==========================================================================
-  wire [SUB_IDX_W-1:0] edit_head  = head_q[edit_slot];
-  wire [SUB_IDX_W-1:0] edit_tail  = tail_q[edit_slot];
+  reg  [SUB_IDX_W-1:0] edit_head;
+  reg  [SUB_IDX_W-1:0] edit_tail;
   wire                 edit_alone = (edit_head == edit_tail);
   wire                 edit_now   = phase && edit_valid && ne_q[edit_list][edit_group];
   wire [SUB_IDX_W-1:0] app_sub    = app_node[SUB_IDX_W-1:0];
@@ -183,6 +183,71 @@ module etm_sch_list (
       if (move_now && move_list == n[1:0]) begin
         edit_ne_next[n] = 1'b1;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Heads of the next candidate group
+  // ==========================================================================
+  // The heads and list state of the candidate group are taken in phase 1
+  // with the edit of that cycle applied, so the pick in phase 0 selects from
+  // three registers. The tail of the picked list is taken in phase 0 with
+  // the append of that cycle applied, for the edit in phase 1.
+  reg  [SUB_IDX_W-1:0] cand_head[0:NUM_LISTS-1];
+  reg  [NUM_LISTS-1:0] cand_ne;
+  reg  [SUB_IDX_W-1:0] head_next[0:NUM_LISTS-1];
+  reg  [NUM_LISTS-1:0] ne_next;
+  integer c;
+  integer h;
+
+  always @(*) begin
+    for (c = 0; c < NUM_LISTS; c = c + 1) begin
+      head_next[c] = head_q[{c[1:0], next_group}];
+      ne_next[c]   = ne_q[c][next_group];
+      if (next_group == edit_group) begin
+        if (edit_now && edit_list == c[1:0]) begin
+          if (!edit_alone) begin
+            head_next[c] = link_rd_data[c];
+          end else if (edit_remove) begin
+            ne_next[c] = 1'b0;
+          end
+        end
+        if (move_now && move_list == c[1:0] && !ne_q[c][edit_group]) begin
+          head_next[c] = edit_head;
+          ne_next[c]   = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_ne <= {NUM_LISTS{1'b0}};
+    end else if (phase) begin
+      cand_ne <= ne_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase) begin
+      for (h = 0; h < NUM_LISTS; h = h + 1) begin
+        cand_head[h] <= head_next[h];
+      end
+    end
+  end
+
+  assign pick_list = pick_prio ? 2'd0 : (cand_ne[1] ? 2'd1 : 2'd2);
+  assign pick_ne   = cand_ne[pick_list];
+
+  assign pick_sub  = cand_head[pick_list];
+
+  assign pick_head = {{(14 - SUB_IDX_W) {1'b0}}, pick_sub};
+
+  always @(posedge clk) begin
+    if (!phase) begin
+      edit_head <= pick_sub;
+      edit_tail <= (app_valid[pick_list] && app_group == pick_group) ? app_sub :
+                                                                     tail_q[{pick_list, pick_group}];
     end
   end
 

@@ -66,7 +66,8 @@ module etm_sch_port (
     output reg                       sel_prio,
     output reg  [8:0]                sel_group,
     output reg  [1:0]                sel_band,
-    output reg                       sel_cflag
+    output reg                       sel_cflag,
+    output wire [8:0]                next_group
 );
 
 `include "etm_params.vh"
@@ -270,6 +271,8 @@ module etm_sch_port (
   reg                   cand_prio;
   reg [1:0]             cand_band;
   reg [GROUP_IDX_W-1:0] cand_group;
+
+  assign next_group = cand_group;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
