@@ -234,6 +234,14 @@ module etm_sch (
   // ==========================================================================
   // Port level
   // ==========================================================================
+  // A table command holds its index, so the group number of the access is
+  // taken a cycle ahead of its use to keep the group decode off the input.
+  reg [8:0] cfg_group_q;
+
+  always @(posedge clk) begin
+    cfg_group_q <= cfg_tbl_index[8:0];
+  end
+
   wire [7:0] act_count[0:ACT_SRCS-1];
   // Releases cannot be held, so decisions stop while their activations queue.
   wire       s0_hold   = (tag_count < 8'd3) || check_full || (act_count[ACT_REL] > 8'd16);
@@ -276,7 +284,7 @@ module etm_sch (
       .wake_kind       (whl_g_wake_kind),
       .wake_hr         (whl_g_wake_hr),
       .cfg_write       (grp_wr_valid),
-      .cfg_group       (cfg_tbl_index[8:0]),
+      .cfg_group       (cfg_group_q),
       .cfg_port        (cfg_tbl_wdata[TE_PORT_LSB+:2]),
       .cfg_weight      (cfg_tbl_wdata[TE_WEIGHT_LSB+:WEIGHT_W]),
       .cfg_rd_port     (grp_rd_port),

@@ -149,20 +149,18 @@ module etm_sch_list (
         memb_wr_addr[k] = init_addr[SUB_IDX_W-1:0];
         memb_wr_data[k] = 1'b0;
       end else if (phase) begin
+        // Addresses and data follow the list numbers alone, so that only the
+        // enables wait for the outcome of the pick.
+        link_wr_addr[k] = (edit_list == kl) ? edit_tail : tail_q[{k[1:0], edit_group}];
+        link_wr_data[k] = edit_head;
+        memb_wr_addr[k] = edit_head;
+        memb_wr_data[k] = (edit_list != kl);
         if (edit_now && edit_list == kl) begin
-          link_wr_en[k]   = !edit_remove && !edit_alone;
-          link_wr_addr[k] = edit_tail;
-          link_wr_data[k] = edit_head;
-          memb_wr_en[k]   = edit_remove;
-          memb_wr_addr[k] = edit_head;
-          memb_wr_data[k] = 1'b0;
+          link_wr_en[k] = !edit_remove && !edit_alone;
+          memb_wr_en[k] = edit_remove;
         end else if (move_now && move_list == kl) begin
-          link_wr_en[k]   = ne_q[k][edit_group];
-          link_wr_addr[k] = tail_q[{k[1:0], edit_group}];
-          link_wr_data[k] = edit_head;
-          memb_wr_en[k]   = 1'b1;
-          memb_wr_addr[k] = edit_head;
-          memb_wr_data[k] = 1'b1;
+          link_wr_en[k] = ne_q[k][edit_group];
+          memb_wr_en[k] = 1'b1;
         end
       end else if (app_valid[k]) begin
         link_wr_en[k] = ne_q[k][app_group];
