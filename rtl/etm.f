@@ -26,5 +26,6 @@ rtl/etm_sch_cache.v
 rtl/etm_sch_pick.v
 rtl/etm_sch_sub.v
 rtl/etm_sch_flight.v
+rtl/etm_sch_act.v
 rtl/etm_sch.v
 rtl/etm_top.v

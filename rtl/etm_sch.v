@@ -17,9 +17,9 @@ module etm_sch (
     input  wire [3:0]             cfg_tbl_id,
     input  wire [15:0]            cfg_tbl_index,
     input  wire [127:0]           cfg_tbl_wdata,
-    output reg                    sch_tbl_done,
-    output reg                    sch_tbl_busy,
-    output reg  [127:0]           sch_tbl_rdata,
+    output wire                   sch_tbl_done,
+    output wire                   sch_tbl_busy,
+    output wire [127:0]           sch_tbl_rdata,
 
     // Length notices
     input  wire                   qtb_sch_len_valid,
@@ -79,16 +79,6 @@ module etm_sch (
 `include "etm_defs.vh"
 
   localparam [13:0]  INIT_LAST = NUM_SUBSCRIBERS[13:0] - 14'd1;
-  localparam integer ACT_SRCS = 7;
-
-  // Activation sources, highest priority first
-  localparam integer ACT_EXPRESS = 0;
-  localparam integer ACT_PRIO    = 1;
-  localparam integer ACT_CACHE   = 2;
-  localparam integer ACT_REL     = 3;
-  localparam integer ACT_WQ      = 4;
-  localparam integer ACT_WS      = 5;
-  localparam integer ACT_FILL    = 6;
 
   // ==========================================================================
   // Slot phase and table initialization
@@ -182,15 +172,19 @@ module etm_sch (
   wire [7:0]    grp_rd_weight;
   wire          grp_rd_idle;
 
-  reg           scfg_wr_valid;
-  reg  [25:0]   scfg_wr_data;
-  reg           qwt_wr_valid;
-  reg           grp_wr_valid;
-  reg  [2:0]    app_valid;
-  reg           fresh_wr;
+  wire          scfg_wr_valid;
+  wire [25:0]   scfg_wr_data;
+  wire          qwt_wr_valid;
+  wire          grp_wr_valid;
+  wire [2:0]    app_valid;
+  wire          fresh_wr;
 
-  reg  [13:0]   act_sub_sel;
-  reg  [15:0]   aux_queue_sel;
+  wire [13:0]   act_sub_sel;
+  wire [15:0]   aux_queue_sel;
+  wire [13:0]   aux_sub;
+  wire          rel_backlog;
+  wire          wake_room;
+  wire          act_room_fill;
 
   wire          pick_go = sel_valid && !sel_skip;
 
@@ -242,9 +236,7 @@ module etm_sch (
     cfg_group_q <= cfg_tbl_index[8:0];
   end
 
-  wire [7:0] act_count[0:ACT_SRCS-1];
-  // Releases cannot be held, so decisions stop while their activations queue.
-  wire       s0_hold   = (tag_count < 8'd3) || check_full || (act_count[ACT_REL] > 8'd16);
+  wire       s0_hold   = (tag_count < 8'd3) || check_full || rel_backlog;
 
   etm_sch_port u_port (
       .clk             (clk),
@@ -304,8 +296,6 @@ module etm_sch (
   // Group lists
   // ==========================================================================
   wire [1:0] head_list;
-  reg        aux_act;
-  reg  [13:0] aux_sub;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,14 +340,6 @@ module etm_sch (
   // ==========================================================================
   // Head-length cache
   // ==========================================================================
-  // Notices are never held, so their activations come right after the
-  // express queue in the service order and keep the room above this mark.
-  // Table accesses, which take an activation slot, stop at the mark. Fills
-  // stop while their own activation queue is nearly full.
-  wire [8:0] act_count_cache = {1'b0, act_count[ACT_PRIO]} + {1'b0, act_count[ACT_CACHE]};
-  wire       act_room_cfg    = (act_count_cache < 9'd16);
-  wire       act_room_fill   = (act_count[ACT_FILL] < 8'd12);
-
   etm_sch_cache u_cache (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -402,7 +384,6 @@ module etm_sch (
   // ==========================================================================
   reg  wq_take;
   reg  ws_take;
-  wire wake_room = (act_count[ACT_WQ] < 8'd28) && (act_count[ACT_WS] < 8'd28) && !init_active;
 
   assign sch_whl_q_wake_ready = !phase && wake_room;
   assign sch_whl_s_wake_ready = !phase && wake_room;
@@ -486,227 +467,59 @@ module etm_sch (
   );
 
   // ==========================================================================
-  // Activation queues
+  // Activation queues and table access
   // ==========================================================================
-  wire [ACT_SRCS-1:0] act_push;
-  wire [13:0]         act_push_sub[0:ACT_SRCS-1];
-  wire [ACT_SRCS-1:0] act_empty;
-  wire [13:0]         act_head[0:ACT_SRCS-1];
-  reg  [ACT_SRCS-1:0] act_pop;
-
-  // Releases and wake-ups of priority subscribers take the express queue,
-  // served first, so that priority work never waits behind normal
-  // activations. It is used only while the notice activations are few, which
-  // keeps the bound on their queues.
-  wire express_room = (act_count_cache < 9'd8) && (act_count[ACT_EXPRESS] < 8'd4);
-  wire rel_express  = rel_act_valid && rel_act_prio && express_room;
-  wire ws_express   = ws_act_valid && ws_act_prio && express_room;
-  wire wq_express   = wq_act_valid && wq_act_prio && express_room && !ws_express;
-
-  assign act_push[ACT_EXPRESS]     = rel_express || ws_express || wq_express;
-  assign act_push[ACT_PRIO]        = cache_act_valid && !cache_act_fill && cache_act_class0;
-  assign act_push[ACT_CACHE]       = cache_act_valid && !cache_act_fill && !cache_act_class0;
-  assign act_push[ACT_FILL]        = cache_act_valid && cache_act_fill;
-  assign act_push[ACT_REL]         = rel_act_valid && !rel_express;
-  assign act_push[ACT_WQ]          = wq_act_valid && !wq_express;
-  assign act_push[ACT_WS]          = ws_act_valid && !ws_express;
-  assign act_push_sub[ACT_EXPRESS] = rel_express ? rel_act_sub :
-                                     ws_express  ? ws_act_sub : wq_act_sub;
-  assign act_push_sub[ACT_PRIO]    = cache_act_sub;
-  assign act_push_sub[ACT_CACHE]   = cache_act_sub;
-  assign act_push_sub[ACT_REL]     = rel_act_sub;
-  assign act_push_sub[ACT_WQ]      = wq_act_sub;
-  assign act_push_sub[ACT_WS]      = ws_act_sub;
-  assign act_push_sub[ACT_FILL]    = cache_act_sub;
-
-  // Release activations get room for every tag, because a release cannot be
-  // held. Notice activations are bounded by their place in the service
-  // order, and the other sources are held back before their queue fills.
-  /* verilator lint_off PINCONNECTEMPTY */
-  genvar a;
-  generate
-    for (a = 0; a < ACT_SRCS; a = a + 1) begin : g_act
-      localparam integer ACT_DEPTH = (a == ACT_REL) ? NUM_TAGS :
-                                     (a == ACT_EXPRESS) ? 8 : (a == ACT_FILL) ? 16 : 32;
-
-      wire [$clog2(ACT_DEPTH+1)-1:0] count;
-
-      // An activation reads the subscriber state when it is served, so a
-      // repeat of the newest queued entry is dropped.
-      reg  [13:0] last_sub;
-      reg         last_queued;
-      wire        repeat_push = last_queued && !act_empty[a] && (last_sub == act_push_sub[a]);
-      wire        push        = act_push[a] && !repeat_push;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          last_sub    <= 14'd0;
-          last_queued <= 1'b0;
-        end else if (push) begin
-          last_sub    <= act_push_sub[a];
-          last_queued <= 1'b1;
-        end
-      end
-
-      etm_fifo #(
-          .DEPTH(ACT_DEPTH),
-          .WIDTH(14)
-      ) u_act_fifo (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .push     (push),
-          .push_data(act_push_sub[a]),
-          .pop      (act_pop[a]),
-          .pop_data (act_head[a]),
-          .empty    (act_empty[a]),
-          .full     (),
-          .count    (count)
-      );
-
-      assign act_count[a] = {{(8 - $clog2(ACT_DEPTH + 1)) {1'b0}}, count};
-    end
-  endgenerate
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ==========================================================================
-  // Activation and table access (read in phase 1, apply in phase 0)
-  // ==========================================================================
-  reg        cfg_start;
-  reg        cfg_active;
-  reg        cfg_wait;
-  reg        aux_cfg;
-  integer    s;
-
-  always @(*) begin
-    act_pop     = {ACT_SRCS{1'b0}};
-    act_sub_sel = act_head[ACT_SRCS-1];
-    cfg_start   = phase && sch_init_done && cfg_tbl_valid && !cfg_active && !cfg_wait &&
-                  act_room_cfg;
-    for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
-      if (!act_empty[s]) begin
-        act_sub_sel = act_head[s];
-      end
-    end
-    if (cfg_start) begin
-      act_sub_sel = (cfg_tbl_id == TBL_QUEUE_CFG) ?
-                    ({{(14 - SUB_IDX_W) {1'b0}}, cfg_tbl_index[QUEUE_IDX_W-1-:SUB_IDX_W]}) :
-                    cfg_tbl_index[13:0];
-    end else if (phase) begin
-      for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
-        if (!act_empty[s]) begin
-          act_pop    = {ACT_SRCS{1'b0}};
-          act_pop[s] = 1'b1;
-        end
-      end
-    end
-    aux_queue_sel = (cfg_start && cfg_tbl_id == TBL_QUEUE_CFG) ? cfg_tbl_index :
-                    ({2'd0, act_sub_sel} << CLASS_IDX_W);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aux_act    <= 1'b0;
-      aux_cfg    <= 1'b0;
-      cfg_active <= 1'b0;
-      cfg_wait   <= 1'b0;
-    end else begin
-      aux_act  <= |act_pop;
-      aux_cfg  <= cfg_start;
-      cfg_wait <= sch_tbl_done;
-      if (cfg_start) begin
-        cfg_active <= 1'b1;
-      end else if (sch_tbl_done) begin
-        cfg_active <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (phase) begin
-      aux_sub <= act_sub_sel;
-    end
-  end
-
-  // Activation: append to the lists whose backlog exists and that the
-  // subscriber is not a member of yet
-  wire        aux_prio_en = aux_scfg[8];
-  wire        aux_elig    = $signed({{2{aux_sph[25]}}, aux_sph}) >= $signed({6'd0, aux_sflight[21:0]});
-  wire        back0       = (arr_data[16:0] != aux_sdep[16:0]);
-  wire        backn       = (arr_data[33:17] != aux_sdep[33:17]);
-  wire        want_prio   = aux_prio_en && back0;
-  wire        want_norm   = backn || (!aux_prio_en && back0);
-  wire        to_commit   = !aux_sch_sign;
-  wire        sub_idle    = !back0 && !backn && (aux_sflight[29:22] == 0) && !aux_sph[25] &&
-                            (memb_data == 3'b000);
-
-  always @(*) begin
-    app_valid = 3'b000;
-    fresh_wr  = 1'b0;
-    if (!phase && aux_act && aux_elig) begin
-      app_valid[0] = want_prio && !memb_data[0];
-      if (to_commit) begin
-        app_valid[1] = want_norm && !memb_data[1];
-      end else begin
-        app_valid[2] = want_norm && !memb_data[2];
-        fresh_wr     = want_norm && !memb_data[2];
-      end
-    end
-  end
-
-  // Table access
-  wire sub_guard = (cfg_tbl_wdata[TE_GROUP_LSB+:GROUP_W] != aux_scfg[17:9]) ||
-                   (cfg_tbl_wdata[TE_PRIO_EN_BIT] != aux_scfg[8]);
-  wire grp_guard = (cfg_tbl_wdata[TE_PORT_LSB+:2] != grp_rd_port);
-
-  always @(*) begin
-    scfg_wr_valid = 1'b0;
-    qwt_wr_valid  = 1'b0;
-    grp_wr_valid  = 1'b0;
-    scfg_wr_data  = {cfg_tbl_wdata[TE_WEIGHT_LSB+:8], cfg_tbl_wdata[TE_GROUP_LSB+:9],
-                     cfg_tbl_wdata[TE_PRIO_EN_BIT], cfg_tbl_wdata[TE_ADJ_LSB+:8]};
-    if (!phase && aux_cfg && cfg_tbl_write) begin
-      case (cfg_tbl_id)
-        TBL_QUEUE_CFG: qwt_wr_valid = 1'b1;
-        TBL_SUB_CFG:   scfg_wr_valid = !sub_guard || sub_idle;
-        TBL_GROUP_CFG: grp_wr_valid = !grp_guard || grp_rd_idle;
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_tbl_done  <= 1'b0;
-      sch_tbl_busy  <= 1'b0;
-      sch_tbl_rdata <= 128'd0;
-    end else begin
-      sch_tbl_done <= !phase && aux_cfg;
-      if (!phase && aux_cfg) begin
-        sch_tbl_busy  <= 1'b0;
-        sch_tbl_rdata <= 128'd0;
-        case (cfg_tbl_id)
-          TBL_QUEUE_CFG: begin
-            sch_tbl_rdata[TE_WEIGHT_LSB+:8] <= aux_qweight;
-          end
-          TBL_SUB_CFG: begin
-            sch_tbl_busy                     <= cfg_tbl_write && sub_guard && !sub_idle;
-            sch_tbl_rdata[TE_GROUP_LSB+:9]   <= aux_scfg[17:9];
-            sch_tbl_rdata[TE_PRIO_EN_BIT]    <= aux_scfg[8];
-            sch_tbl_rdata[TE_ADJ_LSB+:8]     <= aux_scfg[7:0];
-            sch_tbl_rdata[TE_WEIGHT_LSB+:8]  <= aux_scfg[25:18];
-          end
-          TBL_GROUP_CFG: begin
-            sch_tbl_busy                     <= cfg_tbl_write && grp_guard && !grp_rd_idle;
-            sch_tbl_rdata[TE_PORT_LSB+:2]    <= grp_rd_port;
-            sch_tbl_rdata[TE_WEIGHT_LSB+:8]  <= grp_rd_weight;
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
+  etm_sch_act u_act (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phase           (phase),
+      .init_active     (init_active),
+      .sch_init_done   (sch_init_done),
+      .cfg_tbl_valid   (cfg_tbl_valid),
+      .cfg_tbl_write   (cfg_tbl_write),
+      .cfg_tbl_id      (cfg_tbl_id),
+      .cfg_tbl_index   (cfg_tbl_index),
+      .cfg_tbl_wdata   (cfg_tbl_wdata),
+      .sch_tbl_done    (sch_tbl_done),
+      .sch_tbl_busy    (sch_tbl_busy),
+      .sch_tbl_rdata   (sch_tbl_rdata),
+      .cache_act_valid (cache_act_valid),
+      .cache_act_sub   (cache_act_sub),
+      .cache_act_class0(cache_act_class0),
+      .cache_act_fill  (cache_act_fill),
+      .rel_act_valid   (rel_act_valid),
+      .rel_act_sub     (rel_act_sub),
+      .rel_act_prio    (rel_act_prio),
+      .wq_act_valid    (wq_act_valid),
+      .wq_act_sub      (wq_act_sub),
+      .wq_act_prio     (wq_act_prio),
+      .ws_act_valid    (ws_act_valid),
+      .ws_act_sub      (ws_act_sub),
+      .ws_act_prio     (ws_act_prio),
+      .rel_backlog     (rel_backlog),
+      .fill_room       (act_room_fill),
+      .wake_room       (wake_room),
+      .act_sub_sel     (act_sub_sel),
+      .aux_queue_sel   (aux_queue_sel),
+      .aux_sub         (aux_sub),
+      .aux_scfg        (aux_scfg),
+      .aux_sph         (aux_sph),
+      .aux_sch_sign    (aux_sch_sign),
+      .aux_sflight     (aux_sflight),
+      .aux_sdep        (aux_sdep),
+      .aux_qweight     (aux_qweight),
+      .arr_data        (arr_data),
+      .memb_data       (memb_data),
+      .grp_rd_port     (grp_rd_port),
+      .grp_rd_weight   (grp_rd_weight),
+      .grp_rd_idle     (grp_rd_idle),
+      .app_valid       (app_valid),
+      .fresh_wr        (fresh_wr),
+      .scfg_wr_valid   (scfg_wr_valid),
+      .scfg_wr_data    (scfg_wr_data),
+      .qwt_wr_valid    (qwt_wr_valid),
+      .grp_wr_valid    (grp_wr_valid)
+  );
 
   // ==========================================================================
   // Decision and monitor outputs

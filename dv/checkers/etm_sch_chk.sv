@@ -219,5 +219,5 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .chain_valid  (u_cache.last_valid),
     .chain_queue  (u_cache.last_queue),
     .read_full    (u_cache.read_busy[u_cache.read_wr_ptr]),
-    .notice_acts  (act_count_cache)
+    .notice_acts  (u_act.act_count_cache)
 );
