@@ -130,6 +130,8 @@ module etm_sch (
 
   wire          pick_moved;
   wire [14:0]   pick_debit;
+  wire [8*15-1:0] pick_class_debit;
+  wire [2:0]    pick_class;
   wire [86:0]   pick_dec;
   wire          edit_valid;
   wire          edit_remove;
@@ -265,6 +267,8 @@ module etm_sch (
       .late_moved      (pick_moved),
       .late_excess     (sel_band == BAND_EXCESS),
       .late_debit      (pick_debit),
+      .late_class_debit(pick_class_debit),
+      .late_class      (pick_class),
       .rel_valid       (rel_r2),
       .rel_group       (rel_r2_group),
       .rel_debit       (rel_r2_debit),
@@ -417,6 +421,8 @@ module etm_sch (
       .pick_memb        (memb_data),
       .pick_moved       (pick_moved),
       .pick_debit       (pick_debit),
+      .pick_class_debit (pick_class_debit),
+      .pick_class       (pick_class),
       .pick_dec         (pick_dec),
       .edit_valid       (edit_valid),
       .edit_remove      (edit_remove),

@@ -34,6 +34,8 @@ module etm_sch_pick (
     qwt_rd,
     pick_moved,
     pick_debit,
+    pick_class_debit,
+    pick_class,
     pick_dec,
     edit_valid,
     edit_remove,
@@ -115,6 +117,8 @@ module etm_sch_pick (
   // Outcome
   output reg                               pick_moved;
   output reg  [DEBIT_W-1:0]                pick_debit;
+  output reg  [8*DEBIT_W-1:0]              pick_class_debit;
+  output reg  [2:0]                        pick_class;
   output reg  [DEC_W-1:0]                  pick_dec;
   output reg                               edit_valid;
   output reg                               edit_remove;
@@ -198,6 +202,7 @@ module etm_sch_pick (
   reg [7:0]                  q_check;
   reg [HCACHE_PTR_W-1:0]     q_occ   [0:7];
   reg [HCACHE_PTR_W-1:0]     q_rptr  [0:7];
+  reg [HCACHE_PTR_W-1:0]     q_rptr_next[0:7];
   reg signed [MARGIN_W-1:0]  q_margin[0:7];
   reg signed [DEFICIT_W-1:0] q_def   [0:7];
   reg [LEN_W-1:0]            q_len   [0:7];
@@ -248,6 +253,7 @@ module etm_sch_pick (
       q_check[k]  = 1'b0;
       q_occ[k]    = {HCACHE_PTR_W{1'b0}};
       q_rptr[k]   = {HCACHE_PTR_W{1'b0}};
+      q_rptr_next[k] = {HCACHE_PTR_W{1'b0}};
       q_margin[k] = {MARGIN_W{1'b0}};
       q_def[k]    = {DEFICIT_W{1'b0}};
       q_len[k]    = {LEN_W{1'b0}};
@@ -258,6 +264,7 @@ module etm_sch_pick (
       q_unc       = q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W];
       q_cpick     = cpick_rd[k*CPICK_W+:DEF_W];
       q_rptr[k]   = cpick_rd[k*CPICK_W+DEF_W+:HCACHE_PTR_W];
+      q_rptr_next[k] = q_rptr[k] + 1'b1;
       q_occ[k]    = q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] - q_rptr[k];
       // While descriptors stay uncached, the cache-tail entry waits until
       // the read of its link has been sent, so that no descriptor is freed
@@ -417,7 +424,7 @@ module etm_sch_pick (
       pick_moved = 1'b1;
       s_wr       = 1'b1;
       cpick_wr   = 1'b1;
-      cpick_new  = {q_rptr[chosen] + 1'b1, !q_more[chosen], q_def[chosen]};
+      cpick_new  = {q_rptr_next[chosen], !q_more[chosen], q_def[chosen]};
       if (qband == BAND_COMMITTED) begin
         sptr_new[2:0] = (chosen + 3'd1) & CLASS_MASK;
       end else if (qband == BAND_EXCESS) begin
@@ -445,6 +452,10 @@ module etm_sch_pick (
 
     // Flight sums and departures
     pick_debit  = q_debit[chosen];
+    pick_class  = chosen;
+    for (k = 0; k < 8; k = k + 1) begin
+      pick_class_debit[k*DEBIT_W+:DEBIT_W] = q_debit[k];
+    end
     q_wr        = pick_moved;
     q_cls       = chosen[CLASS_W-1:0];
     qflight_new = q_flight_new[chosen];
@@ -460,7 +471,7 @@ module etm_sch_pick (
     queue_num   = ({{(16 - SUB_IDX_W) {1'b0}}, pick_sub} << CLASS_IDX_W) | {13'd0, chosen};
     rptr_valid  = pick_moved;
     rptr_queue  = queue_num;
-    rptr_value  = q_rptr[chosen] + 1'b1;
+    rptr_value  = q_rptr_next[chosen];
     check_valid = pick_moved && q_check[chosen];
     check_queue = queue_num;
 

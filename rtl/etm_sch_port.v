@@ -35,6 +35,8 @@ module etm_sch_port (
     input  wire                      late_moved,
     input  wire                      late_excess,
     input  wire [14:0]               late_debit,
+    input  wire [8*15-1:0]           late_class_debit,
+    input  wire [2:0]                late_class,
 
     // Release headroom of a group
     input  wire                      rel_valid,
@@ -384,8 +386,6 @@ module etm_sch_port (
   wire signed [DEFICIT_W-1:0] late_quantum = $signed({2'b00, late_product});
   wire signed [DEFICIT_W-1:0] late_base    = group_fresh[late_group] ? late_quantum :
                                                                       group_deficit[late_group];
-  wire signed [DEFICIT_W+1:0] late_after   = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1],
-                                              late_base} - $signed({13'd0, late_debit});
   wire late_drr  = late_valid && late_moved && late_excess;
 
   // Margin sign after this debit, with a pick of this cycle on the same group
@@ -396,8 +396,27 @@ module etm_sch_port (
   wire signed [MARGIN_W:0]   late_start  = late_same ?
                                            $signed({late_margin[MARGIN_W-1], late_margin}) :
                                            late_lifted;
-  wire signed [MARGIN_W+1:0] late_end    = $signed({late_start[MARGIN_W], late_start}) -
-                                           $signed({14'd0, late_moved ? late_debit : 15'd0});
+
+  // Both outcomes are worked out for the debit of every class, and the class
+  // of the pick selects one, to keep the carry chains off the class choice.
+  reg [7:0]                  class_neg;
+  reg [7:0]                  class_rotate;
+  reg [DEBIT_W-1:0]          class_debit;
+  reg signed [DEFICIT_W+1:0] class_after;
+  reg signed [MARGIN_W+1:0]  class_end;
+  integer                    k;
+
+  always @(*) begin
+    for (k = 0; k < 8; k = k + 1) begin
+      class_debit     = late_class_debit[k*DEBIT_W+:DEBIT_W];
+      class_after     = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1], late_base} -
+                        $signed({13'd0, class_debit});
+      class_end       = $signed({late_start[MARGIN_W], late_start}) -
+                        $signed({14'd0, late_moved ? class_debit : 15'd0});
+      class_rotate[k] = (class_after <= 0);
+      class_neg[k]    = class_end[MARGIN_W+1];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -417,8 +436,8 @@ module etm_sch_port (
       late_q_port    <= late_port;
       late_q_moved   <= late_moved;
       late_q_drr     <= late_drr;
-      late_q_rotate  <= late_drr && (late_after <= 0);
-      late_q_neg     <= late_end[MARGIN_W+1];
+      late_q_rotate  <= late_drr && class_rotate[late_class];
+      late_q_neg     <= class_neg[late_class];
       late_q_debit   <= late_debit;
       late_q_base    <= late_base;
       late_q_quantum <= late_quantum;
@@ -450,9 +469,6 @@ module etm_sch_port (
   wire                       wake_apply = wake_fire && ((wake_kind != WAKE_PEAK) ||
                                           ((wake_count == 0) &&
                                            !(rel_now && (rel_group == wake_node))));
-  wire signed [MARGIN_W-1:0] wake_delta = $signed({{2{wake_hr[HR_W-1]}}, wake_hr}) -
-                                          $signed({{2{group_peak[wake_node][HR_W-1]}},
-                                                   group_peak[wake_node]});
 
   assign wake_ready = !phase;
 
@@ -467,12 +483,15 @@ module etm_sch_port (
                                             !(rel_now && (rel_group == wake_node));
   wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
   wire signed [MARGIN_W-1:0] late_sum     = late_delta +
-                                            (rel_on_late ? rel_delta : {MARGIN_W{1'b0}}) +
-                                            (wake_on_late ? wake_delta : {MARGIN_W{1'b0}});
+                                            (rel_on_late ? rel_delta : {MARGIN_W{1'b0}});
   wire signed [MARGIN_W-1:0] margin_pick  = cand_margin + pick_delta;
-  wire signed [MARGIN_W-1:0] margin_late  = group_margin[late_q_group] + late_sum;
   wire signed [MARGIN_W-1:0] margin_rel   = group_margin[rel_group] + rel_delta;
-  wire signed [MARGIN_W-1:0] margin_wake  = group_margin[wake_node] + wake_delta;
+  // The margin of a group is its peak headroom less the debits it holds for
+  // its decisions in flight, so with none in flight a peak wake-up sets the
+  // margin to the new headroom and needs no adder.
+  wire signed [MARGIN_W-1:0] margin_wake  = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
+  wire signed [MARGIN_W-1:0] margin_late  = wake_on_late ? margin_wake :
+                                            group_margin[late_q_group] + late_sum;
 
   reg [NUM_GROUPS-1:0] up_late;
   reg [NUM_GROUPS-1:0] up_rel;

@@ -26,6 +26,8 @@ module etm_sch_sub (
     pick_memb,
     pick_moved,
     pick_debit,
+    pick_class_debit,
+    pick_class,
     pick_dec,
     edit_valid,
     edit_remove,
@@ -116,6 +118,8 @@ module etm_sch_sub (
   input  wire  [2:0]                      pick_memb;
   output wire pick_moved;
   output wire [14:0]                     pick_debit;
+  output wire [8*DEBIT_W-1:0]            pick_class_debit;
+  output wire [2:0]                      pick_class;
   output wire [86:0]                     pick_dec;
   output wire edit_valid;
   output wire edit_remove;
@@ -630,6 +634,8 @@ module etm_sch_sub (
       .qwt_rd           (qwt_all),
       .pick_moved       (pick_moved),
       .pick_debit       (pick_debit),
+      .pick_class_debit (pick_class_debit),
+      .pick_class       (pick_class),
       .pick_dec         (pick_dec),
       .edit_valid       (edit_valid),
       .edit_remove      (edit_remove),
