@@ -187,50 +187,55 @@ module etm_sch_list (
   // ==========================================================================
   // Heads of the next candidate group
   // ==========================================================================
-  // The heads and list state of the candidate group are taken in phase 1
-  // with the edit of that cycle applied, so the pick in phase 0 selects from
-  // three registers. The tail of the picked list is taken in phase 0 with
-  // the append of that cycle applied, for the edit in phase 1.
+  // The heads and list state of the candidate group are taken in phase 1,
+  // so the pick in phase 0 selects from registers. The tail of the picked
+  // list is taken in phase 0 with the append of that cycle applied, for the
+  // edit in phase 1.
+  reg  [SUB_IDX_W-1:0] cand_plain[0:NUM_LISTS-1];
+  reg  [SUB_IDX_W-1:0] cand_link [0:NUM_LISTS-1];
+  reg  [NUM_LISTS-1:0] cand_ne_plain;
+  reg  [NUM_LISTS-1:0] cand_take_link;
+  reg  [NUM_LISTS-1:0] cand_take_move;
+  reg  [NUM_LISTS-1:0] cand_clear;
   reg  [SUB_IDX_W-1:0] cand_head[0:NUM_LISTS-1];
   reg  [NUM_LISTS-1:0] cand_ne;
-  reg  [SUB_IDX_W-1:0] head_next[0:NUM_LISTS-1];
-  reg  [NUM_LISTS-1:0] ne_next;
+  wire                 cand_same = (next_group == edit_group);
   integer c;
-  integer h;
 
-  always @(*) begin
-    for (c = 0; c < NUM_LISTS; c = c + 1) begin
-      head_next[c] = head_q[{c[1:0], next_group}];
-      ne_next[c]   = ne_q[c][next_group];
-      if (next_group == edit_group) begin
-        if (edit_now && edit_list == c[1:0]) begin
-          if (!edit_alone) begin
-            head_next[c] = link_rd_data[c];
-          end else if (edit_remove) begin
-            ne_next[c] = 1'b0;
-          end
-        end
-        if (move_now && move_list == c[1:0] && !ne_q[c][edit_group]) begin
-          head_next[c] = edit_head;
-          ne_next[c]   = 1'b1;
-        end
-      end
-    end
-  end
-
+  // The edit outcome arrives late in phase 1, so the candidate keeps every
+  // possible head and the outcome as flags, and phase 0 selects.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_ne <= {NUM_LISTS{1'b0}};
+      cand_ne_plain  <= {NUM_LISTS{1'b0}};
+      cand_take_link <= {NUM_LISTS{1'b0}};
+      cand_take_move <= {NUM_LISTS{1'b0}};
+      cand_clear     <= {NUM_LISTS{1'b0}};
     end else if (phase) begin
-      cand_ne <= ne_next;
+      for (c = 0; c < NUM_LISTS; c = c + 1) begin
+        cand_ne_plain[c]  <= ne_q[c][next_group];
+        cand_take_link[c] <= cand_same && edit_now && edit_list == c[1:0] && !edit_alone;
+        cand_take_move[c] <= cand_same && move_now && move_list == c[1:0] &&
+                             !ne_q[c][edit_group];
+        cand_clear[c]     <= cand_same && edit_now && edit_list == c[1:0] && edit_alone &&
+                             edit_remove;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (phase) begin
-      for (h = 0; h < NUM_LISTS; h = h + 1) begin
-        cand_head[h] <= head_next[h];
+      for (c = 0; c < NUM_LISTS; c = c + 1) begin
+        cand_plain[c] <= head_q[{c[1:0], next_group}];
+        cand_link[c]  <= link_rd_data[c];
       end
+    end
+  end
+
+  always @(*) begin
+    for (c = 0; c < NUM_LISTS; c = c + 1) begin
+      cand_ne[c]   = cand_take_move[c] || (!cand_clear[c] && cand_ne_plain[c]);
+      cand_head[c] = cand_take_move[c] ? edit_head :
+                     cand_take_link[c] ? cand_link[c] : cand_plain[c];
     end
   end
 

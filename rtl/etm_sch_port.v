@@ -390,33 +390,40 @@ module etm_sch_port (
 
   // Margin sign after this debit, with a pick of this cycle on the same group
   wire signed [MARGIN_W-1:0] late_margin = group_margin[late_group];
-  wire signed [MARGIN_W:0]   late_lifted = $signed({late_margin[MARGIN_W-1], late_margin}) +
-                                           $signed({1'b0, MAX_DEBIT[MARGIN_W-1:0]});
+  wire signed [MARGIN_W:0]   late_kept   = $signed({late_margin[MARGIN_W-1], late_margin});
+  wire signed [MARGIN_W:0]   late_lifted = late_kept + $signed({1'b0, MAX_DEBIT[MARGIN_W-1:0]});
   wire                       late_same   = pick_now && (cand_group == late_group);
-  wire signed [MARGIN_W:0]   late_start  = late_same ?
-                                           $signed({late_margin[MARGIN_W-1], late_margin}) :
-                                           late_lifted;
 
-  // Both outcomes are worked out for the debit of every class, and the class
-  // of the pick selects one, to keep the carry chains off the class choice.
-  reg [7:0]                  class_neg;
+  // The outcomes are worked out for the debit of every class and both
+  // starting margins, and the pick selects one, to keep the carry chains off
+  // the class choice.
   reg [7:0]                  class_rotate;
+  reg [7:0]                  class_neg_kept;
+  reg [7:0]                  class_neg_lifted;
   reg [DEBIT_W-1:0]          class_debit;
   reg signed [DEFICIT_W+1:0] class_after;
-  reg signed [MARGIN_W+1:0]  class_end;
+  reg signed [MARGIN_W+1:0]  class_kept;
+  reg signed [MARGIN_W+1:0]  class_lifted;
   integer                    k;
 
   always @(*) begin
     for (k = 0; k < 8; k = k + 1) begin
-      class_debit     = late_class_debit[k*DEBIT_W+:DEBIT_W];
-      class_after     = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1], late_base} -
-                        $signed({13'd0, class_debit});
-      class_end       = $signed({late_start[MARGIN_W], late_start}) -
-                        $signed({14'd0, late_moved ? class_debit : 15'd0});
-      class_rotate[k] = (class_after <= 0);
-      class_neg[k]    = class_end[MARGIN_W+1];
+      class_debit         = late_class_debit[k*DEBIT_W+:DEBIT_W];
+      class_after         = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1], late_base} -
+                            $signed({13'd0, class_debit});
+      class_kept          = $signed({late_kept[MARGIN_W], late_kept}) -
+                            $signed({14'd0, class_debit});
+      class_lifted        = $signed({late_lifted[MARGIN_W], late_lifted}) -
+                            $signed({14'd0, class_debit});
+      class_rotate[k]     = (class_after <= 0);
+      class_neg_kept[k]   = class_kept[MARGIN_W+1];
+      class_neg_lifted[k] = class_lifted[MARGIN_W+1];
     end
   end
+
+  wire late_neg = late_moved ?
+                  (late_same ? class_neg_kept[late_class] : class_neg_lifted[late_class]) :
+                  (late_same ? late_kept[MARGIN_W] : late_lifted[MARGIN_W]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,7 +444,7 @@ module etm_sch_port (
       late_q_moved   <= late_moved;
       late_q_drr     <= late_drr;
       late_q_rotate  <= late_drr && class_rotate[late_class];
-      late_q_neg     <= class_neg[late_class];
+      late_q_neg     <= late_neg;
       late_q_debit   <= late_debit;
       late_q_base    <= late_base;
       late_q_quantum <= late_quantum;
