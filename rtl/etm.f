@@ -24,6 +24,7 @@ rtl/etm_sch_port.v
 rtl/etm_sch_list.v
 rtl/etm_sch_cache.v
 rtl/etm_sch_pick.v
+rtl/etm_sch_queue.v
 rtl/etm_sch_sub.v
 rtl/etm_sch_flight.v
 rtl/etm_sch_act.v

@@ -458,80 +458,41 @@ module etm_sch_sub (
   genvar c;
   generate
     for (c = 0; c < QPS; c = c + 1) begin : g_bank
-      wire                 fl_wr_en   = init_active ||
-                                        (phase ? (q_wr && q_cls == c) :
-                                                 (rel_wr && wr_rel_cls == c));
-      wire [SUB_IDX_W-1:0] fl_wr_addr = init_active ? init_sub : (phase ? head_q : wr_rel_sub);
-      wire [FLIGHT_W-1:0]  fl_wr_data = init_active ? {FLIGHT_W{1'b0}} :
-                                        (phase ? qflight_new : rel_qflight_new);
-      wire                 wq_here    = wq_wr && class_of(wq_node_q) == c;
-      wire                 ph_wr_en   = init_active ||
-                                        (phase ? (wq_here && wq_kind_q == WAKE_PEAK) :
-                                                 (rel_wr && wr_rel_cls == c));
-      wire                 ch_wr_en   = init_active ||
-                                        (phase ? (wq_here && wq_kind_q != WAKE_PEAK) :
-                                                 (rel_wr && wr_rel_cls == c));
-      wire [SUB_IDX_W-1:0] h_wr_addr  = init_active ? init_sub :
-                                        (phase ? sub_of(wq_node_q) : wr_rel_sub);
+      wire wq_here = wq_wr && class_of(wq_node_q) == c;
+      wire rel_here = rel_wr && wr_rel_cls == c;
 
-      etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(CPICK_W)) u_cpick (
-          .clk    (clk),
-          .rd_en  (pick_rd),
-          .rd_addr(head_sub),
-          .rd_data(cpick_rd[c]),
-          .wr_en  (init_active || (phase && cpick_wr && cpick_cls == c)),
-          .wr_addr(init_active ? init_sub : head_q),
-          .wr_data(init_active ? {3'd0, 1'b1, {DEFICIT_W{1'b0}}} : cpick_new)
-      );
-
-      etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(FLIGHT_W)) u_qflight (
-          .clk    (clk),
-          .rd_en  (pick_rd || (rel_rd && rel_cls == c)),
-          .rd_addr(rd_sub),
-          .rd_data(qflight_rd[c]),
-          .wr_en  (fl_wr_en),
-          .wr_addr(fl_wr_addr),
-          .wr_data(fl_wr_data)
-      );
-
-      etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(FLIGHT_W)) u_qflight_copy (
-          .clk    (clk),
-          .rd_en  (!phase && wq_valid && class_of(wq_node) == c),
-          .rd_addr(sub_of(wq_node)),
-          .rd_data(qflightx_rd[c]),
-          .wr_en  (fl_wr_en),
-          .wr_addr(fl_wr_addr),
-          .wr_data(fl_wr_data)
-      );
-
-      etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_qph (
-          .clk    (clk),
-          .rd_en  (pick_rd || (rel_rd && rel_cls == c)),
-          .rd_addr(rd_sub),
-          .rd_data(qph_rd[c]),
-          .wr_en  (ph_wr_en),
-          .wr_addr(h_wr_addr),
-          .wr_data(init_active ? {HR_W{1'b0}} : (phase ? wq_hr_q : rel_hr_q[0+:HR_W]))
-      );
-
-      etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_qch (
-          .clk    (clk),
-          .rd_en  (pick_rd),
-          .rd_addr(head_sub),
-          .rd_data(qch_rd[c]),
-          .wr_en  (ch_wr_en),
-          .wr_addr(h_wr_addr),
-          .wr_data(init_active ? {HR_W{1'b1}} : (phase ? wq_hr_q : rel_hr_q[HR_W+:HR_W]))
-      );
-
-      etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(8)) u_qwt (
-          .clk    (clk),
-          .rd_en  (pick_rd || (phase && aux_rd_en && aux_cls == c)),
-          .rd_addr(phase ? aux_sub : head_sub),
-          .rd_data(qwt_rd[c]),
-          .wr_en  (init_active || (!phase && qwt_wr_valid && class_of(qwt_wr_queue) == c)),
-          .wr_addr(init_active ? init_sub : sub_of(qwt_wr_queue)),
-          .wr_data(init_active ? 8'd1 : qwt_wr_data)
+      etm_sch_queue u_queue (
+          .clk        (clk),
+          .init_active(init_active),
+          .init_sub   (init_sub),
+          .pick_rd    (pick_rd),
+          .pick_sub   (head_sub),
+          .pick_wr_sub(head_q),
+          .rd_sub     (rd_sub),
+          .rel_rd     (rel_rd && rel_cls == c),
+          .fl_wr_en   (init_active || (phase ? (q_wr && q_cls == c) : rel_here)),
+          .fl_wr_addr (init_active ? init_sub : (phase ? head_q : wr_rel_sub)),
+          .fl_wr_data (init_active ? {FLIGHT_W{1'b0}} : (phase ? qflight_new : rel_qflight_new)),
+          .cpick_wr   (phase && cpick_wr && cpick_cls == c),
+          .cpick_new  (cpick_new),
+          .ph_wr_en   (init_active || (phase ? (wq_here && wq_kind_q == WAKE_PEAK) : rel_here)),
+          .ch_wr_en   (init_active || (phase ? (wq_here && wq_kind_q != WAKE_PEAK) : rel_here)),
+          .h_wr_addr  (init_active ? init_sub : (phase ? sub_of(wq_node_q) : wr_rel_sub)),
+          .ph_wr_data (init_active ? {HR_W{1'b0}} : (phase ? wq_hr_q : rel_hr_q[0+:HR_W])),
+          .ch_wr_data (init_active ? {HR_W{1'b1}} : (phase ? wq_hr_q : rel_hr_q[HR_W+:HR_W])),
+          .wake_rd    (!phase && wq_valid && class_of(wq_node) == c),
+          .wake_sub   (sub_of(wq_node)),
+          .aux_rd     (phase && aux_rd_en && aux_cls == c),
+          .aux_sub    (aux_sub),
+          .qwt_wr     (!phase && qwt_wr_valid && class_of(qwt_wr_queue) == c),
+          .qwt_wr_sub (sub_of(qwt_wr_queue)),
+          .qwt_wr_data(qwt_wr_data),
+          .cpick_rd   (cpick_rd[c]),
+          .qflight_rd (qflight_rd[c]),
+          .qflightx_rd(qflightx_rd[c]),
+          .qph_rd     (qph_rd[c]),
+          .qch_rd     (qch_rd[c]),
+          .qwt_rd     (qwt_rd[c])
       );
 
       assign cpick_all[c*CPICK_W+:CPICK_W]     = cpick_rd[c];
