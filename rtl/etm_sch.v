@@ -230,6 +230,17 @@ module etm_sch (
   // ==========================================================================
   // Port level
   // ==========================================================================
+  // Port overhead and quantum unit are register settings. They are taken
+  // through a register, a cycle after the write, to keep them off the
+  // decision paths.
+  reg [4*8-1:0]  port_overhead_q;
+  reg [4*16-1:0] port_quantum_q;
+
+  always @(posedge clk) begin
+    port_overhead_q <= cfg_port_overhead;
+    port_quantum_q  <= cfg_port_quantum;
+  end
+
   // A table command holds its index, so the group number of the access is
   // taken a cycle ahead of its use to keep the group decode off the input.
   reg [8:0] cfg_group_q;
@@ -247,7 +258,7 @@ module etm_sch (
       .run             (run),
       .hold            (s0_hold),
       .cfg_mode_100g   (cfg_mode_100g),
-      .cfg_port_quantum(cfg_port_quantum),
+      .cfg_port_quantum(port_quantum_q),
       .list_ne_prio    (ne_prio),
       .list_ne_commit  (ne_commit),
       .list_ne_excess  (ne_excess),
@@ -403,8 +414,8 @@ module etm_sch (
       .phase            (phase),
       .init_active      (init_active),
       .init_addr        (init_addr),
-      .cfg_port_overhead(cfg_port_overhead),
-      .cfg_port_quantum (cfg_port_quantum),
+      .cfg_port_overhead(port_overhead_q),
+      .cfg_port_quantum (port_quantum_q),
       .pick_valid       (pick_go),
       .pick_ne          (phase ? s1_ne : head_ne),
       .pick_head        (head_sub),

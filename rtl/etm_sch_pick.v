@@ -147,20 +147,23 @@ module etm_sch_pick (
   // ==========================================================================
   // Class round robin
   // ==========================================================================
+  // First request at or after the pointer, else the first request
   function automatic [3:0] rr_class(input [7:0] req, input [2:0] ptr);
     integer i;
-    reg [2:0] slot;
-    reg hit;
+    reg [3:0] hi;
+    reg [3:0] lo;
     begin
-      hit      = 1'b0;
-      rr_class = 4'd0;
-      for (i = 0; i < QPS; i = i + 1) begin
-        slot = (ptr + i[2:0]) & CLASS_MASK;
-        if (!hit && req[slot]) begin
-          hit      = 1'b1;
-          rr_class = {1'b1, slot};
+      hi = 4'd0;
+      lo = 4'd0;
+      for (i = 7; i >= 0; i = i - 1) begin
+        if (req[i] && (i[2:0] >= ptr)) begin
+          hi = {1'b1, i[2:0]};
+        end
+        if (req[i]) begin
+          lo = {1'b1, i[2:0]};
         end
       end
+      rr_class = hi[3] ? hi : lo;
     end
   endfunction
 
