@@ -113,7 +113,8 @@ module etm_sch (
   wire [511:0]  ne_prio;
   wire [511:0]  ne_commit;
   wire [511:0]  ne_excess;
-  wire [2:0]    edit_ne_next;
+  wire          edit_clear;
+  wire          edit_set;
   wire          sel_valid;
   wire          sel_skip;
   wire [1:0]    sel_port;
@@ -264,7 +265,10 @@ module etm_sch (
       .list_ne_excess  (ne_excess),
       .edit_valid      (phase && edit_valid),
       .edit_group      (sel_group),
-      .edit_ne_next    (edit_ne_next),
+      .edit_list       (s1_list),
+      .edit_move_list  (move_list),
+      .edit_clear      (edit_clear),
+      .edit_set        (edit_set),
       .ret_valid       (deq_rel_valid),
       .ret_port        (deq_rel_data[DEC_PORT_LSB+:PORT_W]),
       .ret_prio        (deq_rel_data[DEC_PRIO_BIT]),
@@ -349,7 +353,8 @@ module etm_sch (
       .list_ne_prio  (ne_prio),
       .list_ne_commit(ne_commit),
       .list_ne_excess(ne_excess),
-      .edit_ne_next  (edit_ne_next)
+      .edit_clear    (edit_clear),
+      .edit_set      (edit_set)
   );
 
   // ==========================================================================

@@ -45,7 +45,8 @@ module etm_sch_list (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [2:0]            memb_rd_data,
 
-    output reg  [2:0]            edit_ne_next,
+    output wire                  edit_clear,
+    output wire                  edit_set,
     output wire [511:0]          list_ne_prio,
     output wire [511:0]          list_ne_commit,
     output wire [511:0]          list_ne_excess
@@ -169,20 +170,10 @@ module etm_sch_list (
     end
   end
 
-  // Lists of the edited group after this edit, for the port level check
-  integer n;
-
-  always @(*) begin
-    for (n = 0; n < NUM_LISTS; n = n + 1) begin
-      edit_ne_next[n] = ne_q[n][edit_group];
-      if (edit_now && edit_remove && edit_alone && edit_list == n[1:0]) begin
-        edit_ne_next[n] = 1'b0;
-      end
-      if (move_now && move_list == n[1:0]) begin
-        edit_ne_next[n] = 1'b1;
-      end
-    end
-  end
+  // Outcome of the edit for the port level check: the edited list empties,
+  // or the moved subscriber opens the other list
+  assign edit_clear = edit_now && edit_remove && edit_alone;
+  assign edit_set   = move_now;
 
   // ==========================================================================
   // Heads of the next candidate group

@@ -189,6 +189,8 @@ module etm_sch_pick (
   wire signed [MARGIN_W-1:0]  s_margin = s_hr - s_sum;
   wire                        s_commit = !sch_rd[HR_W-1];
   wire signed [15:0]          adj_oh   = $signed({{8{s_adj[7]}}, s_adj}) + $signed({8'd0, overhead});
+  wire signed [DEFICIT_W-1:0] adj_def  = $signed({{(DEFICIT_W - 16) {adj_oh[15]}}, adj_oh});
+  wire signed [MARGIN_W-1:0]  adj_margin = $signed({{(MARGIN_W - 16) {adj_oh[15]}}, adj_oh});
 
   // ==========================================================================
   // Class state and the outcome of serving each class (phase 1)
@@ -216,6 +218,11 @@ module etm_sch_pick (
   reg signed [DEFICIT_W-1:0] q_def_skip[0:7];
   reg signed [DEFICIT_W-1:0] s_def_next[0:7];
   reg [7:0]                  q_rotate;
+  reg [7:0]                  q_sat;
+  reg signed [DEFICIT_W-1:0] len_def;
+  reg signed [MARGIN_W-1:0]  q_len_m;
+  reg signed [DEFICIT_W-1:0] q_def_rot;
+  reg signed [DEFICIT_W-1:0] s_def_rot;
   reg [7:0]                  s_rotate;
   reg [7:0]                  q_keep;
   reg [DEF_W-1:0]            q_cpick;
@@ -261,6 +268,7 @@ module etm_sch_pick (
       q_def[k]    = {DEFICIT_W{1'b0}};
       q_len[k]    = {LEN_W{1'b0}};
       q_debit[k]  = {DEBIT_W{1'b0}};
+      q_sat[k]    = 1'b0;
     end
     for (k = 0; k < QPS; k = k + 1) begin
       q_app       = pick_append[k*HCACHE_APPEND_W+:HCACHE_APPEND_W];
@@ -294,15 +302,21 @@ module etm_sch_pick (
       q_len[k]    = pick_len[{k[2:0], q_rptr[k][HCACHE_IDX_W-1:0]}*LEN_W+:LEN_W];
       debit_raw   = $signed({2'b00, q_len[k]}) + adj_oh;
       q_debit[k]  = debit_raw[15] ? {DEBIT_W{1'b0}} : debit_raw[14:0];
+      len_def     = $signed({{(DEFICIT_W - LEN_W) {1'b0}}, q_len[k]});
 
-      // State after serving this class
+      // State after serving this class. The length and the adjustment are
+      // taken off in one sum beside the debit, whose floor at zero then
+      // selects the result.
+      q_sat[k]    = debit_raw[15];
       q_def_skip[k] = q_def[k] + q_quant;
-      q_def_after = q_def[k] - $signed({11'd0, q_debit[k]});
-      s_def_after = s_def - $signed({11'd0, q_debit[k]});
+      q_def_after = q_sat[k] ? q_def[k] : q_def[k] - len_def - adj_def;
+      q_def_rot   = q_sat[k] ? q_def_skip[k] : q_def_skip[k] - len_def - adj_def;
+      s_def_after = q_sat[k] ? s_def : s_def - len_def - adj_def;
+      s_def_rot   = q_sat[k] ? s_def + s_quantum : s_def + s_quantum - len_def - adj_def;
       q_rotate[k] = (q_def_after <= 0);
       s_rotate[k] = (s_def_after <= 0);
-      q_def_next[k] = q_rotate[k] ? q_def_after + q_quant : q_def_after;
-      s_def_next[k] = s_rotate[k] ? s_def_after + s_quantum : s_def_after;
+      q_def_next[k] = q_rotate[k] ? q_def_rot : q_def_after;
+      s_def_next[k] = s_rotate[k] ? s_def_rot : s_def_after;
       q_flight_new[k] = {q_flight[FLIGHT_W-1-:8] + 8'd1,
                          q_flight[SUM_W-1:0] + {7'd0, q_debit[k]}};
       s_flight_new[k] = {sflight_rd[FLIGHT_W-1-:8] + 8'd1,
@@ -322,8 +336,13 @@ module etm_sch_pick (
 
     // Whether the subscriber stays in its list after serving each class
     for (k = 0; k < QPS; k = k + 1) begin
-      q_after     = q_margin[k] - $signed({13'd0, q_debit[k]});
-      s_after     = s_margin - $signed({13'd0, q_debit[k]});
+      q_len_m     = $signed({{(MARGIN_W - LEN_W) {1'b0}}, q_len[k]});
+      q_ph        = qph_rd[k*HR_W+:HR_W];
+      q_flight    = qflight_rd[k*FLIGHT_W+:FLIGHT_W];
+      q_after     = q_sat[k] ? q_margin[k] :
+                    $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight[SUM_W-1:0]}) -
+                    q_len_m - adj_margin;
+      s_after     = q_sat[k] ? s_margin : s_hr - s_sum - q_len_m - adj_margin;
       serv_after  = q_serv | q_wait;
       elig_after  = q_elig;
       for (j = 0; j < 8; j = j + 1) begin

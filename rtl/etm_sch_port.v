@@ -17,7 +17,10 @@ module etm_sch_port (
     input  wire [511:0]              list_ne_excess,
     input  wire                      edit_valid,
     input  wire [8:0]                edit_group,
-    input  wire [2:0]                edit_ne_next,
+    input  wire [1:0]                edit_list,
+    input  wire [1:0]                edit_move_list,
+    input  wire                      edit_clear,
+    input  wire                      edit_set,
 
     // Credit return at release and refund of spent decisions
     input  wire                      ret_valid,
@@ -307,16 +310,32 @@ module etm_sch_port (
   wire signed [MARGIN_W-1:0] cand_margin = group_margin[cand_group];
   // The pick edit of the slot before lands in this cycle, so its result is
   // taken for the candidate instead of the list bits.
-  wire       cand_edited = edit_valid && (edit_group == cand_group);
-  wire [2:0] cand_ne     = cand_edited ? edit_ne_next :
-                           {list_ne_excess[cand_group], list_ne_commit[cand_group],
+  wire       cand_same   = (edit_group == cand_group);
+  wire [2:0] ne_plain    = {list_ne_excess[cand_group], list_ne_commit[cand_group],
                             list_ne_prio[cand_group]};
-  wire       cand_norm   = cand_ne[1] || cand_ne[2];
+  wire [2:0] ne_cleared  = ne_plain & ~(3'b001 << edit_list);
+  wire [2:0] ne_opened   = ne_plain | (3'b001 << edit_move_list);
+  wire [2:0] ne_both     = ne_cleared | (3'b001 << edit_move_list);
   wire       cand_cneg   = group_commit[cand_group][HR_W-1];
-  wire       cand_still  = !cand_margin[MARGIN_W-1] &&
-                           ((cand_band == BAND_PRIO)      ? cand_ne[0] :
-                            (cand_band == BAND_COMMITTED) ? (!cand_cneg && cand_norm) :
-                                                            (cand_cneg && cand_norm));
+
+  function automatic still_for(input [2:0] ne, input [1:0] band, input cneg);
+    begin
+      still_for = (band == BAND_PRIO)      ? ne[0] :
+                  (band == BAND_COMMITTED) ? (!cneg && (ne[1] || ne[2])) :
+                                             (cneg && (ne[1] || ne[2]));
+    end
+  endfunction
+
+  // The outcome of the edit arrives late, so the check is made for every
+  // outcome and the edit selects one.
+  wire still_plain   = still_for(ne_plain, cand_band, cand_cneg);
+  wire still_cleared = still_for(ne_cleared, cand_band, cand_cneg);
+  wire still_opened  = still_for(ne_opened, cand_band, cand_cneg);
+  wire still_both    = still_for(ne_both, cand_band, cand_cneg);
+  wire still_edited  = edit_clear ? (edit_set ? still_both : still_cleared) :
+                                    (edit_set ? still_opened : still_plain);
+  wire cand_still    = !cand_margin[MARGIN_W-1] &&
+                       ((edit_valid && cand_same) ? still_edited : still_plain);
 
   // A fresh deficit is one quantum, which is above zero unless the unit is
   // zero, so the skip test needs no product.
