@@ -39,7 +39,12 @@ module etm_sch_chk (
     input wire                          chain_valid,
     input wire [15:0]                   chain_queue,
     input wire                          read_full,
-    input wire [8:0]                    notice_acts
+    input wire [8:0]                    notice_acts,
+    input wire signed [27:0]            group_margin_all[0:511],
+    input wire signed [25:0]            group_peak_all[0:511],
+    input wire [7:0]                    group_count_all[0:511],
+    input wire                          late_pending,
+    input wire [8:0]                    late_group
 );
 
 `include "etm_params.vh"
@@ -127,6 +132,26 @@ module etm_sch_chk (
   a_notice_acts : assert property (@(posedge clk) disable iff (!rst_n)
       notice_acts <= 9'd24)
     else $error("%0d notice activations queued", notice_acts);
+
+  // ==========================================================================
+  // Group margin
+  // ==========================================================================
+  // A group's margin is its peak headroom less what it holds for decisions
+  // in flight, so with none in flight the two are equal. A peak wake-up
+  // relies on this.
+  integer gm;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (gm = 0; gm < NUM_GROUPS; gm = gm + 1) begin
+        if (group_count_all[gm] == 0 && !(late_pending && late_group == gm)) begin
+          assert (group_margin_all[gm] == $signed({{2{group_peak_all[gm][25]}}, group_peak_all[gm]}))
+          else $error("group %0d has nothing in flight and margin %0d against headroom %0d", gm,
+                      group_margin_all[gm], $signed(group_peak_all[gm]));
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // List integrity
@@ -219,5 +244,10 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .chain_valid  (u_cache.last_valid),
     .chain_queue  (u_cache.last_queue),
     .read_full    (u_cache.read_busy[u_cache.read_wr_ptr]),
-    .notice_acts  (u_act.act_count_cache)
+    .notice_acts  (u_act.act_count_cache),
+    .group_margin_all(u_port.group_margin),
+    .group_peak_all  (u_port.group_peak),
+    .group_count_all (u_port.group_count),
+    .late_pending    (u_port.late_q),
+    .late_group      (u_port.late_q_group)
 );
