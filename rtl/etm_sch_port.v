@@ -423,20 +423,20 @@ module etm_sch_port (
   reg signed [DEFICIT_W+1:0] class_after;
   reg signed [MARGIN_W+1:0]  class_kept;
   reg signed [MARGIN_W+1:0]  class_lifted;
-  integer                    k;
+  integer                    cls;
 
   always @(*) begin
-    for (k = 0; k < 8; k = k + 1) begin
-      class_debit         = late_class_debit[k*DEBIT_W+:DEBIT_W];
+    for (cls = 0; cls < 8; cls = cls + 1) begin
+      class_debit         = late_class_debit[cls*DEBIT_W+:DEBIT_W];
       class_after         = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1], late_base} -
                             $signed({13'd0, class_debit});
       class_kept          = $signed({late_kept[MARGIN_W], late_kept}) -
                             $signed({14'd0, class_debit});
       class_lifted        = $signed({late_lifted[MARGIN_W], late_lifted}) -
                             $signed({14'd0, class_debit});
-      class_rotate[k]     = (class_after <= 0);
-      class_neg_kept[k]   = class_kept[MARGIN_W+1];
-      class_neg_lifted[k] = class_lifted[MARGIN_W+1];
+      class_rotate[cls]     = (class_after <= 0);
+      class_neg_kept[cls]   = class_kept[MARGIN_W+1];
+      class_neg_lifted[cls] = class_lifted[MARGIN_W+1];
     end
   end
 
