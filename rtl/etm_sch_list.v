@@ -230,18 +230,24 @@ module etm_sch_list (
     end
   end
 
-  assign pick_list = pick_prio ? 2'd0 : (cand_ne[1] ? 2'd1 : 2'd2);
-  assign pick_ne   = cand_ne[pick_list];
+  // The three lists are selected by name, because a two-bit list number
+  // would index past the end of the three entries.
+  wire pick_commit = !pick_prio && cand_ne[1];
+  wire pick_excess = !pick_prio && !cand_ne[1];
 
-  assign pick_sub  = cand_head[pick_list];
+  assign pick_list = pick_prio ? 2'd0 : (pick_commit ? 2'd1 : 2'd2);
+  assign pick_ne   = pick_prio ? cand_ne[0] : (pick_commit || cand_ne[2]);
+  assign pick_sub  = pick_prio ? cand_head[0] : (pick_commit ? cand_head[1] : cand_head[2]);
+
+  wire   pick_app  = pick_prio ? app_valid[0] : (pick_excess ? app_valid[2] : app_valid[1]);
 
   assign pick_head = {{(14 - SUB_IDX_W) {1'b0}}, pick_sub};
 
   always @(posedge clk) begin
     if (!phase) begin
       edit_head <= pick_sub;
-      edit_tail <= (app_valid[pick_list] && app_group == pick_group) ? app_sub :
-                                                                     tail_q[{pick_list, pick_group}];
+      edit_tail <= (pick_app && app_group == pick_group) ? app_sub :
+                                                           tail_q[{pick_list, pick_group}];
     end
   end
 
