@@ -270,6 +270,8 @@ module etm_sch_sub (
   wire                sdef_wr;
   wire [DEF_W-1:0]    sdef_new;
   wire [5:0]          sptr_new;
+  reg                 sptr_wr_q;
+  reg  [5:0]          sptr_new_q;
   wire [33:0]         sdep_new;
   reg                 rel_wr;
   reg  [FLIGHT_W-1:0] rel_sflight_new;
@@ -380,9 +382,9 @@ module etm_sch_sub (
       .rd_en  (pick_rd),
       .rd_addr(head_sub),
       .rd_data(sptr_rd),
-      .wr_en  (init_active || (phase && s_wr)),
+      .wr_en  (init_active || sptr_wr_q),
       .wr_addr(init_active ? init_sub : head_q),
-      .wr_data(init_active ? 6'd0 : sptr_new)
+      .wr_data(init_active ? 6'd0 : sptr_new_q)
   );
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(34)) u_sdep (
@@ -447,6 +449,9 @@ module etm_sch_sub (
   wire                cpick_wr;
   wire [CLASS_W-1:0]  cpick_cls;
   wire [CPICK_W-1:0]  cpick_new;
+  reg                 cpick_wr_q;
+  reg  [CLASS_W-1:0]  cpick_cls_q;
+  reg  [CPICK_W-1:0]  cpick_new_q;
   wire [FLIGHT_W-1:0] qflight_new;
 
   wire [QPS*CPICK_W-1:0]  cpick_all;
@@ -473,8 +478,8 @@ module etm_sch_sub (
           .fl_wr_en   (init_active || (phase ? (q_wr && q_cls == c) : rel_here)),
           .fl_wr_addr (init_active ? init_sub : (phase ? head_q : wr_rel_sub)),
           .fl_wr_data (init_active ? {FLIGHT_W{1'b0}} : (phase ? qflight_new : rel_qflight_new)),
-          .cpick_wr   (phase && cpick_wr && cpick_cls == c),
-          .cpick_new  (cpick_new),
+          .cpick_wr   (cpick_wr_q && cpick_cls_q == c),
+          .cpick_new  (cpick_new_q),
           .ph_wr_en   (init_active || (phase ? (wq_here && wq_kind_q == WAKE_PEAK) : rel_here)),
           .ch_wr_en   (init_active || (phase ? (wq_here && wq_kind_q != WAKE_PEAK) : rel_here)),
           .h_wr_addr  (init_active ? init_sub : (phase ? sub_of(wq_node_q) : wr_rel_sub)),
@@ -620,6 +625,28 @@ module etm_sch_sub (
       .cpick_cls        (cpick_cls),
       .cpick_new        (cpick_new)
   );
+
+  // ==========================================================================
+  // Late pick writes
+  // ==========================================================================
+  // Pointers and queue deficits are written in the phase 0 after the pick,
+  // on a write port that is free then. A pick of the same subscriber reads
+  // them in that cycle through the write forwarding of the RAM wrapper.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sptr_wr_q  <= 1'b0;
+      cpick_wr_q <= 1'b0;
+    end else begin
+      sptr_wr_q  <= phase && s_wr;
+      cpick_wr_q <= phase && cpick_wr;
+    end
+  end
+
+  always @(posedge clk) begin
+    sptr_new_q  <= sptr_new;
+    cpick_cls_q <= cpick_cls;
+    cpick_new_q <= cpick_new;
+  end
 
   // ==========================================================================
   // Release compute (phase 0)
