@@ -417,6 +417,38 @@ one of its class and the release returns it. The in-flight table has 128
 tags. Each entry holds the queue, subscriber, group, debit and committed flags
 of one decision from its pick until its headroom has been applied.
 
+8.8 Pipeline
+------------
+
+A decision takes four cycles, and a new one starts every slot, so two
+decisions overlap. The stages are listed below, counted from the phase 0
+cycle in which the decision's port is selected.
+
+=====  =====  ===============================================================
+Cycle  Phase  Work
+=====  =====  ===============================================================
+0      0      Port select. The group picks of every port and band are made
+              beside the port round robin, from the band bits.
+1      1      Candidate check and DRR skip. The group's credit, pointer,
+              count and margin (less the largest debit) are updated, and the
+              heads of the group's three lists are taken with the edit of
+              this cycle applied.
+2      0      List chosen, subscriber, queue and cache state read.
+3      1      Subscriber and queue choice. Every class is worked out as if it
+              were chosen and the class round robin selects one. State and
+              list edit are written, and the decision record is registered.
+=====  =====  ===============================================================
+
+The group-level effect of the debit (margin, deficit, DRR pointer, and the
+count of a spent decision) is decided in cycle 3 and written in cycle 4. The
+port select of cycle 4 takes the group's new margin sign and DRR pointer
+from the registers of that update, and the new deficit of a skip is written
+in cycle 2, so every pick sees the same state as the discipline of section
+8.4 states. The subscriber's class pointers and the queue's deficit and read
+pointer are written in cycle 4 as well. A pick of the same subscriber reads
+them in that cycle through the write forwarding of the scheduler RAM
+wrapper.
+
 9. Dequeue and port arbiter
 ===========================
 

@@ -445,6 +445,9 @@ The outcomes below hold where requests meet on one address or resource.
   effect at one cycle between its AXI4-Lite handshake and its write
   response. Releases before that cycle use the old codes, releases after it
   the new ones (section 5.2).
+* A PORT_OVERHEAD or PORT_QUANTUM write against decisions on the port.
+  The scheduler uses the register value of the cycle before each pick, and
+  the debit of a decision in flight keeps the overhead it was made with.
 * Mapping and priority-enable changes. Refused with SLVERR unless the node
   is idle (section 7.1), so no descriptor is reordered or stranded.
 * Drop events against a full event FIFO. The event is lost and counted in

@@ -163,6 +163,28 @@ rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
 
+Synthesis at the slow corner (``make synth`` at the default build) gives the
+worst paths below against the 2.5 ns clock and the 100 ps setup uncertainty
+of the constraints. The estimate is the synthesis figure with its layout
+estimate, on which timing is judged. The ideal figure is static timing with
+ideal clocks and wire loads by fan-out, and is given for comparison. Slacks
+are in ps.
+
+==========  ================================================  ========  ======
+Unit        Worst estimated path                              Estimate  Ideal
+==========  ================================================  ========  ======
+etm_adm     Subscriber occupancy RAM read to its write data   12        -35
+etm_dsc     Link RAM read to the refill length output         5         -115
+etm_qtb     Depth RAM read to its write data                  91        62
+etm_deq     Port rate input to the port budget                52        -362
+etm_tok     Group refill multiplier stages                    44        -218
+etm_whl     Lane initialization to the tail RAM read enable   9         -1,324
+etm_cfg     Reciprocal remainder to the reciprocal result     827       787
+etm_sch     Cache length RAM read, through the pick, to the   -143      -547
+            cache append RAM write data
+etm_top     TOP_PATH                                          TOP_EST   TOP_ID
+==========  ================================================  ========  ======
+
 6. Known issues
 ===============
 
@@ -190,10 +212,14 @@ fv_dsc_sim                          With fetch and refill reads filling the link
                                     Releases bound fetches through the credits, so the
                                     window is short in the block, but admission can drop a
                                     descriptor for NO_DESCRIPTOR in it.
-Timing                              ``make synth``: the scheduler misses 2.5 ns by about 1.3 ns
-                                    at the default build (list tails and 512-group selection in
-                                    flops, group margin updates). Every other unit meets it in
-                                    the synthesis estimate.
+Timing                              ``make synth``: the scheduler misses the clock by 143 ps
+                                    in the estimate at the default build, from the cached
+                                    length through the pick into the append RAM of the cache
+                                    and the queue deficit register. Its ideal figure (-547 ps)
+                                    is set by the pick outcome, which reaches the list state
+                                    and the group margins in the same cycle. The estimate
+                                    moved by up to 140 ps between runs after small changes of
+                                    the RTL.
 Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes clean, meets
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
@@ -211,8 +237,9 @@ Coverage                            ``make coverage`` measured 99.9% of lines an
                                     changes. It is not part of the check: that run took 39
                                     minutes and fails on the tests listed above, which fail
                                     in Verilator too.
-Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
+Mutants of the scheduler            Its six rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
-File size                           etm_sch_sub, etm_sch, etm_tok_lane and etm_whl_lane are
-                                    past 600 lines including declarations.
+File size                           etm_tok_lane and etm_whl_lane are past 600 lines
+                                    including declarations. etm_sch_sub has 672 lines, of
+                                    which about 170 are its port list and declarations.
 ==================================  ==========================================================
