@@ -454,9 +454,11 @@ A decision is made in four steps.
 1. Port select. Ports with a group in the priority band and a priority
    credit are chosen first, round robin among them. Otherwise a port with a
    group in the committed or excess band and a normal credit is chosen,
-   round robin. In 1x100G mode only port 0 takes part. The chosen band class
-   (priority or normal) is carried with the decision and decides the credit
-   it spends.
+   round robin. A port takes part in normal select only while its budget
+   ahead, less the debits of its normal decisions in flight, is at or above
+   zero (Electra-TM Interface Specification, section 5.5). In 1x100G mode
+   only port 0 takes part. The chosen band class (priority or normal) is
+   carried with the decision and decides the credit it spends.
 2. Port level. Within the port the highest non-empty band of the credited
    class is taken. A group is chosen round robin in the priority and
    committed bands and by DRR in the excess band.
@@ -620,6 +622,38 @@ chain has a read sent. The answers are held in a four-entry FIFO, and the
 scheduler sets ``sch_dsc_refill_hold`` while it holds two or more, which
 leaves room for the answers of the reads already issued.
 
+8.9 Pipeline
+------------
+
+A decision takes four cycles, and a new one starts every slot, so two
+decisions overlap. The stages are listed below, counted from the phase 0
+cycle in which the decision's port is selected.
+
+=====  =====  ===============================================================
+Cycle  Phase  Work
+=====  =====  ===============================================================
+0      0      Port select. The group picks of every port and band are made
+              beside the port round robin, from the band bits.
+1      1      Candidate check and DRR skip. The group's credit, pointer,
+              count and margin (less the largest debit) are updated, and the
+              heads of the group's three lists are taken with the edit of
+              this cycle applied.
+2      0      List chosen, subscriber, queue and cache state read.
+3      1      Subscriber and queue choice. Every class is worked out as if it
+              were chosen and the class round robin selects one. State and
+              list edit are written, and the decision record is registered.
+=====  =====  ===============================================================
+
+The group-level effect of the debit (margin, deficit, DRR pointer, and the
+count of a spent decision) is decided in cycle 3 and written in cycle 4. The
+port select of cycle 4 takes the group's new margin sign and DRR pointer
+from the registers of that update, and the new deficit of a skip is written
+in cycle 2, so every pick sees the same state as the discipline of section
+8.4 states. The subscriber's class pointers and the queue's deficit and read
+pointer are written in cycle 4 as well. A pick of the same subscriber reads
+them in that cycle through the write forwarding of the scheduler RAM
+wrapper.
+
 9. Descriptor store
 ===================
 
@@ -711,6 +745,15 @@ A presented descriptor stays on the stream until its handshake. The byte
 budget of each port is refilled every cycle by the port rate (8.8 fixed point
 bytes per cycle), capped at the port burst and debited by the decision's
 debit in the handshake cycle. In 1x100G mode only port 0 is used.
+
+Every cycle the arbiter also sends the scheduler each port's budget ahead,
+the budget refilled for 16 more cycles and capped at the burst, in whole
+bytes. The scheduler adds the debit of each normal decision to its port's
+in-flight sum one cycle after the pick, takes the debit of each normal
+release off it, and compares the two in a register that the port select
+reads. Without this check a paused port could collect a full set of normal
+credits of jumbo frames, whose debits in flight hold a subscriber's headroom
+away from its priority queue long after the pause ends.
 
 11. Statistics
 =======

@@ -254,8 +254,10 @@ queues while 64 deep queues drain
 Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
 the store
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,187       1,215         Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                 159         328           Met
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded               837         1,215         Met
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                 154         328           Met
+Priority latency after a pause with    top_dr16_prio_behind_jumbos           72          328           Met
+seven jumbo frames queued
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
 Priority latency, idle port while      top_prio_latency_notice_storm         3,462       32 cycles     Missed
@@ -266,7 +268,7 @@ Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.0
 Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.006%      0.5%          Met
 Peak bound excess over rate x T +      top_peak_bound                        9,067       9,216 bytes   Met
 burst
-Fairness, 64-byte packets, 10,000      top_fairness                          1.00%       2%            Met
+Fairness, 64-byte packets, 10,000      top_fairness                          0.07%       2%            Met
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.08%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
@@ -276,6 +278,29 @@ The loaded-port latency targets are one 9,216-byte packet time at the port
 rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
+
+Synthesis at the slow corner (``make synth`` at the default build) gives the
+worst paths below against the 2.5 ns clock and the 100 ps setup uncertainty
+of the constraints. The estimate is the synthesis figure with its layout
+estimate, on which timing is judged. The ideal figure is static timing with
+ideal clocks and wire loads by fan-out, and is given for comparison. Slacks
+are in ps.
+
+==========  ================================================  ========  ======
+Unit        Worst estimated path                              Estimate  Ideal
+==========  ================================================  ========  ======
+etm_adm     Subscriber occupancy RAM read to its write data   12        -35
+etm_dsc     Link RAM read to the refill length output         5         -115
+etm_qtb     Depth RAM read to its write data                  91        62
+etm_deq     Port rate input to the port budget                52        -362
+etm_tok     Group refill multiplier stages                    44        -218
+etm_whl     Lane initialization to the tail RAM read enable   9         -1,324
+etm_cfg     Reciprocal remainder to the reciprocal result     827       787
+etm_sch     Cache length RAM read, through the pick, to the   -143      -547
+            cache append RAM write data
+etm_top     The etm_sch path. The wheel lanes set the ideal   -80       -1,228
+            figure.
+==========  ================================================  ========  ======
 
 The pick-to-pickable latency of the head-length cache is printed by
 top_refill_latency (8 cycles for one deep queue picked on every slot, with
@@ -326,14 +351,17 @@ top_dr09_wheel_parking_load         No committed pick below zero is left. The ra
 top_discipline_dry_s256_q4,         Committed wake-ups applied with headroom 0 while the
 top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below zero. Every
 top_discipline_dense_full_pool      decision of these tests matches the model.
-top_dr16_prio_behind_jumbos         Design review finding DR-16 is not fixed: 1,550 cycles
-                                    against 328.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
                                     takes effect when the old wheel entry drains.
-Timing                              ``make synth``: the scheduler misses 2.5 ns by about 1.3 ns
-                                    at the default build (list tails and 512-group selection in
-                                    flops, group margin updates). Every other unit meets it in
-                                    the synthesis estimate.
+Timing                              ``make synth``: the scheduler misses the clock by 143 ps
+                                    and etm_top by 80 ps in the estimate at the default
+                                    build, on one path of the scheduler, from the cached
+                                    length through the pick into the append RAM of the cache
+                                    and the queue deficit register. Its ideal figure (-547 ps)
+                                    is set by the pick outcome, which reaches the list state
+                                    and the group margins in the same cycle. The estimate
+                                    moved by up to 140 ps between runs after small changes of
+                                    the RTL.
 Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes clean, meets
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
@@ -384,13 +412,13 @@ Activation order                    Wake-up activations are served after notice 
                                     waited 1,188 cycles and a class 0 notice activation 154
                                     cycles (FIGURE activation_wait), so under a storm of
                                     notices a parked subscriber is listed late and loses rate.
-Mutants of the scheduler            Its seven rows are drawn but not run in the check, because
+Mutants of the scheduler            Its rows are drawn but not run in the check, because
                                     the scheduler's own tests do not all pass.
 Mutant M41                          Waived as an equivalent fault. It changes the reset value
                                     of the wheel's due flag, which is rewritten in every cycle
                                     and read only after initialization. eqy finds the flag's
                                     own partition unequal, because the argument needs the
                                     initialization sequence.
-File size                           etm_sch_sub and etm_sch are past 600 lines including
-                                    declarations.
+File size                           etm_sch_sub has 672 lines, of which about 170 are its
+                                    port list and declarations.
 ==================================  ==========================================================

@@ -14,9 +14,12 @@ module etm_sch_list (
     input  wire [13:0]           init_addr,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Head read of the picking decision (phase 0)
+    // Heads of the next candidate group (phase 1), head read of the picking
+    // decision (phase 0)
+    input  wire [8:0]            next_group,
     input  wire [8:0]            pick_group,
-    input  wire [1:0]            pick_list,
+    input  wire                  pick_prio,
+    output wire [1:0]            pick_list,
     output wire                  pick_ne,
     output wire [13:0]           pick_head,
 
@@ -42,7 +45,8 @@ module etm_sch_list (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [2:0]            memb_rd_data,
 
-    output reg  [2:0]            edit_ne_next,
+    output wire                  edit_clear,
+    output wire                  edit_set,
     output wire [511:0]          list_ne_prio,
     output wire [511:0]          list_ne_commit,
     output wire [511:0]          list_ne_excess
@@ -69,11 +73,8 @@ module etm_sch_list (
   assign list_ne_commit = ne_q[1];
   assign list_ne_excess = ne_q[2];
 
-  wire [10:0] pick_slot = {pick_list, pick_group};
   wire [10:0] edit_slot = {edit_list, edit_group};
-
-  assign pick_ne   = ne_q[pick_list][pick_group];
-  assign pick_head = {{(14 - SUB_IDX_W) {1'b0}}, head_q[pick_slot]};
+  wire [SUB_IDX_W-1:0] pick_sub;
 
   // ==========================================================================
   // Link and membership RAMs
@@ -99,7 +100,7 @@ module etm_sch_list (
       ) u_link (
           .clk    (clk),
           .rd_en  (!phase && pick_list == l),
-          .rd_addr(head_q[pick_slot]),
+          .rd_addr(pick_sub),
           .rd_data(link_rd_data[l]),
           .wr_en  (link_wr_en[l]),
           .wr_addr(link_wr_addr[l]),
@@ -124,8 +125,8 @@ module etm_sch_list (
   // ==========================================================================
   // Edit decode
   // ==========================================================================
-  wire [SUB_IDX_W-1:0] edit_head  = head_q[edit_slot];
-  wire [SUB_IDX_W-1:0] edit_tail  = tail_q[edit_slot];
+  reg  [SUB_IDX_W-1:0] edit_head;
+  reg  [SUB_IDX_W-1:0] edit_tail;
   wire                 edit_alone = (edit_head == edit_tail);
   wire                 edit_now   = phase && edit_valid && ne_q[edit_list][edit_group];
   wire [SUB_IDX_W-1:0] app_sub    = app_node[SUB_IDX_W-1:0];
@@ -149,20 +150,18 @@ module etm_sch_list (
         memb_wr_addr[k] = init_addr[SUB_IDX_W-1:0];
         memb_wr_data[k] = 1'b0;
       end else if (phase) begin
+        // Addresses and data follow the list numbers alone, so that only the
+        // enables wait for the outcome of the pick.
+        link_wr_addr[k] = (edit_list == kl) ? edit_tail : tail_q[{k[1:0], edit_group}];
+        link_wr_data[k] = edit_head;
+        memb_wr_addr[k] = edit_head;
+        memb_wr_data[k] = (edit_list != kl);
         if (edit_now && edit_list == kl) begin
-          link_wr_en[k]   = !edit_remove && !edit_alone;
-          link_wr_addr[k] = edit_tail;
-          link_wr_data[k] = edit_head;
-          memb_wr_en[k]   = edit_remove;
-          memb_wr_addr[k] = edit_head;
-          memb_wr_data[k] = 1'b0;
+          link_wr_en[k] = !edit_remove && !edit_alone;
+          memb_wr_en[k] = edit_remove;
         end else if (move_now && move_list == kl) begin
-          link_wr_en[k]   = ne_q[k][edit_group];
-          link_wr_addr[k] = tail_q[{k[1:0], edit_group}];
-          link_wr_data[k] = edit_head;
-          memb_wr_en[k]   = 1'b1;
-          memb_wr_addr[k] = edit_head;
-          memb_wr_data[k] = 1'b1;
+          link_wr_en[k] = ne_q[k][edit_group];
+          memb_wr_en[k] = 1'b1;
         end
       end else if (app_valid[k]) begin
         link_wr_en[k] = ne_q[k][app_group];
@@ -171,18 +170,84 @@ module etm_sch_list (
     end
   end
 
-  // Lists of the edited group after this edit, for the port level check
-  integer n;
+  // Outcome of the edit for the port level check: the edited list empties,
+  // or the moved subscriber opens the other list
+  assign edit_clear = edit_now && edit_remove && edit_alone;
+  assign edit_set   = move_now;
+
+  // ==========================================================================
+  // Heads of the next candidate group
+  // ==========================================================================
+  // The heads and list state of the candidate group are taken in phase 1,
+  // so the pick in phase 0 selects from registers. The tail of the picked
+  // list is taken in phase 0 with the append of that cycle applied, for the
+  // edit in phase 1.
+  reg  [SUB_IDX_W-1:0] cand_plain[0:NUM_LISTS-1];
+  reg  [SUB_IDX_W-1:0] cand_link [0:NUM_LISTS-1];
+  reg  [NUM_LISTS-1:0] cand_ne_plain;
+  reg  [NUM_LISTS-1:0] cand_take_link;
+  reg  [NUM_LISTS-1:0] cand_take_move;
+  reg  [NUM_LISTS-1:0] cand_clear;
+  reg  [SUB_IDX_W-1:0] cand_head[0:NUM_LISTS-1];
+  reg  [NUM_LISTS-1:0] cand_ne;
+  wire                 cand_same = (next_group == edit_group);
+  integer c;
+
+  // The edit outcome arrives late in phase 1, so the candidate keeps every
+  // possible head and the outcome as flags, and phase 0 selects.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_ne_plain  <= {NUM_LISTS{1'b0}};
+      cand_take_link <= {NUM_LISTS{1'b0}};
+      cand_take_move <= {NUM_LISTS{1'b0}};
+      cand_clear     <= {NUM_LISTS{1'b0}};
+    end else if (phase) begin
+      for (c = 0; c < NUM_LISTS; c = c + 1) begin
+        cand_ne_plain[c]  <= ne_q[c][next_group];
+        cand_take_link[c] <= cand_same && edit_now && edit_list == c[1:0] && !edit_alone;
+        cand_take_move[c] <= cand_same && move_now && move_list == c[1:0] &&
+                             !ne_q[c][edit_group];
+        cand_clear[c]     <= cand_same && edit_now && edit_list == c[1:0] && edit_alone &&
+                             edit_remove;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase) begin
+      for (c = 0; c < NUM_LISTS; c = c + 1) begin
+        cand_plain[c] <= head_q[{c[1:0], next_group}];
+        cand_link[c]  <= link_rd_data[c];
+      end
+    end
+  end
 
   always @(*) begin
-    for (n = 0; n < NUM_LISTS; n = n + 1) begin
-      edit_ne_next[n] = ne_q[n][edit_group];
-      if (edit_now && edit_remove && edit_alone && edit_list == n[1:0]) begin
-        edit_ne_next[n] = 1'b0;
-      end
-      if (move_now && move_list == n[1:0]) begin
-        edit_ne_next[n] = 1'b1;
-      end
+    for (c = 0; c < NUM_LISTS; c = c + 1) begin
+      cand_ne[c]   = cand_take_move[c] || (!cand_clear[c] && cand_ne_plain[c]);
+      cand_head[c] = cand_take_move[c] ? edit_head :
+                     cand_take_link[c] ? cand_link[c] : cand_plain[c];
+    end
+  end
+
+  // The three lists are selected by name, because a two-bit list number
+  // would index past the end of the three entries.
+  wire pick_commit = !pick_prio && cand_ne[1];
+  wire pick_excess = !pick_prio && !cand_ne[1];
+
+  assign pick_list = pick_prio ? 2'd0 : (pick_commit ? 2'd1 : 2'd2);
+  assign pick_ne   = pick_prio ? cand_ne[0] : (pick_commit || cand_ne[2]);
+  assign pick_sub  = pick_prio ? cand_head[0] : (pick_commit ? cand_head[1] : cand_head[2]);
+
+  wire   pick_app  = pick_prio ? app_valid[0] : (pick_excess ? app_valid[2] : app_valid[1]);
+
+  assign pick_head = {{(14 - SUB_IDX_W) {1'b0}}, pick_sub};
+
+  always @(posedge clk) begin
+    if (!phase) begin
+      edit_head <= pick_sub;
+      edit_tail <= (pick_app && app_group == pick_group) ? app_sub :
+                                                           tail_q[{pick_list, pick_group}];
     end
   end
 

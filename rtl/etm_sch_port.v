@@ -17,7 +17,10 @@ module etm_sch_port (
     input  wire [511:0]              list_ne_excess,
     input  wire                      edit_valid,
     input  wire [8:0]                edit_group,
-    input  wire [2:0]                edit_ne_next,
+    input  wire [1:0]                edit_list,
+    input  wire [1:0]                edit_move_list,
+    input  wire                      edit_clear,
+    input  wire                      edit_set,
 
     // Credit return at release and refund of spent decisions
     input  wire                      ret_valid,
@@ -26,6 +29,8 @@ module etm_sch_port (
     input  wire                      refund_valid,
     input  wire [1:0]                refund_port,
     input  wire                      refund_prio,
+    input  wire [14:0]               ret_debit,
+    input  wire [4*26-1:0]           budget_ahead,
 
     // Debit of the previous pick, one slot late
     input  wire                      late_valid,
@@ -33,6 +38,8 @@ module etm_sch_port (
     input  wire                      late_moved,
     input  wire                      late_excess,
     input  wire [14:0]               late_debit,
+    input  wire [8*15-1:0]           late_class_debit,
+    input  wire [2:0]                late_class,
 
     // Release headroom of a group
     input  wire                      rel_valid,
@@ -64,7 +71,8 @@ module etm_sch_port (
     output reg                       sel_prio,
     output reg  [8:0]                sel_group,
     output reg  [1:0]                sel_band,
-    output reg                       sel_cflag
+    output reg                       sel_cflag,
+    output wire [8:0]                next_group
 );
 
 `include "etm_params.vh"
@@ -73,6 +81,7 @@ module etm_sch_port (
   localparam integer MARGIN_W  = HR_W + 2;
   localparam integer MAX_DEBIT = MAX_LEN_LIMIT + 127 + 255;
   localparam integer GCOUNT_W  = 8;
+  localparam integer NFLIGHT_W = 20;
 
   // ==========================================================================
   // Group state
@@ -93,11 +102,42 @@ module etm_sch_port (
   reg [GROUP_IDX_W-1:0] drr_ptr    [0:NUM_PORTS-1];
   reg [1:0]           port_rr_prio;
   reg [1:0]           port_rr_norm;
+  reg [NFLIGHT_W-1:0] norm_flight  [0:NUM_PORTS-1];
+  reg                 norm_open    [0:NUM_PORTS-1];
+
+  // ==========================================================================
+  // Late debit, captured in phase 1 and applied in the next phase 0
+  // ==========================================================================
+  // The debit of a pick is known one slot after it. Its effect on the group
+  // is decided in phase 1 from the group state of that cycle, and written in
+  // the phase 0 that follows. The port select of that phase 0 takes the new
+  // margin sign and DRR pointer of the group from these registers.
+  reg                        late_q;
+  reg [GROUP_IDX_W-1:0]      late_q_group;
+  reg [1:0]                  late_q_port;
+  reg                        late_q_moved;
+  reg                        late_q_drr;
+  reg                        late_q_rotate;
+  reg                        late_q_neg;
+  reg [DEBIT_W-1:0]          late_q_debit;
+  reg signed [DEFICIT_W-1:0] late_q_base;
+  reg signed [DEFICIT_W-1:0] late_q_quantum;
+
+  reg                        mode_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= 1'b0;
+    end else begin
+      mode_q <= cfg_mode_100g;
+    end
+  end
 
   // ==========================================================================
   // Bands
   // ==========================================================================
   // In 1x100G mode every group belongs to port 0 whatever its port field.
+  reg [NUM_GROUPS-1:0] margin_neg;
   reg [NUM_GROUPS-1:0] band_prio;
   reg [NUM_GROUPS-1:0] band_commit;
   reg [NUM_GROUPS-1:0] band_excess;
@@ -108,15 +148,17 @@ module etm_sch_port (
 
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      band_prio[g]   = !group_margin[g][MARGIN_W-1] && list_ne_prio[g];
-      band_commit[g] = !group_margin[g][MARGIN_W-1] && !group_commit[g][HR_W-1] &&
+      margin_neg[g]  = (late_q && late_q_group == g[GROUP_IDX_W-1:0]) ? late_q_neg :
+                                                                      group_margin[g][MARGIN_W-1];
+      band_prio[g]   = !margin_neg[g] && list_ne_prio[g];
+      band_commit[g] = !margin_neg[g] && !group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
-      band_excess[g] = !group_margin[g][MARGIN_W-1] && group_commit[g][HR_W-1] &&
+      band_excess[g] = !margin_neg[g] && group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
     end
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        on_port[p][g] = cfg_mode_100g ? (p == 0) : (group_port[g] == p[1:0]);
+        on_port[p][g] = mode_q ? (p == 0) : (group_port[g] == p[1:0]);
       end
     end
   end
@@ -124,29 +166,50 @@ module etm_sch_port (
   // ==========================================================================
   // Round-robin helpers
   // ==========================================================================
-  function automatic [GROUP_IDX_W:0] rr_pick(input [NUM_GROUPS-1:0] req,
-                                             input [GROUP_IDX_W-1:0] ptr);
+  localparam integer BLOCK_W    = 16;
+  localparam integer NUM_BLOCKS = NUM_GROUPS / BLOCK_W;
+
+  // Lowest set bit of 512 in two levels of 16 and 32
+  function automatic [GROUP_IDX_W:0] first_set(input [NUM_GROUPS-1:0] req);
+    integer b;
     integer i;
-    reg found_hi;
-    reg found_lo;
-    reg [GROUP_IDX_W-1:0] hi;
-    reg [GROUP_IDX_W-1:0] lo;
+    reg [NUM_BLOCKS-1:0] block_any;
+    reg [3:0]            block_first[0:NUM_BLOCKS-1];
+    reg [4:0]            block;
     begin
-      found_hi = 1'b0;
-      found_lo = 1'b0;
-      hi = {GROUP_IDX_W{1'b0}};
-      lo = {GROUP_IDX_W{1'b0}};
-      for (i = NUM_GROUPS - 1; i >= 0; i = i - 1) begin
-        if (req[i]) begin
-          found_lo = 1'b1;
-          lo = i[GROUP_IDX_W-1:0];
-          if (i >= ptr) begin
-            found_hi = 1'b1;
-            hi = i[GROUP_IDX_W-1:0];
+      for (b = 0; b < NUM_BLOCKS; b = b + 1) begin
+        block_any[b]   = |req[b*BLOCK_W+:BLOCK_W];
+        block_first[b] = 4'd0;
+        for (i = BLOCK_W - 1; i >= 0; i = i - 1) begin
+          if (req[b*BLOCK_W+i]) begin
+            block_first[b] = i[3:0];
           end
         end
       end
-      rr_pick = found_hi ? {1'b1, hi} : {found_lo, lo};
+      block = 5'd0;
+      for (b = NUM_BLOCKS - 1; b >= 0; b = b - 1) begin
+        if (block_any[b]) begin
+          block = b[4:0];
+        end
+      end
+      first_set = {|block_any, block, block_first[block]};
+    end
+  endfunction
+
+  // First request at or after the pointer, else the first request
+  function automatic [GROUP_IDX_W:0] rr_pick(input [NUM_GROUPS-1:0] req,
+                                             input [GROUP_IDX_W-1:0] ptr);
+    integer i;
+    reg [NUM_GROUPS-1:0] upper;
+    reg [GROUP_IDX_W:0]  hi;
+    reg [GROUP_IDX_W:0]  lo;
+    begin
+      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
+        upper[i] = req[i] && (i >= ptr);
+      end
+      hi      = first_set(upper);
+      lo      = first_set(req);
+      rr_pick = hi[GROUP_IDX_W] ? hi : lo;
     end
   endfunction
 
@@ -170,17 +233,33 @@ module etm_sch_port (
   // ==========================================================================
   // Port select (phase 0)
   // ==========================================================================
-  reg [3:0] port_has_prio;
-  reg [3:0] port_has_norm;
-  reg [2:0] port_prio_pick;
-  reg [2:0] port_norm_pick;
+  // Every port's group picks are made beside the port select, which then
+  // only chooses among them.
+  reg [3:0]             port_has_prio;
+  reg [3:0]             port_has_norm;
+  reg [2:0]             port_prio_pick;
+  reg [2:0]             port_norm_pick;
+  reg [GROUP_IDX_W-1:0] drr_ptr_now    [0:NUM_PORTS-1];
+  // The found bit of the priority and excess picks is implied by the port
+  // select, which saw the same band bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   port_prio_group  [0:NUM_PORTS-1];
+  reg [GROUP_IDX_W:0]   port_excess_group[0:NUM_PORTS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   port_commit_group[0:NUM_PORTS-1];
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      port_has_prio[p] = |(band_prio & on_port[p]) && (prio_credit[p] != 0);
-      port_has_norm[p] = |((band_commit | band_excess) & on_port[p]) && (norm_credit[p] != 0);
+      drr_ptr_now[p] = (late_q && late_q_rotate && late_q_port == p[1:0]) ?
+                       late_q_group + 1'b1 : drr_ptr[p];
+      port_has_prio[p]     = |(band_prio & on_port[p]) && (prio_credit[p] != 0);
+      port_has_norm[p]     = |((band_commit | band_excess) & on_port[p]) &&
+                             (norm_credit[p] != 0) && norm_open[p];
+      port_prio_group[p]   = rr_pick(band_prio & on_port[p], rr_prio[p]);
+      port_commit_group[p] = rr_pick(band_commit & on_port[p], rr_commit[p]);
+      port_excess_group[p] = rr_pick(band_excess & on_port[p], drr_ptr_now[p]);
     end
-    if (cfg_mode_100g) begin
+    if (mode_q) begin
       port_has_prio[3:1] = 3'b000;
       port_has_norm[3:1] = 3'b000;
     end
@@ -192,23 +271,13 @@ module etm_sch_port (
   wire       pick_prio = port_prio_pick[2];
   wire [1:0] pick_port = pick_prio ? port_prio_pick[1:0] : port_norm_pick[1:0];
 
-  wire [NUM_GROUPS-1:0] mask_prio   = band_prio & on_port[pick_port];
-  wire [NUM_GROUPS-1:0] mask_commit = band_commit & on_port[pick_port];
-  wire [NUM_GROUPS-1:0] mask_excess = band_excess & on_port[pick_port];
-
-  // The found bit of the priority and excess picks is implied by the port
-  // select, which saw the same band bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [GROUP_IDX_W:0] pick_prio_group   = rr_pick(mask_prio, rr_prio[pick_port]);
-  wire [GROUP_IDX_W:0] pick_excess_group = rr_pick(mask_excess, drr_ptr[pick_port]);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [GROUP_IDX_W:0] pick_commit_group = rr_pick(mask_commit, rr_commit[pick_port]);
-
   reg                   cand_valid;
   reg [1:0]             cand_port;
   reg                   cand_prio;
   reg [1:0]             cand_band;
   reg [GROUP_IDX_W-1:0] cand_group;
+
+  assign next_group = cand_group;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,13 +292,13 @@ module etm_sch_port (
       cand_prio  <= pick_prio;
       if (pick_prio) begin
         cand_band  <= BAND_PRIO;
-        cand_group <= pick_prio_group[GROUP_IDX_W-1:0];
-      end else if (pick_commit_group[GROUP_IDX_W]) begin
+        cand_group <= port_prio_group[pick_port][GROUP_IDX_W-1:0];
+      end else if (port_commit_group[pick_port][GROUP_IDX_W]) begin
         cand_band  <= BAND_COMMITTED;
-        cand_group <= pick_commit_group[GROUP_IDX_W-1:0];
+        cand_group <= port_commit_group[pick_port][GROUP_IDX_W-1:0];
       end else begin
         cand_band  <= BAND_EXCESS;
-        cand_group <= pick_excess_group[GROUP_IDX_W-1:0];
+        cand_group <= port_excess_group[pick_port][GROUP_IDX_W-1:0];
       end
     end
   end
@@ -241,27 +310,42 @@ module etm_sch_port (
   wire signed [MARGIN_W-1:0] cand_margin = group_margin[cand_group];
   // The pick edit of the slot before lands in this cycle, so its result is
   // taken for the candidate instead of the list bits.
-  wire       cand_edited = edit_valid && (edit_group == cand_group);
-  wire [2:0] cand_ne     = cand_edited ? edit_ne_next :
-                           {list_ne_excess[cand_group], list_ne_commit[cand_group],
+  wire       cand_same   = (edit_group == cand_group);
+  wire [2:0] ne_plain    = {list_ne_excess[cand_group], list_ne_commit[cand_group],
                             list_ne_prio[cand_group]};
-  wire       cand_norm   = cand_ne[1] || cand_ne[2];
+  wire [2:0] ne_cleared  = ne_plain & ~(3'b001 << edit_list);
+  wire [2:0] ne_opened   = ne_plain | (3'b001 << edit_move_list);
+  wire [2:0] ne_both     = ne_cleared | (3'b001 << edit_move_list);
   wire       cand_cneg   = group_commit[cand_group][HR_W-1];
-  wire       cand_still  = !cand_margin[MARGIN_W-1] &&
-                           ((cand_band == BAND_PRIO)      ? cand_ne[0] :
-                            (cand_band == BAND_COMMITTED) ? (!cand_cneg && cand_norm) :
-                                                            (cand_cneg && cand_norm));
 
+  function automatic still_for(input [2:0] ne, input [1:0] band, input cneg);
+    begin
+      still_for = (band == BAND_PRIO)      ? ne[0] :
+                  (band == BAND_COMMITTED) ? (!cneg && (ne[1] || ne[2])) :
+                                             (cneg && (ne[1] || ne[2]));
+    end
+  endfunction
+
+  // The outcome of the edit arrives late, so the check is made for every
+  // outcome and the edit selects one.
+  wire still_plain   = still_for(ne_plain, cand_band, cand_cneg);
+  wire still_cleared = still_for(ne_cleared, cand_band, cand_cneg);
+  wire still_opened  = still_for(ne_opened, cand_band, cand_cneg);
+  wire still_both    = still_for(ne_both, cand_band, cand_cneg);
+  wire still_edited  = edit_clear ? (edit_set ? still_both : still_cleared) :
+                                    (edit_set ? still_opened : still_plain);
+  wire cand_still    = !cand_margin[MARGIN_W-1] &&
+                       ((edit_valid && cand_same) ? still_edited : still_plain);
+
+  // A fresh deficit is one quantum, which is above zero unless the unit is
+  // zero, so the skip test needs no product.
   wire [QUANTUM_W-1:0] cand_unit   = cfg_port_quantum[cand_port*16 +: 16];
-  wire [WEIGHT_W-1:0]  cand_wraw   = group_weight[cand_group];
-  wire [WEIGHT_W-1:0]  cand_weight = (cand_wraw == 0) ? 8'd1 : cand_wraw;
-  wire [23:0]          cand_product = cand_weight * cand_unit;
-  wire signed [DEFICIT_W-1:0] cand_quantum = $signed({2'b00, cand_product});
-  wire signed [DEFICIT_W-1:0] cand_deficit = group_fresh[cand_group] ? cand_quantum :
-                                                                      group_deficit[cand_group];
+  wire                 cand_fresh  = group_fresh[cand_group];
+  wire signed [DEFICIT_W-1:0] cand_stored = group_deficit[cand_group];
+  wire                 cand_empty  = cand_fresh ? (cand_unit == 0) : (cand_stored <= 0);
 
   wire cand_go   = phase && cand_valid && cand_still;
-  wire cand_skip = (cand_band == BAND_EXCESS) && (cand_deficit <= 0);
+  wire cand_skip = (cand_band == BAND_EXCESS) && cand_empty;
   wire pick_now  = cand_go && !cand_skip;
   wire skip_now  = cand_go && cand_skip;
 
@@ -286,9 +370,34 @@ module etm_sch_port (
   end
 
   // ==========================================================================
-  // Late debit quantum
+  // Quantum products
   // ==========================================================================
-  wire [1:0]           late_port    = cfg_mode_100g ? 2'd0 : group_port[late_group];
+  // The skip of a candidate adds its quantum one cycle later, in phase 0,
+  // from these registers.
+  wire [WEIGHT_W-1:0]  cand_wraw    = group_weight[cand_group];
+  wire [WEIGHT_W-1:0]  cand_weight  = (cand_wraw == 0) ? 8'd1 : cand_wraw;
+  wire [23:0]          cand_product = cand_weight * cand_unit;
+
+  reg                        skip_q;
+  reg [GROUP_IDX_W-1:0]      skip_q_group;
+  reg signed [DEFICIT_W-1:0] skip_q_deficit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q         <= 1'b0;
+      skip_q_group   <= {GROUP_IDX_W{1'b0}};
+      skip_q_deficit <= {DEFICIT_W{1'b0}};
+    end else begin
+      skip_q         <= skip_now;
+      skip_q_group   <= cand_group;
+      skip_q_deficit <= (cand_fresh ? 26'sd0 : cand_stored) + $signed({2'b00, cand_product});
+    end
+  end
+
+  // ==========================================================================
+  // Late debit capture (phase 1)
+  // ==========================================================================
+  wire [1:0]           late_port    = mode_q ? 2'd0 : group_port[late_group];
   wire [QUANTUM_W-1:0] late_unit    = cfg_port_quantum[late_port*16 +: 16];
   wire [WEIGHT_W-1:0]  late_wraw    = group_weight[late_group];
   wire [WEIGHT_W-1:0]  late_weight  = (late_wraw == 0) ? 8'd1 : late_wraw;
@@ -296,36 +405,132 @@ module etm_sch_port (
   wire signed [DEFICIT_W-1:0] late_quantum = $signed({2'b00, late_product});
   wire signed [DEFICIT_W-1:0] late_base    = group_fresh[late_group] ? late_quantum :
                                                                       group_deficit[late_group];
-  wire signed [DEFICIT_W-1:0] late_after   = late_base - $signed({11'd0, late_debit});
-  wire late_drr    = phase && late_valid && late_moved && late_excess;
-  wire late_rotate = late_drr && (late_after <= 0);
+  wire late_drr  = late_valid && late_moved && late_excess;
 
+  // Margin sign after this debit, with a pick of this cycle on the same group
+  wire signed [MARGIN_W-1:0] late_margin = group_margin[late_group];
+  wire signed [MARGIN_W:0]   late_kept   = $signed({late_margin[MARGIN_W-1], late_margin});
+  wire signed [MARGIN_W:0]   late_lifted = late_kept + $signed({1'b0, MAX_DEBIT[MARGIN_W-1:0]});
+  wire                       late_same   = pick_now && (cand_group == late_group);
+
+  // The outcomes are worked out for the debit of every class and both
+  // starting margins, and the pick selects one, to keep the carry chains off
+  // the class choice.
+  reg [7:0]                  class_rotate;
+  reg [7:0]                  class_neg_kept;
+  reg [7:0]                  class_neg_lifted;
+  reg [DEBIT_W-1:0]          class_debit;
+  reg signed [DEFICIT_W+1:0] class_after;
+  reg signed [MARGIN_W+1:0]  class_kept;
+  reg signed [MARGIN_W+1:0]  class_lifted;
+  integer                    cls;
+
+  always @(*) begin
+    for (cls = 0; cls < 8; cls = cls + 1) begin
+      class_debit         = late_class_debit[cls*DEBIT_W+:DEBIT_W];
+      class_after         = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1], late_base} -
+                            $signed({13'd0, class_debit});
+      class_kept          = $signed({late_kept[MARGIN_W], late_kept}) -
+                            $signed({14'd0, class_debit});
+      class_lifted        = $signed({late_lifted[MARGIN_W], late_lifted}) -
+                            $signed({14'd0, class_debit});
+      class_rotate[cls]     = (class_after <= 0);
+      class_neg_kept[cls]   = class_kept[MARGIN_W+1];
+      class_neg_lifted[cls] = class_lifted[MARGIN_W+1];
+    end
+  end
+
+  wire late_neg = late_moved ?
+                  (late_same ? class_neg_kept[late_class] : class_neg_lifted[late_class]) :
+                  (late_same ? late_kept[MARGIN_W] : late_lifted[MARGIN_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q         <= 1'b0;
+      late_q_group   <= {GROUP_IDX_W{1'b0}};
+      late_q_port    <= 2'd0;
+      late_q_moved   <= 1'b0;
+      late_q_drr     <= 1'b0;
+      late_q_rotate  <= 1'b0;
+      late_q_neg     <= 1'b0;
+      late_q_debit   <= {DEBIT_W{1'b0}};
+      late_q_base    <= {DEFICIT_W{1'b0}};
+      late_q_quantum <= {DEFICIT_W{1'b0}};
+    end else begin
+      late_q         <= late_valid;
+      late_q_group   <= late_group;
+      late_q_port    <= late_port;
+      late_q_moved   <= late_moved;
+      late_q_drr     <= late_drr;
+      late_q_rotate  <= late_drr && class_rotate[late_class];
+      late_q_neg     <= late_neg;
+      late_q_debit   <= late_debit;
+      late_q_base    <= late_base;
+      late_q_quantum <= late_quantum;
+    end
+  end
+
+  // ==========================================================================
+  // Late debit, release and wake-up deltas (phase 0)
+  // ==========================================================================
   wire signed [MARGIN_W-1:0] pick_delta = -MAX_DEBIT[MARGIN_W-1:0];
-  wire signed [MARGIN_W-1:0] late_delta = late_moved ?
-      $signed(MAX_DEBIT[MARGIN_W-1:0] - {13'd0, late_debit}) : $signed(MAX_DEBIT[MARGIN_W-1:0]);
+  wire signed [MARGIN_W-1:0] late_delta = late_q_moved ?
+      $signed(MAX_DEBIT[MARGIN_W-1:0] - {13'd0, late_q_debit}) : $signed(MAX_DEBIT[MARGIN_W-1:0]);
+  wire signed [DEFICIT_W-1:0] late_q_after = late_q_base - $signed({11'd0, late_q_debit});
+  wire signed [DEFICIT_W-1:0] late_deficit = late_q_rotate ? late_q_after + late_q_quantum :
+                                                             late_q_after;
+  wire late_spent = late_q && !late_q_moved;
 
-  // ==========================================================================
-  // Release and wake-up deltas (phase 0)
-  // ==========================================================================
   wire signed [MARGIN_W-1:0] rel_delta = $signed({{2{rel_hr_peak[HR_W-1]}}, rel_hr_peak}) -
                                          $signed({{2{group_peak[rel_group][HR_W-1]}},
                                                   group_peak[rel_group]}) +
                                          $signed({13'd0, rel_debit});
   wire                       rel_now    = !phase && rel_valid;
   wire                       wake_fire  = wake_valid && wake_ready;
-  // A peak wake-up is applied only to a group with nothing in flight
+  // A peak wake-up is applied only to a group with nothing in flight. The
+  // late debit of a spent pick has already taken that pick off the count.
+  wire [GCOUNT_W-1:0]        wake_count = group_count[wake_node] -
+                                          {{(GCOUNT_W - 1) {1'b0}},
+                                           late_spent && late_q_group == wake_node};
   wire                       wake_apply = wake_fire && ((wake_kind != WAKE_PEAK) ||
-                                          ((group_count[wake_node] == 0) &&
+                                          ((wake_count == 0) &&
                                            !(rel_now && (rel_group == wake_node))));
-  wire signed [MARGIN_W-1:0] wake_delta = $signed({{2{wake_hr[HR_W-1]}}, wake_hr}) -
-                                          $signed({{2{group_peak[wake_node][HR_W-1]}},
-                                                   group_peak[wake_node]});
 
   assign wake_ready = !phase;
 
   // ==========================================================================
   // Group state update
   // ==========================================================================
+  // Phase 1 takes the pick and the skip of the candidate. Phase 0 takes the
+  // late debit, the deficit of the skip, a release and a wake-up. Each
+  // targets one group, so the new margins are formed once and written.
+  wire                       rel_on_late  = rel_now && (rel_group == late_q_group);
+  wire                       wake_margin  = wake_apply && (wake_kind == WAKE_PEAK) &&
+                                            !(rel_now && (rel_group == wake_node));
+  wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
+  wire signed [MARGIN_W-1:0] late_sum     = late_delta +
+                                            (rel_on_late ? rel_delta : {MARGIN_W{1'b0}});
+  wire signed [MARGIN_W-1:0] margin_pick  = cand_margin + pick_delta;
+  wire signed [MARGIN_W-1:0] margin_rel   = group_margin[rel_group] + rel_delta;
+  // The margin of a group is its peak headroom less the debits it holds for
+  // its decisions in flight, so with none in flight a peak wake-up sets the
+  // margin to the new headroom and needs no adder.
+  wire signed [MARGIN_W-1:0] margin_wake  = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
+  wire signed [MARGIN_W-1:0] margin_late  = wake_on_late ? margin_wake :
+                                            group_margin[late_q_group] + late_sum;
+
+  reg [NUM_GROUPS-1:0] up_late;
+  reg [NUM_GROUPS-1:0] up_rel;
+  reg [NUM_GROUPS-1:0] up_wake;
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      up_late[g] = late_q && late_q_group == g[GROUP_IDX_W-1:0];
+      up_rel[g]  = rel_now && rel_group == g[GROUP_IDX_W-1:0];
+      up_wake[g] = wake_margin && wake_node == g[GROUP_IDX_W-1:0];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
@@ -341,32 +546,38 @@ module etm_sch_port (
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (phase) begin
-          group_margin[g] <= group_margin[g] +
-                             ((pick_now && cand_group == g[GROUP_IDX_W-1:0]) ? pick_delta : 0) +
-                             ((late_valid && late_group == g[GROUP_IDX_W-1:0]) ? late_delta : 0);
-          group_count[g]  <= group_count[g] +
-                             {{(GCOUNT_W - 1) {1'b0}}, pick_now && cand_group == g[GROUP_IDX_W-1:0]} -
-                             {{(GCOUNT_W - 1) {1'b0}}, late_valid && !late_moved &&
-                                                       late_group == g[GROUP_IDX_W-1:0]};
-          if (late_drr && late_group == g[GROUP_IDX_W-1:0]) begin
-            group_deficit[g] <= late_rotate ? late_after + late_quantum : late_after;
-            group_fresh[g]   <= 1'b0;
-          end else if (skip_now && cand_group == g[GROUP_IDX_W-1:0]) begin
-            group_deficit[g] <= cand_deficit + cand_quantum;
-            group_fresh[g]   <= 1'b0;
+          if (pick_now && cand_group == g[GROUP_IDX_W-1:0]) begin
+            group_margin[g] <= margin_pick;
+            group_count[g]  <= group_count[g] + 1'b1;
+          end
+          if (skip_now && cand_group == g[GROUP_IDX_W-1:0]) begin
+            group_fresh[g] <= 1'b0;
           end else if (!list_ne_commit[g] && !list_ne_excess[g]) begin
             group_fresh[g] <= 1'b1;
           end
         end else begin
-          if (rel_now && rel_group == g[GROUP_IDX_W-1:0]) begin
-            group_margin[g] <= group_margin[g] + rel_delta;
+          if (up_late[g]) begin
+            group_margin[g] <= margin_late;
+          end else if (up_rel[g]) begin
+            group_margin[g] <= margin_rel;
+          end else if (up_wake[g]) begin
+            group_margin[g] <= margin_wake;
+          end
+          group_count[g] <= group_count[g] -
+                            {{(GCOUNT_W - 1) {1'b0}}, up_late[g] && late_spent} -
+                            {{(GCOUNT_W - 1) {1'b0}}, up_rel[g]};
+          if (up_late[g] && late_q_drr) begin
+            group_deficit[g] <= late_deficit;
+            group_fresh[g]   <= 1'b0;
+          end else if (skip_q && skip_q_group == g[GROUP_IDX_W-1:0]) begin
+            group_deficit[g] <= skip_q_deficit;
+          end
+          if (up_rel[g]) begin
             group_peak[g]   <= rel_hr_peak;
             group_commit[g] <= rel_hr_commit;
-            group_count[g]  <= group_count[g] - 1'b1;
           end else if (wake_apply && wake_node == g[GROUP_IDX_W-1:0]) begin
             if (wake_kind == WAKE_PEAK) begin
-              group_margin[g] <= group_margin[g] + wake_delta;
-              group_peak[g]   <= wake_hr;
+              group_peak[g] <= wake_hr;
             end else begin
               group_commit[g] <= wake_hr;
             end
@@ -411,8 +622,8 @@ module etm_sch_port (
       if (skip_now) begin
         drr_ptr[cand_port] <= cand_group + 1'b1;
       end
-      if (late_rotate) begin
-        drr_ptr[late_port] <= late_group + 1'b1;
+      if (!phase && late_q && late_q_rotate) begin
+        drr_ptr[late_q_port] <= late_q_group + 1'b1;
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         prio_credit[p] <= prio_credit[p] -
@@ -430,12 +641,56 @@ module etm_sch_port (
   end
 
   // ==========================================================================
+  // Normal debits in flight against the port budget
+  // ==========================================================================
+  // The debit of a normal pick is counted one cycle after the pick, and
+  // the port select of a slot sees the sum of the cycle before, so a slot
+  // sees the normal picks made up to three slots earlier.
+  reg                  norm_take;
+  reg [1:0]            norm_take_port;
+  reg [DEBIT_W-1:0]    norm_take_debit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_take       <= 1'b0;
+      norm_take_port  <= 2'd0;
+      norm_take_debit <= {DEBIT_W{1'b0}};
+    end else begin
+      norm_take       <= phase && late_valid && late_moved && !sel_prio;
+      norm_take_port  <= sel_port;
+      norm_take_debit <= late_debit;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        norm_flight[p] <= {NFLIGHT_W{1'b0}};
+        norm_open[p]   <= 1'b1;
+      end
+    end else begin
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        norm_flight[p] <= norm_flight[p] +
+                          ((norm_take && norm_take_port == p[1:0]) ?
+                           {{(NFLIGHT_W - DEBIT_W) {1'b0}}, norm_take_debit} : {NFLIGHT_W{1'b0}}) -
+                          ((ret_valid && !ret_prio && ret_port == p[1:0]) ?
+                           {{(NFLIGHT_W - DEBIT_W) {1'b0}}, ret_debit} : {NFLIGHT_W{1'b0}});
+        norm_open[p]   <= $signed({budget_ahead[p*HR_W+HR_W-1], budget_ahead[p*HR_W+:HR_W]}) >=
+                          $signed({1'b0, {(HR_W - NFLIGHT_W) {1'b0}}, norm_flight[p]});
+      end
+    end
+  end
+
+  // ==========================================================================
   // Group table read
   // ==========================================================================
   assign cfg_rd_port   = group_port[cfg_group];
   assign cfg_rd_weight = group_weight[cfg_group];
+  wire [GCOUNT_W-1:0] cfg_count = group_count[cfg_group] -
+                                 {{(GCOUNT_W - 1) {1'b0}}, late_spent && late_q_group == cfg_group};
+
   assign cfg_rd_idle   = !list_ne_prio[cfg_group] && !list_ne_commit[cfg_group] &&
-                         !list_ne_excess[cfg_group] && (group_count[cfg_group] == 0) &&
+                         !list_ne_excess[cfg_group] && (cfg_count == 0) &&
                          !group_peak[cfg_group][HR_W-1];
 
 endmodule

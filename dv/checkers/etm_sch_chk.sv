@@ -16,7 +16,7 @@ module etm_sch_chk (
     input wire                          pick_moved,
     input wire [14:0]                   pick_debit,
     input wire signed [27:0]            sub_margin,
-    input wire signed [27:0]            queue_after,
+    input wire signed [27:0]            queue_margin,
     input wire                          group_pick,
     input wire signed [27:0]            group_margin,
     input wire                          edit_valid,
@@ -33,7 +33,12 @@ module etm_sch_chk (
     input wire [511:0]                  ne_prio,
     input wire [511:0]                  ne_commit,
     input wire [511:0]                  ne_excess,
-    input wire [8:0]                    notice_acts
+    input wire [8:0]                    notice_acts,
+    input wire signed [27:0]            group_margin_all[0:511],
+    input wire signed [25:0]            group_peak_all[0:511],
+    input wire [7:0]                    group_count_all[0:511],
+    input wire                          late_pending,
+    input wire [8:0]                    late_group
 );
 
 `include "etm_params.vh"
@@ -60,7 +65,7 @@ module etm_sch_chk (
     else $error("pick of a subscriber beyond its headroom");
 
   a_queue_headroom : assert property (@(posedge clk) disable iff (!rst_n)
-      (phase && pick_moved) |-> !(queue_after + $signed({13'd0, pick_debit}) < 0))
+      (phase && pick_moved) |-> !queue_margin[27])
     else $error("pick of a queue beyond its headroom");
 
   a_group_headroom : assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,6 +118,26 @@ module etm_sch_chk (
   a_notice_acts : assert property (@(posedge clk) disable iff (!rst_n)
       notice_acts <= 9'd24)
     else $error("%0d notice activations queued", notice_acts);
+
+  // ==========================================================================
+  // Group margin
+  // ==========================================================================
+  // A group's margin is its peak headroom less what it holds for decisions
+  // in flight, so with none in flight the two are equal. A peak wake-up
+  // relies on this.
+  integer gm;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (gm = 0; gm < NUM_GROUPS; gm = gm + 1) begin
+        if (group_count_all[gm] == 0 && !(late_pending && late_group == gm)) begin
+          assert (group_margin_all[gm] == $signed({{2{group_peak_all[gm][25]}}, group_peak_all[gm]}))
+          else $error("group %0d has nothing in flight and margin %0d against headroom %0d", gm,
+                      group_margin_all[gm], $signed(group_peak_all[gm]));
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // List integrity
@@ -181,8 +206,8 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .tok_sch_tag  (tok_sch_tag),
     .pick_moved   (pick_moved),
     .pick_debit   (pick_debit),
-    .sub_margin   (u_sub.s_margin),
-    .queue_after  (u_sub.q_after),
+    .sub_margin   (u_sub.u_pick.s_margin),
+    .queue_margin (u_sub.u_pick.q_margin_chosen),
     .group_pick   (u_port.pick_now),
     .group_margin (u_port.cand_margin),
     .edit_valid   (edit_valid),
@@ -199,5 +224,10 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .ne_prio      (ne_prio),
     .ne_commit    (ne_commit),
     .ne_excess    (ne_excess),
-    .notice_acts  (act_count_cache)
+    .notice_acts  (u_act.act_count_cache),
+    .group_margin_all(u_port.group_margin),
+    .group_peak_all  (u_port.group_peak),
+    .group_count_all (u_port.group_count),
+    .late_pending    (u_port.late_q),
+    .late_group      (u_port.late_q_group)
 );
