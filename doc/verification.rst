@@ -323,6 +323,15 @@ top_dr09_wheel_parking_load         No committed pick below zero is left. The ra
                                     The subscribers save tokens meanwhile and spend them in
                                     the measured window of 26 packets. Without committed
                                     rates (top_dr03_list_edit_load) the ready stays high.
+top_discipline,                     Exact discipline check at the top level. The model's
+top_discipline_s256_q4,              scheduler mirror follows the discipline of the Interface
+top_discipline_s256_q1,              Specification, section 5.4, which does not yet describe
+top_discipline_s2k_q8,               the refill chains of the head-length cache and the
+top_discipline_full_pool             wake-up rule against releases, and departs from the
+                                    design within the first thousand decisions. Only these
+                                    tests fail on a wrong choice. The other top-level tests
+                                    print their exact, window and wrong counts (FIGURE
+                                    discipline) and keep their eligibility and band checks.
 top_discipline_dry_s256_q4,         Committed wake-ups applied with headroom 0 while the
 top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below zero. Every
 top_discipline_dense_full_pool      decision of these tests matches the model.

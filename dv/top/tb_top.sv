@@ -773,8 +773,8 @@ module tb_top;
     int checks = etm_model_checks() + tb_checks;
     $display("decisions %0d (spent %0d), releases %0d, model checks %0d", decisions,
              spent_decisions, releases, etm_model_checks());
-    $display("FIGURE discipline exact=%0d window=%0d", etm_model_discipline(DISC_EXACT),
-             etm_model_discipline(DISC_WINDOW));
+    $display("FIGURE discipline exact=%0d window=%0d wrong=%0d", etm_model_discipline(DISC_EXACT),
+             etm_model_discipline(DISC_WINDOW), etm_model_discipline(DISC_WRONG));
     $display("discipline: %0d wrong, %0d spent, %0d predicted slots unused",
              etm_model_discipline(DISC_WRONG), etm_model_discipline(DISC_SPENT),
              etm_model_discipline(DISC_UNUSED));
