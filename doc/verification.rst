@@ -42,6 +42,17 @@ The mirror also checks every list append against the activation rules,
 every headroom return against the bucket model, and every applied wake-up
 against the bucket it claims to have refilled.
 
+The model holds the four counters of every queue and subscriber (Interface
+Specification, section 7.3). A release is counted in its dequeue handshake
+cycle and a drop in its enqueue handshake cycle. The value returned by a
+counter read must hold every event up to the handshake of its TBL_CMD write
+and none after the write response, and a read-and-clear leaves in the
+counter exactly the events that the returned value did not hold (section
+10). A register write is applied by the model from the cycle in which its
+address and data have both been accepted. Decisions are therefore accepted
+from that cycle on when the write sets CTRL.ENABLE, and for 32 cycles after
+the write response when it clears it.
+
 The scheduler testbench runs a cycle model of the discipline beside the
 scheduler. From the scheduler's inputs it predicts the record of every
 decision slot, a moved descriptor or a spent decision with all the fields it
@@ -338,11 +349,6 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-top_registers                       The reference model still answers BAD_TABLE for tables
-                                    6 to 9 and holds no counters, so the table-error step,
-                                    which reads tables 6, 7 and 8, mismatches. The model
-                                    needs the counter tables of the Interface
-                                    Specification, Section 7.3, and the clear bit of TBL_CMD.
 Not built                           Shadow tables with per-node commit.
 Memory protection, partial          The refill copy of the store's link RAM (ECC table 3) and
                                     the token engine's bucket and configuration RAMs (table 7)

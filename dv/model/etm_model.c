@@ -76,6 +76,14 @@
 #define TBL_NODE_BUSY    2
 #define TBL_BAD_TABLE    3
 
+#define TBL_QUEUE_STATS  6
+#define TBL_SUB_DROPS    9
+#define STAT_TABLES      4
+
+/* Counter events are kept this long so that a table command can place the
+ * ones that fall between its handshake and its response. */
+#define STAT_LOG_SPAN    65536
+
 #define RESP_OKAY        0
 #define RESP_SLVERR      2
 #define RESP_EITHER      (-1)
@@ -154,6 +162,31 @@ typedef struct {
   int  size;
 } ring_t;
 
+typedef struct {
+  uint64_t packets;
+  uint64_t bytes;
+} counter_t;
+
+typedef struct {
+  int64_t time;
+  int     table;
+  int     index;
+  int     bytes;
+} counter_event_t;
+
+/* Counter read waiting for its data words */
+typedef struct {
+  int      open;
+  int      table;
+  int      index;
+  int      clear;
+  int64_t  start;
+  int64_t  end;
+  uint32_t word[4];
+  int      seen;
+  int      done;
+} counter_read_t;
+
 static struct {
   int subscribers;
   int queues_per_sub;
@@ -211,6 +244,19 @@ static struct {
   int           release_head;
   int           release_count;
   int           release_size;
+
+  /* counter tables: sent and dropped, queue and subscriber */
+  counter_t       *counters[STAT_TABLES];
+  unsigned char   *counter_unknown[STAT_TABLES];
+  counter_event_t *counter_log;
+  int              counter_log_count;
+  int              counter_log_size;
+  int64_t          counter_log_latest;
+  counter_read_t   counter_read;
+
+  /* CTRL write taken but not yet answered */
+  int      ctrl_pending;
+  uint32_t ctrl_pending_value;
 
   /* in flight and ports */
   int     credits[NUM_PORTS][2];
@@ -397,6 +443,7 @@ static void node_defaults(int level, node_t *n) {
 }
 
 static int sub_of(int queue) { return queue / m.queues_per_sub; }
+static void counter_reset(void);
 static int group_of_sub(int sub) { return m.nodes[ETM_LEVEL_SUB][sub].entry[0] & 0x1FF; }
 static int port_of_group(int group) {
   if (m.ctrl & 2) return 0;
@@ -493,6 +540,8 @@ void etm_model_reset(void) {
   m.fault_planted = 0;
   m.last_release_time = -1000000;
   m.last_enqueue_time = -1000000;
+  m.ctrl_pending = 0;
+  counter_reset();
   disc_reset();
 }
 
@@ -629,11 +678,159 @@ static void list_append(int index) {
   if (list->pick < 0) list->pick = index;
 }
 
+/* ----------------------------------------------------------------------------
+ * Counter tables
+ * ------------------------------------------------------------------------- */
+static int counter_level(int table) { return (table & 1) ? ETM_LEVEL_SUB : ETM_LEVEL_QUEUE; }
+
+static void counter_log_push(int table, int index, int bytes, int64_t time) {
+  counter_event_t *e;
+  if (time > m.counter_log_latest) m.counter_log_latest = time;
+  if (m.counter_log_count == m.counter_log_size) {
+    int kept = 0;
+    for (int i = 0; i < m.counter_log_count; i++)
+      if (m.counter_log[i].time >= m.counter_log_latest - STAT_LOG_SPAN)
+        m.counter_log[kept++] = m.counter_log[i];
+    m.counter_log_count = kept;
+  }
+  if (m.counter_log_count * 2 >= m.counter_log_size) {
+    m.counter_log_size = m.counter_log_size ? m.counter_log_size * 2 : 4096;
+    m.counter_log =
+        (counter_event_t *)realloc(m.counter_log, sizeof(counter_event_t) * m.counter_log_size);
+  }
+  e = &m.counter_log[m.counter_log_count++];
+  e->time = time;
+  e->table = table;
+  e->index = index;
+  e->bytes = bytes;
+}
+
+/* table 0 sent, 2 dropped; the subscriber's counter is the next table */
+static void counter_add(int table, int queue, int bytes, int64_t time) {
+  int ids[2] = {queue, sub_of(queue)};
+  for (int i = 0; i < 2; i++) {
+    counter_t *c = &m.counters[table + i][ids[i]];
+    c->packets++;
+    c->bytes += (uint64_t)bytes;
+    counter_log_push(table + i, ids[i], bytes, time);
+  }
+}
+
+static void counter_reset(void) {
+  int counts[STAT_TABLES] = {m.queues, m.subscribers, m.queues, m.subscribers};
+  for (int t = 0; t < STAT_TABLES; t++) {
+    free(m.counters[t]);
+    free(m.counter_unknown[t]);
+    m.counters[t] = (counter_t *)calloc(counts[t], sizeof(counter_t));
+    m.counter_unknown[t] = (unsigned char *)calloc(counts[t], 1);
+  }
+  m.counter_log_count = 0;
+  m.counter_log_latest = 0;
+  memset(&m.counter_read, 0, sizeof(m.counter_read));
+}
+
+/* Counter events of a node after a given cycle */
+static counter_t counter_since(int table, int index, int64_t after) {
+  counter_t sum = {0, 0};
+  for (int i = 0; i < m.counter_log_count; i++) {
+    const counter_event_t *e = &m.counter_log[i];
+    if (e->table != table || e->index != index || e->time <= after) continue;
+    sum.packets++;
+    sum.bytes += (uint64_t)e->bytes;
+  }
+  return sum;
+}
+
+/* Enqueues up to a cycle that may still turn out as drops on a node */
+static counter_t counter_open_drops(int table, int index, int64_t until) {
+  counter_t sum = {0, 0};
+  if (table < 2) return sum;
+  for (int i = 0; i < m.pending.count + m.uncertain_count; i++) {
+    const desc_t *d = &m.desc[i < m.pending.count ? ring_at(&m.pending, i)
+                                                  : m.uncertain[i - m.pending.count]];
+    if (d->queue >= m.queues || d->t_enqueue > until) continue;
+    if ((table & 1 ? sub_of(d->queue) : d->queue) != index) continue;
+    sum.packets++;
+    sum.bytes += (uint64_t)d->length;
+  }
+  return sum;
+}
+
+/* A clear whose returned value was never read leaves the node unknown */
+static void counter_read_close(void) {
+  counter_read_t *r = &m.counter_read;
+  if (r->open && r->clear && r->done != 3) m.counter_unknown[r->table][r->index] = 1;
+  r->open = 0;
+}
+
+static void counter_read_open(int table, int index, int clear, int64_t start, int64_t end) {
+  counter_read_t *r = &m.counter_read;
+  counter_t      *c = &m.counters[table][index];
+  counter_read_close();
+  memset(r, 0, sizeof(*r));
+  r->open = !m.counter_unknown[table][index];
+  r->table = table;
+  r->index = index;
+  r->clear = clear;
+  r->start = start;
+  r->end = end;
+  m.tbl_data[0] = (uint32_t)c->packets;
+  m.tbl_data[1] = (uint32_t)(c->packets >> 32);
+  m.tbl_data[2] = (uint32_t)c->bytes;
+  m.tbl_data[3] = (uint32_t)(c->bytes >> 32);
+  for (int i = 0; i < 4; i++) m.tbl_data_mask[i] = 0;
+}
+
+/* Field f (0 packets, 1 bytes) read back in full: every event up to the
+ * command's handshake must be in it, none after its response, and a clear
+ * keeps in the counter whatever the value left out. */
+static int counter_field_check(int field, int64_t now) {
+  counter_read_t *r = &m.counter_read;
+  counter_t      *c = &m.counters[r->table][r->index];
+  counter_t       late = counter_since(r->table, r->index, r->start);
+  counter_t       after = counter_since(r->table, r->index, r->end);
+  counter_t       open = counter_open_drops(r->table, r->index, r->end);
+  uint64_t       *value = field ? &c->bytes : &c->packets;
+  uint64_t        got = (uint64_t)r->word[2 * field] | ((uint64_t)r->word[2 * field + 1] << 32);
+  uint64_t        low = *value - (field ? late.bytes : late.packets);
+  uint64_t        high = *value - (field ? after.bytes : after.packets) + (field ? open.bytes : open.packets);
+  int             errors;
+  static const char *names[STAT_TABLES] = {"QUEUE_STATS", "SUB_STATS", "QUEUE_DROPS", "SUB_DROPS"};
+
+  if (m.counter_log_latest - r->start > STAT_LOG_SPAN) {
+    m.counter_unknown[r->table][r->index] = 1;
+    return 0;
+  }
+  errors = check(now, got - low <= high - low,
+                 "%s %d %s read %llu, expected %llu to %llu", names[r->table], r->index,
+                 field ? "bytes" : "packets", (unsigned long long)got, (unsigned long long)low,
+                 (unsigned long long)high);
+  if (r->clear) {
+    if (got - low > high - low) got = low;
+    *value -= got;
+  }
+  return errors;
+}
+
+static int counter_word_read(int word, uint32_t value, int64_t now) {
+  counter_read_t *r = &m.counter_read;
+  int             field = word >> 1, errors = 0;
+  if (!r->open) return 0;
+  r->word[word] = value;
+  r->seen |= 1 << word;
+  if (((r->seen >> (2 * field)) & 3) == 3 && !((r->done >> field) & 1)) {
+    r->done |= 1 << field;
+    errors = counter_field_check(field, now);
+  }
+  return errors;
+}
+
 static void record_drop(desc_t *d, int reason) {
   d->state = D_DROPPED;
   d->reason = reason;
   m.drops[reason]++;
   if (reason == ETM_DROP_INVALID_QUEUE) m.drop_invalid++;
+  else counter_add(2, d->queue, d->length, d->t_enqueue);
   push_event(d->queue, reason, d->color);
 }
 
@@ -990,7 +1187,9 @@ int etm_model_decision(int64_t low, int64_t high, int spent, int64_t now) {
   bands[ETM_LEVEL_GROUP] = field(low, high, 81, 2);
 
   evaluate_until(now, now);
-  errors += check(now, (m.ctrl & 1) || now - m.enable_change < ENABLE_LAG,
+  errors += check(now,
+                  (m.ctrl & 1) || (m.ctrl_pending && (m.ctrl_pending_value & 1)) ||
+                      now - m.enable_change < ENABLE_LAG,
                   "decision while CTRL.ENABLE is 0");
   if (spent) return errors;
 
@@ -1269,6 +1468,7 @@ int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enq
                   handle, port, d->dec_port);
   d->released = 1;
   *enqueue_time = d->t_enqueue;
+  counter_add(0, queue, d->length, now);
 
   /* Occupancy returns to admission */
   if (m.release_count == m.release_size) {
@@ -1390,7 +1590,7 @@ static void config_buckets(node_t *n, const uint32_t *old_entry, int64_t start, 
   n->headroom_since = -1;
 }
 
-static int table_command(uint32_t command, int64_t end, int *either) {
+static int table_command(uint32_t command, int64_t start, int64_t end, int *either) {
   int      table = command & 0xF;
   int      write = (command >> 8) & 1;
   int      index = m.tbl_index & 0xFFFF;
@@ -1398,7 +1598,14 @@ static int table_command(uint32_t command, int64_t end, int *either) {
   node_t  *n;
   uint32_t masked[4];
   *either = 0;
-  if (table > 5 || (write && table >= 3)) return TBL_BAD_TABLE;
+  counter_read_close();
+  if (table > TBL_SUB_DROPS || (write && table >= 3)) return TBL_BAD_TABLE;
+  if (table >= TBL_QUEUE_STATS) {
+    table -= TBL_QUEUE_STATS;
+    if (index >= m.node_count[counter_level(table)]) return TBL_BAD_INDEX;
+    counter_read_open(table, index, (command >> 9) & 1, start, end);
+    return TBL_OK;
+  }
   level = table % 3;
   if (index >= m.node_count[level]) return TBL_BAD_INDEX;
   n = &m.nodes[level][index];
@@ -1474,6 +1681,16 @@ static int ecc_register(int addr) {
   return addr >= REG_ECC_BASE && addr < REG_ECC_END && (addr & 3) == 0;
 }
 
+/* A CTRL write is applied by the block in one cycle between its handshake
+ * and its response, so from the handshake on a decision is accepted under
+ * the ENABLE it sets. The write is settled when its response is seen. */
+void etm_model_reg_accept(int addr, int data, int strb, int64_t now) {
+  (void)now;
+  if (addr != REG_CTRL) return;
+  m.ctrl_pending = 1;
+  m.ctrl_pending_value = merge(m.ctrl, (uint32_t)data, strb) & 3;
+}
+
 int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, int64_t end) {
   uint32_t value = (uint32_t)data;
   int      expect = RESP_OKAY, errors = 0, either = 0;
@@ -1500,6 +1717,7 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
         if ((next ^ m.ctrl) & 1) m.enable_change = end;
         m.ctrl = next;
       }
+      m.ctrl_pending = 0;
       break;
     }
     case REG_MAX_LEN: m.max_len = merge(m.max_len, value, strb) & 0x3FFF; break;
@@ -1516,13 +1734,14 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
     case REG_TBL_DATA0 + 8:
     case REG_TBL_DATA0 + 12: {
       int i = (addr - REG_TBL_DATA0) >> 2;
+      counter_read_close();
       m.tbl_data[i] = merge(m.tbl_data[i], value, strb);
       m.tbl_data_mask[i] = 0xFFFFFFFFu;
       break;
     }
     case REG_TBL_CMD: {
-      uint32_t command = merge(m.tbl_cmd, value, strb) & 0x10F;
-      int      result = table_command(command, end, &either);
+      uint32_t command = merge(m.tbl_cmd, value, strb) & 0x30F;
+      int      result = table_command(command, start, end, &either);
       m.tbl_cmd = command;
       if (either && resp == RESP_SLVERR) result = TBL_NODE_BUSY;
       expect = result == TBL_OK ? RESP_OKAY : RESP_SLVERR;
@@ -1625,6 +1844,7 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
       int i = (addr - REG_TBL_DATA0) >> 2;
       expect = m.tbl_data[i];
       mask = m.tbl_data_mask[i];
+      if (resp == RESP_OKAY) errors += counter_word_read(i, value, end);
       break;
     }
     default:
@@ -1659,7 +1879,9 @@ int etm_model_outstanding(int64_t now) {
     for (int i = m.qlist[q].head; i >= 0; i = m.desc[i].next)
       if (m.desc[i].state != D_DROPPED && !m.desc[i].released) count++;
   }
-  return count + m.expect_free.count;
+  for (int i = 0; i < m.expect_free.count; i++)
+    if (m.desc[ring_at(&m.expect_free, i)].state != D_ADMITTED) count++;
+  return count;
 }
 
 int etm_model_report_outstanding(int limit) {
@@ -1674,8 +1896,10 @@ int etm_model_report_outstanding(int limit) {
       shown++;
     }
   }
-  for (int i = 0; i < m.expect_free.count && shown < limit; i++, shown++) {
+  for (int i = 0; i < m.expect_free.count && shown < limit; i++) {
     desc_t *d = &m.desc[ring_at(&m.expect_free, i)];
+    if (d->state == D_ADMITTED) continue;
+    shown++;
     printf("MODEL: handle %08x dropped with reason %d @%lld, never returned\n", d->handle,
            d->reason, (long long)d->t_enqueue);
   }

@@ -79,11 +79,12 @@ void etm_model_sched_table(int64_t now, int busy, int table, int write, int inde
 void etm_model_sched_append(int64_t now, int bits, int sub);
 int  etm_model_sched_tick(int64_t now, int valid, int spent, int64_t low, int64_t high);
 
-/* AXI4-Lite accesses as seen: request cycle, response cycle, response */
-int etm_model_reg_write(int addr, int data, int strb, int resp,
+/* AXI4-Lite accesses as seen: handshake cycle, response cycle, response */
+void etm_model_reg_accept(int addr, int data, int strb, int64_t now);
+int  etm_model_reg_write(int addr, int data, int strb, int resp,
+                         int64_t start, int64_t end);
+int  etm_model_reg_read(int addr, int data, int resp,
                         int64_t start, int64_t end);
-int etm_model_reg_read(int addr, int data, int resp,
-                       int64_t start, int64_t end);
 
 /* ----------------------------------------------------------------------------
  * Queries for tests

@@ -47,6 +47,7 @@ package etm_tb_pkg;
   import "DPI-C" function void etm_model_sched_append(longint now, int bits, int sub);
   import "DPI-C" function int etm_model_sched_tick(longint now, int valid, int spent,
                                                    longint low, longint high);
+  import "DPI-C" function void etm_model_reg_accept(int addr, int data, int strb, longint now);
   import "DPI-C" function int etm_model_reg_write(int addr, int data, int strb, int resp,
                                                   longint start, longint finish);
   import "DPI-C" function int etm_model_reg_read(int addr, int data, int resp, longint start,

@@ -195,7 +195,9 @@
     table_read(6, 0, entry);
     table_read(7, 0, entry);
     table_read(8, 0, entry);
+    table_read(9, 0, entry, 1'b1);
     table_read(15, 0, entry);
+    table_write(TBL_SUB_STATS, 0, '1, resp);
     table_write(TBL_QUEUE_BUCKET, 0, '1, resp);
     table_read(TBL_QUEUE_CFG, NUM_QUEUES, entry);
     table_read(TBL_SUB_CFG, NUM_SUBSCRIBERS, entry);
@@ -1648,10 +1650,13 @@
     return ids[table_index];
   endfunction
 
-  // AXI4-Lite access that the reference model does not see, because it does
-  // not hold the counter tables. Nothing checked by the model may follow.
+  // AXI4-Lite access with every ready held high, so that a command follows
+  // the traffic closely. The model checks it as it checks the register tasks.
   task automatic stat_axil_write(int addr, int data, output int resp);
-    int cycles = 0;
+    int     cycles = 0;
+    bit     aw_done = 1'b0;
+    bit     w_done = 1'b0;
+    longint accepted = -1;
     @(posedge clk);
     awvalid <= 1'b1;
     awaddr <= addr[15:0];
@@ -1661,8 +1666,18 @@
     bready <= 1'b1;
     forever begin
       @(posedge clk);
-      if (awvalid && awready) awvalid <= 1'b0;
-      if (wvalid && wready) wvalid <= 1'b0;
+      if (awvalid && awready) begin
+        awvalid <= 1'b0;
+        aw_done = 1'b1;
+      end
+      if (wvalid && wready) begin
+        wvalid <= 1'b0;
+        w_done = 1'b1;
+      end
+      if (aw_done && w_done && accepted < 0) begin
+        accepted = now();
+        etm_model_reg_accept(addr, data, 4'hF, accepted);
+      end
       if (bvalid && bready) begin
         resp = int'(bresp);
         break;
@@ -1670,11 +1685,16 @@
       if (++cycles > AXI_TIMEOUT) $fatal(1, "write to 0x%04x got no response", addr);
     end
     bready <= 1'b0;
+    note(etm_model_reg_write(addr, data, 4'hF, resp, accepted, now()),
+         $sformatf("write of 0x%08x to 0x%04x", data, addr));
   endtask
 
   task automatic stat_axil_read(int addr, output int data);
-    int cycles = 0;
+    int     cycles = 0;
+    int     resp;
+    longint start;
     @(posedge clk);
+    start = now() + 1;
     arvalid <= 1'b1;
     araddr <= addr[15:0];
     rready <= 1'b1;
@@ -1683,16 +1703,21 @@
       if (arvalid && arready) arvalid <= 1'b0;
       if (rvalid && rready) begin
         data = rdata;
+        resp = int'(rresp);
         break;
       end
       if (++cycles > AXI_TIMEOUT) $fatal(1, "read of 0x%04x got no data", addr);
     end
     rready <= 1'b0;
+    note(etm_model_reg_read(addr, data, resp, start, now()), $sformatf("read of 0x%04x", addr));
   endtask
 
   task automatic stat_command(int id, int index, bit clear, bit write, output int resp,
                               output stat_pair_t value);
     int word[4];
+    table_cmd_id = id;
+    table_cmd_write = write;
+    table_cmd_index = index;
     stat_axil_write(REG_TBL_INDEX, index, resp);
     stat_axil_write(REG_TBL_CMD, id | (int'(write) << 8) | (int'(clear) << 9), resp);
     for (int i = 0; i < 4; i++) stat_axil_read(REG_TBL_DATA0 + 4 * i, word[i]);

@@ -505,7 +505,7 @@ module tb_top;
   // AXI4-Lite task layer
   // ==========================================================================
   task automatic reg_write(input int addr, input int data, input int strb, output int resp);
-    longint start;
+    longint accepted;
     int     cycles = 0;
     int     delay = $urandom_range(3);
     int     order = $urandom_range(2);
@@ -513,7 +513,6 @@ module tb_top;
     bit     w_done = 1'b0;
 
     @(posedge clk);
-    start = now() + 1;
     if (order != 2) begin
       awvalid <= 1'b1;
       awaddr <= addr[15:0];
@@ -535,7 +534,11 @@ module tb_top;
         w_done = 1'b1;
         wvalid <= 1'b0;
       end
-      if (aw_done && w_done) break;
+      if (aw_done && w_done) begin
+        accepted = now();
+        etm_model_reg_accept(addr, data, strb, accepted);
+        break;
+      end
       if (!aw_done && !awvalid && cycles >= delay) begin
         awvalid <= 1'b1;
         awaddr <= addr[15:0];
@@ -561,7 +564,7 @@ module tb_top;
       if (cycles > AXI_TIMEOUT) $fatal(1, "write to 0x%04x got no response", addr);
     end
     bready <= 1'b0;
-    note(etm_model_reg_write(addr, data, strb, resp, start, now()),
+    note(etm_model_reg_write(addr, data, strb, resp, accepted, now()),
          $sformatf("write of 0x%08x to 0x%04x", data, addr));
   endtask
 
@@ -628,14 +631,15 @@ module tb_top;
     reg_write(REG_TBL_CMD, 32'h100 | table_id, 4'hF, resp);
   endtask
 
-  task automatic table_read(int table_id, int index, output logic [127:0] entry);
+  task automatic table_read(int table_id, int index, output logic [127:0] entry,
+                            input bit clear = 1'b0);
     int resp;
     int word;
     wr(REG_TBL_INDEX, index);
     table_cmd_id = table_id;
     table_cmd_write = 0;
     table_cmd_index = index;
-    reg_write(REG_TBL_CMD, table_id, 4'hF, resp);
+    reg_write(REG_TBL_CMD, table_id | (int'(clear) << 9), 4'hF, resp);
     for (int i = 0; i < 4; i++) begin
       rd(REG_TBL_DATA0 + 4 * i, word);
       entry[32*i+:32] = word;
