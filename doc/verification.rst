@@ -319,13 +319,13 @@ top_prio_latency_notice_storm       Priority latency 3,462 cycles against 32 on 
                                     While enqueues at one per slot go into empty queues of new
                                     subscribers on another port, decisions stop for every
                                     port.
-top_pool_fill_notice_storm,         The reference model keeps an admission that it could not
-top_slot_pool_exhausted             decide (a release inside its admission window) among the
-                                    expected free returns after the decision shows that it was
-                                    admitted. The drain check then counts descriptors that the
-                                    design released (16 and 6,144). In both tests releases
-                                    plus drops equal enqueues, and the slot use of
-                                    top_slot_pool_exhausted (1.000) is met.
+top_pool_fill_notice_storm,         The scheduler mirror of the reference model disagrees at
+top_slot_pool_exhausted             the full pool. The head subscriber of group 0 differs from
+                                    the record from cycle 88,198 (18 decisions) and 37,074 (40
+                                    decisions), and headroom returns then arrive for tags
+                                    without a decision in flight in the mirror. The drain
+                                    check and every other model check pass, and the slot use
+                                    of top_slot_pool_exhausted (1.000) is met.
 top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
                                     missed: 8.1% against 0.5%. The scheduler's wake-up ready
                                     is low in about 40% of cycles, because its wake-up

@@ -705,7 +705,7 @@ static void counter_log_push(int table, int index, int bytes, int64_t time) {
   e->bytes = bytes;
 }
 
-/* table 0 sent, 2 dropped; the subscriber's counter is the next table */
+/* Queue counter of table 0 (sent) or 2 (dropped), subscriber counter after it */
 static void counter_add(int table, int queue, int bytes, int64_t time) {
   int ids[2] = {queue, sub_of(queue)};
   for (int i = 0; i < 2; i++) {
@@ -793,7 +793,8 @@ static int counter_field_check(int field, int64_t now) {
   uint64_t       *value = field ? &c->bytes : &c->packets;
   uint64_t        got = (uint64_t)r->word[2 * field] | ((uint64_t)r->word[2 * field + 1] << 32);
   uint64_t        low = *value - (field ? late.bytes : late.packets);
-  uint64_t        high = *value - (field ? after.bytes : after.packets) + (field ? open.bytes : open.packets);
+  uint64_t        high = *value - (field ? after.bytes : after.packets) +
+                  (field ? open.bytes : open.packets);
   int             errors;
   static const char *names[STAT_TABLES] = {"QUEUE_STATS", "SUB_STATS", "QUEUE_DROPS", "SUB_DROPS"};
 
