@@ -42,6 +42,17 @@ The mirror also checks every list append against the activation rules,
 every headroom return against the bucket model, and every applied wake-up
 against the bucket it claims to have refilled.
 
+The model holds the four counters of every queue and subscriber (Interface
+Specification, section 7.3). A release is counted in its dequeue handshake
+cycle and a drop in its enqueue handshake cycle. The value returned by a
+counter read must hold every event up to the handshake of its TBL_CMD write
+and none after the write response, and a read-and-clear leaves in the
+counter exactly the events that the returned value did not hold (section
+10). A register write is applied by the model from the cycle in which its
+address and data have both been accepted. Decisions are therefore accepted
+from that cycle on when the write sets CTRL.ENABLE, and for 32 cycles after
+the write response when it clears it.
+
 The scheduler testbench runs a cycle model of the discipline beside the
 scheduler. From the scheduler's inputs it predicts the record of every
 decision slot, a moved descriptor or a spent decision with all the fields it
@@ -333,13 +344,13 @@ top_prio_latency_notice_storm       Priority latency 3,462 cycles against 32 on 
                                     While enqueues at one per slot go into empty queues of new
                                     subscribers on another port, decisions stop for every
                                     port.
-top_pool_fill_notice_storm,         The reference model keeps an admission that it could not
-top_slot_pool_exhausted             decide (a release inside its admission window) among the
-                                    expected free returns after the decision shows that it was
-                                    admitted. The drain check then counts descriptors that the
-                                    design released (16 and 6,144). In both tests releases
-                                    plus drops equal enqueues, and the slot use of
-                                    top_slot_pool_exhausted (1.000) is met.
+top_pool_fill_notice_storm,         The scheduler mirror of the reference model disagrees at
+top_slot_pool_exhausted             the full pool. The head subscriber of group 0 differs from
+                                    the record from cycle 88,198 (18 decisions) and 37,074 (40
+                                    decisions), and headroom returns then arrive for tags
+                                    without a decision in flight in the mirror. The drain
+                                    check and every other model check pass, and the slot use
+                                    of top_slot_pool_exhausted (1.000) is met.
 top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
                                     missed: 8.1% against 0.5%. The scheduler's wake-up ready
                                     is low in about 40% of cycles, because its wake-up
@@ -375,11 +386,6 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-top_registers                       The reference model still answers BAD_TABLE for tables
-                                    6 to 9 and holds no counters, so the table-error step,
-                                    which reads tables 6, 7 and 8, mismatches. The model
-                                    needs the counter tables of the Interface
-                                    Specification, Section 7.3, and the clear bit of TBL_CMD.
 Not built                           Shadow tables with per-node commit.
 Memory protection, partial          The refill copy of the store's link RAM (ECC table 3) and
                                     the token engine's bucket and configuration RAMs (table 7)
