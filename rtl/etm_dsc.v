@@ -104,8 +104,10 @@ module etm_dsc (
   wire data_init_done;
   wire fetch_link_init_done;
   wire free_init_done;
+  wire refill_link_init_done;
 
-  assign dsc_init_done = data_init_done && fetch_link_init_done && free_init_done;
+  assign dsc_init_done = data_init_done && fetch_link_init_done && free_init_done &&
+                         refill_link_init_done;
 
   // ==========================================================================
   // Data RAM
@@ -182,6 +184,8 @@ module etm_dsc (
   // Refill path
   // ==========================================================================
   // Refill chains and the refill copy of the link RAM
+  wire refill_uncorr;
+
   etm_dsc_refill u_refill (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -201,7 +205,11 @@ module etm_dsc (
       .ans_queue (dsc_sch_refill_queue),
       .ans_desc  (dsc_sch_refill_desc),
       .ans_next  (dsc_sch_refill_next),
-      .ans_len   (dsc_sch_refill_len)
+      .ans_len   (dsc_sch_refill_len),
+      .ans_uncorr(refill_uncorr),
+      .err_clear (cfg_dsc_ecc_clear[ECC_TBL_DSC_RLINK]),
+      .err_status(dsc_ecc_status[ECC_TBL_DSC_RLINK*ECC_ST_W+:ECC_ST_W]),
+      .init_done (refill_link_init_done)
   );
 
   // ==========================================================================
@@ -253,8 +261,9 @@ module etm_dsc (
   );
 
   // A free-list entry that cannot be corrected is a lost descriptor number.
-  // It stops the block and is kept out of the prefetch FIFO.
-  assign dsc_fatal = free_rd_uncorr;
+  // It stops the block and is kept out of the prefetch FIFO. A lost refill
+  // successor stops the block as well.
+  assign dsc_fatal = free_rd_uncorr || refill_uncorr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

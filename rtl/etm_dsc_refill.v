@@ -21,7 +21,11 @@ module etm_dsc_refill (
     ans_queue,
     ans_desc,
     ans_next,
-    ans_len
+    ans_len,
+    ans_uncorr,
+    err_clear,
+    err_status,
+    init_done
 );
 
   `include "etm_params.vh"
@@ -57,6 +61,11 @@ module etm_dsc_refill (
   output reg [DESC_W-1:0] ans_desc;
   output reg [DESC_W-1:0] ans_next;
   output reg [LEN_W-1:0] ans_len;
+  output wire ans_uncorr;
+
+  input wire err_clear;
+  output wire [ECC_ST_W-1:0] err_status;
+  output wire init_done;
 
   // ==========================================================================
   // Chain table
@@ -100,18 +109,37 @@ module etm_dsc_refill (
   reg  [QUEUE_W-1:0] rd_queue_q;
   reg  [ DESC_W-1:0] rd_desc_q;
 
-  etm_ram #(
+  wire               rd_corr;
+  wire               rd_uncorr;
+
+  // Owner reads come only in the read cycle of a slot, so the scrubber takes
+  // the other cycle. The answer is valid only in the cycle after the read,
+  // and both the chain position and the answer are copied then.
+  etm_ram_ecc #(
       .DEPTH(NUM_DESCRIPTORS),
       .WIDTH(LINK_W)
   ) u_refill_link_ram (
-      .clk    (clk),
-      .rd_en  (issue),
-      .rd_addr(pos_q[issue_chain][DESC_IDX_W-1:0]),
-      .rd_data(rd_data),
-      .wr_en  (link_valid),
-      .wr_addr(link_desc),
-      .wr_data(link_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (issue),
+      .rd_addr    (pos_q[issue_chain][DESC_IDX_W-1:0]),
+      .rd_data    (rd_data),
+      .wr_en      (link_valid),
+      .wr_addr    (link_desc),
+      .wr_data    (link_data),
+      .rd_corr    (rd_corr),
+      .rd_uncorr  (rd_uncorr),
+      .scrub_spare(!read_cycle_q),
+      .err_clear  (err_clear),
+      .err_status (err_status),
+      .init_done  (init_done)
   );
+
+  // An uncorrectable link is a lost successor. The chain stops there and the
+  // answer is dropped, and the store reports a pointer error.
+  wire rd_good = rd_valid_q && !rd_uncorr;
+
+  assign ans_uncorr = rd_valid_q && rd_uncorr;
 
   wire [DESC_W-1:0] rd_next = rd_data[DESC_W-1:0];
 
@@ -150,7 +178,7 @@ module etm_dsc_refill (
                         ((req_valid && req_chain == i[CHAIN_W-1:0]) ? req_count : READS_ZERO);
           if (issue && issue_chain == i[CHAIN_W-1:0]) begin
             known_q[i] <= 1'b0;
-          end else if (rd_keep_q && rd_chain_q == i[CHAIN_W-1:0]) begin
+          end else if (rd_keep_q && !rd_uncorr && rd_chain_q == i[CHAIN_W-1:0]) begin
             known_q[i] <= 1'b1;
             pos_q[i]   <= rd_next;
           end
@@ -175,7 +203,7 @@ module etm_dsc_refill (
       ans_valid  <= 1'b0;
     end else begin
       sent_valid <= issue;
-      ans_valid  <= rd_valid_q;
+      ans_valid  <= rd_good;
     end
   end
 
@@ -183,12 +211,15 @@ module etm_dsc_refill (
     if (issue) begin
       sent_chain <= issue_chain;
     end
-    if (rd_valid_q) begin
+    if (rd_good) begin
       ans_queue <= rd_queue_q;
       ans_desc  <= rd_desc_q;
       ans_next  <= rd_next;
       ans_len   <= rd_data[DESC_W+:LEN_W];
     end
   end
+
+  // Corrected reads are counted by the wrapper
+  wire unused_refill = &{1'b0, rd_corr};
 
 endmodule

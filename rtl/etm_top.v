@@ -258,14 +258,13 @@ module etm_top (
   assign m_axis_deq_tvalid = deq_out_tvalid && !deq_stop;
   assign deq_out_tready    = m_axis_deq_tready && !deq_stop;
 
-  // Tables not built yet have no counters to clear
-  wire unused_ecc_clear = &{1'b0, cfg_ecc_clear[ECC_TBL_DSC_RLINK], cfg_ecc_clear[ECC_TABLES-1]};
+  // The last table number is spare and has no counters to clear
+  wire unused_ecc_clear = &{1'b0, cfg_ecc_clear[ECC_TABLES-1]};
 
   // ECC status of every table, in register order
   assign ecc_status = {
     {((ECC_TABLES - ECC_TBL_QTB_TAIL - 1) * ECC_ST_W) {1'b0}},
     qtb_ecc_status,
-    {ECC_ST_W{1'b0}},
     dsc_ecc_status
   };
 

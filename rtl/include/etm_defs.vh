@@ -250,6 +250,6 @@ localparam integer ECC_TBL_DSC_RLINK  = 3;
 localparam integer ECC_TBL_QTB_DEPTH  = 4;
 localparam integer ECC_TBL_QTB_HEAD   = 5;
 localparam integer ECC_TBL_QTB_TAIL   = 6;
-localparam integer ECC_DSC_TABLES     = 3;    // data, free list, fetch link
+localparam integer ECC_DSC_TABLES     = 4;    // data, free list, both link copies
 localparam integer ECC_QTB_TABLES     = 3;
 /* verilator lint_on UNUSEDPARAM */
