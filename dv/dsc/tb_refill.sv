@@ -62,6 +62,9 @@ module tb_refill;
   logic [                 15:0] link_desc;
   logic [                 15:0] link_next;
   logic [                 13:0] link_len;
+  wire                          refill_uncorr;
+  wire  [         ECC_ST_W-1:0] refill_ecc_status;
+  wire                          refill_init_done;
 
   etm_sch_cache u_cache (
       .clk          (clk),
@@ -124,7 +127,11 @@ module tb_refill;
       .ans_queue (fill_queue),
       .ans_desc  (fill_desc),
       .ans_next  (fill_next),
-      .ans_len   (fill_len)
+      .ans_len   (fill_len),
+      .ans_uncorr(refill_uncorr),
+      .err_clear (1'b0),
+      .err_status(refill_ecc_status),
+      .init_done (refill_init_done)
   );
 
   // ==========================================================================
@@ -142,8 +149,11 @@ module tb_refill;
     end
   endtask
 
+  bit uncorr_seen = 1'b0;
+
   always @(posedge clk) begin
     cycle++;
+    if (rst_n && refill_uncorr) uncorr_seen = 1'b1;
     if (cycle > WATCHDOG) begin
       $display("ERROR: watchdog");
       $display("TEST FAILED errors=%0d checks=%0d", errors + 1, checks);
@@ -217,7 +227,9 @@ module tb_refill;
     len_valid     <= 1'b0;
     pick_wr_valid <= 1'b0;
     pick_rd_en    <= 1'b0;
-    hold          <= ($urandom_range(99) < hold_rate);
+    // No draw while only the link copy is still clearing, so the random
+    // stream after initialization does not depend on the pool size
+    if (!rst_n || init_active || refill_init_done) hold <= ($urandom_range(99) < hold_rate);
 
     if (rst_n && !init_active && enable) begin
       // Releases return descriptors to the pool after the pick
@@ -355,7 +367,7 @@ module tb_refill;
     cycles(3);
     @(negedge clk);
     rst_n = 1'b1;
-    while (init_active) @(posedge clk);
+    while (init_active || !refill_init_done) @(posedge clk);
     enable = 1'b1;
   endtask
 
@@ -495,6 +507,9 @@ module tb_refill;
     check(live_notices != 0, "no notice landed on a live chain");
     check(ends_beside_pick != 0, "no chain ended beside a pick of its queue");
     check(restarts != 0, "no pick restarted a chain right after its end");
+    check(refill_ecc_status[ECC_ST_CORR_LSB+:ECC_COUNT_W] == 0 &&
+              refill_ecc_status[ECC_ST_UNCORR_LSB+:ECC_COUNT_W] == 0 && !uncorr_seen,
+          "link errors counted with no fault injected");
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;
