@@ -25,7 +25,8 @@ module etm_dsc_refill_chk #(
     input wire [15:0] ans_queue,
     input wire [15:0] ans_desc,
     input wire [15:0] ans_next,
-    input wire [13:0] ans_len
+    input wire [13:0] ans_len,
+    input wire        ans_uncorr
 );
 
   // Link shadow and the position each chain must answer next
@@ -38,6 +39,7 @@ module etm_dsc_refill_chk #(
   int          chain_sent [  CHAINS];
   logic        ans_due;
   logic [ 2:0] ans_chain;
+  logic        ans_lost;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,8 +47,13 @@ module etm_dsc_refill_chk #(
         chain_owed[k] = 0;
         chain_sent[k] = 0;
       end
-      ans_due <= 1'b0;
+      ans_due  <= 1'b0;
+      ans_lost <= 1'b0;
     end else begin
+      // Every sent read is answered unless its link was uncorrectable
+      assert (ans_valid == (ans_due && !ans_lost))
+      else $error("refill answer %0d, sent read %0d, uncorrectable link %0d", ans_valid, ans_due, ans_lost);
+
       // The answer of a read leaves one cycle after its sent notice
       if (ans_valid) begin
         int k;
@@ -93,6 +100,7 @@ module etm_dsc_refill_chk #(
       end
       ans_due   <= sent_valid;
       ans_chain <= sent_chain;
+      ans_lost  <= ans_uncorr;
 
       if (link_valid) begin
         shadow_set[link_desc[$clog2(NUM_DESC)-1:0]]  = 1'b1;
@@ -135,5 +143,6 @@ bind etm_dsc_refill etm_dsc_refill_chk #(
     .ans_queue (ans_queue),
     .ans_desc  (ans_desc),
     .ans_next  (ans_next),
-    .ans_len   (ans_len)
+    .ans_len   (ans_len),
+    .ans_uncorr(ans_uncorr)
 );

@@ -234,6 +234,8 @@ module tb_qd;
   int unsigned              refill_rate = 0;
   int unsigned              last_read;
   int                       kick_chain = -1;
+  int                       start_tbq = -1;
+  int unsigned              start_count;
   bit                       quiet = 1'b0;
   int unsigned              refill_reads;
   int unsigned              refill_tail_links;
@@ -538,7 +540,20 @@ module tb_qd;
         k = quiet ? -1 : kick_chain;
         kick_chain = -1;
         if (k < 0 && !quiet && $urandom_range(99) < refill_rate) k = $urandom_range(CHAINS - 1);
-        if (k >= 0 && !chain_busy[k]) begin
+        if (start_tbq >= 0 && !chain_busy[0]) begin
+          // Chain 0 from the head of the given queue
+          chain_busy[0] = 1'b1;
+          chain_tbq[0]  = start_tbq;
+          ask(0, start_tbq, 0, start_count);
+          sch_dsc_refill_valid <= 1'b1;
+          sch_dsc_refill_chain <= HCACHE_CHAIN_W'(0);
+          sch_dsc_refill_start <= 1'b1;
+          sch_dsc_refill_queue <= qnum[start_tbq][QUEUE_W-1:0];
+          sch_dsc_refill_desc  <= known[start_tbq][0][DESC_W-1:0];
+          sch_dsc_refill_count <= HCACHE_PTR_W'(start_count);
+          last_ref  = cycle;
+          start_tbq = -1;
+        end else if (k >= 0 && !chain_busy[k]) begin
           int i, m, n;
           i = $urandom_range(TB_QUEUES - 1);
           if (!queue_chained(i) && known[i].size() >= 2) begin
@@ -800,19 +815,21 @@ module tb_qd;
   // Memory protection
   // ==========================================================================
   // Tables in the order of the status buses: store data, free list, fetch
-  // link, then queue depth, head and tail. Bits are flipped in the RAM
+  // link, refill link, then queue depth, head and tail. Bits are flipped in the RAM
   // models, and a word is clean when it is the code word of its data bits.
-  localparam int ECC_TB_TABLES = 6;
+  localparam int ECC_TB_TABLES = 7;
   localparam int T_DATA = 0;
   localparam int T_FREE = 1;
   localparam int T_LINK = 2;
-  localparam int T_DEPTH = 3;
-  localparam int T_HEAD = 4;
-  localparam int T_TAIL = 5;
+  localparam int T_RLINK = 3;
+  localparam int T_DEPTH = 4;
+  localparam int T_HEAD = 5;
+  localparam int T_TAIL = 6;
 
   function automatic int table_width(input int t);
     case (t)
       T_DATA:  return DATA_W;
+      T_RLINK: return DESC_W + LEN_W;
       T_DEPTH: return COUNT_W;
       default: return DESC_W;
     endcase
@@ -827,6 +844,7 @@ module tb_qd;
       T_DATA:  return u_dsc.u_data_ram.u_ram.g_flops.mem[a];
       T_FREE:  return u_dsc.u_free_ram.u_ram.g_flops.mem[a];
       T_LINK:  return u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[a];
+      T_RLINK: return u_dsc.u_refill.u_refill_link_ram.u_ram.g_flops.mem[a];
       T_DEPTH: return u_qtb.u_depth_ram.u_ram.g_flops.mem[a];
       T_HEAD:  return u_qtb.u_head_ram.u_ram.g_flops.mem[a];
       default: return u_qtb.u_tail_ram.u_ram.g_flops.mem[a];
@@ -839,6 +857,9 @@ module tb_qd;
       T_FREE:  u_dsc.u_free_ram.u_ram.g_flops.mem[a][b] = !u_dsc.u_free_ram.u_ram.g_flops.mem[a][b];
       T_LINK:
       u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[a][b] = !u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[a][b];
+      T_RLINK:
+      u_dsc.u_refill.u_refill_link_ram.u_ram.g_flops.mem[a][b] =
+          !u_dsc.u_refill.u_refill_link_ram.u_ram.g_flops.mem[a][b];
       T_DEPTH: u_qtb.u_depth_ram.u_ram.g_flops.mem[a][b] = !u_qtb.u_depth_ram.u_ram.g_flops.mem[a][b];
       T_HEAD:  u_qtb.u_head_ram.u_ram.g_flops.mem[a][b] = !u_qtb.u_head_ram.u_ram.g_flops.mem[a][b];
       default: u_qtb.u_tail_ram.u_ram.g_flops.mem[a][b] = !u_qtb.u_tail_ram.u_ram.g_flops.mem[a][b];
@@ -972,6 +993,7 @@ module tb_qd;
         T_DATA:  u_dsc.u_data_ram.u_ram.g_flops.mem[addr[t]] = clean;
         T_FREE:  u_dsc.u_free_ram.u_ram.g_flops.mem[addr[t]] = clean;
         T_LINK:  u_dsc.u_fetch_link_ram.u_ram.g_flops.mem[addr[t]] = clean;
+        T_RLINK: u_dsc.u_refill.u_refill_link_ram.u_ram.g_flops.mem[addr[t]] = clean;
         T_DEPTH: u_qtb.u_depth_ram.u_ram.g_flops.mem[addr[t]] = clean;
         T_HEAD:  u_qtb.u_head_ram.u_ram.g_flops.mem[addr[t]] = clean;
         default: u_qtb.u_tail_ram.u_ram.g_flops.mem[addr[t]] = clean;
@@ -1047,11 +1069,30 @@ module tb_qd;
     repeat (3) enq(3, 0);
     settle();
     fatal_seen = 0;
+    dsc_fatal_seen = 0;
     case (t)
       T_LINK: begin
         flip(T_LINK, known[3][0], 1);
         flip(T_LINK, known[3][0], 2);
         deq(3, 0);
+      end
+      T_RLINK: begin
+        // Chain over the head's link and the next. The second read would
+        // follow the bad successor, so neither it nor an answer may come.
+        int unsigned reads = refill_reads;
+        int unsigned answers = 0;
+        flip(T_RLINK, known[3][0], 3);
+        flip(T_RLINK, known[3][0], DESC_W + 1);
+        start_count = 2;
+        start_tbq   = 3;
+        seen = cycle;
+        while (cycle - seen < 40) begin
+          @(posedge clk);
+          answers += dsc_sch_refill_valid;
+        end
+        check(refill_reads - reads == 1 && answers == 0,
+              $sformatf("uncorrectable refill link: %0d reads sent, %0d answers", refill_reads - reads,
+                        answers));
       end
       T_HEAD: begin
         flip(T_HEAD, queue, 0);
@@ -1083,12 +1124,11 @@ module tb_qd;
         repeat (8) enq(4, 0);
       end
     endcase
-    dsc_fatal_seen = 0;
     seen = cycle;
     while (fatal_seen == 0 && cycle - seen < 200) @(posedge clk);
     cycles(4);
     check(fatal_seen != 0, $sformatf("pointer error in table %0d not fatal", t));
-    check((dsc_fatal_seen != 0) == (t == T_FREE),
+    check((dsc_fatal_seen != 0) == (t == T_FREE || t == T_RLINK),
           $sformatf("pointer error in table %0d reported by the wrong unit", t));
     check(uncorr_count(t) >= 1, $sformatf("pointer error in table %0d not counted", t));
 
@@ -1109,6 +1149,7 @@ module tb_qd;
     u_qtb.u_tail_ram.u_scrub.pass_done,
     u_qtb.u_head_ram.u_scrub.pass_done,
     u_qtb.u_depth_ram.u_scrub.pass_done,
+    u_dsc.u_refill.u_refill_link_ram.u_scrub.pass_done,
     u_dsc.u_fetch_link_ram.u_scrub.pass_done,
     u_dsc.u_free_ram.u_scrub.pass_done,
     u_dsc.u_data_ram.u_scrub.pass_done
@@ -1249,6 +1290,7 @@ module tb_qd;
       ecc_traffic_single();
       ecc_data_double();
       ecc_pointer(T_LINK);
+      ecc_pointer(T_RLINK);
       ecc_pointer(T_HEAD);
       ecc_pointer(T_TAIL);
       ecc_pointer(T_DEPTH);
