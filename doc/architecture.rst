@@ -631,9 +631,9 @@ its data in the data RAM and its link in two copies, which are written
 together at every link. Fetch reads the fetch copy for the next head, and
 refill chains read the refill copy, so neither waits for the other. The fetch
 never uses the successor length, so its copy holds the successor only. Free
-descriptor numbers are kept in an index FIFO RAM. The data RAM, the index
-FIFO RAM and the fetch copy are protected (section 14). Each RAM leaves one
-read per slot unused at line rate for its scrubber.
+descriptor numbers are kept in an index FIFO RAM. All four RAMs are protected
+(section 14). Each RAM leaves one read per slot unused at line rate for its
+scrubber.
 
 The scrubber, which comes with the memory protection, reads only words
 written since reset: the data RAM and both link copies below the fresh
@@ -876,6 +876,7 @@ Table               Data bits   Check bits  Code bits
 Store data          48          6           55
 Free-list FIFO      16          5           22
 Link, fetch copy    16          5           22
+Link, refill copy   30          6           37
 Queue depth         17          5           23
 Queue head, tail    16          5           22
 ==================  ==========  ==========  ==========
@@ -902,10 +903,12 @@ cycle returns the old word, which is being replaced, so it reports no error
 and is not written back.
 
 The scrubber walks the addresses in order and issues a read in every cycle in
-which the owner does not read and its scrub enable is set. Every owner holds
-the enable high, because each table leaves one read per slot free at line
-rate except the queue depth RAM, which is read by enqueues and dequeues in
-both phases. The pass times are given in the Electra-TM Interface
+which the owner does not read and its scrub enable is set. The refill chains
+read the refill link copy only in the read cycle of their slot, so they
+enable its scrubber in the other cycle alone. The other owners hold the
+enable high, because an owner read always takes the port and each table
+leaves one read per slot free at line rate, except the queue depth RAM,
+which is read by enqueues and dequeues in both phases. The pass times are given in the Electra-TM Interface
 Specification.
 
 14.3 Initialization
@@ -931,6 +934,8 @@ Store data at fetch     Always                               Data-error flag in 
                                                              record, TUSER at release
 Free list to prefetch   Always                               Fatal, number not pushed
 Fetch link at fetch     The queue has a successor            Fatal, head not written
+Refill link at a chain  Always                               Fatal, answer dropped, chain
+read                                                         stopped
 Queue depth             Always (a forwarded depth reports    Fatal
                         nothing)
 Queue head at dequeue   Not replaced by the forwarded        Fatal
@@ -947,9 +952,5 @@ because an idle entry may never be read again.
 14.5 Not protected
 ------------------
 
-The refill copy of the link RAM is still a plain ``etm_ram``. The swap needs
-its instance to become ``etm_ram_ecc`` with the refill read enable, the
-status slot of table 3 and a fatal flag for an uncorrectable successor or
-length of an answered refill. The token engine's bucket and configuration
-RAMs are not protected yet, and table 7 of the register block is kept for
-them. The scheduler RAMs and the flop FIFOs are not protected.
+The token engine's bucket and configuration RAMs are not protected yet, and
+table 7 of the register block is kept for them. The scheduler RAMs and the flop FIFOs are not protected.

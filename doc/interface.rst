@@ -967,8 +967,8 @@ The outcomes below hold where requests meet on one address or resource.
 
 The tables below are protected by a SECDED code. A single-bit error is
 corrected on every read and written back, and a double-bit error is detected.
-Each table has its own scrubber, counters and captured address. Table 3 and
-table 7 read as 0.
+Each table has its own scrubber, counters and captured address. Table 7 reads
+as 0.
 
 =====  ===============  ===============  =============  ==============
 Table  Name             Entries          Word           Error class
@@ -977,7 +977,8 @@ Table  Name             Entries          Word           Error class
                                          length, color
 1      DSC_FREE         descriptors      Descriptor     Pointer
 2      DSC_FETCH_LINK   descriptors      Successor      Pointer
-3      DSC_REFILL_LINK  (not protected)
+3      DSC_REFILL_LINK  descriptors      Successor and  Pointer
+                                         its length
 4      QTB_DEPTH        queues           Depth          Pointer
 5      QTB_HEAD         queues           Head           Pointer
 6      QTB_TAIL         queues           Tail           Pointer
@@ -994,6 +995,9 @@ and is left as it is. The worst-case pass times at the default build are
 given below for line rate with 64-byte packets (148.8 million per second)
 and port rates summing to at most 100 Gb/s. The store tables and the head
 and tail tables are read in at most one cycle of each two-cycle slot. The
+refill chains read DSC_REFILL_LINK in one fixed cycle of each slot, and its
+scrubber reads only in the other cycle, so its pass takes two cycles an entry
+at any load. The
 free list can be read on up to four cycles in a row to fill its prefetch
 FIFO, which adds 8 cycles to its pass. The
 depth table is read by every admitted enqueue and every decision, and its
@@ -1006,12 +1010,14 @@ Table            Cycles          Time
 DSC_DATA         131,072         328 us
 DSC_FREE         131,080         328 us
 DSC_FETCH_LINK   131,072         328 us
+DSC_REFILL_LINK  131,072         328 us
 QTB_HEAD         131,072         328 us
 QTB_TAIL         131,072         328 us
 QTB_DEPTH        512,100         1.28 ms
 ===============  ==============  ==========
 
-With no traffic a pass takes as many cycles as the table has entries. An
+With no traffic a pass takes as many cycles as the table has entries, except
+on DSC_REFILL_LINK. An
 admitted enqueue and a decision on every slot, which is above line rate,
 leave the depth table no free read, and its scrubber waits until the load
 drops.
@@ -1041,15 +1047,16 @@ decision.
 
 An uncorrectable error in a pointer that the block is about to use is fatal.
 The pointers are a free-list entry taken for allocation, the successor of a
-fetched descriptor that has one, the depth of a queue at any enqueue or
+fetched descriptor that has one, the successor and length read by a refill of
+the head-length cache, the depth of a queue at any enqueue or
 dequeue, the head of a queue at a dequeue and the tail of a non-empty queue
 at an enqueue. An uncorrectable pointer found by the scrubber alone is only
 counted.
 
 The block enters the fatal state in the second cycle after the read that
 finds the error, and stays in it until ``rst_n`` is asserted. Nothing is
-written through the bad pointer, and no descriptor reached through it is
-released. In the fatal state the ports behave as follows.
+written through the bad pointer, no descriptor reached through it is
+released, and a refill answer that holds it does not reach the scheduler. In the fatal state the ports behave as follows.
 
 ====================  ========================================================
 Port                  Behaviour in the fatal state

@@ -313,10 +313,9 @@ top_registers                       The reference model still answers BAD_TABLE 
                                     needs the counter tables of the Interface
                                     Specification, Section 7.3, and the clear bit of TBL_CMD.
 Not built                           Shadow tables with per-node commit.
-Memory protection, partial          The refill copy of the store's link RAM (ECC table 3) and
-                                    the token engine's bucket and configuration RAMs (table 7)
-                                    are not protected yet, so an error in them is neither
-                                    corrected nor reported. The scheduler's cache-tail
+Memory protection, partial          The token engine's bucket and configuration RAMs (ECC
+                                    table 7) are not protected yet, so an error in them is
+                                    neither corrected nor reported. The scheduler's cache-tail
                                     pointers lie in its unprotected append RAM, so an error
                                     there is not fatal as the requirements ask.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
