@@ -180,7 +180,13 @@ module etm_dsc_refill (
             known_q[i] <= 1'b0;
           end else if (rd_keep_q && !rd_uncorr && rd_chain_q == i[CHAIN_W-1:0]) begin
             known_q[i] <= 1'b1;
-            pos_q[i]   <= rd_next;
+          end
+
+          // A chain that was read last cycle cannot be read again in this
+          // one, so the position load leaves out the issue and the late
+          // error flag. A bad position is never used while known is low.
+          if (rd_keep_q && rd_chain_q == i[CHAIN_W-1:0]) begin
+            pos_q[i] <= rd_next;
           end
         end
       end
