@@ -887,9 +887,10 @@ which is corrected on the read data. Even parity with a nonzero syndrome, or
 odd parity with a syndrome past the last position, is uncorrectable and the
 data are passed on as stored. The decoder adds about six XOR levels and a
 compare to the read data path, and the encoder about six XOR levels to the
-write path. The synthesis estimate at the default build leaves 70 ps of the
-2.5 ns clock in the store and 29 ps in the queue table, whose latest path
-runs from the depth RAM read to the head RAM write data.
+write path. The synthesis estimate at the default build leaves 22 ps of the
+2.5 ns clock in the store, whose latest path runs from the refill link read
+through the decoder to the fatal flag, and 29 ps in the queue table, whose
+latest path runs from the depth RAM read to the head RAM write data.
 
 14.2 Write-back and scrubbing
 -----------------------------

@@ -324,11 +324,14 @@ Depth table scrubbing               The queue depth RAM is read by enqueues and 
                                     enq_qd_scrub_linerate_q4). Its pass time is bounded only
                                     at line rate.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
-                                    estimate at the default build meets 2.5 ns with 70 ps to
-                                    spare in etm_dsc (macro read mux and decoder to the fetch
-                                    data) and 29 ps in etm_qtb (depth RAM read to the head RAM
-                                    write data). etm_cfg and etm_top were not synthesized
-                                    again.
+                                    estimate at the default build meets 2.5 ns with 22 ps to
+                                    spare in etm_dsc (refill link read and decoder to the
+                                    fatal flag) and 29 ps in etm_qtb (depth RAM read to the
+                                    head RAM write data). The timing report of the mapped
+                                    etm_dsc misses by 10 ps at the stale-read flag of the
+                                    refill link copy, on the path from the refill chain
+                                    arbitration through the position mux to the address
+                                    compare. etm_cfg and etm_top were not synthesized again.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
