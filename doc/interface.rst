@@ -997,10 +997,8 @@ and port rates summing to at most 100 Gb/s. The store tables and the head
 and tail tables are read in at most one cycle of each two-cycle slot. The
 refill chains read DSC_REFILL_LINK in one fixed cycle of each slot, and its
 scrubber reads only in the other cycle, so its pass takes two cycles an entry
-at any load. The
-free list can be read on up to four cycles in a row to fill its prefetch
-FIFO, which adds 8 cycles to its pass. The
-depth table is read by every admitted enqueue and every decision, and its
+at any load. The free list can be read on up to four cycles in a row to fill
+its prefetch FIFO, which adds 8 cycles to its pass. The depth table is read by every admitted enqueue and every decision, and its
 worst case is the pool filling at one enqueue per slot while the ports
 dequeue at line rate.
 
@@ -1017,10 +1015,9 @@ QTB_DEPTH        512,100         1.28 ms
 ===============  ==============  ==========
 
 With no traffic a pass takes as many cycles as the table has entries, except
-on DSC_REFILL_LINK. An
-admitted enqueue and a decision on every slot, which is above line rate,
-leave the depth table no free read, and its scrubber waits until the load
-drops.
+on DSC_REFILL_LINK. An admitted enqueue and a decision on every slot, which
+is above line rate, leave the depth table no free read, and its scrubber
+waits until the load drops.
 
 11.3 Counters and captured address
 ----------------------------------
@@ -1048,15 +1045,16 @@ decision.
 An uncorrectable error in a pointer that the block is about to use is fatal.
 The pointers are a free-list entry taken for allocation, the successor of a
 fetched descriptor that has one, the successor and length read by a refill of
-the head-length cache, the depth of a queue at any enqueue or
-dequeue, the head of a queue at a dequeue and the tail of a non-empty queue
-at an enqueue. An uncorrectable pointer found by the scrubber alone is only
+the head-length cache, the depth of a queue at any enqueue or dequeue, the
+head of a queue at a dequeue and the tail of a non-empty queue at an
+enqueue. An uncorrectable pointer found by the scrubber alone is only
 counted.
 
 The block enters the fatal state in the second cycle after the read that
 finds the error, and stays in it until ``rst_n`` is asserted. Nothing is
 written through the bad pointer, no descriptor reached through it is
-released, and a refill answer that holds it does not reach the scheduler. In the fatal state the ports behave as follows.
+released, and a refill answer that holds it does not reach the scheduler. In
+the fatal state the ports behave as follows.
 
 ====================  ========================================================
 Port                  Behaviour in the fatal state
