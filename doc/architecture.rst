@@ -695,6 +695,12 @@ The answer (queue, the descriptor read, successor, length) leaves in cycle
 r + 2 and the sent notice in cycle r + 1. Eight chains cover the refill round
 trip of five slots with room to spare.
 
+The refill copy is protected, and its read data are valid only in cycle
+r + 1, because a scrub read in that cycle replaces them. The position and the
+answer are therefore both taken in cycle r + 1. When the link is
+uncorrectable, the chain's position stays unknown, no answer leaves and the
+store raises its fatal flag, so the chain never follows the bad successor.
+
 While ``sch_dsc_refill_hold`` is set, no read is issued. Chains keep their
 state through a hold, and a reset clears every chain, together with the
 scheduler's chain table.
