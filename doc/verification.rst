@@ -387,10 +387,9 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
 Not built                           Shadow tables with per-node commit.
-Memory protection, partial          The refill copy of the store's link RAM (ECC table 3) and
-                                    the token engine's bucket and configuration RAMs (table 7)
-                                    are not protected yet, so an error in them is neither
-                                    corrected nor reported. The scheduler's cache-tail
+Memory protection, partial          The token engine's bucket and configuration RAMs (ECC
+                                    table 7) are not protected yet, so an error in them is
+                                    neither corrected nor reported. The scheduler's cache-tail
                                     pointers lie in its unprotected append RAM, so an error
                                     there is not fatal as the requirements ask.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
@@ -399,11 +398,14 @@ Depth table scrubbing               The queue depth RAM is read by enqueues and 
                                     enq_qd_scrub_linerate_q4). Its pass time is bounded only
                                     at line rate.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
-                                    estimate at the default build meets 2.5 ns with 70 ps to
-                                    spare in etm_dsc (macro read mux and decoder to the fetch
-                                    data) and 29 ps in etm_qtb (depth RAM read to the head RAM
-                                    write data). etm_cfg and etm_top were not synthesized
-                                    again.
+                                    estimate at the default build meets 2.5 ns with 22 ps to
+                                    spare in etm_dsc (refill link read and decoder to the
+                                    fatal flag) and 29 ps in etm_qtb (depth RAM read to the
+                                    head RAM write data). The timing report of the mapped
+                                    etm_dsc misses by 10 ps at the stale-read flag of the
+                                    refill link copy, on the path from the refill chain
+                                    arbitration through the position mux to the address
+                                    compare. etm_cfg and etm_top were not synthesized again.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
