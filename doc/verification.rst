@@ -340,10 +340,15 @@ top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues
                                     per slot into empty queues, decisions almost stop although
                                     64 deep queues are backlogged on the ready port. They
                                     resume only when the arrivals end or the pool is full.
+                                    The scheduler serves one activation per slot and serves
+                                    notice activations ahead of release activations, so under
+                                    such a storm the release activations pile up past 16 and
+                                    decisions are held. Two activations per slot, as the plan
+                                    has, are needed.
 top_prio_latency_notice_storm       Priority latency 3,462 cycles against 32 on an idle port.
                                     While enqueues at one per slot go into empty queues of new
                                     subscribers on another port, decisions stop for every
-                                    port.
+                                    port, for the same cause.
 top_pool_fill_notice_storm,         The scheduler mirror of the reference model disagrees at
 top_slot_pool_exhausted             the full pool. The head subscriber of group 0 differs from
                                     the record from cycle 88,198 (18 decisions) and 37,074 (40
@@ -387,6 +392,13 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
 Not built                           Shadow tables with per-node commit.
+Store bench load                    The random, reset and chains tests of the store bench queue
+                                    their decisions in order, so a chain started near a queue's
+                                    head can slow every decision behind it. Nothing in them
+                                    checks throughput, so their load can fall in some runs
+                                    without a failure. The line-rate tests pick their queues.
+Design review                       The statistics unit and the memory protection have not
+                                    been reviewed by reviewers who had no part in them.
 Memory protection, partial          The token engine's bucket and configuration RAMs (ECC
                                     table 7) are not protected yet, so an error in them is
                                     neither corrected nor reported. The scheduler's cache-tail
