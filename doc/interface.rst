@@ -229,11 +229,14 @@ Group check         t-3    1      Checks the candidate again, makes the group
                                   DRR skip or the pick, spends the credit and
                                   moves the port-level pointers
 Head read           t-2    0      Chooses the group's list and reads the head
-                                  subscriber with its own and its queues' state
+                                  subscriber with its own, its queues' and
+                                  their caches' state
 Subscriber level    t-1    1      Chooses the queue, edits the list and writes
-                                  the subscriber and queue state
-Report              t      0      ``sch_mon_valid``, and ``sch_dec_valid`` for
-                                  a decision that moves a descriptor
+                                  the subscriber, queue and cache state
+Report              t      0      Applies the outcome at the group and port
+                                  level (section 5.4.3), ``sch_mon_valid``, and
+                                  ``sch_dec_valid`` for a decision that moves a
+                                  descriptor
 ==================  =====  =====  ==============================================
 
 S(c) denotes the scheduler state at the start of cycle c, which holds every
@@ -244,12 +247,15 @@ check. The group check sees that edit.
 
 A slot is unused, and gives no record, when the port select finds no
 candidate, when the candidate fails its group check, while CTRL.ENABLE is 0
-or initialization runs, and while decisions are held. Decisions are held while fewer than three in-flight tags are free,
-while the refill checks of the head-length cache are nearly full and while
-more than 16 release activations wait. Holds cannot be seen at the ports, so
-a model accepts an unused slot wherever it predicts a decision. An unused
-slot changes no state, so the next decision is predicted from the state at
-its own cycles.
+or initialization runs, and while decisions are held. Decisions are held in
+the port select cycle while fewer than three in-flight tags are free, while
+fewer than three of the eight refill chains are free (section 5.4.7) and
+while more than 16 release activations wait (section 5.4.6). Holds cannot be
+seen at the ports, so a model accepts an unused slot wherever it predicts a
+decision. An unused slot changes no state, so the next decision is predicted
+from the state at its own cycles. The port budget is not a hold. It takes the
+normal work of its own port out of the port select (section 5.5), so another
+port or the priority class can use the slot.
 
 5.4.2 State
 ~~~~~~~~~~~
@@ -261,6 +267,8 @@ mirrors all of it.
 Node           State                                             Reset
 =============  ================================================  ============
 Each port      Priority and normal decision credits              4 and 16
+Each port      Debit sum of normal decisions in flight           0
+               (section 5.5)
 Each port      Round-robin pointers RP (priority band) and RC    0
                (committed band), DRR pointer RD (excess band),
                each a group number
@@ -286,9 +294,9 @@ P_h and C_h are the headrooms returned by the node's latest release or
 applied wake-up (section 5.4.8). The margin of a subscriber or queue is P_h
 minus the debit sum in flight. The margin of a group is P_h minus the debits
 of its decisions in flight, where a decision counts the largest debit, 16,765
-bytes (16,383 + 127 + 255), from its group check until the group check of
-the next slot, and its own debit after that. A spent decision leaves the
-group's margin and count at that second check. A decision that moves a
+bytes (16,383 + 127 + 255), from its group check until the cycle t of its
+record, and its own debit from t on. A spent decision leaves the group's
+margin and count in t. A decision that moves a
 descriptor is in flight at the group from its group check, and at the
 subscriber and queue from its subscriber level, until its headroom return is
 applied. A node is peak-eligible while its margin is at or above zero. A
@@ -319,9 +327,10 @@ Excess     Margin at or above 0, C_h below 0, committed or excess list
 
 A group is on port p when its port field is p. In 1x100G mode every group is
 on port 0 and only port 0 takes part. A port has priority work when one of
-its groups is in the priority band and it holds a priority credit, and normal
-work when one of its groups is in the committed or excess band and it holds a
-normal credit.
+its groups is in the priority band and it holds a priority credit. It has
+normal work when one of its groups is in the committed or excess band, it
+holds a normal credit and its budget ahead covers its normal decisions in
+flight (section 5.5).
 
 The port select reads S(t-4). When a port has priority work, the port is the
 first with priority work in the order PP, PP + 1, and so on modulo 4, and the
@@ -349,23 +358,26 @@ GBAND. Any other candidate is picked with the updates below.
 * Excess band. PN is set to p + 1 and RD[p] to the group itself.
 * The group's margin is lowered by 16,765 and its count raised by one.
 
-The outcome of a pick reaches the port level one slot later, in the group
-check cycle of the next slot (t-1), after that check has read the state. A
-pick that moved a descriptor raises the margin by 16,765 less its debit. A
-spent pick raises it by 16,765, lowers the count by one and refunds the
-credit. A moved pick in the excess band lowers D by its debit (D read as Q
-when fresh), and when D is then at or below zero, raises D by Q and sets
-RD[p] to the group plus one. When this rotation lands in the same cycle as a
-pick or skip on the same port, RD[p] takes the rotation's value. As a result
-the pick one slot after an excess pick sees the group's deficit and RD from
-before that pick, and can take the same group once more. When the group check
-of that cycle skips the same group, the update above is made to the deficit
-from before the skip, and the skip's raise by Q is lost.
+The outcome of a pick is applied at the port level in the cycle t of its
+record, after the group check of the next slot (t-1) has read the state. The
+port select in t sees it. A pick that moved a descriptor raises the margin by
+16,765 less its debit. A spent pick raises it by 16,765 and lowers the count
+by one, and its credit is refunded one cycle earlier, in t-1. A moved pick in
+the excess band lowers D by its debit (D read as Q when fresh, as at t-1),
+and when D is then at or below zero, raises D by Q and sets RD[p] to the
+group plus one. The rotation is written after the pick or skip of the group
+check in t-1, so when that check picks or skips on the same port, RD[p] ends
+with the rotation's value. As a result the pick one slot after an excess
+pick sees the group's deficit and RD from before that pick, and can take the
+same group once more. When the group check in t-1 skips the same group, the
+deficit is set by the update above from its value before the skip, and the
+skip's raise by Q is lost. The raise of a skip is otherwise written in the
+cycle after the skip, in time for every later check.
 
 A group's fresh flag is set in every phase 1 cycle c in which both its normal
-lists are empty in S(c) and its deficit is not updated, and cleared by every
-deficit update. A credit comes back in the cycle of ``deq_rel_valid`` for the
-decision.
+lists are empty in S(c) and the group is not skipped in c. It is cleared by a
+skip and by the deficit update of a moved excess pick. A credit comes back in
+the cycle of ``deq_rel_valid`` for the decision.
 
 5.4.4 Group level
 ~~~~~~~~~~~~~~~~~
@@ -389,7 +401,7 @@ excess list of its group at the same time.
 
 The subscriber level reads the state of the head subscriber s and of its
 queues in the head read cycle t-2, including the updates applied in that
-cycle, and the outstanding refill reads of section 5.4.7 in cycle t-1. Each
+cycle, and the sent refill reads of section 5.4.7 as counted in cycle t-1. Each
 class k of s is described by the flags below.
 
 ==========  ===============================================================
@@ -481,11 +493,11 @@ Release         A headroom return after which the margins of the     T + 2
                 subscriber rises from below zero to zero or more
 Queue wake-up   A peak wake-up of a queue that is applied            W + 1
 Sub wake-up     A wake-up of a subscriber that is applied            W + 1
-Fill            A fill applied in cycle F that finds no cached       F + 1
-                descriptor of its queue (section 5.4.7)
+Fill            A fill taken in cycle F whose queue has no cached    F + 2
+                descriptor left when it is applied (section 5.4.7)
 ==============  ===================================================  ===========
 
-T and W are defined in section 5.4.8. A queue wake-up and a subscriber
+T, W and F are defined in section 5.4.8. A queue wake-up and a subscriber
 wake-up that both qualify for the express queue in one cycle put the
 subscriber wake-up there and the queue wake-up in its own queue. A push that
 names the same subscriber as the newest entry still waiting in the same queue
@@ -510,8 +522,10 @@ is at or above zero:
   not a member. The deficit of s becomes fresh.
 
 An append in cycle P + 1 comes after the list edit of the decision reported
-in P + 1 and before the edit of the decision reported in P + 3. It is seen by
-the port select in P + 2 and first by the decision reported in P + 6. Two
+in P + 1 and before the edit of the decision reported in P + 3. It is in
+S(P + 2), so the group check and the head read of the decision reported in
+P + 5 see it, and the port select first sees it for the decision reported in
+P + 7. Two
 appends of one activation go to different lists, so their order does not
 matter. Note that an activation checks only the subscriber's margin, so a
 subscriber whose backlog sits in queues that are not eligible is appended
@@ -521,23 +535,36 @@ and then removed by its first decision (case 3 of section 5.4.5).
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The descriptors of a queue that have been notified and not picked are its
-backlog. The oldest of them, up to four, are cached and the rest are
+backlog. The oldest of them, up to eight, are cached and the rest are
 uncached. A notice is cached when the queue has no uncached descriptor and
-fewer than four cached ones, and is uncached otherwise. A fill caches the
-oldest uncached descriptor. A pick takes the oldest cached one. Notices are
-applied in the cycle after ``qtb_sch_len_valid``. Fills are applied in the
-order of their ``dsc_sch_refill_valid``, each in the cycle after it at the
-earliest. A fill waits while a notice arrives, while a refill check is taken
-ahead of it because no refill read is pending, and while 12 or more fill
-activations wait.
+fewer than eight cached ones, and is uncached otherwise. A fill caches the
+oldest uncached descriptor. A pick takes the oldest cached one. A notice is
+applied in the cycle after its ``qtb_sch_len_valid``, after the pick whose
+subscriber level runs in that cycle.
 
-A queue is servable when it has two or more cached descriptors, or exactly
-one and either no uncached descriptor or a refill read outstanding. A refill
-read of the queue is outstanding from the cycle after its
-``sch_dsc_refill_valid`` until its fill is applied. A queue that has held at
-most four descriptors of backlog since it was last empty has no uncached
+Fills are applied in the order of their ``dsc_sch_refill_valid``. A fill is
+taken in the first cycle at or after its ``dsc_sch_refill_valid``, and after
+the cycle in which the fill before it was taken, in which no notice arrives
+and fewer than 12 fill activations wait. It is applied in the cycle after it
+is taken. Up to four fills wait in this way.
+
+The uncached descriptors are read from the store through eight refill chains,
+each owned by one queue while it has reads owed (Electra-TM Architecture,
+Section 8.8). A chain reads the link of the last cached descriptor, the
+cache-tail, so while uncached descriptors remain, the cache-tail is picked
+only after the read of its link has been sent. A read of a queue is
+sent from the cycle after its ``dsc_sch_refill_sent`` until the cycle in
+which the fill that answers it is applied, both included. The queue of a sent
+read is that of the latest ``sch_dsc_refill_valid`` with
+``sch_dsc_refill_start`` on the chain ``dsc_sch_refill_sent_chain``.
+
+A queue is servable for a decision reported in t when, after the notices,
+fills and picks applied up to t-2, it has two or more cached descriptors, or
+exactly one and either no uncached descriptor or a read sent in cycle t-1. A
+queue with backlog that is not servable is waiting. A queue that has held at
+most eight descriptors of backlog since it was last empty has no uncached
 descriptor, so it is servable exactly when its backlog is not zero. A model
-that does not follow the refill reads and fills accepts either servable or
+that does not follow the fills and sent reads accepts either servable or
 waiting for any other queue with backlog.
 
 5.4.8 Timing of inputs
@@ -556,6 +583,13 @@ Notice, cycle N            Cache and arrivals of the       N + 1      t >= N + 3
 Notice, cycle N            Activation (section 5.4.6)      N + 2      t >= N + 10 (N even),
                                                                       N + 11 (N odd), when served
                                                                       at once
+Fill, taken in F           Cache of the queue              F + 1      t >= F + 3
+(``dsc_sch_refill_valid``)
+Fill, taken in F           Activation (section 5.4.6)      F + 2      t >= F + 10 (F even),
+                                                                      F + 11 (F odd), when served
+                                                                      at once
+Refill read sent, cycle S  Sent reads of the queue         S + 1      t >= S + 2
+(``dsc_sch_refill_sent``)
 Headroom, taken in T       Queue and subscriber P_h, C_h   T + 2      t >= T + 4
 (``tok_sch_valid``)        and sums, tag freed
 Headroom, taken in T       Group P_h, C_h, margin, count   T + 2      check: t >= T + 6,
@@ -563,6 +597,8 @@ Headroom, taken in T       Group P_h, C_h, margin, count   T + 2      check: t >
 Headroom, taken in T       Activation                      T + 2      t >= T + 10
 Release, cycle R           Credit of the decision's port   R          t >= R + 5
 (``deq_rel_valid``)        and class
+Release, cycle R           Normal debits in flight of the  R          port select: t >= R + 6
+                           port, for a normal decision
 Group wake-up, cycle W     Group P_h or C_h and margin     W          check: t >= W + 4,
                                                                       port select: t >= W + 6
 Queue or subscriber        P_h or C_h                      W + 1      t >= W + 4
@@ -573,14 +609,22 @@ Table write, done in D     Subscriber and queue fields     D - 1      t >= D + 1
 (``sch_tbl_done``)
 Table write, done in D     Group weight                    D - 1      check: t >= D + 3
 Table write, done in D     Group port                      D - 1      port select: t >= D + 5
+Normal pick reported in t  Normal debits in flight of its  t          port select: t' >= t + 6
+                           port (section 5.5)
+Handshake, cycle H         Budget of its port              H          port select: t >= H + 7
 =========================  ==============================  =========  ============================
+
+A fill is taken in the cycle F given in section 5.4.7, at the earliest in the
+cycle of its ``dsc_sch_refill_valid``.
 
 A headroom return is taken in T, the first phase 0 cycle at or after its
 ``tok_sch_valid`` in which no older return waits. Returns are taken one per
 slot in arrival order. A wake-up is taken in a cycle W in which its valid
 and ready are both high, which is always a phase 0 cycle. A peak wake-up is
 applied only to a node with no decision in flight. For a group that is a
-count of zero in W. For a queue or subscriber it is a count of zero in W,
+count of zero in W, where a spent decision reported in W no longer counts,
+and no headroom return of the group applied in W. For a queue or subscriber
+it is a count of zero in W,
 after a headroom return applied in W, and no move of the node in W + 1. A
 committed wake-up is applied whatever the count. A group wake-up of either
 kind is dropped when a headroom return of the same group is applied in W,
@@ -600,7 +644,7 @@ in the cycles of the table above, and by the activations served in the
 order of section 5.4.6. The only freedoms left to the design are an unused
 slot while decisions are held, and the servability of a queue with uncached
 descriptors, and so the cycle of a fill activation, where a model does not
-follow the refill reads and fills. A model that does not mirror the
+follow the fills and the sent refill reads. A model that does not mirror the
 activation queues takes the cycle of each append from the list appends of
 section 5.6 instead.
 
@@ -620,12 +664,18 @@ normal decision is made for a port only while the port's budget ahead, less
 the debits of the port's normal decisions in flight, is at or above zero.
 The budget ahead is the budget refilled for 16 more cycles by PORT_RATE and
 capped at PORT_BURST, which is about the time from a decision to its
-descriptor reaching the arbiter. A normal decision is in flight from its pick
-to its handshake. The port select of a slot sees the handshakes made at least
-three cycles before it and the normal decisions made at least three slots
-before it, so up to two normal decisions can be made beyond the limit. The
-decision credits still bound the staging FIFOs, and priority decisions are
-not held by the budget.
+descriptor reaching the arbiter. A normal decision that moves a descriptor is
+in flight from its record to its ``deq_rel_valid``.
+
+For the port select in cycle c, the budget ahead is formed from the budget at
+the start of cycle c-2, which holds the handshakes up to c-3, refilled by 16
+times PORT_RATE, capped at PORT_BURST and rounded down to whole bytes. The
+debits in flight are those of the port's normal decisions reported up to c-2
+whose ``deq_rel_valid`` has not come by c-2. A decision reported in t has its
+port select in t-4, so the next two normal decisions do not see its debit,
+and up to two normal decisions can be made beyond the limit. The decision
+credits still bound the staging FIFOs, and priority decisions are not held
+by the budget.
 
 5.6 Decision monitor
 --------------------
@@ -705,10 +755,16 @@ whl_sch_wake_kind[l]                1       0 peak, 1 committed
 whl_sch_wake_hr[l]                  26      Headroom of the wake-up
 sch_tbl_done                        1       Table command done at the scheduler
 sch_tbl_busy                        1       Command refused for a guarded field (with done)
-sch_dsc_refill_valid                1       Refill read sent
-sch_dsc_refill_queue                16      Queue of the refill read
+sch_dsc_refill_valid                1       Refill request to the store
+sch_dsc_refill_chain                3       Chain of the request
+sch_dsc_refill_start                1       The request starts the chain
+sch_dsc_refill_queue                16      Queue of the chain, with start
+dsc_sch_refill_sent                 1       Refill read issued by the store
+dsc_sch_refill_sent_chain           3       Chain of that read
 dsc_sch_refill_valid                1       Fill returned
 dsc_sch_refill_queue                16      Queue of the fill
+deq_sch_budget                      104     Budget ahead of each port, 26 bits each
+                                            from port 0, signed whole bytes
 u_sch.app_valid                     3       List appends of an activation in this cycle,
                                             bit 0 priority, 1 committed, 2 excess list
 u_sch.aux_sub                       14      Subscriber of those appends
