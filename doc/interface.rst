@@ -543,10 +543,10 @@ applied in the cycle after its ``qtb_sch_len_valid``, after the pick whose
 subscriber level runs in that cycle.
 
 Fills are applied in the order of their ``dsc_sch_refill_valid``. A fill is
-taken in the first cycle at or after its ``dsc_sch_refill_valid``, and after
-the cycle in which the fill before it was taken, in which no notice arrives
-and fewer than 12 fill activations wait. It is applied in the cycle after it
-is taken. Up to four fills wait in this way.
+taken in the first cycle in which no notice arrives and fewer than 12 fill
+activations wait, at the earliest in the cycle of its
+``dsc_sch_refill_valid`` and after the cycle that took the fill before it. It
+is applied in the cycle after it is taken. Up to four fills wait in this way.
 
 The uncached descriptors are read from the store through eight refill chains,
 each owned by one queue while it has reads owed (Electra-TM Architecture,
@@ -614,8 +614,7 @@ Normal pick reported in t  Normal debits in flight of its  t          port selec
 Handshake, cycle H         Budget of its port              H          port select: t >= H + 7
 =========================  ==============================  =========  ============================
 
-A fill is taken in the cycle F given in section 5.4.7, at the earliest in the
-cycle of its ``dsc_sch_refill_valid``.
+A fill is taken in the cycle F given in section 5.4.7.
 
 A headroom return is taken in T, the first phase 0 cycle at or after its
 ``tok_sch_valid`` in which no older return waits. Returns are taken one per
