@@ -575,44 +575,44 @@ each stage of a decision reads the state of its own cycle (section 5.4.1).
 The table below gives the cycle of each update and the first decision that
 can see it, as the cycle t of its record.
 
-=========================  ==============================  =========  ============================
-Event                      Update                          Applied    First record that sees it
-=========================  ==============================  =========  ============================
-Notice, cycle N            Cache and arrivals of the       N + 1      t >= N + 3
-(``qtb_sch_len_valid``)    queue
-Notice, cycle N            Activation (section 5.4.6)      N + 2      t >= N + 10 (N even),
-                                                                      N + 11 (N odd), when served
-                                                                      at once
-Fill, taken in F           Cache of the queue              F + 1      t >= F + 3
+===========================  ==============================  =========  ============================
+Event                        Update                          Applied    First record that sees it
+===========================  ==============================  =========  ============================
+Notice, cycle N              Cache and arrivals of the       N + 1      t >= N + 3
+(``qtb_sch_len_valid``)      queue
+Notice, cycle N              Activation (section 5.4.6)      N + 2      t >= N + 10 (N even),
+                                                                        N + 11 (N odd), when served
+                                                                        at once
+Fill, taken in F             Cache of the queue              F + 1      t >= F + 3
 (``dsc_sch_refill_valid``)
-Fill, taken in F           Activation (section 5.4.6)      F + 2      t >= F + 10 (F even),
-                                                                      F + 11 (F odd), when served
-                                                                      at once
-Refill read sent, cycle S  Sent reads of the queue         S + 1      t >= S + 2
+Fill, taken in F             Activation (section 5.4.6)      F + 2      t >= F + 10 (F even),
+                                                                        F + 11 (F odd), when served
+                                                                        at once
+Refill read sent, cycle S    Sent reads of the queue         S + 1      t >= S + 2
 (``dsc_sch_refill_sent``)
-Headroom, taken in T       Queue and subscriber P_h, C_h   T + 2      t >= T + 4
-(``tok_sch_valid``)        and sums, tag freed
-Headroom, taken in T       Group P_h, C_h, margin, count   T + 2      check: t >= T + 6,
-                                                                      port select: t >= T + 8
-Headroom, taken in T       Activation                      T + 2      t >= T + 10
-Release, cycle R           Credit of the decision's port   R          t >= R + 5
-(``deq_rel_valid``)        and class
-Release, cycle R           Normal debits in flight of the  R          port select: t >= R + 6
-                           port, for a normal decision
-Group wake-up, cycle W     Group P_h or C_h and margin     W          check: t >= W + 4,
-                                                                      port select: t >= W + 6
-Queue or subscriber        P_h or C_h                      W + 1      t >= W + 4
+Headroom, taken in T         Queue and subscriber P_h, C_h   T + 2      t >= T + 4
+(``tok_sch_valid``)          and sums, tag freed
+Headroom, taken in T         Group P_h, C_h, margin, count   T + 2      check: t >= T + 6,
+                                                                        port select: t >= T + 8
+Headroom, taken in T         Activation                      T + 2      t >= T + 10
+Release, cycle R             Credit of the decision's port   R          t >= R + 5
+(``deq_rel_valid``)          and class
+Release, cycle R             Normal debits in flight of the  R          port select: t >= R + 6
+                             port, for a normal decision
+Group wake-up, cycle W       Group P_h or C_h and margin     W          check: t >= W + 4,
+                                                                        port select: t >= W + 6
+Queue or subscriber          P_h or C_h                      W + 1      t >= W + 4
 wake-up, cycle W
-Queue or subscriber        Activation                      W + 1      t >= W + 10
+Queue or subscriber          Activation                      W + 1      t >= W + 10
 wake-up, cycle W
-Table write, done in D     Subscriber and queue fields     D - 1      t >= D + 1
+Table write, done in D       Subscriber and queue fields     D - 1      t >= D + 1
 (``sch_tbl_done``)
-Table write, done in D     Group weight                    D - 1      check: t >= D + 3
-Table write, done in D     Group port                      D - 1      port select: t >= D + 5
-Normal pick reported in t  Normal debits in flight of its  t          port select: t' >= t + 6
-                           port (section 5.5)
-Handshake, cycle H         Budget of its port              H          port select: t >= H + 7
-=========================  ==============================  =========  ============================
+Table write, done in D       Group weight                    D - 1      check: t >= D + 3
+Table write, done in D       Group port                      D - 1      port select: t >= D + 5
+Normal pick reported in t    Normal debits in flight of its  t          port select: t' >= t + 6
+                             port (section 5.5)
+Handshake, cycle H           Budget of its port              H          port select: t >= H + 7
+===========================  ==============================  =========  ============================
 
 A fill is taken in the cycle F given in section 5.4.7.
 
