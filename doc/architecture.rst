@@ -650,7 +650,9 @@ port select of cycle 4 takes the group's new margin sign and DRR pointer
 from the registers of that update, and the new deficit of a skip is written
 in cycle 2, so every pick sees the same state as the discipline of section
 8.4 states. The subscriber's class pointers and the queue's deficit and read
-pointer are written in cycle 4 as well. A pick of the same subscriber reads
+pointer are written in cycle 4 as well. The cache's own copy of the read
+pointer is written in cycle 3, so the notice or answer written beside the pick
+takes it. A pick of the same subscriber reads
 them in that cycle through the write forwarding of the scheduler RAM
 wrapper.
 
