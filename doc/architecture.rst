@@ -764,7 +764,7 @@ credits of jumbo frames, whose debits in flight hold a subscriber's headroom
 away from its priority queue long after the pause ends.
 
 11. Statistics
-=======
+==============
 Four counter banks hold the counters: sent and dropped per queue, sent and
 dropped per subscriber. An entry is 128 bits, the 64-bit packet count below
 the 64-bit byte count, so a read or clear always sees both counts of one
@@ -808,7 +808,6 @@ After reset an initialization sweep writes zero to every entry, one entry
 per cycle over NUM_SUBSCRIBERS x QUEUES_PER_SUBSCRIBER cycles, and the
 unit's init-done joins those of the other units. Counters wrap at 2^64.
 
-=======
 12. Latency budget
 ==================
 

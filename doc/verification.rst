@@ -260,28 +260,28 @@ DRR among 16 deep subscribers of one   top_slot_16_subs                      1.0
 group, one packet per turn
 One deep queue on every slot after     top_slot_one_queue_after_burst        1.000       0.999         Met
 its cached lengths are used up
-Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.029       0.999         Missed
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.013       0.999         Missed
 queues while 64 deep queues drain
 Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
 the store
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded               837         1,215         Met
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded               907         1,215         Met
 Priority latency, loaded port, 1x100G  top_prio_latency_100g                 154         328           Met
 Priority latency after a pause with    top_dr16_prio_behind_jumbos           72          328           Met
 seven jumbo frames queued
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
-Priority latency, idle port while      top_prio_latency_notice_storm         3,462       32 cycles     Missed
+Priority latency, idle port while      top_prio_latency_notice_storm         3,714       32 cycles     Missed
 another port takes enqueues into
 empty queues
-Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%      0.5%          Met
-Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.026%      0.5%          Met
+Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.010%      0.5%          Met
+Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.033%      0.5%          Met
 Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.006%      0.5%          Met
-Peak bound excess over rate x T +      top_peak_bound                        9,067       9,216 bytes   Met
+Peak bound excess over rate x T +      top_peak_bound                        9,074       9,216 bytes   Met
 burst
-Fairness, 64-byte packets, 10,000      top_fairness                          0.07%       2%            Met
+Fairness, 64-byte packets, 10,000      top_fairness                          0.10%       2%            Met
 packets
-Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.08%       2%            Met
+Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
 =====================================  ====================================  ==========  ============  ======
 
@@ -336,7 +336,7 @@ top_dr04_shaped_alone_in_group      After each pick of the shaped group the port
                                     bits that do not yet show its exhaustion, and the phase 1
                                     recheck drops the decision. No refill read is needed in
                                     these tests.
-top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues arrive at one
+top_slot_enqueue_into_empty         Slot use 0.013 against 0.999. While enqueues arrive at one
                                     per slot into empty queues, decisions almost stop although
                                     64 deep queues are backlogged on the ready port. They
                                     resume only when the arrivals end or the pool is full.
@@ -345,17 +345,10 @@ top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues
                                     such a storm the release activations pile up past 16 and
                                     decisions are held. Two activations per slot, as the plan
                                     has, are needed.
-top_prio_latency_notice_storm       Priority latency 3,462 cycles against 32 on an idle port.
+top_prio_latency_notice_storm       Priority latency 3,714 cycles against 32 on an idle port.
                                     While enqueues at one per slot go into empty queues of new
                                     subscribers on another port, decisions stop for every
                                     port, for the same cause.
-top_pool_fill_notice_storm,         The scheduler mirror of the reference model disagrees at
-top_slot_pool_exhausted             the full pool. The head subscriber of group 0 differs from
-                                    the record from cycle 88,198 (18 decisions) and 37,074 (40
-                                    decisions), and headroom returns then arrive for tags
-                                    without a decision in flight in the mirror. The drain
-                                    check and every other model check pass, and the slot use
-                                    of top_slot_pool_exhausted (1.000) is met.
 top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
                                     missed: 8.1% against 0.5%. The scheduler's wake-up ready
                                     is low in about 40% of cycles, because its wake-up
@@ -365,13 +358,13 @@ top_dr09_wheel_parking_load         No committed pick below zero is left. The ra
                                     the measured window of 26 packets. Without committed
                                     rates (top_dr03_list_edit_load) the ready stays high.
 top_discipline,                     Exact discipline check at the top level. The model's
-top_discipline_s256_q4,              scheduler mirror follows the discipline of the Interface
-top_discipline_s256_q1,              Specification, section 5.4, which does not yet describe
-top_discipline_s2k_q8,               the refill chains of the head-length cache and the
-top_discipline_full_pool             wake-up rule against releases, and departs from the
-                                    design within the first thousand decisions. Only these
-                                    tests fail on a wrong choice. The other top-level tests
-                                    print their exact, window and wrong counts (FIGURE
+top_discipline_s256_q4,             scheduler mirror does not yet follow the Interface
+top_discipline_s256_q1,             Specification, section 5.4, as it now stands for the
+top_discipline_s2k_q8,              refill chains, the eight-length cache, the port budget
+top_discipline_full_pool            ahead and the re-pipelined port level, and departs from
+                                    the design within the first thousand decisions. Only
+                                    these tests fail on a wrong choice. The other top-level
+                                    tests print their exact, window and wrong counts (FIGURE
                                     discipline) and keep their eligibility and band checks.
 top_discipline_dry_s256_q4,         Committed wake-ups applied with headroom 0 while the
 top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below zero. Every
