@@ -477,8 +477,11 @@ A decision that finds no servable work below the chosen node (a stale list
 head, a DRR skip, a queue whose next length is still being refilled) is
 spent. It occupies its slot and no descriptor leaves. Port select reads the
 group state one cycle before the group check, so the check is made again on
-the candidate. A candidate that no longer passes leaves its slot unused,
-without a decision. The exact rules, and the cycle in which every input
+the candidate. Port select also keeps an alternate, chosen with the group of
+the last pick left out, because that pick's list edit lands during the check
+and can empty the group. A candidate that no longer passes is replaced by
+the alternate, and the slot is left unused, without a decision, only when
+both fail. The exact rules, and the cycle in which every input
 reaches each step, are given in the Electra-TM Interface Specification,
 Section 5.4.
 
@@ -634,10 +637,11 @@ Cycle  Phase  Work
 =====  =====  ===============================================================
 0      0      Port select. The group picks of every port and band are made
               beside the port round robin, from the band bits.
-1      1      Candidate check and DRR skip. The group's credit, pointer,
-              count and margin (less the largest debit) are updated, and the
-              heads of the group's three lists are taken with the edit of
-              this cycle applied.
+1      1      Candidate check, or the alternate's when the candidate fails,
+              and DRR skip. The group's credit, pointer, count and margin
+              (less the largest debit) are updated, and the heads of the
+              three lists of both groups are taken, the candidate's with the
+              edit of this cycle applied.
 2      0      List chosen, subscriber, queue and cache state read.
 3      1      Subscriber and queue choice. Every class is worked out as if it
               were chosen and the class round robin selects one. State and

@@ -47,7 +47,7 @@ The findings of the first review are listed below.
    * - DR-4
      - A subscriber blocked only by headroom stays at the head of its group's only list, so the group stays eligible and the port spends about 12% of its slots on empty turns.
      - High
-     - The exhausting pick removes the node, and the parent's band bits follow list emptiness.
+     - The exhausting pick removes the node, and the parent's band bits follow list emptiness. Port select keeps an alternate candidate without the group of the last pick, which the group check takes when that pick's edit has emptied the group.
      - top_dr04_shaped_alone_in_group, sch_exhaust
    * - DR-5
      - A decision leaves the in-flight table at its release, but its headroom arrives later. A pick in between uses stale headroom and the peak bound is exceeded by one packet.

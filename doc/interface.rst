@@ -243,8 +243,8 @@ decision one slot ahead of it, which is made in the same cycle as its group
 check. The group check sees that edit.
 
 A slot is unused, and gives no record, when the port select finds no
-candidate, when the candidate fails its group check, while CTRL.ENABLE is 0
-or initialization runs, and while decisions are held. Decisions are held while fewer than three in-flight tags are free,
+candidate, when the candidate and its alternate both fail the group check,
+while CTRL.ENABLE is 0 or initialization runs, and while decisions are held. Decisions are held while fewer than three in-flight tags are free,
 while the refill checks of the head-length cache are nearly full and while
 more than 16 release activations wait. Holds cannot be seen at the ports, so
 a model accepts an unused slot wherever it predicts a decision. An unused
@@ -335,11 +335,19 @@ group is then taken on that port as follows:
   committed-band group at or above RC[p], wrapping.
 * Otherwise. The first excess-band group at or above RD[p], wrapping.
 
+The port select also takes an alternate candidate by the same rules, with the
+group picked by the group check of the decision one slot ahead left out of
+every band. The alternate differs from the candidate only when the candidate
+is that group, whose list edit lands in the group check cycle and can take
+it out of its band.
+
 The group check reads S(t-3) with the list edit of the decision one slot ahead
 applied. The candidate passes when its margin is at or above zero and it is
-still in its band. A candidate that fails leaves the slot unused. A candidate
-in the excess band whose deficit (Q when fresh) is at or below zero is
-skipped: D is raised by Q, RD[p] is set to the group plus one, no credit is
+still in its band. A candidate that fails is replaced by the alternate, with
+its own port and class, when the alternate passes the same test, and the
+check goes on with the alternate. When neither passes the slot is unused.
+A candidate in the excess band whose deficit (Q when fresh) is at or below
+zero is skipped: D is raised by Q, RD[p] is set to the group plus one, no credit is
 spent, and the slot gives a spent record that holds PORT, PRIO, GROUP and
 GBAND. Any other candidate is picked with the updates below.
 

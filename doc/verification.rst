@@ -250,7 +250,7 @@ Target                                 Test (``make test``)                  Fig
 Throughput, 16,384 backlogged          top_throughput (default build)        1.000       0.999 of      Met
 subscribers, 64-byte packets                                                 per slot    slots
 One deep queue on every slot           top_dr02_head_cache_refill            1.000       0.999         Met
-Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        0.9925      0.999         Missed
+Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        1.000       0.999         Met
 group, slot use
 Arrivals at one per slot on 64         top_dr18_class1_bank_budget           1.000       0.999         Met
 class-1 queues, slot use
@@ -330,12 +330,6 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-sch_exhaust,                        Slot use 0.953 against 0.97 and 0.9925 against 0.999.
-top_dr04_shaped_alone_in_group      After each pick of the shaped group the port level takes
-                                    the same group as the next slot's candidate from band
-                                    bits that do not yet show its exhaustion, and the phase 1
-                                    recheck drops the decision. No refill read is needed in
-                                    these tests.
 top_slot_enqueue_into_empty         Slot use 0.029 against 0.999. While enqueues arrive at one
                                     per slot into empty queues, decisions almost stop although
                                     64 deep queues are backlogged on the ready port. They

@@ -128,6 +128,8 @@ module etm_sch (
   wire [1:0]    sel_band;
   wire          sel_cflag;
   wire [8:0]    cand_group;
+  wire [8:0]    alt_group;
+  wire          check_alt;
 
   wire          head_ne;
   wire [13:0]   head_sub;
@@ -311,7 +313,9 @@ module etm_sch (
       .sel_group       (sel_group),
       .sel_band        (sel_band),
       .sel_cflag       (sel_cflag),
-      .next_group      (cand_group)
+      .check_alt       (check_alt),
+      .next_group      (cand_group),
+      .alt_group       (alt_group)
   );
 
   // ==========================================================================
@@ -336,6 +340,8 @@ module etm_sch (
       .init_active   (init_active),
       .init_addr     (init_addr),
       .next_group    (cand_group),
+      .alt_group     (alt_group),
+      .next_alt      (check_alt),
       .pick_group    (sel_group),
       .pick_prio     (sel_prio),
       .pick_list     (head_list),

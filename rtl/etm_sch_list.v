@@ -17,6 +17,8 @@ module etm_sch_list (
     // Heads of the next candidate group (phase 1), head read of the picking
     // decision (phase 0)
     input  wire [8:0]            next_group,
+    input  wire [8:0]            alt_group,
+    input  wire                  next_alt,
     input  wire [8:0]            pick_group,
     input  wire                  pick_prio,
     output wire [1:0]            pick_list,
@@ -181,7 +183,9 @@ module etm_sch_list (
   // The heads and list state of the candidate group are taken in phase 1,
   // so the pick in phase 0 selects from registers. The tail of the picked
   // list is taken in phase 0 with the append of that cycle applied, for the
-  // edit in phase 1.
+  // edit in phase 1. The alternate group is never the edited one, so its
+  // heads are taken plain, and the choice is made here to keep the mux off
+  // the head read.
   reg  [SUB_IDX_W-1:0] cand_plain[0:NUM_LISTS-1];
   reg  [SUB_IDX_W-1:0] cand_link [0:NUM_LISTS-1];
   reg  [NUM_LISTS-1:0] cand_ne_plain;
@@ -203,12 +207,13 @@ module etm_sch_list (
       cand_clear     <= {NUM_LISTS{1'b0}};
     end else if (phase) begin
       for (c = 0; c < NUM_LISTS; c = c + 1) begin
-        cand_ne_plain[c]  <= ne_q[c][next_group];
-        cand_take_link[c] <= cand_same && edit_now && edit_list == c[1:0] && !edit_alone;
-        cand_take_move[c] <= cand_same && move_now && move_list == c[1:0] &&
+        cand_ne_plain[c]  <= next_alt ? ne_q[c][alt_group] : ne_q[c][next_group];
+        cand_take_link[c] <= !next_alt && cand_same && edit_now && edit_list == c[1:0] &&
+                             !edit_alone;
+        cand_take_move[c] <= !next_alt && cand_same && move_now && move_list == c[1:0] &&
                              !ne_q[c][edit_group];
-        cand_clear[c]     <= cand_same && edit_now && edit_list == c[1:0] && edit_alone &&
-                             edit_remove;
+        cand_clear[c]     <= !next_alt && cand_same && edit_now && edit_list == c[1:0] &&
+                             edit_alone && edit_remove;
       end
     end
   end
@@ -216,7 +221,7 @@ module etm_sch_list (
   always @(posedge clk) begin
     if (phase) begin
       for (c = 0; c < NUM_LISTS; c = c + 1) begin
-        cand_plain[c] <= head_q[{c[1:0], next_group}];
+        cand_plain[c] <= next_alt ? head_q[{c[1:0], alt_group}] : head_q[{c[1:0], next_group}];
         cand_link[c]  <= link_rd_data[c];
       end
     end

@@ -72,7 +72,9 @@ module etm_sch_port (
     output reg  [8:0]                sel_group,
     output reg  [1:0]                sel_band,
     output reg                       sel_cflag,
-    output wire [8:0]                next_group
+    output wire                      check_alt,
+    output wire [8:0]                next_group,
+    output wire [8:0]                alt_group
 );
 
 `include "etm_params.vh"
@@ -142,6 +144,12 @@ module etm_sch_port (
   reg [NUM_GROUPS-1:0] band_commit;
   reg [NUM_GROUPS-1:0] band_excess;
   reg [NUM_GROUPS-1:0] on_port     [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0] alt_prio_bits;
+  reg [NUM_GROUPS-1:0] alt_commit_bits;
+  reg [NUM_GROUPS-1:0] alt_excess_bits;
+
+  // Group of the last pick, left out of the alternate candidate
+  reg [NUM_GROUPS-1:0] picked_mask;
 
   integer g;
   integer p;
@@ -155,6 +163,9 @@ module etm_sch_port (
                        (list_ne_commit[g] || list_ne_excess[g]);
       band_excess[g] = !margin_neg[g] && group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
+      alt_prio_bits[g]   = band_prio[g] && !picked_mask[g];
+      alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
+      alt_excess_bits[g] = band_excess[g] && !picked_mask[g];
     end
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
@@ -248,6 +259,16 @@ module etm_sch_port (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [GROUP_IDX_W:0]   port_commit_group[0:NUM_PORTS-1];
 
+  reg [3:0]             alt_has_prio;
+  reg [3:0]             alt_has_norm;
+  reg [2:0]             alt_prio_pick;
+  reg [2:0]             alt_norm_pick;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   alt_prio_group  [0:NUM_PORTS-1];
+  reg [GROUP_IDX_W:0]   alt_excess_group[0:NUM_PORTS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   alt_commit_group[0:NUM_PORTS-1];
+
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       drr_ptr_now[p] = (late_q && late_q_rotate && late_q_port == p[1:0]) ?
@@ -258,18 +279,32 @@ module etm_sch_port (
       port_prio_group[p]   = rr_pick(band_prio & on_port[p], rr_prio[p]);
       port_commit_group[p] = rr_pick(band_commit & on_port[p], rr_commit[p]);
       port_excess_group[p] = rr_pick(band_excess & on_port[p], drr_ptr_now[p]);
+      alt_has_prio[p]      = |(alt_prio_bits & on_port[p]) && (prio_credit[p] != 0);
+      alt_has_norm[p]      = |((alt_commit_bits | alt_excess_bits) & on_port[p]) &&
+                             (norm_credit[p] != 0) && norm_open[p];
+      alt_prio_group[p]    = rr_pick(alt_prio_bits & on_port[p], rr_prio[p]);
+      alt_commit_group[p]  = rr_pick(alt_commit_bits & on_port[p], rr_commit[p]);
+      alt_excess_group[p]  = rr_pick(alt_excess_bits & on_port[p], drr_ptr_now[p]);
     end
     if (mode_q) begin
       port_has_prio[3:1] = 3'b000;
       port_has_norm[3:1] = 3'b000;
+      alt_has_prio[3:1]  = 3'b000;
+      alt_has_norm[3:1]  = 3'b000;
     end
     port_prio_pick = rr_port(port_has_prio, port_rr_prio);
     port_norm_pick = rr_port(port_has_norm, port_rr_norm);
+    alt_prio_pick  = rr_port(alt_has_prio, port_rr_prio);
+    alt_norm_pick  = rr_port(alt_has_norm, port_rr_norm);
   end
 
   wire       pick_any  = port_prio_pick[2] || port_norm_pick[2];
   wire       pick_prio = port_prio_pick[2];
   wire [1:0] pick_port = pick_prio ? port_prio_pick[1:0] : port_norm_pick[1:0];
+
+  wire       alt_any   = alt_prio_pick[2] || alt_norm_pick[2];
+  wire       alt_prio  = alt_prio_pick[2];
+  wire [1:0] alt_port  = alt_prio ? alt_prio_pick[1:0] : alt_norm_pick[1:0];
 
   reg                   cand_valid;
   reg [1:0]             cand_port;
@@ -278,6 +313,41 @@ module etm_sch_port (
   reg [GROUP_IDX_W-1:0] cand_group;
 
   assign next_group = cand_group;
+
+  // The alternate is the candidate of the same select with the group of the
+  // last pick left out. It differs from the candidate only when the candidate
+  // is that group, whose list edit may empty it during the check.
+  reg                   alt_valid;
+  reg [1:0]             alt_cand_port;
+  reg                   alt_cand_prio;
+  reg [1:0]             alt_band;
+  reg [GROUP_IDX_W-1:0] alt_cand_group;
+
+  assign alt_group = alt_cand_group;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alt_valid      <= 1'b0;
+      alt_cand_port  <= 2'd0;
+      alt_cand_prio  <= 1'b0;
+      alt_band       <= BAND_NONE;
+      alt_cand_group <= {GROUP_IDX_W{1'b0}};
+    end else if (!phase) begin
+      alt_valid     <= run && !hold && alt_any;
+      alt_cand_port <= alt_port;
+      alt_cand_prio <= alt_prio;
+      if (alt_prio) begin
+        alt_band       <= BAND_PRIO;
+        alt_cand_group <= alt_prio_group[alt_port][GROUP_IDX_W-1:0];
+      end else if (alt_commit_group[alt_port][GROUP_IDX_W]) begin
+        alt_band       <= BAND_COMMITTED;
+        alt_cand_group <= alt_commit_group[alt_port][GROUP_IDX_W-1:0];
+      end else begin
+        alt_band       <= BAND_EXCESS;
+        alt_cand_group <= alt_excess_group[alt_port][GROUP_IDX_W-1:0];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,8 +414,43 @@ module etm_sch_port (
   wire signed [DEFICIT_W-1:0] cand_stored = group_deficit[cand_group];
   wire                 cand_empty  = cand_fresh ? (cand_unit == 0) : (cand_stored <= 0);
 
-  wire cand_go   = phase && cand_valid && cand_still;
-  wire cand_skip = (cand_band == BAND_EXCESS) && cand_empty;
+  // Alternate check, on the plain list bits because it is never the edited
+  // group
+  wire signed [MARGIN_W-1:0] alt_margin = group_margin[alt_cand_group];
+  wire [2:0] alt_ne    = {list_ne_excess[alt_cand_group], list_ne_commit[alt_cand_group],
+                          list_ne_prio[alt_cand_group]};
+  wire       alt_cneg  = group_commit[alt_cand_group][HR_W-1];
+  wire       alt_still = !alt_margin[MARGIN_W-1] && still_for(alt_ne, alt_band, alt_cneg);
+
+  wire [QUANTUM_W-1:0] alt_unit   = cfg_port_quantum[alt_cand_port*16 +: 16];
+  wire                 alt_fresh  = group_fresh[alt_cand_group];
+  wire signed [DEFICIT_W-1:0] alt_stored = group_deficit[alt_cand_group];
+  wire                 alt_empty  = alt_fresh ? (alt_unit == 0) : (alt_stored <= 0);
+
+  // The candidate that is checked: the alternate when the candidate fails
+  wire cand_pass  = cand_valid && cand_still;
+  wire use_alt    = !cand_pass && alt_valid && alt_still;
+
+  assign check_alt = use_alt;
+
+  wire [1:0]                 check_port   = use_alt ? alt_cand_port : cand_port;
+  wire                       check_prio   = use_alt ? alt_cand_prio : cand_prio;
+  wire [1:0]                 check_band   = use_alt ? alt_band : cand_band;
+  wire [GROUP_IDX_W-1:0]     check_group  = use_alt ? alt_cand_group : cand_group;
+  wire                       check_cneg   = use_alt ? alt_cneg : cand_cneg;
+
+  // Both groups are decoded and added early, and the late choice selects
+  reg [NUM_GROUPS-1:0] check_hit;
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      check_hit[g] = use_alt ? (alt_cand_group == g[GROUP_IDX_W-1:0]) :
+                               (cand_group == g[GROUP_IDX_W-1:0]);
+    end
+  end
+
+  wire cand_go   = phase && (cand_pass || use_alt);
+  wire cand_skip = (check_band == BAND_EXCESS) && (use_alt ? alt_empty : cand_empty);
   wire pick_now  = cand_go && !cand_skip;
   wire skip_now  = cand_go && cand_skip;
 
@@ -361,11 +466,21 @@ module etm_sch_port (
     end else if (phase) begin
       sel_valid <= cand_go;
       sel_skip  <= cand_skip;
-      sel_port  <= cand_port;
-      sel_prio  <= cand_prio;
-      sel_group <= cand_group;
-      sel_band  <= cand_band;
-      sel_cflag <= !group_commit[cand_group][HR_W-1] && (cand_band != BAND_EXCESS);
+      sel_port  <= check_port;
+      sel_prio  <= check_prio;
+      sel_group <= check_group;
+      sel_band  <= check_band;
+      sel_cflag <= !check_cneg && (check_band != BAND_EXCESS);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked_mask <= {NUM_GROUPS{1'b0}};
+    end else if (phase) begin
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        picked_mask[g] <= pick_now && check_hit[g];
+      end
     end
   end
 
@@ -377,6 +492,14 @@ module etm_sch_port (
   wire [WEIGHT_W-1:0]  cand_wraw    = group_weight[cand_group];
   wire [WEIGHT_W-1:0]  cand_weight  = (cand_wraw == 0) ? 8'd1 : cand_wraw;
   wire [23:0]          cand_product = cand_weight * cand_unit;
+  wire [WEIGHT_W-1:0]  alt_wraw     = group_weight[alt_cand_group];
+  wire [WEIGHT_W-1:0]  alt_weight   = (alt_wraw == 0) ? 8'd1 : alt_wraw;
+  wire [23:0]          alt_product  = alt_weight * alt_unit;
+
+  wire signed [DEFICIT_W-1:0] cand_raised = (cand_fresh ? 26'sd0 : cand_stored) +
+                                            $signed({2'b00, cand_product});
+  wire signed [DEFICIT_W-1:0] alt_raised  = (alt_fresh ? 26'sd0 : alt_stored) +
+                                            $signed({2'b00, alt_product});
 
   reg                        skip_q;
   reg [GROUP_IDX_W-1:0]      skip_q_group;
@@ -389,8 +512,8 @@ module etm_sch_port (
       skip_q_deficit <= {DEFICIT_W{1'b0}};
     end else begin
       skip_q         <= skip_now;
-      skip_q_group   <= cand_group;
-      skip_q_deficit <= (cand_fresh ? 26'sd0 : cand_stored) + $signed({2'b00, cand_product});
+      skip_q_group   <= check_group;
+      skip_q_deficit <= use_alt ? alt_raised : cand_raised;
     end
   end
 
@@ -411,7 +534,7 @@ module etm_sch_port (
   wire signed [MARGIN_W-1:0] late_margin = group_margin[late_group];
   wire signed [MARGIN_W:0]   late_kept   = $signed({late_margin[MARGIN_W-1], late_margin});
   wire signed [MARGIN_W:0]   late_lifted = late_kept + $signed({1'b0, MAX_DEBIT[MARGIN_W-1:0]});
-  wire                       late_same   = pick_now && (cand_group == late_group);
+  wire                       late_same   = pick_now && (check_group == late_group);
 
   // The outcomes are worked out for the debit of every class and both
   // starting margins, and the pick selects one, to keep the carry chains off
@@ -510,7 +633,8 @@ module etm_sch_port (
   wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
   wire signed [MARGIN_W-1:0] late_sum     = late_delta +
                                             (rel_on_late ? rel_delta : {MARGIN_W{1'b0}});
-  wire signed [MARGIN_W-1:0] margin_pick  = cand_margin + pick_delta;
+  wire signed [MARGIN_W-1:0] margin_pick  = use_alt ? alt_margin + pick_delta :
+                                                      cand_margin + pick_delta;
   wire signed [MARGIN_W-1:0] margin_rel   = group_margin[rel_group] + rel_delta;
   // The margin of a group is its peak headroom less the debits it holds for
   // its decisions in flight, so with none in flight a peak wake-up sets the
@@ -546,11 +670,11 @@ module etm_sch_port (
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (phase) begin
-          if (pick_now && cand_group == g[GROUP_IDX_W-1:0]) begin
+          if (pick_now && check_hit[g]) begin
             group_margin[g] <= margin_pick;
             group_count[g]  <= group_count[g] + 1'b1;
           end
-          if (skip_now && cand_group == g[GROUP_IDX_W-1:0]) begin
+          if (skip_now && check_hit[g]) begin
             group_fresh[g] <= 1'b0;
           end else if (!list_ne_commit[g] && !list_ne_excess[g]) begin
             group_fresh[g] <= 1'b1;
@@ -607,32 +731,32 @@ module etm_sch_port (
       end
     end else begin
       if (pick_now) begin
-        if (cand_prio) begin
-          port_rr_prio         <= cand_port + 2'd1;
-          rr_prio[cand_port]   <= cand_group + 1'b1;
+        if (check_prio) begin
+          port_rr_prio        <= check_port + 2'd1;
+          rr_prio[check_port] <= check_group + 1'b1;
         end else begin
-          port_rr_norm <= cand_port + 2'd1;
-          if (cand_band == BAND_COMMITTED) begin
-            rr_commit[cand_port] <= cand_group + 1'b1;
+          port_rr_norm <= check_port + 2'd1;
+          if (check_band == BAND_COMMITTED) begin
+            rr_commit[check_port] <= check_group + 1'b1;
           end else begin
-            drr_ptr[cand_port] <= cand_group;
+            drr_ptr[check_port] <= check_group;
           end
         end
       end
       if (skip_now) begin
-        drr_ptr[cand_port] <= cand_group + 1'b1;
+        drr_ptr[check_port] <= check_group + 1'b1;
       end
       if (!phase && late_q && late_q_rotate) begin
         drr_ptr[late_q_port] <= late_q_group + 1'b1;
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         prio_credit[p] <= prio_credit[p] -
-                          {{(CREDIT_W - 1) {1'b0}}, pick_now && cand_prio && cand_port == p[1:0]} +
+                          {{(CREDIT_W - 1) {1'b0}}, pick_now && check_prio && check_port == p[1:0]} +
                           {{(CREDIT_W - 1) {1'b0}}, ret_valid && ret_prio && ret_port == p[1:0]} +
                           {{(CREDIT_W - 1) {1'b0}}, refund_valid && refund_prio &&
                                                     refund_port == p[1:0]};
         norm_credit[p] <= norm_credit[p] -
-                          {{(CREDIT_W - 1) {1'b0}}, pick_now && !cand_prio && cand_port == p[1:0]} +
+                          {{(CREDIT_W - 1) {1'b0}}, pick_now && !check_prio && check_port == p[1:0]} +
                           {{(CREDIT_W - 1) {1'b0}}, ret_valid && !ret_prio && ret_port == p[1:0]} +
                           {{(CREDIT_W - 1) {1'b0}}, refund_valid && !refund_prio &&
                                                     refund_port == p[1:0]};

@@ -209,7 +209,7 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .sub_margin   (u_sub.u_pick.s_margin),
     .queue_margin (u_sub.u_pick.q_margin_chosen),
     .group_pick   (u_port.pick_now),
-    .group_margin (u_port.cand_margin),
+    .group_margin (u_port.use_alt ? u_port.alt_margin : u_port.cand_margin),
     .edit_valid   (edit_valid),
     .edit_remove  (edit_remove),
     .edit_group   (sel_group),

@@ -143,6 +143,9 @@ typedef struct {
   int      failed;      /* a mismatch was reported */
   int      window;      /* an alternative inside a stated window was taken */
   int      port, prio, group, band;
+  int      alt_port, alt_prio, alt_group, alt_band;
+  int      took_alt;    /* the record holds the alternate candidate */
+  int      primary_group, primary_band;
   int      picked;      /* passed the group check and took a credit */
   int      skipped;
   int      list, sub;
@@ -927,10 +930,13 @@ static int group_band_ok(int g, int band) {
   }
 }
 
+/* Group left out of the port select, for the alternate candidate */
+static int left_out = -1;
+
 static int first_group(int port, int band, int from) {
   for (int i = 0; i < NUM_GROUPS; i++) {
     int g = (from + i) % NUM_GROUPS;
-    if (on_port(g, port) && group_band_ok(g, band)) return g;
+    if (g != left_out && on_port(g, port) && group_band_ok(g, band)) return g;
   }
   return -1;
 }
@@ -991,6 +997,11 @@ static void group_check(decision_t *x, int64_t cycle) {
   group_t *g = &d.group[x->group];
   const record_t *r = &x->record;
   int64_t  q = quantum(g->weight, x->port);
+  if (x->took_alt && group_band_ok(x->primary_group, x->primary_band)) {
+    mismatch(x, "group check: candidate %d passes, but the alternate %d was taken",
+             x->primary_group, x->group);
+    return;
+  }
   if (!group_band_ok(x->group, x->band)) {
     mismatch(x, "group check: candidate %d fails its check, but the slot was used (%d)",
              x->group, 0);
@@ -1397,6 +1408,18 @@ static void start_decision(int64_t cycle) {
   x->live = r->valid;
   x->group = -1;
   x->sub = -1;
+  {
+    decision_t *ahead = slot(cycle + 2);
+    decision_t  alt;
+    memset(&alt, 0, sizeof(alt));
+    left_out = (ahead->t == cycle + 2 && ahead->picked) ? ahead->group : -1;
+    port_select(&alt);
+    left_out = -1;
+    x->alt_port  = alt.port;
+    x->alt_prio  = alt.prio;
+    x->alt_group = alt.group;
+    x->alt_band  = alt.band;
+  }
   port_select(x);
 
   if (!x->live) {
@@ -1407,6 +1430,18 @@ static void start_decision(int64_t cycle) {
     mismatch(x, "port select finds no candidate, the record has port %d%d", REC_PORT(r), 0);
     x->live = 0;
     return;
+  }
+  /* The group check takes the alternate when the candidate fails, which the
+   * check itself confirms */
+  if (x->alt_port >= 0 && x->alt_group != x->group && REC_PORT(r) == x->alt_port &&
+      REC_PRIO(r) == x->alt_prio && REC_GROUP(r) == x->alt_group && REC_GBAND(r) == x->alt_band) {
+    x->took_alt      = 1;
+    x->primary_group = x->group;
+    x->primary_band  = x->band;
+    x->port          = x->alt_port;
+    x->prio          = x->alt_prio;
+    x->group         = x->alt_group;
+    x->band          = x->alt_band;
   }
   if (REC_PORT(r) != x->port || REC_PRIO(r) != x->prio)
     mismatch(x, "port select: port %d class %d expected", x->port, x->prio);

@@ -79,6 +79,11 @@
     int            debit;
     model_record_t want;
     int            fields;
+    bit            alt_used;
+    int            alt_port;
+    bit            alt_prio;
+    int            alt_group;
+    int            alt_gband;
   } model_slot_t;
 
   // Fields a record holds: group level, subscriber, queue, everything
@@ -541,34 +546,24 @@
   // ==========================================================================
   // Port select, phase 0
   // ==========================================================================
-  task automatic model_port_select(input longint at);
-    model_slot_t slot;
+  task automatic model_choose(input int left_out, output bit used, output int port, output bit prio,
+                              output int group, output int gband);
     bit any_band[4][3];
     bit prio_work[4];
     bit normal_work[4];
     bit any_prio;
     int band;
 
-    slot.report = at + 4;
-    slot.used   = 1'b0;
-    slot.held   = model_act_sub[ACT_RELEASE].size() > RELEASE_HOLD;
-    slot.picked = 1'b0;
-    slot.moved  = 1'b0;
-    slot.port   = 0;
-    slot.prio   = 1'b0;
-    slot.group  = 0;
-    slot.gband  = LIST_NONE;
-    slot.list   = LIST_NONE;
-    slot.sub    = 0;
-    slot.debit  = 0;
-    slot.fields = FIELDS_GROUP;
-    slot.want   = '{default: 0};
-
+    used  = 1'b0;
+    port  = 0;
+    prio  = 1'b0;
+    group = 0;
+    gband = LIST_NONE;
     for (int p = 0; p < 4; p++)
       for (int b = 0; b < 3; b++) any_band[p][b] = 1'b0;
     for (int g = 0; g < NUM_GROUPS; g++)
       for (int b = 0; b < 3; b++)
-        if (model_in_band(g, b)) any_band[model_port_of(g)][b] = 1'b1;
+        if (g != left_out && model_in_band(g, b)) any_band[model_port_of(g)][b] = 1'b1;
     any_prio = 1'b0;
     for (int p = 0; p < 4; p++) begin
       prio_work[p]   = any_band[p][LIST_PRIO] && model_credit[p][1] > 0;
@@ -576,37 +571,59 @@
       any_prio      |= prio_work[p];
     end
 
-    slot.port = -1;
-    for (int k = 0; k < 4 && slot.port < 0; k++) begin
+    port = -1;
+    for (int k = 0; k < 4 && port < 0; k++) begin
       int p;
       p = (any_prio ? model_pp : model_pn) + k;
       p = p % 4;
-      if (any_prio ? prio_work[p] : normal_work[p]) slot.port = p;
+      if (any_prio ? prio_work[p] : normal_work[p]) port = p;
     end
-    if (slot.port >= 0) begin
+    if (port >= 0) begin
       int start;
-      slot.prio = any_prio;
+      prio = any_prio;
       if (any_prio) begin
         band  = LIST_PRIO;
-        start = model_rp[slot.port];
-      end else if (any_band[slot.port][LIST_COMMITTED]) begin
+        start = model_rp[port];
+      end else if (any_band[port][LIST_COMMITTED]) begin
         band  = LIST_COMMITTED;
-        start = model_rc[slot.port];
+        start = model_rc[port];
       end else begin
         band  = LIST_EXCESS;
-        start = model_rd[slot.port];
+        start = model_rd[port];
       end
       for (int k = 0; k < NUM_GROUPS; k++) begin
         int g;
         g = (start + k) % NUM_GROUPS;
-        if (model_port_of(g) == slot.port && model_in_band(g, band)) begin
-          slot.group = g;
-          slot.gband = band;
-          slot.used  = 1'b1;
+        if (g != left_out && model_port_of(g) == port && model_in_band(g, band)) begin
+          group = g;
+          gband = band;
+          used  = 1'b1;
           break;
         end
       end
     end
+  endtask
+
+  task automatic model_port_select(input longint at);
+    model_slot_t slot;
+    int          left_out;
+
+    slot.report = at + 4;
+    slot.held   = model_act_sub[ACT_RELEASE].size() > RELEASE_HOLD;
+    slot.picked = 1'b0;
+    slot.moved  = 1'b0;
+    slot.list   = LIST_NONE;
+    slot.sub    = 0;
+    slot.debit  = 0;
+    slot.fields = FIELDS_GROUP;
+    slot.want   = '{default: 0};
+
+    // The group picked one slot ahead is left out of the alternate
+    left_out = -1;
+    if (model_slots.size() > 0 && model_slots[$].report == at + 2 && model_slots[$].picked)
+      left_out = model_slots[$].group;
+    model_choose(-1, slot.used, slot.port, slot.prio, slot.group, slot.gband);
+    model_choose(left_out, slot.alt_used, slot.alt_port, slot.alt_prio, slot.alt_group, slot.alt_gband);
     model_slots.push_back(slot);
   endtask
 
@@ -631,6 +648,16 @@
     g = model_slots[i].group;
     n = nid(2, g);
     pass = model_slots[i].used && model_in_band(g, model_slots[i].gband);
+    if (!pass && model_slots[i].alt_used && model_in_band(model_slots[i].alt_group, model_slots[i].alt_gband)) begin
+      model_slots[i].port  = model_slots[i].alt_port;
+      model_slots[i].prio  = model_slots[i].alt_prio;
+      model_slots[i].group = model_slots[i].alt_group;
+      model_slots[i].gband = model_slots[i].alt_gband;
+      p    = model_slots[i].port;
+      g    = model_slots[i].group;
+      n    = nid(2, g);
+      pass = 1'b1;
+    end
     if (!pass) begin
       if (seen) model_mismatch($sformatf("expected an unused slot at %0d, seen %s", at + 3, model_text(r)));
       return;
