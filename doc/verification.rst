@@ -374,6 +374,14 @@ Timing                              ``make synth``: the scheduler misses the clo
                                     and the group margins in the same cycle. The estimate
                                     moved by up to 140 ps between runs after small changes of
                                     the RTL.
+                                    These figures were taken without the alternate
+                                    port-level candidate, which adds 512-wide pickers and
+                                    lookups beside the port select and has not been
+                                    synthesized.
+Priority latency margin             With the alternate port-level candidate the loaded 1x100G
+                                    port is used in slots that were left empty before, and
+                                    the worst priority latency seen in top_dr12 on that port
+                                    rose from 24 to 309 cycles against its 328-cycle limit.
 Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes clean, meets
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
