@@ -39,7 +39,7 @@ test:
 	python3 dv/run_tests.py $(TEST_LISTS) --jobs $(JOBS) --out build/test $(if $(ONLY),--only '$(ONLY)')
 
 mutants:
-	python3 dv/mutants/run_mutants.py --jobs $(JOBS)
+	python3 dv/mutants/run_mutants.py --jobs $(JOBS) $(if $(ROWS),--rows '$(ROWS)')
 
 clean:
 	rm -rf build

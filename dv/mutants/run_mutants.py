@@ -12,9 +12,11 @@ equivalence proof passes again on the copy."""
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 import run_tests  # noqa: E402
@@ -50,7 +52,9 @@ def read_names(path):
     return names
 
 
-def run_row(row, root, timeout):
+def run_row(row, root, timeout, every=False):
+    """Returns the row, its state and the (test, state, seconds) of each test run.
+    The tests run in table order and stop at the first kill, unless every is set."""
     work = os.path.join(root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -64,7 +68,7 @@ def run_row(row, root, timeout):
     if index >= len(lines) or lines[index].strip() != row["old"]:
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row, "line-gone"
+            return row, "line-gone", []
         index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
@@ -74,7 +78,7 @@ def run_row(row, root, timeout):
     names = row["test"].split(",")
     tests = [t for path in lists for t in run_tests.read_list(path) if t["name"] in names]
     if len(tests) != len(names):
-        return row, "no-test"
+        return row, "no-test", []
 
     # The copy must pass synthesis lint and elaborate before a failing test
     # counts as a kill: a fault that no synthesis accepts is not hardware
@@ -84,9 +88,9 @@ def run_row(row, root, timeout):
         proc = subprocess.run(lint, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, timeout=300)
     except subprocess.TimeoutExpired:
-        return row, "no-build"
+        return row, "no-build", []
     if proc.returncode != 0:
-        return row, "no-build"
+        return row, "no-build", []
 
     sim_words = len(os.environ["SIM"].split())
     elab = os.environ["SIM_ELAB"].split() + [w for w in run_tests.command(tests[0], None)[sim_words:]
@@ -95,21 +99,32 @@ def run_row(row, root, timeout):
         proc = subprocess.run(elab, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True, timeout=300)
     except subprocess.TimeoutExpired:
-        return row, "no-build"
+        return row, "no-build", []
     if proc.returncode != 0:
-        return row, "no-build"
+        return row, "no-build", []
 
+    results = []
     for test in tests:
+        start = time.time()
         command = [sys.executable, "dv/run_tests.py", *lists, "--only", "^" + test["name"] + "$",
                    "--out", "build/run", "--jobs", "1", "--timeout", str(timeout), "--known", "/dev/null"]
         proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         log_path = os.path.join(work, "build", "run", test["name"] + ".log")
         log = open(log_path).read() if os.path.exists(log_path) else ""
         if "wall-clock time-out" in log:
-            return row, "timeout"
-        if proc.returncode != 0:
-            return row, "killed"
-    return row, "survived"
+            state = "timeout"
+        elif proc.returncode != 0:
+            state = "killed"
+        else:
+            state = "survived"
+        results.append((test["name"], state, time.time() - start))
+        if state != "survived" and not every:
+            break
+    states = [state for _, state, _ in results]
+    for state in ("killed", "timeout"):
+        if state in states:
+            return row, state, results
+    return row, "survived", results
 
 
 def prove_equivalent(row, root, timeout):
@@ -138,27 +153,36 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--rows", default="", help="regular expression on the row id")
+    parser.add_argument("--every-test", action="store_true",
+                        help="run every test of a row and report each, to find the fastest kill")
     opts = parser.parse_args()
 
     rows = read_rows(TABLE)
     enabled = read_names(ENABLED)
     waived = read_names(WAIVED)
     equivalent = read_names(EQUIVALENT)
-    selected = [r for r in rows if r["unit"] in enabled]
+    if opts.rows:
+        selected = [r for r in rows if re.fullmatch(opts.rows, r["id"])]
+    else:
+        selected = [r for r in rows if r["unit"] in enabled]
     if not selected:
-        print("no mutant rows enabled")
+        print("no mutant rows selected")
         return 1
     os.makedirs(opts.out, exist_ok=True)
 
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for row, state in pool.map(lambda r: run_row(r, opts.out, opts.timeout), selected):
+        for row, state, results in pool.map(lambda r: run_row(r, opts.out, opts.timeout, opts.every_test),
+                                            selected):
             if state == "survived" and row["id"] in waived:
                 state = "waived"
             elif state == "survived" and row["id"] in equivalent:
                 state = "equivalent" if prove_equivalent(row, opts.out, opts.timeout) else "survived"
             counts[state] = counts.get(state, 0) + 1
             print(f"{row['id']:5s} {row['unit']:4s} {state:10s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}", flush=True)
+            for name, test_state, seconds in results:
+                print(f"      {name:32s} {test_state:10s} {seconds:7.1f} s", flush=True)
 
     bad = counts.get("no-test", 0) + counts.get("survived", 0) + counts.get("timeout", 0) + counts.get("no-build", 0) + counts.get("line-gone", 0)
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items())))
