@@ -941,6 +941,93 @@
   endtask
 
   // ==========================================================================
+  // DRR skips: jumbo heads wait several turns on a small quantum
+  // ==========================================================================
+  task automatic test_drr_skip();
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    setup_sub(2, 1, 1'b0, 0, 3);
+    write_queue(drr_queue(1), 1);
+    write_queue(drr_queue(2), 1);
+
+    len_mode = 1;
+    len_min  = 2000;
+    len_max  = 9216;
+    for (int i = 0; i < 24; i++) begin
+      enqueue(drr_queue(1), next_len());
+      enqueue(drr_queue(2), next_len());
+    end
+    cfg_enable <= 1'b1;
+
+    // The drain needs about 5,700 cycles. A node that is skipped without its
+    // quantum starves, so a limit of about twice that ends the test early.
+    drain(12000);
+  endtask
+
+  // ==========================================================================
+  // Reset in mid-traffic with the enable held
+  // ==========================================================================
+  task automatic reset_traffic(input int first, input int packets);
+    setup_port(0, 20, 256);
+    setup_port(1, 24, 512);
+    setup_group(1, 0, 1);
+    setup_group(2, 1, 2);
+    setup_sub(first, 1, 1'b1, 0, 1);
+    setup_sub(first + 1, 1, 1'b0, 4, 2);
+    setup_sub(first + 2, 2, 1'b0, -4, 1);
+    len_mode      = 2;
+    len_max       = 4000;
+    rel_delay_max = 20;
+    for (int i = 0; i < packets; i++)
+      enqueue((first + i % 3) * QPS + $urandom_range(QPS - 1, 0), next_len());
+  endtask
+
+  // The old traffic is dropped with the scheduler's state. Its decisions have
+  // all been counted, so the monitor count is closed against them.
+  task automatic flush_bench();
+    enq_q.delete();
+    keep_q.delete();
+    tok_q.delete();
+    wake_due.delete();
+    free_pool.delete();
+    for (int i = 0; i < 8; i++) staging[i].delete();
+    for (int i = 0; i < 8; i++) credit_used[i] = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) backlog[q].delete();
+    foreach (act_s[i]) is_act_s[act_s[i]] = 1'b0;
+    act_s.delete();
+    mon_count = spent_count + dec_count;
+    qtb_sch_len_valid    <= 1'b0;
+    deq_rel_valid        <= 1'b0;
+    tok_sch_valid        <= 1'b0;
+    wake_valid           <= '0;
+    dsc_sch_refill_valid <= 1'b0;
+    dsc_sch_refill_sent  <= 1'b0;
+  endtask
+
+  task automatic test_reset_traffic();
+    cfg_enable <= 1'b1;
+    reset_traffic(1, 300);
+    wait_cycles(700);
+    check(pending_work() > 20, $sformatf("only %0d items in flight at the reset", pending_work()));
+
+    // Reset: every output idle
+    rst_n = 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      check(!sch_dec_valid && !sch_mon_valid && !sch_dsc_refill_valid && !sch_tbl_done,
+            $sformatf("scheduler output valid during reset (decision %b, monitor %b, refill %b, table %b)",
+                      sch_dec_valid, sch_mon_valid, sch_dsc_refill_valid, sch_tbl_done));
+    end
+    flush_bench();
+    reset_dut();
+
+    // Table writes and notices from the first cycles after initialization
+    reset_traffic(5, 200);
+    drain(60000);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run_test(input string name);
@@ -955,6 +1042,8 @@
       "drr_small":    test_drr(256, 0, 12000);
       "drr_mixed":    test_drr(256, 2, 20000);
       "drr_large":    test_drr(4096, 1, 16000);
+      "drr_skip":     test_drr_skip();
+      "reset_traffic": test_reset_traffic();
       "exhaust":      test_exhaust();
       "park":         test_park();
       "park_many":    test_park_many();
