@@ -75,8 +75,10 @@ def run_row(row, root, timeout, every=False):
         handle.writelines(lines)
     lists = [os.path.join("dv", d, "tests.list") for d in os.listdir("dv")
              if os.path.exists(os.path.join("dv", d, "tests.list"))]
+    # Tests run in the row's order, so the fastest killer is named first
     names = row["test"].split(",")
     tests = [t for path in lists for t in run_tests.read_list(path) if t["name"] in names]
+    tests.sort(key=lambda t: names.index(t["name"]))
     if len(tests) != len(names):
         return row, "no-test", []
 
