@@ -93,11 +93,55 @@ Target                 Check                                               State
 
 The mutant table holds deliberate test bugs. Each row is applied to a copy
 of the tree, never to the product, and counts as killed only when the copy
-passes the synthesis lint, elaborates and then fails its test. A survivor
-gets a new test, or is proved equivalent by an eqy proof that the mutant run
-repeats on the copy (M46 of the statistics unit, whose length operand is
-zero-extended whatever its padding), or is waived with a reason (two at
-most).
+passes the synthesis lint, elaborates and then fails its test, by a failed
+check or the cycle watchdog. A build error or a wall-clock time-out is no
+kill. The tests of a row run in the order given and stop at the first
+failure, so the fastest known killer is named first. ``make mutants
+ROWS=REGEX`` runs only the rows whose identifier matches, whether or not
+their unit is enabled. A survivor gets a new test, or is proved equivalent by
+an eqy proof that the mutant run repeats on the copy (M46 of the statistics
+unit, whose length operand is zero-extended whatever its padding), or is
+waived with a reason (two at most).
+
+The scheduler's seven drawn rows and the three planted faults of its
+discipline (P01 to P03, chosen by hand) were run on their own with
+``make mutants ROWS=...``. The results are listed below. Each time is the
+wall-clock time of the killing test on a loaded machine, two at a time.
+
+=====  ===================  ==================================  ===================  ========
+Row    File                 Fault                               Killed by            Time
+=====  ===================  ==================================  ===================  ========
+M26    etm_sch_port.v       ``sel_valid`` set instead of        sch_smoke_mixed      50 s
+                            cleared
+M28    etm_sch_port.v       ``cand_valid`` set instead of       Survives
+                            cleared
+M29    etm_sch_pick.v       ``s_wr`` set instead of cleared     sch_reset_traffic    2 s
+M36    etm_sch_cache.v      Cache add on an empty burst         sch_line_rate        4 s
+M37    etm_sch_cache.v      Cache entry left busy               sch_line_rate        5 s
+M52    etm_sch_list.v       Membership write dropped            sch_smoke_mixed      17 s
+M53    etm_sch_port.v       Committed mask ORed with the port   sch_credit_class     2 s
+M54    etm_sch_pick.v       Class loop one pass too long        Survives
+P01    etm_sch_port.v       Round-robin pointer not advanced    sch_random_1         17 s
+P02    etm_sch_pick.v       Deficit not replenished on a skip   sch_drr_skip         16 s
+P03    etm_sch_list.v       Append at the head of a list        sch_credit_class     5 s
+=====  ===================  ==================================  ===================  ========
+
+M28 survives every test of both scheduler test lists on all four build
+points, top_reset_mid_traffic, top_randinit and sch_reset_traffic, which
+resets the scheduler in mid-traffic with the enable held. eqy did not finish
+elaborating the port stage at 512 groups within 17 minutes. M54 survives the
+same scheduler tests. eqy at four subscribers of four queues finds eight
+partitions of the pick stage unequal (``com_pick``, ``cpick_new``,
+``debit_raw``, ``elig_after``, ``exc_pick``, ``keep``, ``pick_dec``,
+``q_after``), so it is not proved equivalent. The counterexamples of ``keep``
+and ``com_pick`` start from a class index or class pointer equal to the class
+count, which no test produces. The two waivers are taken, so the scheduler is
+not enabled in CI until both rows are killed or proved.
+
+In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
+spent records through the freedom for queues that hold more than four
+descriptors, and only the drain limit failed. sch_drr_skip reports it as a
+model mismatch at cycle 667.
 
 3. Test environments
 ====================
@@ -438,8 +482,8 @@ Activation order                    Wake-up activations are served after notice 
                                     waited 1,188 cycles and a class 0 notice activation 154
                                     cycles (FIGURE activation_wait), so under a storm of
                                     notices a parked subscriber is listed late and loses rate.
-Mutants of the scheduler            Its rows are drawn but not run in the check, because
-                                    the scheduler's own tests do not all pass.
+Mutants of the scheduler            Not run in the check. M28 and M54 survive, and the
+                                    waiver list is full (section 2).
 Mutant M41                          Waived as an equivalent fault. It changes the reset value
                                     of the wheel's due flag, which is rewritten in every cycle
                                     and read only after initialization. eqy finds the flag's
