@@ -276,6 +276,7 @@ static struct {
   int checks;
   int errors;
   int drops[16];
+  int drops_priority[16];
 } m;
 
 /* ----------------------------------------------------------------------------
@@ -553,6 +554,7 @@ int etm_model_init(int subscribers, int queues_per_sub, int descriptors) {
   m.checks = 0;
   m.errors = 0;
   memset(m.drops, 0, sizeof(m.drops));
+  memset(m.drops_priority, 0, sizeof(m.drops_priority));
   disc_init(subscribers, queues_per_sub);
   etm_model_reset();
   return 0;
@@ -630,6 +632,9 @@ int etm_model_checks(void) { return m.checks; }
 int etm_model_last_debit(void) { return m.last_debit; }
 int etm_model_errors(void) { return m.errors; }
 int etm_model_drops(int reason) { return reason >= 0 && reason < 16 ? m.drops[reason] : 0; }
+int etm_model_drops_priority(int reason) {
+  return reason >= 0 && reason < 16 ? m.drops_priority[reason] : 0;
+}
 
 /* ----------------------------------------------------------------------------
  * Admission
@@ -838,6 +843,7 @@ static void record_drop(desc_t *d, int reason) {
   d->state = D_DROPPED;
   d->reason = reason;
   m.drops[reason]++;
+  if (d->queue < m.queues && is_priority(d->queue)) m.drops_priority[reason]++;
   if (reason == ETM_DROP_INVALID_QUEUE) m.drop_invalid++;
   else counter_add(2, d->queue, d->length, d->t_enqueue);
   push_event(d->queue, reason, d->color);
@@ -1930,6 +1936,24 @@ int64_t etm_model_stat(int level, int index, int what) {
     case ETM_STAT_DEBIT_AT_FIRST: return n->first_debit;
     default: return 0;
   }
+}
+
+/* Counter field (0 packets, 1 bytes) of table 0 to 3 as the model holds it */
+int64_t etm_model_counter(int table, int index, int field) {
+  const counter_t *c;
+  if (table < 0 || table >= STAT_TABLES || index < 0 ||
+      index >= m.node_count[counter_level(table)])
+    return 0;
+  c = &m.counters[table][index];
+  return (int64_t)(field ? c->bytes : c->packets);
+}
+
+/* 0 once a clear's returned value was lost, so the node can't be predicted */
+int etm_model_counter_known(int table, int index) {
+  if (table < 0 || table >= STAT_TABLES || index < 0 ||
+      index >= m.node_count[counter_level(table)])
+    return 0;
+  return !m.counter_unknown[table][index];
 }
 
 int64_t etm_model_bucket(int level, int index, int committed) {
