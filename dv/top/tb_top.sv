@@ -793,6 +793,7 @@ module tb_top;
   endtask
 
 `include "tb_tests.svh"
+`include "tb_sts_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -804,7 +805,8 @@ module tb_top;
     void'(etm_model_init(NUM_SUBSCRIBERS, QUEUES_PER_SUBSCRIBER, NUM_DESCRIPTORS));
     $display("test %s: %0d subscribers, %0d queues each, %0d descriptors", test_name,
              NUM_SUBSCRIBERS, QUEUES_PER_SUBSCRIBER, NUM_DESCRIPTORS);
-    run_test(test_name);
+    if (test_name.substr(0, 3) == "sts_") run_sts_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 
