@@ -53,7 +53,7 @@
       int node = level ? event_seen.queue / QUEUES_PER_SUBSCRIBER : event_seen.queue;
       int key = clear_key(counter_table(event_seen.kind, level), node);
       if (!clear_starts.exists(key)) continue;
-      foreach (clear_starts[key][i]) begin
+      for (int i = 0; i < clear_starts[key].size(); i++) begin
         longint offset = event_seen.cycle - clear_starts[key][i];
         if (offset >= CLEAR_FIRST && offset <= CLEAR_LAST)
           clear_hits[event_seen.kind][level][offset-CLEAR_FIRST]++;
@@ -525,6 +525,17 @@
     join
   endtask
 
+  task automatic drain_with_clears();
+    clear_loop_on = 1'b1;
+    fork
+      begin
+        quiet();
+        clear_loop_on = 1'b0;
+      end
+      clear_loop(10, 60);
+    join
+  endtask
+
   task automatic test_drops();
     int log_d = log2_descriptors();
     int pool_before;
@@ -546,7 +557,7 @@
                 drop_role[drop_subs[k]] == ROLE_SUB_LIMIT ? 6 : NUM_DESCRIPTORS);
     deq_ready_pct = 100;
     free_ready_pct = 100;
-    quiet();
+    drain_with_clears();
 
     // Shared pool: normal traffic stops at the reserve, priority goes on
     set_enable(1'b0);
@@ -565,7 +576,7 @@
     $display("priority descriptors at the reserve: %0d sent, %0d dropped", RESERVE_TEST + 32,
              prio_dropped);
     set_enable(1'b1);
-    quiet();
+    drain_with_clears();
 
     // Descriptor store exhausted under a pool that would allow more
     set_enable(1'b0);
@@ -577,7 +588,7 @@
     expect_true(etm_model_drops_priority(10) > 0, "no priority descriptor met an empty store");
     if (NUM_DESCRIPTORS <= 16384) begin
       set_enable(1'b1);
-      quiet();
+      drain_with_clears();
     end else begin
       // The full store is left standing: draining it would take the run
       // past its time, and the counters hold still with decisions stopped.
