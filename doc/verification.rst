@@ -48,7 +48,11 @@ cycle and a drop in its enqueue handshake cycle. The value returned by a
 counter read must hold every event up to the handshake of its TBL_CMD write
 and none after the write response, and a read-and-clear leaves in the
 counter exactly the events that the returned value did not hold (section
-10). A register write is applied by the model from the cycle in which its
+10). The top-level testbench also measures every release and drop against
+the TBL_CMD handshake of each read-and-clear of its queue or subscriber and
+counts the offsets reached from 8 cycles before the handshake to 24 cycles
+after it, which is past the write response (13 cycles at most in these
+tests). A register write is applied by the model from the cycle in which its
 address and data have both been accepted. Decisions are therefore accepted
 from that cycle on when the write sets CTRL.ENABLE, and for 32 cycles after
 the write response when it clears it.
@@ -196,11 +200,25 @@ Jumbo frames at headroom near one frame             sch_jumbo, top_dr05_jumbo_he
 Guarded table writes on busy nodes                  sch_cfg_guard, top_dr08_prio_enable_busy
 Counter updates every slot on few and many nodes,   sts_random_few, sts_random_many,
 one node on consecutive slots                       sts_random_q1, sts_random_q8, sts_one_node
-Read-and-clear at every offset from an update of    sts_clear_offsets, top_statistics
+Read-and-clear at every offset from an update of    sts_clear_offsets
 the same node, under traffic
+Read-and-clear at every offset from -8 to 24        top_sts_clear_offsets,
+cycles between its TBL_CMD handshake and a release  top_sts_clear_offsets_q1
+or a drop of the same queue or subscriber, alone
+and on a busy node (counted in the log)
 Counter carry from bit 31 to 32 and 64-bit wrap     sts_carry
 Counters against the ports, every drop reason,      top_statistics
 refused counter commands
+Every counter of every node touched against the     top_sts_drops, top_sts_drops_s256_q4,
+model after drops of every reason, queues at their  top_sts_drops_s256_q1,
+static and dynamic maxima, subscribers at their     top_sts_drops_s2k_q8
+static maximum, the pool at the priority reserve
+and full, no free descriptor under normal and
+priority traffic, read-and-clear of the nodes
+being updated, on every build point (each reason
+counted in the log and checked above zero, reason
+1 except on the default build, where every queue
+number is valid)
 AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, cfg_reset_values,
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
 Port, group and class pointers with three or        top_discipline, top_discipline_s256_q4,
@@ -365,6 +383,14 @@ top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below
 top_discipline_dense_full_pool      decision of these tests matches the model.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
                                     takes effect when the old wheel entry drains.
+Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
+                                    POOL_SIZE) cannot occur as the Interface Specification,
+                                    section 4, orders the checks. FREE is then 0, so the
+                                    dynamic check drops the descriptor first with reason 7,
+                                    whatever DYN_SHIFT holds. The top_sts_drops tests print
+                                    the count as priority_pool and find it 0. Either the
+                                    clause is removed or the pool check is moved ahead of
+                                    the dynamic one.
 Timing                              ``make synth``: the scheduler misses the clock by 143 ps
                                     and etm_top by 80 ps in the estimate at the default
                                     build, on one path of the scheduler, from the cached
