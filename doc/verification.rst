@@ -388,9 +388,12 @@ Priority pool drop                  Reason 9 for a priority descriptor (USED at 
                                     section 4, orders the checks. FREE is then 0, so the
                                     dynamic check drops the descriptor first with reason 7,
                                     whatever DYN_SHIFT holds. The top_sts_drops tests print
-                                    the count as priority_pool and find it 0. Either the
-                                    clause is removed or the pool check is moved ahead of
-                                    the dynamic one.
+                                    the count as priority_pool and find it 0. For the same
+                                    cause NO_DESCRIPTOR (reason 10) occurs only while
+                                    POOL_SIZE is above the number of descriptors, and with
+                                    the reset values a full store drops with reason 7.
+                                    Either the clause is removed or the pool check is moved
+                                    ahead of the dynamic one.
 Timing                              ``make synth``: the scheduler misses the clock by 143 ps
                                     and etm_top by 80 ps in the estimate at the default
                                     build, on one path of the scheduler, from the cached

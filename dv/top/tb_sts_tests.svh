@@ -38,6 +38,7 @@
   longint         last_event_time[2];
   int             last_event_queue[2];
   bit             touched_queue[int];
+  bit             alias_queue[int];
 
   function automatic int clear_key(int table_id, int index);
     return table_id * 65536 + index;
@@ -108,6 +109,7 @@
         enqueue_time_of[handle] = t;
         enqueue_queue_of[handle] = int'(enq_tdata[47:32]);
         if (enq_tdata[47:32] < NUM_QUEUES) touched_queue[int'(enq_tdata[47:32])] = 1'b1;
+        else alias_queue[int'(enq_tdata[47:32]) % NUM_QUEUES] = 1'b1;
       end
       if (deq_tvalid && deq_tready) begin
         event_seen = '{t, KIND_RELEASE, int'(deq_tdata[47:32])};
@@ -188,18 +190,24 @@
   endtask
 
   // Every counter of every touched node against the model, and against the
-  // counts kept from the ports where no clear has taken part of them
+  // counts kept from the ports where no clear has taken part of them. The
+  // nodes that invalid queue numbers wrap to, and a few untouched ones, are
+  // read as well, to catch a count on the wrong node.
   task automatic counter_sweep();
+    bit         queues[int];
     int         subs[int];
     int         resp;
     int         compared = 0;
     int         uncleared = 0;
     stat_pair_t value;
-    foreach (touched_queue[queue]) subs[queue / QUEUES_PER_SUBSCRIBER] = 1;
+    queues = touched_queue;
+    foreach (alias_queue[queue]) queues[queue] = 1'b1;
+    repeat (16) queues[$urandom_range(NUM_QUEUES - 1)] = 1'b1;
+    foreach (queues[queue]) subs[queue / QUEUES_PER_SUBSCRIBER] = 1;
     for (int t = 0; t < 4; t++) begin
       int nodes[$];
       if (t % 2) foreach (subs[s]) nodes.push_back(s);
-      else foreach (touched_queue[queue]) nodes.push_back(queue);
+      else foreach (queues[queue]) nodes.push_back(queue);
       foreach (nodes[i]) begin
         longint unsigned packets = etm_model_counter(t, nodes[i], 0);
         longint unsigned bytes = etm_model_counter(t, nodes[i], 1);
@@ -223,7 +231,7 @@
       end
     end
     $display("counter sweep: %0d entries of %0d queues and %0d subscribers, %0d never cleared",
-             compared, touched_queue.num(), subs.num(), uncleared);
+             compared, queues.num(), subs.num(), uncleared);
   endtask
 
   function automatic void drop_figure(string name, int skip_invalid);
@@ -238,9 +246,9 @@
                     $sformatf("no drop for reason %0d (%s)", reason, reason_names[reason]));
   endfunction
 
-  // Background read-and-clear of the nodes that traffic is updating. A drop
-  // clear takes the queue of the latest enqueue, a release clear the queue
-  // presented on the dequeue stream.
+  // Background reads, three in four with clear, of the nodes that traffic
+  // is updating. A drop table read takes the queue of the latest enqueue, a
+  // sent table read the queue presented on the dequeue stream.
   bit          clear_loop_on = 1'b0;
   int          last_enqueue_queue = -1;
 
@@ -262,8 +270,8 @@
       else queue = last_event_queue[KIND_RELEASE];
       if (queue < 0 || queue >= NUM_QUEUES) continue;
       stat_command(stat_table(2 * kind + level), level ? queue / QUEUES_PER_SUBSCRIBER : queue,
-                   1'b1, 1'b0, resp, value);
-      expect_true(resp == 0, $sformatf("read-and-clear of table %0d answered %0d",
+                   $urandom_range(3) != 0, 1'b0, resp, value);
+      expect_true(resp == 0, $sformatf("counter read of table %0d answered %0d",
                                        stat_table(2 * kind + level), resp));
     end
   endtask
