@@ -205,7 +205,8 @@ the same node, under traffic
 Read-and-clear at every offset from -8 to 24        top_sts_clear_offsets,
 cycles between its TBL_CMD handshake and a release  top_sts_clear_offsets_q1
 or a drop of the same queue or subscriber, alone
-and on a busy node (counted in the log)
+and on a busy node (counted in the log), a clear
+issued right after a reset under traffic
 Counter carry from bit 31 to 32 and 64-bit wrap     sts_carry
 Counters against the ports, every drop reason,      top_statistics
 refused counter commands

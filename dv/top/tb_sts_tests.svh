@@ -414,6 +414,17 @@
     stat_command(TBL_QUEUE_STATS, queue, 1'b0, 1'b0, resp, value);
     expect_true(resp == 0 && value.packets == 0 && value.bytes == 0,
                 "counter not zero after read-and-clear");
+
+    // Reset under traffic on the node. The clear issued right after it waits
+    // for initialization and must find zero, as must every node after it.
+    for (int i = 0; i < 200; i++) enqueue(queue, $urandom_range(40, 256), $urandom_range(1) ? 0 : 3);
+    wait_cycles(150);
+    apply_reset();
+    stat_command(TBL_SUB_DROPS, queue / QUEUES_PER_SUBSCRIBER, 1'b1, 1'b0, resp, value);
+    expect_true(resp == 0 && value.packets == 0 && value.bytes == 0,
+                "counter not zero after initialization");
+    wait_init();
+    counter_sweep();
   endtask
 
   // ==========================================================================
