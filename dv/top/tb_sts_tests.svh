@@ -355,6 +355,7 @@
   // drop on most slots, cleared at random points
   task automatic test_clear_offsets();
     int         queue = qid(NUM_SUBSCRIBERS / 2 + 1, NORMAL_CLASS);
+    int         sibling = qid(NUM_SUBSCRIBERS / 2 + 1, NORMAL_CLASS + 1);
     int         last = CLEAR_LAST;
     int         resp;
     stat_pair_t value;
@@ -386,9 +387,10 @@
     clear_hits = '{default: 0};
     clear_count = 0;
 
-    // Busy node: backlog released at line rate with drops in between
+    // Busy node: two queues of the subscriber released at line rate in
+    // turn, with drops in between
     set_enable(1'b0);
-    for (int i = 0; i < 400; i++) enqueue(queue, $urandom_range(64, 256));
+    for (int i = 0; i < 400; i++) enqueue(i % 2 ? sibling : queue, $urandom_range(64, 256));
     wait_enqueued();
     set_enable(1'b1);
     clear_loop_on = 1'b1;
@@ -396,7 +398,7 @@
       begin
         for (int i = 0; i < 8000 && (i % 500 != 0 || clear_missing_count() > 0); i++) begin
           enqueue(queue, $urandom_range(40, 256), $urandom_range(1) ? 0 : 3);
-          if (i % 6 == 0) enqueue(qid(NUM_SUBSCRIBERS / 2 + 1, NORMAL_CLASS + 1), 64, 3);
+          if (i % 3 == 0) enqueue(sibling, $urandom_range(40, 256), i % 6 ? 0 : 3);
           if (enq_fifo.size() > 8) wait_cycles(8);
         end
         wait_enqueued();
