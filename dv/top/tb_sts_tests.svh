@@ -285,7 +285,7 @@
   // One release held on the dequeue stream, or one drop, placed at an
   // offset from the TBL_CMD handshake of a read-and-clear of its queue or
   // subscriber. The leads are learnt from the handshakes seen.
-  task automatic clear_attempt(int kind, int level, int queue, int offset, output longint seen);
+  task automatic clear_attempt(int kind, int level, int queue, int offset);
     int     table_id = counter_table(kind, level);
     int     index = level ? queue / QUEUES_PER_SUBSCRIBER : queue;
     int     resp;
@@ -296,7 +296,6 @@
     longint event_call;
     longint previous = last_event_time[kind];
 
-    seen = CLEAR_LAST + 1000;
     if (kind == KIND_RELEASE && !(deq_tvalid && deq_tdata[47:32] == queue)) begin
       enqueue(queue, $urandom_range(64, 1500));
       while (!(deq_tvalid && deq_tdata[47:32] == queue)) begin
@@ -348,7 +347,6 @@
     wait_cycles(12);
     clear_command_lead = int'(clear_start - command_call);
     clear_event_lead[kind] = int'(last_event_time[kind] - event_call);
-    seen = last_event_time[kind] - clear_start;
   endtask
 
   // Isolated events at every offset, then a busy node with a release and a
@@ -373,9 +371,8 @@
         for (int offset = CLEAR_FIRST; offset <= last; offset++) begin
           int nudge[6] = '{0, 1, -1, 2, -2, 0};
           for (int attempt = 0; attempt < 6; attempt++) begin
-            longint seen;
             if (clear_hits[kind][level][offset-CLEAR_FIRST] > 0) break;
-            clear_attempt(kind, level, queue, offset + nudge[attempt], seen);
+            clear_attempt(kind, level, queue, offset + nudge[attempt]);
           end
         end
       end
