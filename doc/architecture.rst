@@ -197,15 +197,17 @@ and then retires the tag.
 4.6 Wheel insertion, evaluation and wake-up
 --------------------------------------------
 
-Per level, the token engine sends one insertion request per release
-(``ins_valid[0]`` peak, ``ins_valid[1]`` committed, with the node and the two
-wake-up times). A peak request is made whenever the release leaves P below
-zero. A committed request is made whenever the release leaves C below zero
-and the committed rate is not zero, whether or not this release debited C,
-so that a node whose committed wake-up was spent while its decisions were in
-flight is armed again. ``ins_pexact`` (``ins_cexact``) is low when the wait was longer
-than the coarse span and the time was cut to it. ``touch_valid`` marks both
-entries of a node as stale after a configuration write of its rates.
+Per level, the token engine sends one request per release and kind, with
+the node and the two wake-up times. An insertion (``ins_valid[0]`` peak,
+``ins_valid[1]`` committed) is requested whenever the release leaves P below
+zero, and whenever it leaves C below zero and the committed rate is not zero,
+whether or not this release debited C, so that a node whose committed wake-up
+was spent while its decisions were in flight is armed again. With
+``ins_valid`` high, ``ins_pexact`` (``ins_cexact``) is low when the wait was
+longer than the coarse span and the time was cut to it. With ``ins_valid``
+low, a high ``ins_pexact`` (``ins_cexact``) is a cancel, sent for every other
+release. ``touch_valid`` marks both entries of a node as stale after a
+configuration write of its rates.
 
 The wheel holds at most one entry per node and kind. A request for a node
 whose entry of that kind is pending marks the entry stale instead. A stale or
@@ -217,8 +219,8 @@ and sends a wake-up for a result at or above zero. A trusted entry drains as
 a wake-up with headroom 0. Wake-ups go to the scheduler with ``wake_valid``
 and ``wake_ready`` (node, kind, headroom).
 
-The token engine announces every release to the wheel of each level one
-cycle after the release reaches it (``notice_valid``, ``notice_node``). An
+The token engine announces every release to the wheel of each level in the
+cycle the release reaches it (``notice_valid``, ``notice_node``). An
 evaluation result carries ``evres_stale`` when a release of its node reached
 the token engine after the evaluation was issued. With these the wheel holds
 back every wake-up that a later release has overtaken (section 7.1), so a
@@ -351,44 +353,61 @@ entry. A later release through the node changes the bucket, and its headroom
 must not be replaced by the older wake-up. The token engine and the wheel
 keep this order, and the scheduler applies what it receives.
 
-A release that reaches the token engine in cycle r is noticed by the wheels
-in r+1. Its headroom leaves in r+7 and is applied by the scheduler in r+9 or
-later. Its insertion request is issued by the wheel in r+11. A wake-up taken
-by the scheduler in cycle w is applied by w+1. The wheel treats a wake-up
-computed before the release as follows:
+A release whose dequeue handshake is in cycle h reaches the token engine in
+r = h+1 and is noticed by the wheels in the same cycle. Its headroom leaves
+in r+7 and is applied by the scheduler in r+9 or later. Its insertion or
+cancel request is issued by the wheel in r+11. A wake-up taken by the
+scheduler in cycle w is applied by w+1. The wheel treats a wake-up computed
+before the release as follows:
 
 * An evaluation issued in r-9 to r-1 returns with ``evres_stale``. The entry
   stays pending and stale, is queued for the next slot due and is evaluated
   again. An evaluation issued after r reads the bucket with the release in
   it, because the release takes the lane in its own cycle.
 * A result that waits in the wheel's result queue or second stage when the
-  notice arrives is handled in the same way.
-* A wake-up that waits in the wake queue when the notice arrives is dropped
-  from r+2 on. Its entry is no longer held, so the release's headroom stands
-  for it, followed by the release's own insertion request when the bucket is
-  still negative.
-* A trusted entry whose drain is issued in r to r+10 is evaluated instead
-  of woken, because the release's insertion request has not reached the
-  entry yet. The notice of the release that made an entry is always older
-  than that, so no entry is sent to evaluation by its own release.
+  notice arrives, or is pushed in the notice cycle, is handled in the same
+  way.
+* A wake-up that waits in the wake queue is withheld in the notice cycle and
+  dropped from r+1 on. Its entry is no longer held, so the release's headroom
+  stands for it, followed by the release's own insertion request when the
+  bucket is still negative.
+* A trusted entry whose drain is issued in r-1 to r+10 is evaluated instead
+  of woken, because the release's request has not reached the entry yet. The
+  notice of the release that made an entry is always older than that, so no
+  entry is sent to evaluation by its own release.
 
-The outcome for a wake-up computed before the release depends on the cycle
-in which the scheduler takes it, as the table below shows.
+The notice leaves the token engine in the cycle the release enters it, and
+the wheel compares it with the node at the head of its wake queue before
+``wake_valid``. This path from the dequeue unit's release register to the
+scheduler's wake-up input has no register, so that a wake-up is not taken in
+r. The outcome for a wake-up computed before the release depends on the
+cycle in which the scheduler takes it, as the table below shows.
 
 =================  ============================================================
 Wake-up taken      Outcome
 =================  ============================================================
-r-1 or earlier     Applied by r, then replaced by the release's headroom
-r                  Applied in r+1, then replaced by the release's headroom
-r+1                Applied in r+2, then replaced by the release's headroom
-r+2 or later       Not taken: dropped, or its entry is evaluated again
+r-2 or earlier     Applied by r-1, then replaced by the release's headroom
+r-1 (cycle h)      Applied in r, then replaced by the release's headroom
+r or later         Not taken: dropped, or its entry is evaluated again
 =================  ============================================================
 
-A release that leaves the bucket at or above zero sends no insertion
-request. A trusted entry of that node that drains more than ten cycles later
-still wakes with headroom 0. The release has already returned a headroom at
-or above zero, so the committed band does not change, and a peak headroom of
-0 is below the true bucket.
+A release that leaves a bucket at or above zero, or the committed bucket of
+a node whose committed rate is zero, sends a cancel for that kind. A pending
+entry of the kind is flagged and stays where it is, in its list or out for
+evaluation, and is dropped without a wake-up when it drains or its result
+returns. An insertion that reaches a cancelled entry clears the flag and
+marks it stale, so it is evaluated at its old time.
+
+Without the cancel, a trusted entry made before such a release would still
+wake the node with headroom 0, while the scheduler makes committed picks on
+the release's own headroom. Such a wake-up could be taken just before the
+release of one of those picks and replace C_h with 0 while C is already below
+zero. With it, a pending committed entry exists only while the node's last
+release left C below zero, and from nine cycles after that release the
+scheduler picks no more committed decisions. A committed decision picked
+earlier and released later can still meet the wake-up in the cycle of its
+dequeue handshake (h in the table), which neither the token engine nor the
+wheel sees.
 
 8. Scheduler
 ============

@@ -72,8 +72,8 @@ The findings of the first review are listed below.
    * - DR-9
      - Peak and committed wake-ups per release need two insertions and evaluations per slot and level against one, so wake-ups fall behind or nodes are lost.
      - High
-     - C is debited only for committed service and a parked P only refills, so wake-up times are exact. Each wheel takes two insertions and two drains per slot. A wake-up computed before a release of its node is dropped or evaluated again, because the token engine notices every release to the wheel of its level (Electra-TM Architecture, section 7.1).
-     - top_dr09_wheel_parking_load (no committed pick below zero is left; its rate figure is missed, see the known issues), whl_notice_256, whl_notice_random_256, tok_directed, whl_sustained_4k, whl_sustained_coarse
+     - C is debited only for committed service and a parked P only refills, so wake-up times are exact. Each wheel takes two insertions and two drains per slot. A wake-up computed before a release of its node is dropped or evaluated again, because the token engine notices every release to the wheel of its level in the cycle it reaches the token engine, and a noticed wake-up is withheld in that cycle. A release that leaves a bucket at or above zero cancels the pending entry of that kind, so an entry made by an earlier release cannot wake the node after committed picks made on the newer headroom (Electra-TM Architecture, section 7.1).
+     - top_dr09_wheel_parking_load (no committed pick or wake-up below zero is left; its rate figure is missed, see the known issues), whl_cancel_256, whl_notice_256, whl_notice_random_256, tok_directed, whl_sustained_4k, whl_sustained_coarse
    * - DR-10
      - C is charged for excess service, so a node whose excess share exceeds its committed rate stays in the excess band and the split is 50/50 instead of 75/25.
      - High

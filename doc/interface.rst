@@ -194,12 +194,16 @@ refilled to zero, and is eligible again no earlier than that time.
 
 A wake-up restores a node's headroom from its bucket as it was when the
 wake-up was computed. A release's headroom is never replaced by a wake-up
-computed before that release, except that a release which leaves the bucket
-at or above zero can be followed by a wake-up with headroom 0. A decision is
-therefore served on committed tokens at a level only when the node's
-committed bucket, refilled to the pick, is at or above zero, apart from the
-committed debits of releases whose headroom the scheduler has not applied
-yet.
+computed before that release. A release that leaves a bucket at or above
+zero ends the node's pending wake-up of that kind, so a wake-up is sent only
+while the node's last release left that bucket below zero. The headroom of a
+wake-up taken in cycle w is at most the bucket refilled to w, with every
+release whose dequeue handshake is before w. A release whose handshake is in
+w itself can be missing from it, and its own headroom replaces the wake-up's
+when it is applied. A decision is therefore served on committed tokens at a
+level only when the node's committed bucket, refilled to the pick, is at or
+above zero, apart from the committed debits of releases whose headroom the
+scheduler has not applied yet.
 
 Rates and bursts count debit bytes. The output of a node in any window of T
 cycles, counted in packet LENGTH bytes, is at most rate x T + burst + 9,216
@@ -1006,8 +1010,9 @@ The outcomes below hold where requests meet on one address or resource.
 * A release and a wake-up of one node, in the same cycle or one cycle apart
   in either order. The headroom that remains is the release's, or that of a
   later wake-up that was computed after the release. A wake-up computed
-  before the release takes effect after it only as a headroom of 0 after a
-  release that left the bucket at or above zero (section 5.3).
+  before the release is never taken after the cycle of the release's dequeue
+  handshake. When the release leaves the bucket at or above zero, no wake-up
+  of that kind computed before it follows at all (section 5.3).
 * A configuration write against traffic on the same node. The write takes
   effect at one cycle between its AXI4-Lite handshake and its write
   response. Releases before that cycle use the old codes, releases after it

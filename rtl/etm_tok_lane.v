@@ -636,9 +636,11 @@ module etm_tok_lane (
       .tbl_done       (tbl_done)
   );
 
-  // Release notice, one cycle after the release enters the lane
-  assign notice_valid = s1_valid && (s1_op == OP_RELEASE);
-  assign notice_node  = {{(NODE_W - ADDR_W) {1'b0}}, s1_node};
+  // Release notice in the cycle the release enters the lane. It goes straight
+  // from the dequeue unit's registers to the wheel, which withholds a wake-up
+  // of the node in that same cycle.
+  assign notice_valid = issue_release;
+  assign notice_node  = {{(NODE_W - ADDR_W) {1'b0}}, rel_node[ADDR_W-1:0]};
 
   // ==========================================================================
   // Writer track shift

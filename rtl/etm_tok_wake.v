@@ -92,13 +92,16 @@ module etm_tok_wake (
   // A zero committed rate never refills, whatever its reciprocal says.
   wire [RATE_CODE_W-1:0] s6_commit_recip = s6_czero ? RECIP_NEVER : s6_crecip;
 
+  wire wait_pexact;
+  wire wait_cexact;
+
   etm_tok_wait u_wait_peak (
       .clk       (clk),
       .token     (s6_peak),
       .recip_code(s6_precip),
       .start_time(s6_time),
       .wake_time (ins_ptime),
-      .wake_exact(ins_pexact)
+      .wake_exact(wait_pexact)
   );
 
   etm_tok_wait u_wait_commit (
@@ -107,7 +110,7 @@ module etm_tok_wake (
       .recip_code(s6_commit_recip),
       .start_time(s6_time),
       .wake_time (ins_ctime),
-      .wake_exact(ins_cexact)
+      .wake_exact(wait_cexact)
   );
 
   // ==========================================================================
@@ -164,6 +167,12 @@ module etm_tok_wake (
   assign ins_valid   = {s10_release && sw_neg_commit[10], s10_release && sw_neg_peak[10]};
   assign ins_node    = s10_node;
 
+  // A release that leaves a bucket at or above zero cancels that kind's
+  // pending entry, because an older wake-up could otherwise land after the
+  // scheduler has made committed picks on the newer headroom.
+  assign ins_pexact  = s10_release && (sw_neg_peak[10] ? wait_pexact : 1'b1);
+  assign ins_cexact  = s10_release && (sw_neg_commit[10] ? wait_cexact : 1'b1);
+
   // Touch leaves after the insertions of every earlier release, so that none
   // of them is trusted at the old rate.
   assign touch_valid = sw_valid[10] && (sw_op[10] == OP_WRITE);
@@ -176,7 +185,7 @@ module etm_tok_wake (
   assign evres_kind  = sw_kind[10];
   assign evres_hr    = sw_eval_hr[10];
   assign evres_time  = sw_kind[10] ? ins_ctime : ins_ptime;
-  assign evres_exact = sw_kind[10] ? ins_cexact : ins_pexact;
+  assign evres_exact = sw_kind[10] ? wait_cexact : wait_pexact;
   assign evres_stale = sw_marked[10];
 
   assign tbl_done = sw_valid[10] &&

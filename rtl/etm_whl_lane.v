@@ -10,6 +10,7 @@ module etm_whl_lane (
     ins_node,
     ins_time,
     ins_exact,
+    ins_cancel,
     touch_valid,
     touch_node,
     evres_valid,
@@ -51,11 +52,12 @@ module etm_whl_lane (
   localparam [INIT_W:0] INIT_LAST  = INIT_LAST_I[INIT_W:0];
   localparam [INIT_W:0] INIT_NODES = NUM_NODES[INIT_W:0];
 
-  // Entry word: pending, stale, exact
-  localparam integer ENTRY_W     = 3;
-  localparam integer PENDING_BIT = 2;
-  localparam integer STALE_BIT   = 1;
-  localparam integer EXACT_BIT   = 0;
+  // Entry word: pending, stale, exact, cancelled
+  localparam integer ENTRY_W     = 4;
+  localparam integer PENDING_BIT = 3;
+  localparam integer STALE_BIT   = 2;
+  localparam integer EXACT_BIT   = 1;
+  localparam integer CANCEL_BIT  = 0;
 
   // Link word in the head and next tables: due slot, node
   localparam integer LINK_W      = SLOT_W + NODE_W;
@@ -70,10 +72,10 @@ module etm_whl_lane (
   localparam [FILL_W-1:0] QUEUE_LIMIT  = QUEUE_DEPTH[FILL_W-1:0];
   localparam [OUT_W:0]    CREDIT_LIMIT = EVAL_CREDITS[OUT_W:0];
 
-  // Notices kept for drains. A release's insertion request is issued ten
+  // Notices kept for drains. A release's insertion request is issued eleven
   // cycles after its notice, and a drain issued up to then misses it. The
   // notice of the release that made the entry is always older.
-  localparam integer NOTICE_DEPTH = 10;
+  localparam integer NOTICE_DEPTH = 11;
 
   localparam [3:0] OP_NONE     = 4'd0;
   localparam [3:0] OP_INSERT   = 4'd1;
@@ -95,6 +97,7 @@ module etm_whl_lane (
   input wire [NODE_W-1:0] ins_node;
   input wire [TIME_W-1:0] ins_time;
   input wire ins_exact;
+  input wire ins_cancel;
 
   input wire touch_valid;
   input wire [NODE_W-1:0] touch_node;
@@ -125,6 +128,7 @@ module etm_whl_lane (
   reg [NODE_W-1:0]   exec_node;
   reg [SLOT_W-1:0]   exec_slot;
   reg                exec_exact;
+  reg                exec_cancel;
   reg [HR_W-1:0]     exec_hr;
   reg [LIST_W-1:0]   exec_list;
   reg [1:0]          exec_detach;
@@ -141,7 +145,10 @@ module etm_whl_lane (
   wire [SLOT_W-1:0] evres_slot = evres_time[CYCLE_BITS+:SLOT_W] +
                                  {{(SLOT_W - 1) {1'b0}}, |evres_time[CYCLE_BITS-1:0]};
 
-  localparam integer INS_W    = NODE_W + SLOT_W + 1;
+  // A result pushed in its node's notice cycle is not marked by the queue
+  wire evres_noticed = notice_valid && (notice_node == evres_node);
+
+  localparam integer INS_W    = NODE_W + SLOT_W + 2;
   localparam integer RESULT_W = HR_W + SLOT_W + 1;
 
   wire                             unused_ins_full;
@@ -169,8 +176,8 @@ module etm_whl_lane (
   ) u_ins_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (ins_valid),
-      .push_data({ins_node, ins_slot, ins_exact}),
+      .push     (ins_valid || ins_cancel),
+      .push_data({ins_node, ins_slot, ins_exact, ins_cancel}),
       .pop      (ins_pop),
       .pop_data (ins_head),
       .empty    (ins_empty),
@@ -206,7 +213,7 @@ module etm_whl_lane (
       .push        (evres_valid),
       .push_node   (evres_node),
       .push_data   ({evres_hr, evres_slot, evres_exact}),
-      .push_mark   (evres_stale),
+      .push_mark   (evres_stale || evres_noticed),
       .pop         (result_pop),
       .pop_node    (result_node),
       .pop_data    (result_head),
@@ -265,7 +272,10 @@ module etm_whl_lane (
       .count    (eval_count)
   );
 
-  assign wake_valid = !wake_empty && !wake_mark;
+  // A notice withdraws the wake-up in its own cycle as well
+  wire wake_noticed = notice_valid && (notice_node == wake_node);
+
+  assign wake_valid = !wake_empty && !wake_mark && !wake_noticed;
   assign eval_valid = !eval_empty;
 
   // ==========================================================================
@@ -472,18 +482,21 @@ module etm_whl_lane (
   reg [NODE_W-1:0] issue_node;
   reg [SLOT_W-1:0] issue_slot;
   reg              issue_exact;
+  reg              issue_cancel;
   reg              issue_last;
 
   always @(*) begin
     issue_node  = {NODE_W{1'b0}};
     issue_slot  = cursor_q;
-    issue_exact = 1'b0;
-    issue_last  = 1'b0;
+    issue_exact  = 1'b0;
+    issue_cancel = 1'b0;
+    issue_last   = 1'b0;
     case (issue_op)
       OP_INSERT: begin
-        issue_node  = ins_head[SLOT_W+1+:NODE_W];
-        issue_slot  = ins_head[1+:SLOT_W];
-        issue_exact = ins_head[0];
+        issue_node   = ins_head[SLOT_W+2+:NODE_W];
+        issue_slot   = ins_head[2+:SLOT_W];
+        issue_exact  = ins_head[1];
+        issue_cancel = ins_head[0];
       end
       OP_TOUCH: begin
         issue_node = touch_head;
@@ -594,6 +607,7 @@ module etm_whl_lane (
     exec_node        <= issue_node;
     exec_slot        <= issue_slot;
     exec_exact       <= issue_exact;
+    exec_cancel      <= issue_cancel;
     exec_hr          <= result_hr;
     exec_list        <= issue_list;
     exec_last        <= issue_last;
@@ -607,6 +621,7 @@ module etm_whl_lane (
   wire              pending    = entry_word[PENDING_BIT];
   wire              stale      = entry_word[STALE_BIT];
   wire              exact      = entry_word[EXACT_BIT];
+  wire              cancelled  = entry_word[CANCEL_BIT];
   wire              exec_late  = exec_hr[HR_W-1];
 
   // A drain or result overtaken by a release counts as stale. The notice of
@@ -619,12 +634,15 @@ module etm_whl_lane (
 
   wire trusted   = pending && !stale_seen && exact;
 
-  wire do_append = ((exec_op == OP_INSERT) && !pending) ||
-                   ((exec_op == OP_RESULT) && pending && (exec_late || stale_seen)) ||
+  // A cancelled entry leaves at its drain or result without a wake-up
+  wire live      = pending && !cancelled;
+  wire do_drop   = (exec_drain || (exec_op == OP_RESULT)) && pending && cancelled;
+  wire do_append = ((exec_op == OP_INSERT) && !exec_cancel && !pending) ||
+                   ((exec_op == OP_RESULT) && live && (exec_late || stale_seen)) ||
                    exec_move;
-  wire do_wake   = (exec_drain && trusted) ||
-                   ((exec_op == OP_RESULT) && pending && !exec_late && !stale_seen);
-  wire do_eval   = exec_drain && !trusted;
+  wire do_wake   = (exec_drain && trusted && !cancelled) ||
+                   ((exec_op == OP_RESULT) && live && !exec_late && !stale_seen);
+  wire do_eval   = exec_drain && !trusted && !cancelled;
   wire do_detach = (exec_detach != DETACH_NONE) && tail_valid;
 
   assign wake_push    = do_wake;
@@ -659,11 +677,14 @@ module etm_whl_lane (
       // Entry state
       case (exec_op)
         OP_INSERT: begin
-          entry_wr_en = 1'b1;
-          if (pending) begin
-            entry_wr_data[STALE_BIT] = 1'b1;
+          entry_wr_en = pending || !exec_cancel;
+          if (exec_cancel) begin
+            entry_wr_data[CANCEL_BIT] = 1'b1;
+          end else if (pending) begin
+            entry_wr_data[STALE_BIT]  = 1'b1;
+            entry_wr_data[CANCEL_BIT] = 1'b0;
           end else begin
-            entry_wr_data = {1'b1, 1'b0, exec_exact};
+            entry_wr_data = {1'b1, 1'b0, exec_exact, 1'b0};
           end
         end
         OP_TOUCH: begin
@@ -672,8 +693,10 @@ module etm_whl_lane (
         end
         OP_RESULT: begin
           entry_wr_en = pending;
-          if (exec_late) begin
-            entry_wr_data = {1'b1, stale_seen, exec_exact};
+          if (do_drop) begin
+            entry_wr_data = {ENTRY_W{1'b0}};
+          end else if (exec_late) begin
+            entry_wr_data = {1'b1, stale_seen, exec_exact, 1'b0};
           end else if (!stale_seen) begin
             entry_wr_data[PENDING_BIT] = 1'b0;
           end else begin
@@ -683,8 +706,8 @@ module etm_whl_lane (
         OP_DRAIN: begin
           entry_wr_en = 1'b1;
           entry_wr_data[STALE_BIT] = 1'b0;
-          if (trusted) begin
-            entry_wr_data[PENDING_BIT] = 1'b0;
+          if (trusted || do_drop) begin
+            entry_wr_data = {ENTRY_W{1'b0}};
           end
         end
         default: begin

@@ -118,11 +118,11 @@ module etm_tok_lane_chk #(
     else $error("evaluation accepted in a release cycle");
 
   a_notice_follows : assert property (@(posedge clk) disable iff (!rst_n)
-                                      notice_valid == $past(issue_release))
-    else $error("release notice not one cycle after its release");
+                                      notice_valid == issue_release)
+    else $error("release notice not in the cycle of its release");
 
   a_notice_node : assert property (@(posedge clk) disable iff (!rst_n)
-                                   notice_valid |-> notice_node[ADDR_W-1:0] == $past(s0_node))
+                                   notice_valid |-> notice_node[ADDR_W-1:0] == s0_node)
     else $error("release notice for the wrong node");
 
 endmodule

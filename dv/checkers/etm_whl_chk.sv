@@ -25,6 +25,7 @@ module etm_whl_chk #(
     input logic               do_append,
     input logic               do_wake,
     input logic               do_eval,
+    input logic               do_drop,
     input logic               entry_wr_en,
     input logic [NODE_W-1:0]  entry_wr_addr,
     input logic [ENTRY_W-1:0] entry_wr_data,
@@ -128,7 +129,7 @@ module etm_whl_chk #(
           if (early(slot_of[exec_node])) begin
             $error("whl: node %0d drained before its slot", exec_node);
           end
-          where[exec_node] = do_wake ? AT_NONE : AT_EVAL;
+          where[exec_node] = (do_wake || do_drop) ? AT_NONE : AT_EVAL;
         end else begin
           if (list_of[exec_node] != move_list) begin
             $error("whl: node %0d migrated from list %0d, queued in %0d", exec_node, move_list,
@@ -169,8 +170,11 @@ module etm_whl_chk #(
       if (exec_op == OP_RESULT && where[exec_node] != AT_EVAL) begin
         $error("whl: result for node %0d, which is not being evaluated", exec_node);
       end
-      if (exec_op == OP_RESULT && do_wake) begin
+      if (exec_op == OP_RESULT && (do_wake || do_drop)) begin
         where[exec_node] = AT_NONE;
+      end
+      if (do_drop && (do_wake || do_eval || do_append)) begin
+        $error("whl: cancelled node %0d woken, evaluated or appended", exec_node);
       end
 
       // Each entry in at most one list
@@ -196,9 +200,12 @@ module etm_whl_chk #(
       pending[entry_wr_addr] = entry_wr_data[PENDING_BIT];
     end
 
-    // A wake-up pushed before a notice of its node is not taken after the
-    // notice cycle
+    // A wake-up pushed before a notice of its node is not taken in or after
+    // the notice cycle
     if (rst_n) begin
+      if (wake_valid && wake_ready && notice_valid && notice_node == wake_node) begin
+        $error("whl: wake-up of node %0d taken in its notice cycle", wake_node);
+      end
       if (wake_valid && wake_ready && noticed_at[wake_node] > pushed_at[wake_node]) begin
         $error("whl: wake-up of node %0d pushed in cycle %0d taken after its notice in %0d",
                wake_node, pushed_at[wake_node], noticed_at[wake_node]);
@@ -242,6 +249,7 @@ bind etm_whl_lane etm_whl_chk #(
     .do_append       (do_append),
     .do_wake         (do_wake),
     .do_eval         (do_eval),
+    .do_drop         (do_drop),
     .entry_wr_en     (entry_wr_en),
     .entry_wr_addr   (entry_wr_addr),
     .entry_wr_data   (entry_wr_data),

@@ -22,6 +22,8 @@ module etm_fv_whl_chk #(
     input wire              pending,
     input wire              stale,
     input wire              exact,
+    input wire              cancelled,
+    input wire              cancel_op,
     input wire              late
 );
 
@@ -44,7 +46,8 @@ module etm_fv_whl_chk #(
 
   wire reads = (op == OP_INSERT) || (op == OP_TOUCH) || (op == OP_RESULT) || (op == OP_DRAIN);
   wire trusted = pending && !stale && exact;
-  wire append = ((op == OP_INSERT) && !pending) || ((op == OP_RESULT) && pending && (late || stale));
+  wire append = ((op == OP_INSERT) && !cancel_op && !pending) ||
+                ((op == OP_RESULT) && pending && !cancelled && (late || stale));
   wire [SLOT_W-1:0] lead = now_slot - due_q[node];
 
   // A time already behind the cursor goes to the cursor slot
@@ -69,9 +72,10 @@ module etm_fv_whl_chk #(
         due_q[node]       <= slot;
         list_slot_q[node] <= listed_slot;
       end
+      // A cancelled entry leaves at its drain
       if (op == OP_DRAIN) begin
         listed_q[node]     <= 1'b0;
-        evaluating_q[node] <= !trusted;
+        evaluating_q[node] <= !trusted && !cancelled;
       end
     end
   end
@@ -188,15 +192,17 @@ bind etm_whl_lane etm_fv_whl_chk #(
     .NODE_W   (NODE_W),
     .SLOT_W   (SLOT_W)
 ) u_fv_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .now_slot(now_slot),
-    .cursor  (cursor_q),
-    .op      (exec_op),
-    .node    (exec_node),
-    .slot    (exec_slot),
-    .pending (pending),
-    .stale   (stale_seen),
-    .exact   (exact),
-    .late    (exec_late)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .now_slot (now_slot),
+    .cursor   (cursor_q),
+    .op       (exec_op),
+    .node     (exec_node),
+    .slot     (exec_slot),
+    .pending  (pending),
+    .stale    (stale_seen),
+    .exact    (exact),
+    .cancelled(cancelled),
+    .cancel_op(exec_cancel),
+    .late     (exec_late)
 );

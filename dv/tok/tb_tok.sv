@@ -361,6 +361,7 @@ module tb_tok;
   int     seen_peak_ins = 0;
   int     seen_commit_ins = 0;
   int     seen_inexact = 0;
+  int     seen_cancels = 0;
   int     seen_floor = 0;
   int     seen_cap = 0;
   int     seen_eval_negative = 0;
@@ -419,9 +420,12 @@ module tb_tok;
         ins.cexact = exact;
         if (exact) check_wait_bounds(level, 1, node, m_tok[level][1][node], cycles);
       end
-      if (ins.valid != 2'b00) exp_ins[level].push_back(ins);
+      // Every release sends a request per kind, an insertion below zero and
+      // otherwise a cancel
+      exp_ins[level].push_back(ins);
       if (ins.valid[0]) seen_peak_ins++;
       if (ins.valid[1]) seen_commit_ins++;
+      if (ins.valid != 2'b11) seen_cancels++;
       if ((ins.valid[0] && !ins.pexact) || (ins.valid[1] && !ins.cexact)) seen_inexact++;
     end
     exp_sch.push_back(entry);
@@ -498,8 +502,8 @@ module tb_tok;
   // ==========================================================================
   // Output monitors
   // ==========================================================================
-  // A release enters the lane in the cycle it is driven. Its notice follows
-  // one cycle later, and it overtakes an evaluation that entered before it
+  // A release enters the lane in the cycle it is driven, and its notice
+  // leaves in that cycle. It overtakes an evaluation that entered before it
   // and whose result has not left yet.
   function automatic bit overtaken(int level, int node, longint issued);
     foreach (seen_rel[level][k]) begin
@@ -515,7 +519,7 @@ module tb_tok;
     bit expected = 1'b0;
     int node = 0;
     foreach (seen_rel[level][k]) begin
-      if (seen_rel[level][k].at == longint'(cycle) - 1) begin
+      if (seen_rel[level][k].at == longint'(cycle)) begin
         expected = 1'b1;
         node     = seen_rel[level][k].node;
       end
@@ -543,7 +547,7 @@ module tb_tok;
         end
       end
       for (int level = 0; level < 3; level++) begin
-        if (ins_valid[level] != 2'b00) begin
+        if (ins_valid[level] != 2'b00 || ins_pexact[level] || ins_cexact[level]) begin
           if (exp_ins[level].size() == 0) begin
             check(1'b0, $sformatf("level %0d: insertion not expected", level));
           end else begin
@@ -551,6 +555,9 @@ module tb_tok;
             check(ins_valid[level] == ins.valid && ins_node[level] == ins.node,
                   $sformatf("level %0d insertion node %0d valid %b, expected node %0d valid %b",
                             level, ins_node[level], ins_valid[level], ins.node, ins.valid));
+            check((ins.valid[0] || ins_pexact[level]) && (ins.valid[1] || ins_cexact[level]),
+                  $sformatf("level %0d node %0d: no cancel for a kind at or above zero", level,
+                            ins.node));
             if (ins.valid[0]) begin
               check(ins_ptime[level] == ins.ptime && ins_pexact[level] == ins.pexact,
                     $sformatf("level %0d node %0d peak time %0d/%b, expected %0d/%b", level,
@@ -1112,6 +1119,8 @@ module tb_tok;
              evals_sent, seen_eval_negative, seen_overtaken);
     $display("insertions peak %0d committed %0d inexact %0d, floor %0d, refilled to cap %0d",
              seen_peak_ins, seen_commit_ins, seen_inexact, seen_floor, seen_cap);
+    $display("requests with a cancel %0d", seen_cancels);
+    check(seen_cancels > 0, "no release left a bucket at or above zero");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;

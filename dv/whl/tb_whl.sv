@@ -338,9 +338,9 @@ module tb_whl_bench #(
     ins_valid  <= kinds;
     ins_node   <= 16'(node);
     ins_ptime  <= 32'(at[0]);
-    ins_pexact <= exact[0];
+    ins_pexact <= exact[0] && kinds[0];
     ins_ctime  <= 32'(at[1]);
-    ins_cexact <= exact[1];
+    ins_cexact <= exact[1] && kinds[1];
   endtask
 
   // A node is not requested again soon after a notice, because a trusted
@@ -391,12 +391,14 @@ module tb_whl_bench #(
   // ==========================================================================
   // Release notices against wake-ups
   // ==========================================================================
-  // A wake-up computed before a release of its node may be taken in the
-  // notice cycle. From the next cycle on it is dropped when it has left its
-  // entry, and evaluated again while the entry is pending.
+  // A wake-up computed before a release of its node is withheld from the
+  // notice cycle on. It is dropped when it has left its entry, and evaluated
+  // again while the entry is pending.
   task automatic tick();
     @(negedge clk);
     ins_valid    <= '0;
+    ins_pexact   <= 1'b0;
+    ins_cexact   <= 1'b0;
     touch_valid  <= 1'b0;
     evres_valid  <= 1'b0;
     evres_stale  <= 1'b0;
@@ -411,8 +413,8 @@ module tb_whl_bench #(
     ins_node   <= 16'(node);
     ins_ptime  <= 32'(at);
     ins_ctime  <= 32'(at);
-    ins_pexact <= exact;
-    ins_cexact <= exact;
+    ins_pexact <= exact && kind == 0;
+    ins_cexact <= exact && kind == 1;
   endtask
 
   task automatic notice(int node);
@@ -470,16 +472,15 @@ module tb_whl_bench #(
     bit woke, evaluated;
     int hr;
 
-    // Notice and take in the same cycle: the wake-up goes
+    // Notice in the cycle the wake-up would be taken: withheld, then dropped
     held_result(3, 1, 7);
     notice(3);
     wake_ready <= 1'b1;
     #1;
-    check(wake_valid && int'(wake_node) == 3 && int'($signed(wake_hr)) == 7,
-          "same cycle: wake-up withdrawn");
+    check(!wake_valid || int'(wake_node) != 3, "same cycle: wake-up not withheld");
     tick();
     next_out(3, 1, 200, woke, evaluated, hr);
-    check(!woke && !evaluated, "same cycle: a second wake-up or evaluation");
+    check(!woke && !evaluated, "same cycle: a wake-up or evaluation after the notice");
 
     // Take one cycle before the notice: the wake-up goes
     held_result(4, 1, 9);
@@ -561,6 +562,114 @@ module tb_whl_bench #(
   endtask
 
   // ==========================================================================
+  // Cancels from releases that leave a bucket at or above zero
+  // ==========================================================================
+  int woken_count[ENTRIES];
+  int evaluated_count[ENTRIES];
+
+  always @(posedge clk) begin
+    if (rst_n && wake_valid && wake_ready && int'(wake_node) < NODES) begin
+      woken_count[entry_of(int'(wake_node), int'(wake_kind))]++;
+    end
+    if (rst_n && eval_valid && eval_ready && int'(eval_node) < NODES) begin
+      evaluated_count[entry_of(int'(eval_node), int'(eval_kind))]++;
+    end
+  end
+
+  function automatic int outputs_of(int node, int kind);
+    return woken_count[entry_of(node, kind)] + evaluated_count[entry_of(node, kind)];
+  endfunction
+
+  task automatic cancel_one(int node, int kind);
+    ins_valid  <= '0;
+    ins_node   <= 16'(node);
+    ins_pexact <= kind == 0;
+    ins_cexact <= kind == 1;
+  endtask
+
+  task automatic answer_at(int node, int kind, int hr, longint at);
+    answer(node, kind, hr, 1'b0);
+    evres_time <= 32'(at);
+  endtask
+
+  task automatic cancel_cases();
+    bit     woke, evaluated;
+    int     hr;
+    longint due;
+    wake_ready <= 1'b1;
+    eval_ready <= 1'b1;
+
+    // Trusted entry cancelled before its time: nothing leaves, and the
+    // node's next entry is trusted again
+    due = (abs_now / FINE + 20) * FINE;
+    insert_one(9, 1, due, 1'b1);
+    repeat (4) tick();
+    cancel_one(9, 1);
+    next_out(9, 1, 600, woke, evaluated, hr);
+    check(!woke && !evaluated, "cancelled trusted entry: woken or evaluated");
+    insert_one(9, 1, abs_now + 80, 1'b1);
+    next_out(9, 1, 400, woke, evaluated, hr);
+    check(woke && !evaluated && hr == 0, "after a cancel: new entry not woken");
+
+    // Peak entry cancelled, its committed entry kept
+    due = (abs_now / FINE + 20) * FINE;
+    insert_one(10, 0, due, 1'b1);
+    tick();
+    insert_one(10, 1, due + 32, 1'b1);
+    repeat (3) tick();
+    cancel_one(10, 0);
+    next_out(10, 1, 600, woke, evaluated, hr);
+    check(woke && hr == 0 && abs_now >= due + 32, "committed entry lost by a peak cancel");
+    repeat (100) tick();
+    check(outputs_of(10, 0) == 0, "cancelled peak entry: woken or evaluated");
+
+    // Cancel while out for evaluation: the result at or above zero is
+    // dropped
+    insert_one(11, 1, abs_now + 40, 1'b0);
+    next_out(11, 1, 400, woke, evaluated, hr);
+    check(evaluated, "cancel in evaluation: entry not evaluated");
+    tick();
+    cancel_one(11, 1);
+    repeat (4) tick();
+    answer(11, 1, 6, 1'b0);
+    next_out(11, 1, 400, woke, evaluated, hr);
+    check(!woke && !evaluated, "cancel in evaluation: result woken");
+
+    // Cancel while out for evaluation: a negative result is dropped too
+    insert_one(12, 0, abs_now + 40, 1'b0);
+    next_out(12, 0, 400, woke, evaluated, hr);
+    check(evaluated, "cancel before a negative result: entry not evaluated");
+    tick();
+    cancel_one(12, 0);
+    repeat (4) tick();
+    answer_at(12, 0, -30, abs_now + 200);
+    next_out(12, 0, 800, woke, evaluated, hr);
+    check(!woke && !evaluated, "cancel before a negative result: entry kept");
+
+    // Cancelled, then a release below zero again: the entry is stale and is
+    // evaluated at its old time
+    due = (abs_now / FINE + 20) * FINE;
+    insert_one(13, 1, due, 1'b1);
+    repeat (2) tick();
+    cancel_one(13, 1);
+    repeat (2) tick();
+    insert_one(13, 1, due + 400, 1'b1);
+    next_out(13, 1, 600, woke, evaluated, hr);
+    check(evaluated && !woke && abs_now >= due, "cancelled then inserted: not evaluated");
+    repeat (2) tick();
+    answer_at(13, 1, -12, due + 400);
+    next_out(13, 1, 800, woke, evaluated, hr);
+    check(woke && hr == 0 && abs_now >= due + 400, "cancelled then inserted: no wake-up");
+
+    // Cancel of a node without an entry changes nothing
+    cancel_one(14, 0);
+    tick();
+    insert_one(14, 0, abs_now + 60, 1'b1);
+    next_out(14, 0, 400, woke, evaluated, hr);
+    check(woke && hr == 0, "cancel without an entry: next entry not woken");
+  endtask
+
+  // ==========================================================================
   // Main loop
   // ==========================================================================
   longint cycle = 0;
@@ -594,7 +703,7 @@ module tb_whl_bench #(
           ins_ptime  <= 32'(batch_at);
           ins_ctime  <= 32'(batch_at);
           ins_pexact <= 1'b1;
-          ins_cexact <= 1'b1;
+          ins_cexact <= batch_kinds > 1;
           issued++;
         end else begin
           stimulus_done = 1;
@@ -707,12 +816,13 @@ module tb_whl_bench #(
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    if (mode == "notice") begin
+    if (mode == "notice" || mode == "cancel") begin
       while (!init_done) tick();
       // The cursor first catches up with the time spent in initialization
       repeat (int'(abs_now) / 4 + 64) tick();
-      notice_cases();
-      $display("whl notice: %0d checks", checks);
+      if (mode == "notice") notice_cases();
+      else cancel_cases();
+      $display("whl %s: %0d checks", mode, checks);
       if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
       else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
       $finish;
@@ -729,6 +839,8 @@ module tb_whl_bench #(
       end
 
       ins_valid   <= '0;
+      ins_pexact  <= 1'b0;
+      ins_cexact  <= 1'b0;
       touch_valid <= 1'b0;
       evres_valid <= 1'b0;
 
