@@ -206,8 +206,12 @@ was spent while its decisions were in flight is armed again. With
 ``ins_valid`` high, ``ins_pexact`` (``ins_cexact``) is low when the wait was
 longer than the coarse span and the time was cut to it. With ``ins_valid``
 low, a high ``ins_pexact`` (``ins_cexact``) is a cancel, sent for every other
-release. ``touch_valid`` marks both entries of a node as stale after a
-configuration write of its rates.
+release. A configuration write of a node's rates or bursts sends one request
+with ``touch_valid``: a retime of both kinds to the times computed from the
+new codes, or a cancel of the committed kind when the new committed rate is
+zero. Every request of a write or release leaves the token engine in the
+order the operations took its lane, and the wheel applies them in that
+order.
 
 The wheel holds at most one entry per node and kind. A request for a node
 whose entry of that kind is pending marks the entry stale instead. A stale or
@@ -327,10 +331,20 @@ the coarse span (2^28 cycles) is cut to it and marked inexact.
 
 A release through a node and the next release through the same node one slot
 later are applied in order, with forwarding in the lane's read-modify-write.
-A background operation per slot and lane serves a configuration write (refill
-to the write cycle at the old rate, cap at the new burst, then switch to the
-new codes), an evaluation for the wheel, or the refresh sweep, which refills
-any node untouched for 2^30 cycles so that the timestamp never wraps.
+A background operation per slot and lane serves a configuration write, an
+evaluation for the wheel, or the refresh sweep, which refills any node
+untouched for 2^30 cycles so that the timestamp never wraps. A release always
+takes the lane in the cycle it arrives, so a write is applied in a cycle
+without a release.
+
+A configuration write refills both buckets to the write cycle at the old
+rates, caps them at the lower of the old and new bursts, stores the new
+codes and stamps the write cycle. Its wake-up times are computed from the
+capped buckets and the new reciprocals, from the write cycle, in the same way
+as for a release. A bucket at or above zero gives the write cycle itself.
+The table request holds the new reciprocals until it is done, so the lane
+takes them from the request rather than from the configuration RAM, whose
+read in the write's own cycle still returns the old codes.
 
 7. Timing wheel
 ===============
@@ -343,6 +357,32 @@ drain in time order, first in first out within a slot, at up to two entries
 per slot, and accept up to two insertions per slot. A wake-up is never
 earlier than its time and, for an exact trusted entry, no later than its
 time plus one fine slot plus the drain backlog.
+
+Each kind has its own lane of node-indexed tables and slot lists. A node has
+at most one entry per kind. The slot lists are doubly linked through two node
+tables, next (successor and its slot) and previous, with a head and a tail
+word per list. The tail word also holds the list's epoch, a bit that flips
+every time the list is detached for draining or migration. The entry word of
+a node holds its flags and, while it is listed, its list and the list's
+epoch when it was appended, as the table below shows.
+
+==========  ==================================================================
+Field       Meaning
+==========  ==================================================================
+pending     The node has an entry, in a list, a chain, or out for evaluation
+stale       The time may be early or late: evaluate when drained
+exact       The time was not cut to the coarse span
+cancelled   A release left the bucket at or above zero: drop without wake-up
+retimed     Retimed while out for evaluation: evaluate again on its result
+listed      In a slot list or a chain detached from one
+epoch       Epoch of the list when appended
+list        Fine or coarse list number
+==========  ==================================================================
+
+A listed entry whose epoch differs from its list's tail word has been
+detached with it. Because a list is detached again only a full turn later,
+and the chain that holds it is drained or migrated by then, one bit of epoch
+is enough.
 
 7.1 Wake-ups and releases of one node
 -------------------------------------
@@ -408,6 +448,33 @@ scheduler picks no more committed decisions. A committed decision picked
 earlier and released later can still meet the wake-up in the cycle of its
 dequeue handshake (h in the table), which neither the token engine nor the
 wheel sees.
+
+7.2 Moving an entry at a rate write
+-----------------------------------
+
+A retime request takes the lane's issue stage for four cycles, and nothing
+else is issued meanwhile, so no list changes under it. In the first cycle the
+entry, next and previous words of the node are read. A node with no entry,
+or a cancelled one, is left alone. An entry out for evaluation is flagged
+retimed, and its result, which used the old codes, is sent to evaluation
+again instead of being woken or appended. A listed entry is held, and in
+the third cycle the tail word of its list is read:
+
+* The list has the entry's epoch. The entry is unlinked: its predecessor's
+  next word (or the list head) takes its successor, and its successor's
+  previous word (or the list tail) takes its predecessor. The retime is then
+  issued again as an insertion, which appends the entry at its new time.
+* The list was detached as a coarse slot under migration. The link that
+  leads to the entry, the migration chain's head or its predecessor's next
+  word, is given the new slot, so the migration moves it to its new time.
+* The list was detached as a fine slot. The entry is due and is being
+  drained, so it is marked stale and evaluated with the new codes.
+
+A wake-up that has already left its entry keeps its headroom, as a decision
+in flight keeps its debit. The insertion queue holds eight requests, because
+requests may arrive in
+consecutive cycles while a retime holds the issue stage. A write reaches a
+lane at most once every eleven cycles, and releases at most once a slot.
 
 8. Scheduler
 ============

@@ -124,8 +124,8 @@ The findings of the second review are listed below.
    * - DR-17
      - A rate raised on a parked node takes effect only at the old wake-up time, up to 671 ms later.
      - Medium
-     - Not fixed. A configuration write marks the node's entries stale, which corrects them only when they drain. Doubly linked slot lists would allow moving them at the write.
-     - top_dr17_rate_raise_parked
+     - The token engine refills the buckets to the write cycle at the old rates, caps them at the new bursts and computes the wake-up times from the new reciprocals. The wheel moves the node's pending entries to those times: slot lists are doubly linked, so an entry is unlinked and appended again in four cycles, and an entry in a detached list is relinked or evaluated (Electra-TM Architecture, sections 6 and 7.2). A write and a release of one node are applied in the order they take the token engine's lane.
+     - top_dr17_rate_raise_parked, whl_retime_256, whl_stale_4k, tok_directed, formal proof whl_conservation
    * - DR-18
      - The queue-state banks of the subscriber level need about three accesses per slot against two, limiting the block to about 67 Gb/s.
      - High

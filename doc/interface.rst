@@ -175,7 +175,11 @@ A configuration write of a node's rates or bursts refills both buckets to
 the cycle in which the token engine applies it, at the old rate, caps them at
 the new bursts, sets the timestamp to that cycle and then switches codes.
 That cycle is within a few hundred cycles of the write's AXI4-Lite
-handshake and is not otherwise visible. A node whose buckets are full stays
+handshake and is not otherwise visible. A node waiting for a wake-up is then
+woken at the time its bucket, as the write left it, returns to zero at the
+new rate, so a raised rate takes effect at once and a lowered one never
+wakes the node early. A committed wake-up is dropped when the new committed
+rate is zero. A node whose buckets are full stays
 full, so a model predicts it exactly when rates are written before traffic
 or on idle full nodes.
 
@@ -1016,7 +1020,12 @@ The outcomes below hold where requests meet on one address or resource.
 * A configuration write against traffic on the same node. The write takes
   effect at one cycle between its AXI4-Lite handshake and its write
   response. Releases before that cycle use the old codes, releases after it
-  the new ones (section 5.2).
+  the new ones (section 5.2). The write is applied in a cycle that no
+  release takes, so a release and a write of one node are never applied
+  together, even when they arrive in the same cycle or one cycle apart. The
+  node's wake-up follows the later of the two: a release after the write
+  computes it from the new codes, and a write after a release moves the
+  release's wake-up to the time of the new codes.
 * A PORT_OVERHEAD or PORT_QUANTUM write against decisions on the port.
   The scheduler uses the register value of the cycle before each pick, and
   the debit of a decision in flight keeps the overhead it was made with.

@@ -342,6 +342,13 @@ module etm_tok_lane (
       .refill   (refill_commit)
   );
 
+  // A rate write refills at the old codes and computes its wake-up times
+  // from the new ones, which the table request holds until done.
+  wire                   s1_write = (s1_op == OP_WRITE);
+  wire [CODE_EXP_W-1:0]  s1_cexp  = s1_write ?
+                                    tbl_wdata[TE_CRATE_LSB+CODE_FRAC_W+:CODE_EXP_W] :
+                                    cfg_rd_data[CF_CRATE+CODE_FRAC_W+:CODE_EXP_W];
+
   // Control and operands carried alongside the refill
   reg                   sv_valid[2:5];
   reg [TOK_OP_W-1:0]    sv_op[2:5];
@@ -381,9 +388,9 @@ module etm_tok_lane (
     sv_stamp[2]      <= s1_stamp;
     sv_raw_peak[2]   <= state_rd_data[ST_PEAK+:TOKEN_W];
     sv_raw_commit[2] <= state_rd_data[ST_COMMIT+:TOKEN_W];
-    sv_precip[2]     <= cfg_rd_data[CF_PRECIP+:RATE_CODE_W];
-    sv_crecip[2]     <= cfg_rd_data[CF_CRECIP+:RATE_CODE_W];
-    sv_czero[2]      <= (cfg_rd_data[CF_CRATE+CODE_FRAC_W+:CODE_EXP_W] == {CODE_EXP_W{1'b0}});
+    sv_precip[2]     <= s1_write ? tbl_recip_peak : cfg_rd_data[CF_PRECIP+:RATE_CODE_W];
+    sv_crecip[2]     <= s1_write ? tbl_recip_commit : cfg_rd_data[CF_CRECIP+:RATE_CODE_W];
+    sv_czero[2]      <= (s1_cexp == {CODE_EXP_W{1'b0}});
     sv_marked[2]     <= mark_hit(s1_node);
     for (i = 3; i <= 5; i = i + 1) begin
       sv_op[i]         <= sv_op[i-1];

@@ -44,8 +44,8 @@ module etm_tok_wait (
 
   always @(posedge clk) begin
     magnitude_a <= token[TOKEN_W-1] ? negated : {MAG_W{1'b0}};
-    no_wait_a   <= (exponent == {CODE_EXP_W{1'b0}});
-    never_a     <= (exponent == {CODE_EXP_W{1'b1}});
+    no_wait_a   <= (exponent == {CODE_EXP_W{1'b0}}) || !token[TOKEN_W-1];
+    never_a     <= (exponent == {CODE_EXP_W{1'b1}}) && token[TOKEN_W-1];
     shift_a     <= 5'd30 - exponent;
     mant_a      <= {1'b1, recip_code[0+:CODE_FRAC_W]};
     start_a     <= start_time;

@@ -89,8 +89,10 @@ module etm_tok_wake (
   // ==========================================================================
   // Wait units
   // ==========================================================================
-  // A zero committed rate never refills, whatever its reciprocal says.
+  // A zero committed rate never refills, whatever its reciprocal and bucket
+  // say. A bucket at or above zero needs no wait otherwise.
   wire [RATE_CODE_W-1:0] s6_commit_recip = s6_czero ? RECIP_NEVER : s6_crecip;
+  wire [TOKEN_W-1:0]     s6_commit_wait  = s6_czero ? {TOKEN_W{1'b1}} : s6_commit_token;
 
   wire wait_pexact;
   wire wait_cexact;
@@ -106,7 +108,7 @@ module etm_tok_wake (
 
   etm_tok_wait u_wait_commit (
       .clk       (clk),
-      .token     (s6_commit_token),
+      .token     (s6_commit_wait),
       .recip_code(s6_commit_recip),
       .start_time(s6_time),
       .wake_time (ins_ctime),
@@ -122,6 +124,7 @@ module etm_tok_wake (
   reg                sw_kind[7:10];
   reg                sw_neg_peak[7:10];
   reg                sw_neg_commit[7:10];
+  reg                sw_czero[7:10];
   reg [HR_W-1:0]     sw_eval_hr[7:10];
   reg                sw_marked[7:10];
 
@@ -145,6 +148,7 @@ module etm_tok_wake (
     sw_kind[7]       <= s6_kind;
     sw_neg_peak[7]   <= s6_peak[TOKEN_W-1];
     sw_neg_commit[7] <= !s6_czero && s6_commit_token[TOKEN_W-1];
+    sw_czero[7]      <= s6_czero;
     sw_eval_hr[7]    <= s6_eval_hr;
     sw_marked[7]     <= s6_marked || (release_valid && (release_node == s6_node));
     for (i = 8; i <= 10; i = i + 1) begin
@@ -153,6 +157,7 @@ module etm_tok_wake (
       sw_kind[i]       <= sw_kind[i-1];
       sw_neg_peak[i]   <= sw_neg_peak[i-1];
       sw_neg_commit[i] <= sw_neg_commit[i-1];
+      sw_czero[i]      <= sw_czero[i-1];
       sw_eval_hr[i]    <= sw_eval_hr[i-1];
       sw_marked[i]     <= sw_marked[i-1] || (release_valid && (release_node == sw_node[i-1]));
     end
@@ -163,19 +168,24 @@ module etm_tok_wake (
   // ==========================================================================
   wire [NODE_W-1:0] s10_node = {{(NODE_W - ADDR_W) {1'b0}}, sw_node[10]};
   wire s10_release = sw_valid[10] && (sw_op[10] == OP_RELEASE);
+  wire s10_write   = sw_valid[10] && (sw_op[10] == OP_WRITE);
 
-  assign ins_valid   = {s10_release && sw_neg_commit[10], s10_release && sw_neg_peak[10]};
+  assign ins_valid   = {(s10_release && sw_neg_commit[10]) || (s10_write && !sw_czero[10]),
+                        (s10_release && sw_neg_peak[10]) || s10_write};
   assign ins_node    = s10_node;
 
   // A release that leaves a bucket at or above zero cancels that kind's
   // pending entry, because an older wake-up could otherwise land after the
   // scheduler has made committed picks on the newer headroom.
-  assign ins_pexact  = s10_release && (sw_neg_peak[10] ? wait_pexact : 1'b1);
-  assign ins_cexact  = s10_release && (sw_neg_commit[10] ? wait_cexact : 1'b1);
+  assign ins_pexact  = (s10_release && (sw_neg_peak[10] ? wait_pexact : 1'b1)) ||
+                       (s10_write && wait_pexact);
+  assign ins_cexact  = (s10_release && (sw_neg_commit[10] ? wait_cexact : 1'b1)) ||
+                       (s10_write && (sw_czero[10] || wait_cexact));
 
-  // Touch leaves after the insertions of every earlier release, so that none
-  // of them is trusted at the old rate.
-  assign touch_valid = sw_valid[10] && (sw_op[10] == OP_WRITE);
+  // A rate write sends its request after those of every earlier release,
+  // with touch_valid, so that the wheel moves the node's pending entries to
+  // the new times.
+  assign touch_valid = s10_write;
   assign touch_node  = s10_node;
 
   // A marked result misses a release that the wheel may already have acted

@@ -111,8 +111,10 @@ module etm_whl (
   assign lane_exact[WAKE_PEAK]      = ins_pexact;
   assign lane_exact[WAKE_COMMITTED] = ins_cexact;
 
-  // A release sends one request per kind. Without ins_valid, the kind's
-  // exact bit asks for its pending entry to be cancelled.
+  // A release or a rate write sends one request per kind. Without
+  // ins_valid, the kind's exact bit asks for its pending entry to be
+  // cancelled. With touch_valid, the request comes from a rate write and
+  // moves the node's pending entry to the new time.
   genvar kind;
   generate
     for (kind = 0; kind < 2; kind = kind + 1) begin : g_lane
@@ -127,8 +129,7 @@ module etm_whl (
           .ins_time    (lane_time[kind]),
           .ins_exact   (lane_exact[kind] && ins_valid[kind]),
           .ins_cancel  (lane_exact[kind] && !ins_valid[kind]),
-          .touch_valid (touch_valid),
-          .touch_node  (touch_node[NODE_W-1:0]),
+          .ins_retime  (touch_valid),
           .evres_valid (evres_valid && (evres_kind == kind)),
           .evres_node  (evres_node[NODE_W-1:0]),
           .evres_hr    (evres_hr),

@@ -13,6 +13,8 @@ module etm_whl_chain (
     exec_drain,
     exec_move,
     exec_last,
+    relink_valid,
+    relink_slot,
     tail_valid,
     head_word,
     tail_node,
@@ -56,6 +58,8 @@ module etm_whl_chain (
   input wire exec_drain;
   input wire exec_move;
   input wire exec_last;
+  input wire relink_valid;
+  input wire [SLOT_W-1:0] relink_slot;
 
   input wire tail_valid;
   input wire [LINK_W-1:0] head_word;
@@ -180,6 +184,8 @@ module etm_whl_chain (
       end else if (exec_move) begin
         move_valid_q <= !exec_last;
         move_head_q  <= next_word;
+      end else if (relink_valid) begin
+        move_head_q[NODE_W+:SLOT_W] <= relink_slot;
       end
     end
   end

@@ -26,6 +26,8 @@ module etm_whl_chk #(
     input logic               do_wake,
     input logic               do_eval,
     input logic               do_drop,
+    input logic               do_unlink,
+    input logic               do_relink,
     input logic               entry_wr_en,
     input logic [NODE_W-1:0]  entry_wr_addr,
     input logic [ENTRY_W-1:0] entry_wr_data,
@@ -39,6 +41,7 @@ module etm_whl_chk #(
   localparam int LISTS = 1 << LIST_W;
 
   localparam logic [3:0] OP_INSERT   = 4'd1;
+  localparam logic [3:0] OP_UNLINK   = 4'd2;
   localparam logic [3:0] OP_RESULT   = 4'd3;
   localparam logic [3:0] OP_MOVE     = 4'd4;
   localparam logic [3:0] OP_DRAIN    = 4'd5;
@@ -166,6 +169,28 @@ module etm_whl_chk #(
         length[exec_detach_list] = 0;
       end
 
+      // Unlink takes a listed entry out of its list, and a relink gives an
+      // entry in the migration chain its new slot
+      if (do_unlink) begin
+        if (where[exec_node] != AT_LIST) begin
+          $error("whl: node %0d unlinked while not in a list", exec_node);
+        end else if (length[list_of[exec_node]] == 0) begin
+          $error("whl: node %0d unlinked from empty list %0d", exec_node, list_of[exec_node]);
+        end else begin
+          length[list_of[exec_node]]--;
+        end
+        where[exec_node] = AT_NONE;
+      end
+      if (do_relink) begin
+        if (where[exec_node] != AT_LIST || move_left == 0 || list_of[exec_node] != move_list) begin
+          $error("whl: node %0d relinked outside the migration chain", exec_node);
+        end
+        slot_of[exec_node] = exec_slot;
+      end
+      if ((do_unlink || do_relink) && exec_op != OP_UNLINK) begin
+        $error("whl: unlink outside its operation");
+      end
+
       // Results come back only for evaluated entries
       if (exec_op == OP_RESULT && where[exec_node] != AT_EVAL) begin
         $error("whl: result for node %0d, which is not being evaluated", exec_node);
@@ -191,8 +216,8 @@ module etm_whl_chk #(
         length[exec_list]++;
       end
 
-      if (do_eval && exec_op != OP_DRAIN) begin
-        $error("whl: evaluation outside a drain");
+      if (do_eval && exec_op != OP_DRAIN && exec_op != OP_RESULT) begin
+        $error("whl: evaluation outside a drain or result");
       end
     end
 
@@ -250,6 +275,8 @@ bind etm_whl_lane etm_whl_chk #(
     .do_wake         (do_wake),
     .do_eval         (do_eval),
     .do_drop         (do_drop),
+    .do_unlink       (do_unlink),
+    .do_relink       (relink_head || relink_prev),
     .entry_wr_en     (entry_wr_en),
     .entry_wr_addr   (entry_wr_addr),
     .entry_wr_data   (entry_wr_data),

@@ -53,17 +53,21 @@ module etm_fv_whl (
   // ==========================================================================
   // Token engine side
   // ==========================================================================
-  // Waits run from one cycle to the full coarse span, one insertion pair and
-  // one touch per slot, none before the wheel has swept its tables.
+  // Waits run from one cycle to the full coarse span, one request pair per
+  // slot, none before the wheel has swept its tables.
   reg ins_q;
-  reg touch_q;
   reg result_q;
   wire init_done;
 
-  wire [1:0] ins_valid = (ins_q || !init_done) ? 2'b00 : want_ins;
-  wire touch_valid = want_touch && !touch_q && init_done;
+  // A request of each kind is an insertion, or without ins_valid and with
+  // its exact bit a cancel. touch_valid makes it a rate write's retime.
+  wire request = !ins_q && init_done;
+  wire [1:0] ins_valid = request ? want_ins : 2'b00;
+  wire ins_pexact = request && pick_pexact;
+  wire ins_cexact = request && pick_cexact;
+  wire touch_valid = request && want_touch;
   wire [15:0] ins_node = {{(16 - NODE_W) {1'b0}}, pick_node[NODE_W-1:0]};
-  wire [15:0] touch_node = {{(16 - NODE_W) {1'b0}}, pick_touch[NODE_W-1:0]};
+  wire [15:0] touch_node = ins_node;
 
   // Release notices of any node in any cycle
   wire notice_valid = want_notice && init_done;
@@ -94,14 +98,12 @@ module etm_fv_whl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ins_q        <= 1'b0;
-      touch_q      <= 1'b0;
       result_q     <= 1'b0;
       pend_head_q  <= {PEND_W{1'b0}};
       pend_tail_q  <= {PEND_W{1'b0}};
       pend_count_q <= {(PEND_W + 1) {1'b0}};
     end else begin
-      ins_q        <= |ins_valid;
-      touch_q      <= touch_valid;
+      ins_q        <= |{ins_valid, ins_pexact, ins_cexact};
       result_q     <= evres_valid;
       pend_count_q <= pend_count_q + eval_take - evres_valid;
       if (eval_take) begin
@@ -136,9 +138,9 @@ module etm_fv_whl (
       .ins_valid  (ins_valid),
       .ins_node   (ins_node),
       .ins_ptime  (ins_ptime),
-      .ins_pexact (pick_pexact),
+      .ins_pexact (ins_pexact),
       .ins_ctime  (ins_ctime),
-      .ins_cexact (pick_cexact),
+      .ins_cexact (ins_cexact),
       .touch_valid(touch_valid),
       .touch_node (touch_node),
       .eval_valid (eval_valid),

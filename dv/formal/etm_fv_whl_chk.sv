@@ -24,12 +24,16 @@ module etm_fv_whl_chk #(
     input wire              exact,
     input wire              cancelled,
     input wire              cancel_op,
+    input wire              retimed,
+    input wire              retime_op,
+    input wire              unlink,
+    input wire              relink,
     input wire              late
 );
 
   // Operation codes of the second stage
   localparam [3:0] OP_INSERT = 4'd1;
-  localparam [3:0] OP_TOUCH  = 4'd2;
+  localparam [3:0] OP_UNLINK = 4'd2;
   localparam [3:0] OP_RESULT = 4'd3;
   localparam [3:0] OP_MOVE   = 4'd4;
   localparam [3:0] OP_DRAIN  = 4'd5;
@@ -44,10 +48,14 @@ module etm_fv_whl_chk #(
   reg [SLOT_W-1:0] due_q[0:NUM_NODES-1];
   integer n;
 
-  wire reads = (op == OP_INSERT) || (op == OP_TOUCH) || (op == OP_RESULT) || (op == OP_DRAIN);
+  wire reads = (op == OP_INSERT) || (op == OP_UNLINK) || (op == OP_RESULT) || (op == OP_DRAIN) ||
+               (op == OP_MOVE);
   wire trusted = pending && !stale && exact;
-  wire append = ((op == OP_INSERT) && !cancel_op && !pending) ||
-                ((op == OP_RESULT) && pending && !cancelled && (late || stale));
+  wire append = ((op == OP_INSERT) && !cancel_op && !retime_op && !pending) ||
+                ((op == OP_RESULT) && pending && !cancelled && !retimed && (late || stale));
+
+  // A result computed before a retime is evaluated again
+  wire redo = (op == OP_RESULT) && pending && !cancelled && retimed;
   wire [SLOT_W-1:0] lead = now_slot - due_q[node];
 
   // A time already behind the cursor goes to the cursor slot
@@ -65,7 +73,17 @@ module etm_fv_whl_chk #(
       end
     end else begin
       if (op == OP_RESULT) begin
-        evaluating_q[node] <= 1'b0;
+        evaluating_q[node] <= redo;
+      end
+      if (unlink) begin
+        listed_q[node] <= 1'b0;
+      end
+      if (relink) begin
+        due_q[node]       <= slot;
+        list_slot_q[node] <= listed_slot;
+      end
+      if (op == OP_MOVE) begin
+        list_slot_q[node] <= listed_slot;
       end
       if (append) begin
         listed_q[node]    <= 1'b1;
@@ -103,6 +121,7 @@ module etm_fv_whl_chk #(
   wire never_early = (op != OP_DRAIN) || !lead[SLOT_W-1];
   wire move_keeps_time = (op != OP_MOVE) || (slot == due_q[node]);
   wire result_expected = (op != OP_RESULT) || evaluating_q[node];
+  wire unlink_listed = !(unlink || relink) || ((op == OP_UNLINK) && listed_q[node]);
 
 `ifdef FORMAL
   always @(posedge clk) begin
@@ -113,6 +132,7 @@ module etm_fv_whl_chk #(
       p_never_early : assert (never_early);
       p_move_keeps_time : assert (move_keeps_time);
       p_not_passed : assert (!passed);
+      p_unlink_listed : assert (unlink_listed);
     end
   end
 `else
@@ -166,6 +186,14 @@ module etm_fv_whl_chk #(
     $error("cursor at slot %0d passed a listed entry", cursor);
   end
 
+  a_unlink_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unlink || relink |-> op == OP_UNLINK && listed_q[node])
+  else begin
+    failures++;
+    $error("node %0d unlinked or relinked without being listed", node);
+  end
+
   a_move_keeps_time :
   assert property (@(posedge clk) disable iff (!rst_n) op == OP_MOVE |-> slot == due_q[node])
   else begin
@@ -204,5 +232,9 @@ bind etm_whl_lane etm_fv_whl_chk #(
     .exact    (exact),
     .cancelled(cancelled),
     .cancel_op(exec_cancel),
+    .retimed  (retimed),
+    .retime_op(exec_retime),
+    .unlink   (do_unlink),
+    .relink   (relink_head || relink_prev),
     .late     (exec_late)
 );

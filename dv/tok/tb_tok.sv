@@ -356,12 +356,13 @@ module tb_tok;
   sch_t   exp_sch[$];
   ins_t   exp_ins[0:2][$];
   evres_t exp_evres[0:2][$];
-  int     touch_seen[0:2][$];
+  ins_t   touch_seen[0:2][$];
   int     releases_sent = 0;
   int     seen_peak_ins = 0;
   int     seen_commit_ins = 0;
   int     seen_inexact = 0;
   int     seen_cancels = 0;
+  int     seen_write_requests = 0;
   int     seen_floor = 0;
   int     seen_cap = 0;
   int     seen_eval_negative = 0;
@@ -547,7 +548,18 @@ module tb_tok;
         end
       end
       for (int level = 0; level < 3; level++) begin
-        if (ins_valid[level] != 2'b00 || ins_pexact[level] || ins_cexact[level]) begin
+        if (touch_valid[level]) begin
+          // A rate write's request, checked by the write against the model
+          automatic ins_t req;
+          check(ins_node[level] == touch_node[level], "write request for two nodes");
+          req.valid  = ins_valid[level];
+          req.node   = touch_node[level];
+          req.ptime  = ins_ptime[level];
+          req.pexact = ins_pexact[level];
+          req.ctime  = ins_ctime[level];
+          req.cexact = ins_cexact[level];
+          touch_seen[level].push_back(req);
+        end else if (ins_valid[level] != 2'b00 || ins_pexact[level] || ins_cexact[level]) begin
           if (exp_ins[level].size() == 0) begin
             check(1'b0, $sformatf("level %0d: insertion not expected", level));
           end else begin
@@ -592,9 +604,6 @@ module tb_tok;
                               res.time_, res.exact));
             end
           end
-        end
-        if (touch_valid[level]) begin
-          touch_seen[level].push_back(int'(touch_node[level]));
         end
         check_notice(level);
       end
@@ -683,49 +692,167 @@ module tb_tok;
     locked[level][node] = 1'b0;
   endtask
 
-  // A write is applied at one cycle between request and done. The bucket
-  // read that follows gives that cycle as the timestamp, and the model takes
-  // it from there.
-  task automatic write_config(int level, int node, bit [15:0] prate, bit [15:0] crate,
-                              bit [11:0] pburst, bit [11:0] cburst);
-    bit [127:0] wdata, rdata;
-    longint t_req, t_done, peak, commit, stamp, elapsed;
-    int touches = 0;
-    lock_node(level, node);
-    wdata = {$urandom, $urandom, $urandom, $urandom};
-    wdata[TE_PRATE_LSB+:16]  = prate;
-    wdata[TE_CRATE_LSB+:16]  = crate;
-    wdata[TE_PBURST_LSB+:12] = pburst;
-    wdata[TE_CBURST_LSB+:12] = cburst;
-    touch_seen[level].delete();
-    table_request(1'b1, TBL_QUEUE_CFG + 4'(level), node, wdata, rdata, t_req, t_done);
-    for (int k = 0; k < touch_seen[level].size(); k++) begin
-      check(touch_seen[level][k] == node,
-            $sformatf("touch of node %0d during write of %0d", touch_seen[level][k], node));
-      touches++;
-    end
-    check(touches == 1, $sformatf("%0d touches for one write", touches));
-    read_bucket(level, node, peak, commit, stamp);
-    check(stamp >= t_req && stamp <= t_done,
-          $sformatf("write time %0d outside %0d..%0d", stamp, t_req, t_done));
-    elapsed = elapsed_of(stamp, m_ts[level][node]);
+  // The model's write: refill to the write cycle at the old rates, cap at the
+  // lower burst, switch codes. The write moves the node's wake-ups to the
+  // times of its new codes, and cancels the committed one when the committed
+  // rate is now zero.
+  task automatic model_write(int level, int node, bit [15:0] prate, bit [15:0] crate,
+                             bit [11:0] pburst, bit [11:0] cburst, longint stamp,
+                             output ins_t expected);
+    longint elapsed = elapsed_of(stamp, m_ts[level][node]);
+    bit     exact;
+    longint cycles;
     for (int kind = 0; kind < 2; kind++) begin
       longint old_cap = burst_tokens(m_burst[level][kind][node]);
       longint new_cap = burst_tokens((kind != 0) ? cburst : pburst);
       m_tok[level][kind][node] = bucket_step(m_tok[level][kind][node], m_rate[level][kind][node],
                                              elapsed, old_cap < new_cap ? old_cap : new_cap, 0);
     end
-    m_ts[level][node] = stamp;
-    check(peak == m_tok[level][0][node] && commit == m_tok[level][1][node],
-          $sformatf("after write level %0d node %0d: P %0d C %0d, expected %0d %0d", level,
-                    node, peak, commit, m_tok[level][0][node], m_tok[level][1][node]));
+    m_ts[level][node]       = stamp;
     m_rate[level][0][node]  = prate;
     m_rate[level][1][node]  = crate;
     m_recip[level][0][node] = force_recip ? forced_peak_recip : recip_of(prate);
     m_recip[level][1][node] = force_recip ? forced_commit_recip : recip_of(crate);
     m_burst[level][0][node] = pburst;
     m_burst[level][1][node] = cburst;
-    locked[level][node]     = 1'b0;
+    expected.node   = 16'(node);
+    expected.valid  = {!rate_zero(crate), 1'b1};
+    cycles          = wait_cycles(m_tok[level][0][node], m_recip[level][0][node], exact);
+    expected.ptime  = TIME_W'(stamp + cycles);
+    expected.pexact = exact;
+    expected.ctime  = '0;
+    expected.cexact = 1'b1;
+    if (!rate_zero(crate)) begin
+      cycles          = wait_cycles(m_tok[level][1][node], m_recip[level][1][node], exact);
+      expected.ctime  = TIME_W'(stamp + cycles);
+      expected.cexact = exact;
+    end
+  endtask
+
+  task automatic check_write(int level, int node, ins_t expected);
+    longint peak, commit, stamp;
+    ins_t   req;
+    check(touch_seen[level].size() == 1,
+          $sformatf("%0d requests for one write", touch_seen[level].size()));
+    if (touch_seen[level].size() == 1) begin
+      req = touch_seen[level][0];
+      check(req.node == expected.node && req.valid == expected.valid,
+            $sformatf("write level %0d node %0d: request node %0d valid %b, expected %b", level,
+                      node, req.node, req.valid, expected.valid));
+      check(req.ptime == expected.ptime && req.pexact == expected.pexact,
+            $sformatf("write level %0d node %0d: peak time %0d/%b, expected %0d/%b", level, node,
+                      req.ptime, req.pexact, expected.ptime, expected.pexact));
+      check(req.cexact == expected.cexact && (!expected.valid[1] || req.ctime == expected.ctime),
+            $sformatf("write level %0d node %0d: committed time %0d/%b, expected %0d/%b", level,
+                      node, req.ctime, req.cexact, expected.ctime, expected.cexact));
+      seen_write_requests++;
+    end
+    read_bucket(level, node, peak, commit, stamp);
+    check(peak == m_tok[level][0][node] && commit == m_tok[level][1][node] &&
+          stamp == m_ts[level][node],
+          $sformatf("after write level %0d node %0d: P %0d C %0d ts %0d, expected %0d %0d %0d",
+                    level, node, peak, commit, stamp, m_tok[level][0][node],
+                    m_tok[level][1][node], m_ts[level][node]));
+  endtask
+
+  function automatic bit [127:0] config_word(bit [15:0] prate, bit [15:0] crate,
+                                             bit [11:0] pburst, bit [11:0] cburst);
+    bit [127:0] wdata = {$urandom, $urandom, $urandom, $urandom};
+    wdata[TE_PRATE_LSB+:16]  = prate;
+    wdata[TE_CRATE_LSB+:16]  = crate;
+    wdata[TE_PBURST_LSB+:12] = pburst;
+    wdata[TE_CBURST_LSB+:12] = cburst;
+    return wdata;
+  endfunction
+
+  // A write is applied at one cycle between request and done. The bucket
+  // read that follows gives that cycle as the timestamp, and the model takes
+  // it from there.
+  task automatic write_config(int level, int node, bit [15:0] prate, bit [15:0] crate,
+                              bit [11:0] pburst, bit [11:0] cburst);
+    bit [127:0] rdata;
+    longint t_req, t_done, peak, commit, stamp;
+    ins_t   expected;
+    lock_node(level, node);
+    touch_seen[level].delete();
+    table_request(1'b1, TBL_QUEUE_CFG + 4'(level), node,
+                  config_word(prate, crate, pburst, cburst), rdata, t_req, t_done);
+    read_bucket(level, node, peak, commit, stamp);
+    check(stamp >= t_req && stamp <= t_done,
+          $sformatf("write time %0d outside %0d..%0d", stamp, t_req, t_done));
+    model_write(level, node, prate, crate, pburst, cburst, stamp, expected);
+    check_write(level, node, expected);
+    locked[level][node] = 1'b0;
+  endtask
+
+  // A write and a release of one queue, the second of them 0 to 3 cycles
+  // after the first. The write is accepted in its first cycle and applied in
+  // the next cycle that no release takes, so only a release 2 or 3 cycles
+  // behind the write comes after it.
+  task automatic race_write(int queue, int offset, bit write_first, bit [15:0] prate,
+                            bit [15:0] crate);
+    int         path[3];
+    bit [127:0] wdata = config_word(prate, crate, {4'd1, 8'd0}, {4'd1, 8'd0});
+    bit         applied_first = write_first && offset >= 2;
+    longint     stamp = 0;
+    ins_t       expected;
+    int         waited = 0;
+    path[0] = queue;
+    path[1] = sub_of(queue);
+    path[2] = group_of(sub_of(queue));
+    lock_node(0, queue);
+    wait_drained();
+    idle(4);
+    touch_seen[0].delete();
+    for (int c = 0; c <= offset; c++) begin
+      @(negedge clk);
+      if ((write_first && c == 0) || (!write_first && c == offset)) begin
+        cfg_tbl_valid        = 1'b1;
+        cfg_tbl_write        = 1'b1;
+        cfg_tbl_id           = TBL_QUEUE_CFG;
+        cfg_tbl_index        = 16'(queue);
+        cfg_tbl_wdata        = wdata;
+        cfg_tbl_recip_peak   = recip_of(prate);
+        cfg_tbl_recip_commit = recip_of(crate);
+        stamp                = longint'(now) + 1;
+      end
+      if ((!write_first && c == 0) || (write_first && c == offset)) begin
+        if (applied_first) begin
+          model_write(0, queue, prate, crate, {4'd1, 8'd0}, {4'd1, 8'd0}, stamp, expected);
+        end
+        deq_rel_valid = 1'b1;
+        deq_rel_time  = prev_now;
+        deq_rel_data  = '0;
+        deq_rel_data[DEC_TAG_LSB+:TAG_W]     = TAG_W'(releases_sent);
+        deq_rel_data[DEC_QUEUE_LSB+:QUEUE_W] = QUEUE_W'(queue);
+        deq_rel_data[DEC_SUB_LSB+:SUB_W]     = SUB_W'(path[1]);
+        deq_rel_data[DEC_GROUP_LSB+:GROUP_W] = GROUP_W'(path[2]);
+        deq_rel_data[DEC_DEBIT_LSB+:DEBIT_W] = DEBIT_W'(700);
+        deq_rel_data[DEC_CFLAG_LSB+:3]       = 3'b001;
+        model_release(path, 700, 3'b001, TAG_W'(releases_sent), longint'(prev_now));
+        last_release_cycle = longint'(cycle);
+      end else begin
+        deq_rel_valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    deq_rel_valid = 1'b0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > 400) $fatal(1, "raced write never done");
+    end while (!tok_tbl_done);
+    @(negedge clk);
+    cfg_tbl_valid = 1'b0;
+    cfg_tbl_write = 1'b0;
+    if (!applied_first) begin
+      // A release in the write's first cycle pushes it one cycle on
+      if (write_first && offset == 1) stamp++;
+      model_write(0, queue, prate, crate, {4'd1, 8'd0}, {4'd1, 8'd0}, stamp, expected);
+    end
+    wait_drained();
+    check_write(0, queue, expected);
+    locked[0][queue] = 1'b0;
   endtask
 
   // ==========================================================================
@@ -930,6 +1057,20 @@ module tb_tok;
             $sformatf("release %0d cycles after an evaluation: stale %b", gap,
                       seen_overtaken != marks));
     end
+
+    // A rate write and a release of one parked queue 0 to 3 cycles apart,
+    // in both orders, raising and lowering the rates
+    write_config(0, 9, {5'd12, 11'd0}, {5'd11, 11'd0}, {4'd1, 8'd0}, {4'd1, 8'd0});
+    for (int offset = 0; offset <= 3; offset++) begin
+      for (int order = 0; order < 2; order++) begin
+        release_path(9, 3000, 3'b001);
+        idle(10);
+        race_write(9, offset, order[0], {5'd16, 11'd0}, {5'd15, 11'd0});
+        release_path(9, 3000, 3'b001);
+        idle(10);
+        race_write(9, offset, order[0], {5'd12, 11'd0}, {5'd11, 11'd0});
+      end
+    end
   endtask
 
   // ==========================================================================
@@ -1119,7 +1260,7 @@ module tb_tok;
              evals_sent, seen_eval_negative, seen_overtaken);
     $display("insertions peak %0d committed %0d inexact %0d, floor %0d, refilled to cap %0d",
              seen_peak_ins, seen_commit_ins, seen_inexact, seen_floor, seen_cap);
-    $display("requests with a cancel %0d", seen_cancels);
+    $display("requests with a cancel %0d, write requests %0d", seen_cancels, seen_write_requests);
     check(seen_cancels > 0, "no release left a bucket at or above zero");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);

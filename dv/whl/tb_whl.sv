@@ -101,6 +101,7 @@ module tb_whl_bench #(
   bit     m_eval      [ENTRIES];
   bit     m_sent      [ENTRIES];
   bit     m_expect    [ENTRIES];
+  bit     m_retimed   [ENTRIES];
   int     m_expect_hr [ENTRIES];
   longint m_order     [ENTRIES];
 
@@ -120,6 +121,7 @@ module tb_whl_bench #(
   int     positives = 0;
   int     negatives = 0;
   int     touches = 0;
+  longint last_retime = -100;
   longint worst_late = 0;
   longint order_seen[KINDS];
   longint order_count = 0;
@@ -181,15 +183,21 @@ module tb_whl_bench #(
     end
   endfunction
 
-  function automatic void model_touch(int node, longint truth);
-    for (int k = 0; k < KINDS; k++) begin
-      int e = entry_of(node, k);
-      if (m_pend[e]) begin
-        m_stale[e] = 1;
-        m_true[e]  = truth;
-      end
+  // A rate write moves a pending entry to its new time. One out for
+  // evaluation is evaluated again once its result is back.
+  function automatic void model_retime(int e, longint at, bit exact, longint truth);
+    if (!m_pend[e]) return;
+    if (m_eval[e]) begin
+      m_retimed[e] = 1;
+      m_true[e]    = truth;
+      return;
     end
-    touches++;
+    m_stale[e] = 0;
+    m_exact[e] = exact;
+    m_pos[e]   = at;
+    m_due[e]   = (at > abs_now) ? at : abs_now;
+    m_true[e]  = truth;
+    m_order[e] = order_count++;
   endfunction
 
   function automatic longint late_limit(int e);
@@ -262,7 +270,16 @@ module tb_whl_bench #(
     evres_kind  <= 1'(e % KINDS);
     m_eval[e] = 0;
     m_sent[e] = 1;
-    if (abs_now >= m_true[e]) begin
+    if (m_retimed[e]) begin
+      // Computed before the write: the wheel evaluates the entry again
+      evres_hr    <= HR_W'(-1);
+      evres_time  <= now + 32'd100;
+      evres_exact <= 1'b1;
+      m_retimed[e] = 0;
+      m_stale[e]   = 1;
+      m_pos[e]     = abs_now;
+      m_due[e]     = abs_now;
+    end else if (abs_now >= m_true[e]) begin
       hr = $urandom_range(400, 0);
       evres_hr    <= HR_W'(hr);
       evres_time  <= now;
@@ -313,8 +330,9 @@ module tb_whl_bench #(
     endcase
   endfunction
 
-  // One insertion request of both, one or no kinds for a node
-  task automatic request(int node, bit [1:0] kinds, bit allow_inexact);
+  // One insertion request of both, one or no kinds for a node, or the
+  // retime of a rate write
+  task automatic request(int node, bit [1:0] kinds, bit allow_inexact, bit retime = 1'b0);
     longint at   [KINDS];
     longint truth[KINDS];
     bit     exact[KINDS];
@@ -333,8 +351,11 @@ module tb_whl_bench #(
         truth[k] = at[k] + $urandom_range(200000, 0);
       end
       if (!kinds[k]) continue;
-      model_request(entry_of(node, k), at[k], exact[k], truth[k]);
+      if (retime) model_retime(entry_of(node, k), at[k], exact[k], truth[k]);
+      else model_request(entry_of(node, k), at[k], exact[k], truth[k]);
     end
+    touch_valid <= retime;
+    touch_node  <= 16'(node);
     ins_valid  <= kinds;
     ins_node   <= 16'(node);
     ins_ptime  <= 32'(at[0]);
@@ -670,6 +691,197 @@ module tb_whl_bench #(
   endtask
 
   // ==========================================================================
+  // Retimes from rate writes
+  // ==========================================================================
+  task automatic retime_one(int node, int kind, longint at, bit exact);
+    touch_valid <= 1'b1;
+    touch_node  <= 16'(node);
+    insert_one(node, kind, at, exact);
+  endtask
+
+  // Runs until the time, and checks that nothing of the entry left before
+  task automatic quiet_until(int node, int kind, longint at, string what);
+    int seen = outputs_of(node, kind);
+    while (abs_now < at) tick();
+    check(outputs_of(node, kind) == seen, $sformatf("%s: out before %0d", what, at));
+  endtask
+
+  // Expects a trusted wake-up of the entry within a slot and the drain of
+  // the slot list of its time
+  task automatic expect_wake(int node, int kind, longint at, string what);
+    bit woke, evaluated;
+    int hr;
+    quiet_until(node, kind, at - 1, what);
+    next_out(node, kind, int'(FINE) + 64, woke, evaluated, hr);
+    check(woke && !evaluated && hr == 0 && abs_now >= at,
+          $sformatf("%s: woken %0b evaluated %0b at %0d, due %0d", what, woke, evaluated, abs_now,
+                    at));
+  endtask
+
+  task automatic retime_cases();
+    longint base;
+    longint later;
+    bit     woke, evaluated;
+    int     hr;
+    wake_ready <= 1'b1;
+    eval_ready <= 1'b1;
+
+    // Raised and lowered within the fine span
+    base = abs_now;
+    insert_one(20, 0, base + 3000, 1'b1);
+    repeat (10) tick();
+    retime_one(20, 0, base + 600, 1'b1);
+    tick();
+    expect_wake(20, 0, base + 600, "fine raise");
+    base = abs_now;
+    insert_one(21, 1, base + 600, 1'b1);
+    repeat (10) tick();
+    retime_one(21, 1, base + 3000, 1'b1);
+    tick();
+    expect_wake(21, 1, base + 3000, "fine lower");
+
+    // Raised and lowered in the coarse span, and across the two spans
+    base = abs_now;
+    insert_one(22, 1, base + 200000, 1'b1);
+    repeat (10) tick();
+    retime_one(22, 1, base + 5000, 1'b1);
+    tick();
+    expect_wake(22, 1, base + 5000, "coarse raise");
+    base = abs_now;
+    insert_one(23, 0, base + 70000, 1'b1);
+    repeat (10) tick();
+    retime_one(23, 0, base + 250000, 1'b1);
+    tick();
+    expect_wake(23, 0, base + 250000, "coarse lower");
+    base = abs_now;
+    insert_one(24, 0, base + 1000, 1'b1);
+    repeat (10) tick();
+    retime_one(24, 0, base + 100000, 1'b1);
+    tick();
+    expect_wake(24, 0, base + 100000, "fine to coarse");
+
+    // Head, middle and tail of one slot list, then an append behind them
+    base = (abs_now / FINE + 400) * FINE;
+    for (int n = 30; n < 34; n++) begin
+      insert_one(n, 0, base, 1'b1);
+      tick();
+    end
+    retime_one(31, 0, base + 5000, 1'b1);
+    tick();
+    retime_one(30, 0, base + 6000, 1'b1);
+    tick();
+    retime_one(33, 0, base + 7000, 1'b1);
+    tick();
+    insert_one(34, 0, base, 1'b1);
+    tick();
+    expect_wake(32, 0, base, "list: entry left in place");
+    next_out(34, 0, 4, woke, evaluated, hr);
+    check(woke && hr == 0, "list: entry appended after the unlinks not woken");
+    expect_wake(31, 0, base + 5000, "list: middle");
+    expect_wake(30, 0, base + 6000, "list: head");
+    expect_wake(33, 0, base + 7000, "list: tail");
+
+    // Out for evaluation: the old result is evaluated again
+    insert_one(40, 1, abs_now + 40, 1'b0);
+    next_out(40, 1, 400, woke, evaluated, hr);
+    check(evaluated, "in evaluation: entry not evaluated");
+    tick();
+    later = abs_now + 2000;
+    retime_one(40, 1, later, 1'b1);
+    repeat (4) tick();
+    answer_at(40, 1, -30, abs_now + 9000);
+    next_out(40, 1, 100, woke, evaluated, hr);
+    check(evaluated && !woke, "in evaluation: old result not evaluated again");
+    repeat (2) tick();
+    answer_at(40, 1, -5, later);
+    expect_wake(40, 1, later, "in evaluation: new time");
+
+    // Committed rate written to zero, and a node without an entry
+    base = abs_now;
+    insert_one(41, 1, base + 800, 1'b1);
+    repeat (4) tick();
+    touch_valid <= 1'b1;
+    touch_node  <= 16'd41;
+    cancel_one(41, 1);
+    tick();
+    retime_one(42, 0, base + 300, 1'b1);
+    tick();
+    quiet_until(41, 1, base + 2000, "retimed to rate zero");
+    check(outputs_of(42, 0) == 0, "retime without an entry: output");
+
+    // Release and write of one node one to three cycles apart, both orders
+    for (int offset = 1; offset <= 3; offset++) begin
+      base = abs_now;
+      insert_one(50 + offset, 0, base + 900, 1'b1);
+      repeat (offset) tick();
+      retime_one(50 + offset, 0, base + 400, 1'b1);
+      tick();
+      expect_wake(50 + offset, 0, base + 400, $sformatf("insert then retime, %0d cycles", offset));
+      base = abs_now;
+      insert_one(60 + offset, 1, base + 500, 1'b1);
+      repeat (20) tick();
+      retime_one(60 + offset, 1, base + 700, 1'b1);
+      repeat (offset) tick();
+      insert_one(60 + offset, 1, base + 1500, 1'b1);
+      tick();
+      quiet_until(60 + offset, 1, base + 699, "retime then insert");
+      next_out(60 + offset, 1, int'(FINE) + 64, woke, evaluated, hr);
+      check(evaluated && abs_now >= base + 700,
+            $sformatf("retime then insert, %0d cycles: not evaluated at the retimed time", offset));
+      repeat (2) tick();
+      answer_at(60 + offset, 1, -3, base + 1500);
+      expect_wake(60 + offset, 1, base + 1500, "retime then insert: result");
+    end
+
+    // Retime of the last entry of a slot list that is being drained: it is
+    // due, and is evaluated with the new rates when its turn comes
+    base = (abs_now / FINE + 300) * FINE;
+    for (int n = 150; n < 230; n++) begin
+      insert_one(n, 1, base, 1'b1);
+      tick();
+    end
+    while (abs_now < base + 12) tick();
+    retime_one(229, 1, base + 3000, 1'b1);
+    next_out(229, 1, 400, woke, evaluated, hr);
+    check(evaluated && !woke, "retime in a draining slot: not evaluated");
+    repeat (2) tick();
+    answer_at(229, 1, -40, base + 3000);
+    expect_wake(229, 1, base + 3000, "retime in a draining slot: result");
+    for (int n = 150; n < 229; n++) begin
+      check(woken_count[entry_of(n, 1)] == 1, $sformatf("draining slot: node %0d not woken", n));
+    end
+
+    // Retime during a migration: a full coarse slot is moved to the fine
+    // wheel half a turn ahead, and its last entry is retimed meanwhile
+    begin
+      int     head;
+      longint turn  = FINE_SPAN;
+      longint slot0 = (abs_now / turn + 3) * turn + 100 * FINE;
+      longint start = (slot0 / turn) * turn - turn / 2;
+      for (int n = 100; n < 250; n++) begin
+        insert_one(n, 0, slot0 + longint'(n - 100) * FINE, 1'b1);
+        tick();
+      end
+      while (abs_now < start + 20) tick();
+      later = abs_now + 300;
+      retime_one(249, 0, later, 1'b1);
+      tick();
+
+      // The entry behind the head of the chain, which the chain reaches
+      // while the retime is on its way
+      repeat (16) tick();
+      head = int'(u_dut.g_lane[0].u_lane.move_head_q[$clog2(NODES)-1:0]) + 1;
+      check(u_dut.g_lane[0].u_lane.move_valid_q && head > 100 && head < 240,
+            "retime in migration: chain not under way");
+      retime_one(head, 0, later + 40, 1'b1);
+      tick();
+      expect_wake(249, 0, later, "retime in migration");
+      expect_wake(head, 0, later + 40, "retime at the head of the migration");
+      expect_wake(248, 0, slot0 + 148 * FINE, "migration: neighbour kept");
+    end
+  endtask
+
+  // ==========================================================================
   // Main loop
   // ==========================================================================
   longint cycle = 0;
@@ -732,11 +944,12 @@ module tb_whl_bench #(
             node  = $urandom_range(NODES - 1, 0);
             kinds = 2'($urandom_range(3, 1));
             if (mode == "stale" && $urandom_range(3, 0) == 0) begin
-              // Touch after a rate change: new true time, maybe earlier
-              if (node_free(node, 2'b11)) begin
-                touch_valid <= 1'b1;
-                touch_node  <= 16'(node);
-                model_touch(node, abs_now + $urandom_range(30000, 0));
+              // Retime after a rate change: new times, earlier or later. The
+              // token engine takes at least eleven cycles for each write.
+              if (node_free(node, 2'b11) && abs_now >= last_retime + 12) begin
+                request(node, 2'b11, 1'b1, 1'b1);
+                last_retime = abs_now;
+                touches++;
               end
             end else if (node_free(node, kinds)) begin
               request(node, kinds, mode != "fine");
@@ -789,6 +1002,7 @@ module tb_whl_bench #(
       m_sent[e]   = 0;
       m_expect[e] = 0;
       m_order[e]  = 0;
+      m_retimed[e] = 0;
     end
 
     abs_now     = 0;
@@ -816,12 +1030,13 @@ module tb_whl_bench #(
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    if (mode == "notice" || mode == "cancel") begin
+    if (mode == "notice" || mode == "cancel" || mode == "retime") begin
       while (!init_done) tick();
       // The cursor first catches up with the time spent in initialization
       repeat (int'(abs_now) / 4 + 64) tick();
       if (mode == "notice") notice_cases();
-      else cancel_cases();
+      else if (mode == "cancel") cancel_cases();
+      else retime_cases();
       $display("whl %s: %0d checks", mode, checks);
       if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
       else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
