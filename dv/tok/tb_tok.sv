@@ -1071,6 +1071,13 @@ module tb_tok;
         race_write(9, offset, order[0], {5'd12, 11'd0}, {5'd11, 11'd0});
       end
     end
+
+    // A parked queue written to rate zero and back: waits cut at the span and
+    // a committed cancel, then exact times again
+    release_path(9, 3000, 3'b001);
+    idle(10);
+    write_config(0, 9, RATE_ZERO, RATE_ZERO, {4'd1, 8'd0}, {4'd1, 8'd0});
+    write_config(0, 9, {5'd14, 11'd0}, {5'd13, 11'd0}, {4'd1, 8'd0}, {4'd1, 8'd0});
   endtask
 
   // ==========================================================================

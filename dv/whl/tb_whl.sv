@@ -760,6 +760,20 @@ module tb_whl_bench #(
     tick();
     expect_wake(24, 0, base + 100000, "fine to coarse");
 
+    // From rate zero, an entry cut at the coarse span, and back to it
+    base = abs_now;
+    insert_one(25, 0, base + COARSE_SPAN, 1'b0);
+    repeat (10) tick();
+    retime_one(25, 0, base + 3000, 1'b1);
+    tick();
+    expect_wake(25, 0, base + 3000, "from rate zero");
+    base = abs_now;
+    insert_one(26, 1, base + 900, 1'b1);
+    repeat (10) tick();
+    retime_one(26, 1, base + COARSE_SPAN, 1'b0);
+    tick();
+    quiet_until(26, 1, base + 300000, "to rate zero");
+
     // Head, middle and tail of one slot list, then an append behind them
     base = (abs_now / FINE + 400) * FINE;
     for (int n = 30; n < 34; n++) begin
