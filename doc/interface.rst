@@ -179,9 +179,8 @@ handshake and is not otherwise visible. A node waiting for a wake-up is then
 woken at the time its bucket, as the write left it, returns to zero at the
 new rate, so a raised rate takes effect at once and a lowered one never
 wakes the node early. A committed wake-up is dropped when the new committed
-rate is zero. A node whose buckets are full stays
-full, so a model predicts it exactly when rates are written before traffic
-or on idle full nodes.
+rate is zero. A node whose buckets are full stays full, so a model predicts
+it exactly when rates are written before traffic or on idle full nodes.
 
 5.3 Eligibility
 ---------------
@@ -198,9 +197,8 @@ refilled to zero, and is eligible again no earlier than that time.
 
 A wake-up restores a node's headroom from its bucket as it was when the
 wake-up was computed. A release's headroom is never replaced by a wake-up
-computed before that release. A release that leaves a bucket at or above
-zero ends the node's pending wake-up of that kind, so a wake-up is sent only
-while the node's last release left that bucket below zero. The headroom of a
+computed before that release, and a release that leaves a bucket at or
+above zero cancels every such wake-up of that kind. The headroom of a
 wake-up taken in cycle w is at most the bucket refilled to w, with every
 release whose dequeue handshake is before w. A release whose handshake is in
 w itself can be missing from it, and its own headroom replaces the wake-up's
