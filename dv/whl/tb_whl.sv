@@ -102,6 +102,7 @@ module tb_whl_bench #(
   bit     m_sent      [ENTRIES];
   bit     m_expect    [ENTRIES];
   bit     m_retimed   [ENTRIES];
+  bit     m_cancel    [ENTRIES];
   int     m_expect_hr [ENTRIES];
   longint m_order     [ENTRIES];
 
@@ -122,6 +123,7 @@ module tb_whl_bench #(
   int     negatives = 0;
   int     touches = 0;
   longint last_retime = -100;
+  int     cancels = 0;
   longint worst_late = 0;
   longint order_seen[KINDS];
   longint order_count = 0;
@@ -159,7 +161,18 @@ module tb_whl_bench #(
 
   // A request may reach a pending entry only while the wheel surely still
   // holds it: not yet due, or out for evaluation with no result sent.
+  // A cancelled entry leaves without a trace at its drain, so the model lets
+  // it go once the drain is surely over.
+  function automatic void settle(int e);
+    if (m_pend[e] && m_cancel[e] && !m_eval[e] && !m_expect[e] &&
+        m_due[e] + FINE + slack < abs_now) begin
+      m_pend[e]   = 0;
+      m_cancel[e] = 0;
+    end
+  endfunction
+
   function automatic bit may_request(int e);
+    settle(e);
     if (!m_pend[e]) return 1;
     if (m_expect[e]) return 0;
     if (m_eval[e]) return !m_sent[e];
@@ -167,6 +180,7 @@ module tb_whl_bench #(
   endfunction
 
   function automatic void model_request(int e, longint at, bit exact, longint truth);
+    m_cancel[e] = 0;
     if (!m_pend[e]) begin
       m_pend[e]  = 1;
       m_stale[e] = 0;
@@ -186,7 +200,7 @@ module tb_whl_bench #(
   // A rate write moves a pending entry to its new time. One out for
   // evaluation is evaluated again once its result is back.
   function automatic void model_retime(int e, longint at, bit exact, longint truth);
-    if (!m_pend[e]) return;
+    if (!m_pend[e] || m_cancel[e]) return;
     if (m_eval[e]) begin
       m_retimed[e] = 1;
       m_true[e]    = truth;
@@ -210,6 +224,7 @@ module tb_whl_bench #(
     check(node < NODES, $sformatf("wake for node %0d out of range", node));
     if (node >= NODES) return;
     check(m_pend[e], $sformatf("wake for node %0d kind %0d, which is not pending", node, kind));
+    check(!m_cancel[e], $sformatf("wake for node %0d kind %0d after its cancel", node, kind));
     if (!m_pend[e]) return;
     if (m_expect[e]) begin
       check(int'($signed(hr)) == m_expect_hr[e],
@@ -241,7 +256,7 @@ module tb_whl_bench #(
     evals++;
     check(node < NODES, $sformatf("evaluation for node %0d out of range", node));
     if (node >= NODES) return;
-    check(m_pend[e] && !m_eval[e] && !m_expect[e],
+    check(m_pend[e] && !m_eval[e] && !m_expect[e] && !m_cancel[e],
           $sformatf("evaluation of node %0d kind %0d not expected", node, kind));
     check(m_stale[e] || !m_exact[e],
           $sformatf("evaluation of trusted node %0d kind %0d", node, kind));
@@ -270,7 +285,15 @@ module tb_whl_bench #(
     evres_kind  <= 1'(e % KINDS);
     m_eval[e] = 0;
     m_sent[e] = 1;
-    if (m_retimed[e]) begin
+    if (m_cancel[e]) begin
+      // Dropped by the wheel whatever it says
+      evres_hr    <= HR_W'(-1);
+      evres_time  <= now + 32'd100;
+      evres_exact <= 1'b1;
+      m_pend[e]    = 0;
+      m_cancel[e]  = 0;
+      m_retimed[e] = 0;
+    end else if (m_retimed[e]) begin
       // Computed before the write: the wheel evaluates the entry again
       evres_hr    <= HR_W'(-1);
       evres_time  <= now + 32'd100;
@@ -382,6 +405,7 @@ module tb_whl_bench #(
   function automatic longint next_event();
     longint soonest = abs_now + COARSE_SPAN;
     for (int e = 0; e < ENTRIES; e++) begin
+      settle(e);
       if (m_pend[e]) begin
         if (m_eval[e] || m_expect[e]) return abs_now;
         if (m_pos[e] < soonest) soonest = m_pos[e];
@@ -965,6 +989,20 @@ module tb_whl_bench #(
                 last_retime = abs_now;
                 touches++;
               end
+            end else if (mode == "stale" && $urandom_range(7, 0) == 0) begin
+              // A release that leaves the buckets of these kinds at or above zero
+              if (node_free(node, kinds)) begin
+                for (int k = 0; k < KINDS; k++) begin
+                  if (kinds[k] && m_pend[entry_of(node, k)]) begin
+                    m_cancel[entry_of(node, k)] = 1;
+                    cancels++;
+                  end
+                end
+                ins_valid  <= '0;
+                ins_node   <= 16'(node);
+                ins_pexact <= kinds[0];
+                ins_cexact <= kinds[1];
+              end
             end else if (node_free(node, kinds)) begin
               request(node, kinds, mode != "fine");
               issued++;
@@ -1017,6 +1055,7 @@ module tb_whl_bench #(
       m_expect[e] = 0;
       m_order[e]  = 0;
       m_retimed[e] = 0;
+      m_cancel[e]  = 0;
     end
 
     abs_now     = 0;
@@ -1138,6 +1177,7 @@ module tb_whl_bench #(
 
     // Nothing lost: every entry still pending is due well after now
     for (int e = 0; e < ENTRIES; e++) begin
+      settle(e);
       if (m_pend[e]) begin
         far_count++;
         check(!m_eval[e] && !m_expect[e] && m_pos[e] > abs_now,
@@ -1147,9 +1187,9 @@ module tb_whl_bench #(
     end
     check(wakes > 0, "no wake-up seen");
     if (mode == "stale") begin
-      check(stales > 0 && positives > 0 && negatives > 0 && touches > 0,
-            $sformatf("stale mix not reached: %0d stale, %0d positive, %0d negative, %0d touch",
-                      stales, positives, negatives, touches));
+      check(stales > 0 && positives > 0 && negatives > 0 && touches > 0 && cancels > 0,
+            $sformatf("stale mix not reached: %0d stale, %0d positive, %0d negative, %0d touch, %0d cancel",
+                      stales, positives, negatives, touches, cancels));
     end
     if (mode == "sameslot") begin
       check(wakes == 2 * batch_kinds * NODES, $sformatf("%0d wakes for %0d entries", wakes,
