@@ -370,19 +370,20 @@ epoch when it was appended, as the table below shows.
 Field       Meaning
 ==========  ==================================================================
 pending     The node has an entry, in a list, a chain, or out for evaluation
-stale       The time may be early or late: evaluate when drained
+stale       The time may be wrong, so the entry is evaluated when drained
 exact       The time was not cut to the coarse span
-cancelled   A release left the bucket at or above zero: drop without wake-up
-retimed     Retimed while out for evaluation: evaluate again on its result
+cancelled   A release left the bucket at or above zero, so no wake-up follows
+retimed     Retimed while out for evaluation, so its result is evaluated again
 listed      In a slot list or a chain detached from one
 epoch       Epoch of the list when appended
 list        Fine or coarse list number
 ==========  ==================================================================
 
 A listed entry whose epoch differs from its list's tail word has been
-detached with it. Because a list is detached again only a full turn later,
-and the chain that holds it is drained or migrated by then, one bit of epoch
-is enough.
+detached with it. A fine list is detached again a full turn later and a
+coarse list half a turn later. The chain that holds the entry is drained
+or migrated before then, because the next detach of its kind waits for it,
+so one bit of epoch is enough.
 
 7.1 Wake-ups and releases of one node
 -------------------------------------

@@ -174,6 +174,16 @@ coarse span, stale entries, backpressure            whl_stale_*, whl_backpressur
 Two insertions and two drains per slot sustained    whl_sustained_4k, whl_sustained_coarse
 A release and a wake-up or evaluation of one node   tok_directed, whl_notice_256,
 in the same cycle and one cycle apart, both orders  top_dr09_wheel_parking_load
+A release that leaves a bucket at or above zero     whl_cancel_256, tok_random_q4,
+cancels a listed entry, one out for evaluation and  top_dr09_wheel_parking_load
+a result, and an insertion after the cancel
+Rate writes on a parked node: raised and lowered    whl_retime_256, whl_stale_*, tok_directed,
+peak and committed rates in the fine and coarse     top_dr17_rate_raise_parked
+spans and across them, from and to rate zero, the
+head, middle and tail of a list, an entry in
+evaluation, in a draining slot and under migration
+A rate write and a release of one node 0 to 3       tok_directed, whl_retime_256
+cycles apart, both orders
 Band order, priority propagation, credit class      sch_priority, sch_committed,
                                                     sch_credit_class, top_dr12_prio_latency_port3
 DRR with small and large quanta and skips           sch_drr_small, sch_drr_large, sch_drr_mixed,
@@ -343,7 +353,8 @@ top_prio_latency_notice_storm       Priority latency 3,714 cycles against 32 on 
                                     While enqueues at one per slot go into empty queues of new
                                     subscribers on another port, decisions stop for every
                                     port, for the same cause.
-top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
+top_dr09_wheel_parking_load         No committed pick below zero and no committed wake-up
+                                    above its bucket is left. The rate figure is
                                     missed: 8.1% against 0.5%. The scheduler's wake-up ready
                                     is low in about 40% of cycles, because its wake-up
                                     activation queues stay full (one activation per slot), so
@@ -360,11 +371,9 @@ top_discipline_full_pool            ahead and the re-pipelined port level, and d
                                     these tests fail on a wrong choice. The other top-level
                                     tests print their exact, window and wrong counts (FIGURE
                                     discipline) and keep their eligibility and band checks.
-top_discipline_dry_s256_q4,         Committed wake-ups applied with headroom 0 while the
-top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below zero. Every
-top_discipline_dense_full_pool      decision of these tests matches the model.
-top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
-                                    takes effect when the old wheel entry drains.
+top_discipline_dry_s256_q4,         The exact discipline check departs at the port select,
+top_discipline_dry_s2k_q8,          for the same cause as top_discipline. No committed
+top_discipline_dense_full_pool      wake-up above its bucket is left.
 Timing                              ``make synth``: the scheduler misses the clock by 143 ps
                                     and etm_top by 80 ps in the estimate at the default
                                     build, on one path of the scheduler, from the cached
