@@ -197,15 +197,21 @@ and then retires the tag.
 4.6 Wheel insertion, evaluation and wake-up
 --------------------------------------------
 
-Per level, the token engine sends one insertion request per release
-(``ins_valid[0]`` peak, ``ins_valid[1]`` committed, with the node and the two
-wake-up times). A peak request is made whenever the release leaves P below
-zero. A committed request is made whenever the release leaves C below zero
-and the committed rate is not zero, whether or not this release debited C,
-so that a node whose committed wake-up was spent while its decisions were in
-flight is armed again. ``ins_pexact`` (``ins_cexact``) is low when the wait was longer
-than the coarse span and the time was cut to it. ``touch_valid`` marks both
-entries of a node as stale after a configuration write of its rates.
+Per level, the token engine sends one request per release and kind, with
+the node and the two wake-up times. An insertion (``ins_valid[0]`` peak,
+``ins_valid[1]`` committed) is requested whenever the release leaves P below
+zero, and whenever it leaves C below zero and the committed rate is not zero,
+whether or not this release debited C, so that a node whose committed wake-up
+was spent while its decisions were in flight is armed again. With
+``ins_valid`` high, ``ins_pexact`` (``ins_cexact``) is low when the wait was
+longer than the coarse span and the time was cut to it. With ``ins_valid``
+low, a high ``ins_pexact`` (``ins_cexact``) is a cancel, sent for every other
+release. A configuration write of a node's rates or bursts sends one request
+with ``touch_valid``: a retime of both kinds to the times computed from the
+new codes, or a cancel of the committed kind when the new committed rate is
+zero. Every request of a write or release leaves the token engine in the
+order the operations took its lane, and the wheel applies them in that
+order.
 
 The wheel holds at most one entry per node and kind. A request for a node
 whose entry of that kind is pending marks the entry stale instead. A stale or
@@ -217,8 +223,8 @@ and sends a wake-up for a result at or above zero. A trusted entry drains as
 a wake-up with headroom 0. Wake-ups go to the scheduler with ``wake_valid``
 and ``wake_ready`` (node, kind, headroom).
 
-The token engine announces every release to the wheel of each level one
-cycle after the release reaches it (``notice_valid``, ``notice_node``). An
+The token engine announces every release to the wheel of each level in the
+cycle the release reaches it (``notice_valid``, ``notice_node``). An
 evaluation result carries ``evres_stale`` when a release of its node reached
 the token engine after the evaluation was issued. With these the wheel holds
 back every wake-up that a later release has overtaken (section 7.1), so a
@@ -325,10 +331,20 @@ the coarse span (2^28 cycles) is cut to it and marked inexact.
 
 A release through a node and the next release through the same node one slot
 later are applied in order, with forwarding in the lane's read-modify-write.
-A background operation per slot and lane serves a configuration write (refill
-to the write cycle at the old rate, cap at the new burst, then switch to the
-new codes), an evaluation for the wheel, or the refresh sweep, which refills
-any node untouched for 2^30 cycles so that the timestamp never wraps.
+A background operation per slot and lane serves a configuration write, an
+evaluation for the wheel, or the refresh sweep, which refills any node
+untouched for 2^30 cycles so that the timestamp never wraps. A release always
+takes the lane in the cycle it arrives, so a write is applied in a cycle
+without a release.
+
+A configuration write refills both buckets to the write cycle at the old
+rates, caps them at the lower of the old and new bursts, stores the new
+codes and stamps the write cycle. Its wake-up times are computed from the
+capped buckets and the new reciprocals, from the write cycle, in the same way
+as for a release. A bucket at or above zero gives the write cycle itself.
+The table request holds the new reciprocals until it is done, so the lane
+takes them from the request rather than from the configuration RAM, whose
+read in the write's own cycle still returns the old codes.
 
 7. Timing wheel
 ===============
@@ -342,6 +358,33 @@ per slot, and accept up to two insertions per slot. A wake-up is never
 earlier than its time and, for an exact trusted entry, no later than its
 time plus one fine slot plus the drain backlog.
 
+Each kind has its own lane of node-indexed tables and slot lists. A node has
+at most one entry per kind. The slot lists are doubly linked through two node
+tables, next (successor and its slot) and previous, with a head and a tail
+word per list. The tail word also holds the list's epoch, a bit that flips
+every time the list is detached for draining or migration. The entry word of
+a node holds its flags and, while it is listed, its list and the list's
+epoch when it was appended, as the table below shows.
+
+==========  ==================================================================
+Field       Meaning
+==========  ==================================================================
+pending     The node has an entry, in a list, a chain, or out for evaluation
+stale       The time may be wrong, so the entry is evaluated when drained
+exact       The time was not cut to the coarse span
+cancelled   A release left the bucket at or above zero, so no wake-up follows
+retimed     Retimed while out for evaluation, so its result is evaluated again
+listed      In a slot list or a chain detached from one
+epoch       Epoch of the list when appended
+list        Fine or coarse list number
+==========  ==================================================================
+
+A listed entry whose epoch differs from its list's tail word has been
+detached with it. A fine list is detached again a full turn later and a
+coarse list half a turn later. The chain that holds the entry is drained
+or migrated before then, because the next detach of its kind waits for it,
+so one bit of epoch is enough.
+
 7.1 Wake-ups and releases of one node
 -------------------------------------
 
@@ -351,44 +394,88 @@ entry. A later release through the node changes the bucket, and its headroom
 must not be replaced by the older wake-up. The token engine and the wheel
 keep this order, and the scheduler applies what it receives.
 
-A release that reaches the token engine in cycle r is noticed by the wheels
-in r+1. Its headroom leaves in r+7 and is applied by the scheduler in r+9 or
-later. Its insertion request is issued by the wheel in r+11. A wake-up taken
-by the scheduler in cycle w is applied by w+1. The wheel treats a wake-up
-computed before the release as follows:
+A release whose dequeue handshake is in cycle h reaches the token engine in
+r = h+1 and is noticed by the wheels in the same cycle. Its headroom leaves
+in r+7 and is applied by the scheduler in r+9 or later. Its insertion or
+cancel request is issued by the wheel in r+11. A wake-up taken by the
+scheduler in cycle w is applied by w+1. The wheel treats a wake-up computed
+before the release as follows:
 
 * An evaluation issued in r-9 to r-1 returns with ``evres_stale``. The entry
   stays pending and stale, is queued for the next slot due and is evaluated
   again. An evaluation issued after r reads the bucket with the release in
   it, because the release takes the lane in its own cycle.
 * A result that waits in the wheel's result queue or second stage when the
-  notice arrives is handled in the same way.
-* A wake-up that waits in the wake queue when the notice arrives is dropped
-  from r+2 on. Its entry is no longer held, so the release's headroom stands
-  for it, followed by the release's own insertion request when the bucket is
-  still negative.
-* A trusted entry whose drain is issued in r to r+10 is evaluated instead
-  of woken, because the release's insertion request has not reached the
-  entry yet. The notice of the release that made an entry is always older
-  than that, so no entry is sent to evaluation by its own release.
+  notice arrives, or is pushed in the notice cycle, is handled in the same
+  way.
+* A wake-up that waits in the wake queue is withheld in the notice cycle and
+  dropped from r+1 on. Its entry is no longer held, so the release's headroom
+  stands for it, followed by the release's own insertion request when the
+  bucket is still negative.
+* A trusted entry whose drain is issued in r-1 to r+10 is evaluated instead
+  of woken, because the release's request has not reached the entry yet. The
+  notice of the release that made an entry is always older than that, so no
+  entry is sent to evaluation by its own release.
 
-The outcome for a wake-up computed before the release depends on the cycle
-in which the scheduler takes it, as the table below shows.
+The notice leaves the token engine in the cycle the release enters it, and
+the wheel compares it with the node at the head of its wake queue before
+``wake_valid``. This path from the dequeue unit's release register to the
+scheduler's wake-up input has no register, so that a wake-up is not taken in
+r. The outcome for a wake-up computed before the release depends on the
+cycle in which the scheduler takes it, as the table below shows.
 
 =================  ============================================================
 Wake-up taken      Outcome
 =================  ============================================================
-r-1 or earlier     Applied by r, then replaced by the release's headroom
-r                  Applied in r+1, then replaced by the release's headroom
-r+1                Applied in r+2, then replaced by the release's headroom
-r+2 or later       Not taken: dropped, or its entry is evaluated again
+r-2 or earlier     Applied by r-1, then replaced by the release's headroom
+r-1 (cycle h)      Applied in r, then replaced by the release's headroom
+r or later         Not taken: dropped, or its entry is evaluated again
 =================  ============================================================
 
-A release that leaves the bucket at or above zero sends no insertion
-request. A trusted entry of that node that drains more than ten cycles later
-still wakes with headroom 0. The release has already returned a headroom at
-or above zero, so the committed band does not change, and a peak headroom of
-0 is below the true bucket.
+A release that leaves a bucket at or above zero, or the committed bucket of
+a node whose committed rate is zero, sends a cancel for that kind. A pending
+entry of the kind is flagged and stays where it is, in its list or out for
+evaluation, and is dropped without a wake-up when it drains or its result
+returns. An insertion that reaches a cancelled entry clears the flag and
+marks it stale, so it is evaluated at its old time.
+
+Without the cancel, a trusted entry made before such a release would still
+wake the node with headroom 0, while the scheduler makes committed picks on
+the release's own headroom. Such a wake-up could be taken just before the
+release of one of those picks and replace C_h with 0 while C is already below
+zero. With it, a pending committed entry exists only while the node's last
+release left C below zero, and from nine cycles after that release the
+scheduler picks no more committed decisions. A committed decision picked
+earlier and released later can still meet the wake-up in the cycle of its
+dequeue handshake (h in the table), which neither the token engine nor the
+wheel sees.
+
+7.2 Moving an entry at a rate write
+-----------------------------------
+
+A retime request takes the lane's issue stage for four cycles, and nothing
+else is issued meanwhile, so no list changes under it. In the first cycle the
+entry, next and previous words of the node are read. A node with no entry,
+or a cancelled one, is left alone. An entry out for evaluation is flagged
+retimed, and its result, which used the old codes, is sent to evaluation
+again instead of being woken or appended. A listed entry is held, and in
+the third cycle the tail word of its list is read:
+
+* The list has the entry's epoch. The entry is unlinked: its predecessor's
+  next word (or the list head) takes its successor, and its successor's
+  previous word (or the list tail) takes its predecessor. The retime is then
+  issued again as an insertion, which appends the entry at its new time.
+* The list was detached as a coarse slot under migration. The link that
+  leads to the entry, the migration chain's head or its predecessor's next
+  word, is given the new slot, so the migration moves it to its new time.
+* The list was detached as a fine slot. The entry is due and is being
+  drained, so it is marked stale and evaluated with the new codes.
+
+A wake-up that has already left its entry keeps its headroom, as a decision
+in flight keeps its debit. The insertion queue holds eight requests, because
+requests may arrive in
+consecutive cycles while a retime holds the issue stage. A write reaches a
+lane at most once every eleven cycles, and releases at most once a slot.
 
 8. Scheduler
 ============

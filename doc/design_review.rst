@@ -72,8 +72,8 @@ The findings of the first review are listed below.
    * - DR-9
      - Peak and committed wake-ups per release need two insertions and evaluations per slot and level against one, so wake-ups fall behind or nodes are lost.
      - High
-     - C is debited only for committed service and a parked P only refills, so wake-up times are exact. Each wheel takes two insertions and two drains per slot. A wake-up computed before a release of its node is dropped or evaluated again, because the token engine notices every release to the wheel of its level (Electra-TM Architecture, section 7.1).
-     - top_dr09_wheel_parking_load (no committed pick below zero is left; its rate figure is missed, see the known issues), whl_notice_256, whl_notice_random_256, tok_directed, whl_sustained_4k, whl_sustained_coarse
+     - C is debited only for committed service and a parked P only refills, so wake-up times are exact. Each wheel takes two insertions and two drains per slot. A wake-up computed before a release of its node is dropped or evaluated again, because the token engine notices every release to the wheel of its level in the cycle it reaches the token engine, and a noticed wake-up is withheld in that cycle. A release that leaves a bucket at or above zero cancels the pending entry of that kind, so an entry made by an earlier release cannot wake the node after committed picks made on the newer headroom (Electra-TM Architecture, section 7.1).
+     - top_dr09_wheel_parking_load (no committed pick or wake-up below zero is left; its rate figure is missed, see the known issues), whl_cancel_256, whl_notice_256, whl_notice_random_256, tok_directed, whl_sustained_4k, whl_sustained_coarse
    * - DR-10
      - C is charged for excess service, so a node whose excess share exceeds its committed rate stays in the excess band and the split is 50/50 instead of 75/25.
      - High
@@ -124,8 +124,8 @@ The findings of the second review are listed below.
    * - DR-17
      - A rate raised on a parked node takes effect only at the old wake-up time, up to 671 ms later.
      - Medium
-     - Not fixed. A configuration write marks the node's entries stale, which corrects them only when they drain. Doubly linked slot lists would allow moving them at the write.
-     - top_dr17_rate_raise_parked
+     - The token engine refills the buckets to the write cycle at the old rates, caps them at the new bursts and computes the wake-up times from the new reciprocals. The wheel moves the node's pending entries to those times: slot lists are doubly linked, so an entry is unlinked and appended again in four cycles, and an entry in a detached list is relinked or evaluated (Electra-TM Architecture, sections 6 and 7.2). A write and a release of one node are applied in the order they take the token engine's lane.
+     - top_dr17_rate_raise_parked, whl_retime_256, whl_stale_4k, tok_directed, formal proof whl_conservation
    * - DR-18
      - The queue-state banks of the subscriber level need about three accesses per slot against two, limiting the block to about 67 Gb/s.
      - High

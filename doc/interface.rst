@@ -175,9 +175,12 @@ A configuration write of a node's rates or bursts refills both buckets to
 the cycle in which the token engine applies it, at the old rate, caps them at
 the new bursts, sets the timestamp to that cycle and then switches codes.
 That cycle is within a few hundred cycles of the write's AXI4-Lite
-handshake and is not otherwise visible. A node whose buckets are full stays
-full, so a model predicts it exactly when rates are written before traffic
-or on idle full nodes.
+handshake and is not otherwise visible. A node waiting for a wake-up is then
+woken at the time its bucket, as the write left it, returns to zero at the
+new rate, so a raised rate takes effect at once and a lowered one never
+wakes the node early. A committed wake-up is dropped when the new committed
+rate is zero. A node whose buckets are full stays full, so a model predicts
+it exactly when rates are written before traffic or on idle full nodes.
 
 5.3 Eligibility
 ---------------
@@ -194,12 +197,15 @@ refilled to zero, and is eligible again no earlier than that time.
 
 A wake-up restores a node's headroom from its bucket as it was when the
 wake-up was computed. A release's headroom is never replaced by a wake-up
-computed before that release, except that a release which leaves the bucket
-at or above zero can be followed by a wake-up with headroom 0. A decision is
-therefore served on committed tokens at a level only when the node's
-committed bucket, refilled to the pick, is at or above zero, apart from the
-committed debits of releases whose headroom the scheduler has not applied
-yet.
+computed before that release, and a release that leaves a bucket at or
+above zero cancels every such wake-up of that kind. The headroom of a
+wake-up taken in cycle w is at most the bucket refilled to w, with every
+release whose dequeue handshake is before w. A release whose handshake is in
+w itself can be missing from it, and its own headroom replaces the wake-up's
+when it is applied. A decision is therefore served on committed tokens at a
+level only when the node's committed bucket, refilled to the pick, is at or
+above zero, apart from the committed debits of releases whose headroom the
+scheduler has not applied yet.
 
 Rates and bursts count debit bytes. The output of a node in any window of T
 cycles, counted in packet LENGTH bytes, is at most rate x T + burst + 9,216
@@ -1006,12 +1012,18 @@ The outcomes below hold where requests meet on one address or resource.
 * A release and a wake-up of one node, in the same cycle or one cycle apart
   in either order. The headroom that remains is the release's, or that of a
   later wake-up that was computed after the release. A wake-up computed
-  before the release takes effect after it only as a headroom of 0 after a
-  release that left the bucket at or above zero (section 5.3).
+  before the release is never taken after the cycle of the release's dequeue
+  handshake. When the release leaves the bucket at or above zero, no wake-up
+  of that kind computed before it follows at all (section 5.3).
 * A configuration write against traffic on the same node. The write takes
   effect at one cycle between its AXI4-Lite handshake and its write
   response. Releases before that cycle use the old codes, releases after it
-  the new ones (section 5.2).
+  the new ones (section 5.2). The write is applied in a cycle that no
+  release takes, so a release and a write of one node are never applied
+  together, even when they arrive in the same cycle or one cycle apart. The
+  node's wake-up follows the later of the two: a release after the write
+  computes it from the new codes, and a write after a release moves the
+  release's wake-up to the time of the new codes.
 * A PORT_OVERHEAD or PORT_QUANTUM write against decisions on the port.
   The scheduler uses the register value of the cycle before each pick, and
   the debit of a decision in flight keeps the overhead it was made with.

@@ -101,6 +101,8 @@ module tb_whl_bench #(
   bit     m_eval      [ENTRIES];
   bit     m_sent      [ENTRIES];
   bit     m_expect    [ENTRIES];
+  bit     m_retimed   [ENTRIES];
+  bit     m_cancel    [ENTRIES];
   int     m_expect_hr [ENTRIES];
   longint m_order     [ENTRIES];
 
@@ -120,6 +122,8 @@ module tb_whl_bench #(
   int     positives = 0;
   int     negatives = 0;
   int     touches = 0;
+  longint last_retime = -100;
+  int     cancels = 0;
   longint worst_late = 0;
   longint order_seen[KINDS];
   longint order_count = 0;
@@ -157,7 +161,18 @@ module tb_whl_bench #(
 
   // A request may reach a pending entry only while the wheel surely still
   // holds it: not yet due, or out for evaluation with no result sent.
+  // A cancelled entry leaves without a trace at its drain, so the model lets
+  // it go once the drain is surely over.
+  function automatic void settle(int e);
+    if (m_pend[e] && m_cancel[e] && !m_eval[e] && !m_expect[e] &&
+        m_due[e] + FINE + slack < abs_now) begin
+      m_pend[e]   = 0;
+      m_cancel[e] = 0;
+    end
+  endfunction
+
   function automatic bit may_request(int e);
+    settle(e);
     if (!m_pend[e]) return 1;
     if (m_expect[e]) return 0;
     if (m_eval[e]) return !m_sent[e];
@@ -165,6 +180,7 @@ module tb_whl_bench #(
   endfunction
 
   function automatic void model_request(int e, longint at, bit exact, longint truth);
+    m_cancel[e] = 0;
     if (!m_pend[e]) begin
       m_pend[e]  = 1;
       m_stale[e] = 0;
@@ -181,15 +197,21 @@ module tb_whl_bench #(
     end
   endfunction
 
-  function automatic void model_touch(int node, longint truth);
-    for (int k = 0; k < KINDS; k++) begin
-      int e = entry_of(node, k);
-      if (m_pend[e]) begin
-        m_stale[e] = 1;
-        m_true[e]  = truth;
-      end
+  // A rate write moves a pending entry to its new time. One out for
+  // evaluation is evaluated again once its result is back.
+  function automatic void model_retime(int e, longint at, bit exact, longint truth);
+    if (!m_pend[e] || m_cancel[e]) return;
+    if (m_eval[e]) begin
+      m_retimed[e] = 1;
+      m_true[e]    = truth;
+      return;
     end
-    touches++;
+    m_stale[e] = 0;
+    m_exact[e] = exact;
+    m_pos[e]   = at;
+    m_due[e]   = (at > abs_now) ? at : abs_now;
+    m_true[e]  = truth;
+    m_order[e] = order_count++;
   endfunction
 
   function automatic longint late_limit(int e);
@@ -202,6 +224,7 @@ module tb_whl_bench #(
     check(node < NODES, $sformatf("wake for node %0d out of range", node));
     if (node >= NODES) return;
     check(m_pend[e], $sformatf("wake for node %0d kind %0d, which is not pending", node, kind));
+    check(!m_cancel[e], $sformatf("wake for node %0d kind %0d after its cancel", node, kind));
     if (!m_pend[e]) return;
     if (m_expect[e]) begin
       check(int'($signed(hr)) == m_expect_hr[e],
@@ -233,7 +256,7 @@ module tb_whl_bench #(
     evals++;
     check(node < NODES, $sformatf("evaluation for node %0d out of range", node));
     if (node >= NODES) return;
-    check(m_pend[e] && !m_eval[e] && !m_expect[e],
+    check(m_pend[e] && !m_eval[e] && !m_expect[e] && !m_cancel[e],
           $sformatf("evaluation of node %0d kind %0d not expected", node, kind));
     check(m_stale[e] || !m_exact[e],
           $sformatf("evaluation of trusted node %0d kind %0d", node, kind));
@@ -262,7 +285,24 @@ module tb_whl_bench #(
     evres_kind  <= 1'(e % KINDS);
     m_eval[e] = 0;
     m_sent[e] = 1;
-    if (abs_now >= m_true[e]) begin
+    if (m_cancel[e]) begin
+      // Dropped by the wheel whatever it says
+      evres_hr    <= HR_W'(-1);
+      evres_time  <= now + 32'd100;
+      evres_exact <= 1'b1;
+      m_pend[e]    = 0;
+      m_cancel[e]  = 0;
+      m_retimed[e] = 0;
+    end else if (m_retimed[e]) begin
+      // Computed before the write: the wheel evaluates the entry again
+      evres_hr    <= HR_W'(-1);
+      evres_time  <= now + 32'd100;
+      evres_exact <= 1'b1;
+      m_retimed[e] = 0;
+      m_stale[e]   = 1;
+      m_pos[e]     = abs_now;
+      m_due[e]     = abs_now;
+    end else if (abs_now >= m_true[e]) begin
       hr = $urandom_range(400, 0);
       evres_hr    <= HR_W'(hr);
       evres_time  <= now;
@@ -313,8 +353,9 @@ module tb_whl_bench #(
     endcase
   endfunction
 
-  // One insertion request of both, one or no kinds for a node
-  task automatic request(int node, bit [1:0] kinds, bit allow_inexact);
+  // One insertion request of both, one or no kinds for a node, or the
+  // retime of a rate write
+  task automatic request(int node, bit [1:0] kinds, bit allow_inexact, bit retime = 1'b0);
     longint at   [KINDS];
     longint truth[KINDS];
     bit     exact[KINDS];
@@ -333,14 +374,17 @@ module tb_whl_bench #(
         truth[k] = at[k] + $urandom_range(200000, 0);
       end
       if (!kinds[k]) continue;
-      model_request(entry_of(node, k), at[k], exact[k], truth[k]);
+      if (retime) model_retime(entry_of(node, k), at[k], exact[k], truth[k]);
+      else model_request(entry_of(node, k), at[k], exact[k], truth[k]);
     end
+    touch_valid <= retime;
+    touch_node  <= 16'(node);
     ins_valid  <= kinds;
     ins_node   <= 16'(node);
     ins_ptime  <= 32'(at[0]);
-    ins_pexact <= exact[0];
+    ins_pexact <= exact[0] && kinds[0];
     ins_ctime  <= 32'(at[1]);
-    ins_cexact <= exact[1];
+    ins_cexact <= exact[1] && kinds[1];
   endtask
 
   // A node is not requested again soon after a notice, because a trusted
@@ -361,6 +405,7 @@ module tb_whl_bench #(
   function automatic longint next_event();
     longint soonest = abs_now + COARSE_SPAN;
     for (int e = 0; e < ENTRIES; e++) begin
+      settle(e);
       if (m_pend[e]) begin
         if (m_eval[e] || m_expect[e]) return abs_now;
         if (m_pos[e] < soonest) soonest = m_pos[e];
@@ -391,12 +436,14 @@ module tb_whl_bench #(
   // ==========================================================================
   // Release notices against wake-ups
   // ==========================================================================
-  // A wake-up computed before a release of its node may be taken in the
-  // notice cycle. From the next cycle on it is dropped when it has left its
-  // entry, and evaluated again while the entry is pending.
+  // A wake-up computed before a release of its node is withheld from the
+  // notice cycle on. It is dropped when it has left its entry, and evaluated
+  // again while the entry is pending.
   task automatic tick();
     @(negedge clk);
     ins_valid    <= '0;
+    ins_pexact   <= 1'b0;
+    ins_cexact   <= 1'b0;
     touch_valid  <= 1'b0;
     evres_valid  <= 1'b0;
     evres_stale  <= 1'b0;
@@ -411,8 +458,8 @@ module tb_whl_bench #(
     ins_node   <= 16'(node);
     ins_ptime  <= 32'(at);
     ins_ctime  <= 32'(at);
-    ins_pexact <= exact;
-    ins_cexact <= exact;
+    ins_pexact <= exact && kind == 0;
+    ins_cexact <= exact && kind == 1;
   endtask
 
   task automatic notice(int node);
@@ -470,16 +517,15 @@ module tb_whl_bench #(
     bit woke, evaluated;
     int hr;
 
-    // Notice and take in the same cycle: the wake-up goes
+    // Notice in the cycle the wake-up would be taken: withheld, then dropped
     held_result(3, 1, 7);
     notice(3);
     wake_ready <= 1'b1;
     #1;
-    check(wake_valid && int'(wake_node) == 3 && int'($signed(wake_hr)) == 7,
-          "same cycle: wake-up withdrawn");
+    check(!wake_valid || int'(wake_node) != 3, "same cycle: wake-up not withheld");
     tick();
     next_out(3, 1, 200, woke, evaluated, hr);
-    check(!woke && !evaluated, "same cycle: a second wake-up or evaluation");
+    check(!woke && !evaluated, "same cycle: a wake-up or evaluation after the notice");
 
     // Take one cycle before the notice: the wake-up goes
     held_result(4, 1, 9);
@@ -561,6 +607,319 @@ module tb_whl_bench #(
   endtask
 
   // ==========================================================================
+  // Cancels from releases that leave a bucket at or above zero
+  // ==========================================================================
+  int woken_count[ENTRIES];
+  int evaluated_count[ENTRIES];
+
+  always @(posedge clk) begin
+    if (rst_n && wake_valid && wake_ready && int'(wake_node) < NODES) begin
+      woken_count[entry_of(int'(wake_node), int'(wake_kind))]++;
+    end
+    if (rst_n && eval_valid && eval_ready && int'(eval_node) < NODES) begin
+      evaluated_count[entry_of(int'(eval_node), int'(eval_kind))]++;
+    end
+  end
+
+  function automatic int outputs_of(int node, int kind);
+    return woken_count[entry_of(node, kind)] + evaluated_count[entry_of(node, kind)];
+  endfunction
+
+  task automatic cancel_one(int node, int kind);
+    ins_valid  <= '0;
+    ins_node   <= 16'(node);
+    ins_pexact <= kind == 0;
+    ins_cexact <= kind == 1;
+  endtask
+
+  task automatic answer_at(int node, int kind, int hr, longint at);
+    answer(node, kind, hr, 1'b0);
+    evres_time <= 32'(at);
+  endtask
+
+  task automatic cancel_cases();
+    bit     woke, evaluated;
+    int     hr;
+    longint due;
+    wake_ready <= 1'b1;
+    eval_ready <= 1'b1;
+
+    // Trusted entry cancelled before its time: nothing leaves, and the
+    // node's next entry is trusted again
+    due = (abs_now / FINE + 20) * FINE;
+    insert_one(9, 1, due, 1'b1);
+    repeat (4) tick();
+    cancel_one(9, 1);
+    next_out(9, 1, 600, woke, evaluated, hr);
+    check(!woke && !evaluated, "cancelled trusted entry: woken or evaluated");
+    insert_one(9, 1, abs_now + 80, 1'b1);
+    next_out(9, 1, 400, woke, evaluated, hr);
+    check(woke && !evaluated && hr == 0, "after a cancel: new entry not woken");
+
+    // Peak entry cancelled, its committed entry kept
+    due = (abs_now / FINE + 20) * FINE;
+    insert_one(10, 0, due, 1'b1);
+    tick();
+    insert_one(10, 1, due + 32, 1'b1);
+    repeat (3) tick();
+    cancel_one(10, 0);
+    next_out(10, 1, 600, woke, evaluated, hr);
+    check(woke && hr == 0 && abs_now >= due + 32, "committed entry lost by a peak cancel");
+    repeat (100) tick();
+    check(outputs_of(10, 0) == 0, "cancelled peak entry: woken or evaluated");
+
+    // Cancel while out for evaluation: the result at or above zero is
+    // dropped
+    insert_one(11, 1, abs_now + 40, 1'b0);
+    next_out(11, 1, 400, woke, evaluated, hr);
+    check(evaluated, "cancel in evaluation: entry not evaluated");
+    tick();
+    cancel_one(11, 1);
+    repeat (4) tick();
+    answer(11, 1, 6, 1'b0);
+    next_out(11, 1, 400, woke, evaluated, hr);
+    check(!woke && !evaluated, "cancel in evaluation: result woken");
+
+    // Cancel while out for evaluation: a negative result is dropped too
+    insert_one(12, 0, abs_now + 40, 1'b0);
+    next_out(12, 0, 400, woke, evaluated, hr);
+    check(evaluated, "cancel before a negative result: entry not evaluated");
+    tick();
+    cancel_one(12, 0);
+    repeat (4) tick();
+    answer_at(12, 0, -30, abs_now + 200);
+    next_out(12, 0, 800, woke, evaluated, hr);
+    check(!woke && !evaluated, "cancel before a negative result: entry kept");
+
+    // Cancelled, then a release below zero again: the entry is stale and is
+    // evaluated at its old time
+    due = (abs_now / FINE + 20) * FINE;
+    insert_one(13, 1, due, 1'b1);
+    repeat (2) tick();
+    cancel_one(13, 1);
+    repeat (2) tick();
+    insert_one(13, 1, due + 400, 1'b1);
+    next_out(13, 1, 600, woke, evaluated, hr);
+    check(evaluated && !woke && abs_now >= due, "cancelled then inserted: not evaluated");
+    repeat (2) tick();
+    answer_at(13, 1, -12, due + 400);
+    next_out(13, 1, 800, woke, evaluated, hr);
+    check(woke && hr == 0 && abs_now >= due + 400, "cancelled then inserted: no wake-up");
+
+    // Cancel of a node without an entry changes nothing
+    cancel_one(14, 0);
+    tick();
+    insert_one(14, 0, abs_now + 60, 1'b1);
+    next_out(14, 0, 400, woke, evaluated, hr);
+    check(woke && hr == 0, "cancel without an entry: next entry not woken");
+  endtask
+
+  // ==========================================================================
+  // Retimes from rate writes
+  // ==========================================================================
+  task automatic retime_one(int node, int kind, longint at, bit exact);
+    touch_valid <= 1'b1;
+    touch_node  <= 16'(node);
+    insert_one(node, kind, at, exact);
+  endtask
+
+  // Runs until the time, and checks that nothing of the entry left before
+  task automatic quiet_until(int node, int kind, longint at, string what);
+    int seen = outputs_of(node, kind);
+    while (abs_now < at) tick();
+    check(outputs_of(node, kind) == seen, $sformatf("%s: out before %0d", what, at));
+  endtask
+
+  // Expects a trusted wake-up of the entry within a slot and the drain of
+  // the slot list of its time
+  task automatic expect_wake(int node, int kind, longint at, string what);
+    bit woke, evaluated;
+    int hr;
+    quiet_until(node, kind, at - 1, what);
+    next_out(node, kind, int'(FINE) + 64, woke, evaluated, hr);
+    check(woke && !evaluated && hr == 0 && abs_now >= at,
+          $sformatf("%s: woken %0b evaluated %0b at %0d, due %0d", what, woke, evaluated, abs_now,
+                    at));
+  endtask
+
+  task automatic retime_cases();
+    longint base;
+    longint later;
+    bit     woke, evaluated;
+    int     hr;
+    wake_ready <= 1'b1;
+    eval_ready <= 1'b1;
+
+    // Raised and lowered within the fine span
+    base = abs_now;
+    insert_one(20, 0, base + 3000, 1'b1);
+    repeat (10) tick();
+    retime_one(20, 0, base + 600, 1'b1);
+    tick();
+    expect_wake(20, 0, base + 600, "fine raise");
+    base = abs_now;
+    insert_one(21, 1, base + 600, 1'b1);
+    repeat (10) tick();
+    retime_one(21, 1, base + 3000, 1'b1);
+    tick();
+    expect_wake(21, 1, base + 3000, "fine lower");
+
+    // Raised and lowered in the coarse span, and across the two spans
+    base = abs_now;
+    insert_one(22, 1, base + 200000, 1'b1);
+    repeat (10) tick();
+    retime_one(22, 1, base + 5000, 1'b1);
+    tick();
+    expect_wake(22, 1, base + 5000, "coarse raise");
+    base = abs_now;
+    insert_one(23, 0, base + 70000, 1'b1);
+    repeat (10) tick();
+    retime_one(23, 0, base + 250000, 1'b1);
+    tick();
+    expect_wake(23, 0, base + 250000, "coarse lower");
+    base = abs_now;
+    insert_one(24, 0, base + 1000, 1'b1);
+    repeat (10) tick();
+    retime_one(24, 0, base + 100000, 1'b1);
+    tick();
+    expect_wake(24, 0, base + 100000, "fine to coarse");
+
+    // From rate zero, an entry cut at the coarse span, and back to it
+    base = abs_now;
+    insert_one(25, 0, base + COARSE_SPAN, 1'b0);
+    repeat (10) tick();
+    retime_one(25, 0, base + 3000, 1'b1);
+    tick();
+    expect_wake(25, 0, base + 3000, "from rate zero");
+    base = abs_now;
+    insert_one(26, 1, base + 900, 1'b1);
+    repeat (10) tick();
+    retime_one(26, 1, base + COARSE_SPAN, 1'b0);
+    tick();
+    quiet_until(26, 1, base + 300000, "to rate zero");
+
+    // Head, middle and tail of one slot list, then an append behind them
+    base = (abs_now / FINE + 400) * FINE;
+    for (int n = 30; n < 34; n++) begin
+      insert_one(n, 0, base, 1'b1);
+      tick();
+    end
+    retime_one(31, 0, base + 5000, 1'b1);
+    tick();
+    retime_one(30, 0, base + 6000, 1'b1);
+    tick();
+    retime_one(33, 0, base + 7000, 1'b1);
+    tick();
+    insert_one(34, 0, base, 1'b1);
+    tick();
+    expect_wake(32, 0, base, "list: entry left in place");
+    next_out(34, 0, 4, woke, evaluated, hr);
+    check(woke && hr == 0, "list: entry appended after the unlinks not woken");
+    expect_wake(31, 0, base + 5000, "list: middle");
+    expect_wake(30, 0, base + 6000, "list: head");
+    expect_wake(33, 0, base + 7000, "list: tail");
+
+    // Out for evaluation: the old result is evaluated again
+    insert_one(40, 1, abs_now + 40, 1'b0);
+    next_out(40, 1, 400, woke, evaluated, hr);
+    check(evaluated, "in evaluation: entry not evaluated");
+    tick();
+    later = abs_now + 2000;
+    retime_one(40, 1, later, 1'b1);
+    repeat (4) tick();
+    answer_at(40, 1, -30, abs_now + 9000);
+    next_out(40, 1, 100, woke, evaluated, hr);
+    check(evaluated && !woke, "in evaluation: old result not evaluated again");
+    repeat (2) tick();
+    answer_at(40, 1, -5, later);
+    expect_wake(40, 1, later, "in evaluation: new time");
+
+    // Committed rate written to zero, and a node without an entry
+    base = abs_now;
+    insert_one(41, 1, base + 800, 1'b1);
+    repeat (4) tick();
+    touch_valid <= 1'b1;
+    touch_node  <= 16'd41;
+    cancel_one(41, 1);
+    tick();
+    retime_one(42, 0, base + 300, 1'b1);
+    tick();
+    quiet_until(41, 1, base + 2000, "retimed to rate zero");
+    check(outputs_of(42, 0) == 0, "retime without an entry: output");
+
+    // Release and write of one node one to three cycles apart, both orders
+    for (int offset = 1; offset <= 3; offset++) begin
+      base = abs_now;
+      insert_one(50 + offset, 0, base + 900, 1'b1);
+      repeat (offset) tick();
+      retime_one(50 + offset, 0, base + 400, 1'b1);
+      tick();
+      expect_wake(50 + offset, 0, base + 400, $sformatf("insert then retime, %0d cycles", offset));
+      base = abs_now;
+      insert_one(60 + offset, 1, base + 500, 1'b1);
+      repeat (20) tick();
+      retime_one(60 + offset, 1, base + 700, 1'b1);
+      repeat (offset) tick();
+      insert_one(60 + offset, 1, base + 1500, 1'b1);
+      tick();
+      quiet_until(60 + offset, 1, base + 699, "retime then insert");
+      next_out(60 + offset, 1, int'(FINE) + 64, woke, evaluated, hr);
+      check(evaluated && abs_now >= base + 700,
+            $sformatf("retime then insert, %0d cycles: not evaluated at the retimed time", offset));
+      repeat (2) tick();
+      answer_at(60 + offset, 1, -3, base + 1500);
+      expect_wake(60 + offset, 1, base + 1500, "retime then insert: result");
+    end
+
+    // Retime of the last entry of a slot list that is being drained: it is
+    // due, and is evaluated with the new rates when its turn comes
+    base = (abs_now / FINE + 300) * FINE;
+    for (int n = 150; n < 230; n++) begin
+      insert_one(n, 1, base, 1'b1);
+      tick();
+    end
+    while (abs_now < base + 12) tick();
+    retime_one(229, 1, base + 3000, 1'b1);
+    next_out(229, 1, 400, woke, evaluated, hr);
+    check(evaluated && !woke, "retime in a draining slot: not evaluated");
+    repeat (2) tick();
+    answer_at(229, 1, -40, base + 3000);
+    expect_wake(229, 1, base + 3000, "retime in a draining slot: result");
+    for (int n = 150; n < 229; n++) begin
+      check(woken_count[entry_of(n, 1)] == 1, $sformatf("draining slot: node %0d not woken", n));
+    end
+
+    // Retime during a migration: a full coarse slot is moved to the fine
+    // wheel half a turn ahead, and its last entry is retimed meanwhile
+    begin
+      int     head;
+      longint turn  = FINE_SPAN;
+      longint slot0 = (abs_now / turn + 3) * turn + 100 * FINE;
+      longint start = (slot0 / turn) * turn - turn / 2;
+      for (int n = 100; n < 250; n++) begin
+        insert_one(n, 0, slot0 + longint'(n - 100) * FINE, 1'b1);
+        tick();
+      end
+      while (abs_now < start + 20) tick();
+      later = abs_now + 300;
+      retime_one(249, 0, later, 1'b1);
+      tick();
+
+      // The entry behind the head of the chain, which the chain reaches
+      // while the retime is on its way
+      repeat (16) tick();
+      head = int'(u_dut.g_lane[0].u_lane.move_head_q[$clog2(NODES)-1:0]) + 1;
+      check(u_dut.g_lane[0].u_lane.move_valid_q && head > 100 && head < 240,
+            "retime in migration: chain not under way");
+      retime_one(head, 0, later + 40, 1'b1);
+      tick();
+      expect_wake(249, 0, later, "retime in migration");
+      expect_wake(head, 0, later + 40, "retime at the head of the migration");
+      expect_wake(248, 0, slot0 + 148 * FINE, "migration: neighbour kept");
+    end
+  endtask
+
+  // ==========================================================================
   // Main loop
   // ==========================================================================
   longint cycle = 0;
@@ -594,7 +953,7 @@ module tb_whl_bench #(
           ins_ptime  <= 32'(batch_at);
           ins_ctime  <= 32'(batch_at);
           ins_pexact <= 1'b1;
-          ins_cexact <= 1'b1;
+          ins_cexact <= batch_kinds > 1;
           issued++;
         end else begin
           stimulus_done = 1;
@@ -623,11 +982,26 @@ module tb_whl_bench #(
             node  = $urandom_range(NODES - 1, 0);
             kinds = 2'($urandom_range(3, 1));
             if (mode == "stale" && $urandom_range(3, 0) == 0) begin
-              // Touch after a rate change: new true time, maybe earlier
-              if (node_free(node, 2'b11)) begin
-                touch_valid <= 1'b1;
-                touch_node  <= 16'(node);
-                model_touch(node, abs_now + $urandom_range(30000, 0));
+              // Retime after a rate change: new times, earlier or later. The
+              // token engine takes at least eleven cycles for each write.
+              if (node_free(node, 2'b11) && abs_now >= last_retime + 12) begin
+                request(node, 2'b11, 1'b1, 1'b1);
+                last_retime = abs_now;
+                touches++;
+              end
+            end else if (mode == "stale" && $urandom_range(7, 0) == 0) begin
+              // A release that leaves the buckets of these kinds at or above zero
+              if (node_free(node, kinds)) begin
+                for (int k = 0; k < KINDS; k++) begin
+                  if (kinds[k] && m_pend[entry_of(node, k)]) begin
+                    m_cancel[entry_of(node, k)] = 1;
+                    cancels++;
+                  end
+                end
+                ins_valid  <= '0;
+                ins_node   <= 16'(node);
+                ins_pexact <= kinds[0];
+                ins_cexact <= kinds[1];
               end
             end else if (node_free(node, kinds)) begin
               request(node, kinds, mode != "fine");
@@ -680,6 +1054,8 @@ module tb_whl_bench #(
       m_sent[e]   = 0;
       m_expect[e] = 0;
       m_order[e]  = 0;
+      m_retimed[e] = 0;
+      m_cancel[e]  = 0;
     end
 
     abs_now     = 0;
@@ -707,12 +1083,14 @@ module tb_whl_bench #(
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    if (mode == "notice") begin
+    if (mode == "notice" || mode == "cancel" || mode == "retime") begin
       while (!init_done) tick();
       // The cursor first catches up with the time spent in initialization
       repeat (int'(abs_now) / 4 + 64) tick();
-      notice_cases();
-      $display("whl notice: %0d checks", checks);
+      if (mode == "notice") notice_cases();
+      else if (mode == "cancel") cancel_cases();
+      else retime_cases();
+      $display("whl %s: %0d checks", mode, checks);
       if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
       else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
       $finish;
@@ -729,6 +1107,8 @@ module tb_whl_bench #(
       end
 
       ins_valid   <= '0;
+      ins_pexact  <= 1'b0;
+      ins_cexact  <= 1'b0;
       touch_valid <= 1'b0;
       evres_valid <= 1'b0;
 
@@ -797,6 +1177,7 @@ module tb_whl_bench #(
 
     // Nothing lost: every entry still pending is due well after now
     for (int e = 0; e < ENTRIES; e++) begin
+      settle(e);
       if (m_pend[e]) begin
         far_count++;
         check(!m_eval[e] && !m_expect[e] && m_pos[e] > abs_now,
@@ -806,9 +1187,9 @@ module tb_whl_bench #(
     end
     check(wakes > 0, "no wake-up seen");
     if (mode == "stale") begin
-      check(stales > 0 && positives > 0 && negatives > 0 && touches > 0,
-            $sformatf("stale mix not reached: %0d stale, %0d positive, %0d negative, %0d touch",
-                      stales, positives, negatives, touches));
+      check(stales > 0 && positives > 0 && negatives > 0 && touches > 0 && cancels > 0,
+            $sformatf("stale mix not reached: %0d stale, %0d positive, %0d negative, %0d touch, %0d cancel",
+                      stales, positives, negatives, touches, cancels));
     end
     if (mode == "sameslot") begin
       check(wakes == 2 * batch_kinds * NODES, $sformatf("%0d wakes for %0d entries", wakes,
