@@ -17,6 +17,8 @@ rtl/etm_qtb.v
 rtl/etm_cfg_recip.v
 rtl/etm_cfg_axil.v
 rtl/etm_cfg_regs.v
+rtl/etm_cfg_shadow.v
+rtl/etm_cfg_shadow_commit.v
 rtl/etm_cfg_tbl.v
 rtl/etm_cfg.v
 rtl/etm_tok_refill.v

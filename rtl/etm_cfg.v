@@ -193,11 +193,23 @@ module etm_cfg (
   // ==========================================================================
   // Registers
   // ==========================================================================
-  wire                  tbl_start;
-  wire                  tbl_busy;
-  wire                  tbl_done;
-  wire [1:0]            tbl_result;
-  wire [TBL_DATA_W-1:0] tbl_rdata;
+  wire                   tbl_start;
+  wire                   tbl_busy;
+  wire                   tbl_done;
+  wire [1:0]             tbl_result;
+  wire [TBL_DATA_W-1:0]  tbl_rdata;
+  wire                   dir_write;
+  wire [TBL_ID_W-1:0]    dir_id;
+  wire [TBL_INDEX_W-1:0] dir_index;
+  wire [TBL_DATA_W-1:0]  dir_wdata;
+  wire                   shd_commit_valid;
+  wire [1:0]             shd_commit_level;
+  wire [TBL_INDEX_W-1:0] shd_commit_index;
+  wire                   shd_commit_done;
+  wire                   shd_commit_error;
+  wire [DATA_W-1:0]      shd_status;
+  wire                   shd_status_clear;
+  wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status_all;
 
   etm_cfg_regs u_regs (
       .clk              (clk),
@@ -226,18 +238,25 @@ module etm_cfg (
       .cfg_port_overhead(cfg_port_overhead),
       .cfg_port_quantum (cfg_port_quantum),
       .tbl_start        (tbl_start),
-      .tbl_write        (cfg_tbl_write),
+      .tbl_write        (dir_write),
       .tbl_clear        (cfg_tbl_clear),
-      .tbl_id           (cfg_tbl_id),
-      .tbl_index        (cfg_tbl_index),
-      .tbl_wdata        (cfg_tbl_wdata),
+      .tbl_id           (dir_id),
+      .tbl_index        (dir_index),
+      .tbl_wdata        (dir_wdata),
       .tbl_busy         (tbl_busy),
       .tbl_done         (tbl_done),
       .tbl_result       (tbl_result),
       .tbl_rdata        (tbl_rdata),
+      .shd_commit_valid (shd_commit_valid),
+      .shd_commit_level (shd_commit_level),
+      .shd_commit_index (shd_commit_index),
+      .shd_commit_done  (shd_commit_done),
+      .shd_commit_error (shd_commit_error),
+      .shd_status       (shd_status),
+      .shd_status_clear (shd_status_clear),
       .init_done        (init_done),
       .fatal            (fatal),
-      .ecc_status       (ecc_status),
+      .ecc_status       (ecc_status_all),
       .ecc_clear        (cfg_ecc_clear),
       .adm_used_count   (adm_used_count),
       .adm_evt_valid    (adm_evt_valid),
@@ -246,22 +265,109 @@ module etm_cfg (
   );
 
   // ==========================================================================
+  // Commit queue and command arbiter
+  // ==========================================================================
+  wire                  seq_start;
+  wire                  seq_commit;
+  wire                  seq_busy;
+  wire                  seq_done;
+  wire [1:0]            seq_result;
+  wire [TBL_DATA_W-1:0] seq_rdata;
+
+  etm_cfg_shadow_commit u_commit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .commit_valid(shd_commit_valid),
+      .commit_level(shd_commit_level),
+      .commit_index(shd_commit_index),
+      .commit_done (shd_commit_done),
+      .commit_error(shd_commit_error),
+      .status_clear(shd_status_clear),
+      .status      (shd_status),
+      .dir_start   (tbl_start),
+      .dir_write   (dir_write),
+      .dir_id      (dir_id),
+      .dir_index   (dir_index),
+      .dir_wdata   (dir_wdata),
+      .dir_busy    (tbl_busy),
+      .dir_done    (tbl_done),
+      .dir_result  (tbl_result),
+      .seq_start   (seq_start),
+      .seq_write   (cfg_tbl_write),
+      .seq_commit  (seq_commit),
+      .seq_id      (cfg_tbl_id),
+      .seq_index   (cfg_tbl_index),
+      .seq_wdata   (cfg_tbl_wdata),
+      .seq_busy    (seq_busy),
+      .seq_done    (seq_done),
+      .seq_result  (seq_result),
+      .seq_rdata   (seq_rdata)
+  );
+
+  assign tbl_rdata = seq_rdata;
+
+  // ==========================================================================
+  // Shadow tables
+  // ==========================================================================
+  wire                  shd_valid;
+  wire                  shd_done;
+  wire [TBL_DATA_W-1:0] shd_rdata;
+  wire                  shd_ecc_clear;
+  // Not read while the status bus has fewer tables than the shadow's number
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ECC_ST_W-1:0]   shd_ecc_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  shd_init_done;
+
+  etm_cfg_shadow u_shadow (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tbl_valid    (shd_valid),
+      .tbl_write    (cfg_tbl_write),
+      .tbl_id       (cfg_tbl_id),
+      .tbl_index    (cfg_tbl_index),
+      .tbl_wdata    (cfg_tbl_wdata),
+      .shd_tbl_done (shd_done),
+      .shd_tbl_rdata(shd_rdata),
+      .err_clear    (shd_ecc_clear),
+      .err_status   (shd_ecc_status),
+      .init_done    (shd_init_done)
+  );
+
+  // The shadow status replaces its slot of the register block's status bus
+  // once the bus has that many tables.
+  generate
+    if (ECC_TBL_CFG_SHADOW < ECC_TABLES) begin : g_shd_ecc
+      assign shd_ecc_clear = cfg_ecc_clear[ECC_TBL_CFG_SHADOW];
+      assign ecc_status_all = (ecc_status &
+                               ~({{((ECC_TABLES - 1) * ECC_ST_W) {1'b0}}, {ECC_ST_W{1'b1}}} <<
+                                 (ECC_TBL_CFG_SHADOW * ECC_ST_W))) |
+                              ({{((ECC_TABLES - 1) * ECC_ST_W) {1'b0}}, shd_ecc_status} <<
+                               (ECC_TBL_CFG_SHADOW * ECC_ST_W));
+    end else begin : g_no_shd_ecc
+      assign shd_ecc_clear  = 1'b0;
+      assign ecc_status_all = ecc_status;
+    end
+  endgenerate
+
+  // ==========================================================================
   // Table sequencer
   // ==========================================================================
   etm_cfg_tbl u_tbl (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .start               (tbl_start),
+      .start               (seq_start),
       .cmd_write           (cfg_tbl_write),
+      .cmd_commit          (seq_commit),
       .cmd_id              (cfg_tbl_id),
       .cmd_index           (cfg_tbl_index),
       .cmd_peak_rate       (cfg_tbl_wdata[TE_PRATE_LSB+:RATE_CODE_W]),
       .cmd_commit_rate     (cfg_tbl_wdata[TE_CRATE_LSB+:RATE_CODE_W]),
-      .busy                (tbl_busy),
-      .done                (tbl_done),
-      .result              (tbl_result),
-      .rdata               (tbl_rdata),
-      .init_done           (init_done),
+      .busy                (seq_busy),
+      .done                (seq_done),
+      .result              (seq_result),
+      .rdata               (seq_rdata),
+      .init_done           (init_done && shd_init_done),
       .cfg_tbl_adm_valid   (cfg_tbl_adm_valid),
       .cfg_tbl_sch_valid   (cfg_tbl_sch_valid),
       .cfg_tbl_tok_valid   (cfg_tbl_tok_valid),
@@ -276,7 +382,10 @@ module etm_cfg (
       .tok_tbl_rdata       (tok_tbl_rdata),
       .cfg_tbl_sts_valid   (cfg_tbl_sts_valid),
       .sts_tbl_done        (sts_tbl_done),
-      .sts_tbl_rdata       (sts_tbl_rdata)
+      .sts_tbl_rdata       (sts_tbl_rdata),
+      .cfg_tbl_shd_valid   (shd_valid),
+      .shd_tbl_done        (shd_done),
+      .shd_tbl_rdata       (shd_rdata)
   );
 
 endmodule

@@ -38,6 +38,13 @@ module etm_cfg_regs (
     tbl_done,
     tbl_result,
     tbl_rdata,
+    shd_commit_valid,
+    shd_commit_level,
+    shd_commit_index,
+    shd_commit_done,
+    shd_commit_error,
+    shd_status,
+    shd_status_clear,
     init_done,
     fatal,
     ecc_status,
@@ -127,6 +134,13 @@ module etm_cfg_regs (
   input wire tbl_done;
   input wire [1:0] tbl_result;
   input wire [TBL_DATA_W-1:0] tbl_rdata;
+  output reg shd_commit_valid;
+  output wire [1:0] shd_commit_level;
+  output wire [TBL_INDEX_W-1:0] shd_commit_index;
+  input wire shd_commit_done;
+  input wire shd_commit_error;
+  input wire [DATA_W-1:0] shd_status;
+  output wire shd_status_clear;
   input wire init_done;
   input wire fatal;
   input wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status;
@@ -165,6 +179,7 @@ module etm_cfg_regs (
   reg                   tbl_clear_q;
   reg [TBL_ID_W-1:0]    tbl_id_q;
   reg [TBL_INDEX_W-1:0] tbl_index_q;
+  reg [SHD_LEVEL_LSB+1:0] shd_commit_q;
   reg [DATA_W-1:0]      tbl_data_q      [0:TBL_WORDS-1];
   reg [RATE_W-1:0]      port_rate_q     [0:NUM_PORTS-1];
   reg [BURST_W-1:0]     port_burst_q    [0:NUM_PORTS-1];
@@ -251,10 +266,12 @@ module etm_cfg_regs (
 
   reg                   wr_refused;
   reg                   wr_table_cmd;
+  reg                   wr_commit;
 
   always @(*) begin
     wr_refused   = 1'b0;
     wr_table_cmd = 1'b0;
+    wr_commit    = 1'b0;
     case (wr_word)
       REG_ID, REG_BUILD, REG_STATUS, REG_EVENT, REG_TIME, REG_TBL_STATUS: wr_refused = 1'b1;
       REG_CTRL:                                                          wr_refused = ctrl_refused;
@@ -263,6 +280,8 @@ module etm_cfg_regs (
       REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1:                       wr_refused = 1'b0;
       REG_TBL_DATA2, REG_TBL_DATA3:                                      wr_refused = 1'b0;
       REG_TBL_CMD:                                                       wr_table_cmd = 1'b1;
+      REG_SHD_COMMIT:                                                    wr_commit = 1'b1;
+      REG_SHD_STATUS:                                                    wr_refused = 1'b0;
       default: begin
         if (wr_port_blk) begin
           wr_refused = (wr_port_reg == REG_PORT_QUANTUM) && quantum_refused;
@@ -355,6 +374,23 @@ module etm_cfg_regs (
 
   integer w;
 
+  // A commit is held until the commit queue takes or refuses it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shd_commit_valid <= 1'b0;
+      shd_commit_q     <= {(SHD_LEVEL_LSB + 2) {1'b0}};
+    end else if (wr_valid && wr_commit) begin
+      shd_commit_valid <= 1'b1;
+      shd_commit_q     <= wr_data[SHD_LEVEL_LSB+1:0];
+    end else if (shd_commit_done) begin
+      shd_commit_valid <= 1'b0;
+    end
+  end
+
+  assign shd_commit_level = shd_commit_q[SHD_LEVEL_LSB+:2];
+  assign shd_commit_index = shd_commit_q[SHD_INDEX_LSB+:TBL_INDEX_W];
+  assign shd_status_clear = wr_apply && (wr_word == REG_SHD_STATUS);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_start   <= 1'b0;
@@ -413,8 +449,9 @@ module etm_cfg_regs (
   // ==========================================================================
   // Write response
   // ==========================================================================
-  // A table command answers when the sequencer finishes. No other write can
-  // be outstanding meanwhile, so the two sources never meet.
+  // A table command answers when the sequencer finishes and a commit when
+  // the commit queue takes it. No other write can be outstanding meanwhile,
+  // so the sources never meet.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_done  <= 1'b0;
@@ -422,8 +459,11 @@ module etm_cfg_regs (
     end else if (tbl_done) begin
       wr_done  <= 1'b1;
       wr_error <= (tbl_result != TBL_OK);
+    end else if (shd_commit_done) begin
+      wr_done  <= 1'b1;
+      wr_error <= shd_commit_error;
     end else begin
-      wr_done  <= wr_valid && !wr_table_cmd;
+      wr_done  <= wr_valid && !wr_table_cmd && !wr_commit;
       wr_error <= wr_refused;
     end
   end
@@ -536,6 +576,8 @@ module etm_cfg_regs (
       REG_TBL_DATA1:    rd_value = tbl_data_q[1];
       REG_TBL_DATA2:    rd_value = tbl_data_q[2];
       REG_TBL_DATA3:    rd_value = tbl_data_q[3];
+      REG_SHD_COMMIT:   rd_value[SHD_LEVEL_LSB+1:0] = shd_commit_q;
+      REG_SHD_STATUS:   rd_value = shd_status;
       default: begin
         if (rd_port_blk) begin
           case (rd_port_reg)

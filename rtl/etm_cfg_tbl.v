@@ -7,6 +7,7 @@ module etm_cfg_tbl (
     rst_n,
     start,
     cmd_write,
+    cmd_commit,
     cmd_id,
     cmd_index,
     cmd_peak_rate,
@@ -30,7 +31,10 @@ module etm_cfg_tbl (
     tok_tbl_rdata,
     cfg_tbl_sts_valid,
     sts_tbl_done,
-    sts_tbl_rdata
+    sts_tbl_rdata,
+    cfg_tbl_shd_valid,
+    shd_tbl_done,
+    shd_tbl_rdata
 );
 
 `include "etm_params.vh"
@@ -48,6 +52,7 @@ module etm_cfg_tbl (
   input wire rst_n;
   input wire start;
   input wire cmd_write;
+  input wire cmd_commit;
   input wire [TBL_ID_W-1:0] cmd_id;
   input wire [TBL_INDEX_W-1:0] cmd_index;
   input wire [RATE_CODE_W-1:0] cmd_peak_rate;
@@ -72,6 +77,9 @@ module etm_cfg_tbl (
   output wire cfg_tbl_sts_valid;
   input wire sts_tbl_done;
   input wire [TBL_DATA_W-1:0] sts_tbl_rdata;
+  output wire cfg_tbl_shd_valid;
+  input wire shd_tbl_done;
+  input wire [TBL_DATA_W-1:0] shd_tbl_rdata;
 
   // ==========================================================================
   // Command decode
@@ -82,21 +90,29 @@ module etm_cfg_tbl (
                       (cmd_id == TBL_GROUP_BUCKET);
   wire stats_table  = (cmd_id == TBL_QUEUE_STATS) || (cmd_id == TBL_SUB_STATS) ||
                       (cmd_id == TBL_QUEUE_DROPS) || (cmd_id == TBL_SUB_DROPS);
+  wire shd_table    = (cmd_id == TBL_QUEUE_SHADOW) || (cmd_id == TBL_SUB_SHADOW) ||
+                      (cmd_id == TBL_GROUP_SHADOW);
   wire queue_table  = (cmd_id == TBL_QUEUE_CFG) || (cmd_id == TBL_QUEUE_BUCKET) ||
-                      (cmd_id == TBL_QUEUE_STATS) || (cmd_id == TBL_QUEUE_DROPS);
+                      (cmd_id == TBL_QUEUE_STATS) || (cmd_id == TBL_QUEUE_DROPS) ||
+                      (cmd_id == TBL_QUEUE_SHADOW);
   wire sub_table    = (cmd_id == TBL_SUB_CFG) || (cmd_id == TBL_SUB_BUCKET) ||
-                      (cmd_id == TBL_SUB_STATS) || (cmd_id == TBL_SUB_DROPS);
+                      (cmd_id == TBL_SUB_STATS) || (cmd_id == TBL_SUB_DROPS) ||
+                      (cmd_id == TBL_SUB_SHADOW);
 
   wire [TBL_INDEX_W:0] index_limit = queue_table ? NUM_QUEUES[TBL_INDEX_W:0] :
                                      sub_table ? NUM_SUBSCRIBERS[TBL_INDEX_W:0] :
                                      NUM_GROUPS[TBL_INDEX_W:0];
 
-  wire bad_table = !(cfg_table || ((bucket_table || stats_table) && !cmd_write));
+  wire bad_table = !(cfg_table || shd_table || ((bucket_table || stats_table) && !cmd_write));
   wire bad_index = ({1'b0, cmd_index} >= index_limit);
 
   // Units that own fields of the table
   wire use_adm   = (cmd_id == TBL_QUEUE_CFG) || (cmd_id == TBL_SUB_CFG);
   wire use_sch   = cfg_table;
+  wire use_tok   = !stats_table && !shd_table;
+
+  // A direct write of a configuration table is copied into its shadow
+  wire use_shd   = shd_table || (cfg_table && cmd_write && !cmd_commit);
   wire sch_first = cmd_write && ((cmd_id == TBL_SUB_CFG) || (cmd_id == TBL_GROUP_CFG));
 
   // ==========================================================================
@@ -134,21 +150,26 @@ module etm_cfg_tbl (
   reg                  sch_pend_q;
   reg                  tok_pend_q;
   reg                  sts_pend_q;
+  reg                  shd_pend_q;
   reg [TBL_DATA_W-1:0] gather_q;
 
   wire adm_hit = adm_pend_q && adm_tbl_done;
   wire sch_hit = sch_pend_q && sch_tbl_done;
   wire tok_hit = cfg_tbl_tok_valid && tok_tbl_done;
   wire sts_hit = sts_pend_q && sts_tbl_done;
+  wire shd_hit = shd_pend_q && shd_tbl_done;
+  wire shd_use = shd_hit && shd_table;
 
   wire [TBL_DATA_W-1:0] gathered = gather_q |
                                    (adm_hit ? adm_tbl_rdata : {TBL_DATA_W{1'b0}}) |
                                    (sch_hit ? sch_tbl_rdata : {TBL_DATA_W{1'b0}}) |
                                    (tok_hit ? tok_tbl_rdata : {TBL_DATA_W{1'b0}}) |
-                                   (sts_hit ? sts_tbl_rdata : {TBL_DATA_W{1'b0}});
+                                   (sts_hit ? sts_tbl_rdata : {TBL_DATA_W{1'b0}}) |
+                                   (shd_use ? shd_tbl_rdata : {TBL_DATA_W{1'b0}});
 
   wire units_left = (adm_pend_q && !adm_hit) || (sch_pend_q && !sch_hit) ||
-                    (tok_pend_q && !tok_hit) || (sts_pend_q && !sts_hit);
+                    (tok_pend_q && !tok_hit) || (sts_pend_q && !sts_hit) ||
+                    (shd_pend_q && !shd_hit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,6 +178,7 @@ module etm_cfg_tbl (
       sch_pend_q <= 1'b0;
       tok_pend_q <= 1'b0;
       sts_pend_q <= 1'b0;
+      shd_pend_q <= 1'b0;
       gather_q   <= {TBL_DATA_W{1'b0}};
       done       <= 1'b0;
       result     <= TBL_OK;
@@ -185,8 +207,9 @@ module etm_cfg_tbl (
               state_q    <= ST_UNITS;
               adm_pend_q <= use_adm;
               sch_pend_q <= use_sch;
-              tok_pend_q <= !stats_table;
+              tok_pend_q <= use_tok;
               sts_pend_q <= stats_table;
+              shd_pend_q <= use_shd;
             end
           end
         end
@@ -203,6 +226,7 @@ module etm_cfg_tbl (
               state_q    <= ST_UNITS;
               adm_pend_q <= use_adm;
               tok_pend_q <= 1'b1;
+              shd_pend_q <= use_shd;
             end
           end
         end
@@ -221,6 +245,9 @@ module etm_cfg_tbl (
           if (sts_hit) begin
             sts_pend_q <= 1'b0;
           end
+          if (shd_hit) begin
+            shd_pend_q <= 1'b0;
+          end
           if (!units_left) begin
             state_q <= ST_IDLE;
             done    <= 1'b1;
@@ -237,5 +264,6 @@ module etm_cfg_tbl (
   assign cfg_tbl_sch_valid = sch_pend_q;
   assign cfg_tbl_tok_valid = tok_pend_q && (recip_ready || !cmd_write);
   assign cfg_tbl_sts_valid = sts_pend_q;
+  assign cfg_tbl_shd_valid = shd_pend_q;
 
 endmodule

@@ -122,6 +122,9 @@ localparam [3:0] TBL_QUEUE_STATS  = 4'd6;
 localparam [3:0] TBL_SUB_STATS    = 4'd7;
 localparam [3:0] TBL_QUEUE_DROPS  = 4'd8;
 localparam [3:0] TBL_SUB_DROPS    = 4'd9;
+localparam [3:0] TBL_QUEUE_SHADOW = 4'd10;
+localparam [3:0] TBL_SUB_SHADOW   = 4'd11;
+localparam [3:0] TBL_GROUP_SHADOW = 4'd12;
 
 localparam integer TBL_DATA_W = 128;
 
@@ -149,6 +152,16 @@ localparam integer TE_BPFRAC_LSB    = 104;
 // Counter entries (read only)
 localparam integer TE_PACKETS_LSB   = 0;     // packets, 64 bits
 localparam integer TE_BYTES_LSB     = 64;    // bytes, 64 bits
+
+// Shadow word: the rate, burst and weight fields of an entry, stored XOR
+// SHD_RESET so that the cleared RAM reads as the reset configuration
+localparam integer SHD_W            = 64;
+localparam integer SHD_PRATE_LSB    = 0;
+localparam integer SHD_CRATE_LSB    = 16;
+localparam integer SHD_PBURST_LSB   = 32;
+localparam integer SHD_CBURST_LSB   = 44;
+localparam integer SHD_WEIGHT_LSB   = 56;
+localparam [63:0] SHD_RESET         = 64'h01FF_FFFF_0000_FFFF;
 
 // Table command results
 localparam [1:0] TBL_OK        = 2'd0;
@@ -206,6 +219,8 @@ localparam [15:0] REG_TBL_DATA0    = 16'h0090;
 localparam [15:0] REG_TBL_DATA1    = 16'h0094;
 localparam [15:0] REG_TBL_DATA2    = 16'h0098;
 localparam [15:0] REG_TBL_DATA3    = 16'h009C;
+localparam [15:0] REG_SHD_COMMIT   = 16'h00A0;
+localparam [15:0] REG_SHD_STATUS   = 16'h00A4;
 localparam [15:0] REG_PORT_BASE    = 16'h0100;   // + 16 x port
 localparam [15:0] REG_PORT_RATE    = 16'h0000;
 localparam [15:0] REG_PORT_BURST   = 16'h0004;
@@ -216,6 +231,17 @@ localparam [15:0] REG_ECC_COUNT    = 16'h0000;
 localparam [15:0] REG_ECC_ADDR     = 16'h0004;
 
 localparam [31:0] ETM_ID_VALUE     = 32'h45544D10;
+
+// SHD_COMMIT and SHD_STATUS fields
+localparam integer SHD_INDEX_LSB    = 0;
+localparam integer SHD_LEVEL_LSB    = 16;
+localparam integer SHD_QUEUED_LSB   = 0;
+localparam integer SHD_QUEUED_W     = 4;
+localparam integer SHD_FULL_BIT     = 8;
+localparam integer SHD_REPEAT_BIT   = 9;
+localparam integer SHD_APPLIED_LSB  = 16;
+localparam integer SHD_APPLIED_W    = 16;
+localparam integer SHD_QUEUE_DEPTH  = 8;
 
 // Interrupt causes (INT_STATUS and INT_ENABLE bits)
 localparam integer INT_EVENT       = 0;
@@ -252,4 +278,5 @@ localparam integer ECC_TBL_QTB_HEAD   = 5;
 localparam integer ECC_TBL_QTB_TAIL   = 6;
 localparam integer ECC_DSC_TABLES     = 4;    // data, free list, both link copies
 localparam integer ECC_QTB_TABLES     = 3;
+localparam integer ECC_TBL_CFG_SHADOW = 15;   // queue, subscriber and group shadows
 /* verilator lint_on UNUSEDPARAM */
