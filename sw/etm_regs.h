@@ -28,6 +28,8 @@
 #define ETM_REG_TBL_INDEX         0x0084u
 #define ETM_REG_TBL_STATUS        0x0088u
 #define ETM_REG_TBL_DATA(n)       (0x0090u + 4u * (n))
+#define ETM_REG_SHD_COMMIT        0x00A0u
+#define ETM_REG_SHD_STATUS        0x00A4u
 
 #define ETM_NUM_PORTS             4u
 #define ETM_REG_PORT_BASE         0x0100u
@@ -141,6 +143,7 @@
 #define ETM_ECC_QTB_DEPTH         4u
 #define ETM_ECC_QTB_HEAD          5u
 #define ETM_ECC_QTB_TAIL          6u
+#define ETM_ECC_CFG_SHADOW        15u
 
 /* ----------------------------------------------------------------------------
  * Table access
@@ -170,6 +173,23 @@
 #define ETM_TBL_SUB_STATS         7u
 #define ETM_TBL_QUEUE_DROPS       8u
 #define ETM_TBL_SUB_DROPS         9u
+#define ETM_TBL_QUEUE_SHADOW      10u
+#define ETM_TBL_SUB_SHADOW        11u
+#define ETM_TBL_GROUP_SHADOW      12u
+
+/* SHD_COMMIT: node of one commit. SHD_STATUS: any write clears REPEAT */
+#define ETM_SHD_INDEX_MASK        0x0000FFFFu
+#define ETM_SHD_LEVEL_SHIFT       16u
+#define ETM_SHD_LEVEL_MASK        0x00030000u
+#define ETM_SHD_LEVEL_QUEUE       0u
+#define ETM_SHD_LEVEL_SUB         1u
+#define ETM_SHD_LEVEL_GROUP       2u
+#define ETM_SHD_QUEUED_MASK       0x0000000Fu
+#define ETM_SHD_FULL              (1u << 8)
+#define ETM_SHD_REPEAT            (1u << 9)
+#define ETM_SHD_APPLIED_SHIFT     16u
+#define ETM_SHD_APPLIED_MASK      0xFFFF0000u
+#define ETM_SHD_QUEUE_DEPTH       8u
 
 #define ETM_TBL_WORDS             4u
 

@@ -436,7 +436,31 @@ module tb_etm_cfg;
 
   function automatic bit is_mapped(input bit [15:0] word);
     return rw_mask(word) != 0 || is_read_only(word) || is_ecc(word) ||
-           word inside {16'h0020, 16'h002C, 16'h0030};
+           word inside {16'h0020, 16'h002C, 16'h0030, 16'h00A0, 16'h00A4};
+  endfunction
+
+  // Shadow entries written so far, by level and index; the rest hold the reset fields
+  localparam bit [127:0] SHADOW_FIELDS = 128'h000000FF_0FFF0FFF_FFFFFFFF_00000000;
+  localparam bit [127:0] SHADOW_RESET  = 128'h00000001_0FFF0FFF_0000FFFF_00000000;
+
+  bit [127:0]  shadow_model[int];
+  bit [31:0]   commit_word;
+  int unsigned commits_applied;
+  bit          commit_repeat;
+
+  function automatic bit [127:0] shadow_entry(input int level, input int index);
+    int key;
+    key = level * 65536 + index;
+    return shadow_model.exists(key) ? shadow_model[key] : SHADOW_RESET;
+  endfunction
+
+  function automatic void shadow_store(input int level, input int index, input bit [127:0] data);
+    shadow_model[level*65536+index] = data & SHADOW_FIELDS;
+  endfunction
+
+  // With no commit queued
+  function automatic bit [31:0] shadow_status();
+    return {commits_applied[15:0], 6'd0, commit_repeat, 9'd0};
   endfunction
 
   // ECC register words from the status bus of each table
@@ -453,6 +477,10 @@ module tb_etm_cfg;
       if (rw_mask(a[15:0]) != 0) model[a[15:0]] = reset_value(a[15:0]);
     end
     model_int_status = '0;
+    shadow_model.delete();
+    commit_word     = '0;
+    commits_applied = 0;
+    commit_repeat   = 1'b0;
   endfunction
 
   function automatic bit [31:0] build_value();
@@ -480,6 +508,10 @@ module tb_etm_cfg;
         return OKAY;
       end
       16'h002C, 16'h0030: return OKAY;
+      16'h00A4: begin
+        commit_repeat = 1'b0;
+        return OKAY;
+      end
       default: return (is_ecc(word) && word[2:0] == 3'd0) ? OKAY : SLVERR;
     endcase
   endfunction
@@ -492,6 +524,8 @@ module tb_etm_cfg;
       16'h0004: return build_value();
       16'h000C: return {28'd0, model[16'h0008][0], used_count == 0, fatal, init_done};
       16'h0020: return model_int_status;
+      16'h00A0: return commit_word;
+      16'h00A4: return shadow_status();
       default:  return is_ecc(word) ? ecc_word(word) : 0;
     endcase
   endfunction
@@ -596,7 +630,7 @@ module tb_etm_cfg;
     repeat (40) begin
       case ($urandom_range(3, 0))
         0:       address = $urandom_range(16'h007C, 16'h0038);
-        1:       address = $urandom_range(16'h00FC, 16'h00A0);
+        1:       address = $urandom_range(16'h00FC, 16'h00A8);
         2:       address = 16'h008C | $urandom_range(3, 0);
         default: address = $urandom_range(16'hFFFF, 16'h0140);
       endcase
@@ -770,9 +804,9 @@ module tb_etm_cfg;
   // ==========================================================================
   function automatic int unsigned table_limit(input bit [3:0] id);
     case (id)
-      TBL_QUEUE_CFG, TBL_QUEUE_BUCKET, TBL_QUEUE_STATS, TBL_QUEUE_DROPS:
+      TBL_QUEUE_CFG, TBL_QUEUE_BUCKET, TBL_QUEUE_STATS, TBL_QUEUE_DROPS, TBL_QUEUE_SHADOW:
         return `ETM_NUM_SUBSCRIBERS * `ETM_QUEUES_PER_SUBSCRIBER;
-      TBL_SUB_CFG, TBL_SUB_BUCKET, TBL_SUB_STATS, TBL_SUB_DROPS:
+      TBL_SUB_CFG, TBL_SUB_BUCKET, TBL_SUB_STATS, TBL_SUB_DROPS, TBL_SUB_SHADOW:
         return `ETM_NUM_SUBSCRIBERS;
       default:                         return 512;
     endcase
@@ -788,13 +822,14 @@ module tb_etm_cfg;
   endfunction
 
   // Writes TBL_INDEX and TBL_DATA, issues the command and checks every unit
-  task automatic run_command(input bit write, input bit [3:0] id, input bit [15:0] index);
+  task automatic run_command(input bit write, input bit [3:0] id, input bit [15:0] index,
+                             input bit use_given = 1'b0, input bit [127:0] given = '0);
     bit   [127:0]   data;
     logic [1:0]     response;
     logic [1:0]     expected_response;
     logic [31:0]    value;
     bit   [1:0]     expected_result;
-    bit   [127:0]   expected_rdata;
+    bit   [127:0]   expected_rdata = '0;
     bit   [31:0]    command;
     bit             use_adm, use_sch, use_tok, use_sts, guarded, refused;
     table_request_t request;
@@ -802,6 +837,7 @@ module tb_etm_cfg;
     data = {$urandom, $urandom, $urandom, $urandom};
     data[47:32] = random_rate();
     data[63:48] = random_rate();
+    if (use_given) data = given;
     write_check(16'h0084, {16'($urandom), index}, 4'hF);
     for (int w = 0; w < 4; w++) write_check(16'h0090 + 4 * w, data[32*w+:32], 4'hF);
 
@@ -813,7 +849,7 @@ module tb_etm_cfg;
     u_sch.max_delay = $urandom_range(6, 0);
     u_tok.max_delay = $urandom_range(6, 0);
     u_sts.max_delay = $urandom_range(6, 0);
-    u_sch.refuse_percent = 35;
+    u_sch.refuse_percent = use_given ? 0 : 35;
 
     command       = $urandom;
     command[8]    = write;
@@ -826,9 +862,10 @@ module tb_etm_cfg;
     use_adm = id inside {TBL_QUEUE_CFG, TBL_SUB_CFG};
     use_sch = id inside {TBL_QUEUE_CFG, TBL_SUB_CFG, TBL_GROUP_CFG};
     use_sts = id inside {TBL_QUEUE_STATS, TBL_SUB_STATS, TBL_QUEUE_DROPS, TBL_SUB_DROPS};
-    use_tok = !use_sts;
+    use_tok = !use_sts && !(id inside {TBL_QUEUE_SHADOW, TBL_SUB_SHADOW, TBL_GROUP_SHADOW});
     guarded = write && id inside {TBL_SUB_CFG, TBL_GROUP_CFG};
-    if (id > TBL_SUB_DROPS || (write && id > TBL_GROUP_CFG)) expected_result = TBL_BAD_TABLE;
+    if (id > TBL_GROUP_SHADOW || (write && id > TBL_GROUP_CFG && id < TBL_QUEUE_SHADOW))
+      expected_result = TBL_BAD_TABLE;
     else if (index >= table_limit(id)) expected_result = TBL_BAD_INDEX;
     else expected_result = TBL_OK;
 
@@ -849,6 +886,14 @@ module tb_etm_cfg;
     end
     expected_response = (expected_result == TBL_OK) ? OKAY : SLVERR;
 
+    // Shadow copy: written by shadow writes and direct configuration writes
+    if (expected_result == TBL_OK && id >= TBL_QUEUE_SHADOW) begin
+      if (write) shadow_store(id - TBL_QUEUE_SHADOW, index, data);
+      else expected_rdata = shadow_entry(id - TBL_QUEUE_SHADOW, index);
+    end else if (expected_result == TBL_OK && write && id <= TBL_GROUP_CFG) begin
+      shadow_store(id, index, data);
+    end
+
     check(response == expected_response,
           $sformatf("table %0d index %0d write %0d: response %0d, expected %0d", id, index, write,
                     response, expected_response));
@@ -862,7 +907,7 @@ module tb_etm_cfg;
                                                      u_sts.requests.size()));
 
     // Payload seen by every unit, reciprocals at the token engine
-    expected_rdata = '0;
+    if (id < TBL_QUEUE_SHADOW) expected_rdata = '0;
     for (int u = 0; u < 4; u++) begin
       table_request_t queue[$];
       case (u)
@@ -911,6 +956,7 @@ module tb_etm_cfg;
       case ($urandom_range(9, 0))
         0:       id = $urandom_range(15, 6);
         1, 2:    id = $urandom_range(5, 3);
+        3:       id = $urandom_range(12, 10);
         default: id = $urandom_range(2, 0);
       endcase
       write = $urandom_range(1, 0);
@@ -926,7 +972,7 @@ module tb_etm_cfg;
     end
 
     // Each table at its last index and one past it
-    for (int t = 0; t < 10; t++) begin
+    for (int t = 0; t < 13; t++) begin
       for (int w = 0; w < 2; w++) begin
         run_command(w, t, table_limit(t) - 1);
         if (table_limit(t) < 65536) run_command(w, t, table_limit(t));
@@ -1332,6 +1378,10 @@ module tb_etm_cfg;
     u_adm.max_delay = 60;
     u_sch.max_delay = 60;
     u_sch.refuse_percent = 0;
+
+    // Commands also wait for the sweep of the shadow tables after reset
+    wait (dut.shd_init_done);
+    @(negedge clk);
     fork
       begin
         send_aw(16'h0080);
@@ -1365,6 +1415,259 @@ module tb_etm_cfg;
   endtask
 
   // ==========================================================================
+  // Test: shadow tables and commits
+  // ==========================================================================
+  function automatic int unsigned level_limit(input int level);
+    return table_limit(TBL_QUEUE_CFG + level[3:0]);
+  endfunction
+
+  function automatic bit [127:0] random_fields();
+    bit [127:0] data;
+    data        = {$urandom, $urandom, $urandom, $urandom};
+    data[47:32] = random_rate();
+    data[63:48] = random_rate();
+    return data;
+  endfunction
+
+  function automatic void clear_requests();
+    u_adm.requests.delete();
+    u_sch.requests.delete();
+    u_tok.requests.delete();
+    u_sts.requests.delete();
+  endfunction
+
+  function automatic void set_delays(input int unsigned low, input int unsigned high);
+    u_adm.min_delay = low;
+    u_sch.min_delay = low;
+    u_tok.min_delay = low;
+    u_sts.min_delay = low;
+    u_adm.max_delay = high;
+    u_sch.max_delay = high;
+    u_tok.max_delay = high;
+    u_sts.max_delay = high;
+    u_sch.refuse_percent = 0;
+  endfunction
+
+  // Expected response of a commit write, with its effect on the model
+  function automatic logic [1:0] model_commit(input bit [31:0] data);
+    commit_word = data & 32'h0003FFFF;
+    if (data[17:16] == 2'd3 || data[15:0] >= level_limit(data[17:16])) return SLVERR;
+    return OKAY;
+  endfunction
+
+  task automatic commit_node(input int level, input int index, output int unsigned latency);
+    logic [1:0]      response;
+    logic [1:0]      expected;
+    longint unsigned start;
+    bit   [31:0]     data;
+    data     = {$urandom_range(16383, 0), 2'(level), 16'(index)};
+    expected = model_commit(data);
+    start    = cycle;
+    axi_write(16'h00A0, data, 4'hF, response);
+    latency = int'(cycle - start);
+    check(response == expected, $sformatf("commit of level %0d node %0d: response %0d, expected %0d",
+                                          level, index, response, expected));
+  endtask
+
+  // Polls SHD_STATUS until the queue is empty
+  task automatic wait_commits();
+    logic [31:0] value;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      read_value(16'h00A4, value);
+      polls++;
+    end while (value[3:0] != 0 && polls < 2000);
+    check(value[3:0] == 0, "commit queue never drained");
+  endtask
+
+  // Read then write of the active entry, write data from the shadow
+  task automatic check_commit(input int level, input int index);
+    bit [127:0]     active;
+    bit [127:0]     expected;
+    bit             use_adm;
+    table_request_t queue[$];
+    use_adm  = (level != 2);
+    active   = '0;
+    for (int u = 0; u < 3; u++) begin
+      case (u)
+        0:       queue = u_adm.requests;
+        1:       queue = u_sch.requests;
+        default: queue = u_tok.requests;
+      endcase
+      check(queue.size() == ((u == 0 && !use_adm) ? 0 : 2),
+            $sformatf("commit of level %0d: unit %0d saw %0d requests", level, u, queue.size()));
+      if (queue.size() == 2) begin
+        check(!queue[0].write && queue[0].id == level && queue[0].index == index,
+              $sformatf("commit of level %0d node %0d: unit %0d first request is not the read", level,
+                        index, u));
+        active |= queue[0].rdata;
+      end
+    end
+    check(u_sts.requests.size() == 0, "commit reached the statistics unit");
+    expected = (active & ~SHADOW_FIELDS) | shadow_entry(level, index);
+    for (int u = 0; u < 3; u++) begin
+      case (u)
+        0:       queue = u_adm.requests;
+        1:       queue = u_sch.requests;
+        default: queue = u_tok.requests;
+      endcase
+      if (queue.size() == 2) begin
+        check(queue[1].write && queue[1].id == level && queue[1].index == index &&
+              queue[1].wdata == expected,
+              $sformatf("commit of level %0d node %0d: unit %0d write 0x%032h, expected 0x%032h",
+                        level, index, u, queue[1].wdata, expected));
+        if (level != 0 && u != 1 && u_sch.requests.size() == 2)
+          check(queue[1].start_cycle > u_sch.requests[1].done_cycle,
+                $sformatf("commit of level %0d: unit %0d written before the scheduler answered",
+                          level, u));
+        if (u == 2) begin
+          check(queue[1].recip_peak == recip_reference(expected[47:32]) &&
+                queue[1].recip_commit == recip_reference(expected[63:48]),
+                "commit: reciprocals at the token engine");
+        end
+      end
+    end
+  endtask
+
+  // Shadow writes reach no unit, both copies read back, one commit at a time
+  task automatic test_shadow();
+    int          level;
+    int          index;
+    int unsigned latency;
+    bit [127:0]  data;
+    init_done = 1'b1;
+
+    // Untouched entries hold the reset configuration
+    for (int l = 0; l < 3; l++) begin
+      run_command(1'b0, TBL_QUEUE_SHADOW + l, 0);
+      run_command(1'b0, TBL_QUEUE_SHADOW + l, level_limit(l) - 1);
+    end
+
+    repeat (60) begin
+      level = $urandom_range(2, 0);
+      index = ($urandom_range(3, 0) == 0) ? level_limit(level) - 1 :
+              $urandom_range(level_limit(level) - 1, 0);
+      set_delays(0, 6);
+      data = random_fields();
+      run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+      run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+      run_command(1'b0, level, index);
+      if ($urandom_range(3, 0) == 0) begin
+        run_command(1'b1, level, index, 1'b1, random_fields());
+        run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+      end
+      if ($urandom_range(1, 0) == 0) begin
+        run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, random_fields());
+      end
+
+      clear_requests();
+      set_delays($urandom_range(3, 0), 8);
+      commit_node(level, index, latency);
+      check(latency < 16, $sformatf("commit answered after %0d cycles", latency));
+      commits_applied++;
+      wait_commits();
+      read_check(16'h00A4);
+      read_check(16'h00A0);
+      read_check(16'h0088);
+      check_commit(level, index);
+
+      // The commit leaves the shadow as it was
+      run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+    end
+  endtask
+
+  // Queue full, repeated nodes, refused commits and a command behind commits
+  task automatic test_commit_wait();
+    int unsigned     latency;
+    int unsigned     applied_before;
+    int              levels[$];
+    int              indexes[$];
+    bit              repeated;
+    bit              sure;
+    logic [31:0]     value;
+    logic [1:0]      response;
+    longint unsigned last_done;
+    table_request_t  queue[$];
+    init_done = 1'b1;
+
+    repeat (6) begin
+      write_check(16'h00A4, 32'h0, 4'hF);
+      clear_requests();
+      set_delays(20, 30);
+      applied_before   = commits_applied;
+      repeated = 1'b0;
+      levels.delete();
+      indexes.delete();
+
+      // Twelve commits back to back, some to one node twice. A repeat is
+      // certain to meet its predecessor when two commits were queued before it.
+      for (int c = 0; c < 12; c++) begin
+        int level;
+        int index;
+        level = $urandom_range(2, 0);
+        index = $urandom_range(level_limit(level) - 1, 0);
+        sure  = 1'b0;
+        if (c > 0 && $urandom_range(2, 0) == 0) begin
+          level = levels[c-1];
+          index = indexes[c-1];
+          read_value(16'h00A4, value);
+          sure     = (value[3:0] >= 4'd2);
+          repeated = 1'b1;
+        end
+        levels.push_back(level);
+        indexes.push_back(index);
+        commit_node(level, index, latency);
+        read_value(16'h00A4, value);
+        check(int'(value[3:0]) + int'(value[31:16] - applied_before[15:0]) == c + 1,
+              $sformatf("SHD_STATUS 0x%08h after %0d commits", value, c + 1));
+        check(value[8] == (value[3:0] == 4'd8), $sformatf("SHD_STATUS 0x%08h: FULL", value));
+        check(value[3:0] <= 4'd8, "more than eight commits queued");
+        if (sure) check(value[9], "REPEAT not reported");
+        if (!repeated) check(!value[9], "REPEAT without a repeated node");
+      end
+
+      // Refused commits queue nothing
+      commit_node(3, 0, latency);
+      if (level_limit(0) < 65536) commit_node(0, level_limit(0), latency);
+      commit_node(1, level_limit(1), latency);
+      commit_node(2, 512 + $urandom_range(1000, 0), latency);
+
+      // A direct command waits for every commit before it
+      write_check(16'h0084, $urandom_range(511, 0), 4'hF);
+      axi_write(16'h0080, TBL_GROUP_CFG, 4'hF, response);
+      model[16'h0080] = TBL_GROUP_CFG;
+      check(response == OKAY, "direct read behind commits refused");
+      commits_applied += 12;
+      queue = u_sch.requests;
+      check(queue.size() == 25, $sformatf("%0d scheduler requests for twelve commits and a read",
+                                          queue.size()));
+      last_done = 0;
+      for (int r = 0; r + 1 < queue.size(); r++) begin
+        if (queue[r].done_cycle > last_done) last_done = queue[r].done_cycle;
+      end
+      if (queue.size() > 0) begin
+        check(queue[queue.size()-1].id == TBL_GROUP_CFG && !queue[queue.size()-1].write &&
+              queue[queue.size()-1].start_cycle > last_done,
+              "direct command started before the commits ahead of it were applied");
+      end
+      for (int c = 0; c < 12 && 2 * c + 1 < queue.size(); c++) begin
+        check(!queue[2*c].write && queue[2*c+1].write && queue[2*c+1].id == levels[c] &&
+              queue[2*c+1].index == indexes[c], $sformatf("commit %0d applied out of order", c));
+      end
+      if (queue.size() > 0 && u_tok.requests.size() > 0) begin
+        bit [127:0] gathered;
+        gathered = queue[queue.size()-1].rdata | u_tok.requests[u_tok.requests.size()-1].rdata;
+        for (int w = 0; w < 4; w++) model[16'h0090+4*w] = gathered[32*w+:32];
+      end
+      write_check(16'h00A4, $urandom, 4'hF);
+      read_check(16'h00A4);
+    end
+    axi_write(16'h00A4, 32'h0, 4'h0, response);
+    check(response == OKAY, "SHD_STATUS clear refused");
+  endtask
+
+  // ==========================================================================
   // Test: register header against the RTL definitions
   // ==========================================================================
   import "DPI-C" function int unsigned etm_hdr_count();
@@ -1393,6 +1696,9 @@ module tb_etm_cfg;
         CODE_FRAC_W, RATE_BIAS, RECIP_BIAS, RATE_ZERO, RATE_UNLIMITED, RECIP_ZERO, RECIP_NEVER,
         BURST_FRAC_W, BURST_MAX, DEFAULT_MAX_LEN, NUM_PORTS, TBL_DATA_W / 32,
         TBL_QUEUE_DROPS, TBL_SUB_DROPS, TE_PACKETS_LSB, TE_BYTES_LSB, 1 << 9,
+        REG_SHD_COMMIT, REG_SHD_STATUS, TBL_QUEUE_SHADOW, TBL_SUB_SHADOW, TBL_GROUP_SHADOW,
+        SHD_LEVEL_LSB, 1 << SHD_FULL_BIT, 1 << SHD_REPEAT_BIT, SHD_APPLIED_LSB, SHD_QUEUE_DEPTH,
+        ECC_TBL_CFG_SHADOW,
         REG_ECC_BASE, REG_ECC_COUNT, REG_ECC_ADDR, ECC_TABLES, ECC_TBL_DSC_DATA, ECC_TBL_DSC_FREE,
         ECC_TBL_DSC_FLINK, ECC_TBL_DSC_RLINK, ECC_TBL_QTB_DEPTH, ECC_TBL_QTB_HEAD, ECC_TBL_QTB_TAIL
     };
@@ -1443,6 +1749,8 @@ module tb_etm_cfg;
       event_queue.delete();
       test_ecc();
     end
+    if (name == "shadow" || name == "all") test_shadow();
+    if (name == "commit_wait" || name == "all") test_commit_wait();
     if (name == "reset" || name == "all") test_reset();
     if (name == "header" || name == "all") test_header();
 
