@@ -2,6 +2,7 @@
 dv/checkers/etm_fifo_chk.sv
 dv/checkers/etm_axil_chk.sv
 dv/checkers/etm_cfg_chk.sv
+dv/checkers/etm_cfg_shadow_chk.sv
 dv/cfg/tb_etm_cfg_pkg.sv
 dv/cfg/tb_etm_cfg_unit.sv
 dv/cfg/tb_etm_cfg.sv

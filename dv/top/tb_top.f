@@ -13,6 +13,7 @@ dv/checkers/etm_sch_cache_chk.sv
 dv/checkers/etm_tok_chk.sv
 dv/checkers/etm_whl_chk.sv
 dv/checkers/etm_cfg_chk.sv
+dv/checkers/etm_cfg_shadow_chk.sv
 dv/model/etm_model.c
 dv/model/etm_disc.c
 dv/top/etm_tb_pkg.sv
