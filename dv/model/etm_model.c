@@ -58,6 +58,8 @@
 #define REG_TBL_INDEX    0x0084
 #define REG_TBL_STATUS   0x0088
 #define REG_TBL_DATA0    0x0090
+#define REG_SHD_COMMIT   0x00A0
+#define REG_SHD_STATUS   0x00A4
 #define REG_PORT_BASE    0x0100
 #define REG_ECC_BASE     0x0200
 #define REG_ECC_END      0x0240
@@ -78,6 +80,14 @@
 
 #define TBL_QUEUE_STATS  6
 #define TBL_SUB_DROPS    9
+#define TBL_QUEUE_SHADOW 10
+#define TBL_GROUP_SHADOW 12
+
+/* Commit queue: depth, SHD_STATUS fields, commits remembered while waiting */
+#define SHD_DEPTH        8
+#define SHD_FULL         (1u << 8)
+#define SHD_REPEAT       (1u << 9)
+#define SHD_LIST         64
 #define STAT_TABLES      4
 
 /* Counter events are kept this long so that a table command can place the
@@ -114,6 +124,7 @@ typedef struct {
 
 typedef struct {
   uint32_t entry[4];      /* configuration entry as written */
+  uint32_t shadow[4];     /* shadow rate, burst and weight fields */
   int64_t  peak;          /* 1/256 bytes */
   int64_t  committed;
   int64_t  ts;
@@ -253,6 +264,17 @@ static struct {
   int              counter_log_size;
   int64_t          counter_log_latest;
   counter_read_t   counter_read;
+
+  /* shadow commits accepted and not yet applied, oldest first */
+  uint32_t shd_commit;
+  int      shd_level[SHD_LIST];
+  int      shd_index[SHD_LIST];
+  int      shd_count;
+  uint32_t shd_applied;
+  int      shd_repeat;
+  int      shd_repeat_unknown;
+  int64_t  shd_event;
+  int64_t  shd_repeat_event;
 
   /* CTRL write taken but not yet answered */
   int      ctrl_pending;
@@ -420,11 +442,17 @@ static const uint32_t entry_mask[3][4] = {
     {0x00000003u, 0xFFFFFFFFu, 0x0FFF0FFFu, 0x000000FFu},
 };
 
+/* Fields held by the shadow tables */
+static const uint32_t shadow_mask[4] = {0x00000000u, 0xFFFFFFFFu, 0x0FFF0FFFu, 0x000000FFu};
+
 static void node_defaults(int level, node_t *n) {
   memset(n, 0, sizeof(*n));
   n->entry[1] = 0x0000FFFFu;
   n->entry[2] = 0x0FFF0FFFu;
   n->entry[3] = 1;
+  n->shadow[1] = n->entry[1];
+  n->shadow[2] = n->entry[2];
+  n->shadow[3] = 1;
   if (level == ETM_LEVEL_QUEUE) n->entry[0] = 0x80000000u | (uint32_t)m.descriptors;
   if (level == ETM_LEVEL_SUB) n->entry[3] |= (uint32_t)m.descriptors << 8;
   n->peak = MAX_BURST_BYTES << 8;
@@ -541,6 +569,13 @@ void etm_model_reset(void) {
   m.last_release_time = -1000000;
   m.last_enqueue_time = -1000000;
   m.ctrl_pending = 0;
+  m.shd_commit = 0;
+  m.shd_count = 0;
+  m.shd_applied = 0;
+  m.shd_repeat = 0;
+  m.shd_repeat_unknown = 0;
+  m.shd_event = -1000000;
+  m.shd_repeat_event = -1000000;
   counter_reset();
   disc_reset();
 }
@@ -1608,7 +1643,19 @@ static int table_command(uint32_t command, int64_t start, int64_t end, int *eith
   uint32_t masked[4];
   *either = 0;
   counter_read_close();
-  if (table > TBL_SUB_DROPS || (write && table >= 3)) return TBL_BAD_TABLE;
+  if (table > TBL_GROUP_SHADOW || (write && table >= 3 && table < TBL_QUEUE_SHADOW))
+    return TBL_BAD_TABLE;
+  if (table >= TBL_QUEUE_SHADOW) {
+    level = table - TBL_QUEUE_SHADOW;
+    if (index >= m.node_count[level]) return TBL_BAD_INDEX;
+    if (!write) {
+      for (int i = 0; i < 4; i++) {
+        m.tbl_data[i] = m.nodes[level][index].shadow[i];
+        m.tbl_data_mask[i] = 0xFFFFFFFFu;
+      }
+    }
+    return TBL_OK;
+  }
   if (table >= TBL_QUEUE_STATS) {
     table -= TBL_QUEUE_STATS;
     if (index >= m.node_count[counter_level(table)]) return TBL_BAD_INDEX;
@@ -1655,14 +1702,78 @@ static int table_command(uint32_t command, int64_t start, int64_t end, int *eith
   return TBL_OK;
 }
 
+/* A write of a configuration table is copied into its shadow entry */
 static void table_apply(uint32_t command, int64_t start, int64_t end) {
-  int      level = (command & 0xF) % 3;
+  int      table = command & 0xF;
+  int      level = table % 3;
   int      index = m.tbl_index & 0xFFFF;
   node_t  *n = &m.nodes[level][index];
   uint32_t old[4];
+  for (int i = 0; i < 4; i++) n->shadow[i] = m.tbl_data[i] & shadow_mask[i];
+  if (table >= TBL_QUEUE_SHADOW) return;
   memcpy(old, n->entry, sizeof(old));
   for (int i = 0; i < 4; i++) n->entry[i] = m.tbl_data[i] & entry_mask[level][i];
   if (old[1] != n->entry[1] || old[2] != n->entry[2]) config_buckets(n, old, start, end);
+}
+
+/* ----------------------------------------------------------------------------
+ * Shadow commits
+ * ------------------------------------------------------------------------- */
+static int commit_valid(uint32_t word) {
+  int level = (word >> 16) & 3;
+  int index = word & 0xFFFF;
+  return level < NUM_LEVELS && index < m.node_count[level];
+}
+
+/* A commit is queued in the cycle after its handshake, unless the queue is full */
+static void commit_accept(uint32_t word, int64_t now) {
+  int level = (word >> 16) & 3;
+  int index = word & 0xFFFF;
+  if (!commit_valid(word)) return;
+  if (m.shd_count == SHD_LIST) {
+    fail(now, "more than %d commits outstanding", SHD_LIST);
+    return;
+  }
+  for (int i = 0; i < m.shd_count; i++) {
+    if (m.shd_level[i] == level && m.shd_index[i] == index) {
+      m.shd_repeat = 1;
+      m.shd_repeat_event = now;
+    }
+  }
+  /* A commit that waits for room meets the queue as it is when room frees,
+     so REPEAT is left unchecked until the next clear */
+  if (m.shd_count >= SHD_DEPTH) m.shd_repeat_unknown = 1;
+  m.shd_level[m.shd_count] = level;
+  m.shd_index[m.shd_count] = index;
+  m.shd_count++;
+  m.shd_event = now;
+}
+
+/* The write of a commit, from its token engine request to the end of the
+ * command: the buckets take the new codes at one cycle of that window. */
+int etm_model_commit(int64_t start, int64_t end, int level, int index) {
+  node_t  *n;
+  uint32_t old[4];
+  int      errors = 0;
+  evaluate_until(end, end);
+  m.shd_event = end;
+  if (m.shd_count == 0) return fail(end, "commit of level %d node %d was never accepted", level, index);
+  errors += check(end, m.shd_level[0] == level && m.shd_index[0] == index,
+                  "commit of level %d node %d applied, expected level %d node %d", level, index,
+                  m.shd_level[0], m.shd_index[0]);
+  level = m.shd_level[0];
+  index = m.shd_index[0];
+  for (int i = 1; i < m.shd_count; i++) {
+    m.shd_level[i - 1] = m.shd_level[i];
+    m.shd_index[i - 1] = m.shd_index[i];
+  }
+  m.shd_count--;
+  m.shd_applied = (m.shd_applied + 1) & 0xFFFF;
+  n = &m.nodes[level][index];
+  memcpy(old, n->entry, sizeof(old));
+  for (int i = 0; i < 4; i++) n->entry[i] = (n->entry[i] & ~shadow_mask[i]) | n->shadow[i];
+  if (old[1] != n->entry[1] || old[2] != n->entry[2]) config_buckets(n, old, start, end);
+  return errors;
 }
 
 static uint32_t merge(uint32_t old, uint32_t data, int strb) {
@@ -1694,7 +1805,10 @@ static int ecc_register(int addr) {
  * and its response, so from the handshake on a decision is accepted under
  * the ENABLE it sets. The write is settled when its response is seen. */
 void etm_model_reg_accept(int addr, int data, int strb, int64_t now) {
-  (void)now;
+  if (addr == REG_SHD_COMMIT) {
+    commit_accept(merge(m.shd_commit, (uint32_t)data, strb) & 0x3FFFF, now);
+    return;
+  }
   if (addr != REG_CTRL) return;
   m.ctrl_pending = 1;
   m.ctrl_pending_value = merge(m.ctrl, (uint32_t)data, strb) & 3;
@@ -1738,6 +1852,15 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
     case REG_EVENT_LOST: m.event_lost = 0; break;
     case REG_DROP_INVALID: m.drop_invalid = 0; break;
     case REG_TBL_INDEX: m.tbl_index = merge(m.tbl_index, value, strb) & 0xFFFF; break;
+    case REG_SHD_COMMIT:
+      m.shd_commit = merge(m.shd_commit, value, strb) & 0x3FFFF;
+      if (!commit_valid(m.shd_commit)) expect = RESP_SLVERR;
+      break;
+    case REG_SHD_STATUS:
+      m.shd_repeat = 0;
+      m.shd_repeat_unknown = 0;
+      m.shd_repeat_event = end;
+      break;
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
     case REG_TBL_DATA0 + 8:
@@ -1846,6 +1969,16 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
     case REG_TBL_CMD: expect = m.tbl_cmd; break;
     case REG_TBL_INDEX: expect = m.tbl_index; break;
     case REG_TBL_STATUS: expect = m.tbl_status; break;
+    case REG_SHD_COMMIT: expect = m.shd_commit; break;
+    case REG_SHD_STATUS: {
+      int queued = m.shd_count < SHD_DEPTH ? m.shd_count : SHD_DEPTH;
+      expect = (uint32_t)queued | (queued == SHD_DEPTH ? SHD_FULL : 0) |
+               (m.shd_repeat ? SHD_REPEAT : 0) | (m.shd_applied << 16);
+      /* The count and the flags move a few cycles after the model sees the event */
+      if (m.shd_event >= start - 4) mask &= ~(0xFFFF010Fu);
+      if (m.shd_repeat_event >= start - 4 || m.shd_repeat_unknown) mask &= ~SHD_REPEAT;
+      break;
+    }
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
     case REG_TBL_DATA0 + 8:

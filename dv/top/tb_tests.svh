@@ -130,7 +130,7 @@
     int rw[$] = '{REG_MAX_LEN, REG_POOL_SIZE, REG_PRIO_RESERVE, REG_DYN_SHIFT, REG_INT_ENABLE,
                   REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1, REG_TBL_DATA2, REG_TBL_DATA3};
     int ro[$] = '{REG_ID, REG_BUILD, REG_STATUS, REG_EVENT, REG_TIME, REG_TBL_STATUS};
-    int unmapped[$] = '{16'h0038, 16'h007C, 16'h008C, 16'h00A0, 16'h00FC, 16'h0140, 16'h1000,
+    int unmapped[$] = '{16'h0038, 16'h007C, 16'h008C, 16'h00A8, 16'h00FC, 16'h0140, 16'h1000,
                         16'hFFFC};
     start();
     read_all_registers();
@@ -2354,6 +2354,6 @@
       "pool_fill_notice_storm": test_pool_fill_notice_storm();
       "slot_pool_exhausted": test_slot_pool_exhausted();
       "prio_latency_notice_storm": test_prio_latency_notice_storm();
-      default: $fatal(1, "unknown test %s", name);
+      default: run_shadow_test(name);
     endcase
   endtask

@@ -184,6 +184,8 @@ module tb_top;
   int           table_cmd_write = 0;
   int           table_cmd_index = 0;
   logic [127:0] table_cmd_entry = '0;
+  longint       commit_start = 0;
+  bit           commit_tok_seen = 1'b0;
 
   function automatic longint headroom(int index);
     return longint'(signed'(dut.tok_sch_hr[26*index+:26]));
@@ -356,10 +358,20 @@ module tb_top;
         if (dut.whl_sch_wake_valid[l] && dut.sch_whl_wake_ready[l])
           etm_model_sched_wake(t, l, int'(dut.whl_sch_wake_node[l]), int'(dut.whl_sch_wake_kind[l]),
                                longint'(signed'(dut.whl_sch_wake_hr[l])));
+      // The request as held by the configuration unit, a commit's included
       if (dut.sch_tbl_done)
-        etm_model_sched_table(t, int'(dut.sch_tbl_busy), table_cmd_id, table_cmd_write,
-                              table_cmd_index, table_cmd_entry[31:0], table_cmd_entry[63:32],
-                              table_cmd_entry[95:64], table_cmd_entry[127:96]);
+        etm_model_sched_table(t, int'(dut.sch_tbl_busy), int'(dut.cfg_tbl_id),
+                              int'(dut.cfg_tbl_write), int'(dut.cfg_tbl_index),
+                              dut.cfg_tbl_wdata[31:0], dut.cfg_tbl_wdata[63:32],
+                              dut.cfg_tbl_wdata[95:64], dut.cfg_tbl_wdata[127:96]);
+
+      // Commit writes, from the token engine request to the end of the command
+      if (dut.u_cfg.seq_commit && dut.cfg_tbl_write && dut.cfg_tbl_tok_valid && !commit_tok_seen)
+        commit_start = t;
+      commit_tok_seen = dut.u_cfg.seq_commit && dut.cfg_tbl_write && dut.cfg_tbl_tok_valid;
+      if (dut.u_cfg.seq_done && dut.u_cfg.seq_commit && dut.cfg_tbl_write)
+        note(etm_model_commit(commit_start, t, int'(dut.cfg_tbl_id), int'(dut.cfg_tbl_index)),
+             "shadow commit");
       if (dut.u_sch.app_valid != 0)
         etm_model_sched_append(t, int'(dut.u_sch.app_valid), int'(dut.u_sch.aux_sub));
       note(etm_model_sched_tick(t, int'(dut.sch_mon_valid), int'(dut.sch_mon_spent),
@@ -793,6 +805,7 @@ module tb_top;
   endtask
 
 `include "tb_tests.svh"
+`include "tb_shadow_tests.svh"
 
   // ==========================================================================
   // Test selection

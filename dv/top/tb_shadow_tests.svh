@@ -1,0 +1,274 @@
+// ============================================================================
+// tb_shadow_tests.svh : shadow table and commit tests
+// ============================================================================
+
+  // ==========================================================================
+  // Shadow helpers
+  // ==========================================================================
+  task automatic shadow_write(int level, int index, int peak, int committed, int peak_burst,
+                              int committed_burst, int weight);
+    int resp;
+    table_write(TBL_QUEUE_SHADOW + level, index,
+                shaping(peak, committed, peak_burst, committed_burst, weight), resp);
+    expect_true(resp == 0, $sformatf("shadow write of level %0d node %0d refused", level, index));
+  endtask
+
+  task automatic commit(int level, int index);
+    int resp;
+    reg_write(REG_SHD_COMMIT, (level << SHD_LEVEL_LSB) | index, 4'hF, resp);
+    expect_true(resp == 0, $sformatf("commit of level %0d node %0d refused", level, index));
+  endtask
+
+  // Polls SHD_STATUS until every commit is applied, returns the applied count
+  task automatic wait_commits(output int applied);
+    int value = 1;
+    int polls = 0;
+    while (value[SHD_QUEUED_LSB+:SHD_QUEUED_W] != 0) begin
+      rd(REG_SHD_STATUS, value);
+      polls++;
+      if (polls > 5000) begin
+        expect_true(0, "commit queue never drained");
+        break;
+      end
+    end
+    applied = value[SHD_APPLIED_LSB+:SHD_APPLIED_W];
+  endtask
+
+  // Debit bytes released on a queue in a window of cycles
+  longint window_queue = -1;
+  longint window_start = 0;
+  longint window_end = 0;
+  longint window_bytes = 0;
+  longint window_first = -1;
+  longint window_last = -1;
+  longint window_first_bytes = 0;
+
+  always @(posedge clk) begin
+    if (deq_tvalid && deq_tready && int'(deq_tdata[47:32]) == window_queue &&
+        now() > window_start && now() <= window_end) begin
+      window_bytes += etm_model_last_debit();
+      if (window_first < 0) window_first = now();
+      else window_first_bytes += etm_model_last_debit();
+      window_last = now();
+    end
+  end
+
+  // Cycles from the start of a commit's shadow read to the end of its write
+  longint commit_begin = 0;
+  longint commit_longest = 0;
+  longint commit_cycles = 0;
+  longint commit_count = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_cfg.u_commit.state_q == 3'd0 && dut.u_cfg.u_commit.queue_any &&
+        !dut.u_cfg.seq_busy && !dut.u_cfg.seq_start)
+      commit_begin = now();
+    if (dut.u_cfg.u_commit.pop) begin
+      commit_count++;
+      commit_cycles += now() - commit_begin;
+      if (now() - commit_begin > commit_longest) commit_longest = now() - commit_begin;
+    end
+  end
+
+  task automatic open_window(int queue, longint cycles);
+    window_queue = queue;
+    window_start = now();
+    window_end = now() + cycles;
+    window_bytes = 0;
+    window_first = -1;
+    window_last = -1;
+    window_first_bytes = 0;
+  endtask
+
+  // ==========================================================================
+  // Commits under full traffic
+  // ==========================================================================
+  // Every subscriber is backlogged with 64-byte packets while nodes of all
+  // three levels are rewritten and committed without pause.
+  task automatic test_shadow_full_traffic();
+    longint first;
+    longint window = packets(40000);
+    longint finish;
+    int     issued = 0;
+    int     applied = 0;
+    int     subs = NUM_SUBSCRIBERS < 256 ? NUM_SUBSCRIBERS : 256;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23, 20);
+    for (int s = 0; s < subs; s++) add_feed(qid(s, NORMAL_CLASS), 12, 64, 64);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(3000);
+    first = releases;
+    finish = now() + window;
+    while (now() < finish) begin
+      int level = $urandom_range(2);
+      int s = $urandom_range(subs - 1);
+      int index = level == LVL_QUEUE ? qid(s, NORMAL_CLASS) : level == LVL_SUB ? s : 0;
+      shadow_write(level, index, level == LVL_GROUP ? 16'hFFFF : rate(gbps(40.0 + $urandom_range(40))),
+                   rate(gbps(0.1 * $urandom_range(1, 20))), burst($urandom_range(16384, 131072)),
+                   burst($urandom_range(4096, 65536)), $urandom_range(1, 8));
+      commit(level, index);
+      if ($urandom_range(3) == 0) commit(level, index);
+      issued++;
+    end
+    figure("shadow_slot_use", real'(releases - first) / (real'(window) / 2.0), "releases/slot", 0.999,
+           1'b1);
+    wait_commits(applied);
+    $display("shadow commits issued in the window: %0d or more, applied in all: %0d", issued,
+             applied);
+    expect_true(applied >= issued, "fewer commits applied than issued");
+    $display("FIGURE shadow_commit_cycles mean %0.1f longest %0d over %0d commits",
+             real'(commit_cycles) / real'(commit_count), commit_longest, commit_count);
+    feeding = 1'b0;
+    quiet();
+    for (int s = 0; s < subs; s += 37) check_path_buckets(qid(s, NORMAL_CLASS));
+  endtask
+
+  // ==========================================================================
+  // Commit while the port is paused
+  // ==========================================================================
+  task automatic test_shadow_long_pause();
+    int     queue = qid(2, NORMAL_CLASS);
+    int     applied;
+    real    new_rate = gbps(2.0);
+    int     new_burst = 1024;
+    longint earlier;
+    longint after_bytes;
+    real    allowed;
+    start();
+    set_group(1, 1);
+    set_sub(2, 1, .peak(rate(gbps(1.0))), .peak_burst(burst(4096)));
+    set_enable(1'b1);
+    add_feed(queue, 40, 64, 64);
+    feeding = 1'b1;
+    wait_cycles(20000);
+    port_pause[1] <= 1'b1;
+    wait_cycles(packets(60000) / 2);
+    shadow_write(LVL_SUB, 2, rate(new_rate), 0, burst(new_burst), 12'hFFF, 3);
+    commit(LVL_SUB, 2);
+    wait_commits(applied);
+    check_buckets(LVL_SUB, 2);
+    wait_cycles(packets(60000) / 2);
+    earlier = release_bytes[queue];
+    port_pause[1] <= 1'b0;
+    wait_cycles(2000);
+    after_bytes = release_bytes[queue] - earlier;
+    allowed = real'(new_burst) + new_rate * 2000.0 + 9216.0;
+    figure("shadow_resumed_burst", real'(after_bytes), "bytes", allowed, 1'b0);
+    wait_cycles(10000);
+    feeding = 1'b0;
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
+  // ==========================================================================
+  // Weights committed under load
+  // ==========================================================================
+  // Excess shares follow the new weights once the commits have been applied.
+  task automatic shares(longint count, int weights[4], output real worst);
+    longint start_bytes[4];
+    longint gained[4];
+    longint total = 0;
+    longint mark = releases;
+    int     weight_sum = 0;
+    worst = 0.0;
+    foreach (weights[s]) weight_sum += weights[s];
+    for (int s = 0; s < 4; s++) start_bytes[s] = release_bytes[qid(s, NORMAL_CLASS)];
+    wait_releases(mark + count, 4000000);
+    for (int s = 0; s < 4; s++) begin
+      gained[s] = release_bytes[qid(s, NORMAL_CLASS)] - start_bytes[s];
+      total += gained[s];
+    end
+    for (int s = 0; s < 4; s++) begin
+      real share = real'(gained[s]) / real'(total);
+      real error = error_percent(share, real'(weights[s]) / real'(weight_sum));
+      $display("subscriber %0d weight %0d share %0.4f", s, weights[s], share);
+      if (error > worst) worst = error;
+    end
+  endtask
+
+  task automatic test_shadow_weights();
+    int  old_weights[4] = '{1, 2, 3, 4};
+    int  new_weights[4] = '{4, 3, 2, 1};
+    int  applied;
+    real worst;
+    start();
+    set_port(0, 16'h0FA0, 1 << 20, 20, 256);
+    for (int s = 0; s < 4; s++) begin
+      set_sub(s, 0, .weight(old_weights[s]));
+      add_feed(qid(s, NORMAL_CLASS), 12, 64, 64);
+    end
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(400);
+    shares(packets(10000), old_weights, worst);
+    figure("shadow_share_before", worst, "%", 2.0, 1'b0);
+    for (int s = 0; s < 4; s++) shadow_write(LVL_SUB, s, 16'hFFFF, 0, 12'hFFF, 12'hFFF, new_weights[s]);
+    for (int s = 0; s < 4; s++) commit(LVL_SUB, s);
+    wait_commits(applied);
+    wait_releases(releases + 400);
+    shares(packets(10000), new_weights, worst);
+    figure("shadow_share_after", worst, "%", 2.0, 1'b0);
+    feeding = 1'b0;
+    quiet();
+    for (int s = 0; s < 4; s++) check_path_buckets(qid(s, NORMAL_CLASS));
+  endtask
+
+  // ==========================================================================
+  // Rate of a node after a commit
+  // ==========================================================================
+  // 10 Mb/s to 1 Gb/s and back. The 1 Gb/s window starts at the commit, so a
+  // wake-up still timed at the old rate shows as lost bytes. The 10 Mb/s
+  // window runs from the first release after the commit, because the tokens
+  // held at the change (up to the burst) are a large part of its few packets.
+  task automatic test_shadow_rate_change();
+    int     queue = qid(2, NORMAL_CLASS);
+    real    slow = gbps(0.01);
+    real    fast = gbps(1.0);
+    int     applied;
+    longint fast_window = packets(400000);
+    longint slow_window = packets(600000);
+    real    measured;
+    start();
+    set_port(2, PORT_RATE_MAX, 1 << 20);
+    set_group(2, 2);
+    set_sub(2, 2, .peak(rate(slow)), .peak_burst(burst(256)));
+    add_feed(queue, 6, 64, 64);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(4, 400000);
+
+    shadow_write(LVL_SUB, 2, rate(fast), 0, burst(256), 12'hFFF, 1);
+    commit(LVL_SUB, 2);
+    wait_commits(applied);
+    open_window(queue, fast_window);
+    wait_cycles(int'(fast_window) + 1);
+    measured = real'(window_bytes) / real'(fast_window);
+    $display("1 Gb/s window: %0d bytes in %0d cycles, first release %0d cycles after the commit",
+             window_bytes, fast_window, window_first - window_start);
+    figure("shadow_rate_1g", error_percent(measured, fast), "%", 0.5, 1'b0);
+
+    shadow_write(LVL_SUB, 2, rate(slow), 0, burst(256), 12'hFFF, 1);
+    commit(LVL_SUB, 2);
+    wait_commits(applied);
+    open_window(queue, slow_window);
+    wait_cycles(int'(slow_window) + 1);
+    measured = window_last > window_first ?
+               real'(window_first_bytes) / real'(window_last - window_first) : 0.0;
+    $display("10 Mb/s window: %0d bytes from %0d to %0d", window_first_bytes, window_first,
+             window_last);
+    figure("shadow_rate_10m", error_percent(measured, slow), "%", 0.5, 1'b0);
+    feeding = 1'b0;
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
+  task automatic run_shadow_test(string name);
+    case (name)
+      "shadow_full_traffic": test_shadow_full_traffic();
+      "shadow_long_pause": test_shadow_long_pause();
+      "shadow_weights": test_shadow_weights();
+      "shadow_rate_change": test_shadow_rate_change();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
