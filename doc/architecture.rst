@@ -79,12 +79,14 @@ tok    Token engine                Queue, subscriber and group lanes, lazy refil
 whl    Timing wheel                One instance per level, fine and coarse wheel,
                                    peak and committed wake-ups
 cfg    Configuration               AXI4-Lite registers, time base, table access,
-                                   reciprocal, drop events, interrupt
+                                   reciprocal, shadow tables and commits, drop
+                                   events, interrupt
 sts    Statistics                  Sent and dropped packet and byte counters per
                                    queue and subscriber, read-and-clear
 =====  ==========================  ===================================================
 
-Memory protection covers the store and the queue table so far (see the
+Memory protection covers the store, the queue table and the shadow tables
+so far (see the
 known-issues list of the verification plan and section 14). The RAM
 wrapper has one read port and one write port with a registered read. A
 read and a write of one address in the same cycle return the old data. The
@@ -265,7 +267,51 @@ Counters        sent and dropped packets and bytes (read     sts
 ==============  ===========================================  ===============
 
 A counter read carries ``cfg_tbl_clear``, the clear option of the command.
-Counter tables go to the statistics unit alone.
+Counter tables go to the statistics unit alone. Shadow tables stay inside
+the configuration unit, and a write of a configuration table also goes to
+the shadow RAM of its level, which keeps the rates, bursts and weight.
+
+One sequencer (``etm_cfg_tbl``) runs every table operation, and an arbiter
+in front of it (``etm_cfg_shadow_commit``) gives it either the register
+command or an operation of the commit queue. The register command is taken
+only when the commit queue is empty, so commands and commits keep the
+order of their AXI4-Lite handshakes. A commit takes three operations: a
+read of its shadow entry, a read of its active entry from the units, and a
+write of the active entry with the shadow fields put in. The write is the
+same request as a register write, so the scheduler checks it first for
+subscribers and groups, the token engine applies it in a background slot
+of its lane, and the reciprocals come from ``etm_cfg_recip``. Because the
+guarded fields are written back as they were read, and no other write can
+come between the read and the write, the scheduler never refuses it. A
+commit's write does not go to the shadow RAM again.
+
+The commit queue holds eight entries of level and index in flops. A new
+commit is compared with every queued entry to set REPEAT, which takes eight
+18-bit compares and no RAM read. The queue takes a commit in the cycle after
+the register write, so it accepts one commit per slot, which is faster than
+the AXI4-Lite port can issue them. A full queue holds the write response
+until its head is applied, and traffic never waits on it.
+
+4.9 Shadow RAMs
+---------------
+
+The shadow tables are three protected RAMs behind ``etm_ram_ecc``, one per
+level, with one 64-bit word per node. The word holds, from bit 0, the peak
+rate code (16 bits), the committed rate code (16), the peak burst code
+(12), the committed burst code (12) and the weight (8). The RAMs are
+cleared to the zero code word at reset like every protected table, so each
+word is stored XOR the reset configuration (peak rate 0xFFFF, committed rate
+0, both bursts 0xFFF, weight 1) and a cleared word reads as that
+configuration. A table command waits for the three clears, which end with
+the queue RAM after NUM_QUEUES cycles, no later than the queue table's own
+initialization.
+
+A shadow access takes the read port for one cycle and returns the word in
+the next. The table command and the commit read never meet, because both
+run through the one sequencer. Each scrubber reads in every cycle without a
+table access, so a pass takes about as many cycles as its RAM has entries. The three RAMs share ECC
+table 15. Their counts are added with saturation, and the captured address
+is taken from the queue, subscriber and group RAM in that order.
 
 5. Rate, burst and reciprocal codes
 ===================================
@@ -897,10 +943,15 @@ sch queue headroom (x2)     pick, release, wake-up     2       2
 sch queue weight            pick, table                2       1
 sch flight entries          return, pick               1       1
 sts counters (x4)           traffic, table command     1       1
+cfg queue shadow            table command              1       1
+cfg sub shadow              table command              1       1
+cfg group shadow            table command              1       1
 ==========================  =========================  ======  ======
 
 A counter bank takes one traffic update per slot and a table command in a
 spare cycle, so software uses the second read and write only now and then.
+A shadow RAM sees table commands alone, and its scrubber takes the free
+reads.
 Every store RAM keeps one read per slot for the scrubber. The scheduler RAMs
 are not protected and use the second read where it is listed.
 
@@ -933,6 +984,7 @@ Link, fetch copy    16          5           22
 Link, refill copy   30          6           37
 Queue depth         17          5           23
 Queue head, tail    16          5           22
+Shadow entry        64          7           72
 ==================  ==========  ==========  ==========
 
 The decoder forms the syndrome and the overall parity in the cycle of the read

@@ -177,7 +177,8 @@ the new bursts, sets the timestamp to that cycle and then switches codes.
 That cycle is within a few hundred cycles of the write's AXI4-Lite
 handshake and is not otherwise visible. A node whose buckets are full stays
 full, so a model predicts it exactly when rates are written before traffic
-or on idle full nodes.
+or on idle full nodes. A commit of a shadow entry (section 7.4) is such a
+write, and its window is given by internal signals in section 5.4.8.
 
 5.3 Eligibility
 ---------------
@@ -775,7 +776,22 @@ deq_sch_budget                      104     Budget ahead of each port, 26 bits e
 u_sch.app_valid                     3       List appends of an activation in this cycle,
                                             bit 0 priority, 1 committed, 2 excess list
 u_sch.aux_sub                       14      Subscriber of those appends
+cfg_tbl_write                       1       Table request is a write
+cfg_tbl_id                          4       Table of the request (0 to 2 for a commit)
+cfg_tbl_index                       16      Node of the request
+cfg_tbl_wdata                       128     Entry written
+cfg_tbl_tok_valid                   1       Table request to the token engine
+u_cfg.seq_commit                    1       The table request belongs to a commit
+u_cfg.seq_done                      1       Table operation done at the configuration unit
 ==================================  ======  ================================================
+
+The request fields are held from the first valid to the last done of an
+operation, so a model reads the table write that reaches the scheduler
+(``sch_tbl_done``) from them. The write of a commit starts in the first
+cycle of ``cfg_tbl_tok_valid`` with ``cfg_tbl_write`` and
+``u_cfg.seq_commit`` high, and ends in the cycle in which ``u_cfg.seq_done``
+is high with both. The token engine applies the new codes at one cycle of
+that window.
 
 The list appends are given so that a model that does not mirror the
 activation queues can place each append exactly. A model that uses them
@@ -822,6 +838,11 @@ Address        Name            Access  Reset       Fields
 0x0084         TBL_INDEX       RW      0           [15:0] entry index
 0x0088         TBL_STATUS      RO      0           [0] busy, [2:1] result
 0x0090-0x009C  TBL_DATA0..3    RW      0           Entry bits 0-127
+0x00A0         SHD_COMMIT      RW      0           [15:0] node, [17:16] level;
+                                                   a write commits the node
+0x00A4         SHD_STATUS      RO/WC   0           [3:0] QUEUED, [8] FULL,
+                                                   [9] REPEAT, [31:16]
+                                                   APPLIED
 0x0100+16p     PORT_RATE       RW      0x07D0      [15:0] bytes per cycle,
                                                    8.8 fixed point
 0x0104+16p     PORT_BURST      RW      16384       [23:0] bytes
@@ -859,8 +880,9 @@ AXI4-Lite write response of TBL_CMD
 is returned when the command has completed: OKAY, or SLVERR when it was
 refused. TBL_STATUS holds the result of the last command, and a read command
 leaves the entry in TBL_DATA0 to TBL_DATA3. A write writes every field of the
-entry. While initialization runs, commands wait. Commands complete within a
-few hundred cycles under full traffic.
+entry. While initialization runs, commands wait. A command also waits until
+every commit accepted before it has been applied (section 7.4). Commands
+complete within a few hundred cycles under full traffic, plus that wait.
 
 =======  ===================  =======================================
 Result   Name                 Cause
@@ -897,9 +919,12 @@ Table  Name            Index    Access
 7      SUB_STATS       sub      read only, read-and-clear
 8      QUEUE_DROPS     queue    read only, read-and-clear
 9      SUB_DROPS       sub      read only, read-and-clear
+10     QUEUE_SHADOW    queue    read and write
+11     SUB_SHADOW      sub      read and write
+12     GROUP_SHADOW    group    read and write
 =====  ==============  =======  ============================
 
-Tables 10 to 15 are unknown and answer BAD_TABLE.
+Tables 13 to 15 are unknown and answer BAD_TABLE.
 
 The configuration entries hold the fields below. Every field not listed
 reads as 0.
@@ -920,6 +945,12 @@ Bits      Field                   Tables       Reset
 103:96    Weight                  all three    1 (0 acts as 1)
 120:104   Static maximum          SUB          number of descriptors
 ========  ======================  ===========  ==========================
+
+A shadow entry holds the peak and committed rate codes, the peak and
+committed burst codes and the weight, at the bit positions of the
+configuration entry. Its reset values are those of the configuration entry.
+A shadow write writes these five fields and ignores the other bits, which
+read as 0.
 
 The bucket entries hold the stored state, not refilled to the read time.
 
@@ -954,6 +985,56 @@ Bits      Field
 A read with the clear bit set returns the entry and sets both counters of
 the entry to zero in one operation. The clear bit is ignored by the other
 tables and by writes.
+
+7.4 Shadow tables and commits
+-----------------------------
+
+Every queue, subscriber and group has an active configuration entry (tables
+0 to 2), which the block uses, and a shadow entry (tables 10 to 12). A
+shadow write changes nothing that traffic sees. A commit copies the shadow
+rates, bursts and weight of one node into its active entry and leaves every
+other field of the entry and the shadow entry as they are. Software reads
+either copy through its own table.
+
+A write to SHD_COMMIT names one node by its level (0 queue, 1 subscriber,
+2 group) and its index, and queues a commit of that node. The write returns
+OKAY as soon as the commit is queued, which is one cycle after its
+AXI4-Lite handshake while fewer than eight commits are queued. With eight
+queued the response waits until the oldest is applied. A write with level 3
+or an index beyond the level's table returns SLVERR and queues nothing. The
+commit queue holds eight commits and applies them one at a time in the
+order of their handshakes, in the background. A commit is applied as the
+configuration write of section 5.2 with the shadow fields, at the cycle
+given in section 5.4.8. New codes are used by every release whose handshake
+follows that cycle. A new weight is used from the node's next DRR quantum,
+because a deficit already granted is kept. A commit never changes a guarded
+field (section 7.1), so it is never refused.
+
+A commit is applied within 40 cycles of the previous one or of its own
+handshake, whichever is later, and the measured figure under full traffic
+is given in the Electra-TM Verification Plan. A commit of a node whose
+previous commit is still queued waits in the queue behind it and sets
+SHD_STATUS.REPEAT, and both apply the same shadow values, because a shadow
+write waits for the queue to empty. The status register is described below.
+
+=======  ==========  ==================================================
+Bits     Field       Meaning
+=======  ==========  ==================================================
+3:0      QUEUED      Commits accepted and not yet applied, 0 to 8
+8        FULL        QUEUED is 8
+9        REPEAT      A commit was queued while an earlier commit of the
+                     same node was queued. Cleared by any write
+31:16    APPLIED     Commits applied since reset, wrapping
+=======  ==========  ==================================================
+
+A write to table 0, 1 or 2 applies every field at once, as without the
+shadow tables, and also writes the rates, bursts and weight into the shadow
+entry of that node, so a later commit never brings back older values. A
+refused write changes neither copy.
+
+Ports have no shadow entry. A port's rate and burst are each one register,
+and the port byte budget is refilled every cycle at the current value, so a
+write of either takes effect in the next cycle without disturbing the budget.
 
 8. Interrupts
 =============
@@ -1012,6 +1093,18 @@ The outcomes below hold where requests meet on one address or resource.
   effect at one cycle between its AXI4-Lite handshake and its write
   response. Releases before that cycle use the old codes, releases after it
   the new ones (section 5.2).
+* A commit and a release of one node in the same cycle or one cycle apart,
+  in either order. The commit takes effect at one cycle of the window of
+  section 5.4.8. A release whose handshake is before that cycle refills and
+  debits at the old codes, and the commit then refills the buckets from
+  that release to its own cycle at the old rates and caps them at the new
+  bursts. A release whose handshake is in that cycle or later uses the new
+  codes. Every release is applied exactly once, in handshake order.
+* Two commits of one node. The second waits behind the first, both are
+  applied, and REPEAT is set (section 7.4).
+* A commit against a table command or another commit. Commits and table
+  commands take effect in the order of their AXI4-Lite handshakes, because
+  a table command waits until every commit before it has been applied.
 * A PORT_OVERHEAD or PORT_QUANTUM write against decisions on the port.
   The scheduler uses the register value of the cycle before each pick, and
   the debit of a decision in flight keeps the overhead it was made with.
@@ -1062,7 +1155,18 @@ Table  Name             Entries          Word           Error class
 5      QTB_HEAD         queues           Head           Pointer
 6      QTB_TAIL         queues           Tail           Pointer
 7      (reserved)
+15     CFG_SHADOW       queues,          Shadow rates,  Data
+                        subscribers,     bursts and
+                        groups           weight
 =====  ===============  ===============  =============  ==============
+
+Table 15 covers the three shadow RAMs, each with its own scrubber. Its
+counts are the saturating sums of the three RAMs' counts. Its captured
+address is the entry index of the queue shadow if that RAM has captured an
+error, else that of the subscriber shadow, else that of the group shadow,
+so software reads the entry in all three shadow tables to find it. A shadow
+word with an uncorrectable error is returned as stored by a table read and
+is committed as stored.
 
 11.2 Scrubbing
 --------------
