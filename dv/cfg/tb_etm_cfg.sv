@@ -1668,6 +1668,67 @@ module tb_etm_cfg;
   endtask
 
   // ==========================================================================
+  // Test: shadow RAM protection
+  // ==========================================================================
+  // Flips stored bits of one word of each shadow RAM. A single flip reads back
+  // corrected and counts once, a double flip reads back as stored and counts
+  // as uncorrectable. The three RAMs report as one table.
+  task automatic flip_shadow(input int level, input int index, input int bit_index);
+    case (level)
+      0: dut.u_shadow.u_queue_ram.u_ram.g_flops.mem[index][bit_index] =
+             !dut.u_shadow.u_queue_ram.u_ram.g_flops.mem[index][bit_index];
+      1: dut.u_shadow.u_sub_ram.u_ram.g_flops.mem[index][bit_index] =
+             !dut.u_shadow.u_sub_ram.u_ram.g_flops.mem[index][bit_index];
+      default: dut.u_shadow.u_group_ram.u_ram.g_flops.mem[index][bit_index] =
+                   !dut.u_shadow.u_group_ram.u_ram.g_flops.mem[index][bit_index];
+    endcase
+  endtask
+
+  task automatic test_shadow_ecc();
+    bit [ECC_ST_W-1:0] status;
+    int                corrected;
+    int                uncorrectable;
+    int                index;
+    int                flip;
+    bit [127:0]        data;
+    bit [127:0]        stored;
+    init_done = 1'b1;
+    set_delays(0, 4);
+    corrected     = 0;
+    uncorrectable = 0;
+    for (int level = 0; level < 3; level++) begin
+      index = $urandom_range(level_limit(level) - 1, 0);
+      data  = random_fields();
+      run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+      flip = $urandom_range(71, 0);
+      flip_shadow(level, index, flip);
+      run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+      corrected++;
+      status = dut.shd_ecc_status;
+      check(status[ECC_ST_CORR_LSB+:16] == corrected && status[ECC_ST_UNCORR_LSB+:16] == uncorrectable,
+            $sformatf("shadow level %0d bit %0d: counts %0d %0d", level, flip,
+                      status[ECC_ST_CORR_LSB+:16], status[ECC_ST_UNCORR_LSB+:16]));
+      check(status[ECC_ST_VALID_BIT], "shadow error not captured");
+
+      // Double flip in a data bit pair: the word is returned as stored
+      run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+      flip_shadow(level, index, 3);
+      flip_shadow(level, index, 40);
+      stored = shadow_entry(level, index);
+      shadow_store(level, index, stored ^ ((128'd1 << 35) | (128'd1 << 72)));
+      run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+
+      // The scrubber may find the word as well, and counts it on each pass
+      status = dut.shd_ecc_status;
+      check(status[ECC_ST_UNCORR_LSB+:16] > uncorrectable,
+            $sformatf("shadow level %0d: %0d uncorrectable, expected above %0d", level,
+                      status[ECC_ST_UNCORR_LSB+:16], uncorrectable));
+      uncorrectable = status[ECC_ST_UNCORR_LSB+:16];
+      run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+    end
+  endtask
+
+  // ==========================================================================
   // Test: register header against the RTL definitions
   // ==========================================================================
   import "DPI-C" function int unsigned etm_hdr_count();
@@ -1751,6 +1812,7 @@ module tb_etm_cfg;
     end
     if (name == "shadow" || name == "all") test_shadow();
     if (name == "commit_wait" || name == "all") test_commit_wait();
+    if (name == "shadow_ecc" || name == "all") test_shadow_ecc();
     if (name == "reset" || name == "all") test_reset();
     if (name == "header" || name == "all") test_header();
 
