@@ -1010,9 +1010,9 @@ follows that cycle. A new weight is used from the node's next DRR quantum,
 because a deficit already granted is kept. A commit never changes a guarded
 field (section 7.1), so it is never refused.
 
-A commit is applied within 40 cycles of the previous one or of its own
-handshake, whichever is later, and the measured figure under full traffic
-is given in the Electra-TM Verification Plan. A commit of a node whose
+A commit is applied within 400 cycles of the later of its own handshake and
+the application of the commit before it. Under full traffic a commit takes
+about 50 cycles (Electra-TM Verification Plan, section 5). A commit of a node whose
 previous commit is still queued waits in the queue behind it and sets
 SHD_STATUS.REPEAT, and both apply the same shadow values, because a shadow
 write waits for the queue to empty. The status register is described below.

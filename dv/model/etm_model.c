@@ -125,6 +125,8 @@ typedef struct {
 typedef struct {
   uint32_t entry[4];      /* configuration entry as written */
   uint32_t shadow[4];     /* shadow rate, burst and weight fields */
+  uint32_t entry_late[4]; /* codes of the second scenario while a commit is open */
+  int      late_open;
   int64_t  peak;          /* 1/256 bytes */
   int64_t  committed;
   int64_t  ts;
@@ -1067,22 +1069,36 @@ static uint32_t field(int64_t low, int64_t high, int lsb, int width) {
   return (uint32_t)(value & ((1ULL << width) - 1));
 }
 
+/* Codes of the second scenario: the old entry while a commit is open */
+static const node_t *late_codes(const node_t *n, node_t *copy) {
+  if (!n->late_open) return n;
+  memcpy(copy->entry, n->entry_late, sizeof(copy->entry));
+  return copy;
+}
+
 /* Largest and smallest value over the two scenarios of a node */
 static int64_t peak_now(const node_t *n, int64_t now) {
+  node_t        copy;
+  const node_t *late = late_codes(n, &copy);
   int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
-  int64_t b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
+  int64_t b = refill(n->peak_alt, peak_burst(late), peak_rate(late), now - n->ts_alt);
   return a > b ? a : b;
 }
 
 static int64_t peak_low(const node_t *n, int64_t now) {
+  node_t        copy;
+  const node_t *late = late_codes(n, &copy);
   int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
-  int64_t b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
+  int64_t b = refill(n->peak_alt, peak_burst(late), peak_rate(late), now - n->ts_alt);
   return a < b ? a : b;
 }
 
 static int64_t committed_now(const node_t *n, int64_t now) {
+  node_t        copy;
+  const node_t *late = late_codes(n, &copy);
   int64_t a = refill(n->committed, committed_burst(n), committed_rate(n), now - n->ts);
-  int64_t b = refill(n->committed_alt, committed_burst(n), committed_rate(n), now - n->ts_alt);
+  int64_t b = refill(n->committed_alt, committed_burst(late), committed_rate(late),
+                     now - n->ts_alt);
   return a > b ? a : b;
 }
 
@@ -1420,8 +1436,10 @@ static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int6
 }
 
 static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
+  node_t copy;
   scenario_release(n, &n->peak, &n->committed, n->ts, debit, committed, now);
-  scenario_release(n, &n->peak_alt, &n->committed_alt, n->ts_alt, debit, committed, now);
+  scenario_release(late_codes(n, &copy), &n->peak_alt, &n->committed_alt, n->ts_alt, debit,
+                   committed, now);
   n->ts = now;
   n->ts_alt = now;
   n->ts_known = 1;
@@ -1442,6 +1460,16 @@ static void release_headroom(const node_t *n, int level, disc_headroom_t *h) {
   int64_t clo = n->committed < n->committed_alt ? n->committed : n->committed_alt;
   int64_t chi = n->committed < n->committed_alt ? n->committed_alt : n->committed;
   int     committed_zero = ((committed_rate(n) >> 11) & 0x1F) == 0;
+  /* Between two scenarios the design truncates its refill at a cycle in
+     between, which can land one fraction step outside either of them */
+  if (plo != phi) {
+    plo -= 2;
+    phi += 2;
+  }
+  if (clo != chi) {
+    clo -= 2;
+    chi += 2;
+  }
   h->low[2 * level] = plo >> 8;
   h->high[2 * level] = phi >> 8;
   h->low[2 * level + 1] = committed_zero ? -1 : clo >> 8;
@@ -1705,7 +1733,7 @@ static int table_command(uint32_t command, int64_t start, int64_t end, int *eith
 /* A write of a configuration table is copied into its shadow entry */
 static void table_apply(uint32_t command, int64_t start, int64_t end) {
   int      table = command & 0xF;
-  int      level = table % 3;
+  int      level = table >= TBL_QUEUE_SHADOW ? table - TBL_QUEUE_SHADOW : table % 3;
   int      index = m.tbl_index & 0xFFFF;
   node_t  *n = &m.nodes[level][index];
   uint32_t old[4];
@@ -1749,18 +1777,48 @@ static void commit_accept(uint32_t word, int64_t now) {
   m.shd_event = now;
 }
 
-/* The write of a commit, from its token engine request to the end of the
- * command: the buckets take the new codes at one cycle of that window. */
-int etm_model_commit(int64_t start, int64_t end, int level, int index) {
+/* The write of a commit opens at its token engine request and closes at the
+ * end of the command, and the buckets take the new codes at one cycle of
+ * that window. The first scenario applies the commit at the opening, the
+ * second keeps the old codes until the closing, so every bucket value after
+ * the commit lies between the two. */
+int etm_model_commit_open(int64_t start, int level, int index) {
   node_t  *n;
   uint32_t old[4];
+  int64_t  p, c;
   int      errors = 0;
-  evaluate_until(end, end);
-  m.shd_event = end;
-  if (m.shd_count == 0) return fail(end, "commit of level %d node %d was never accepted", level, index);
-  errors += check(end, m.shd_level[0] == level && m.shd_index[0] == index,
+  evaluate_until(start, start);
+  if (m.shd_count == 0) return fail(start, "commit of level %d node %d was never accepted", level, index);
+  errors += check(start, m.shd_level[0] == level && m.shd_index[0] == index,
                   "commit of level %d node %d applied, expected level %d node %d", level, index,
                   m.shd_level[0], m.shd_index[0]);
+  level = m.shd_level[0];
+  index = m.shd_index[0];
+  n = &m.nodes[level][index];
+  memcpy(old, n->entry, sizeof(old));
+  memcpy(n->entry_late, old, sizeof(old));
+  n->late_open = 1;
+  for (int i = 0; i < 4; i++) n->entry[i] = (n->entry[i] & ~shadow_mask[i]) | n->shadow[i];
+  p = refill(n->peak, burst_of(old[2] & 0xFFF), old[1] & 0xFFFF, start - n->ts);
+  c = refill(n->committed, burst_of((old[2] >> 16) & 0xFFF), old[1] >> 16, start - n->ts);
+  n->peak = p < peak_burst(n) ? p : peak_burst(n);
+  n->committed = c < committed_burst(n) ? c : committed_burst(n);
+  n->ts = start;
+  n->ts_known = 0;
+  n->bound_valid = 0;
+  n->headroom_since = -1;
+  return errors;
+}
+
+int etm_model_commit(int64_t start, int64_t end, int level, int index) {
+  node_t  *n;
+  node_t   copy;
+  const node_t *late;
+  int64_t  p, c;
+  (void)start;
+  evaluate_until(end, end);
+  m.shd_event = end;
+  if (m.shd_count == 0) return fail(end, "commit of level %d node %d closed but never opened", level, index);
   level = m.shd_level[0];
   index = m.shd_index[0];
   for (int i = 1; i < m.shd_count; i++) {
@@ -1770,10 +1828,18 @@ int etm_model_commit(int64_t start, int64_t end, int level, int index) {
   m.shd_count--;
   m.shd_applied = (m.shd_applied + 1) & 0xFFFF;
   n = &m.nodes[level][index];
-  memcpy(old, n->entry, sizeof(old));
-  for (int i = 0; i < 4; i++) n->entry[i] = (n->entry[i] & ~shadow_mask[i]) | n->shadow[i];
-  if (old[1] != n->entry[1] || old[2] != n->entry[2]) config_buckets(n, old, start, end);
-  return errors;
+  if (!n->late_open) return fail(end, "commit of level %d node %d closed but never opened", level, index);
+  late = late_codes(n, &copy);
+  p = refill(n->peak_alt, peak_burst(late), peak_rate(late), end - n->ts_alt);
+  c = refill(n->committed_alt, committed_burst(late), committed_rate(late), end - n->ts_alt);
+  n->late_open = 0;
+  n->peak_alt = p < peak_burst(n) ? p : peak_burst(n);
+  n->committed_alt = c < committed_burst(n) ? c : committed_burst(n);
+  n->ts_alt = end;
+  n->peak_exact = n->peak == n->peak_alt && settled(n->peak, peak_burst(n), peak_rate(n));
+  n->committed_exact = n->committed == n->committed_alt &&
+                       settled(n->committed, committed_burst(n), committed_rate(n));
+  return 0;
 }
 
 static uint32_t merge(uint32_t old, uint32_t data, int strb) {

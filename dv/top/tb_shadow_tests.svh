@@ -84,14 +84,17 @@
   // Commits under full traffic
   // ==========================================================================
   // Every subscriber is backlogged with 64-byte packets while nodes of all
-  // three levels are rewritten and committed without pause.
-  task automatic test_shadow_full_traffic();
+  // three levels are rewritten and committed without pause. Peak rates stay
+  // above the subscribers' shares. With +DIRECT the same entries are written
+  // to the configuration tables instead, for comparison.
+  task automatic shadow_full_traffic(bit committed_rates);
     longint first;
     longint window = packets(40000);
     longint finish;
     int     issued = 0;
     int     applied = 0;
     int     subs = NUM_SUBSCRIBERS < 256 ? NUM_SUBSCRIBERS : 256;
+    bit     direct = $test$plusargs("DIRECT");
     start();
     set_port(0, PORT_RATE_MAX, 1 << 23, 20);
     for (int s = 0; s < subs; s++) add_feed(qid(s, NORMAL_CLASS), 12, 64, 64);
@@ -104,24 +107,45 @@
       int level = $urandom_range(2);
       int s = $urandom_range(subs - 1);
       int index = level == LVL_QUEUE ? qid(s, NORMAL_CLASS) : level == LVL_SUB ? s : 0;
-      shadow_write(level, index, level == LVL_GROUP ? 16'hFFFF : rate(gbps(40.0 + $urandom_range(40))),
-                   rate(gbps(0.1 * $urandom_range(1, 20))), burst($urandom_range(16384, 131072)),
-                   burst($urandom_range(4096, 65536)), $urandom_range(1, 8));
-      commit(level, index);
-      if ($urandom_range(3) == 0) commit(level, index);
+      int peak = level == LVL_GROUP ? 16'hFFFF : rate(gbps(40.0 + $urandom_range(40)));
+      int committed = committed_rates ? rate(gbps(0.1 * $urandom_range(1, 20))) : 0;
+      int peak_burst = burst($urandom_range(16384, 131072));
+      int committed_burst = burst($urandom_range(4096, 65536));
+      int weight = $urandom_range(1, 8);
+      if (direct) begin
+        case (level)
+          LVL_QUEUE: set_queue(index, peak, committed, peak_burst, committed_burst, weight);
+          LVL_SUB: set_sub(index, 0, 0, 0, peak, committed, peak_burst, committed_burst, weight);
+          default: set_group(index, 0, peak, committed, peak_burst, committed_burst, weight);
+        endcase
+      end else begin
+        shadow_write(level, index, peak, committed, peak_burst, committed_burst, weight);
+        commit(level, index);
+        if ($urandom_range(3) == 0) commit(level, index);
+      end
       issued++;
     end
-    figure("shadow_slot_use", real'(releases - first) / (real'(window) / 2.0), "releases/slot", 0.999,
-           1'b1);
+    figure(committed_rates ? "shadow_slot_use_committed" : "shadow_slot_use",
+           real'(releases - first) / (real'(window) / 2.0), "releases/slot", 0.999, 1'b1);
     wait_commits(applied);
     $display("shadow commits issued in the window: %0d or more, applied in all: %0d", issued,
              applied);
-    expect_true(applied >= issued, "fewer commits applied than issued");
+    if (!direct) expect_true(applied >= issued, "fewer commits applied than issued");
     $display("FIGURE shadow_commit_cycles mean %0.1f longest %0d over %0d commits",
-             real'(commit_cycles) / real'(commit_count), commit_longest, commit_count);
+             commit_count > 0 ? real'(commit_cycles) / real'(commit_count) : 0.0, commit_longest,
+             commit_count);
+    expect_true(commit_longest <= 400, "a commit took more than 400 cycles");
     feeding = 1'b0;
     quiet();
     for (int s = 0; s < subs; s += 37) check_path_buckets(qid(s, NORMAL_CLASS));
+  endtask
+
+  task automatic test_shadow_full_traffic();
+    shadow_full_traffic(1'b0);
+  endtask
+
+  task automatic test_shadow_full_traffic_committed();
+    shadow_full_traffic(1'b1);
   endtask
 
   // ==========================================================================
@@ -266,6 +290,7 @@
   task automatic run_shadow_test(string name);
     case (name)
       "shadow_full_traffic": test_shadow_full_traffic();
+      "shadow_full_traffic_committed": test_shadow_full_traffic_committed();
       "shadow_long_pause": test_shadow_long_pause();
       "shadow_weights": test_shadow_weights();
       "shadow_rate_change": test_shadow_rate_change();

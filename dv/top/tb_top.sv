@@ -366,8 +366,11 @@ module tb_top;
                               dut.cfg_tbl_wdata[95:64], dut.cfg_tbl_wdata[127:96]);
 
       // Commit writes, from the token engine request to the end of the command
-      if (dut.u_cfg.seq_commit && dut.cfg_tbl_write && dut.cfg_tbl_tok_valid && !commit_tok_seen)
+      if (dut.u_cfg.seq_commit && dut.cfg_tbl_write && dut.cfg_tbl_tok_valid && !commit_tok_seen) begin
         commit_start = t;
+        note(etm_model_commit_open(t, int'(dut.cfg_tbl_id), int'(dut.cfg_tbl_index)),
+             "shadow commit");
+      end
       commit_tok_seen = dut.u_cfg.seq_commit && dut.cfg_tbl_write && dut.cfg_tbl_tok_valid;
       if (dut.u_cfg.seq_done && dut.u_cfg.seq_commit && dut.cfg_tbl_write)
         note(etm_model_commit(commit_start, t, int'(dut.cfg_tbl_id), int'(dut.cfg_tbl_index)),
