@@ -108,8 +108,11 @@ module etm_cfg_tbl (
 
   // Units that own fields of the table
   wire use_adm   = (cmd_id == TBL_QUEUE_CFG) || (cmd_id == TBL_SUB_CFG);
-  wire use_sch   = cfg_table;
-  wire use_tok   = !stats_table && !shd_table;
+  // A commit reads only the fields it writes back unchanged, so its read
+  // skips the token engine, and the scheduler for a queue
+  wire commit_read = cmd_commit && !cmd_write;
+  wire use_sch     = cfg_table && !(commit_read && (cmd_id == TBL_QUEUE_CFG));
+  wire use_tok     = !stats_table && !shd_table && !commit_read;
 
   // A direct write of a configuration table is copied into its shadow
   wire use_shd   = shd_table || (cfg_table && cmd_write && !cmd_commit);

@@ -1481,13 +1481,20 @@ module tb_etm_cfg;
     check(value[3:0] == 0, "commit queue never drained");
   endtask
 
-  // Read then write of the active entry, write data from the shadow
+  // Read then write of the active entry, write data from the shadow. The
+  // read goes only to the units whose fields are kept.
+  function automatic int commit_requests(input int level, input int unit_index);
+    case (unit_index)
+      0:       return (level == 2) ? 0 : 2;
+      1:       return (level == 0) ? 1 : 2;
+      default: return 1;
+    endcase
+  endfunction
+
   task automatic check_commit(input int level, input int index);
     bit [127:0]     active;
     bit [127:0]     expected;
-    bit             use_adm;
     table_request_t queue[$];
-    use_adm  = (level != 2);
     active   = '0;
     for (int u = 0; u < 3; u++) begin
       case (u)
@@ -1495,7 +1502,7 @@ module tb_etm_cfg;
         1:       queue = u_sch.requests;
         default: queue = u_tok.requests;
       endcase
-      check(queue.size() == ((u == 0 && !use_adm) ? 0 : 2),
+      check(queue.size() == commit_requests(level, u),
             $sformatf("commit of level %0d: unit %0d saw %0d requests", level, u, queue.size()));
       if (queue.size() == 2) begin
         check(!queue[0].write && queue[0].id == level && queue[0].index == index,
@@ -1507,23 +1514,24 @@ module tb_etm_cfg;
     check(u_sts.requests.size() == 0, "commit reached the statistics unit");
     expected = (active & ~SHADOW_FIELDS) | shadow_entry(level, index);
     for (int u = 0; u < 3; u++) begin
+      table_request_t last;
       case (u)
         0:       queue = u_adm.requests;
         1:       queue = u_sch.requests;
         default: queue = u_tok.requests;
       endcase
-      if (queue.size() == 2) begin
-        check(queue[1].write && queue[1].id == level && queue[1].index == index &&
-              queue[1].wdata == expected,
+      if (queue.size() > 0 && queue.size() == commit_requests(level, u)) begin
+        last = queue[queue.size()-1];
+        check(last.write && last.id == level && last.index == index && last.wdata == expected,
               $sformatf("commit of level %0d node %0d: unit %0d write 0x%032h, expected 0x%032h",
-                        level, index, u, queue[1].wdata, expected));
+                        level, index, u, last.wdata, expected));
         if (level != 0 && u != 1 && u_sch.requests.size() == 2)
-          check(queue[1].start_cycle > u_sch.requests[1].done_cycle,
+          check(last.start_cycle > u_sch.requests[1].done_cycle,
                 $sformatf("commit of level %0d: unit %0d written before the scheduler answered",
                           level, u));
         if (u == 2) begin
-          check(queue[1].recip_peak == recip_reference(expected[47:32]) &&
-                queue[1].recip_commit == recip_reference(expected[63:48]),
+          check(last.recip_peak == recip_reference(expected[47:32]) &&
+                last.recip_commit == recip_reference(expected[63:48]),
                 "commit: reciprocals at the token engine");
         end
       end
@@ -1640,8 +1648,14 @@ module tb_etm_cfg;
       check(response == OKAY, "direct read behind commits refused");
       commits_applied += 12;
       queue = u_sch.requests;
-      check(queue.size() == 25, $sformatf("%0d scheduler requests for twelve commits and a read",
-                                          queue.size()));
+      begin
+        int expected_requests;
+        expected_requests = 1;
+        foreach (levels[c]) expected_requests += commit_requests(levels[c], 1);
+        check(queue.size() == expected_requests,
+              $sformatf("%0d scheduler requests for twelve commits and a read, expected %0d",
+                        queue.size(), expected_requests));
+      end
       last_done = 0;
       for (int r = 0; r + 1 < queue.size(); r++) begin
         if (queue[r].done_cycle > last_done) last_done = queue[r].done_cycle;
@@ -1651,9 +1665,19 @@ module tb_etm_cfg;
               queue[queue.size()-1].start_cycle > last_done,
               "direct command started before the commits ahead of it were applied");
       end
-      for (int c = 0; c < 12 && 2 * c + 1 < queue.size(); c++) begin
-        check(!queue[2*c].write && queue[2*c+1].write && queue[2*c+1].id == levels[c] &&
-              queue[2*c+1].index == indexes[c], $sformatf("commit %0d applied out of order", c));
+      begin
+        int r;
+        r = 0;
+        for (int c = 0; c < 12 && r < queue.size(); c++) begin
+          if (commit_requests(levels[c], 1) == 2) begin
+            check(!queue[r].write, $sformatf("commit %0d: no read before its write", c));
+            r++;
+          end
+          if (r < queue.size())
+            check(queue[r].write && queue[r].id == levels[c] && queue[r].index == indexes[c],
+                  $sformatf("commit %0d applied out of order", c));
+          r++;
+        end
       end
       if (queue.size() > 0 && u_tok.requests.size() > 0) begin
         bit [127:0] gathered;
