@@ -231,6 +231,14 @@ Scrub pass of every table but the depth table       enq_qd_scrub_linerate_q4,
 within two cycles an entry under a full load of     enq_qd_scrub_linerate_q1
 enqueues, decisions and refills
 ECC registers, clears and interrupt causes          cfg_ecc
+Shadow writes and reads of both copies at every     cfg_shadow, cfg_shadow_s256_q1,
+level, commits with their read and write, queue     cfg_commit_wait, cfg_commit_wait_s2k,
+full, a repeated node, refused commits, a table     cfg_shadow_ecc
+command behind commits, shadow RAM errors
+Commits under full traffic, during a pause, of      top_shadow_full_traffic,
+weights and of a rate from 10 Mb/s to 1 Gb/s and    top_shadow_full_traffic_committed,
+back, with every bucket predicted across them       top_shadow_long_pause, top_shadow_weights,
+                                                    top_shadow_rate_change
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
 fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal
 access in the first cycle after reset
@@ -283,6 +291,17 @@ Fairness, 64-byte packets, 10,000      top_fairness                          0.1
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
+Slot use with commits of peak rates,   top_shadow_full_traffic               1.000       0.999         Met
+bursts and weights, 256 subscribers
+Slot use with commits that also        top_shadow_full_traffic_committed     0.998       0.999         Missed
+change committed rates
+Fairness after weights are committed   top_shadow_weights                    0.20%       2%            Met
+Commit time under full traffic, mean   top_shadow_full_traffic               49, 117     400 cycles    Met
+and longest                                                                  cycles
+Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                6.1%        0.5%          Missed
+Gb/s
+Rate after a commit, 1 Gb/s to 10      top_shadow_rate_change                0.003%      0.5%          Met
+Mb/s
 =====================================  ====================================  ==========  ============  ======
 
 The loaded-port latency targets are one 9,216-byte packet time at the port
@@ -388,7 +407,23 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-Not built                           Shadow tables with per-node commit.
+top_shadow_rate_change              A commit that raises a parked node's rate from 10 Mb/s to
+                                    1 Gb/s leaves the node's wheel entry at its old wake-up
+                                    time, about 25,000 cycles late, so the rate over the
+                                    400,000 cycles after the commit is 6.1% low. The token
+                                    engine must move parked entries at a configuration write,
+                                    as for top_dr17_rate_raise_parked.
+top_shadow_full_traffic_committed   Slot use 0.998 against 0.999 while commits change the
+                                    committed rates of 256 backlogged subscribers. A
+                                    subscriber or group commit reads and writes the
+                                    scheduler's entry, and each access takes an activation
+                                    slot while committed wake-ups keep the activation queues
+                                    busy. Direct writes of the same entries gave 0.9994, and
+                                    commits without committed-rate changes 1.000.
+Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
+                                    block shows once it has 16 tables. Until then their counts
+                                    are checked on the internal status bus only
+                                    (cfg_shadow_ecc).
 Store bench load                    The random, reset and chains tests of the store bench queue
                                     their decisions in order, so a chain started near a queue's
                                     head can slow every decision behind it. Nothing in them
