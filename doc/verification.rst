@@ -429,8 +429,9 @@ Store bench load                    The random, reset and chains tests of the st
                                     head can slow every decision behind it. Nothing in them
                                     checks throughput, so their load can fall in some runs
                                     without a failure. The line-rate tests pick their queues.
-Design review                       The statistics unit and the memory protection have not
-                                    been reviewed by reviewers who had no part in them.
+Design review                       The statistics unit, the memory protection and the
+                                    shadow tables with their commit queue have not been
+                                    reviewed by reviewers who had no part in them.
 Memory protection, partial          The token engine's bucket and configuration RAMs (ECC
                                     table 7) are not protected yet, so an error in them is
                                     neither corrected nor reported. The scheduler's cache-tail
