@@ -840,10 +840,9 @@ Address        Name            Access  Reset       Fields
 0x0090-0x009C  TBL_DATA0..3    RW      0           Entry bits 0-127
 0x00A0         SHD_COMMIT      RW      0           [15:0] node, [17:16] level;
                                                    a write commits the node
-0x00A4         SHD_STATUS      RO      0           [3:0] QUEUED, [8] FULL,
+0x00A4         SHD_STATUS      RO/WC   0           [3:0] QUEUED, [8] FULL,
                                                    [9] REPEAT, [31:16]
-                                                   APPLIED; a write clears
-                                                   REPEAT
+                                                   APPLIED
 0x0100+16p     PORT_RATE       RW      0x07D0      [15:0] bytes per cycle,
                                                    8.8 fixed point
 0x0104+16p     PORT_BURST      RW      16384       [23:0] bytes
@@ -855,7 +854,8 @@ Address        Name            Access  Reset       Fields
                                                    uncorrectable, [31] valid
 =============  ==============  ======  ==========  ===========================
 
-RO/WC registers are cleared by any write, which returns OKAY. CTRL.ENABLE
+RO/WC registers are cleared by any write, which returns OKAY. In SHD_STATUS
+only REPEAT is cleared. CTRL.ENABLE
 starts and stops scheduling decisions. Descriptors are admitted whether or
 not the block is enabled. A write that changes CTRL.MODE_100G while ENABLE
 is 1 (before or after the write) or while STATUS.DRAINED is 0 returns SLVERR
