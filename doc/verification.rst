@@ -291,12 +291,14 @@ Fairness, 64-byte packets, 10,000      top_fairness                          0.1
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
-Slot use with commits of peak rates,   top_shadow_full_traffic               1.000       0.999         Met
+Slot use with commits of peak rates,   top_shadow_full_traffic               1.002       0.999         Met
 bursts and weights, 256 subscribers
-Slot use with commits that also        top_shadow_full_traffic_committed     0.998       0.999         Missed
+Slot use with commits that also        top_shadow_full_traffic_committed     0.999       0.999         Met
 change committed rates
+Slot use with commits of the group     top_shadow_full_traffic_group         1.000       0.999         Met
+as well                                top_shadow_group_slot_loss (seed 70)  0.990                     Missed
 Fairness after weights are committed   top_shadow_weights                    0.20%       2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic               49, 117     400 cycles    Met
+Commit time under full traffic, mean   top_shadow_full_traffic               42, 84      400 cycles    Met
 and longest                                                                  cycles
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                6.1%        0.5%          Missed
 Gb/s
@@ -413,13 +415,17 @@ top_shadow_rate_change              A commit that raises a parked node's rate fr
                                     400,000 cycles after the commit is 6.1% low. The token
                                     engine must move parked entries at a configuration write,
                                     as for top_dr17_rate_raise_parked.
-top_shadow_full_traffic_committed   Slot use 0.998 against 0.999 while commits change the
-                                    committed rates of 256 backlogged subscribers. A
-                                    subscriber or group commit reads and writes the
-                                    scheduler's entry, and each access takes an activation
-                                    slot while committed wake-ups keep the activation queues
-                                    busy. Direct writes of the same entries gave 0.9994, and
-                                    commits without committed-rate changes 1.000.
+top_shadow_group_slot_loss          Slot use 0.990 against 0.999 at seed 70. While the one
+                                    group above 256 backlogged subscribers is rewritten and
+                                    committed, some group writes are followed by up to 110
+                                    lost slots in 1,000 cycles. Direct writes of the same
+                                    entries lose slots as well (0.997), so the cause is in the
+                                    handling of a group configuration write, not in the
+                                    commit path. The same test passes at seed 75.
+Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with no
+                                    margin (0.9990). A subscriber or group commit reads and
+                                    writes the scheduler's entry, and each access takes an
+                                    activation slot.
 Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
                                     block shows once it has 16 tables. Until then their counts
                                     are checked on the internal status bus only

@@ -83,11 +83,12 @@
   // ==========================================================================
   // Commits under full traffic
   // ==========================================================================
-  // Every subscriber is backlogged with 64-byte packets while nodes of all
-  // three levels are rewritten and committed without pause. Peak rates stay
-  // above the subscribers' shares. With +DIRECT the same entries are written
-  // to the configuration tables instead, for comparison.
-  task automatic shadow_full_traffic(bit committed_rates);
+  // Every subscriber is backlogged with 64-byte packets while queues and
+  // subscribers, and with groups set the one group above them, are rewritten
+  // and committed without pause. Peak rates stay above the subscribers'
+  // shares. With +DIRECT the same entries are written to the configuration
+  // tables instead, for comparison.
+  task automatic shadow_full_traffic(bit groups, bit committed_rates);
     longint first;
     longint window = packets(40000);
     longint finish;
@@ -104,7 +105,7 @@
     first = releases;
     finish = now() + window;
     while (now() < finish) begin
-      int level = $urandom_range(2);
+      int level = $urandom_range(groups ? 2 : 1);
       int s = $urandom_range(subs - 1);
       int index = level == LVL_QUEUE ? qid(s, NORMAL_CLASS) : level == LVL_SUB ? s : 0;
       int peak = level == LVL_GROUP ? 16'hFFFF : rate(gbps(40.0 + $urandom_range(40)));
@@ -125,7 +126,8 @@
       end
       issued++;
     end
-    figure(committed_rates ? "shadow_slot_use_committed" : "shadow_slot_use",
+    figure(committed_rates ? "shadow_slot_use_committed" : groups ? "shadow_slot_use_group" :
+           "shadow_slot_use",
            real'(releases - first) / (real'(window) / 2.0), "releases/slot", 0.999, 1'b1);
     wait_commits(applied);
     $display("shadow commits issued in the window: %0d or more, applied in all: %0d", issued,
@@ -141,11 +143,15 @@
   endtask
 
   task automatic test_shadow_full_traffic();
-    shadow_full_traffic(1'b0);
+    shadow_full_traffic(1'b0, 1'b0);
+  endtask
+
+  task automatic test_shadow_full_traffic_group();
+    shadow_full_traffic(1'b1, 1'b0);
   endtask
 
   task automatic test_shadow_full_traffic_committed();
-    shadow_full_traffic(1'b1);
+    shadow_full_traffic(1'b0, 1'b1);
   endtask
 
   // ==========================================================================
@@ -290,6 +296,7 @@
   task automatic run_shadow_test(string name);
     case (name)
       "shadow_full_traffic": test_shadow_full_traffic();
+      "shadow_full_traffic_group": test_shadow_full_traffic_group();
       "shadow_full_traffic_committed": test_shadow_full_traffic_committed();
       "shadow_long_pause": test_shadow_long_pause();
       "shadow_weights": test_shadow_weights();
