@@ -375,13 +375,18 @@ module etm_cfg_regs (
   integer w;
 
   // A commit is held until the commit queue takes or refuses it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DATA_W-1:0] commit_merged = merge({{(DATA_W - SHD_LEVEL_LSB - 2) {1'b0}}, shd_commit_q},
+                                          wr_data, wr_strb);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shd_commit_valid <= 1'b0;
       shd_commit_q     <= {(SHD_LEVEL_LSB + 2) {1'b0}};
     end else if (wr_valid && wr_commit) begin
       shd_commit_valid <= 1'b1;
-      shd_commit_q     <= wr_data[SHD_LEVEL_LSB+1:0];
+      shd_commit_q     <= commit_merged[SHD_LEVEL_LSB+1:0];
     end else if (shd_commit_done) begin
       shd_commit_valid <= 1'b0;
     end

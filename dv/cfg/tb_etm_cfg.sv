@@ -1449,21 +1449,23 @@ module tb_etm_cfg;
   endfunction
 
   // Expected response of a commit write, with its effect on the model
-  function automatic logic [1:0] model_commit(input bit [31:0] data);
-    commit_word = data & 32'h0003FFFF;
-    if (data[17:16] == 2'd3 || data[15:0] >= level_limit(data[17:16])) return SLVERR;
+  function automatic logic [1:0] model_commit(input bit [31:0] data, input bit [3:0] strobe);
+    commit_word = ((commit_word & ~byte_mask(strobe)) | (data & byte_mask(strobe))) & 32'h0003FFFF;
+    if (commit_word[17:16] == 2'd3 || commit_word[15:0] >= level_limit(commit_word[17:16]))
+      return SLVERR;
     return OKAY;
   endfunction
 
-  task automatic commit_node(input int level, input int index, output int unsigned latency);
+  task automatic commit_node(input int level, input int index, output int unsigned latency,
+                             input bit [3:0] strobe = 4'hF);
     logic [1:0]      response;
     logic [1:0]      expected;
     longint unsigned start;
     bit   [31:0]     data;
     data     = {$urandom_range(16383, 0), 2'(level), 16'(index)};
-    expected = model_commit(data);
+    expected = model_commit(data, strobe);
     start    = cycle;
-    axi_write(16'h00A0, data, 4'hF, response);
+    axi_write(16'h00A0, data, strobe, response);
     latency = int'(cycle - start);
     check(response == expected, $sformatf("commit of level %0d node %0d: response %0d, expected %0d",
                                           level, index, response, expected));
@@ -1582,6 +1584,19 @@ module tb_etm_cfg;
 
       // The commit leaves the shadow as it was
       run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+    end
+
+    // Byte strobes: the level byte alone, then the index bytes alone
+    for (int c = 0; c < 8; c++) begin
+      bit [3:0] strobe;
+      strobe = (c % 2 == 0) ? 4'b0100 : 4'b0011;
+      clear_requests();
+      commit_node($urandom_range(3, 0), $urandom_range(65535, 0), latency, strobe);
+      if (commit_word[17:16] != 2'd3 && commit_word[15:0] < level_limit(commit_word[17:16]))
+        commits_applied++;
+      wait_commits();
+      read_check(16'h00A0);
+      read_check(16'h00A4);
     end
   endtask
 
