@@ -276,8 +276,10 @@ in front of it (``etm_cfg_shadow_commit``) gives it either the register
 command or an operation of the commit queue. The register command is taken
 only when the commit queue is empty, so commands and commits keep the
 order of their AXI4-Lite handshakes. A commit takes three operations: a
-read of its shadow entry, a read of its active entry from the units, and a
-write of the active entry with the shadow fields put in. The write is the
+read of its shadow entry, a read of its active entry from the units that
+hold fields it keeps (admission for queues and subscribers, the scheduler
+for subscribers and groups), and a write of the active entry with the
+shadow fields put in. The write is the
 same request as a register write, so the scheduler checks it first for
 subscribers and groups, the token engine applies it in a background slot
 of its lane, and the reciprocals come from ``etm_cfg_recip``. Because the
