@@ -998,10 +998,11 @@ other field of the entry and the shadow entry as they are. Software reads
 either copy through its own table.
 
 A write to SHD_COMMIT names one node by its level (0 queue, 1 subscriber,
-2 group) and its index, and queues a commit of that node. The write returns
-OKAY as soon as the commit is queued, which is one cycle after its
-AXI4-Lite handshake while fewer than eight commits are queued. With eight
-queued the response waits until the oldest is applied. A write with level 3
+2 group) and its index, and queues a commit of that node. While fewer than
+eight commits are queued, the commit is counted in SHD_STATUS.QUEUED three
+cycles after the AXI4-Lite handshake of the write, and BVALID with OKAY
+follows two cycles later. With eight queued the response waits until the
+oldest is applied. A write with level 3
 or an index beyond the level's table returns SLVERR and queues nothing. The
 commit queue holds eight commits and applies them one at a time in the
 order of their handshakes, in the background. A commit is applied as the
@@ -1013,8 +1014,8 @@ field (section 7.1), so it is never refused.
 
 A commit is applied within 400 cycles of the later of its own handshake and
 the application of the commit before it. Under full traffic a commit takes
-about 50 cycles (Electra-TM Verification Plan, section 5). A commit of a node whose
-previous commit is still queued waits in the queue behind it and sets
+about 50 cycles (Electra-TM Verification Plan, section 5). A commit of a
+node whose previous commit is still queued waits in the queue behind it and sets
 SHD_STATUS.REPEAT, and both apply the same shadow values, because a shadow
 write waits for the queue to empty. The status register is described below.
 
