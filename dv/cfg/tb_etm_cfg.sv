@@ -1471,6 +1471,40 @@ module tb_etm_cfg;
                                           level, index, response, expected));
   endtask
 
+  // Commit acceptance timing: counted three cycles after the later of the
+  // address and data handshakes, BVALID two cycles after that
+  longint unsigned commit_aw_cycle = 0;
+  longint unsigned commit_w_cycle = 0;
+  longint unsigned commit_counted = 0;
+  bit              commit_timed = 1'b0;
+  bit              commit_room = 1'b0;
+  logic [3:0]      queued_seen = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid && awready) begin
+        commit_timed    = (awaddr[15:2] == 14'h0028);
+        commit_aw_cycle = cycle;
+        commit_room     = (dut.u_commit.count_q < 4'd8);
+      end
+      if (wvalid && wready) commit_w_cycle = cycle;
+      if (dut.u_commit.count_q == queued_seen + 4'd1 && commit_timed && commit_room) begin
+        commit_counted = cycle;
+        check(cycle - ((commit_aw_cycle > commit_w_cycle) ? commit_aw_cycle : commit_w_cycle) == 3,
+              $sformatf("commit counted %0d cycles after its handshake",
+                        cycle - ((commit_aw_cycle > commit_w_cycle) ? commit_aw_cycle :
+                                 commit_w_cycle)));
+      end
+      if (bvalid && commit_timed && commit_room && commit_counted != 0) begin
+        check(cycle - commit_counted == 2, $sformatf("commit BVALID %0d cycles after it was counted",
+                                                     cycle - commit_counted));
+        commit_counted = 0;
+        commit_timed   = 1'b0;
+      end
+      queued_seen = dut.u_commit.count_q;
+    end
+  end
+
   // Polls SHD_STATUS until the queue is empty
   task automatic wait_commits();
     logic [31:0] value;
