@@ -296,8 +296,8 @@ bursts and weights, 256 subscribers
 Slot use with commits that also        top_shadow_full_traffic_committed     0.999       0.999         Met
 change committed rates
 Slot use with commits of the group     top_shadow_full_traffic_group         1.000       0.999         Met
-as well                                top_shadow_group_slot_loss (seed 70)  0.990                     Missed
-Fairness after weights are committed   top_shadow_weights                    0.20%       2%            Met
+as well                                top_shadow_group_slot_loss (seed 70)  0.996                     Missed
+Fairness after weights are committed   top_shadow_weights                    0.10%       2%            Met
 Commit time under full traffic, mean   top_shadow_full_traffic               42, 84      400 cycles    Met
 and longest                                                                  cycles
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                6.1%        0.5%          Missed
@@ -415,10 +415,11 @@ top_shadow_rate_change              A commit that raises a parked node's rate fr
                                     400,000 cycles after the commit is 6.1% low. The token
                                     engine must move parked entries at a configuration write,
                                     as for top_dr17_rate_raise_parked.
-top_shadow_group_slot_loss          Slot use 0.990 against 0.999 at seed 70. While the one
+top_shadow_group_slot_loss          Slot use 0.996 against 0.999 at seed 70. While the one
                                     group above 256 backlogged subscribers is rewritten and
-                                    committed, some group writes are followed by up to 110
-                                    lost slots in 1,000 cycles. Direct writes of the same
+                                    committed, some group writes are followed by bursts of
+                                    lost slots, up to 110 in 1,000 cycles in a traced run.
+                                    Direct writes of the same
                                     entries lose slots as well (0.997), so the cause is in the
                                     handling of a group configuration write, not in the
                                     commit path. The same test passes at seed 75.
