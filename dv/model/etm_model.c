@@ -58,6 +58,8 @@
 #define REG_TBL_INDEX    0x0084
 #define REG_TBL_STATUS   0x0088
 #define REG_TBL_DATA0    0x0090
+#define REG_SHD_COMMIT   0x00A0
+#define REG_SHD_STATUS   0x00A4
 #define REG_PORT_BASE    0x0100
 #define REG_ECC_BASE     0x0200
 #define REG_ECC_END      0x0240
@@ -78,6 +80,14 @@
 
 #define TBL_QUEUE_STATS  6
 #define TBL_SUB_DROPS    9
+#define TBL_QUEUE_SHADOW 10
+#define TBL_GROUP_SHADOW 12
+
+/* Commit queue: depth, SHD_STATUS fields, commits remembered while waiting */
+#define SHD_DEPTH        8
+#define SHD_FULL         (1u << 8)
+#define SHD_REPEAT       (1u << 9)
+#define SHD_LIST         64
 #define STAT_TABLES      4
 
 /* Counter events are kept this long so that a table command can place the
@@ -114,6 +124,9 @@ typedef struct {
 
 typedef struct {
   uint32_t entry[4];      /* configuration entry as written */
+  uint32_t shadow[4];     /* shadow rate, burst and weight fields */
+  uint32_t entry_late[4]; /* codes of the second scenario while a commit is open */
+  int      late_open;
   int64_t  peak;          /* 1/256 bytes */
   int64_t  committed;
   int64_t  ts;
@@ -253,6 +266,17 @@ static struct {
   int              counter_log_size;
   int64_t          counter_log_latest;
   counter_read_t   counter_read;
+
+  /* shadow commits accepted and not yet applied, oldest first */
+  uint32_t shd_commit;
+  int      shd_level[SHD_LIST];
+  int      shd_index[SHD_LIST];
+  int      shd_count;
+  uint32_t shd_applied;
+  int      shd_repeat;
+  int      shd_repeat_unknown;
+  int64_t  shd_event;
+  int64_t  shd_repeat_event;
 
   /* CTRL write taken but not yet answered */
   int      ctrl_pending;
@@ -421,11 +445,17 @@ static const uint32_t entry_mask[3][4] = {
     {0x00000003u, 0xFFFFFFFFu, 0x0FFF0FFFu, 0x000000FFu},
 };
 
+/* Fields held by the shadow tables */
+static const uint32_t shadow_mask[4] = {0x00000000u, 0xFFFFFFFFu, 0x0FFF0FFFu, 0x000000FFu};
+
 static void node_defaults(int level, node_t *n) {
   memset(n, 0, sizeof(*n));
   n->entry[1] = 0x0000FFFFu;
   n->entry[2] = 0x0FFF0FFFu;
   n->entry[3] = 1;
+  n->shadow[1] = n->entry[1];
+  n->shadow[2] = n->entry[2];
+  n->shadow[3] = 1;
   if (level == ETM_LEVEL_QUEUE) n->entry[0] = 0x80000000u | (uint32_t)m.descriptors;
   if (level == ETM_LEVEL_SUB) n->entry[3] |= (uint32_t)m.descriptors << 8;
   n->peak = MAX_BURST_BYTES << 8;
@@ -542,6 +572,13 @@ void etm_model_reset(void) {
   m.last_release_time = -1000000;
   m.last_enqueue_time = -1000000;
   m.ctrl_pending = 0;
+  m.shd_commit = 0;
+  m.shd_count = 0;
+  m.shd_applied = 0;
+  m.shd_repeat = 0;
+  m.shd_repeat_unknown = 0;
+  m.shd_event = -1000000;
+  m.shd_repeat_event = -1000000;
   counter_reset();
   disc_reset();
 }
@@ -1038,22 +1075,36 @@ static uint32_t field(int64_t low, int64_t high, int lsb, int width) {
   return (uint32_t)(value & ((1ULL << width) - 1));
 }
 
+/* Codes of the second scenario: the old entry while a commit is open */
+static const node_t *late_codes(const node_t *n, node_t *copy) {
+  if (!n->late_open) return n;
+  memcpy(copy->entry, n->entry_late, sizeof(copy->entry));
+  return copy;
+}
+
 /* Largest and smallest value over the two scenarios of a node */
 static int64_t peak_now(const node_t *n, int64_t now) {
+  node_t        copy;
+  const node_t *late = late_codes(n, &copy);
   int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
-  int64_t b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
+  int64_t b = refill(n->peak_alt, peak_burst(late), peak_rate(late), now - n->ts_alt);
   return a > b ? a : b;
 }
 
 static int64_t peak_low(const node_t *n, int64_t now) {
+  node_t        copy;
+  const node_t *late = late_codes(n, &copy);
   int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
-  int64_t b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
+  int64_t b = refill(n->peak_alt, peak_burst(late), peak_rate(late), now - n->ts_alt);
   return a < b ? a : b;
 }
 
 static int64_t committed_now(const node_t *n, int64_t now) {
+  node_t        copy;
+  const node_t *late = late_codes(n, &copy);
   int64_t a = refill(n->committed, committed_burst(n), committed_rate(n), now - n->ts);
-  int64_t b = refill(n->committed_alt, committed_burst(n), committed_rate(n), now - n->ts_alt);
+  int64_t b = refill(n->committed_alt, committed_burst(late), committed_rate(late),
+                     now - n->ts_alt);
   return a > b ? a : b;
 }
 
@@ -1391,8 +1442,10 @@ static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int6
 }
 
 static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
+  node_t copy;
   scenario_release(n, &n->peak, &n->committed, n->ts, debit, committed, now);
-  scenario_release(n, &n->peak_alt, &n->committed_alt, n->ts_alt, debit, committed, now);
+  scenario_release(late_codes(n, &copy), &n->peak_alt, &n->committed_alt, n->ts_alt, debit,
+                   committed, now);
   n->ts = now;
   n->ts_alt = now;
   n->ts_known = 1;
@@ -1413,6 +1466,16 @@ static void release_headroom(const node_t *n, int level, disc_headroom_t *h) {
   int64_t clo = n->committed < n->committed_alt ? n->committed : n->committed_alt;
   int64_t chi = n->committed < n->committed_alt ? n->committed_alt : n->committed;
   int     committed_zero = ((committed_rate(n) >> 11) & 0x1F) == 0;
+  /* Between two scenarios the design truncates its refill at a cycle in
+     between, which can land one fraction step outside either of them */
+  if (plo != phi) {
+    plo -= 2;
+    phi += 2;
+  }
+  if (clo != chi) {
+    clo -= 2;
+    chi += 2;
+  }
   h->low[2 * level] = plo >> 8;
   h->high[2 * level] = phi >> 8;
   h->low[2 * level + 1] = committed_zero ? -1 : clo >> 8;
@@ -1614,7 +1677,19 @@ static int table_command(uint32_t command, int64_t start, int64_t end, int *eith
   uint32_t masked[4];
   *either = 0;
   counter_read_close();
-  if (table > TBL_SUB_DROPS || (write && table >= 3)) return TBL_BAD_TABLE;
+  if (table > TBL_GROUP_SHADOW || (write && table >= 3 && table < TBL_QUEUE_SHADOW))
+    return TBL_BAD_TABLE;
+  if (table >= TBL_QUEUE_SHADOW) {
+    level = table - TBL_QUEUE_SHADOW;
+    if (index >= m.node_count[level]) return TBL_BAD_INDEX;
+    if (!write) {
+      for (int i = 0; i < 4; i++) {
+        m.tbl_data[i] = m.nodes[level][index].shadow[i];
+        m.tbl_data_mask[i] = 0xFFFFFFFFu;
+      }
+    }
+    return TBL_OK;
+  }
   if (table >= TBL_QUEUE_STATS) {
     table -= TBL_QUEUE_STATS;
     if (index >= m.node_count[counter_level(table)]) return TBL_BAD_INDEX;
@@ -1661,14 +1736,116 @@ static int table_command(uint32_t command, int64_t start, int64_t end, int *eith
   return TBL_OK;
 }
 
+/* A write of a configuration table is copied into its shadow entry */
 static void table_apply(uint32_t command, int64_t start, int64_t end) {
-  int      level = (command & 0xF) % 3;
+  int      table = command & 0xF;
+  int      level = table >= TBL_QUEUE_SHADOW ? table - TBL_QUEUE_SHADOW : table % 3;
   int      index = m.tbl_index & 0xFFFF;
   node_t  *n = &m.nodes[level][index];
   uint32_t old[4];
+  for (int i = 0; i < 4; i++) n->shadow[i] = m.tbl_data[i] & shadow_mask[i];
+  if (table >= TBL_QUEUE_SHADOW) return;
   memcpy(old, n->entry, sizeof(old));
   for (int i = 0; i < 4; i++) n->entry[i] = m.tbl_data[i] & entry_mask[level][i];
   if (old[1] != n->entry[1] || old[2] != n->entry[2]) config_buckets(n, old, start, end);
+}
+
+/* ----------------------------------------------------------------------------
+ * Shadow commits
+ * ------------------------------------------------------------------------- */
+static int commit_valid(uint32_t word) {
+  int level = (word >> 16) & 3;
+  int index = word & 0xFFFF;
+  return level < NUM_LEVELS && index < m.node_count[level];
+}
+
+/* A commit is queued in the cycle after its handshake, unless the queue is full */
+static void commit_accept(uint32_t word, int64_t now) {
+  int level = (word >> 16) & 3;
+  int index = word & 0xFFFF;
+  if (!commit_valid(word)) return;
+  if (m.shd_count == SHD_LIST) {
+    fail(now, "more than %d commits outstanding", SHD_LIST);
+    return;
+  }
+  for (int i = 0; i < m.shd_count; i++) {
+    if (m.shd_level[i] == level && m.shd_index[i] == index) {
+      m.shd_repeat = 1;
+      m.shd_repeat_event = now;
+    }
+  }
+  /* A commit that waits for room meets the queue as it is when room frees,
+     so REPEAT is left unchecked until the next clear */
+  if (m.shd_count >= SHD_DEPTH) m.shd_repeat_unknown = 1;
+  m.shd_level[m.shd_count] = level;
+  m.shd_index[m.shd_count] = index;
+  m.shd_count++;
+  m.shd_event = now;
+}
+
+/* The write of a commit opens at its token engine request and closes at the
+ * end of the command, and the buckets take the new codes at one cycle of
+ * that window. The first scenario applies the commit at the opening, the
+ * second keeps the old codes until the closing, so every bucket value after
+ * the commit lies between the two. */
+int etm_model_commit_open(int64_t start, int level, int index) {
+  node_t  *n;
+  uint32_t old[4];
+  int64_t  p, c;
+  int      errors = 0;
+  evaluate_until(start, start);
+  if (m.shd_count == 0) return fail(start, "commit of level %d node %d was never accepted", level, index);
+  errors += check(start, m.shd_level[0] == level && m.shd_index[0] == index,
+                  "commit of level %d node %d applied, expected level %d node %d", level, index,
+                  m.shd_level[0], m.shd_index[0]);
+  level = m.shd_level[0];
+  index = m.shd_index[0];
+  n = &m.nodes[level][index];
+  memcpy(old, n->entry, sizeof(old));
+  memcpy(n->entry_late, old, sizeof(old));
+  n->late_open = 1;
+  for (int i = 0; i < 4; i++) n->entry[i] = (n->entry[i] & ~shadow_mask[i]) | n->shadow[i];
+  p = refill(n->peak, burst_of(old[2] & 0xFFF), old[1] & 0xFFFF, start - n->ts);
+  c = refill(n->committed, burst_of((old[2] >> 16) & 0xFFF), old[1] >> 16, start - n->ts);
+  n->peak = p < peak_burst(n) ? p : peak_burst(n);
+  n->committed = c < committed_burst(n) ? c : committed_burst(n);
+  n->ts = start;
+  n->ts_known = 0;
+  n->bound_valid = 0;
+  n->headroom_since = -1;
+  return errors;
+}
+
+int etm_model_commit(int64_t start, int64_t end, int level, int index) {
+  node_t  *n;
+  node_t   copy;
+  const node_t *late;
+  int64_t  p, c;
+  (void)start;
+  evaluate_until(end, end);
+  m.shd_event = end;
+  if (m.shd_count == 0) return fail(end, "commit of level %d node %d closed but never opened", level, index);
+  level = m.shd_level[0];
+  index = m.shd_index[0];
+  for (int i = 1; i < m.shd_count; i++) {
+    m.shd_level[i - 1] = m.shd_level[i];
+    m.shd_index[i - 1] = m.shd_index[i];
+  }
+  m.shd_count--;
+  m.shd_applied = (m.shd_applied + 1) & 0xFFFF;
+  n = &m.nodes[level][index];
+  if (!n->late_open) return fail(end, "commit of level %d node %d closed but never opened", level, index);
+  late = late_codes(n, &copy);
+  p = refill(n->peak_alt, peak_burst(late), peak_rate(late), end - n->ts_alt);
+  c = refill(n->committed_alt, committed_burst(late), committed_rate(late), end - n->ts_alt);
+  n->late_open = 0;
+  n->peak_alt = p < peak_burst(n) ? p : peak_burst(n);
+  n->committed_alt = c < committed_burst(n) ? c : committed_burst(n);
+  n->ts_alt = end;
+  n->peak_exact = n->peak == n->peak_alt && settled(n->peak, peak_burst(n), peak_rate(n));
+  n->committed_exact = n->committed == n->committed_alt &&
+                       settled(n->committed, committed_burst(n), committed_rate(n));
+  return 0;
 }
 
 static uint32_t merge(uint32_t old, uint32_t data, int strb) {
@@ -1700,7 +1877,10 @@ static int ecc_register(int addr) {
  * and its response, so from the handshake on a decision is accepted under
  * the ENABLE it sets. The write is settled when its response is seen. */
 void etm_model_reg_accept(int addr, int data, int strb, int64_t now) {
-  (void)now;
+  if (addr == REG_SHD_COMMIT) {
+    commit_accept(merge(m.shd_commit, (uint32_t)data, strb) & 0x3FFFF, now);
+    return;
+  }
   if (addr != REG_CTRL) return;
   m.ctrl_pending = 1;
   m.ctrl_pending_value = merge(m.ctrl, (uint32_t)data, strb) & 3;
@@ -1744,6 +1924,15 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
     case REG_EVENT_LOST: m.event_lost = 0; break;
     case REG_DROP_INVALID: m.drop_invalid = 0; break;
     case REG_TBL_INDEX: m.tbl_index = merge(m.tbl_index, value, strb) & 0xFFFF; break;
+    case REG_SHD_COMMIT:
+      m.shd_commit = merge(m.shd_commit, value, strb) & 0x3FFFF;
+      if (!commit_valid(m.shd_commit)) expect = RESP_SLVERR;
+      break;
+    case REG_SHD_STATUS:
+      m.shd_repeat = 0;
+      m.shd_repeat_unknown = 0;
+      m.shd_repeat_event = end;
+      break;
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
     case REG_TBL_DATA0 + 8:
@@ -1852,6 +2041,16 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
     case REG_TBL_CMD: expect = m.tbl_cmd; break;
     case REG_TBL_INDEX: expect = m.tbl_index; break;
     case REG_TBL_STATUS: expect = m.tbl_status; break;
+    case REG_SHD_COMMIT: expect = m.shd_commit; break;
+    case REG_SHD_STATUS: {
+      int queued = m.shd_count < SHD_DEPTH ? m.shd_count : SHD_DEPTH;
+      expect = (uint32_t)queued | (queued == SHD_DEPTH ? SHD_FULL : 0) |
+               (m.shd_repeat ? SHD_REPEAT : 0) | (m.shd_applied << 16);
+      /* The count and the flags move a few cycles after the model sees the event */
+      if (m.shd_event >= start - 4) mask &= ~(0xFFFF010Fu);
+      if (m.shd_repeat_event >= start - 4 || m.shd_repeat_unknown) mask &= ~SHD_REPEAT;
+      break;
+    }
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
     case REG_TBL_DATA0 + 8:
