@@ -247,6 +247,7 @@ static struct {
 
   /* counter tables: sent and dropped, queue and subscriber */
   counter_t       *counters[STAT_TABLES];
+  counter_t       *counter_totals[STAT_TABLES];
   unsigned char   *counter_unknown[STAT_TABLES];
   counter_event_t *counter_log;
   int              counter_log_count;
@@ -718,8 +719,11 @@ static void counter_add(int table, int queue, int bytes, int64_t time) {
   int ids[2] = {queue, sub_of(queue)};
   for (int i = 0; i < 2; i++) {
     counter_t *c = &m.counters[table + i][ids[i]];
+    counter_t *total = &m.counter_totals[table + i][ids[i]];
     c->packets++;
     c->bytes += (uint64_t)bytes;
+    total->packets++;
+    total->bytes += (uint64_t)bytes;
     counter_log_push(table + i, ids[i], bytes, time);
   }
 }
@@ -728,8 +732,10 @@ static void counter_reset(void) {
   int counts[STAT_TABLES] = {m.queues, m.subscribers, m.queues, m.subscribers};
   for (int t = 0; t < STAT_TABLES; t++) {
     free(m.counters[t]);
+    free(m.counter_totals[t]);
     free(m.counter_unknown[t]);
     m.counters[t] = (counter_t *)calloc(counts[t], sizeof(counter_t));
+    m.counter_totals[t] = (counter_t *)calloc(counts[t], sizeof(counter_t));
     m.counter_unknown[t] = (unsigned char *)calloc(counts[t], 1);
   }
   m.counter_log_count = 0;
@@ -1930,6 +1936,15 @@ int64_t etm_model_stat(int level, int index, int what) {
     case ETM_STAT_DEBIT_AT_FIRST: return n->first_debit;
     default: return 0;
   }
+}
+
+/* Counts since reset, clears ignored: field 0 packets, 1 bytes */
+int64_t etm_model_counter_total(int table, int index, int field) {
+  int counts[STAT_TABLES] = {m.queues, m.subscribers, m.queues, m.subscribers};
+  if (table < 0 || table >= STAT_TABLES || index < 0 || index >= counts[table]) return -1;
+  if (!m.counter_totals[table]) return 0;
+  return (int64_t)(field ? m.counter_totals[table][index].bytes
+                         : m.counter_totals[table][index].packets);
 }
 
 int64_t etm_model_bucket(int level, int index, int committed) {

@@ -94,6 +94,7 @@ int     etm_model_outstanding(int64_t now);
 int     etm_model_report_outstanding(int limit);
 int64_t etm_model_stat(int level, int index, int what);
 int64_t etm_model_bucket(int level, int index, int committed);
+int64_t etm_model_counter_total(int table, int index, int field);
 int     etm_model_checks(void);
 int     etm_model_last_debit(void);
 int     etm_model_errors(void);

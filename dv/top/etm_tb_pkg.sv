@@ -61,6 +61,7 @@ package etm_tb_pkg;
   import "DPI-C" function int etm_model_report_outstanding(int limit);
   import "DPI-C" function longint etm_model_stat(int level, int index, int what);
   import "DPI-C" function longint etm_model_bucket(int level, int index, int committed);
+  import "DPI-C" function longint etm_model_counter_total(int table_index, int index, int field);
   import "DPI-C" function int etm_model_checks();
   import "DPI-C" function int etm_model_errors();
   import "DPI-C" function int etm_model_drops(int reason);

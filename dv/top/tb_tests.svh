@@ -1088,7 +1088,7 @@
     // The model stops here. Only a descriptor already presented may still
     // complete its handshake, and no enqueue is taken.
     model_live = 1'b0;
-    deq_tready <= 1'b1;
+    deq_ready_drive <= 1'b1;
     after_stop = 0;
     for (int i = 0; i < 3000; i++) begin
       @(posedge clk);
@@ -2002,6 +2002,7 @@
       "dr18": test_dr18();
       "discipline": test_discipline();
       "statistics": test_statistics();
+      "deq_backpressure": test_deq_backpressure();
       default: run_store_test(name);
     endcase
   endtask

@@ -21,7 +21,10 @@ module tb_top;
   wire         enq_tready;
   logic [63:0] enq_tdata = '0;
   wire         deq_tvalid;
-  logic        deq_tready = 1'b0;
+  logic        deq_ready_drive = 1'b0;
+  bit          deq_port_gate = 1'b0;
+  logic [3:0]  deq_port_ready = 4'b0;
+  wire         deq_tready;
   wire  [63:0] deq_tdata;
   wire  [1:0]  deq_tdest;
   wire  [0:0]  deq_tuser;
@@ -48,6 +51,9 @@ module tb_top;
   wire  [31:0] rdata;
   wire  [1:0]  rresp;
   wire         irq;
+
+  // With the port gate set, TREADY follows the ready of the presented port
+  assign deq_tready = deq_port_gate ? deq_tvalid && deq_port_ready[deq_tdest] : deq_ready_drive;
 
   // One time unit per half period, so that no timescale is needed
   always #1 clk = ~clk;
@@ -237,7 +243,7 @@ module tb_top;
         end
       end
       enq_tvalid <= 1'b0;
-      deq_tready <= 1'b0;
+      deq_ready_drive <= 1'b0;
       free_tready <= 1'b0;
       prev_deq_valid = 1'b0;
       prev_free_valid = 1'b0;
@@ -404,7 +410,7 @@ module tb_top;
           enq_tvalid <= 1'b0;
         end
       end
-      deq_tready <= $urandom_range(99) < deq_ready_pct;
+      deq_ready_drive <= $urandom_range(99) < deq_ready_pct;
       free_tready <= $urandom_range(99) < free_ready_pct;
     end
   end
@@ -793,6 +799,7 @@ module tb_top;
   endtask
 
 `include "tb_tests.svh"
+`include "tb_backpressure_tests.svh"
 
   // ==========================================================================
   // Test selection
