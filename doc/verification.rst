@@ -234,6 +234,13 @@ ECC registers, clears and interrupt causes          cfg_ecc
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
 fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal
 access in the first cycle after reset
+Dequeue TREADY held per port in long stalls,        top_deq_backpressure_s256_q4,
+alternation, random and all ports released          top_deq_backpressure_s2k_q8
+together, handshakes at least two cycles apart,
+read-and-clear of every counter table at every
+offset from -4 to +8 cycles of two close releases
+of its node, counters and buckets of every touched
+node against the model
 ==================================================  ==========================================
 
 5. Targets
@@ -319,6 +326,15 @@ the store) and sch_refill_latency (8 to 10 cycles with queues switching on
 every slot, with the store stand-in of the scheduler testbench). Both checks
 fail above 14 cycles, the time that eight cached lengths cover, and the budget
 in the Electra-TM Architecture, section 12, is 10 cycles.
+
+The smallest gap between two dequeue handshakes is printed by
+top_deq_backpressure_s256_q4 and top_deq_backpressure_s2k_q8 (``FIGURE
+deq_handshake_gap_min``). With TREADY held low per port and then raised, in
+about 5,400 handshakes of each test, it was 2 cycles for one port and for
+any two ports, and a pair of releases of one node released together from
+staging was 2 cycles apart. Both tests fail on a gap of one cycle, because
+the token engine and the statistics unit take at most one release per slot
+(Electra-TM Architecture, sections 6 and 11).
 
 6. Known issues
 ===============
@@ -447,4 +463,11 @@ Mutant M41                          Waived as an equivalent fault. It changes th
                                     initialization sequence.
 File size                           etm_sch_sub has 672 lines, of which about 170 are its
                                     port list and declarations.
+Handshake spacing                   The Interface Specification, section 3.3, limits how
+                                    often a descriptor is presented but not how close two
+                                    dequeue handshakes can be, while the token engine and the
+                                    statistics unit take at most one release per slot. The
+                                    design keeps handshakes at least two cycles apart
+                                    (top_deq_backpressure_s256_q4), but the datasheet does not
+                                    state it, so a packet fetch engine cannot rely on it.
 ==================================  ==========================================================
