@@ -1989,6 +1989,7 @@
       "dr06": test_dr06();
       "dr07": test_dr07();
       "ecc_fatal": test_ecc_fatal();
+      "ecc_head_race": test_ecc_head_race();
       "dr08": test_dr08();
       "dr09": test_dr09();
       "dr10": test_dr10();
@@ -2356,4 +2357,146 @@
       "prio_latency_notice_storm": test_prio_latency_notice_storm();
       default: $fatal(1, "unknown test %s", name);
     endcase
+  endtask
+
+  // ==========================================================================
+  // Head write-back against an enqueue into an empty queue
+  // ==========================================================================
+  // Scrub reads and owner writes of one head word, as the head RAM's ports
+  // show them. A read on the RAM model's port without an owner read is the
+  // scrubber's.
+  int     head_watch = -1;
+  int     head_scrub_last = -1;
+  longint head_scrub_edges[$];
+  longint head_write_edges[$];
+
+  always @(posedge clk) begin
+    if (dut.u_qtb.u_head_ram.u_ram.rd_en && !dut.u_qtb.u_head_ram.rd_en) begin
+      head_scrub_last <= int'(dut.u_qtb.u_head_ram.u_ram.rd_addr);
+      if (int'(dut.u_qtb.u_head_ram.u_ram.rd_addr) == head_watch)
+        head_scrub_edges.push_back(edge_count);
+    end
+    if (dut.u_qtb.u_head_ram.wr_en && int'(dut.u_qtb.u_head_ram.wr_addr) == head_watch)
+      head_write_edges.push_back(edge_count);
+  end
+
+  task automatic flip_head(int queue, int bit_index);
+    dut.u_qtb.u_head_ram.u_ram.g_flops.mem[queue][bit_index] =
+        !dut.u_qtb.u_head_ram.u_ram.g_flops.mem[queue][bit_index];
+  endtask
+
+  // Cycles from the scrubber's next read to its read of a queue's head word
+  function automatic int head_scrub_distance(int queue);
+    return ((queue - head_scrub_last - 1) % NUM_QUEUES + NUM_QUEUES) % NUM_QUEUES;
+  endfunction
+
+  // The scrubber reads the old head word of an empty queue, which holds a
+  // single flip, and the enqueue that makes the queue non-empty writes that
+  // word around the read. The scrubber walks in order and the idle block has
+  // no head read of its own, so the enqueue is pushed when the scrubber is a
+  // chosen distance from the word. Every offset from the read to the write
+  // in -1..5 is aimed at, and the offsets seen are counted. A head write falls
+  // in one cycle of the slot, so the number of descriptors, which sets how
+  // far the dequeues' head reads hold back the scrubber, is varied as well.
+  task automatic test_ecc_head_race();
+    int     queues[4] = '{qid(5, NORMAL_CLASS), qid(11, 0), qid(6, NORMAL_CLASS),
+                          qid(12, QUEUES_PER_SUBSCRIBER - 1)};
+    int     trial = 0;
+    int     code_bits = $bits(dut.u_qtb.u_head_ram.u_ram.g_flops.mem[0]);
+    int     hits[int];
+    int     lead;
+    int     margin;
+    int     counted = 0;
+    int     value;
+    longint push_edge;
+    string  line;
+
+    start();
+    set_enable(1'b1);
+    etm_model_fault_planted();
+
+    // Push-to-write latency of an enqueue into an empty queue
+    head_watch = queues[0];
+    head_write_edges.delete();
+    @(negedge clk);
+    push_edge = edge_count;
+    enqueue(queues[0], 64);
+    wait_cycles(60);
+    expect_true(head_write_edges.size() > 0, "no head write by an enqueue into an empty queue");
+    if (head_write_edges.size() == 0) return;
+    lead = int'(head_write_edges[0] - push_edge);
+    margin = lead + 16;
+    $display("enqueue push to head write: %0d cycles", lead);
+    quiet(20);
+    for (int index = 1; index < 4; index++) enqueue(queues[index], 64);
+    quiet(20);
+
+    foreach (queues[index]) begin
+      for (int aim = -1; aim <= 5; aim++) begin
+        int queue = queues[index];
+        int bit_index = $urandom_range(0, code_bits - 1);
+        int first = next_handle;
+        int offset;
+        int nearest;
+
+        // Plant the flip, let the scrubber move away, then wait for the
+        // distance that puts the head write aim cycles after its read
+        head_watch = queue;
+        head_scrub_edges.delete();
+        head_write_edges.delete();
+        @(negedge clk);
+        flip_head(queue, bit_index);
+        do @(negedge clk);
+        while (head_scrub_distance(queue) < margin ||
+               head_scrub_distance(queue) > NUM_QUEUES - margin);
+        do @(negedge clk);
+        while (head_scrub_distance(queue) != ((lead - aim) % NUM_QUEUES + NUM_QUEUES) % NUM_QUEUES);
+        push_edge = edge_count;
+        enqueue(queue, 64);
+        for (int i = 1; i < 2 + trial % 3; i++) enqueue(queue, 64 + 16 * i);
+        wait_cycles(lead + 12);
+
+        // Offset from the nearest scrub read of the word to the enqueue's write
+        expect_true(head_write_edges.size() > 0 && head_scrub_edges.size() > 0,
+                    $sformatf("queue %0d: no head write or scrub read seen", queue));
+        if (head_write_edges.size() == 0 || head_scrub_edges.size() == 0) return;
+        nearest = int'(head_write_edges[0] - head_scrub_edges[0]);
+        foreach (head_scrub_edges[i]) begin
+          offset = int'(head_write_edges[0] - head_scrub_edges[i]);
+          if ((offset < 0 ? -offset : offset) < (nearest < 0 ? -nearest : nearest))
+            nearest = offset;
+        end
+        offset = nearest;
+        hits[offset] = hits.exists(offset) ? hits[offset] + 1 : 1;
+        $display("queue %0d, aim %0d: head write %0d cycles from the scrub read, bit %0d flipped",
+                 queue, aim, offset, bit_index);
+
+        // The descriptors leave in order, and the read counts the error
+        // unless the write replaced the word before or during it
+        quiet(20);
+        if (offset >= 1) counted++;
+        rd(REG_ECC_BASE + 8 * ECC_TBL_QTB_HEAD + REG_ECC_COUNT, value);
+        expect_true(value[15:0] == counted && value[31:16] == 0,
+                    $sformatf("queue %0d, write at %0d: head ECC_COUNT %08x, expected %0d corrected",
+                              queue, offset, value, counted));
+        for (int handle = first; handle < next_handle; handle++) begin
+          int seen = 0;
+          foreach (released_handles[i]) if (released_handles[i] == handle) seen++;
+          expect_true(seen == 1, $sformatf("queue %0d, write at %0d: handle %08x released %0d times",
+                                           queue, offset, handle, seen));
+        end
+        expect_true(!dut.fatal, $sformatf("queue %0d: fatal stop", queue));
+        trial++;
+      end
+    end
+
+    // Offsets hit
+    line = "FIGURE ecc_head_race offsets";
+    for (int offset = -1; offset <= 5; offset++)
+      line = {line, $sformatf(" %0d:%0d", offset, hits.exists(offset) ? hits[offset] : 0)};
+    foreach (hits[offset])
+      if (offset < -1 || offset > 5) line = {line, $sformatf(" %0d:%0d", offset, hits[offset])};
+    $display("%s", line);
+    for (int offset = 0; offset <= 3; offset++)
+      expect_true(hits.exists(offset), $sformatf("write at %0d from the scrub read never hit", offset));
   endtask
