@@ -951,7 +951,9 @@ latest path runs from the depth RAM read to the head RAM write data.
 
 A corrected word, found by an owner read or by the scrubber, is loaded into a
 one-word write-back register and written in the next cycle in which the owner
-does not write. An owner write to the same address cancels it. A correction
+does not write. An owner write to the same address cancels it. An owner write
+of the address in the cycle in which the read data arrive also stops the
+correction from being loaded, because that word is stale. A correction
 that finds the register busy is dropped, and the scrubber finds that word
 again on its next pass. A read that meets a write of its address in the same
 cycle returns the old word, which is being replaced, so it reports no error

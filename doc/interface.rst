@@ -1035,6 +1035,9 @@ The outcomes below hold where requests meet on one address or resource.
   correction, so the written value is kept.
 * A normal read and a write of one protected word in one cycle. The read
   returns the old word as for an unprotected RAM, and reports no error.
+* A normal write of a protected word in the cycle after a read of it, by
+  the owner or the scrubber, that finds a single-bit error. The error is
+  counted and the written value is kept.
 * ECC_COUNT clear against a new error of that table. The new error is
   counted after the clear and, when the captured address is empty, captured.
 

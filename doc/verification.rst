@@ -64,7 +64,9 @@ Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
 equal to chain length, one decision per slot, credits within range, results
 in order, no wheel entry lost or drained early, every refill answer the link
-of the queue and descriptor it names. Every test runs with the
+of the queue and descriptor it names, and no write-back of a protected word
+that the owner wrote in or after the cycle of the read that found its error.
+Every test runs with the
 checkers bound, on fixed seeds, and prints ``TEST PASSED checks=N`` only when
 no check failed and at least one was made. A cycle watchdog ends a test that
 stops making progress.
@@ -234,6 +236,11 @@ ECC registers, clears and interrupt causes          cfg_ecc
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
 fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal
 access in the first cycle after reset
+A single error found by an owner or scrubber read,  ecc_race, ecc_race_wide, ecc_race_macro,
+then an owner write of that word or of another      top_ecc_head_race
+word 0 to 4 cycles later, with and without a busy
+write port, and an enqueue into an empty queue
+around the scrub read of its old head
 ==================================================  ==========================================
 
 5. Targets
