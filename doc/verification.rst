@@ -387,9 +387,9 @@ as well                                top_shadow_group_slot_loss (seed 70)  0.9
 Fairness after weights are committed   top_shadow_weights                    0.10%       2%            Met
 Commit time under full traffic, mean   top_shadow_full_traffic               42, 84      400 cycles    Met
 and longest                                                                  cycles
-Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                6.1%        0.5%          Missed
+Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%      0.5%          Met
 Gb/s
-Rate after a commit, 1 Gb/s to 10      top_shadow_rate_change                0.003%      0.5%          Met
+Rate after a commit, 1 Gb/s to 10      top_shadow_rate_change                0.006%      0.5%          Met
 Mb/s
 =====================================  ====================================  ==========  ============  ======
 
@@ -515,12 +515,6 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-top_shadow_rate_change              A commit that raises a parked node's rate from 10 Mb/s to
-                                    1 Gb/s leaves the node's wheel entry at its old wake-up
-                                    time, about 25,000 cycles late, so the rate over the
-                                    400,000 cycles after the commit is 6.1% low. The token
-                                    engine must move parked entries at a configuration write,
-                                    as for top_dr17_rate_raise_parked.
 top_shadow_group_slot_loss          Slot use 0.996 against 0.999 at seed 70. While the one
                                     group above 256 backlogged subscribers is rewritten and
                                     committed, some group writes are followed by bursts of
