@@ -93,7 +93,9 @@ A descriptor presented on the dequeue stream stays presented, unchanged,
 until its handshake. The handshake is the release of the packet: the token
 buckets, the port byte budget and the occupancy counts are updated with the
 handshake cycle as the release time. At most one descriptor is presented
-every two cycles.
+every two cycles, and the next descriptor is presented no earlier than the
+second cycle after a handshake, so two handshakes are at least two cycles
+apart.
 
 3.4 Free return
 ---------------

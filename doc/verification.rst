@@ -590,11 +590,4 @@ Mutant M41                          Waived as an equivalent fault. It changes th
                                     initialization sequence.
 File size                           etm_sch_sub has 672 lines, of which about 170 are its
                                     port list and declarations.
-Handshake spacing                   The Interface Specification, section 3.3, limits how
-                                    often a descriptor is presented but not how close two
-                                    dequeue handshakes can be, while the token engine and the
-                                    statistics unit take at most one release per slot. The
-                                    design keeps handshakes at least two cycles apart
-                                    (top_deq_backpressure_s256_q4), but the datasheet does not
-                                    state it, so a packet fetch engine cannot rely on it.
 ==================================  ==========================================================
