@@ -931,6 +931,9 @@ written it. Stage 1 therefore takes the entry from stage 3 or 4, or the low
 halves from stage 2, when they hold the same node, the newest first. When the
 match is in stage 2, its high halves are taken one cycle later from stage 3.
 Updates of one node on consecutive slots are applied in order with no stall.
+Every stage holds the value its operation writes, which is zero for a
+read-and-clear, and the value a command returns is kept in a register of its
+own that is never forwarded.
 
 Release and drop reports are registered once in the unit and enter their
 banks the next cycle. A table command enters its bank in a cycle without a
