@@ -5,6 +5,8 @@ rtl/etm_ecc_dec.v
 rtl/etm_ecc_err.v
 rtl/etm_ecc_scrub.v
 rtl/etm_ram_ecc.v
+rtl/etm_ecc_ram.v
+rtl/etm_ecc_table.v
 rtl/etm_sync.v
 rtl/etm_rst_sync.v
 rtl/etm_fifo.v

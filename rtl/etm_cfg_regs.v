@@ -83,9 +83,9 @@ module etm_cfg_regs (
   // Port register block: 0x100 to 0x13F
   localparam integer PORT_SEL_LSB = 6;
 
-  // ECC register block: 0x200 to 0x23F, two words per table
-  localparam integer ECC_SEL_LSB = 6;
-  localparam integer ECC_TBL_W = 3;
+  // ECC register block: 0x200 to 0x27F, two words per table
+  localparam integer ECC_SEL_LSB = 7;
+  localparam integer ECC_TBL_W = 4;
   localparam integer ECC_ADDR_VALID_BIT = 31;
   localparam integer ECC_ADDR_KIND_BIT = 30;
 

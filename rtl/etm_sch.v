@@ -77,7 +77,12 @@ module etm_sch (
     input  wire                   whl_g_wake_kind,
     input  wire [25:0]            whl_g_wake_hr,
 
-    output reg                    sch_init_done
+    output reg                    sch_init_done,
+
+    // Memory protection of the cache-tail words
+    output wire                   sch_fatal,
+    input  wire [1:0]             sch_ecc_clear,
+    output wire [2*52-1:0]        sch_ecc_status
 );
 
 `include "etm_params.vh"
@@ -369,6 +374,8 @@ module etm_sch (
   // ==========================================================================
   // Head-length cache
   // ==========================================================================
+  wire cache_scrub_hold;
+
   etm_sch_cache u_cache (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -401,14 +408,18 @@ module etm_sch (
       .pick_wr_valid(phase && rptr_valid),
       .pick_wr_queue(rptr_queue),
       .pick_wr_rptr (rptr_value),
-      .hold         (!act_room_fill),
+      .hold         (!act_room_fill || cache_scrub_hold),
       .act_valid    (cache_act_valid),
       .act_sub      (cache_act_sub),
       .act_class0   (cache_act_class0),
       .act_fill     (cache_act_fill),
       .arr_rd_en    (phase),
       .arr_rd_sub   (act_sub_sel),
-      .arr_rd_data  (arr_data)
+      .arr_rd_data  (arr_data),
+      .cache_fatal     (sch_fatal),
+      .scrub_hold      (cache_scrub_hold),
+      .cache_ecc_clear (sch_ecc_clear),
+      .cache_ecc_status(sch_ecc_status)
   );
 
   // ==========================================================================

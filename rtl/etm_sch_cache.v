@@ -64,7 +64,13 @@ module etm_sch_cache (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [13:0]                            arr_rd_sub,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [33:0]                            arr_rd_data
+    output wire [33:0]                            arr_rd_data,
+
+    // Memory protection of the append word and its copy
+    output wire                                   cache_fatal,
+    output wire                                   scrub_hold,
+    input  wire [1:0]                             cache_ecc_clear,
+    output wire [2*52-1:0]                        cache_ecc_status
 );
 
 `include "etm_params.vh"
@@ -191,6 +197,19 @@ module etm_sch_cache (
   wire [SUB_IDX_W-1:0] pick_wr_sub   = pick_wr_queue[QUEUE_IDX_W-1-:SUB_IDX_W];
   wire [CLASS_W-1:0]   pick_wr_class = class_of(pick_wr_queue);
 
+  // Longest scrub wait of an append bank, in cycles
+  localparam integer APPEND_SCRUB_WAIT = 4096;
+
+  wire [QPS-1:0]           append_uncorr;
+  wire [QPS-1:0]           append_urgent;
+  wire [QPS-1:0]           append_event_corr;
+  wire [QPS-1:0]           append_event_uncorr;
+  wire [QPS*SUB_IDX_W-1:0] append_event_addr;
+  wire [QPS-1:0]           copy_uncorr;
+  wire [QPS-1:0]           copy_event_corr;
+  wire [QPS-1:0]           copy_event_uncorr;
+  wire [QPS*SUB_IDX_W-1:0] copy_event_addr;
+
   genvar c;
   genvar e;
   generate
@@ -200,31 +219,57 @@ module etm_sch_cache (
       wire [SUB_IDX_W-1:0] wr_addr = init_active ? init_addr[SUB_IDX_W-1:0] : op_sub;
       wire [APPEND_W-1:0]  wr_data = init_active ? {APPEND_W{1'b0}} : op_append;
 
-      etm_sch_ram #(
-          .DEPTH(NUM_SUBSCRIBERS),
-          .WIDTH(APPEND_W)
+      // The append RAM has no spare read at line rate, because notices and
+      // answers can take both cycles of every slot for one class. Its
+      // scrubber asks for the answer path to hold after a long wait.
+      /* verilator lint_off PINCONNECTEMPTY */
+      etm_ecc_ram #(
+          .DEPTH       (NUM_SUBSCRIBERS),
+          .WIDTH       (APPEND_W),
+          .FORWARD     (1),
+          .URGENT_AFTER(APPEND_SCRUB_WAIT)
       ) u_append (
-          .clk    (clk),
-          .rd_en  (issue && issue_class == c),
-          .rd_addr(issue_sub),
-          .rd_data(append_rd[c]),
-          .wr_en  (wr_en),
-          .wr_addr(wr_addr),
-          .wr_data(wr_data)
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .rd_en       (issue && issue_class == c),
+          .rd_addr     (issue_sub),
+          .rd_data     (append_rd[c]),
+          .wr_en       (wr_en),
+          .wr_addr     (wr_addr),
+          .wr_data     (wr_data),
+          .rd_corr     (),
+          .rd_uncorr   (append_uncorr[c]),
+          .repair_data ({APPEND_W{1'b0}}),
+          .scrub_spare (!init_active),
+          .scrub_urgent(append_urgent[c]),
+          .event_corr  (append_event_corr[c]),
+          .event_uncorr(append_event_uncorr[c]),
+          .event_addr  (append_event_addr[c*SUB_IDX_W+:SUB_IDX_W])
       );
 
-      etm_sch_ram #(
-          .DEPTH(NUM_SUBSCRIBERS),
-          .WIDTH(APPEND_W)
+      etm_ecc_ram #(
+          .DEPTH  (NUM_SUBSCRIBERS),
+          .WIDTH  (APPEND_W),
+          .FORWARD(1)
       ) u_append_copy (
-          .clk    (clk),
-          .rd_en  (pick_rd_en),
-          .rd_addr(pick_rd_sub[SUB_IDX_W-1:0]),
-          .rd_data(pick_word[c]),
-          .wr_en  (wr_en),
-          .wr_addr(wr_addr),
-          .wr_data(wr_data)
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .rd_en       (pick_rd_en),
+          .rd_addr     (pick_rd_sub[SUB_IDX_W-1:0]),
+          .rd_data     (pick_word[c]),
+          .wr_en       (wr_en),
+          .wr_addr     (wr_addr),
+          .wr_data     (wr_data),
+          .rd_corr     (),
+          .rd_uncorr   (copy_uncorr[c]),
+          .repair_data ({APPEND_W{1'b0}}),
+          .scrub_spare (!init_active),
+          .scrub_urgent(),
+          .event_corr  (copy_event_corr[c]),
+          .event_uncorr(copy_event_uncorr[c]),
+          .event_addr  (copy_event_addr[c*SUB_IDX_W+:SUB_IDX_W])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
 
       assign pick_append[c*APPEND_W+:APPEND_W] = pick_word[c];
 
@@ -264,6 +309,37 @@ module etm_sch_cache (
       assign pick_len[8*DEPTH*14-1:QPS*DEPTH*14]    = {((8 - QPS) * DEPTH * 14) {1'b0}};
     end
   endgenerate
+
+  // Every owner read of a bad word is fatal, because the word holds the
+  // cache-tail pointer. The table address is the queue number.
+  assign cache_fatal = (|append_uncorr) || (|copy_uncorr);
+  assign scrub_hold  = |append_urgent;
+
+  etm_ecc_table #(
+      .SOURCES(QPS),
+      .ADDR_W (SUB_IDX_W)
+  ) u_append_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (cache_ecc_clear[0]),
+      .corr_event  (append_event_corr),
+      .uncorr_event(append_event_uncorr),
+      .event_addr  (append_event_addr),
+      .status      (cache_ecc_status[0+:ECC_ST_W])
+  );
+
+  etm_ecc_table #(
+      .SOURCES(QPS),
+      .ADDR_W (SUB_IDX_W)
+  ) u_copy_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (cache_ecc_clear[1]),
+      .corr_event  (copy_event_corr),
+      .uncorr_event(copy_event_uncorr),
+      .event_addr  (copy_event_addr),
+      .status      (cache_ecc_status[ECC_ST_W+:ECC_ST_W])
+  );
 
   etm_sch_ram #(
       .DEPTH(NUM_SUBSCRIBERS),

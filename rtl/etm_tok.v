@@ -84,7 +84,9 @@ module etm_tok (
     g_evres_stale,
     g_notice_valid,
     g_notice_node,
-    tok_init_done
+    tok_init_done,
+    tok_ecc_clear,
+    tok_ecc_status
 );
 
 `include "etm_params.vh"
@@ -185,6 +187,8 @@ module etm_tok (
   output wire [NODE_W-1:0] g_notice_node;
 
   output wire tok_init_done;
+  input wire [ECC_TOK_TABLES-1:0] tok_ecc_clear;
+  output wire [ECC_TOK_TABLES*ECC_ST_W-1:0] tok_ecc_status;
 
   integer i;
 
@@ -306,7 +310,11 @@ module etm_tok (
       .evres_stale     (q_evres_stale),
       .notice_valid    (q_notice_valid),
       .notice_node     (q_notice_node),
-      .init_done       (lane_init_done[LEVEL_QUEUE])
+      .init_done       (lane_init_done[LEVEL_QUEUE]),
+      .state_ecc_clear (tok_ecc_clear[0]),
+      .state_ecc_status(tok_ecc_status[0*ECC_ST_W+:ECC_ST_W]),
+      .cfg_ecc_clear   (tok_ecc_clear[1]),
+      .cfg_ecc_status  (tok_ecc_status[1*ECC_ST_W+:ECC_ST_W])
   );
 
   etm_tok_lane #(
@@ -353,7 +361,11 @@ module etm_tok (
       .evres_stale     (s_evres_stale),
       .notice_valid    (s_notice_valid),
       .notice_node     (s_notice_node),
-      .init_done       (lane_init_done[LEVEL_SUB])
+      .init_done       (lane_init_done[LEVEL_SUB]),
+      .state_ecc_clear (tok_ecc_clear[2]),
+      .state_ecc_status(tok_ecc_status[2*ECC_ST_W+:ECC_ST_W]),
+      .cfg_ecc_clear   (tok_ecc_clear[3]),
+      .cfg_ecc_status  (tok_ecc_status[3*ECC_ST_W+:ECC_ST_W])
   );
 
   etm_tok_lane #(
@@ -400,7 +412,11 @@ module etm_tok (
       .evres_stale     (g_evres_stale),
       .notice_valid    (g_notice_valid),
       .notice_node     (g_notice_node),
-      .init_done       (lane_init_done[LEVEL_GROUP])
+      .init_done       (lane_init_done[LEVEL_GROUP]),
+      .state_ecc_clear (tok_ecc_clear[4]),
+      .state_ecc_status(tok_ecc_status[4*ECC_ST_W+:ECC_ST_W]),
+      .cfg_ecc_clear   (tok_ecc_clear[5]),
+      .cfg_ecc_status  (tok_ecc_status[5*ECC_ST_W+:ECC_ST_W])
   );
 
   assign tok_init_done = &lane_init_done;

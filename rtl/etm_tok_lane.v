@@ -44,7 +44,11 @@ module etm_tok_lane (
     evres_stale,
     notice_valid,
     notice_node,
-    init_done
+    init_done,
+    state_ecc_clear,
+    state_ecc_status,
+    cfg_ecc_clear,
+    cfg_ecc_status
 );
 
 `include "etm_params.vh"
@@ -125,6 +129,11 @@ module etm_tok_lane (
   output wire [NODE_W-1:0] notice_node;
 
   output reg init_done;
+
+  input wire state_ecc_clear;
+  output wire [ECC_ST_W-1:0] state_ecc_status;
+  input wire cfg_ecc_clear;
+  output wire [ECC_ST_W-1:0] cfg_ecc_status;
 
   integer i;
 
@@ -236,30 +245,99 @@ module etm_tok_lane (
   assign cfg_wr_addr = init_busy ? init_addr : s0_node;
   assign cfg_wr_data = init_busy ? CFG_INIT : cfg_new;
 
-  etm_ram #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(STATE_W)
+  // An uncorrectable word is replaced on its read and in the RAM. A bucket
+  // becomes empty as of the operation's time, so the node cannot send above
+  // its bound. A configuration becomes closed (zero rates, parked, smallest
+  // bursts) until software writes it again, because its rates are lost.
+  localparam [CFG_W-1:0] CFG_CLOSED = {{(2 * BURST_CODE_W) {1'b0}}, RECIP_NEVER, RECIP_NEVER,
+                                       RATE_ZERO, RATE_ZERO};
+
+  reg  [TIME_W-1:0]  repair_time;
+  wire [STATE_W-1:0] state_repair = {repair_time, {(2 * TOKEN_W) {1'b0}}};
+  wire               state_event_corr;
+  wire               state_event_uncorr;
+  wire [ADDR_W-1:0]  state_event_addr;
+  wire               cfg_event_corr;
+  wire               cfg_event_uncorr;
+  wire [ADDR_W-1:0]  cfg_event_addr;
+
+  // Every cycle after the initialization issues an operation, so neither RAM
+  // has a spare read. The refresh sweep reads every node in turn and is the
+  // scrubber of both.
+  always @(posedge clk) begin
+    repair_time <= s0_time;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  etm_ecc_ram #(
+      .DEPTH (NUM_NODES),
+      .WIDTH (STATE_W),
+      .REPAIR(1)
   ) u_state_ram (
-      .clk    (clk),
-      .rd_en  (s0_valid),
-      .rd_addr(s0_node),
-      .rd_data(state_rd_data),
-      .wr_en  (state_wr_en),
-      .wr_addr(state_wr_addr),
-      .wr_data(state_wr_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (s0_valid),
+      .rd_addr     (s0_node),
+      .rd_data     (state_rd_data),
+      .wr_en       (state_wr_en),
+      .wr_addr     (state_wr_addr),
+      .wr_data     (state_wr_data),
+      .rd_corr     (),
+      .rd_uncorr   (),
+      .repair_data (state_repair),
+      .scrub_spare (1'b0),
+      .scrub_urgent(),
+      .event_corr  (state_event_corr),
+      .event_uncorr(state_event_uncorr),
+      .event_addr  (state_event_addr)
   );
 
-  etm_ram #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(CFG_W)
+  etm_ecc_ram #(
+      .DEPTH (NUM_NODES),
+      .WIDTH (CFG_W),
+      .REPAIR(1)
   ) u_cfg_ram (
-      .clk    (clk),
-      .rd_en  (s0_valid),
-      .rd_addr(s0_node),
-      .rd_data(cfg_rd_data),
-      .wr_en  (cfg_wr_en),
-      .wr_addr(cfg_wr_addr),
-      .wr_data(cfg_wr_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (s0_valid),
+      .rd_addr     (s0_node),
+      .rd_data     (cfg_rd_data),
+      .wr_en       (cfg_wr_en),
+      .wr_addr     (cfg_wr_addr),
+      .wr_data     (cfg_wr_data),
+      .rd_corr     (),
+      .rd_uncorr   (),
+      .repair_data (CFG_CLOSED),
+      .scrub_spare (1'b0),
+      .scrub_urgent(),
+      .event_corr  (cfg_event_corr),
+      .event_uncorr(cfg_event_uncorr),
+      .event_addr  (cfg_event_addr)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  etm_ecc_table #(
+      .ADDR_W(ADDR_W)
+  ) u_state_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (state_ecc_clear),
+      .corr_event  (state_event_corr),
+      .uncorr_event(state_event_uncorr),
+      .event_addr  (state_event_addr),
+      .status      (state_ecc_status)
+  );
+
+  etm_ecc_table #(
+      .ADDR_W(ADDR_W)
+  ) u_cfg_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (cfg_ecc_clear),
+      .corr_event  (cfg_event_corr),
+      .uncorr_event(cfg_event_uncorr),
+      .event_addr  (cfg_event_addr),
+      .status      (cfg_ecc_status)
   );
 
   // ==========================================================================

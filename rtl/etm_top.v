@@ -178,6 +178,8 @@ module etm_top (
   wire [HCACHE_PTR_W-1:0]     sch_dsc_refill_count;
   wire                        sch_dsc_refill_hold;
   wire                        sch_init_done;
+  wire                        sch_fatal;
+  wire [ECC_SCH_TABLES*ECC_ST_W-1:0] sch_ecc_status;
 
   // Dequeue and release
   wire                        deq_rel_valid;
@@ -190,6 +192,7 @@ module etm_top (
   wire [TAG_W-1:0]            tok_sch_tag;
   wire [6*HR_W-1:0]           tok_sch_hr;
   wire                        tok_init_done;
+  wire [ECC_TOK_TABLES*ECC_ST_W-1:0] tok_ecc_status;
 
   wire [1:0]                  tok_whl_ins_valid[0:2];
   wire [15:0]                 tok_whl_ins_node[0:2];
@@ -245,7 +248,7 @@ module etm_top (
       fatal_q         <= 1'b0;
       deq_presented_q <= 1'b0;
     end else begin
-      fatal_q         <= fatal_q || dsc_fatal || qtb_fatal;
+      fatal_q         <= fatal_q || dsc_fatal || qtb_fatal || sch_fatal;
       deq_presented_q <= m_axis_deq_tvalid && !m_axis_deq_tready;
     end
   end
@@ -264,7 +267,9 @@ module etm_top (
 
   // ECC status of every table, in register order
   assign ecc_status = {
-    {((ECC_TABLES - ECC_TBL_QTB_TAIL - 1) * ECC_ST_W) {1'b0}},
+    {((ECC_TABLES - ECC_TBL_SCH_APPCPY - 1) * ECC_ST_W) {1'b0}},
+    sch_ecc_status,
+    tok_ecc_status,
     qtb_ecc_status,
     dsc_ecc_status
   };
@@ -517,7 +522,10 @@ module etm_top (
       .whl_g_wake_node     (whl_sch_wake_node[2]),
       .whl_g_wake_kind     (whl_sch_wake_kind[2]),
       .whl_g_wake_hr       (whl_sch_wake_hr[2]),
-      .sch_init_done       (sch_init_done)
+      .sch_init_done       (sch_init_done),
+      .sch_fatal           (sch_fatal),
+      .sch_ecc_clear       (cfg_ecc_clear[ECC_TBL_SCH_APPCPY:ECC_TBL_SCH_APPEND]),
+      .sch_ecc_status      (sch_ecc_status)
   );
 
   // ==========================================================================
@@ -629,7 +637,9 @@ module etm_top (
       .g_evres_stale       (tok_whl_evres_stale[2]),
       .g_notice_valid      (tok_whl_notice_valid[2]),
       .g_notice_node       (tok_whl_notice_node[2]),
-      .tok_init_done       (tok_init_done)
+      .tok_init_done       (tok_init_done),
+      .tok_ecc_clear       (cfg_ecc_clear[ECC_TBL_TOK_GCFG:ECC_TBL_TOK_QSTATE]),
+      .tok_ecc_status      (tok_ecc_status)
   );
 
   // ==========================================================================

@@ -105,7 +105,11 @@ module tb_refill;
       .act_fill     (act_fill),
       .arr_rd_en    (1'b0),
       .arr_rd_sub   (14'd0),
-      .arr_rd_data  (arr_rd_data)
+      .arr_rd_data  (arr_rd_data),
+      .cache_fatal     (),
+      .scrub_hold      (),
+      .cache_ecc_clear (2'b00),
+      .cache_ecc_status()
   );
 
   etm_dsc_refill u_refill (

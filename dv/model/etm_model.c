@@ -60,7 +60,7 @@
 #define REG_TBL_DATA0    0x0090
 #define REG_PORT_BASE    0x0100
 #define REG_ECC_BASE     0x0200
-#define REG_ECC_END      0x0240
+#define REG_ECC_END      0x0280
 
 #define ETM_ID_VALUE     0x45544D10u
 

@@ -122,7 +122,10 @@ module tb_sch_smoke;
       .whl_g_wake_node     (wake_node[2]),
       .whl_g_wake_kind     (wake_kind[2]),
       .whl_g_wake_hr       (wake_hr[2]),
-      .sch_init_done       (init_done)
+      .sch_init_done       (init_done),
+      .sch_fatal           (),
+      .sch_ecc_clear       (2'b00),
+      .sch_ecc_status      ()
   );
 
   // ==========================================================================

@@ -163,7 +163,9 @@ module tb_tok;
       .g_evres_stale       (evres_stale[2]),
       .g_notice_valid      (notice_valid[2]),
       .g_notice_node       (notice_node[2]),
-      .tok_init_done       (tok_init_done)
+      .tok_init_done       (tok_init_done),
+      .tok_ecc_clear       ('0),
+      .tok_ecc_status      ()
   );
 
   // ==========================================================================

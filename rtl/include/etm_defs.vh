@@ -242,7 +242,7 @@ localparam integer ECC_ST_UNCORR_EVT  = 51;
 localparam integer ECC_ST_W           = 52;
 
 // Table numbers of the ECC register block
-localparam integer ECC_TABLES         = 8;
+localparam integer ECC_TABLES         = 16;
 localparam integer ECC_TBL_DSC_DATA   = 0;
 localparam integer ECC_TBL_DSC_FREE   = 1;
 localparam integer ECC_TBL_DSC_FLINK  = 2;
@@ -250,6 +250,16 @@ localparam integer ECC_TBL_DSC_RLINK  = 3;
 localparam integer ECC_TBL_QTB_DEPTH  = 4;
 localparam integer ECC_TBL_QTB_HEAD   = 5;
 localparam integer ECC_TBL_QTB_TAIL   = 6;
+localparam integer ECC_TBL_TOK_QSTATE = 7;
+localparam integer ECC_TBL_TOK_QCFG   = 8;
+localparam integer ECC_TBL_TOK_SSTATE = 9;
+localparam integer ECC_TBL_TOK_SCFG   = 10;
+localparam integer ECC_TBL_TOK_GSTATE = 11;
+localparam integer ECC_TBL_TOK_GCFG   = 12;
+localparam integer ECC_TBL_SCH_APPEND = 13;
+localparam integer ECC_TBL_SCH_APPCPY = 14;
 localparam integer ECC_DSC_TABLES     = 4;    // data, free list, both link copies
 localparam integer ECC_QTB_TABLES     = 3;
+localparam integer ECC_TOK_TABLES     = 6;    // state and configuration by level
+localparam integer ECC_SCH_TABLES     = 2;    // append word and its copy
 /* verilator lint_on UNUSEDPARAM */
