@@ -897,25 +897,45 @@ sch queue headroom (x2)     pick, release, wake-up     2       2
 sch queue weight            pick, table                2       1
 sch flight entries          return, pick               1       1
 sts counters (x4)           traffic, table command     1       1
+tok bucket state (x3)       lane operations            2       1
+tok configuration (x3)      lane operations, table     2       1
 ==========================  =========================  ======  ======
 
 A counter bank takes one traffic update per slot and a table command in a
 spare cycle, so software uses the second read and write only now and then.
-Every store RAM keeps one read per slot for the scrubber. The scheduler RAMs
-are not protected and use the second read where it is listed.
+Every store RAM keeps one read per slot for the scrubber. A token lane
+issues one operation in every cycle, a release, an evaluation, a table
+operation or a refresh, and each reads the bucket state and the
+configuration of its node. The unprotected scheduler RAMs use the second
+read where it is listed. Section 14.2 gives how the protected tables
+without a spare read are scrubbed.
 
 14. Memory protection
 =====================
 
-14.1 Protected RAM wrapper
---------------------------
+14.1 Protected RAM wrappers
+---------------------------
 
-A protected table uses ``etm_ram_ecc`` in place of ``etm_ram``. Its ports are
-those of ``etm_ram`` with the same one-cycle read, plus the error flags of the
-read, a scrub enable from the owner, the counter clear and the status bus.
+A protected table of the store or the queue table uses ``etm_ram_ecc`` in
+place of ``etm_ram``. Its ports are those of ``etm_ram`` with the same
+one-cycle read, plus the error flags of the read, a scrub enable from the
+owner, the counter clear and the status bus. The token lanes and the
+scheduler's head-length cache use ``etm_ecc_ram``, which has no clear sweep
+of its own because these owners already write every word after reset. It
+reports the errors it finds as events, and ``etm_ecc_table`` turns the
+events of one or more RAMs into the counters and status bus of one table.
 Every protected table uses the same parts: an encoder on the write port, a
-decoder on the read data, a write-back register, a scrubber and an error
-block with the counters.
+decoder on the read data, a write-back register, a scrubber and the error
+counters.
+
+``etm_ecc_ram`` has three options. With FORWARD it behaves as
+``etm_sch_ram`` towards its owner: a write is forwarded to a read of the
+same address in the same cycle, and the read data hold until the next owner
+read although scrub reads pass through the RAM output register in between.
+With REPAIR an uncorrectable word read by the owner is replaced by a word
+that the owner supplies, on the read data and in the RAM. URGENT_AFTER makes
+the scrubber ask its owner for a free read after that many cycles without
+one.
 
 The code is an extended Hamming code (SECDED). A word of W data bits carries
 C check bits, with 2^C at least W + C + 1, and one overall parity bit. The
@@ -924,16 +944,19 @@ as they are. Data bit k takes the k-th Hamming position that is not a power
 of two, and check bit i is the parity of the data bits whose position has
 bit i set. The code widths of the protected tables are given below.
 
-==================  ==========  ==========  ==========
-Table               Data bits   Check bits  Code bits
-==================  ==========  ==========  ==========
-Store data          48          6           55
-Free-list FIFO      16          5           22
-Link, fetch copy    16          5           22
-Link, refill copy   30          6           37
-Queue depth         17          5           23
-Queue head, tail    16          5           22
-==================  ==========  ==========  ==========
+====================  ==========  ==========  ==========
+Table                 Data bits   Check bits  Code bits
+====================  ==========  ==========  ==========
+Store data            48          6           55
+Free-list FIFO        16          5           22
+Link, fetch copy      16          5           22
+Link, refill copy     30          6           37
+Queue depth           17          5           23
+Queue head, tail      16          5           22
+Bucket state          100         7           108
+Bucket configuration  88          7           96
+Append word and copy  37          6           44
+====================  ==========  ==========  ==========
 
 The decoder forms the syndrome and the overall parity in the cycle of the read
 data. Odd parity with a syndrome that names a position is a single error,
@@ -944,7 +967,9 @@ compare to the read data path, and the encoder about six XOR levels to the
 write path. The synthesis estimate at the default build leaves 22 ps of the
 2.5 ns clock in the store, whose latest path runs from the refill link read
 through the decoder to the fatal flag, and 29 ps in the queue table, whose
-latest path runs from the depth RAM read to the head RAM write data.
+latest path runs from the depth RAM read to the head RAM write data. The
+token lanes and the head-length cache have not been synthesized with the
+decoder yet.
 
 14.2 Write-back and scrubbing
 -----------------------------
@@ -955,27 +980,50 @@ does not write. An owner write to the same address cancels it. A correction
 that finds the register busy is dropped, and the scrubber finds that word
 again on its next pass. A read that meets a write of its address in the same
 cycle returns the old word, which is being replaced, so it reports no error
-and is not written back.
+and is not written back. In ``etm_ecc_ram`` a read that meets the write-back
+of its own word returns the written word, so a replaced word never reaches
+the owner.
 
 The scrubber walks the addresses in order and issues a read in every cycle in
 which the owner does not read and its scrub enable is set. The refill chains
 read the refill link copy only in the read cycle of their slot, so they
-enable its scrubber in the other cycle alone. The other owners hold the
-enable high, because an owner read always takes the port and each table
-leaves one read per slot free at line rate, except the queue depth RAM,
-which is read by enqueues and dequeues in both phases. The pass times are given in the Electra-TM Interface
-Specification.
+enable its scrubber in the other cycle alone. The store and queue table
+owners hold the enable high, because an owner read always takes the port and
+each table leaves one read per slot free at line rate, except the queue
+depth RAM, which is read by enqueues and dequeues in both phases.
+
+The token lanes have no spare read, since a lane issues an operation in every
+cycle. The refresh sweep reads the state and configuration of every node in
+turn and is the scrubber of both RAMs, so the wrappers' own scrubbers are
+left disabled. A sweep operation is issued at least once in 16 cycles: after
+15 cycles without one, evaluations and table operations wait, except a table
+operation that has waited 24 cycles. A release can take every second cycle,
+so the sweep moves on at least once in 20 cycles.
+
+The append RAM of a class is read by a notice or an answer of that class,
+and at line rate these can take both cycles of every slot. Its scrubber
+raises ``scrub_hold`` after 4,096 cycles without a read, which holds the
+answers of the head-length cache (section 8.8) until the scrubber reads.
+Notices come at most once per slot, so the read follows within three
+cycles. The hold costs at most three answer cycles in 4,099 on a class that
+is read in every cycle, and none otherwise. The copy of the append word is
+read by the pick in phase 0 only and is scrubbed in phase 1. The pass times
+are given in the Electra-TM Interface Specification.
 
 14.3 Initialization
 -------------------
 
-After reset each wrapper writes the zero code word, which is all zeros, to
-every address, one per cycle, and raises its own init-done. The owners take
-no traffic until then. The sweep replaces the depth initialization of the
-queue table and gives every word of the store a valid code, so neither the
-scrubber nor a read of a never-written link word (the tail's own link) can
-report an error on power-up contents. Initialization takes the larger of
-NUM_DESCRIPTORS and NUM_QUEUES cycles.
+After reset each ``etm_ram_ecc`` writes the zero code word, which is all
+zeros, to every address, one per cycle, and raises its own init-done. The
+owners take no traffic until then. The sweep replaces the depth
+initialization of the queue table and gives every word of the store a valid
+code, so neither the scrubber nor a read of a never-written link word (the
+tail's own link) can report an error on power-up contents. Initialization
+takes the larger of NUM_DESCRIPTORS and NUM_QUEUES cycles.
+
+The token lanes and the scheduler write their initial words through the
+encoder in their own sweeps and keep the scrub enable of ``etm_ecc_ram``
+low until then.
 
 14.4 Error handling
 -------------------
@@ -996,16 +1044,42 @@ Queue depth             Always (a forwarded depth reports    Fatal
 Queue head at dequeue   Not replaced by the forwarded        Fatal
                         successor
 Queue tail at enqueue   The queue is not empty               Fatal, link not written
+Bucket state at a lane  Always                               Empty buckets stamped with the
+operation                                                    operation's time, written back
+Configuration at a      Always                               Closed configuration, written
+lane operation                                               back
+Append word at a        Always                               Fatal
+notice or answer
+Append copy at a pick   Always                               Fatal
 ======================  ===================================  ================================
 
-The fatal flags of the store and the queue table set a sticky flag in
-``etm_top``. From the next cycle enqueue TREADY is held low and no new
-dequeue transfer is presented, and the flag holds until reset. An
+The fatal flags of the store, the queue table and the head-length cache set a
+sticky flag in ``etm_top``. From the next cycle enqueue TREADY is held low
+and no new dequeue transfer is presented, and the flag holds until reset. An
 uncorrectable word found by the scrubber alone is counted but not fatal,
 because an idle entry may never be read again.
+
+A bucket or configuration word is not a pointer, so its loss is kept to its
+node. An empty bucket can only delay the node, which refills from the
+operation's time at its configured rate and never sends above its peak
+bound. The closed configuration has zero rates, parked reciprocals and the
+smallest bursts, because the configured rates are lost. The node sends
+nothing more until software writes its configuration again, and the write
+follows the usual rule of section 6 with the closed codes as the old ones.
+Both replacements are written back, so the error is counted once. A
+configuration error closes every node below it, so a group error stops its
+subscribers.
+
+The append word holds the cache-tail pointer, so an error in it is fatal.
+The corrupt word is used by the operation of its read cycle, so refill
+requests and activations from it can still leave the cache. The stop in the
+next cycle comes before any of them reaches the dequeue port, because a
+refill takes at least the store's read latency and a pick more than one
+cycle.
 
 14.5 Not protected
 ------------------
 
-The token engine's bucket and configuration RAMs are not protected yet, and
-table 7 of the register block is kept for them. The scheduler RAMs and the flop FIFOs are not protected.
+The scheduler RAMs other than the append word and its copy and the flop
+FIFOs are not protected. Table 15 of the register block is kept for the
+shadow configuration RAM.

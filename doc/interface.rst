@@ -83,7 +83,7 @@ uncorrectable error (section 11.4).
 
 The block accepts at most one descriptor every two cycles. TREADY is low
 while the block is in reset or initializing, in the fatal state (section
-11.5), and while the free-return FIFO cannot take another drop. Every accepted descriptor is either admitted into
+11.6), and while the free-return FIFO cannot take another drop. Every accepted descriptor is either admitted into
 its queue or dropped (section 4).
 
 3.3 Dequeue
@@ -842,9 +842,9 @@ port 0 whatever its port field, and software sets PORT_RATE of port 0 to
 31.25 bytes per cycle (0x1F40). A write of PORT_QUANTUM below 256 returns
 SLVERR and changes nothing. STATUS.DRAINED is 1 when no descriptor is stored
 or in flight. The port p registers are at 0x0100 plus 16 times p.
-STATUS.FATAL is 1 in the fatal state (section 11.5). The ECC registers of
-table t (section 11.1) are at 0x0200 plus 8 times t, and a write to ECC_COUNT
-clears both counters and ECC_ADDR of that table.
+STATUS.FATAL is 1 in the fatal state (section 11.6). The ECC registers of
+table t (section 11.1) are at 0x0200 plus 8 times t for t from 0 to 15, and
+a write to ECC_COUNT clears both counters and ECC_ADDR of that table.
 
 7. Tables
 =========
@@ -1046,8 +1046,9 @@ The outcomes below hold where requests meet on one address or resource.
 
 The tables below are protected by a SECDED code. A single-bit error is
 corrected on every read and written back, and a double-bit error is detected.
-Each table has its own scrubber, counters and captured address. Table 7 reads
-as 0.
+Each table has its own scrubber, counters and captured address. The captured
+address is the entry number, which for the append tables is the queue
+number. Table 15 reads as 0.
 
 =====  ===============  ===============  =============  ==============
 Table  Name             Entries          Word           Error class
@@ -1061,7 +1062,23 @@ Table  Name             Entries          Word           Error class
 4      QTB_DEPTH        queues           Depth          Pointer
 5      QTB_HEAD         queues           Head           Pointer
 6      QTB_TAIL         queues           Tail           Pointer
-7      (reserved)
+7      TOK_Q_STATE      queues           Buckets and    Bucket
+                                         timestamp
+8      TOK_Q_CFG        queues           Rates and      Configuration
+                                         bursts
+9      TOK_S_STATE      subscribers      Buckets and    Bucket
+                                         timestamp
+10     TOK_S_CFG        subscribers      Rates and      Configuration
+                                         bursts
+11     TOK_G_STATE      groups           Buckets and    Bucket
+                                         timestamp
+12     TOK_G_CFG        groups           Rates and      Configuration
+                                         bursts
+13     SCH_APPEND       queues           Cache-tail     Pointer
+                                         and counts
+14     SCH_APPEND_COPY  queues           Cache-tail     Pointer
+                                         and counts
+15     (reserved)
 =====  ===============  ===============  =============  ==============
 
 11.2 Scrubbing
@@ -1081,6 +1098,13 @@ its prefetch FIFO, which adds 8 cycles to its pass. The depth table is read by e
 worst case is the pool filling at one enqueue per slot while the ports
 dequeue at line rate.
 
+The token tables are scrubbed by the refresh sweep of their lane, which
+reads the bucket state and configuration of one node at least once in 20
+cycles at any load. The append word of a class can be read in every cycle
+by notices and refill answers, so its scrubber holds the answers for up to
+three cycles after 4,096 cycles without a free read. Its copy is read by
+the scheduler in one cycle of each slot and scrubbed in the other.
+
 ===============  ==============  ==========
 Table            Cycles          Time
 ===============  ==============  ==========
@@ -1091,12 +1115,22 @@ DSC_REFILL_LINK  131,072         328 us
 QTB_HEAD         131,072         328 us
 QTB_TAIL         131,072         328 us
 QTB_DEPTH        512,100         1.28 ms
+TOK_Q_STATE      1,310,720       3.28 ms
+TOK_Q_CFG        1,310,720       3.28 ms
+TOK_S_STATE      327,680         819 us
+TOK_S_CFG        327,680         819 us
+TOK_G_STATE      10,240          25.6 us
+TOK_G_CFG        10,240          25.6 us
+SCH_APPEND       67,158,016      168 ms
+SCH_APPEND_COPY  32,768          81.9 us
 ===============  ==============  ==========
 
 With no traffic a pass takes as many cycles as the table has entries, except
-on DSC_REFILL_LINK. An admitted enqueue and a decision on every slot, which
-is above line rate, leave the depth table no free read, and its scrubber
-waits until the load drops.
+on DSC_REFILL_LINK and SCH_APPEND_COPY. An admitted enqueue and a decision
+on every slot, which is above line rate, leave the depth table no free
+read, and its scrubber waits until the load drops. The SCH_APPEND figure is
+reached only when one class of queues carries a notice or an answer in every
+cycle, and a pass otherwise takes close to the figure of its copy.
 
 11.3 Counters and captured address
 ----------------------------------
@@ -1104,7 +1138,8 @@ waits until the load drops.
 ECC_COUNT holds a corrected and an uncorrectable count, each saturating at
 65,535. Every error found by a normal read or by the scrubber is counted
 once. A corrected word read again before its write-back is not counted
-again. ECC_ADDR captures the entry of the first error after a clear, and an
+again, and neither is a replaced bucket or configuration word (section
+11.5). ECC_ADDR captures the entry of the first error after a clear, and an
 uncorrectable error replaces a captured corrected one. Each count raises
 INT_STATUS.ECC_CORR or ECC_UNCORR.
 
@@ -1118,16 +1153,36 @@ its transfer. TDATA carries the handle and color as read, which can be
 wrong. QUEUE and LENGTH are unaffected, because they are taken from the
 decision.
 
-11.5 Pointer errors and the fatal state
+11.5 Bucket and configuration errors
+------------------------------------
+
+An uncorrectable bucket word of a node is replaced by empty buckets stamped
+with the time of the read that found it. The node refills from then at its
+configured rate, so it can be delayed by up to one burst but never sends
+above its peak bound. An uncorrectable configuration word is replaced by a
+closed configuration, with both rates and bursts at code 0 and the node
+parked. The node and every node below it send nothing more until software
+writes the node's configuration again, and the write applies as in section
+5.2 with the closed codes as the old ones. A table read of the node returns
+the closed codes until then.
+
+Both replacements are written back, so each error is counted once in
+ECC_COUNT, captured in ECC_ADDR with the node number and raises
+INT_STATUS.ECC_UNCORR. They are not fatal and do not change the ports,
+except that the node's traffic waits as described. Software restores a
+closed node from its own copy of the configuration.
+
+11.6 Pointer errors and the fatal state
 ---------------------------------------
 
 An uncorrectable error in a pointer that the block is about to use is fatal.
 The pointers are a free-list entry taken for allocation, the successor of a
 fetched descriptor that has one, the successor and length read by a refill of
 the head-length cache, the depth of a queue at any enqueue or dequeue, the
-head of a queue at a dequeue and the tail of a non-empty queue at an
-enqueue. An uncorrectable pointer found by the scrubber alone is only
-counted.
+head of a queue at a dequeue, the tail of a non-empty queue at an enqueue,
+and the cache-tail word of a queue read by the scheduler at a length notice,
+a refill answer or a pick. An uncorrectable pointer found by the scrubber
+alone is only counted.
 
 The block enters the fatal state in the second cycle after the read that
 finds the error, and stays in it until ``rst_n`` is asserted. Nothing is

@@ -31,7 +31,7 @@ module etm_ecc_table (
   input wire [SOURCES*ADDR_W-1:0] event_addr;
   output wire [ECC_ST_W-1:0] status;
 
-  integer s;
+  integer                  s;
 
   // ==========================================================================
   // Events of the cycle
@@ -39,11 +39,11 @@ module etm_ecc_table (
   // The table address of source s is {RAM address, s}, which is the queue
   // number for the scheduler's class banks. The lowest source with the worst
   // kind of error is the one captured.
-  reg  [     SUM_W-1:0] corr_sum;
-  reg  [     SUM_W-1:0] uncorr_sum;
-  reg  [ECC_ADDR_W-1:0] corr_addr;
-  reg  [ECC_ADDR_W-1:0] uncorr_addr;
-  wire [ECC_ADDR_W-1:0] table_addr [0:SOURCES-1];
+  reg     [     SUM_W-1:0] corr_sum;
+  reg     [     SUM_W-1:0] uncorr_sum;
+  reg     [ECC_ADDR_W-1:0] corr_addr;
+  reg     [ECC_ADDR_W-1:0] uncorr_addr;
+  wire    [ECC_ADDR_W-1:0] table_addr  [0:SOURCES-1];
 
   genvar g;
   generate
@@ -82,20 +82,20 @@ module etm_ecc_table (
     end
   end
 
-  wire                  any_corr = |corr_event;
-  wire                  any_uncorr = |uncorr_event;
+  wire any_corr = |corr_event;
+  wire any_uncorr = |uncorr_event;
   wire [ECC_ADDR_W-1:0] worst_addr = any_uncorr ? uncorr_addr : corr_addr;
 
   // ==========================================================================
   // Counters and capture
   // ==========================================================================
-  reg  [ECC_COUNT_W-1:0] corr_count;
-  reg  [ECC_COUNT_W-1:0] uncorr_count;
-  reg                    first_valid;
-  reg                    first_uncorr;
-  reg  [ECC_ADDR_W-1:0]  first_addr;
-  reg                    event_corr_q;
-  reg                    event_uncorr_q;
+  reg [ECC_COUNT_W-1:0] corr_count;
+  reg [ECC_COUNT_W-1:0] uncorr_count;
+  reg first_valid;
+  reg first_uncorr;
+  reg [ECC_ADDR_W-1:0] first_addr;
+  reg event_corr_q;
+  reg event_uncorr_q;
 
   wire [ECC_COUNT_W:0]  corr_next = {1'b0, corr_count} + {{(ECC_COUNT_W + 1 - SUM_W) {1'b0}}, corr_sum};
   wire [ECC_COUNT_W:0]  uncorr_next = {1'b0, uncorr_count} +
@@ -149,13 +149,7 @@ module etm_ecc_table (
 
   // Status in the layout of etm_ram_ecc
   assign status = {
-    event_uncorr_q,
-    event_corr_q,
-    first_uncorr,
-    first_valid,
-    first_addr,
-    uncorr_count,
-    corr_count
+    event_uncorr_q, event_corr_q, first_uncorr, first_valid, first_addr, uncorr_count, corr_count
   };
 
 endmodule
