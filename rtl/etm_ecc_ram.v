@@ -104,7 +104,8 @@ module etm_ecc_ram (
   reg  [ADDR_W-1:0] fix_addr_q;
   reg  [ WIDTH-1:0] fix_data_q;
 
-  wire [CODE_W-1:0] write_code;
+  wire [CODE_W-1:0] owner_code;
+  wire [CODE_W-1:0] fix_code;
   wire [CODE_W-1:0] read_code;
 
   wire              ram_rd_en = rd_en || scrub_rd;
@@ -112,11 +113,20 @@ module etm_ecc_ram (
   wire              ram_wr_en = wr_en || fix_valid_q;
   wire [ADDR_W-1:0] ram_wr_addr = wr_en ? wr_addr : fix_addr_q;
 
+  // The write-back has its own encoder, because the owner's write enable
+  // can arrive late and must not lead the XOR tree
   etm_ecc_enc #(
       .DATA_W(WIDTH)
   ) u_enc (
-      .data(wr_en ? wr_data : fix_data_q),
-      .code(write_code)
+      .data(wr_data),
+      .code(owner_code)
+  );
+
+  etm_ecc_enc #(
+      .DATA_W(WIDTH)
+  ) u_fix_enc (
+      .data(fix_data_q),
+      .code(fix_code)
   );
 
   etm_ram #(
@@ -129,7 +139,7 @@ module etm_ecc_ram (
       .rd_data(read_code),
       .wr_en  (ram_wr_en),
       .wr_addr(ram_wr_addr),
-      .wr_data(write_code)
+      .wr_data(wr_en ? owner_code : fix_code)
   );
 
   // ==========================================================================
