@@ -234,6 +234,16 @@ ECC registers, clears and interrupt causes          cfg_ecc
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
 fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal
 access in the first cycle after reset
+Single flips in bucket, configuration and append    top_ecc_tok_tables
+words of busy nodes corrected under traffic,
+double flips in idle bucket and configuration
+words replaced and counted once, a closed node
+opened again by its table write
+Scrub pass of every token and append table within   top_ecc_scrub_pass
+its stated time with every subscriber backlogged
+Double flip in the append word and in its copy,     top_ecc_cache_tail_fatal
+fatal stop, no handle released twice, out of
+order or skipped before the stop, recovery
 ==================================================  ==========================================
 
 5. Targets
@@ -396,11 +406,12 @@ Store bench load                    The random, reset and chains tests of the st
                                     without a failure. The line-rate tests pick their queues.
 Design review                       The statistics unit and the memory protection have not
                                     been reviewed by reviewers who had no part in them.
-Memory protection, partial          The token engine's bucket and configuration RAMs (ECC
-                                    table 7) are not protected yet, so an error in them is
-                                    neither corrected nor reported. The scheduler's cache-tail
-                                    pointers lie in its unprotected append RAM, so an error
-                                    there is not fatal as the requirements ask.
+Memory protection, partial          The scheduler RAMs other than the append word and its
+                                    copy are not protected. The ledger of planted faults in
+                                    the model predicts the counters of a table only after the
+                                    test has waited one stated pass, and a double flip in an
+                                    append table only as a floor, since the scrubber finds it
+                                    again on every pass.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
                                     both fill every slot (above line rate, as in

@@ -37,7 +37,7 @@
 #define ETM_REG_PORT_OVERHEAD(p)  (ETM_REG_PORT_BASE + ETM_REG_PORT_STRIDE * (p) + 0x8u)
 #define ETM_REG_PORT_QUANTUM(p)   (ETM_REG_PORT_BASE + ETM_REG_PORT_STRIDE * (p) + 0xCu)
 
-#define ETM_ECC_TABLES            8u
+#define ETM_ECC_TABLES            16u
 #define ETM_REG_ECC_BASE          0x0200u
 #define ETM_REG_ECC_STRIDE        0x0008u
 #define ETM_REG_ECC_COUNT(t)      (ETM_REG_ECC_BASE + ETM_REG_ECC_STRIDE * (t) + 0x0u)
@@ -141,6 +141,14 @@
 #define ETM_ECC_QTB_DEPTH         4u
 #define ETM_ECC_QTB_HEAD          5u
 #define ETM_ECC_QTB_TAIL          6u
+#define ETM_ECC_TOK_Q_STATE       7u
+#define ETM_ECC_TOK_Q_CFG         8u
+#define ETM_ECC_TOK_S_STATE       9u
+#define ETM_ECC_TOK_S_CFG         10u
+#define ETM_ECC_TOK_G_STATE       11u
+#define ETM_ECC_TOK_G_CFG         12u
+#define ETM_ECC_SCH_APPEND        13u
+#define ETM_ECC_SCH_APPEND_COPY   14u
 
 /* ----------------------------------------------------------------------------
  * Table access

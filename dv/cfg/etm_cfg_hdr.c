@@ -120,6 +120,14 @@ static const unsigned header_values[] = {
     ETM_ECC_QTB_DEPTH,
     ETM_ECC_QTB_HEAD,
     ETM_ECC_QTB_TAIL,
+    ETM_ECC_TOK_Q_STATE,
+    ETM_ECC_TOK_Q_CFG,
+    ETM_ECC_TOK_S_STATE,
+    ETM_ECC_TOK_S_CFG,
+    ETM_ECC_TOK_G_STATE,
+    ETM_ECC_TOK_G_CFG,
+    ETM_ECC_SCH_APPEND,
+    ETM_ECC_SCH_APPEND_COPY,
 };
 
 unsigned etm_hdr_count(void)

@@ -431,7 +431,7 @@ module tb_etm_cfg;
   endfunction
 
   function automatic bit is_ecc(input bit [15:0] word);
-    return word >= 16'h0200 && word < 16'h0240;
+    return word >= 16'h0200 && word < 16'h0280;
   endfunction
 
   function automatic bit is_mapped(input bit [15:0] word);
@@ -442,7 +442,7 @@ module tb_etm_cfg;
   // ECC register words from the status bus of each table
   function automatic bit [31:0] ecc_word(input bit [15:0] word);
     bit [ECC_ST_W-1:0] status;
-    status = ecc_status[word[5:3]*ECC_ST_W+:ECC_ST_W];
+    status = ecc_status[word[6:3]*ECC_ST_W+:ECC_ST_W];
     if (word[2] == 1'b0) return {status[31:16], status[15:0]};
     return {status[48], status[49], 14'd0, status[47:32]};
   endfunction
@@ -1394,7 +1394,9 @@ module tb_etm_cfg;
         BURST_FRAC_W, BURST_MAX, DEFAULT_MAX_LEN, NUM_PORTS, TBL_DATA_W / 32,
         TBL_QUEUE_DROPS, TBL_SUB_DROPS, TE_PACKETS_LSB, TE_BYTES_LSB, 1 << 9,
         REG_ECC_BASE, REG_ECC_COUNT, REG_ECC_ADDR, ECC_TABLES, ECC_TBL_DSC_DATA, ECC_TBL_DSC_FREE,
-        ECC_TBL_DSC_FLINK, ECC_TBL_DSC_RLINK, ECC_TBL_QTB_DEPTH, ECC_TBL_QTB_HEAD, ECC_TBL_QTB_TAIL
+        ECC_TBL_DSC_FLINK, ECC_TBL_DSC_RLINK, ECC_TBL_QTB_DEPTH, ECC_TBL_QTB_HEAD, ECC_TBL_QTB_TAIL,
+        ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_QCFG, ECC_TBL_TOK_SSTATE, ECC_TBL_TOK_SCFG,
+        ECC_TBL_TOK_GSTATE, ECC_TBL_TOK_GCFG, ECC_TBL_SCH_APPEND, ECC_TBL_SCH_APPCPY
     };
     check(etm_hdr_count() == rtl_values.size(),
           $sformatf("header lists %0d values, RTL %0d", etm_hdr_count(), rtl_values.size()));

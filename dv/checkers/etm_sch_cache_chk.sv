@@ -8,6 +8,7 @@ module etm_sch_cache_chk #(
 ) (
     input wire                 clk,
     input wire                 rst_n,
+    input wire                 halt,
     input wire                 phase,
     input wire                 pick_add,
     input wire [          2:0] pick_chain,
@@ -32,33 +33,44 @@ module etm_sch_cache_chk #(
     input wire [ 4*CHAINS-1:0] sent
 );
 
+  // An uncorrectable append word stops the block at once, and the chain
+  // table may hold anything after it until reset
+  bit halted = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) halted <= 1'b0;
+    else if (halt) halted <= 1'b1;
+  end
+
+  wire live = rst_n && !halt && !halted;
+
   a_fill_chain :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_op |-> fill_hit)
+  assert property (@(posedge clk) disable iff (!live) fill_op |-> fill_hit)
   else $error("refill answer of a queue without a chain");
 
   a_pick_chain :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_wants |-> pick_chain_ok)
+  assert property (@(posedge clk) disable iff (!live) pick_wants |-> pick_chain_ok)
   else $error("pick found no free refill chain");
 
   a_op_chain :
-  assert property (@(posedge clk) disable iff (!rst_n) op_wants |-> op_chain_ok)
+  assert property (@(posedge clk) disable iff (!live) op_wants |-> op_chain_ok)
   else $error("cache operation found no free refill chain");
 
   // A chain is started only for room that a pick makes, by the pick's
   // decision or by the operation beside the pick, so the stop on free chains
   // covers every start
   a_start_at_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) !op_starts)
+  assert property (@(posedge clk) disable iff (!live) !op_starts)
   else $error("refill chain started away from a pick");
 
   a_fill_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> fill_count < 3'd4)
+  assert property (@(posedge clk) disable iff (!live) fill_push |-> fill_count < 3'd4)
   else $error("refill answer FIFO overflow");
 
   // Every busy chain owes at least its pending and sent reads, and no two
   // chains serve one queue
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (live) begin
       for (int k = 0; k < CHAINS; k++) begin
         if (busy[k]) begin
           assert (owed[4*k+:4] != 0 && owed[4*k+:4] <= DEPTH &&
@@ -164,6 +176,7 @@ bind etm_sch etm_sch_cache_chk #(
 ) u_cache_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .halt(u_cache.cache_fatal),
     .phase(phase),
     .pick_add(u_cache.pk_add),
     .pick_chain(u_cache.pk_chain),

@@ -82,6 +82,9 @@ module etm_tok_lane_chk #(
     input wire              state_wr_en,
     input wire [ADDR_W-1:0] state_wr_addr,
     input wire [99:0]       state_wr_data,
+    input wire              fix_wr_en,
+    input wire [ADDR_W-1:0] fix_wr_addr,
+    input wire [99:0]       fix_wr_data,
     input wire              s5_valid,
     input wire [ADDR_W-1:0] s5_node,
     input wire [33:0]       s5_old_peak,
@@ -98,12 +101,15 @@ module etm_tok_lane_chk #(
   // ==========================================================================
   // The operand taken at the bucket update, forwarded or read, must equal
   // the last value written for that node, including the write in flight in
-  // the same cycle.
+  // the same cycle. The write-back of the protected RAM counts as a write,
+  // because it stores the empty buckets that replace an uncorrectable word.
   reg [99:0] shadow[0:NUM_NODES-1];
 
   always @(posedge clk) begin
     if (state_wr_en) begin
       shadow[state_wr_addr] = state_wr_data;
+    end else if (fix_wr_en) begin
+      shadow[fix_wr_addr] = fix_wr_data;
     end
     if (rst_n && s5_valid) begin
       if ({s5_stamp, s5_old_commit, s5_old_peak} != shadow[s5_node]) begin
@@ -150,6 +156,9 @@ bind etm_tok_lane etm_tok_lane_chk #(
     .state_wr_en  (state_wr_en),
     .state_wr_addr(state_wr_addr),
     .state_wr_data(state_wr_data),
+    .fix_wr_en    (u_state_ram.fix_valid_q && !state_wr_en),
+    .fix_wr_addr  (u_state_ram.fix_addr_q),
+    .fix_wr_data  (u_state_ram.fix_data_q),
     .s5_valid     (sv_valid[5]),
     .s5_node      (sv_node[5]),
     .s5_old_peak  (s5_old_peak),

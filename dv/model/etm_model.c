@@ -61,6 +61,11 @@
 #define REG_PORT_BASE    0x0100
 #define REG_ECC_BASE     0x0200
 #define REG_ECC_END      0x0280
+#define ECC_TABLES         16
+#define ECC_TBL_TOK_QSTATE 7
+#define ECC_TBL_TOK_GCFG   12
+#define ECC_TBL_SCH_APPEND 13
+#define ECC_TBL_SCH_APPCPY 14
 
 #define ETM_ID_VALUE     0x45544D10u
 
@@ -141,6 +146,22 @@ typedef struct {
   int64_t  committed_picks;
   int64_t  peak_excess;   /* largest overshoot beyond rate x T + burst */
 } node_t;
+
+/* Faults that a test plants in a followed table, as the registers must show
+   them once every planted word has been read */
+typedef struct {
+  int followed;
+  int settled;
+  int corr;
+  int uncorr;
+  int uncorr_repeats;     /* a double-bit word stays and is found again */
+  int first_valid;
+  int first_uncorr;
+  int first_addr;
+  int first_known;
+  int singles;
+  int doubles;
+} ecc_ledger_t;
 
 typedef struct {
   int head;               /* oldest entry not yet released */
@@ -223,6 +244,7 @@ static struct {
   int      event_fuzzy;
   int      int_fuzzy;
   int      fault_planted;
+  ecc_ledger_t ecc[ECC_TABLES];
 
   /* tables */
   node_t  *nodes[NUM_LEVELS];
@@ -538,6 +560,7 @@ void etm_model_reset(void) {
   m.event_fuzzy = 0;
   m.int_fuzzy = 0;
   m.fault_planted = 0;
+  memset(m.ecc, 0, sizeof(m.ecc));
   m.last_release_time = -1000000;
   m.last_enqueue_time = -1000000;
   m.ctrl_pending = 0;
@@ -1690,6 +1713,77 @@ static int ecc_register(int addr) {
   return addr >= REG_ECC_BASE && addr < REG_ECC_END && (addr & 3) == 0;
 }
 
+/* A planted fault of a followed table. A single-bit word is corrected and
+   written back at its first read, so it is counted once. A double-bit word
+   of a token table is replaced at its first read and counted once, and a
+   configuration word becomes closed. One of the scheduler's append tables
+   is fatal at an owner read and is found again by every scrub pass. The
+   captured address is known when the order of discovery does not matter. */
+void etm_model_ecc_plant(int table, int addr, int flips) {
+  ecc_ledger_t *e = &m.ecc[table];
+  e->followed = 1;
+  e->settled = 0;
+  if (flips == 1) {
+    e->corr++;
+    e->singles++;
+    if (!e->first_uncorr) {
+      e->first_valid = 1;
+      e->first_addr = addr;
+      e->first_known = e->singles == 1;
+    }
+  } else {
+    e->uncorr++;
+    e->doubles++;
+    e->uncorr_repeats = table >= ECC_TBL_SCH_APPEND;
+    e->first_valid = 1;
+    e->first_uncorr = 1;
+    e->first_addr = addr;
+    e->first_known = e->doubles == 1;
+    if (table >= ECC_TBL_TOK_QSTATE && table <= ECC_TBL_TOK_GCFG &&
+        ((table - ECC_TBL_TOK_QSTATE) & 1)) {
+      node_t *n = &m.nodes[(table - ECC_TBL_TOK_QSTATE) >> 1][addr];
+      n->entry[1] = 0;
+      n->entry[2] &= ~0x0FFF0FFFu;
+    }
+  }
+}
+
+/* The test has waited longer than a scrub pass since its last plant */
+void etm_model_ecc_settled(int table) { m.ecc[table].settled = 1; }
+
+int etm_model_ecc_fatal(void) {
+  return m.ecc[ECC_TBL_SCH_APPEND].doubles + m.ecc[ECC_TBL_SCH_APPCPY].doubles > 0;
+}
+
+/* Predicted COUNT and ADDR words and the bits that are known */
+static void ecc_expect(int addr, uint32_t *expect, uint32_t *mask) {
+  ecc_ledger_t *e = &m.ecc[(addr - REG_ECC_BASE) >> 3];
+  *expect = 0;
+  *mask = 0xFFFFFFFFu;
+  if (!e->followed) {
+    if (m.fault_planted) *mask = 0;
+    return;
+  }
+  if (!e->settled) {
+    *mask = 0;
+  } else if ((addr & 4) == 0) {
+    *expect = ((uint32_t)e->uncorr << 16) | (uint32_t)e->corr;
+    if (e->uncorr_repeats) *mask = 0x0000FFFFu;
+  } else {
+    *expect = ((uint32_t)e->first_valid << 31) | ((uint32_t)e->first_uncorr << 30) |
+              (uint32_t)e->first_addr;
+    if (!e->first_known) *mask = 0xFFFF0000u;
+  }
+}
+
+int etm_model_ecc_uncorr_floor(int table) { return m.ecc[table].uncorr; }
+
+static int ecc_followed(void) {
+  for (int t = 0; t < ECC_TABLES; t++)
+    if (m.ecc[t].followed) return 1;
+  return 0;
+}
+
 /* A CTRL write is applied by the block in one cycle between its handshake
  * and its response, so from the handshake on a decision is accepted under
  * the ENABLE it sets. The write is settled when its response is seen. */
@@ -1777,7 +1871,16 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
           }
         }
       } else if (ecc_register(addr)) {
-        if (addr & 4) expect = RESP_SLVERR;
+        if (addr & 4) {
+          expect = RESP_SLVERR;
+        } else {
+          ecc_ledger_t *e = &m.ecc[(addr - REG_ECC_BASE) >> 3];
+          int followed = e->followed, repeats = e->uncorr_repeats;
+          memset(e, 0, sizeof(*e));
+          e->followed = followed;
+          e->uncorr_repeats = repeats;
+          e->settled = !repeats;
+        }
       } else {
         expect = RESP_SLVERR;
       }
@@ -1808,7 +1911,7 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
       int is_drained = drained(start);
       expect = (m.init_done ? 1u : 0u) | ((uint32_t)(is_drained == 1) << 2) | ((m.ctrl & 1) << 3);
       mask = 0xFFFFFFFAu | (m.init_done ? 1u : 0u) | (is_drained >= 0 ? 4u : 0u);
-      if (m.fault_planted) mask &= ~2u;
+      if (m.fault_planted || ecc_followed()) mask &= ~2u;
       /* ENABLE may be read back one way or the other right after a write */
       if (start - m.enable_change < 4) mask &= ~8u;
       break;
@@ -1821,7 +1924,8 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
       expect = m.int_status;
       if (!m.init_done) mask &= ~(1u << INT_INIT_DONE);
       if (m.int_fuzzy || m.event_fuzzy) mask &= ~3u;
-      if (m.fault_planted) mask &= ~((1u << INT_FATAL) | (1u << INT_ECC_CORR) | (1u << INT_ECC_UNCORR));
+      if (m.fault_planted || ecc_followed())
+        mask &= ~((1u << INT_FATAL) | (1u << INT_ECC_CORR) | (1u << INT_ECC_UNCORR));
       break;
     case REG_INT_ENABLE: expect = m.int_enable; break;
     case REG_EVENT:
@@ -1865,7 +1969,7 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
           default: expect = m.port_quantum[port];
         }
       } else if (ecc_register(addr)) {
-        if (m.fault_planted) mask = 0;
+        ecc_expect(addr, &expect, &mask);
       } else {
         expect_resp = RESP_SLVERR;
       }

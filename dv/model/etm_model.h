@@ -52,6 +52,10 @@ void etm_model_reset(void);
 void etm_model_set_verbose(int level);
 void etm_model_init_done(int64_t now);
 void etm_model_fault_planted(void);
+void etm_model_ecc_plant(int table, int addr, int flips);
+void etm_model_ecc_settled(int table);
+int  etm_model_ecc_fatal(void);
+int  etm_model_ecc_uncorr_floor(int table);
 
 /* ----------------------------------------------------------------------------
  * Port events (each returns the number of mismatches found)

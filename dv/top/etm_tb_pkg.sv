@@ -13,6 +13,10 @@ package etm_tb_pkg;
   import "DPI-C" function void etm_model_set_verbose(int level);
   import "DPI-C" function void etm_model_init_done(longint now);
   import "DPI-C" function void etm_model_fault_planted();
+  import "DPI-C" function void etm_model_ecc_plant(int table_number, int addr, int flips);
+  import "DPI-C" function void etm_model_ecc_settled(int table_number);
+  import "DPI-C" function int etm_model_ecc_fatal();
+  import "DPI-C" function int etm_model_ecc_uncorr_floor(int table_number);
   import "DPI-C" function void etm_model_set_band_check(int lag);
   import "DPI-C" function void etm_model_set_discipline(int on);
 

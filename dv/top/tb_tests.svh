@@ -1138,6 +1138,393 @@
     expect_true(releases > 200, $sformatf("only %0d releases after the recovery", releases));
   endtask
 
+  // ==========================================================================
+  // Memory protection of the token engine and the cache-tail words
+  // ==========================================================================
+  // Faults are planted in the RAM models of the bucket state and configuration
+  // words of every lane (tables 7 to 12) and in the append word and its copy
+  // of class 0 (tables 13 and 14). The expected registers come from the
+  // model's ledger of planted faults.
+  localparam int STATE_BITS = TIME_W + 2 * TOKEN_W;
+  localparam int CFG_BITS = 4 * RATE_CODE_W + 2 * BURST_CODE_W;
+  localparam int TOK_NODES[3] = '{NUM_QUEUES, NUM_SUBSCRIBERS, NUM_GROUPS};
+
+  // Longest sweep step of a lane at line rate, in cycles: the sweep waits at
+  // most 15 cycles, then up to one release and one table operation
+  localparam int SWEEP_STEP = 20;
+
+  // Longest scrub wait of an append bank and of its copy per word, in cycles
+  localparam int APPEND_STEP = 4099;
+  localparam int COPY_STEP = 2;
+
+  function automatic int tok_table(int level, bit cfg);
+    return ECC_TBL_TOK_QSTATE + 2 * level + cfg;
+  endfunction
+
+  function automatic int table_bits(int table_number);
+    if (table_number >= ECC_TBL_SCH_APPEND) return HCACHE_APPEND_W;
+    return ((table_number - ECC_TBL_TOK_QSTATE) & 1) ? CFG_BITS : STATE_BITS;
+  endfunction
+
+  // Worst scrub pass of a table at this build, in cycles
+  function automatic longint pass_cycles(int table_number);
+    if (table_number == ECC_TBL_SCH_APPEND) return longint'(NUM_SUBSCRIBERS) * APPEND_STEP;
+    if (table_number == ECC_TBL_SCH_APPCPY) return longint'(NUM_SUBSCRIBERS) * COPY_STEP;
+    return longint'(TOK_NODES[(table_number - ECC_TBL_TOK_QSTATE) >> 1]) * SWEEP_STEP;
+  endfunction
+
+  function automatic bit [127:0] stored_word(int table_number, int addr);
+    case (table_number)
+      ECC_TBL_TOK_QSTATE: return 128'(dut.u_tok.u_queue_lane.u_state_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_QCFG: return 128'(dut.u_tok.u_queue_lane.u_cfg_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_SSTATE: return 128'(dut.u_tok.u_sub_lane.u_state_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_SCFG: return 128'(dut.u_tok.u_sub_lane.u_cfg_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_GSTATE: return 128'(dut.u_tok.u_group_lane.u_state_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_GCFG: return 128'(dut.u_tok.u_group_lane.u_cfg_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_SCH_APPEND: return 128'(dut.u_sch.u_cache.g_bank[0].u_append.u_ram.g_flops.mem[addr]);
+      default: return 128'(dut.u_sch.u_cache.g_bank[0].u_append_copy.u_ram.g_flops.mem[addr]);
+    endcase
+  endfunction
+
+  task automatic flip_word(int table_number, int addr, int bit_index);
+    case (table_number)
+      ECC_TBL_TOK_QSTATE:
+        dut.u_tok.u_queue_lane.u_state_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_QCFG:
+        dut.u_tok.u_queue_lane.u_cfg_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_SSTATE:
+        dut.u_tok.u_sub_lane.u_state_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_SCFG: dut.u_tok.u_sub_lane.u_cfg_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_GSTATE:
+        dut.u_tok.u_group_lane.u_state_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_GCFG:
+        dut.u_tok.u_group_lane.u_cfg_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_SCH_APPEND:
+        dut.u_sch.u_cache.g_bank[0].u_append.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      default: dut.u_sch.u_cache.g_bank[0].u_append_copy.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+    endcase
+  endtask
+
+  // Address of a word in its table register: the node, or for the append
+  // tables the queue number of the class 0 word of a subscriber
+  function automatic int table_addr(int table_number, int index);
+    return table_number >= ECC_TBL_SCH_APPEND ? qid(index, 0) : index;
+  endfunction
+
+  // One or two bit flips, told to the model. A double flip lands in one data
+  // bit and one check bit.
+  task automatic plant(int table_number, int index, int flips);
+    int width = table_bits(table_number);
+    int first = $urandom_range(0, width - 1);
+    flip_word(table_number, index, first);
+    if (flips == 2) flip_word(table_number, index, width + $urandom_range(0, 4));
+    etm_model_ecc_plant(table_number, table_addr(table_number, index), flips);
+  endtask
+
+  task automatic check_clean(int table_number, int index);
+    expect_true(ecc_ref_clean(stored_word(table_number, index), table_bits(table_number)),
+                $sformatf("table %0d word %0d not written back", table_number, index));
+  endtask
+
+  // Registers of every table against the model
+  task automatic read_ecc_registers();
+    int value;
+    for (int t = 0; t < ECC_TABLES; t++) begin
+      rd(REG_ECC_BASE + 8 * t + REG_ECC_COUNT, value);
+      rd(REG_ECC_BASE + 8 * t + REG_ECC_ADDR, value);
+    end
+  endtask
+
+  task automatic settle_tables(int first_table, int last_table);
+    longint longest = 0;
+    for (int t = first_table; t <= last_table; t++)
+      if (pass_cycles(t) > longest) longest = pass_cycles(t);
+    wait_cycles(int'(longest) + 100);
+    for (int t = first_table; t <= last_table; t++) etm_model_ecc_settled(t);
+  endtask
+
+  // Single flips in words of active nodes, corrected while traffic goes on,
+  // then double flips in idle nodes, which the sweep replaces. A closed
+  // configuration is opened again by a table write and carries traffic.
+  task automatic test_ecc_tok();
+    int value;
+    int subs = 16;
+    int busy_queue = qid(2, 0);
+    int idle_sub = NUM_SUBSCRIBERS - 3;
+    int idle_queue = qid(NUM_SUBSCRIBERS - 9, 0);
+    int idle_group = NUM_GROUPS - 5;
+    longint planted_at;
+    logic [127:0] entry;
+    start();
+    random_config(subs);
+    set_enable(1'b1);
+    random_traffic(packets(400), 0);
+    quiet();
+
+    // Single flips on the path of a busy queue and in its append word. The
+    // copy is flipped for an idle subscriber, because every operation of a
+    // queue writes both words, and a flip written over is never found.
+    plant(tok_table(LVL_QUEUE, 0), busy_queue, 1);
+    plant(tok_table(LVL_QUEUE, 1), busy_queue + 1, 1);
+    plant(tok_table(LVL_SUB, 0), 2, 1);
+    plant(tok_table(LVL_SUB, 1), 5, 1);
+    plant(tok_table(LVL_GROUP, 0), 2, 1);
+    plant(tok_table(LVL_GROUP, 1), 7, 1);
+    plant(ECC_TBL_SCH_APPEND, 2, 1);
+    plant(ECC_TBL_SCH_APPCPY, subs + 20, 1);
+    for (int i = 0; i < 30; i++) enqueue(busy_queue, 64 + i);
+    random_traffic(packets(400), 0);
+    quiet();
+    // The append word was read by the queue's first notice
+    etm_model_ecc_settled(ECC_TBL_SCH_APPEND);
+    settle_tables(ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_GCFG);
+    settle_tables(ECC_TBL_SCH_APPCPY, ECC_TBL_SCH_APPCPY);
+    read_ecc_registers();
+    check_clean(tok_table(LVL_QUEUE, 0), busy_queue);
+    check_clean(tok_table(LVL_QUEUE, 1), busy_queue + 1);
+    check_clean(tok_table(LVL_SUB, 0), 2);
+    check_clean(tok_table(LVL_SUB, 1), 5);
+    check_clean(tok_table(LVL_GROUP, 0), 2);
+    check_clean(tok_table(LVL_GROUP, 1), 7);
+    check_clean(ECC_TBL_SCH_APPEND, 2);
+    check_clean(ECC_TBL_SCH_APPCPY, subs + 20);
+    check_path_buckets(busy_queue);
+    rd(REG_INT_STATUS, value);
+    expect_true(value[INT_ECC_CORR] && !value[INT_ECC_UNCORR] && !value[INT_FATAL],
+                $sformatf("INT_STATUS %02x after single flips", value));
+    for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++)
+      wr(REG_ECC_BASE + 8 * t + REG_ECC_COUNT, 0);
+    wr(REG_INT_STATUS, (1 << INT_ECC_CORR) | (1 << INT_ECC_UNCORR));
+    read_ecc_registers();
+
+    // Double flips in idle nodes while traffic runs elsewhere
+    wr(REG_INT_ENABLE, 1 << INT_ECC_UNCORR);
+    planted_at = now();
+    plant(tok_table(LVL_QUEUE, 0), idle_queue + 1, 2);
+    plant(tok_table(LVL_QUEUE, 1), idle_queue, 2);
+    plant(tok_table(LVL_SUB, 0), idle_sub + 1, 2);
+    plant(tok_table(LVL_SUB, 1), idle_sub, 2);
+    plant(tok_table(LVL_GROUP, 0), idle_group + 1, 2);
+    plant(tok_table(LVL_GROUP, 1), idle_group, 2);
+    random_traffic(packets(200), 0);
+    settle_tables(ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_GCFG);
+    quiet();
+    read_ecc_registers();
+    rd(REG_INT_STATUS, value);
+    expect_true(value[INT_ECC_UNCORR] && !value[INT_FATAL],
+                $sformatf("INT_STATUS %02x after double flips", value));
+    expect_true(irq == 1'b1, "irq low with an uncorrectable bucket word");
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set by a bucket word");
+    for (int level = 0; level < 3; level++) begin
+      int node = level == 0 ? idle_queue : (level == 1 ? idle_sub : idle_group);
+      bit [127:0] state = stored_word(tok_table(level, 0), node + 1);
+      bit [127:0] cfg = stored_word(tok_table(level, 1), node);
+      longint stamp = longint'(state[2*TOKEN_W+:TIME_W]);
+      check_clean(tok_table(level, 0), node + 1);
+      check_clean(tok_table(level, 1), node);
+      expect_true(state[2*TOKEN_W-1:0] == '0, $sformatf("level %0d bucket %0d not emptied", level,
+                                                        node + 1));
+      expect_true(stamp >= planted_at - 16 && stamp <= now() + 16,
+                  $sformatf("level %0d bucket %0d stamped %0d, planted at %0d", level, node + 1,
+                            stamp, planted_at));
+      expect_true(cfg[CFG_BITS-1:0] == {24'h0, 16'hFFFF, 16'hFFFF, 32'h0},
+                  $sformatf("level %0d configuration %0d not closed: %h", level, node,
+                            cfg[CFG_BITS-1:0]));
+    end
+    table_read(TBL_QUEUE_CFG, idle_queue, entry);
+    table_read(TBL_SUB_CFG, idle_sub, entry);
+    table_read(TBL_GROUP_CFG, idle_group, entry);
+
+    // The closed queue and subscriber carry traffic again after their writes
+    set_sub(idle_sub, 1, 0, 0, rate(gbps(2.0)), 0, burst(16384), burst(8192));
+    set_queue(idle_queue, rate(gbps(1.5)), 0, burst(16384), burst(16384));
+    set_queue(qid(idle_sub, NORMAL_CLASS));
+    for (int i = 0; i < 40; i++) begin
+      enqueue(idle_queue, 64 + 8 * i);
+      enqueue(qid(idle_sub, NORMAL_CLASS), 128 + 4 * i);
+    end
+    random_traffic(packets(200), 0);
+    quiet();
+    check_path_buckets(idle_queue);
+    check_path_buckets(qid(idle_sub, NORMAL_CLASS));
+    read_ecc_registers();
+  endtask
+
+  // A scrub pass of every new table within its stated time while every
+  // subscriber of the build is backlogged at line rate
+  // Position of the scrubber or sweep of a table, to plant behind it
+  function automatic int scrub_position(int table_number);
+    case (table_number)
+      ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_QCFG: return int'(dut.u_tok.u_queue_lane.u_issue.sweep_node);
+      ECC_TBL_TOK_SSTATE, ECC_TBL_TOK_SCFG: return int'(dut.u_tok.u_sub_lane.u_issue.sweep_node);
+      ECC_TBL_TOK_GSTATE, ECC_TBL_TOK_GCFG: return int'(dut.u_tok.u_group_lane.u_issue.sweep_node);
+      ECC_TBL_SCH_APPEND: return int'(dut.u_sch.u_cache.g_bank[0].u_append.u_scrub.scrub_addr);
+      default: return int'(dut.u_sch.u_cache.g_bank[0].u_append_copy.u_scrub.scrub_addr);
+    endcase
+  endfunction
+
+  // Busy words are written by traffic, so a flip in them may never be read.
+  // Every eighth subscriber is idle, and so are the other classes of the
+  // busy ones and every group but 0.
+  function automatic bit scrub_idle(int table_number, int index);
+    int level = (table_number - ECC_TBL_TOK_QSTATE) >> 1;
+    if (table_number >= ECC_TBL_SCH_APPEND) return index % 8 == 7;
+    if (((table_number - ECC_TBL_TOK_QSTATE) & 1) != 0) return 1'b1;
+    if (level == LVL_GROUP) return index != 0;
+    if (level == LVL_SUB) return index % 8 == 7;
+    return (index / QUEUES_PER_SUBSCRIBER) % 8 == 7 ||
+           index % QUEUES_PER_SUBSCRIBER != (index / QUEUES_PER_SUBSCRIBER) % QUEUES_PER_SUBSCRIBER;
+  endfunction
+
+  // A flip in the idle word just behind the scrubber of every new table is
+  // found after close to a full pass, while every busy subscriber is
+  // backlogged at line rate
+  task automatic test_ecc_scrub_pass();
+    localparam int POLL = 100;
+    longint started;
+    longint first_release;
+    int     value;
+    int     spare[$];
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23, 20);
+    for (int s = 0; s < NUM_SUBSCRIBERS; s++)
+      if (s % 8 != 7) add_feed(qid(s, s % QUEUES_PER_SUBSCRIBER), 4, 64, 64);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(2000);
+
+    for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++) begin
+      int nodes = t >= ECC_TBL_SCH_APPEND ? NUM_SUBSCRIBERS : TOK_NODES[(t - ECC_TBL_TOK_QSTATE) >> 1];
+      int index = scrub_position(t);
+      do index = (index + nodes - 1) % nodes; while (!scrub_idle(t, index));
+      plant(t, index, 1);
+    end
+    started = now();
+    first_release = releases;
+    for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++) spare.push_back(t);
+    while (spare.size() > 0 && now() - started < pass_cycles(ECC_TBL_SCH_APPEND)) begin
+      wait_cycles(POLL);
+      for (int i = spare.size() - 1; i >= 0; i--) begin
+        rd(REG_ECC_BASE + 8 * spare[i] + REG_ECC_COUNT, value);
+        if (value[15:0] != 0) begin
+          figure($sformatf("scrub_pass_table_%0d", spare[i]), real'(now() - started), "cycles",
+                 real'(pass_cycles(spare[i]) + 16 * POLL), 1'b0);
+          spare.delete(i);
+        end
+      end
+    end
+    expect_true(spare.size() == 0, $sformatf("%0d tables not scrubbed in time", spare.size()));
+    figure("ecc_scrub_throughput", real'(releases - first_release) / (real'(now() - started) / 2.0),
+           "releases/slot", 0.99, 1'b1);
+    for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++) etm_model_ecc_settled(t);
+    quiet();
+    read_ecc_registers();
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set by single flips");
+  endtask
+
+  // A double-bit error in a cache-tail word stops the block at its first
+  // owner read. Every handle released before the stop is released once and
+  // in its queue's order, and a reset recovers the block.
+  task automatic cache_tail_fatal(int table_number);
+    int     value;
+    int     sub = 6;
+    int     queue = qid(sub, 0);
+    int     other = qid(9, NORMAL_CLASS);
+    int     waited;
+    int     after_stop;
+    int     seen[int];
+    int     last_of[int];
+    int     first;
+    start();
+    first = next_handle;
+    wr(REG_INT_ENABLE, 1 << INT_FATAL);
+    set_sub(sub, 0, 1);
+    set_enable(1'b1);
+    deq_ready_pct = 30;
+    for (int i = 0; i < 12; i++) begin
+      enqueue(queue, 64 + i);
+      enqueue(other, 64);
+    end
+    wait_releases(4);
+    if (table_number == ECC_TBL_SCH_APPEND) begin
+      // The next notice of the queue reads its append word
+      plant(table_number, sub, 2);
+      for (int i = 0; i < 4; i++) enqueue(queue, 128 + i);
+    end else begin
+      // The next pick of the subscriber reads the copy
+      plant(table_number, sub, 2);
+    end
+    expect_true(etm_model_ecc_fatal() != 0, "model predicts no stop for a cache-tail error");
+    waited = 0;
+    while (!dut.fatal && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(dut.fatal, $sformatf("cache-tail error in table %0d did not stop the block",
+                                     table_number));
+
+    model_live = 1'b0;
+    deq_tready <= 1'b1;
+    after_stop = 0;
+    for (int i = 0; i < 3000; i++) begin
+      @(posedge clk);
+      if (enq_tready) begin
+        expect_true(0, "enqueue TREADY high in the fatal state");
+        break;
+      end
+      if (deq_tvalid && deq_tready) after_stop++;
+    end
+    expect_true(after_stop <= 1, $sformatf("%0d descriptors released after the fatal stop", after_stop));
+    foreach (released_handles[i]) begin
+      int handle = released_handles[i];
+      int q = handle_queue[handle];
+      expect_true(!seen.exists(handle), $sformatf("handle %08x released twice", handle));
+      seen[handle] = 1;
+      if (last_of.exists(q))
+        expect_true(handle > last_of[q], $sformatf("handle %08x of queue %0d out of order", handle, q));
+      last_of[q] = handle;
+    end
+
+    // No handle of a queue is missing ahead of its last release
+    foreach (handle_queue[handle]) begin
+      int q = handle_queue[handle];
+      if (handle >= first && last_of.exists(q) && handle < last_of[q])
+        expect_true(seen.exists(handle), $sformatf("handle %08x of queue %0d lost before the stop",
+                                                   handle, q));
+    end
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b1, "STATUS.FATAL clear in the fatal state");
+    rd(REG_INT_STATUS, value);
+    expect_true(value[INT_FATAL], "INT_STATUS.FATAL clear in the fatal state");
+    expect_true(irq == 1'b1, "irq low in the fatal state");
+    rd(REG_ECC_BASE + 8 * table_number + REG_ECC_ADDR, value);
+    expect_true(value[31] && value[30] && value[15:0] == queue,
+                $sformatf("table %0d ECC_ADDR %08x, queue %0d", table_number, value, queue));
+    rd(REG_ECC_BASE + 8 * table_number + REG_ECC_COUNT, value);
+    expect_true(value[31:16] >= etm_model_ecc_uncorr_floor(table_number),
+                $sformatf("table %0d ECC_COUNT %08x", table_number, value));
+
+    // Recovery with traffic
+    apply_reset(5);
+    wait_init();
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set after the reset");
+    random_config(8);
+    set_enable(1'b1);
+    random_traffic(300, 0);
+    quiet();
+    expect_true(!dut.fatal, "fatal after the recovery");
+    expect_true(releases > 200, $sformatf("only %0d releases after the recovery", releases));
+    read_ecc_registers();
+  endtask
+
+  task automatic test_ecc_cache_fatal();
+    cache_tail_fatal(ECC_TBL_SCH_APPEND);
+    cache_tail_fatal(ECC_TBL_SCH_APPCPY);
+  endtask
+
   // DR-8: priority enable refused while class 0 is staged
   task automatic test_dr08();
     logic [127:0] entry;
@@ -1989,6 +2376,9 @@
       "dr06": test_dr06();
       "dr07": test_dr07();
       "ecc_fatal": test_ecc_fatal();
+      "ecc_tok": test_ecc_tok();
+      "ecc_scrub_pass": test_ecc_scrub_pass();
+      "ecc_cache_fatal": test_ecc_cache_fatal();
       "dr08": test_dr08();
       "dr09": test_dr09();
       "dr10": test_dr10();

@@ -15,5 +15,6 @@ dv/checkers/etm_whl_chk.sv
 dv/checkers/etm_cfg_chk.sv
 dv/model/etm_model.c
 dv/model/etm_disc.c
+dv/common/etm_ecc_ref_pkg.sv
 dv/top/etm_tb_pkg.sv
 dv/top/tb_top.sv

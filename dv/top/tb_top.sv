@@ -5,6 +5,7 @@
 module tb_top;
 
   import etm_tb_pkg::*;
+  import etm_ecc_ref_pkg::*;
 
 `include "etm_params.vh"
 `include "etm_defs.vh"
