@@ -1126,11 +1126,11 @@ SCH_APPEND_COPY  32,768          81.9 us
 ===============  ==============  ==========
 
 With no traffic a pass takes as many cycles as the table has entries, except
-on DSC_REFILL_LINK and SCH_APPEND_COPY. An admitted enqueue and a decision
-on every slot, which is above line rate, leave the depth table no free
-read, and its scrubber waits until the load drops. The SCH_APPEND figure is
-reached only when one class of queues carries a notice or an answer in every
-cycle, and a pass otherwise takes close to the figure of its copy.
+on DSC_REFILL_LINK. An admitted enqueue and a decision on every slot, which
+is above line rate, leave the depth table no free read, and its scrubber
+waits until the load drops. The SCH_APPEND figure applies only while one
+class of queues carries a notice or a refill answer in every cycle. With the
+load spread over the classes, a pass takes about two cycles an entry.
 
 11.3 Counters and captured address
 ----------------------------------
