@@ -968,8 +968,12 @@ write path. The synthesis estimate at the default build leaves 22 ps of the
 2.5 ns clock in the store, whose latest path runs from the refill link read
 through the decoder to the fatal flag, and 29 ps in the queue table, whose
 latest path runs from the depth RAM read to the head RAM write data. The
-token lanes and the head-length cache have not been synthesized with the
-decoder yet.
+token engine meets the clock with 39 ps in the same estimate, with its latest
+path in the wake-up multipliers. The latest path of the head-length cache
+through the decoder runs from the append RAM read to the fatal flag and has
+59 ps, while the scheduler's worst path does not pass through the protected
+RAMs. Each wrapper encodes the owner's data and the write-back word apart,
+so a late owner write enable only selects between two code words.
 
 14.2 Write-back and scrubbing
 -----------------------------
