@@ -924,6 +924,9 @@ scheduler's head-length cache use ``etm_ecc_ram``, which has no clear sweep
 of its own because these owners already write every word after reset. It
 reports the errors it finds as events, and ``etm_ecc_table`` turns the
 events of one or more RAMs into the counters and status bus of one table.
+It uses the error block of ``etm_ram_ecc``, which counts up to one error per
+RAM in a cycle, because the class banks of the append word are read
+together.
 Every protected table uses the same parts: an encoder on the write port, a
 decoder on the read data, a write-back register, a scrubber and the error
 counters.

@@ -222,6 +222,11 @@ Every single-bit position corrected and written     ecc_seed1, ecc_wide,
 back, double flips detected, scrub pass on an       ecc_macro
 idle RAM, saturation and capture of the counters,
 flop and register-file macro mapping
+Owner-initialized wrapper: forwarding as the        ecc_ram_owner
+scheduler RAM, urgent scrubber beside an owner
+that reads in every cycle, replacement of an
+uncorrectable word, counters of four RAMs with
+saturation and capture
 Single and double flips in idle words and single    enq_qd_ecc_q4, enq_qd_ecc_q1
 flips in traffic in every protected table of the
 store and queue table, a data double error

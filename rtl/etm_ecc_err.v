@@ -18,14 +18,16 @@ module etm_ecc_err (
 
   parameter integer ADDR_W = 16;
   parameter integer COUNT_W = 16;
+  parameter integer EVENT_W = 1;
 
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
   input wire clear;
-  input wire corr_event;
-  input wire uncorr_event;
+  // Number of errors of each kind in the cycle
+  input wire [EVENT_W-1:0] corr_event;
+  input wire [EVENT_W-1:0] uncorr_event;
   input wire [ADDR_W-1:0] event_addr;
   output reg [COUNT_W-1:0] corr_count;
   output reg [COUNT_W-1:0] uncorr_count;
@@ -35,9 +37,14 @@ module etm_ecc_err (
 
   // An uncorrectable error replaces a captured corrected one, so the address
   // of the worst error seen since the clear is kept.
-  wire any_event = corr_event || uncorr_event;
-  wire keep_first = first_valid && !clear && (first_uncorr || !uncorr_event);
-  wire capture = any_event && !keep_first;
+  wire any_corr = |corr_event;
+  wire any_uncorr = |uncorr_event;
+  wire keep_first = first_valid && !clear && (first_uncorr || !any_uncorr);
+  wire capture = (any_corr || any_uncorr) && !keep_first;
+
+  wire [COUNT_W:0] corr_next = {1'b0, corr_count} + {{(COUNT_W + 1 - EVENT_W) {1'b0}}, corr_event};
+  wire [COUNT_W:0] uncorr_next = {1'b0, uncorr_count} +
+                                 {{(COUNT_W + 1 - EVENT_W) {1'b0}}, uncorr_event};
 
   // A clear in the same cycle as an event keeps that event
   always @(posedge clk or negedge rst_n) begin
@@ -49,20 +56,24 @@ module etm_ecc_err (
       first_addr   <= {ADDR_W{1'b0}};
     end else begin
       if (clear) begin
-        corr_count <= {{(COUNT_W - 1) {1'b0}}, corr_event};
-      end else if (corr_event && (corr_count != COUNT_MAX)) begin
-        corr_count <= corr_count + 1'b1;
+        corr_count <= {{(COUNT_W - EVENT_W) {1'b0}}, corr_event};
+      end else if (corr_next[COUNT_W]) begin
+        corr_count <= COUNT_MAX;
+      end else begin
+        corr_count <= corr_next[COUNT_W-1:0];
       end
 
       if (clear) begin
-        uncorr_count <= {{(COUNT_W - 1) {1'b0}}, uncorr_event};
-      end else if (uncorr_event && (uncorr_count != COUNT_MAX)) begin
-        uncorr_count <= uncorr_count + 1'b1;
+        uncorr_count <= {{(COUNT_W - EVENT_W) {1'b0}}, uncorr_event};
+      end else if (uncorr_next[COUNT_W]) begin
+        uncorr_count <= COUNT_MAX;
+      end else begin
+        uncorr_count <= uncorr_next[COUNT_W-1:0];
       end
 
       if (capture) begin
         first_valid  <= 1'b1;
-        first_uncorr <= uncorr_event;
+        first_uncorr <= any_uncorr;
         first_addr   <= event_addr;
       end else if (clear) begin
         first_valid  <= 1'b0;

@@ -21,7 +21,6 @@ module etm_ecc_table (
   localparam integer SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 0;
   localparam integer TABLE_ADDR_W = ADDR_W + SOURCE_W;
   localparam integer SUM_W = $clog2(SOURCES + 1);
-  localparam [ECC_COUNT_W-1:0] COUNT_MAX = {ECC_COUNT_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -82,68 +81,46 @@ module etm_ecc_table (
     end
   end
 
-  wire any_corr = |corr_event;
-  wire any_uncorr = |uncorr_event;
-  wire [ECC_ADDR_W-1:0] worst_addr = any_uncorr ? uncorr_addr : corr_addr;
+  wire                   any_corr = |corr_event;
+  wire                   any_uncorr = |uncorr_event;
+  wire [ ECC_ADDR_W-1:0] worst_addr = any_uncorr ? uncorr_addr : corr_addr;
 
   // ==========================================================================
   // Counters and capture
   // ==========================================================================
-  reg [ECC_COUNT_W-1:0] corr_count;
-  reg [ECC_COUNT_W-1:0] uncorr_count;
-  reg first_valid;
-  reg first_uncorr;
-  reg [ECC_ADDR_W-1:0] first_addr;
-  reg event_corr_q;
-  reg event_uncorr_q;
+  wire [ECC_COUNT_W-1:0] corr_count;
+  wire [ECC_COUNT_W-1:0] uncorr_count;
+  wire                   first_valid;
+  wire                   first_uncorr;
+  wire [ ECC_ADDR_W-1:0] first_addr;
+  reg                    event_corr_q;
+  reg                    event_uncorr_q;
 
-  wire [ECC_COUNT_W:0]  corr_next = {1'b0, corr_count} + {{(ECC_COUNT_W + 1 - SUM_W) {1'b0}}, corr_sum};
-  wire [ECC_COUNT_W:0]  uncorr_next = {1'b0, uncorr_count} +
-                                      {{(ECC_COUNT_W + 1 - SUM_W) {1'b0}}, uncorr_sum};
-
-  // An uncorrectable error replaces a captured corrected one, and a clear in
-  // the same cycle as an event keeps that event.
-  wire keep_first = first_valid && !clear && (first_uncorr || !any_uncorr);
-  wire capture = (any_corr || any_uncorr) && !keep_first;
+  etm_ecc_err #(
+      .ADDR_W (ECC_ADDR_W),
+      .COUNT_W(ECC_COUNT_W),
+      .EVENT_W(SUM_W)
+  ) u_err (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .corr_event  (corr_sum),
+      .uncorr_event(uncorr_sum),
+      .event_addr  (worst_addr),
+      .corr_count  (corr_count),
+      .uncorr_count(uncorr_count),
+      .first_valid (first_valid),
+      .first_uncorr(first_uncorr),
+      .first_addr  (first_addr)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corr_count     <= {ECC_COUNT_W{1'b0}};
-      uncorr_count   <= {ECC_COUNT_W{1'b0}};
-      first_valid    <= 1'b0;
-      first_uncorr   <= 1'b0;
-      first_addr     <= {ECC_ADDR_W{1'b0}};
       event_corr_q   <= 1'b0;
       event_uncorr_q <= 1'b0;
     end else begin
       event_corr_q   <= any_corr;
       event_uncorr_q <= any_uncorr;
-
-      if (clear) begin
-        corr_count <= {{(ECC_COUNT_W - SUM_W) {1'b0}}, corr_sum};
-      end else if (corr_next[ECC_COUNT_W]) begin
-        corr_count <= COUNT_MAX;
-      end else begin
-        corr_count <= corr_next[ECC_COUNT_W-1:0];
-      end
-
-      if (clear) begin
-        uncorr_count <= {{(ECC_COUNT_W - SUM_W) {1'b0}}, uncorr_sum};
-      end else if (uncorr_next[ECC_COUNT_W]) begin
-        uncorr_count <= COUNT_MAX;
-      end else begin
-        uncorr_count <= uncorr_next[ECC_COUNT_W-1:0];
-      end
-
-      if (capture) begin
-        first_valid  <= 1'b1;
-        first_uncorr <= any_uncorr;
-        first_addr   <= worst_addr;
-      end else if (clear) begin
-        first_valid  <= 1'b0;
-        first_uncorr <= 1'b0;
-        first_addr   <= {ECC_ADDR_W{1'b0}};
-      end
     end
   end
 
