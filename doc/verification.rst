@@ -297,6 +297,11 @@ Every single-bit position corrected and written     ecc_seed1, ecc_wide,
 back, double flips detected, scrub pass on an       ecc_macro
 idle RAM, saturation and capture of the counters,
 flop and register-file macro mapping
+Owner-initialized wrapper: forwarding as the        ecc_ram_owner
+scheduler RAM, urgent scrubber beside an owner
+that reads in every cycle, replacement of an
+uncorrectable word, counters of four RAMs with
+saturation and capture
 Single and double flips in idle words and single    enq_qd_ecc_q4, enq_qd_ecc_q1
 flips in traffic in every protected table of the
 store and queue table, a data double error
@@ -329,6 +334,16 @@ then an owner write of that word or of another      top_ecc_head_race
 word 0 to 4 cycles later, with and without a busy
 write port, and an enqueue into an empty queue
 around the scrub read of its old head
+Single flips in bucket, configuration and append    top_ecc_tok_tables
+words of busy nodes corrected under traffic,
+double flips in idle bucket and configuration
+words replaced and counted once, a closed node
+opened again by its table write
+Scrub pass of every token and append table within   top_ecc_scrub_pass
+its stated time with every subscriber backlogged
+Double flip in the append word and in its copy,     top_ecc_cache_tail_fatal
+fatal stop, no handle released twice, out of
+order or skipped before the stop, recovery
 ==================================================  ==========================================
 
 5. Targets
@@ -536,14 +551,12 @@ Store bench load                    The random, reset and chains tests of the st
                                     head can slow every decision behind it. Nothing in them
                                     checks throughput, so their load can fall in some runs
                                     without a failure. The line-rate tests pick their queues.
-Design review                       The statistics unit, the memory protection and the
-                                    shadow tables with their commit queue have not been
-                                    reviewed by reviewers who had no part in them.
-Memory protection, partial          The token engine's bucket and configuration RAMs (ECC
-                                    table 7) are not protected yet, so an error in them is
-                                    neither corrected nor reported. The scheduler's cache-tail
-                                    pointers lie in its unprotected append RAM, so an error
-                                    there is not fatal as the requirements ask.
+Memory protection, partial          The scheduler RAMs other than the append word and its
+                                    copy are not protected. The ledger of planted faults in
+                                    the model predicts the counters of a table only after the
+                                    test has waited one stated pass, and a double flip in an
+                                    append table only as a floor, since the scrubber finds it
+                                    again on every pass.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
                                     both fill every slot (above line rate, as in

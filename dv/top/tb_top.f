@@ -16,5 +16,6 @@ dv/checkers/etm_cfg_chk.sv
 dv/checkers/etm_cfg_shadow_chk.sv
 dv/model/etm_model.c
 dv/model/etm_disc.c
+dv/common/etm_ecc_ref_pkg.sv
 dv/top/etm_tb_pkg.sv
 dv/top/tb_top.sv
