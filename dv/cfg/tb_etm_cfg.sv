@@ -1273,6 +1273,8 @@ module tb_etm_cfg;
     // Event bits raise their interrupt causes
     write_check(16'h0024, 32'h1C, 4'hF);
     for (int t = 0; t < ECC_TABLES; t++) begin
+      // The shadow table's status comes from inside the unit (test shadow_ecc)
+      if (t == ECC_TBL_CFG_SHADOW) continue;
       pulse_ecc_event(t, ECC_ST_CORR_EVT);
       model_int_status[INT_ECC_CORR] = 1'b1;
       expect_irq(1'b1, 3);

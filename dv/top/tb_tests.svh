@@ -1466,7 +1466,7 @@
                                      table_number));
 
     model_live = 1'b0;
-    deq_tready <= 1'b1;
+    deq_ready_drive <= 1'b1;
     after_stop = 0;
     for (int i = 0; i < 3000; i++) begin
       @(posedge clk);
