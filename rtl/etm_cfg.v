@@ -193,22 +193,24 @@ module etm_cfg (
   // ==========================================================================
   // Registers
   // ==========================================================================
-  wire                   tbl_start;
-  wire                   tbl_busy;
-  wire                   tbl_done;
-  wire [1:0]             tbl_result;
-  wire [TBL_DATA_W-1:0]  tbl_rdata;
-  wire                   dir_write;
-  wire [TBL_ID_W-1:0]    dir_id;
-  wire [TBL_INDEX_W-1:0] dir_index;
-  wire [TBL_DATA_W-1:0]  dir_wdata;
-  wire                   shd_commit_valid;
-  wire [1:0]             shd_commit_level;
-  wire [TBL_INDEX_W-1:0] shd_commit_index;
-  wire                   shd_commit_done;
-  wire                   shd_commit_error;
-  wire [DATA_W-1:0]      shd_status;
-  wire                   shd_status_clear;
+  wire                     tbl_start;
+  wire                     tbl_busy;
+  wire                     tbl_done;
+  wire [TBL_RESULT_W-1:0]  tbl_result;
+  wire [TBL_DATA_W-1:0]    tbl_rdata;
+  wire                     dir_write;
+  wire [TBL_ID_W-1:0]      dir_id;
+  wire [TBL_INDEX_W-1:0]   dir_index;
+  wire [TBL_DATA_W-1:0]    dir_wdata;
+  wire                     shd_commit_valid;
+  wire [1:0]               shd_commit_level;
+  wire [TBL_INDEX_W-1:0]   shd_commit_index;
+  wire                     shd_commit_done;
+  wire                     shd_commit_error;
+  wire [DATA_W-1:0]        shd_status;
+  wire                     shd_status_clear;
+  wire [SHD_LEVEL_LSB+1:0] shd_error_node;
+  wire [1:0]               shd_ecc_level;
   wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status_all;
 
   etm_cfg_regs u_regs (
@@ -254,10 +256,12 @@ module etm_cfg (
       .shd_commit_error (shd_commit_error),
       .shd_status       (shd_status),
       .shd_status_clear (shd_status_clear),
+      .shd_error_node   (shd_error_node),
       .init_done        (init_done),
       .fatal            (fatal),
       .ecc_status       (ecc_status_all),
       .ecc_clear        (cfg_ecc_clear),
+      .shd_ecc_level    (shd_ecc_level),
       .adm_used_count   (adm_used_count),
       .adm_evt_valid    (adm_evt_valid),
       .adm_evt_data     (adm_evt_data),
@@ -267,12 +271,12 @@ module etm_cfg (
   // ==========================================================================
   // Commit queue and command arbiter
   // ==========================================================================
-  wire                  seq_start;
-  wire                  seq_commit;
-  wire                  seq_busy;
-  wire                  seq_done;
-  wire [1:0]            seq_result;
-  wire [TBL_DATA_W-1:0] seq_rdata;
+  wire                    seq_start;
+  wire                    seq_commit;
+  wire                    seq_busy;
+  wire                    seq_done;
+  wire [TBL_RESULT_W-1:0] seq_result;
+  wire [TBL_DATA_W-1:0]   seq_rdata;
 
   etm_cfg_shadow_commit u_commit (
       .clk         (clk),
@@ -284,6 +288,7 @@ module etm_cfg (
       .commit_error(shd_commit_error),
       .status_clear(shd_status_clear),
       .status      (shd_status),
+      .error_node  (shd_error_node),
       .dir_start   (tbl_start),
       .dir_write   (dir_write),
       .dir_id      (dir_id),
@@ -311,6 +316,7 @@ module etm_cfg (
   // ==========================================================================
   wire                  shd_valid;
   wire                  shd_done;
+  wire                  shd_uncorr;
   wire [TBL_DATA_W-1:0] shd_rdata;
   wire                  shd_ecc_clear;
   // Not read while the status bus has fewer tables than the shadow's number
@@ -320,18 +326,20 @@ module etm_cfg (
   wire                  shd_init_done;
 
   etm_cfg_shadow u_shadow (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tbl_valid    (shd_valid),
-      .tbl_write    (cfg_tbl_write),
-      .tbl_id       (cfg_tbl_id),
-      .tbl_index    (cfg_tbl_index),
-      .tbl_wdata    (cfg_tbl_wdata),
-      .shd_tbl_done (shd_done),
-      .shd_tbl_rdata(shd_rdata),
-      .err_clear    (shd_ecc_clear),
-      .err_status   (shd_ecc_status),
-      .init_done    (shd_init_done)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tbl_valid     (shd_valid),
+      .tbl_write     (cfg_tbl_write),
+      .tbl_id        (cfg_tbl_id),
+      .tbl_index     (cfg_tbl_index),
+      .tbl_wdata     (cfg_tbl_wdata),
+      .shd_tbl_done  (shd_done),
+      .shd_tbl_uncorr(shd_uncorr),
+      .shd_tbl_rdata (shd_rdata),
+      .err_clear     (shd_ecc_clear),
+      .err_status    (shd_ecc_status),
+      .err_level     (shd_ecc_level),
+      .init_done     (shd_init_done)
   );
 
   // The shadow status replaces its slot of the register block's status bus
@@ -385,6 +393,7 @@ module etm_cfg (
       .sts_tbl_rdata       (sts_tbl_rdata),
       .cfg_tbl_shd_valid   (shd_valid),
       .shd_tbl_done        (shd_done),
+      .shd_tbl_uncorr      (shd_uncorr),
       .shd_tbl_rdata       (shd_rdata)
   );
 

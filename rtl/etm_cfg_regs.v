@@ -45,10 +45,12 @@ module etm_cfg_regs (
     shd_commit_error,
     shd_status,
     shd_status_clear,
+    shd_error_node,
     init_done,
     fatal,
     ecc_status,
     ecc_clear,
+    shd_ecc_level,
     adm_used_count,
     adm_evt_valid,
     adm_evt_data,
@@ -95,6 +97,7 @@ module etm_cfg_regs (
   localparam integer ECC_TBL_W = 3;
   localparam integer ECC_ADDR_VALID_BIT = 31;
   localparam integer ECC_ADDR_KIND_BIT = 30;
+  localparam integer ECC_ADDR_LEVEL_LSB = 28;
 
   input wire clk;
   input wire rst_n;
@@ -132,7 +135,7 @@ module etm_cfg_regs (
   output wire [TBL_DATA_W-1:0] tbl_wdata;
   input wire tbl_busy;
   input wire tbl_done;
-  input wire [1:0] tbl_result;
+  input wire [TBL_RESULT_W-1:0] tbl_result;
   input wire [TBL_DATA_W-1:0] tbl_rdata;
   output reg shd_commit_valid;
   output wire [1:0] shd_commit_level;
@@ -141,10 +144,15 @@ module etm_cfg_regs (
   input wire shd_commit_error;
   input wire [DATA_W-1:0] shd_status;
   output wire shd_status_clear;
+  input wire [SHD_LEVEL_LSB+1:0] shd_error_node;
   input wire init_done;
   input wire fatal;
   input wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status;
   output reg [ECC_TABLES-1:0] ecc_clear;
+  // Read only once the status bus reaches the shadow's table number
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] shd_ecc_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [COUNT_W-1:0] adm_used_count;
   input wire adm_evt_valid;
   input wire [EVT_W-1:0] adm_evt_data;
@@ -274,6 +282,7 @@ module etm_cfg_regs (
     wr_commit    = 1'b0;
     case (wr_word)
       REG_ID, REG_BUILD, REG_STATUS, REG_EVENT, REG_TIME, REG_TBL_STATUS: wr_refused = 1'b1;
+      REG_SHD_ERROR:                                                     wr_refused = 1'b1;
       REG_CTRL:                                                          wr_refused = ctrl_refused;
       REG_MAX_LEN, REG_POOL_SIZE, REG_PRIO_RESERVE, REG_DYN_SHIFT:       wr_refused = 1'b0;
       REG_INT_STATUS, REG_INT_ENABLE, REG_EVENT_LOST, REG_DROP_INVALID:  wr_refused = 1'b0;
@@ -370,7 +379,8 @@ module etm_cfg_regs (
   wire [1:0]        data_word    = wr_word[3:2];
   wire [DATA_W-1:0] data_merged  = merge(tbl_data_q[data_word], wr_data, wr_strb);
   wire              wr_tbl_data     = (wr_word[AXI_ADDR_W-1:4] == REG_TBL_DATA0[AXI_ADDR_W-1:4]);
-  wire              tbl_read_ok     = tbl_done && !tbl_write_q && (tbl_result == TBL_OK);
+  wire              tbl_read_ok     = tbl_done && !tbl_write_q &&
+                                      ((tbl_result == TBL_OK) || (tbl_result == TBL_ECC_ERROR));
 
   integer w;
 
@@ -542,6 +552,8 @@ module etm_cfg_regs (
   wire [ECC_TBL_W-1:0]  rd_ecc_table = rd_word[ECC_SEL_LSB-1-:ECC_TBL_W];
   wire                  rd_ecc_count = (rd_word[2:0] == REG_ECC_COUNT[2:0]);
   wire [ECC_ST_W-1:0]   rd_ecc_status = ecc_status[rd_ecc_table*ECC_ST_W+:ECC_ST_W];
+  wire                  rd_ecc_shadow = ({{(DATA_W - ECC_TBL_W) {1'b0}}, rd_ecc_table} ==
+                                         ECC_TBL_CFG_SHADOW);
   wire                  drained     = (adm_used_count == {COUNT_W{1'b0}});
 
   assign event_pop = rd_valid && (rd_word == REG_EVENT) && !event_empty;
@@ -576,13 +588,14 @@ module etm_cfg_regs (
         rd_value[TBL_ID_W-1:0]   = tbl_id_q;
       end
       REG_TBL_INDEX:    rd_value[TBL_INDEX_W-1:0] = tbl_index_q;
-      REG_TBL_STATUS:   rd_value[2:0] = {tbl_result, tbl_busy || tbl_start};
+      REG_TBL_STATUS:   rd_value[TBL_RESULT_W:0] = {tbl_result, tbl_busy || tbl_start};
       REG_TBL_DATA0:    rd_value = tbl_data_q[0];
       REG_TBL_DATA1:    rd_value = tbl_data_q[1];
       REG_TBL_DATA2:    rd_value = tbl_data_q[2];
       REG_TBL_DATA3:    rd_value = tbl_data_q[3];
       REG_SHD_COMMIT:   rd_value[SHD_LEVEL_LSB+1:0] = shd_commit_q;
       REG_SHD_STATUS:   rd_value = shd_status;
+      REG_SHD_ERROR:    rd_value[SHD_LEVEL_LSB+1:0] = shd_error_node;
       default: begin
         if (rd_port_blk) begin
           case (rd_port_reg)
@@ -600,6 +613,9 @@ module etm_cfg_regs (
           rd_value[ECC_ADDR_VALID_BIT] = rd_ecc_status[ECC_ST_VALID_BIT];
           rd_value[ECC_ADDR_KIND_BIT]  = rd_ecc_status[ECC_ST_KIND_BIT];
           rd_value[ECC_ADDR_W-1:0]     = rd_ecc_status[ECC_ST_ADDR_LSB+:ECC_ADDR_W];
+          if (rd_ecc_shadow) begin
+            rd_value[ECC_ADDR_LEVEL_LSB+:2] = shd_ecc_level;
+          end
         end else begin
           rd_unmapped = 1'b1;
         end

@@ -11,9 +11,11 @@ module etm_cfg_shadow (
     tbl_index,
     tbl_wdata,
     shd_tbl_done,
+    shd_tbl_uncorr,
     shd_tbl_rdata,
     err_clear,
     err_status,
+    err_level,
     init_done
 );
 
@@ -40,9 +42,11 @@ module etm_cfg_shadow (
   input wire [TBL_DATA_W-1:0] tbl_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
   output reg shd_tbl_done;
+  output reg shd_tbl_uncorr;
   output reg [TBL_DATA_W-1:0] shd_tbl_rdata;
   input wire err_clear;
   output wire [ECC_ST_W-1:0] err_status;
+  output wire [1:0] err_level;
   output wire init_done;
 
   // ==========================================================================
@@ -78,12 +82,14 @@ module etm_cfg_shadow (
   wire [ECC_ST_W-1:0] queue_status;
   wire [ECC_ST_W-1:0] sub_status;
   wire [ECC_ST_W-1:0] group_status;
+  wire                queue_uncorr;
+  wire                sub_uncorr;
+  wire                group_uncorr;
   wire                queue_init_done;
   wire                sub_init_done;
   wire                group_init_done;
 
-  // Read flags are not used: an error is counted, and the word is returned
-  // as corrected or as stored.
+  // A corrected read needs no flag, since the word is returned corrected
   /* verilator lint_off PINCONNECTEMPTY */
   etm_ram_ecc #(
       .DEPTH(NUM_QUEUES),
@@ -98,7 +104,7 @@ module etm_cfg_shadow (
       .wr_addr    (tbl_index[QUEUE_IDX_W-1:0]),
       .wr_data    (stored_word),
       .rd_corr    (),
-      .rd_uncorr  (),
+      .rd_uncorr  (queue_uncorr),
       .scrub_spare(1'b1),
       .err_clear  (err_clear),
       .err_status (queue_status),
@@ -118,7 +124,7 @@ module etm_cfg_shadow (
       .wr_addr    (tbl_index[SUB_IDX_W-1:0]),
       .wr_data    (stored_word),
       .rd_corr    (),
-      .rd_uncorr  (),
+      .rd_uncorr  (sub_uncorr),
       .scrub_spare(1'b1),
       .err_clear  (err_clear),
       .err_status (sub_status),
@@ -138,7 +144,7 @@ module etm_cfg_shadow (
       .wr_addr    (tbl_index[GROUP_IDX_W-1:0]),
       .wr_data    (stored_word),
       .rd_corr    (),
-      .rd_uncorr  (),
+      .rd_uncorr  (group_uncorr),
       .scrub_spare(1'b1),
       .err_clear  (err_clear),
       .err_status (group_status),
@@ -156,6 +162,8 @@ module etm_cfg_shadow (
   wire [SHD_W-1:0] read_word = (level_q == LEVEL_QUEUE) ? queue_rd_data :
                                (level_q == LEVEL_SUB) ? sub_rd_data : group_rd_data;
   wire [SHD_W-1:0] read_entry = read_word ^ SHD_RESET;
+  wire             read_uncorr = (level_q == LEVEL_QUEUE) ? queue_uncorr :
+                                 (level_q == LEVEL_SUB) ? sub_uncorr : group_uncorr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,10 +191,13 @@ module etm_cfg_shadow (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shd_tbl_rdata <= {TBL_DATA_W{1'b0}};
+      shd_tbl_rdata  <= {TBL_DATA_W{1'b0}};
+      shd_tbl_uncorr <= 1'b0;
     end else if (start) begin
-      shd_tbl_rdata <= {TBL_DATA_W{1'b0}};
+      shd_tbl_rdata  <= {TBL_DATA_W{1'b0}};
+      shd_tbl_uncorr <= 1'b0;
     end else if (state_q == ST_READ) begin
+      shd_tbl_uncorr                             <= read_uncorr;
       shd_tbl_rdata[TE_PRATE_LSB+:RATE_CODE_W]   <= read_entry[SHD_PRATE_LSB+:RATE_CODE_W];
       shd_tbl_rdata[TE_CRATE_LSB+:RATE_CODE_W]   <= read_entry[SHD_CRATE_LSB+:RATE_CODE_W];
       shd_tbl_rdata[TE_PBURST_LSB+:BURST_CODE_W] <= read_entry[SHD_PBURST_LSB+:BURST_CODE_W];
@@ -198,8 +209,7 @@ module etm_cfg_shadow (
   // ==========================================================================
   // Error status of the three RAMs as one table
   // ==========================================================================
-  // Counts add and saturate. The captured address is the queue shadow's if it
-  // holds one, else the subscriber shadow's, else the group shadow's.
+  // Counts add and saturate
   wire [SAT_W-1:0] corr_sum = {2'b00, queue_status[ECC_ST_CORR_LSB+:ECC_COUNT_W]} +
                               {2'b00, sub_status[ECC_ST_CORR_LSB+:ECC_COUNT_W]} +
                               {2'b00, group_status[ECC_ST_CORR_LSB+:ECC_COUNT_W]};
@@ -207,21 +217,84 @@ module etm_cfg_shadow (
                                 {2'b00, sub_status[ECC_ST_UNCORR_LSB+:ECC_COUNT_W]} +
                                 {2'b00, group_status[ECC_ST_UNCORR_LSB+:ECC_COUNT_W]};
 
-  wire [ECC_ST_W-1:0] captured = queue_status[ECC_ST_VALID_BIT] ? queue_status :
-                                 sub_status[ECC_ST_VALID_BIT] ? sub_status : group_status;
+  // Captures of the three RAMs
+  wire [2:0] ram_valid = {
+    group_status[ECC_ST_VALID_BIT], sub_status[ECC_ST_VALID_BIT], queue_status[ECC_ST_VALID_BIT]
+  };
+  wire [2:0] ram_kind = {
+    group_status[ECC_ST_KIND_BIT], sub_status[ECC_ST_KIND_BIT], queue_status[ECC_ST_KIND_BIT]
+  };
+
+  // A RAM's capture is new when it appears or turns uncorrectable. After a
+  // clear every capture is new, because a clear can replace an uncorrectable
+  // capture with the corrected error of its own cycle.
+  reg  [2:0] ram_valid_q;
+  reg  [2:0] ram_kind_q;
+  reg        clear_q;
+
+  wire [2:0] fresh = ram_valid & ({3{clear_q}} | ~ram_valid_q | (ram_kind & ~ram_kind_q));
+  wire [2:0] fresh_uncorr = fresh & ram_kind;
+
+  // Captures new in one cycle are ranked uncorrectable first, then by level
+  // from the queue RAM. Bit 2 is the default of the selects and is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] pick_set = (fresh_uncorr != 3'b000) ? fresh_uncorr : fresh;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] pick_level = pick_set[0] ? LEVEL_QUEUE : pick_set[1] ? LEVEL_SUB : LEVEL_GROUP;
+  wire       pick_uncorr = (fresh_uncorr != 3'b000);
+  wire [ECC_ADDR_W-1:0] pick_addr = pick_set[0] ? queue_status[ECC_ST_ADDR_LSB+:ECC_ADDR_W] :
+                                    pick_set[1] ? sub_status[ECC_ST_ADDR_LSB+:ECC_ADDR_W] :
+                                    group_status[ECC_ST_ADDR_LSB+:ECC_ADDR_W];
+
+  // First error in time, an uncorrectable one replacing a corrected one
+  reg                  first_valid_q;
+  reg                  first_uncorr_q;
+  reg [           1:0] first_level_q;
+  reg [ECC_ADDR_W-1:0] first_addr_q;
+
+  wire take = (fresh != 3'b000) && (!first_valid_q || (pick_uncorr && !first_uncorr_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_valid_q    <= 3'b000;
+      ram_kind_q     <= 3'b000;
+      clear_q        <= 1'b0;
+      first_valid_q  <= 1'b0;
+      first_uncorr_q <= 1'b0;
+      first_level_q  <= LEVEL_QUEUE;
+      first_addr_q   <= {ECC_ADDR_W{1'b0}};
+    end else begin
+      ram_valid_q <= ram_valid;
+      ram_kind_q  <= ram_kind;
+      clear_q     <= err_clear;
+
+      if (err_clear) begin
+        first_valid_q  <= 1'b0;
+        first_uncorr_q <= 1'b0;
+        first_level_q  <= LEVEL_QUEUE;
+        first_addr_q   <= {ECC_ADDR_W{1'b0}};
+      end else if (take) begin
+        first_valid_q  <= 1'b1;
+        first_uncorr_q <= pick_uncorr;
+        first_level_q  <= pick_level;
+        first_addr_q   <= pick_addr;
+      end
+    end
+  end
 
   assign err_status[ECC_ST_CORR_LSB+:ECC_COUNT_W] = (corr_sum[SAT_W-1-:2] != 2'b00) ?
                                                     {ECC_COUNT_W{1'b1}} : corr_sum[ECC_COUNT_W-1:0];
   assign err_status[ECC_ST_UNCORR_LSB+:ECC_COUNT_W] = (uncorr_sum[SAT_W-1-:2] != 2'b00) ?
                                                       {ECC_COUNT_W{1'b1}} :
                                                       uncorr_sum[ECC_COUNT_W-1:0];
-  assign err_status[ECC_ST_ADDR_LSB+:ECC_ADDR_W] = captured[ECC_ST_ADDR_LSB+:ECC_ADDR_W];
-  assign err_status[ECC_ST_VALID_BIT] = captured[ECC_ST_VALID_BIT];
-  assign err_status[ECC_ST_KIND_BIT] = captured[ECC_ST_KIND_BIT];
+  assign err_status[ECC_ST_ADDR_LSB+:ECC_ADDR_W] = first_addr_q;
+  assign err_status[ECC_ST_VALID_BIT] = first_valid_q;
+  assign err_status[ECC_ST_KIND_BIT] = first_uncorr_q;
   assign err_status[ECC_ST_CORR_EVT] = queue_status[ECC_ST_CORR_EVT] ||
                                        sub_status[ECC_ST_CORR_EVT] || group_status[ECC_ST_CORR_EVT];
   assign err_status[ECC_ST_UNCORR_EVT] = queue_status[ECC_ST_UNCORR_EVT] ||
                                          sub_status[ECC_ST_UNCORR_EVT] ||
                                          group_status[ECC_ST_UNCORR_EVT];
+  assign err_level = first_level_q;
 
 endmodule

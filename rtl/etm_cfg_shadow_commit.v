@@ -12,6 +12,7 @@ module etm_cfg_shadow_commit (
     commit_error,
     status_clear,
     status,
+    error_node,
     dir_start,
     dir_write,
     dir_id,
@@ -65,6 +66,7 @@ module etm_cfg_shadow_commit (
   output reg commit_error;
   input wire status_clear;
   output wire [DATA_W-1:0] status;
+  output wire [SHD_LEVEL_LSB+1:0] error_node;
   input wire dir_start;
   input wire dir_write;
   input wire [TBL_ID_W-1:0] dir_id;
@@ -72,7 +74,7 @@ module etm_cfg_shadow_commit (
   input wire [TBL_DATA_W-1:0] dir_wdata;
   output wire dir_busy;
   output wire dir_done;
-  output wire [1:0] dir_result;
+  output wire [TBL_RESULT_W-1:0] dir_result;
   output reg seq_start;
   output wire seq_write;
   output wire seq_commit;
@@ -81,7 +83,7 @@ module etm_cfg_shadow_commit (
   output wire [TBL_DATA_W-1:0] seq_wdata;
   input wire seq_busy;
   input wire seq_done;
-  input wire [1:0] seq_result;
+  input wire [TBL_RESULT_W-1:0] seq_result;
   input wire [TBL_DATA_W-1:0] seq_rdata;
 
   // ==========================================================================
@@ -95,6 +97,9 @@ module etm_cfg_shadow_commit (
   reg [COUNT_W_Q-1:0]   count_q;
   reg                   repeat_q;
   reg [SHD_APPLIED_W-1:0] applied_q;
+  reg                   error_q;
+  reg [1:0]             error_level_q;
+  reg [TBL_INDEX_W-1:0] error_index_q;
 
   wire [TBL_INDEX_W:0] index_limit = (commit_level == LEVEL_QUEUE) ? NUM_QUEUES[TBL_INDEX_W:0] :
                                      (commit_level == LEVEL_SUB) ? NUM_SUBSCRIBERS[TBL_INDEX_W:0] :
@@ -106,7 +111,11 @@ module etm_cfg_shadow_commit (
   wire refuse     = commit_valid && !commit_done && bad_commit;
 
   reg [STATE_W-1:0] state_q;
-  wire              pop = (state_q == ST_WRITE) && seq_done;
+
+  // A shadow word that cannot be corrected is not committed, and the commit
+  // leaves the queue as if applied, so later commits are not held behind it.
+  wire shadow_bad = (state_q == ST_SHADOW) && seq_done && (seq_result == TBL_ECC_ERROR);
+  wire pop = ((state_q == ST_WRITE) && seq_done) || shadow_bad;
 
   // Same node already waiting or in progress
   reg     same_node;
@@ -162,9 +171,29 @@ module etm_cfg_shadow_commit (
     end
   end
 
+  // First commit refused for its shadow word since the last clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q       <= 1'b0;
+      error_level_q <= LEVEL_QUEUE;
+      error_index_q <= {TBL_INDEX_W{1'b0}};
+    end else if (shadow_bad && (status_clear || !error_q)) begin
+      error_q       <= 1'b1;
+      error_level_q <= queue_level_q[head_q];
+      error_index_q <= queue_index_q[head_q];
+    end else if (status_clear) begin
+      error_q       <= 1'b0;
+      error_level_q <= LEVEL_QUEUE;
+      error_index_q <= {TBL_INDEX_W{1'b0}};
+    end
+  end
+
+  assign error_node = {error_level_q, error_index_q};
+
   assign status = {
     applied_q,
-    {(SHD_APPLIED_LSB - SHD_REPEAT_BIT - 1) {1'b0}},
+    {(SHD_APPLIED_LSB - SHD_ERROR_BIT - 1) {1'b0}},
+    error_q,
     repeat_q,
     full,
     {(SHD_FULL_BIT - SHD_QUEUED_W) {1'b0}},
@@ -177,12 +206,12 @@ module etm_cfg_shadow_commit (
   // A commit reads its shadow entry and the active entry, then writes the
   // active entry back with the shadow fields, all through the sequencer. A
   // direct command waits until every commit accepted before it is applied.
-  reg                   dir_pend_q;
-  reg [TBL_ID_W-1:0]    cmd_id_q;
-  reg                   cmd_write_q;
-  reg [TBL_DATA_W-1:0]  shadow_q;
-  reg [TBL_DATA_W-1:0]  merged_q;
-  reg [1:0]             dir_result_q;
+  reg                    dir_pend_q;
+  reg [TBL_ID_W-1:0]     cmd_id_q;
+  reg                    cmd_write_q;
+  reg [TBL_DATA_W-1:0]   shadow_q;
+  reg [TBL_DATA_W-1:0]   merged_q;
+  reg [TBL_RESULT_W-1:0] dir_result_q;
 
   wire [1:0]            head_level = queue_level_q[head_q];
   wire [TBL_INDEX_W-1:0] head_index = queue_index_q[head_q];
@@ -215,7 +244,9 @@ module etm_cfg_shadow_commit (
           end
         end
         ST_SHADOW: begin
-          if (seq_done) begin
+          if (shadow_bad) begin
+            state_q <= ST_IDLE;
+          end else if (seq_done) begin
             state_q     <= ST_ACTIVE;
             seq_start   <= 1'b1;
             cmd_id_q    <= TBL_QUEUE_CFG + {2'b00, head_level};

@@ -34,6 +34,7 @@ module etm_cfg_tbl (
     sts_tbl_rdata,
     cfg_tbl_shd_valid,
     shd_tbl_done,
+    shd_tbl_uncorr,
     shd_tbl_rdata
 );
 
@@ -59,7 +60,7 @@ module etm_cfg_tbl (
   input wire [RATE_CODE_W-1:0] cmd_commit_rate;
   output wire busy;
   output reg done;
-  output reg [1:0] result;
+  output reg [TBL_RESULT_W-1:0] result;
   output reg [TBL_DATA_W-1:0] rdata;
   input wire init_done;
   output wire cfg_tbl_adm_valid;
@@ -79,6 +80,7 @@ module etm_cfg_tbl (
   input wire [TBL_DATA_W-1:0] sts_tbl_rdata;
   output wire cfg_tbl_shd_valid;
   input wire shd_tbl_done;
+  input wire shd_tbl_uncorr;
   input wire [TBL_DATA_W-1:0] shd_tbl_rdata;
 
   // ==========================================================================
@@ -155,6 +157,7 @@ module etm_cfg_tbl (
   reg                  sts_pend_q;
   reg                  shd_pend_q;
   reg [TBL_DATA_W-1:0] gather_q;
+  reg                  uncorr_q;
 
   wire adm_hit = adm_pend_q && adm_tbl_done;
   wire sch_hit = sch_pend_q && sch_tbl_done;
@@ -170,6 +173,8 @@ module etm_cfg_tbl (
                                    (sts_hit ? sts_tbl_rdata : {TBL_DATA_W{1'b0}}) |
                                    (shd_use ? shd_tbl_rdata : {TBL_DATA_W{1'b0}});
 
+  wire uncorr = uncorr_q || (shd_use && shd_tbl_uncorr);
+
   wire units_left = (adm_pend_q && !adm_hit) || (sch_pend_q && !sch_hit) ||
                     (tok_pend_q && !tok_hit) || (sts_pend_q && !sts_hit) ||
                     (shd_pend_q && !shd_hit);
@@ -183,6 +188,7 @@ module etm_cfg_tbl (
       sts_pend_q <= 1'b0;
       shd_pend_q <= 1'b0;
       gather_q   <= {TBL_DATA_W{1'b0}};
+      uncorr_q   <= 1'b0;
       done       <= 1'b0;
       result     <= TBL_OK;
       rdata      <= {TBL_DATA_W{1'b0}};
@@ -193,6 +199,7 @@ module etm_cfg_tbl (
           if (start) begin
             state_q  <= ST_INIT;
             gather_q <= {TBL_DATA_W{1'b0}};
+            uncorr_q <= 1'b0;
           end
         end
 
@@ -236,6 +243,7 @@ module etm_cfg_tbl (
 
         default: begin
           gather_q <= gathered;
+          uncorr_q <= uncorr;
           if (adm_hit) begin
             adm_pend_q <= 1'b0;
           end
@@ -254,7 +262,7 @@ module etm_cfg_tbl (
           if (!units_left) begin
             state_q <= ST_IDLE;
             done    <= 1'b1;
-            result  <= TBL_OK;
+            result  <= uncorr ? TBL_ECC_ERROR : TBL_OK;
             rdata   <= gathered;
           end
         end

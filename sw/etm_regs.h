@@ -30,6 +30,7 @@
 #define ETM_REG_TBL_DATA(n)       (0x0090u + 4u * (n))
 #define ETM_REG_SHD_COMMIT        0x00A0u
 #define ETM_REG_SHD_STATUS        0x00A4u
+#define ETM_REG_SHD_ERROR         0x00A8u
 
 #define ETM_NUM_PORTS             4u
 #define ETM_REG_PORT_BASE         0x0100u
@@ -132,6 +133,8 @@
 
 /* ECC_ADDR */
 #define ETM_ECC_ADDR_MASK         0x0000FFFFu
+#define ETM_ECC_ADDR_LEVEL_SHIFT  28u
+#define ETM_ECC_ADDR_LEVEL_MASK   0x30000000u
 #define ETM_ECC_ADDR_UNCORR       (1u << 30)
 #define ETM_ECC_ADDR_VALID        (1u << 31)
 
@@ -154,13 +157,14 @@
 #define ETM_TBL_INDEX_MASK        0x0000FFFFu
 #define ETM_TBL_STATUS_BUSY       (1u << 0)
 #define ETM_TBL_STATUS_RESULT_SHIFT 1u
-#define ETM_TBL_STATUS_RESULT_MASK  0x00000006u
+#define ETM_TBL_STATUS_RESULT_MASK  0x0000000Eu
 
 /* Command results */
 #define ETM_TBL_OK                0u
 #define ETM_TBL_BAD_INDEX         1u
 #define ETM_TBL_NODE_BUSY         2u
 #define ETM_TBL_BAD_TABLE         3u
+#define ETM_TBL_ECC_ERROR         4u
 
 /* Table numbers */
 #define ETM_TBL_QUEUE_CFG         0u
@@ -177,7 +181,7 @@
 #define ETM_TBL_SUB_SHADOW        11u
 #define ETM_TBL_GROUP_SHADOW      12u
 
-/* SHD_COMMIT: node of one commit. SHD_STATUS: any write clears REPEAT */
+/* SHD_COMMIT and SHD_ERROR: node. SHD_STATUS: a write clears REPEAT and ERROR */
 #define ETM_SHD_INDEX_MASK        0x0000FFFFu
 #define ETM_SHD_LEVEL_SHIFT       16u
 #define ETM_SHD_LEVEL_MASK        0x00030000u
@@ -187,6 +191,7 @@
 #define ETM_SHD_QUEUED_MASK       0x0000000Fu
 #define ETM_SHD_FULL              (1u << 8)
 #define ETM_SHD_REPEAT            (1u << 9)
+#define ETM_SHD_ERROR             (1u << 10)
 #define ETM_SHD_APPLIED_SHIFT     16u
 #define ETM_SHD_APPLIED_MASK      0xFFFF0000u
 #define ETM_SHD_QUEUE_DEPTH       8u

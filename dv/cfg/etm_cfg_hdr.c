@@ -131,6 +131,11 @@ static const unsigned header_values[] = {
     ETM_ECC_QTB_DEPTH,
     ETM_ECC_QTB_HEAD,
     ETM_ECC_QTB_TAIL,
+    ETM_REG_SHD_ERROR,
+    ETM_SHD_ERROR,
+    ETM_TBL_ECC_ERROR,
+    ETM_TBL_STATUS_RESULT_MASK,
+    ETM_ECC_ADDR_LEVEL_SHIFT,
 };
 
 unsigned etm_hdr_count(void)

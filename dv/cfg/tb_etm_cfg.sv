@@ -427,7 +427,7 @@ module tb_etm_cfg;
   endfunction
 
   function automatic bit is_read_only(input bit [15:0] word);
-    return word inside {16'h0000, 16'h0004, 16'h000C, 16'h0028, 16'h0034, 16'h0088};
+    return word inside {16'h0000, 16'h0004, 16'h000C, 16'h0028, 16'h0034, 16'h0088, 16'h00A8};
   endfunction
 
   function automatic bit is_ecc(input bit [15:0] word);
@@ -447,6 +447,9 @@ module tb_etm_cfg;
   bit [31:0]   commit_word;
   int unsigned commits_applied;
   bit          commit_repeat;
+  bit          commit_error;
+  bit [17:0]   commit_error_node;
+  bit          shadow_uncorr;
 
   function automatic bit [127:0] shadow_entry(input int level, input int index);
     int key;
@@ -460,7 +463,7 @@ module tb_etm_cfg;
 
   // With no commit queued
   function automatic bit [31:0] shadow_status();
-    return {commits_applied[15:0], 6'd0, commit_repeat, 9'd0};
+    return {commits_applied[15:0], 5'd0, commit_error, commit_repeat, 9'd0};
   endfunction
 
   // ECC register words from the status bus of each table
@@ -481,6 +484,9 @@ module tb_etm_cfg;
     commit_word     = '0;
     commits_applied = 0;
     commit_repeat   = 1'b0;
+    commit_error    = 1'b0;
+    commit_error_node = '0;
+    shadow_uncorr   = 1'b0;
   endfunction
 
   function automatic bit [31:0] build_value();
@@ -509,7 +515,9 @@ module tb_etm_cfg;
       end
       16'h002C, 16'h0030: return OKAY;
       16'h00A4: begin
-        commit_repeat = 1'b0;
+        commit_repeat     = 1'b0;
+        commit_error      = 1'b0;
+        commit_error_node = '0;
         return OKAY;
       end
       default: return (is_ecc(word) && word[2:0] == 3'd0) ? OKAY : SLVERR;
@@ -526,6 +534,7 @@ module tb_etm_cfg;
       16'h0020: return model_int_status;
       16'h00A0: return commit_word;
       16'h00A4: return shadow_status();
+      16'h00A8: return {14'd0, commit_error_node};
       default:  return is_ecc(word) ? ecc_word(word) : 0;
     endcase
   endfunction
@@ -828,7 +837,7 @@ module tb_etm_cfg;
     logic [1:0]     response;
     logic [1:0]     expected_response;
     logic [31:0]    value;
-    bit   [1:0]     expected_result;
+    bit   [2:0]     expected_result;
     bit   [127:0]   expected_rdata = '0;
     bit   [31:0]    command;
     bit             use_adm, use_sch, use_tok, use_sts, guarded, refused;
@@ -890,6 +899,11 @@ module tb_etm_cfg;
     if (expected_result == TBL_OK && id >= TBL_QUEUE_SHADOW) begin
       if (write) shadow_store(id - TBL_QUEUE_SHADOW, index, data);
       else expected_rdata = shadow_entry(id - TBL_QUEUE_SHADOW, index);
+      // A word set up with two flipped bits is returned as stored, with ECC_ERROR
+      if (!write && shadow_uncorr) begin
+        expected_result   = TBL_ECC_ERROR;
+        expected_response = SLVERR;
+      end
     end else if (expected_result == TBL_OK && write && id <= TBL_GROUP_CFG) begin
       shadow_store(id, index, data);
     end
@@ -937,9 +951,9 @@ module tb_etm_cfg;
     end
 
     read_value(16'h0088, value);
-    check(value == {29'd0, expected_result, 1'b0}, $sformatf("TBL_STATUS 0x%08h, expected result %0d",
+    check(value == {28'd0, expected_result, 1'b0}, $sformatf("TBL_STATUS 0x%08h, expected result %0d",
                                                               value, expected_result));
-    if (!write && expected_result == TBL_OK) begin
+    if (!write && (expected_result == TBL_OK || expected_result == TBL_ECC_ERROR)) begin
       for (int w = 0; w < 4; w++) model[16'h0090+4*w] = expected_rdata[32*w+:32];
     end
     for (int w = 0; w < 4; w++) read_check(16'h0090 + 4 * w);
@@ -1765,6 +1779,7 @@ module tb_etm_cfg;
     int                flip;
     bit [127:0]        data;
     bit [127:0]        stored;
+    int unsigned       latency;
     init_done = 1'b1;
     set_delays(0, 4);
     corrected     = 0;
@@ -1789,7 +1804,9 @@ module tb_etm_cfg;
       flip_shadow(level, index, 40);
       stored = shadow_entry(level, index);
       shadow_store(level, index, stored ^ ((128'd1 << 35) | (128'd1 << 72)));
+      shadow_uncorr = 1'b1;
       run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+      shadow_uncorr = 1'b0;
 
       // The scrubber may find the word as well, and counts it on each pass
       status = dut.shd_ecc_status;
@@ -1797,7 +1814,220 @@ module tb_etm_cfg;
             $sformatf("shadow level %0d: %0d uncorrectable, expected above %0d", level,
                       status[ECC_ST_UNCORR_LSB+:16], uncorrectable));
       uncorrectable = status[ECC_ST_UNCORR_LSB+:16];
+
+      // A commit of the bad word writes no unit, raises ERROR and moves on
+      commit_bad_word(level, index);
+      status = dut.shd_ecc_status;
+      check(status[ECC_ST_UNCORR_LSB+:16] > uncorrectable,
+            $sformatf("shadow level %0d: commit read not counted", level));
+
+      // The scrubber counts the word on each pass until it is written again
       run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+      status = dut.shd_ecc_status;
+      uncorrectable = status[ECC_ST_UNCORR_LSB+:16];
+
+      // The node commits normally once the shadow is written again
+      clear_requests();
+      commit_node(level, index, latency);
+      commits_applied++;
+      wait_commits();
+      check_commit(level, index);
+      read_check(16'h00A4);
+      read_check(16'h00A8);
+      write_check(16'h00A4, $urandom, 4'hF);
+      read_check(16'h00A4);
+      read_check(16'h00A8);
+    end
+  endtask
+
+  // Commit of a shadow word that holds two flipped bits, with a good commit
+  // of another node queued behind it
+  task automatic commit_bad_word(input int level, input int index);
+    int unsigned latency;
+    int          other_level;
+    int          other_index;
+    bit [17:0]   node;
+    other_level = (level + 1) % 3;
+    other_index = $urandom_range(level_limit(other_level) - 1, 0);
+    node        = {2'(level), 16'(index)};
+    set_delays(10, 20);
+    clear_requests();
+    commit_node(level, index, latency);
+    commit_node(other_level, other_index, latency);
+    commits_applied += 2;
+    if (!commit_error) commit_error_node = node;
+    commit_error = 1'b1;
+    wait_commits();
+    read_check(16'h00A4);
+    read_check(16'h00A8);
+    foreach (u_adm.requests[r])
+      check(u_adm.requests[r].id != level || u_adm.requests[r].index != index,
+            $sformatf("bad shadow word of level %0d node %0d reached admission", level, index));
+    foreach (u_sch.requests[r])
+      check(u_sch.requests[r].id != level || u_sch.requests[r].index != index,
+            $sformatf("bad shadow word of level %0d node %0d reached the scheduler", level, index));
+    foreach (u_tok.requests[r])
+      check(u_tok.requests[r].id != level || u_tok.requests[r].index != index,
+            $sformatf("bad shadow word of level %0d node %0d reached the token engine", level,
+                      index));
+    check_commit(other_level, other_index);
+
+    // ERROR keeps the first node until it is cleared
+    shadow_uncorr = 1'b1;
+    clear_requests();
+    commit_node(level, index, latency);
+    commits_applied++;
+    wait_commits();
+    shadow_uncorr = 1'b0;
+    check(u_adm.requests.size() + u_sch.requests.size() + u_tok.requests.size() == 0,
+          "second commit of a bad shadow word reached a unit");
+    read_check(16'h00A4);
+    read_check(16'h00A8);
+    set_delays(0, 4);
+  endtask
+
+  // ==========================================================================
+  // Test: captured address of the shadow RAMs in time order
+  // ==========================================================================
+  // The group RAM is scrubbed every 512 cycles, so a flipped group word is
+  // found within that time; a queue word is found at once by a table read.
+  // The three counters and captures of table 15 are cleared together.
+  task automatic clear_shadow_errors();
+    @(negedge clk);
+    force dut.shd_ecc_clear = 1'b1;
+    @(negedge clk);
+    release dut.shd_ecc_clear;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic shadow_error(input int level, input int index, input bit double);
+    bit [127:0] data;
+    data = random_fields();
+    run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+    flip_shadow(level, index, 5);
+    if (double) begin
+      flip_shadow(level, index, 50);
+      shadow_store(level, index, shadow_entry(level, index) ^ ((128'd1 << 37) | (128'd1 << 86)));
+    end
+    if (level == 0) begin
+      shadow_uncorr = double;
+      run_command(1'b0, TBL_QUEUE_SHADOW, index);
+      shadow_uncorr = 1'b0;
+    end else begin
+      repeat (2 * NUM_GROUPS + 8) @(negedge clk);
+    end
+  endtask
+
+  task automatic check_capture(input string name, input int level, input int index,
+                               input bit uncorr);
+    bit [ECC_ST_W-1:0] status;
+    repeat (4) @(negedge clk);
+    status = dut.shd_ecc_status;
+    check(status[ECC_ST_VALID_BIT] && status[ECC_ST_KIND_BIT] == uncorr &&
+          status[ECC_ST_ADDR_LSB+:16] == index && dut.shd_ecc_level == level,
+          $sformatf("%s: captured valid %0d kind %0d level %0d index %0d, expected %0d %0d %0d", name,
+                    status[ECC_ST_VALID_BIT], status[ECC_ST_KIND_BIT], dut.shd_ecc_level,
+                    status[ECC_ST_ADDR_LSB+:16], uncorr, level, index));
+  endtask
+
+  task automatic test_shadow_capture();
+    int group;
+    int queue;
+    int sub;
+    init_done = 1'b1;
+    set_delays(0, 4);
+    wait (dut.shd_init_done);
+    for (int round = 0; round < 3; round++) begin
+      group = $urandom_range(NUM_GROUPS - 1, 0);
+      queue = $urandom_range(level_limit(0) - 1, 0);
+      sub   = $urandom_range(level_limit(1) - 1, 0);
+
+      // Uncorrectable group word, then a corrected queue word: the group stays
+      clear_shadow_errors();
+      shadow_error(2, group, 1'b1);
+      check_capture("group uncorrectable first", 2, group, 1'b1);
+      shadow_error(0, queue, 1'b0);
+      check_capture("corrected queue second", 2, group, 1'b1);
+      run_command(1'b1, TBL_GROUP_SHADOW, group);
+
+      // Corrected queue word, then an uncorrectable group word replaces it
+      clear_shadow_errors();
+      shadow_error(0, queue, 1'b0);
+      check_capture("corrected queue first", 0, queue, 1'b0);
+      shadow_error(2, group, 1'b1);
+      check_capture("group uncorrectable second", 2, group, 1'b1);
+      run_command(1'b1, TBL_GROUP_SHADOW, group);
+
+      // Two corrected errors: the earlier one is kept, whatever its RAM
+      clear_shadow_errors();
+      shadow_error(1, sub, 1'b0);
+      repeat (2 * level_limit(1) + 8) @(negedge clk);
+      check_capture("corrected subscriber first", 1, sub, 1'b0);
+      shadow_error(0, queue, 1'b0);
+      check_capture("corrected queue after a subscriber", 1, sub, 1'b0);
+
+      // Uncorrectable queue word, then an uncorrectable group word
+      clear_shadow_errors();
+      shadow_error(0, queue, 1'b1);
+      check_capture("queue uncorrectable first", 0, queue, 1'b1);
+      shadow_error(2, group, 1'b1);
+      check_capture("group uncorrectable second", 0, queue, 1'b1);
+      run_command(1'b1, TBL_GROUP_SHADOW, group);
+      run_command(1'b1, TBL_QUEUE_SHADOW, queue);
+    end
+    clear_shadow_errors();
+    check(!dut.shd_ecc_status[ECC_ST_VALID_BIT], "capture survived the clear");
+  endtask
+
+  // ==========================================================================
+  // Test: commit written in the first cycle after reset
+  // ==========================================================================
+  // The shadow RAMs start from random contents in this test, so a commit that
+  // ran before the clear sweep would read a random word.
+  task automatic test_commit_init();
+    logic [1:0]  response;
+    logic [31:0] value;
+    int          level;
+    int          index;
+    for (int round = 0; round < 3; round++) begin
+      level = round;
+      index = $urandom_range(level_limit(level) - 1, 0);
+      set_delays(0, 4);
+      @(negedge clk);
+      rst_n     = 1'b0;
+      init_done = 1'b0;
+      bready    = 1'b0;
+      awvalid   = 1'b1;
+      awaddr    = 16'h00A0;
+      wvalid    = 1'b1;
+      wdata     = {14'd0, 2'(level), 16'(index)};
+      wstrb     = 4'hF;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      #0;
+      model_reset();
+      clear_requests();
+      early_requests = 0;
+      check(awready && wready, "commit not taken in the first cycle after reset");
+      @(negedge clk);
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      commit_word = {14'd0, 2'(level), 16'(index)};
+      take_b(response);
+      check(response == OKAY, "first-cycle commit refused");
+      read_value(16'h00A4, value);
+      check(value[3:0] == 4'd1 && value[31:16] == 0,
+            $sformatf("SHD_STATUS 0x%08h while initialization runs", value));
+      wait (dut.shd_init_done);
+      repeat ($urandom_range(200, 20)) @(negedge clk);
+      read_value(16'h00A4, value);
+      check(value[3:0] == 4'd1, "commit applied before INIT_DONE");
+      check(early_requests == 0, "commit reached a unit during initialization");
+      init_done = 1'b1;
+      commits_applied++;
+      wait_commits();
+      check_commit(level, index);
+      read_check(16'h00A4);
     end
   endtask
 
@@ -1834,7 +2064,8 @@ module tb_etm_cfg;
         SHD_LEVEL_LSB, 1 << SHD_FULL_BIT, 1 << SHD_REPEAT_BIT, SHD_APPLIED_LSB, SHD_QUEUE_DEPTH,
         ECC_TBL_CFG_SHADOW,
         REG_ECC_BASE, REG_ECC_COUNT, REG_ECC_ADDR, ECC_TABLES, ECC_TBL_DSC_DATA, ECC_TBL_DSC_FREE,
-        ECC_TBL_DSC_FLINK, ECC_TBL_DSC_RLINK, ECC_TBL_QTB_DEPTH, ECC_TBL_QTB_HEAD, ECC_TBL_QTB_TAIL
+        ECC_TBL_DSC_FLINK, ECC_TBL_DSC_RLINK, ECC_TBL_QTB_DEPTH, ECC_TBL_QTB_HEAD, ECC_TBL_QTB_TAIL,
+        REG_SHD_ERROR, 1 << SHD_ERROR_BIT, TBL_ECC_ERROR, ((1 << TBL_RESULT_W) - 1) << 1, 28
     };
     check(etm_hdr_count() == rtl_values.size(),
           $sformatf("header lists %0d values, RTL %0d", etm_hdr_count(), rtl_values.size()));
@@ -1886,6 +2117,8 @@ module tb_etm_cfg;
     if (name == "shadow" || name == "all") test_shadow();
     if (name == "commit_wait" || name == "all") test_commit_wait();
     if (name == "shadow_ecc" || name == "all") test_shadow_ecc();
+    if (name == "shadow_capture" || name == "all") test_shadow_capture();
+    if (name == "commit_init" || name == "all") test_commit_init();
     if (name == "reset" || name == "all") test_reset();
     if (name == "header" || name == "all") test_header();
 

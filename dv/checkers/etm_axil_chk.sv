@@ -26,7 +26,8 @@ module etm_axil_chk #(
     input wire                rvalid,
     input wire                rready,
     input wire [DATA_W-1:0]   rdata,
-    input wire [1:0]          rresp
+    input wire [1:0]          rresp,
+    input wire                wr_valid
 );
 
   // ==========================================================================
@@ -74,6 +75,7 @@ module etm_axil_chk #(
   int unsigned b_count;
   int unsigned ar_count;
   int unsigned r_count;
+  int unsigned wr_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,18 +84,26 @@ module etm_axil_chk #(
       b_count  <= 0;
       ar_count <= 0;
       r_count  <= 0;
+      wr_count <= 0;
     end else begin
       aw_count <= aw_count + (awvalid && awready);
       w_count  <= w_count + (wvalid && wready);
       b_count  <= b_count + (bvalid && bready);
       ar_count <= ar_count + (arvalid && arready);
       r_count  <= r_count + (rvalid && rready);
+      wr_count <= wr_count + wr_valid;
     end
   end
 
   a_b_after_aw_w : assert property (@(posedge clk) disable iff (!rst_n)
       bvalid |-> (aw_count > b_count) && (w_count > b_count))
     else $error("write response without an accepted address and data");
+
+  // A second address and data may be held while a response waits, but a write
+  // reaches the registers only after every earlier response was taken
+  a_write_after_response : assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid |-> !bvalid && (wr_count == b_count))
+    else $error("write applied before the previous write response was taken");
 
   a_r_after_ar : assert property (@(posedge clk) disable iff (!rst_n)
       rvalid |-> ar_count > r_count)

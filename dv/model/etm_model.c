@@ -60,6 +60,7 @@
 #define REG_TBL_DATA0    0x0090
 #define REG_SHD_COMMIT   0x00A0
 #define REG_SHD_STATUS   0x00A4
+#define REG_SHD_ERROR    0x00A8
 #define REG_PORT_BASE    0x0100
 #define REG_ECC_BASE     0x0200
 #define REG_ECC_END      0x0240
@@ -77,6 +78,7 @@
 #define TBL_BAD_INDEX    1
 #define TBL_NODE_BUSY    2
 #define TBL_BAD_TABLE    3
+#define TBL_ECC_ERROR    4
 
 #define TBL_QUEUE_STATS  6
 #define TBL_SUB_DROPS    9
@@ -87,6 +89,7 @@
 #define SHD_DEPTH        8
 #define SHD_FULL         (1u << 8)
 #define SHD_REPEAT       (1u << 9)
+#define SHD_ERROR        (1u << 10)
 #define SHD_LIST         64
 #define STAT_TABLES      4
 
@@ -125,6 +128,7 @@ typedef struct {
 typedef struct {
   uint32_t entry[4];      /* configuration entry as written */
   uint32_t shadow[4];     /* shadow rate, burst and weight fields */
+  int      shadow_bad;    /* a test planted an uncorrectable error in the shadow word */
   uint32_t entry_late[4]; /* codes of the second scenario while a commit is open */
   int      late_open;
   int64_t  peak;          /* 1/256 bytes */
@@ -275,6 +279,8 @@ static struct {
   uint32_t shd_applied;
   int      shd_repeat;
   int      shd_repeat_unknown;
+  int      shd_error;
+  uint32_t shd_error_node;
   int64_t  shd_event;
   int64_t  shd_repeat_event;
 
@@ -577,6 +583,8 @@ void etm_model_reset(void) {
   m.shd_applied = 0;
   m.shd_repeat = 0;
   m.shd_repeat_unknown = 0;
+  m.shd_error = 0;
+  m.shd_error_node = 0;
   m.shd_event = -1000000;
   m.shd_repeat_event = -1000000;
   counter_reset();
@@ -1683,10 +1691,12 @@ static int table_command(uint32_t command, int64_t start, int64_t end, int *eith
     level = table - TBL_QUEUE_SHADOW;
     if (index >= m.node_count[level]) return TBL_BAD_INDEX;
     if (!write) {
+      /* The word is returned as stored, which the model does not follow */
       for (int i = 0; i < 4; i++) {
         m.tbl_data[i] = m.nodes[level][index].shadow[i];
-        m.tbl_data_mask[i] = 0xFFFFFFFFu;
+        m.tbl_data_mask[i] = m.nodes[level][index].shadow_bad ? 0 : 0xFFFFFFFFu;
       }
+      if (m.nodes[level][index].shadow_bad) return TBL_ECC_ERROR;
     }
     return TBL_OK;
   }
@@ -1744,6 +1754,7 @@ static void table_apply(uint32_t command, int64_t start, int64_t end) {
   node_t  *n = &m.nodes[level][index];
   uint32_t old[4];
   for (int i = 0; i < 4; i++) n->shadow[i] = m.tbl_data[i] & shadow_mask[i];
+  n->shadow_bad = 0;
   if (table >= TBL_QUEUE_SHADOW) return;
   memcpy(old, n->entry, sizeof(old));
   for (int i = 0; i < 4; i++) n->entry[i] = m.tbl_data[i] & entry_mask[level][i];
@@ -1783,6 +1794,35 @@ static void commit_accept(uint32_t word, int64_t now) {
   m.shd_event = now;
 }
 
+/* A test planted an uncorrectable error in a node's shadow word */
+void etm_model_shadow_fault(int level, int index) {
+  m.nodes[level][index].shadow_bad = 1;
+}
+
+/* The shadow read of the oldest commit has ended. A commit of a word with an
+ * uncorrectable error writes nothing, counts as applied and raises ERROR. */
+int etm_model_commit_read(int64_t end, int level, int index) {
+  int errors = 0;
+  evaluate_until(end, end);
+  if (m.shd_count == 0) return fail(end, "shadow read of level %d node %d without a commit", level, index);
+  errors += check(end, m.shd_level[0] == level && m.shd_index[0] == index,
+                  "shadow read of level %d node %d, expected level %d node %d", level, index,
+                  m.shd_level[0], m.shd_index[0]);
+  level = m.shd_level[0];
+  index = m.shd_index[0];
+  if (!m.nodes[level][index].shadow_bad) return errors;
+  if (!m.shd_error) m.shd_error_node = ((uint32_t)level << 16) | (uint32_t)index;
+  m.shd_error = 1;
+  for (int i = 1; i < m.shd_count; i++) {
+    m.shd_level[i - 1] = m.shd_level[i];
+    m.shd_index[i - 1] = m.shd_index[i];
+  }
+  m.shd_count--;
+  m.shd_applied = (m.shd_applied + 1) & 0xFFFF;
+  m.shd_event = end;
+  return errors;
+}
+
 /* The write of a commit opens at its token engine request and closes at the
  * end of the command, and the buckets take the new codes at one cycle of
  * that window. The first scenario applies the commit at the opening, the
@@ -1801,6 +1841,9 @@ int etm_model_commit_open(int64_t start, int level, int index) {
   level = m.shd_level[0];
   index = m.shd_index[0];
   n = &m.nodes[level][index];
+  errors += check(start, !n->shadow_bad,
+                  "commit of level %d node %d wrote a shadow word with an uncorrectable error",
+                  level, index);
   memcpy(old, n->entry, sizeof(old));
   memcpy(n->entry_late, old, sizeof(old));
   n->late_open = 1;
@@ -1932,6 +1975,11 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
       m.shd_repeat = 0;
       m.shd_repeat_unknown = 0;
       m.shd_repeat_event = end;
+      m.shd_error = 0;
+      m.shd_error_node = 0;
+      break;
+    case REG_SHD_ERROR:
+      expect = RESP_SLVERR;
       break;
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
@@ -2042,12 +2090,17 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
     case REG_TBL_INDEX: expect = m.tbl_index; break;
     case REG_TBL_STATUS: expect = m.tbl_status; break;
     case REG_SHD_COMMIT: expect = m.shd_commit; break;
+    case REG_SHD_ERROR:
+      expect = m.shd_error_node;
+      if (m.shd_event >= start - 4) mask = 0;
+      break;
     case REG_SHD_STATUS: {
       int queued = m.shd_count < SHD_DEPTH ? m.shd_count : SHD_DEPTH;
       expect = (uint32_t)queued | (queued == SHD_DEPTH ? SHD_FULL : 0) |
-               (m.shd_repeat ? SHD_REPEAT : 0) | (m.shd_applied << 16);
+               (m.shd_repeat ? SHD_REPEAT : 0) | (m.shd_error ? SHD_ERROR : 0) |
+               (m.shd_applied << 16);
       /* The count and the flags move a few cycles after the model sees the event */
-      if (m.shd_event >= start - 4) mask &= ~(0xFFFF010Fu);
+      if (m.shd_event >= start - 4) mask &= ~(0xFFFF010Fu | SHD_ERROR);
       if (m.shd_repeat_event >= start - 4 || m.shd_repeat_unknown) mask &= ~SHD_REPEAT;
       break;
     }

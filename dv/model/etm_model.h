@@ -77,6 +77,8 @@ void etm_model_sched_wake(int64_t now, int level, int node, int kind, int64_t va
 void etm_model_sched_table(int64_t now, int busy, int table, int write, int index, int word0,
                            int word1, int word2, int word3);
 void etm_model_sched_append(int64_t now, int bits, int sub);
+void etm_model_shadow_fault(int level, int index);
+int  etm_model_commit_read(int64_t end, int level, int index);
 int  etm_model_commit_open(int64_t start, int level, int index);
 int  etm_model_commit(int64_t start, int64_t end, int level, int index);
 void etm_model_discipline_strict(int on);

@@ -45,6 +45,8 @@ package etm_tb_pkg;
                                                      int write, int index, int word0, int word1,
                                                      int word2, int word3);
   import "DPI-C" function void etm_model_sched_append(longint now, int bits, int sub);
+  import "DPI-C" function void etm_model_shadow_fault(int level, int index);
+  import "DPI-C" function int etm_model_commit_read(longint finish, int level, int index);
   import "DPI-C" function int etm_model_commit_open(longint start, int level, int index);
   import "DPI-C" function int etm_model_commit(longint start, longint finish, int level,
                                                int index);

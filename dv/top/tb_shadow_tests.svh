@@ -293,6 +293,83 @@
     check_path_buckets(queue);
   endtask
 
+  // ==========================================================================
+  // Commit of a shadow word with an uncorrectable error
+  // ==========================================================================
+  // Two flipped bits in the exponent of the stored peak rate (1 Gb/s) would
+  // make it about 1,280 bytes per cycle. The commit must leave the active
+  // entry alone, so the queue keeps its 1 Gb/s.
+  task automatic flip_sub_shadow(int sub, int bit_index);
+    dut.u_cfg.u_shadow.u_sub_ram.u_ram.g_flops.mem[sub][bit_index] =
+        !dut.u_cfg.u_shadow.u_sub_ram.u_ram.g_flops.mem[sub][bit_index];
+  endtask
+
+  task automatic test_shadow_ecc_commit();
+    int           queue = qid(2, NORMAL_CLASS);
+    real          fast = gbps(1.0);
+    int           applied;
+    int           value;
+    int           count;
+    longint       fast_window = packets(400000);
+    real          measured;
+    logic [127:0] entry;
+    start();
+    set_port(2, PORT_RATE_MAX, 1 << 20);
+    set_group(2, 2);
+    set_sub(2, 2, .peak(rate(fast)), .peak_burst(burst(256)));
+    add_feed(queue, 6, 64, 64);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(4, 400000);
+
+    shadow_write(LVL_SUB, 2, rate(fast), 0, burst(256), 12'hFFF, 1);
+    etm_model_fault_planted();
+    etm_model_shadow_fault(LVL_SUB, 2);
+    flip_sub_shadow(2, SHD_PRATE_LSB + 13);
+    flip_sub_shadow(2, SHD_PRATE_LSB + 14);
+    commit(LVL_SUB, 2);
+    wait_commits(applied);
+    rd(REG_SHD_STATUS, value);
+    expect_true(value[SHD_ERROR_BIT], $sformatf("SHD_STATUS %08x: ERROR not set", value));
+    rd(REG_SHD_ERROR, value);
+    expect_true(value == ((LVL_SUB << SHD_LEVEL_LSB) | 2), $sformatf("SHD_ERROR %08x", value));
+    if (ECC_TABLES > ECC_TBL_CFG_SHADOW) begin
+      rd(REG_ECC_BASE + 8 * ECC_TBL_CFG_SHADOW + REG_ECC_COUNT, value);
+      count = value[31:16];
+    end else begin
+      count = int'(dut.u_cfg.shd_ecc_status[ECC_ST_UNCORR_LSB+:ECC_COUNT_W]);
+    end
+    expect_true(count >= 1, "uncorrectable shadow word not counted");
+    table_read(TBL_SUB_CFG, 2, entry);
+    expect_true(entry[TE_PRATE_LSB+:16] == rate(fast),
+                $sformatf("active peak rate %04x after the refused commit", entry[TE_PRATE_LSB+:16]));
+    table_read(TBL_SUB_SHADOW, 2, entry);
+    rd(REG_TBL_STATUS, value);
+    expect_true(value[TBL_RESULT_W:1] == TBL_ECC_ERROR,
+                $sformatf("TBL_STATUS %08x after a read of the bad shadow word", value));
+
+    open_window(queue, fast_window);
+    wait_cycles(int'(fast_window) + 1);
+    measured = real'(window_bytes) / real'(fast_window);
+    $display("1 Gb/s window after the refused commit: %0d bytes in %0d cycles", window_bytes,
+             fast_window);
+    figure("shadow_ecc_rate_1g", error_percent(measured, fast), "%", 0.5, 1'b0);
+
+    // Rewritten and committed again, the node commits normally; ERROR stays
+    // until SHD_STATUS is written
+    shadow_write(LVL_SUB, 2, rate(fast), 0, burst(256), 12'hFFF, 1);
+    commit(LVL_SUB, 2);
+    wait_commits(applied);
+    rd(REG_SHD_STATUS, value);
+    expect_true(value[SHD_ERROR_BIT], "ERROR cleared by a later commit");
+    wr(REG_SHD_STATUS, 0);
+    rd(REG_SHD_STATUS, value);
+    expect_true(!value[SHD_ERROR_BIT], "ERROR not cleared by a write");
+    feeding = 1'b0;
+    quiet();
+    check_path_buckets(queue);
+  endtask
+
   task automatic run_shadow_test(string name);
     case (name)
       "shadow_full_traffic": test_shadow_full_traffic();
@@ -301,6 +378,7 @@
       "shadow_long_pause": test_shadow_long_pause();
       "shadow_weights": test_shadow_weights();
       "shadow_rate_change": test_shadow_rate_change();
+      "shadow_ecc_commit": test_shadow_ecc_commit();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

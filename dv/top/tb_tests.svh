@@ -129,8 +129,8 @@
     logic [127:0] entry;
     int rw[$] = '{REG_MAX_LEN, REG_POOL_SIZE, REG_PRIO_RESERVE, REG_DYN_SHIFT, REG_INT_ENABLE,
                   REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1, REG_TBL_DATA2, REG_TBL_DATA3};
-    int ro[$] = '{REG_ID, REG_BUILD, REG_STATUS, REG_EVENT, REG_TIME, REG_TBL_STATUS};
-    int unmapped[$] = '{16'h0038, 16'h007C, 16'h008C, 16'h00A8, 16'h00FC, 16'h0140, 16'h1000,
+    int ro[$] = '{REG_ID, REG_BUILD, REG_STATUS, REG_EVENT, REG_TIME, REG_TBL_STATUS, REG_SHD_ERROR};
+    int unmapped[$] = '{16'h0038, 16'h007C, 16'h008C, 16'h00AC, 16'h00FC, 16'h0140, 16'h1000,
                         16'hFFFC};
     start();
     read_all_registers();

@@ -365,6 +365,12 @@ module tb_top;
                               dut.cfg_tbl_wdata[31:0], dut.cfg_tbl_wdata[63:32],
                               dut.cfg_tbl_wdata[95:64], dut.cfg_tbl_wdata[127:96]);
 
+      // End of a commit's shadow read
+      if (dut.u_cfg.seq_done && dut.u_cfg.seq_commit && !dut.cfg_tbl_write &&
+          dut.cfg_tbl_id >= TBL_QUEUE_SHADOW)
+        note(etm_model_commit_read(t, int'(dut.cfg_tbl_id) - TBL_QUEUE_SHADOW,
+                                   int'(dut.cfg_tbl_index)), "shadow commit");
+
       // Commit writes, from the token engine request to the end of the command
       if (dut.u_cfg.seq_commit && dut.cfg_tbl_write && dut.cfg_tbl_tok_valid && !commit_tok_seen) begin
         commit_start = t;

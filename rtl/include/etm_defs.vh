@@ -164,10 +164,12 @@ localparam integer SHD_WEIGHT_LSB   = 56;
 localparam [63:0] SHD_RESET         = 64'h01FF_FFFF_0000_FFFF;
 
 // Table command results
-localparam [1:0] TBL_OK        = 2'd0;
-localparam [1:0] TBL_BAD_INDEX = 2'd1;
-localparam [1:0] TBL_NODE_BUSY = 2'd2;
-localparam [1:0] TBL_BAD_TABLE = 2'd3;
+localparam integer TBL_RESULT_W  = 3;
+localparam [2:0] TBL_OK        = 3'd0;
+localparam [2:0] TBL_BAD_INDEX = 3'd1;
+localparam [2:0] TBL_NODE_BUSY = 3'd2;
+localparam [2:0] TBL_BAD_TABLE = 3'd3;
+localparam [2:0] TBL_ECC_ERROR = 3'd4;   // shadow word uncorrectable
 
 // ----------------------------------------------------------------------------
 // Rate, reciprocal and burst codes
@@ -221,6 +223,7 @@ localparam [15:0] REG_TBL_DATA2    = 16'h0098;
 localparam [15:0] REG_TBL_DATA3    = 16'h009C;
 localparam [15:0] REG_SHD_COMMIT   = 16'h00A0;
 localparam [15:0] REG_SHD_STATUS   = 16'h00A4;
+localparam [15:0] REG_SHD_ERROR    = 16'h00A8;
 localparam [15:0] REG_PORT_BASE    = 16'h0100;   // + 16 x port
 localparam [15:0] REG_PORT_RATE    = 16'h0000;
 localparam [15:0] REG_PORT_BURST   = 16'h0004;
@@ -232,13 +235,14 @@ localparam [15:0] REG_ECC_ADDR     = 16'h0004;
 
 localparam [31:0] ETM_ID_VALUE     = 32'h45544D10;
 
-// SHD_COMMIT and SHD_STATUS fields
+// SHD_COMMIT, SHD_STATUS and SHD_ERROR fields
 localparam integer SHD_INDEX_LSB    = 0;
 localparam integer SHD_LEVEL_LSB    = 16;
 localparam integer SHD_QUEUED_LSB   = 0;
 localparam integer SHD_QUEUED_W     = 4;
 localparam integer SHD_FULL_BIT     = 8;
 localparam integer SHD_REPEAT_BIT   = 9;
+localparam integer SHD_ERROR_BIT    = 10;
 localparam integer SHD_APPLIED_LSB  = 16;
 localparam integer SHD_APPLIED_W    = 16;
 localparam integer SHD_QUEUE_DEPTH  = 8;
