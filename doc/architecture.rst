@@ -291,7 +291,15 @@ subscribers and groups, the token engine applies it in a background slot
 of its lane, and the reciprocals come from ``etm_cfg_recip``. Because the
 guarded fields are written back as they were read, and no other write can
 come between the read and the write, the scheduler never refuses it. A
-commit's write does not go to the shadow RAM again.
+commit's write does not go to the shadow RAM again. When the shadow read
+returns ECC_ERROR, the arbiter ends the commit there. It writes nothing,
+pops the commit as applied, and sets the sticky ERROR flag with the level
+and index of the commit unless the flag is already set.
+
+Commit operations enter the sequencer like commands, so they wait in the
+same way for initialization (the token engine's and the three shadow
+clears). A commit queued in the first cycle after reset stays queued until
+then and cannot read a shadow word that the clear has not yet reached.
 
 The commit queue holds eight entries of level and index in flops. A new
 commit is compared with every queued entry to set REPEAT, which takes eight
@@ -318,8 +326,25 @@ A shadow access takes the read port for one cycle and returns the word in
 the next. The table command and the commit read never meet, because both
 run through the one sequencer. Each scrubber reads in every cycle without a
 table access, so a pass takes about as many cycles as its RAM has entries. The three RAMs share ECC
-table 15. Their counts are added with saturation, and the captured address
-is taken from the queue, subscriber and group RAM in that order.
+table 15. Their counts are added with saturation.
+
+The captured address of table 15 is kept in its own register, in the order
+in which the errors are found. Each RAM keeps its own first error, and a
+RAM's capture is taken as new in the cycle in which it appears or turns
+uncorrectable, and in the cycle after a clear, because a clear can replace
+an uncorrectable capture with a corrected error of the clear's own cycle.
+A new capture fills an empty register or replaces a corrected one when it
+is uncorrectable. Captures that are new in the same cycle are ranked
+uncorrectable first, then by level from the queue RAM. The register adds the
+level, which the register block places in ECC_ADDR bits 29:28 of table 15.
+It lags the RAMs' own captures by one cycle. The register block shows table
+15 only once its status bus holds 16 tables (ECC_TABLES). With fewer, the
+counts and the captured address are kept but cannot be read through the
+registers.
+
+The sequencer reports a shadow read whose word is uncorrectable with the
+result ECC_ERROR (4), which widens the command result to three bits. The
+word is still returned as stored.
 
 5. Rate, burst and reciprocal codes
 ===================================
@@ -1137,6 +1162,10 @@ Queue depth             Always (a forwarded depth reports    Fatal
 Queue head at dequeue   Not replaced by the forwarded        Fatal
                         successor
 Queue tail at enqueue   The queue is not empty               Fatal, link not written
+Shadow word at a        Always                               Commit ends without a write,
+commit                                                       SHD_STATUS.ERROR set
+Shadow word at a table  Always                               Result ECC_ERROR, word returned
+read                                                         as stored
 ======================  ===================================  ================================
 
 The fatal flags of the store and the queue table set a sticky flag in

@@ -166,6 +166,48 @@ was reviewed in the same way. The findings of that review are listed below.
      - The scrubber reads only words written since reset, and a null link is written into both link copies at allocation. Memory protection is not built yet.
      - None yet
 
+The shadow tables, the statistics unit and the extended memory protection were reviewed from the documents, and the findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-23
+     - Two bits flip in the exponent of a subscriber's stored peak rate code, so the shadow word reads as an unlimited rate. The datasheet committed an uncorrectable shadow word as stored, so the next commit of that subscriber lets it run at the port rate.
+     - High
+     - A commit whose shadow read is uncorrectable writes nothing. The error is counted in ECC table 15, SHD_STATUS.ERROR is set with the node in SHD_ERROR, and the commit counts as applied so the queue moves on. A table read of the word answers ECC_ERROR (result 4) with SLVERR.
+     - cfg_shadow_ecc, top_shadow_ecc_commit
+   * - DR-24
+     - After a clear the group shadow finds an uncorrectable error and later the queue shadow a corrected one. ECC_ADDR of table 15 was taken from the queue RAM first, so it named the corrected queue entry and hid the group entry.
+     - Medium
+     - Table 15 captures the first error over the three RAMs in time, an uncorrectable one replacing a corrected one, and holds the level in ECC_ADDR bits 29:28.
+     - cfg_shadow_capture (both orders, and two corrected errors)
+   * - DR-25
+     - SHD_COMMIT is written in the first cycle after reset, before the shadow clear has reached the node, so a commit that ran at once would apply the RAM's power-up contents.
+     - Medium
+     - Commits already entered the table sequencer, which waits for initialization. The datasheet now states that a commit written during initialization is queued and applied after it ends.
+     - cfg_commit_init, cfg_commit_init_s256 (shadow RAMs started from random contents)
+   * - DR-26
+     - A release's handshake and a commit's cut-over fall in the same cycle. One section gave such a release the old codes and another the new ones, and the commit window was defined on internal signals while the split was defined on handshakes.
+     - Low
+     - One rule is stated in section 5.6 of the datasheet and used in sections 7.4 and 10. A handshake before the cut-over cycle uses the old codes and one at or after it the new codes, and the window and the handshakes are counted in the same cycles.
+     - top_shadow_full_traffic, top_shadow_full_traffic_committed, top_shadow_full_traffic_group (the model accepts one cut-over per commit inside the window)
+   * - DR-27
+     - A second write is accepted while the response of a table command is pending. If it were applied at once, a commit written after the command would be applied before it and answered first.
+     - Low
+     - The slave accepts one further address and data while a response waits but applies a write only after the previous response was taken. The datasheet states this in section 6.
+     - cfg_axi_timing (second write sent while the first response is held), assertion a_write_after_response
+   * - DR-28
+     - The datasheet pointed to section 5.4.8 for the commit window, which lists only scheduler input timing.
+     - Low
+     - Both references point to section 5.6, which holds the window signals and the rule.
+     - None (document)
+
 2. Changes to the plan
 ======================
 

@@ -182,7 +182,7 @@ wakes the node early. A committed wake-up is dropped when the new committed
 rate is zero. A node whose buckets are full stays full, so a model predicts
 it exactly when rates are written before traffic or on idle full nodes.
 A commit of a shadow entry (section 7.4) is such a write, and its window
-is given by internal signals in section 5.4.8.
+is given by internal signals in section 5.6.
 
 5.3 Eligibility
 ---------------
@@ -797,8 +797,14 @@ operation, so a model reads the table write that reaches the scheduler
 (``sch_tbl_done``) from them. The write of a commit starts in the first
 cycle of ``cfg_tbl_tok_valid`` with ``cfg_tbl_write`` and
 ``u_cfg.seq_commit`` high, and ends in the cycle in which ``u_cfg.seq_done``
-is high with both. The token engine applies the new codes at one cycle of
-that window.
+is high with both. The token engine applies the new codes at one cycle K of
+that window. A release whose dequeue handshake is before cycle K uses the old
+codes, and one whose handshake is in cycle K or later uses the new codes.
+The window and the handshakes are counted in the same cycles (TIME), and no
+shift between them is needed. The token engine stamps the write with K and a
+release with its handshake cycle, and a release takes the token engine in
+the cycle after its handshake, ahead of a write, so a write is never applied
+in the cycle that follows the handshake of a release.
 
 The list appends are given so that a model that does not mirror the
 activation queues can place each append exactly. A model that uses them
@@ -813,6 +819,13 @@ The registers are 32 bits wide at the byte addresses below. Reading an
 unmapped address returns 0 with SLVERR. Writing an unmapped address or a
 read-only register returns SLVERR and changes nothing. WSTRB is honoured byte
 by byte. Reserved bits read as 0.
+
+The AXI4-Lite slave applies one write at a time. While a write is applied or
+its response waits, the slave can accept one further write address and
+write data, but it does not apply that write until the response of the
+previous write has been taken (BVALID and BREADY high). Writes therefore take
+effect, and are answered, in the order of their handshakes. Reads are
+handled in the same way among themselves.
 
 =============  ==============  ======  ==========  ===========================
 Address        Name            Access  Reset       Fields
@@ -843,13 +856,14 @@ Address        Name            Access  Reset       Fields
 0x0080         TBL_CMD         RW      0           [3:0] table, [8] write,
                                                    [9] clear
 0x0084         TBL_INDEX       RW      0           [15:0] entry index
-0x0088         TBL_STATUS      RO      0           [0] busy, [2:1] result
+0x0088         TBL_STATUS      RO      0           [0] busy, [3:1] result
 0x0090-0x009C  TBL_DATA0..3    RW      0           Entry bits 0-127
 0x00A0         SHD_COMMIT      RW      0           [15:0] node, [17:16] level;
                                                    a write commits the node
 0x00A4         SHD_STATUS      RO/WC   0           [3:0] QUEUED, [8] FULL,
-                                                   [9] REPEAT, [31:16]
-                                                   APPLIED
+                                                   [9] REPEAT, [10] ERROR,
+                                                   [31:16] APPLIED
+0x00A8         SHD_ERROR       RO      0           [15:0] node, [17:16] level
 0x0100+16p     PORT_RATE       RW      0x07D0      [15:0] bytes per cycle,
                                                    8.8 fixed point
 0x0104+16p     PORT_BURST      RW      16384       [23:0] bytes
@@ -857,13 +871,14 @@ Address        Name            Access  Reset       Fields
 0x010C+16p     PORT_QUANTUM    RW      256         [15:0] DRR quantum unit
 0x0200+8t      ECC_COUNT       RO/WC   0           [15:0] corrected, [31:16]
                                                    uncorrectable, saturating
-0x0204+8t      ECC_ADDR        RO      0           [15:0] address, [30]
+0x0204+8t      ECC_ADDR        RO      0           [15:0] address, [29:28]
+                                                   level (table 15), [30]
                                                    uncorrectable, [31] valid
 =============  ==============  ======  ==========  ===========================
 
 RO/WC registers are cleared by any write, which returns OKAY. In SHD_STATUS
-only REPEAT is cleared. CTRL.ENABLE
-starts and stops scheduling decisions. Descriptors are admitted whether or
+only REPEAT and ERROR are cleared, and SHD_ERROR is cleared with ERROR.
+CTRL.ENABLE starts and stops scheduling decisions. Descriptors are admitted whether or
 not the block is enabled. A write that changes CTRL.MODE_100G while ENABLE
 is 1 (before or after the write) or while STATUS.DRAINED is 0 returns SLVERR
 and changes nothing. In 1x100G mode (MODE_100G = 1) every group is served on
@@ -900,9 +915,13 @@ Result   Name                 Cause
 2        NODE_BUSY            Guarded field changed on a busy node
 3        BAD_TABLE            Unknown or unbuilt table, or a write to a
                               read-only table
+4        ECC_ERROR            Read of a shadow entry whose word has an
+                              uncorrectable error
 =======  ===================  =======================================
 
-A refused command writes nothing. A guarded field is a subscriber's group or
+A refused command writes nothing. ECC_ERROR is answered with SLVERR like a
+refusal, and the entry is left in TBL_DATA0 to TBL_DATA3 as stored, which can
+be wrong in any field. A guarded field is a subscriber's group or
 priority enable, or a group's port. A change of a guarded field is accepted
 only while the node is idle: no descriptor stored in it, no decision in
 flight through it and not parked (its peak bucket at or above zero as last
@@ -1013,15 +1032,24 @@ oldest is applied. A write with level 3
 or an index beyond the level's table returns SLVERR and queues nothing. The
 commit queue holds eight commits and applies them one at a time in the
 order of their handshakes, in the background. A commit is applied as the
-configuration write of section 5.2 with the shadow fields, at the cycle
-given in section 5.4.8. New codes are used by every release whose handshake
-follows that cycle. A new weight is used from the node's next DRR quantum,
+configuration write of section 5.2 with the shadow fields, at the cycle K
+given in section 5.6. A release whose handshake is before cycle K uses the
+old codes, and one whose handshake is in cycle K or later uses the new
+codes. A new weight is used from the node's next DRR quantum,
 because a deficit already granted is kept. A commit never changes a guarded
-field (section 7.1), so it is never refused.
+field (section 7.1), so the scheduler never refuses it.
 
-A commit is applied within 400 cycles of the later of its own handshake and
-the application of the commit before it. Under full traffic a commit takes
-about 50 cycles (Electra-TM Verification Plan, section 5). A commit of a
+SHD_COMMIT can be written at any time after reset, including the first
+cycle in which the AXI4-Lite port accepts a write. A commit written during
+initialization is queued and counted in QUEUED as usual, and is applied
+after initialization ends (section 9). It then reads the shadow entry as
+the clear left it, so a commit written before any shadow write applies the
+reset configuration.
+
+A commit is applied within 400 cycles of the latest of its own handshake,
+the end of initialization and the application of the commit before it.
+Under full traffic a commit takes about 50 cycles (Electra-TM Verification
+Plan, section 5). A commit of a
 node whose previous commit is still queued waits in the queue behind it and sets
 SHD_STATUS.REPEAT, and both apply the same shadow values, because a shadow
 write waits for the queue to empty. The status register is described below.
@@ -1033,8 +1061,18 @@ Bits     Field       Meaning
 8        FULL        QUEUED is 8
 9        REPEAT      A commit was queued while an earlier commit of the
                      same node was queued. Cleared by any write
-31:16    APPLIED     Commits applied since reset, wrapping
+10       ERROR       A commit found an uncorrectable error in its shadow
+                     word and was not applied. Cleared by any write
+31:16    APPLIED     Commits applied since reset, wrapping, refused
+                     commits of bit 10 included
 =======  ==========  ==================================================
+
+A commit whose shadow read finds an uncorrectable error writes nothing, so
+the node keeps its active entry and traffic keeps its rates. The error is
+counted in ECC table 15 (section 11.1), ERROR is set, the commit counts in
+APPLIED and the queue moves on to the next commit. SHD_ERROR holds the level
+and index of the first such commit after ERROR was last cleared. Software
+writes the shadow entry again and commits the node once more.
 
 A write to table 0, 1 or 2 applies every field at once, as without the
 shadow tables, and also writes the rates, bursts and weight into the shadow
@@ -1078,10 +1116,10 @@ After reset an initialization sequence writes every table, the counters
 included, which takes about as many cycles as the larger of the queue and
 descriptor counts (65,536 in the default build). The AXI4-Lite port accepts
 and answers register accesses from the first cycle after the internal reset
-is released. Table commands wait until initialization ends, and enqueue
-TREADY stays low until then. STATUS.INIT_DONE and INT_STATUS.INIT_DONE rise
-when it ends. A transfer offered in the first cycle in which TREADY is high
-is accepted normally.
+is released. Table commands and commits wait until initialization ends,
+and enqueue TREADY stays low until then. STATUS.INIT_DONE and
+INT_STATUS.INIT_DONE rise when it ends. A transfer offered in the first
+cycle in which TREADY is high is accepted normally.
 
 10. Concurrent requests
 =======================
@@ -1109,17 +1147,23 @@ The outcomes below hold where requests meet on one address or resource.
   computes it from the new codes, and a write after a release moves the
   release's wake-up to the time of the new codes.
 * A commit and a release of one node in the same cycle or one cycle apart,
-  in either order. The commit takes effect at one cycle of the window of
-  section 5.4.8. A release whose handshake is before that cycle refills and
+  in either order. The commit takes effect at one cycle K of the window of
+  section 5.6. A release whose handshake is before cycle K refills and
   debits at the old codes, and the commit then refills the buckets from
-  that release to its own cycle at the old rates and caps them at the new
-  bursts. A release whose handshake is in that cycle or later uses the new
-  codes. Every release is applied exactly once, in handshake order.
+  that release to cycle K at the old rates and caps them at the new bursts.
+  A release whose handshake is in cycle K or later uses the new codes.
+  Every release is applied exactly once, in handshake order.
 * Two commits of one node. The second waits behind the first, both are
   applied, and REPEAT is set (section 7.4).
 * A commit against a table command or another commit. Commits and table
   commands take effect in the order of their AXI4-Lite handshakes, because
-  a table command waits until every commit before it has been applied.
+  a write is applied only after the previous write was answered (section 6)
+  and a table command waits until every commit before it has been applied.
+* A commit written during initialization. It is queued and applied after
+  initialization ends (section 7.4).
+* A commit of a shadow word with an uncorrectable error. Nothing is
+  written, ERROR is set and the commits behind it are applied in order
+  (section 7.4).
 * A PORT_OVERHEAD or PORT_QUANTUM write against decisions on the port.
   The scheduler uses the register value of the cycle before each pick, and
   the debit of a decision in flight keeps the overhead it was made with.
@@ -1176,12 +1220,15 @@ Table  Name             Entries          Word           Error class
 =====  ===============  ===============  =============  ==============
 
 Table 15 covers the three shadow RAMs, each with its own scrubber. Its
-counts are the saturating sums of the three RAMs' counts. Its captured
-address is the entry index of the queue shadow if that RAM has captured an
-error, else that of the subscriber shadow, else that of the group shadow,
-so software reads the entry in all three shadow tables to find it. A shadow
-word with an uncorrectable error is returned as stored by a table read and
-is committed as stored.
+counts are the saturating sums of the three RAMs' counts. Its ECC_ADDR
+follows the rule of section 11.3 over the three RAMs together, by the cycle
+in which each error is found, and holds the level of the entry (0 queue,
+1 subscriber, 2 group) in bits 29:28 with the entry index in bits 15:0.
+When errors of two RAMs are found in one cycle, an uncorrectable one is
+captured first and then the lowest level. ECC_ADDR of table 15 follows an
+error one cycle later than its counts. A shadow word with an
+uncorrectable error is returned as stored by a table read, with the result
+ECC_ERROR (section 7.1), and a commit of it writes nothing (section 7.4).
 
 11.2 Scrubbing
 --------------

@@ -307,11 +307,18 @@ ECC registers, clears and interrupt causes          cfg_ecc
 Shadow writes and reads of both copies at every     cfg_shadow, cfg_shadow_s256_q1,
 level, commits with their read and write, queue     cfg_commit_wait, cfg_commit_wait_s2k,
 full, a repeated node, refused commits, a table     cfg_shadow_ecc
-command behind commits, shadow RAM errors
+command behind commits, shadow RAM errors, a
+commit of an uncorrectable shadow word
+Captured address of the shadow RAMs in time         cfg_shadow_capture
+order, with the level
+Commit written in the first cycle after reset,      cfg_commit_init, cfg_commit_init_s256
+shadow RAMs from random contents
 Commits under full traffic, during a pause, of      top_shadow_full_traffic,
 weights and of a rate from 10 Mb/s to 1 Gb/s and    top_shadow_full_traffic_committed,
 back, with every bucket predicted across them       top_shadow_long_pause, top_shadow_weights,
                                                     top_shadow_rate_change
+Commit of an uncorrectable shadow word under        top_shadow_ecc_commit
+traffic: active entry kept, rate held at 1 Gb/s
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
 fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal
 access in the first cycle after reset
@@ -513,7 +520,8 @@ Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.99
 Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
                                     block shows once it has 16 tables. Until then their counts
                                     are checked on the internal status bus only
-                                    (cfg_shadow_ecc).
+                                    (cfg_shadow_ecc, cfg_shadow_capture,
+                                    top_shadow_ecc_commit).
 Store bench load                    The random, reset and chains tests of the store bench queue
                                     their decisions in order, so a chain started near a queue's
                                     head can slow every decision behind it. Nothing in them
