@@ -1928,6 +1928,14 @@ module tb_etm_cfg;
           $sformatf("%s: captured valid %0d kind %0d level %0d index %0d, expected %0d %0d %0d", name,
                     status[ECC_ST_VALID_BIT], status[ECC_ST_KIND_BIT], dut.shd_ecc_level,
                     status[ECC_ST_ADDR_LSB+:16], uncorr, level, index));
+
+    // Through the registers once the status bus holds table 15
+    if (ECC_TABLES > ECC_TBL_CFG_SHADOW) begin
+      logic [31:0] value;
+      read_value(REG_ECC_BASE + 8 * ECC_TBL_CFG_SHADOW + REG_ECC_ADDR, value);
+      check(value == {1'b1, uncorr, 2'(level), 12'd0, 16'(index)},
+            $sformatf("%s: ECC_ADDR of table 15 0x%08h", name, value));
+    end
   endtask
 
   task automatic test_shadow_capture();
