@@ -513,6 +513,18 @@ top_shadow_group_slot_loss          Slot use 0.996 against 0.999 at seed 70. Whi
                                     entries lose slots as well (0.997), so the cause is in the
                                     handling of a group configuration write, not in the
                                     commit path. The same test passes at seed 75.
+top_shadow_full_traffic_group       Slot use 0.9974 against 0.999 at seed 75, with ten
+                                    subscriber peak headroom mismatches of about 120 bytes.
+                                    The symptom is that of top_shadow_group_slot_loss, and the
+                                    test fails with the same figures on the integration
+                                    branch without the shadow error fixes.
+top_shadow_weights                  About 20,000 scheduler model mismatches from cycle 8,618:
+                                    a head read names another subscriber than the decision
+                                    record, and appends arrive that the activation queues do
+                                    not give. Both share figures are met (0.15% and 0.05%).
+                                    The test fails with the same counts on the integration
+                                    branch without the shadow error fixes. The cause is not
+                                    yet found.
 Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with no
                                     margin (0.9990). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an

@@ -13,6 +13,7 @@ module etm_cfg_shadow_chk #(
     input wire               commit_done,
     input wire               push,
     input wire               pop,
+    input wire               shadow_bad,
     input wire [COUNT_W-1:0] count_q,
     input wire [STATE_W-1:0] state_q,
     input wire               seq_start,
@@ -39,6 +40,10 @@ module etm_cfg_shadow_chk #(
   a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> count_q != '0)
     else $error("commit popped from an empty queue");
+
+  a_bad_word_ends : assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_bad |-> pop ##1 (state_q == ST_IDLE) && !seq_start)
+    else $error("commit of an uncorrectable shadow word went on to the active entry");
 
   a_count_step : assert property (@(posedge clk) disable iff (!rst_n)
       1'b1 |=> count_q == $past(count_q) + $past(push) - $past(pop))
@@ -84,6 +89,7 @@ bind etm_cfg_shadow_commit etm_cfg_shadow_chk #(
     .commit_done (commit_done),
     .push        (push),
     .pop         (pop),
+    .shadow_bad  (shadow_bad),
     .count_q     (count_q),
     .state_q     (state_q),
     .seq_start   (seq_start),
