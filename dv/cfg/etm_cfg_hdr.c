@@ -139,6 +139,11 @@ static const unsigned header_values[] = {
     ETM_ECC_TOK_G_CFG,
     ETM_ECC_SCH_APPEND,
     ETM_ECC_SCH_APPEND_COPY,
+    ETM_REG_SHD_ERROR,
+    ETM_SHD_ERROR,
+    ETM_TBL_ECC_ERROR,
+    ETM_TBL_STATUS_RESULT_MASK,
+    ETM_ECC_ADDR_LEVEL_SHIFT,
 };
 
 unsigned etm_hdr_count(void)
