@@ -207,6 +207,51 @@ The shadow tables, the statistics unit and the extended memory protection were r
      - Low
      - Both references point to section 5.6, which holds the window signals and the rule.
      - None (document)
+   * - DR-29
+     - Two dequeue handshakes in consecutive cycles, after a stall of TREADY, would bring two release updates into a counter bank and a token lane within one slot, and a table command of the statistics unit would find no free cycle.
+     - Medium
+     - The dequeue arbiter presents the next descriptor no earlier than the second cycle after a handshake. The Interface Specification, section 3.3, now states it.
+     - top_deq_backpressure_s256_q4, top_deq_backpressure_s2k_q8 (smallest gap seen, 2 cycles)
+   * - DR-30
+     - A drop whose enqueue handshake is in the cycle of the TBL_CMD handshake reaches the statistics unit up to four cycles later. A command taken before it would leave the drop out of the value returned, against the rule of the Interface Specification, section 10.
+     - Medium
+     - No change. The design follows the rule at every offset tested.
+     - top_sts_clear_offsets, top_sts_clear_offsets_q1 (releases and drops of the node from 8 cycles before to 24 after the command)
+   * - DR-31
+     - A stage that forwarded the value a read-and-clear returns, rather than the zero it writes, would bring the cleared count back with the next update of the node.
+     - Low
+     - Every stage holds the value written, and the returned value has a register of its own. The architecture now says so.
+     - sts_clear_offsets, top_sts_clear_offsets
+   * - DR-32
+     - The carry into the high halves and the wrap at 2^64 take seconds of line rate to reach, and the counter tables are read only.
+     - Medium
+     - The unit testbench preloads counters near the carry and the wrap in the RAM simulation model. The shipped design is unchanged.
+     - sts_carry
+   * - DR-33
+     - The scrubber reads the old head word of an empty queue with a single error, and an enqueue writes that word in the cycle the read data arrive. Loading the correction then would write the old head over the new one.
+     - High
+     - A correction is not loaded when the owner writes its address in the cycle the read data arrive, and a waiting correction is cancelled by an owner write of its address. The architecture, section 14.2, now states both.
+     - ecc_race, ecc_race_wide, ecc_race_macro, top_ecc_head_race, checker of the protected RAM
+   * - DR-34
+     - A configuration write, or a commit, that raises the rate of a parked node, or restores a node closed by an uncorrectable configuration word, leaves the node parked until its old wake-up time.
+     - Medium
+     - Fixed with DR-17. The write retimes the node's parked entries from the new rates.
+     - top_dr17_rate_raise_parked, top_shadow_rate_change, whl_retime_256
+   * - DR-35
+     - The append word is decoded, updated and encoded again within one cycle of the cache pipeline, and no timing figure covered that path.
+     - Medium
+     - The write-back has its own encoder. The synthesis estimate of the scheduler at the default build puts the decoder path to the fatal flag at +59 ps.
+     - make synth-one SYNTH_ONE_TOP=etm_sch SYNTH_ONE_BUILD=default
+   * - DR-36
+     - Under one enqueue and one decision in every slot, as with 40-byte descriptors at line rate, the queue depth RAM has no free read, so its scrubber makes no progress.
+     - Medium
+     - Not fixed. Listed in the known issues of the Electra-TM Verification Plan.
+     - None yet
+   * - DR-37
+     - A second node closed by an uncorrectable configuration word in one table cannot be identified from the registers, and a closed node's queues keep taking pool descriptors.
+     - Medium
+     - Not fixed. Listed in the known issues of the Electra-TM Verification Plan.
+     - None yet
 
 2. Changes to the plan
 ======================
