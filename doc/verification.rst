@@ -579,9 +579,14 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     again on every pass.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
-                                    both fill every slot (above line rate, as in
-                                    enq_qd_scrub_linerate_q4). Its pass time is bounded only
-                                    at line rate.
+                                    both fill every slot. This happens at line rate with
+                                    40-byte descriptors, one enqueue and one decision in every
+                                    slot (design review finding DR-36), and in
+                                    enq_qd_scrub_linerate_q4. The pass time is then unbounded.
+Closed nodes                        Only the first node closed by an uncorrectable
+                                    configuration word in a table is captured in ECC_ADDR,
+                                    and admission keeps taking descriptors into the queues of
+                                    a closed node (design review finding DR-37).
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
                                     estimate at the default build meets 2.5 ns with 22 ps to
                                     spare in etm_dsc (refill link read and decoder to the
