@@ -205,9 +205,10 @@ module etm_sch (
   wire [15:0]       rel_r1_queue;
   wire [14:0]       rel_r1_debit;
   wire [4*HR_W-1:0] rel_r1_hr;
+  wire [8:0]        rel_r1_group;
+  wire [HR_W-1:0]   rel_r1_group_hr;
   wire              rel_r2;
   wire [8:0]        rel_r2_group;
-  wire [14:0]       rel_r2_debit;
   wire [2*HR_W-1:0] rel_r2_hr;
 
   etm_sch_flight u_flight (
@@ -227,9 +228,10 @@ module etm_sch (
       .rel1_queue   (rel_r1_queue),
       .rel1_debit   (rel_r1_debit),
       .rel1_hr      (rel_r1_hr),
+      .rel1_group   (rel_r1_group),
+      .rel1_group_hr(rel_r1_group_hr),
       .rel2_valid   (rel_r2),
       .rel2_group   (rel_r2_group),
-      .rel2_debit   (rel_r2_debit),
       .rel2_hr      (rel_r2_hr)
   );
 
@@ -268,7 +270,6 @@ module etm_sch (
       .list_ne_prio    (ne_prio),
       .list_ne_commit  (ne_commit),
       .list_ne_excess  (ne_excess),
-      .edit_valid      (phase && edit_valid),
       .edit_group      (sel_group),
       .edit_list       (s1_list),
       .edit_move_list  (move_list),
@@ -289,9 +290,11 @@ module etm_sch (
       .late_debit      (pick_debit),
       .late_class_debit(pick_class_debit),
       .late_class      (pick_class),
+      .rel_pre_group   (rel_r1_group),
+      .rel_pre_debit   (rel_r1_debit),
+      .rel_pre_hr_peak (rel_r1_group_hr),
       .rel_valid       (rel_r2),
       .rel_group       (rel_r2_group),
-      .rel_debit       (rel_r2_debit),
       .rel_hr_peak     (rel_r2_hr[0+:HR_W]),
       .rel_hr_commit   (rel_r2_hr[HR_W+:HR_W]),
       .wake_valid      (whl_g_wake_valid),

@@ -25,11 +25,12 @@ module etm_sch_flight (
     output wire [15:0]       rel1_queue,
     output wire [14:0]       rel1_debit,
     output wire [4*26-1:0]   rel1_hr,
+    output wire [8:0]        rel1_group,
+    output wire [25:0]       rel1_group_hr,
 
     // Release, second stage (phase 0): writes and group update
     output reg               rel2_valid,
     output reg  [8:0]        rel2_group,
-    output reg  [14:0]       rel2_debit,
     output reg  [2*26-1:0]   rel2_hr
 );
 
@@ -144,12 +145,13 @@ module etm_sch_flight (
       rel2_hr    <= hr_q[4*HR_W+:2*HR_W];
       rel2_tag   <= tag_q;
       rel2_group <= entry[EN_GROUP_LSB+:GROUP_W];
-      rel2_debit <= entry[EN_DEBIT_LSB+:DEBIT_W];
     end
   end
 
   assign rel1_queue = entry[EN_QUEUE_LSB+:QUEUE_W];
   assign rel1_debit = entry[EN_DEBIT_LSB+:DEBIT_W];
   assign rel1_hr    = hr_q[4*HR_W-1:0];
+  assign rel1_group = entry[EN_GROUP_LSB+:GROUP_W];
+  assign rel1_group_hr = hr_q[4*HR_W+:HR_W];
 
 endmodule

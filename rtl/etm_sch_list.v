@@ -173,9 +173,12 @@ module etm_sch_list (
   end
 
   // Outcome of the edit for the port level check: the edited list empties,
-  // or the moved subscriber opens the other list
-  assign edit_clear = edit_now && edit_remove && edit_alone;
-  assign edit_set   = move_now;
+  // or the moved subscriber opens the other list. A removal or a move is
+  // always an edit, so the late edit valid is left out.
+  wire edit_live = phase && ne_q[edit_list][edit_group];
+
+  assign edit_clear = edit_live && edit_remove && edit_alone;
+  assign edit_set   = edit_live && move_valid && (move_list != edit_list);
 
   // ==========================================================================
   // Heads of the next candidate group

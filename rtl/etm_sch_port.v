@@ -15,7 +15,6 @@ module etm_sch_port (
     input  wire [511:0]              list_ne_prio,
     input  wire [511:0]              list_ne_commit,
     input  wire [511:0]              list_ne_excess,
-    input  wire                      edit_valid,
     input  wire [8:0]                edit_group,
     input  wire [1:0]                edit_list,
     input  wire [1:0]                edit_move_list,
@@ -41,10 +40,12 @@ module etm_sch_port (
     input  wire [8*15-1:0]           late_class_debit,
     input  wire [2:0]                late_class,
 
-    // Release headroom of a group
+    // Release headroom of a group, read in phase 1 and written in phase 0
+    input  wire [8:0]                rel_pre_group,
+    input  wire [14:0]               rel_pre_debit,
+    input  wire [25:0]               rel_pre_hr_peak,
     input  wire                      rel_valid,
     input  wire [8:0]                rel_group,
-    input  wire [14:0]               rel_debit,
     input  wire [25:0]               rel_hr_peak,
     input  wire [25:0]               rel_hr_commit,
 
@@ -99,9 +100,12 @@ module etm_sch_port (
 
   reg [CREDIT_W-1:0]  prio_credit  [0:NUM_PORTS-1];
   reg [CREDIT_W-1:0]  norm_credit  [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W-1:0] rr_prio    [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W-1:0] rr_commit  [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W-1:0] drr_ptr    [0:NUM_PORTS-1];
+  // Round-robin pointers are kept as masks of the groups at or above them
+  reg [NUM_GROUPS-1:0]  rr_prio    [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  rr_commit  [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  drr_ptr    [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  port_member[0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  margin_neg;
   reg [1:0]           port_rr_prio;
   reg [1:0]           port_rr_norm;
   reg [NFLIGHT_W-1:0] norm_flight  [0:NUM_PORTS-1];
@@ -120,7 +124,8 @@ module etm_sch_port (
   reg                        late_q_moved;
   reg                        late_q_drr;
   reg                        late_q_rotate;
-  reg                        late_q_neg;
+  reg signed [MARGIN_W-1:0]  late_q_margin;
+  reg [NUM_GROUPS-1:0]       late_q_above;
   reg [DEBIT_W-1:0]          late_q_debit;
   reg signed [DEFICIT_W-1:0] late_q_base;
   reg signed [DEFICIT_W-1:0] late_q_quantum;
@@ -139,7 +144,8 @@ module etm_sch_port (
   // Bands
   // ==========================================================================
   // In 1x100G mode every group belongs to port 0 whatever its port field.
-  reg [NUM_GROUPS-1:0] margin_neg;
+  // The margin signs and port members are flops, so the port select starts
+  // from registers.
   reg [NUM_GROUPS-1:0] band_prio;
   reg [NUM_GROUPS-1:0] band_commit;
   reg [NUM_GROUPS-1:0] band_excess;
@@ -156,8 +162,6 @@ module etm_sch_port (
 
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      margin_neg[g]  = (late_q && late_q_group == g[GROUP_IDX_W-1:0]) ? late_q_neg :
-                                                                      group_margin[g][MARGIN_W-1];
       band_prio[g]   = !margin_neg[g] && list_ne_prio[g];
       band_commit[g] = !margin_neg[g] && !group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
@@ -167,10 +171,9 @@ module etm_sch_port (
       alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
       alt_excess_bits[g] = band_excess[g] && !picked_mask[g];
     end
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        on_port[p][g] = mode_q ? (p == 0) : (group_port[g] == p[1:0]);
-      end
+    on_port[0] = port_member[0] | {NUM_GROUPS{mode_q}};
+    for (p = 1; p < NUM_PORTS; p = p + 1) begin
+      on_port[p] = port_member[p] & {NUM_GROUPS{!mode_q}};
     end
   end
 
@@ -207,20 +210,36 @@ module etm_sch_port (
     end
   endfunction
 
-  // First request at or after the pointer, else the first request
+  // First request in the pointer mask, else the first request
   function automatic [GROUP_IDX_W:0] rr_pick(input [NUM_GROUPS-1:0] req,
-                                             input [GROUP_IDX_W-1:0] ptr);
-    integer i;
-    reg [NUM_GROUPS-1:0] upper;
-    reg [GROUP_IDX_W:0]  hi;
-    reg [GROUP_IDX_W:0]  lo;
+                                             input [NUM_GROUPS-1:0] mask);
+    reg [GROUP_IDX_W:0] hi;
+    reg [GROUP_IDX_W:0] lo;
     begin
-      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
-        upper[i] = req[i] && (i >= ptr);
-      end
-      hi      = first_set(upper);
+      hi      = first_set(req & mask);
       lo      = first_set(req);
       rr_pick = hi[GROUP_IDX_W] ? hi : lo;
+    end
+  endfunction
+
+  // Pointer masks of the groups above a group, and from it on. A pointer
+  // past the last group wraps to 0, whose mask is full, and an empty mask
+  // picks the same group.
+  function automatic [NUM_GROUPS-1:0] groups_above(input [GROUP_IDX_W-1:0] group);
+    integer i;
+    begin
+      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
+        groups_above[i] = (i > group);
+      end
+    end
+  endfunction
+
+  function automatic [NUM_GROUPS-1:0] groups_from(input [GROUP_IDX_W-1:0] group);
+    integer i;
+    begin
+      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
+        groups_from[i] = (i >= group);
+      end
     end
   endfunction
 
@@ -250,7 +269,7 @@ module etm_sch_port (
   reg [3:0]             port_has_norm;
   reg [2:0]             port_prio_pick;
   reg [2:0]             port_norm_pick;
-  reg [GROUP_IDX_W-1:0] drr_ptr_now    [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  drr_ptr_now    [0:NUM_PORTS-1];
   // The found bit of the priority and excess picks is implied by the port
   // select, which saw the same band bits.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -272,7 +291,7 @@ module etm_sch_port (
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       drr_ptr_now[p] = (late_q && late_q_rotate && late_q_port == p[1:0]) ?
-                       late_q_group + 1'b1 : drr_ptr[p];
+                       late_q_above : drr_ptr[p];
       port_has_prio[p]     = |(band_prio & on_port[p]) && (prio_credit[p] != 0);
       port_has_norm[p]     = |((band_commit | band_excess) & on_port[p]) &&
                              (norm_credit[p] != 0) && norm_open[p];
@@ -404,8 +423,9 @@ module etm_sch_port (
   wire still_both    = still_for(ne_both, cand_band, cand_cneg);
   wire still_edited  = edit_clear ? (edit_set ? still_both : still_cleared) :
                                     (edit_set ? still_opened : still_plain);
-  wire cand_still    = !cand_margin[MARGIN_W-1] &&
-                       ((edit_valid && cand_same) ? still_edited : still_plain);
+  // The edit outcome flags are low without an edit, so the edited check
+  // then equals the plain one.
+  wire cand_still    = !cand_margin[MARGIN_W-1] && (cand_same ? still_edited : still_plain);
 
   // A fresh deficit is one quantum, which is above zero unless the unit is
   // zero, so the skip test needs no product.
@@ -441,6 +461,11 @@ module etm_sch_port (
 
   // Both groups are decoded and added early, and the late choice selects
   reg [NUM_GROUPS-1:0] check_hit;
+
+  wire [NUM_GROUPS-1:0] check_above = use_alt ? groups_above(alt_cand_group) :
+                                                groups_above(cand_group);
+  wire [NUM_GROUPS-1:0] check_from  = use_alt ? groups_from(alt_cand_group) :
+                                                groups_from(cand_group);
 
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
@@ -501,21 +526,32 @@ module etm_sch_port (
   wire signed [DEFICIT_W-1:0] alt_raised  = (alt_fresh ? 26'sd0 : alt_stored) +
                                             $signed({2'b00, alt_product});
 
+  // Both raised deficits are registered, and the choice of the check is
+  // applied in phase 0, to keep the adders off the end of the check.
   reg                        skip_q;
   reg [GROUP_IDX_W-1:0]      skip_q_group;
-  reg signed [DEFICIT_W-1:0] skip_q_deficit;
+  reg                        skip_q_alt;
+  reg signed [DEFICIT_W-1:0] skip_q_cand_deficit;
+  reg signed [DEFICIT_W-1:0] skip_q_alt_deficit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skip_q         <= 1'b0;
-      skip_q_group   <= {GROUP_IDX_W{1'b0}};
-      skip_q_deficit <= {DEFICIT_W{1'b0}};
+      skip_q              <= 1'b0;
+      skip_q_group        <= {GROUP_IDX_W{1'b0}};
+      skip_q_alt          <= 1'b0;
+      skip_q_cand_deficit <= {DEFICIT_W{1'b0}};
+      skip_q_alt_deficit  <= {DEFICIT_W{1'b0}};
     end else begin
-      skip_q         <= skip_now;
-      skip_q_group   <= check_group;
-      skip_q_deficit <= use_alt ? alt_raised : cand_raised;
+      skip_q              <= skip_now;
+      skip_q_group        <= check_group;
+      skip_q_alt          <= use_alt;
+      skip_q_cand_deficit <= cand_raised;
+      skip_q_alt_deficit  <= alt_raised;
     end
   end
+
+  wire signed [DEFICIT_W-1:0] skip_q_deficit = skip_q_alt ? skip_q_alt_deficit :
+                                                            skip_q_cand_deficit;
 
   // ==========================================================================
   // Late debit capture (phase 1)
@@ -546,6 +582,8 @@ module etm_sch_port (
   reg signed [DEFICIT_W+1:0] class_after;
   reg signed [MARGIN_W+1:0]  class_kept;
   reg signed [MARGIN_W+1:0]  class_lifted;
+  reg signed [MARGIN_W-1:0]  class_margin_kept  [0:7];
+  reg signed [MARGIN_W-1:0]  class_margin_lifted[0:7];
   integer                    cls;
 
   always @(*) begin
@@ -560,12 +598,19 @@ module etm_sch_port (
       class_rotate[cls]     = (class_after <= 0);
       class_neg_kept[cls]   = class_kept[MARGIN_W+1];
       class_neg_lifted[cls] = class_lifted[MARGIN_W+1];
+      class_margin_kept[cls]   = class_kept[MARGIN_W-1:0];
+      class_margin_lifted[cls] = class_lifted[MARGIN_W-1:0];
     end
   end
 
   wire late_neg = late_moved ?
                   (late_same ? class_neg_kept[late_class] : class_neg_lifted[late_class]) :
                   (late_same ? late_kept[MARGIN_W] : late_lifted[MARGIN_W]);
+
+  // Margin of the group after this debit, written in the next phase 0
+  wire signed [MARGIN_W-1:0] late_margin_new =
+      late_moved ? (late_same ? class_margin_kept[late_class] : class_margin_lifted[late_class]) :
+                   (late_same ? late_kept[MARGIN_W-1:0] : late_lifted[MARGIN_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -575,7 +620,8 @@ module etm_sch_port (
       late_q_moved   <= 1'b0;
       late_q_drr     <= 1'b0;
       late_q_rotate  <= 1'b0;
-      late_q_neg     <= 1'b0;
+      late_q_margin  <= {MARGIN_W{1'b0}};
+      late_q_above   <= {NUM_GROUPS{1'b0}};
       late_q_debit   <= {DEBIT_W{1'b0}};
       late_q_base    <= {DEFICIT_W{1'b0}};
       late_q_quantum <= {DEFICIT_W{1'b0}};
@@ -586,7 +632,8 @@ module etm_sch_port (
       late_q_moved   <= late_moved;
       late_q_drr     <= late_drr;
       late_q_rotate  <= late_drr && class_rotate[late_class];
-      late_q_neg     <= late_neg;
+      late_q_margin  <= late_margin_new;
+      late_q_above   <= groups_above(late_group);
       late_q_debit   <= late_debit;
       late_q_base    <= late_base;
       late_q_quantum <= late_quantum;
@@ -597,17 +644,31 @@ module etm_sch_port (
   // Late debit, release and wake-up deltas (phase 0)
   // ==========================================================================
   wire signed [MARGIN_W-1:0] pick_delta = -MAX_DEBIT[MARGIN_W-1:0];
-  wire signed [MARGIN_W-1:0] late_delta = late_q_moved ?
-      $signed(MAX_DEBIT[MARGIN_W-1:0] - {13'd0, late_q_debit}) : $signed(MAX_DEBIT[MARGIN_W-1:0]);
   wire signed [DEFICIT_W-1:0] late_q_after = late_q_base - $signed({11'd0, late_q_debit});
   wire signed [DEFICIT_W-1:0] late_deficit = late_q_rotate ? late_q_after + late_q_quantum :
                                                              late_q_after;
   wire late_spent = late_q && !late_q_moved;
 
-  wire signed [MARGIN_W-1:0] rel_delta = $signed({{2{rel_hr_peak[HR_W-1]}}, rel_hr_peak}) -
-                                         $signed({{2{group_peak[rel_group][HR_W-1]}},
-                                                  group_peak[rel_group]}) +
-                                         $signed({13'd0, rel_debit});
+  // The release reads its group in phase 1, a cycle before it writes. The
+  // peak headroom is written only in phase 0, and a pick of the same group
+  // in that phase 1 is taken into the margin read.
+  wire signed [MARGIN_W-1:0] rel_pre_delta  =
+      $signed({{2{rel_pre_hr_peak[HR_W-1]}}, rel_pre_hr_peak}) -
+      $signed({{2{group_peak[rel_pre_group][HR_W-1]}}, group_peak[rel_pre_group]}) +
+      $signed({13'd0, rel_pre_debit});
+  wire signed [MARGIN_W-1:0] rel_pre_margin = group_margin[rel_pre_group];
+  wire                       rel_pre_same   = pick_now && (check_group == rel_pre_group);
+
+  reg signed [MARGIN_W-1:0]  rel_delta;
+  reg signed [MARGIN_W-1:0]  rel_base;
+
+  always @(posedge clk) begin
+    if (phase) begin
+      rel_delta <= rel_pre_delta;
+      rel_base  <= rel_pre_same ? rel_pre_margin + pick_delta : rel_pre_margin;
+    end
+  end
+
   wire                       rel_now    = !phase && rel_valid;
   wire                       wake_fire  = wake_valid && wake_ready;
   // A peak wake-up is applied only to a group with nothing in flight. The
@@ -631,17 +692,16 @@ module etm_sch_port (
   wire                       wake_margin  = wake_apply && (wake_kind == WAKE_PEAK) &&
                                             !(rel_now && (rel_group == wake_node));
   wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
-  wire signed [MARGIN_W-1:0] late_sum     = late_delta +
-                                            (rel_on_late ? rel_delta : {MARGIN_W{1'b0}});
   wire signed [MARGIN_W-1:0] margin_pick  = use_alt ? alt_margin + pick_delta :
                                                       cand_margin + pick_delta;
-  wire signed [MARGIN_W-1:0] margin_rel   = group_margin[rel_group] + rel_delta;
+  wire signed [MARGIN_W-1:0] margin_rel   = rel_base + rel_delta;
   // The margin of a group is its peak headroom less the debits it holds for
   // its decisions in flight, so with none in flight a peak wake-up sets the
   // margin to the new headroom and needs no adder.
   wire signed [MARGIN_W-1:0] margin_wake  = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
   wire signed [MARGIN_W-1:0] margin_late  = wake_on_late ? margin_wake :
-                                            group_margin[late_q_group] + late_sum;
+                                            late_q_margin +
+                                            (rel_on_late ? rel_delta : {MARGIN_W{1'b0}});
 
   reg [NUM_GROUPS-1:0] up_late;
   reg [NUM_GROUPS-1:0] up_rel;
@@ -716,6 +776,42 @@ module etm_sch_port (
   end
 
   // ==========================================================================
+  // Margin signs and port members for the port select
+  // ==========================================================================
+  // The port select reads the margin signs after the pick and the late
+  // debit of the phase 1 before it. Phase 0 writes reach them at the next
+  // phase 1, before any port select can read them.
+  wire margin_pick_neg = margin_pick[MARGIN_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_neg <= {NUM_GROUPS{1'b0}};
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        port_member[p] <= (p == 0) ? {NUM_GROUPS{1'b1}} : {NUM_GROUPS{1'b0}};
+      end
+    end else begin
+      if (phase) begin
+        for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+          if (late_valid && late_group == g[GROUP_IDX_W-1:0]) begin
+            margin_neg[g] <= late_neg;
+          end else if (pick_now && check_hit[g]) begin
+            margin_neg[g] <= margin_pick_neg;
+          end else begin
+            margin_neg[g] <= group_margin[g][MARGIN_W-1];
+          end
+        end
+      end
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+          if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
+            port_member[p][g] <= (cfg_port == p[1:0]);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Pointers and credits
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
@@ -725,29 +821,29 @@ module etm_sch_port (
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         prio_credit[p] <= PRIO_CREDIT[CREDIT_W-1:0];
         norm_credit[p] <= NORMAL_CREDIT[CREDIT_W-1:0];
-        rr_prio[p]     <= {GROUP_IDX_W{1'b0}};
-        rr_commit[p]   <= {GROUP_IDX_W{1'b0}};
-        drr_ptr[p]     <= {GROUP_IDX_W{1'b0}};
+        rr_prio[p]     <= {NUM_GROUPS{1'b1}};
+        rr_commit[p]   <= {NUM_GROUPS{1'b1}};
+        drr_ptr[p]     <= {NUM_GROUPS{1'b1}};
       end
     end else begin
       if (pick_now) begin
         if (check_prio) begin
           port_rr_prio        <= check_port + 2'd1;
-          rr_prio[check_port] <= check_group + 1'b1;
+          rr_prio[check_port] <= check_above;
         end else begin
           port_rr_norm <= check_port + 2'd1;
           if (check_band == BAND_COMMITTED) begin
-            rr_commit[check_port] <= check_group + 1'b1;
+            rr_commit[check_port] <= check_above;
           end else begin
-            drr_ptr[check_port] <= check_group;
+            drr_ptr[check_port] <= check_from;
           end
         end
       end
       if (skip_now) begin
-        drr_ptr[check_port] <= check_group + 1'b1;
+        drr_ptr[check_port] <= check_above;
       end
       if (!phase && late_q && late_q_rotate) begin
-        drr_ptr[late_q_port] <= late_q_group + 1'b1;
+        drr_ptr[late_q_port] <= late_q_above;
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         prio_credit[p] <= prio_credit[p] -
