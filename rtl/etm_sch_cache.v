@@ -440,12 +440,15 @@ module etm_sch_cache (
     end
   endgenerate
 
+  // The pick's outcome arrives late, so the operation is worked out both
+  // with and without the pick's read pointer, and the pick selects.
   wire              pick_hit = phase && pick_wr_valid && (pick_wr_queue == op_queue);
-  wire [PTR_W-1:0]  rptr     = pick_hit ? pick_wr_rptr : rptr_bank;
   wire [PTR_W-1:0]  wptr     = cur[HCACHE_AP_WPTR_LSB+:PTR_W];
   wire [UNC_W-1:0]  uncached = cur[HCACHE_AP_UNC_LSB+:UNC_W];
   wire [15:0]       tail     = cur[HCACHE_AP_TAIL_LSB+:16];
-  wire [PTR_W-1:0]  occ      = wptr - rptr;
+  wire [PTR_W-1:0]  occ_bank = wptr - rptr_bank;
+  wire [PTR_W-1:0]  occ_pick = wptr - pick_wr_rptr;
+  wire [PTR_W-1:0]  occ      = pick_hit ? occ_pick : occ_bank;
 
   reg               op_hit;
   reg [CHAIN_W-1:0] op_idx;
@@ -455,15 +458,23 @@ module etm_sch_cache (
   reg [UNC_W-1:0]   new_unc;
   reg [15:0]        new_tail;
   reg [PTR_W-1:0]   new_owed;
-  reg [PTR_W-1:0]   new_occ;
-  reg [PTR_W-1:0]   room;
-  reg [UNC_W-1:0]   unasked;
+  reg [PTR_W-1:0]   base_owed;
   reg [PTR_W-1:0]   burst;
   reg               op_add;
   reg               op_new;
   reg               op_done;
   reg               op_filled;
   reg [CHAIN_W-1:0] op_chain;
+
+  reg [PTR_W-1:0]   try_occ   [0:1];
+  reg               try_append[0:1];
+  reg [UNC_W-1:0]   try_unc   [0:1];
+  reg [PTR_W-1:0]   try_new_occ;
+  reg [PTR_W-1:0]   try_room;
+  reg [UNC_W-1:0]   try_unasked;
+  reg [PTR_W-1:0]   try_burst [0:1];
+  reg               try_add   [0:1];
+  integer           v;
 
   always @(*) begin
     op_hit     = 1'b0;
@@ -481,36 +492,38 @@ module etm_sch_cache (
       end
     end
 
-    do_append = 1'b0;
-    new_unc   = uncached;
-    new_tail  = tail;
-    new_owed  = op_hit ? mid_owed[op_idx] : PTR_ZERO;
+    base_owed = op_hit ? mid_owed[op_idx] : PTR_ZERO;
+    new_owed  = (op_kind == OP_NOTICE) ? base_owed : base_owed - PTR_ONE;
     op_filled = op_valid && (op_kind == OP_FILL) && op_hit;
-    if (op_kind == OP_NOTICE) begin
-      if (uncached == {UNC_W{1'b0}} && occ < DEPTH_P) begin
-        do_append = 1'b1;
-        new_tail  = op_data[29:14];
-      end else begin
-        new_unc = uncached + 1'b1;
-      end
-    end else begin
-      do_append = 1'b1;
-      new_tail  = op_data[29:14];
-      new_unc   = uncached - 1'b1;
-      new_owed  = new_owed - PTR_ONE;
-    end
-    new_occ = occ + {{(PTR_W - 1) {1'b0}}, do_append};
+    op_chain  = op_hit ? op_idx : op_free;
 
     // Request what is uncached and not yet asked for, as far as it fits
-    room     = ({1'b0, new_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P}) ?
-               (DEPTH_P - new_occ - new_owed) : PTR_ZERO;
-    unasked  = (new_unc > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
-               (new_unc - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
-    burst    = smaller(room, unasked);
-    op_add   = op_valid && (burst != PTR_ZERO) && (op_hit || op_free_ok);
-    op_new   = op_add && !op_hit;
-    op_chain = op_hit ? op_idx : op_free;
-    op_done  = op_filled && (new_owed == PTR_ZERO) && !op_add;
+    try_occ[0] = occ_bank;
+    try_occ[1] = occ_pick;
+    for (v = 0; v < 2; v = v + 1) begin
+      if (op_kind == OP_NOTICE) begin
+        try_append[v] = (uncached == {UNC_W{1'b0}}) && (try_occ[v] < DEPTH_P);
+        try_unc[v]    = try_append[v] ? uncached : uncached + 1'b1;
+      end else begin
+        try_append[v] = 1'b1;
+        try_unc[v]    = uncached - 1'b1;
+      end
+      try_new_occ  = try_occ[v] + {{(PTR_W - 1) {1'b0}}, try_append[v]};
+      try_room     = ({1'b0, try_new_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P}) ?
+                     (DEPTH_P - try_new_occ - new_owed) : PTR_ZERO;
+      try_unasked  = (try_unc[v] > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
+                     (try_unc[v] - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
+      try_burst[v] = smaller(try_room, try_unasked);
+      try_add[v]   = op_valid && (try_burst[v] != PTR_ZERO) && (op_hit || op_free_ok);
+    end
+
+    do_append = pick_hit ? try_append[1] : try_append[0];
+    new_unc   = pick_hit ? try_unc[1] : try_unc[0];
+    burst     = pick_hit ? try_burst[1] : try_burst[0];
+    op_add    = pick_hit ? try_add[1] : try_add[0];
+    new_tail  = do_append ? op_data[29:14] : tail;
+    op_new    = op_add && !op_hit;
+    op_done   = op_filled && (new_owed == PTR_ZERO) && !op_add;
 
     op_append = {APPEND_W{1'b0}};
     op_append[HCACHE_AP_WPTR_LSB+:PTR_W] = wptr + {{(PTR_W - 1) {1'b0}}, do_append};
