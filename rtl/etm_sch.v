@@ -436,6 +436,7 @@ module etm_sch (
       .init_addr        (init_addr),
       .cfg_port_overhead(port_overhead_q),
       .cfg_port_quantum (port_quantum_q),
+      .cfg_quantum_next (cfg_port_quantum),
       .pick_valid       (pick_go),
       .pick_ne          (phase ? s1_ne : head_ne),
       .pick_head        (head_sub),

@@ -6,6 +6,7 @@ module etm_sch_pick (
     phase,
     cfg_port_overhead,
     cfg_port_quantum,
+    unit_multiples,
     pick_valid,
     pick_ne,
     pick_sub,
@@ -70,6 +71,7 @@ module etm_sch_pick (
   localparam integer SCFG_W    = 26;
   localparam integer SPTR_W    = 6;
   localparam integer SDEP_W    = 34;
+  localparam integer MULTIPLE_W = QUANTUM_W + 4;
   localparam [1:0]   LIST_PRIO   = 2'd0;
   localparam [1:0]   LIST_COMMIT = 2'd1;
   localparam [1:0]   LIST_EXCESS = 2'd2;
@@ -78,6 +80,7 @@ module etm_sch_pick (
   input  wire                              phase;
   input  wire [NUM_PORTS*OVERHEAD_W-1:0]   cfg_port_overhead;
   input  wire [NUM_PORTS*QUANTUM_W-1:0]    cfg_port_quantum;
+  input  wire [16*MULTIPLE_W-1:0]          unit_multiples;
 
   // Decision context from the port and group levels
   input  wire                              pick_valid;
@@ -164,6 +167,80 @@ module etm_sch_pick (
   endfunction
 
   // ==========================================================================
+  // Fast sums
+  // ==========================================================================
+  // The sums of the pick are formed as carry-save rows and a parallel-prefix
+  // carry, because a rippled carry across a margin does not fit beside the
+  // RAM read and the list edit in one cycle. Every operand is extended to
+  // FAST_W bits and results are taken at their own width.
+  localparam integer FAST_W = 32;
+
+  function automatic [FAST_W-1:0] prefix_add(input [FAST_W-1:0] x, input [FAST_W-1:0] y);
+    integer            span;
+    integer            i;
+    reg [FAST_W-1:0]   gen;
+    reg [FAST_W-1:0]   prop;
+    reg [FAST_W-1:0]   gen_next;
+    reg [FAST_W-1:0]   prop_next;
+    begin
+      gen  = x & y;
+      prop = x ^ y;
+      for (span = 1; span < FAST_W; span = span * 2) begin
+        gen_next  = gen;
+        prop_next = prop;
+        for (i = span; i < FAST_W; i = i + 1) begin
+          gen_next[i]  = gen[i] | (prop[i] & gen[i-span]);
+          prop_next[i] = prop[i] & prop[i-span];
+        end
+        gen  = gen_next;
+        prop = prop_next;
+      end
+      prefix_add = x ^ y ^ {gen[FAST_W-2:0], 1'b0};
+    end
+  endfunction
+
+  // Carries of a carry-save row, moved up one bit
+  function automatic [FAST_W-1:0] row_carry(input [FAST_W-1:0] a, input [FAST_W-1:0] b,
+                                            input [FAST_W-1:0] c);
+    // The top carry leaves the width
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [FAST_W-1:0] majority;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      majority  = (a & b) | (a & c) | (b & c);
+      row_carry = {majority[FAST_W-2:0], 1'b0};
+    end
+  endfunction
+
+  // Sum of up to eight operands: four carry-save levels and one prefix add
+  function automatic [FAST_W-1:0] sum8(input [FAST_W-1:0] a, input [FAST_W-1:0] b,
+                                       input [FAST_W-1:0] c, input [FAST_W-1:0] d,
+                                       input [FAST_W-1:0] e, input [FAST_W-1:0] f,
+                                       input [FAST_W-1:0] g, input [FAST_W-1:0] h);
+    reg [FAST_W-1:0] s1, c1, s2, c2, s3, c3, s4, c4, s5, c5, s6, c6;
+    begin
+      s1   = a ^ b ^ c;
+      c1   = row_carry(a, b, c);
+      s2   = d ^ e ^ f;
+      c2   = row_carry(d, e, f);
+      s3   = s1 ^ c1 ^ s2;
+      c3   = row_carry(s1, c1, s2);
+      s4   = c2 ^ g ^ h;
+      c4   = row_carry(c2, g, h);
+      s5   = s3 ^ c3 ^ s4;
+      c5   = row_carry(s3, c3, s4);
+      s6   = s5 ^ c5 ^ c4;
+      c6   = row_carry(s5, c5, c4);
+      sum8 = prefix_add(s6, c6);
+    end
+  endfunction
+
+  localparam [FAST_W-1:0] ZERO  = {FAST_W{1'b0}};
+  localparam [FAST_W-1:0] ONE   = 1;
+  localparam [FAST_W-1:0] THREE = 3;
+  localparam [FAST_W-1:0] FOUR  = 4;
+
+  // ==========================================================================
   // Subscriber operands
   // ==========================================================================
   wire [QUANTUM_W-1:0]        unit     = cfg_port_quantum[pick_port*QUANTUM_W+:QUANTUM_W];
@@ -173,20 +250,49 @@ module etm_sch_pick (
   wire                        prio_en  = scfg_rd[8];
   wire [WEIGHT_W-1:0]         s_wraw   = scfg_rd[25:18];
   wire [WEIGHT_W-1:0]         s_weight = (s_wraw == 0) ? 8'd1 : s_wraw;
-  wire [23:0]                 s_prod   = s_weight * unit;
-  wire signed [DEFICIT_W-1:0] s_quantum = $signed({2'b00, s_prod});
   wire                        s_fresh  = sdef_rd[DEFICIT_W];
   wire signed [DEFICIT_W-1:0] s_stored = sdef_rd[DEFICIT_W-1:0];
-  wire signed [DEFICIT_W-1:0] s_def    = s_fresh ? s_quantum : s_stored;
   // A quantum is above zero unless the unit is zero
   wire                        s_empty  = s_fresh ? unit_zero : (s_stored <= 0);
   wire signed [MARGIN_W-1:0]  s_hr     = $signed({{2{sph_rd[HR_W-1]}}, sph_rd});
   wire signed [MARGIN_W-1:0]  s_sum    = $signed({6'd0, sflight_rd[SUM_W-1:0]});
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MARGIN_W-1:0]  s_margin = s_hr - s_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                        s_commit = !sch_rd[HR_W-1];
-  wire signed [15:0]          adj_oh   = $signed({{8{s_adj[7]}}, s_adj}) + $signed({8'd0, overhead});
-  wire signed [DEFICIT_W-1:0] adj_def  = $signed({{(DEFICIT_W - 16) {adj_oh[15]}}, adj_oh});
-  wire signed [MARGIN_W-1:0]  adj_margin = $signed({{(MARGIN_W - 16) {adj_oh[15]}}, adj_oh});
+
+  // Operands at the fast width
+  wire [FAST_W-1:0] adj_x  = {{(FAST_W - ADJ_W) {s_adj[ADJ_W-1]}}, s_adj};
+  wire [FAST_W-1:0] oh_x   = {{(FAST_W - OVERHEAD_W) {1'b0}}, overhead};
+  wire [FAST_W-1:0] sph_x  = {{(FAST_W - HR_W) {sph_rd[HR_W-1]}}, sph_rd};
+  wire [FAST_W-1:0] ssum_x = {{(FAST_W - SUM_W) {1'b0}}, sflight_rd[SUM_W-1:0]};
+  wire [FAST_W-1:0] s_margin_x = sum8(sph_x, ~ssum_x, ONE, ZERO, ZERO, ZERO, ZERO, ZERO);
+  wire              s_neg      = s_margin_x[FAST_W-1];
+
+  // The quantum is a weight times the port's unit. The unit's multiples by
+  // a nibble come from registers, so a quantum is two table reads.
+  function automatic [FAST_W-1:0] multiple(input [16*MULTIPLE_W-1:0] table_in,
+                                           input [3:0] nibble, input integer shift);
+    reg [MULTIPLE_W-1:0] entry;
+    begin
+      entry    = table_in[nibble*MULTIPLE_W+:MULTIPLE_W];
+      multiple = {{(FAST_W - MULTIPLE_W) {1'b0}}, entry} << shift;
+    end
+  endfunction
+
+  wire [FAST_W-1:0] s_quant_hi = multiple(unit_multiples, s_weight[7:4], 4);
+  wire [FAST_W-1:0] s_quant_lo = multiple(unit_multiples, s_weight[3:0], 0);
+  wire [FAST_W-1:0] s_stored_x = {{(FAST_W - DEFICIT_W) {s_stored[DEFICIT_W-1]}}, s_stored};
+  wire [FAST_W-1:0] s_def_a    = s_fresh ? s_quant_hi : s_stored_x;
+  wire [FAST_W-1:0] s_def_b    = s_fresh ? s_quant_lo : ZERO;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FAST_W-1:0] s_def_x    = sum8(s_def_a, s_def_b, ZERO, ZERO, ZERO, ZERO, ZERO, ZERO);
+  wire [FAST_W-1:0] s_raise_x  = sum8(s_def_a, s_def_b, s_quant_hi, s_quant_lo,
+                                      ZERO, ZERO, ZERO, ZERO);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [DEFICIT_W-1:0] s_def       = s_def_x[DEFICIT_W-1:0];
+  wire signed [DEFICIT_W-1:0] s_def_raise = s_raise_x[DEFICIT_W-1:0];
 
   // ==========================================================================
   // Class state and the outcome of serving each class (phase 1)
@@ -214,30 +320,46 @@ module etm_sch_pick (
   reg signed [DEFICIT_W-1:0] s_def_next[0:7];
   reg [7:0]                  q_rotate;
   reg [7:0]                  q_sat;
-  reg signed [DEFICIT_W-1:0] len_def;
-  reg signed [MARGIN_W-1:0]  q_len_m;
-  reg signed [DEFICIT_W-1:0] q_def_rot;
-  reg signed [DEFICIT_W-1:0] s_def_rot;
   reg [7:0]                  s_rotate;
   reg [7:0]                  q_keep;
+  reg [7:0]                  q_after_neg;
+  reg [7:0]                  s_after_neg;
   reg [DEF_W-1:0]            q_cpick;
   reg [HR_W-1:0]             q_ph;
   reg [FLIGHT_W-1:0]         q_flight;
-  reg [23:0]                 q_prod;
   reg [WEIGHT_W-1:0]         q_wt;
-  reg signed [DEFICIT_W-1:0] q_quant;
-  reg signed [DEFICIT_W-1:0] q_stored;
   reg                        q_fresh;
+  reg signed [DEFICIT_W-1:0] q_stored;
   // The cache-tail field of the append word is not needed by the pick
   /* verilator lint_off UNUSEDSIGNAL */
   reg [HCACHE_APPEND_W-1:0]  q_app;
+  reg [FAST_W-1:0]           debit_x;
+  reg [FAST_W-1:0]           q_margin_x;
+  reg [FAST_W-1:0]           q_after_x;
+  reg [FAST_W-1:0]           s_after_x;
+  reg [FAST_W-1:0]           q_def_x;
+  reg [FAST_W-1:0]           q_skip_x;
+  reg [FAST_W-1:0]           q_less_x;
+  reg [FAST_W-1:0]           q_rot_x;
+  reg [FAST_W-1:0]           s_less_x;
+  reg [FAST_W-1:0]           s_rot_x;
+  reg [FAST_W-1:0]           q_sum_x;
+  reg [FAST_W-1:0]           s_sum_x;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [HCACHE_UNC_W-1:0]     q_unc;
-  reg signed [15:0]          debit_raw;
-  reg signed [MARGIN_W-1:0]  q_after;
-  reg signed [MARGIN_W-1:0]  s_after;
+  reg [FAST_W-1:0]           len_x;
+  reg [FAST_W-1:0]           qph_x;
+  reg [FAST_W-1:0]           qsum_x;
+  reg [FAST_W-1:0]           q_quant_hi;
+  reg [FAST_W-1:0]           q_quant_lo;
+  reg [FAST_W-1:0]           q_def_a;
+  reg [FAST_W-1:0]           q_def_b;
   reg signed [DEFICIT_W-1:0] q_def_after;
+  reg signed [DEFICIT_W-1:0] q_def_rot;
   reg signed [DEFICIT_W-1:0] s_def_after;
+  reg signed [DEFICIT_W-1:0] s_def_rot;
+  reg [SUM_W-1:0]            q_sum_new;
+  reg [SUM_W-1:0]            s_sum_new;
   reg [7:0]                  serv_after;
   reg [7:0]                  elig_after;
   reg                        remain;
@@ -248,29 +370,39 @@ module etm_sch_pick (
   always @(*) begin
     // Class state
     for (k = 0; k < 8; k = k + 1) begin
-      q_serv[k]   = 1'b0;
-      q_more[k]   = 1'b0;
-      q_elig[k]   = 1'b0;
-      q_com[k]    = 1'b0;
-      q_norm[k]   = 1'b0;
-      q_wait[k]   = 1'b0;
-      q_empty[k]  = 1'b0;
-      q_occ[k]    = {HCACHE_PTR_W{1'b0}};
-      q_rptr[k]   = {HCACHE_PTR_W{1'b0}};
+      q_serv[k]      = 1'b0;
+      q_more[k]      = 1'b0;
+      q_elig[k]      = 1'b0;
+      q_com[k]       = 1'b0;
+      q_norm[k]      = 1'b0;
+      q_wait[k]      = 1'b0;
+      q_empty[k]     = 1'b0;
+      q_occ[k]       = {HCACHE_PTR_W{1'b0}};
+      q_rptr[k]      = {HCACHE_PTR_W{1'b0}};
       q_rptr_next[k] = {HCACHE_PTR_W{1'b0}};
-      q_margin[k] = {MARGIN_W{1'b0}};
-      q_def[k]    = {DEFICIT_W{1'b0}};
-      q_len[k]    = {LEN_W{1'b0}};
-      q_debit[k]  = {DEBIT_W{1'b0}};
-      q_sat[k]    = 1'b0;
+      q_margin[k]    = {MARGIN_W{1'b0}};
+      q_def[k]       = {DEFICIT_W{1'b0}};
+      q_len[k]       = {LEN_W{1'b0}};
+      q_debit[k]     = {DEBIT_W{1'b0}};
+      q_sat[k]       = 1'b0;
+      q_rotate[k]    = 1'b0;
+      s_rotate[k]    = 1'b0;
+      q_after_neg[k] = 1'b0;
+      s_after_neg[k] = 1'b0;
+      q_def_next[k]  = {DEFICIT_W{1'b0}};
+      q_def_skip[k]  = {DEFICIT_W{1'b0}};
+      s_def_next[k]  = {DEFICIT_W{1'b0}};
+      q_flight_new[k] = {FLIGHT_W{1'b0}};
+      s_flight_new[k] = {FLIGHT_W{1'b0}};
+      q_keep[k]      = 1'b0;
     end
-    for (k = 0; k < QUEUES_PER_SUBSCRIBER; k = k + 1) begin
-      q_app       = pick_append[k*HCACHE_APPEND_W+:HCACHE_APPEND_W];
-      q_unc       = q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W];
-      q_cpick     = cpick_rd[k*CPICK_W+:DEF_W];
-      q_rptr[k]   = cpick_rd[k*CPICK_W+DEF_W+:HCACHE_PTR_W];
+    for (k = 0; k < QPS; k = k + 1) begin
+      q_app          = pick_append[k*HCACHE_APPEND_W+:HCACHE_APPEND_W];
+      q_unc          = q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W];
+      q_cpick        = cpick_rd[k*CPICK_W+:DEF_W];
+      q_rptr[k]      = cpick_rd[k*CPICK_W+DEF_W+:HCACHE_PTR_W];
       q_rptr_next[k] = q_rptr[k] + 1'b1;
-      q_occ[k]    = q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] - q_rptr[k];
+      q_occ[k]       = q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] - q_rptr[k];
       // While descriptors stay uncached, the cache-tail entry waits until
       // the read of its link has been sent, so that no descriptor is freed
       // before that read.
@@ -280,73 +412,82 @@ module etm_sch_pick (
       q_ph        = qph_rd[k*HR_W+:HR_W];
       q_flight    = qflight_rd[k*FLIGHT_W+:FLIGHT_W];
       q_margin[k] = $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight[SUM_W-1:0]});
-      q_elig[k]   = !q_margin[k][MARGIN_W-1];
+      qph_x       = {{(FAST_W - HR_W) {q_ph[HR_W-1]}}, q_ph};
+      qsum_x      = {{(FAST_W - SUM_W) {1'b0}}, q_flight[SUM_W-1:0]};
+      q_margin_x  = sum8(qph_x, ~qsum_x, ONE, ZERO, ZERO, ZERO, ZERO, ZERO);
+      q_elig[k]   = !q_margin_x[FAST_W-1];
       q_com[k]    = !qch_rd[k*HR_W+HR_W-1];
       q_norm[k]   = !(k == 0 && prio_en);
       q_wt        = (qwt_rd[k*WEIGHT_W+:WEIGHT_W] == 0) ? 8'd1 : qwt_rd[k*WEIGHT_W+:WEIGHT_W];
-      q_prod      = q_wt * unit;
-      q_quant     = $signed({2'b00, q_prod});
+      q_quant_hi  = multiple(unit_multiples, q_wt[7:4], 4);
+      q_quant_lo  = multiple(unit_multiples, q_wt[3:0], 0);
       q_fresh     = q_cpick[DEFICIT_W];
       q_stored    = q_cpick[DEFICIT_W-1:0];
-      q_def[k]    = q_fresh ? q_quant : q_stored;
+      q_def_a     = q_fresh ? q_quant_hi : {{(FAST_W - DEFICIT_W) {q_stored[DEFICIT_W-1]}}, q_stored};
+      q_def_b     = q_fresh ? q_quant_lo : ZERO;
+      q_def_x     = sum8(q_def_a, q_def_b, ZERO, ZERO, ZERO, ZERO, ZERO, ZERO);
+      q_skip_x    = sum8(q_def_a, q_def_b, q_quant_hi, q_quant_lo, ZERO, ZERO, ZERO, ZERO);
+      q_def[k]    = q_def_x[DEFICIT_W-1:0];
       q_empty[k]  = q_fresh ? unit_zero : (q_stored <= 0);
 
       // Length and debit of this class
-      q_len[k]    = pick_len[{k[2:0], q_rptr[k][HCACHE_IDX_W-1:0]}*LEN_W+:LEN_W];
-      debit_raw   = $signed({2'b00, q_len[k]}) + adj_oh;
-      q_debit[k]  = debit_raw[15] ? {DEBIT_W{1'b0}} : debit_raw[14:0];
-      len_def     = $signed({{(DEFICIT_W - LEN_W) {1'b0}}, q_len[k]});
+      // Each entry is named by a constant offset, so the read pointer only
+      // drives the select lines.
+      for (j = 0; j < HCACHE_DEPTH; j = j + 1) begin
+        if (q_rptr[k][HCACHE_IDX_W-1:0] == j[HCACHE_IDX_W-1:0]) begin
+          q_len[k] = pick_len[(k*HCACHE_DEPTH+j)*LEN_W+:LEN_W];
+        end
+      end
+      len_x       = {{(FAST_W - LEN_W) {1'b0}}, q_len[k]};
+      debit_x     = sum8(len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO, ZERO);
+      q_sat[k]    = debit_x[FAST_W-1];
+      q_debit[k]  = q_sat[k] ? {DEBIT_W{1'b0}} : debit_x[DEBIT_W-1:0];
 
-      // State after serving this class. The length and the adjustment are
-      // taken off in one sum beside the debit, whose floor at zero then
-      // selects the result.
-      q_sat[k]    = debit_raw[15];
-      q_def_skip[k] = q_def[k] + q_quant;
-      q_def_after = q_sat[k] ? q_def[k] : q_def[k] - len_def - adj_def;
-      q_def_rot   = q_sat[k] ? q_def_skip[k] : q_def_skip[k] - len_def - adj_def;
-      s_def_after = q_sat[k] ? s_def : s_def - len_def - adj_def;
-      s_def_rot   = q_sat[k] ? s_def + s_quantum : s_def + s_quantum - len_def - adj_def;
+      // State after serving this class. Every sum takes the length and the
+      // adjustment off in its own rows, and the floor of the debit at zero
+      // then selects the result.
+      q_less_x    = sum8(q_def_a, q_def_b, ~len_x, ~adj_x, ~oh_x, THREE, ZERO, ZERO);
+      q_rot_x     = sum8(q_def_a, q_def_b, q_quant_hi, q_quant_lo, ~len_x, ~adj_x, ~oh_x, THREE);
+      s_less_x    = sum8(s_def_a, s_def_b, ~len_x, ~adj_x, ~oh_x, THREE, ZERO, ZERO);
+      s_rot_x     = sum8(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~len_x, ~adj_x, ~oh_x, THREE);
+      q_def_skip[k] = q_skip_x[DEFICIT_W-1:0];
+      q_def_after = q_sat[k] ? q_def[k] : q_less_x[DEFICIT_W-1:0];
+      q_def_rot   = q_sat[k] ? q_skip_x[DEFICIT_W-1:0] : q_rot_x[DEFICIT_W-1:0];
+      s_def_after = q_sat[k] ? s_def : s_less_x[DEFICIT_W-1:0];
+      s_def_rot   = q_sat[k] ? s_def_raise : s_rot_x[DEFICIT_W-1:0];
       q_rotate[k] = (q_def_after <= 0);
       s_rotate[k] = (s_def_after <= 0);
       q_def_next[k] = q_rotate[k] ? q_def_rot : q_def_after;
       s_def_next[k] = s_rotate[k] ? s_def_rot : s_def_after;
-      q_flight_new[k] = {q_flight[FLIGHT_W-1-:8] + 8'd1,
-                         q_flight[SUM_W-1:0] + {7'd0, q_debit[k]}};
-      s_flight_new[k] = {sflight_rd[FLIGHT_W-1-:8] + 8'd1,
-                         sflight_rd[SUM_W-1:0] + {7'd0, q_debit[k]}};
-      q_keep[k]   = 1'b0;
-    end
-    for (k = QPS; k < 8; k = k + 1) begin
-      q_rotate[k]     = 1'b0;
-      s_rotate[k]     = 1'b0;
-      q_def_next[k]   = {DEFICIT_W{1'b0}};
-      q_def_skip[k]   = {DEFICIT_W{1'b0}};
-      s_def_next[k]   = {DEFICIT_W{1'b0}};
-      q_flight_new[k] = {FLIGHT_W{1'b0}};
-      s_flight_new[k] = {FLIGHT_W{1'b0}};
-      q_keep[k]       = 1'b0;
+
+      // Flight sums
+      q_sum_x     = sum8(qsum_x, len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO);
+      s_sum_x     = sum8(ssum_x, len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO);
+      q_sum_new   = q_sat[k] ? q_flight[SUM_W-1:0] : q_sum_x[SUM_W-1:0];
+      s_sum_new   = q_sat[k] ? sflight_rd[SUM_W-1:0] : s_sum_x[SUM_W-1:0];
+      q_flight_new[k] = {q_flight[FLIGHT_W-1-:8] + 8'd1, q_sum_new};
+      s_flight_new[k] = {sflight_rd[FLIGHT_W-1-:8] + 8'd1, s_sum_new};
+
+      // Margins after the debit
+      q_after_x      = sum8(qph_x, ~qsum_x, ~len_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO);
+      s_after_x      = sum8(sph_x, ~ssum_x, ~len_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO);
+      q_after_neg[k] = q_sat[k] ? q_margin_x[FAST_W-1] : q_after_x[FAST_W-1];
+      s_after_neg[k] = q_sat[k] ? s_neg : s_after_x[FAST_W-1];
     end
 
     // Whether the subscriber stays in its list after serving each class
     for (k = 0; k < QPS; k = k + 1) begin
-      q_len_m     = $signed({{(MARGIN_W - LEN_W) {1'b0}}, q_len[k]});
-      q_ph        = qph_rd[k*HR_W+:HR_W];
-      q_flight    = qflight_rd[k*FLIGHT_W+:FLIGHT_W];
-      q_after     = q_sat[k] ? q_margin[k] :
-                    $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight[SUM_W-1:0]}) -
-                    q_len_m - adj_margin;
-      s_after     = q_sat[k] ? s_margin : s_hr - s_sum - q_len_m - adj_margin;
       serv_after  = q_serv | q_wait;
       elig_after  = q_elig;
       for (j = 0; j < 8; j = j + 1) begin
         if (j == k) begin
           serv_after[j] = q_more[j];
-          elig_after[j] = !q_after[MARGIN_W-1];
+          elig_after[j] = !q_after_neg[k];
         end
       end
       remain = (pick_list == LIST_PRIO) ? (prio_en && serv_after[0] && elig_after[0]) :
                                           |(q_norm & serv_after & elig_after);
-      q_keep[k] = !s_after[MARGIN_W-1] && remain;
+      q_keep[k] = !s_after_neg[k] && remain;
     end
   end
 
@@ -415,21 +556,21 @@ module etm_sch_pick (
       // the decision is spent.
       edit_valid  = 1'b1;
       edit_remove = 1'b1;
-      move_valid  = !s_margin[MARGIN_W-1] && (found || waiting) && !pick_memb[LIST_EXCESS];
+      move_valid  = !s_neg && (found || waiting) && !pick_memb[LIST_EXCESS];
       sdef_wr     = move_valid;
       sdef_new    = {1'b1, s_def};
-    end else if (!s_margin[MARGIN_W-1] && !found && waiting) begin
+    end else if (!s_neg && !found && waiting) begin
       // The next length of the head is still being refilled. A priority or
       // excess head waits in place so that it keeps its turn and its deficit,
       // and a committed head passes its turn on.
       edit_valid = (pick_list == LIST_COMMIT);
-    end else if (s_margin[MARGIN_W-1] || !found) begin
+    end else if (s_neg || !found) begin
       edit_valid  = 1'b1;
       edit_remove = 1'b1;
     end else if (s_skip) begin
       edit_valid = 1'b1;
       sdef_wr    = 1'b1;
-      sdef_new   = {1'b0, s_def + s_quantum};
+      sdef_new   = {1'b0, s_def_raise};
     end else if (q_skip) begin
       cpick_wr  = 1'b1;
       cpick_new = {q_rptr[chosen], 1'b0, q_def_skip[chosen]};

@@ -10,6 +10,7 @@ module etm_sch_sub (
     init_addr,
     cfg_port_overhead,
     cfg_port_quantum,
+    cfg_quantum_next,
     pick_valid,
     pick_ne,
     pick_head,
@@ -96,6 +97,8 @@ module etm_sch_sub (
   /* verilator lint_on UNUSEDSIGNAL */
   input  wire  [4*8-1:0]                  cfg_port_overhead;
   input  wire  [4*16-1:0]                 cfg_port_quantum;
+  // The units as they will read in the next cycle
+  input  wire  [4*16-1:0]                 cfg_quantum_next;
 
   // Pick: head read in phase 0, compute and write in phase 1
   input  wire                             pick_valid;
@@ -562,12 +565,34 @@ module etm_sch_sub (
   end
 
   // ==========================================================================
+  // Quantum multiples (phase 0)
+  // ==========================================================================
+  // The multiples of the pick's unit by every nibble are formed in phase 0
+  // from the unit that phase 1 reads, so a quantum in the pick is two table
+  // reads and no product.
+  localparam integer MULTIPLE_W = QUANTUM_W + 4;
+
+  wire [QUANTUM_W-1:0]     unit_next = cfg_quantum_next[pick_port*QUANTUM_W+:QUANTUM_W];
+  reg  [16*MULTIPLE_W-1:0] unit_multiples;
+  integer                  nibble;
+
+  always @(posedge clk) begin
+    if (!phase) begin
+      for (nibble = 0; nibble < 16; nibble = nibble + 1) begin
+        unit_multiples[nibble*MULTIPLE_W+:MULTIPLE_W] <=
+            {{(MULTIPLE_W - QUANTUM_W) {1'b0}}, unit_next} * nibble[3:0];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Pick compute (phase 1)
   // ==========================================================================
   etm_sch_pick u_pick (
       .phase            (phase),
       .cfg_port_overhead(cfg_port_overhead),
       .cfg_port_quantum (cfg_port_quantum),
+      .unit_multiples   (unit_multiples),
       .pick_valid       (pick_valid),
       .pick_ne          (pick_ne),
       .pick_sub         (head_q),
