@@ -317,6 +317,7 @@ module etm_sch_cache (
   reg  [CHAINS-1:0]  nxt_start;
   reg  [15:0]        nxt_desc [0:CHAINS-1];
   reg  [3:0]         nxt_free;
+  reg  [3:0]         free_now;
 
   integer i;
 
@@ -577,6 +578,13 @@ module etm_sch_cache (
   end
 
   always @(*) begin
+    free_now = 4'd0;
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      free_now = free_now + {3'd0, !ch_busy[i]};
+    end
+  end
+
+  always @(*) begin
     for (i = 0; i < CHAINS; i = i + 1) begin
       nxt_busy[i]  = mid_busy[i];
       nxt_queue[i] = mid_queue[i];
@@ -617,10 +625,10 @@ module etm_sch_cache (
       end
     end
 
-    nxt_free = 4'd0;
-    for (i = 0; i < CHAINS; i = i + 1) begin
-      nxt_free = nxt_free + {3'd0, !nxt_busy[i]};
-    end
+    // A cycle takes at most the pick's and the operation's new chains and
+    // frees at most one, so the free count is formed from the registers and
+    // the late events only adjust it.
+    nxt_free = free_now - {3'd0, pk_new} - {3'd0, op_new} + {3'd0, op_done};
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -344,6 +344,38 @@ module etm_sch_port (
 
   assign alt_group = alt_cand_group;
 
+  wire [GROUP_IDX_W-1:0] alt_next_group =
+      alt_prio ? alt_prio_group[alt_port][GROUP_IDX_W-1:0] :
+      alt_commit_group[alt_port][GROUP_IDX_W] ? alt_commit_group[alt_port][GROUP_IDX_W-1:0] :
+                                                alt_excess_group[alt_port][GROUP_IDX_W-1:0];
+  wire [GROUP_IDX_W-1:0] cand_next_group =
+      pick_prio ? port_prio_group[pick_port][GROUP_IDX_W-1:0] :
+      port_commit_group[pick_port][GROUP_IDX_W] ? port_commit_group[pick_port][GROUP_IDX_W-1:0] :
+                                                  port_excess_group[pick_port][GROUP_IDX_W-1:0];
+
+  // Both groups are decoded as they are registered, so the late choice of
+  // the check in phase 1 only selects between registers.
+  reg [NUM_GROUPS-1:0] cand_hit;
+  reg [NUM_GROUPS-1:0] cand_above;
+  reg [NUM_GROUPS-1:0] alt_hit;
+  reg [NUM_GROUPS-1:0] alt_above;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_hit   <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
+      cand_above <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
+      alt_hit    <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
+      alt_above  <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
+    end else if (!phase) begin
+      cand_above <= groups_above(cand_next_group);
+      alt_above  <= groups_above(alt_next_group);
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        cand_hit[g] <= (cand_next_group == g[GROUP_IDX_W-1:0]);
+        alt_hit[g]  <= (alt_next_group == g[GROUP_IDX_W-1:0]);
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alt_valid      <= 1'b0;
@@ -355,15 +387,13 @@ module etm_sch_port (
       alt_valid     <= run && !hold && alt_any;
       alt_cand_port <= alt_port;
       alt_cand_prio <= alt_prio;
+      alt_cand_group <= alt_next_group;
       if (alt_prio) begin
-        alt_band       <= BAND_PRIO;
-        alt_cand_group <= alt_prio_group[alt_port][GROUP_IDX_W-1:0];
+        alt_band <= BAND_PRIO;
       end else if (alt_commit_group[alt_port][GROUP_IDX_W]) begin
-        alt_band       <= BAND_COMMITTED;
-        alt_cand_group <= alt_commit_group[alt_port][GROUP_IDX_W-1:0];
+        alt_band <= BAND_COMMITTED;
       end else begin
-        alt_band       <= BAND_EXCESS;
-        alt_cand_group <= alt_excess_group[alt_port][GROUP_IDX_W-1:0];
+        alt_band <= BAND_EXCESS;
       end
     end
   end
@@ -379,15 +409,13 @@ module etm_sch_port (
       cand_valid <= run && !hold && pick_any;
       cand_port  <= pick_port;
       cand_prio  <= pick_prio;
+      cand_group <= cand_next_group;
       if (pick_prio) begin
-        cand_band  <= BAND_PRIO;
-        cand_group <= port_prio_group[pick_port][GROUP_IDX_W-1:0];
+        cand_band <= BAND_PRIO;
       end else if (port_commit_group[pick_port][GROUP_IDX_W]) begin
-        cand_band  <= BAND_COMMITTED;
-        cand_group <= port_commit_group[pick_port][GROUP_IDX_W-1:0];
+        cand_band <= BAND_COMMITTED;
       end else begin
-        cand_band  <= BAND_EXCESS;
-        cand_group <= port_excess_group[pick_port][GROUP_IDX_W-1:0];
+        cand_band <= BAND_EXCESS;
       end
     end
   end
@@ -462,16 +490,11 @@ module etm_sch_port (
   // Both groups are decoded and added early, and the late choice selects
   reg [NUM_GROUPS-1:0] check_hit;
 
-  wire [NUM_GROUPS-1:0] check_above = use_alt ? groups_above(alt_cand_group) :
-                                                groups_above(cand_group);
-  wire [NUM_GROUPS-1:0] check_from  = use_alt ? groups_from(alt_cand_group) :
-                                                groups_from(cand_group);
+  wire [NUM_GROUPS-1:0] check_above = use_alt ? alt_above : cand_above;
+  wire [NUM_GROUPS-1:0] check_from  = use_alt ? (alt_above | alt_hit) : (cand_above | cand_hit);
 
   always @(*) begin
-    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      check_hit[g] = use_alt ? (alt_cand_group == g[GROUP_IDX_W-1:0]) :
-                               (cand_group == g[GROUP_IDX_W-1:0]);
-    end
+    check_hit = use_alt ? alt_hit : cand_hit;
   end
 
   wire cand_go   = phase && (cand_pass || use_alt);
