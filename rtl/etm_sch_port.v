@@ -124,7 +124,9 @@ module etm_sch_port (
   reg                        late_q_moved;
   reg                        late_q_drr;
   reg                        late_q_rotate;
-  reg signed [MARGIN_W-1:0]  late_q_margin;
+  reg signed [MARGIN_W-1:0]  late_q_kept;
+  reg signed [MARGIN_W-1:0]  late_q_lifted;
+  reg                        late_q_same;
   reg [NUM_GROUPS-1:0]       late_q_above;
   reg [DEBIT_W-1:0]          late_q_debit;
   reg signed [DEFICIT_W-1:0] late_q_base;
@@ -630,10 +632,13 @@ module etm_sch_port (
                   (late_same ? class_neg_kept[late_class] : class_neg_lifted[late_class]) :
                   (late_same ? late_kept[MARGIN_W] : late_lifted[MARGIN_W]);
 
-  // Margin of the group after this debit, written in the next phase 0
-  wire signed [MARGIN_W-1:0] late_margin_new =
-      late_moved ? (late_same ? class_margin_kept[late_class] : class_margin_lifted[late_class]) :
-                   (late_same ? late_kept[MARGIN_W-1:0] : late_lifted[MARGIN_W-1:0]);
+  // Margin of the group after this debit, written in the next phase 0. Both
+  // starting margins are registered and the pick of this cycle is chosen
+  // there, so the end of the check does not reach the margin.
+  wire signed [MARGIN_W-1:0] late_margin_kept   =
+      late_moved ? class_margin_kept[late_class] : late_kept[MARGIN_W-1:0];
+  wire signed [MARGIN_W-1:0] late_margin_lifted =
+      late_moved ? class_margin_lifted[late_class] : late_lifted[MARGIN_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -643,7 +648,9 @@ module etm_sch_port (
       late_q_moved   <= 1'b0;
       late_q_drr     <= 1'b0;
       late_q_rotate  <= 1'b0;
-      late_q_margin  <= {MARGIN_W{1'b0}};
+      late_q_kept    <= {MARGIN_W{1'b0}};
+      late_q_lifted  <= {MARGIN_W{1'b0}};
+      late_q_same    <= 1'b0;
       late_q_above   <= {NUM_GROUPS{1'b0}};
       late_q_debit   <= {DEBIT_W{1'b0}};
       late_q_base    <= {DEFICIT_W{1'b0}};
@@ -655,7 +662,9 @@ module etm_sch_port (
       late_q_moved   <= late_moved;
       late_q_drr     <= late_drr;
       late_q_rotate  <= late_drr && class_rotate[late_class];
-      late_q_margin  <= late_margin_new;
+      late_q_kept    <= late_margin_kept;
+      late_q_lifted  <= late_margin_lifted;
+      late_q_same    <= late_same;
       late_q_above   <= groups_above(late_group);
       late_q_debit   <= late_debit;
       late_q_base    <= late_base;
@@ -683,14 +692,18 @@ module etm_sch_port (
   wire                       rel_pre_same   = pick_now && (check_group == rel_pre_group);
 
   reg signed [MARGIN_W-1:0]  rel_delta;
-  reg signed [MARGIN_W-1:0]  rel_base;
+  reg signed [MARGIN_W-1:0]  rel_margin;
+  reg                        rel_same;
 
   always @(posedge clk) begin
     if (phase) begin
-      rel_delta <= rel_pre_delta;
-      rel_base  <= rel_pre_same ? rel_pre_margin + pick_delta : rel_pre_margin;
+      rel_delta  <= rel_pre_delta;
+      rel_margin <= rel_pre_margin;
+      rel_same   <= rel_pre_same;
     end
   end
+
+  wire signed [MARGIN_W-1:0] rel_base = rel_same ? rel_margin + pick_delta : rel_margin;
 
   wire                       rel_now    = !phase && rel_valid;
   wire                       wake_fire  = wake_valid && wake_ready;
@@ -723,7 +736,7 @@ module etm_sch_port (
   // margin to the new headroom and needs no adder.
   wire signed [MARGIN_W-1:0] margin_wake  = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
   wire signed [MARGIN_W-1:0] margin_late  = wake_on_late ? margin_wake :
-                                            late_q_margin +
+                                            (late_q_same ? late_q_kept : late_q_lifted) +
                                             (rel_on_late ? rel_delta : {MARGIN_W{1'b0}});
 
   reg [NUM_GROUPS-1:0] up_late;
@@ -837,6 +850,20 @@ module etm_sch_port (
   // ==========================================================================
   // Pointers and credits
   // ==========================================================================
+  reg [CREDIT_W-1:0] prio_back[0:NUM_PORTS-1];
+  reg [CREDIT_W-1:0] norm_back[0:NUM_PORTS-1];
+
+  always @(*) begin
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      prio_back[p] = prio_credit[p] +
+                     {{(CREDIT_W - 1) {1'b0}}, ret_valid && ret_prio && ret_port == p[1:0]} +
+                     {{(CREDIT_W - 1) {1'b0}}, refund_valid && refund_prio && refund_port == p[1:0]};
+      norm_back[p] = norm_credit[p] +
+                     {{(CREDIT_W - 1) {1'b0}}, ret_valid && !ret_prio && ret_port == p[1:0]} +
+                     {{(CREDIT_W - 1) {1'b0}}, refund_valid && !refund_prio && refund_port == p[1:0]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_rr_prio <= 2'd0;
@@ -868,17 +895,12 @@ module etm_sch_port (
       if (!phase && late_q && late_q_rotate) begin
         drr_ptr[late_q_port] <= late_q_above;
       end
+      // The returns are added first and the pick's spend selects last
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        prio_credit[p] <= prio_credit[p] -
-                          {{(CREDIT_W - 1) {1'b0}}, pick_now && check_prio && check_port == p[1:0]} +
-                          {{(CREDIT_W - 1) {1'b0}}, ret_valid && ret_prio && ret_port == p[1:0]} +
-                          {{(CREDIT_W - 1) {1'b0}}, refund_valid && refund_prio &&
-                                                    refund_port == p[1:0]};
-        norm_credit[p] <= norm_credit[p] -
-                          {{(CREDIT_W - 1) {1'b0}}, pick_now && !check_prio && check_port == p[1:0]} +
-                          {{(CREDIT_W - 1) {1'b0}}, ret_valid && !ret_prio && ret_port == p[1:0]} +
-                          {{(CREDIT_W - 1) {1'b0}}, refund_valid && !refund_prio &&
-                                                    refund_port == p[1:0]};
+        prio_credit[p] <= (pick_now && check_prio && check_port == p[1:0]) ?
+                          prio_back[p] - 1'b1 : prio_back[p];
+        norm_credit[p] <= (pick_now && !check_prio && check_port == p[1:0]) ?
+                          norm_back[p] - 1'b1 : norm_back[p];
       end
     end
   end
