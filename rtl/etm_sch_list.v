@@ -189,9 +189,12 @@ module etm_sch_list (
   // edit in phase 1. The alternate group is never the edited one, so its
   // heads are taken plain, and the choice is made here to keep the mux off
   // the head read.
-  reg  [SUB_IDX_W-1:0] cand_plain[0:NUM_LISTS-1];
+  reg  [SUB_IDX_W-1:0] cand_main [0:NUM_LISTS-1];
+  reg  [SUB_IDX_W-1:0] cand_other[0:NUM_LISTS-1];
   reg  [SUB_IDX_W-1:0] cand_link [0:NUM_LISTS-1];
-  reg  [NUM_LISTS-1:0] cand_ne_plain;
+  reg  [NUM_LISTS-1:0] cand_ne_main;
+  reg  [NUM_LISTS-1:0] cand_ne_other;
+  reg                  cand_alt;
   reg  [NUM_LISTS-1:0] cand_take_link;
   reg  [NUM_LISTS-1:0] cand_take_move;
   reg  [NUM_LISTS-1:0] cand_clear;
@@ -200,17 +203,22 @@ module etm_sch_list (
   wire                 cand_same = (next_group == edit_group);
   integer c;
 
-  // The edit outcome arrives late in phase 1, so the candidate keeps every
-  // possible head and the outcome as flags, and phase 0 selects.
+  // The edit outcome and the choice of the alternate arrive late in phase 1,
+  // so the candidate keeps every possible head and the outcome as flags, and
+  // phase 0 selects.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_ne_plain  <= {NUM_LISTS{1'b0}};
+      cand_ne_main   <= {NUM_LISTS{1'b0}};
+      cand_ne_other  <= {NUM_LISTS{1'b0}};
+      cand_alt       <= 1'b0;
       cand_take_link <= {NUM_LISTS{1'b0}};
       cand_take_move <= {NUM_LISTS{1'b0}};
       cand_clear     <= {NUM_LISTS{1'b0}};
     end else if (phase) begin
+      cand_alt <= next_alt;
       for (c = 0; c < NUM_LISTS; c = c + 1) begin
-        cand_ne_plain[c]  <= next_alt ? ne_q[c][alt_group] : ne_q[c][next_group];
+        cand_ne_main[c]   <= ne_q[c][next_group];
+        cand_ne_other[c]  <= ne_q[c][alt_group];
         cand_take_link[c] <= !next_alt && cand_same && edit_now && edit_list == c[1:0] &&
                              !edit_alone;
         cand_take_move[c] <= !next_alt && cand_same && move_now && move_list == c[1:0] &&
@@ -224,7 +232,8 @@ module etm_sch_list (
   always @(posedge clk) begin
     if (phase) begin
       for (c = 0; c < NUM_LISTS; c = c + 1) begin
-        cand_plain[c] <= next_alt ? head_q[{c[1:0], alt_group}] : head_q[{c[1:0], next_group}];
+        cand_main[c]  <= head_q[{c[1:0], next_group}];
+        cand_other[c] <= head_q[{c[1:0], alt_group}];
         cand_link[c]  <= link_rd_data[c];
       end
     end
@@ -232,9 +241,11 @@ module etm_sch_list (
 
   always @(*) begin
     for (c = 0; c < NUM_LISTS; c = c + 1) begin
-      cand_ne[c]   = cand_take_move[c] || (!cand_clear[c] && cand_ne_plain[c]);
+      cand_ne[c]   = cand_take_move[c] ||
+                     (!cand_clear[c] && (cand_alt ? cand_ne_other[c] : cand_ne_main[c]));
       cand_head[c] = cand_take_move[c] ? edit_head :
-                     cand_take_link[c] ? cand_link[c] : cand_plain[c];
+                     cand_take_link[c] ? cand_link[c] :
+                     cand_alt ? cand_other[c] : cand_main[c];
     end
   end
 

@@ -100,6 +100,12 @@ module etm_sch_port (
 
   reg [CREDIT_W-1:0]  prio_credit  [0:NUM_PORTS-1];
   reg [CREDIT_W-1:0]  norm_credit  [0:NUM_PORTS-1];
+  // The check's spend is registered and taken off in the next phase 0, and
+  // the port select of that phase 0 sees it through these flags.
+  reg                 prio_spend   [0:NUM_PORTS-1];
+  reg                 norm_spend   [0:NUM_PORTS-1];
+  reg [NUM_PORTS-1:0] prio_left;
+  reg [NUM_PORTS-1:0] norm_left;
   // Round-robin pointers are kept as masks of the groups at or above them
   reg [NUM_GROUPS-1:0]  rr_prio    [0:NUM_PORTS-1];
   reg [NUM_GROUPS-1:0]  rr_commit  [0:NUM_PORTS-1];
@@ -292,17 +298,19 @@ module etm_sch_port (
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      prio_left[p]   = (prio_credit[p] != {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]});
+      norm_left[p]   = (norm_credit[p] != {{(CREDIT_W - 1) {1'b0}}, norm_spend[p]});
       drr_ptr_now[p] = (late_q && late_q_rotate && late_q_port == p[1:0]) ?
                        late_q_above : drr_ptr[p];
-      port_has_prio[p]     = |(band_prio & on_port[p]) && (prio_credit[p] != 0);
+      port_has_prio[p]     = |(band_prio & on_port[p]) && prio_left[p];
       port_has_norm[p]     = |((band_commit | band_excess) & on_port[p]) &&
-                             (norm_credit[p] != 0) && norm_open[p];
+                             norm_left[p] && norm_open[p];
       port_prio_group[p]   = rr_pick(band_prio & on_port[p], rr_prio[p]);
       port_commit_group[p] = rr_pick(band_commit & on_port[p], rr_commit[p]);
       port_excess_group[p] = rr_pick(band_excess & on_port[p], drr_ptr_now[p]);
-      alt_has_prio[p]      = |(alt_prio_bits & on_port[p]) && (prio_credit[p] != 0);
+      alt_has_prio[p]      = |(alt_prio_bits & on_port[p]) && prio_left[p];
       alt_has_norm[p]      = |((alt_commit_bits | alt_excess_bits) & on_port[p]) &&
-                             (norm_credit[p] != 0) && norm_open[p];
+                             norm_left[p] && norm_open[p];
       alt_prio_group[p]    = rr_pick(alt_prio_bits & on_port[p], rr_prio[p]);
       alt_commit_group[p]  = rr_pick(alt_commit_bits & on_port[p], rr_commit[p]);
       alt_excess_group[p]  = rr_pick(alt_excess_bits & on_port[p], drr_ptr_now[p]);
@@ -524,15 +532,26 @@ module etm_sch_port (
     end
   end
 
+  // The picked group is named by the decodes of the check, which hold
+  // through the next phase 0, so the end of the check drives two flops only.
+  reg picked_q;
+  reg picked_alt_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      picked_mask <= {NUM_GROUPS{1'b0}};
+      picked_q     <= 1'b0;
+      picked_alt_q <= 1'b0;
     end else if (phase) begin
-      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        picked_mask[g] <= pick_now && check_hit[g];
-      end
+      picked_q     <= pick_now;
+      picked_alt_q <= use_alt;
     end
   end
+
+  always @(*) begin
+    picked_mask = {NUM_GROUPS{picked_q}} & (picked_alt_q ? alt_hit : cand_hit);
+  end
+
+  wire [NUM_GROUPS-1:0] pick_held = picked_mask & {NUM_GROUPS{!phase}};
 
   // ==========================================================================
   // Quantum products
@@ -709,7 +728,8 @@ module etm_sch_port (
   wire                       wake_fire  = wake_valid && wake_ready;
   // A peak wake-up is applied only to a group with nothing in flight. The
   // late debit of a spent pick has already taken that pick off the count.
-  wire [GCOUNT_W-1:0]        wake_count = group_count[wake_node] -
+  wire [GCOUNT_W-1:0]        wake_count = group_count[wake_node] +
+                                          {{(GCOUNT_W - 1) {1'b0}}, pick_held[wake_node]} -
                                           {{(GCOUNT_W - 1) {1'b0}},
                                            late_spent && late_q_group == wake_node};
   wire                       wake_apply = wake_fire && ((wake_kind != WAKE_PEAK) ||
@@ -730,6 +750,21 @@ module etm_sch_port (
   wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
   wire signed [MARGIN_W-1:0] margin_pick  = use_alt ? alt_margin + pick_delta :
                                                       cand_margin + pick_delta;
+
+  // The margin and count of the check's pick are written in the next phase 0
+  // with the other group updates, so the end of the check drives registers
+  // only. The picked group is named by picked_mask in that phase 0.
+  reg signed [MARGIN_W-1:0]  cand_pick_margin;
+  reg signed [MARGIN_W-1:0]  alt_pick_margin;
+
+  always @(posedge clk) begin
+    if (phase) begin
+      cand_pick_margin <= cand_margin + pick_delta;
+      alt_pick_margin  <= alt_margin + pick_delta;
+    end
+  end
+
+  wire signed [MARGIN_W-1:0] margin_held  = picked_alt_q ? alt_pick_margin : cand_pick_margin;
   wire signed [MARGIN_W-1:0] margin_rel   = rel_base + rel_delta;
   // The margin of a group is its peak headroom less the debits it holds for
   // its decisions in flight, so with none in flight a peak wake-up sets the
@@ -766,10 +801,6 @@ module etm_sch_port (
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (phase) begin
-          if (pick_now && check_hit[g]) begin
-            group_margin[g] <= margin_pick;
-            group_count[g]  <= group_count[g] + 1'b1;
-          end
           if (skip_now && check_hit[g]) begin
             group_fresh[g] <= 1'b0;
           end else if (!list_ne_commit[g] && !list_ne_excess[g]) begin
@@ -782,8 +813,11 @@ module etm_sch_port (
             group_margin[g] <= margin_rel;
           end else if (up_wake[g]) begin
             group_margin[g] <= margin_wake;
+          end else if (pick_held[g]) begin
+            group_margin[g] <= margin_held;
           end
-          group_count[g] <= group_count[g] -
+          group_count[g] <= group_count[g] +
+                            {{(GCOUNT_W - 1) {1'b0}}, pick_held[g]} -
                             {{(GCOUNT_W - 1) {1'b0}}, up_late[g] && late_spent} -
                             {{(GCOUNT_W - 1) {1'b0}}, up_rel[g]};
           if (up_late[g] && late_q_drr) begin
@@ -871,6 +905,8 @@ module etm_sch_port (
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         prio_credit[p] <= PRIO_CREDIT[CREDIT_W-1:0];
         norm_credit[p] <= NORMAL_CREDIT[CREDIT_W-1:0];
+        prio_spend[p]  <= 1'b0;
+        norm_spend[p]  <= 1'b0;
         rr_prio[p]     <= {NUM_GROUPS{1'b1}};
         rr_commit[p]   <= {NUM_GROUPS{1'b1}};
         drr_ptr[p]     <= {NUM_GROUPS{1'b1}};
@@ -895,12 +931,11 @@ module etm_sch_port (
       if (!phase && late_q && late_q_rotate) begin
         drr_ptr[late_q_port] <= late_q_above;
       end
-      // The returns are added first and the pick's spend selects last
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        prio_credit[p] <= (pick_now && check_prio && check_port == p[1:0]) ?
-                          prio_back[p] - 1'b1 : prio_back[p];
-        norm_credit[p] <= (pick_now && !check_prio && check_port == p[1:0]) ?
-                          norm_back[p] - 1'b1 : norm_back[p];
+        prio_spend[p]  <= pick_now && check_prio && check_port == p[1:0];
+        norm_spend[p]  <= pick_now && !check_prio && check_port == p[1:0];
+        prio_credit[p] <= prio_back[p] - {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]};
+        norm_credit[p] <= norm_back[p] - {{(CREDIT_W - 1) {1'b0}}, norm_spend[p]};
       end
     end
   end
@@ -951,7 +986,8 @@ module etm_sch_port (
   // ==========================================================================
   assign cfg_rd_port   = group_port[cfg_group];
   assign cfg_rd_weight = group_weight[cfg_group];
-  wire [GCOUNT_W-1:0] cfg_count = group_count[cfg_group] -
+  wire [GCOUNT_W-1:0] cfg_count = group_count[cfg_group] +
+                                 {{(GCOUNT_W - 1) {1'b0}}, pick_held[cfg_group]} -
                                  {{(GCOUNT_W - 1) {1'b0}}, late_spent && late_q_group == cfg_group};
 
   assign cfg_rd_idle   = !list_ne_prio[cfg_group] && !list_ne_commit[cfg_group] &&
