@@ -267,7 +267,6 @@ module etm_sch (
       .hold            (s0_hold),
       .cfg_mode_100g   (cfg_mode_100g),
       .cfg_port_quantum(port_quantum_q),
-      .cfg_quantum_next(cfg_port_quantum),
       .list_ne_prio    (ne_prio),
       .list_ne_commit  (ne_commit),
       .list_ne_excess  (ne_excess),

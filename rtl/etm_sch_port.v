@@ -10,8 +10,6 @@ module etm_sch_port (
     input  wire                      hold,
     input  wire                      cfg_mode_100g,
     input  wire [4*16-1:0]           cfg_port_quantum,
-    // The units as they will read in the next cycle
-    input  wire [4*16-1:0]           cfg_quantum_next,
 
     // List state of every group
     input  wire [511:0]              list_ne_prio,
@@ -602,12 +600,14 @@ module etm_sch_port (
   // ==========================================================================
   // Late debit capture (phase 1)
   // ==========================================================================
-  // The late group is the group of the last check, so its port, quantum
-  // and deficit are read in the phase 0 before, with that cycle's writes
-  // taken in (see the late group read below).
-  reg [1:0]                  late_port;
-  reg signed [DEFICIT_W-1:0] late_quantum;
-  reg signed [DEFICIT_W-1:0] late_base;
+  wire [1:0]           late_port    = mode_q ? 2'd0 : group_port[late_group];
+  wire [QUANTUM_W-1:0] late_unit    = cfg_port_quantum[late_port*16 +: 16];
+  wire [WEIGHT_W-1:0]  late_wraw    = group_weight[late_group];
+  wire [WEIGHT_W-1:0]  late_weight  = (late_wraw == 0) ? 8'd1 : late_wraw;
+  wire [23:0]          late_product = late_weight * late_unit;
+  wire signed [DEFICIT_W-1:0] late_quantum = $signed({2'b00, late_product});
+  wire signed [DEFICIT_W-1:0] late_base    = group_fresh[late_group] ? late_quantum :
+                                                                      group_deficit[late_group];
   wire late_drr  = late_valid && late_moved && late_excess;
 
   // Margin sign after this debit, with a pick of this cycle on the same group
@@ -777,38 +777,6 @@ module etm_sch_port (
   reg [NUM_GROUPS-1:0] up_late;
   reg [NUM_GROUPS-1:0] up_rel;
   reg [NUM_GROUPS-1:0] up_wake;
-
-  // ==========================================================================
-  // Late group read (phase 0)
-  // ==========================================================================
-  // The group of the last check is read here with the writes of this cycle
-  // applied, so the late capture of the next phase 1 starts from registers.
-  // Mode and units are taken as the next cycle reads them.
-  wire                 late_cfg     = cfg_write && (cfg_group == late_group);
-  wire [1:0]           late_port_rd = cfg_mode_100g ? 2'd0 :
-                                      late_cfg ? cfg_port : group_port[late_group];
-  wire [WEIGHT_W-1:0]  late_wraw    = late_cfg ? cfg_weight : group_weight[late_group];
-  wire [WEIGHT_W-1:0]  late_weight  = (late_wraw == 0) ? 8'd1 : late_wraw;
-  wire [QUANTUM_W-1:0] late_unit    = cfg_quantum_next[late_port_rd*16 +: 16];
-  wire [23:0]          late_product = late_weight * late_unit;
-  wire                 late_drr_up  = late_q && late_q_drr && (late_q_group == late_group);
-  wire                 late_skip_up = skip_q && (skip_q_group == late_group);
-  wire                 late_fresh   = !late_drr_up && group_fresh[late_group];
-  wire signed [DEFICIT_W-1:0] late_stored = late_drr_up  ? late_deficit :
-                                            late_skip_up ? skip_q_deficit :
-                                                           group_deficit[late_group];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      late_port    <= 2'd0;
-      late_quantum <= {DEFICIT_W{1'b0}};
-      late_base    <= {DEFICIT_W{1'b0}};
-    end else if (!phase) begin
-      late_port    <= late_port_rd;
-      late_quantum <= $signed({2'b00, late_product});
-      late_base    <= late_fresh ? $signed({2'b00, late_product}) : late_stored;
-    end
-  end
 
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
