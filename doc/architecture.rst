@@ -638,15 +638,36 @@ Cycle  Phase  Work
 0      0      Port select. The group picks of every port and band are made
               beside the port round robin, from the band bits.
 1      1      Candidate check, or the alternate's when the candidate fails,
-              and DRR skip. The group's credit, pointer, count and margin
-              (less the largest debit) are updated, and the heads of the
-              three lists of both groups are taken, the candidate's with the
-              edit of this cycle applied.
+              and DRR skip. The port's pointers are updated, the group's
+              credit, count and margin (less the largest debit) are decided,
+              and the heads of the three lists of both groups are taken, the
+              candidate's with the edit of this cycle applied.
 2      0      List chosen, subscriber, queue and cache state read.
 3      1      Subscriber and queue choice. Every class is worked out as if it
               were chosen and the class round robin selects one. State and
               list edit are written, and the decision record is registered.
 =====  =====  ===============================================================
+
+The port select starts from registers. The margin sign and the port of every
+group are held in flops beside the group state, and each round-robin pointer
+is held as the mask of the groups at or above it. The margin signs take the
+pick of cycle 1 and the debit decided in cycle 3 as they are written. The
+candidate and its alternate are decoded as they are registered in cycle 0,
+so the check in cycle 1 only chooses between registers, and the list level
+keeps the heads of both groups until cycle 2 chooses. The margin, count and
+credit that the check changes are written in cycle 2 with the other group
+updates of that phase 0, and the port select and a wake-up of cycle 2 see
+them through forwarding. A release reads its group's margin and peak
+headroom in the cycle before it writes them, with a pick of that cycle on
+the same group taken in, so a release or a late debit written in cycle 2
+takes precedence over the pick's own margin.
+
+The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
+the decision's port is multiplied by every nibble value, so each quantum in
+cycle 3 is the sum of two table entries. The margins, deficits and flight
+sums of cycle 3 are formed as carry-save rows and one parallel-prefix add.
+The cache operation written beside the pick is worked out both with and
+without the pick's read pointer, and the pick selects one.
 
 The group-level effect of the debit (margin, deficit, DRR pointer, and the
 count of a spent decision) is decided in cycle 3 and written in cycle 4. The

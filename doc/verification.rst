@@ -290,27 +290,30 @@ rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
 
-Synthesis at the slow corner (``make synth`` at the default build) gives the
-worst paths below against the 2.5 ns clock and the 100 ps setup uncertainty
-of the constraints. The estimate is the synthesis figure with its layout
+Synthesis at the slow corner gives the worst paths below against the 2.5 ns
+clock and the 100 ps setup uncertainty of the constraints. Each unit and
+etm_top were synthesized alone at the default build by ``make synth-one
+SYNTH_ONE_TOP=<unit> SYNTH_ONE_BUILD=default``, the step that ``make synth``
+runs for every top. The estimate is the synthesis figure with its layout
 estimate, on which timing is judged. The ideal figure is static timing with
-ideal clocks and wire loads by fan-out, and is given for comparison. Slacks
-are in ps.
+ideal clocks and wire loads by fan-out, before any repair, and is given for
+comparison. Slacks are in ps.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
 ==========  ================================================  ========  ======
-etm_adm     Subscriber occupancy RAM read to its write data   12        -35
-etm_dsc     Link RAM read to the refill length output         5         -115
-etm_qtb     Depth RAM read to its write data                  91        62
+etm_adm     Queue occupancy RAM read to its write data        21        97
+etm_dsc     Refill link RAM read to the fatal error output    22        -11
+etm_qtb     Depth RAM read to the head RAM write data         29        -128
 etm_deq     Port rate input to the port budget                52        -362
-etm_tok     Group refill multiplier stages                    44        -218
-etm_whl     Lane initialization to the tail RAM read enable   9         -1,324
-etm_cfg     Reciprocal remainder to the reciprocal result     827       787
-etm_sch     Cache length RAM read, through the pick, to the   -143      -547
-            cache append RAM write data
-etm_top     The etm_sch path. The wheel lanes set the ideal   -80       -1,228
-            figure.
+etm_tok     Peak wait multiplier of the queue lane            6         -257
+etm_whl     Lane initialization to the tail RAM read enable   5         -1,465
+etm_cfg     Reciprocal remainder to the reciprocal result     761       714
+etm_sts     Counter RAM read to the byte sum of a bank        8         111
+etm_sch     Late group deficit to the DRR rotation flag       17        -621
+etm_top     Length RAM read, through the pick, to the         28        -1,350
+            margin signs of the port select. The wheel lanes
+            set the ideal figure.
 ==========  ================================================  ========  ======
 
 The pick-to-pickable latency of the head-length cache is printed by
@@ -365,19 +368,16 @@ top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below
 top_discipline_dense_full_pool      decision of these tests matches the model.
 top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
                                     takes effect when the old wheel entry drains.
-Timing                              ``make synth``: the scheduler misses the clock by 143 ps
-                                    and etm_top by 80 ps in the estimate at the default
-                                    build, on one path of the scheduler, from the cached
-                                    length through the pick into the append RAM of the cache
-                                    and the queue deficit register. Its ideal figure (-547 ps)
-                                    is set by the pick outcome, which reaches the list state
-                                    and the group margins in the same cycle. The estimate
-                                    moved by up to 140 ps between runs after small changes of
-                                    the RTL.
-                                    These figures were taken without the alternate
-                                    port-level candidate, which adds 512-wide pickers and
-                                    lookups beside the port select and has not been
-                                    synthesized.
+Timing margin                       The scheduler meets the clock in the estimate with 17 ps
+                                    to spare and etm_top with 28 ps (section 5). The estimate
+                                    moves by up to 140 ps after small changes elsewhere in
+                                    the unit, so a later change can miss again. The ideal
+                                    figure of the scheduler (-621 ps) is set by the pick
+                                    outcome, which reaches the list heads, the link RAM write
+                                    enables and the group state in the same cycle, and by the
+                                    head read address, which reaches the read enables of every
+                                    scheduler RAM. Layout must buffer these nets as the
+                                    estimate assumes.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
@@ -414,7 +414,7 @@ Timing with memory protection       With the SECDED decoder on the read data, th
                                     etm_dsc misses by 10 ps at the stale-read flag of the
                                     refill link copy, on the path from the refill chain
                                     arbitration through the position mux to the address
-                                    compare. etm_cfg and etm_top were not synthesized again.
+                                    compare.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
