@@ -396,7 +396,7 @@ module etm_sch_pick (
       s_flight_new[k] = {FLIGHT_W{1'b0}};
       q_keep[k]      = 1'b0;
     end
-    for (k = 0; k < QPS; k = k + 1) begin
+    for (k = 0; k < QUEUES_PER_SUBSCRIBER; k = k + 1) begin
       q_app          = pick_append[k*HCACHE_APPEND_W+:HCACHE_APPEND_W];
       q_unc          = q_app[HCACHE_AP_UNC_LSB+:HCACHE_UNC_W];
       q_cpick        = cpick_rd[k*CPICK_W+:DEF_W];
