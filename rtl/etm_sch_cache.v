@@ -214,7 +214,7 @@ module etm_sch_cache (
   genvar e;
   generate
     for (c = 0; c < QPS; c = c + 1) begin : g_bank
-      wire                 bank_op = op_valid && (op_class == c);
+      wire                 bank_op = op_valid && (op_class == c) && !append_uncorr[c];
       wire                 wr_en   = init_active || bank_op;
       wire [SUB_IDX_W-1:0] wr_addr = init_active ? init_addr[SUB_IDX_W-1:0] : op_sub;
       wire [APPEND_W-1:0]  wr_data = init_active ? {APPEND_W{1'b0}} : op_append;
@@ -501,8 +501,15 @@ module etm_sch_cache (
   // and takes the pick's read pointer. The pick's refill decision follows in
   // the next cycle from the state this operation leaves, so a room that the
   // operation claims is not claimed twice.
+  //
+  // An operation whose append word is uncorrectable sends no refill request,
+  // appends nothing and activates nothing, because its cache-tail can point
+  // outside the store. It does not write the word either, so a following
+  // operation of the queue reads the bad word again instead of a forwarded
+  // copy that looks valid. The block stops in the second cycle.
   wire [APPEND_W-1:0] cur;
   wire [PTR_W-1:0]    rptr_bank;
+  wire                op_bad;
 
   // A single bank is named directly, because a one-bit class would index
   // past the end of it.
@@ -510,9 +517,11 @@ module etm_sch_cache (
     if (QPS > 1) begin : g_op_bank
       assign cur       = append_rd[op_class];
       assign rptr_bank = rptr_rd[op_class];
+      assign op_bad    = append_uncorr[op_class];
     end else begin : g_op_one
       assign cur       = append_rd[0];
       assign rptr_bank = rptr_rd[0];
+      assign op_bad    = append_uncorr[0];
     end
   endgenerate
 
@@ -583,7 +592,7 @@ module etm_sch_cache (
     unasked  = (new_unc > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
                (new_unc - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
     burst    = smaller(room, unasked);
-    op_add   = op_valid && (burst != PTR_ZERO) && (op_hit || op_free_ok);
+    op_add   = op_valid && !op_bad && (burst != PTR_ZERO) && (op_hit || op_free_ok);
     op_new   = op_add && !op_hit;
     op_chain = op_hit ? op_idx : op_free;
     op_done  = op_filled && (new_owed == PTR_ZERO) && !op_add;
@@ -592,7 +601,7 @@ module etm_sch_cache (
     op_append[HCACHE_AP_WPTR_LSB+:PTR_W] = wptr + {{(PTR_W - 1) {1'b0}}, do_append};
     op_append[HCACHE_AP_UNC_LSB+:UNC_W]  = new_unc;
     op_append[HCACHE_AP_TAIL_LSB+:16]    = new_tail;
-    op_len_wr = op_valid && do_append;
+    op_len_wr = op_valid && !op_bad && do_append;
     op_slot   = wptr[HCACHE_IDX_W-1:0];
 
     arr_op_wr  = op_valid && (op_kind == OP_NOTICE);
@@ -611,7 +620,7 @@ module etm_sch_cache (
       act_class0 <= 1'b0;
       act_fill   <= 1'b0;
     end else begin
-      act_valid  <= op_valid && do_append && (occ == PTR_ZERO);
+      act_valid  <= op_valid && !op_bad && do_append && (occ == PTR_ZERO);
       act_sub    <= {{(14 - SUB_IDX_W) {1'b0}}, op_sub};
       act_class0 <= (op_class == 0);
       act_fill   <= (op_kind == OP_FILL);

@@ -245,15 +245,18 @@ module etm_tok_lane (
   assign cfg_wr_addr = init_busy ? init_addr : s0_node;
   assign cfg_wr_data = init_busy ? CFG_INIT : cfg_new;
 
-  // An uncorrectable word is replaced on its read and in the RAM. A bucket
-  // becomes empty as of the operation's time, so the node cannot send above
-  // its bound. A configuration becomes closed (zero rates, parked, smallest
-  // bursts) until software writes it again, because its rates are lost.
+  // An uncorrectable word is replaced on its read and in the RAM. Both
+  // buckets take the lowest value they can reach, as of the operation's time,
+  // so the node never gets tokens it did not have. A configuration becomes
+  // closed (zero rates, parked, smallest bursts) until software writes it
+  // again, because its rates are lost.
   localparam [CFG_W-1:0] CFG_CLOSED = {{(2 * BURST_CODE_W) {1'b0}}, RECIP_NEVER, RECIP_NEVER,
                                        RATE_ZERO, RATE_ZERO};
 
   reg  [TIME_W-1:0]  repair_time;
-  wire [STATE_W-1:0] state_repair = {repair_time, {(2 * TOKEN_W) {1'b0}}};
+  wire               state_rd_uncorr;
+  wire               cfg_rd_uncorr;
+  wire [STATE_W-1:0] state_repair = {repair_time, TOKEN_LOWEST, TOKEN_LOWEST};
   wire               state_event_corr;
   wire               state_event_uncorr;
   wire [ADDR_W-1:0]  state_event_addr;
@@ -283,7 +286,7 @@ module etm_tok_lane (
       .wr_addr     (state_wr_addr),
       .wr_data     (state_wr_data),
       .rd_corr     (),
-      .rd_uncorr   (),
+      .rd_uncorr   (state_rd_uncorr),
       .repair_data (state_repair),
       .scrub_spare (1'b0),
       .scrub_urgent(),
@@ -306,7 +309,7 @@ module etm_tok_lane (
       .wr_addr     (cfg_wr_addr),
       .wr_data     (cfg_wr_data),
       .rd_corr     (),
-      .rd_uncorr   (),
+      .rd_uncorr   (cfg_rd_uncorr),
       .repair_data (CFG_CLOSED),
       .scrub_spare (1'b0),
       .scrub_urgent(),
@@ -442,6 +445,7 @@ module etm_tok_lane (
   reg [RATE_CODE_W-1:0] sv_crecip[2:5];
   reg                   sv_czero[2:5];
   reg                   sv_marked[2:5];
+  reg                   sv_replaced[2:5];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,6 +474,7 @@ module etm_tok_lane (
     sv_crecip[2]     <= s1_write ? tbl_recip_commit : cfg_rd_data[CF_CRECIP+:RATE_CODE_W];
     sv_czero[2]      <= (s1_cexp == {CODE_EXP_W{1'b0}});
     sv_marked[2]     <= mark_hit(s1_node);
+    sv_replaced[2]   <= state_rd_uncorr || cfg_rd_uncorr;
     for (i = 3; i <= 5; i = i + 1) begin
       sv_op[i]         <= sv_op[i-1];
       sv_node[i]       <= sv_node[i-1];
@@ -482,6 +487,7 @@ module etm_tok_lane (
       sv_crecip[i]     <= sv_crecip[i-1];
       sv_czero[i]      <= sv_czero[i-1];
       sv_marked[i]     <= sv_marked[i-1] || mark_hit(sv_node[i-1]);
+      sv_replaced[i]   <= sv_replaced[i-1];
     end
     for (i = 3; i <= 4; i = i + 1) begin
       sv_debit[i]  <= sv_debit[i-1];
@@ -622,6 +628,7 @@ module etm_tok_lane (
   reg [RATE_CODE_W-1:0] s6_crecip;
   reg [TIME_W-1:0]      s6_stamp;
   reg                   s6_marked;
+  reg                   s6_replaced;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -641,6 +648,7 @@ module etm_tok_lane (
     s6_crecip      <= sv_crecip[5];
     s6_stamp       <= sv_stamp[5];
     s6_marked      <= sv_marked[5] || mark_hit(sv_node[5]);
+    s6_replaced    <= sv_replaced[5];
     hist_peak[6]   <= s5_new_peak[TOKEN_W-1:0];
     hist_commit[6] <= s5_new_commit[TOKEN_W-1:0];
     for (i = 7; i <= LAST_STAGE; i = i + 1) begin
@@ -703,6 +711,7 @@ module etm_tok_lane (
       .s6_commit_token(s6_commit_token),
       .s6_eval_hr     (s6_kind ? hr_commit : hr_peak),
       .s6_marked      (s6_marked),
+      .s6_replaced    (s6_replaced),
       .ins_valid      (ins_valid),
       .ins_node       (ins_node),
       .ins_ptime      (ins_ptime),

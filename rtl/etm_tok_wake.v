@@ -19,6 +19,7 @@ module etm_tok_wake (
     s6_commit_token,
     s6_eval_hr,
     s6_marked,
+    s6_replaced,
     ins_valid,
     ins_node,
     ins_ptime,
@@ -64,6 +65,7 @@ module etm_tok_wake (
   input wire [TOKEN_W-1:0] s6_commit_token;
   input wire [HR_W-1:0] s6_eval_hr;
   input wire s6_marked;
+  input wire s6_replaced;
 
   output wire [1:0] ins_valid;
   output wire [NODE_W-1:0] ins_node;
@@ -127,6 +129,7 @@ module etm_tok_wake (
   reg                sw_czero[7:10];
   reg [HR_W-1:0]     sw_eval_hr[7:10];
   reg                sw_marked[7:10];
+  reg                sw_replaced[7:10];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,6 +154,7 @@ module etm_tok_wake (
     sw_czero[7]      <= s6_czero;
     sw_eval_hr[7]    <= s6_eval_hr;
     sw_marked[7]     <= s6_marked || (release_valid && (release_node == s6_node));
+    sw_replaced[7]   <= s6_replaced;
     for (i = 8; i <= 10; i = i + 1) begin
       sw_op[i]         <= sw_op[i-1];
       sw_node[i]       <= sw_node[i-1];
@@ -160,6 +164,7 @@ module etm_tok_wake (
       sw_czero[i]      <= sw_czero[i-1];
       sw_eval_hr[i]    <= sw_eval_hr[i-1];
       sw_marked[i]     <= sw_marked[i-1] || (release_valid && (release_node == sw_node[i-1]));
+      sw_replaced[i]   <= sw_replaced[i-1];
     end
   end
 
@@ -170,22 +175,31 @@ module etm_tok_wake (
   wire s10_release = sw_valid[10] && (sw_op[10] == OP_RELEASE);
   wire s10_write   = sw_valid[10] && (sw_op[10] == OP_WRITE);
 
-  assign ins_valid   = {(s10_release && sw_neg_commit[10]) || (s10_write && !sw_czero[10]),
-                        (s10_release && sw_neg_peak[10]) || s10_write};
+  // A table read or refresh that replaced a word retimes the node as a write
+  // does. A pending entry computed from the lost word may be trusted, and it
+  // would wake a node in debt with headroom 0. A release or an evaluation
+  // sends its own request for the node.
+  wire s10_replaced = sw_valid[10] && sw_replaced[10] &&
+                      ((sw_op[10] == OP_READ_CFG) || (sw_op[10] == OP_READ_BUCKET) ||
+                       (sw_op[10] == OP_REFRESH));
+  wire s10_retime   = s10_write || s10_replaced;
+
+  assign ins_valid   = {(s10_release && sw_neg_commit[10]) || (s10_retime && !sw_czero[10]),
+                        (s10_release && sw_neg_peak[10]) || s10_retime};
   assign ins_node    = s10_node;
 
   // A release that leaves a bucket at or above zero cancels that kind's
   // pending entry, because an older wake-up could otherwise land after the
   // scheduler has made committed picks on the newer headroom.
   assign ins_pexact  = (s10_release && (sw_neg_peak[10] ? wait_pexact : 1'b1)) ||
-                       (s10_write && wait_pexact);
+                       (s10_retime && wait_pexact);
   assign ins_cexact  = (s10_release && (sw_neg_commit[10] ? wait_cexact : 1'b1)) ||
-                       (s10_write && (sw_czero[10] || wait_cexact));
+                       (s10_retime && (sw_czero[10] || wait_cexact));
 
   // A rate write sends its request after those of every earlier release,
   // with touch_valid, so that the wheel moves the node's pending entries to
   // the new times.
-  assign touch_valid = s10_write;
+  assign touch_valid = s10_retime;
   assign touch_node  = s10_node;
 
   // A marked result misses a release that the wheel may already have acted

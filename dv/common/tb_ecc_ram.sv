@@ -374,6 +374,65 @@ module tb_ecc_ram;
     src_uncorr = '0;
   endtask
 
+  // ==========================================================================
+  // Two class RAMs finding errors in one cycle
+  // ==========================================================================
+  // Expected values follow the capture rule of the datasheet: the first error
+  // after a clear, an uncorrectable one over a captured corrected one, and in
+  // one cycle the uncorrectable error first, then the lowest class.
+  task automatic event_cycle(input bit clear, input int corr_class, input int corr_sub,
+                             input int uncorr_class, input int uncorr_sub);
+    @(negedge clk);
+    src_clear = clear;
+    src_corr = '0;
+    src_uncorr = '0;
+    src_addr = '0;
+    if (corr_class >= 0) begin
+      src_corr[corr_class] = 1'b1;
+      src_addr[corr_class*ADDR_W+:ADDR_W] = corr_sub;
+    end
+    if (uncorr_class >= 0) begin
+      src_uncorr[uncorr_class] = 1'b1;
+      src_addr[uncorr_class*ADDR_W+:ADDR_W] = uncorr_sub;
+    end
+    @(negedge clk);
+    src_clear = 1'b0;
+    src_corr = '0;
+    src_uncorr = '0;
+  endtask
+
+  task automatic expect_status(input string what, input int corr, input int uncorr,
+                               input bit valid, input bit kind, input int addr);
+    check(src_status[15:0] == corr && src_status[31:16] == uncorr &&
+          src_status[48] == valid && (!valid || (src_status[49] == kind &&
+          src_status[47:32] == addr)),
+          $sformatf("%s: counts %0d/%0d capture %b %b %0d, expected %0d/%0d %b %b %0d", what,
+                    src_status[15:0], src_status[31:16], src_status[48], src_status[49],
+                    src_status[47:32], corr, uncorr, valid, kind, addr));
+  endtask
+
+  task automatic test_same_cycle();
+    event_cycle(1'b1, -1, 0, -1, 0);
+    expect_status("after a clear", 0, 0, 1'b0, 1'b0, 0);
+    event_cycle(1'b0, 1, 10, 3, 50);
+    expect_status("class 1 corrected beside class 3 uncorrectable", 1, 1, 1'b1, 1'b1,
+                  50 * SOURCES + 3);
+
+    event_cycle(1'b1, 3, 50, 1, 10);
+    expect_status("class 3 corrected beside class 1 uncorrectable", 1, 1, 1'b1, 1'b1,
+                  10 * SOURCES + 1);
+
+    event_cycle(1'b1, -1, 0, -1, 0);
+    event_cycle(1'b0, 2, 5, -1, 0);
+    event_cycle(1'b0, 0, 7, -1, 0);
+    expect_status("first corrected error kept", 2, 0, 1'b1, 1'b0, 5 * SOURCES + 2);
+    event_cycle(1'b0, 1, 9, 3, 3);
+    expect_status("uncorrectable replaces a captured corrected one", 3, 1, 1'b1, 1'b1,
+                  3 * SOURCES + 3);
+    event_cycle(1'b0, -1, 0, 0, 1);
+    expect_status("first uncorrectable error kept", 3, 2, 1'b1, 1'b1, 3 * SOURCES + 3);
+  endtask
+
   initial begin
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -382,6 +441,7 @@ module tb_ecc_ram;
     test_urgent();
     test_repair();
     test_sources();
+    test_same_cycle();
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;

@@ -23,6 +23,9 @@
 #define MAX_BURST_BYTES 16744448LL
 #define TOKEN_FLOOR     (-(1LL << 32))   /* -2^24 bytes in 1/256 */
 #define PEAK_ALLOWANCE  9216LL
+/* Replacement of an uncorrectable bucket word: 20 decisions in flight at the
+   largest debit, the lowest bucket in operation, in 1/256 bytes */
+#define TOKEN_LOWEST    (-((20LL * (16383 + 127 + 255)) << 8))
 
 /* Releases within this many cycles of an enqueue may or may not have been
  * seen by admission, so a decision that depends on them is accepted either
@@ -158,6 +161,8 @@ typedef struct {
   int64_t  picks;
   int64_t  committed_picks;
   int64_t  peak_excess;   /* largest overshoot beyond rate x T + burst */
+  int      closed_open;   /* closed by an error, picks on the old headroom */
+  int64_t  closed_first;  /* first release after the closure, -1 before it */
 } node_t;
 
 /* Faults that a test plants in a followed table, as the registers must show
@@ -494,6 +499,8 @@ static void node_defaults(int level, node_t *n) {
   n->first_release = -1;
   for (int i = 0; i < RECENT_DEPTH; i++) n->recent_time[i] = -1000000;
   n->last_release = -1;
+  n->closed_open = 0;
+  n->closed_first = -1;
 }
 
 static int sub_of(int queue) { return queue / m.queues_per_sub; }
@@ -1611,7 +1618,13 @@ int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enq
   for (int level = 0; level < NUM_LEVELS; level++) {
     node_t *n = &m.nodes[level][ids[level]];
     bucket_release(n, d->dec_debit, (d->dec_cflag >> level) & 1, now);
-    bound_release(n, level, ids[level], d->dec_debit, now);
+    if (n->closed_open && n->closed_first < 0) n->closed_first = now;
+    if (n->closed_open && d->t_pick < n->closed_first) {
+      n->bound_valid = 0;
+    } else {
+      n->closed_open = 0;
+      bound_release(n, level, ids[level], d->dec_debit, now);
+    }
     n->pending_debit -= d->dec_debit;
     n->pending_count--;
     if (n->packets == 0) {
@@ -1933,9 +1946,35 @@ void etm_model_ecc_plant(int table, int addr, int flips) {
       node_t *n = &m.nodes[(table - ECC_TBL_TOK_QSTATE) >> 1][addr];
       n->entry[1] = 0;
       n->entry[2] &= ~0x0FFF0FFFu;
+      /* The scheduler keeps the old headroom until the node's next release,
+         so picks are checked again only after that release, and decisions
+         picked before it are not held to the closed codes */
+      n->headroom_since = -1;
+      n->closed_open = 1;
+      n->closed_first = -1;
     }
   }
 }
+
+/* An uncorrectable bucket word of a node was replaced by a lane operation
+   between two cycles. Both scenarios take the lowest bucket, one stamped at
+   each end, so every check in between accepts either stamp. */
+void etm_model_tok_replaced(int level, int index, int64_t earliest, int64_t latest) {
+  node_t *n;
+  if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return;
+  n = &m.nodes[level][index];
+  n->peak = TOKEN_LOWEST;
+  n->committed = TOKEN_LOWEST;
+  n->peak_alt = TOKEN_LOWEST;
+  n->committed_alt = TOKEN_LOWEST;
+  n->ts = earliest;
+  n->ts_alt = latest;
+  n->ts_known = earliest == latest;
+  n->peak_exact = 1;
+  n->committed_exact = 1;
+}
+
+int64_t etm_model_token_lowest(void) { return TOKEN_LOWEST; }
 
 /* The test has waited longer than a scrub pass since its last plant */
 void etm_model_ecc_settled(int table) { m.ecc[table].settled = 1; }

@@ -54,6 +54,8 @@ void etm_model_init_done(int64_t now);
 void etm_model_fault_planted(void);
 void etm_model_ecc_plant(int table, int addr, int flips);
 void etm_model_ecc_settled(int table);
+void etm_model_tok_replaced(int level, int index, int64_t earliest, int64_t latest);
+int64_t etm_model_token_lowest(void);
 int  etm_model_ecc_fatal(void);
 int  etm_model_ecc_uncorr_floor(int table);
 

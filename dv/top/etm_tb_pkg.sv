@@ -15,6 +15,9 @@ package etm_tb_pkg;
   import "DPI-C" function void etm_model_fault_planted();
   import "DPI-C" function void etm_model_ecc_plant(int table_number, int addr, int flips);
   import "DPI-C" function void etm_model_ecc_settled(int table_number);
+  import "DPI-C" function void etm_model_tok_replaced(int level, int index, longint earliest,
+                                                     longint latest);
+  import "DPI-C" function longint etm_model_token_lowest();
   import "DPI-C" function int etm_model_ecc_fatal();
   import "DPI-C" function int etm_model_ecc_uncorr_floor(int table_number);
   import "DPI-C" function void etm_model_set_band_check(int lag);

@@ -1254,6 +1254,7 @@
     int idle_queue = qid(NUM_SUBSCRIBERS - 9, 0);
     int idle_group = NUM_GROUPS - 5;
     longint planted_at;
+    longint lowest = etm_model_token_lowest();
     logic [127:0] entry;
     start();
     random_config(subs);
@@ -1323,8 +1324,9 @@
       longint stamp = longint'(state[2*TOKEN_W+:TIME_W]);
       check_clean(tok_table(level, 0), node + 1);
       check_clean(tok_table(level, 1), node);
-      expect_true(state[2*TOKEN_W-1:0] == '0, $sformatf("level %0d bucket %0d not emptied", level,
-                                                        node + 1));
+      expect_true(state[2*TOKEN_W-1:0] == {2{lowest[TOKEN_W-1:0]}},
+                  $sformatf("level %0d bucket %0d not at the lowest value: %h", level, node + 1,
+                            state[2*TOKEN_W-1:0]));
       expect_true(stamp >= planted_at - 16 && stamp <= now() + 16,
                   $sformatf("level %0d bucket %0d stamped %0d, planted at %0d", level, node + 1,
                             stamp, planted_at));
@@ -1466,7 +1468,7 @@
                                      table_number));
 
     model_live = 1'b0;
-    deq_tready <= 1'b1;
+    deq_ready_pct = 100;
     after_stop = 0;
     for (int i = 0; i < 3000; i++) begin
       @(posedge clk);
@@ -1523,6 +1525,136 @@
   task automatic test_ecc_cache_fatal();
     cache_tail_fatal(ECC_TBL_SCH_APPEND);
     cache_tail_fatal(ECC_TBL_SCH_APPCPY);
+  endtask
+
+  // Uncorrectable bucket words of two parked subscribers, each with a jumbo
+  // debt. The bucket of the first is read by a table read, whose lane
+  // operation falls between the command and its status. The second is left
+  // to the lane's own reads (refresh or evaluation), and the test takes the
+  // cycle of that read from the error event, because the sweep position is
+  // not the model's to predict. The model's buckets take the lowest value at
+  // the replacement, and its peak bound covers every window around it.
+  task automatic test_ecc_tok_debt();
+    int           read_sub = 4;
+    int           swept_sub = 9;
+    int           read_queue = qid(read_sub, NORMAL_CLASS);
+    int           swept_queue = qid(swept_sub, NORMAL_CLASS);
+    real          read_gbps = 10.0;
+    real          swept_gbps = 5.0;
+    real          read_rate;
+    real          swept_rate;
+    int           jumbos = 4;
+    longint       lowest = etm_model_token_lowest();
+    longint       read_at;
+    longint       swept_at = -1;
+    longint       resumed[2];
+    real          stated[2];
+    logic [127:0] entry;
+    void'($value$plusargs("READ_GBPS=%f", read_gbps));
+    void'($value$plusargs("SWEPT_GBPS=%f", swept_gbps));
+    read_rate  = gbps(read_gbps);
+    swept_rate = gbps(swept_gbps);
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20, 20);
+    set_sub(read_sub, 0, 0, 0, rate(read_rate), 0, burst(2048), burst(2048));
+    set_sub(swept_sub, 0, 0, 0, rate(swept_rate), 0, burst(2048), burst(2048));
+    set_enable(1'b1);
+    for (int i = 0; i < jumbos; i++) begin
+      enqueue(read_queue, 9216);
+      enqueue(swept_queue, 9216);
+    end
+    wait_releases(2);
+    wait_cycles(50);
+    expect_true(etm_model_bucket(LVL_SUB, read_sub, 0) < 0 &&
+                etm_model_bucket(LVL_SUB, swept_sub, 0) < 0, "subscribers not parked in debt");
+
+    fork
+      begin
+        while (swept_at < 0) begin
+          @(posedge clk);
+          if (dut.u_tok.u_sub_lane.state_event_uncorr &&
+              int'(dut.u_tok.u_sub_lane.state_event_addr) == swept_sub) begin
+            swept_at = now();
+            etm_model_tok_replaced(LVL_SUB, swept_sub, swept_at - 24, swept_at);
+          end
+        end
+      end
+      begin
+        plant(tok_table(LVL_SUB, 0), swept_sub, 2);
+        plant(tok_table(LVL_SUB, 0), read_sub, 2);
+        read_at = now();
+        etm_model_tok_replaced(LVL_SUB, read_sub, read_at, read_at + 400);
+        table_read(TBL_SUB_BUCKET, read_sub, entry);
+        expect_true(now() <= read_at + 400, "bucket read outside its stated window");
+        expect_true(entry[63:32] == 32'(lowest >>> 8), $sformatf(
+                    "replaced peak bucket %0d bytes, expected %0d", $signed(entry[63:32]),
+                    lowest >>> 8));
+      end
+    join
+    fork
+      begin
+        while (release_count[read_queue] < 2) @(posedge clk);
+        resumed[0] = now();
+      end
+      begin
+        while (release_count[swept_queue] < 2) @(posedge clk);
+        resumed[1] = now();
+      end
+    join_none
+    settle_tables(ECC_TBL_TOK_SSTATE, ECC_TBL_TOK_SSTATE);
+    quiet();
+    expect_true(release_count[read_queue] == jumbos && release_count[swept_queue] == jumbos,
+                "jumbos left behind");
+    check_buckets(LVL_SUB, read_sub);
+    check_buckets(LVL_SUB, swept_sub);
+    read_ecc_registers();
+
+    // Delay from the replacement to the next release, against the lowest
+    // bucket refilled at the peak rate
+    stated[0] = real'(-lowest) / 256.0 / read_rate;
+    stated[1] = real'(-lowest) / 256.0 / swept_rate;
+    $display("lowest bucket %0d bytes, stated refill %0.0f and %0.0f cycles", lowest >>> 8,
+             stated[0], stated[1]);
+    figure("ecc_debt_delay_read", real'(resumed[0] - read_at) / stated[0], "x refill", 1.05,
+           1'b0);
+    figure("ecc_debt_delay_swept", real'(resumed[1] - swept_at) / stated[1], "x refill", 1.05,
+           1'b0);
+  endtask
+
+  // A notice reads an append word whose cache-tail and uncached count are
+  // both flipped, so its refill decision would start a chain at a descriptor
+  // beyond the store. No refill request of the queue may leave, and the
+  // block stops.
+  task automatic test_ecc_cache_refill();
+    int sub = 6;
+    int queue = qid(sub, 0);
+    int requests = 0;
+    int waited = 0;
+    start();
+    set_sub(sub, 0, 1);
+    port_pause[0] <= 1'b1;
+    set_enable(1'b1);
+    for (int i = 0; i < 2; i++) enqueue(queue, 64 + i);
+    wait_enqueued();
+    wait_cycles(200);
+    expect_true(!dut.fatal, "stopped before the error was planted");
+
+    flip_word(ECC_TBL_SCH_APPEND, sub, HCACHE_AP_UNC_LSB);
+    flip_word(ECC_TBL_SCH_APPEND, sub, HCACHE_AP_TAIL_LSB + 15);
+    etm_model_ecc_plant(ECC_TBL_SCH_APPEND, queue, 2);
+    fork
+      enqueue(queue, 300);
+      while (waited < 2000) begin
+        @(posedge clk);
+        waited++;
+        if (dut.u_sch.u_cache.refill_valid && dut.u_sch.u_cache.refill_queue == queue) requests++;
+      end
+    join
+    model_live = 1'b0;
+    expect_true(dut.fatal, "an uncorrectable append word at a notice did not stop the block");
+    expect_true(requests == 0, $sformatf("%0d refill requests from a bad cache-tail", requests));
+    port_pause[0] <= 1'b0;
+    wait_cycles(500);
   endtask
 
   // DR-8: priority enable refused while class 0 is staged
@@ -2380,6 +2512,8 @@
       "ecc_tok": test_ecc_tok();
       "ecc_scrub_pass": test_ecc_scrub_pass();
       "ecc_cache_fatal": test_ecc_cache_fatal();
+      "ecc_cache_refill": test_ecc_cache_refill();
+      "ecc_tok_debt": test_ecc_tok_debt();
       "dr08": test_dr08();
       "dr09": test_dr09();
       "dr10": test_dr10();

@@ -187,6 +187,10 @@ localparam [15:0] RECIP_ZERO      = 16'h0000;   // unlimited rate: no wait
 localparam [15:0] RECIP_NEVER     = 16'hFFFF;   // zero rate: parked until changed
 localparam [11:0] BURST_MAX       = 12'hFFF;
 localparam signed [TOKEN_W-1:0] TOKEN_FLOOR = -(34'sd1 <<< 32);   // -2^24 bytes
+// Lowest bucket in operation: every decision in flight through a node at the
+// largest debit, 20 x 16,765 bytes. An uncorrectable bucket word takes it.
+localparam integer DEBT_MAX_BYTES = (PRIO_CREDIT + NORMAL_CREDIT) * (MAX_LEN_LIMIT + 127 + 255);
+localparam signed [TOKEN_W-1:0] TOKEN_LOWEST = -($signed(DEBT_MAX_BYTES[TOKEN_W-9:0]) <<< 8);
 
 // Wheel geometry
 localparam integer FINE_SLOTS        = 4096;
