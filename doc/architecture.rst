@@ -211,7 +211,8 @@ low, a high ``ins_pexact`` (``ins_cexact``) is a cancel, sent for every other
 release. A configuration write of a node's rates or bursts sends one request
 with ``touch_valid``: a retime of both kinds to the times computed from the
 new codes, or a cancel of the committed kind when the new committed rate is
-zero. Every request of a write or release leaves the token engine in the
+zero. A table read or refresh that replaces an uncorrectable word sends the
+same request (section 14.4). Every request of a write or release leaves the token engine in the
 order the operations took its lane, and the wheel applies them in that
 order.
 
@@ -1035,7 +1036,7 @@ sch queue headroom (x2)     pick, release, wake-up     2       2
 sch queue weight            pick, table                2       1
 sch flight entries          return, pick               1       1
 sts counters (x4)           traffic, table command     1       1
-tok bucket state (x3)       lane operations            2       1
+tok bucket state (x3)       lane operations            2       2
 tok configuration (x3)      lane operations, table     2       1
 cfg queue shadow            table command              1       1
 cfg sub shadow              table command              1       1
@@ -1047,7 +1048,9 @@ spare cycle, so software uses the second read and write only now and then.
 Every store RAM keeps one read per slot for the scrubber. A token lane
 issues one operation in every cycle, a release, an evaluation, a table
 operation or a refresh, and each reads the bucket state and the
-configuration of its node. The unprotected scheduler RAMs use the second
+configuration of its node. The bucket state is written by a release and, in
+the other cycle of the slot, by a configuration write or by a refresh that
+refills a node untouched for 2^30 cycles. The unprotected scheduler RAMs use the second
 read where it is listed. Section 14.2 gives how the protected tables
 without a spare read are scrubbed.
 A shadow RAM sees table commands alone, and its scrubber takes the free
@@ -1090,17 +1093,6 @@ as they are. Data bit k takes the k-th Hamming position that is not a power
 of two, and check bit i is the parity of the data bits whose position has
 bit i set. The code widths of the protected tables are given below.
 
-Table               Data bits   Check bits  Code bits
-==================  ==========  ==========  ==========
-Store data          48          6           55
-Free-list FIFO      16          5           22
-Link, fetch copy    16          5           22
-Link, refill copy   30          6           37
-Queue depth         17          5           23
-Queue head, tail    16          5           22
-Shadow entry        64          7           72
-==================  ==========  ==========  ==========
-=======
 ====================  ==========  ==========  ==========
 Table                 Data bits   Check bits  Code bits
 ====================  ==========  ==========  ==========
@@ -1147,6 +1139,14 @@ cycle returns the old word, which is being replaced, so it reports no error
 and is not written back. In ``etm_ecc_ram`` a read that meets the write-back
 of its own word returns the written word, so a replaced word never reaches
 the owner.
+
+In the token lanes the write-back takes a cycle in which the bucket-state
+RAM has no owner write. A release writes in at most one cycle of a slot, and
+the sequencer issues configuration writes one at a time, at most one in
+eleven cycles, so the write-back waits at most until the end of such a
+write. A run of refresh writes, which follows 2^30 cycles without
+traffic, can hold it longer. A refresh of the corrected node itself writes
+the corrected word and cancels the write-back.
 
 The scrubber walks the addresses in order and issues a read in every cycle in
 which the owner does not read and its scrub enable is set. The refill chains
@@ -1208,8 +1208,9 @@ Queue depth             Always (a forwarded depth reports    Fatal
 Queue head at dequeue   Not replaced by the forwarded        Fatal
                         successor
 Queue tail at enqueue   The queue is not empty               Fatal, link not written
-Bucket state at a lane  Always                               Empty buckets stamped with the
-operation                                                    operation's time, written back
+Bucket state at a lane  Always                               Both buckets at TOKEN_LOWEST,
+operation                                                    stamped with the operation's
+                                                             time, written back
 Configuration at a      Always                               Closed configuration, written
 lane operation                                               back
 Append word at a        Always                               Fatal
@@ -1224,22 +1225,45 @@ uncorrectable word found by the scrubber alone is counted but not fatal,
 because an idle entry may never be read again.
 
 A bucket or configuration word is not a pointer, so its loss is kept to its
-node. An empty bucket can only delay the node, which refills from the
-operation's time at its configured rate and never sends above its peak
-bound. The closed configuration has zero rates, parked reciprocals and the
-smallest bursts, because the configured rates are lost. The node sends
-nothing more until software writes its configuration again, and the write
-follows the usual rule of section 6 with the closed codes as the old ones.
+node. Both buckets of a lost word are set to the constant TOKEN_LOWEST,
+-335,300 bytes, the lowest value a bucket reaches in operation. A node has
+at most the 20 decisions of its port's credits in flight, and each debits
+at most 16,765 bytes. Every pick leaves the node's bucket, less its debits
+in flight, at or above zero, and a configuration write caps a bucket at a
+burst of at least 256 bytes, so no bucket falls below -20 x 16,765 bytes.
+The replacement therefore never gives the node tokens it did not have, and
+its peak bound of section 5.3 of the Electra-TM Interface Specification
+holds across the error. The node refills from the operation's time at its
+configured rate, so its next decision comes at most 335,300 bytes plus one
+burst at its peak rate later than without the error.
+
+A table read or a refresh that replaces a word also retimes the node's
+wheel entries as a configuration write does (section 7.2). A pending
+entry was computed from the lost word, and a trusted one would otherwise
+wake a node in debt with headroom 0. A release or an evaluation that
+replaces a word sends its own request for the node. The closed configuration has zero rates, parked reciprocals and the
+smallest bursts, because the configured rates are lost. The closed codes
+reach the scheduler's headroom at the node's next release, as a
+configuration write does (section 8.1). A closed configuration found by a
+table read, a refresh or an evaluation therefore leaves the node the
+decisions that its headroom in the scheduler still allows. Its first
+release returns a bucket below zero, and from then on the node takes no
+decision until software writes its configuration again. The write follows
+the usual rule of section 6 with the closed codes as the old ones.
 Both replacements are written back, so the error is counted once. A
 configuration error closes every node below it, so a group error stops its
 subscribers.
 
 The append word holds the cache-tail pointer, so an error in it is fatal.
-The corrupt word is used by the operation of its read cycle, so refill
-requests and activations from it can still leave the cache. The stop in the
-next cycle comes before any of them reaches the dequeue port, because a
-refill takes at least the store's read latency and a pick more than one
-cycle.
+The flag arrives with the read data, and an operation whose word is
+uncorrectable sends no refill request, makes no direct append and no
+activation. It does not write the word either, so an operation of the same
+queue in the next cycle reads the bad word again rather than a forwarded
+copy with a valid code. Nothing is read through the corrupt cache-tail,
+which in a build with fewer descriptors than 65,536 can lie outside the
+store. The copy read by a pick is used in its cycle, and the stop in the
+next cycle comes before any refill or decision from it reaches the dequeue
+port.
 
 14.5 Not protected
 ------------------

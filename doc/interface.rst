@@ -1266,6 +1266,14 @@ again, and neither is a replaced bucket or configuration word (section
 uncorrectable error replaces a captured corrected one. Each count raises
 INT_STATUS.ECC_CORR or ECC_UNCORR.
 
+SCH_APPEND and SCH_APPEND_COPY each cover one RAM per class, and their RAMs
+can find errors in the same cycle. Every one of them is counted. Of the
+errors found in one cycle, an uncorrectable one is captured before a
+corrected one, and among errors of one kind the one of the lowest class.
+For example, a corrected error at queue 41 (class 1) and an uncorrectable
+error at queue 311 (class 3) found together after a clear leave ECC_COUNT
+at one of each and ECC_ADDR at 311 with bit 30 set.
+
 11.4 Data errors
 ----------------
 
@@ -1279,15 +1287,30 @@ decision.
 11.5 Bucket and configuration errors
 ------------------------------------
 
-An uncorrectable bucket word of a node is replaced by empty buckets stamped
-with the time of the read that found it. The node refills from then at its
-configured rate, so it can be delayed by up to one burst but never sends
-above its peak bound. An uncorrectable configuration word is replaced by a
-closed configuration, with both rates and bursts at code 0 and the node
-parked. The node and every node below it send nothing more until software
-writes the node's configuration again, and the write applies as in section
-5.2 with the closed codes as the old ones. A table read of the node returns
-the closed codes until then.
+An uncorrectable bucket word of a node is replaced by a committed and a
+peak bucket of -335,300 bytes each, stamped with the time of the read that
+found it. This is the lowest value a bucket can reach in operation (20
+decisions in flight at the largest debit of 16,765 bytes), so the node is
+never given tokens it did not have and the peak bound of section 5.3 holds
+across the error. The node refills from then at its configured rates. Its
+next decision after the error can come up to (335,300 + peak burst) / peak
+rate later than without the error, which is 2.7 ms plus one burst time at 1
+Gb/s and scales inversely with the rate. Committed service waits in the
+same way at the committed rate. A table read of the node's bucket returns
+the replaced values.
+
+An uncorrectable configuration word is replaced by a closed configuration,
+with both rates and bursts at code 0 and the node parked. The closed codes
+reach the scheduler at the node's next release, as a configuration write
+does. When a release finds the word, its own headroom already carries the
+closed bucket. When a table read, the refresh sweep or an evaluation finds
+it, the node can still be picked while its headroom in the scheduler
+allows, until the headroom of its next release is applied. Decisions
+picked until then are released normally and are not held to the closed
+codes. From that headroom on, the node and every node below it send
+nothing more until software writes the node's configuration again, and the
+write applies as in section 5.2 with the closed codes as the old ones. A
+table read of the node returns the closed codes until then.
 
 Both replacements are written back, so each error is counted once in
 ECC_COUNT, captured in ECC_ADDR with the node number and raises
@@ -1305,7 +1328,9 @@ the head-length cache, the depth of a queue at any enqueue or dequeue, the
 head of a queue at a dequeue, the tail of a non-empty queue at an enqueue,
 and the cache-tail word of a queue read by the scheduler at a length notice,
 a refill answer or a pick. An uncorrectable pointer found by the scrubber
-alone is only counted.
+alone is only counted. A notice or refill answer that reads an
+uncorrectable cache-tail word sends no refill request for the queue and
+leaves the word as it is.
 
 The block enters the fatal state in the second cycle after the read that
 finds the error, and stays in it until ``rst_n`` is asserted. Nothing is
