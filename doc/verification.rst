@@ -301,7 +301,8 @@ Owner-initialized wrapper: forwarding as the        ecc_ram_owner
 scheduler RAM, urgent scrubber beside an owner
 that reads in every cycle, replacement of an
 uncorrectable word, counters of four RAMs with
-saturation and capture
+saturation and capture, a corrected and an
+uncorrectable error of two classes in one cycle
 Single and double flips in idle words and single    enq_qd_ecc_q4, enq_qd_ecc_q1
 flips in traffic in every protected table of the
 store and queue table, a data double error
@@ -340,10 +341,20 @@ double flips in idle bucket and configuration
 words replaced and counted once, a closed node
 opened again by its table write
 Scrub pass of every token and append table within   top_ecc_scrub_pass
-its stated time with every subscriber backlogged
+its stated time with every subscriber backlogged,
+timed from the error event
 Double flip in the append word and in its copy,     top_ecc_cache_tail_fatal
 fatal stop, no handle released twice, out of
 order or skipped before the stop, recovery
+Double flip in the cache-tail and uncached count    top_ecc_cache_refill
+of an append word read by a notice in the
+4,096-descriptor build: no refill request, fatal
+stop, assertions quiet
+Double flip in the bucket word of a subscriber in   top_ecc_tok_debt,
+jumbo debt, found by a table read and by the        top_ecc_tok_debt_short
+lane's own reads: lowest bucket, peak bound over
+every window, next release after the stated
+refill
 ==================================================  ==========================================
 
 5. Targets
@@ -557,6 +568,19 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     test has waited one stated pass, and a double flip in an
                                     append table only as a floor, since the scrubber finds it
                                     again on every pass.
+top_ecc_tok_debt                    A subscriber at 5 Gb/s whose bucket word is replaced
+                                    by the refresh sweep is retimed to a wake-up 214,600
+                                    cycles ahead (three coarse slots) and is never woken,
+                                    so its last jumbos stay queued. The same retime
+                                    107,300 cycles ahead wakes on time
+                                    (top_ecc_tok_debt_short), so the wheel loses a
+                                    retimed entry that lands more than about two coarse
+                                    slots ahead.
+top_ecc_cache_tail_fatal            The model's scheduler mirror departs from the design
+                                    with dequeue TREADY at 30% (discipline and scheduler
+                                    state checks only, 80 model errors), for the same cause
+                                    as top_discipline. The test did not build before,
+                                    because it drove dequeue TREADY, which is now a net.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
                                     both fill every slot (above line rate, as in

@@ -1379,13 +1379,50 @@
            index % QUEUES_PER_SUBSCRIBER != (index / QUEUES_PER_SUBSCRIBER) % QUEUES_PER_SUBSCRIBER;
   endfunction
 
+  // Corrected-error event of a table's RAM at a word, in the cycle the
+  // wrapper reports it
+  function automatic bit scrub_event(int table_number, int index);
+    case (table_number)
+      ECC_TBL_TOK_QSTATE:
+        return dut.u_tok.u_queue_lane.state_event_corr &&
+               int'(dut.u_tok.u_queue_lane.state_event_addr) == index;
+      ECC_TBL_TOK_QCFG:
+        return dut.u_tok.u_queue_lane.cfg_event_corr &&
+               int'(dut.u_tok.u_queue_lane.cfg_event_addr) == index;
+      ECC_TBL_TOK_SSTATE:
+        return dut.u_tok.u_sub_lane.state_event_corr &&
+               int'(dut.u_tok.u_sub_lane.state_event_addr) == index;
+      ECC_TBL_TOK_SCFG:
+        return dut.u_tok.u_sub_lane.cfg_event_corr &&
+               int'(dut.u_tok.u_sub_lane.cfg_event_addr) == index;
+      ECC_TBL_TOK_GSTATE:
+        return dut.u_tok.u_group_lane.state_event_corr &&
+               int'(dut.u_tok.u_group_lane.state_event_addr) == index;
+      ECC_TBL_TOK_GCFG:
+        return dut.u_tok.u_group_lane.cfg_event_corr &&
+               int'(dut.u_tok.u_group_lane.cfg_event_addr) == index;
+      ECC_TBL_SCH_APPEND:
+        return dut.u_sch.u_cache.append_event_corr[0] &&
+               (int'(dut.u_sch.u_cache.append_event_addr) & (NUM_SUBSCRIBERS - 1)) == index;
+      default:
+        return dut.u_sch.u_cache.copy_event_corr[0] &&
+               (int'(dut.u_sch.u_cache.copy_event_addr) & (NUM_SUBSCRIBERS - 1)) == index;
+    endcase
+  endfunction
+
   // A flip in the idle word just behind the scrubber of every new table is
   // found after close to a full pass, while every busy subscriber is
-  // backlogged at line rate
+  // backlogged at line rate. The pass is timed from the error event, and
+  // the registers are polled only to confirm the count.
   task automatic test_ecc_scrub_pass();
     localparam int POLL = 100;
+    // Plant to the event: the flip lands behind the read in flight, and the
+    // wrapper reports two cycles after its read
+    localparam int EVENT_LAG = 4;
     longint started;
     longint first_release;
+    longint found[int];
+    int     planted[int];
     int     value;
     int     spare[$];
     start();
@@ -1401,17 +1438,28 @@
       int index = scrub_position(t);
       do index = (index + nodes - 1) % nodes; while (!scrub_idle(t, index));
       plant(t, index, 1);
+      planted[t] = index;
     end
     started = now();
     first_release = releases;
+    fork
+      while (found.size() < planted.size() && now() - started < pass_cycles(ECC_TBL_SCH_APPEND)) begin
+        @(posedge clk);
+        foreach (planted[t])
+          if (!found.exists(t) && scrub_event(t, planted[t])) found[t] = now();
+      end
+    join_none
     for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++) spare.push_back(t);
     while (spare.size() > 0 && now() - started < pass_cycles(ECC_TBL_SCH_APPEND)) begin
       wait_cycles(POLL);
       for (int i = spare.size() - 1; i >= 0; i--) begin
         rd(REG_ECC_BASE + 8 * spare[i] + REG_ECC_COUNT, value);
         if (value[15:0] != 0) begin
-          figure($sformatf("scrub_pass_table_%0d", spare[i]), real'(now() - started), "cycles",
-                 real'(pass_cycles(spare[i]) + 16 * POLL), 1'b0);
+          expect_true(found.exists(spare[i]), $sformatf("table %0d counted an error at no event",
+                                                        spare[i]));
+          if (found.exists(spare[i]))
+            figure($sformatf("scrub_pass_table_%0d", spare[i]), real'(found[spare[i]] - started),
+                   "cycles", real'(pass_cycles(spare[i]) + EVENT_LAG), 1'b0);
           spare.delete(i);
         end
       end
