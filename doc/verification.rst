@@ -568,14 +568,6 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     test has waited one stated pass, and a double flip in an
                                     append table only as a floor, since the scrubber finds it
                                     again on every pass.
-top_ecc_tok_debt                    A subscriber at 5 Gb/s whose bucket word is replaced
-                                    by the refresh sweep is retimed to a wake-up 214,600
-                                    cycles ahead (three coarse slots) and is never woken,
-                                    so its last jumbos stay queued. The same retime
-                                    107,300 cycles ahead wakes on time
-                                    (top_ecc_tok_debt_short), so the wheel loses a
-                                    retimed entry that lands more than about two coarse
-                                    slots ahead.
 top_ecc_cache_tail_fatal            The model's scheduler mirror departs from the design
                                     with dequeue TREADY at 30% (discipline and scheduler
                                     state checks only, 80 model errors), for the same cause

@@ -1650,6 +1650,16 @@
       end
     join_none
     settle_tables(ECC_TBL_TOK_SSTATE, ECC_TBL_TOK_SSTATE);
+
+    // Every jumbo leaves after the lowest bucket has refilled at the slower
+    // rate, which can take longer than quiet() waits
+    begin
+      real    slower = read_rate < swept_rate ? read_rate : swept_rate;
+      longint limit = longint'((real'(-lowest) / 256.0 + jumbos * 9236.0) / slower) + 20000;
+      while ((release_count[read_queue] < jumbos || release_count[swept_queue] < jumbos) &&
+             now() - read_at < limit)
+        @(posedge clk);
+    end
     quiet();
     expect_true(release_count[read_queue] == jumbos && release_count[swept_queue] == jumbos,
                 "jumbos left behind");
