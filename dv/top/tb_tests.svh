@@ -1679,6 +1679,42 @@
            1'b0);
   endtask
 
+  // A closed configuration found by the refresh sweep on an idle subscriber
+  // with a full bucket. The subscriber may still be picked on its headroom in
+  // the scheduler until the headroom of its next release is applied, and then
+  // takes no decision until its configuration is written again. The model
+  // holds every later pick to the closed codes.
+  task automatic test_ecc_closed_idle();
+    int     sub = 5;
+    int     queue = qid(sub, NORMAL_CLASS);
+    int     offered = 24;
+    longint sent;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20, 20);
+    set_sub(sub, 0, 0, 0, rate(gbps(10.0)), 0, burst(65536), burst(2048));
+    set_enable(1'b1);
+    enqueue(queue, 1000);
+    quiet();
+
+    plant(tok_table(LVL_SUB, 1), sub, 2);
+    settle_tables(ECC_TBL_TOK_SCFG, ECC_TBL_TOK_SCFG);
+    for (int i = 0; i < offered; i++) enqueue(queue, 1000);
+    wait_cycles(20000);
+    sent = release_count[queue] - 1;
+    $display("closed subscriber released %0d of %0d on its old headroom", sent, offered);
+    expect_true(sent < offered, "a closed subscriber released everything offered");
+    expect_true(sent <= PRIO_CREDIT + NORMAL_CREDIT + 2,
+                $sformatf("%0d releases of a closed subscriber, more than its port's credits",
+                          sent));
+    read_ecc_registers();
+
+    // The restored subscriber sends the rest
+    set_sub(sub, 0, 0, 0, rate(gbps(10.0)), 0, burst(65536), burst(2048));
+    quiet();
+    expect_true(release_count[queue] == offered + 1, "restored subscriber left packets behind");
+    check_path_buckets(queue);
+  endtask
+
   // A notice reads an append word whose cache-tail and uncached count are
   // both flipped, so its refill decision would start a chain at a descriptor
   // beyond the store. No refill request of the queue may leave, and the
@@ -2572,6 +2608,7 @@
       "ecc_cache_fatal": test_ecc_cache_fatal();
       "ecc_cache_refill": test_ecc_cache_refill();
       "ecc_tok_debt": test_ecc_tok_debt();
+      "ecc_closed_idle": test_ecc_closed_idle();
       "dr08": test_dr08();
       "dr09": test_dr09();
       "dr10": test_dr10();
