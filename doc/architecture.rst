@@ -212,9 +212,9 @@ release. A configuration write of a node's rates or bursts sends one request
 with ``touch_valid``: a retime of both kinds to the times computed from the
 new codes, or a cancel of the committed kind when the new committed rate is
 zero. A table read or refresh that replaces an uncorrectable word sends the
-same request (section 14.4). Every request of a write or release leaves the token engine in the
-order the operations took its lane, and the wheel applies them in that
-order.
+same request (section 14.4). Every request of a write or release leaves the
+token engine in the order the operations took its lane, and the wheel
+applies them in that order.
 
 The wheel holds at most one entry per node and kind. A request for a node
 whose entry of that kind is pending marks the entry stale instead. A stale or
@@ -1050,8 +1050,8 @@ issues one operation in every cycle, a release, an evaluation, a table
 operation or a refresh, and each reads the bucket state and the
 configuration of its node. The bucket state is written by a release and, in
 the other cycle of the slot, by a configuration write or by a refresh that
-refills a node untouched for 2^30 cycles. The unprotected scheduler RAMs use the second
-read where it is listed. Section 14.2 gives how the protected tables
+refills a node untouched for 2^30 cycles. The unprotected scheduler RAMs
+use the second read where it is listed. Section 14.2 gives how the protected tables
 without a spare read are scrubbed.
 A shadow RAM sees table commands alone, and its scrubber takes the free
 reads.
@@ -1241,7 +1241,9 @@ A table read or a refresh that replaces a word also retimes the node's
 wheel entries as a configuration write does (section 7.2). A pending
 entry was computed from the lost word, and a trusted one would otherwise
 wake a node in debt with headroom 0. A release or an evaluation that
-replaces a word sends its own request for the node. The closed configuration has zero rates, parked reciprocals and the
+replaces a word sends its own request for the node.
+
+The closed configuration has zero rates, parked reciprocals and the
 smallest bursts, because the configured rates are lost. The closed codes
 reach the scheduler's headroom at the node's next release, as a
 configuration write does (section 8.1). A closed configuration found by a
