@@ -355,6 +355,10 @@ jumbo debt, found by a table read and by the        top_ecc_tok_debt_short
 lane's own reads: lowest bucket, peak bound over
 every window, next release after the stated
 refill
+Double flip in the configuration word of an idle    top_ecc_closed_idle
+subscriber with a full bucket, found by the sweep:
+picks on the old headroom until the next release,
+none after it, restore by a table write
 ==================================================  ==========================================
 
 5. Targets
