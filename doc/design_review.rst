@@ -252,6 +252,36 @@ The shadow tables, the statistics unit and the extended memory protection were r
      - Medium
      - Not fixed. Listed in the known issues of the Electra-TM Verification Plan.
      - None yet
+   * - DR-38
+     - An uncorrectable bucket word of a parked node was replaced by empty buckets, which gave back its debt. At 1 Gb/s with a 2,048-byte burst and jumbo frames, 27,648 bytes left in 46,040 cycles against a bound of 25,652.
+     - High
+     - Both buckets are set to TOKEN_LOWEST (-335,300 bytes, the debits of 20 decisions in flight of the largest packet) and stamped with the operation's time. The worst delay is stated in the Interface Specification, section 11.5.
+     - top_ecc_tok_debt, top_ecc_tok_debt_short
+   * - DR-39
+     - A trusted wheel entry computed before a bucket word was replaced still woke the node in debt with headroom 0.
+     - High
+     - A table read or refresh that replaces a word retimes the node's entries as a configuration write does.
+     - top_ecc_tok_debt
+   * - DR-40
+     - Class 1 finds a corrected error and class 3 an uncorrectable one in the append words in the same cycle, and the datasheet gave no outcome for the shared table.
+     - Medium
+     - The table counts both and captures the uncorrectable error first, then the lowest class. The Interface Specification, section 11.3, states the rule.
+     - ecc_ram_owner
+   * - DR-41
+     - A notice reads a double error in the cache-tail, and a refill starts from a pointer outside a 4,096-descriptor store.
+     - Low
+     - An uncorrectable append word suppresses the refill request, the direct append, the activation and the word's own write.
+     - top_ecc_cache_refill
+   * - DR-42
+     - A configuration word closed by the refresh sweep of an idle node with full headroom still lets the node send on its old headroom.
+     - Low
+     - Stated in the Interface Specification, section 11.5: the node can be picked until the headroom of its next release is applied. The model exempts those decisions.
+     - top_ecc_closed_idle
+   * - DR-43
+     - The RAM budget listed one bucket-state write per slot, while a release and a configuration or refresh write make two.
+     - Low
+     - The table lists two writes, and the write-back waits for a cycle without an owner write.
+     - None (document)
 
 2. Changes to the plan
 ======================
