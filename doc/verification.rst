@@ -109,40 +109,56 @@ an eqy proof that the mutant run repeats on the copy (M46 of the statistics
 unit, whose length operand is zero-extended whatever its padding), or is
 waived with a reason (two at most).
 
-The scheduler's seven drawn rows and the three planted faults of its
-discipline (P01 to P03, chosen by hand) were run on their own with
-``make mutants ROWS=...``. The results are listed below. Each time is the
-wall-clock time of the killing test on a loaded machine, two at a time.
+The scheduler's drawn rows and the three planted faults of its discipline
+(P01 to P03, chosen by hand) were run on their own with ``make mutants
+ROWS=...``. The results are listed below. Each time is the wall-clock time of
+the killing test, or of the proof, on a loaded machine, two at a time.
 
 =====  ===================  ==================================  ===================  ========
 Row    File                 Fault                               Killed by            Time
 =====  ===================  ==================================  ===================  ========
-M26    etm_sch_port.v       ``sel_valid`` set instead of        sch_smoke_mixed      50 s
+M26    etm_sch_port.v       ``sel_valid`` set instead of        sch_smoke_mixed      9 s
                             cleared
 M28    etm_sch_port.v       ``cand_valid`` set instead of       Survives
                             cleared
 M29    etm_sch_pick.v       ``s_wr`` set instead of cleared     sch_reset_traffic    2 s
-M36    etm_sch_cache.v      Cache add on an empty burst         sch_line_rate        4 s
 M37    etm_sch_cache.v      Cache entry left busy               sch_line_rate        5 s
-M52    etm_sch_list.v       Membership write dropped            sch_smoke_mixed      17 s
+M52    etm_sch_list.v       Membership write dropped            sch_smoke_mixed      9 s
 M53    etm_sch_port.v       Committed mask ORed with the port   sch_credit_class     2 s
-M54    etm_sch_pick.v       Class loop one pass too long        Survives
-P01    etm_sch_port.v       Round-robin pointer not advanced    sch_random_1         17 s
-P02    etm_sch_pick.v       Deficit not replenished on a skip   sch_drr_skip         16 s
-P03    etm_sch_list.v       Append at the head of a list        sch_credit_class     5 s
+M54    etm_sch_pick.v       Class loop one pass too long        Proved equivalent    8 min
+P01    etm_sch_port.v       Round-robin mask kept at the        sch_random_1         10 s
+                            group just served
+P02    etm_sch_pick.v       Deficit not replenished on a skip   sch_drr_skip         6 s
+P03    etm_sch_list.v       Append at the head of a list        sch_credit_class     6 s
 =====  ===================  ==================================  ===================  ========
 
-M28 survives every test of both scheduler test lists on all four build
-points, top_reset_mid_traffic, top_randinit and sch_reset_traffic, which
-resets the scheduler in mid-traffic with the enable held. eqy did not finish
-elaborating the port stage at 512 groups within 17 minutes. M54 survives the
-same scheduler tests. eqy at four subscribers of four queues finds eight
-partitions of the pick stage unequal (``com_pick``, ``cpick_new``,
-``debit_raw``, ``elig_after``, ``exc_pick``, ``keep``, ``pick_dec``,
-``q_after``), so it is not proved equivalent. The counterexamples of ``keep``
-and ``com_pick`` start from a class index or class pointer equal to the class
-count, which no test produces. The two waivers are taken, so the scheduler is
-not enabled in CI until both rows are killed or proved.
+M36 (a cache add on an empty burst) left the table because its line is gone.
+The cache now chooses its add between two candidates formed early. P01 and P02 were planted again on the lines that now do the same work.
+The committed round-robin pointer of a port is a mask of the groups above the
+one served, and P01 leaves it at the mask from that group on. P02 writes the
+deficit of a skipped subscriber back without its quantum.
+
+M54 is proved equivalent at one queue per subscriber. The extra pass only
+sets the keep flag of the class at the class count, and the class choice can
+never select it, because it requests only classes below the count. The proof
+leaves the loop's temporaries and the keep flags unmatched and amends the
+class choice into the partitions that read it. Without this, a cut point can
+offer a class index or class pointer equal to the class count, and eqy
+reports those partitions unequal.
+
+M28 survived every test of both scheduler test lists on all four build
+points, top_reset_mid_traffic, top_randinit and sch_reset_traffic (a reset of
+the scheduler in mid-traffic with the enable held), and it survives the seven
+tests of its row on the rewritten port stage. ``cand_valid`` is read only
+where the slot phase is 1 or the alternate candidate is valid, and both are
+cleared by the same reset. The register is rewritten in the first cycle after
+reset, whose phase is 0, before any of its readers can act. This argument
+needs the phase sequence, which an eqy partition cannot assume, because every
+partition that reads the register takes the phase as a free input or starts
+from an undefined state. eqy reads and prepares the port stage at 512 groups
+in about 7 minutes once the loop unroll limit of the reader is raised. The
+two waivers are taken, so the scheduler is not enabled in CI until M28 is
+killed or proved.
 
 In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
 spent records through the freedom for queues that hold more than four
@@ -619,8 +635,8 @@ Activation order                    Wake-up activations are served after notice 
                                     waited 1,188 cycles and a class 0 notice activation 154
                                     cycles (FIGURE activation_wait), so under a storm of
                                     notices a parked subscriber is listed late and loses rate.
-Mutants of the scheduler            Not run in the check. M28 and M54 survive, and the
-                                    waiver list is full (section 2).
+Mutants of the scheduler            Not run in the check. M28 survives, and the waiver
+                                    list is full (section 2).
 Mutant M41                          Waived as an equivalent fault. It changes the reset value
                                     of the wheel's due flag, which is rewritten in every cycle
                                     and read only after initialization. eqy finds the flag's
