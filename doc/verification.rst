@@ -160,6 +160,14 @@ in about 7 minutes once the loop unroll limit of the reader is raised. The
 two waivers are taken, so the scheduler is not enabled in CI until M28 is
 killed or proved.
 
+The rows drawn for the wheel's slot removal (M57, M58), the shadow tables
+(M59, M60) and the error table shared by several RAMs (M61, M62) run in the
+check with their units. M57 to M61 are killed, and M62 is proved equivalent:
+it changes the default of the uncorrectable address, which is read only when
+an uncorrectable event is present and is then overwritten by the loop. Its
+proof leaves the default unmatched and amends the address select and the
+event flag into the partition that reads them.
+
 In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
 spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a
