@@ -17,7 +17,10 @@
 #define PRIO_CREDITS   4
 #define NORMAL_CREDITS 16
 #define LARGEST_DEBIT  16765
-#define CACHE_DEPTH    4
+#define CACHE_DEPTH    8
+#define NUM_CHAINS     8
+#define FILL_WAITING   12
+#define BUDGET_AHEAD   16
 #define RING           16
 
 /* The mirror runs this many cycles behind the design, so that the record of
@@ -40,8 +43,10 @@ enum {
   EV_SUB_WAKE,
   EV_QUEUE_WAKE,
   EV_NOTICE,
-  EV_REFILL,
+  EV_FILL,
+  EV_SENT,
   EV_CREDIT,
+  EV_HANDSHAKE,
   EV_TABLE,
   EV_PORT_FIELD,
   EV_APPEND,
@@ -82,7 +87,7 @@ typedef struct {
   int     weight;
   int     cached, uncached;
   int     first, last;      /* backlog lengths, oldest first */
-  int     refills;
+  int     sent;
   int64_t moved;
 } queue_t;
 
@@ -141,7 +146,7 @@ typedef struct {
   int64_t  t;
   int      live;        /* the design reported a record */
   int      failed;      /* a mismatch was reported */
-  int      window;      /* an alternative inside a stated window was taken */
+  int      predicted;   /* the port select found a candidate for an unused slot */
   int      port, prio, group, band;
   int      alt_port, alt_prio, alt_group, alt_band;
   int      took_alt;    /* the record holds the alternate candidate */
@@ -180,13 +185,20 @@ static struct {
   int      *fill_queue;
   int64_t  *fill_ready;
   int       fill_head, fill_count, fill_size;
-  int64_t   notice_cycle;
+  int64_t   notice_arrived[RING];
+  int       chain_queue[NUM_CHAINS];
+
+  int64_t   budget[NUM_PORTS];          /* bytes with 8 fraction bits */
+  int64_t   normal_flight[NUM_PORTS];
+  int64_t   handshake_debit[NUM_PORTS];
+  int64_t   ahead[RING][NUM_PORTS];     /* budget ahead less debits in flight */
+  int64_t   ahead_seen[RING][NUM_PORTS];
+  int64_t   ahead_seen_cycle[RING];
 
   aqueue_t  act[AQ_COUNT];
   int       expect_sub, expect_bits;
   int64_t   expect_cycle;
   int       expect_queue;
-  int64_t   expect_pushed;
   int64_t   table_done;
 
   disc_headroom_t *results;
@@ -385,7 +397,29 @@ static void list_rotate(int s, int list) {
 
 /* ----------------------------------------------------------------------------
  * Activations
+ *
+ * Every rule of the activation path is kept in this section: the push cycle
+ * of each source, the express choice, the repeated push, the service order,
+ * the table slot and the appends of a served activation.
  * ------------------------------------------------------------------------- */
+enum { SOURCE_NOTICE_CLASS0 = 0, SOURCE_NOTICE, SOURCE_RELEASE, SOURCE_QUEUE_WAKE,
+       SOURCE_SUB_WAKE, SOURCE_FILL };
+
+/* Push cycle after the cycle in which the source's update is applied */
+static const int source_delay[] = {1, 1, 0, 0, 0, 1};
+
+/* Own queue of each source */
+static const int source_queue[] = {AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WAKE, AQ_SUB_WAKE,
+                                   AQ_FILL};
+
+#define PUSHES_PER_CYCLE 8
+
+static struct {
+  int source[PUSHES_PER_CYCLE];
+  int sub[PUSHES_PER_CYCLE];
+  int count;
+} pushes;
+
 static void aq_push(int which, int s, int64_t cycle) {
   aqueue_t *q = &d.act[which];
   if (q->count > 0 && q->item[(q->head + q->count - 1) % q->size].sub == s) return;
@@ -403,27 +437,45 @@ static void aq_push(int which, int s, int64_t cycle) {
   q->count++;
 }
 
-static void aq_push_front(int which, int s, int64_t pushed) {
-  aqueue_t *q = &d.act[which];
-  aq_push(which, s, pushed);
-  if (q->count == 1) return;
-  /* rotate the new entry to the front */
-  {
-    activation_t item = q->item[(q->head + q->count - 1) % q->size];
-    for (int i = q->count - 1; i > 0; i--)
-      q->item[(q->head + i) % q->size] = q->item[(q->head + i - 1) % q->size];
-    q->item[q->head] = item;
-  }
-}
-
-static int express_room(void) {
-  return d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count < 8 && d.act[AQ_EXPRESS].count < 4;
-}
-
-static void activate(int which, int s, int64_t cycle) {
-  event_t *event = schedule(cycle, EV_PUSH);
-  event->a = which;
+/* Called by the update that causes an activation, in the cycle it is applied */
+static void activate(int source, int s, int64_t cycle) {
+  event_t *event = schedule(cycle + source_delay[source], EV_PUSH);
+  event->a = source;
   event->b = s;
+}
+
+static void gather_push(const event_t *e) {
+  if (pushes.count == PUSHES_PER_CYCLE) {
+    state_error(e->cycle, "more than %d activation pushes in one cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
+    return;
+  }
+  pushes.source[pushes.count] = e->a;
+  pushes.sub[pushes.count] = e->b;
+  pushes.count++;
+}
+
+/* The express limits are read at the start of the cycle, before the pushes
+ * and the service of that cycle. A subscriber wake-up takes the express queue
+ * ahead of a queue wake-up of the same cycle. */
+static void apply_pushes(int64_t cycle) {
+  int room = d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count < 8 && d.act[AQ_EXPRESS].count < 4;
+  int sub_wake_express = 0;
+
+  for (int i = 0; i < pushes.count; i++)
+    if (pushes.source[i] == SOURCE_SUB_WAKE && d.sub[pushes.sub[i]].prio) sub_wake_express = 1;
+
+  for (int i = 0; i < pushes.count; i++) {
+    int source = pushes.source[i], s = pushes.sub[i];
+    int which = source_queue[source];
+    int wake = source == SOURCE_QUEUE_WAKE || source == SOURCE_SUB_WAKE;
+    if ((source == SOURCE_RELEASE || wake) && d.sub[s].prio && room &&
+        !(source == SOURCE_QUEUE_WAKE && sub_wake_express))
+      which = AQ_EXPRESS;
+    if (d.verbose > 1)
+      printf("MODEL @%lld: activation of subscriber %d in queue %d\n", (long long)cycle, s, which);
+    aq_push(which, s, cycle);
+  }
+  pushes.count = 0;
 }
 
 /* Lists an activation of s appends to, read in the cycle it is served */
@@ -437,6 +489,8 @@ static int append_bits(int s) {
   return bits;
 }
 
+/* One activation per slot in the phase 1 cycle, unless a table access takes
+ * the slot. An activation can be served from the cycle after its push. */
 static void serve_activation(int64_t cycle) {
   d.expect_bits = 0;
   d.expect_sub = -1;
@@ -447,7 +501,6 @@ static void serve_activation(int64_t cycle) {
     aqueue_t *q = &d.act[which];
     if (q->count == 0 || q->item[q->head].pushed >= cycle) continue;
     d.expect_sub = q->item[q->head].sub;
-    d.expect_pushed = q->item[q->head].pushed;
     d.expect_queue = which;
     d.expect_bits = append_bits(d.expect_sub);
     if (d.verbose > 1)
@@ -476,28 +529,26 @@ static void check_appends(int64_t cycle, int bits, int s) {
   if (d.verbose > 1 && bits)
     printf("MODEL @%lld: appends %d of subscriber %d to group %d\n", (long long)cycle, bits, s,
            d.sub[s].group);
-  if (bits == d.expect_bits && (bits == 0 || s == d.expect_sub)) {
-    apply_appends(bits, s);
-  } else if (bits == 0 && d.expect_queue == AQ_FILL) {
-    /* Fill timing is left open, so a fill activation can come later */
-    aq_push_front(d.expect_queue, d.expect_sub, d.expect_pushed);
-  } else {
+  if (bits != d.expect_bits || (bits != 0 && s != d.expect_sub)) {
     state_error(cycle, "appends %d of subscriber %d where the activation queues give %d", bits, s,
-          d.expect_bits);
-    if (d.expect_sub >= 0 && d.expect_sub != s) printf("MODEL:   expected subscriber %d\n",
-                                                       d.expect_sub);
+                d.expect_bits);
+    if (d.expect_sub >= 0 && d.expect_sub != s && state_errors <= 40)
+      printf("MODEL:   expected subscriber %d from queue %d\n", d.expect_sub, d.expect_queue);
     if (state_errors <= 40) {
-      sub_t *n = &d.sub[s];
-      printf("MODEL:   subscriber %d: margin %lld C_h %lld members %d%d%d arrivals %lld/%lld "
-             "departures %lld/%lld\n", s, (long long)margin_sub(s), (long long)n->committed,
-             n->member[0], n->member[1], n->member[2], (long long)n->arrivals[0],
-             (long long)n->arrivals[1], (long long)n->departures[0], (long long)n->departures[1]);
+      int    shown = s >= 0 ? s : d.expect_sub;
+      sub_t *n = shown >= 0 ? &d.sub[shown] : NULL;
+      if (n)
+        printf("MODEL:   subscriber %d: margin %lld C_h %lld members %d%d%d arrivals %lld/%lld "
+               "departures %lld/%lld\n", shown, (long long)margin_sub(shown),
+               (long long)n->committed, n->member[0], n->member[1], n->member[2],
+               (long long)n->arrivals[0], (long long)n->arrivals[1], (long long)n->departures[0],
+               (long long)n->departures[1]);
       for (int which = 0; which < AQ_COUNT; which++)
         if (d.act[which].count) printf("MODEL:   activation queue %d holds %d\n", which,
                                        d.act[which].count);
     }
-    apply_appends(bits, s);
   }
+  if (bits) apply_appends(bits, s);
   d.expect_bits = 0;
   d.expect_sub = -1;
   d.expect_cycle = -1;
@@ -565,7 +616,18 @@ void disc_reset(void) {
   d.pp = d.pn = 0;
   memset(d.tag, 0, sizeof(d.tag));
   d.fill_head = d.fill_count = 0;
-  d.notice_cycle = -1;
+  for (int i = 0; i < RING; i++) {
+    d.notice_arrived[i] = -1;
+    d.ahead_seen_cycle[i] = -1;
+    for (int p = 0; p < NUM_PORTS; p++) d.ahead[i][p] = 0;
+  }
+  for (int c = 0; c < NUM_CHAINS; c++) d.chain_queue[c] = -1;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    d.budget[p] = 0;
+    d.normal_flight[p] = 0;
+    d.handshake_debit[p] = 0;
+  }
+  pushes.count = 0;
   for (int i = 0; i < AQ_COUNT; i++) d.act[i].head = d.act[i].count = 0;
   d.expect_bits = 0;
   d.expect_sub = -1;
@@ -617,11 +679,19 @@ void disc_notice(int64_t now, int queue, int length) {
   event_t *event = schedule(now + 1, EV_NOTICE);
   event->a = queue;
   event->b = length;
+  d.notice_arrived[now % RING] = now;
 }
 
-void disc_refill(int64_t now, int queue) {
-  event_t *event = schedule(now + 1, EV_REFILL);
-  event->a = queue;
+/* A chain belongs to the queue of its latest start request */
+void disc_refill(int64_t now, int chain, int start, int queue) {
+  (void)now;
+  if (start && chain >= 0 && chain < NUM_CHAINS) d.chain_queue[chain] = queue;
+}
+
+/* A read counts as sent from the cycle after the store issues it */
+void disc_sent(int64_t now, int chain) {
+  event_t *event = schedule(now, EV_SENT);
+  event->a = chain >= 0 && chain < NUM_CHAINS ? d.chain_queue[chain] : -1;
 }
 
 void disc_fill(int64_t now, int queue) {
@@ -641,14 +711,19 @@ void disc_fill(int64_t now, int queue) {
     d.fill_size = size;
   }
   d.fill_queue[(d.fill_head + d.fill_count) % d.fill_size] = queue;
-  d.fill_ready[(d.fill_head + d.fill_count) % d.fill_size] = now + 1;
+  d.fill_ready[(d.fill_head + d.fill_count) % d.fill_size] = now;
   d.fill_count++;
 }
 
-void disc_release(int64_t now, int tag, int port, int prio) {
+/* The release follows the dequeue handshake by one cycle */
+void disc_release(int64_t now, int tag, int port, int prio, int debit) {
   event_t *event = schedule(now, EV_CREDIT);
   event->a = port;
   event->b = prio;
+  event->c = debit;
+  event = schedule(now - 1, EV_HANDSHAKE);
+  event->a = port;
+  event->c = debit;
   if (d.result_count > 0) {
     d.tag[tag].range = d.results[d.result_head];
     d.tag[tag].have_range = 1;
@@ -730,6 +805,13 @@ void disc_table(int64_t now, int busy, int table, int write, int index, const ui
   }
 }
 
+/* Budget ahead of a port as the dequeue arbiter sends it */
+void disc_budget(int64_t now, int port, int64_t ahead) {
+  if (port < 0 || port >= NUM_PORTS) return;
+  d.ahead_seen[now % RING][port] = ahead;
+  d.ahead_seen_cycle[now % RING] = now;
+}
+
 void disc_append(int64_t now, int bits, int sub) {
   event_t *event = schedule(now, EV_APPEND);
   event->a = bits;
@@ -767,7 +849,7 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
 
   if (margin_queue(e->a) >= 0 && margin_sub(e->b) >= 0 &&
       (queue_before < 0 || sub_before < 0 || (committed_before < 0 && s->committed >= 0)))
-    activate(s->prio && express_room() ? AQ_EXPRESS : AQ_RELEASE, e->b, cycle);
+    activate(SOURCE_RELEASE, e->b, cycle);
 }
 
 static void apply_group_wake(const event_t *e, int64_t cycle) {
@@ -798,8 +880,6 @@ static void take_wake(const event_t *e, int64_t cycle) {
   next->value[1] = e->value[1];
 }
 
-static int express_claimed;
-
 static void apply_node_wake(const event_t *e, int64_t cycle) {
   int applied = 1;
   if (d.verbose > 2)
@@ -817,9 +897,7 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     check_wake(e, cycle);
     q->peak = e->value[0];
     q->flight = 0;
-    /* A subscriber wake-up of the same cycle has the express queue first */
-    activate(d.sub[s].prio && express_room() && !express_claimed ? AQ_EXPRESS : AQ_QUEUE_WAKE, s,
-             cycle);
+    activate(SOURCE_QUEUE_WAKE, s, cycle);
   } else {
     sub_t *s = &d.sub[e->b];
     if (e->c) {
@@ -832,11 +910,7 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     } else {
       applied = 0;
     }
-    if (applied) {
-      int express = s->prio && express_room();
-      if (express) express_claimed = 1;
-      activate(express ? AQ_EXPRESS : AQ_SUB_WAKE, e->b, cycle);
-    }
+    if (applied) activate(SOURCE_SUB_WAKE, e->b, cycle);
   }
 }
 
@@ -845,31 +919,40 @@ static void apply_notice(const event_t *e, int64_t cycle) {
   int      s = sub_of(e->a), k = class_of(e->a);
   length_push(q, e->b);
   d.sub[s].arrivals[k == 0 ? 0 : 1]++;
-  d.notice_cycle = cycle;
   if (q->uncached == 0 && q->cached < CACHE_DEPTH) {
     q->cached++;
-    if (q->cached == 1) activate(k == 0 ? AQ_CLASS0 : AQ_NOTICE, s, cycle + 1);
+    if (q->cached == 1) activate(k == 0 ? SOURCE_NOTICE_CLASS0 : SOURCE_NOTICE, s, cycle);
   } else {
     q->uncached++;
   }
 }
 
-/* One fill per cycle in order, held by a notice applied in the same cycle */
-static void apply_fill(int64_t cycle) {
-  int      index;
-  queue_t *q;
-  if (d.fill_count == 0 || d.notice_cycle == cycle) return;
-  if (d.fill_ready[d.fill_head] > cycle) return;
-  index = d.fill_queue[d.fill_head];
+/* Fills are taken one per cycle in arrival order, not in a cycle in which a
+ * notice arrives, and only while fewer than 12 fill activations wait */
+static void take_fill(int64_t cycle) {
+  event_t *event;
+  if (d.fill_count == 0 || d.fill_ready[d.fill_head] > cycle) return;
+  if (d.notice_arrived[cycle % RING] == cycle) return;
+  if (d.act[AQ_FILL].count >= FILL_WAITING) return;
+  event = schedule(cycle + 1, EV_FILL);
+  event->a = d.fill_queue[d.fill_head];
   d.fill_head = (d.fill_head + 1) % d.fill_size;
   d.fill_count--;
-  if (index >= d.queues) return;
-  q = &d.queue[index];
-  if (q->refills > 0) q->refills--;
-  if (q->uncached == 0) return;
+}
+
+static void apply_fill(const event_t *e, int64_t cycle) {
+  queue_t *q;
+  if (e->a < 0 || e->a >= d.queues) return;
+  q = &d.queue[e->a];
+  if (q->sent > 0) q->sent--;
+  else state_error(cycle, "fill of queue %d with no read sent%d%d", e->a, 0, 0);
+  if (q->uncached == 0) {
+    state_error(cycle, "fill of queue %d with no uncached descriptor%d%d", e->a, 0, 0);
+    return;
+  }
   q->uncached--;
   q->cached++;
-  if (q->cached == 1) activate(AQ_FILL, sub_of(index), cycle + 1);
+  if (q->cached == 1) activate(SOURCE_FILL, sub_of(e->a), cycle);
 }
 
 static void apply_table(const event_t *e) {
@@ -897,23 +980,24 @@ static void updates(int64_t cycle, int last_kind) {
       case EV_WAKE_TAKEN: take_wake(e, cycle); break;
       case EV_SUB_WAKE:
       case EV_QUEUE_WAKE: apply_node_wake(e, cycle); break;
-      case EV_REFILL:
-        if (e->a < d.queues) d.queue[e->a].refills++;
-        break;
       case EV_NOTICE: apply_notice(e, cycle); break;
-      case EV_CREDIT: d.credit[e->a][e->b]++; break;
+      case EV_FILL: apply_fill(e, cycle); break;
+      case EV_SENT:
+        if (e->a >= 0 && e->a < d.queues) d.queue[e->a].sent++;
+        break;
+      case EV_CREDIT:
+        d.credit[e->a][e->b]++;
+        if (!e->b) d.normal_flight[e->a] -= e->c;
+        break;
+      case EV_HANDSHAKE: d.handshake_debit[e->a] += e->c; break;
       case EV_TABLE: apply_table(e); break;
       case EV_PORT_FIELD: d.group[e->b].port = e->c; break;
       case EV_APPEND: check_appends(cycle, e->a, e->b); break;
-      default:
-        if (d.verbose > 1)
-          printf("MODEL @%lld: activation of subscriber %d in queue %d\n", (long long)cycle,
-                 e->b, e->a);
-        aq_push(e->a, e->b, cycle);
-        break;
+      default: gather_push(e); break;
     }
     free(e);
   }
+  apply_pushes(cycle);
 }
 
 /* ----------------------------------------------------------------------------
@@ -941,10 +1025,14 @@ static int first_group(int port, int band, int from) {
   return -1;
 }
 
-static int port_work(int port, int prio) {
+/* Budget ahead less the normal debits in flight, for the port select in c */
+static int64_t budget_margin(int port, int64_t cycle) { return d.ahead[cycle % RING][port]; }
+
+static int port_work(int port, int prio, int64_t cycle) {
   if (etm_cfg_mode_100g() && port != 0) return 0;
   if (d.credit[port][prio] <= 0) return 0;
   if (prio) return first_group(port, BAND_PRIO, 0) >= 0;
+  if (budget_margin(port, cycle) < 0) return 0;
   return first_group(port, BAND_COMMITTED, 0) >= 0 || first_group(port, BAND_EXCESS, 0) >= 0;
 }
 
@@ -955,14 +1043,14 @@ static int groups_in_band(int port, int band) {
   return count;
 }
 
-static void port_select(decision_t *x) {
+static void port_select(decision_t *x, int64_t cycle) {
   int ports = 0;
   x->port = -1;
   for (int prio = 1; prio >= 0 && x->port < 0; prio--) {
     int from = prio ? d.pp : d.pn;
     for (int i = 0; i < NUM_PORTS; i++) {
       int p = (from + i) % NUM_PORTS;
-      if (port_work(p, prio)) {
+      if (port_work(p, prio, cycle)) {
         x->port = p;
         x->prio = prio;
         break;
@@ -970,7 +1058,7 @@ static void port_select(decision_t *x) {
     }
   }
   if (x->port < 0) return;
-  for (int p = 0; p < NUM_PORTS; p++) ports += port_work(p, x->prio);
+  for (int p = 0; p < NUM_PORTS; p++) ports += port_work(p, x->prio, cycle);
   if (x->live && ports > 1) d.cover[x->prio ? COVER_PRIO_PORT : COVER_NORMAL_PORT]++;
   if (x->prio) {
     x->band = BAND_PRIO;
@@ -1113,11 +1201,10 @@ typedef struct {
   int outcome;     /* case 1 to 6 */
 } outcome_t;
 
-static int servable_guess(int q, int *sure) {
+/* The cache-tail is served only once the read of its link has been sent */
+static int servable(int q) {
   queue_t *n = &d.queue[q];
-  *sure = n->uncached == 0;
-  if (n->uncached == 0) return n->cached > 0;
-  return n->cached >= 2 || (n->cached == 1 && n->refills > 0);
+  return n->cached >= 2 || (n->cached == 1 && (n->uncached == 0 || n->sent > 0));
 }
 
 static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o) {
@@ -1209,57 +1296,32 @@ static void sub_level(decision_t *x, int64_t cycle) {
   sub_t   *s = &d.sub[x->sub];
   int      base = x->sub * d.queues_per_sub;
   int      qps = d.queues_per_sub;
-  int      guess[8] = {0}, sure[8] = {0}, unsure[8], unsure_count = 0;
-  int      chosen[8];
-  int      matched = 0;
-  outcome_t o, first;
+  int      ready[8] = {0};
+  outcome_t o;
 
-  for (int k = 0; k < qps; k++) {
-    guess[k] = servable_guess(base + k, &sure[k]);
-    if (!sure[k]) unsure[unsure_count++] = k;
-  }
-
-  /* The model's own guess first, then every other reading of the queues
-   * whose servability the specification leaves open */
-  memcpy(chosen, guess, sizeof(chosen));
-  evaluate_sub(x, chosen, &first);
+  for (int k = 0; k < qps; k++) ready[k] = servable(base + k);
+  evaluate_sub(x, ready, &o);
   if (!x->prio) {
-    int ready[2] = {0, 0};
+    int count[2] = {0, 0};
     for (int k = 0; k < qps; k++)
-      if (normal_class(x->sub, k) && chosen[k] && margin_queue(base + k) >= 0)
-        ready[d.queue[base + k].committed >= 0]++;
-    if (ready[1] > 2) d.cover[COVER_COMMITTED_CLASS]++;
-    if (ready[0] > 2) d.cover[COVER_EXCESS_CLASS]++;
+      if (normal_class(x->sub, k) && ready[k] && margin_queue(base + k) >= 0)
+        count[d.queue[base + k].committed >= 0]++;
+    if (count[1] > 2) d.cover[COVER_COMMITTED_CLASS]++;
+    if (count[0] > 2) d.cover[COVER_EXCESS_CLASS]++;
   }
-  o = first;
-  if (record_matches(x, &o)) {
-    matched = 1;
-  } else if (unsure_count > 0) {
-    for (int combo = 1; combo < (1 << unsure_count) && !matched; combo++) {
-      memcpy(chosen, guess, sizeof(chosen));
-      for (int i = 0; i < unsure_count; i++)
-        if ((combo >> i) & 1) chosen[unsure[i]] = !chosen[unsure[i]];
-      evaluate_sub(x, chosen, &o);
-      if (record_matches(x, &o)) {
-        matched = 1;
-        x->window = 1;
-      }
-    }
-    if (!matched) o = first;
-  }
-  if (!matched) {
+  if (!record_matches(x, &o)) {
     char text[200];
     snprintf(text, sizeof(text),
              "subscriber level: expected case %%d (class %d band %d, waits %d), record differs "
              "(%%d)",
-             first.found, first.band, first.waits);
-    mismatch(x, text, first.outcome, 0);
+             o.found, o.band, o.waits);
+    mismatch(x, text, o.outcome, 0);
     if (d.wrong < 40) {
       for (int k = 0; k < qps; k++) {
         queue_t *n = &d.queue[base + k];
-        printf("MODEL:   class %d: margin %lld C_h %lld cached %d uncached %d refills %d D %lld%s\n",
+        printf("MODEL:   class %d: margin %lld C_h %lld cached %d uncached %d sent %d D %lld%s\n",
                k, (long long)margin_queue(base + k), (long long)n->committed, n->cached,
-               n->uncached, n->refills, (long long)n->deficit, n->fresh ? " fresh" : "");
+               n->uncached, n->sent, (long long)n->deficit, n->fresh ? " fresh" : "");
       }
       printf("MODEL:   subscriber %d: margin %lld C_h %lld D %lld%s CP %d XP %d list %d\n", x->sub,
              (long long)margin_sub(x->sub), (long long)s->committed, (long long)s->deficit,
@@ -1399,6 +1461,12 @@ static void sub_level(decision_t *x, int64_t cycle) {
  * ------------------------------------------------------------------------- */
 static decision_t *slot(int64_t t) { return &d.decisions[t % RING]; }
 
+/* Group check of a slot that the design left unused */
+static int check_passes(const decision_t *x) {
+  if (group_band_ok(x->group, x->band)) return 1;
+  return x->alt_port >= 0 && group_band_ok(x->alt_group, x->alt_band);
+}
+
 static void start_decision(int64_t cycle) {
   decision_t *x = slot(cycle + 4);
   const record_t *r = &d.records[(cycle + 4) % RING];
@@ -1413,17 +1481,20 @@ static void start_decision(int64_t cycle) {
     decision_t  alt;
     memset(&alt, 0, sizeof(alt));
     left_out = (ahead->t == cycle + 2 && ahead->picked) ? ahead->group : -1;
-    port_select(&alt);
+    port_select(&alt, cycle);
     left_out = -1;
     x->alt_port  = alt.port;
     x->alt_prio  = alt.prio;
     x->alt_group = alt.group;
     x->alt_band  = alt.band;
   }
-  port_select(x);
+  port_select(x, cycle);
 
   if (!x->live) {
-    if (x->port >= 0 && etm_cfg_enabled()) d.unused++;
+    if (x->port >= 0 && etm_cfg_enabled()) {
+      x->predicted = 1;
+      d.unused++;
+    }
     return;
   }
   if (x->port < 0) {
@@ -1462,15 +1533,39 @@ static void finish(decision_t *x) {
   if (!x->live) return;
   if (x->record.spent) d.spent++;
   if (x->failed) d.wrong++;
-  else if (x->window) d.window++;
   else d.exact++;
   if (d.verbose > 1)
     printf("MODEL @%lld: decision %s port %d group %d sub %d%s%s\n", (long long)x->t,
            x->record.spent ? "spent" : "moved", x->port, x->group, x->sub,
-           x->window ? " (window)" : "", x->failed ? " (wrong)" : "");
+           "", x->failed ? " (wrong)" : "");
+}
+
+/* Normal debits in flight count from the record to the release */
+static void port_budget(int64_t cycle) {
+  const record_t *r = &d.records[cycle % RING];
+  int64_t        *ahead = d.ahead[(cycle + 2) % RING];
+
+  if (r->valid && !r->spent && !REC_PRIO(r)) d.normal_flight[REC_PORT(r)] += REC_DEBIT(r);
+
+  for (int p = 0; p < NUM_PORTS; p++) {
+    int64_t burst = (int64_t)etm_cfg_port_burst(p) << 8;
+    int64_t rate = etm_cfg_port_rate(p);
+    int64_t full = d.budget[p] + BUDGET_AHEAD * rate;
+    if (full > burst) full = burst;
+    ahead[p] = (full >= 0 ? full / 256 : -((255 - full) / 256)) - d.normal_flight[p];
+    if (d.verbose > 3 && d.ahead_seen_cycle[cycle % RING] == cycle)
+      printf("MODEL @%lld: port %d budget %lld ahead %lld seen %lld flight %lld\n",
+             (long long)cycle, p, (long long)d.budget[p], (long long)(ahead[p] + d.normal_flight[p]),
+             (long long)d.ahead_seen[cycle % RING][p], (long long)d.normal_flight[p]);
+
+    if (d.budget[p] < burst) d.budget[p] = d.budget[p] + rate < burst ? d.budget[p] + rate : burst;
+    d.budget[p] -= d.handshake_debit[p] << 8;
+    d.handshake_debit[p] = 0;
+  }
 }
 
 static void step(int64_t cycle) {
+  take_fill(cycle);
   if ((cycle & 1) == 0) {
     decision_t *x;
     start_decision(cycle);
@@ -1485,7 +1580,6 @@ static void step(int64_t cycle) {
     }
     updates(cycle, EV_PUSH);
     if (d.expect_cycle == cycle) check_appends(cycle, 0, -1);
-    apply_fill(cycle);
   } else {
     decision_t *sub_stage = slot(cycle + 1);
     decision_t *check = slot(cycle + 3);
@@ -1497,6 +1591,7 @@ static void step(int64_t cycle) {
       if (sub_stage->sub >= 0) sub_level(sub_stage, cycle);
     }
     if (check->t == cycle + 3 && check->live) group_check(check, cycle);
+    if (check->t == cycle + 3 && check->predicted && check_passes(check)) d.window++;
     if (sub_stage->t == cycle + 1 && sub_stage->live) {
       port_outcome(sub_stage, cycle);
       if (sub_stage->picked) {
@@ -1508,13 +1603,12 @@ static void step(int64_t cycle) {
       finish(sub_stage);
       sub_stage->live = 0;
     }
-    express_claimed = 0;
     updates(cycle, EV_PUSH);
-    apply_fill(cycle);
     serve_activation(cycle);
     for (int g = 0; g < NUM_GROUPS; g++)
       if (empty[g] && d.group[g].updated != cycle) d.group[g].fresh = 1;
   }
+  port_budget(cycle);
 }
 
 int disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high) {

@@ -12,6 +12,8 @@
  * ------------------------------------------------------------------------- */
 int etm_cfg_quantum(int port);
 int etm_cfg_overhead(int port);
+int etm_cfg_port_rate(int port);
+int etm_cfg_port_burst(int port);
 int etm_cfg_mode_100g(void);
 int etm_cfg_enabled(void);
 int64_t etm_bucket_high(int level, int index, int committed, int64_t now);
@@ -33,9 +35,11 @@ int  disc_count(int what);
 /* Events of one cycle, then the tick of that cycle */
 void disc_release_result(const disc_headroom_t *headroom);
 void disc_notice(int64_t now, int queue, int length);
-void disc_refill(int64_t now, int queue);
+void disc_refill(int64_t now, int chain, int start, int queue);
+void disc_sent(int64_t now, int chain);
 void disc_fill(int64_t now, int queue);
-void disc_release(int64_t now, int tag, int port, int prio);
+void disc_release(int64_t now, int tag, int port, int prio, int debit);
+void disc_budget(int64_t now, int port, int64_t ahead);
 void disc_headroom(int64_t now, int tag, const int64_t value[6]);
 void disc_wake(int64_t now, int level, int node, int kind, int64_t value);
 void disc_table(int64_t now, int busy, int table, int write, int index, const uint32_t entry[4]);

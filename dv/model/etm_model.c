@@ -456,6 +456,8 @@ static int sub_adjust(int sub) { return (int8_t)(m.nodes[ETM_LEVEL_SUB][sub].ent
  * ------------------------------------------------------------------------- */
 int etm_cfg_quantum(int port) { return (int)m.port_quantum[port]; }
 int etm_cfg_overhead(int port) { return (int)m.port_overhead[port]; }
+int etm_cfg_port_rate(int port) { return (int)m.port_rate[port]; }
+int etm_cfg_port_burst(int port) { return (int)m.port_burst[port]; }
 int etm_cfg_mode_100g(void) { return (int)((m.ctrl >> 1) & 1); }
 int etm_cfg_enabled(void) { return (int)(m.ctrl & 1); }
 
@@ -578,13 +580,19 @@ void etm_model_sched_notice(int64_t now, int queue, int length) {
   disc_notice(now, queue, length);
 }
 
-void etm_model_sched_refill(int64_t now, int queue) { disc_refill(now, queue); }
+void etm_model_sched_refill(int64_t now, int chain, int start, int queue) {
+  disc_refill(now, chain, start, queue);
+}
+
+void etm_model_sched_sent(int64_t now, int chain) { disc_sent(now, chain); }
 
 void etm_model_sched_fill(int64_t now, int queue) { disc_fill(now, queue); }
 
-void etm_model_sched_release(int64_t now, int tag, int port, int prio) {
-  disc_release(now, tag, port, prio);
+void etm_model_sched_release(int64_t now, int tag, int port, int prio, int debit) {
+  disc_release(now, tag, port, prio, debit);
 }
+
+void etm_model_sched_budget(int64_t now, int port, int64_t ahead) { disc_budget(now, port, ahead); }
 
 void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t queue_committed,
                               int64_t sub_peak, int64_t sub_committed, int64_t group_peak,

@@ -67,9 +67,11 @@ int etm_model_step(int64_t now);
 
 /* Scheduler events at the internal interfaces, in the cycle they are seen */
 void etm_model_sched_notice(int64_t now, int queue, int length);
-void etm_model_sched_refill(int64_t now, int queue);
+void etm_model_sched_refill(int64_t now, int chain, int start, int queue);
+void etm_model_sched_sent(int64_t now, int chain);
 void etm_model_sched_fill(int64_t now, int queue);
-void etm_model_sched_release(int64_t now, int tag, int port, int prio);
+void etm_model_sched_release(int64_t now, int tag, int port, int prio, int debit);
+void etm_model_sched_budget(int64_t now, int port, int64_t ahead);
 void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t queue_committed,
                               int64_t sub_peak, int64_t sub_committed, int64_t group_peak,
                               int64_t group_committed);

@@ -30,9 +30,13 @@ package etm_tb_pkg;
   import "DPI-C" function int etm_model_pause(int port, int level, longint now);
   import "DPI-C" function int etm_model_step(longint now);
   import "DPI-C" function void etm_model_sched_notice(longint now, int queue_number, int length);
-  import "DPI-C" function void etm_model_sched_refill(longint now, int queue_number);
+  import "DPI-C" function void etm_model_sched_refill(longint now, int chain, int start,
+                                                      int queue_number);
+  import "DPI-C" function void etm_model_sched_sent(longint now, int chain);
   import "DPI-C" function void etm_model_sched_fill(longint now, int queue_number);
-  import "DPI-C" function void etm_model_sched_release(longint now, int tag, int port, int prio);
+  import "DPI-C" function void etm_model_sched_release(longint now, int tag, int port, int prio,
+                                                       int debit);
+  import "DPI-C" function void etm_model_sched_budget(longint now, int port, longint ahead);
   import "DPI-C" function void etm_model_sched_headroom(longint now, int tag, longint queue_peak,
                                                         longint queue_committed,
                                                         longint sub_peak,

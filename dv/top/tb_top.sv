@@ -343,12 +343,18 @@ module tb_top;
       // Scheduler events at the internal interfaces
       if (dut.qtb_sch_len_valid)
         etm_model_sched_notice(t, int'(dut.qtb_sch_len_queue), int'(dut.qtb_sch_len_len));
-      if (dut.sch_dsc_refill_valid) etm_model_sched_refill(t, int'(dut.sch_dsc_refill_queue));
+      if (dut.sch_dsc_refill_valid)
+        etm_model_sched_refill(t, int'(dut.sch_dsc_refill_chain), int'(dut.sch_dsc_refill_start),
+                               int'(dut.sch_dsc_refill_queue));
+      if (dut.dsc_sch_refill_sent) etm_model_sched_sent(t, int'(dut.dsc_sch_refill_sent_chain));
       if (dut.dsc_sch_refill_valid) etm_model_sched_fill(t, int'(dut.dsc_sch_refill_queue));
       if (dut.deq_rel_valid)
         etm_model_sched_release(t, int'(dut.deq_rel_data[DEC_TAG_LSB+:7]),
                                 int'(dut.deq_rel_data[DEC_PORT_LSB+:2]),
-                                int'(dut.deq_rel_data[DEC_PRIO_BIT]));
+                                int'(dut.deq_rel_data[DEC_PRIO_BIT]),
+                                int'(dut.deq_rel_data[DEC_DEBIT_LSB+:DEBIT_W]));
+      for (int p = 0; p < 4; p++)
+        etm_model_sched_budget(t, p, longint'(signed'(dut.deq_sch_budget[p*HR_W+:HR_W])));
       if (dut.tok_sch_valid)
         etm_model_sched_headroom(t, int'(dut.tok_sch_tag), headroom(0), headroom(1), headroom(2),
                                  headroom(3), headroom(4), headroom(5));
