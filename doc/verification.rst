@@ -20,27 +20,30 @@ the specification without reading the RTL.
 
 The model predicts decisions by mirroring the scheduler state of section 5.4
 of the Electra-TM Interface Specification: credits and port pointers, the
-group lists, the subscriber class pointers, deficits with their fresh flags,
-headrooms and in-flight sums, the head-length cache counts and the activation
-queues. It takes the internal event interfaces named there (length notices,
-refill reads and fills, releases, headroom returns, wake-ups, table command
-completions and list appends) in the cycle in which they occur, and steps the
-four decision stages four cycles behind the design, so that the record of
-every decision it predicts is already known. Every field of every record is
-compared with the prediction, including spent records. An alternative outcome
-is accepted only where the specification leaves the design a freedom:
+port budget ahead with the normal debits in flight, the group lists, the
+subscriber class pointers, deficits with their fresh flags, headrooms and
+in-flight sums, the head-length cache counts with the sent refill reads of
+each queue, and the activation queues. It takes the internal event
+interfaces named there (length notices, refill requests, sent reads and
+fills, releases, headroom returns, wake-ups, table command completions and
+list appends) in the cycle in which they occur. The port budget is formed
+from the releases and the port registers, not from the arbiter's figure. The
+model steps the four decision stages four cycles behind the design, so that
+the record of every decision it predicts is already known. Every field of
+every record is compared with the prediction, including spent records.
+Because the model follows the fills and the sent reads, the servability of
+every queue and the cycle of every fill activation are exact. The only
+alternative accepted is an unused slot where a decision was predicted,
+because holds are not seen.
 
-* an unused slot where a decision was predicted, because holds are not seen,
-* the servability of a queue that holds uncached descriptors, and with it
-  the cycle of a fill activation, because the model applies each fill at its
-  earliest cycle and does not know every cause that delays it.
-
-Each top-level test prints ``FIGURE discipline exact=N window=M``. N counts
-the decisions that matched the model's own prediction and M those that
-matched only through the second freedom. Any other decision fails the test.
-The mirror also checks every list append against the activation rules,
-every headroom return against the bucket model, and every applied wake-up
-against the bucket it claims to have refilled.
+Each top-level test prints ``FIGURE discipline exact=N window=M wrong=W``. N
+counts the decisions that matched the prediction, M the predicted decisions
+whose slot was left unused although the candidate or its alternate would
+have passed the group check (a hold), and W the wrong choices and scheduler
+state errors. A wrong choice fails every top-level test. The mirror also
+checks every list append against the activation rules, every headroom
+return against the bucket model, and every applied wake-up against the
+bucket it claims to have refilled.
 
 The model holds the four counters of every queue and subscriber (Interface
 Specification, section 7.3). A release is counted in its dequeue handshake
@@ -351,15 +354,6 @@ top_dr09_wheel_parking_load         No committed pick below zero is left. The ra
                                     The subscribers save tokens meanwhile and spend them in
                                     the measured window of 26 packets. Without committed
                                     rates (top_dr03_list_edit_load) the ready stays high.
-top_discipline,                     Exact discipline check at the top level. The model's
-top_discipline_s256_q4,             scheduler mirror does not yet follow the Interface
-top_discipline_s256_q1,             Specification, section 5.4, as it now stands for the
-top_discipline_s2k_q8,              refill chains, the eight-length cache, the port budget
-top_discipline_full_pool            ahead and the re-pipelined port level, and departs from
-                                    the design within the first thousand decisions. Only
-                                    these tests fail on a wrong choice. The other top-level
-                                    tests print their exact, window and wrong counts (FIGURE
-                                    discipline) and keep their eligibility and band checks.
 top_discipline_dry_s256_q4,         Committed wake-ups applied with headroom 0 while the
 top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below zero. Every
 top_discipline_dense_full_pool      decision of these tests matches the model.

@@ -192,6 +192,7 @@ static struct {
   int64_t   normal_flight[NUM_PORTS];
   int64_t   handshake_debit[NUM_PORTS];
   int64_t   ahead[RING][NUM_PORTS];     /* budget ahead less debits in flight */
+  int64_t   flight_seen[RING][NUM_PORTS];
   int64_t   ahead_seen[RING][NUM_PORTS];
   int64_t   ahead_seen_cycle[RING];
 
@@ -1461,6 +1462,19 @@ static void sub_level(decision_t *x, int64_t cycle) {
  * ------------------------------------------------------------------------- */
 static decision_t *slot(int64_t t) { return &d.decisions[t % RING]; }
 
+/* The arbiter's figure is the one sent in the cycle after the budget it was
+ * formed from, so it is shown only as a hint */
+static void show_budgets(int64_t cycle) {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    int64_t sent = d.ahead_seen_cycle[(cycle - 1) % RING] == cycle - 1
+                       ? d.ahead_seen[(cycle - 1) % RING][p] : 0;
+    printf("MODEL:   port %d: credits %d/%d, budget ahead %lld less %lld in flight, arbiter "
+           "sent %lld\n", p, d.credit[p][1], d.credit[p][0],
+           (long long)(budget_margin(p, cycle) + d.flight_seen[cycle % RING][p]),
+           (long long)d.flight_seen[cycle % RING][p], (long long)sent);
+  }
+}
+
 /* Group check of a slot that the design left unused */
 static int check_passes(const decision_t *x) {
   if (group_band_ok(x->group, x->band)) return 1;
@@ -1514,9 +1528,10 @@ static void start_decision(int64_t cycle) {
     x->group         = x->alt_group;
     x->band          = x->alt_band;
   }
-  if (REC_PORT(r) != x->port || REC_PRIO(r) != x->prio)
+  if (REC_PORT(r) != x->port || REC_PRIO(r) != x->prio) {
     mismatch(x, "port select: port %d class %d expected", x->port, x->prio);
-  else if (REC_GROUP(r) != x->group || REC_GBAND(r) != x->band)
+    if (d.wrong < 40) show_budgets(cycle);
+  } else if (REC_GROUP(r) != x->group || REC_GBAND(r) != x->band)
     mismatch(x, "port select: group %d band %d expected", x->group, x->band);
 
   /* After a mismatch the mirror follows the design, so that one fault is
@@ -1553,11 +1568,7 @@ static void port_budget(int64_t cycle) {
     int64_t full = d.budget[p] + BUDGET_AHEAD * rate;
     if (full > burst) full = burst;
     ahead[p] = (full >= 0 ? full / 256 : -((255 - full) / 256)) - d.normal_flight[p];
-    if (d.verbose > 3 && d.ahead_seen_cycle[cycle % RING] == cycle)
-      printf("MODEL @%lld: port %d budget %lld ahead %lld seen %lld flight %lld\n",
-             (long long)cycle, p, (long long)d.budget[p], (long long)(ahead[p] + d.normal_flight[p]),
-             (long long)d.ahead_seen[cycle % RING][p], (long long)d.normal_flight[p]);
-
+    d.flight_seen[(cycle + 2) % RING][p] = d.normal_flight[p];
     if (d.budget[p] < burst) d.budget[p] = d.budget[p] + rate < burst ? d.budget[p] + rate : burst;
     d.budget[p] -= d.handshake_debit[p] << 8;
     d.handshake_debit[p] = 0;
