@@ -40,10 +40,10 @@ Each top-level test prints ``FIGURE discipline exact=N window=M wrong=W``. N
 counts the decisions that matched the prediction, M the predicted decisions
 whose slot was left unused although the candidate or its alternate would
 have passed the group check (a hold), and W the wrong choices and scheduler
-state errors. A wrong choice fails every top-level test. The mirror also
-checks every list append against the activation rules, every headroom
-return against the bucket model, and every applied wake-up against the
-bucket it claims to have refilled.
+state errors. The mirror also checks every list append against the
+activation rules, every headroom return against the bucket model, and every
+applied wake-up against the bucket it claims to have refilled. A wrong
+choice or a failed state check fails every top-level test.
 
 The model holds the four counters of every queue and subscriber (Interface
 Specification, section 7.3). A release is counted in its dequeue handshake
@@ -354,6 +354,19 @@ top_dr09_wheel_parking_load         No committed pick below zero is left. The ra
                                     The subscribers save tokens meanwhile and spend them in
                                     the measured window of 26 packets. Without committed
                                     rates (top_dr03_list_edit_load) the ready stays high.
+                                    The exact discipline check also finds 8 committed
+                                    wake-ups applied with headroom 0 to 5 bytes while the
+                                    bucket is 66 to 82 bytes below zero.
+top_dr10_committed_split            Committed wake-ups of subscriber 1 applied with headroom
+                                    21 to 32 bytes while its committed bucket is 31 to 42
+                                    bytes below zero, 32 times, as in the dry and dense
+                                    discipline tests. Every decision matches the model.
+top_config_under_traffic            After a write of subscriber 0's rates and committed burst
+                                    under traffic, its headroom returns carry a committed
+                                    headroom 1 to 2 bytes below the range of the reference
+                                    model, 49 times. It is not settled whether the write is
+                                    applied after its response or the model's range is too
+                                    narrow. Every decision matches the model.
 top_discipline_dry_s256_q4,         Committed wake-ups applied with headroom 0 while the
 top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below zero. Every
 top_discipline_dense_full_pool      decision of these tests matches the model.

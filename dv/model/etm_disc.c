@@ -211,6 +211,7 @@ static struct {
   int64_t   processed;
 
   int       exact, window, wrong, spent, unused;
+  int       reported;
   int       cover[DISC_COVER_COUNT];
 } d;
 
@@ -414,6 +415,8 @@ static const int source_queue[] = {AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WA
                                    AQ_FILL};
 
 #define PUSHES_PER_CYCLE 8
+#define EXPRESS_NOTICES  8
+#define EXPRESS_WAITING  4
 
 static struct {
   int source[PUSHES_PER_CYCLE];
@@ -459,7 +462,8 @@ static void gather_push(const event_t *e) {
  * and the service of that cycle. A subscriber wake-up takes the express queue
  * ahead of a queue wake-up of the same cycle. */
 static void apply_pushes(int64_t cycle) {
-  int room = d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count < 8 && d.act[AQ_EXPRESS].count < 4;
+  int room = d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count < EXPRESS_NOTICES &&
+             d.act[AQ_EXPRESS].count < EXPRESS_WAITING;
   int sub_wake_express = 0;
 
   for (int i = 0; i < pushes.count; i++)
@@ -566,6 +570,7 @@ void disc_init(int subscribers, int queues_per_sub) {
   d.exact = d.window = d.wrong = d.spent = d.unused = 0;
   memset(d.cover, 0, sizeof(d.cover));
   state_errors = 0;
+  d.reported = 0;
   free(d.queue);
   free(d.sub);
   d.queue = (queue_t *)calloc(d.queues, sizeof(queue_t));
@@ -750,9 +755,9 @@ void disc_headroom(int64_t now, int tag, const int64_t value[6]) {
       if (value[i] >= x->range.low[i] && value[i] <= x->range.high[i]) continue;
       state_errors++;
       if (state_errors <= 40)
-        printf("MODEL ERROR @%lld: headroom of tag %d: %s %lld, bucket gives %lld to %lld\n",
-               (long long)now, tag, names[i], (long long)value[i], (long long)x->range.low[i],
-               (long long)x->range.high[i]);
+        printf("MODEL ERROR @%lld: headroom of tag %d (queue %d): %s %lld, bucket gives %lld to "
+               "%lld\n", (long long)now, tag, x->queue, names[i], (long long)value[i],
+               (long long)x->range.low[i], (long long)x->range.high[i]);
     }
   }
   event = schedule(taken + 2, EV_HEADROOM);
@@ -1555,7 +1560,9 @@ static void finish(decision_t *x) {
            "", x->failed ? " (wrong)" : "");
 }
 
-/* Normal debits in flight count from the record to the release */
+/* The port select two cycles later sees the budget at the start of this
+ * cycle and the normal debits in flight after this cycle. The refill is
+ * capped before a handshake's debit is taken off. */
 static void port_budget(int64_t cycle) {
   const record_t *r = &d.records[cycle % RING];
   int64_t        *ahead = d.ahead[(cycle + 2) % RING];
@@ -1623,7 +1630,7 @@ static void step(int64_t cycle) {
 }
 
 int disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high) {
-  int before = d.wrong + state_errors;
+  int fresh;
   record_t *r = &d.records[now % RING];
   if (now < 0) return 0;
   r->valid = valid;
@@ -1636,5 +1643,9 @@ int disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high) {
     d.processed++;
     if (d.processed >= 0) step(d.processed);
   }
-  return d.check ? d.wrong + state_errors - before : 0;
+
+  /* Errors raised by the inputs of this cycle, headroom returns included */
+  fresh = d.wrong + state_errors - d.reported;
+  d.reported = d.wrong + state_errors;
+  return d.check ? fresh : 0;
 }

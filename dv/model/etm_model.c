@@ -614,10 +614,8 @@ void etm_model_sched_table(int64_t now, int busy, int table, int write, int inde
 
 void etm_model_sched_append(int64_t now, int bits, int sub) { disc_append(now, bits, sub); }
 
-/* Outside the discipline tests a wrong choice is counted and reported but
-   fails nothing, because the mirror of the cache refill and of the wake-up
-   timing does not match the design yet (see the known issues). */
-static int disc_strict = 0;
+/* A wrong choice fails every test unless a test turns the check off */
+static int disc_strict = 1;
 
 void etm_model_discipline_strict(int on) { disc_strict = on; }
 

@@ -1882,7 +1882,6 @@
     if (disc_dense) disc_groups = 16;
     else checked = {checked, COVER_PRIO_PORT, COVER_PRIO_GROUP};
     start();
-    etm_model_discipline_strict(1);
     if (QUEUES_PER_SUBSCRIBER >= 4) checked.push_back(COVER_COMMITTED_CLASS);
     if (QUEUES_PER_SUBSCRIBER >= 8 || (disc_dry && QUEUES_PER_SUBSCRIBER >= 4))
       checked.push_back(COVER_EXCESS_CLASS);
