@@ -361,12 +361,15 @@ top_dr10_committed_split            Committed wake-ups of subscriber 1 applied w
                                     21 to 32 bytes while its committed bucket is 31 to 42
                                     bytes below zero, 32 times, as in the dry and dense
                                     discipline tests. Every decision matches the model.
-top_config_under_traffic            After a write of subscriber 0's rates and committed burst
-                                    under traffic, its headroom returns carry a committed
-                                    headroom 1 to 2 bytes below the range of the reference
-                                    model, 49 times. It is not settled whether the write is
-                                    applied after its response or the model's range is too
-                                    narrow. Every decision matches the model.
+top_config_under_traffic            Reference model fault. A release of subscriber 0 falls
+                                    between the handshake and the response of the write of
+                                    its rates, and the model's two bucket scenarios for the
+                                    write (applied at the handshake or at the response) do
+                                    not place the release after the early one. Its committed
+                                    range is then 1 to 2 bytes too high for the 49 headroom
+                                    returns that follow, whose values fit a write applied
+                                    within the stated window. Every decision matches the
+                                    model.
 top_discipline_dry_s256_q4,         Committed wake-ups applied with headroom 0 while the
 top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below zero. Every
 top_discipline_dense_full_pool      decision of these tests matches the model.
