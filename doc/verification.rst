@@ -20,27 +20,30 @@ the specification without reading the RTL.
 
 The model predicts decisions by mirroring the scheduler state of section 5.4
 of the Electra-TM Interface Specification: credits and port pointers, the
-group lists, the subscriber class pointers, deficits with their fresh flags,
-headrooms and in-flight sums, the head-length cache counts and the activation
-queues. It takes the internal event interfaces named there (length notices,
-refill reads and fills, releases, headroom returns, wake-ups, table command
-completions and list appends) in the cycle in which they occur, and steps the
-four decision stages four cycles behind the design, so that the record of
-every decision it predicts is already known. Every field of every record is
-compared with the prediction, including spent records. An alternative outcome
-is accepted only where the specification leaves the design a freedom:
+port budget ahead with the normal debits in flight, the group lists, the
+subscriber class pointers, deficits with their fresh flags, headrooms and
+in-flight sums, the head-length cache counts with the sent refill reads of
+each queue, and the activation queues. It takes the internal event
+interfaces named there (length notices, refill requests, sent reads and
+fills, releases, headroom returns, wake-ups, table command completions and
+list appends) in the cycle in which they occur. The port budget is formed
+from the releases and the port registers, not from the arbiter's figure. The
+model steps the four decision stages four cycles behind the design, so that
+the record of every decision it predicts is already known. Every field of
+every record is compared with the prediction, including spent records.
+Because the model follows the fills and the sent reads, the servability of
+every queue and the cycle of every fill activation are exact. The only
+alternative accepted is an unused slot where a decision was predicted,
+because holds are not seen.
 
-* an unused slot where a decision was predicted, because holds are not seen,
-* the servability of a queue that holds uncached descriptors, and with it
-  the cycle of a fill activation, because the model applies each fill at its
-  earliest cycle and does not know every cause that delays it.
-
-Each top-level test prints ``FIGURE discipline exact=N window=M``. N counts
-the decisions that matched the model's own prediction and M those that
-matched only through the second freedom. Any other decision fails the test.
-The mirror also checks every list append against the activation rules,
-every headroom return against the bucket model, and every applied wake-up
-against the bucket it claims to have refilled.
+Each top-level test prints ``FIGURE discipline exact=N window=M wrong=W``. N
+counts the decisions that matched the prediction, M the predicted decisions
+whose slot was left unused although the candidate or its alternate would
+have passed the group check (a hold), and W the wrong choices and scheduler
+state errors. The mirror also checks every list append against the
+activation rules, every headroom return against the bucket model, and every
+applied wake-up against the bucket it claims to have refilled. A wrong
+choice or a failed state check fails every top-level test.
 
 The model holds the four counters of every queue and subscriber (Interface
 Specification, section 7.3). A release is counted in its dequeue handshake
@@ -533,15 +536,9 @@ top_dr09_wheel_parking_load         No committed pick below zero and no committe
                                     The subscribers save tokens meanwhile and spend them in
                                     the measured window of 26 packets. Without committed
                                     rates (top_dr03_list_edit_load) the ready stays high.
-top_discipline,                     Exact discipline check at the top level. The model's
-top_discipline_s256_q4,             scheduler mirror does not yet follow the Interface
-top_discipline_s256_q1,             Specification, section 5.4, as it now stands for the
-top_discipline_s2k_q8,              refill chains, the eight-length cache, the port budget
-top_discipline_full_pool            ahead and the re-pipelined port level, and departs from
-                                    the design within the first thousand decisions. Only
-                                    these tests fail on a wrong choice. The other top-level
-                                    tests print their exact, window and wrong counts (FIGURE
-                                    discipline) and keep their eligibility and band checks.
+                                    The exact discipline check also finds 8 committed
+                                    wake-ups applied with headroom 0 to 5 bytes while the
+                                    bucket is 66 to 82 bytes below zero.
 top_discipline_dry_s256_q4,         The exact discipline check departs at the port select,
 top_discipline_dry_s2k_q8,          for the same cause as top_discipline. No committed
 top_discipline_dense_full_pool      wake-up above its bucket is left.
@@ -566,6 +563,19 @@ Timing margin                       The scheduler meets the clock in the estimat
                                     head read address, which reaches the read enables of every
                                     scheduler RAM. Layout must buffer these nets as the
                                     estimate assumes.
+top_dr10_committed_split            Committed wake-ups of subscriber 1 applied with headroom
+                                    21 to 32 bytes while its committed bucket is 31 to 42
+                                    bytes below zero, 32 times, as in the dry and dense
+                                    discipline tests. Every decision matches the model.
+top_config_under_traffic            Reference model fault. A release of subscriber 0 falls
+                                    between the handshake and the response of the write of
+                                    its rates, and the model's two bucket scenarios for the
+                                    write (applied at the handshake or at the response) do
+                                    not place the release after the early one. Its committed
+                                    range is then 1 to 2 bytes too high for the 49 headroom
+                                    returns that follow, whose values fit a write applied
+                                    within the stated window. Every decision matches the
+                                    model.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
