@@ -763,8 +763,11 @@ never claimed twice.
 The cache RAMs forward a write to a read of the same address in the same
 cycle. An operation read in the cycle in which the operation before it
 writes the same queue therefore gets the new append word, and an operation
-read in the cycle of a pick gets the pick's read pointer. The chain table is
-read and written in the write cycle of an operation.
+read in the cycle of a pick gets the pick's read pointer. The append word
+and its copy are encoded and written to the RAM one cycle after the
+operation, from a write stage, and a read of the staged address takes the
+staged word, so the order seen by the operations and the pick is unchanged.
+The chain table is read and written in the write cycle of an operation.
 
 These rules keep two facts true. Owed never exceeds uncached, so a direct
 append, which needs uncached at zero, never meets a busy chain, and a chain
@@ -812,7 +815,10 @@ Cycle  Phase  Work
 The port select starts from registers. The margin sign and the port of every
 group are held in flops beside the group state, and each round-robin pointer
 is held as the mask of the groups at or above it. The margin signs take the
-pick of cycle 1 and the debit decided in cycle 3 as they are written. The
+pick of cycle 1 as they are written. The sign after the debit decided in
+cycle 3 is held in one flop with a mask of its group and is laid over that
+group's sign until the next cycle 3, so the end of the pick drives one flop
+rather than all 512. The
 candidate and its alternate are decoded as they are registered in cycle 0,
 so the check in cycle 1 only chooses between registers, and the list level
 keeps the heads of both groups until cycle 2 chooses. The margin, count and
@@ -1123,14 +1129,17 @@ Every protected table uses the same parts: an encoder on the write port, a
 decoder on the read data, a write-back register, a scrubber and the error
 counters.
 
-``etm_ecc_ram`` has three options. With FORWARD it behaves as
+``etm_ecc_ram`` has four options. With FORWARD it behaves as
 ``etm_sch_ram`` towards its owner: a write is forwarded to a read of the
 same address in the same cycle, and the read data hold until the next owner
 read although scrub reads pass through the RAM output register in between.
 With REPAIR an uncorrectable word read by the owner is replaced by a word
 that the owner supplies, on the read data and in the RAM. URGENT_AFTER makes
 the scrubber ask its owner for a free read after that many cycles without
-one.
+one. With WRITE_STAGE, which needs FORWARD, the owner's word is registered
+and encoded and written in the next cycle, and an owner read of the staged
+address takes the word from the stage. The append word and its copy use it,
+so the encoder is not behind the update of an operation.
 
 The code is an extended Hamming code (SECDED). A word of W data bits carries
 C check bits, with 2^C at least W + C + 1, and one overall parity bit. The
@@ -1176,7 +1185,7 @@ so a late owner write enable only selects between two code words.
 
 A corrected word, found by an owner read or by the scrubber, is loaded into a
 one-word write-back register and written in the next cycle in which the owner
-does not write. An owner write to the same address cancels it. An owner write
+does not write the RAM. An owner write to the same address cancels it. An owner write
 of the address in the cycle in which the read data arrive also stops the
 correction from being loaded, because that word is stale. A correction
 that finds the register busy is dropped, and the scrubber finds that word

@@ -28,6 +28,7 @@ module etm_ecc_ram (
   parameter integer FORWARD = 0;
   parameter integer REPAIR = 0;
   parameter integer URGENT_AFTER = 0;
+  parameter integer WRITE_STAGE = 0;
 
   `include "etm_ecc.vh"
 
@@ -98,6 +99,47 @@ module etm_ecc_ram (
   endgenerate
 
   // ==========================================================================
+  // Owner write stage
+  // ==========================================================================
+  // With WRITE_STAGE the owner's word is encoded and written a cycle after
+  // wr_en, so the encoder is not behind the owner's update. A read of the
+  // staged address takes the word from the stage, which needs FORWARD.
+  wire              put_en;
+  wire [ADDR_W-1:0] put_addr;
+  wire [ WIDTH-1:0] put_data;
+
+  generate
+    if (WRITE_STAGE != 0) begin : g_stage
+      reg              stage_valid_q;
+      reg [ADDR_W-1:0] stage_addr_q;
+      reg [ WIDTH-1:0] stage_data_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stage_valid_q <= 1'b0;
+        end else begin
+          stage_valid_q <= wr_en;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wr_en) begin
+          stage_addr_q <= wr_addr;
+          stage_data_q <= wr_data;
+        end
+      end
+
+      assign put_en   = stage_valid_q;
+      assign put_addr = stage_addr_q;
+      assign put_data = stage_data_q;
+    end else begin : g_direct
+      assign put_en   = wr_en;
+      assign put_addr = wr_addr;
+      assign put_data = wr_data;
+    end
+  endgenerate
+
+  // ==========================================================================
   // RAM ports
   // ==========================================================================
   reg               fix_valid_q;
@@ -110,15 +152,15 @@ module etm_ecc_ram (
 
   wire              ram_rd_en = rd_en || scrub_rd;
   wire [ADDR_W-1:0] ram_rd_addr = rd_en ? rd_addr : scrub_addr;
-  wire              ram_wr_en = wr_en || fix_valid_q;
-  wire [ADDR_W-1:0] ram_wr_addr = wr_en ? wr_addr : fix_addr_q;
+  wire              ram_wr_en = put_en || fix_valid_q;
+  wire [ADDR_W-1:0] ram_wr_addr = put_en ? put_addr : fix_addr_q;
 
   // The write-back has its own encoder, because the owner's write enable
   // can arrive late and must not lead the XOR tree
   etm_ecc_enc #(
       .DATA_W(WIDTH)
   ) u_enc (
-      .data(wr_data),
+      .data(put_data),
       .code(owner_code)
   );
 
@@ -139,7 +181,7 @@ module etm_ecc_ram (
       .rd_data(read_code),
       .wr_en  (ram_wr_en),
       .wr_addr(ram_wr_addr),
-      .wr_data(wr_en ? owner_code : fix_code)
+      .wr_data(put_en ? owner_code : fix_code)
   );
 
   // ==========================================================================
@@ -165,13 +207,18 @@ module etm_ecc_ram (
   // A read that meets a write of its address gets the old word, which is
   // being replaced. It reports no error and is not written back. A read that
   // meets the write-back of its word returns the written word, because a
-  // replaced uncorrectable word must not reach the owner.
+  // replaced uncorrectable word must not reach the owner. The owner's write
+  // of this cycle is newer than its staged one.
+  wire in_hit  = wr_en && (wr_addr == ram_rd_addr);
+  wire put_hit = put_en && (put_addr == ram_rd_addr);
+  wire fix_hit = !put_en && fix_valid_q && (fix_addr_q == ram_rd_addr);
+
   always @(posedge clk) begin
     if (ram_rd_en) begin
       read_addr_q   <= ram_rd_addr;
-      stale_q       <= ram_wr_en && (ram_wr_addr == ram_rd_addr);
-      fix_hit_q     <= !wr_en && fix_valid_q && (fix_addr_q == ram_rd_addr);
-      bypass_data_q <= wr_en ? wr_data : fix_data_q;
+      stale_q       <= in_hit || put_hit || fix_hit;
+      fix_hit_q     <= !in_hit && !put_hit && fix_hit;
+      bypass_data_q <= in_hit ? wr_data : put_hit ? put_data : fix_data_q;
     end
   end
 
@@ -211,7 +258,7 @@ module etm_ecc_ram (
 
       always @(posedge clk) begin
         if (rd_en) begin
-          owner_stale_q <= wr_en && (wr_addr == rd_addr);
+          owner_stale_q <= in_hit || put_hit;
         end
         if (read_q) begin
           held_q <= rd_data;
@@ -230,11 +277,13 @@ module etm_ecc_ram (
   // One word waits at a time, a corrected word or with REPAIR the owner's
   // replacement of an uncorrectable one. A later one that finds the register
   // busy is dropped and found again by the next read of its word.
-  wire fix_written = fix_valid_q && !wr_en;
-  wire fix_cancel = fix_valid_q && wr_en && (wr_addr == fix_addr_q);
+  wire fix_written = fix_valid_q && !put_en;
+  wire fix_cancel = fix_valid_q && ((wr_en && (wr_addr == fix_addr_q)) ||
+                                    (put_en && (put_addr == fix_addr_q)));
   wire fix_free = !fix_valid_q || fix_written || fix_cancel;
   wire fix_repeat = fix_valid_q && (fix_addr_q == read_addr_q);
-  wire fix_overwritten = wr_en && (wr_addr == read_addr_q);
+  wire fix_overwritten = (wr_en && (wr_addr == read_addr_q)) ||
+                         (put_en && (put_addr == read_addr_q));
   wire fix_load = (found_corr || repair) && fix_free && !fix_repeat && !fix_overwritten;
 
   always @(posedge clk or negedge rst_n) begin

@@ -227,7 +227,8 @@ module etm_sch_cache (
           .DEPTH       (NUM_SUBSCRIBERS),
           .WIDTH       (APPEND_W),
           .FORWARD     (1),
-          .URGENT_AFTER(APPEND_SCRUB_WAIT)
+          .URGENT_AFTER(APPEND_SCRUB_WAIT),
+          .WRITE_STAGE (1)
       ) u_append (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -248,9 +249,10 @@ module etm_sch_cache (
       );
 
       etm_ecc_ram #(
-          .DEPTH  (NUM_SUBSCRIBERS),
-          .WIDTH  (APPEND_W),
-          .FORWARD(1)
+          .DEPTH      (NUM_SUBSCRIBERS),
+          .WIDTH      (APPEND_W),
+          .FORWARD    (1),
+          .WRITE_STAGE(1)
       ) u_append_copy (
           .clk         (clk),
           .rst_n       (rst_n),

@@ -168,12 +168,19 @@ module etm_sch_port (
   integer g;
   integer p;
 
+  // The sign of the late group is held in one flop for the slot and laid
+  // over its flop here, to keep the end of the pick off the 512 sign flops.
+  reg                  late_neg_q;
+  reg [NUM_GROUPS-1:0] late_mask_q;
+  wire [NUM_GROUPS-1:0] margin_neg_now = (margin_neg & ~late_mask_q) |
+                                         (late_mask_q & {NUM_GROUPS{late_neg_q}});
+
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      band_prio[g]   = !margin_neg[g] && list_ne_prio[g];
-      band_commit[g] = !margin_neg[g] && !group_commit[g][HR_W-1] &&
+      band_prio[g]   = !margin_neg_now[g] && list_ne_prio[g];
+      band_commit[g] = !margin_neg_now[g] && !group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
-      band_excess[g] = !margin_neg[g] && group_commit[g][HR_W-1] &&
+      band_excess[g] = !margin_neg_now[g] && group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
       alt_prio_bits[g]   = band_prio[g] && !picked_mask[g];
       alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
@@ -728,12 +735,21 @@ module etm_sch_port (
   wire                       wake_fire  = wake_valid && wake_ready;
   // A peak wake-up is applied only to a group with nothing in flight. The
   // late debit of a spent pick has already taken that pick off the count.
-  wire [GCOUNT_W-1:0]        wake_count = group_count[wake_node] +
-                                          {{(GCOUNT_W - 1) {1'b0}}, pick_held[wake_node]} -
-                                          {{(GCOUNT_W - 1) {1'b0}},
-                                           late_spent && late_q_group == wake_node};
+  // Every group's test is formed from registers, so the wake-up node only
+  // selects one bit.
+  reg [NUM_GROUPS-1:0] group_idle;
+  reg                  idle_spent;
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      idle_spent    = late_spent && late_q_group == g[GROUP_IDX_W-1:0];
+      group_idle[g] = ((group_count[g] == 0) && (pick_held[g] == idle_spent)) ||
+                      ((group_count[g] == 1) && !pick_held[g] && idle_spent);
+    end
+  end
+
   wire                       wake_apply = wake_fire && ((wake_kind != WAKE_PEAK) ||
-                                          ((wake_count == 0) &&
+                                          (group_idle[wake_node] &&
                                            !(rel_now && (rel_group == wake_node))));
 
   assign wake_ready = !phase;
@@ -855,16 +871,18 @@ module etm_sch_port (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      margin_neg <= {NUM_GROUPS{1'b0}};
+      margin_neg  <= {NUM_GROUPS{1'b0}};
+      late_neg_q  <= 1'b0;
+      late_mask_q <= {NUM_GROUPS{1'b0}};
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         port_member[p] <= (p == 0) ? {NUM_GROUPS{1'b1}} : {NUM_GROUPS{1'b0}};
       end
     end else begin
       if (phase) begin
+        late_neg_q <= late_neg;
         for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-          if (late_valid && late_group == g[GROUP_IDX_W-1:0]) begin
-            margin_neg[g] <= late_neg;
-          end else if (pick_now && check_hit[g]) begin
+          late_mask_q[g] <= late_valid && late_group == g[GROUP_IDX_W-1:0];
+          if (pick_now && check_hit[g]) begin
             margin_neg[g] <= margin_pick_neg;
           end else begin
             margin_neg[g] <= group_margin[g][MARGIN_W-1];
