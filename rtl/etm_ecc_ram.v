@@ -207,7 +207,8 @@ module etm_ecc_ram (
   // A read that meets a write of its address gets the old word, which is
   // being replaced. It reports no error and is not written back. A read that
   // meets the write-back of its word returns the written word, because a
-  // replaced uncorrectable word must not reach the owner.
+  // replaced uncorrectable word must not reach the owner. The owner's write
+  // of this cycle is newer than its staged one.
   wire in_hit  = wr_en && (wr_addr == ram_rd_addr);
   wire put_hit = put_en && (put_addr == ram_rd_addr);
   wire fix_hit = !put_en && fix_valid_q && (fix_addr_q == ram_rd_addr);
@@ -217,7 +218,7 @@ module etm_ecc_ram (
       read_addr_q   <= ram_rd_addr;
       stale_q       <= in_hit || put_hit || fix_hit;
       fix_hit_q     <= !in_hit && !put_hit && fix_hit;
-      bypass_data_q <= put_en ? put_data : fix_data_q;
+      bypass_data_q <= in_hit ? wr_data : put_hit ? put_data : fix_data_q;
     end
   end
 
@@ -249,30 +250,22 @@ module etm_ecc_ram (
   // ==========================================================================
   // With FORWARD the owner sees etm_sch_ram: a write forwarded to a read of
   // the same cycle and the data held until the next owner read, although
-  // scrub reads pass through the RAM output register in between. The owner's
-  // write of the read cycle is newer than a staged one and is captured
-  // apart, so the read address does not select the captured word.
+  // scrub reads pass through the RAM output register in between.
   generate
     if (FORWARD != 0) begin : g_forward
       reg             owner_stale_q;
-      reg             owner_new_q;
-      reg [WIDTH-1:0] new_data_q;
       reg [WIDTH-1:0] held_q;
 
       always @(posedge clk) begin
         if (rd_en) begin
           owner_stale_q <= in_hit || put_hit;
-          owner_new_q   <= in_hit;
-          new_data_q    <= wr_data;
         end
         if (read_q) begin
           held_q <= rd_data;
         end
       end
 
-      wire [WIDTH-1:0] stale_data = owner_new_q ? new_data_q : bypass_data_q;
-
-      assign rd_data = !read_q ? held_q : owner_stale_q ? stale_data : owner_data;
+      assign rd_data = !read_q ? held_q : owner_stale_q ? bypass_data_q : owner_data;
     end else begin : g_plain
       assign rd_data = owner_data;
     end

@@ -265,12 +265,6 @@ module etm_sch_pick (
   // Operands at the fast width
   wire [FAST_W-1:0] adj_x  = {{(FAST_W - ADJ_W) {s_adj[ADJ_W-1]}}, s_adj};
   wire [FAST_W-1:0] oh_x   = {{(FAST_W - OVERHEAD_W) {1'b0}}, overhead};
-
-  // Adjustment and overhead added ahead of the lengths, so each debit and
-  // its floor come from a two-operand add
-  wire signed [ADJ_W+1:0] adj_oh   = $signed({{2{s_adj[ADJ_W-1]}}, s_adj}) +
-                                     $signed({2'b00, overhead});
-  wire [FAST_W-1:0]       adj_oh_x = {{(FAST_W - ADJ_W - 2) {adj_oh[ADJ_W+1]}}, adj_oh};
   wire [FAST_W-1:0] sph_x  = {{(FAST_W - HR_W) {sph_rd[HR_W-1]}}, sph_rd};
   wire [FAST_W-1:0] ssum_x = {{(FAST_W - SUM_W) {1'b0}}, sflight_rd[SUM_W-1:0]};
   wire [FAST_W-1:0] s_margin_x = sum8(sph_x, ~ssum_x, ONE, ZERO, ZERO, ZERO, ZERO, ZERO);
@@ -445,7 +439,7 @@ module etm_sch_pick (
         end
       end
       len_x       = {{(FAST_W - LEN_W) {1'b0}}, q_len[k]};
-      debit_x     = prefix_add(len_x, adj_oh_x);
+      debit_x     = sum8(len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO, ZERO);
       q_sat[k]    = debit_x[FAST_W-1];
       q_debit[k]  = q_sat[k] ? {DEBIT_W{1'b0}} : debit_x[DEBIT_W-1:0];
 
