@@ -1174,11 +1174,12 @@ write path. The synthesis estimate at the default build leaves 22 ps of the
 through the decoder to the fatal flag, and 29 ps in the queue table, whose
 latest path runs from the depth RAM read to the head RAM write data. The
 token engine meets the clock with 39 ps in the same estimate, with its latest
-path in the wake-up multipliers. The latest path of the head-length cache
-through the decoder runs from the append RAM read to the fatal flag and has
-59 ps, while the scheduler's worst path does not pass through the protected
-RAMs. Each wrapper encodes the owner's data and the write-back word apart,
-so a late owner write enable only selects between two code words.
+path in the wake-up multipliers. The append word and its copy are written
+from a write stage, so the latest path of the head-length cache through the
+decoder runs from the append RAM read to the fatal flag and has 33 ps, while
+the scheduler's worst path does not pass through the protected RAMs. Each
+wrapper encodes the owner's data and the write-back word apart, so a late
+owner write enable only selects between two code words.
 
 14.2 Write-back and scrubbing
 -----------------------------

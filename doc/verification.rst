@@ -442,7 +442,9 @@ SYNTH_ONE_TOP=<unit> SYNTH_ONE_BUILD=default``, the step that ``make synth``
 runs for every top. The estimate is the synthesis figure with its layout
 estimate, on which timing is judged. The ideal figure is static timing with
 ideal clocks and wire loads by fan-out, before any repair, and is given for
-comparison. Slacks are in ps.
+comparison. Slacks are in ps. The scheduler was measured with the memory
+protection of its append words. etm_top was not synthesized again after
+that protection, so its row gives the design before it.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
@@ -455,10 +457,12 @@ etm_tok     Peak wait multiplier of the queue lane            6         -257
 etm_whl     Lane initialization to the tail RAM read enable   5         -1,465
 etm_cfg     Reciprocal remainder to the reciprocal result     761       714
 etm_sts     Counter RAM read to the byte sum of a bank        8         111
-etm_sch     Late group deficit to the DRR rotation flag       17        -621
+etm_sch     Length RAM read, through the pick's debit, to     -245      -694
+            the late margin sign of the port level
 etm_top     Length RAM read, through the pick, to the         28        -1,350
-            margin signs of the port select. The wheel lanes
-            set the ideal figure.
+            margin signs of the port select, before the
+            memory protection of the append words. The wheel
+            lanes set the ideal figure.
 ==========  ================================================  ========  ======
 
 The pick-to-pickable latency of the head-length cache is printed by
@@ -532,11 +536,18 @@ Priority pool drop                  Reason 9 for a priority descriptor (USED at 
                                     the reset values a full store drops with reason 7.
                                     Either the clause is removed or the pool check is moved
                                     ahead of the dynamic one.
-Timing margin                       The scheduler meets the clock in the estimate with 17 ps
-                                    to spare and etm_top with 28 ps (section 5). The estimate
-                                    moves by up to 140 ps after small changes elsewhere in
-                                    the unit, so a later change can miss again. The ideal
-                                    figure of the scheduler (-621 ps) is set by the pick
+Scheduler timing                    The scheduler misses the clock in the estimate by 245 ps
+                                    (section 5). Its latest paths run from the cached length
+                                    read through the pick's debit to the late margin sign
+                                    and the DRR pointers of the port level and to the
+                                    subscriber flight write, all within 21 ps. The length
+                                    notice input reaches the forwarding register of the
+                                    append word 26 ps late. The estimate moves by up to
+                                    140 ps after small changes elsewhere in the unit. A debit
+                                    formed by a two-operand add measured 95 ps worse, with
+                                    the latest path moved to the pick's list edit and the
+                                    check's pointer masks. The ideal figure of the scheduler
+                                    (-694 ps) is set by the pick
                                     outcome, which reaches the list heads, the link RAM write
                                     enables and the group state in the same cycle, and by the
                                     head read address, which reaches the read enables of every
