@@ -71,6 +71,33 @@ module tb_ecc_ram;
       .event_uncorr(),
       .event_addr  ()
   );
+
+  // Same owner with the write stage, whose single-bit errors are corrected
+  wire [ WIDTH-1:0] staged_rd_data;
+
+  etm_ecc_ram #(
+      .DEPTH      (DEPTH),
+      .WIDTH      (WIDTH),
+      .FORWARD    (1),
+      .WRITE_STAGE(1)
+  ) u_staged (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (fwd_rd_en),
+      .rd_addr     (fwd_rd_addr),
+      .rd_data     (staged_rd_data),
+      .wr_en       (fwd_wr_en),
+      .wr_addr     (fwd_wr_addr),
+      .wr_data     (fwd_wr_data),
+      .rd_corr     (),
+      .rd_uncorr   (),
+      .repair_data ({WIDTH{1'b0}}),
+      .scrub_spare (fwd_spare),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   etm_sch_ram #(
@@ -198,9 +225,23 @@ module tb_ecc_ram;
     fwd_spare = 1'b1;
     for (int i = 0; i < 6000; i++) begin
       @(negedge clk);
-      if (ref_valid)
+      if (ref_valid) begin
         check(fwd_rd_data === ref_rd_data, $sformatf("forwarding read %h, scheduler RAM %h",
                                                      fwd_rd_data, ref_rd_data));
+        check(staged_rd_data === ref_rd_data, $sformatf(
+              "staged read %h, scheduler RAM %h", staged_rd_data, ref_rd_data));
+      end
+      // One flip at a time in a clean word of the staged RAM
+      if ($urandom_range(15) == 0) begin
+        int unsigned flip_addr;
+        flip_addr = $urandom_range(0, 7);
+        if (ecc_ref_clean(ECC_MODEL_W'(u_staged.u_ram.g_flops.mem[flip_addr]), WIDTH)) begin
+          int unsigned flip_bit;
+          flip_bit = $urandom_range(0, CODE_W - 1);
+          u_staged.u_ram.g_flops.mem[flip_addr][flip_bit] =
+              !u_staged.u_ram.g_flops.mem[flip_addr][flip_bit];
+        end
+      end
       ref_valid   = ref_valid || fwd_rd_en;
       fwd_rd_en   = $urandom_range(2) == 0;
       fwd_rd_addr = ADDR_W'($urandom_range(0, 7));
