@@ -298,7 +298,8 @@ back, double flips detected, scrub pass on an       ecc_macro
 idle RAM, saturation and capture of the counters,
 flop and register-file macro mapping
 Owner-initialized wrapper: forwarding as the        ecc_ram_owner
-scheduler RAM, urgent scrubber beside an owner
+scheduler RAM, also with the write stage and
+single-bit errors, urgent scrubber beside an owner
 that reads in every cycle, replacement of an
 uncorrectable word, counters of four RAMs with
 saturation and capture, a corrected and an
