@@ -534,19 +534,21 @@ top_prio_latency_notice_storm       Priority latency 3,714 cycles against 32 on 
                                     port, for the same cause.
 top_dr09_wheel_parking_load         No committed pick below zero and no committed wake-up
                                     above its bucket is left. The rate figure is
-                                    missed: 8.1% against 0.5%. The scheduler's wake-up ready
+                                    missed: 10.6% against 0.5%. The scheduler's wake-up ready
                                     is low in about 40% of cycles, because its wake-up
                                     activation queues stay full (one activation per slot), so
                                     subscriber peak wake-ups arrive about 1,000 cycles late.
                                     The subscribers save tokens meanwhile and spend them in
                                     the measured window of 26 packets. Without committed
                                     rates (top_dr03_list_edit_load) the ready stays high.
-                                    The exact discipline check also finds 8 committed
-                                    wake-ups applied with headroom 0 to 5 bytes while the
-                                    bucket is 66 to 82 bytes below zero.
-top_discipline_dry_s256_q4,         The exact discipline check departs at the port select,
-top_discipline_dry_s2k_q8,          for the same cause as top_discipline. No committed
-top_discipline_dense_full_pool      wake-up above its bucket is left.
+                                    Every decision matches the exact discipline check.
+top_discipline_dry_s256_q4,         One or two committed wake-ups per run are applied with
+top_discipline_dry_s2k_q8,          headroom 0 while the bucket is 127 to 8,847 bytes below
+top_discipline_dense_full_pool      zero. The model does not yet exempt a wake-up taken in
+                                    the dequeue handshake cycle of a release, which the
+                                    Interface Specification, section 10, allows, so some of
+                                    these may be allowed. Every other decision matches the
+                                    model.
 Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
                                     POOL_SIZE) cannot occur as the Interface Specification,
                                     section 4, orders the checks. FREE is then 0, so the
@@ -575,19 +577,18 @@ Scheduler timing                    The scheduler misses the clock in the estima
                                     head read address, which reaches the read enables of every
                                     scheduler RAM. Layout must buffer these nets as the
                                     estimate assumes.
-top_dr10_committed_split            Committed wake-ups of subscriber 1 applied with headroom
-                                    21 to 32 bytes while its committed bucket is 31 to 42
-                                    bytes below zero, 32 times, as in the dry and dense
-                                    discipline tests. Every decision matches the model.
-top_config_under_traffic            Reference model fault. A release of subscriber 0 falls
-                                    between the handshake and the response of the write of
+top_config_under_traffic,           Reference model fault. A release of subscriber 0 falls
+top_shadow_full_traffic_committed   between the handshake and the response of the write of
                                     its rates, and the model's two bucket scenarios for the
                                     write (applied at the handshake or at the response) do
                                     not place the release after the early one. Its committed
                                     range is then 1 to 2 bytes too high for the 49 headroom
                                     returns that follow, whose values fit a write applied
                                     within the stated window. Every decision matches the
-                                    model.
+                                    model. top_shadow_full_traffic_committed shows the same
+                                    1 to 2 bytes after commits of committed rates under
+                                    traffic, found since the headroom ranges of the exact
+                                    check count as errors.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
@@ -611,13 +612,6 @@ top_shadow_full_traffic_group       Slot use 0.9974 against 0.999 at seed 75, wi
                                     The symptom is that of top_shadow_group_slot_loss, and the
                                     test fails with the same figures on the integration
                                     branch without the shadow error fixes.
-top_shadow_weights                  About 20,000 scheduler model mismatches from cycle 8,618:
-                                    a head read names another subscriber than the decision
-                                    record, and appends arrive that the activation queues do
-                                    not give. Both share figures are met (0.15% and 0.05%).
-                                    The test fails with the same counts on the integration
-                                    branch without the shadow error fixes. The cause is not
-                                    yet found.
 Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with no
                                     margin (0.9990). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an
@@ -638,11 +632,11 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     test has waited one stated pass, and a double flip in an
                                     append table only as a floor, since the scrubber finds it
                                     again on every pass.
-top_ecc_cache_tail_fatal            The model's scheduler mirror departs from the design
-                                    with dequeue TREADY at 30% (discipline and scheduler
-                                    state checks only, 80 model errors), for the same cause
-                                    as top_discipline. The test did not build before,
-                                    because it drove dequeue TREADY, which is now a net.
+top_ecc_cache_tail_fatal            After a double error in an append word, the store's refill
+                                    checker reports a refill answer that is not the link of
+                                    its descriptor, around the fatal stop. Every decision
+                                    matches the model and the stop is taken. The cause is not
+                                    yet found.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
                                     both fill every slot. This happens at line rate with
