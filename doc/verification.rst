@@ -470,9 +470,14 @@ SYNTH_ONE_TOP=<unit> SYNTH_ONE_BUILD=default``, the step that ``make synth``
 runs for every top. The estimate is the synthesis figure with its layout
 estimate, on which timing is judged. The ideal figure is static timing with
 ideal clocks and wire loads by fan-out, before any repair, and is given for
-comparison. Slacks are in ps. The scheduler was measured with the memory
-protection of its append words. etm_top was not synthesized again after
-that protection, so its row gives the design before it.
+comparison. Slacks are in ps. The scheduler, the token engine, the wheel and
+the configuration unit were measured on the design as it stands, with the
+memory protection of the token engine and the append words, the wheel's
+slot removal and the shadow tables. etm_adm, etm_dsc, etm_qtb, etm_deq and
+etm_sts were measured before those changes. Of their logic only the error
+counter of the protected RAMs in etm_dsc and etm_qtb changed since, and they
+were not synthesized again. Neither was etm_top, so its row gives the design
+before.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
@@ -481,9 +486,11 @@ etm_adm     Queue occupancy RAM read to its write data        21        97
 etm_dsc     Refill link RAM read to the fatal error output    22        -11
 etm_qtb     Depth RAM read to the head RAM write data         29        -128
 etm_deq     Port rate input to the port budget                52        -362
-etm_tok     Peak wait multiplier of the queue lane            6         -257
+etm_tok     Bucket state RAM read to the elapsed time of the  25        -250
+            queue lane's peak refill
 etm_whl     Lane initialization to the tail RAM read enable   5         -1,465
-etm_cfg     Reciprocal remainder to the reciprocal result     761       714
+etm_cfg     Queue shadow RAM read address to its write-back   6         -121
+            data
 etm_sts     Counter RAM read to the byte sum of a bank        8         111
 etm_sch     Length RAM read, through the pick's debit, to     -245      -694
             the late margin sign of the port level
