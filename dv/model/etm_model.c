@@ -2250,6 +2250,17 @@ void etm_model_tok_replaced(int level, int index, int64_t earliest, int64_t late
   n->ts_known = earliest == latest;
   n->peak_exact = 1;
   n->committed_exact = 1;
+
+  /* An open cut-over starts again from the replaced word, because its own
+     copies of the buckets are what the checks read until it closes */
+  if (n->cutover >= 0) {
+    cutover_t *w = &cutovers[n->cutover];
+    w->peak[0] = w->peak[1] = TOKEN_LOWEST;
+    w->committed[0] = w->committed[1] = TOKEN_LOWEST;
+    w->ts[0] = earliest;
+    w->ts[1] = latest;
+    w->count = 0;
+  }
 }
 
 int64_t etm_model_token_lowest(void) { return TOKEN_LOWEST; }
