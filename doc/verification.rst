@@ -549,13 +549,6 @@ top_dr09_wheel_parking_load         No committed pick below zero and no committe
                                     the measured window of 26 packets. Without committed
                                     rates (top_dr03_list_edit_load) the ready stays high.
                                     Every decision matches the exact discipline check.
-top_discipline_dry_s256_q4,         One or two committed wake-ups per run are applied with
-top_discipline_dry_s2k_q8,          headroom 0 while the bucket is 127 to 8,847 bytes below
-top_discipline_dense_full_pool      zero. The model does not yet exempt a wake-up taken in
-                                    the dequeue handshake cycle of a release, which the
-                                    Interface Specification, section 10, allows, so some of
-                                    these may be allowed. Every other decision matches the
-                                    model.
 Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
                                     POOL_SIZE) cannot occur as the Interface Specification,
                                     section 4, orders the checks. FREE is then 0, so the
@@ -584,18 +577,6 @@ Scheduler timing                    The scheduler misses the clock in the estima
                                     head read address, which reaches the read enables of every
                                     scheduler RAM. Layout must buffer these nets as the
                                     estimate assumes.
-top_config_under_traffic,           Reference model fault. A release of subscriber 0 falls
-top_shadow_full_traffic_committed   between the handshake and the response of the write of
-                                    its rates, and the model's two bucket scenarios for the
-                                    write (applied at the handshake or at the response) do
-                                    not place the release after the early one. Its committed
-                                    range is then 1 to 2 bytes too high for the 49 headroom
-                                    returns that follow, whose values fit a write applied
-                                    within the stated window. Every decision matches the
-                                    model. top_shadow_full_traffic_committed shows the same
-                                    1 to 2 bytes after commits of committed rates under
-                                    traffic, found since the headroom ranges of the exact
-                                    check count as errors.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
@@ -619,8 +600,8 @@ top_shadow_full_traffic_group       Slot use 0.9974 against 0.999 at seed 75, wi
                                     The symptom is that of top_shadow_group_slot_loss, and the
                                     test fails with the same figures on the integration
                                     branch without the shadow error fixes.
-Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with no
-                                    margin (0.9990). A subscriber or group commit reads and
+Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with little
+                                    margin (0.9996). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an
                                     activation slot.
 Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
