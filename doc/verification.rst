@@ -443,14 +443,14 @@ Fairness, 64-byte packets, 10,000      top_fairness                          0.1
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
-Slot use with commits of peak rates,   top_shadow_full_traffic               1.002       0.999         Met
+Slot use with commits of peak rates,   top_shadow_full_traffic               1.001       0.999         Met
 bursts and weights, 256 subscribers
-Slot use with commits that also        top_shadow_full_traffic_committed     0.999       0.999         Met
+Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
 change committed rates
-Slot use with commits of the group     top_shadow_full_traffic_group         1.000       0.999         Met
+Slot use with commits of the group     top_shadow_full_traffic_group         0.993       0.999         Missed
 as well                                top_shadow_group_slot_loss (seed 70)  0.996                     Missed
 Fairness after weights are committed   top_shadow_weights                    0.10%       2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic               42, 84      400 cycles    Met
+Commit time under full traffic, mean   top_shadow_full_traffic               42, 105     400 cycles    Met
 and longest                                                                  cycles
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%      0.5%          Met
 Gb/s
@@ -595,11 +595,11 @@ top_shadow_group_slot_loss          Slot use 0.996 against 0.999 at seed 70. Whi
                                     entries lose slots as well (0.997), so the cause is in the
                                     handling of a group configuration write, not in the
                                     commit path. The same test passes at seed 75.
-top_shadow_full_traffic_group       Slot use 0.9974 against 0.999 at seed 75, with ten
-                                    subscriber peak headroom mismatches of about 120 bytes.
-                                    The symptom is that of top_shadow_group_slot_loss, and the
-                                    test fails with the same figures on the integration
-                                    branch without the shadow error fixes.
+top_shadow_full_traffic_group       Slot use 0.9929 against 0.999 at seed 75. The symptom is
+                                    that of top_shadow_group_slot_loss. The subscriber peak
+                                    headroom mismatches of about 120 bytes seen before are
+                                    gone since the model places the releases of a commit
+                                    window around its cut-over.
 Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with little
                                     margin (0.9996). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an
