@@ -635,6 +635,12 @@ Closed nodes                        Only the first node closed by an uncorrectab
                                     configuration word in a table is captured in ECC_ADDR,
                                     and admission keeps taking descriptors into the queues of
                                     a closed node (design review finding DR-37).
+Two protected RAM wrappers          etm_ram_ecc (store, queue table, shadow tables, with its
+                                    own clear sweep) and etm_ecc_ram (token engine and append
+                                    words, cleared by their owners, with the write stage)
+                                    repeat their decoder, write-back and error capture logic.
+                                    They are to be merged into one wrapper with options, and
+                                    etm_ecc_ram has no mutant rows drawn yet.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
                                     estimate at the default build meets 2.5 ns with 22 ps to
                                     spare in etm_dsc (refill link read and decoder to the
