@@ -1331,5 +1331,5 @@ port.
 ------------------
 
 The scheduler RAMs other than the append word and its copy and the flop
-FIFOs are not protected. Table 15 of the register block is kept for the
-shadow configuration RAM.
+FIFOs are not protected. Table 15 of the register block covers the three
+shadow RAMs of the configuration unit (section 4.9).
