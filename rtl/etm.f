@@ -27,6 +27,8 @@ rtl/etm_tok_refill.v
 rtl/etm_tok_wait.v
 rtl/etm_tok_issue.v
 rtl/etm_tok_wake.v
+rtl/etm_tok_lane_track.v
+rtl/etm_tok_lane_gain.v
 rtl/etm_tok_lane.v
 rtl/etm_tok.v
 rtl/etm_whl_queue.v

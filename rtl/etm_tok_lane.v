@@ -60,7 +60,6 @@ module etm_tok_lane (
   localparam integer NODE_W      = 16;
   localparam integer ADDR_W      = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1;
   localparam integer SUM_W       = TOKEN_W + 3;
-  localparam integer REFILL_W    = TOKEN_W + 2;
   localparam integer STATE_W     = TIME_W + 2 * TOKEN_W;
   localparam integer CFG_W       = 4 * RATE_CODE_W + 2 * BURST_CODE_W;
   localparam integer LAST_STAGE  = 11;
@@ -74,7 +73,6 @@ module etm_tok_lane (
   localparam [CFG_W-1:0]        CFG_INIT   = {BURST_MAX, BURST_MAX, RECIP_NEVER, RECIP_ZERO,
                                               RATE_ZERO, RATE_UNLIMITED};
   localparam signed [SUM_W-1:0] SUM_FLOOR  = -(37'sd1 <<< 32);
-  localparam signed [SUM_W-1:0] NO_CAP     = 37'sd1 <<< 35;
 
   input wire clk;
   input wire rst_n;
@@ -136,14 +134,6 @@ module etm_tok_lane (
   output wire [ECC_ST_W-1:0] cfg_ecc_status;
 
   integer i;
-
-  function [TOKEN_W-1:0] burst_tokens;
-    input [BURST_CODE_W-1:0] code;
-    begin
-      burst_tokens = {{(TOKEN_W - BURST_FRAC_W - 1) {1'b0}}, 1'b1, code[0+:BURST_FRAC_W]}
-                     << (code[BURST_FRAC_W+:BURST_EXP_W] + 5'd8);
-    end
-  endfunction
 
   // ==========================================================================
   // Initialization sweep
@@ -344,26 +334,15 @@ module etm_tok_lane (
   );
 
   // ==========================================================================
-  // Writer track
+  // Stage 1: operation register
   // ==========================================================================
-  // Node and time of every operation that writes the state, by stage, for
-  // forwarding until the write is visible to a read.
-  reg              trk_write[2:LAST_STAGE];
-  reg [ADDR_W-1:0] trk_node[2:LAST_STAGE];
-  reg [TIME_W-1:0] trk_time[2:LAST_STAGE];
-
-  // ==========================================================================
-  // Stage 1: timestamp forwarding and elapsed time
-  // ==========================================================================
-  reg                    s1_valid;
-  reg [TOK_OP_W-1:0]     s1_op;
-  reg [ADDR_W-1:0]       s1_node;
-  reg [TIME_W-1:0]       s1_time;
-  reg [DEBIT_W-1:0]      s1_debit;
-  reg                    s1_commit;
-  reg                    s1_kind;
-  reg [BURST_CODE_W-1:0] s1_new_pburst;
-  reg [BURST_CODE_W-1:0] s1_new_cburst;
+  reg                s1_valid;
+  reg [TOK_OP_W-1:0] s1_op;
+  reg [ADDR_W-1:0]   s1_node;
+  reg [TIME_W-1:0]   s1_time;
+  reg [DEBIT_W-1:0]  s1_debit;
+  reg                s1_commit;
+  reg                s1_kind;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,53 +353,67 @@ module etm_tok_lane (
   end
 
   always @(posedge clk) begin
-    s1_op         <= s0_op;
-    s1_node       <= s0_node;
-    s1_time       <= s0_time;
-    s1_debit      <= s0_debit;
-    s1_commit     <= s0_commit;
-    s1_kind       <= s0_kind;
-    s1_new_pburst <= tbl_wdata[TE_PBURST_LSB+:BURST_CODE_W];
-    s1_new_cburst <= tbl_wdata[TE_CBURST_LSB+:BURST_CODE_W];
+    s1_op     <= s0_op;
+    s1_node   <= s0_node;
+    s1_time   <= s0_time;
+    s1_debit  <= s0_debit;
+    s1_commit <= s0_commit;
+    s1_kind   <= s0_kind;
   end
 
-  reg [TIME_W-1:0] s1_stamp;
+  // ==========================================================================
+  // Writer track and timestamps
+  // ==========================================================================
+  reg  [ADDR_W-1:0] sv_node[2:5];
+  wire [TIME_W-1:0] s1_stamp;
+  wire [TIME_W-1:0] s1_refill_time;
+  wire [5:0]        s5_forward;
+  wire              s6_writes;
 
-  always @* begin
-    s1_stamp = state_rd_data[ST_TIME+:TIME_W];
-    for (i = 7; i >= 2; i = i - 1) begin
-      if (trk_write[i] && (trk_node[i] == s1_node)) begin
-        s1_stamp = trk_time[i];
-      end
-    end
-  end
-
-  wire [TIME_W-1:0] s1_elapsed = s1_time - s1_stamp;
-  wire s1_writes = s1_valid && ((s1_op == OP_RELEASE) || (s1_op == OP_WRITE) ||
-                                ((s1_op == OP_REFRESH) && (|s1_elapsed[TIME_W-1:TIME_W-2])));
-
-  // The sweep keeps every timestamp younger than 2^31 cycles, so a longer
-  // elapsed time can only be a time before the last update. It refills nothing.
-  wire [TIME_W-1:0] s1_refill_time = s1_elapsed[TIME_W-1] ? {TIME_W{1'b0}} : s1_elapsed;
+  etm_tok_lane_track #(
+      .NUM_NODES(NUM_NODES)
+  ) u_track (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s1_valid       (s1_valid),
+      .s1_op          (s1_op),
+      .s1_node        (s1_node),
+      .s1_time        (s1_time),
+      .s1_stored_stamp(state_rd_data[ST_TIME+:TIME_W]),
+      .s4_node        (sv_node[4]),
+      .s1_stamp       (s1_stamp),
+      .s1_refill_time (s1_refill_time),
+      .s5_forward     (s5_forward),
+      .s6_writes      (s6_writes)
+  );
 
   // ==========================================================================
   // Stages 2 to 4: refill, bursts and debits
   // ==========================================================================
-  wire [REFILL_W-1:0] refill_peak;
-  wire [REFILL_W-1:0] refill_commit;
+  reg [TOK_OP_W-1:0] sv_op[2:5];
 
-  etm_tok_refill u_refill_peak (
-      .clk      (clk),
-      .rate_code(cfg_rd_data[CF_PRATE+:RATE_CODE_W]),
-      .elapsed  (s1_refill_time),
-      .refill   (refill_peak)
-  );
+  wire signed [SUM_W-1:0] s5_gain_peak;
+  wire signed [SUM_W-1:0] s5_gain_commit;
+  wire signed [SUM_W-1:0] s5_cap_peak;
+  wire signed [SUM_W-1:0] s5_cap_commit;
 
-  etm_tok_refill u_refill_commit (
-      .clk      (clk),
-      .rate_code(cfg_rd_data[CF_CRATE+:RATE_CODE_W]),
-      .elapsed  (s1_refill_time),
-      .refill   (refill_commit)
+  etm_tok_lane_gain u_gain (
+      .clk           (clk),
+      .s0_new_pburst (tbl_wdata[TE_PBURST_LSB+:BURST_CODE_W]),
+      .s0_new_cburst (tbl_wdata[TE_CBURST_LSB+:BURST_CODE_W]),
+      .s1_debit      (s1_debit),
+      .s1_commit     (s1_commit),
+      .s1_refill_time(s1_refill_time),
+      .s1_prate      (cfg_rd_data[CF_PRATE+:RATE_CODE_W]),
+      .s1_crate      (cfg_rd_data[CF_CRATE+:RATE_CODE_W]),
+      .s1_pburst     (cfg_rd_data[CF_PBURST+:BURST_CODE_W]),
+      .s1_cburst     (cfg_rd_data[CF_CBURST+:BURST_CODE_W]),
+      .s2_op         (sv_op[2]),
+      .s4_op         (sv_op[4]),
+      .s5_gain_peak  (s5_gain_peak),
+      .s5_gain_commit(s5_gain_commit),
+      .s5_cap_peak   (s5_cap_peak),
+      .s5_cap_commit (s5_cap_commit)
   );
 
   // A rate write refills at the old codes and computes its wake-up times
@@ -432,11 +425,7 @@ module etm_tok_lane (
 
   // Control and operands carried alongside the refill
   reg                   sv_valid[2:5];
-  reg [TOK_OP_W-1:0]    sv_op[2:5];
-  reg [ADDR_W-1:0]      sv_node[2:5];
   reg [TIME_W-1:0]      sv_time[2:5];
-  reg [DEBIT_W-1:0]     sv_debit[2:4];
-  reg                   sv_commit[2:4];
   reg                   sv_kind[2:5];
   reg [TIME_W-1:0]      sv_stamp[2:5];
   reg [TOKEN_W-1:0]     sv_raw_peak[2:5];
@@ -464,8 +453,6 @@ module etm_tok_lane (
     sv_op[2]         <= s1_op;
     sv_node[2]       <= s1_node;
     sv_time[2]       <= s1_time;
-    sv_debit[2]      <= s1_debit;
-    sv_commit[2]     <= s1_commit;
     sv_kind[2]       <= s1_kind;
     sv_stamp[2]      <= s1_stamp;
     sv_raw_peak[2]   <= state_rd_data[ST_PEAK+:TOKEN_W];
@@ -488,90 +475,6 @@ module etm_tok_lane (
       sv_czero[i]      <= sv_czero[i-1];
       sv_marked[i]     <= sv_marked[i-1] || mark_hit(sv_node[i-1]);
       sv_replaced[i]   <= sv_replaced[i-1];
-    end
-    for (i = 3; i <= 4; i = i + 1) begin
-      sv_debit[i]  <= sv_debit[i-1];
-      sv_commit[i] <= sv_commit[i-1];
-    end
-  end
-
-  // Burst caps, decoded in stage 2. A configuration write caps at the lower
-  // of the old and new burst, because the old refill is capped by the old one.
-  reg [BURST_CODE_W-1:0] s2_pburst_code;
-  reg [BURST_CODE_W-1:0] s2_cburst_code;
-  reg [BURST_CODE_W-1:0] s2_new_pburst;
-  reg [BURST_CODE_W-1:0] s2_new_cburst;
-
-  always @(posedge clk) begin
-    s2_pburst_code <= cfg_rd_data[CF_PBURST+:BURST_CODE_W];
-    s2_cburst_code <= cfg_rd_data[CF_CBURST+:BURST_CODE_W];
-    s2_new_pburst  <= s1_new_pburst;
-    s2_new_cburst  <= s1_new_cburst;
-  end
-
-  wire [TOKEN_W-1:0] s2_pburst     = burst_tokens(s2_pburst_code);
-  wire [TOKEN_W-1:0] s2_cburst     = burst_tokens(s2_cburst_code);
-  wire [TOKEN_W-1:0] s2_new_ptoken = burst_tokens(s2_new_pburst);
-  wire [TOKEN_W-1:0] s2_new_ctoken = burst_tokens(s2_new_cburst);
-
-  reg [TOKEN_W-1:0] s3_pburst;
-  reg [TOKEN_W-1:0] s3_cburst;
-  reg [TOKEN_W-1:0] s4_pburst;
-  reg [TOKEN_W-1:0] s4_cburst;
-
-  always @(posedge clk) begin
-    s3_pburst <= s2_pburst;
-    s3_cburst <= s2_cburst;
-    if (sv_op[2] == OP_WRITE) begin
-      if (s2_new_ptoken < s2_pburst) begin
-        s3_pburst <= s2_new_ptoken;
-      end
-      if (s2_new_ctoken < s2_cburst) begin
-        s3_cburst <= s2_new_ctoken;
-      end
-    end
-    s4_pburst <= s3_pburst;
-    s4_cburst <= s3_cburst;
-  end
-
-  // Stage 4: refill less debit, cap less debit
-  wire s4_read = (sv_op[4] == OP_READ_BUCKET) || (sv_op[4] == OP_READ_CFG);
-
-  wire [SUM_W-1:0] s4_debit_peak =
-      (sv_op[4] == OP_RELEASE) ? {{(SUM_W - DEBIT_W - 8) {1'b0}}, sv_debit[4], 8'd0} :
-                                 {SUM_W{1'b0}};
-  wire [SUM_W-1:0] s4_debit_commit =
-      (sv_commit[4] && (sv_op[4] == OP_RELEASE)) ? s4_debit_peak : {SUM_W{1'b0}};
-
-  reg signed [SUM_W-1:0] s5_gain_peak;
-  reg signed [SUM_W-1:0] s5_gain_commit;
-  reg signed [SUM_W-1:0] s5_cap_peak;
-  reg signed [SUM_W-1:0] s5_cap_commit;
-
-  always @(posedge clk) begin
-    if (s4_read) begin
-      s5_gain_peak   <= {SUM_W{1'b0}};
-      s5_gain_commit <= {SUM_W{1'b0}};
-      s5_cap_peak    <= NO_CAP;
-      s5_cap_commit  <= NO_CAP;
-    end else begin
-      s5_gain_peak   <= {1'b0, refill_peak} - s4_debit_peak;
-      s5_gain_commit <= {1'b0, refill_commit} - s4_debit_commit;
-      s5_cap_peak    <= {3'b000, s4_pburst} - s4_debit_peak;
-      s5_cap_commit  <= {3'b000, s4_cburst} - s4_debit_commit;
-    end
-  end
-
-  // Forwarding select for stage 5, youngest writer first
-  reg [5:0] s5_forward;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s5_forward <= 6'd0;
-    end else begin
-      for (i = 0; i < 6; i = i + 1) begin
-        s5_forward[i] <= trk_write[5+i] && (trk_node[5+i] == sv_node[4]);
-      end
     end
   end
 
@@ -659,7 +562,6 @@ module etm_tok_lane (
 
   wire signed [TOKEN_W-1:0] s6_peak         = hist_peak[6];
   wire signed [TOKEN_W-1:0] s6_commit_token = hist_commit[6];
-  wire                      s6_writes       = trk_write[6];
 
   assign state_wr_en   = init_busy || s6_writes;
   assign state_wr_addr = init_busy ? init_addr : s6_node;
@@ -735,30 +637,5 @@ module etm_tok_lane (
   // of the node in that same cycle.
   assign notice_valid = issue_release;
   assign notice_node  = {{(NODE_W - ADDR_W) {1'b0}}, rel_node[ADDR_W-1:0]};
-
-  // ==========================================================================
-  // Writer track shift
-  // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 2; i <= LAST_STAGE; i = i + 1) begin
-        trk_write[i] <= 1'b0;
-      end
-    end else begin
-      trk_write[2] <= s1_writes;
-      for (i = 3; i <= LAST_STAGE; i = i + 1) begin
-        trk_write[i] <= trk_write[i-1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    trk_node[2] <= s1_node;
-    trk_time[2] <= s1_time;
-    for (i = 3; i <= LAST_STAGE; i = i + 1) begin
-      trk_node[i] <= trk_node[i-1];
-      trk_time[i] <= trk_time[i-1];
-    end
-  end
 
 endmodule
