@@ -34,6 +34,8 @@ rtl/etm_tok.v
 rtl/etm_whl_queue.v
 rtl/etm_whl_tables.v
 rtl/etm_whl_chain.v
+rtl/etm_whl_lane_issue.v
+rtl/etm_whl_lane_write.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
 rtl/etm_sch_ram.v

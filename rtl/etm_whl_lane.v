@@ -34,68 +34,16 @@ module etm_whl_lane (
 
 `include "etm_params.vh"
 `include "etm_defs.vh"
-
-  // ==========================================================================
-  // Geometry
-  // ==========================================================================
-  localparam integer NODE_W      = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1;
-  localparam integer CYCLE_BITS  = $clog2(FINE_SLOT_CYCLES);
-  localparam integer FINE_W      = $clog2(FINE_SLOTS);
-  localparam integer COARSE_W    = $clog2(COARSE_SLOTS);
-  localparam integer SLOT_W      = TIME_W - CYCLE_BITS;
-  localparam integer LISTS       = FINE_SLOTS + COARSE_SLOTS;
-  localparam integer LIST_W      = $clog2(LISTS);
-  localparam integer INIT_COUNT  = (LISTS > NUM_NODES) ? LISTS : NUM_NODES;
-  localparam integer INIT_W      = $clog2(INIT_COUNT);
-  localparam integer INIT_LAST_I = INIT_COUNT - 1;
-  localparam [INIT_W:0] INIT_LAST  = INIT_LAST_I[INIT_W:0];
-  localparam [INIT_W:0] INIT_NODES = NUM_NODES[INIT_W:0];
-
-  // Entry word: pending, stale, exact, cancelled, retimed, listed, the
-  // epoch of its list when appended, and that list
-  localparam integer ENTRY_W     = LIST_W + 7;
-  localparam integer PENDING_BIT = LIST_W + 6;
-  localparam integer STALE_BIT   = LIST_W + 5;
-  localparam integer EXACT_BIT   = LIST_W + 4;
-  localparam integer CANCEL_BIT  = LIST_W + 3;
-  localparam integer RETIME_BIT  = LIST_W + 2;
-  localparam integer LISTED_BIT  = LIST_W + 1;
-  localparam integer EPOCH_BIT   = LIST_W;
-
-  // Link word in the head and next tables: due slot, node
-  localparam integer LINK_W      = SLOT_W + NODE_W;
-
-  // Previous word: valid, node. Tail word: list epoch, valid, node.
-  localparam integer PREV_W      = NODE_W + 1;
-  localparam integer TAIL_W      = NODE_W + 2;
-
-  localparam integer QUEUE_DEPTH  = 4;
+`include "etm_whl_defs.vh"
 
   // A retime holds the issue stage for three cycles, and requests may arrive
   // in consecutive cycles meanwhile.
   localparam integer INS_DEPTH    = 8;
-  localparam integer EVAL_CREDITS = 4;
-  localparam integer OUT_W        = $clog2(EVAL_CREDITS + 1);
-  localparam integer FILL_W       = $clog2(QUEUE_DEPTH + 1) + 1;
-  localparam [FILL_W-1:0] QUEUE_LIMIT  = QUEUE_DEPTH[FILL_W-1:0];
-  localparam [OUT_W:0]    CREDIT_LIMIT = EVAL_CREDITS[OUT_W:0];
 
   // Notices kept for drains. A release's insertion request is issued eleven
   // cycles after its notice, and a drain issued up to then misses it. The
   // notice of the release that made the entry is always older.
   localparam integer NOTICE_DEPTH = 11;
-
-  localparam [3:0] OP_NONE     = 4'd0;
-  localparam [3:0] OP_INSERT   = 4'd1;
-  localparam [3:0] OP_UNLINK   = 4'd2;
-  localparam [3:0] OP_RESULT   = 4'd3;
-  localparam [3:0] OP_MOVE     = 4'd4;
-  localparam [3:0] OP_DRAIN    = 4'd5;
-
-  // Detach, issued beside any operation that leaves the slot tables free
-  localparam [1:0] DETACH_NONE   = 2'd0;
-  localparam [1:0] DETACH_FINE   = 2'd1;
-  localparam [1:0] DETACH_COARSE = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -130,19 +78,19 @@ module etm_whl_lane (
   output reg init_done;
 
   // Second stage
-  reg [3:0]          exec_op;
-  reg [NODE_W-1:0]   exec_node;
-  reg [SLOT_W-1:0]   exec_slot;
-  reg                exec_exact;
-  reg                exec_cancel;
-  reg                exec_retime;
-  reg                exec_reinsert;
-  reg [HR_W-1:0]     exec_hr;
-  reg [LIST_W-1:0]   exec_list;
-  reg [1:0]          exec_detach;
-  reg [LIST_W-1:0]   exec_detach_list;
-  reg                exec_last;
-  reg                exec_overtaken;
+  wire [3:0]         exec_op;
+  wire [NODE_W-1:0]  exec_node;
+  wire [SLOT_W-1:0]  exec_slot;
+  wire               exec_exact;
+  wire               exec_cancel;
+  wire               exec_retime;
+  wire               exec_reinsert;
+  wire [HR_W-1:0]    exec_hr;
+  wire [LIST_W-1:0]  exec_list;
+  wire [1:0]         exec_detach;
+  wire [LIST_W-1:0]  exec_detach_list;
+  wire               exec_last;
+  wire               exec_overtaken;
 
   // Retime held between its reads and the unlink
   reg                unlink_q;
@@ -167,8 +115,6 @@ module etm_whl_lane (
   // A result pushed in its node's notice cycle is not marked by the queue
   wire evres_noticed = notice_valid && (notice_node == evres_node);
 
-  localparam integer INS_W    = NODE_W + SLOT_W + 3;
-  localparam integer RESULT_W = HR_W + SLOT_W + 1;
 
   wire                             unused_ins_full;
   wire                             unused_eval_full;
@@ -280,35 +226,35 @@ module etm_whl_lane (
   // ==========================================================================
   // Tables
   // ==========================================================================
-  reg                 entry_rd_en;
-  reg  [NODE_W-1:0]   entry_rd_addr;
-  reg                 entry_wr_en;
-  reg  [NODE_W-1:0]   entry_wr_addr;
-  reg  [ENTRY_W-1:0]  entry_wr_data;
+  wire                entry_rd_en;
+  wire [NODE_W-1:0]   entry_rd_addr;
+  wire                entry_wr_en;
+  wire [NODE_W-1:0]   entry_wr_addr;
+  wire [ENTRY_W-1:0]  entry_wr_data;
 
-  reg                 next_rd_en;
-  reg  [NODE_W-1:0]   next_rd_addr;
-  reg                 next_wr_en;
-  reg  [NODE_W-1:0]   next_wr_addr;
-  reg  [LINK_W-1:0]   next_wr_data;
+  wire                next_rd_en;
+  wire [NODE_W-1:0]   next_rd_addr;
+  wire                next_wr_en;
+  wire [NODE_W-1:0]   next_wr_addr;
+  wire [LINK_W-1:0]   next_wr_data;
 
-  reg                 prev_rd_en;
-  reg  [NODE_W-1:0]   prev_rd_addr;
-  reg                 prev_wr_en;
-  reg  [NODE_W-1:0]   prev_wr_addr;
-  reg  [PREV_W-1:0]   prev_wr_data;
+  wire                prev_rd_en;
+  wire [NODE_W-1:0]   prev_rd_addr;
+  wire                prev_wr_en;
+  wire [NODE_W-1:0]   prev_wr_addr;
+  wire [PREV_W-1:0]   prev_wr_data;
 
-  reg                 head_rd_en;
-  reg  [LIST_W-1:0]   head_rd_addr;
-  reg                 head_wr_en;
-  reg  [LIST_W-1:0]   head_wr_addr;
-  reg  [LINK_W-1:0]   head_wr_data;
+  wire                head_rd_en;
+  wire [LIST_W-1:0]   head_rd_addr;
+  wire                head_wr_en;
+  wire [LIST_W-1:0]   head_wr_addr;
+  wire [LINK_W-1:0]   head_wr_data;
 
-  reg                 tail_rd_en;
-  reg  [LIST_W-1:0]   tail_rd_addr;
-  reg                 tail_wr_en;
-  reg  [LIST_W-1:0]   tail_wr_addr;
-  reg  [TAIL_W-1:0]   tail_wr_data;
+  wire                tail_rd_en;
+  wire [LIST_W-1:0]   tail_rd_addr;
+  wire                tail_wr_en;
+  wire [LIST_W-1:0]   tail_wr_addr;
+  wire [TAIL_W-1:0]   tail_wr_data;
 
   wire [ENTRY_W-1:0] entry_word;
   wire [LINK_W-1:0]  next_word;
@@ -430,152 +376,70 @@ module etm_whl_lane (
       .move_busy          (move_busy)
   );
 
-  // Evaluations out and results not yet back
-  reg [OUT_W-1:0] eval_out_q;
-
   // ==========================================================================
-  // Issue conditions
+  // Issue
   // ==========================================================================
-  wire exec_may_wake = exec_drain || (exec_op == OP_RESULT);
-  wire exec_may_eval = exec_drain || (exec_op == OP_RESULT);
+  wire do_eval;
 
-  wire [FILL_W-1:0] wake_fill   = {1'b0, wake_count} + {{(FILL_W - 1) {1'b0}}, exec_may_wake};
-  wire [FILL_W-1:0] eval_fill   = {1'b0, eval_count} + {{(FILL_W - 1) {1'b0}}, exec_may_eval};
-  wire [OUT_W:0]    credit_fill = {1'b0, eval_out_q} + {{OUT_W{1'b0}}, exec_may_eval};
-
-  wire wake_room   = wake_fill < QUEUE_LIMIT;
-  wire eval_room   = eval_fill < QUEUE_LIMIT;
-  wire credit_room = credit_fill < CREDIT_LIMIT;
-
-  // Retime of a listed entry: the insertion reads the entry, its links and
-  // flags (held), the unlink reads the list's tail and takes the entry out,
-  // and the insertion is issued again to append it at its new time. Nothing
-  // else is issued meanwhile, so the lists do not change under it.
-  wire exec_retiming = (exec_op == OP_INSERT) && exec_retime;
-  wire hold          = exec_retiming;
-  wire reinsert      = (exec_op == OP_UNLINK);
-
-  wire can_ins    = init_done && !ins_empty;
-  // A result returns its credit, so a result evaluated again needs none
-  wire can_result = init_done && !result_empty && wake_room && eval_room;
-  wire can_move   = init_done && move_valid_q && !exec_move;
-  wire can_drain  = init_done && drain_now_valid && wake_room && eval_room && credit_room;
-
-  reg [3:0] issue_op;
-
-  always @(*) begin
-    if (hold) begin
-      issue_op = OP_NONE;
-    end else if (unlink_q) begin
-      issue_op = OP_UNLINK;
-    end else if (reinsert || can_ins) begin
-      issue_op = OP_INSERT;
-    end else if (can_result) begin
-      issue_op = OP_RESULT;
-    end else if (can_drain) begin
-      issue_op = OP_DRAIN;
-    end else if (can_move) begin
-      issue_op = OP_MOVE;
-    end else begin
-      issue_op = OP_NONE;
-    end
-  end
-
-  assign ins_pop    = (issue_op == OP_INSERT) && !reinsert;
-  assign result_pop = (issue_op == OP_RESULT);
-
-  // One detach in flight at a time, which also covers the lag of due_q
-  wire lists_free  = !hold && (issue_op != OP_INSERT) && (issue_op != OP_RESULT) &&
-                     (issue_op != OP_MOVE) && (issue_op != OP_UNLINK);
-  wire detach_idle = init_done && lists_free && (exec_detach == DETACH_NONE);
-  wire can_coarse  = detach_idle && coarse_due_q && !move_busy;
-  wire can_fine    = detach_idle && !coarse_due_q && !queued_now_valid && due_q;
-
-  assign issue_detach = can_coarse ? DETACH_COARSE :
-                        can_fine ? DETACH_FINE : DETACH_NONE;
-  wire [LIST_W-1:0] issue_detach_list = can_coarse ? {1'b1, coarse_slot_q} :
-                                                     {1'b0, cursor_q[FINE_W-1:0]};
-
-  // ==========================================================================
-  // Issue fields
-  // ==========================================================================
-  wire [HR_W-1:0]   result_hr    = result_head[SLOT_W+1+:HR_W];
-  wire [SLOT_W-1:0] result_slot  = result_head[1+:SLOT_W];
-  wire              result_exact = result_head[0];
-  wire              result_late  = result_hr[HR_W-1];
-
-  reg [NODE_W-1:0] issue_node;
-  reg [SLOT_W-1:0] issue_slot;
-  reg              issue_exact;
-  reg              issue_cancel;
-  reg              issue_retime;
-  reg              issue_reinsert;
-  reg              issue_last;
-
-  always @(*) begin
-    issue_node   = {NODE_W{1'b0}};
-    issue_slot   = cursor_q;
-    issue_exact  = 1'b0;
-    issue_cancel = 1'b0;
-    issue_retime = 1'b0;
-    issue_last   = 1'b0;
-    issue_reinsert = reinsert;
-    case (issue_op)
-      OP_INSERT: begin
-        if (reinsert) begin
-          issue_node  = unlink_node_q;
-          issue_slot  = unlink_slot_q;
-          issue_exact = unlink_exact_q;
-        end else begin
-          issue_node   = ins_head[SLOT_W+3+:NODE_W];
-          issue_slot   = ins_head[3+:SLOT_W];
-          issue_exact  = ins_head[2];
-          issue_cancel = ins_head[1];
-          issue_retime = ins_head[0];
-        end
-      end
-      OP_UNLINK: begin
-        issue_node = unlink_node_q;
-        issue_slot = unlink_slot_q;
-      end
-      OP_RESULT: begin
-        // A result at or above zero is queued again only when it went stale
-        // during its evaluation, and then for the next slot due.
-        issue_node  = result_node;
-        issue_slot  = result_late ? result_slot : cursor_q;
-        issue_exact = result_exact;
-      end
-      OP_MOVE: begin
-        issue_node = move_head_q[NODE_W-1:0];
-        issue_slot = move_head_q[NODE_W+:SLOT_W];
-        issue_last = (move_head_q[NODE_W-1:0] == move_tail_q);
-      end
-      OP_DRAIN: begin
-        issue_node = drain_now_head;
-        issue_last = (drain_now_head == drain_now_tail);
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // Slot list of a time: behind the cursor to the cursor slot, within one
-  // turn to its fine slot, later to its coarse slot
-  wire [SLOT_W-1:0] issue_ahead = issue_slot - cursor_q;
-
-  reg [LIST_W-1:0] issue_list;
-
-  always @(*) begin
-    if (issue_op == OP_UNLINK) begin
-      issue_list = unlink_list_q;
-    end else if (issue_ahead[SLOT_W-1]) begin
-      issue_list = {1'b0, cursor_q[FINE_W-1:0]};
-    end else if (issue_ahead[SLOT_W-2:FINE_W] == {(SLOT_W - 1 - FINE_W) {1'b0}}) begin
-      issue_list = {1'b0, issue_slot[FINE_W-1:0]};
-    end else begin
-      issue_list = {1'b1, issue_slot[FINE_W+:COARSE_W]};
-    end
-  end
+  etm_whl_lane_issue #(
+      .NUM_NODES(NUM_NODES)
+  ) u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .ins_empty       (ins_empty),
+      .ins_head        (ins_head),
+      .ins_pop         (ins_pop),
+      .result_empty    (result_empty),
+      .result_node     (result_node),
+      .result_head     (result_head),
+      .result_mark     (result_mark),
+      .result_pop      (result_pop),
+      .wake_count      (wake_count),
+      .eval_count      (eval_count),
+      .cursor_q        (cursor_q),
+      .coarse_due_q    (coarse_due_q),
+      .coarse_slot_q   (coarse_slot_q),
+      .due_q           (due_q),
+      .drain_now_valid (drain_now_valid),
+      .drain_now_head  (drain_now_head),
+      .drain_now_tail  (drain_now_tail),
+      .queued_now_valid(queued_now_valid),
+      .move_valid_q    (move_valid_q),
+      .move_head_q     (move_head_q),
+      .move_tail_q     (move_tail_q),
+      .move_busy       (move_busy),
+      .unlink_q        (unlink_q),
+      .unlink_node_q   (unlink_node_q),
+      .unlink_slot_q   (unlink_slot_q),
+      .unlink_exact_q  (unlink_exact_q),
+      .unlink_list_q   (unlink_list_q),
+      .do_eval         (do_eval),
+      .issue_detach    (issue_detach),
+      .entry_rd_en     (entry_rd_en),
+      .entry_rd_addr   (entry_rd_addr),
+      .next_rd_en      (next_rd_en),
+      .next_rd_addr    (next_rd_addr),
+      .prev_rd_en      (prev_rd_en),
+      .prev_rd_addr    (prev_rd_addr),
+      .head_rd_en      (head_rd_en),
+      .head_rd_addr    (head_rd_addr),
+      .tail_rd_en      (tail_rd_en),
+      .tail_rd_addr    (tail_rd_addr),
+      .exec_op         (exec_op),
+      .exec_node       (exec_node),
+      .exec_slot       (exec_slot),
+      .exec_exact      (exec_exact),
+      .exec_cancel     (exec_cancel),
+      .exec_retime     (exec_retime),
+      .exec_reinsert   (exec_reinsert),
+      .exec_hr         (exec_hr),
+      .exec_list       (exec_list),
+      .exec_detach     (exec_detach),
+      .exec_detach_list(exec_detach_list),
+      .exec_last       (exec_last),
+      .exec_overtaken  (exec_overtaken)
+  );
 
   // ==========================================================================
   // Releases seen since a wake-up was computed
@@ -618,46 +482,6 @@ module etm_whl_lane (
   end
 
   // ==========================================================================
-  // Reads
-  // ==========================================================================
-  always @(*) begin
-    entry_rd_en   = (issue_op != OP_NONE);
-    entry_rd_addr = issue_node;
-    next_rd_en    = (issue_op == OP_MOVE) || (issue_op == OP_DRAIN) || issue_retime;
-    next_rd_addr  = issue_node;
-    prev_rd_en    = issue_retime;
-    prev_rd_addr  = issue_node;
-    head_rd_en    = (issue_detach != DETACH_NONE);
-    head_rd_addr  = issue_detach_list;
-    tail_rd_en    = !lists_free || (issue_detach != DETACH_NONE);
-    tail_rd_addr  = lists_free ? issue_detach_list : issue_list;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exec_op     <= OP_NONE;
-      exec_detach <= DETACH_NONE;
-    end else begin
-      exec_op     <= issue_op;
-      exec_detach <= issue_detach;
-    end
-  end
-
-  always @(posedge clk) begin
-    exec_node        <= issue_node;
-    exec_slot        <= issue_slot;
-    exec_exact       <= issue_exact;
-    exec_cancel      <= issue_cancel;
-    exec_retime      <= issue_retime;
-    exec_reinsert    <= issue_reinsert;
-    exec_hr          <= result_hr;
-    exec_list        <= issue_list;
-    exec_last        <= issue_last;
-    exec_overtaken   <= (issue_op == OP_RESULT) && result_mark;
-    exec_detach_list <= issue_detach_list;
-  end
-
-  // ==========================================================================
   // Second stage decisions
   // ==========================================================================
   wire              pending    = entry_word[PENDING_BIT];
@@ -667,6 +491,9 @@ module etm_whl_lane (
   wire              retimed    = entry_word[RETIME_BIT];
   wire              listed     = entry_word[LISTED_BIT];
   wire              exec_late  = exec_hr[HR_W-1];
+
+  wire exec_retiming = (exec_op == OP_INSERT) && exec_retime;
+  wire reinsert      = (exec_op == OP_UNLINK);
 
   // A drain or result overtaken by a release counts as stale. The notice of
   // the issue cycle is the first one kept.
@@ -689,7 +516,7 @@ module etm_whl_lane (
                    exec_move;
   wire do_wake   = (exec_drain && trusted && !cancelled) ||
                    ((exec_op == OP_RESULT) && live && !retimed && !exec_late && !stale_seen);
-  wire do_eval   = (exec_drain && !trusted && !cancelled) || do_redo;
+  assign do_eval = (exec_drain && !trusted && !cancelled) || do_redo;
   wire do_detach = (exec_detach != DETACH_NONE) && tail_valid;
 
   // Retime outcomes: a listed entry is unlinked and appended again, one out
@@ -704,9 +531,6 @@ module etm_whl_lane (
   // in a drain chain it is due now and is evaluated.
   wire              in_list      = tail_valid && (tail_epoch == unlink_epoch_q);
   wire              prev_valid   = unlink_prev_q[NODE_W];
-  wire [NODE_W-1:0] prev_node    = unlink_prev_q[NODE_W-1:0];
-  wire [NODE_W-1:0] next_node    = unlink_next_q[NODE_W-1:0];
-  wire              unlink_tail  = (tail_node == unlink_node_q);
   wire              in_migration = unlink_list_q[LIST_W-1];
   wire              do_unlink    = reinsert && in_list;
   assign relink_head = reinsert && !in_list && in_migration && move_valid_q &&
@@ -741,135 +565,58 @@ module etm_whl_lane (
   // ==========================================================================
   // Writes
   // ==========================================================================
-  // Word of an entry appended to the list of this operation
-  wire [ENTRY_W-1:0] appended = {1'b1, stale_seen && (exec_op == OP_RESULT), exec_exact,
-                                 3'b001, tail_epoch, exec_list};
-
-  always @(*) begin
-    entry_wr_en   = 1'b0;
-    entry_wr_addr = exec_node;
-    entry_wr_data = entry_word;
-    next_wr_en    = 1'b0;
-    next_wr_addr  = tail_node;
-    next_wr_data  = {exec_slot, exec_node};
-    prev_wr_en    = 1'b0;
-    prev_wr_addr  = exec_node;
-    prev_wr_data  = {tail_valid, tail_node};
-    head_wr_en    = 1'b0;
-    head_wr_addr  = exec_list;
-    head_wr_data  = {exec_slot, exec_node};
-    tail_wr_en    = 1'b0;
-    tail_wr_addr  = exec_list;
-    tail_wr_data  = {tail_epoch, 1'b1, exec_node};
-
-    if (!init_done) begin
-      entry_wr_en   = ({1'b0, init_index_q} < INIT_NODES);
-      entry_wr_addr = init_index_q[NODE_W-1:0];
-      entry_wr_data = {ENTRY_W{1'b0}};
-      tail_wr_en    = 1'b1;
-      tail_wr_addr  = init_index_q[LIST_W-1:0];
-      tail_wr_data  = {TAIL_W{1'b0}};
-    end else begin
-      // Entry state
-      case (exec_op)
-        OP_INSERT: begin
-          if (exec_cancel) begin
-            entry_wr_en = pending;
-            entry_wr_data[CANCEL_BIT] = 1'b1;
-          end else if (!pending) begin
-            entry_wr_en   = exec_plain || exec_reinsert;
-            entry_wr_data = appended;
-          end else if (retime_result) begin
-            entry_wr_en = 1'b1;
-            entry_wr_data[RETIME_BIT] = 1'b1;
-          end else if (exec_plain && !exec_reinsert) begin
-            entry_wr_en = 1'b1;
-            entry_wr_data[STALE_BIT]  = 1'b1;
-            entry_wr_data[CANCEL_BIT] = 1'b0;
-          end
-        end
-        OP_RESULT: begin
-          entry_wr_en = pending;
-          if (do_drop || do_wake) begin
-            entry_wr_data = {ENTRY_W{1'b0}};
-          end else if (do_redo) begin
-            entry_wr_data[STALE_BIT]  = 1'b0;
-            entry_wr_data[RETIME_BIT] = 1'b0;
-          end else begin
-            entry_wr_data = appended;
-          end
-        end
-        OP_MOVE: begin
-          entry_wr_en = 1'b1;
-          entry_wr_data[LISTED_BIT:0] = {1'b1, tail_epoch, exec_list};
-        end
-        OP_DRAIN: begin
-          entry_wr_en = 1'b1;
-          entry_wr_data[STALE_BIT]  = 1'b0;
-          entry_wr_data[RETIME_BIT] = 1'b0;
-          entry_wr_data[LISTED_BIT] = 1'b0;
-          if (trusted || do_drop) begin
-            entry_wr_data = {ENTRY_W{1'b0}};
-          end
-        end
-        OP_UNLINK: begin
-          entry_wr_en = 1'b1;
-          if (do_unlink) begin
-            entry_wr_data = {ENTRY_W{1'b0}};
-          end else if (relink_head || relink_prev) begin
-            entry_wr_data[STALE_BIT] = 1'b0;
-            entry_wr_data[EXACT_BIT] = unlink_exact_q;
-          end else begin
-            entry_wr_data[STALE_BIT] = 1'b1;
-          end
-        end
-        default: begin
-        end
-      endcase
-
-      // List append, unlink or detach, never two in one cycle
-      if (do_append) begin
-        tail_wr_en = 1'b1;
-        next_wr_en = tail_valid;
-        head_wr_en = !tail_valid;
-        prev_wr_en = 1'b1;
-      end else if (reinsert) begin
-        next_wr_addr = prev_node;
-        next_wr_data = unlink_next_q;
-        head_wr_addr = unlink_list_q;
-        head_wr_data = unlink_next_q;
-        prev_wr_addr = next_node;
-        prev_wr_data = unlink_prev_q;
-        tail_wr_addr = unlink_list_q;
-        tail_wr_data = {tail_epoch, prev_valid, prev_node};
-        if (do_unlink) begin
-          next_wr_en = prev_valid;
-          head_wr_en = !prev_valid;
-          tail_wr_en = unlink_tail;
-          prev_wr_en = !unlink_tail;
-        end
-        if (relink_prev) begin
-          next_wr_en   = 1'b1;
-          next_wr_data = {unlink_slot_q, unlink_node_q};
-        end
-      end else if (do_detach) begin
-        tail_wr_en   = 1'b1;
-        tail_wr_addr = exec_detach_list;
-        tail_wr_data = {!tail_epoch, 1'b0, tail_node};
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Evaluation credits
-  // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eval_out_q <= {OUT_W{1'b0}};
-    end else begin
-      eval_out_q <= eval_out_q + {{(OUT_W - 1) {1'b0}}, do_eval} -
-                    {{(OUT_W - 1) {1'b0}}, (exec_op == OP_RESULT)};
-    end
-  end
+  etm_whl_lane_write #(
+      .NUM_NODES(NUM_NODES)
+  ) u_write (
+      .init_done       (init_done),
+      .init_index_q    (init_index_q),
+      .exec_op         (exec_op),
+      .exec_node       (exec_node),
+      .exec_slot       (exec_slot),
+      .exec_exact      (exec_exact),
+      .exec_cancel     (exec_cancel),
+      .exec_reinsert   (exec_reinsert),
+      .exec_list       (exec_list),
+      .exec_detach_list(exec_detach_list),
+      .entry_word      (entry_word),
+      .tail_epoch      (tail_epoch),
+      .tail_valid      (tail_valid),
+      .tail_node       (tail_node),
+      .pending         (pending),
+      .stale_seen      (stale_seen),
+      .trusted         (trusted),
+      .exec_plain      (exec_plain),
+      .retime_result   (retime_result),
+      .reinsert        (reinsert),
+      .do_append       (do_append),
+      .do_drop         (do_drop),
+      .do_wake         (do_wake),
+      .do_redo         (do_redo),
+      .do_unlink       (do_unlink),
+      .do_detach       (do_detach),
+      .relink_head     (relink_head),
+      .relink_prev     (relink_prev),
+      .unlink_node_q   (unlink_node_q),
+      .unlink_slot_q   (unlink_slot_q),
+      .unlink_exact_q  (unlink_exact_q),
+      .unlink_list_q   (unlink_list_q),
+      .unlink_prev_q   (unlink_prev_q),
+      .unlink_next_q   (unlink_next_q),
+      .entry_wr_en     (entry_wr_en),
+      .entry_wr_addr   (entry_wr_addr),
+      .entry_wr_data   (entry_wr_data),
+      .next_wr_en      (next_wr_en),
+      .next_wr_addr    (next_wr_addr),
+      .next_wr_data    (next_wr_data),
+      .prev_wr_en      (prev_wr_en),
+      .prev_wr_addr    (prev_wr_addr),
+      .prev_wr_data    (prev_wr_data),
+      .head_wr_en      (head_wr_en),
+      .head_wr_addr    (head_wr_addr),
+      .head_wr_data    (head_wr_data),
+      .tail_wr_en      (tail_wr_en),
+      .tail_wr_addr    (tail_wr_addr),
+      .tail_wr_data    (tail_wr_data)
+  );
 
 endmodule

@@ -1,3 +1,5 @@
+rtl/etm_whl_lane_issue.v
+rtl/etm_whl_lane_write.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
 dv/formal/etm_fv_dsc.sv
