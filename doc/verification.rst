@@ -488,7 +488,7 @@ etm_qtb     Depth RAM read to the head RAM write data         29        -128
 etm_deq     Port rate input to the port budget                52        -362
 etm_tok     Bucket state RAM read to the elapsed time of the  25        -250
             queue lane's peak refill
-etm_whl     Lane initialization to the tail RAM read enable   5         -1,465
+etm_whl     Lane initialization to the tail RAM read enable   3         -284
 etm_cfg     Queue shadow RAM read address to its write-back   6         -121
             data
 etm_sts     Counter RAM read to the byte sum of a bank        8         111
