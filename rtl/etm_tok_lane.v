@@ -361,10 +361,24 @@ module etm_tok_lane (
     s1_kind   <= s0_kind;
   end
 
+  // Control and operands carried alongside the refill
+  reg                   sv_valid[2:5];
+  reg [TOK_OP_W-1:0]    sv_op[2:5];
+  reg [ADDR_W-1:0]      sv_node[2:5];
+  reg [TIME_W-1:0]      sv_time[2:5];
+  reg                   sv_kind[2:5];
+  reg [TIME_W-1:0]      sv_stamp[2:5];
+  reg [TOKEN_W-1:0]     sv_raw_peak[2:5];
+  reg [TOKEN_W-1:0]     sv_raw_commit[2:5];
+  reg [RATE_CODE_W-1:0] sv_precip[2:5];
+  reg [RATE_CODE_W-1:0] sv_crecip[2:5];
+  reg                   sv_czero[2:5];
+  reg                   sv_marked[2:5];
+  reg                   sv_replaced[2:5];
+
   // ==========================================================================
   // Writer track and timestamps
   // ==========================================================================
-  reg  [ADDR_W-1:0] sv_node[2:5];
   wire [TIME_W-1:0] s1_stamp;
   wire [TIME_W-1:0] s1_refill_time;
   wire [5:0]        s5_forward;
@@ -390,8 +404,6 @@ module etm_tok_lane (
   // ==========================================================================
   // Stages 2 to 4: refill, bursts and debits
   // ==========================================================================
-  reg [TOK_OP_W-1:0] sv_op[2:5];
-
   wire signed [SUM_W-1:0] s5_gain_peak;
   wire signed [SUM_W-1:0] s5_gain_commit;
   wire signed [SUM_W-1:0] s5_cap_peak;
@@ -423,19 +435,7 @@ module etm_tok_lane (
                                     tbl_wdata[TE_CRATE_LSB+CODE_FRAC_W+:CODE_EXP_W] :
                                     cfg_rd_data[CF_CRATE+CODE_FRAC_W+:CODE_EXP_W];
 
-  // Control and operands carried alongside the refill
-  reg                   sv_valid[2:5];
-  reg [TIME_W-1:0]      sv_time[2:5];
-  reg                   sv_kind[2:5];
-  reg [TIME_W-1:0]      sv_stamp[2:5];
-  reg [TOKEN_W-1:0]     sv_raw_peak[2:5];
-  reg [TOKEN_W-1:0]     sv_raw_commit[2:5];
-  reg [RATE_CODE_W-1:0] sv_precip[2:5];
-  reg [RATE_CODE_W-1:0] sv_crecip[2:5];
-  reg                   sv_czero[2:5];
-  reg                   sv_marked[2:5];
-  reg                   sv_replaced[2:5];
-
+  // Carry shift
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 2; i <= 5; i = i + 1) begin
