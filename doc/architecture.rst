@@ -1279,8 +1279,9 @@ read                                                         as stored
 ======================  ===================================  ================================
 
 The fatal flags of the store, the queue table and the head-length cache set a
-sticky flag in ``etm_top``. From the next cycle enqueue TREADY is held low
-and no new dequeue transfer is presented, and the flag holds until reset. An
+sticky flag in ``etm_top``. From the next cycle enqueue TREADY is held low,
+no new dequeue transfer is presented and the store takes no refill request,
+and the flag holds until reset. An
 uncorrectable word found by the scrubber alone is counted but not fatal,
 because an idle entry may never be read again.
 
@@ -1325,7 +1326,12 @@ copy with a valid code. Nothing is read through the corrupt cache-tail,
 which in a build with fewer descriptors than 65,536 can lie outside the
 store. The copy read by a pick is used in its cycle, and the stop in the
 next cycle comes before any refill or decision from it reaches the dequeue
-port.
+port. The pick can still start a refill chain from the bad copy, with a
+cache-tail and an uncached count that do not belong to the queue, and its
+request reaches the store two cycles after the stop at the earliest. The
+top level therefore passes no refill request to the store in the fatal
+state, so the store never reads links past a queue's tail for a chain made
+from a bad word, and no such answer reaches the scheduler.
 
 14.5 Not protected
 ------------------

@@ -62,7 +62,7 @@ The findings of the first review are listed below.
    * - DR-7
      - An uncorrectable error in a link is followed, so one descriptor ends up in two queues and others are lost.
      - High
-     - Pointer errors, the scheduler's cache-tail word included, are fatal: stop, report, recover by reset. Data errors are only flagged in TUSER. A bucket word is replaced by empty buckets and a configuration word by a closed one, counted and reported.
+     - Pointer errors, the scheduler's cache-tail word included, are fatal: stop, report, recover by reset. The store takes no refill request in the fatal state, so a chain started from a bad copy of the cache-tail word reads nothing. Data errors are only flagged in TUSER. A bucket word is replaced by empty buckets and a configuration word by a closed one, counted and reported.
      - top_dr07_data_error_flag, top_ecc_pointer_fatal, enq_qd_ecc_q4, top_ecc_cache_tail_fatal, top_ecc_tok_tables
    * - DR-8
      - Priority enable is set while class 0 has a packet in normal staging, so the next packet overtakes it through the priority FIFO.

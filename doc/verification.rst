@@ -380,7 +380,8 @@ its stated time with every subscriber backlogged,
 timed from the error event
 Double flip in the append word and in its copy,     top_ecc_cache_tail_fatal
 fatal stop, no handle released twice, out of
-order or skipped before the stop, recovery
+order or skipped before the stop, no refill read
+past a queue's tail after the stop, recovery
 Double flip in the cache-tail and uncached count    top_ecc_cache_refill
 of an append word read by a notice in the
 4,096-descriptor build: no refill request, fatal
@@ -620,11 +621,6 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     test has waited one stated pass, and a double flip in an
                                     append table only as a floor, since the scrubber finds it
                                     again on every pass.
-top_ecc_cache_tail_fatal            After a double error in an append word, the store's refill
-                                    checker reports a refill answer that is not the link of
-                                    its descriptor, around the fatal stop. Every decision
-                                    matches the model and the stop is taken. The cause is not
-                                    yet found.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
                                     both fill every slot. This happens at line rate with

@@ -257,6 +257,11 @@ module etm_top (
 
   wire deq_stop = fatal_q && !deq_presented_q;
 
+  // The store takes no refill request in the fatal state. The scheduler's
+  // chain table is undefined after a bad cache-tail word, and a request made
+  // from it would read links past the queue's tail.
+  wire dsc_refill_valid = sch_dsc_refill_valid && !fatal_q;
+
   assign adm_enq_tvalid    = s_axis_enq_tvalid;
   assign s_axis_enq_tready = adm_enq_tready;
   assign m_axis_deq_tvalid = deq_out_tvalid && !deq_stop;
@@ -406,7 +411,7 @@ module etm_top (
       .dsc_qtb_fetch_err   (dsc_qtb_fetch_err),
       .dsc_qtb_fetch_next  (dsc_qtb_fetch_next),
       .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
-      .sch_dsc_refill_valid(sch_dsc_refill_valid),
+      .sch_dsc_refill_valid(dsc_refill_valid),
       .sch_dsc_refill_chain(sch_dsc_refill_chain),
       .sch_dsc_refill_start(sch_dsc_refill_start),
       .sch_dsc_refill_queue(sch_dsc_refill_queue),
