@@ -312,7 +312,7 @@ until its head is applied, and traffic never waits on it.
 4.9 Shadow RAMs
 ---------------
 
-The shadow tables are three protected RAMs behind ``etm_ram_ecc``, one per
+The shadow tables are three protected RAMs behind ``etm_ecc_ram``, one per
 level, with one 64-bit word per node. The word holds, from bit 0, the peak
 rate code (16 bits), the committed rate code (16), the peak burst code
 (12), the committed burst code (12) and the weight (8). The RAMs are
@@ -1114,30 +1114,43 @@ reads.
 14.1 Protected RAM wrappers
 ---------------------------
 
-A protected table of the store or the queue table uses ``etm_ram_ecc`` in
-place of ``etm_ram``. Its ports are those of ``etm_ram`` with the same
-one-cycle read, plus the error flags of the read, a scrub enable from the
-owner, the counter clear and the status bus. The token lanes and the
-scheduler's head-length cache use ``etm_ecc_ram``, which has no clear sweep
-of its own because these owners already write every word after reset. It
-reports the errors it finds as events, and ``etm_ecc_table`` turns the
-events of one or more RAMs into the counters and status bus of one table.
-It uses the error block of ``etm_ram_ecc``, which counts up to one error per
-RAM in a cycle, because the class banks of the append word are read
-together.
-Every protected table uses the same parts: an encoder on the write port, a
-decoder on the read data, a write-back register, a scrubber and the error
-counters.
+Every protected table uses ``etm_ecc_ram`` in place of ``etm_ram``. Its
+ports are those of ``etm_ram`` with the same one-cycle read, plus the error
+flags of the read, a scrub enable from the owner, the error events, the
+counter clear, the status bus and an init-done flag. Every protected table
+therefore uses the same parts: an encoder on the write port, a decoder on
+the read data, a write-back register, a scrubber and the error counters of
+``etm_ecc_table``. The counters take up to one error per RAM in a cycle,
+because the class banks of the append word are read together and count as
+one table.
 
-``etm_ecc_ram`` has four options. With FORWARD it behaves as
-``etm_sch_ram`` towards its owner: a write is forwarded to a read of the
-same address in the same cycle, and the read data hold until the next owner
-read although scrub reads pass through the RAM output register in between.
-With REPAIR an uncorrectable word read by the owner is replaced by a word
-that the owner supplies, on the read data and in the RAM. URGENT_AFTER makes
-the scrubber ask its owner for a free read after that many cycles without
-one. With WRITE_STAGE, which needs FORWARD, the owner's word is registered
-and encoded and written in the next cycle, and an owner read of the staged
+The wrapper has the options given below. Without any of them it reports
+its errors as events and leaves the counters to its owner.
+
+============  ==============================  ==========================================
+Option        Used by                         Effect
+============  ==============================  ==========================================
+CLEAR         Store, queue table, shadow      Clear sweep after reset (section 14.3),
+              tables                          init-done low until it ends
+COUNTERS      Store, queue table, shadow      The table's counters and status bus kept
+              tables                          in the wrapper, for a table of one RAM
+FORWARD       Append word and its copy        Owner view of ``etm_sch_ram``
+REPAIR        Token lanes                     Uncorrectable owner read replaced by the
+                                              owner's word, on the read data and in the
+                                              RAM
+URGENT_AFTER  Append word                     Scrubber asks the owner for a free read
+                                              after that many cycles without one
+WRITE_STAGE   Append word and its copy        Owner word registered, then encoded and
+                                              written a cycle later
+============  ==============================  ==========================================
+
+The token lanes and the scheduler's head-length cache need no clear sweep,
+because they already write every word after reset, and they feed the events
+of their RAMs to an ``etm_ecc_table`` of their own. With FORWARD the wrapper
+behaves as ``etm_sch_ram`` towards its owner: a write is forwarded to a read
+of the same address in the same cycle, and the read data hold until the
+next owner read although scrub reads pass through the RAM output register in
+between. WRITE_STAGE needs FORWARD, because an owner read of the staged
 address takes the word from the stage. The append word and its copy use it,
 so the encoder is not behind the update of an operation.
 
@@ -1177,7 +1190,7 @@ token engine meets the clock with 39 ps in the same estimate, with its latest
 path in the wake-up multipliers. The append word and its copy are written
 from a write stage, so the latest path of the head-length cache through the
 decoder runs from the append RAM read to the fatal flag and has 33 ps, while
-the scheduler's worst path does not pass through the protected RAMs. Each
+the scheduler's worst path does not pass through the protected RAMs. The
 wrapper encodes the owner's data and the write-back word apart, so a late
 owner write enable only selects between two code words.
 
@@ -1192,9 +1205,9 @@ correction from being loaded, because that word is stale. A correction
 that finds the register busy is dropped, and the scrubber finds that word
 again on its next pass. A read that meets a write of its address in the same
 cycle returns the old word, which is being replaced, so it reports no error
-and is not written back. In ``etm_ecc_ram`` a read that meets the write-back
-of its own word returns the written word, so a replaced word never reaches
-the owner.
+and is not written back. With REPAIR a read that meets the write-back of its
+own word returns the written word, so a replaced word never reaches the
+owner.
 
 In the token lanes the write-back takes a cycle in which the bucket-state
 RAM has no owner write. A release writes in at most one cycle of a slot, and
@@ -1233,7 +1246,7 @@ are given in the Electra-TM Interface Specification.
 14.3 Initialization
 -------------------
 
-After reset each ``etm_ram_ecc`` writes the zero code word, which is all
+After reset each wrapper with CLEAR writes the zero code word, which is all
 zeros, to every address, one per cycle, and raises its own init-done. The
 owners take no traffic until then. The sweep replaces the depth
 initialization of the queue table and gives every word of the store a valid
@@ -1242,8 +1255,8 @@ tail's own link) can report an error on power-up contents. Initialization
 takes the larger of NUM_DESCRIPTORS and NUM_QUEUES cycles.
 
 The token lanes and the scheduler write their initial words through the
-encoder in their own sweeps and keep the scrub enable of ``etm_ecc_ram``
-low until then.
+encoder in their own sweeps and keep the scrub enable of their wrappers low
+until then.
 
 14.4 Error handling
 -------------------

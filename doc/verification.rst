@@ -320,11 +320,12 @@ no free descriptor at line rate                     top_dr20_refill_answers_back
                                                     top_dr21_notice_in_pick_cycle,
                                                     top_slot_enqueue_into_empty,
                                                     top_slot_pool_exhausted
-Every single-bit position corrected and written     ecc_seed1, ecc_wide,
-back, double flips detected, scrub pass on an       ecc_macro
-idle RAM, saturation and capture of the counters,
-flop and register-file macro mapping
-Owner-initialized wrapper: forwarding as the        ecc_ram_owner
+Wrapper with its clear sweep and counters: every    ecc_seed1, ecc_wide,
+single-bit position corrected and written back,     ecc_macro
+double flips detected, scrub pass on an idle RAM,
+saturation and capture of the counters, flop and
+register-file macro mapping
+Wrapper cleared by its owner: forwarding as the     ecc_ram_owner
 scheduler RAM, also with the write stage and
 single-bit errors, urgent scrubber beside an owner
 that reads in every cycle, replacement of an
@@ -631,12 +632,6 @@ Closed nodes                        Only the first node closed by an uncorrectab
                                     configuration word in a table is captured in ECC_ADDR,
                                     and admission keeps taking descriptors into the queues of
                                     a closed node (design review finding DR-37).
-Two protected RAM wrappers          etm_ram_ecc (store, queue table, shadow tables, with its
-                                    own clear sweep) and etm_ecc_ram (token engine and append
-                                    words, cleared by their owners, with the write stage)
-                                    repeat their decoder, write-back and error capture logic.
-                                    They are to be merged into one wrapper with options, and
-                                    etm_ecc_ram has no mutant rows drawn yet.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
                                     estimate at the default build meets 2.5 ns with 22 ps to
                                     spare in etm_dsc (refill link read and decoder to the

@@ -4,7 +4,6 @@ rtl/etm_ecc_enc.v
 rtl/etm_ecc_dec.v
 rtl/etm_ecc_err.v
 rtl/etm_ecc_scrub.v
-rtl/etm_ram_ecc.v
 rtl/etm_ecc_ram.v
 rtl/etm_ecc_table.v
 rtl/etm_sync.v

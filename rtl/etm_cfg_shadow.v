@@ -91,64 +91,85 @@ module etm_cfg_shadow (
 
   // A corrected read needs no flag, since the word is returned corrected
   /* verilator lint_off PINCONNECTEMPTY */
-  etm_ram_ecc #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(SHD_W)
+  etm_ecc_ram #(
+      .DEPTH   (NUM_QUEUES),
+      .WIDTH   (SHD_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_queue_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (do_rd && to_queue),
-      .rd_addr    (tbl_index[QUEUE_IDX_W-1:0]),
-      .rd_data    (queue_rd_data),
-      .wr_en      (do_wr && to_queue),
-      .wr_addr    (tbl_index[QUEUE_IDX_W-1:0]),
-      .wr_data    (stored_word),
-      .rd_corr    (),
-      .rd_uncorr  (queue_uncorr),
-      .scrub_spare(1'b1),
-      .err_clear  (err_clear),
-      .err_status (queue_status),
-      .init_done  (queue_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (do_rd && to_queue),
+      .rd_addr     (tbl_index[QUEUE_IDX_W-1:0]),
+      .rd_data     (queue_rd_data),
+      .wr_en       (do_wr && to_queue),
+      .wr_addr     (tbl_index[QUEUE_IDX_W-1:0]),
+      .wr_data     (stored_word),
+      .rd_corr     (),
+      .rd_uncorr   (queue_uncorr),
+      .repair_data ({SHD_W{1'b0}}),
+      .scrub_spare (1'b1),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (err_clear),
+      .err_status  (queue_status),
+      .init_done   (queue_init_done)
   );
 
-  etm_ram_ecc #(
-      .DEPTH(NUM_SUBSCRIBERS),
-      .WIDTH(SHD_W)
+  etm_ecc_ram #(
+      .DEPTH   (NUM_SUBSCRIBERS),
+      .WIDTH   (SHD_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_sub_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (do_rd && to_sub),
-      .rd_addr    (tbl_index[SUB_IDX_W-1:0]),
-      .rd_data    (sub_rd_data),
-      .wr_en      (do_wr && to_sub),
-      .wr_addr    (tbl_index[SUB_IDX_W-1:0]),
-      .wr_data    (stored_word),
-      .rd_corr    (),
-      .rd_uncorr  (sub_uncorr),
-      .scrub_spare(1'b1),
-      .err_clear  (err_clear),
-      .err_status (sub_status),
-      .init_done  (sub_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (do_rd && to_sub),
+      .rd_addr     (tbl_index[SUB_IDX_W-1:0]),
+      .rd_data     (sub_rd_data),
+      .wr_en       (do_wr && to_sub),
+      .wr_addr     (tbl_index[SUB_IDX_W-1:0]),
+      .wr_data     (stored_word),
+      .rd_corr     (),
+      .rd_uncorr   (sub_uncorr),
+      .repair_data ({SHD_W{1'b0}}),
+      .scrub_spare (1'b1),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (err_clear),
+      .err_status  (sub_status),
+      .init_done   (sub_init_done)
   );
 
-  etm_ram_ecc #(
-      .DEPTH(NUM_GROUPS),
-      .WIDTH(SHD_W)
+  etm_ecc_ram #(
+      .DEPTH   (NUM_GROUPS),
+      .WIDTH   (SHD_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_group_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (do_rd && !to_queue && !to_sub),
-      .rd_addr    (tbl_index[GROUP_IDX_W-1:0]),
-      .rd_data    (group_rd_data),
-      .wr_en      (do_wr && !to_queue && !to_sub),
-      .wr_addr    (tbl_index[GROUP_IDX_W-1:0]),
-      .wr_data    (stored_word),
-      .rd_corr    (),
-      .rd_uncorr  (group_uncorr),
-      .scrub_spare(1'b1),
-      .err_clear  (err_clear),
-      .err_status (group_status),
-      .init_done  (group_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (do_rd && !to_queue && !to_sub),
+      .rd_addr     (tbl_index[GROUP_IDX_W-1:0]),
+      .rd_data     (group_rd_data),
+      .wr_en       (do_wr && !to_queue && !to_sub),
+      .wr_addr     (tbl_index[GROUP_IDX_W-1:0]),
+      .wr_data     (stored_word),
+      .rd_corr     (),
+      .rd_uncorr   (group_uncorr),
+      .repair_data ({SHD_W{1'b0}}),
+      .scrub_spare (1'b1),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (err_clear),
+      .err_status  (group_status),
+      .init_done   (group_init_done)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -119,25 +119,34 @@ module etm_dsc (
   wire [DATA_W-1:0] data_rd_data;
   wire              data_rd_corr;
 
-  etm_ram_ecc #(
-      .DEPTH(NUM_DESCRIPTORS),
-      .WIDTH(DATA_W)
+  /* verilator lint_off PINCONNECTEMPTY */
+  etm_ecc_ram #(
+      .DEPTH   (NUM_DESCRIPTORS),
+      .WIDTH   (DATA_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_data_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (qtb_dsc_fetch_valid),
-      .rd_addr    (qtb_dsc_fetch_desc[DESC_IDX_W-1:0]),
-      .rd_data    (data_rd_data),
-      .wr_en      (adm_dsc_wr_valid),
-      .wr_addr    (adm_dsc_wr_desc[DESC_IDX_W-1:0]),
-      .wr_data    (adm_dsc_wr_data),
-      .rd_corr    (data_rd_corr),
-      .rd_uncorr  (dsc_qtb_fetch_err),
-      .scrub_spare(1'b1),
-      .err_clear  (cfg_dsc_ecc_clear[ECC_TBL_DSC_DATA]),
-      .err_status (dsc_ecc_status[ECC_TBL_DSC_DATA*ECC_ST_W+:ECC_ST_W]),
-      .init_done  (data_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (qtb_dsc_fetch_valid),
+      .rd_addr     (qtb_dsc_fetch_desc[DESC_IDX_W-1:0]),
+      .rd_data     (data_rd_data),
+      .wr_en       (adm_dsc_wr_valid),
+      .wr_addr     (adm_dsc_wr_desc[DESC_IDX_W-1:0]),
+      .wr_data     (adm_dsc_wr_data),
+      .rd_corr     (data_rd_corr),
+      .rd_uncorr   (dsc_qtb_fetch_err),
+      .repair_data ({DATA_W{1'b0}}),
+      .scrub_spare (1'b1),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (cfg_dsc_ecc_clear[ECC_TBL_DSC_DATA]),
+      .err_status  (dsc_ecc_status[ECC_TBL_DSC_DATA*ECC_ST_W+:ECC_ST_W]),
+      .init_done   (data_init_done)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign dsc_qtb_fetch_data = data_rd_data;
 
@@ -152,25 +161,34 @@ module etm_dsc (
   wire [LINK_W-1:0] link_wr_data = {qtb_dsc_link_len, qtb_dsc_link_next};
   wire              fetch_link_rd_corr;
 
-  etm_ram_ecc #(
-      .DEPTH(NUM_DESCRIPTORS),
-      .WIDTH(DESC_W)
+  /* verilator lint_off PINCONNECTEMPTY */
+  etm_ecc_ram #(
+      .DEPTH   (NUM_DESCRIPTORS),
+      .WIDTH   (DESC_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_fetch_link_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (qtb_dsc_fetch_valid),
-      .rd_addr    (qtb_dsc_fetch_desc[DESC_IDX_W-1:0]),
-      .rd_data    (dsc_qtb_fetch_next),
-      .wr_en      (qtb_dsc_link_valid),
-      .wr_addr    (qtb_dsc_link_desc[DESC_IDX_W-1:0]),
-      .wr_data    (qtb_dsc_link_next),
-      .rd_corr    (fetch_link_rd_corr),
-      .rd_uncorr  (dsc_qtb_fetch_next_err),
-      .scrub_spare(1'b1),
-      .err_clear  (cfg_dsc_ecc_clear[ECC_TBL_DSC_FLINK]),
-      .err_status (dsc_ecc_status[ECC_TBL_DSC_FLINK*ECC_ST_W+:ECC_ST_W]),
-      .init_done  (fetch_link_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (qtb_dsc_fetch_valid),
+      .rd_addr     (qtb_dsc_fetch_desc[DESC_IDX_W-1:0]),
+      .rd_data     (dsc_qtb_fetch_next),
+      .wr_en       (qtb_dsc_link_valid),
+      .wr_addr     (qtb_dsc_link_desc[DESC_IDX_W-1:0]),
+      .wr_data     (qtb_dsc_link_next),
+      .rd_corr     (fetch_link_rd_corr),
+      .rd_uncorr   (dsc_qtb_fetch_next_err),
+      .repair_data ({DESC_W{1'b0}}),
+      .scrub_spare (1'b1),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (cfg_dsc_ecc_clear[ECC_TBL_DSC_FLINK]),
+      .err_status  (dsc_ecc_status[ECC_TBL_DSC_FLINK*ECC_ST_W+:ECC_ST_W]),
+      .init_done   (fetch_link_init_done)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,25 +258,34 @@ module etm_dsc (
   wire free_rd_corr;
   wire free_rd_uncorr;
 
-  etm_ram_ecc #(
-      .DEPTH(NUM_DESCRIPTORS),
-      .WIDTH(DESC_W)
+  /* verilator lint_off PINCONNECTEMPTY */
+  etm_ecc_ram #(
+      .DEPTH   (NUM_DESCRIPTORS),
+      .WIDTH   (DESC_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_free_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (free_read),
-      .rd_addr    (free_rd_ptr_q),
-      .rd_data    (free_rd_data),
-      .wr_en      (free_push),
-      .wr_addr    (free_wr_ptr_q),
-      .wr_data    (rel_desc),
-      .rd_corr    (free_rd_corr),
-      .rd_uncorr  (free_rd_uncorr),
-      .scrub_spare(1'b1),
-      .err_clear  (cfg_dsc_ecc_clear[ECC_TBL_DSC_FREE]),
-      .err_status (dsc_ecc_status[ECC_TBL_DSC_FREE*ECC_ST_W+:ECC_ST_W]),
-      .init_done  (free_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (free_read),
+      .rd_addr     (free_rd_ptr_q),
+      .rd_data     (free_rd_data),
+      .wr_en       (free_push),
+      .wr_addr     (free_wr_ptr_q),
+      .wr_data     (rel_desc),
+      .rd_corr     (free_rd_corr),
+      .rd_uncorr   (free_rd_uncorr),
+      .repair_data ({DESC_W{1'b0}}),
+      .scrub_spare (1'b1),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (cfg_dsc_ecc_clear[ECC_TBL_DSC_FREE]),
+      .err_status  (dsc_ecc_status[ECC_TBL_DSC_FREE*ECC_ST_W+:ECC_ST_W]),
+      .init_done   (free_init_done)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // A free-list entry that cannot be corrected is a lost descriptor number.
   // It stops the block and is kept out of the prefetch FIFO. A lost refill

@@ -115,25 +115,34 @@ module etm_dsc_refill (
   // Owner reads come only in the read cycle of a slot, so the scrubber takes
   // the other cycle. The answer is valid only in the cycle after the read,
   // and both the chain position and the answer are copied then.
-  etm_ram_ecc #(
-      .DEPTH(NUM_DESCRIPTORS),
-      .WIDTH(LINK_W)
+  /* verilator lint_off PINCONNECTEMPTY */
+  etm_ecc_ram #(
+      .DEPTH   (NUM_DESCRIPTORS),
+      .WIDTH   (LINK_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_refill_link_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (issue),
-      .rd_addr    (pos_q[issue_chain][DESC_IDX_W-1:0]),
-      .rd_data    (rd_data),
-      .wr_en      (link_valid),
-      .wr_addr    (link_desc),
-      .wr_data    (link_data),
-      .rd_corr    (rd_corr),
-      .rd_uncorr  (rd_uncorr),
-      .scrub_spare(!read_cycle_q),
-      .err_clear  (err_clear),
-      .err_status (err_status),
-      .init_done  (init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (issue),
+      .rd_addr     (pos_q[issue_chain][DESC_IDX_W-1:0]),
+      .rd_data     (rd_data),
+      .wr_en       (link_valid),
+      .wr_addr     (link_desc),
+      .wr_data     (link_data),
+      .rd_corr     (rd_corr),
+      .rd_uncorr   (rd_uncorr),
+      .repair_data ({LINK_W{1'b0}}),
+      .scrub_spare (!read_cycle_q),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (err_clear),
+      .err_status  (err_status),
+      .init_done   (init_done)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // An uncorrectable link is a lost successor. The chain stops there and the
   // answer is dropped, and the store reports a pointer error.

@@ -1,8 +1,9 @@
 // ============================================================================
-// etm_ecc_ram.v : SECDED RAM for owner-initialized tables
+// etm_ecc_ram.v : SECDED-protected RAM wrapper with scrubber
 // ============================================================================
-// The owner writes every word before its first read and holds scrub_spare
-// low until then, because this wrapper has no clear sweep of its own.
+// Without CLEAR the owner writes every word before its first read and holds
+// scrub_spare low until then. With CLEAR the owner waits for init_done
+// instead, since the clear after reset holds the write port until then.
 
 module etm_ecc_ram (
     clk,
@@ -20,7 +21,10 @@ module etm_ecc_ram (
     scrub_urgent,
     event_corr,
     event_uncorr,
-    event_addr
+    event_addr,
+    err_clear,
+    err_status,
+    init_done
 );
 
   parameter integer DEPTH = 1024;
@@ -29,7 +33,11 @@ module etm_ecc_ram (
   parameter integer REPAIR = 0;
   parameter integer URGENT_AFTER = 0;
   parameter integer WRITE_STAGE = 0;
+  parameter integer CLEAR = 0;
+  parameter integer COUNTERS = 0;
 
+  `include "etm_params.vh"
+  `include "etm_defs.vh"
   `include "etm_ecc.vh"
 
   localparam integer ADDR_W = $clog2(DEPTH);
@@ -37,6 +45,8 @@ module etm_ecc_ram (
   localparam integer CODE_W = WIDTH + CHECK_W + 1;
   localparam integer WAIT_W = (URGENT_AFTER > 1) ? $clog2(URGENT_AFTER + 1) : 1;
   localparam [WAIT_W-1:0] WAIT_LIMIT = URGENT_AFTER[WAIT_W-1:0];
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [ADDR_W-1:0] LAST = LAST_INDEX[ADDR_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -57,6 +67,43 @@ module etm_ecc_ram (
   output reg event_corr;
   output reg event_uncorr;
   output reg [ADDR_W-1:0] event_addr;
+  // Only used with COUNTERS
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire err_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [ECC_ST_W-1:0] err_status;
+  output wire init_done;
+
+  // ==========================================================================
+  // Clear sweep
+  // ==========================================================================
+  wire              clearing;
+  wire [ADDR_W-1:0] clear_addr;
+
+  generate
+    if (CLEAR != 0) begin : g_clear
+      reg              init_busy_q;
+      reg [ADDR_W-1:0] init_addr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          init_busy_q <= 1'b1;
+          init_addr_q <= {ADDR_W{1'b0}};
+        end else if (init_busy_q) begin
+          init_busy_q <= (init_addr_q != LAST);
+          init_addr_q <= init_addr_q + 1'b1;
+        end
+      end
+
+      assign clearing   = init_busy_q;
+      assign clear_addr = init_addr_q;
+    end else begin : g_no_clear
+      assign clearing   = 1'b0;
+      assign clear_addr = {ADDR_W{1'b0}};
+    end
+  endgenerate
+
+  assign init_done = !clearing;
 
   // ==========================================================================
   // Scrubber
@@ -70,7 +117,7 @@ module etm_ecc_ram (
   ) u_scrub (
       .clk       (clk),
       .rst_n     (rst_n),
-      .enable    (1'b1),
+      .enable    (!clearing),
       .spare     (scrub_spare && !rd_en),
       .scrub_rd  (scrub_rd),
       .scrub_addr(scrub_addr),
@@ -152,8 +199,9 @@ module etm_ecc_ram (
 
   wire              ram_rd_en = rd_en || scrub_rd;
   wire [ADDR_W-1:0] ram_rd_addr = rd_en ? rd_addr : scrub_addr;
-  wire              ram_wr_en = put_en || fix_valid_q;
-  wire [ADDR_W-1:0] ram_wr_addr = put_en ? put_addr : fix_addr_q;
+  wire              ram_wr_en = clearing || put_en || fix_valid_q;
+  wire [ADDR_W-1:0] ram_wr_addr = clearing ? clear_addr : put_en ? put_addr : fix_addr_q;
+  wire [CODE_W-1:0] ram_wr_code = clearing ? {CODE_W{1'b0}} : put_en ? owner_code : fix_code;
 
   // The write-back has its own encoder, because the owner's write enable
   // can arrive late and must not lead the XOR tree
@@ -181,7 +229,7 @@ module etm_ecc_ram (
       .rd_data(read_code),
       .wr_en  (ram_wr_en),
       .wr_addr(ram_wr_addr),
-      .wr_data(put_en ? owner_code : fix_code)
+      .wr_data(ram_wr_code)
   );
 
   // ==========================================================================
@@ -205,18 +253,19 @@ module etm_ecc_ram (
   end
 
   // A read that meets a write of its address gets the old word, which is
-  // being replaced. It reports no error and is not written back. A read that
-  // meets the write-back of its word returns the written word, because a
-  // replaced uncorrectable word must not reach the owner. The owner's write
-  // of this cycle is newer than its staged one.
+  // being replaced. It reports no error and is not written back. With
+  // REPAIR a read that meets the write-back of its word returns the written
+  // word, because a replaced uncorrectable word must not reach the owner.
+  // The owner's write of this cycle is newer than its staged one.
   wire in_hit  = wr_en && (wr_addr == ram_rd_addr);
   wire put_hit = put_en && (put_addr == ram_rd_addr);
   wire fix_hit = !put_en && fix_valid_q && (fix_addr_q == ram_rd_addr);
+  wire clear_hit = clear_addr == ram_rd_addr;
 
   always @(posedge clk) begin
     if (ram_rd_en) begin
       read_addr_q   <= ram_rd_addr;
-      stale_q       <= in_hit || put_hit || fix_hit;
+      stale_q       <= clearing ? clear_hit : (in_hit || put_hit || fix_hit);
       fix_hit_q     <= !in_hit && !put_hit && fix_hit;
       bypass_data_q <= in_hit ? wr_data : put_hit ? put_data : fix_data_q;
     end
@@ -243,7 +292,8 @@ module etm_ecc_ram (
   assign rd_uncorr = read_q && !stale_q && dec_uncorr;
 
   wire repair = (REPAIR != 0) && rd_uncorr;
-  wire [WIDTH-1:0] owner_data = fix_hit_q ? bypass_data_q : repair ? repair_data : dec_data;
+  wire fix_bypass = (REPAIR != 0) && fix_hit_q;
+  wire [WIDTH-1:0] owner_data = fix_bypass ? bypass_data_q : repair ? repair_data : dec_data;
 
   // ==========================================================================
   // Read data
@@ -277,7 +327,7 @@ module etm_ecc_ram (
   // One word waits at a time, a corrected word or with REPAIR the owner's
   // replacement of an uncorrectable one. A later one that finds the register
   // busy is dropped and found again by the next read of its word.
-  wire fix_written = fix_valid_q && !put_en;
+  wire fix_written = fix_valid_q && !put_en && !clearing;
   wire fix_cancel = fix_valid_q && ((wr_en && (wr_addr == fix_addr_q)) ||
                                     (put_en && (put_addr == fix_addr_q)));
   wire fix_free = !fix_valid_q || fix_written || fix_cancel;
@@ -320,6 +370,35 @@ module etm_ecc_ram (
   always @(posedge clk) begin
     event_addr <= read_addr_q;
   end
+
+  // ==========================================================================
+  // Error counters
+  // ==========================================================================
+  // The status carries this RAM's own event flags, which lead the counters
+  // by a cycle, in place of the table's registered copies.
+  generate
+    if (COUNTERS != 0) begin : g_counters
+      wire [ECC_ST_W-1:0] table_status;
+
+      etm_ecc_table #(
+          .ADDR_W(ADDR_W)
+      ) u_table (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .clear       (err_clear),
+          .corr_event  (event_corr),
+          .uncorr_event(event_uncorr),
+          .event_addr  (event_addr),
+          .status      (table_status)
+      );
+
+      assign err_status = {event_uncorr, event_corr, table_status[ECC_ST_KIND_BIT:0]};
+
+      wire unused_table_events = &{1'b0, table_status[ECC_ST_W-1:ECC_ST_CORR_EVT]};
+    end else begin : g_no_counters
+      assign err_status = {ECC_ST_W{1'b0}};
+    end
+  endgenerate
 
   // Pass marker for the bound checker and tests
   wire unused_ecc_ram = &{1'b0, scrub_pass_done};

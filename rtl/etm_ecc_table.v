@@ -124,7 +124,7 @@ module etm_ecc_table (
     end
   end
 
-  // Status in the layout of etm_ram_ecc
+  // Status bus
   assign status = {
     event_uncorr_q, event_corr_q, first_uncorr, first_valid, first_addr, uncorr_count, corr_count
   };

@@ -212,65 +212,88 @@ module etm_qtb (
 
   // The depth RAM is read in both phases, so its scrubber runs only in
   // slots without an enqueue or a dequeue in that phase.
-  etm_ram_ecc #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(COUNT_W)
+  /* verilator lint_off PINCONNECTEMPTY */
+  etm_ecc_ram #(
+      .DEPTH   (NUM_QUEUES),
+      .WIDTH   (COUNT_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_depth_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (enq_op || deq_op),
-      .rd_addr    (enq_op ? enq_queue[QUEUE_IDX_W-1:0] : deq_queue[QUEUE_IDX_W-1:0]),
-      .rd_data    (depth_rd_data),
-      .wr_en      (depth_wr_en),
-      .wr_addr    (depth_wr_addr),
-      .wr_data    (depth_wr_data),
-      .rd_corr    (depth_rd_corr),
-      .rd_uncorr  (depth_rd_uncorr),
-      .scrub_spare(1'b1),
-      .err_clear  (cfg_qtb_ecc_clear[ECC_TBL_QTB_DEPTH-ECC_TBL_QTB_DEPTH]),
-      .err_status (qtb_ecc_status[DEPTH_ST_LSB+:ECC_ST_W]),
-      .init_done  (depth_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (enq_op || deq_op),
+      .rd_addr     (enq_op ? enq_queue[QUEUE_IDX_W-1:0] : deq_queue[QUEUE_IDX_W-1:0]),
+      .rd_data     (depth_rd_data),
+      .wr_en       (depth_wr_en),
+      .wr_addr     (depth_wr_addr),
+      .wr_data     (depth_wr_data),
+      .rd_corr     (depth_rd_corr),
+      .rd_uncorr   (depth_rd_uncorr),
+      .repair_data ({COUNT_W{1'b0}}),
+      .scrub_spare (1'b1),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (cfg_qtb_ecc_clear[ECC_TBL_QTB_DEPTH-ECC_TBL_QTB_DEPTH]),
+      .err_status  (qtb_ecc_status[DEPTH_ST_LSB+:ECC_ST_W]),
+      .init_done   (depth_init_done)
   );
 
-  etm_ram_ecc #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(DESC_W)
+  etm_ecc_ram #(
+      .DEPTH   (NUM_QUEUES),
+      .WIDTH   (DESC_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_head_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (deq_op),
-      .rd_addr    (deq_queue[QUEUE_IDX_W-1:0]),
-      .rd_data    (head_rd_data),
-      .wr_en      (head_wr_en),
-      .wr_addr    (head_wr_addr),
-      .wr_data    (head_wr_data),
-      .rd_corr    (head_rd_corr),
-      .rd_uncorr  (head_rd_uncorr),
-      .scrub_spare(1'b1),
-      .err_clear  (cfg_qtb_ecc_clear[ECC_TBL_QTB_HEAD-ECC_TBL_QTB_DEPTH]),
-      .err_status (qtb_ecc_status[HEAD_ST_LSB+:ECC_ST_W]),
-      .init_done  (head_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (deq_op),
+      .rd_addr     (deq_queue[QUEUE_IDX_W-1:0]),
+      .rd_data     (head_rd_data),
+      .wr_en       (head_wr_en),
+      .wr_addr     (head_wr_addr),
+      .wr_data     (head_wr_data),
+      .rd_corr     (head_rd_corr),
+      .rd_uncorr   (head_rd_uncorr),
+      .repair_data ({DESC_W{1'b0}}),
+      .scrub_spare (1'b1),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (cfg_qtb_ecc_clear[ECC_TBL_QTB_HEAD-ECC_TBL_QTB_DEPTH]),
+      .err_status  (qtb_ecc_status[HEAD_ST_LSB+:ECC_ST_W]),
+      .init_done   (head_init_done)
   );
 
-  etm_ram_ecc #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH(DESC_W)
+  etm_ecc_ram #(
+      .DEPTH   (NUM_QUEUES),
+      .WIDTH   (DESC_W),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_tail_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (enq_op),
-      .rd_addr    (enq_queue[QUEUE_IDX_W-1:0]),
-      .rd_data    (tail_rd_data),
-      .wr_en      (tail_wr_en),
-      .wr_addr    (tail_wr_addr),
-      .wr_data    (tail_wr_data),
-      .rd_corr    (tail_rd_corr),
-      .rd_uncorr  (tail_rd_uncorr),
-      .scrub_spare(1'b1),
-      .err_clear  (cfg_qtb_ecc_clear[ECC_TBL_QTB_TAIL-ECC_TBL_QTB_DEPTH]),
-      .err_status (qtb_ecc_status[TAIL_ST_LSB+:ECC_ST_W]),
-      .init_done  (tail_init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (enq_op),
+      .rd_addr     (enq_queue[QUEUE_IDX_W-1:0]),
+      .rd_data     (tail_rd_data),
+      .wr_en       (tail_wr_en),
+      .wr_addr     (tail_wr_addr),
+      .wr_data     (tail_wr_data),
+      .rd_corr     (tail_rd_corr),
+      .rd_uncorr   (tail_rd_uncorr),
+      .repair_data ({DESC_W{1'b0}}),
+      .scrub_spare (1'b1),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (cfg_qtb_ecc_clear[ECC_TBL_QTB_TAIL-ECC_TBL_QTB_DEPTH]),
+      .err_status  (qtb_ecc_status[TAIL_ST_LSB+:ECC_ST_W]),
+      .init_done   (tail_init_done)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Depth written in the previous cycle, forwarded past the RAM's old data
   reg                   depth_fwd_valid_q;

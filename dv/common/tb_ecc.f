@@ -1,3 +1,3 @@
 dv/common/etm_ecc_ref_pkg.sv
-dv/checkers/etm_ram_ecc_chk.sv
+dv/checkers/etm_ecc_ram_chk.sv
 dv/common/tb_ecc.sv

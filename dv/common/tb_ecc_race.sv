@@ -61,24 +61,31 @@ module tb_ecc_race;
 
   reg  [ WIDTH-1:0] model[0:DEPTH-1];
 
-  etm_ram_ecc #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+  etm_ecc_ram #(
+      .DEPTH   (DEPTH),
+      .WIDTH   (WIDTH),
+      .CLEAR   (1),
+      .COUNTERS(1)
   ) u_ram_ecc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (rd_en),
-      .rd_addr    (rd_addr),
-      .rd_data    (rd_data),
-      .wr_en      (wr_en),
-      .wr_addr    (wr_addr),
-      .wr_data    (wr_data),
-      .rd_corr    (rd_corr),
-      .rd_uncorr  (rd_uncorr),
-      .scrub_spare(scrub_spare),
-      .err_clear  (err_clear),
-      .err_status (err_status),
-      .init_done  (init_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (rd_en),
+      .rd_addr     (rd_addr),
+      .rd_data     (rd_data),
+      .wr_en       (wr_en),
+      .wr_addr     (wr_addr),
+      .wr_data     (wr_data),
+      .rd_corr     (rd_corr),
+      .rd_uncorr   (rd_uncorr),
+      .repair_data ({WIDTH{1'b0}}),
+      .scrub_spare (scrub_spare),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  (),
+      .err_clear   (err_clear),
+      .err_status  (err_status),
+      .init_done   (init_done)
   );
 
   wire [15:0] corr_count = err_status[15:0];

@@ -2,6 +2,6 @@ dv/checkers/etm_fifo_chk.sv
 dv/checkers/etm_adm_chk.sv
 dv/checkers/etm_dsc_chk.sv
 dv/checkers/etm_dsc_refill_chk.sv
-dv/checkers/etm_ram_ecc_chk.sv
+dv/checkers/etm_ecc_ram_chk.sv
 dv/checkers/etm_qtb_chk.sv
 dv/enq/tb_enq.sv

@@ -212,8 +212,8 @@ module etm_fv_dsc (
   wire [FREE_CODE_W-1:0] free_code[0:NUM_DESCRIPTORS-1];
   wire [FREE_CODE_W-1:0] out_word = u_dut.u_free_ram.read_code;
   wire [FREE_CODE_W-1:0] out_code;
-  wire                   clearing = u_dut.u_free_ram.init_busy_q;
-  wire [DESC_IDX_W-1:0]  cleared = u_dut.u_free_ram.init_addr_q;
+  wire                   clearing = u_dut.u_free_ram.clearing;
+  wire [DESC_IDX_W-1:0]  cleared = u_dut.u_free_ram.clear_addr;
 
   genvar g;
   generate

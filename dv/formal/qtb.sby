@@ -12,7 +12,7 @@ smtbmc yices
 [script]
 read_slang -DFORMAL -DETM_NUM_DESCRIPTORS=8 -DETM_NUM_SUBSCRIBERS=2 -DETM_QUEUES_PER_SUBSCRIBER=2 -I rtl/include --top etm_fv_qtb \
   rtl/etm_ram.v rtl/etm_ecc_enc.v rtl/etm_ecc_dec.v rtl/etm_ecc_err.v rtl/etm_ecc_scrub.v \
-  rtl/etm_ram_ecc.v rtl/etm_fifo.v rtl/etm_dsc_refill.v rtl/etm_dsc.v rtl/etm_qtb.v \
+  rtl/etm_ecc_table.v rtl/etm_ecc_ram.v rtl/etm_fifo.v rtl/etm_dsc_refill.v rtl/etm_dsc.v rtl/etm_qtb.v \
   dv/formal/etm_fv_qtb.sv dv/formal/etm_fv_qtb_chk.sv
 prep -top etm_fv_qtb
 flatten
@@ -27,7 +27,8 @@ rtl/etm_ecc_enc.v           rtl/etm_ecc_enc.v
 rtl/etm_ecc_dec.v           rtl/etm_ecc_dec.v
 rtl/etm_ecc_err.v           rtl/etm_ecc_err.v
 rtl/etm_ecc_scrub.v         rtl/etm_ecc_scrub.v
-rtl/etm_ram_ecc.v           rtl/etm_ram_ecc.v
+rtl/etm_ecc_table.v         rtl/etm_ecc_table.v
+rtl/etm_ecc_ram.v           rtl/etm_ecc_ram.v
 rtl/etm_fifo.v              rtl/etm_fifo.v
 rtl/etm_dsc_refill.v        rtl/etm_dsc_refill.v
 rtl/etm_dsc.v               rtl/etm_dsc.v

@@ -27,6 +27,9 @@ WAIVED = "dv/mutants/waived.list"
 EQUIVALENT = "dv/mutants/equivalent.list"
 PROOFS = "dv/mutants/eqy"
 
+# Units whose top module is not named after the unit
+UNIT_TOPS = {"ram_ecc": "etm_ecc_ram"}
+
 
 def read_rows(path):
     rows = []
@@ -84,7 +87,7 @@ def run_row(row, root, timeout, every=False):
 
     # The copy must pass synthesis lint and elaborate before a failing test
     # counts as a kill: a fault that no synthesis accepts is not hardware
-    lint = os.environ["ELAB_LINT"].split() + ["--top", "etm_" + row["unit"], "-f",
+    lint = os.environ["ELAB_LINT"].split() + ["--top", UNIT_TOPS.get(row["unit"], "etm_" + row["unit"]), "-f",
                                              "rtl/build/s256_q4_d4k.f", "-f", "rtl/etm.f"]
     try:
         proc = subprocess.run(lint, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,

@@ -5,7 +5,7 @@ dv/checkers/etm_axil_chk.sv
 dv/checkers/etm_adm_chk.sv
 dv/checkers/etm_dsc_chk.sv
 dv/checkers/etm_dsc_refill_chk.sv
-dv/checkers/etm_ram_ecc_chk.sv
+dv/checkers/etm_ecc_ram_chk.sv
 dv/checkers/etm_qtb_chk.sv
 dv/checkers/etm_deq_chk.sv
 dv/checkers/etm_sch_chk.sv

@@ -1,8 +1,8 @@
 // ============================================================================
-// etm_ram_ecc_chk.sv : protected RAM wrapper checker
+// etm_ecc_ram_chk.sv : protected RAM wrapper checker
 // ============================================================================
 
-module etm_ram_ecc_chk #(
+module etm_ecc_ram_chk #(
     parameter integer ADDR_W = 10
 ) (
     input wire clk,
@@ -11,12 +11,13 @@ module etm_ram_ecc_chk #(
     input wire rd_en,
     input wire [ADDR_W-1:0] rd_addr,
     input wire wr_en,
-    input wire [ADDR_W-1:0] wr_addr,
+    input wire put_en,
+    input wire [ADDR_W-1:0] put_addr,
     input wire rd_corr,
     input wire rd_uncorr,
     input wire scrub_rd,
     input wire [ADDR_W-1:0] scrub_addr,
-    input wire dec_corr,
+    input wire found,
     input wire fix_valid,
     input wire fix_written,
     input wire ram_wr_en,
@@ -40,14 +41,15 @@ module etm_ram_ecc_chk #(
   else $error("scrub read in a cycle of an owner read");
 
   a_fix_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) fix_valid && !wr_en |-> fix_written && ram_wr_en)
+  assert property (@(posedge clk) disable iff (!rst_n) fix_valid && !put_en |-> fix_written && ram_wr_en)
   else $error("write-back held in a free write cycle");
 
   // Write-back after an owner write
-  // Every owner write and every read whose data decode as a single error is
-  // kept with its cycle. A write-back of an address that the owner wrote in
-  // or after the cycle of the read that found the error would put the old
-  // word over the owner's data.
+  // Every owner write of the RAM and every read whose data decode as a
+  // single error, or as a repaired one, is kept with its cycle. A write-back
+  // of an address that the owner wrote in or after the cycle of the read
+  // that found the error would put the old word over the owner's data. A
+  // staged owner word counts from the cycle it reaches the RAM.
   longint              cycle_count;
   longint              owner_write_cycle[bit [ADDR_W-1:0]];
   longint              found_cycle[bit [ADDR_W-1:0]];
@@ -55,7 +57,7 @@ module etm_ram_ecc_chk #(
   reg     [ADDR_W-1:0] read_last_addr;
   longint              read_last_cycle;
 
-  wire                 fix_write = init_done && ram_wr_en && !wr_en;
+  wire                 fix_write = init_done && ram_wr_en && !put_en;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,8 +81,8 @@ module etm_ram_ecc_chk #(
                  ram_wr_addr, owner_write_cycle[ram_wr_addr], found_cycle[ram_wr_addr]);
       end
 
-      if (init_done && wr_en) owner_write_cycle[wr_addr] = cycle_count;
-      if (read_last && dec_corr) found_cycle[read_last_addr] = read_last_cycle;
+      if (init_done && put_en) owner_write_cycle[put_addr] = cycle_count;
+      if (read_last && found) found_cycle[read_last_addr] = read_last_cycle;
       read_last <= init_done && (rd_en || scrub_rd);
       read_last_addr <= rd_en ? rd_addr : scrub_addr;
       read_last_cycle <= cycle_count;
@@ -90,21 +92,22 @@ module etm_ram_ecc_chk #(
 
 endmodule
 
-bind etm_ram_ecc etm_ram_ecc_chk #(
+bind etm_ecc_ram etm_ecc_ram_chk #(
     .ADDR_W(ADDR_W)
-) u_ram_ecc_chk (
+) u_ecc_ram_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .init_done  (init_done),
     .rd_en      (rd_en),
     .rd_addr    (rd_addr),
     .wr_en      (wr_en),
-    .wr_addr    (wr_addr),
+    .put_en     (put_en),
+    .put_addr   (put_addr),
     .rd_corr    (rd_corr),
     .rd_uncorr  (rd_uncorr),
     .scrub_rd   (scrub_rd),
     .scrub_addr (scrub_addr),
-    .dec_corr   (dec_corr),
+    .found      (dec_corr || repair),
     .fix_valid  (fix_valid_q),
     .fix_written(fix_written),
     .ram_wr_en  (ram_wr_en),
