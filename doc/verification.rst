@@ -171,6 +171,25 @@ an uncorrectable event is present and is then overwritten by the loop. Its
 proof leaves the default unmatched and amends the address select and the
 event flag into the partition that reads them.
 
+M51 left the table with its proof, because its line went with the second
+protected RAM wrapper when the two were merged. The rows drawn on the merged
+wrapper were run with ``make mutants ROWS=...``, together with M50, M61 and
+M62 of the same unit, which are killed or proved as before. Their results
+are listed below, with the wall-clock time of the killing test.
+
+=====  ===================  ==================================  ===================  ========
+Row    File                 Fault                               Killed by            Time
+=====  ===================  ==================================  ===================  ========
+M63    etm_ecc_ram.v        Write stage built without its       ecc_seed1            1 s
+                            option
+M64    etm_ecc_ram.v        Stale read flagged for a write of   ecc_race             1 s
+                            another address
+M65    etm_ecc_ram.v        Uncorrectable words replaced        ecc_seed1            2 s
+                            without REPAIR
+M66    etm_ecc_ram.v        Repeated correction matched on      ecc_ram_owner        1 s
+                            another address
+=====  ===================  ==================================  ===================  ========
+
 In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
 spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a
