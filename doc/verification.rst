@@ -641,6 +641,13 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     test has waited one stated pass, and a double flip in an
                                     append table only as a floor, since the scrubber finds it
                                     again on every pass.
+Pick after a bad append copy        The pick still starts a refill chain from an
+                                    uncorrectable copy of the append word, with a cache-tail
+                                    and an uncached count that are not the queue's. Its
+                                    request reaches the store after the fatal stop, where the
+                                    top level holds it back (top_ecc_cache_tail_fatal), but
+                                    the cache does not drop it itself as it does for a bad
+                                    append word.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
                                     both fill every slot. This happens at line rate with
