@@ -1182,10 +1182,11 @@ which is corrected on the read data. Even parity with a nonzero syndrome, or
 odd parity with a syndrome past the last position, is uncorrectable and the
 data are passed on as stored. The decoder adds about six XOR levels and a
 compare to the read data path, and the encoder about six XOR levels to the
-write path. The synthesis estimate at the default build leaves 22 ps of the
-2.5 ns clock in the store, whose latest path runs from the refill link read
-through the decoder to the fatal flag, and 29 ps in the queue table, whose
-latest path runs from the depth RAM read to the head RAM write data. The
+write path. The synthesis estimate at the default build leaves 12 ps of the
+2.5 ns clock in the store, whose latest path runs from the data RAM read
+through the decoder to the fetch data-error output, and 7 ps in the queue
+table, whose latest path runs from the depth RAM read to the head RAM write
+data. The
 token engine meets the clock with 39 ps in the same estimate, with its latest
 path in the wake-up multipliers. The append word and its copy are written
 from a write stage, so the latest path of the head-length cache through the

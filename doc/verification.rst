@@ -491,26 +491,27 @@ SYNTH_ONE_TOP=<unit> SYNTH_ONE_BUILD=default``, the step that ``make synth``
 runs for every top. The estimate is the synthesis figure with its layout
 estimate, on which timing is judged. The ideal figure is static timing with
 ideal clocks and wire loads by fan-out, before any repair, and is given for
-comparison. Slacks are in ps. The scheduler, the token engine, the wheel and
-the configuration unit were measured on the design as it stands, with the
-memory protection of the token engine and the append words, the wheel's
-slot removal and the shadow tables. etm_adm, etm_dsc, etm_qtb, etm_deq and
-etm_sts were measured before those changes. Of their logic only the error
-counter of the protected RAMs in etm_dsc and etm_qtb changed since, and they
-were not synthesized again. Neither was etm_top, so its row gives the design
-before.
+comparison. Slacks are in ps. The scheduler, the token engine and the wheel
+were measured on the design as it stands, with the memory protection of the
+token engine and the append words and the wheel's slot removal. etm_dsc,
+etm_qtb and etm_cfg were measured again after the two protected RAM
+wrappers were merged, and the same runs just before the merge gave 12 and
+-96 for etm_dsc, 65 and 11 for etm_qtb and 6 and -121 for etm_cfg, on the
+same worst paths. etm_adm, etm_deq and etm_sts were measured before those
+changes, and none of their logic changed since. etm_top was not synthesized
+again, so its row gives the design before.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
 ==========  ================================================  ========  ======
 etm_adm     Queue occupancy RAM read to its write data        21        97
-etm_dsc     Refill link RAM read to the fatal error output    22        -11
-etm_qtb     Depth RAM read to the head RAM write data         29        -128
+etm_dsc     Data RAM read to the fetch data-error output      12        -40
+etm_qtb     Depth RAM read to the head RAM write data         7         -14
 etm_deq     Port rate input to the port budget                52        -362
 etm_tok     Bucket state RAM read to the elapsed time of the  25        -250
             queue lane's peak refill
 etm_whl     Lane initialization to the tail RAM read enable   5         -1,465
-etm_cfg     Queue shadow RAM read address to its write-back   6         -121
+etm_cfg     Queue shadow RAM read address to its write-back   15        -57
             data
 etm_sts     Counter RAM read to the byte sum of a bank        8         111
 etm_sch     Length RAM read, through the pick's debit, to     -245      -694
@@ -659,14 +660,14 @@ Closed nodes                        Only the first node closed by an uncorrectab
                                     and admission keeps taking descriptors into the queues of
                                     a closed node (design review finding DR-37).
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
-                                    estimate at the default build meets 2.5 ns with 22 ps to
-                                    spare in etm_dsc (refill link read and decoder to the
-                                    fatal flag) and 29 ps in etm_qtb (depth RAM read to the
-                                    head RAM write data). The timing report of the mapped
-                                    etm_dsc misses by 10 ps at the stale-read flag of the
-                                    refill link copy, on the path from the refill chain
-                                    arbitration through the position mux to the address
-                                    compare.
+                                    estimate at the default build meets 2.5 ns with 12 ps to
+                                    spare in etm_dsc (data RAM read and decoder to the fetch
+                                    data-error output) and 7 ps in etm_qtb (depth RAM read
+                                    to the head RAM write data, through the encoder). The
+                                    ideal timing of the mapped etm_dsc misses by 40 ps at
+                                    the refill chain counters and by 36 ps at the stale-read
+                                    flag of the refill link copy, both on paths from the
+                                    refill chain arbitration.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
