@@ -495,9 +495,9 @@ comparison. Slacks are in ps. The scheduler, the token engine and the wheel
 were measured on the design as it stands, with the memory protection of the
 token engine and the append words and the wheel's slot removal. etm_dsc,
 etm_qtb and etm_cfg were measured again after the two protected RAM
-wrappers were merged, and the same runs just before the merge gave 12 and
--96 for etm_dsc, 65 and 11 for etm_qtb and 6 and -121 for etm_cfg, on the
-same worst paths. etm_adm, etm_deq and etm_sts were measured before those
+wrappers were merged. The same runs just before the merge gave 12 and -96
+for etm_dsc (free-list read to the fatal output), and 65 and 11 for etm_qtb
+and 6 and -121 for etm_cfg on the paths listed. etm_adm, etm_deq and etm_sts were measured before those
 changes, and none of their logic changed since. etm_top was not synthesized
 again, so its row gives the design before.
 
