@@ -171,6 +171,25 @@ an uncorrectable event is present and is then overwritten by the loop. Its
 proof leaves the default unmatched and amends the address select and the
 event flag into the partition that reads them.
 
+M51 left the table with its proof, because its line went with the second
+protected RAM wrapper when the two were merged. The rows drawn on the merged
+wrapper were run with ``make mutants ROWS=...``, together with M50, M61 and
+M62 of the same unit, which are killed or proved as before. Their results
+are listed below, with the wall-clock time of the killing test.
+
+=====  ===================  ==================================  ===================  ========
+Row    File                 Fault                               Killed by            Time
+=====  ===================  ==================================  ===================  ========
+M63    etm_ecc_ram.v        Write stage built without its       ecc_seed1            1 s
+                            option
+M64    etm_ecc_ram.v        Stale read flagged for a write of   ecc_race             1 s
+                            another address
+M65    etm_ecc_ram.v        Uncorrectable words replaced        ecc_seed1            2 s
+                            without REPAIR
+M66    etm_ecc_ram.v        Repeated correction matched on      ecc_ram_owner        1 s
+                            another address
+=====  ===================  ==================================  ===================  ========
+
 In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
 spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a
@@ -320,11 +339,12 @@ no free descriptor at line rate                     top_dr20_refill_answers_back
                                                     top_dr21_notice_in_pick_cycle,
                                                     top_slot_enqueue_into_empty,
                                                     top_slot_pool_exhausted
-Every single-bit position corrected and written     ecc_seed1, ecc_wide,
-back, double flips detected, scrub pass on an       ecc_macro
-idle RAM, saturation and capture of the counters,
-flop and register-file macro mapping
-Owner-initialized wrapper: forwarding as the        ecc_ram_owner
+Wrapper with its clear sweep and counters: every    ecc_seed1, ecc_wide,
+single-bit position corrected and written back,     ecc_macro
+double flips detected, scrub pass on an idle RAM,
+saturation and capture of the counters, flop and
+register-file macro mapping
+Wrapper cleared by its owner: forwarding as the     ecc_ram_owner
 scheduler RAM, also with the write stage and
 single-bit errors, urgent scrubber beside an owner
 that reads in every cycle, replacement of an
@@ -380,7 +400,8 @@ its stated time with every subscriber backlogged,
 timed from the error event
 Double flip in the append word and in its copy,     top_ecc_cache_tail_fatal
 fatal stop, no handle released twice, out of
-order or skipped before the stop, recovery
+order or skipped before the stop, no refill read
+past a queue's tail after the stop, recovery
 Double flip in the cache-tail and uncached count    top_ecc_cache_refill
 of an append word read by a notice in the
 4,096-descriptor build: no refill request, fatal
@@ -470,26 +491,27 @@ SYNTH_ONE_TOP=<unit> SYNTH_ONE_BUILD=default``, the step that ``make synth``
 runs for every top. The estimate is the synthesis figure with its layout
 estimate, on which timing is judged. The ideal figure is static timing with
 ideal clocks and wire loads by fan-out, before any repair, and is given for
-comparison. Slacks are in ps. The scheduler, the token engine, the wheel and
-the configuration unit were measured on the design as it stands, with the
-memory protection of the token engine and the append words, the wheel's
-slot removal and the shadow tables. etm_adm, etm_dsc, etm_qtb, etm_deq and
-etm_sts were measured before those changes. Of their logic only the error
-counter of the protected RAMs in etm_dsc and etm_qtb changed since, and they
-were not synthesized again. Neither was etm_top, so its row gives the design
-before.
+comparison. Slacks are in ps. The scheduler, the token engine and the wheel
+were measured on the design as it stands, with the memory protection of the
+token engine and the append words and the wheel's slot removal. etm_dsc,
+etm_qtb and etm_cfg were measured again after the two protected RAM
+wrappers were merged. The same runs just before the merge gave 12 and -96
+for etm_dsc (free-list read to the fatal output), and 65 and 11 for etm_qtb
+and 6 and -121 for etm_cfg on the paths listed. etm_adm, etm_deq and etm_sts were measured before those
+changes, and none of their logic changed since. etm_top was not synthesized
+again, so its row gives the design before.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
 ==========  ================================================  ========  ======
 etm_adm     Queue occupancy RAM read to its write data        21        97
-etm_dsc     Refill link RAM read to the fatal error output    22        -11
-etm_qtb     Depth RAM read to the head RAM write data         29        -128
+etm_dsc     Data RAM read to the fetch data-error output      12        -40
+etm_qtb     Depth RAM read to the head RAM write data         7         -14
 etm_deq     Port rate input to the port budget                52        -362
 etm_tok     Bucket state RAM read to the elapsed time of the  25        -250
             queue lane's peak refill
 etm_whl     Lane initialization to the tail RAM read enable   3         -284
-etm_cfg     Queue shadow RAM read address to its write-back   6         -121
+etm_cfg     Queue shadow RAM read address to its write-back   15        -57
             data
 etm_sts     Counter RAM read to the byte sum of a bank        8         111
 etm_sch     Length RAM read, through the pick's debit, to     -245      -694
@@ -620,11 +642,13 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     test has waited one stated pass, and a double flip in an
                                     append table only as a floor, since the scrubber finds it
                                     again on every pass.
-top_ecc_cache_tail_fatal            After a double error in an append word, the store's refill
-                                    checker reports a refill answer that is not the link of
-                                    its descriptor, around the fatal stop. Every decision
-                                    matches the model and the stop is taken. The cause is not
-                                    yet found.
+Pick after a bad append copy        The pick still starts a refill chain from an
+                                    uncorrectable copy of the append word, with a cache-tail
+                                    and an uncached count that are not the queue's. Its
+                                    request reaches the store after the fatal stop, where the
+                                    top level holds it back (top_ecc_cache_tail_fatal), but
+                                    the cache does not drop it itself as it does for a bad
+                                    append word.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
                                     both fill every slot. This happens at line rate with
@@ -635,21 +659,15 @@ Closed nodes                        Only the first node closed by an uncorrectab
                                     configuration word in a table is captured in ECC_ADDR,
                                     and admission keeps taking descriptors into the queues of
                                     a closed node (design review finding DR-37).
-Two protected RAM wrappers          etm_ram_ecc (store, queue table, shadow tables, with its
-                                    own clear sweep) and etm_ecc_ram (token engine and append
-                                    words, cleared by their owners, with the write stage)
-                                    repeat their decoder, write-back and error capture logic.
-                                    They are to be merged into one wrapper with options, and
-                                    etm_ecc_ram has no mutant rows drawn yet.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
-                                    estimate at the default build meets 2.5 ns with 22 ps to
-                                    spare in etm_dsc (refill link read and decoder to the
-                                    fatal flag) and 29 ps in etm_qtb (depth RAM read to the
-                                    head RAM write data). The timing report of the mapped
-                                    etm_dsc misses by 10 ps at the stale-read flag of the
-                                    refill link copy, on the path from the refill chain
-                                    arbitration through the position mux to the address
-                                    compare.
+                                    estimate at the default build meets 2.5 ns with 12 ps to
+                                    spare in etm_dsc (data RAM read and decoder to the fetch
+                                    data-error output) and 7 ps in etm_qtb (depth RAM read
+                                    to the head RAM write data, through the encoder). The
+                                    ideal timing of the mapped etm_dsc misses by 40 ps at
+                                    the refill chain counters and by 36 ps at the stale-read
+                                    flag of the refill link copy, both on paths from the
+                                    refill chain arbitration.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
