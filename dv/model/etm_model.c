@@ -23,6 +23,7 @@
 #define MAX_BURST_BYTES 16744448LL
 #define TOKEN_FLOOR     (-(1LL << 32))   /* -2^24 bytes in 1/256 */
 #define PEAK_ALLOWANCE  9216LL
+#define PEAK_HR_TOP     ((1LL << 25) - 1)   /* peak headroom of an unlimited rate */
 /* Replacement of an uncorrectable bucket word: 20 decisions in flight at the
    largest debit, the lowest bucket in operation, in 1/256 bytes */
 #define TOKEN_LOWEST    (-((20LL * (16383 + 127 + 255)) << 8))
@@ -148,6 +149,7 @@ typedef struct {
   int64_t  committed_alt;
   int64_t  ts_alt;
   int64_t  headroom_since; /* first release since reset or the last write */
+  int      headroom_top;  /* the last release may have returned the top peak headroom */
   int64_t  bound;         /* peak bound bucket, 1/256 bytes */
   int      bound_valid;
   int64_t  recent_time[RECENT_DEPTH]; /* latest committed debits */
@@ -505,6 +507,7 @@ static void node_defaults(int level, node_t *n) {
   n->committed_alt = n->committed;
   n->ts_alt = 0;
   n->headroom_since = -1;
+  n->headroom_top = 0;
   n->first_release = -1;
   n->cutover = -1;
   n->bucket_release = -1;
@@ -1163,6 +1166,14 @@ static cutover_t cutovers[CUTOVERS];
 
 static void cutover_reset(void) { memset(cutovers, 0, sizeof(cutovers)); }
 
+/* An unlimited peak rate, under the old or the new codes of an open write */
+static int peak_unlimited(const node_t *n) { return ((peak_rate(n) >> 11) & 0x1F) == 31; }
+
+static int peak_maybe_unlimited(const node_t *n) {
+  if (peak_unlimited(n)) return 1;
+  return n->cutover >= 0 && ((cutovers[n->cutover].new_entry[1] >> 11) & 0x1F) == 31;
+}
+
 static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int64_t ts,
                              int debit, int committed, int64_t now);
 
@@ -1510,7 +1521,8 @@ int etm_model_decision(int64_t low, int64_t high, int spent, int64_t now) {
     /* Until the headroom of a release is applied the scheduler holds the
      * largest value after reset, or its value from before a write. */
     int seen = n->headroom_since >= 0 && now - n->headroom_since > COMMIT_LAG;
-    if (seen) {
+    /* The top headroom of an unlimited rate holds the node to nothing */
+    if (seen && !n->headroom_top) {
       int64_t headroom = peak_now(n, now) - (n->pending_debit << 8);
       errors += check(now, headroom >= 0,
                       "pick of queue %d: level %d node %d not peak-eligible (bucket %lld/256, %lld "
@@ -1645,6 +1657,7 @@ static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
   n->ts_alt = now;
   n->ts_known = 1;
   if (n->headroom_since < 0) n->headroom_since = now;
+  n->headroom_top = peak_maybe_unlimited(n);
   n->peak_exact = n->peak == n->peak_alt;
   n->committed_exact = n->committed == n->committed_alt;
   node_range(n, now, 1, low, high);
@@ -1667,6 +1680,8 @@ static void release_headroom(const node_t *n, int level, int64_t now, disc_headr
   int64_t plo, phi, clo, chi;
   int     committed_zero = ((committed_rate(n) >> 11) & 0x1F) == 0;
   int     either_zero = committed_zero;
+  int     top = peak_maybe_unlimited(n);
+  int     top_only = peak_unlimited(n);
   node_range(n, now, 1, low, high);
   plo = low[0];
   phi = high[0];
@@ -1676,8 +1691,10 @@ static void release_headroom(const node_t *n, int level, int64_t now, disc_headr
   /* Inside a rate write either code can hold */
   if (n->cutover >= 0) {
     int new_zero = ((cutovers[n->cutover].new_entry[1] >> 27) & 0x1F) == 0;
+    int new_unlimited = ((cutovers[n->cutover].new_entry[1] >> 11) & 0x1F) == 31;
     either_zero = committed_zero || new_zero;
     committed_zero = committed_zero && new_zero;
+    top_only = top_only && new_unlimited;
   }
   /* Between two scenarios the design truncates its refill at a cycle in
      between, which can land one fraction step outside either of them */
@@ -1689,8 +1706,9 @@ static void release_headroom(const node_t *n, int level, int64_t now, disc_headr
     clo -= 2;
     chi += 2;
   }
-  h->low[2 * level] = plo >> 8;
-  h->high[2 * level] = phi >> 8;
+  /* An unlimited peak rate returns the top headroom */
+  h->low[2 * level] = top_only ? PEAK_HR_TOP : plo >> 8;
+  h->high[2 * level] = top ? PEAK_HR_TOP : phi >> 8;
   h->low[2 * level + 1] = committed_zero ? -1 : clo >> 8;
   h->high[2 * level + 1] = committed_zero ? -1 : chi >> 8;
   if (either_zero && !committed_zero) {

@@ -268,6 +268,10 @@ module tb_tok;
     return rate[15:11] == 5'd0;
   endfunction
 
+  function automatic bit rate_unlimited(bit [15:0] rate);
+    return rate[15:11] == 5'h1F;
+  endfunction
+
   function automatic longint elapsed_of(longint now_value, longint stamp);
     return (now_value - stamp) & 64'hFFFF_FFFF;
   endfunction
@@ -384,6 +388,7 @@ module tb_tok;
       int     node = path[level];
       longint elapsed = elapsed_of(rel_time, m_ts[level][node]);
       longint cdebit = cflag[level] ? longint'(debit) * 256 : 0;
+      longint hr_p;
       longint hr_c;
       ins_t   ins;
       bit     exact;
@@ -400,7 +405,9 @@ module tb_tok;
       if (m_tok[level][0][node] == burst_tokens(m_burst[level][0][node]) - longint'(debit) * 256 &&
           m_rate[level][0][node] != RATE_UNLIMITED && elapsed > 0) seen_cap++;
       hr_c = rate_zero(m_rate[level][1][node]) ? -1 : headroom(m_tok[level][1][node]);
-      entry.hr[(2*level)*HR_W+:HR_W]   = hr_bits(headroom(m_tok[level][0][node]));
+      hr_p = rate_unlimited(m_rate[level][0][node]) ? (longint'(1) <<< (HR_W - 1)) - 1 :
+                                                       headroom(m_tok[level][0][node]);
+      entry.hr[(2*level)*HR_W+:HR_W]   = hr_bits(hr_p);
       entry.hr[(2*level+1)*HR_W+:HR_W] = hr_bits(hr_c);
       ins.valid  = {!rate_zero(m_rate[level][1][node]) && m_tok[level][1][node] < 0,
                     m_tok[level][0][node] < 0};

@@ -187,6 +187,7 @@ localparam [15:0] RATE_ZERO       = 16'h0000;
 localparam [15:0] RATE_UNLIMITED  = 16'hFFFF;
 localparam [15:0] RECIP_ZERO      = 16'h0000;   // unlimited rate: no wait
 localparam [15:0] RECIP_NEVER     = 16'hFFFF;   // zero rate: parked until changed
+localparam [HR_W-1:0] HR_UNLIMITED = {1'b0, {(HR_W - 1) {1'b1}}};   // peak headroom, unlimited rate
 localparam [11:0] BURST_MAX       = 12'hFFF;
 localparam signed [TOKEN_W-1:0] TOKEN_FLOOR = -(34'sd1 <<< 32);   // -2^24 bytes
 // Lowest bucket in operation: every decision in flight through a node at the
