@@ -192,7 +192,8 @@ decision's tag and six headrooms (``tok_sch_hr``: queue peak, queue committed,
 subscriber peak, subscriber committed, group peak, group committed, in that
 order from bit 0, 26 bits each). A headroom is the bucket value after the
 release in whole bytes, rounded down. A node whose committed rate code is
-zero returns a committed headroom of -1. Results leave in release order,
+zero returns a committed headroom of -1, and a node whose peak rate code is
+unlimited returns a peak headroom of 2^25 - 1. Results leave in release order,
 within eight cycles of ``deq_rel_valid``. The scheduler applies the headrooms
 and then retires the tag.
 

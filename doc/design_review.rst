@@ -282,6 +282,11 @@ The shadow tables, the statistics unit and the extended memory protection were r
      - Low
      - The table lists two writes, and the write-back waits for a cycle without an owner write.
      - None (document)
+   * - DR-44
+     - One group with an unlimited peak rate carries 256 backlogged subscribers, and a write sets its peak burst to 17,088 bytes. Its headroom after each release is the burst less one debit, and its margin counts 16,765 bytes for the previous slot's pick until that debit is known, so the group check fails every other slot while that burst holds. Slot use over the run fell to 0.993.
+     - High
+     - A release through a node with an unlimited peak rate returns a peak headroom of 2^25 - 1, so the node is never held at its peak bucket, which is at BURST at every release before its debit. A group with a limited peak rate still needs a peak burst of about 18,000 bytes to take consecutive slots. Both rules are stated in the Interface Specification, section 5.3.
+     - top_shadow_full_traffic_group, top_shadow_group_slot_loss
 
 2. Changes to the plan
 ======================

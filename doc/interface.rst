@@ -199,6 +199,17 @@ of the same node that overtook it in the dequeue arbiter. A node whose peak
 bucket is negative after its last release waits until the bucket has
 refilled to zero, and is eligible again no earlier than that time.
 
+A node whose peak rate is unlimited is not held by its peak bucket once a
+release has returned its headroom. Such a release returns a peak headroom of
+2^25 - 1 instead of the bucket value, because the bucket is at BURST at
+every release before its debit.
+A wake-up of such a node returns the bucket value as usual. A group with a
+limited peak rate keeps the check. Because its margin counts 16,765 bytes
+for a pick until the pick's debit is known (section 5.4.2), it is picked in
+consecutive slots only while its peak headroom exceeds its debits in flight
+by at least 16,765 bytes. At full load of 64-byte packets this takes a peak
+burst of about 18,000 bytes.
+
 A wake-up restores a node's headroom from its bucket as it was when the
 wake-up was computed. A release's headroom is never replaced by a wake-up
 computed before that release, and a release that leaves a bucket at or
