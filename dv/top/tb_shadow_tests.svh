@@ -155,6 +155,38 @@
   endtask
 
   // ==========================================================================
+  // Small burst on an unlimited group
+  // ==========================================================================
+  // The one group above every backlogged subscriber keeps its unlimited peak
+  // rate and is committed a 1,024-byte burst, below the 16,765 bytes that a
+  // pick holds at the group until its debit is known.
+  task automatic test_shadow_small_group_burst();
+    longint first;
+    longint window = packets(20000);
+    int     applied;
+    int     subs = NUM_SUBSCRIBERS < 256 ? NUM_SUBSCRIBERS : 256;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23, 20);
+    for (int s = 0; s < subs; s++) add_feed(qid(s, NORMAL_CLASS), 12, 64, 64);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(3000);
+
+    shadow_write(LVL_GROUP, 0, 16'hFFFF, 0, burst(1024), burst(1024), 1);
+    commit(LVL_GROUP, 0);
+    wait_commits(applied);
+    wait_cycles(1000);
+
+    first = releases;
+    wait_cycles(int'(window));
+    figure("small_group_burst_slot_use", real'(releases - first) / (real'(window) / 2.0),
+           "releases/slot", 0.999, 1'b1);
+    feeding = 1'b0;
+    quiet();
+    for (int s = 0; s < subs; s += 37) check_path_buckets(qid(s, NORMAL_CLASS));
+  endtask
+
+  // ==========================================================================
   // Commit while the port is paused
   // ==========================================================================
   task automatic test_shadow_long_pause();
@@ -375,6 +407,7 @@
       "shadow_full_traffic": test_shadow_full_traffic();
       "shadow_full_traffic_group": test_shadow_full_traffic_group();
       "shadow_full_traffic_committed": test_shadow_full_traffic_committed();
+      "shadow_small_group_burst": test_shadow_small_group_burst();
       "shadow_long_pause": test_shadow_long_pause();
       "shadow_weights": test_shadow_weights();
       "shadow_rate_change": test_shadow_rate_change();
