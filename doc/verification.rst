@@ -351,8 +351,9 @@ Commit written in the first cycle after reset,      cfg_commit_init, cfg_commit_
 shadow RAMs from random contents
 Commits under full traffic, during a pause, of      top_shadow_full_traffic,
 weights and of a rate from 10 Mb/s to 1 Gb/s and    top_shadow_full_traffic_committed,
-back, with every bucket predicted across them       top_shadow_long_pause, top_shadow_weights,
-                                                    top_shadow_rate_change
+back, with every bucket predicted across them, and  top_shadow_long_pause, top_shadow_weights,
+a 1,024-byte burst on an unlimited group            top_shadow_rate_change,
+                                                    top_shadow_small_group_burst
 Commit of an uncorrectable shadow word under        top_shadow_ecc_commit
 traffic: active entry kept, rate held at 1 Gb/s
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
@@ -447,8 +448,10 @@ Slot use with commits of peak rates,   top_shadow_full_traffic               1.0
 bursts and weights, 256 subscribers
 Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
 change committed rates
-Slot use with commits of the group     top_shadow_full_traffic_group         0.993       0.999         Missed
-as well                                top_shadow_group_slot_loss (seed 70)  0.996                     Missed
+Slot use with commits of the group     top_shadow_full_traffic_group         1.001       0.999         Met
+as well                                top_shadow_group_slot_loss (seed 70)  1.001                     Met
+Slot use with a 1,024-byte burst on    top_shadow_small_group_burst          1.000       0.999         Met
+the unlimited group
 Fairness after weights are committed   top_shadow_weights                    0.10%       2%            Met
 Commit time under full traffic, mean   top_shadow_full_traffic               42, 105     400 cycles    Met
 and longest                                                                  cycles
@@ -587,23 +590,16 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-top_shadow_group_slot_loss          Slot use 0.996 against 0.999 at seed 70. While the one
-                                    group above 256 backlogged subscribers is rewritten and
-                                    committed, some group writes are followed by bursts of
-                                    lost slots, up to 110 in 1,000 cycles in a traced run.
-                                    Direct writes of the same
-                                    entries lose slots as well (0.997), so the cause is in the
-                                    handling of a group configuration write, not in the
-                                    commit path. The same test passes at seed 75.
-top_shadow_full_traffic_group       Slot use 0.9929 against 0.999 at seed 75. The symptom is
-                                    that of top_shadow_group_slot_loss. The subscriber peak
-                                    headroom mismatches of about 120 bytes seen before are
-                                    gone since the model places the releases of a commit
-                                    window around its cut-over.
 Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with little
                                     margin (0.9996). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an
                                     activation slot.
+Small burst on a limited group      A group with a limited peak rate is picked in consecutive
+                                    slots only while its peak headroom exceeds its debits in
+                                    flight by 16,765 bytes, so with a peak burst below about
+                                    18,000 bytes it takes at most every other slot. With
+                                    64-byte packets its rate then falls short of a setting
+                                    above about 67 Gb/s. No test measures this case.
 Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
                                     block shows once it has 16 tables. Until then their counts
                                     are checked on the internal status bus only
