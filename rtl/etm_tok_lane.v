@@ -373,6 +373,7 @@ module etm_tok_lane (
   reg [RATE_CODE_W-1:0] sv_precip[2:5];
   reg [RATE_CODE_W-1:0] sv_crecip[2:5];
   reg                   sv_czero[2:5];
+  reg                   sv_punlim[2:5];
   reg                   sv_marked[2:5];
   reg                   sv_replaced[2:5];
 
@@ -434,6 +435,9 @@ module etm_tok_lane (
   wire [CODE_EXP_W-1:0]  s1_cexp  = s1_write ?
                                     tbl_wdata[TE_CRATE_LSB+CODE_FRAC_W+:CODE_EXP_W] :
                                     cfg_rd_data[CF_CRATE+CODE_FRAC_W+:CODE_EXP_W];
+  wire [CODE_EXP_W-1:0]  s1_pexp  = s1_write ?
+                                    tbl_wdata[TE_PRATE_LSB+CODE_FRAC_W+:CODE_EXP_W] :
+                                    cfg_rd_data[CF_PRATE+CODE_FRAC_W+:CODE_EXP_W];
 
   // Carry shift
   always @(posedge clk or negedge rst_n) begin
@@ -460,6 +464,7 @@ module etm_tok_lane (
     sv_precip[2]     <= s1_write ? tbl_recip_peak : cfg_rd_data[CF_PRECIP+:RATE_CODE_W];
     sv_crecip[2]     <= s1_write ? tbl_recip_commit : cfg_rd_data[CF_CRECIP+:RATE_CODE_W];
     sv_czero[2]      <= (s1_cexp == {CODE_EXP_W{1'b0}});
+    sv_punlim[2]     <= (s1_pexp == {CODE_EXP_W{1'b1}});
     sv_marked[2]     <= mark_hit(s1_node);
     sv_replaced[2]   <= state_rd_uncorr || cfg_rd_uncorr;
     for (i = 3; i <= 5; i = i + 1) begin
@@ -473,6 +478,7 @@ module etm_tok_lane (
       sv_precip[i]     <= sv_precip[i-1];
       sv_crecip[i]     <= sv_crecip[i-1];
       sv_czero[i]      <= sv_czero[i-1];
+      sv_punlim[i]     <= sv_punlim[i-1];
       sv_marked[i]     <= sv_marked[i-1] || mark_hit(sv_node[i-1]);
       sv_replaced[i]   <= sv_replaced[i-1];
     end
@@ -527,6 +533,7 @@ module etm_tok_lane (
   reg [TIME_W-1:0]      s6_time;
   reg                   s6_kind;
   reg                   s6_czero;
+  reg                   s6_punlim;
   reg [RATE_CODE_W-1:0] s6_precip;
   reg [RATE_CODE_W-1:0] s6_crecip;
   reg [TIME_W-1:0]      s6_stamp;
@@ -547,6 +554,7 @@ module etm_tok_lane (
     s6_time        <= sv_time[5];
     s6_kind        <= sv_kind[5];
     s6_czero       <= sv_czero[5];
+    s6_punlim      <= sv_punlim[5];
     s6_precip      <= sv_precip[5];
     s6_crecip      <= sv_crecip[5];
     s6_stamp       <= sv_stamp[5];
@@ -568,7 +576,12 @@ module etm_tok_lane (
   assign state_wr_data = init_busy ? STATE_INIT : {s6_time, s6_commit_token, s6_peak};
 
   assign hr_valid  = s6_valid && (s6_op == OP_RELEASE);
-  assign hr_peak   = s6_peak[TOKEN_W-1:TOKEN_FRAC_W];
+  // An unlimited peak rate leaves the bucket at BURST at every release, so
+  // the release returns the top headroom and never holds the node. Wake-ups
+  // keep the bucket value.
+  wire [HR_W-1:0] hr_peak_bucket = s6_peak[TOKEN_W-1:TOKEN_FRAC_W];
+
+  assign hr_peak   = s6_punlim ? HR_UNLIMITED : hr_peak_bucket;
   assign hr_commit = s6_czero ? {HR_W{1'b1}} : s6_commit_token[TOKEN_W-1:TOKEN_FRAC_W];
 
   always @(posedge clk) begin
@@ -611,7 +624,7 @@ module etm_tok_lane (
       .s6_crecip      (s6_crecip),
       .s6_peak        (s6_peak),
       .s6_commit_token(s6_commit_token),
-      .s6_eval_hr     (s6_kind ? hr_commit : hr_peak),
+      .s6_eval_hr     (s6_kind ? hr_commit : hr_peak_bucket),
       .s6_marked      (s6_marked),
       .s6_replaced    (s6_replaced),
       .ins_valid      (ins_valid),
