@@ -527,6 +527,22 @@ to at most two lists, the priority list and one normal list. Activations are
 served priority first, and the pick edit of one slot is forwarded to the
 group check of the next.
 
+Most events that push an activation find the subscriber already in the list
+it would join, so activations are filtered at their source, and only those
+that can append are queued. The filter reads copies of the membership bits
+and of the priority enable, written with the lists and the table. A notice
+is dropped when the subscriber is in the list of its class (the priority
+list for class 0 with priority enable, a normal list otherwise). A release
+is checked with the subscriber's backlog as well, from the arrival and
+departure copies, and with its own new C_h, so it is queued only when the
+activation would append. A subscriber wake-up is dropped when it leaves the
+subscriber below zero or finds it in the list it could open. Every event
+that lets a subscriber join a list pushes its own activation, so a dropped
+one loses no append. With the filter, one activation per slot covers a
+notice and a release in every slot, which a storm of enqueues into empty
+queues beside line-rate decisions needs. The filter adds one cycle to the
+release and subscriber wake-up activations and none to the notices.
+
 8.6 Committed flags
 -------------------
 
@@ -659,6 +675,24 @@ pointer is written in cycle 3, so the notice or answer written beside the pick
 takes it. A pick of the same subscriber reads
 them in that cycle through the write forwarding of the scheduler RAM
 wrapper.
+
+Activations run beside the decisions. The cycles of each source, counted
+from its event in cycle 0, are listed below. A filter read sees the writes
+of its own cycle, and an activation is served in the first phase 1 cycle
+after its push.
+
+==============  ==========  ==========  ==============================================
+Source          Filter      Push        Event
+==============  ==========  ==========  ==============================================
+Notice          1           2           Length notice (either phase)
+Release         2           3           Headroom return taken in phase 0
+Sub wake-up     0 and 1     2           Wake-up taken in phase 0 (headroom read in 0,
+                                        membership in 1)
+Queue wake-up   none        1           Wake-up taken in phase 0
+==============  ==========  ==========  ==============================================
+
+The served activation reads the subscriber's state in its phase 1 cycle and
+appends in the phase 0 cycle after it.
 
 9. Descriptor store
 ===================
@@ -830,7 +864,10 @@ Margin                                             2
 =================================================  ======
 
 Priority work takes precedence in port select, in the dequeue arbiter and in
-the list engine, so a busy port adds no round-robin turn to this path.
+the list engine, so a busy port adds no round-robin turn to this path. The
+activation filter reads the notice's subscriber in the cycle between the
+notice and its activation, so it adds no cycle to the step from notice to
+decision.
 
 The head-length cache must hold enough lengths for a queue picked on every
 slot to be picked again before its first refill is back. The time from a
@@ -878,18 +915,26 @@ sch cache append copy       pick, pipeline (2)         1       2
 sch cache read pointer      pipeline (2), pick         2       1
 sch cache lengths (x8)      pick, pipeline (2)         1       2
 sch cache arrivals          pipeline (2), notice       2       1
-sch cache arrival copy      activation, notice         1       1
+sch cache arrival copy      activation, release        2       1
+                            filter, notice
 sch list link (x3)          pick, edit and append      1       2
 sch list membership (x3)    pick, activation, edits    2       2
+sch filter membership,      notice filter, edits       1       2
+notice (x3)
+sch filter membership,      release and wake-up        2       2
+source (x3)                 filters, edits
+sch filter prio enable      notice filter, table       1       1
 sch sub config              pick, activation, table    2       1
 sch sub flight              pick, release              2       2
 sch sub flight copy         pick, activation, release  2       2
 sch sub headroom (x2)       pick, release, wake-up     2       2
-sch sub headroom copy (x2)  pick, activation, wake-up  2       2
+sch sub headroom copy (x2)  activation, wake-up,       2       2
+                            release
 sch sub deficit             pick, activation           1       2
 sch sub pointers            pick                       1       1
 sch sub departures          pick, activation           2       1
-sch sub prio enable (x2)    pick, release, table       2       1
+sch sub departures copy     release filter, pick       1       1
+sch sub prio enable (x2)    release, wake-ups, table   2       1
 sch queue pick              pick                       1       1
 sch queue flight            pick, release              2       2
 sch queue flight copy       wake-up, release, pick     1       2

@@ -260,7 +260,7 @@ DRR among 16 deep subscribers of one   top_slot_16_subs                      1.0
 group, one packet per turn
 One deep queue on every slot after     top_slot_one_queue_after_burst        1.000       0.999         Met
 its cached lengths are used up
-Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.013       0.999         Missed
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty           1.000       0.999         Met
 queues while 64 deep queues drain
 Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
 the store
@@ -271,7 +271,7 @@ Priority latency after a pause with    top_dr16_prio_behind_jumbos           72 
 seven jumbo frames queued
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
-Priority latency, idle port while      top_prio_latency_notice_storm         3,714       32 cycles     Missed
+Priority latency, idle port while      top_prio_latency_notice_storm         22 cycles   32 cycles     Met
 another port takes enqueues into
 empty queues
 Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.010%      0.5%          Met
@@ -330,27 +330,17 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-top_slot_enqueue_into_empty         Slot use 0.013 against 0.999. While enqueues arrive at one
-                                    per slot into empty queues, decisions almost stop although
-                                    64 deep queues are backlogged on the ready port. They
-                                    resume only when the arrivals end or the pool is full.
-                                    The scheduler serves one activation per slot and serves
-                                    notice activations ahead of release activations, so under
-                                    such a storm the release activations pile up past 16 and
-                                    decisions are held. Two activations per slot, as the plan
-                                    has, are needed.
-top_prio_latency_notice_storm       Priority latency 3,714 cycles against 32 on an idle port.
-                                    While enqueues at one per slot go into empty queues of new
-                                    subscribers on another port, decisions stop for every
-                                    port, for the same cause.
 top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
-                                    missed: 8.1% against 0.5%. The scheduler's wake-up ready
-                                    is low in about 40% of cycles, because its wake-up
-                                    activation queues stay full (one activation per slot), so
-                                    subscriber peak wake-ups arrive about 1,000 cycles late.
-                                    The subscribers save tokens meanwhile and spend them in
-                                    the measured window of 26 packets. Without committed
-                                    rates (top_dr03_list_edit_load) the ready stays high.
+                                    missed: 9.7% against 0.5%. With the activation filter
+                                    nearly every queued activation appends, and the wake-up
+                                    ready is low in 17% of cycles (40% before the filter),
+                                    yet the figure did not improve. Serving the wake-up
+                                    activations ahead of the releases brings the low ready
+                                    to 12% and the figure to 13.8%, so the activation queues
+                                    are not the whole cause. The subscribers save tokens
+                                    while their wake-ups wait and spend them in the measured
+                                    window of 26 packets. Without committed rates
+                                    (top_dr03_list_edit_load) the figure is met.
 top_discipline,                     Exact discipline check at the top level. The model's
 top_discipline_s256_q4,             scheduler mirror does not yet follow the Interface
 top_discipline_s256_q1,             Specification, section 5.4, as it now stands for the

@@ -38,6 +38,7 @@ rtl/etm_sch_pick.v
 rtl/etm_sch_queue.v
 rtl/etm_sch_sub.v
 rtl/etm_sch_flight.v
+rtl/etm_sch_act_filter.v
 rtl/etm_sch_act.v
 rtl/etm_sch.v
 rtl/etm_sts_bank.v

@@ -158,17 +158,23 @@ module etm_sch (
   wire          cache_act_class0;
   wire          cache_act_fill;
   wire [33:0]   arr_data;
+  wire          arr_rd_en;
+  wire [13:0]   arr_rd_sub;
   wire [2:0]    memb_data;
 
   wire          rel_act_valid;
   wire [13:0]   rel_act_sub;
   wire          rel_act_prio;
+  wire          rel_act_commit;
+  wire [33:0]   rel_act_sdep;
   wire          wq_act_valid;
   wire [13:0]   wq_act_sub;
   wire          wq_act_prio;
   wire          ws_act_valid;
   wire [13:0]   ws_act_sub;
   wire          ws_act_prio;
+  wire          ws_act_live;
+  wire          ws_act_peak;
 
   wire [25:0]   aux_scfg;
   wire [25:0]   aux_sph;
@@ -406,8 +412,8 @@ module etm_sch (
       .act_sub      (cache_act_sub),
       .act_class0   (cache_act_class0),
       .act_fill     (cache_act_fill),
-      .arr_rd_en    (phase),
-      .arr_rd_sub   (act_sub_sel),
+      .arr_rd_en    (arr_rd_en),
+      .arr_rd_sub   (arr_rd_sub),
       .arr_rd_data  (arr_data)
   );
 
@@ -466,6 +472,8 @@ module etm_sch (
       .rel_act_valid    (rel_act_valid),
       .rel_act_sub      (rel_act_sub),
       .rel_act_prio     (rel_act_prio),
+      .rel_act_commit   (rel_act_commit),
+      .rel_act_sdep     (rel_act_sdep),
       .wq_valid         (wq_take),
       .wq_node          (whl_q_wake_node),
       .wq_kind          (whl_q_wake_kind),
@@ -480,6 +488,8 @@ module etm_sch (
       .ws_act_valid     (ws_act_valid),
       .ws_act_sub       (ws_act_sub),
       .ws_act_prio      (ws_act_prio),
+      .ws_act_live      (ws_act_live),
+      .ws_act_peak      (ws_act_peak),
       .aux_rd_en        (phase),
       .aux_queue        (aux_queue_sel),
       .aux_scfg         (aux_scfg),
@@ -501,11 +511,38 @@ module etm_sch (
   // ==========================================================================
   // Activation queues and table access
   // ==========================================================================
+  // The cache turns a notice into an activation two cycles after it arrives,
+  // so the filter reads the notice's subscriber in the cycle between.
+  reg        notice_rd_valid;
+  reg [13:0] notice_rd_sub;
+  reg [13:0] edit_head;
+
+  // Head of the pick edit, as the list engine takes it
+  always @(posedge clk) begin
+    if (!phase) begin
+      edit_head <= head_sub;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_rd_valid <= 1'b0;
+    end else begin
+      notice_rd_valid <= qtb_sch_len_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    notice_rd_sub <= {{(14 - SUB_IDX_W) {1'b0}},
+                      qtb_sch_len_queue[QUEUE_IDX_W-1-:SUB_IDX_W]};
+  end
+
   etm_sch_act u_act (
       .clk             (clk),
       .rst_n           (rst_n),
       .phase           (phase),
       .init_active     (init_active),
+      .init_addr       (init_addr),
       .sch_init_done   (sch_init_done),
       .cfg_tbl_valid   (cfg_tbl_valid),
       .cfg_tbl_write   (cfg_tbl_write),
@@ -519,15 +556,31 @@ module etm_sch (
       .cache_act_sub   (cache_act_sub),
       .cache_act_class0(cache_act_class0),
       .cache_act_fill  (cache_act_fill),
+      .notice_rd_valid (notice_rd_valid),
+      .notice_rd_sub   (notice_rd_sub),
+      .edit_valid      (edit_valid),
+      .edit_remove     (edit_remove),
+      .edit_group      (sel_group),
+      .edit_list       (s1_list),
+      .edit_head       (edit_head),
+      .move_valid      (move_valid),
+      .move_list       (move_list),
+      .list_ne_prio    (ne_prio),
+      .list_ne_commit  (ne_commit),
+      .list_ne_excess  (ne_excess),
       .rel_act_valid   (rel_act_valid),
       .rel_act_sub     (rel_act_sub),
       .rel_act_prio    (rel_act_prio),
+      .rel_act_commit  (rel_act_commit),
+      .rel_act_sdep    (rel_act_sdep),
       .wq_act_valid    (wq_act_valid),
       .wq_act_sub      (wq_act_sub),
       .wq_act_prio     (wq_act_prio),
       .ws_act_valid    (ws_act_valid),
       .ws_act_sub      (ws_act_sub),
       .ws_act_prio     (ws_act_prio),
+      .ws_act_live     (ws_act_live),
+      .ws_act_peak     (ws_act_peak),
       .rel_backlog     (rel_backlog),
       .fill_room       (act_room_fill),
       .wake_room       (wake_room),
@@ -540,6 +593,8 @@ module etm_sch (
       .aux_sflight     (aux_sflight),
       .aux_sdep        (aux_sdep),
       .aux_qweight     (aux_qweight),
+      .arr_rd_en       (arr_rd_en),
+      .arr_rd_sub      (arr_rd_sub),
       .arr_data        (arr_data),
       .memb_data       (memb_data),
       .grp_rd_port     (grp_rd_port),

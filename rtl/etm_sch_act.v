@@ -7,6 +7,7 @@ module etm_sch_act (
     rst_n,
     phase,
     init_active,
+    init_addr,
     sch_init_done,
     cfg_tbl_valid,
     cfg_tbl_write,
@@ -20,15 +21,31 @@ module etm_sch_act (
     cache_act_sub,
     cache_act_class0,
     cache_act_fill,
+    notice_rd_valid,
+    notice_rd_sub,
+    edit_valid,
+    edit_remove,
+    edit_group,
+    edit_list,
+    edit_head,
+    move_valid,
+    move_list,
+    list_ne_prio,
+    list_ne_commit,
+    list_ne_excess,
     rel_act_valid,
     rel_act_sub,
     rel_act_prio,
+    rel_act_commit,
+    rel_act_sdep,
     wq_act_valid,
     wq_act_sub,
     wq_act_prio,
     ws_act_valid,
     ws_act_sub,
     ws_act_prio,
+    ws_act_live,
+    ws_act_peak,
     rel_backlog,
     fill_room,
     wake_room,
@@ -41,6 +58,8 @@ module etm_sch_act (
     aux_sflight,
     aux_sdep,
     aux_qweight,
+    arr_rd_en,
+    arr_rd_sub,
     arr_data,
     memb_data,
     grp_rd_port,
@@ -72,6 +91,7 @@ module etm_sch_act (
   input  wire                      rst_n;
   input  wire                      phase;
   input  wire                      init_active;
+  input  wire [13:0]               init_addr;
   input  wire                      sch_init_done;
 
   // Table access
@@ -89,15 +109,31 @@ module etm_sch_act (
   input  wire [SUB_W-1:0]          cache_act_sub;
   input  wire                      cache_act_class0;
   input  wire                      cache_act_fill;
+  input  wire                      notice_rd_valid;
+  input  wire [SUB_W-1:0]          notice_rd_sub;
+  input  wire                      edit_valid;
+  input  wire                      edit_remove;
+  input  wire [GROUP_W-1:0]        edit_group;
+  input  wire [1:0]                edit_list;
+  input  wire [SUB_W-1:0]          edit_head;
+  input  wire                      move_valid;
+  input  wire [1:0]                move_list;
+  input  wire [NUM_GROUPS-1:0]     list_ne_prio;
+  input  wire [NUM_GROUPS-1:0]     list_ne_commit;
+  input  wire [NUM_GROUPS-1:0]     list_ne_excess;
   input  wire                      rel_act_valid;
   input  wire [SUB_W-1:0]          rel_act_sub;
   input  wire                      rel_act_prio;
+  input  wire                      rel_act_commit;
+  input  wire [33:0]               rel_act_sdep;
   input  wire                      wq_act_valid;
   input  wire [SUB_W-1:0]          wq_act_sub;
   input  wire                      wq_act_prio;
   input  wire                      ws_act_valid;
   input  wire [SUB_W-1:0]          ws_act_sub;
   input  wire                      ws_act_prio;
+  input  wire                      ws_act_live;
+  input  wire                      ws_act_peak;
 
   // Queue levels for the sources that cannot wait
   output wire                      rel_backlog;
@@ -114,6 +150,8 @@ module etm_sch_act (
   input  wire [29:0]               aux_sflight;
   input  wire [33:0]               aux_sdep;
   input  wire [WEIGHT_W-1:0]       aux_qweight;
+  output wire                      arr_rd_en;
+  output wire [SUB_W-1:0]          arr_rd_sub;
   input  wire [33:0]               arr_data;
   input  wire [2:0]                memb_data;
   input  wire [PORT_W-1:0]         grp_rd_port;
@@ -144,6 +182,63 @@ module etm_sch_act (
   assign rel_backlog  = (act_count[ACT_REL] > 8'd16);
 
   // ==========================================================================
+  // Source filter
+  // ==========================================================================
+  wire              cache_act_keep;
+  wire              rel_push;
+  wire [SUB_W-1:0]  rel_push_sub;
+  wire              ws_push;
+  wire [SUB_W-1:0]  ws_push_sub;
+
+  // The arrivals copy is read by the activation in phase 1 and by the
+  // release filter in phase 0.
+  assign arr_rd_en  = phase || rel_act_valid;
+  assign arr_rd_sub = phase ? act_sub_sel : rel_act_sub;
+
+  etm_sch_act_filter u_filter (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phase           (phase),
+      .init_active     (init_active),
+      .init_addr       (init_addr),
+      .edit_valid      (edit_valid),
+      .edit_remove     (edit_remove),
+      .edit_group      (edit_group),
+      .edit_list       (edit_list),
+      .edit_head       (edit_head),
+      .move_valid      (move_valid),
+      .move_list       (move_list),
+      .list_ne_prio    (list_ne_prio),
+      .list_ne_commit  (list_ne_commit),
+      .list_ne_excess  (list_ne_excess),
+      .app_valid       (app_valid),
+      .app_sub         (aux_sub),
+      .prio_wr_valid   (scfg_wr_valid),
+      .prio_wr_sub     (aux_sub),
+      .prio_wr_data    (scfg_wr_data[8]),
+      .notice_rd_valid (notice_rd_valid),
+      .notice_rd_sub   (notice_rd_sub),
+      .cache_act_class0(cache_act_class0),
+      .cache_act_fill  (cache_act_fill),
+      .cache_act_keep  (cache_act_keep),
+      .rel_act_valid   (rel_act_valid),
+      .rel_act_sub     (rel_act_sub),
+      .rel_act_commit  (rel_act_commit),
+      .rel_act_prio    (rel_act_prio),
+      .rel_act_sdep    (rel_act_sdep),
+      .arr_data        (arr_data),
+      .rel_push        (rel_push),
+      .rel_push_sub    (rel_push_sub),
+      .ws_act_valid    (ws_act_valid),
+      .ws_act_sub      (ws_act_sub),
+      .ws_act_live     (ws_act_live),
+      .ws_act_peak     (ws_act_peak),
+      .ws_act_prio     (ws_act_prio),
+      .ws_push         (ws_push),
+      .ws_push_sub     (ws_push_sub)
+  );
+
+  // ==========================================================================
   // Activation queues
   // ==========================================================================
   wire [ACT_SRCS-1:0] act_push;
@@ -155,26 +250,29 @@ module etm_sch_act (
   // Releases and wake-ups of priority subscribers take the express queue,
   // served first, so that priority work never waits behind normal
   // activations. It is used only while the notice activations are few, which
-  // keeps the bound on their queues.
+  // keeps the bound on their queues. Releases and queue wake-ups are pushed
+  // in phase 1 and subscriber wake-ups in phase 0, and the express queue
+  // takes one of them per cycle, the release first.
   wire express_room = (act_count_cache < 9'd8) && (act_count[ACT_EXPRESS] < 8'd4);
-  wire rel_express  = rel_act_valid && rel_act_prio && express_room;
-  wire ws_express   = ws_act_valid && ws_act_prio && express_room;
-  wire wq_express   = wq_act_valid && wq_act_prio && express_room && !ws_express;
+  wire rel_express  = rel_push && rel_act_prio && express_room;
+  wire ws_express   = ws_push && ws_act_prio && express_room && !rel_express;
+  wire wq_express   = wq_act_valid && wq_act_prio && express_room && !rel_express && !ws_express;
+  wire notice_push  = cache_act_valid && !cache_act_fill && cache_act_keep;
 
   assign act_push[ACT_EXPRESS]     = rel_express || ws_express || wq_express;
-  assign act_push[ACT_PRIO]        = cache_act_valid && !cache_act_fill && cache_act_class0;
-  assign act_push[ACT_CACHE]       = cache_act_valid && !cache_act_fill && !cache_act_class0;
+  assign act_push[ACT_PRIO]        = notice_push && cache_act_class0;
+  assign act_push[ACT_CACHE]       = notice_push && !cache_act_class0;
   assign act_push[ACT_FILL]        = cache_act_valid && cache_act_fill;
-  assign act_push[ACT_REL]         = rel_act_valid && !rel_express;
+  assign act_push[ACT_REL]         = rel_push && !rel_express;
   assign act_push[ACT_WQ]          = wq_act_valid && !wq_express;
-  assign act_push[ACT_WS]          = ws_act_valid && !ws_express;
-  assign act_push_sub[ACT_EXPRESS] = rel_express ? rel_act_sub :
-                                     ws_express  ? ws_act_sub : wq_act_sub;
+  assign act_push[ACT_WS]          = ws_push && !ws_express;
+  assign act_push_sub[ACT_EXPRESS] = rel_express ? rel_push_sub :
+                                     ws_express  ? ws_push_sub : wq_act_sub;
   assign act_push_sub[ACT_PRIO]    = cache_act_sub;
   assign act_push_sub[ACT_CACHE]   = cache_act_sub;
-  assign act_push_sub[ACT_REL]     = rel_act_sub;
+  assign act_push_sub[ACT_REL]     = rel_push_sub;
   assign act_push_sub[ACT_WQ]      = wq_act_sub;
-  assign act_push_sub[ACT_WS]      = ws_act_sub;
+  assign act_push_sub[ACT_WS]      = ws_push_sub;
   assign act_push_sub[ACT_FILL]    = cache_act_sub;
 
   // Release activations get room for every tag, because a release cannot be

@@ -43,6 +43,8 @@ module etm_sch_sub (
     rel_act_valid,
     rel_act_sub,
     rel_act_prio,
+    rel_act_commit,
+    rel_act_sdep,
     wq_valid,
     wq_node,
     wq_kind,
@@ -57,6 +59,8 @@ module etm_sch_sub (
     ws_act_valid,
     ws_act_sub,
     ws_act_prio,
+    ws_act_live,
+    ws_act_peak,
     aux_rd_en,
     aux_queue,
     aux_scfg,
@@ -135,6 +139,8 @@ module etm_sch_sub (
   output reg  rel_act_valid;
   output wire [13:0]                     rel_act_sub;
   output wire rel_act_prio;
+  output wire                            rel_act_commit;
+  output wire [33:0]                     rel_act_sdep;
 
   // Wake-ups: reads in phase 0, writes in phase 1
   input  wire                             wq_valid;
@@ -154,6 +160,8 @@ module etm_sch_sub (
   output reg  ws_act_valid;
   output wire [13:0]                     ws_act_sub;
   output wire ws_act_prio;
+  output wire                            ws_act_live;
+  output wire                            ws_act_peak;
 
   // Activation and table access: reads in phase 1, writes in phase 0
   input  wire                             aux_rd_en;
@@ -192,7 +200,8 @@ module etm_sch_sub (
   //   sub deficit    -                 activation        pick
   //   sub pointers   -                 -                 pick
   //   sub departures activation/table  -                 pick
-  //   sub prio en.   release           table             -
+  //   sub dep. copy  -                 -                 pick
+  //   sub prio en.   wake-up           table             -
   //   sub prio en. q -                 table             -
   //   queue pick     -                 -                 pick
   //   queue flight   release           release           pick
@@ -200,8 +209,9 @@ module etm_sch_sub (
   //   queue headroom release           release           wake-up
   //   queue weight   table             table             -
   //
-  // The wake-up reads its flight copy in phase 0 beside the pick, and the
-  // two priority enable copies in phase 0 as well.
+  // The wake-up reads its flight and headroom copies in phase 0 beside the
+  // pick, and the queue priority enable copy in phase 0 as well. The release
+  // filter reads the departures copy and the priority enable in phase 0.
 
   // ==========================================================================
   // Addresses
@@ -345,8 +355,8 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_sph_copy (
       .clk    (clk),
-      .rd_en  (phase && aux_rd_en),
-      .rd_addr(aux_sub),
+      .rd_en  ((!phase && ws_valid) || (phase && aux_rd_en)),
+      .rd_addr(phase ? aux_sub : ws_node[SUB_IDX_W-1:0]),
       .rd_data(sphx_rd),
       .wr_en  (sph_wr_en),
       .wr_addr(sh_wr_addr),
@@ -393,7 +403,17 @@ module etm_sch_sub (
       .wr_data(init_active ? 34'd0 : sdep_new)
   );
 
-  // Priority enable copies for the express activation queue
+  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(34)) u_sdep_copy (
+      .clk    (clk),
+      .rd_en  (rel_wr),
+      .rd_addr(wr_rel_sub),
+      .rd_data(rel_act_sdep),
+      .wr_en  (init_active || (phase && pick_moved)),
+      .wr_addr(init_active ? init_sub : head_q),
+      .wr_data(init_active ? 34'd0 : sdep_new)
+  );
+
+  // Priority enable copies for the express queue and the activation filter
   wire spen_wr_en = init_active || (!phase && scfg_wr_valid);
   wire [SUB_IDX_W-1:0] spen_wr_addr = init_active ? init_sub : scfg_wr_sub[SUB_IDX_W-1:0];
   wire spen_wr_data = !init_active && scfg_wr_data[8];
@@ -402,8 +422,8 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(1)) u_spen (
       .clk    (clk),
-      .rd_en  (rel_rd || (!phase && ws_valid)),
-      .rd_addr(phase ? rel_sub : ws_node[SUB_IDX_W-1:0]),
+      .rd_en  (rel_wr || (phase && ws_q)),
+      .rd_addr(phase ? ws_node_q : wr_rel_sub),
       .rd_data(spen_rd),
       .wr_en  (spen_wr_en),
       .wr_addr(spen_wr_addr),
@@ -668,7 +688,8 @@ module etm_sch_sub (
                        (sch_rd[HR_W-1] && !hr_sc[HR_W-1]));
   end
 
-  assign rel_act_sub = {{(14 - SUB_IDX_W) {1'b0}}, wr_rel_sub};
+  assign rel_act_sub    = {{(14 - SUB_IDX_W) {1'b0}}, wr_rel_sub};
+  assign rel_act_commit = !hr_sc[HR_W-1];
 
   // ==========================================================================
   // Wake-up compute (phase 1)
@@ -689,5 +710,13 @@ module etm_sch_sub (
 
   assign wq_act_sub = {{(14 - SUB_IDX_W) {1'b0}}, sub_of(wq_node_q)};
   assign ws_act_sub = {{(14 - SUB_IDX_W) {1'b0}}, ws_node_q};
+
+  // A wake-up that leaves the subscriber below zero cannot append it. The
+  // margin of a committed wake-up is taken before the pick of this cycle.
+  wire signed [MARGIN_W-1:0] ws_margin = $signed({{2{sphx_rd[HR_W-1]}}, sphx_rd}) -
+                                         $signed({6'd0, sflightx_rd[SUM_W-1:0]});
+
+  assign ws_act_peak = (ws_kind_q == WAKE_PEAK);
+  assign ws_act_live = !ws_hr_q[HR_W-1] && (ws_act_peak || !ws_margin[MARGIN_W-1]);
 
 endmodule

@@ -32,9 +32,11 @@ enum { MAYBE = 2 };
 enum { AQ_EXPRESS = 0, AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WAKE, AQ_SUB_WAKE, AQ_FILL,
        AQ_COUNT };
 
-/* Timed updates, in their order within one cycle */
+/* Timed updates, in their order within one cycle. The source filter of the
+ * activations reads the state at the start of its cycle, so it comes first. */
 enum {
-  EV_HEADROOM = 0,
+  EV_FILTER = 0,
+  EV_HEADROOM,
   EV_GROUP_WAKE,
   EV_WAKE_TAKEN,
   EV_SUB_WAKE,
@@ -766,8 +768,11 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
   g->count--;
 
   if (margin_queue(e->a) >= 0 && margin_sub(e->b) >= 0 &&
-      (queue_before < 0 || sub_before < 0 || (committed_before < 0 && s->committed >= 0)))
-    activate(s->prio && express_room() ? AQ_EXPRESS : AQ_RELEASE, e->b, cycle);
+      (queue_before < 0 || sub_before < 0 || (committed_before < 0 && s->committed >= 0))) {
+    event_t *next = schedule(cycle + 1, EV_FILTER);
+    next->a = AQ_RELEASE;
+    next->b = e->b;
+  }
 }
 
 static void apply_group_wake(const event_t *e, int64_t cycle) {
@@ -796,6 +801,8 @@ static void take_wake(const event_t *e, int64_t cycle) {
   next->d = count == 0;
   next->value[0] = e->value[0];
   next->value[1] = e->value[1];
+  /* A committed wake-up of a subscriber is filtered on its margin as taken */
+  next->value[2] = e->a == 0 ? 0 : margin_sub(e->b);
 }
 
 static int express_claimed;
@@ -817,7 +824,7 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     check_wake(e, cycle);
     q->peak = e->value[0];
     q->flight = 0;
-    /* A subscriber wake-up of the same cycle has the express queue first */
+    /* A release pushed in the same cycle has the express queue first */
     activate(d.sub[s].prio && express_room() && !express_claimed ? AQ_EXPRESS : AQ_QUEUE_WAKE, s,
              cycle);
   } else {
@@ -832,12 +839,36 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     } else {
       applied = 0;
     }
-    if (applied) {
-      int express = s->prio && express_room();
-      if (express) express_claimed = 1;
-      activate(express ? AQ_EXPRESS : AQ_SUB_WAKE, e->b, cycle);
+    if (applied && e->value[0] >= 0 && (!e->c || e->value[2] >= 0)) {
+      event_t *next = schedule(cycle + 1, EV_FILTER);
+      next->a = AQ_SUB_WAKE;
+      next->b = e->b;
+      next->c = e->c;
     }
   }
+}
+
+/* Activations that cannot append are dropped before their push. One push
+ * per cycle takes the express queue, a release before a queue wake-up. */
+static void apply_filter(const event_t *e, int64_t cycle) {
+  sub_t *n = &d.sub[e->b];
+  int    normal_member = n->member[LIST_COMMITTED] || n->member[LIST_EXCESS];
+  int    keep, express;
+  if (e->a == AQ_CLASS0 || e->a == AQ_NOTICE) {
+    keep = (e->a == AQ_CLASS0 && n->prio) ? !n->member[LIST_PRIO] : !normal_member;
+    if (keep) activate(e->a, e->b, cycle);
+    return;
+  }
+  if (e->a == AQ_RELEASE) keep = append_bits(e->b) != 0;
+  else if (e->c) keep = !n->member[LIST_COMMITTED];
+  else keep = !((!n->prio || n->member[LIST_PRIO]) && normal_member);
+  if (d.verbose > 1)
+    printf("MODEL @%lld: activation of subscriber %d for queue %d %s\n", (long long)cycle, e->b,
+           e->a, keep ? "passes the filter" : "dropped");
+  if (!keep) return;
+  express = n->prio && express_room() && !express_claimed;
+  if (express) express_claimed = 1;
+  activate(express ? AQ_EXPRESS : e->a, e->b, cycle);
 }
 
 static void apply_notice(const event_t *e, int64_t cycle) {
@@ -848,7 +879,11 @@ static void apply_notice(const event_t *e, int64_t cycle) {
   d.notice_cycle = cycle;
   if (q->uncached == 0 && q->cached < CACHE_DEPTH) {
     q->cached++;
-    if (q->cached == 1) activate(k == 0 ? AQ_CLASS0 : AQ_NOTICE, s, cycle + 1);
+    if (q->cached == 1) {
+      event_t *next = schedule(cycle + 1, EV_FILTER);
+      next->a = k == 0 ? AQ_CLASS0 : AQ_NOTICE;
+      next->b = s;
+    }
   } else {
     q->uncached++;
   }
@@ -892,6 +927,7 @@ static void updates(int64_t cycle, int last_kind) {
   event_t *e;
   while ((e = next_event(cycle, last_kind)) != NULL) {
     switch (e->kind) {
+      case EV_FILTER: apply_filter(e, cycle); break;
       case EV_HEADROOM: apply_headroom(e, cycle); break;
       case EV_GROUP_WAKE: apply_group_wake(e, cycle); break;
       case EV_WAKE_TAKEN: take_wake(e, cycle); break;
@@ -1471,6 +1507,8 @@ static void finish(decision_t *x) {
 }
 
 static void step(int64_t cycle) {
+  express_claimed = 0;
+  updates(cycle, EV_FILTER);
   if ((cycle & 1) == 0) {
     decision_t *x;
     start_decision(cycle);
@@ -1508,7 +1546,6 @@ static void step(int64_t cycle) {
       finish(sub_stage);
       sub_stage->live = 0;
     }
-    express_claimed = 0;
     updates(cycle, EV_PUSH);
     apply_fill(cycle);
     serve_activation(cycle);

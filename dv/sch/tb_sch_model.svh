@@ -117,11 +117,20 @@
   model_flight_t model_flight[NUM_TAGS];
   bit            model_flight_valid[NUM_TAGS];
 
-  // Activation queues, pushes of this cycle and notice pushes to come
+  // Activation queues, pushes of this cycle and notice pushes to come.
+  // Releases and subscriber wake-ups pass the source filter at the end of
+  // the cycle they are applied in and are pushed in the next.
   int     model_act_sub[ACT_QUEUES][$];
   longint model_act_at [ACT_QUEUES][$];
   int     model_push_kind[$];
   int     model_push_sub[$];
+  int     model_filter_kind[$];
+  int     model_filter_sub[$];
+  bit     model_filter_peak[$];
+  int     model_next_kind[$];
+  int     model_next_sub[$];
+  bit     model_next_prio[$];
+  longint model_wake_margin[int];
   int     model_notice_sub[longint];
   int     model_notice_kind[longint];
   int     model_notices_wait;
@@ -204,6 +213,13 @@
     end
     model_push_kind.delete();
     model_push_sub.delete();
+    model_filter_kind.delete();
+    model_filter_sub.delete();
+    model_filter_peak.delete();
+    model_next_kind.delete();
+    model_next_sub.delete();
+    model_next_prio.delete();
+    model_wake_margin.delete();
     model_notice_sub.delete();
     model_notice_kind.delete();
     model_table_slot.delete();
@@ -479,8 +495,9 @@
     model_released_group = idx[2];
     if (model_margin(0, idx[0]) >= 0 && model_margin(1, idx[1]) >= 0 &&
         (below || (ch_before < 0 && model_ch[nid(1, idx[1])] >= 0))) begin
-      model_push_kind.push_back(ACT_RELEASE);
-      model_push_sub.push_back(idx[1]);
+      model_filter_kind.push_back(ACT_RELEASE);
+      model_filter_sub.push_back(idx[1]);
+      model_filter_peak.push_back(1'b0);
     end
   endtask
 
@@ -501,9 +518,13 @@
       model_push_kind.push_back(ACT_QUEUE_WAKE);
       model_push_sub.push_back(node / QPS);
     end
-    if (level == 1) begin
-      model_push_kind.push_back(ACT_SUB_WAKE);
-      model_push_sub.push_back(node);
+    // A wake-up that leaves the subscriber below zero is dropped. A committed
+    // wake-up takes the margin from the start of its cycle.
+    if (level == 1 && value >= 0 &&
+        (kind != WAKE_COMMITTED || !model_wake_margin.exists(node) || model_wake_margin[node] >= 0)) begin
+      model_filter_kind.push_back(ACT_SUB_WAKE);
+      model_filter_sub.push_back(node);
+      model_filter_peak.push_back(kind != WAKE_COMMITTED);
     end
   endtask
 
@@ -1161,32 +1182,80 @@
   endtask
 
   task automatic model_pushes(input longint at);
-    bit queue_wake_express;
-    bit sub_wake_express;
+    bit express_taken;
     if (model_notice_sub.exists(at)) begin
       model_push(model_notice_kind[at], model_notice_sub[at]);
       model_notice_sub.delete(at);
       model_notice_kind.delete(at);
     end
 
-    // The express limits are read at the start of the cycle. A subscriber
-    // wake-up takes the express queue before a queue wake-up of the same cycle.
-    queue_wake_express = 1'b0;
-    sub_wake_express   = 1'b0;
-    foreach (model_push_kind[i]) begin
-      if (model_prio_en[model_push_sub[i]] && model_push_kind[i] == ACT_QUEUE_WAKE) queue_wake_express = 1'b1;
-      if (model_prio_en[model_push_sub[i]] && model_push_kind[i] == ACT_SUB_WAKE) sub_wake_express = 1'b1;
+    // The express limits are read at the start of the cycle, and one push per
+    // cycle takes the express queue: a release or subscriber wake-up (never
+    // both in one cycle) before a queue wake-up.
+    express_taken = 1'b0;
+    foreach (model_next_kind[i]) begin
+      int kind;
+      kind = model_next_kind[i];
+      if (!express_taken && model_next_prio[i] && model_notices_wait < 8 && model_express_wait < 4) begin
+        kind          = ACT_EXPRESS;
+        express_taken = 1'b1;
+      end
+      model_push(kind, model_next_sub[i]);
     end
     foreach (model_push_kind[i]) begin
       int kind;
       kind = model_push_kind[i];
-      if (model_prio_en[model_push_sub[i]] && model_notices_wait < 8 && model_express_wait < 4 &&
-          !(kind == ACT_QUEUE_WAKE && sub_wake_express))
-        kind = ACT_EXPRESS;
+      if (!express_taken && model_prio_en[model_push_sub[i]] && model_notices_wait < 8 &&
+          model_express_wait < 4) begin
+        kind          = ACT_EXPRESS;
+        express_taken = 1'b1;
+      end
       model_push(kind, model_push_sub[i]);
     end
+    model_next_kind.delete();
+    model_next_sub.delete();
+    model_next_prio.delete();
     model_push_kind.delete();
     model_push_sub.delete();
+  endtask
+
+  // Source filter, on the state at the end of the cycle. An activation that
+  // cannot append its subscriber to a list it is not a member of yet is
+  // dropped before it is pushed.
+  task automatic model_filter(input longint at);
+    if (model_notice_sub.exists(at + 1)) begin
+      int  s;
+      bit  member;
+      s = model_notice_sub[at + 1];
+      if (model_notice_kind[at + 1] == ACT_CLASS0 && model_prio_en[s]) member = model_member[s][LIST_PRIO];
+      else member = model_member[s][LIST_COMMITTED] || model_member[s][LIST_EXCESS];
+      if (member) begin
+        if (model_tracing(at)) $display("model %0d: notice activation of subscriber %0d dropped", at, s);
+        model_notice_sub.delete(at + 1);
+        model_notice_kind.delete(at + 1);
+      end
+    end
+    foreach (model_filter_kind[i]) begin
+      int s;
+      bit keep;
+      s = model_filter_sub[i];
+      if (model_filter_kind[i] == ACT_RELEASE) keep = model_append_want(s) != 0;
+      else if (model_filter_peak[i])
+        keep = !((!model_prio_en[s] || model_member[s][LIST_PRIO]) &&
+                 (model_member[s][LIST_COMMITTED] || model_member[s][LIST_EXCESS]));
+      else keep = !model_member[s][LIST_COMMITTED];
+      if (model_tracing(at))
+        $display("model %0d: activation of subscriber %0d for queue %0d %s", at, s, model_filter_kind[i],
+                 keep ? "passes the filter" : "dropped");
+      if (keep) begin
+        model_next_kind.push_back(model_filter_kind[i]);
+        model_next_sub.push_back(s);
+        model_next_prio.push_back(model_prio_en[s]);
+      end
+    end
+    model_filter_kind.delete();
+    model_filter_sub.delete();
+    model_filter_peak.delete();
   endtask
 
   task automatic model_append(input longint at);
@@ -1215,6 +1284,15 @@
     bit phase1;
     phase0 = model_phase0(at);
     phase1 = model_phase_base >= 0 && !phase0;
+
+    // Margins of the subscribers whose wake-ups are applied in this cycle,
+    // before its pick
+    model_wake_margin.delete();
+    foreach (model_events[i]) begin
+      if (model_events[i].at > at) break;
+      if (model_events[i].kind == EVENT_WAKE && model_events[i].first == 1)
+        model_wake_margin[model_events[i].second] = model_margin(1, model_events[i].second);
+    end
     model_released_group = -1;
     model_moved_node[0]  = -1;
     model_moved_node[1]  = -1;
@@ -1256,6 +1334,7 @@
     model_express_wait = model_act_sub[ACT_EXPRESS].size();
     if (phase1 && !model_lost) model_activate(at);
     model_pushes(at);
+    model_filter(at);
 
     while (model_slots.size() > 0 && model_slots[0].report <= at) void'(model_slots.pop_front());
     if (model_records.exists(at - 8)) model_records.delete(at - 8);

@@ -1,0 +1,265 @@
+// ============================================================================
+// etm_sch_act_filter.v : activations dropped at their source
+// ============================================================================
+
+module etm_sch_act_filter (
+    clk,
+    rst_n,
+    phase,
+    init_active,
+    init_addr,
+    edit_valid,
+    edit_remove,
+    edit_group,
+    edit_list,
+    edit_head,
+    move_valid,
+    move_list,
+    list_ne_prio,
+    list_ne_commit,
+    list_ne_excess,
+    app_valid,
+    app_sub,
+    prio_wr_valid,
+    prio_wr_sub,
+    prio_wr_data,
+    notice_rd_valid,
+    notice_rd_sub,
+    cache_act_class0,
+    cache_act_fill,
+    cache_act_keep,
+    rel_act_valid,
+    rel_act_sub,
+    rel_act_commit,
+    rel_act_prio,
+    rel_act_sdep,
+    arr_data,
+    rel_push,
+    rel_push_sub,
+    ws_act_valid,
+    ws_act_sub,
+    ws_act_live,
+    ws_act_peak,
+    ws_act_prio,
+    ws_push,
+    ws_push_sub
+);
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  localparam integer NUM_LISTS = 3;
+
+  input  wire                 clk;
+  input  wire                 rst_n;
+  input  wire                 phase;
+  input  wire                 init_active;
+  // Subscriber buses are 14 bits wide and smaller builds use the low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [13:0]          init_addr;
+
+  // List edits and appends, priority enable writes of the table
+  input  wire                 edit_valid;
+  input  wire                 edit_remove;
+  input  wire [8:0]           edit_group;
+  input  wire [1:0]           edit_list;
+  input  wire [13:0]          edit_head;
+  input  wire                 move_valid;
+  input  wire [1:0]           move_list;
+  input  wire [511:0]         list_ne_prio;
+  input  wire [511:0]         list_ne_commit;
+  input  wire [511:0]         list_ne_excess;
+  input  wire [2:0]           app_valid;
+  input  wire [13:0]          app_sub;
+  input  wire                 prio_wr_valid;
+  input  wire [13:0]          prio_wr_sub;
+  input  wire                 prio_wr_data;
+
+  // Notices, read in the cycle before their activation
+  input  wire                 notice_rd_valid;
+  input  wire [13:0]          notice_rd_sub;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                 cache_act_class0;
+  input  wire                 cache_act_fill;
+  output wire                 cache_act_keep;
+
+  // Releases, read in phase 0 and pushed in phase 1
+  input  wire                 rel_act_valid;
+  input  wire [13:0]          rel_act_sub;
+  input  wire                 rel_act_commit;
+  input  wire                 rel_act_prio;
+  input  wire [33:0]          rel_act_sdep;
+  input  wire [33:0]          arr_data;
+  output wire                 rel_push;
+  output reg  [13:0]          rel_push_sub;
+
+  // Subscriber wake-ups, read in phase 1 and pushed in phase 0
+  input  wire                 ws_act_valid;
+  input  wire [13:0]          ws_act_sub;
+  input  wire                 ws_act_live;
+  input  wire                 ws_act_peak;
+  input  wire                 ws_act_prio;
+  output wire                 ws_push;
+  output reg  [13:0]          ws_push_sub;
+
+  // ==========================================================================
+  // Membership writes
+  // ==========================================================================
+  // The copies take the writes of the list membership RAMs: the pick edit
+  // in phase 1, the appends in phase 0 and the clear of initialization. An
+  // edit of an empty list is ignored there, and here as well.
+  reg                  edit_ne;
+  reg [NUM_LISTS-1:0]  memb_wr_valid;
+  reg [NUM_LISTS-1:0]  memb_wr_bits;
+  reg [SUB_IDX_W-1:0]  memb_wr_sub;
+  integer              k;
+  reg [1:0]            kl;
+
+  always @(*) begin
+    case (edit_list)
+      2'd0:    edit_ne = list_ne_prio[edit_group];
+      2'd1:    edit_ne = list_ne_commit[edit_group];
+      default: edit_ne = list_ne_excess[edit_group];
+    endcase
+  end
+
+  wire edit_now = phase && edit_valid && edit_ne;
+  wire move_now = edit_now && move_valid && (move_list != edit_list);
+
+  always @(*) begin
+    for (k = 0; k < NUM_LISTS; k = k + 1) begin
+      kl = k[1:0];
+      if (init_active) begin
+        memb_wr_valid[k] = 1'b1;
+        memb_wr_bits[k]  = 1'b0;
+      end else if (phase) begin
+        memb_wr_valid[k] = (edit_now && edit_list == kl && edit_remove) ||
+                           (move_now && move_list == kl);
+        memb_wr_bits[k]  = (edit_list != kl);
+      end else begin
+        memb_wr_valid[k] = app_valid[k];
+        memb_wr_bits[k]  = 1'b1;
+      end
+    end
+    memb_wr_sub = init_active ? init_addr[SUB_IDX_W-1:0] :
+                  phase ? edit_head[SUB_IDX_W-1:0] : app_sub[SUB_IDX_W-1:0];
+  end
+
+  // ==========================================================================
+  // Membership and priority enable copies
+  // ==========================================================================
+  // One copy serves the notices, which come in either phase. The other serves
+  // the releases in phase 0 and the wake-ups in phase 1.
+  wire                 ws_cand     = phase && ws_act_valid && ws_act_live;
+  wire                 rel_cand    = !phase && rel_act_valid;
+  wire [SUB_IDX_W-1:0] source_sub  = phase ? ws_act_sub[SUB_IDX_W-1:0] :
+                                             rel_act_sub[SUB_IDX_W-1:0];
+  wire [SUB_IDX_W-1:0] init_sub    = init_addr[SUB_IDX_W-1:0];
+  wire [NUM_LISTS-1:0] notice_memb;
+  wire [NUM_LISTS-1:0] source_memb;
+  wire                 notice_prio;
+
+  genvar l;
+  generate
+    for (l = 0; l < NUM_LISTS; l = l + 1) begin : g_copy
+      etm_sch_ram #(
+          .DEPTH(NUM_SUBSCRIBERS),
+          .WIDTH(1)
+      ) u_notice_memb (
+          .clk    (clk),
+          .rd_en  (notice_rd_valid),
+          .rd_addr(notice_rd_sub[SUB_IDX_W-1:0]),
+          .rd_data(notice_memb[l]),
+          .wr_en  (memb_wr_valid[l]),
+          .wr_addr(memb_wr_sub),
+          .wr_data(memb_wr_bits[l])
+      );
+
+      etm_sch_ram #(
+          .DEPTH(NUM_SUBSCRIBERS),
+          .WIDTH(1)
+      ) u_source_memb (
+          .clk    (clk),
+          .rd_en  (ws_cand || rel_cand),
+          .rd_addr(source_sub),
+          .rd_data(source_memb[l]),
+          .wr_en  (memb_wr_valid[l]),
+          .wr_addr(memb_wr_sub),
+          .wr_data(memb_wr_bits[l])
+      );
+    end
+  endgenerate
+
+  etm_sch_ram #(
+      .DEPTH(NUM_SUBSCRIBERS),
+      .WIDTH(1)
+  ) u_notice_prio (
+      .clk    (clk),
+      .rd_en  (notice_rd_valid),
+      .rd_addr(notice_rd_sub[SUB_IDX_W-1:0]),
+      .rd_data(notice_prio),
+      .wr_en  (init_active || prio_wr_valid),
+      .wr_addr(init_active ? init_sub : prio_wr_sub[SUB_IDX_W-1:0]),
+      .wr_data(!init_active && prio_wr_data)
+  );
+
+  // ==========================================================================
+  // Notices
+  // ==========================================================================
+  // A class 0 notice of a subscriber with priority enable can only append to
+  // the priority list, any other notice only to a normal list.
+  wire notice_prio_list = cache_act_class0 && notice_prio;
+  wire notice_member    = notice_prio_list ? notice_memb[0] : (notice_memb[1] || notice_memb[2]);
+
+  assign cache_act_keep = cache_act_fill || !notice_member;
+
+  // ==========================================================================
+  // Releases
+  // ==========================================================================
+  // The release knows its new committed headroom, so it looks for the one
+  // normal list that an activation would append to.
+  reg rel_cand_q;
+  reg rel_commit_q;
+  reg ws_cand_q;
+  reg ws_peak_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_cand_q <= 1'b0;
+      ws_cand_q  <= 1'b0;
+    end else begin
+      rel_cand_q <= rel_cand;
+      ws_cand_q  <= ws_cand;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!phase) begin
+      rel_push_sub <= rel_act_sub;
+      rel_commit_q <= rel_act_commit;
+    end else begin
+      ws_push_sub <= ws_act_sub;
+      ws_peak_q   <= ws_act_peak;
+    end
+  end
+
+  wire back0     = (arr_data[16:0] != rel_act_sdep[16:0]);
+  wire backn     = (arr_data[33:17] != rel_act_sdep[33:17]);
+  wire rel_prio  = rel_act_prio && back0 && !source_memb[0];
+  wire rel_norm  = (backn || (!rel_act_prio && back0)) &&
+                   (rel_commit_q ? !source_memb[1] : !source_memb[2]);
+
+  assign rel_push = rel_cand_q && (rel_prio || rel_norm);
+
+  // ==========================================================================
+  // Subscriber wake-ups
+  // ==========================================================================
+  // A committed wake-up can only open the committed list. A peak wake-up
+  // does not know the committed headroom, so either normal list will do.
+  wire ws_member = ws_peak_q ? ((!ws_act_prio || source_memb[0]) &&
+                                (source_memb[1] || source_memb[2])) :
+                               source_memb[1];
+
+  assign ws_push = ws_cand_q && !ws_member;
+
+endmodule
