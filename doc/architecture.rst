@@ -540,8 +540,11 @@ subscriber below zero or finds it in the list it could open. Every event
 that lets a subscriber join a list pushes its own activation, so a dropped
 one loses no append. With the filter, one activation per slot covers a
 notice and a release in every slot, which a storm of enqueues into empty
-queues beside line-rate decisions needs. The filter adds one cycle to the
-release and subscriber wake-up activations and none to the notices.
+queues beside line-rate decisions needs. The filter pushes a release and a
+subscriber wake-up one cycle later. This delays the service of a release
+activation by one slot and that of a wake-up activation not at all, because
+the wake-up is pushed in the phase 0 cycle before its first service cycle.
+Notices are pushed in the same cycle as before.
 
 8.6 Committed flags
 -------------------
