@@ -530,21 +530,24 @@ group check of the next.
 Most events that push an activation find the subscriber already in the list
 it would join, so activations are filtered at their source, and only those
 that can append are queued. The filter reads copies of the membership bits
-and of the priority enable, written with the lists and the table. A notice
-is dropped when the subscriber is in the list of its class (the priority
-list for class 0 with priority enable, a normal list otherwise). A release
-is checked with the subscriber's backlog as well, from the arrival and
-departure copies, and with its own new C_h, so it is queued only when the
-activation would append. A subscriber wake-up is dropped when it leaves the
-subscriber below zero or finds it in the list it could open. Every event
-that lets a subscriber join a list pushes its own activation, so a dropped
-one loses no append. With the filter, one activation per slot covers a
-notice and a release in every slot, which a storm of enqueues into empty
-queues beside line-rate decisions needs. The filter pushes a release and a
-subscriber wake-up one cycle later. This delays the service of a release
-activation by one slot and that of a wake-up activation not at all, because
-the wake-up is pushed in the phase 0 cycle before its first service cycle.
-Notices are pushed in the same cycle as before.
+and of the priority enable, written with the lists and the table. A notice is
+dropped when the subscriber is in the list of its class (the priority list
+for class 0 with priority enable, a normal list otherwise). A release is
+checked with the subscriber's backlog as well, from the arrival and departure
+copies, and with its own new C_h, so it is queued only when the activation
+would append. A subscriber wake-up is dropped when it leaves the subscriber
+below zero or finds it in the list it could open. Every event that lets a
+subscriber join a list pushes its own activation, so a dropped one loses no
+append. With the filter, one activation per slot covers a notice and a
+release in every slot, which a storm of enqueues into empty queues beside
+line-rate decisions needs.
+
+A release activation is pushed three cycles after its headroom return is
+taken, and a subscriber wake-up activation two cycles after its wake-up, one
+cycle of each for the filter read. The wake-up is then pushed in the phase 0
+cycle before its first service cycle, so the read costs it no slot. Notices
+are filtered in the cycle between the notice and its activation and lose no
+cycle.
 
 8.6 Committed flags
 -------------------
