@@ -521,8 +521,8 @@ cycle, as follows:
 * Notice. Dropped when the subscriber is a member of the priority list, for
   a class 0 notice of a subscriber with priority enable, and otherwise when
   it is a member of the committed or the excess list.
-* Release. Pushed only when the activation, served in S(X), would append
-  (see the appends below).
+* Release. Pushed only when the appends listed below, evaluated on S(X),
+  would append the subscriber to at least one list.
 * Sub wake-up, committed. Dropped when the margin of the subscriber in
   S(W + 1) is below zero, or when it is a member of the committed list.
 * Sub wake-up, peak. Dropped when the subscriber is a member of the

@@ -282,7 +282,7 @@ burst
 Fairness, 64-byte packets, 10,000      top_fairness                          0.10%       2%            Met
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
-Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
+Parking at every packet, rate error    top_dr03_list_edit_load               1.598%      0.5%          Missed
 =====================================  ====================================  ==========  ============  ======
 
 The loaded-port latency targets are one 9,216-byte packet time at the port
@@ -330,6 +330,18 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
+top_dr03_list_edit_load             Rate figure 1.598% against 0.5%. Every subscriber runs
+                                    1.0% to 1.6% above its rate in the window from its 40th
+                                    release to its last, about 32 packets or 18,500 cycles.
+                                    The excess is a fixed offset of 27 to 44 bytes, well
+                                    inside the 256-byte burst, and not a rate error: with a
+                                    window of 120,000 cycles (+PACKETS=120000) the figure is
+                                    0.30%. Before the activation filter, release activations
+                                    that could not append held decisions in the start-up
+                                    drain (928 predicted slots unused against 248), which is
+                                    the likely reason the figure was met then. A measurement
+                                    that starts at a fixed time after the drain would not
+                                    depend on it.
 top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
                                     missed: 9.7% against 0.5%. With the activation filter
                                     nearly every queued activation appends, and the wake-up
@@ -339,8 +351,7 @@ top_dr09_wheel_parking_load         No committed pick below zero is left. The ra
                                     to 12% and the figure to 13.8%, so the activation queues
                                     are not the whole cause. The subscribers save tokens
                                     while their wake-ups wait and spend them in the measured
-                                    window of 26 packets. Without committed rates
-                                    (top_dr03_list_edit_load) the figure is met.
+                                    window of 26 packets.
 top_discipline,                     Exact discipline check at the top level. The model's
 top_discipline_s256_q4,             scheduler mirror does not yet follow the Interface
 top_discipline_s256_q1,             Specification, section 5.4, as it now stands for the
