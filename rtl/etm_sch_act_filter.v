@@ -50,57 +50,57 @@ module etm_sch_act_filter (
 
   localparam integer NUM_LISTS = 3;
 
-  input  wire                 clk;
-  input  wire                 rst_n;
-  input  wire                 phase;
-  input  wire                 init_active;
+  input  wire                   clk;
+  input  wire                   rst_n;
+  input  wire                   phase;
+  input  wire                   init_active;
   // Subscriber buses are 14 bits wide and smaller builds use the low bits
   /* verilator lint_off UNUSEDSIGNAL */
-  input  wire [13:0]          init_addr;
+  input  wire [SUB_W-1:0]       init_addr;
 
   // List edits and appends, priority enable writes of the table
-  input  wire                 edit_valid;
-  input  wire                 edit_remove;
-  input  wire [8:0]           edit_group;
-  input  wire [1:0]           edit_list;
-  input  wire [13:0]          edit_head;
-  input  wire                 move_valid;
-  input  wire [1:0]           move_list;
-  input  wire [511:0]         list_ne_prio;
-  input  wire [511:0]         list_ne_commit;
-  input  wire [511:0]         list_ne_excess;
-  input  wire [2:0]           app_valid;
-  input  wire [13:0]          app_sub;
-  input  wire                 prio_wr_valid;
-  input  wire [13:0]          prio_wr_sub;
-  input  wire                 prio_wr_data;
+  input  wire                   edit_valid;
+  input  wire                   edit_remove;
+  input  wire [GROUP_W-1:0]     edit_group;
+  input  wire [1:0]             edit_list;
+  input  wire [SUB_W-1:0]       edit_head;
+  input  wire                   move_valid;
+  input  wire [1:0]             move_list;
+  input  wire [NUM_GROUPS-1:0]  list_ne_prio;
+  input  wire [NUM_GROUPS-1:0]  list_ne_commit;
+  input  wire [NUM_GROUPS-1:0]  list_ne_excess;
+  input  wire [2:0]             app_valid;
+  input  wire [SUB_W-1:0]       app_sub;
+  input  wire                   prio_wr_valid;
+  input  wire [SUB_W-1:0]       prio_wr_sub;
+  input  wire                   prio_wr_data;
 
   // Notices, read in the cycle before their activation
-  input  wire                 notice_rd_valid;
-  input  wire [13:0]          notice_rd_sub;
+  input  wire                   notice_rd_valid;
+  input  wire [SUB_W-1:0]       notice_rd_sub;
   /* verilator lint_on UNUSEDSIGNAL */
-  input  wire                 cache_act_class0;
-  input  wire                 cache_act_fill;
-  output wire                 cache_act_keep;
+  input  wire                   cache_act_class0;
+  input  wire                   cache_act_fill;
+  output wire                   cache_act_keep;
 
   // Releases, read in phase 0 and pushed in phase 1
-  input  wire                 rel_act_valid;
-  input  wire [13:0]          rel_act_sub;
-  input  wire                 rel_act_commit;
-  input  wire                 rel_act_prio;
-  input  wire [33:0]          rel_act_sdep;
-  input  wire [33:0]          arr_data;
-  output wire                 rel_push;
-  output reg  [13:0]          rel_push_sub;
+  input  wire                   rel_act_valid;
+  input  wire [SUB_W-1:0]       rel_act_sub;
+  input  wire                   rel_act_commit;
+  input  wire                   rel_act_prio;
+  input  wire [33:0]            rel_act_sdep;
+  input  wire [33:0]            arr_data;
+  output wire                   rel_push;
+  output reg  [SUB_W-1:0]       rel_push_sub;
 
   // Subscriber wake-ups, read in phase 1 and pushed in phase 0
-  input  wire                 ws_act_valid;
-  input  wire [13:0]          ws_act_sub;
-  input  wire                 ws_act_live;
-  input  wire                 ws_act_peak;
-  input  wire                 ws_act_prio;
-  output wire                 ws_push;
-  output reg  [13:0]          ws_push_sub;
+  input  wire                   ws_act_valid;
+  input  wire [SUB_W-1:0]       ws_act_sub;
+  input  wire                   ws_act_live;
+  input  wire                   ws_act_peak;
+  input  wire                   ws_act_prio;
+  output wire                   ws_push;
+  output reg  [SUB_W-1:0]       ws_push_sub;
 
   // ==========================================================================
   // Membership writes
