@@ -49,8 +49,7 @@ enum {
   EV_HANDSHAKE,
   EV_TABLE,
   EV_PORT_FIELD,
-  EV_APPEND,
-  EV_PUSH
+  EV_APPEND
 };
 
 /* Decision record fields */
@@ -401,14 +400,14 @@ static void list_rotate(int s, int list) {
  * Activations
  *
  * Every rule of the activation path is kept in this section: the push cycle
- * of each source, the express choice, the repeated push, the service order,
- * the table slot and the appends of a served activation.
+ * of each source, the source filter, the express choice, the repeated push,
+ * the service order, the table slot and the appends of a served activation.
  * ------------------------------------------------------------------------- */
 enum { SOURCE_NOTICE_CLASS0 = 0, SOURCE_NOTICE, SOURCE_RELEASE, SOURCE_QUEUE_WAKE,
        SOURCE_SUB_WAKE, SOURCE_FILL };
 
 /* Push cycle after the cycle in which the source's update is applied */
-static const int source_delay[] = {1, 1, 0, 0, 0, 1};
+static const int source_delay[] = {1, 1, 1, 0, 1, 1};
 
 /* Own queue of each source */
 static const int source_queue[] = {AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WAKE, AQ_SUB_WAKE,
@@ -418,11 +417,25 @@ static const int source_queue[] = {AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WA
 #define EXPRESS_NOTICES  8
 #define EXPRESS_WAITING  4
 
+static int append_bits(int s);
+
+/* Pushes of this cycle that passed the filter */
 static struct {
   int source[PUSHES_PER_CYCLE];
   int sub[PUSHES_PER_CYCLE];
+  int prio[PUSHES_PER_CYCLE];
   int count;
 } pushes;
+
+/* Activations waiting for their push cycle */
+static struct {
+  int64_t cycle[RING];
+  int     source[RING][PUSHES_PER_CYCLE];
+  int     sub[RING][PUSHES_PER_CYCLE];
+  int     committed[RING][PUSHES_PER_CYCLE];
+  int64_t margin[RING][PUSHES_PER_CYCLE];
+  int     count[RING];
+} pending;
 
 static void aq_push(int which, int s, int64_t cycle) {
   aqueue_t *q = &d.act[which];
@@ -441,41 +454,94 @@ static void aq_push(int which, int s, int64_t cycle) {
   q->count++;
 }
 
-/* Called by the update that causes an activation, in the cycle it is applied */
-static void activate(int source, int s, int64_t cycle) {
-  event_t *event = schedule(cycle + source_delay[source], EV_PUSH);
-  event->a = source;
-  event->b = s;
-}
-
-static void gather_push(const event_t *e) {
+static void gather_push(int64_t cycle, int source, int s, int prio) {
   if (pushes.count == PUSHES_PER_CYCLE) {
-    state_error(e->cycle, "more than %d activation pushes in one cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
+    state_error(cycle, "more than %d activation pushes in one cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
     return;
   }
-  pushes.source[pushes.count] = e->a;
-  pushes.sub[pushes.count] = e->b;
+  pushes.source[pushes.count] = source;
+  pushes.sub[pushes.count] = s;
+  pushes.prio[pushes.count] = prio;
   pushes.count++;
 }
 
+/* Called by the update that causes an activation, in the cycle it is
+ * applied. A committed subscriber wake-up carries the subscriber's margin at
+ * the start of its apply cycle. A queue wake-up is pushed in its apply cycle
+ * and is not filtered. */
+static void activate(int source, int s, int64_t cycle, int committed, int64_t margin) {
+  int64_t push = cycle + source_delay[source];
+  int     slot = (int)(push % RING), i;
+  if (source_delay[source] == 0) {
+    gather_push(cycle, source, s, d.sub[s].prio);
+    return;
+  }
+  if (pending.cycle[slot] != push) {
+    pending.cycle[slot] = push;
+    pending.count[slot] = 0;
+  }
+  i = pending.count[slot];
+  if (i == PUSHES_PER_CYCLE) {
+    state_error(cycle, "more than %d activations for one push cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
+    return;
+  }
+  pending.source[slot][i] = source;
+  pending.sub[slot][i] = s;
+  pending.committed[slot][i] = committed;
+  pending.margin[slot][i] = margin;
+  pending.count[slot]++;
+}
+
+/* Source filter on S(X), run at the start of the push cycle X before any of
+ * its updates. The priority enable for the express choice is read here too. */
+static void filter_pushes(int64_t cycle) {
+  int slot = (int)(cycle % RING);
+  if (pending.cycle[slot] != cycle) return;
+  for (int i = 0; i < pending.count[slot]; i++) {
+    int    source = pending.source[slot][i], s = pending.sub[slot][i];
+    sub_t *n = &d.sub[s];
+    int    keep = 1;
+    switch (source) {
+      case SOURCE_NOTICE_CLASS0:
+        keep = n->prio ? !n->member[LIST_PRIO]
+                       : !n->member[LIST_COMMITTED] && !n->member[LIST_EXCESS];
+        break;
+      case SOURCE_NOTICE: keep = !n->member[LIST_COMMITTED] && !n->member[LIST_EXCESS]; break;
+      case SOURCE_RELEASE: keep = append_bits(s) != 0; break;
+      case SOURCE_SUB_WAKE:
+        if (pending.committed[slot][i])
+          keep = pending.margin[slot][i] >= 0 && !n->member[LIST_COMMITTED];
+        else
+          keep = !((n->member[LIST_COMMITTED] || n->member[LIST_EXCESS]) &&
+                   (n->member[LIST_PRIO] || !n->prio));
+        break;
+      default: break;
+    }
+    if (d.verbose > 1 && !keep)
+      printf("MODEL @%lld: activation of subscriber %d from source %d dropped\n",
+             (long long)cycle, s, source);
+    if (keep) gather_push(cycle, source, s, n->prio);
+  }
+  pending.count[slot] = 0;
+  pending.cycle[slot] = -1;
+}
+
 /* The express limits are read at the start of the cycle, before the pushes
- * and the service of that cycle. A subscriber wake-up takes the express queue
- * ahead of a queue wake-up of the same cycle. */
+ * and the service of that cycle. One push per cycle takes the express queue,
+ * a release ahead of a queue wake-up, because the release is gathered first. */
 static void apply_pushes(int64_t cycle) {
   int room = d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count < EXPRESS_NOTICES &&
              d.act[AQ_EXPRESS].count < EXPRESS_WAITING;
-  int sub_wake_express = 0;
-
-  for (int i = 0; i < pushes.count; i++)
-    if (pushes.source[i] == SOURCE_SUB_WAKE && d.sub[pushes.sub[i]].prio) sub_wake_express = 1;
 
   for (int i = 0; i < pushes.count; i++) {
     int source = pushes.source[i], s = pushes.sub[i];
     int which = source_queue[source];
-    int wake = source == SOURCE_QUEUE_WAKE || source == SOURCE_SUB_WAKE;
-    if ((source == SOURCE_RELEASE || wake) && d.sub[s].prio && room &&
-        !(source == SOURCE_QUEUE_WAKE && sub_wake_express))
+    int express = source == SOURCE_RELEASE || source == SOURCE_QUEUE_WAKE ||
+                  source == SOURCE_SUB_WAKE;
+    if (express && pushes.prio[i] && room) {
       which = AQ_EXPRESS;
+      room = 0;
+    }
     if (d.verbose > 1)
       printf("MODEL @%lld: activation of subscriber %d in queue %d\n", (long long)cycle, s, which);
     aq_push(which, s, cycle);
@@ -634,6 +700,10 @@ void disc_reset(void) {
     d.handshake_debit[p] = 0;
   }
   pushes.count = 0;
+  for (int i = 0; i < RING; i++) {
+    pending.cycle[i] = -1;
+    pending.count[i] = 0;
+  }
   for (int i = 0; i < AQ_COUNT; i++) d.act[i].head = d.act[i].count = 0;
   d.expect_bits = 0;
   d.expect_sub = -1;
@@ -855,7 +925,7 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
 
   if (margin_queue(e->a) >= 0 && margin_sub(e->b) >= 0 &&
       (queue_before < 0 || sub_before < 0 || (committed_before < 0 && s->committed >= 0)))
-    activate(SOURCE_RELEASE, e->b, cycle);
+    activate(SOURCE_RELEASE, e->b, cycle, 0, 0);
 }
 
 static void apply_group_wake(const event_t *e, int64_t cycle) {
@@ -884,6 +954,7 @@ static void take_wake(const event_t *e, int64_t cycle) {
   next->d = count == 0;
   next->value[0] = e->value[0];
   next->value[1] = e->value[1];
+  next->value[2] = e->a == 0 ? 0 : margin_sub(e->b);
 }
 
 static void apply_node_wake(const event_t *e, int64_t cycle) {
@@ -903,7 +974,7 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     check_wake(e, cycle);
     q->peak = e->value[0];
     q->flight = 0;
-    activate(SOURCE_QUEUE_WAKE, s, cycle);
+    activate(SOURCE_QUEUE_WAKE, s, cycle, 0, 0);
   } else {
     sub_t *s = &d.sub[e->b];
     if (e->c) {
@@ -916,7 +987,7 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     } else {
       applied = 0;
     }
-    if (applied) activate(SOURCE_SUB_WAKE, e->b, cycle);
+    if (applied && e->value[0] >= 0) activate(SOURCE_SUB_WAKE, e->b, cycle, e->c, e->value[2]);
   }
 }
 
@@ -927,7 +998,7 @@ static void apply_notice(const event_t *e, int64_t cycle) {
   d.sub[s].arrivals[k == 0 ? 0 : 1]++;
   if (q->uncached == 0 && q->cached < CACHE_DEPTH) {
     q->cached++;
-    if (q->cached == 1) activate(k == 0 ? SOURCE_NOTICE_CLASS0 : SOURCE_NOTICE, s, cycle);
+    if (q->cached == 1) activate(k == 0 ? SOURCE_NOTICE_CLASS0 : SOURCE_NOTICE, s, cycle, 0, 0);
   } else {
     q->uncached++;
   }
@@ -958,7 +1029,7 @@ static void apply_fill(const event_t *e, int64_t cycle) {
   }
   q->uncached--;
   q->cached++;
-  if (q->cached == 1) activate(SOURCE_FILL, sub_of(e->a), cycle);
+  if (q->cached == 1) activate(SOURCE_FILL, sub_of(e->a), cycle, 0, 0);
 }
 
 static void apply_table(const event_t *e) {
@@ -999,7 +1070,7 @@ static void updates(int64_t cycle, int last_kind) {
       case EV_TABLE: apply_table(e); break;
       case EV_PORT_FIELD: d.group[e->b].port = e->c; break;
       case EV_APPEND: check_appends(cycle, e->a, e->b); break;
-      default: gather_push(e); break;
+      default: break;
     }
     free(e);
   }
@@ -1583,6 +1654,7 @@ static void port_budget(int64_t cycle) {
 }
 
 static void step(int64_t cycle) {
+  filter_pushes(cycle);
   take_fill(cycle);
   if ((cycle & 1) == 0) {
     decision_t *x;
@@ -1596,7 +1668,7 @@ static void step(int64_t cycle) {
         x->live = 0;
       }
     }
-    updates(cycle, EV_PUSH);
+    updates(cycle, EV_APPEND);
     if (d.expect_cycle == cycle) check_appends(cycle, 0, -1);
   } else {
     decision_t *sub_stage = slot(cycle + 1);
@@ -1621,7 +1693,7 @@ static void step(int64_t cycle) {
       finish(sub_stage);
       sub_stage->live = 0;
     }
-    updates(cycle, EV_PUSH);
+    updates(cycle, EV_APPEND);
     serve_activation(cycle);
     for (int g = 0; g < NUM_GROUPS; g++)
       if (empty[g] && d.group[g].updated != cycle) d.group[g].fresh = 1;
