@@ -842,6 +842,9 @@ void disc_headroom(int64_t now, int tag, const int64_t value[6]) {
 void disc_wake(int64_t now, int level, int node, int kind, int64_t value) {
   event_t *event;
   if (value < 0) state_error(now, "wake-up of level %d node %d with headroom %d", level, node, (int)value);
+  if (etm_bucket_wake_allowed(level, node, kind, now) == 0)
+    state_error(now, "wake-up of kind %d of level %d node %d taken after a release that left its "
+                "bucket at or above zero", kind, level, node);
 
   if (level == 2) {
     event = schedule(now, EV_GROUP_WAKE);

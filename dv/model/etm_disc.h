@@ -17,6 +17,7 @@ int etm_cfg_port_burst(int port);
 int etm_cfg_mode_100g(void);
 int etm_cfg_enabled(void);
 int64_t etm_bucket_high(int level, int index, int committed, int64_t now);
+int     etm_bucket_wake_allowed(int level, int index, int committed, int64_t now);
 
 /* ----------------------------------------------------------------------------
  * Bucket values after a release, whole bytes, as a range

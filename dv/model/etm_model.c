@@ -130,8 +130,7 @@ typedef struct {
 typedef struct {
   uint32_t entry[4];      /* configuration entry as written */
   uint32_t shadow[4];     /* shadow rate, burst and weight fields */
-  uint32_t entry_late[4]; /* codes of the second scenario while a commit is open */
-  int      late_open;
+  int      cutover;       /* open rate write, or -1 */
   int64_t  peak;          /* 1/256 bytes */
   int64_t  committed;
   int64_t  ts;
@@ -158,6 +157,10 @@ typedef struct {
   int64_t  picks;
   int64_t  committed_picks;
   int64_t  peak_excess;   /* largest overshoot beyond rate x T + burst */
+  int64_t  bucket_release;       /* handshake of the latest release */
+  int64_t  before_high[2];       /* peak and committed refilled to it, before its debit */
+  int64_t  park_release[2][2];   /* latest release that may leave the bucket below zero */
+  int64_t  cancel_release[2][2]; /* latest release that leaves it at or above zero */
 } node_t;
 
 /* Faults that a test plants in a followed table, as the registers must show
@@ -492,12 +495,19 @@ static void node_defaults(int level, node_t *n) {
   n->ts_alt = 0;
   n->headroom_since = -1;
   n->first_release = -1;
+  n->cutover = -1;
+  n->bucket_release = -1;
+  for (int i = 0; i < 4; i++) {
+    n->park_release[i / 2][i % 2] = -1;
+    n->cancel_release[i / 2][i % 2] = -1;
+  }
   for (int i = 0; i < RECENT_DEPTH; i++) n->recent_time[i] = -1000000;
   n->last_release = -1;
 }
 
 static int sub_of(int queue) { return queue / m.queues_per_sub; }
 static void counter_reset(void);
+static void cutover_reset(void);
 static int group_of_sub(int sub) { return m.nodes[ETM_LEVEL_SUB][sub].entry[0] & 0x1FF; }
 static int port_of_group(int group) {
   if (m.ctrl & 2) return 0;
@@ -536,6 +546,7 @@ static void free_state(void) {
 void etm_model_reset(void) {
   int counts[NUM_LEVELS] = {m.queues, m.subscribers, NUM_GROUPS};
   free_state();
+  cutover_reset();
   for (int level = 0; level < NUM_LEVELS; level++) {
     m.node_count[level] = counts[level];
     m.nodes[level] = (node_t *)malloc(sizeof(node_t) * counts[level]);
@@ -1110,45 +1121,164 @@ static uint32_t field(int64_t low, int64_t high, int lsb, int width) {
   return (uint32_t)(value & ((1ULL << width) - 1));
 }
 
-/* Codes of the second scenario: the old entry while a commit is open */
-static const node_t *late_codes(const node_t *n, node_t *copy) {
-  if (!n->late_open) return n;
-  memcpy(copy->entry, n->entry_late, sizeof(copy->entry));
-  return copy;
+/* ----------------------------------------------------------------------------
+ * Cut-over of a rate write
+ * ------------------------------------------------------------------------- */
+#define CUTOVERS          8
+#define CUTOVER_RELEASES  256
+
+/* A configuration write or a commit switches a node's codes at one cycle a
+ * of its window. Every release with its handshake before a uses the old
+ * codes, the write then refills to a at the old rates and caps at the new
+ * bursts, and every later release uses the new codes. The model runs every
+ * a of the window from both scenarios held at the opening, because the
+ * bucket is not monotonic in a once a cap is involved. */
+typedef struct {
+  int      used, waiting, level, index;
+  int64_t  start;
+  uint32_t old_entry[4], new_entry[4];
+  int64_t  peak[2], committed[2], ts[2];
+  int      count;
+  int64_t  time[CUTOVER_RELEASES];
+  int      debit[CUTOVER_RELEASES];
+  int      committed_flag[CUTOVER_RELEASES];
+} cutover_t;
+
+static cutover_t cutovers[CUTOVERS];
+
+static void cutover_reset(void) { memset(cutovers, 0, sizeof(cutovers)); }
+
+static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int64_t ts,
+                             int debit, int committed, int64_t now);
+
+/* Buckets at time until with the cut-over at a, or never when a < 0 */
+static void cutover_path(const cutover_t *w, int scenario, int64_t a, int64_t until,
+                         int after_release, int64_t *peak, int64_t *committed) {
+  node_t  codes;
+  int64_t p = w->peak[scenario], c = w->committed[scenario], ts = w->ts[scenario];
+  int     switched = 0;
+  memcpy(codes.entry, w->old_entry, sizeof(codes.entry));
+  for (int i = 0; i <= w->count; i++) {
+    int64_t next = i < w->count ? w->time[i] : until;
+    if (i < w->count && next > until) next = until;
+    if (!switched && a >= 0 && a <= next && a <= until) {
+      p = refill(p, peak_burst(&codes), peak_rate(&codes), a - ts);
+      c = refill(c, committed_burst(&codes), committed_rate(&codes), a - ts);
+      memcpy(codes.entry, w->new_entry, sizeof(codes.entry));
+      if (p > peak_burst(&codes)) p = peak_burst(&codes);
+      if (c > committed_burst(&codes)) c = committed_burst(&codes);
+      ts = a;
+      switched = 1;
+    }
+    if (i == w->count || w->time[i] > until) break;
+    scenario_release(&codes, &p, &c, ts, w->debit[i], w->committed_flag[i], w->time[i]);
+    ts = w->time[i];
+  }
+  if (after_release && until == ts) {
+    *peak = p;
+    *committed = c;
+    return;
+  }
+  *peak = refill(p, peak_burst(&codes), peak_rate(&codes), until - ts);
+  *committed = refill(c, committed_burst(&codes), committed_rate(&codes), until - ts);
 }
 
-/* Largest and smallest value over the two scenarios of a node */
+/* Smallest and largest bucket at time until over every cut-over up to
+ * last, and over no cut-over yet when pending is set */
+static void cutover_range(const cutover_t *w, int64_t until, int64_t last, int pending,
+                          int after_release, int64_t low[2], int64_t high[2]) {
+  low[0] = low[1] = INT64_MAX;
+  high[0] = high[1] = INT64_MIN;
+  for (int scenario = 0; scenario < 2; scenario++) {
+    for (int64_t a = pending ? -1 : w->start; a <= last; a = a < 0 ? w->start : a + 1) {
+      int64_t value[2];
+      cutover_path(w, scenario, a, until, after_release, &value[0], &value[1]);
+      for (int k = 0; k < 2; k++) {
+        if (value[k] < low[k]) low[k] = value[k];
+        if (value[k] > high[k]) high[k] = value[k];
+      }
+    }
+  }
+}
+
+/* Buckets refilled to now. Just after a release at now they are taken as
+ * the release left them, since an unlimited rate would refill them to the
+ * burst again. */
+static void node_range(const node_t *n, int64_t now, int after_release, int64_t low[2],
+                       int64_t high[2]) {
+  int64_t a, b;
+  if (n->cutover >= 0) {
+    const cutover_t *w = &cutovers[n->cutover];
+    cutover_range(w, now, now, 1, after_release, low, high);
+    return;
+  }
+  if (!after_release) {
+    a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
+    b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
+    low[0] = a < b ? a : b;
+    high[0] = a < b ? b : a;
+    a = refill(n->committed, committed_burst(n), committed_rate(n), now - n->ts);
+    b = refill(n->committed_alt, committed_burst(n), committed_rate(n), now - n->ts_alt);
+    low[1] = a < b ? a : b;
+    high[1] = a < b ? b : a;
+    return;
+  }
+  a = now > n->ts ? refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts) : n->peak;
+  b = now > n->ts_alt ? refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt)
+                      : n->peak_alt;
+  low[0] = a < b ? a : b;
+  high[0] = a < b ? b : a;
+  a = now > n->ts ? refill(n->committed, committed_burst(n), committed_rate(n), now - n->ts)
+                  : n->committed;
+  b = now > n->ts_alt
+          ? refill(n->committed_alt, committed_burst(n), committed_rate(n), now - n->ts_alt)
+          : n->committed_alt;
+  low[1] = a < b ? a : b;
+  high[1] = a < b ? b : a;
+}
+
+/* Largest and smallest value over every scenario of a node */
 static int64_t peak_now(const node_t *n, int64_t now) {
-  node_t        copy;
-  const node_t *late = late_codes(n, &copy);
-  int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
-  int64_t b = refill(n->peak_alt, peak_burst(late), peak_rate(late), now - n->ts_alt);
-  return a > b ? a : b;
+  int64_t low[2], high[2];
+  node_range(n, now, 0, low, high);
+  return high[0];
 }
 
 static int64_t peak_low(const node_t *n, int64_t now) {
-  node_t        copy;
-  const node_t *late = late_codes(n, &copy);
-  int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
-  int64_t b = refill(n->peak_alt, peak_burst(late), peak_rate(late), now - n->ts_alt);
-  return a < b ? a : b;
+  int64_t low[2], high[2];
+  node_range(n, now, 0, low, high);
+  return low[0];
 }
 
 static int64_t committed_now(const node_t *n, int64_t now) {
-  node_t        copy;
-  const node_t *late = late_codes(n, &copy);
-  int64_t a = refill(n->committed, committed_burst(n), committed_rate(n), now - n->ts);
-  int64_t b = refill(n->committed_alt, committed_burst(late), committed_rate(late),
-                     now - n->ts_alt);
-  return a > b ? a : b;
+  int64_t low[2], high[2];
+  node_range(n, now, 0, low, high);
+  return high[1];
 }
 
-/* Largest bucket value at a wake-up, whole bytes, for the wake-up check */
+/* Largest bucket value at a wake-up, whole bytes, for the wake-up check. A
+ * release whose handshake is in the wake-up's own cycle can be missing from
+ * the wake-up, so the bucket before its debit is taken. */
 int64_t etm_bucket_high(int level, int index, int committed, int64_t now) {
   const node_t *n;
   if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return 0;
   n = &m.nodes[level][index];
+  if (n->bucket_release == now) return n->before_high[committed ? 1 : 0] >> 8;
   return (committed ? committed_now(n, now) : peak_now(n, now)) >> 8;
+}
+
+/* A wake-up of a kind taken in cycle w needs a release before w that may
+ * have left that bucket below zero, and no later release before w that left
+ * it at or above zero, because such a release cancels the older wake-ups.
+ * Gives 1 when allowed, 0 when cancelled, -1 with no release to judge by. */
+int etm_bucket_wake_allowed(int level, int index, int committed, int64_t now) {
+  const node_t *n;
+  int           set, kind = committed ? 1 : 0;
+  if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return -1;
+  n = &m.nodes[level][index];
+  set = n->bucket_release == now ? 1 : 0;
+  if (n->park_release[set][kind] < 0 && n->cancel_release[set][kind] < 0) return -1;
+  return n->park_release[set][kind] > n->cancel_release[set][kind];
 }
 
 static int debit_of(int queue, int length, int port) {
@@ -1477,16 +1607,37 @@ static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int6
 }
 
 static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
-  node_t copy;
+  int64_t low[2], high[2];
+  node_range(n, now, 0, low, high);
+  n->before_high[0] = high[0];
+  n->before_high[1] = high[1];
+  n->bucket_release = now;
+  if (n->cutover >= 0) {
+    cutover_t *w = &cutovers[n->cutover];
+    if (w->count == CUTOVER_RELEASES) {
+      fail(now, "more than %d releases inside one rate write", CUTOVER_RELEASES);
+    } else {
+      w->time[w->count] = now;
+      w->debit[w->count] = debit;
+      w->committed_flag[w->count] = committed;
+      w->count++;
+    }
+  }
   scenario_release(n, &n->peak, &n->committed, n->ts, debit, committed, now);
-  scenario_release(late_codes(n, &copy), &n->peak_alt, &n->committed_alt, n->ts_alt, debit,
-                   committed, now);
+  scenario_release(n, &n->peak_alt, &n->committed_alt, n->ts_alt, debit, committed, now);
   n->ts = now;
   n->ts_alt = now;
   n->ts_known = 1;
   if (n->headroom_since < 0) n->headroom_since = now;
   n->peak_exact = n->peak == n->peak_alt;
   n->committed_exact = n->committed == n->committed_alt;
+  node_range(n, now, 1, low, high);
+  for (int kind = 0; kind < 2; kind++) {
+    n->park_release[1][kind] = n->park_release[0][kind];
+    n->cancel_release[1][kind] = n->cancel_release[0][kind];
+    if (low[kind] < 0) n->park_release[0][kind] = now;
+    else n->cancel_release[0][kind] = now;
+  }
   if (committed) {
     n->recent_time[n->recent_pos] = now;
     n->recent_debit[n->recent_pos] = debit;
@@ -1494,13 +1645,24 @@ static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
   }
 }
 
-/* Whole bytes rounded down, over both scenarios of a write */
-static void release_headroom(const node_t *n, int level, disc_headroom_t *h) {
-  int64_t plo = n->peak < n->peak_alt ? n->peak : n->peak_alt;
-  int64_t phi = n->peak < n->peak_alt ? n->peak_alt : n->peak;
-  int64_t clo = n->committed < n->committed_alt ? n->committed : n->committed_alt;
-  int64_t chi = n->committed < n->committed_alt ? n->committed_alt : n->committed;
+/* Whole bytes rounded down, over every scenario of a write */
+static void release_headroom(const node_t *n, int level, int64_t now, disc_headroom_t *h) {
+  int64_t low[2], high[2];
+  int64_t plo, phi, clo, chi;
   int     committed_zero = ((committed_rate(n) >> 11) & 0x1F) == 0;
+  int     either_zero = committed_zero;
+  node_range(n, now, 1, low, high);
+  plo = low[0];
+  phi = high[0];
+  clo = low[1];
+  chi = high[1];
+
+  /* Inside a rate write either code can hold */
+  if (n->cutover >= 0) {
+    int new_zero = ((cutovers[n->cutover].new_entry[1] >> 27) & 0x1F) == 0;
+    either_zero = committed_zero || new_zero;
+    committed_zero = committed_zero && new_zero;
+  }
   /* Between two scenarios the design truncates its refill at a cycle in
      between, which can land one fraction step outside either of them */
   if (plo != phi) {
@@ -1515,6 +1677,10 @@ static void release_headroom(const node_t *n, int level, disc_headroom_t *h) {
   h->high[2 * level] = phi >> 8;
   h->low[2 * level + 1] = committed_zero ? -1 : clo >> 8;
   h->high[2 * level + 1] = committed_zero ? -1 : chi >> 8;
+  if (either_zero && !committed_zero) {
+    if (h->low[2 * level + 1] > -1) h->low[2 * level + 1] = -1;
+    if (h->high[2 * level + 1] < -1) h->high[2 * level + 1] = -1;
+  }
 }
 
 /* Output in any window stays within rate x T + burst + one packet */
@@ -1635,7 +1801,7 @@ int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enq
   {
     disc_headroom_t headroom;
     for (int level = 0; level < NUM_LEVELS; level++)
-      release_headroom(&m.nodes[level][ids[level]], level, &headroom);
+      release_headroom(&m.nodes[level][ids[level]], level, now, &headroom);
     disc_release_result(&headroom);
   }
 
@@ -1672,35 +1838,108 @@ static int node_busy(int level, int index, int64_t now) {
   return 0;
 }
 
-/* Bucket state after a configuration write, applied at an unknown cycle
- * between the request and the response: the first scenario applies it at
- * the request, the second at the response. */
 static int settled(int64_t value, int64_t burst, uint32_t code) {
   uint32_t exponent = (code >> 11) & 0x1F;
   return value >= burst || exponent == 0 || exponent == 31;
 }
 
-static void config_buckets(node_t *n, const uint32_t *old_entry, int64_t start, int64_t end) {
-  int64_t pburst = peak_burst(n), cburst = committed_burst(n);
-  node_t  old = *n;
-  int64_t p_early, p_late, c_early, c_late;
-  memcpy(old.entry, old_entry, sizeof(old.entry));
-  p_early = refill(old.peak, peak_burst(&old), peak_rate(&old), start - old.ts);
-  c_early = refill(old.committed, committed_burst(&old), committed_rate(&old), start - old.ts);
-  p_late = refill(old.peak_alt, peak_burst(&old), peak_rate(&old), end - old.ts_alt);
-  c_late = refill(old.committed_alt, committed_burst(&old), committed_rate(&old), end - old.ts_alt);
-  n->peak = p_early < pburst ? p_early : pburst;
-  n->committed = c_early < cburst ? c_early : cburst;
-  n->peak_alt = p_late < pburst ? p_late : pburst;
-  n->committed_alt = c_late < cburst ? c_late : cburst;
-  n->ts = start;
-  n->ts_alt = end;
+static void cutover_start(node_t *n, cutover_t *w, int64_t start) {
+  w->waiting = 0;
+  w->start = start;
+  w->count = 0;
+  memcpy(w->old_entry, n->entry, sizeof(w->old_entry));
+  w->peak[0] = n->peak;
+  w->committed[0] = n->committed;
+  w->ts[0] = n->ts;
+  w->peak[1] = n->peak_alt;
+  w->committed[1] = n->committed_alt;
+  w->ts[1] = n->ts_alt;
+  n->peak_exact = 0;
+  n->committed_exact = 0;
   n->ts_known = 0;
-  n->peak_exact = n->peak == n->peak_alt && settled(n->peak, pburst, peak_rate(n));
-  n->committed_exact =
-      n->committed == n->committed_alt && settled(n->committed, cburst, committed_rate(n));
-  n->bound_valid = 0;
-  n->headroom_since = -1;
+}
+
+/* Opens the window of a rate write at its start. The node keeps the old
+ * codes, and its own buckets follow the write not yet applied. A write that
+ * meets an open one on the same node waits behind it, because commits and
+ * table commands are applied in handshake order. */
+static void cutover_open(int level, int index, const uint32_t *new_entry, int64_t start) {
+  node_t    *n = &m.nodes[level][index];
+  cutover_t *w = NULL;
+  int        slot = -1;
+  for (int i = 0; i < CUTOVERS && slot < 0; i++)
+    if (!cutovers[i].used) slot = i;
+  if (slot < 0) {
+    fail(start, "more than %d rate writes open", CUTOVERS);
+    return;
+  }
+  w = &cutovers[slot];
+  w->used = 1;
+  w->level = level;
+  w->index = index;
+  memcpy(w->new_entry, new_entry, sizeof(w->new_entry));
+  if (n->cutover >= 0) {
+    w->waiting = 1;
+    return;
+  }
+  n->cutover = slot;
+  cutover_start(n, w, start);
+}
+
+/* Closes the window at its end. An applied write leaves the smallest and
+ * the largest bucket over every cut-over cycle as the node's two scenarios,
+ * which later refills and debits keep in order. */
+static void cutover_close(node_t *n, int64_t end, int applied) {
+  cutover_t *w;
+  int64_t    low[2], high[2];
+  if (n->cutover < 0) return;
+  w = &cutovers[n->cutover];
+  n->cutover = -1;
+  w->used = 0;
+  if (!applied) {
+    n->peak_exact = n->peak == n->peak_alt;
+    n->committed_exact = n->committed == n->committed_alt;
+  } else {
+    cutover_range(w, end, end, 0, 0, low, high);
+    memcpy(n->entry, w->new_entry, sizeof(n->entry));
+    n->peak = low[0];
+    n->peak_alt = high[0];
+    n->committed = low[1];
+    n->committed_alt = high[1];
+    n->ts = end;
+    n->ts_alt = end;
+    n->ts_known = 0;
+    n->peak_exact = n->peak == n->peak_alt && settled(n->peak, peak_burst(n), peak_rate(n));
+    n->committed_exact = n->committed == n->committed_alt &&
+                         settled(n->committed, committed_burst(n), committed_rate(n));
+    n->bound_valid = 0;
+    n->headroom_since = -1;
+  }
+
+  /* A write waiting on the node opens now */
+  for (int i = 0; i < CUTOVERS; i++) {
+    cutover_t *next = &cutovers[i];
+    if (!next->used || !next->waiting || &m.nodes[next->level][next->index] != n) continue;
+    n->cutover = i;
+    cutover_start(n, next, end);
+    break;
+  }
+}
+
+/* Rate or burst fields of a table write, seen at its handshake */
+static void cutover_accept(uint32_t command, int64_t start) {
+  int      table = command & 0xF;
+  int      index = m.tbl_index & 0xFFFF;
+  int      level = table % 3;
+  node_t  *n;
+  uint32_t masked[4];
+  if (!((command >> 8) & 1) || table >= 3 || index >= m.node_count[level]) return;
+  n = &m.nodes[level][index];
+  for (int i = 0; i < 4; i++) masked[i] = m.tbl_data[i] & entry_mask[level][i];
+  if (masked[1] == n->entry[1] && masked[2] == n->entry[2]) return;
+  masked[0] = n->entry[0];
+  masked[3] = n->entry[3];
+  cutover_open(level, index, masked, start);
 }
 
 static int table_command(uint32_t command, int64_t start, int64_t end, int *either) {
@@ -1780,9 +2019,13 @@ static void table_apply(uint32_t command, int64_t start, int64_t end) {
   uint32_t old[4];
   for (int i = 0; i < 4; i++) n->shadow[i] = m.tbl_data[i] & shadow_mask[i];
   if (table >= TBL_QUEUE_SHADOW) return;
+  int      opened = n->cutover >= 0;
+  (void)start;
   memcpy(old, n->entry, sizeof(old));
+  cutover_close(n, end, 1);
   for (int i = 0; i < 4; i++) n->entry[i] = m.tbl_data[i] & entry_mask[level][i];
-  if (old[1] != n->entry[1] || old[2] != n->entry[2]) config_buckets(n, old, start, end);
+  if ((old[1] != n->entry[1] || old[2] != n->entry[2]) && !opened)
+    fail(end, "rate write of level %d node %d seen at its response only", level, index);
 }
 
 /* ----------------------------------------------------------------------------
@@ -1820,13 +2063,10 @@ static void commit_accept(uint32_t word, int64_t now) {
 
 /* The write of a commit opens at its token engine request and closes at the
  * end of the command, and the buckets take the new codes at one cycle of
- * that window. The first scenario applies the commit at the opening, the
- * second keeps the old codes until the closing, so every bucket value after
- * the commit lies between the two. */
+ * that window (a cut-over, above). */
 int etm_model_commit_open(int64_t start, int level, int index) {
   node_t  *n;
-  uint32_t old[4];
-  int64_t  p, c;
+  uint32_t entry[4];
   int      errors = 0;
   evaluate_until(start, start);
   if (m.shd_count == 0) return fail(start, "commit of level %d node %d was never accepted", level, index);
@@ -1836,16 +2076,9 @@ int etm_model_commit_open(int64_t start, int level, int index) {
   level = m.shd_level[0];
   index = m.shd_index[0];
   n = &m.nodes[level][index];
-  memcpy(old, n->entry, sizeof(old));
-  memcpy(n->entry_late, old, sizeof(old));
-  n->late_open = 1;
-  for (int i = 0; i < 4; i++) n->entry[i] = (n->entry[i] & ~shadow_mask[i]) | n->shadow[i];
-  p = refill(n->peak, burst_of(old[2] & 0xFFF), old[1] & 0xFFFF, start - n->ts);
-  c = refill(n->committed, burst_of((old[2] >> 16) & 0xFFF), old[1] >> 16, start - n->ts);
-  n->peak = p < peak_burst(n) ? p : peak_burst(n);
-  n->committed = c < committed_burst(n) ? c : committed_burst(n);
-  n->ts = start;
-  n->ts_known = 0;
+  for (int i = 0; i < 4; i++) entry[i] = (n->entry[i] & ~shadow_mask[i]) | n->shadow[i];
+  cutover_open(level, index, entry, start);
+  n->entry[3] = entry[3];
   n->bound_valid = 0;
   n->headroom_since = -1;
   return errors;
@@ -1853,9 +2086,7 @@ int etm_model_commit_open(int64_t start, int level, int index) {
 
 int etm_model_commit(int64_t start, int64_t end, int level, int index) {
   node_t  *n;
-  node_t   copy;
-  const node_t *late;
-  int64_t  p, c;
+  uint32_t entry[4];
   (void)start;
   evaluate_until(end, end);
   m.shd_event = end;
@@ -1869,17 +2100,10 @@ int etm_model_commit(int64_t start, int64_t end, int level, int index) {
   m.shd_count--;
   m.shd_applied = (m.shd_applied + 1) & 0xFFFF;
   n = &m.nodes[level][index];
-  if (!n->late_open) return fail(end, "commit of level %d node %d closed but never opened", level, index);
-  late = late_codes(n, &copy);
-  p = refill(n->peak_alt, peak_burst(late), peak_rate(late), end - n->ts_alt);
-  c = refill(n->committed_alt, committed_burst(late), committed_rate(late), end - n->ts_alt);
-  n->late_open = 0;
-  n->peak_alt = p < peak_burst(n) ? p : peak_burst(n);
-  n->committed_alt = c < committed_burst(n) ? c : committed_burst(n);
-  n->ts_alt = end;
-  n->peak_exact = n->peak == n->peak_alt && settled(n->peak, peak_burst(n), peak_rate(n));
-  n->committed_exact = n->committed == n->committed_alt &&
-                       settled(n->committed, committed_burst(n), committed_rate(n));
+  if (n->cutover < 0) return fail(end, "commit of level %d node %d closed but never opened", level, index);
+  memcpy(entry, cutovers[n->cutover].new_entry, sizeof(entry));
+  cutover_close(n, end, 1);
+  memcpy(n->entry, entry, sizeof(entry));
   return 0;
 }
 
@@ -1987,6 +2211,10 @@ void etm_model_reg_accept(int addr, int data, int strb, int64_t now) {
     commit_accept(merge(m.shd_commit, (uint32_t)data, strb) & 0x3FFFF, now);
     return;
   }
+  if (addr == REG_TBL_CMD) {
+    cutover_accept(merge(m.tbl_cmd, (uint32_t)data, strb) & 0x30F, now);
+    return;
+  }
   if (addr != REG_CTRL) return;
   m.ctrl_pending = 1;
   m.ctrl_pending_value = merge(m.ctrl, (uint32_t)data, strb) & 3;
@@ -2056,6 +2284,8 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
       if (either && resp == RESP_SLVERR) result = TBL_NODE_BUSY;
       expect = result == TBL_OK ? RESP_OKAY : RESP_SLVERR;
       if (result == TBL_OK && ((command >> 8) & 1)) table_apply(command, start, end);
+      else if ((command & 0xF) < 3 && (int)(m.tbl_index & 0xFFFF) < m.node_count[(command & 0xF) % 3])
+        cutover_close(&m.nodes[(command & 0xF) % 3][m.tbl_index & 0xFFFF], end, 0);
       m.tbl_status = (uint32_t)result << 1;
       break;
     }
