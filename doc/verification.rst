@@ -487,9 +487,6 @@ top_dr09_wheel_parking_load         No committed pick below zero is left. The ra
                                     are not the whole cause. The subscribers save tokens
                                     while their wake-ups wait and spend them in the measured
                                     window of 26 packets.
-top_discipline_dry_s256_q4,         The exact discipline check departs at the port select,
-top_discipline_dry_s2k_q8,          for the same cause as top_discipline. No committed
-top_discipline_dense_full_pool      wake-up above its bucket is left.
 Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
                                     POOL_SIZE) cannot occur as the Interface Specification,
                                     section 4, orders the checks. FREE is then 0, so the
@@ -501,19 +498,17 @@ Priority pool drop                  Reason 9 for a priority descriptor (USED at 
                                     the reset values a full store drops with reason 7.
                                     Either the clause is removed or the pool check is moved
                                     ahead of the dynamic one.
-top_dr10_committed_split            Committed wake-ups of subscriber 1 applied with headroom
-                                    21 to 32 bytes while its committed bucket is 31 to 42
-                                    bytes below zero, 32 times, as in the dry and dense
-                                    discipline tests. Every decision matches the model.
-top_config_under_traffic            Reference model fault. A release of subscriber 0 falls
-                                    between the handshake and the response of the write of
-                                    its rates, and the model's two bucket scenarios for the
-                                    write (applied at the handshake or at the response) do
-                                    not place the release after the early one. Its committed
-                                    range is then 1 to 2 bytes too high for the 49 headroom
-                                    returns that follow, whose values fit a write applied
-                                    within the stated window. Every decision matches the
-                                    model.
+top_dr10_committed_split            Committed share 0.696 against 0.75, an error of 7.25%
+                                    against 2%. Group 0 runs at 10 Gb/s with subscriber 1
+                                    committed at 5 Gb/s and subscriber 0 at none, both
+                                    backlogged with 64-byte packets. Subscriber 1 gets 1,218
+                                    committed and 474 excess picks and subscriber 0 gets 739
+                                    excess picks, so the committed half is met and the
+                                    excess is not split by weight. Every decision, headroom
+                                    return and wake-up matches the model, so no pick is
+                                    wrong. The shortfall comes from the discipline of
+                                    section 5.4 itself or from the cycles of the wake-ups,
+                                    which the model takes from the design.
 Timing                              ``make synth``: the scheduler misses the clock by 143 ps
                                     and etm_top by 80 ps in the estimate at the default
                                     build, on one path of the scheduler, from the cached
