@@ -478,7 +478,7 @@ top_dr03_list_edit_load             Rate figure 1.598% against 0.5%. Every subsc
                                     that starts at a fixed time after the drain would not
                                     depend on it.
 top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
-                                    missed: 9.7% against 0.5%. With the activation filter
+                                    missed: 9.5% against 0.5%. With the activation filter
                                     nearly every queued activation appends, and the wake-up
                                     ready is low in 17% of cycles (40% before the filter),
                                     yet the figure did not improve. Serving the wake-up
