@@ -1134,7 +1134,7 @@ static uint32_t field(int64_t low, int64_t high, int lsb, int width) {
  * a of the window from both scenarios held at the opening, because the
  * bucket is not monotonic in a once a cap is involved. */
 typedef struct {
-  int      used, waiting, level, index;
+  int      used, waiting, table, level, index;
   int64_t  start;
   uint32_t old_entry[4], new_entry[4];
   int64_t  peak[2], committed[2], ts[2];
@@ -1863,7 +1863,8 @@ static void cutover_start(node_t *n, cutover_t *w, int64_t start) {
  * codes, and its own buckets follow the write not yet applied. A write that
  * meets an open one on the same node waits behind it, because commits and
  * table commands are applied in handshake order. */
-static void cutover_open(int level, int index, const uint32_t *new_entry, int64_t start) {
+static void cutover_open(int level, int index, const uint32_t *new_entry, int table,
+                         int64_t start) {
   node_t    *n = &m.nodes[level][index];
   cutover_t *w = NULL;
   int        slot = -1;
@@ -1875,6 +1876,7 @@ static void cutover_open(int level, int index, const uint32_t *new_entry, int64_
   }
   w = &cutovers[slot];
   w->used = 1;
+  w->table = table;
   w->level = level;
   w->index = index;
   memcpy(w->new_entry, new_entry, sizeof(w->new_entry));
@@ -1889,10 +1891,10 @@ static void cutover_open(int level, int index, const uint32_t *new_entry, int64_
 /* Closes the window at its end. An applied write leaves the smallest and
  * the largest bucket over every cut-over cycle as the node's two scenarios,
  * which later refills and debits keep in order. */
-static void cutover_close(node_t *n, int64_t end, int applied) {
+static void cutover_close(node_t *n, int table, int64_t end, int applied) {
   cutover_t *w;
   int64_t    low[2], high[2];
-  if (n->cutover < 0) return;
+  if (n->cutover < 0 || cutovers[n->cutover].table != table) return;
   w = &cutovers[n->cutover];
   n->cutover = -1;
   w->used = 0;
@@ -1939,7 +1941,7 @@ static void cutover_accept(uint32_t command, int64_t start) {
   if (masked[1] == n->entry[1] && masked[2] == n->entry[2]) return;
   masked[0] = n->entry[0];
   masked[3] = n->entry[3];
-  cutover_open(level, index, masked, start);
+  cutover_open(level, index, masked, 1, start);
 }
 
 static int table_command(uint32_t command, int64_t start, int64_t end, int *either) {
@@ -2019,10 +2021,10 @@ static void table_apply(uint32_t command, int64_t start, int64_t end) {
   uint32_t old[4];
   for (int i = 0; i < 4; i++) n->shadow[i] = m.tbl_data[i] & shadow_mask[i];
   if (table >= TBL_QUEUE_SHADOW) return;
-  int      opened = n->cutover >= 0;
+  int      opened = n->cutover >= 0 && cutovers[n->cutover].table;
   (void)start;
   memcpy(old, n->entry, sizeof(old));
-  cutover_close(n, end, 1);
+  cutover_close(n, 1, end, 1);
   for (int i = 0; i < 4; i++) n->entry[i] = m.tbl_data[i] & entry_mask[level][i];
   if ((old[1] != n->entry[1] || old[2] != n->entry[2]) && !opened)
     fail(end, "rate write of level %d node %d seen at its response only", level, index);
@@ -2077,7 +2079,7 @@ int etm_model_commit_open(int64_t start, int level, int index) {
   index = m.shd_index[0];
   n = &m.nodes[level][index];
   for (int i = 0; i < 4; i++) entry[i] = (n->entry[i] & ~shadow_mask[i]) | n->shadow[i];
-  cutover_open(level, index, entry, start);
+  cutover_open(level, index, entry, 0, start);
   n->entry[3] = entry[3];
   n->bound_valid = 0;
   n->headroom_since = -1;
@@ -2100,9 +2102,10 @@ int etm_model_commit(int64_t start, int64_t end, int level, int index) {
   m.shd_count--;
   m.shd_applied = (m.shd_applied + 1) & 0xFFFF;
   n = &m.nodes[level][index];
-  if (n->cutover < 0) return fail(end, "commit of level %d node %d closed but never opened", level, index);
+  if (n->cutover < 0 || cutovers[n->cutover].table)
+    return fail(end, "commit of level %d node %d closed but never opened", level, index);
   memcpy(entry, cutovers[n->cutover].new_entry, sizeof(entry));
-  cutover_close(n, end, 1);
+  cutover_close(n, 0, end, 1);
   memcpy(n->entry, entry, sizeof(entry));
   return 0;
 }
@@ -2284,8 +2287,9 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
       if (either && resp == RESP_SLVERR) result = TBL_NODE_BUSY;
       expect = result == TBL_OK ? RESP_OKAY : RESP_SLVERR;
       if (result == TBL_OK && ((command >> 8) & 1)) table_apply(command, start, end);
-      else if ((command & 0xF) < 3 && (int)(m.tbl_index & 0xFFFF) < m.node_count[(command & 0xF) % 3])
-        cutover_close(&m.nodes[(command & 0xF) % 3][m.tbl_index & 0xFFFF], end, 0);
+      else if (((command >> 8) & 1) && (command & 0xF) < 3 &&
+               (int)(m.tbl_index & 0xFFFF) < m.node_count[(command & 0xF) % 3])
+        cutover_close(&m.nodes[(command & 0xF) % 3][m.tbl_index & 0xFFFF], 1, end, 0);
       m.tbl_status = (uint32_t)result << 1;
       break;
     }
