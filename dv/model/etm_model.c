@@ -1151,7 +1151,9 @@ static void cutover_reset(void) { memset(cutovers, 0, sizeof(cutovers)); }
 static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int64_t ts,
                              int debit, int committed, int64_t now);
 
-/* Buckets at time until with the cut-over at a, or never when a < 0 */
+/* Buckets at time until with the cut-over at a, or never when a < 0. Every
+ * release of the window is taken, as the node's own buckets take every
+ * release seen so far even when asked for an earlier cycle. */
 static void cutover_path(const cutover_t *w, int scenario, int64_t a, int64_t until,
                          int after_release, int64_t *peak, int64_t *committed) {
   node_t  codes;
@@ -1160,8 +1162,7 @@ static void cutover_path(const cutover_t *w, int scenario, int64_t a, int64_t un
   memcpy(codes.entry, w->old_entry, sizeof(codes.entry));
   for (int i = 0; i <= w->count; i++) {
     int64_t next = i < w->count ? w->time[i] : until;
-    if (i < w->count && next > until) next = until;
-    if (!switched && a >= 0 && a <= next && a <= until) {
+    if (!switched && a >= 0 && a <= next) {
       p = refill(p, peak_burst(&codes), peak_rate(&codes), a - ts);
       c = refill(c, committed_burst(&codes), committed_rate(&codes), a - ts);
       memcpy(codes.entry, w->new_entry, sizeof(codes.entry));
@@ -1170,7 +1171,7 @@ static void cutover_path(const cutover_t *w, int scenario, int64_t a, int64_t un
       ts = a;
       switched = 1;
     }
-    if (i == w->count || w->time[i] > until) break;
+    if (i == w->count) break;
     scenario_release(&codes, &p, &c, ts, w->debit[i], w->committed_flag[i], w->time[i]);
     ts = w->time[i];
   }
