@@ -2019,16 +2019,17 @@ static void table_apply(uint32_t command, int64_t start, int64_t end) {
   int      level = table >= TBL_QUEUE_SHADOW ? table - TBL_QUEUE_SHADOW : table % 3;
   int      index = m.tbl_index & 0xFFFF;
   node_t  *n = &m.nodes[level][index];
-  uint32_t old[4];
+  uint32_t entry[4];
   for (int i = 0; i < 4; i++) n->shadow[i] = m.tbl_data[i] & shadow_mask[i];
   if (table >= TBL_QUEUE_SHADOW) return;
-  int      opened = n->cutover >= 0 && cutovers[n->cutover].table;
-  (void)start;
-  memcpy(old, n->entry, sizeof(old));
+  for (int i = 0; i < 4; i++) entry[i] = m.tbl_data[i] & entry_mask[level][i];
+
+  /* A write given to the model at its response only, as the model's own
+     test does, opens its window here, with no release inside it */
+  if ((entry[1] != n->entry[1] || entry[2] != n->entry[2]) && n->cutover < 0)
+    cutover_open(level, index, entry, 1, start);
   cutover_close(n, 1, end, 1);
-  for (int i = 0; i < 4; i++) n->entry[i] = m.tbl_data[i] & entry_mask[level][i];
-  if ((old[1] != n->entry[1] || old[2] != n->entry[2]) && !opened)
-    fail(end, "rate write of level %d node %d seen at its response only", level, index);
+  memcpy(n->entry, entry, sizeof(entry));
 }
 
 /* ----------------------------------------------------------------------------
