@@ -498,6 +498,16 @@ Priority pool drop                  Reason 9 for a priority descriptor (USED at 
                                     the reset values a full store drops with reason 7.
                                     Either the clause is removed or the pool check is moved
                                     ahead of the dynamic one.
+top_shadow_full_traffic,            With 256 subscribers backlogged at line rate on port 0,
+top_shadow_full_traffic_committed,  a TBL_CMD write of the shadow rewrites gets no write
+top_shadow_full_traffic_group       response within the testbench's time-out of 20,000
+                                    cycles, near cycle 27,900. The Interface Specification,
+                                    section 5.2, applies a write within a few hundred cycles
+                                    of its handshake. The run fails the same way with the
+                                    reference model as it stood before the activation filter
+                                    and the cut-over bucket rule, so the model is not the
+                                    cause. The hang is taken as a design fault and has not
+                                    been traced.
 top_dr10_committed_split            Committed share 0.696 against 0.75, an error of 7.25%
                                     against 2%. Group 0 runs at 10 Gb/s with subscriber 1
                                     committed at 5 Gb/s and subscriber 0 at none, both
