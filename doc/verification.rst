@@ -508,6 +508,13 @@ top_shadow_full_traffic_group       response within the testbench's time-out of 
                                     and the cut-over bucket rule, so the model is not the
                                     cause. The hang is taken as a design fault and has not
                                     been traced.
+top_ecc_cache_tail_fatal            The bound checker of the refill path reports twice that
+                                    the refill answer of descriptor 21 is not its link,
+                                    after the planted cache-tail error, while the test's own
+                                    checks pass. The run fails the same way with the
+                                    reference model as it stood before the activation filter,
+                                    so the model is not the cause. Whether the checker or the
+                                    design is at fault has not been traced.
 top_dr10_committed_split            Committed share 0.696 against 0.75, an error of 7.25%
                                     against 2%. Group 0 runs at 10 Gb/s with subscriber 1
                                     committed at 5 Gb/s and subscriber 0 at none, both
