@@ -515,6 +515,14 @@ top_ecc_cache_tail_fatal            The bound checker of the refill path reports
                                     reference model as it stood before the activation filter,
                                     so the model is not the cause. Whether the checker or the
                                     design is at fault has not been traced.
+top_pool_fill_notice_storm          The test's premise is not met. No QUEUE_DYNAMIC, POOL or
+                                    NO_DESCRIPTOR drop occurs, because enqueues into empty
+                                    queues at one per slot no longer outrun the decisions
+                                    now that activations are filtered at their source. The
+                                    run fails the same way with the reference model as it
+                                    stood before the activation filter, and every decision
+                                    matches the model. The stimulus needs a faster feed or a
+                                    smaller pool.
 top_dr10_committed_split            Committed share 0.696 against 0.75, an error of 7.25%
                                     against 2%. Group 0 runs at 10 Gb/s with subscriber 1
                                     committed at 5 Gb/s and subscriber 0 at none, both
