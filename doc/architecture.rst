@@ -211,9 +211,10 @@ low, a high ``ins_pexact`` (``ins_cexact``) is a cancel, sent for every other
 release. A configuration write of a node's rates or bursts sends one request
 with ``touch_valid``: a retime of both kinds to the times computed from the
 new codes, or a cancel of the committed kind when the new committed rate is
-zero. Every request of a write or release leaves the token engine in the
-order the operations took its lane, and the wheel applies them in that
-order.
+zero. A table read or refresh that replaces an uncorrectable word sends the
+same request (section 14.4). Every request of a write or release leaves the
+token engine in the order the operations took its lane, and the wheel
+applies them in that order.
 
 The wheel holds at most one entry per node and kind. A request for a node
 whose entry of that kind is pending marks the entry stale instead. A stale or
@@ -291,7 +292,15 @@ subscribers and groups, the token engine applies it in a background slot
 of its lane, and the reciprocals come from ``etm_cfg_recip``. Because the
 guarded fields are written back as they were read, and no other write can
 come between the read and the write, the scheduler never refuses it. A
-commit's write does not go to the shadow RAM again.
+commit's write does not go to the shadow RAM again. When the shadow read
+returns ECC_ERROR, the arbiter ends the commit there. It writes nothing,
+pops the commit as applied, and sets the sticky ERROR flag with the level
+and index of the commit unless the flag is already set.
+
+Commit operations enter the sequencer like commands, so they wait in the
+same way for initialization (the token engine's and the three shadow
+clears). A commit queued in the first cycle after reset stays queued until
+then and cannot read a shadow word that the clear has not yet reached.
 
 The commit queue holds eight entries of level and index in flops. A new
 commit is compared with every queued entry to set REPEAT, which takes eight
@@ -318,8 +327,25 @@ A shadow access takes the read port for one cycle and returns the word in
 the next. The table command and the commit read never meet, because both
 run through the one sequencer. Each scrubber reads in every cycle without a
 table access, so a pass takes about as many cycles as its RAM has entries. The three RAMs share ECC
-table 15. Their counts are added with saturation, and the captured address
-is taken from the queue, subscriber and group RAM in that order.
+table 15. Their counts are added with saturation.
+
+The captured address of table 15 is kept in its own register, in the order
+in which the errors are found. Each RAM keeps its own first error, and a
+RAM's capture is taken as new in the cycle in which it appears or turns
+uncorrectable, and in the cycle after a clear, because a clear can replace
+an uncorrectable capture with a corrected error of the clear's own cycle.
+A new capture fills an empty register or replaces a corrected one when it
+is uncorrectable. Captures that are new in the same cycle are ranked
+uncorrectable first, then by level from the queue RAM. The register adds the
+level, which the register block places in ECC_ADDR bits 29:28 of table 15.
+It lags the RAMs' own captures by one cycle. The register block shows table
+15 only once its status bus holds 16 tables (ECC_TABLES). With fewer, the
+counts and the captured address are kept but cannot be read through the
+registers.
+
+The sequencer reports a shadow read whose word is uncorrectable with the
+result ECC_ERROR (4), which widens the command result to three bits. The
+word is still returned as stored.
 
 5. Rate, burst and reciprocal codes
 ===================================
@@ -759,8 +785,11 @@ never claimed twice.
 The cache RAMs forward a write to a read of the same address in the same
 cycle. An operation read in the cycle in which the operation before it
 writes the same queue therefore gets the new append word, and an operation
-read in the cycle of a pick gets the pick's read pointer. The chain table is
-read and written in the write cycle of an operation.
+read in the cycle of a pick gets the pick's read pointer. The append word
+and its copy are encoded and written to the RAM one cycle after the
+operation, from a write stage, and a read of the staged address takes the
+staged word, so the order seen by the operations and the pick is unchanged.
+The chain table is read and written in the write cycle of an operation.
 
 These rules keep two facts true. Owed never exceeds uncached, so a direct
 append, which needs uncached at zero, never meets a busy chain, and a chain
@@ -795,15 +824,39 @@ Cycle  Phase  Work
 0      0      Port select. The group picks of every port and band are made
               beside the port round robin, from the band bits.
 1      1      Candidate check, or the alternate's when the candidate fails,
-              and DRR skip. The group's credit, pointer, count and margin
-              (less the largest debit) are updated, and the heads of the
-              three lists of both groups are taken, the candidate's with the
-              edit of this cycle applied.
+              and DRR skip. The port's pointers are updated, the group's
+              credit, count and margin (less the largest debit) are decided,
+              and the heads of the three lists of both groups are taken, the
+              candidate's with the edit of this cycle applied.
 2      0      List chosen, subscriber, queue and cache state read.
 3      1      Subscriber and queue choice. Every class is worked out as if it
               were chosen and the class round robin selects one. State and
               list edit are written, and the decision record is registered.
 =====  =====  ===============================================================
+
+The port select starts from registers. The margin sign and the port of every
+group are held in flops beside the group state, and each round-robin pointer
+is held as the mask of the groups at or above it. The margin signs take the
+pick of cycle 1 as they are written. The sign after the debit decided in
+cycle 3 is held in one flop with a mask of its group and is laid over that
+group's sign until the next cycle 3, so the end of the pick drives one flop
+rather than all 512. The
+candidate and its alternate are decoded as they are registered in cycle 0,
+so the check in cycle 1 only chooses between registers, and the list level
+keeps the heads of both groups until cycle 2 chooses. The margin, count and
+credit that the check changes are written in cycle 2 with the other group
+updates of that phase 0, and the port select and a wake-up of cycle 2 see
+them through forwarding. A release reads its group's margin and peak
+headroom in the cycle before it writes them, with a pick of that cycle on
+the same group taken in, so a release or a late debit written in cycle 2
+takes precedence over the pick's own margin.
+
+The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
+the decision's port is multiplied by every nibble value, so each quantum in
+cycle 3 is the sum of two table entries. The margins, deficits and flight
+sums of cycle 3 are formed as carry-save rows and one parallel-prefix add.
+The cache operation written beside the pick is worked out both with and
+without the pick's read pointer, and the pick selects one.
 
 The group-level effect of the debit (margin, deficit, DRR pointer, and the
 count of a spent decision) is decided in cycle 3 and written in cycle 4. The
@@ -1086,7 +1139,7 @@ sch queue headroom (x2)     pick, release, wake-up     2       2
 sch queue weight            pick, table                2       1
 sch flight entries          return, pick               1       1
 sts counters (x4)           traffic, table command     1       1
-tok bucket state (x3)       lane operations            2       1
+tok bucket state (x3)       lane operations            2       2
 tok configuration (x3)      lane operations, table     2       1
 cfg queue shadow            table command              1       1
 cfg sub shadow              table command              1       1
@@ -1098,8 +1151,10 @@ spare cycle, so software uses the second read and write only now and then.
 Every store RAM keeps one read per slot for the scrubber. A token lane
 issues one operation in every cycle, a release, an evaluation, a table
 operation or a refresh, and each reads the bucket state and the
-configuration of its node. The unprotected scheduler RAMs use the second
-read where it is listed. Section 14.2 gives how the protected tables
+configuration of its node. The bucket state is written by a release and, in
+the other cycle of the slot, by a configuration write or by a refresh that
+refills a node untouched for 2^30 cycles. The unprotected scheduler RAMs
+use the second read where it is listed. Section 14.2 gives how the protected tables
 without a spare read are scrubbed.
 A shadow RAM sees table commands alone, and its scrubber takes the free
 reads.
@@ -1125,14 +1180,17 @@ Every protected table uses the same parts: an encoder on the write port, a
 decoder on the read data, a write-back register, a scrubber and the error
 counters.
 
-``etm_ecc_ram`` has three options. With FORWARD it behaves as
+``etm_ecc_ram`` has four options. With FORWARD it behaves as
 ``etm_sch_ram`` towards its owner: a write is forwarded to a read of the
 same address in the same cycle, and the read data hold until the next owner
 read although scrub reads pass through the RAM output register in between.
 With REPAIR an uncorrectable word read by the owner is replaced by a word
 that the owner supplies, on the read data and in the RAM. URGENT_AFTER makes
 the scrubber ask its owner for a free read after that many cycles without
-one.
+one. With WRITE_STAGE, which needs FORWARD, the owner's word is registered
+and encoded and written in the next cycle, and an owner read of the staged
+address takes the word from the stage. The append word and its copy use it,
+so the encoder is not behind the update of an operation.
 
 The code is an extended Hamming code (SECDED). A word of W data bits carries
 C check bits, with 2^C at least W + C + 1, and one overall parity bit. The
@@ -1141,17 +1199,6 @@ as they are. Data bit k takes the k-th Hamming position that is not a power
 of two, and check bit i is the parity of the data bits whose position has
 bit i set. The code widths of the protected tables are given below.
 
-Table               Data bits   Check bits  Code bits
-==================  ==========  ==========  ==========
-Store data          48          6           55
-Free-list FIFO      16          5           22
-Link, fetch copy    16          5           22
-Link, refill copy   30          6           37
-Queue depth         17          5           23
-Queue head, tail    16          5           22
-Shadow entry        64          7           72
-==================  ==========  ==========  ==========
-=======
 ====================  ==========  ==========  ==========
 Table                 Data bits   Check bits  Code bits
 ====================  ==========  ==========  ==========
@@ -1178,18 +1225,19 @@ write path. The synthesis estimate at the default build leaves 22 ps of the
 through the decoder to the fatal flag, and 29 ps in the queue table, whose
 latest path runs from the depth RAM read to the head RAM write data. The
 token engine meets the clock with 39 ps in the same estimate, with its latest
-path in the wake-up multipliers. The latest path of the head-length cache
-through the decoder runs from the append RAM read to the fatal flag and has
-59 ps, while the scheduler's worst path does not pass through the protected
-RAMs. Each wrapper encodes the owner's data and the write-back word apart,
-so a late owner write enable only selects between two code words.
+path in the wake-up multipliers. The append word and its copy are written
+from a write stage, so the latest path of the head-length cache through the
+decoder runs from the append RAM read to the fatal flag and has 33 ps, while
+the scheduler's worst path does not pass through the protected RAMs. Each
+wrapper encodes the owner's data and the write-back word apart, so a late
+owner write enable only selects between two code words.
 
 14.2 Write-back and scrubbing
 -----------------------------
 
 A corrected word, found by an owner read or by the scrubber, is loaded into a
 one-word write-back register and written in the next cycle in which the owner
-does not write. An owner write to the same address cancels it. An owner write
+does not write the RAM. An owner write to the same address cancels it. An owner write
 of the address in the cycle in which the read data arrive also stops the
 correction from being loaded, because that word is stale. A correction
 that finds the register busy is dropped, and the scrubber finds that word
@@ -1198,6 +1246,14 @@ cycle returns the old word, which is being replaced, so it reports no error
 and is not written back. In ``etm_ecc_ram`` a read that meets the write-back
 of its own word returns the written word, so a replaced word never reaches
 the owner.
+
+In the token lanes the write-back takes a cycle in which the bucket-state
+RAM has no owner write. A release writes in at most one cycle of a slot, and
+the sequencer issues configuration writes one at a time, at most one in
+eleven cycles, so the write-back waits at most until the end of such a
+write. A run of refresh writes, which follows 2^30 cycles without
+traffic, can hold it longer. A refresh of the corrected node itself writes
+the corrected word and cancels the write-back.
 
 The scrubber walks the addresses in order and issues a read in every cycle in
 which the owner does not read and its scrub enable is set. The refill chains
@@ -1259,13 +1315,18 @@ Queue depth             Always (a forwarded depth reports    Fatal
 Queue head at dequeue   Not replaced by the forwarded        Fatal
                         successor
 Queue tail at enqueue   The queue is not empty               Fatal, link not written
-Bucket state at a lane  Always                               Empty buckets stamped with the
-operation                                                    operation's time, written back
+Bucket state at a lane  Always                               Both buckets at TOKEN_LOWEST,
+operation                                                    stamped with the operation's
+                                                             time, written back
 Configuration at a      Always                               Closed configuration, written
 lane operation                                               back
 Append word at a        Always                               Fatal
 notice or answer
 Append copy at a pick   Always                               Fatal
+Shadow word at a        Always                               Commit ends without a write,
+commit                                                       SHD_STATUS.ERROR set
+Shadow word at a table  Always                               Result ECC_ERROR, word returned
+read                                                         as stored
 ======================  ===================================  ================================
 
 The fatal flags of the store, the queue table and the head-length cache set a
@@ -1275,26 +1336,51 @@ uncorrectable word found by the scrubber alone is counted but not fatal,
 because an idle entry may never be read again.
 
 A bucket or configuration word is not a pointer, so its loss is kept to its
-node. An empty bucket can only delay the node, which refills from the
-operation's time at its configured rate and never sends above its peak
-bound. The closed configuration has zero rates, parked reciprocals and the
-smallest bursts, because the configured rates are lost. The node sends
-nothing more until software writes its configuration again, and the write
-follows the usual rule of section 6 with the closed codes as the old ones.
+node. Both buckets of a lost word are set to the constant TOKEN_LOWEST,
+-335,300 bytes, the lowest value a bucket reaches in operation. A node has
+at most the 20 decisions of its port's credits in flight, and each debits
+at most 16,765 bytes. Every pick leaves the node's bucket, less its debits
+in flight, at or above zero, and a configuration write caps a bucket at a
+burst of at least 256 bytes, so no bucket falls below -20 x 16,765 bytes.
+The replacement therefore never gives the node tokens it did not have, and
+its peak bound of section 5.3 of the Electra-TM Interface Specification
+holds across the error. The node refills from the operation's time at its
+configured rate, so its next decision comes at most 335,300 bytes plus one
+burst at its peak rate later than without the error.
+
+A table read or a refresh that replaces a word also retimes the node's
+wheel entries as a configuration write does (section 7.2). A pending
+entry was computed from the lost word, and a trusted one would otherwise
+wake a node in debt with headroom 0. A release or an evaluation that
+replaces a word sends its own request for the node.
+
+The closed configuration has zero rates, parked reciprocals and the
+smallest bursts, because the configured rates are lost. The closed codes
+reach the scheduler's headroom at the node's next release, as a
+configuration write does (section 8.1). A closed configuration found by a
+table read, a refresh or an evaluation therefore leaves the node the
+decisions that its headroom in the scheduler still allows. Its first
+release returns a bucket below zero, and from then on the node takes no
+decision until software writes its configuration again. The write follows
+the usual rule of section 6 with the closed codes as the old ones.
 Both replacements are written back, so the error is counted once. A
 configuration error closes every node below it, so a group error stops its
 subscribers.
 
 The append word holds the cache-tail pointer, so an error in it is fatal.
-The corrupt word is used by the operation of its read cycle, so refill
-requests and activations from it can still leave the cache. The stop in the
-next cycle comes before any of them reaches the dequeue port, because a
-refill takes at least the store's read latency and a pick more than one
-cycle.
+The flag arrives with the read data, and an operation whose word is
+uncorrectable sends no refill request, makes no direct append and no
+activation. It does not write the word either, so an operation of the same
+queue in the next cycle reads the bad word again rather than a forwarded
+copy with a valid code. Nothing is read through the corrupt cache-tail,
+which in a build with fewer descriptors than 65,536 can lie outside the
+store. The copy read by a pick is used in its cycle, and the stop in the
+next cycle comes before any refill or decision from it reaches the dequeue
+port.
 
 14.5 Not protected
 ------------------
 
 The scheduler RAMs other than the append word and its copy and the flop
-FIFOs are not protected. Table 15 of the register block is kept for the
-shadow configuration RAM.
+FIFOs are not protected. Table 15 of the register block covers the three
+shadow RAMs of the configuration unit (section 4.9).

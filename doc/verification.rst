@@ -112,40 +112,64 @@ an eqy proof that the mutant run repeats on the copy (M46 of the statistics
 unit, whose length operand is zero-extended whatever its padding), or is
 waived with a reason (two at most).
 
-The scheduler's seven drawn rows and the three planted faults of its
-discipline (P01 to P03, chosen by hand) were run on their own with
-``make mutants ROWS=...``. The results are listed below. Each time is the
-wall-clock time of the killing test on a loaded machine, two at a time.
+The scheduler's drawn rows and the three planted faults of its discipline
+(P01 to P03, chosen by hand) were run on their own with ``make mutants
+ROWS=...``. The results are listed below. Each time is the wall-clock time of
+the killing test, or of the proof, on a loaded machine, two at a time.
 
 =====  ===================  ==================================  ===================  ========
 Row    File                 Fault                               Killed by            Time
 =====  ===================  ==================================  ===================  ========
-M26    etm_sch_port.v       ``sel_valid`` set instead of        sch_smoke_mixed      50 s
+M26    etm_sch_port.v       ``sel_valid`` set instead of        sch_smoke_mixed      9 s
                             cleared
 M28    etm_sch_port.v       ``cand_valid`` set instead of       Survives
                             cleared
 M29    etm_sch_pick.v       ``s_wr`` set instead of cleared     sch_reset_traffic    2 s
-M36    etm_sch_cache.v      Cache add on an empty burst         sch_line_rate        4 s
 M37    etm_sch_cache.v      Cache entry left busy               sch_line_rate        5 s
-M52    etm_sch_list.v       Membership write dropped            sch_smoke_mixed      17 s
+M52    etm_sch_list.v       Membership write dropped            sch_smoke_mixed      9 s
 M53    etm_sch_port.v       Committed mask ORed with the port   sch_credit_class     2 s
-M54    etm_sch_pick.v       Class loop one pass too long        Survives
-P01    etm_sch_port.v       Round-robin pointer not advanced    sch_random_1         17 s
-P02    etm_sch_pick.v       Deficit not replenished on a skip   sch_drr_skip         16 s
-P03    etm_sch_list.v       Append at the head of a list        sch_credit_class     5 s
+M54    etm_sch_pick.v       Class loop one pass too long        Proved equivalent    8 min
+P01    etm_sch_port.v       Round-robin mask kept at the        sch_random_1         10 s
+                            group just served
+P02    etm_sch_pick.v       Deficit not replenished on a skip   sch_drr_skip         6 s
+P03    etm_sch_list.v       Append at the head of a list        sch_credit_class     6 s
 =====  ===================  ==================================  ===================  ========
 
-M28 survives every test of both scheduler test lists on all four build
-points, top_reset_mid_traffic, top_randinit and sch_reset_traffic, which
-resets the scheduler in mid-traffic with the enable held. eqy did not finish
-elaborating the port stage at 512 groups within 17 minutes. M54 survives the
-same scheduler tests. eqy at four subscribers of four queues finds eight
-partitions of the pick stage unequal (``com_pick``, ``cpick_new``,
-``debit_raw``, ``elig_after``, ``exc_pick``, ``keep``, ``pick_dec``,
-``q_after``), so it is not proved equivalent. The counterexamples of ``keep``
-and ``com_pick`` start from a class index or class pointer equal to the class
-count, which no test produces. The two waivers are taken, so the scheduler is
-not enabled in CI until both rows are killed or proved.
+M36 (a cache add on an empty burst) left the table because its line is gone.
+The cache now chooses its add between two candidates formed early. P01 and P02 were planted again on the lines that now do the same work.
+The committed round-robin pointer of a port is a mask of the groups above the
+one served, and P01 leaves it at the mask from that group on. P02 writes the
+deficit of a skipped subscriber back without its quantum.
+
+M54 is proved equivalent at one queue per subscriber. The extra pass only
+sets the keep flag of the class at the class count, and the class choice can
+never select it, because it requests only classes below the count. The proof
+leaves the loop's temporaries and the keep flags unmatched and amends the
+class choice into the partitions that read it. Without this, a cut point can
+offer a class index or class pointer equal to the class count, and eqy
+reports those partitions unequal.
+
+M28 survived every test of both scheduler test lists on all four build
+points, top_reset_mid_traffic, top_randinit and sch_reset_traffic (a reset of
+the scheduler in mid-traffic with the enable held), and it survives the seven
+tests of its row on the rewritten port stage. ``cand_valid`` is read only
+where the slot phase is 1 or the alternate candidate is valid, and both are
+cleared by the same reset. The register is rewritten in the first cycle after
+reset, whose phase is 0, before any of its readers can act. This argument
+needs the phase sequence, which an eqy partition cannot assume, because every
+partition that reads the register takes the phase as a free input or starts
+from an undefined state. eqy reads and prepares the port stage at 512 groups
+in about 7 minutes once the loop unroll limit of the reader is raised. The
+two waivers are taken, so the scheduler is not enabled in CI until M28 is
+killed or proved.
+
+The rows drawn for the wheel's slot removal (M57, M58), the shadow tables
+(M59, M60) and the error table shared by several RAMs (M61, M62) run in the
+check with their units. M57 to M61 are killed, and M62 is proved equivalent:
+it changes the default of the uncorrectable address, which is read only when
+an uncorrectable event is present and is then overwritten by the loop. Its
+proof leaves the default unmatched and amends the address select and the
+event flag into the partition that reads them.
 
 In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
 spent records through the freedom for queues that hold more than four
@@ -301,10 +325,12 @@ back, double flips detected, scrub pass on an       ecc_macro
 idle RAM, saturation and capture of the counters,
 flop and register-file macro mapping
 Owner-initialized wrapper: forwarding as the        ecc_ram_owner
-scheduler RAM, urgent scrubber beside an owner
+scheduler RAM, also with the write stage and
+single-bit errors, urgent scrubber beside an owner
 that reads in every cycle, replacement of an
 uncorrectable word, counters of four RAMs with
-saturation and capture
+saturation and capture, a corrected and an
+uncorrectable error of two classes in one cycle
 Single and double flips in idle words and single    enq_qd_ecc_q4, enq_qd_ecc_q1
 flips in traffic in every protected table of the
 store and queue table, a data double error
@@ -317,11 +343,18 @@ ECC registers, clears and interrupt causes          cfg_ecc
 Shadow writes and reads of both copies at every     cfg_shadow, cfg_shadow_s256_q1,
 level, commits with their read and write, queue     cfg_commit_wait, cfg_commit_wait_s2k,
 full, a repeated node, refused commits, a table     cfg_shadow_ecc
-command behind commits, shadow RAM errors
+command behind commits, shadow RAM errors, a
+commit of an uncorrectable shadow word
+Captured address of the shadow RAMs in time         cfg_shadow_capture
+order, with the level
+Commit written in the first cycle after reset,      cfg_commit_init, cfg_commit_init_s256
+shadow RAMs from random contents
 Commits under full traffic, during a pause, of      top_shadow_full_traffic,
 weights and of a rate from 10 Mb/s to 1 Gb/s and    top_shadow_full_traffic_committed,
 back, with every bucket predicted across them       top_shadow_long_pause, top_shadow_weights,
                                                     top_shadow_rate_change
+Commit of an uncorrectable shadow word under        top_shadow_ecc_commit
+traffic: active entry kept, rate held at 1 Gb/s
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
 fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal
 access in the first cycle after reset
@@ -343,10 +376,24 @@ double flips in idle bucket and configuration
 words replaced and counted once, a closed node
 opened again by its table write
 Scrub pass of every token and append table within   top_ecc_scrub_pass
-its stated time with every subscriber backlogged
+its stated time with every subscriber backlogged,
+timed from the error event
 Double flip in the append word and in its copy,     top_ecc_cache_tail_fatal
 fatal stop, no handle released twice, out of
 order or skipped before the stop, recovery
+Double flip in the cache-tail and uncached count    top_ecc_cache_refill
+of an append word read by a notice in the
+4,096-descriptor build: no refill request, fatal
+stop, assertions quiet
+Double flip in the bucket word of a subscriber in   top_ecc_tok_debt,
+jumbo debt, found by a table read and by the        top_ecc_tok_debt_short
+lane's own reads: lowest bucket, peak bound over
+every window, next release after the stated
+refill
+Double flip in the configuration word of an idle    top_ecc_closed_idle
+subscriber with a full bucket, found by the sweep:
+picks on the old headroom until the next release,
+none after it, restore by a table write
 ==================================================  ==========================================
 
 5. Targets
@@ -398,12 +445,12 @@ Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.0
 Parking at every packet, rate error    top_dr03_list_edit_load               1.598%      0.5%          Missed
 Slot use with commits of peak rates,   top_shadow_full_traffic               1.002       0.999         Met
 bursts and weights, 256 subscribers
-Slot use with commits that also        top_shadow_full_traffic_committed     0.999       0.999         Met
+Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
 change committed rates
-Slot use with commits of the group     top_shadow_full_traffic_group         1.000       0.999         Met
+Slot use with commits of the group     top_shadow_full_traffic_group         0.993       0.999         Missed
 as well                                top_shadow_group_slot_loss (seed 70)  0.996                     Missed
 Fairness after weights are committed   top_shadow_weights                    0.10%       2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic               42, 84      400 cycles    Met
+Commit time under full traffic, mean   top_shadow_full_traffic               42, 105     400 cycles    Met
 and longest                                                                  cycles
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%      0.5%          Met
 Gb/s
@@ -416,27 +463,41 @@ rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
 
-Synthesis at the slow corner (``make synth`` at the default build) gives the
-worst paths below against the 2.5 ns clock and the 100 ps setup uncertainty
-of the constraints. The estimate is the synthesis figure with its layout
+Synthesis at the slow corner gives the worst paths below against the 2.5 ns
+clock and the 100 ps setup uncertainty of the constraints. Each unit and
+etm_top were synthesized alone at the default build by ``make synth-one
+SYNTH_ONE_TOP=<unit> SYNTH_ONE_BUILD=default``, the step that ``make synth``
+runs for every top. The estimate is the synthesis figure with its layout
 estimate, on which timing is judged. The ideal figure is static timing with
-ideal clocks and wire loads by fan-out, and is given for comparison. Slacks
-are in ps.
+ideal clocks and wire loads by fan-out, before any repair, and is given for
+comparison. Slacks are in ps. The scheduler, the token engine, the wheel and
+the configuration unit were measured on the design as it stands, with the
+memory protection of the token engine and the append words, the wheel's
+slot removal and the shadow tables. etm_adm, etm_dsc, etm_qtb, etm_deq and
+etm_sts were measured before those changes. Of their logic only the error
+counter of the protected RAMs in etm_dsc and etm_qtb changed since, and they
+were not synthesized again. Neither was etm_top, so its row gives the design
+before.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
 ==========  ================================================  ========  ======
-etm_adm     Subscriber occupancy RAM read to its write data   12        -35
-etm_dsc     Link RAM read to the refill length output         5         -115
-etm_qtb     Depth RAM read to its write data                  91        62
+etm_adm     Queue occupancy RAM read to its write data        21        97
+etm_dsc     Refill link RAM read to the fatal error output    22        -11
+etm_qtb     Depth RAM read to the head RAM write data         29        -128
 etm_deq     Port rate input to the port budget                52        -362
-etm_tok     Group refill multiplier stages                    44        -218
-etm_whl     Lane initialization to the tail RAM read enable   9         -1,324
-etm_cfg     Reciprocal remainder to the reciprocal result     827       787
-etm_sch     Cache length RAM read, through the pick, to the   -143      -547
-            cache append RAM write data
-etm_top     The etm_sch path. The wheel lanes set the ideal   -80       -1,228
-            figure.
+etm_tok     Bucket state RAM read to the elapsed time of the  25        -250
+            queue lane's peak refill
+etm_whl     Lane initialization to the tail RAM read enable   5         -1,465
+etm_cfg     Queue shadow RAM read address to its write-back   6         -121
+            data
+etm_sts     Counter RAM read to the byte sum of a bank        8         111
+etm_sch     Length RAM read, through the pick's debit, to     -245      -694
+            the late margin sign of the port level
+etm_top     Length RAM read, through the pick, to the         28        -1,350
+            margin signs of the port select, before the
+            memory protection of the append words. The wheel
+            lanes set the ideal figure.
 ==========  ================================================  ========  ======
 
 The pick-to-pickable latency of the head-length cache is printed by
@@ -534,19 +595,23 @@ top_dr10_committed_split            Committed share 0.696 against 0.75, an error
                                     wrong. The shortfall comes from the discipline of
                                     section 5.4 itself or from the cycles of the wake-ups,
                                     which the model takes from the design.
-Timing                              ``make synth``: the scheduler misses the clock by 143 ps
-                                    and etm_top by 80 ps in the estimate at the default
-                                    build, on one path of the scheduler, from the cached
-                                    length through the pick into the append RAM of the cache
-                                    and the queue deficit register. Its ideal figure (-547 ps)
-                                    is set by the pick outcome, which reaches the list state
-                                    and the group margins in the same cycle. The estimate
-                                    moved by up to 140 ps between runs after small changes of
-                                    the RTL.
-                                    These figures were taken without the alternate
-                                    port-level candidate, which adds 512-wide pickers and
-                                    lookups beside the port select and has not been
-                                    synthesized.
+Scheduler timing                    The scheduler misses the clock in the estimate by 245 ps
+                                    (section 5). Its latest paths run from the cached length
+                                    read through the pick's debit to the late margin sign
+                                    and the DRR pointers of the port level and to the
+                                    subscriber flight write, all within 21 ps. The length
+                                    notice input reaches the forwarding register of the
+                                    append word 26 ps late. The estimate moves by up to
+                                    140 ps after small changes elsewhere in the unit. A debit
+                                    formed by a two-operand add measured 95 ps worse, with
+                                    the latest path moved to the pick's list edit and the
+                                    check's pointer masks. The ideal figure of the scheduler
+                                    (-694 ps) is set by the pick
+                                    outcome, which reaches the list heads, the link RAM write
+                                    enables and the group state in the same cycle, and by the
+                                    head read address, which reaches the read enables of every
+                                    scheduler RAM. Layout must buffer these nets as the
+                                    estimate assumes.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
@@ -565,14 +630,20 @@ top_shadow_group_slot_loss          Slot use 0.996 against 0.999 at seed 70. Whi
                                     entries lose slots as well (0.997), so the cause is in the
                                     handling of a group configuration write, not in the
                                     commit path. The same test passes at seed 75.
-Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with no
-                                    margin (0.9990). A subscriber or group commit reads and
+top_shadow_full_traffic_group       Slot use 0.9929 against 0.999 at seed 75. The symptom is
+                                    that of top_shadow_group_slot_loss. The subscriber peak
+                                    headroom mismatches of about 120 bytes seen before are
+                                    gone since the model places the releases of a commit
+                                    window around its cut-over.
+Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with little
+                                    margin (0.9996). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an
                                     activation slot.
 Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
                                     block shows once it has 16 tables. Until then their counts
                                     are checked on the internal status bus only
-                                    (cfg_shadow_ecc).
+                                    (cfg_shadow_ecc, cfg_shadow_capture,
+                                    top_shadow_ecc_commit).
 Store bench load                    The random, reset and chains tests of the store bench queue
                                     their decisions in order, so a chain started near a queue's
                                     head can slow every decision behind it. Nothing in them
@@ -584,11 +655,27 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     test has waited one stated pass, and a double flip in an
                                     append table only as a floor, since the scrubber finds it
                                     again on every pass.
+top_ecc_cache_tail_fatal            After a double error in an append word, the store's refill
+                                    checker reports a refill answer that is not the link of
+                                    its descriptor, around the fatal stop. Every decision
+                                    matches the model and the stop is taken. The cause is not
+                                    yet found.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
-                                    both fill every slot (above line rate, as in
-                                    enq_qd_scrub_linerate_q4). Its pass time is bounded only
-                                    at line rate.
+                                    both fill every slot. This happens at line rate with
+                                    40-byte descriptors, one enqueue and one decision in every
+                                    slot (design review finding DR-36), and in
+                                    enq_qd_scrub_linerate_q4. The pass time is then unbounded.
+Closed nodes                        Only the first node closed by an uncorrectable
+                                    configuration word in a table is captured in ECC_ADDR,
+                                    and admission keeps taking descriptors into the queues of
+                                    a closed node (design review finding DR-37).
+Two protected RAM wrappers          etm_ram_ecc (store, queue table, shadow tables, with its
+                                    own clear sweep) and etm_ecc_ram (token engine and append
+                                    words, cleared by their owners, with the write stage)
+                                    repeat their decoder, write-back and error capture logic.
+                                    They are to be merged into one wrapper with options, and
+                                    etm_ecc_ram has no mutant rows drawn yet.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
                                     estimate at the default build meets 2.5 ns with 22 ps to
                                     spare in etm_dsc (refill link read and decoder to the
@@ -597,7 +684,7 @@ Timing with memory protection       With the SECDED decoder on the read data, th
                                     etm_dsc misses by 10 ps at the stale-read flag of the
                                     refill link copy, on the path from the refill chain
                                     arbitration through the position mux to the address
-                                    compare. etm_cfg and etm_top were not synthesized again.
+                                    compare.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
@@ -621,13 +708,15 @@ Activation order                    Wake-up activations are served after notice 
                                     waited 1,188 cycles and a class 0 notice activation 154
                                     cycles (FIGURE activation_wait), so under a storm of
                                     notices a parked subscriber is listed late and loses rate.
-Mutants of the scheduler            Not run in the check. M28 and M54 survive, and the
-                                    waiver list is full (section 2).
+Mutants of the scheduler            Not run in the check. M28 survives, and the waiver
+                                    list is full (section 2).
 Mutant M41                          Waived as an equivalent fault. It changes the reset value
                                     of the wheel's due flag, which is rewritten in every cycle
                                     and read only after initialization. eqy finds the flag's
                                     own partition unequal, because the argument needs the
                                     initialization sequence.
-File size                           etm_sch_sub has 672 lines, of which about 170 are its
-                                    port list and declarations.
+File size                           etm_sch_port has 997 lines, with the group state, the port
+                                    select and the check in one module, and etm_sch_sub has
+                                    718 lines, of which about 170 are its port list and
+                                    declarations. Neither is split yet.
 ==================================  ==========================================================

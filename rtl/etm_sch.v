@@ -216,9 +216,10 @@ module etm_sch (
   wire [15:0]       rel_r1_queue;
   wire [14:0]       rel_r1_debit;
   wire [4*HR_W-1:0] rel_r1_hr;
+  wire [8:0]        rel_r1_group;
+  wire [HR_W-1:0]   rel_r1_group_hr;
   wire              rel_r2;
   wire [8:0]        rel_r2_group;
-  wire [14:0]       rel_r2_debit;
   wire [2*HR_W-1:0] rel_r2_hr;
 
   etm_sch_flight u_flight (
@@ -238,9 +239,10 @@ module etm_sch (
       .rel1_queue   (rel_r1_queue),
       .rel1_debit   (rel_r1_debit),
       .rel1_hr      (rel_r1_hr),
+      .rel1_group   (rel_r1_group),
+      .rel1_group_hr(rel_r1_group_hr),
       .rel2_valid   (rel_r2),
       .rel2_group   (rel_r2_group),
-      .rel2_debit   (rel_r2_debit),
       .rel2_hr      (rel_r2_hr)
   );
 
@@ -279,7 +281,6 @@ module etm_sch (
       .list_ne_prio    (ne_prio),
       .list_ne_commit  (ne_commit),
       .list_ne_excess  (ne_excess),
-      .edit_valid      (phase && edit_valid),
       .edit_group      (sel_group),
       .edit_list       (s1_list),
       .edit_move_list  (move_list),
@@ -300,9 +301,11 @@ module etm_sch (
       .late_debit      (pick_debit),
       .late_class_debit(pick_class_debit),
       .late_class      (pick_class),
+      .rel_pre_group   (rel_r1_group),
+      .rel_pre_debit   (rel_r1_debit),
+      .rel_pre_hr_peak (rel_r1_group_hr),
       .rel_valid       (rel_r2),
       .rel_group       (rel_r2_group),
-      .rel_debit       (rel_r2_debit),
       .rel_hr_peak     (rel_r2_hr[0+:HR_W]),
       .rel_hr_commit   (rel_r2_hr[HR_W+:HR_W]),
       .wake_valid      (whl_g_wake_valid),
@@ -450,6 +453,7 @@ module etm_sch (
       .init_addr        (init_addr),
       .cfg_port_overhead(port_overhead_q),
       .cfg_port_quantum (port_quantum_q),
+      .cfg_quantum_next (cfg_port_quantum),
       .pick_valid       (pick_go),
       .pick_ne          (phase ? s1_ne : head_ne),
       .pick_head        (head_sub),

@@ -15,7 +15,6 @@ module etm_sch_port (
     input  wire [511:0]              list_ne_prio,
     input  wire [511:0]              list_ne_commit,
     input  wire [511:0]              list_ne_excess,
-    input  wire                      edit_valid,
     input  wire [8:0]                edit_group,
     input  wire [1:0]                edit_list,
     input  wire [1:0]                edit_move_list,
@@ -41,10 +40,12 @@ module etm_sch_port (
     input  wire [8*15-1:0]           late_class_debit,
     input  wire [2:0]                late_class,
 
-    // Release headroom of a group
+    // Release headroom of a group, read in phase 1 and written in phase 0
+    input  wire [8:0]                rel_pre_group,
+    input  wire [14:0]               rel_pre_debit,
+    input  wire [25:0]               rel_pre_hr_peak,
     input  wire                      rel_valid,
     input  wire [8:0]                rel_group,
-    input  wire [14:0]               rel_debit,
     input  wire [25:0]               rel_hr_peak,
     input  wire [25:0]               rel_hr_commit,
 
@@ -99,9 +100,18 @@ module etm_sch_port (
 
   reg [CREDIT_W-1:0]  prio_credit  [0:NUM_PORTS-1];
   reg [CREDIT_W-1:0]  norm_credit  [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W-1:0] rr_prio    [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W-1:0] rr_commit  [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W-1:0] drr_ptr    [0:NUM_PORTS-1];
+  // The check's spend is registered and taken off in the next phase 0, and
+  // the port select of that phase 0 sees it through these flags.
+  reg                 prio_spend   [0:NUM_PORTS-1];
+  reg                 norm_spend   [0:NUM_PORTS-1];
+  reg [NUM_PORTS-1:0] prio_left;
+  reg [NUM_PORTS-1:0] norm_left;
+  // Round-robin pointers are kept as masks of the groups at or above them
+  reg [NUM_GROUPS-1:0]  rr_prio    [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  rr_commit  [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  drr_ptr    [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  port_member[0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  margin_neg;
   reg [1:0]           port_rr_prio;
   reg [1:0]           port_rr_norm;
   reg [NFLIGHT_W-1:0] norm_flight  [0:NUM_PORTS-1];
@@ -120,7 +130,10 @@ module etm_sch_port (
   reg                        late_q_moved;
   reg                        late_q_drr;
   reg                        late_q_rotate;
-  reg                        late_q_neg;
+  reg signed [MARGIN_W-1:0]  late_q_kept;
+  reg signed [MARGIN_W-1:0]  late_q_lifted;
+  reg                        late_q_same;
+  reg [NUM_GROUPS-1:0]       late_q_above;
   reg [DEBIT_W-1:0]          late_q_debit;
   reg signed [DEFICIT_W-1:0] late_q_base;
   reg signed [DEFICIT_W-1:0] late_q_quantum;
@@ -139,7 +152,8 @@ module etm_sch_port (
   // Bands
   // ==========================================================================
   // In 1x100G mode every group belongs to port 0 whatever its port field.
-  reg [NUM_GROUPS-1:0] margin_neg;
+  // The margin signs and port members are flops, so the port select starts
+  // from registers.
   reg [NUM_GROUPS-1:0] band_prio;
   reg [NUM_GROUPS-1:0] band_commit;
   reg [NUM_GROUPS-1:0] band_excess;
@@ -154,23 +168,27 @@ module etm_sch_port (
   integer g;
   integer p;
 
+  // The sign of the late group is held in one flop for the slot and laid
+  // over its flop here, to keep the end of the pick off the 512 sign flops.
+  reg                  late_neg_q;
+  reg [NUM_GROUPS-1:0] late_mask_q;
+  wire [NUM_GROUPS-1:0] margin_neg_now = (margin_neg & ~late_mask_q) |
+                                         (late_mask_q & {NUM_GROUPS{late_neg_q}});
+
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      margin_neg[g]  = (late_q && late_q_group == g[GROUP_IDX_W-1:0]) ? late_q_neg :
-                                                                      group_margin[g][MARGIN_W-1];
-      band_prio[g]   = !margin_neg[g] && list_ne_prio[g];
-      band_commit[g] = !margin_neg[g] && !group_commit[g][HR_W-1] &&
+      band_prio[g]   = !margin_neg_now[g] && list_ne_prio[g];
+      band_commit[g] = !margin_neg_now[g] && !group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
-      band_excess[g] = !margin_neg[g] && group_commit[g][HR_W-1] &&
+      band_excess[g] = !margin_neg_now[g] && group_commit[g][HR_W-1] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
       alt_prio_bits[g]   = band_prio[g] && !picked_mask[g];
       alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
       alt_excess_bits[g] = band_excess[g] && !picked_mask[g];
     end
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        on_port[p][g] = mode_q ? (p == 0) : (group_port[g] == p[1:0]);
-      end
+    on_port[0] = port_member[0] | {NUM_GROUPS{mode_q}};
+    for (p = 1; p < NUM_PORTS; p = p + 1) begin
+      on_port[p] = port_member[p] & {NUM_GROUPS{!mode_q}};
     end
   end
 
@@ -207,20 +225,36 @@ module etm_sch_port (
     end
   endfunction
 
-  // First request at or after the pointer, else the first request
+  // First request in the pointer mask, else the first request
   function automatic [GROUP_IDX_W:0] rr_pick(input [NUM_GROUPS-1:0] req,
-                                             input [GROUP_IDX_W-1:0] ptr);
-    integer i;
-    reg [NUM_GROUPS-1:0] upper;
-    reg [GROUP_IDX_W:0]  hi;
-    reg [GROUP_IDX_W:0]  lo;
+                                             input [NUM_GROUPS-1:0] mask);
+    reg [GROUP_IDX_W:0] hi;
+    reg [GROUP_IDX_W:0] lo;
     begin
-      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
-        upper[i] = req[i] && (i >= ptr);
-      end
-      hi      = first_set(upper);
+      hi      = first_set(req & mask);
       lo      = first_set(req);
       rr_pick = hi[GROUP_IDX_W] ? hi : lo;
+    end
+  endfunction
+
+  // Pointer masks of the groups above a group, and from it on. A pointer
+  // past the last group wraps to 0, whose mask is full, and an empty mask
+  // picks the same group.
+  function automatic [NUM_GROUPS-1:0] groups_above(input [GROUP_IDX_W-1:0] group);
+    integer i;
+    begin
+      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
+        groups_above[i] = (i > group);
+      end
+    end
+  endfunction
+
+  function automatic [NUM_GROUPS-1:0] groups_from(input [GROUP_IDX_W-1:0] group);
+    integer i;
+    begin
+      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
+        groups_from[i] = (i >= group);
+      end
     end
   endfunction
 
@@ -250,7 +284,7 @@ module etm_sch_port (
   reg [3:0]             port_has_norm;
   reg [2:0]             port_prio_pick;
   reg [2:0]             port_norm_pick;
-  reg [GROUP_IDX_W-1:0] drr_ptr_now    [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0]  drr_ptr_now    [0:NUM_PORTS-1];
   // The found bit of the priority and excess picks is implied by the port
   // select, which saw the same band bits.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -271,17 +305,19 @@ module etm_sch_port (
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      prio_left[p]   = (prio_credit[p] != {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]});
+      norm_left[p]   = (norm_credit[p] != {{(CREDIT_W - 1) {1'b0}}, norm_spend[p]});
       drr_ptr_now[p] = (late_q && late_q_rotate && late_q_port == p[1:0]) ?
-                       late_q_group + 1'b1 : drr_ptr[p];
-      port_has_prio[p]     = |(band_prio & on_port[p]) && (prio_credit[p] != 0);
+                       late_q_above : drr_ptr[p];
+      port_has_prio[p]     = |(band_prio & on_port[p]) && prio_left[p];
       port_has_norm[p]     = |((band_commit | band_excess) & on_port[p]) &&
-                             (norm_credit[p] != 0) && norm_open[p];
+                             norm_left[p] && norm_open[p];
       port_prio_group[p]   = rr_pick(band_prio & on_port[p], rr_prio[p]);
       port_commit_group[p] = rr_pick(band_commit & on_port[p], rr_commit[p]);
       port_excess_group[p] = rr_pick(band_excess & on_port[p], drr_ptr_now[p]);
-      alt_has_prio[p]      = |(alt_prio_bits & on_port[p]) && (prio_credit[p] != 0);
+      alt_has_prio[p]      = |(alt_prio_bits & on_port[p]) && prio_left[p];
       alt_has_norm[p]      = |((alt_commit_bits | alt_excess_bits) & on_port[p]) &&
-                             (norm_credit[p] != 0) && norm_open[p];
+                             norm_left[p] && norm_open[p];
       alt_prio_group[p]    = rr_pick(alt_prio_bits & on_port[p], rr_prio[p]);
       alt_commit_group[p]  = rr_pick(alt_commit_bits & on_port[p], rr_commit[p]);
       alt_excess_group[p]  = rr_pick(alt_excess_bits & on_port[p], drr_ptr_now[p]);
@@ -325,6 +361,38 @@ module etm_sch_port (
 
   assign alt_group = alt_cand_group;
 
+  wire [GROUP_IDX_W-1:0] alt_next_group =
+      alt_prio ? alt_prio_group[alt_port][GROUP_IDX_W-1:0] :
+      alt_commit_group[alt_port][GROUP_IDX_W] ? alt_commit_group[alt_port][GROUP_IDX_W-1:0] :
+                                                alt_excess_group[alt_port][GROUP_IDX_W-1:0];
+  wire [GROUP_IDX_W-1:0] cand_next_group =
+      pick_prio ? port_prio_group[pick_port][GROUP_IDX_W-1:0] :
+      port_commit_group[pick_port][GROUP_IDX_W] ? port_commit_group[pick_port][GROUP_IDX_W-1:0] :
+                                                  port_excess_group[pick_port][GROUP_IDX_W-1:0];
+
+  // Both groups are decoded as they are registered, so the late choice of
+  // the check in phase 1 only selects between registers.
+  reg [NUM_GROUPS-1:0] cand_hit;
+  reg [NUM_GROUPS-1:0] cand_above;
+  reg [NUM_GROUPS-1:0] alt_hit;
+  reg [NUM_GROUPS-1:0] alt_above;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_hit   <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
+      cand_above <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
+      alt_hit    <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
+      alt_above  <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
+    end else if (!phase) begin
+      cand_above <= groups_above(cand_next_group);
+      alt_above  <= groups_above(alt_next_group);
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        cand_hit[g] <= (cand_next_group == g[GROUP_IDX_W-1:0]);
+        alt_hit[g]  <= (alt_next_group == g[GROUP_IDX_W-1:0]);
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alt_valid      <= 1'b0;
@@ -336,15 +404,13 @@ module etm_sch_port (
       alt_valid     <= run && !hold && alt_any;
       alt_cand_port <= alt_port;
       alt_cand_prio <= alt_prio;
+      alt_cand_group <= alt_next_group;
       if (alt_prio) begin
-        alt_band       <= BAND_PRIO;
-        alt_cand_group <= alt_prio_group[alt_port][GROUP_IDX_W-1:0];
+        alt_band <= BAND_PRIO;
       end else if (alt_commit_group[alt_port][GROUP_IDX_W]) begin
-        alt_band       <= BAND_COMMITTED;
-        alt_cand_group <= alt_commit_group[alt_port][GROUP_IDX_W-1:0];
+        alt_band <= BAND_COMMITTED;
       end else begin
-        alt_band       <= BAND_EXCESS;
-        alt_cand_group <= alt_excess_group[alt_port][GROUP_IDX_W-1:0];
+        alt_band <= BAND_EXCESS;
       end
     end
   end
@@ -360,15 +426,13 @@ module etm_sch_port (
       cand_valid <= run && !hold && pick_any;
       cand_port  <= pick_port;
       cand_prio  <= pick_prio;
+      cand_group <= cand_next_group;
       if (pick_prio) begin
-        cand_band  <= BAND_PRIO;
-        cand_group <= port_prio_group[pick_port][GROUP_IDX_W-1:0];
+        cand_band <= BAND_PRIO;
       end else if (port_commit_group[pick_port][GROUP_IDX_W]) begin
-        cand_band  <= BAND_COMMITTED;
-        cand_group <= port_commit_group[pick_port][GROUP_IDX_W-1:0];
+        cand_band <= BAND_COMMITTED;
       end else begin
-        cand_band  <= BAND_EXCESS;
-        cand_group <= port_excess_group[pick_port][GROUP_IDX_W-1:0];
+        cand_band <= BAND_EXCESS;
       end
     end
   end
@@ -404,8 +468,9 @@ module etm_sch_port (
   wire still_both    = still_for(ne_both, cand_band, cand_cneg);
   wire still_edited  = edit_clear ? (edit_set ? still_both : still_cleared) :
                                     (edit_set ? still_opened : still_plain);
-  wire cand_still    = !cand_margin[MARGIN_W-1] &&
-                       ((edit_valid && cand_same) ? still_edited : still_plain);
+  // The edit outcome flags are low without an edit, so the edited check
+  // then equals the plain one.
+  wire cand_still    = !cand_margin[MARGIN_W-1] && (cand_same ? still_edited : still_plain);
 
   // A fresh deficit is one quantum, which is above zero unless the unit is
   // zero, so the skip test needs no product.
@@ -442,11 +507,11 @@ module etm_sch_port (
   // Both groups are decoded and added early, and the late choice selects
   reg [NUM_GROUPS-1:0] check_hit;
 
+  wire [NUM_GROUPS-1:0] check_above = use_alt ? alt_above : cand_above;
+  wire [NUM_GROUPS-1:0] check_from  = use_alt ? (alt_above | alt_hit) : (cand_above | cand_hit);
+
   always @(*) begin
-    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      check_hit[g] = use_alt ? (alt_cand_group == g[GROUP_IDX_W-1:0]) :
-                               (cand_group == g[GROUP_IDX_W-1:0]);
-    end
+    check_hit = use_alt ? alt_hit : cand_hit;
   end
 
   wire cand_go   = phase && (cand_pass || use_alt);
@@ -474,15 +539,26 @@ module etm_sch_port (
     end
   end
 
+  // The picked group is named by the decodes of the check, which hold
+  // through the next phase 0, so the end of the check drives two flops only.
+  reg picked_q;
+  reg picked_alt_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      picked_mask <= {NUM_GROUPS{1'b0}};
+      picked_q     <= 1'b0;
+      picked_alt_q <= 1'b0;
     end else if (phase) begin
-      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        picked_mask[g] <= pick_now && check_hit[g];
-      end
+      picked_q     <= pick_now;
+      picked_alt_q <= use_alt;
     end
   end
+
+  always @(*) begin
+    picked_mask = {NUM_GROUPS{picked_q}} & (picked_alt_q ? alt_hit : cand_hit);
+  end
+
+  wire [NUM_GROUPS-1:0] pick_held = picked_mask & {NUM_GROUPS{!phase}};
 
   // ==========================================================================
   // Quantum products
@@ -501,21 +577,32 @@ module etm_sch_port (
   wire signed [DEFICIT_W-1:0] alt_raised  = (alt_fresh ? 26'sd0 : alt_stored) +
                                             $signed({2'b00, alt_product});
 
+  // Both raised deficits are registered, and the choice of the check is
+  // applied in phase 0, to keep the adders off the end of the check.
   reg                        skip_q;
   reg [GROUP_IDX_W-1:0]      skip_q_group;
-  reg signed [DEFICIT_W-1:0] skip_q_deficit;
+  reg                        skip_q_alt;
+  reg signed [DEFICIT_W-1:0] skip_q_cand_deficit;
+  reg signed [DEFICIT_W-1:0] skip_q_alt_deficit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skip_q         <= 1'b0;
-      skip_q_group   <= {GROUP_IDX_W{1'b0}};
-      skip_q_deficit <= {DEFICIT_W{1'b0}};
+      skip_q              <= 1'b0;
+      skip_q_group        <= {GROUP_IDX_W{1'b0}};
+      skip_q_alt          <= 1'b0;
+      skip_q_cand_deficit <= {DEFICIT_W{1'b0}};
+      skip_q_alt_deficit  <= {DEFICIT_W{1'b0}};
     end else begin
-      skip_q         <= skip_now;
-      skip_q_group   <= check_group;
-      skip_q_deficit <= use_alt ? alt_raised : cand_raised;
+      skip_q              <= skip_now;
+      skip_q_group        <= check_group;
+      skip_q_alt          <= use_alt;
+      skip_q_cand_deficit <= cand_raised;
+      skip_q_alt_deficit  <= alt_raised;
     end
   end
+
+  wire signed [DEFICIT_W-1:0] skip_q_deficit = skip_q_alt ? skip_q_alt_deficit :
+                                                            skip_q_cand_deficit;
 
   // ==========================================================================
   // Late debit capture (phase 1)
@@ -546,6 +633,8 @@ module etm_sch_port (
   reg signed [DEFICIT_W+1:0] class_after;
   reg signed [MARGIN_W+1:0]  class_kept;
   reg signed [MARGIN_W+1:0]  class_lifted;
+  reg signed [MARGIN_W-1:0]  class_margin_kept  [0:7];
+  reg signed [MARGIN_W-1:0]  class_margin_lifted[0:7];
   integer                    cls;
 
   always @(*) begin
@@ -560,12 +649,22 @@ module etm_sch_port (
       class_rotate[cls]     = (class_after <= 0);
       class_neg_kept[cls]   = class_kept[MARGIN_W+1];
       class_neg_lifted[cls] = class_lifted[MARGIN_W+1];
+      class_margin_kept[cls]   = class_kept[MARGIN_W-1:0];
+      class_margin_lifted[cls] = class_lifted[MARGIN_W-1:0];
     end
   end
 
   wire late_neg = late_moved ?
                   (late_same ? class_neg_kept[late_class] : class_neg_lifted[late_class]) :
                   (late_same ? late_kept[MARGIN_W] : late_lifted[MARGIN_W]);
+
+  // Margin of the group after this debit, written in the next phase 0. Both
+  // starting margins are registered and the pick of this cycle is chosen
+  // there, so the end of the check does not reach the margin.
+  wire signed [MARGIN_W-1:0] late_margin_kept   =
+      late_moved ? class_margin_kept[late_class] : late_kept[MARGIN_W-1:0];
+  wire signed [MARGIN_W-1:0] late_margin_lifted =
+      late_moved ? class_margin_lifted[late_class] : late_lifted[MARGIN_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -575,7 +674,10 @@ module etm_sch_port (
       late_q_moved   <= 1'b0;
       late_q_drr     <= 1'b0;
       late_q_rotate  <= 1'b0;
-      late_q_neg     <= 1'b0;
+      late_q_kept    <= {MARGIN_W{1'b0}};
+      late_q_lifted  <= {MARGIN_W{1'b0}};
+      late_q_same    <= 1'b0;
+      late_q_above   <= {NUM_GROUPS{1'b0}};
       late_q_debit   <= {DEBIT_W{1'b0}};
       late_q_base    <= {DEFICIT_W{1'b0}};
       late_q_quantum <= {DEFICIT_W{1'b0}};
@@ -586,7 +688,10 @@ module etm_sch_port (
       late_q_moved   <= late_moved;
       late_q_drr     <= late_drr;
       late_q_rotate  <= late_drr && class_rotate[late_class];
-      late_q_neg     <= late_neg;
+      late_q_kept    <= late_margin_kept;
+      late_q_lifted  <= late_margin_lifted;
+      late_q_same    <= late_same;
+      late_q_above   <= groups_above(late_group);
       late_q_debit   <= late_debit;
       late_q_base    <= late_base;
       late_q_quantum <= late_quantum;
@@ -597,26 +702,54 @@ module etm_sch_port (
   // Late debit, release and wake-up deltas (phase 0)
   // ==========================================================================
   wire signed [MARGIN_W-1:0] pick_delta = -MAX_DEBIT[MARGIN_W-1:0];
-  wire signed [MARGIN_W-1:0] late_delta = late_q_moved ?
-      $signed(MAX_DEBIT[MARGIN_W-1:0] - {13'd0, late_q_debit}) : $signed(MAX_DEBIT[MARGIN_W-1:0]);
   wire signed [DEFICIT_W-1:0] late_q_after = late_q_base - $signed({11'd0, late_q_debit});
   wire signed [DEFICIT_W-1:0] late_deficit = late_q_rotate ? late_q_after + late_q_quantum :
                                                              late_q_after;
   wire late_spent = late_q && !late_q_moved;
 
-  wire signed [MARGIN_W-1:0] rel_delta = $signed({{2{rel_hr_peak[HR_W-1]}}, rel_hr_peak}) -
-                                         $signed({{2{group_peak[rel_group][HR_W-1]}},
-                                                  group_peak[rel_group]}) +
-                                         $signed({13'd0, rel_debit});
+  // The release reads its group in phase 1, a cycle before it writes. The
+  // peak headroom is written only in phase 0, and a pick of the same group
+  // in that phase 1 is taken into the margin read.
+  wire signed [MARGIN_W-1:0] rel_pre_delta  =
+      $signed({{2{rel_pre_hr_peak[HR_W-1]}}, rel_pre_hr_peak}) -
+      $signed({{2{group_peak[rel_pre_group][HR_W-1]}}, group_peak[rel_pre_group]}) +
+      $signed({13'd0, rel_pre_debit});
+  wire signed [MARGIN_W-1:0] rel_pre_margin = group_margin[rel_pre_group];
+  wire                       rel_pre_same   = pick_now && (check_group == rel_pre_group);
+
+  reg signed [MARGIN_W-1:0]  rel_delta;
+  reg signed [MARGIN_W-1:0]  rel_margin;
+  reg                        rel_same;
+
+  always @(posedge clk) begin
+    if (phase) begin
+      rel_delta  <= rel_pre_delta;
+      rel_margin <= rel_pre_margin;
+      rel_same   <= rel_pre_same;
+    end
+  end
+
+  wire signed [MARGIN_W-1:0] rel_base = rel_same ? rel_margin + pick_delta : rel_margin;
+
   wire                       rel_now    = !phase && rel_valid;
   wire                       wake_fire  = wake_valid && wake_ready;
   // A peak wake-up is applied only to a group with nothing in flight. The
   // late debit of a spent pick has already taken that pick off the count.
-  wire [GCOUNT_W-1:0]        wake_count = group_count[wake_node] -
-                                          {{(GCOUNT_W - 1) {1'b0}},
-                                           late_spent && late_q_group == wake_node};
+  // Every group's test is formed from registers, so the wake-up node only
+  // selects one bit.
+  reg [NUM_GROUPS-1:0] group_idle;
+  reg                  idle_spent;
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      idle_spent    = late_spent && late_q_group == g[GROUP_IDX_W-1:0];
+      group_idle[g] = ((group_count[g] == 0) && (pick_held[g] == idle_spent)) ||
+                      ((group_count[g] == 1) && !pick_held[g] && idle_spent);
+    end
+  end
+
   wire                       wake_apply = wake_fire && ((wake_kind != WAKE_PEAK) ||
-                                          ((wake_count == 0) &&
+                                          (group_idle[wake_node] &&
                                            !(rel_now && (rel_group == wake_node))));
 
   assign wake_ready = !phase;
@@ -631,17 +764,31 @@ module etm_sch_port (
   wire                       wake_margin  = wake_apply && (wake_kind == WAKE_PEAK) &&
                                             !(rel_now && (rel_group == wake_node));
   wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
-  wire signed [MARGIN_W-1:0] late_sum     = late_delta +
-                                            (rel_on_late ? rel_delta : {MARGIN_W{1'b0}});
   wire signed [MARGIN_W-1:0] margin_pick  = use_alt ? alt_margin + pick_delta :
                                                       cand_margin + pick_delta;
-  wire signed [MARGIN_W-1:0] margin_rel   = group_margin[rel_group] + rel_delta;
+
+  // The margin and count of the check's pick are written in the next phase 0
+  // with the other group updates, so the end of the check drives registers
+  // only. The picked group is named by picked_mask in that phase 0.
+  reg signed [MARGIN_W-1:0]  cand_pick_margin;
+  reg signed [MARGIN_W-1:0]  alt_pick_margin;
+
+  always @(posedge clk) begin
+    if (phase) begin
+      cand_pick_margin <= cand_margin + pick_delta;
+      alt_pick_margin  <= alt_margin + pick_delta;
+    end
+  end
+
+  wire signed [MARGIN_W-1:0] margin_held  = picked_alt_q ? alt_pick_margin : cand_pick_margin;
+  wire signed [MARGIN_W-1:0] margin_rel   = rel_base + rel_delta;
   // The margin of a group is its peak headroom less the debits it holds for
   // its decisions in flight, so with none in flight a peak wake-up sets the
   // margin to the new headroom and needs no adder.
   wire signed [MARGIN_W-1:0] margin_wake  = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
   wire signed [MARGIN_W-1:0] margin_late  = wake_on_late ? margin_wake :
-                                            group_margin[late_q_group] + late_sum;
+                                            (late_q_same ? late_q_kept : late_q_lifted) +
+                                            (rel_on_late ? rel_delta : {MARGIN_W{1'b0}});
 
   reg [NUM_GROUPS-1:0] up_late;
   reg [NUM_GROUPS-1:0] up_rel;
@@ -670,10 +817,6 @@ module etm_sch_port (
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (phase) begin
-          if (pick_now && check_hit[g]) begin
-            group_margin[g] <= margin_pick;
-            group_count[g]  <= group_count[g] + 1'b1;
-          end
           if (skip_now && check_hit[g]) begin
             group_fresh[g] <= 1'b0;
           end else if (!list_ne_commit[g] && !list_ne_excess[g]) begin
@@ -686,8 +829,11 @@ module etm_sch_port (
             group_margin[g] <= margin_rel;
           end else if (up_wake[g]) begin
             group_margin[g] <= margin_wake;
+          end else if (pick_held[g]) begin
+            group_margin[g] <= margin_held;
           end
-          group_count[g] <= group_count[g] -
+          group_count[g] <= group_count[g] +
+                            {{(GCOUNT_W - 1) {1'b0}}, pick_held[g]} -
                             {{(GCOUNT_W - 1) {1'b0}}, up_late[g] && late_spent} -
                             {{(GCOUNT_W - 1) {1'b0}}, up_rel[g]};
           if (up_late[g] && late_q_drr) begin
@@ -716,8 +862,60 @@ module etm_sch_port (
   end
 
   // ==========================================================================
+  // Margin signs and port members for the port select
+  // ==========================================================================
+  // The port select reads the margin signs after the pick and the late
+  // debit of the phase 1 before it. Phase 0 writes reach them at the next
+  // phase 1, before any port select can read them.
+  wire margin_pick_neg = margin_pick[MARGIN_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_neg  <= {NUM_GROUPS{1'b0}};
+      late_neg_q  <= 1'b0;
+      late_mask_q <= {NUM_GROUPS{1'b0}};
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        port_member[p] <= (p == 0) ? {NUM_GROUPS{1'b1}} : {NUM_GROUPS{1'b0}};
+      end
+    end else begin
+      if (phase) begin
+        late_neg_q <= late_neg;
+        for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+          late_mask_q[g] <= late_valid && late_group == g[GROUP_IDX_W-1:0];
+          if (pick_now && check_hit[g]) begin
+            margin_neg[g] <= margin_pick_neg;
+          end else begin
+            margin_neg[g] <= group_margin[g][MARGIN_W-1];
+          end
+        end
+      end
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+          if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
+            port_member[p][g] <= (cfg_port == p[1:0]);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Pointers and credits
   // ==========================================================================
+  reg [CREDIT_W-1:0] prio_back[0:NUM_PORTS-1];
+  reg [CREDIT_W-1:0] norm_back[0:NUM_PORTS-1];
+
+  always @(*) begin
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      prio_back[p] = prio_credit[p] +
+                     {{(CREDIT_W - 1) {1'b0}}, ret_valid && ret_prio && ret_port == p[1:0]} +
+                     {{(CREDIT_W - 1) {1'b0}}, refund_valid && refund_prio && refund_port == p[1:0]};
+      norm_back[p] = norm_credit[p] +
+                     {{(CREDIT_W - 1) {1'b0}}, ret_valid && !ret_prio && ret_port == p[1:0]} +
+                     {{(CREDIT_W - 1) {1'b0}}, refund_valid && !refund_prio && refund_port == p[1:0]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_rr_prio <= 2'd0;
@@ -725,41 +923,37 @@ module etm_sch_port (
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         prio_credit[p] <= PRIO_CREDIT[CREDIT_W-1:0];
         norm_credit[p] <= NORMAL_CREDIT[CREDIT_W-1:0];
-        rr_prio[p]     <= {GROUP_IDX_W{1'b0}};
-        rr_commit[p]   <= {GROUP_IDX_W{1'b0}};
-        drr_ptr[p]     <= {GROUP_IDX_W{1'b0}};
+        prio_spend[p]  <= 1'b0;
+        norm_spend[p]  <= 1'b0;
+        rr_prio[p]     <= {NUM_GROUPS{1'b1}};
+        rr_commit[p]   <= {NUM_GROUPS{1'b1}};
+        drr_ptr[p]     <= {NUM_GROUPS{1'b1}};
       end
     end else begin
       if (pick_now) begin
         if (check_prio) begin
           port_rr_prio        <= check_port + 2'd1;
-          rr_prio[check_port] <= check_group + 1'b1;
+          rr_prio[check_port] <= check_above;
         end else begin
           port_rr_norm <= check_port + 2'd1;
           if (check_band == BAND_COMMITTED) begin
-            rr_commit[check_port] <= check_group + 1'b1;
+            rr_commit[check_port] <= check_above;
           end else begin
-            drr_ptr[check_port] <= check_group;
+            drr_ptr[check_port] <= check_from;
           end
         end
       end
       if (skip_now) begin
-        drr_ptr[check_port] <= check_group + 1'b1;
+        drr_ptr[check_port] <= check_above;
       end
       if (!phase && late_q && late_q_rotate) begin
-        drr_ptr[late_q_port] <= late_q_group + 1'b1;
+        drr_ptr[late_q_port] <= late_q_above;
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        prio_credit[p] <= prio_credit[p] -
-                          {{(CREDIT_W - 1) {1'b0}}, pick_now && check_prio && check_port == p[1:0]} +
-                          {{(CREDIT_W - 1) {1'b0}}, ret_valid && ret_prio && ret_port == p[1:0]} +
-                          {{(CREDIT_W - 1) {1'b0}}, refund_valid && refund_prio &&
-                                                    refund_port == p[1:0]};
-        norm_credit[p] <= norm_credit[p] -
-                          {{(CREDIT_W - 1) {1'b0}}, pick_now && !check_prio && check_port == p[1:0]} +
-                          {{(CREDIT_W - 1) {1'b0}}, ret_valid && !ret_prio && ret_port == p[1:0]} +
-                          {{(CREDIT_W - 1) {1'b0}}, refund_valid && !refund_prio &&
-                                                    refund_port == p[1:0]};
+        prio_spend[p]  <= pick_now && check_prio && check_port == p[1:0];
+        norm_spend[p]  <= pick_now && !check_prio && check_port == p[1:0];
+        prio_credit[p] <= prio_back[p] - {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]};
+        norm_credit[p] <= norm_back[p] - {{(CREDIT_W - 1) {1'b0}}, norm_spend[p]};
       end
     end
   end
@@ -810,7 +1004,8 @@ module etm_sch_port (
   // ==========================================================================
   assign cfg_rd_port   = group_port[cfg_group];
   assign cfg_rd_weight = group_weight[cfg_group];
-  wire [GCOUNT_W-1:0] cfg_count = group_count[cfg_group] -
+  wire [GCOUNT_W-1:0] cfg_count = group_count[cfg_group] +
+                                 {{(GCOUNT_W - 1) {1'b0}}, pick_held[cfg_group]} -
                                  {{(GCOUNT_W - 1) {1'b0}}, late_spent && late_q_group == cfg_group};
 
   assign cfg_rd_idle   = !list_ne_prio[cfg_group] && !list_ne_commit[cfg_group] &&

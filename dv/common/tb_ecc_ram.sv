@@ -71,6 +71,33 @@ module tb_ecc_ram;
       .event_uncorr(),
       .event_addr  ()
   );
+
+  // Same owner with the write stage, whose single-bit errors are corrected
+  wire [ WIDTH-1:0] staged_rd_data;
+
+  etm_ecc_ram #(
+      .DEPTH      (DEPTH),
+      .WIDTH      (WIDTH),
+      .FORWARD    (1),
+      .WRITE_STAGE(1)
+  ) u_staged (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (fwd_rd_en),
+      .rd_addr     (fwd_rd_addr),
+      .rd_data     (staged_rd_data),
+      .wr_en       (fwd_wr_en),
+      .wr_addr     (fwd_wr_addr),
+      .wr_data     (fwd_wr_data),
+      .rd_corr     (),
+      .rd_uncorr   (),
+      .repair_data ({WIDTH{1'b0}}),
+      .scrub_spare (fwd_spare),
+      .scrub_urgent(),
+      .event_corr  (),
+      .event_uncorr(),
+      .event_addr  ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   etm_sch_ram #(
@@ -198,9 +225,23 @@ module tb_ecc_ram;
     fwd_spare = 1'b1;
     for (int i = 0; i < 6000; i++) begin
       @(negedge clk);
-      if (ref_valid)
+      if (ref_valid) begin
         check(fwd_rd_data === ref_rd_data, $sformatf("forwarding read %h, scheduler RAM %h",
                                                      fwd_rd_data, ref_rd_data));
+        check(staged_rd_data === ref_rd_data, $sformatf(
+              "staged read %h, scheduler RAM %h", staged_rd_data, ref_rd_data));
+      end
+      // One flip at a time in a clean word of the staged RAM
+      if ($urandom_range(15) == 0) begin
+        int unsigned flip_addr;
+        flip_addr = $urandom_range(0, 7);
+        if (ecc_ref_clean(ECC_MODEL_W'(u_staged.u_ram.g_flops.mem[flip_addr]), WIDTH)) begin
+          int unsigned flip_bit;
+          flip_bit = $urandom_range(0, CODE_W - 1);
+          u_staged.u_ram.g_flops.mem[flip_addr][flip_bit] =
+              !u_staged.u_ram.g_flops.mem[flip_addr][flip_bit];
+        end
+      end
       ref_valid   = ref_valid || fwd_rd_en;
       fwd_rd_en   = $urandom_range(2) == 0;
       fwd_rd_addr = ADDR_W'($urandom_range(0, 7));
@@ -374,6 +415,65 @@ module tb_ecc_ram;
     src_uncorr = '0;
   endtask
 
+  // ==========================================================================
+  // Two class RAMs finding errors in one cycle
+  // ==========================================================================
+  // Expected values follow the capture rule of the datasheet: the first error
+  // after a clear, an uncorrectable one over a captured corrected one, and in
+  // one cycle the uncorrectable error first, then the lowest class.
+  task automatic event_cycle(input bit clear, input int corr_class, input int corr_sub,
+                             input int uncorr_class, input int uncorr_sub);
+    @(negedge clk);
+    src_clear = clear;
+    src_corr = '0;
+    src_uncorr = '0;
+    src_addr = '0;
+    if (corr_class >= 0) begin
+      src_corr[corr_class] = 1'b1;
+      src_addr[corr_class*ADDR_W+:ADDR_W] = corr_sub;
+    end
+    if (uncorr_class >= 0) begin
+      src_uncorr[uncorr_class] = 1'b1;
+      src_addr[uncorr_class*ADDR_W+:ADDR_W] = uncorr_sub;
+    end
+    @(negedge clk);
+    src_clear = 1'b0;
+    src_corr = '0;
+    src_uncorr = '0;
+  endtask
+
+  task automatic expect_status(input string what, input int corr, input int uncorr,
+                               input bit valid, input bit kind, input int addr);
+    check(src_status[15:0] == corr && src_status[31:16] == uncorr &&
+          src_status[48] == valid && (!valid || (src_status[49] == kind &&
+          src_status[47:32] == addr)),
+          $sformatf("%s: counts %0d/%0d capture %b %b %0d, expected %0d/%0d %b %b %0d", what,
+                    src_status[15:0], src_status[31:16], src_status[48], src_status[49],
+                    src_status[47:32], corr, uncorr, valid, kind, addr));
+  endtask
+
+  task automatic test_same_cycle();
+    event_cycle(1'b1, -1, 0, -1, 0);
+    expect_status("after a clear", 0, 0, 1'b0, 1'b0, 0);
+    event_cycle(1'b0, 1, 10, 3, 50);
+    expect_status("class 1 corrected beside class 3 uncorrectable", 1, 1, 1'b1, 1'b1,
+                  50 * SOURCES + 3);
+
+    event_cycle(1'b1, 3, 50, 1, 10);
+    expect_status("class 3 corrected beside class 1 uncorrectable", 1, 1, 1'b1, 1'b1,
+                  10 * SOURCES + 1);
+
+    event_cycle(1'b1, -1, 0, -1, 0);
+    event_cycle(1'b0, 2, 5, -1, 0);
+    event_cycle(1'b0, 0, 7, -1, 0);
+    expect_status("first corrected error kept", 2, 0, 1'b1, 1'b0, 5 * SOURCES + 2);
+    event_cycle(1'b0, 1, 9, 3, 3);
+    expect_status("uncorrectable replaces a captured corrected one", 3, 1, 1'b1, 1'b1,
+                  3 * SOURCES + 3);
+    event_cycle(1'b0, -1, 0, 0, 1);
+    expect_status("first uncorrectable error kept", 3, 2, 1'b1, 1'b1, 3 * SOURCES + 3);
+  endtask
+
   initial begin
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -382,6 +482,7 @@ module tb_ecc_ram;
     test_urgent();
     test_repair();
     test_sources();
+    test_same_cycle();
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;

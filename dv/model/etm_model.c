@@ -23,6 +23,9 @@
 #define MAX_BURST_BYTES 16744448LL
 #define TOKEN_FLOOR     (-(1LL << 32))   /* -2^24 bytes in 1/256 */
 #define PEAK_ALLOWANCE  9216LL
+/* Replacement of an uncorrectable bucket word: 20 decisions in flight at the
+   largest debit, the lowest bucket in operation, in 1/256 bytes */
+#define TOKEN_LOWEST    (-((20LL * (16383 + 127 + 255)) << 8))
 
 /* Releases within this many cycles of an enqueue may or may not have been
  * seen by admission, so a decision that depends on them is accepted either
@@ -60,6 +63,7 @@
 #define REG_TBL_DATA0    0x0090
 #define REG_SHD_COMMIT   0x00A0
 #define REG_SHD_STATUS   0x00A4
+#define REG_SHD_ERROR    0x00A8
 #define REG_PORT_BASE    0x0100
 #define REG_ECC_BASE     0x0200
 #define REG_ECC_END      0x0280
@@ -82,6 +86,7 @@
 #define TBL_BAD_INDEX    1
 #define TBL_NODE_BUSY    2
 #define TBL_BAD_TABLE    3
+#define TBL_ECC_ERROR    4
 
 #define TBL_QUEUE_STATS  6
 #define TBL_SUB_DROPS    9
@@ -92,6 +97,7 @@
 #define SHD_DEPTH        8
 #define SHD_FULL         (1u << 8)
 #define SHD_REPEAT       (1u << 9)
+#define SHD_ERROR        (1u << 10)
 #define SHD_LIST         64
 #define STAT_TABLES      4
 
@@ -130,6 +136,7 @@ typedef struct {
 typedef struct {
   uint32_t entry[4];      /* configuration entry as written */
   uint32_t shadow[4];     /* shadow rate, burst and weight fields */
+  int      shadow_bad;    /* a test planted an uncorrectable error in the shadow word */
   int      cutover;       /* open rate write, or -1 */
   int64_t  peak;          /* 1/256 bytes */
   int64_t  committed;
@@ -157,6 +164,8 @@ typedef struct {
   int64_t  picks;
   int64_t  committed_picks;
   int64_t  peak_excess;   /* largest overshoot beyond rate x T + burst */
+  int      closed_open;   /* closed by an error, picks on the old headroom */
+  int64_t  closed_first;  /* first release after the closure, -1 before it */
   int64_t  bucket_release;       /* handshake of the latest release */
   int64_t  before_high[2];       /* peak and committed refilled to it, before its debit */
   int64_t  park_release[2][2];   /* latest release that may leave the bucket below zero */
@@ -301,6 +310,8 @@ static struct {
   uint32_t shd_applied;
   int      shd_repeat;
   int      shd_repeat_unknown;
+  int      shd_error;
+  uint32_t shd_error_node;
   int64_t  shd_event;
   int64_t  shd_repeat_event;
 
@@ -503,6 +514,8 @@ static void node_defaults(int level, node_t *n) {
   }
   for (int i = 0; i < RECENT_DEPTH; i++) n->recent_time[i] = -1000000;
   n->last_release = -1;
+  n->closed_open = 0;
+  n->closed_first = -1;
 }
 
 static int sub_of(int queue) { return queue / m.queues_per_sub; }
@@ -614,6 +627,8 @@ void etm_model_reset(void) {
   m.shd_applied = 0;
   m.shd_repeat = 0;
   m.shd_repeat_unknown = 0;
+  m.shd_error = 0;
+  m.shd_error_node = 0;
   m.shd_event = -1000000;
   m.shd_repeat_event = -1000000;
   counter_reset();
@@ -1784,7 +1799,13 @@ int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enq
   for (int level = 0; level < NUM_LEVELS; level++) {
     node_t *n = &m.nodes[level][ids[level]];
     bucket_release(n, d->dec_debit, (d->dec_cflag >> level) & 1, now);
-    bound_release(n, level, ids[level], d->dec_debit, now);
+    if (n->closed_open && n->closed_first < 0) n->closed_first = now;
+    if (n->closed_open && d->t_pick < n->closed_first) {
+      n->bound_valid = 0;
+    } else {
+      n->closed_open = 0;
+      bound_release(n, level, ids[level], d->dec_debit, now);
+    }
     n->pending_debit -= d->dec_debit;
     n->pending_count--;
     if (n->packets == 0) {
@@ -1960,10 +1981,12 @@ static int table_command(uint32_t command, int64_t start, int64_t end, int *eith
     level = table - TBL_QUEUE_SHADOW;
     if (index >= m.node_count[level]) return TBL_BAD_INDEX;
     if (!write) {
+      /* The word is returned as stored, which the model does not follow */
       for (int i = 0; i < 4; i++) {
         m.tbl_data[i] = m.nodes[level][index].shadow[i];
-        m.tbl_data_mask[i] = 0xFFFFFFFFu;
+        m.tbl_data_mask[i] = m.nodes[level][index].shadow_bad ? 0 : 0xFFFFFFFFu;
       }
+      if (m.nodes[level][index].shadow_bad) return TBL_ECC_ERROR;
     }
     return TBL_OK;
   }
@@ -2021,6 +2044,7 @@ static void table_apply(uint32_t command, int64_t start, int64_t end) {
   node_t  *n = &m.nodes[level][index];
   uint32_t entry[4];
   for (int i = 0; i < 4; i++) n->shadow[i] = m.tbl_data[i] & shadow_mask[i];
+  n->shadow_bad = 0;
   if (table >= TBL_QUEUE_SHADOW) return;
   for (int i = 0; i < 4; i++) entry[i] = m.tbl_data[i] & entry_mask[level][i];
 
@@ -2065,6 +2089,35 @@ static void commit_accept(uint32_t word, int64_t now) {
   m.shd_event = now;
 }
 
+/* A test planted an uncorrectable error in a node's shadow word */
+void etm_model_shadow_fault(int level, int index) {
+  m.nodes[level][index].shadow_bad = 1;
+}
+
+/* The shadow read of the oldest commit has ended. A commit of a word with an
+ * uncorrectable error writes nothing, counts as applied and raises ERROR. */
+int etm_model_commit_read(int64_t end, int level, int index) {
+  int errors = 0;
+  evaluate_until(end, end);
+  if (m.shd_count == 0) return fail(end, "shadow read of level %d node %d without a commit", level, index);
+  errors += check(end, m.shd_level[0] == level && m.shd_index[0] == index,
+                  "shadow read of level %d node %d, expected level %d node %d", level, index,
+                  m.shd_level[0], m.shd_index[0]);
+  level = m.shd_level[0];
+  index = m.shd_index[0];
+  if (!m.nodes[level][index].shadow_bad) return errors;
+  if (!m.shd_error) m.shd_error_node = ((uint32_t)level << 16) | (uint32_t)index;
+  m.shd_error = 1;
+  for (int i = 1; i < m.shd_count; i++) {
+    m.shd_level[i - 1] = m.shd_level[i];
+    m.shd_index[i - 1] = m.shd_index[i];
+  }
+  m.shd_count--;
+  m.shd_applied = (m.shd_applied + 1) & 0xFFFF;
+  m.shd_event = end;
+  return errors;
+}
+
 /* The write of a commit opens at its token engine request and closes at the
  * end of the command, and the buckets take the new codes at one cycle of
  * that window (a cut-over, above). */
@@ -2080,6 +2133,9 @@ int etm_model_commit_open(int64_t start, int level, int index) {
   level = m.shd_level[0];
   index = m.shd_index[0];
   n = &m.nodes[level][index];
+  errors += check(start, !n->shadow_bad,
+                  "commit of level %d node %d wrote a shadow word with an uncorrectable error",
+                  level, index);
   for (int i = 0; i < 4; i++) entry[i] = (n->entry[i] & ~shadow_mask[i]) | n->shadow[i];
   cutover_open(level, index, entry, 0, start);
   n->entry[3] = entry[3];
@@ -2168,9 +2224,46 @@ void etm_model_ecc_plant(int table, int addr, int flips) {
       node_t *n = &m.nodes[(table - ECC_TBL_TOK_QSTATE) >> 1][addr];
       n->entry[1] = 0;
       n->entry[2] &= ~0x0FFF0FFFu;
+      /* The scheduler keeps the old headroom until the node's next release,
+         so picks are checked again only after that release, and decisions
+         picked before it are not held to the closed codes */
+      n->headroom_since = -1;
+      n->closed_open = 1;
+      n->closed_first = -1;
     }
   }
 }
+
+/* An uncorrectable bucket word of a node was replaced by a lane operation
+   between two cycles. Both scenarios take the lowest bucket, one stamped at
+   each end, so every check in between accepts either stamp. */
+void etm_model_tok_replaced(int level, int index, int64_t earliest, int64_t latest) {
+  node_t *n;
+  if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return;
+  n = &m.nodes[level][index];
+  n->peak = TOKEN_LOWEST;
+  n->committed = TOKEN_LOWEST;
+  n->peak_alt = TOKEN_LOWEST;
+  n->committed_alt = TOKEN_LOWEST;
+  n->ts = earliest;
+  n->ts_alt = latest;
+  n->ts_known = earliest == latest;
+  n->peak_exact = 1;
+  n->committed_exact = 1;
+
+  /* An open cut-over starts again from the replaced word, because its own
+     copies of the buckets are what the checks read until it closes */
+  if (n->cutover >= 0) {
+    cutover_t *w = &cutovers[n->cutover];
+    w->peak[0] = w->peak[1] = TOKEN_LOWEST;
+    w->committed[0] = w->committed[1] = TOKEN_LOWEST;
+    w->ts[0] = earliest;
+    w->ts[1] = latest;
+    w->count = 0;
+  }
+}
+
+int64_t etm_model_token_lowest(void) { return TOKEN_LOWEST; }
 
 /* The test has waited longer than a scrub pass since its last plant */
 void etm_model_ecc_settled(int table) { m.ecc[table].settled = 1; }
@@ -2271,6 +2364,11 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
       m.shd_repeat = 0;
       m.shd_repeat_unknown = 0;
       m.shd_repeat_event = end;
+      m.shd_error = 0;
+      m.shd_error_node = 0;
+      break;
+    case REG_SHD_ERROR:
+      expect = RESP_SLVERR;
       break;
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
@@ -2394,12 +2492,17 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
     case REG_TBL_INDEX: expect = m.tbl_index; break;
     case REG_TBL_STATUS: expect = m.tbl_status; break;
     case REG_SHD_COMMIT: expect = m.shd_commit; break;
+    case REG_SHD_ERROR:
+      expect = m.shd_error_node;
+      if (m.shd_event >= start - 4) mask = 0;
+      break;
     case REG_SHD_STATUS: {
       int queued = m.shd_count < SHD_DEPTH ? m.shd_count : SHD_DEPTH;
       expect = (uint32_t)queued | (queued == SHD_DEPTH ? SHD_FULL : 0) |
-               (m.shd_repeat ? SHD_REPEAT : 0) | (m.shd_applied << 16);
+               (m.shd_repeat ? SHD_REPEAT : 0) | (m.shd_error ? SHD_ERROR : 0) |
+               (m.shd_applied << 16);
       /* The count and the flags move a few cycles after the model sees the event */
-      if (m.shd_event >= start - 4) mask &= ~(0xFFFF010Fu);
+      if (m.shd_event >= start - 4) mask &= ~(0xFFFF010Fu | SHD_ERROR);
       if (m.shd_repeat_event >= start - 4 || m.shd_repeat_unknown) mask &= ~SHD_REPEAT;
       break;
     }
