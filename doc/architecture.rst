@@ -536,7 +536,8 @@ for class 0 with priority enable, a normal list otherwise). A release is
 checked with the subscriber's backlog as well, from the arrival and departure
 copies, and with its own new C_h, so it is queued only when the activation
 would append. A subscriber wake-up is dropped when it leaves the subscriber
-below zero or finds it in the list it could open. Every event that lets a
+below zero or finds it in the lists it could open, the normal one chosen by
+C_h from the headroom copy. Every event that lets a
 subscriber join a list pushes its own activation, so a dropped one loses no
 append. With the filter, one activation per slot covers a notice and a
 release in every slot, which a storm of enqueues into empty queues beside

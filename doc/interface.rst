@@ -525,9 +525,9 @@ cycle, as follows:
   would append the subscriber to at least one list.
 * Sub wake-up, committed. Dropped when the margin of the subscriber in
   S(W + 1) is below zero, or when it is a member of the committed list.
-* Sub wake-up, peak. Dropped when the subscriber is a member of the
-  committed or the excess list, and is a member of the priority list or has
-  no priority enable.
+* Sub wake-up, peak. Dropped when the subscriber is a member of the normal
+  list that its C_h in S(W + 1) selects (committed at or above zero, excess
+  below), and is a member of the priority list or has no priority enable.
 
 The priority enable that routes a release or a subscriber wake-up to the
 express queue is also read in S(X). Queue wake-ups and fills are not

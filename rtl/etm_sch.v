@@ -175,6 +175,7 @@ module etm_sch (
   wire          ws_act_prio;
   wire          ws_act_live;
   wire          ws_act_peak;
+  wire          ws_act_commit;
 
   wire [25:0]   aux_scfg;
   wire [25:0]   aux_sph;
@@ -490,6 +491,7 @@ module etm_sch (
       .ws_act_prio      (ws_act_prio),
       .ws_act_live      (ws_act_live),
       .ws_act_peak      (ws_act_peak),
+      .ws_act_commit    (ws_act_commit),
       .aux_rd_en        (phase),
       .aux_queue        (aux_queue_sel),
       .aux_scfg         (aux_scfg),
@@ -581,6 +583,7 @@ module etm_sch (
       .ws_act_prio     (ws_act_prio),
       .ws_act_live     (ws_act_live),
       .ws_act_peak     (ws_act_peak),
+      .ws_act_commit   (ws_act_commit),
       .rel_backlog     (rel_backlog),
       .fill_room       (act_room_fill),
       .wake_room       (wake_room),

@@ -46,6 +46,7 @@ module etm_sch_act (
     ws_act_prio,
     ws_act_live,
     ws_act_peak,
+    ws_act_commit,
     rel_backlog,
     fill_room,
     wake_room,
@@ -134,6 +135,7 @@ module etm_sch_act (
   input  wire                      ws_act_prio;
   input  wire                      ws_act_live;
   input  wire                      ws_act_peak;
+  input  wire                      ws_act_commit;
 
   // Queue levels for the sources that cannot wait
   output wire                      rel_backlog;
@@ -233,6 +235,7 @@ module etm_sch_act (
       .ws_act_sub      (ws_act_sub),
       .ws_act_live     (ws_act_live),
       .ws_act_peak     (ws_act_peak),
+      .ws_act_commit   (ws_act_commit),
       .ws_act_prio     (ws_act_prio),
       .ws_push         (ws_push),
       .ws_push_sub     (ws_push_sub)

@@ -40,6 +40,7 @@ module etm_sch_act_filter (
     ws_act_sub,
     ws_act_live,
     ws_act_peak,
+    ws_act_commit,
     ws_act_prio,
     ws_push,
     ws_push_sub
@@ -98,6 +99,7 @@ module etm_sch_act_filter (
   input  wire [SUB_W-1:0]       ws_act_sub;
   input  wire                   ws_act_live;
   input  wire                   ws_act_peak;
+  input  wire                   ws_act_commit;
   input  wire                   ws_act_prio;
   output wire                   ws_push;
   output reg  [SUB_W-1:0]       ws_push_sub;
@@ -222,6 +224,7 @@ module etm_sch_act_filter (
   reg rel_commit_q;
   reg ws_cand_q;
   reg ws_peak_q;
+  reg ws_commit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,6 +243,7 @@ module etm_sch_act_filter (
     end else begin
       ws_push_sub <= ws_act_sub;
       ws_peak_q   <= ws_act_peak;
+      ws_commit_q <= ws_act_commit;
     end
   end
 
@@ -255,10 +259,10 @@ module etm_sch_act_filter (
   // Subscriber wake-ups
   // ==========================================================================
   // A committed wake-up can only open the committed list. A peak wake-up
-  // does not know the committed headroom, so either normal list will do.
-  wire ws_member = ws_peak_q ? ((!ws_act_prio || source_memb[0]) &&
-                                (source_memb[1] || source_memb[2])) :
-                               source_memb[1];
+  // looks for the priority list and the normal list of its committed
+  // headroom.
+  wire ws_member = (!ws_peak_q || !ws_act_prio || source_memb[0]) &&
+                   (ws_commit_q ? source_memb[1] : source_memb[2]);
 
   assign ws_push = ws_cand_q && !ws_member;
 

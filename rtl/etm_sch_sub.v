@@ -61,6 +61,7 @@ module etm_sch_sub (
     ws_act_prio,
     ws_act_live,
     ws_act_peak,
+    ws_act_commit,
     aux_rd_en,
     aux_queue,
     aux_scfg,
@@ -162,6 +163,7 @@ module etm_sch_sub (
   output wire ws_act_prio;
   output wire                            ws_act_live;
   output wire                            ws_act_peak;
+  output wire                            ws_act_commit;
 
   // Activation and table access: reads in phase 1, writes in phase 0
   input  wire                             aux_rd_en;
@@ -365,8 +367,8 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_sch_copy (
       .clk    (clk),
-      .rd_en  (phase && aux_rd_en),
-      .rd_addr(aux_sub),
+      .rd_en  ((!phase && ws_valid) || (phase && aux_rd_en)),
+      .rd_addr(phase ? aux_sub : ws_node[SUB_IDX_W-1:0]),
       .rd_data(schx_rd),
       .wr_en  (sch_wr_en),
       .wr_addr(sh_wr_addr),
@@ -716,7 +718,8 @@ module etm_sch_sub (
   wire signed [MARGIN_W-1:0] ws_margin = $signed({{2{sphx_rd[HR_W-1]}}, sphx_rd}) -
                                          $signed({6'd0, sflightx_rd[SUM_W-1:0]});
 
-  assign ws_act_peak = (ws_kind_q == WAKE_PEAK);
-  assign ws_act_live = !ws_hr_q[HR_W-1] && (ws_act_peak || !ws_margin[MARGIN_W-1]);
+  assign ws_act_peak   = (ws_kind_q == WAKE_PEAK);
+  assign ws_act_live   = !ws_hr_q[HR_W-1] && (ws_act_peak || !ws_margin[MARGIN_W-1]);
+  assign ws_act_commit = !ws_act_peak || !schx_rd[HR_W-1];
 
 endmodule

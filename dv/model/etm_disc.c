@@ -801,8 +801,9 @@ static void take_wake(const event_t *e, int64_t cycle) {
   next->d = count == 0;
   next->value[0] = e->value[0];
   next->value[1] = e->value[1];
-  /* A committed wake-up of a subscriber is filtered on its margin as taken */
+  /* A subscriber wake-up is filtered on its margin and C_h as taken */
   next->value[2] = e->a == 0 ? 0 : margin_sub(e->b);
+  next->value[3] = e->a == 0 ? 0 : d.sub[e->b].committed;
 }
 
 static int express_claimed;
@@ -844,6 +845,7 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
       next->a = AQ_SUB_WAKE;
       next->b = e->b;
       next->c = e->c;
+      next->d = e->c || e->value[3] >= 0;
     }
   }
 }
@@ -860,8 +862,8 @@ static void apply_filter(const event_t *e, int64_t cycle) {
     return;
   }
   if (e->a == AQ_RELEASE) keep = append_bits(e->b) != 0;
-  else if (e->c) keep = !n->member[LIST_COMMITTED];
-  else keep = !((!n->prio || n->member[LIST_PRIO]) && normal_member);
+  else keep = !((e->c || !n->prio || n->member[LIST_PRIO]) &&
+                 n->member[e->d ? LIST_COMMITTED : LIST_EXCESS]);
   if (d.verbose > 1)
     printf("MODEL @%lld: activation of subscriber %d for queue %d %s\n", (long long)cycle, e->b,
            e->a, keep ? "passes the filter" : "dropped");

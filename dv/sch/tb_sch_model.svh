@@ -127,10 +127,12 @@
   int     model_filter_kind[$];
   int     model_filter_sub[$];
   bit     model_filter_peak[$];
+  bit     model_filter_commit[$];
   int     model_next_kind[$];
   int     model_next_sub[$];
   bit     model_next_prio[$];
   longint model_wake_margin[int];
+  longint model_wake_ch[int];
   int     model_notice_sub[longint];
   int     model_notice_kind[longint];
   int     model_notices_wait;
@@ -216,10 +218,12 @@
     model_filter_kind.delete();
     model_filter_sub.delete();
     model_filter_peak.delete();
+    model_filter_commit.delete();
     model_next_kind.delete();
     model_next_sub.delete();
     model_next_prio.delete();
     model_wake_margin.delete();
+    model_wake_ch.delete();
     model_notice_sub.delete();
     model_notice_kind.delete();
     model_table_slot.delete();
@@ -498,6 +502,7 @@
       model_filter_kind.push_back(ACT_RELEASE);
       model_filter_sub.push_back(idx[1]);
       model_filter_peak.push_back(1'b0);
+      model_filter_commit.push_back(1'b0);
     end
   endtask
 
@@ -519,12 +524,15 @@
       model_push_sub.push_back(node / QPS);
     end
     // A wake-up that leaves the subscriber below zero is dropped. A committed
-    // wake-up takes the margin from the start of its cycle.
+    // wake-up takes the margin, and a peak wake-up C_h, from the start of its
+    // cycle.
     if (level == 1 && value >= 0 &&
         (kind != WAKE_COMMITTED || !model_wake_margin.exists(node) || model_wake_margin[node] >= 0)) begin
       model_filter_kind.push_back(ACT_SUB_WAKE);
       model_filter_sub.push_back(node);
       model_filter_peak.push_back(kind != WAKE_COMMITTED);
+      model_filter_commit.push_back(kind == WAKE_COMMITTED ||
+                                    (model_wake_ch.exists(node) ? model_wake_ch[node] >= 0 : model_ch[n] >= 0));
     end
   endtask
 
@@ -1240,10 +1248,9 @@
       bit keep;
       s = model_filter_sub[i];
       if (model_filter_kind[i] == ACT_RELEASE) keep = model_append_want(s) != 0;
-      else if (model_filter_peak[i])
-        keep = !((!model_prio_en[s] || model_member[s][LIST_PRIO]) &&
-                 (model_member[s][LIST_COMMITTED] || model_member[s][LIST_EXCESS]));
-      else keep = !model_member[s][LIST_COMMITTED];
+      else
+        keep = !((!model_filter_peak[i] || !model_prio_en[s] || model_member[s][LIST_PRIO]) &&
+                 model_member[s][model_filter_commit[i] ? LIST_COMMITTED : LIST_EXCESS]);
       if (model_tracing(at))
         $display("model %0d: activation of subscriber %0d for queue %0d %s", at, s, model_filter_kind[i],
                  keep ? "passes the filter" : "dropped");
@@ -1256,6 +1263,7 @@
     model_filter_kind.delete();
     model_filter_sub.delete();
     model_filter_peak.delete();
+    model_filter_commit.delete();
   endtask
 
   task automatic model_append(input longint at);
@@ -1288,10 +1296,13 @@
     // Margins of the subscribers whose wake-ups are applied in this cycle,
     // before its pick
     model_wake_margin.delete();
+    model_wake_ch.delete();
     foreach (model_events[i]) begin
       if (model_events[i].at > at) break;
-      if (model_events[i].kind == EVENT_WAKE && model_events[i].first == 1)
+      if (model_events[i].kind == EVENT_WAKE && model_events[i].first == 1) begin
         model_wake_margin[model_events[i].second] = model_margin(1, model_events[i].second);
+        model_wake_ch[model_events[i].second]     = model_ch[nid(1, model_events[i].second)];
+      end
     end
     model_released_group = -1;
     model_moved_node[0]  = -1;
