@@ -330,6 +330,21 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
+top_dr10_committed_split            Committed share 0.696 against 0.75 with a tolerance of
+                                    2%. This is a regression of the activation filter. The
+                                    share stays 0.696 with every filter switched off, so it
+                                    follows from the later push of release activations
+                                    (T + 3) or of subscriber wake-up activations (W + 2), and
+                                    is not resolved.
+top_config_under_traffic            With seed 33 one bucket read at the end differs from the
+                                    model (peak 11,989 against 13,120 bytes) since the
+                                    activation filter changed the traffic timing. Seeds 34
+                                    and 35 pass. Not resolved.
+top_pool_fill_notice_storm          The pool never fills. With the activation filter the
+                                    decisions keep up with enqueues into empty queues at one
+                                    per slot, so the arrivals never outrun the releases. The
+                                    test needs another way to fill the pool, such as a paused
+                                    or slower port.
 top_dr03_list_edit_load             Rate figure 1.598% against 0.5%. Every subscriber runs
                                     1.0% to 1.6% above its rate in the window from its 40th
                                     release to its last, about 32 packets or 18,500 cycles.
