@@ -543,12 +543,13 @@ append. With the filter, one activation per slot covers a notice and a
 release in every slot, which a storm of enqueues into empty queues beside
 line-rate decisions needs.
 
-A release activation is pushed three cycles after its headroom return is
-taken, and a subscriber wake-up activation two cycles after its wake-up, one
-cycle of each for the filter read. The wake-up is then pushed in the phase 0
-cycle before its first service cycle, so the read costs it no slot. Notices
-are filtered in the cycle between the notice and its activation and lose no
-cycle.
+Every filter read is issued in the cycle before the push, beside the read
+that the source makes anyway (the headroom read of a release or a wake-up)
+or in the cycle between a notice and its activation, so the filter adds no
+cycle to any source.
+The release filter combines its reads with the new C_h in the push cycle.
+The arrivals are held in a second copy for it, because the activation reads
+the first copy in the same phase 1 cycle.
 
 8.6 Committed flags
 -------------------
@@ -692,9 +693,8 @@ after its push.
 Source          Filter      Push        Event
 ==============  ==========  ==========  ==============================================
 Notice          1           2           Length notice (either phase)
-Release         2           3           Headroom return taken in phase 0
-Sub wake-up     0 and 1     2           Wake-up taken in phase 0 (headroom read in 0,
-                                        membership in 1)
+Release         1           2           Headroom return taken in phase 0
+Sub wake-up     0           1           Wake-up taken in phase 0
 Queue wake-up   none        1           Wake-up taken in phase 0
 ==============  ==========  ==========  ==============================================
 
@@ -922,8 +922,9 @@ sch cache append copy       pick, pipeline (2)         1       2
 sch cache read pointer      pipeline (2), pick         2       1
 sch cache lengths (x8)      pick, pipeline (2)         1       2
 sch cache arrivals          pipeline (2), notice       2       1
-sch cache arrival copy      activation, release        2       1
-                            filter, notice
+sch cache arrival copy      activation, notice         1       1
+sch cache arrival copy,     release filter, notice     1       1
+release
 sch list link (x3)          pick, edit and append      1       2
 sch list membership (x3)    pick, activation, edits    2       2
 sch filter membership,      notice filter, edits       1       2

@@ -496,37 +496,41 @@ Express         A release or wake-up activation of a subscriber      as source
 Class 0 notice  A notice of a class 0 queue in cycle N that finds    N + 2
                 the queue's backlog empty when it is applied
 Notice          The same for the other classes                       N + 2
-Release         A headroom return after which the margins of the     T + 3
+Release         A headroom return after which the margins of the     T + 2
                 queue and the subscriber are at or above zero, when
                 one of them was below zero before or C_h of the
                 subscriber rises from below zero to zero or more
 Queue wake-up   A peak wake-up of a queue that is applied            W + 1
-Sub wake-up     A wake-up of a subscriber that is applied with a     W + 2
+Sub wake-up     A wake-up of a subscriber that is applied with a     W + 1
                 headroom at or above zero
 Fill            A fill taken in cycle F whose queue has no cached    F + 2
                 descriptor left when it is applied (section 5.4.7)
 ==============  ===================================================  ===========
 
-T, W and F are defined in section 5.4.8. Releases and queue wake-ups are
-pushed in phase 1 cycles and subscriber wake-ups in phase 0 cycles. One push
-per cycle can take the express queue, a release before a queue wake-up, and
-the other goes to its own queue. A push that names the same subscriber as the
-newest entry still waiting in the same queue (or served in that cycle) is
-dropped.
+T, W and F are defined in section 5.4.8. Releases are pushed in phase 0
+cycles and wake-ups in phase 1 cycles. A queue wake-up and a subscriber
+wake-up that both qualify for the express queue in one cycle put the
+subscriber wake-up there and the queue wake-up in its own queue. A push that
+names the same subscriber as the newest entry still waiting in the same queue
+(or served in that cycle) is dropped.
 
 The source filter drops an activation that could not append its subscriber
-to any list it is not a member of yet. It reads the state S(X) of the push
-cycle, as follows:
+to any list it is not a member of yet. It reads the state S(X) at the start
+of the push cycle X, that is after every update of cycle X - 1 and before
+any update of cycle X, as follows:
 
 * Notice. Dropped when the subscriber is a member of the priority list, for
   a class 0 notice of a subscriber with priority enable, and otherwise when
   it is a member of the committed or the excess list.
-* Release. Pushed only when the appends listed below, evaluated on S(X),
-  would append the subscriber to at least one list.
-* Sub wake-up, committed. Dropped when the margin of the subscriber in
-  S(W + 1) is below zero, or when it is a member of the committed list.
+* Release. Pushed only when the appends listed below would append the
+  subscriber to at least one list. The appends take the list membership,
+  backlog and priority enable of S(X), and the C_h and margin that the release
+  itself leaves (the release is applied in cycle X, so S(X) does not hold
+  it yet).
+* Sub wake-up, committed. Dropped when the margin of the subscriber in S(X)
+  is below zero, or when it is a member of the committed list.
 * Sub wake-up, peak. Dropped when the subscriber is a member of the normal
-  list that its C_h in S(W + 1) selects (committed at or above zero, excess
+  list that its C_h in S(X) selects (committed at or above zero, excess
   below), and is a member of the priority list or has no priority enable.
 
 The priority enable that routes a release or a subscriber wake-up to the
@@ -625,7 +629,7 @@ Headroom, taken in T         Queue and subscriber P_h, C_h   T + 2      t >= T +
 (``tok_sch_valid``)          and sums, tag freed
 Headroom, taken in T         Group P_h, C_h, margin, count   T + 2      check: t >= T + 6,
                                                                         port select: t >= T + 8
-Headroom, taken in T         Activation                      T + 3      t >= T + 12
+Headroom, taken in T         Activation                      T + 2      t >= T + 10
 Release, cycle R             Credit of the decision's port   R          t >= R + 5
 (``deq_rel_valid``)          and class
 Release, cycle R             Normal debits in flight of the  R          port select: t >= R + 6
@@ -634,8 +638,8 @@ Group wake-up, cycle W       Group P_h or C_h and margin     W          check: t
                                                                         port select: t >= W + 6
 Queue or subscriber          P_h or C_h                      W + 1      t >= W + 4
 wake-up, cycle W
-Queue wake-up, cycle W       Activation                      W + 1      t >= W + 10
-Subscriber wake-up, cycle W  Activation                      W + 2      t >= W + 10
+Queue or subscriber          Activation                      W + 1      t >= W + 10
+wake-up, cycle W
 Table write, done in D       Subscriber and queue fields     D - 1      t >= D + 1
 (``sch_tbl_done``)
 Table write, done in D       Group weight                    D - 1      check: t >= D + 3

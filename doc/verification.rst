@@ -330,12 +330,6 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-top_dr10_committed_split            Committed share 0.696 against 0.75 with a tolerance of
-                                    2%. This is a regression of the activation filter. The
-                                    share stays 0.696 with every filter switched off, so it
-                                    follows from the later push of release activations
-                                    (T + 3) or of subscriber wake-up activations (W + 2), and
-                                    is not resolved.
 top_config_under_traffic            With seed 33 one bucket read at the end differs from the
                                     model (peak 11,989 against 13,120 bytes) since the
                                     activation filter changed the traffic timing. Seeds 34

@@ -158,8 +158,11 @@ module etm_sch (
   wire          cache_act_class0;
   wire          cache_act_fill;
   wire [33:0]   arr_data;
-  wire          arr_rd_en;
-  wire [13:0]   arr_rd_sub;
+  wire [33:0]   rel_arr_data;
+  wire          rel_rd_valid;
+  wire [13:0]   rel_rd_sub;
+  wire          ws_rd_valid;
+  wire [13:0]   ws_rd_sub;
   wire [2:0]    memb_data;
 
   wire          rel_act_valid;
@@ -413,9 +416,12 @@ module etm_sch (
       .act_sub      (cache_act_sub),
       .act_class0   (cache_act_class0),
       .act_fill     (cache_act_fill),
-      .arr_rd_en    (arr_rd_en),
-      .arr_rd_sub   (arr_rd_sub),
-      .arr_rd_data  (arr_data)
+      .arr_rd_en    (phase),
+      .arr_rd_sub   (act_sub_sel),
+      .arr_rd_data  (arr_data),
+      .rel_arr_rd_en  (rel_rd_valid),
+      .rel_arr_rd_sub (rel_rd_sub),
+      .rel_arr_rd_data(rel_arr_data)
   );
 
   // ==========================================================================
@@ -519,6 +525,13 @@ module etm_sch (
   reg [13:0] notice_rd_sub;
   reg [13:0] edit_head;
 
+  // Releases and subscriber wake-ups are read in the cycle before their push,
+  // beside the read of the headroom tables.
+  assign rel_rd_valid = phase && rel_r1;
+  assign rel_rd_sub   = {{(14 - SUB_IDX_W) {1'b0}}, rel_r1_queue[QUEUE_IDX_W-1-:SUB_IDX_W]};
+  assign ws_rd_valid  = !phase && ws_take;
+  assign ws_rd_sub    = {{(14 - SUB_IDX_W) {1'b0}}, whl_s_wake_node[SUB_IDX_W-1:0]};
+
   // Head of the pick edit, as the list engine takes it
   always @(posedge clk) begin
     if (!phase) begin
@@ -570,6 +583,10 @@ module etm_sch (
       .list_ne_prio    (ne_prio),
       .list_ne_commit  (ne_commit),
       .list_ne_excess  (ne_excess),
+      .rel_rd_valid    (rel_rd_valid),
+      .rel_rd_sub      (rel_rd_sub),
+      .ws_rd_valid     (ws_rd_valid),
+      .ws_rd_sub       (ws_rd_sub),
       .rel_act_valid   (rel_act_valid),
       .rel_act_sub     (rel_act_sub),
       .rel_act_prio    (rel_act_prio),
@@ -596,9 +613,8 @@ module etm_sch (
       .aux_sflight     (aux_sflight),
       .aux_sdep        (aux_sdep),
       .aux_qweight     (aux_qweight),
-      .arr_rd_en       (arr_rd_en),
-      .arr_rd_sub      (arr_rd_sub),
       .arr_data        (arr_data),
+      .rel_arr_data    (rel_arr_data),
       .memb_data       (memb_data),
       .grp_rd_port     (grp_rd_port),
       .grp_rd_weight   (grp_rd_weight),

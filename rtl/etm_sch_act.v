@@ -21,6 +21,10 @@ module etm_sch_act (
     cache_act_sub,
     cache_act_class0,
     cache_act_fill,
+    rel_rd_valid,
+    rel_rd_sub,
+    ws_rd_valid,
+    ws_rd_sub,
     notice_rd_valid,
     notice_rd_sub,
     edit_valid,
@@ -59,9 +63,8 @@ module etm_sch_act (
     aux_sflight,
     aux_sdep,
     aux_qweight,
-    arr_rd_en,
-    arr_rd_sub,
     arr_data,
+    rel_arr_data,
     memb_data,
     grp_rd_port,
     grp_rd_weight,
@@ -110,6 +113,10 @@ module etm_sch_act (
   input  wire [SUB_W-1:0]          cache_act_sub;
   input  wire                      cache_act_class0;
   input  wire                      cache_act_fill;
+  input  wire                      rel_rd_valid;
+  input  wire [SUB_W-1:0]          rel_rd_sub;
+  input  wire                      ws_rd_valid;
+  input  wire [SUB_W-1:0]          ws_rd_sub;
   input  wire                      notice_rd_valid;
   input  wire [SUB_W-1:0]          notice_rd_sub;
   input  wire                      edit_valid;
@@ -152,9 +159,8 @@ module etm_sch_act (
   input  wire [29:0]               aux_sflight;
   input  wire [33:0]               aux_sdep;
   input  wire [WEIGHT_W-1:0]       aux_qweight;
-  output wire                      arr_rd_en;
-  output wire [SUB_W-1:0]          arr_rd_sub;
   input  wire [33:0]               arr_data;
+  input  wire [33:0]               rel_arr_data;
   input  wire [2:0]                memb_data;
   input  wire [PORT_W-1:0]         grp_rd_port;
   input  wire [WEIGHT_W-1:0]       grp_rd_weight;
@@ -192,14 +198,8 @@ module etm_sch_act (
   wire              ws_push;
   wire [SUB_W-1:0]  ws_push_sub;
 
-  // The arrivals copy is read by the activation in phase 1 and by the
-  // release filter in phase 0.
-  assign arr_rd_en  = phase || rel_act_valid;
-  assign arr_rd_sub = phase ? act_sub_sel : rel_act_sub;
-
   etm_sch_act_filter u_filter (
       .clk             (clk),
-      .rst_n           (rst_n),
       .phase           (phase),
       .init_active     (init_active),
       .init_addr       (init_addr),
@@ -220,6 +220,10 @@ module etm_sch_act (
       .prio_wr_data    (scfg_wr_data[8]),
       .notice_rd_valid (notice_rd_valid),
       .notice_rd_sub   (notice_rd_sub),
+      .rel_rd_valid    (rel_rd_valid),
+      .rel_rd_sub      (rel_rd_sub),
+      .ws_rd_valid     (ws_rd_valid),
+      .ws_rd_sub       (ws_rd_sub),
       .cache_act_class0(cache_act_class0),
       .cache_act_fill  (cache_act_fill),
       .cache_act_keep  (cache_act_keep),
@@ -228,7 +232,7 @@ module etm_sch_act (
       .rel_act_commit  (rel_act_commit),
       .rel_act_prio    (rel_act_prio),
       .rel_act_sdep    (rel_act_sdep),
-      .arr_data        (arr_data),
+      .arr_data        (rel_arr_data),
       .rel_push        (rel_push),
       .rel_push_sub    (rel_push_sub),
       .ws_act_valid    (ws_act_valid),
@@ -253,13 +257,11 @@ module etm_sch_act (
   // Releases and wake-ups of priority subscribers take the express queue,
   // served first, so that priority work never waits behind normal
   // activations. It is used only while the notice activations are few, which
-  // keeps the bound on their queues. Releases and queue wake-ups are pushed
-  // in phase 1 and subscriber wake-ups in phase 0, and the express queue
-  // takes one of them per cycle, the release first.
+  // keeps the bound on their queues.
   wire express_room = (act_count_cache < 9'd8) && (act_count[ACT_EXPRESS] < 8'd4);
   wire rel_express  = rel_push && rel_act_prio && express_room;
-  wire ws_express   = ws_push && ws_act_prio && express_room && !rel_express;
-  wire wq_express   = wq_act_valid && wq_act_prio && express_room && !rel_express && !ws_express;
+  wire ws_express   = ws_push && ws_act_prio && express_room;
+  wire wq_express   = wq_act_valid && wq_act_prio && express_room && !ws_express;
   wire notice_push  = cache_act_valid && !cache_act_fill && cache_act_keep;
 
   assign act_push[ACT_EXPRESS]     = rel_express || ws_express || wq_express;

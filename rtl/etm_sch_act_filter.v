@@ -4,7 +4,6 @@
 
 module etm_sch_act_filter (
     clk,
-    rst_n,
     phase,
     init_active,
     init_addr,
@@ -25,6 +24,10 @@ module etm_sch_act_filter (
     prio_wr_data,
     notice_rd_valid,
     notice_rd_sub,
+    rel_rd_valid,
+    rel_rd_sub,
+    ws_rd_valid,
+    ws_rd_sub,
     cache_act_class0,
     cache_act_fill,
     cache_act_keep,
@@ -52,7 +55,6 @@ module etm_sch_act_filter (
   localparam integer NUM_LISTS = 3;
 
   input  wire                   clk;
-  input  wire                   rst_n;
   input  wire                   phase;
   input  wire                   init_active;
   // Subscriber buses are 14 bits wide and smaller builds use the low bits
@@ -76,33 +78,38 @@ module etm_sch_act_filter (
   input  wire [SUB_W-1:0]       prio_wr_sub;
   input  wire                   prio_wr_data;
 
-  // Notices, read in the cycle before their activation
+  // Notices, releases and subscriber wake-ups, read in the cycle before
+  // their activation
   input  wire                   notice_rd_valid;
   input  wire [SUB_W-1:0]       notice_rd_sub;
+  input  wire                   rel_rd_valid;
+  input  wire [SUB_W-1:0]       rel_rd_sub;
+  input  wire                   ws_rd_valid;
+  input  wire [SUB_W-1:0]       ws_rd_sub;
+  input  wire [SUB_W-1:0]       rel_act_sub;
+  input  wire [SUB_W-1:0]       ws_act_sub;
   /* verilator lint_on UNUSEDSIGNAL */
   input  wire                   cache_act_class0;
   input  wire                   cache_act_fill;
   output wire                   cache_act_keep;
 
-  // Releases, read in phase 0 and pushed in phase 1
+  // Releases, read in phase 1 and pushed in phase 0
   input  wire                   rel_act_valid;
-  input  wire [SUB_W-1:0]       rel_act_sub;
   input  wire                   rel_act_commit;
   input  wire                   rel_act_prio;
   input  wire [33:0]            rel_act_sdep;
   input  wire [33:0]            arr_data;
   output wire                   rel_push;
-  output reg  [SUB_W-1:0]       rel_push_sub;
+  output wire [SUB_W-1:0]       rel_push_sub;
 
-  // Subscriber wake-ups, read in phase 1 and pushed in phase 0
+  // Subscriber wake-ups, read in phase 0 and pushed in phase 1
   input  wire                   ws_act_valid;
-  input  wire [SUB_W-1:0]       ws_act_sub;
   input  wire                   ws_act_live;
   input  wire                   ws_act_peak;
   input  wire                   ws_act_commit;
   input  wire                   ws_act_prio;
   output wire                   ws_push;
-  output reg  [SUB_W-1:0]       ws_push_sub;
+  output wire [SUB_W-1:0]       ws_push_sub;
 
   // ==========================================================================
   // Membership writes
@@ -151,11 +158,10 @@ module etm_sch_act_filter (
   // Membership and priority enable copies
   // ==========================================================================
   // One copy serves the notices, which come in either phase. The other serves
-  // the releases in phase 0 and the wake-ups in phase 1.
-  wire                 ws_cand     = phase && ws_act_valid && ws_act_live;
-  wire                 rel_cand    = !phase && rel_act_valid;
-  wire [SUB_IDX_W-1:0] source_sub  = phase ? ws_act_sub[SUB_IDX_W-1:0] :
-                                             rel_act_sub[SUB_IDX_W-1:0];
+  // the releases in phase 1 and the wake-ups in phase 0.
+  wire                 source_rd   = rel_rd_valid || ws_rd_valid;
+  wire [SUB_IDX_W-1:0] source_sub  = phase ? rel_rd_sub[SUB_IDX_W-1:0] :
+                                             ws_rd_sub[SUB_IDX_W-1:0];
   wire [SUB_IDX_W-1:0] init_sub    = init_addr[SUB_IDX_W-1:0];
   wire [NUM_LISTS-1:0] notice_memb;
   wire [NUM_LISTS-1:0] source_memb;
@@ -182,7 +188,7 @@ module etm_sch_act_filter (
           .WIDTH(1)
       ) u_source_memb (
           .clk    (clk),
-          .rd_en  (ws_cand || rel_cand),
+          .rd_en  (source_rd),
           .rd_addr(source_sub),
           .rd_data(source_memb[l]),
           .wr_en  (memb_wr_valid[l]),
@@ -220,40 +226,14 @@ module etm_sch_act_filter (
   // ==========================================================================
   // The release knows its new committed headroom, so it looks for the one
   // normal list that an activation would append to.
-  reg rel_cand_q;
-  reg rel_commit_q;
-  reg ws_cand_q;
-  reg ws_peak_q;
-  reg ws_commit_q;
+  wire back0    = (arr_data[16:0] != rel_act_sdep[16:0]);
+  wire backn    = (arr_data[33:17] != rel_act_sdep[33:17]);
+  wire rel_prio = rel_act_prio && back0 && !source_memb[0];
+  wire rel_norm = (backn || (!rel_act_prio && back0)) &&
+                  (rel_act_commit ? !source_memb[1] : !source_memb[2]);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rel_cand_q <= 1'b0;
-      ws_cand_q  <= 1'b0;
-    end else begin
-      rel_cand_q <= rel_cand;
-      ws_cand_q  <= ws_cand;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!phase) begin
-      rel_push_sub <= rel_act_sub;
-      rel_commit_q <= rel_act_commit;
-    end else begin
-      ws_push_sub <= ws_act_sub;
-      ws_peak_q   <= ws_act_peak;
-      ws_commit_q <= ws_act_commit;
-    end
-  end
-
-  wire back0     = (arr_data[16:0] != rel_act_sdep[16:0]);
-  wire backn     = (arr_data[33:17] != rel_act_sdep[33:17]);
-  wire rel_prio  = rel_act_prio && back0 && !source_memb[0];
-  wire rel_norm  = (backn || (!rel_act_prio && back0)) &&
-                   (rel_commit_q ? !source_memb[1] : !source_memb[2]);
-
-  assign rel_push = rel_cand_q && (rel_prio || rel_norm);
+  assign rel_push     = rel_act_valid && (rel_prio || rel_norm);
+  assign rel_push_sub = rel_act_sub;
 
   // ==========================================================================
   // Subscriber wake-ups
@@ -261,9 +241,10 @@ module etm_sch_act_filter (
   // A committed wake-up can only open the committed list. A peak wake-up
   // looks for the priority list and the normal list of its committed
   // headroom.
-  wire ws_member = (!ws_peak_q || !ws_act_prio || source_memb[0]) &&
-                   (ws_commit_q ? source_memb[1] : source_memb[2]);
+  wire ws_member = (!ws_act_peak || !ws_act_prio || source_memb[0]) &&
+                   (ws_act_commit ? source_memb[1] : source_memb[2]);
 
-  assign ws_push = ws_cand_q && !ws_member;
+  assign ws_push     = ws_act_valid && ws_act_live && !ws_member;
+  assign ws_push_sub = ws_act_sub;
 
 endmodule

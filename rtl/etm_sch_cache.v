@@ -64,7 +64,14 @@ module etm_sch_cache (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [13:0]                            arr_rd_sub,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [33:0]                            arr_rd_data
+    output wire [33:0]                            arr_rd_data,
+
+    // Arrival counts for the release filter (phase 1 read)
+    input  wire                                   rel_arr_rd_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [13:0]                            rel_arr_rd_sub,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [33:0]                            rel_arr_rd_data
 );
 
 `include "etm_params.vh"
@@ -286,6 +293,20 @@ module etm_sch_cache (
       .rd_en  (arr_rd_en),
       .rd_addr(arr_rd_sub[SUB_IDX_W-1:0]),
       .rd_data(arr_rd_data),
+      .wr_en  (init_active || arr_op_wr),
+      .wr_addr(init_active ? init_addr[SUB_IDX_W-1:0] : op_sub),
+      .wr_data(init_active ? {ARR_W{1'b0}} : arr_op_new)
+  );
+
+  // The activation and the release filter both read in phase 1
+  etm_sch_ram #(
+      .DEPTH(NUM_SUBSCRIBERS),
+      .WIDTH(ARR_W)
+  ) u_arrive_release (
+      .clk    (clk),
+      .rd_en  (rel_arr_rd_en),
+      .rd_addr(rel_arr_rd_sub[SUB_IDX_W-1:0]),
+      .rd_data(rel_arr_rd_data),
       .wr_en  (init_active || arr_op_wr),
       .wr_addr(init_active ? init_addr[SUB_IDX_W-1:0] : op_sub),
       .wr_data(init_active ? {ARR_W{1'b0}} : arr_op_new)

@@ -202,8 +202,8 @@ module etm_sch_sub (
   //   sub deficit    -                 activation        pick
   //   sub pointers   -                 -                 pick
   //   sub departures activation/table  -                 pick
-  //   sub dep. copy  -                 -                 pick
-  //   sub prio en.   wake-up           table             -
+  //   sub dep. copy  release           -                 pick
+  //   sub prio en.   release           table             -
   //   sub prio en. q -                 table             -
   //   queue pick     -                 -                 pick
   //   queue flight   release           release           pick
@@ -212,8 +212,8 @@ module etm_sch_sub (
   //   queue weight   table             table             -
   //
   // The wake-up reads its flight and headroom copies in phase 0 beside the
-  // pick, and the queue priority enable copy in phase 0 as well. The release
-  // filter reads the departures copy and the priority enable in phase 0.
+  // pick, and both priority enable copies in phase 0 as well. The release
+  // filter reads the departures copy in phase 1.
 
   // ==========================================================================
   // Addresses
@@ -407,8 +407,8 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(34)) u_sdep_copy (
       .clk    (clk),
-      .rd_en  (rel_wr),
-      .rd_addr(wr_rel_sub),
+      .rd_en  (rel_rd),
+      .rd_addr(rel_sub),
       .rd_data(rel_act_sdep),
       .wr_en  (init_active || (phase && pick_moved)),
       .wr_addr(init_active ? init_sub : head_q),
@@ -424,8 +424,8 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(1)) u_spen (
       .clk    (clk),
-      .rd_en  (rel_wr || (phase && ws_q)),
-      .rd_addr(phase ? ws_node_q : wr_rel_sub),
+      .rd_en  (rel_rd || (!phase && ws_valid)),
+      .rd_addr(phase ? rel_sub : ws_node[SUB_IDX_W-1:0]),
       .rd_data(spen_rd),
       .wr_en  (spen_wr_en),
       .wr_addr(spen_wr_addr),

@@ -118,21 +118,18 @@
   bit            model_flight_valid[NUM_TAGS];
 
   // Activation queues, pushes of this cycle and notice pushes to come.
-  // Releases and subscriber wake-ups pass the source filter at the end of
-  // the cycle they are applied in and are pushed in the next.
+  // Releases and subscriber wake-ups are filtered on the state at the start
+  // of the cycle they are applied in, and pushed in that cycle.
   int     model_act_sub[ACT_QUEUES][$];
   longint model_act_at [ACT_QUEUES][$];
   int     model_push_kind[$];
   int     model_push_sub[$];
-  int     model_filter_kind[$];
-  int     model_filter_sub[$];
-  bit     model_filter_peak[$];
-  bit     model_filter_commit[$];
-  int     model_next_kind[$];
-  int     model_next_sub[$];
-  bit     model_next_prio[$];
   longint model_wake_margin[int];
   longint model_wake_ch[int];
+  bit [2:0] model_start_member[int];
+  bit     model_start_prio[int];
+  bit     model_start_back0[int];
+  bit     model_start_normal[int];
   int     model_notice_sub[longint];
   int     model_notice_kind[longint];
   int     model_notices_wait;
@@ -215,15 +212,12 @@
     end
     model_push_kind.delete();
     model_push_sub.delete();
-    model_filter_kind.delete();
-    model_filter_sub.delete();
-    model_filter_peak.delete();
-    model_filter_commit.delete();
-    model_next_kind.delete();
-    model_next_sub.delete();
-    model_next_prio.delete();
     model_wake_margin.delete();
     model_wake_ch.delete();
+    model_start_member.delete();
+    model_start_prio.delete();
+    model_start_back0.delete();
+    model_start_normal.delete();
     model_notice_sub.delete();
     model_notice_kind.delete();
     model_table_slot.delete();
@@ -499,10 +493,10 @@
     model_released_group = idx[2];
     if (model_margin(0, idx[0]) >= 0 && model_margin(1, idx[1]) >= 0 &&
         (below || (ch_before < 0 && model_ch[nid(1, idx[1])] >= 0))) begin
-      model_filter_kind.push_back(ACT_RELEASE);
-      model_filter_sub.push_back(idx[1]);
-      model_filter_peak.push_back(1'b0);
-      model_filter_commit.push_back(1'b0);
+      if (model_release_keep(idx[1])) begin
+        model_push_kind.push_back(ACT_RELEASE);
+        model_push_sub.push_back(idx[1]);
+      end
     end
   endtask
 
@@ -528,11 +522,12 @@
     // cycle.
     if (level == 1 && value >= 0 &&
         (kind != WAKE_COMMITTED || !model_wake_margin.exists(node) || model_wake_margin[node] >= 0)) begin
-      model_filter_kind.push_back(ACT_SUB_WAKE);
-      model_filter_sub.push_back(node);
-      model_filter_peak.push_back(kind != WAKE_COMMITTED);
-      model_filter_commit.push_back(kind == WAKE_COMMITTED ||
-                                    (model_wake_ch.exists(node) ? model_wake_ch[node] >= 0 : model_ch[n] >= 0));
+      if (model_wake_keep(node, kind != WAKE_COMMITTED,
+                          kind == WAKE_COMMITTED ||
+                          (model_wake_ch.exists(node) ? model_wake_ch[node] >= 0 : model_ch[n] >= 0))) begin
+        model_push_kind.push_back(ACT_SUB_WAKE);
+        model_push_sub.push_back(node);
+      end
     end
   endtask
 
@@ -1190,46 +1185,37 @@
   endtask
 
   task automatic model_pushes(input longint at);
-    bit express_taken;
+    bit queue_wake_express;
+    bit sub_wake_express;
     if (model_notice_sub.exists(at)) begin
       model_push(model_notice_kind[at], model_notice_sub[at]);
       model_notice_sub.delete(at);
       model_notice_kind.delete(at);
     end
 
-    // The express limits are read at the start of the cycle, and one push per
-    // cycle takes the express queue: a release or subscriber wake-up (never
-    // both in one cycle) before a queue wake-up.
-    express_taken = 1'b0;
-    foreach (model_next_kind[i]) begin
-      int kind;
-      kind = model_next_kind[i];
-      if (!express_taken && model_next_prio[i] && model_notices_wait < 8 && model_express_wait < 4) begin
-        kind          = ACT_EXPRESS;
-        express_taken = 1'b1;
-      end
-      model_push(kind, model_next_sub[i]);
+    // The express limits are read at the start of the cycle. A subscriber
+    // wake-up takes the express queue before a queue wake-up of the same cycle.
+    queue_wake_express = 1'b0;
+    sub_wake_express   = 1'b0;
+    foreach (model_push_kind[i]) begin
+      if (model_prio_en[model_push_sub[i]] && model_push_kind[i] == ACT_QUEUE_WAKE) queue_wake_express = 1'b1;
+      if (model_prio_en[model_push_sub[i]] && model_push_kind[i] == ACT_SUB_WAKE) sub_wake_express = 1'b1;
     end
     foreach (model_push_kind[i]) begin
       int kind;
       kind = model_push_kind[i];
-      if (!express_taken && model_prio_en[model_push_sub[i]] && model_notices_wait < 8 &&
-          model_express_wait < 4) begin
-        kind          = ACT_EXPRESS;
-        express_taken = 1'b1;
-      end
+      if (model_prio_en[model_push_sub[i]] && model_notices_wait < 8 && model_express_wait < 4 &&
+          !(kind == ACT_QUEUE_WAKE && sub_wake_express))
+        kind = ACT_EXPRESS;
       model_push(kind, model_push_sub[i]);
     end
-    model_next_kind.delete();
-    model_next_sub.delete();
-    model_next_prio.delete();
     model_push_kind.delete();
     model_push_sub.delete();
   endtask
 
-  // Source filter, on the state at the end of the cycle. An activation that
-  // cannot append its subscriber to a list it is not a member of yet is
-  // dropped before it is pushed.
+  // Notice filter, on the state at the end of the cycle before the push. An
+  // activation that cannot append its subscriber to a list it is not a
+  // member of yet is dropped before it is pushed.
   task automatic model_filter(input longint at);
     if (model_notice_sub.exists(at + 1)) begin
       int  s;
@@ -1243,28 +1229,42 @@
         model_notice_kind.delete(at + 1);
       end
     end
-    foreach (model_filter_kind[i]) begin
-      int s;
-      bit keep;
-      s = model_filter_sub[i];
-      if (model_filter_kind[i] == ACT_RELEASE) keep = model_append_want(s) != 0;
-      else
-        keep = !((!model_filter_peak[i] || !model_prio_en[s] || model_member[s][LIST_PRIO]) &&
-                 model_member[s][model_filter_commit[i] ? LIST_COMMITTED : LIST_EXCESS]);
-      if (model_tracing(at))
-        $display("model %0d: activation of subscriber %0d for queue %0d %s", at, s, model_filter_kind[i],
-                 keep ? "passes the filter" : "dropped");
-      if (keep) begin
-        model_next_kind.push_back(model_filter_kind[i]);
-        model_next_sub.push_back(s);
-        model_next_prio.push_back(model_prio_en[s]);
-      end
-    end
-    model_filter_kind.delete();
-    model_filter_sub.delete();
-    model_filter_peak.delete();
-    model_filter_commit.delete();
   endtask
+
+  // Membership, priority enable and backlog at the start of the cycle, for
+  // the releases and subscriber wake-ups applied in it
+  task automatic model_start_state(input int s);
+    model_start_member[s] = {model_member[s][LIST_EXCESS], model_member[s][LIST_COMMITTED],
+                             model_member[s][LIST_PRIO]};
+    model_start_prio[s]   = model_prio_en[s];
+    model_start_back0[s]  = model_backlog[s * QPS].size() > 0;
+    model_start_normal[s] = model_normal_backlog(s);
+  endtask
+
+  // A release takes its new C_h and the start state of its cycle
+  function automatic bit model_release_keep(input int s);
+    bit keep;
+    bit prio_want;
+    bit normal_want;
+    prio_want   = model_start_prio[s] && model_start_back0[s] && !model_start_member[s][0];
+    normal_want = model_start_normal[s] &&
+                  !model_start_member[s][model_ch[nid(1, s)] >= 0 ? 1 : 2];
+    keep = prio_want || normal_want;
+    if (model_tracing(model_now))
+      $display("model %0d: release activation of subscriber %0d %s", model_now, s,
+               keep ? "passes the filter" : "dropped");
+    return keep;
+  endfunction
+
+  function automatic bit model_wake_keep(input int s, input bit peak, input bit commit);
+    bit keep;
+    keep = !((!peak || !model_start_prio[s] || model_start_member[s][0]) &&
+             model_start_member[s][commit ? 1 : 2]);
+    if (model_tracing(model_now))
+      $display("model %0d: wake-up activation of subscriber %0d %s", model_now, s,
+               keep ? "passes the filter" : "dropped");
+    return keep;
+  endfunction
 
   task automatic model_append(input longint at);
     int s;
@@ -1294,15 +1294,22 @@
     phase1 = model_phase_base >= 0 && !phase0;
 
     // Margins of the subscribers whose wake-ups are applied in this cycle,
-    // before its pick
+    // before its pick, and the filter state of its releases and wake-ups
     model_wake_margin.delete();
     model_wake_ch.delete();
+    model_start_member.delete();
+    model_start_prio.delete();
+    model_start_back0.delete();
+    model_start_normal.delete();
     foreach (model_events[i]) begin
       if (model_events[i].at > at) break;
       if (model_events[i].kind == EVENT_WAKE && model_events[i].first == 1) begin
         model_wake_margin[model_events[i].second] = model_margin(1, model_events[i].second);
         model_wake_ch[model_events[i].second]     = model_ch[nid(1, model_events[i].second)];
+        model_start_state(model_events[i].second);
       end
+      if (model_events[i].kind == EVENT_HEADROOM && model_flight_valid[model_events[i].first])
+        model_start_state(model_flight[model_events[i].first].sub);
     end
     model_released_group = -1;
     model_moved_node[0]  = -1;
