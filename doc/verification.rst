@@ -330,10 +330,19 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-top_config_under_traffic            With seed 33 one bucket read at the end differs from the
-                                    model (peak 11,989 against 13,120 bytes) since the
-                                    activation filter changed the traffic timing. Seeds 34
-                                    and 35 pass. Not resolved.
+top_config_under_traffic            With seed 33 the peak bucket of subscriber 12 reads
+                                    11,989 bytes at the end and the model expects 13,120.
+                                    The fault is in the top-level model. The write that
+                                    limits the subscriber's unlimited peak rate is taken by
+                                    the token engine in cycle 19,721, and a release of
+                                    1,307 bytes follows in 19,724, before the write's
+                                    response. The design debits it after the refill of the
+                                    write, as section 5.2 of the Interface Specification
+                                    states. The model applies the write after every release
+                                    it has seen and refills at the old unlimited rate in
+                                    both of its timing cases, so it drops that debit and
+                                    still marks the bucket exact. A release inside the
+                                    write's window must leave the bucket inexact there.
 top_pool_fill_notice_storm          The pool never fills. With the activation filter the
                                     decisions keep up with enqueues into empty queues at one
                                     per slot, so the arrivals never outrun the releases. The
