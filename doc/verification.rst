@@ -343,11 +343,6 @@ top_config_under_traffic            With seed 33 the peak bucket of subscriber 1
                                     both of its timing cases, so it drops that debit and
                                     still marks the bucket exact. A release inside the
                                     write's window must leave the bucket inexact there.
-top_pool_fill_notice_storm          The pool never fills. With the activation filter the
-                                    decisions keep up with enqueues into empty queues at one
-                                    per slot, so the arrivals never outrun the releases. The
-                                    test needs another way to fill the pool, such as a paused
-                                    or slower port.
 top_dr03_list_edit_load             Rate figure 1.598% against 0.5%. Every subscriber runs
                                     1.0% to 1.6% above its rate in the window from its 40th
                                     release to its last, about 32 packets or 18,500 cycles.

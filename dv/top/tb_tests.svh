@@ -2277,6 +2277,10 @@
       for (int c = 0; c < QUEUES_PER_SUBSCRIBER; c++) add_feed(qid(s, c), 1, 64, 64);
     set_enable(1'b1);
     wait_releases(100);
+
+    // Decisions keep up with the storm, so the dequeue is held off while it
+    // runs and the arrivals alone fill the pool.
+    deq_ready_pct = 0;
     feeding = 1'b1;
     while (enqueues < NUM_DESCRIPTORS + 3000) @(posedge clk);
     feeding = 1'b0;
@@ -2285,6 +2289,7 @@
              etm_model_drops(9), etm_model_drops(10));
     expect_true(etm_model_drops(7) + etm_model_drops(9) + etm_model_drops(10) > 0,
                 "the pool never filled");
+    deq_ready_pct = 100;
     quiet();
     $display("enqueues %0d, releases %0d, drops %0d", enqueues, releases,
              etm_model_drops(7) + etm_model_drops(9) + etm_model_drops(10));
