@@ -549,7 +549,10 @@ or in the cycle between a notice and its activation, so the filter adds no
 cycle to any source.
 The release filter combines its reads with the new C_h in the push cycle.
 The arrivals are held in a second copy for it, because the activation reads
-the first copy in the same phase 1 cycle.
+the first copy in the same phase 1 cycle. The membership write of the push
+cycle is forwarded to the filter, because a pick edit in that cycle can
+remove a subscriber on headroom or backlog read before the event, and the
+activation must then be pushed.
 
 8.6 Committed flags
 -------------------

@@ -517,16 +517,18 @@ names the same subscriber as the newest entry still waiting in the same queue
 The source filter drops an activation that could not append its subscriber
 to any list it is not a member of yet. It reads the state S(X) at the start
 of the push cycle X, that is after every update of cycle X - 1 and before
-any update of cycle X, as follows:
+any update of cycle X. The list membership is the exception: the filter
+takes it as cycle X leaves it, after the pick edit or the appends of that
+cycle. The rules are as follows:
 
 * Notice. Dropped when the subscriber is a member of the priority list, for
   a class 0 notice of a subscriber with priority enable, and otherwise when
   it is a member of the committed or the excess list.
 * Release. Pushed only when the appends listed below would append the
-  subscriber to at least one list. The appends take the list membership,
-  backlog and priority enable of S(X), and the C_h and margin that the release
-  itself leaves (the release is applied in cycle X, so S(X) does not hold
-  it yet).
+  subscriber to at least one list. The appends take the backlog and
+  priority enable of S(X), the membership as above, and the C_h and margin
+  that the release itself leaves (the release is applied in cycle X, so S(X)
+  does not hold it yet).
 * Sub wake-up, committed. Dropped when the margin of the subscriber in S(X)
   is below zero, or when it is a member of the committed list.
 * Sub wake-up, peak. Dropped when the subscriber is a member of the normal

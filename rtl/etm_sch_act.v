@@ -224,6 +224,7 @@ module etm_sch_act (
       .rel_rd_sub      (rel_rd_sub),
       .ws_rd_valid     (ws_rd_valid),
       .ws_rd_sub       (ws_rd_sub),
+      .cache_act_sub   (cache_act_sub),
       .cache_act_class0(cache_act_class0),
       .cache_act_fill  (cache_act_fill),
       .cache_act_keep  (cache_act_keep),

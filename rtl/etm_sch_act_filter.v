@@ -28,6 +28,7 @@ module etm_sch_act_filter (
     rel_rd_sub,
     ws_rd_valid,
     ws_rd_sub,
+    cache_act_sub,
     cache_act_class0,
     cache_act_fill,
     cache_act_keep,
@@ -88,6 +89,7 @@ module etm_sch_act_filter (
   input  wire [SUB_W-1:0]       ws_rd_sub;
   input  wire [SUB_W-1:0]       rel_act_sub;
   input  wire [SUB_W-1:0]       ws_act_sub;
+  input  wire [SUB_W-1:0]       cache_act_sub;
   /* verilator lint_on UNUSEDSIGNAL */
   input  wire                   cache_act_class0;
   input  wire                   cache_act_fill;
@@ -212,12 +214,29 @@ module etm_sch_act_filter (
   );
 
   // ==========================================================================
+  // Membership as the push cycle leaves it
+  // ==========================================================================
+  // A pick edit in the push cycle can remove a subscriber on headroom read
+  // before a wake-up or backlog read before a notice, so the membership
+  // write of that cycle is forwarded to the push. Otherwise the activation
+  // would be dropped for a member that is no longer one.
+  wire [NUM_LISTS-1:0] notice_fwd = memb_wr_valid &
+                                    {NUM_LISTS{memb_wr_sub == cache_act_sub[SUB_IDX_W-1:0]}};
+  wire [NUM_LISTS-1:0] rel_fwd    = memb_wr_valid &
+                                    {NUM_LISTS{memb_wr_sub == rel_act_sub[SUB_IDX_W-1:0]}};
+  wire [NUM_LISTS-1:0] ws_fwd     = memb_wr_valid &
+                                    {NUM_LISTS{memb_wr_sub == ws_act_sub[SUB_IDX_W-1:0]}};
+  wire [NUM_LISTS-1:0] notice_now = (notice_fwd & memb_wr_bits) | (~notice_fwd & notice_memb);
+  wire [NUM_LISTS-1:0] rel_now    = (rel_fwd & memb_wr_bits) | (~rel_fwd & source_memb);
+  wire [NUM_LISTS-1:0] ws_now     = (ws_fwd & memb_wr_bits) | (~ws_fwd & source_memb);
+
+  // ==========================================================================
   // Notices
   // ==========================================================================
   // A class 0 notice of a subscriber with priority enable can only append to
   // the priority list, any other notice only to a normal list.
   wire notice_prio_list = cache_act_class0 && notice_prio;
-  wire notice_member    = notice_prio_list ? notice_memb[0] : (notice_memb[1] || notice_memb[2]);
+  wire notice_member    = notice_prio_list ? notice_now[0] : (notice_now[1] || notice_now[2]);
 
   assign cache_act_keep = cache_act_fill || !notice_member;
 
@@ -228,9 +247,9 @@ module etm_sch_act_filter (
   // normal list that an activation would append to.
   wire back0    = (arr_data[16:0] != rel_act_sdep[16:0]);
   wire backn    = (arr_data[33:17] != rel_act_sdep[33:17]);
-  wire rel_prio = rel_act_prio && back0 && !source_memb[0];
+  wire rel_prio = rel_act_prio && back0 && !rel_now[0];
   wire rel_norm = (backn || (!rel_act_prio && back0)) &&
-                  (rel_act_commit ? !source_memb[1] : !source_memb[2]);
+                  (rel_act_commit ? !rel_now[1] : !rel_now[2]);
 
   assign rel_push     = rel_act_valid && (rel_prio || rel_norm);
   assign rel_push_sub = rel_act_sub;
@@ -241,8 +260,8 @@ module etm_sch_act_filter (
   // A committed wake-up can only open the committed list. A peak wake-up
   // looks for the priority list and the normal list of its committed
   // headroom.
-  wire ws_member = (!ws_act_peak || !ws_act_prio || source_memb[0]) &&
-                   (ws_act_commit ? source_memb[1] : source_memb[2]);
+  wire ws_member = (!ws_act_peak || !ws_act_prio || ws_now[0]) &&
+                   (ws_act_commit ? ws_now[1] : ws_now[2]);
 
   assign ws_push     = ws_act_valid && ws_act_live && !ws_member;
   assign ws_push_sub = ws_act_sub;

@@ -126,12 +126,12 @@
   int     model_push_sub[$];
   longint model_wake_margin[int];
   longint model_wake_ch[int];
-  bit [2:0] model_start_member[int];
   bit     model_start_prio[int];
   bit     model_start_back0[int];
   bit     model_start_normal[int];
   int     model_notice_sub[longint];
   int     model_notice_kind[longint];
+  bit     model_notice_prio_list[longint];
   int     model_notices_wait;
   int     model_express_wait;
   int     model_served_kind;
@@ -214,11 +214,11 @@
     model_push_sub.delete();
     model_wake_margin.delete();
     model_wake_ch.delete();
-    model_start_member.delete();
     model_start_prio.delete();
     model_start_back0.delete();
     model_start_normal.delete();
     model_notice_sub.delete();
+    model_notice_prio_list.delete();
     model_notice_kind.delete();
     model_table_slot.delete();
     for (int n = 0; n < NODES; n++) begin
@@ -1188,9 +1188,19 @@
     bit queue_wake_express;
     bit sub_wake_express;
     if (model_notice_sub.exists(at)) begin
-      model_push(model_notice_kind[at], model_notice_sub[at]);
+      int s;
+      bit member;
+      s = model_notice_sub[at];
+      if (model_notice_prio_list[at]) member = model_member[s][LIST_PRIO];
+      else member = model_member[s][LIST_COMMITTED] || model_member[s][LIST_EXCESS];
+      if (member) begin
+        if (model_tracing(at)) $display("model %0d: notice activation of subscriber %0d dropped", at, s);
+      end else begin
+        model_push(model_notice_kind[at], s);
+      end
       model_notice_sub.delete(at);
       model_notice_kind.delete(at);
+      model_notice_prio_list.delete(at);
     end
 
     // The express limits are read at the start of the cycle. A subscriber
@@ -1213,29 +1223,18 @@
     model_push_sub.delete();
   endtask
 
-  // Notice filter, on the state at the end of the cycle before the push. An
-  // activation that cannot append its subscriber to a list it is not a
-  // member of yet is dropped before it is pushed.
+  // The notice filter takes the priority enable at the start of the push
+  // cycle, and the list membership as the push cycle leaves it.
   task automatic model_filter(input longint at);
-    if (model_notice_sub.exists(at + 1)) begin
-      int  s;
-      bit  member;
-      s = model_notice_sub[at + 1];
-      if (model_notice_kind[at + 1] == ACT_CLASS0 && model_prio_en[s]) member = model_member[s][LIST_PRIO];
-      else member = model_member[s][LIST_COMMITTED] || model_member[s][LIST_EXCESS];
-      if (member) begin
-        if (model_tracing(at)) $display("model %0d: notice activation of subscriber %0d dropped", at, s);
-        model_notice_sub.delete(at + 1);
-        model_notice_kind.delete(at + 1);
-      end
-    end
+    if (model_notice_sub.exists(at + 1))
+      model_notice_prio_list[at + 1] = model_notice_kind[at + 1] == ACT_CLASS0 &&
+                                       model_prio_en[model_notice_sub[at + 1]];
   endtask
 
-  // Membership, priority enable and backlog at the start of the cycle, for
-  // the releases and subscriber wake-ups applied in it
+  // Priority enable and backlog at the start of the cycle, for the releases
+  // and subscriber wake-ups applied in it. Their membership is taken when
+  // they are applied, after the pick edit or the appends of the cycle.
   task automatic model_start_state(input int s);
-    model_start_member[s] = {model_member[s][LIST_EXCESS], model_member[s][LIST_COMMITTED],
-                             model_member[s][LIST_PRIO]};
     model_start_prio[s]   = model_prio_en[s];
     model_start_back0[s]  = model_backlog[s * QPS].size() > 0;
     model_start_normal[s] = model_normal_backlog(s);
@@ -1246,9 +1245,9 @@
     bit keep;
     bit prio_want;
     bit normal_want;
-    prio_want   = model_start_prio[s] && model_start_back0[s] && !model_start_member[s][0];
+    prio_want   = model_start_prio[s] && model_start_back0[s] && !model_member[s][LIST_PRIO];
     normal_want = model_start_normal[s] &&
-                  !model_start_member[s][model_ch[nid(1, s)] >= 0 ? 1 : 2];
+                  !model_member[s][model_ch[nid(1, s)] >= 0 ? LIST_COMMITTED : LIST_EXCESS];
     keep = prio_want || normal_want;
     if (model_tracing(model_now))
       $display("model %0d: release activation of subscriber %0d %s", model_now, s,
@@ -1258,8 +1257,8 @@
 
   function automatic bit model_wake_keep(input int s, input bit peak, input bit commit);
     bit keep;
-    keep = !((!peak || !model_start_prio[s] || model_start_member[s][0]) &&
-             model_start_member[s][commit ? 1 : 2]);
+    keep = !((!peak || !model_start_prio[s] || model_member[s][LIST_PRIO]) &&
+             model_member[s][commit ? LIST_COMMITTED : LIST_EXCESS]);
     if (model_tracing(model_now))
       $display("model %0d: wake-up activation of subscriber %0d %s", model_now, s,
                keep ? "passes the filter" : "dropped");
@@ -1297,7 +1296,6 @@
     // before its pick, and the filter state of its releases and wake-ups
     model_wake_margin.delete();
     model_wake_ch.delete();
-    model_start_member.delete();
     model_start_prio.delete();
     model_start_back0.delete();
     model_start_normal.delete();
