@@ -282,7 +282,7 @@ burst
 Fairness, 64-byte packets, 10,000      top_fairness                          0.10%       2%            Met
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
-Parking at every packet, rate error    top_dr03_list_edit_load               1.598%      0.5%          Missed
+Parking at every packet, rate error    top_dr03_list_edit_load               1.630%      0.5%          Missed
 =====================================  ====================================  ==========  ============  ======
 
 The loaded-port latency targets are one 9,216-byte packet time at the port
@@ -343,20 +343,27 @@ top_config_under_traffic            With seed 33 the peak bucket of subscriber 1
                                     both of its timing cases, so it drops that debit and
                                     still marks the bucket exact. A release inside the
                                     write's window must leave the bucket inexact there.
-top_dr03_list_edit_load             Rate figure 1.598% against 0.5%. Every subscriber runs
-                                    1.0% to 1.6% above its rate in the window from its 40th
-                                    release to its last, about 32 packets or 18,500 cycles.
-                                    The excess is a fixed offset of 27 to 44 bytes, well
-                                    inside the 256-byte burst, and not a rate error: with a
-                                    window of 120,000 cycles (+PACKETS=120000) the figure is
-                                    0.30%. Before the activation filter, release activations
-                                    that could not append held decisions in the start-up
-                                    drain (928 predicted slots unused against 248), which is
-                                    the likely reason the figure was met then. A measurement
-                                    that starts at a fixed time after the drain would not
-                                    depend on it.
+top_dr03_list_edit_load             Rate figure 1.630% against 0.5%. Every subscriber runs
+                                    1.0% to 1.6% above its rate from its 40th release, a fixed
+                                    offset of 27 to 44 bytes inside its 256-byte burst (0.30%
+                                    over 120,000 cycles). The cause is the activation
+                                    service of one per slot. The 256 subscribers start
+                                    together, and in the start-up drain every release pushes
+                                    an activation that appends, so every slot serves a
+                                    release. When the subscribers begin to park at the end of
+                                    the drain, their wake-up activations wait behind the
+                                    releases. Between cycles 36,000 and 40,000 the wake-up
+                                    ready is low in about 1,100 of the 2,000 phase 0 cycles
+                                    and the wake-ups arrive about 1,000 cycles late. The
+                                    subscribers save tokens meanwhile and spend them inside
+                                    the measured window. Serving the wake-ups ahead of the
+                                    releases meets the figure (0.29%) but brings
+                                    top_dr09_wheel_parking_load to 35.7%, and alternating
+                                    the two gives 4.7%, so neither is taken. Before the
+                                    activation filter, release activations that could not
+                                    append held decisions and paced the drain.
 top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
-                                    missed: 9.7% against 0.5%. With the activation filter
+                                    missed: 10.3% against 0.5%. With the activation filter
                                     nearly every queued activation appends, and the wake-up
                                     ready is low in 17% of cycles (40% before the filter),
                                     yet the figure did not improve. Serving the wake-up
