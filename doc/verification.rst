@@ -330,19 +330,20 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-top_config_under_traffic            With seed 33 the peak bucket of subscriber 12 reads
-                                    11,989 bytes at the end and the model expects 13,120.
-                                    The fault is in the top-level model. The write that
-                                    limits the subscriber's unlimited peak rate is taken by
-                                    the token engine in cycle 19,721, and a release of
-                                    1,307 bytes follows in 19,724, before the write's
-                                    response. The design debits it after the refill of the
-                                    write, as section 5.2 of the Interface Specification
-                                    states. The model applies the write after every release
-                                    it has seen and refills at the old unlimited rate in
-                                    both of its timing cases, so it drops that debit and
-                                    still marks the bucket exact. A release inside the
-                                    write's window must leave the bucket inexact there.
+Model bucket after a rate write     The top-level model applies a configuration write after
+                                    every release it has seen, and with an unlimited old rate
+                                    it refills to the burst in both of its timing cases. A
+                                    release between the cycle in which the token engine
+                                    takes the write and the write's response therefore loses
+                                    its debit in the model, while the bucket is still marked
+                                    exact. The
+                                    design debits it after the refill, as section 5.2 of the
+                                    Interface Specification states. With seed 33,
+                                    top_config_under_traffic hit this at one step of the
+                                    activation filter (peak bucket of subscriber 12 at 11,989
+                                    bytes against 13,120) and passes with the present timing.
+                                    A release inside the write's window must leave the
+                                    model's bucket inexact.
 top_dr03_list_edit_load             Rate figure 1.630% against 0.5%. Every subscriber runs
                                     1.0% to 1.6% above its rate from its 40th release, a fixed
                                     offset of 27 to 44 bytes inside its 256-byte burst (0.30%
