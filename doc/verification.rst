@@ -349,16 +349,18 @@ top_dr03_list_edit_load             Rate figure 1.630% against 0.5%. Every subsc
                                     offset of 27 to 44 bytes inside its 256-byte burst (0.30%
                                     over 120,000 cycles). The cause is the activation
                                     service of one per slot. The 256 subscribers start
-                                    together, and in the start-up drain every release pushes
-                                    an activation that appends, so every slot serves a
-                                    release. When the subscribers begin to park at the end of
-                                    the drain, their wake-up activations wait behind the
-                                    releases. Between cycles 36,000 and 40,000 the wake-up
-                                    ready is low in about 1,100 of the 2,000 phase 0 cycles
-                                    and the wake-ups arrive about 1,000 cycles late. The
-                                    subscribers save tokens meanwhile and spend them inside
-                                    the measured window. Serving the wake-ups ahead of the
-                                    releases meets the figure (0.29%) but brings
+                                    together, and in the start-up drain every slot serves a
+                                    notice activation, because the refill after each release
+                                    enqueues into an empty queue. At the end of the drain
+                                    release activations follow at nearly one per slot, and
+                                    the wake-up activations of the subscribers that begin to
+                                    park wait behind both. Between cycles 36,000 and 40,000
+                                    the wake-up ready is low in about 1,100 of the 2,000
+                                    phase 0 cycles, and the wake-ups arrive about 1,000
+                                    cycles late. The subscribers save tokens meanwhile and
+                                    spend them inside the measured window. Serving the
+                                    wake-ups ahead of the releases meets the figure (0.29%)
+                                    but brings
                                     top_dr09_wheel_parking_load to 35.7%, and alternating
                                     the two gives 4.7%, so neither is taken. Before the
                                     activation filter, release activations that could not
