@@ -62,6 +62,7 @@ module etm_sch_sub (
     ws_act_prio,
     ws_act_live,
     ws_act_peak,
+    ws_act_commit,
     aux_rd_en,
     aux_queue,
     aux_scfg,
@@ -165,6 +166,7 @@ module etm_sch_sub (
   output wire ws_act_prio;
   output wire                            ws_act_live;
   output wire                            ws_act_peak;
+  output wire                            ws_act_commit;
 
   // Activation and table access: reads in phase 1, writes in phase 0
   input  wire                             aux_rd_en;
@@ -203,8 +205,8 @@ module etm_sch_sub (
   //   sub deficit    -                 activation        pick
   //   sub pointers   -                 -                 pick
   //   sub departures activation/table  -                 pick
-  //   sub dep. copy  -                 -                 pick
-  //   sub prio en.   wake-up           table             -
+  //   sub dep. copy  release           -                 pick
+  //   sub prio en.   release           table             -
   //   sub prio en. q -                 table             -
   //   queue pick     -                 -                 pick
   //   queue flight   release           release           pick
@@ -213,8 +215,8 @@ module etm_sch_sub (
   //   queue weight   table             table             -
   //
   // The wake-up reads its flight and headroom copies in phase 0 beside the
-  // pick, and the queue priority enable copy in phase 0 as well. The release
-  // filter reads the departures copy and the priority enable in phase 0.
+  // pick, and both priority enable copies in phase 0 as well. The release
+  // filter reads the departures copy in phase 1.
 
   // ==========================================================================
   // Addresses
@@ -368,8 +370,8 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_sch_copy (
       .clk    (clk),
-      .rd_en  (phase && aux_rd_en),
-      .rd_addr(aux_sub),
+      .rd_en  ((!phase && ws_valid) || (phase && aux_rd_en)),
+      .rd_addr(phase ? aux_sub : ws_node[SUB_IDX_W-1:0]),
       .rd_data(schx_rd),
       .wr_en  (sch_wr_en),
       .wr_addr(sh_wr_addr),
@@ -408,8 +410,8 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(34)) u_sdep_copy (
       .clk    (clk),
-      .rd_en  (rel_wr),
-      .rd_addr(wr_rel_sub),
+      .rd_en  (rel_rd),
+      .rd_addr(rel_sub),
       .rd_data(rel_act_sdep),
       .wr_en  (init_active || (phase && pick_moved)),
       .wr_addr(init_active ? init_sub : head_q),
@@ -425,8 +427,8 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(1)) u_spen (
       .clk    (clk),
-      .rd_en  (rel_wr || (phase && ws_q)),
-      .rd_addr(phase ? ws_node_q : wr_rel_sub),
+      .rd_en  (rel_rd || (!phase && ws_valid)),
+      .rd_addr(phase ? rel_sub : ws_node[SUB_IDX_W-1:0]),
       .rd_data(spen_rd),
       .wr_en  (spen_wr_en),
       .wr_addr(spen_wr_addr),
@@ -741,7 +743,8 @@ module etm_sch_sub (
   wire signed [MARGIN_W-1:0] ws_margin = $signed({{2{sphx_rd[HR_W-1]}}, sphx_rd}) -
                                          $signed({6'd0, sflightx_rd[SUM_W-1:0]});
 
-  assign ws_act_peak = (ws_kind_q == WAKE_PEAK);
-  assign ws_act_live = !ws_hr_q[HR_W-1] && (ws_act_peak || !ws_margin[MARGIN_W-1]);
+  assign ws_act_peak   = (ws_kind_q == WAKE_PEAK);
+  assign ws_act_live   = !ws_hr_q[HR_W-1] && (ws_act_peak || !ws_margin[MARGIN_W-1]);
+  assign ws_act_commit = !ws_act_peak || !schx_rd[HR_W-1];
 
 endmodule
