@@ -431,7 +431,11 @@ module etm_sch (
       .arr_rd_data  (arr_data),
       .rel_arr_rd_en  (rel_rd_valid),
       .rel_arr_rd_sub (rel_rd_sub),
-      .rel_arr_rd_data(rel_arr_data)
+      .rel_arr_rd_data(rel_arr_data),
+      .cache_fatal     (sch_fatal),
+      .scrub_hold      (cache_scrub_hold),
+      .cache_ecc_clear (sch_ecc_clear),
+      .cache_ecc_status(sch_ecc_status)
   );
 
   // ==========================================================================

@@ -71,7 +71,13 @@ module etm_sch_cache (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [13:0]                            rel_arr_rd_sub,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [33:0]                            rel_arr_rd_data
+    output wire [33:0]                            rel_arr_rd_data,
+
+    // Memory protection of the append word and its copy
+    output wire                                   cache_fatal,
+    output wire                                   scrub_hold,
+    input  wire [1:0]                             cache_ecc_clear,
+    output wire [2*52-1:0]                        cache_ecc_status
 );
 
 `include "etm_params.vh"
