@@ -407,7 +407,7 @@ enum { SOURCE_NOTICE_CLASS0 = 0, SOURCE_NOTICE, SOURCE_RELEASE, SOURCE_QUEUE_WAK
        SOURCE_SUB_WAKE, SOURCE_FILL };
 
 /* Push cycle after the cycle in which the source's update is applied */
-static const int source_delay[] = {1, 1, 1, 0, 1, 1};
+static const int source_delay[] = {1, 1, 0, 0, 0, 1};
 
 /* Own queue of each source */
 static const int source_queue[] = {AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WAKE, AQ_SUB_WAKE,
@@ -417,25 +417,34 @@ static const int source_queue[] = {AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WA
 #define EXPRESS_NOTICES  8
 #define EXPRESS_WAITING  4
 
-static int append_bits(int s);
+/* An activation on its way to its queue, with the state of S(X) that the
+ * filter and the express choice read */
+typedef struct {
+  int     source, sub;
+  int     committed;    /* committed subscriber wake-up */
+  int     prio;
+  int64_t margin, headroom;
+  int     backlog_prio, backlog_normal;
+} push_t;
 
-/* Pushes of this cycle that passed the filter */
+/* Activations of the push cycle being stepped */
 static struct {
-  int source[PUSHES_PER_CYCLE];
-  int sub[PUSHES_PER_CYCLE];
-  int prio[PUSHES_PER_CYCLE];
-  int count;
+  push_t item[PUSHES_PER_CYCLE];
+  int    count;
 } pushes;
 
 /* Activations waiting for their push cycle */
 static struct {
   int64_t cycle[RING];
-  int     source[RING][PUSHES_PER_CYCLE];
-  int     sub[RING][PUSHES_PER_CYCLE];
-  int     committed[RING][PUSHES_PER_CYCLE];
-  int64_t margin[RING][PUSHES_PER_CYCLE];
+  push_t  item[RING][PUSHES_PER_CYCLE];
   int     count[RING];
 } pending;
+
+/* Subscriber wake-ups applied in the next cycle, whose filter reads S(W + 1) */
+static struct {
+  event_t *event[PUSHES_PER_CYCLE];
+  int      count;
+} wakes;
 
 static void aq_push(int which, int s, int64_t cycle) {
   aqueue_t *q = &d.act[which];
@@ -454,26 +463,38 @@ static void aq_push(int which, int s, int64_t cycle) {
   q->count++;
 }
 
-static void gather_push(int64_t cycle, int source, int s, int prio) {
+/* Backlog and priority enable of the subscriber as they stand now */
+static void read_state(push_t *p) {
+  sub_t *n = &d.sub[p->sub];
+  p->prio = n->prio;
+  p->margin = margin_sub(p->sub);
+  p->headroom = n->committed;
+  p->backlog_prio = n->arrivals[0] != n->departures[0];
+  p->backlog_normal = normal_backlog(p->sub);
+}
+
+static void gather_push(int64_t cycle, const push_t *p) {
   if (pushes.count == PUSHES_PER_CYCLE) {
     state_error(cycle, "more than %d activation pushes in one cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
     return;
   }
-  pushes.source[pushes.count] = source;
-  pushes.sub[pushes.count] = s;
-  pushes.prio[pushes.count] = prio;
-  pushes.count++;
+  pushes.item[pushes.count++] = *p;
 }
 
 /* Called by the update that causes an activation, in the cycle it is
- * applied. A committed subscriber wake-up carries the subscriber's margin at
- * the start of its apply cycle. A queue wake-up is pushed in its apply cycle
- * and is not filtered. */
-static void activate(int source, int s, int64_t cycle, int committed, int64_t margin) {
+ * applied. A release is read here, with the margin and C_h it leaves and
+ * the backlog of the start of the cycle, because the headroom return is
+ * the first update of its cycle. */
+static void activate(int source, int s, int64_t cycle) {
   int64_t push = cycle + source_delay[source];
   int     slot = (int)(push % RING), i;
+  push_t  p;
+  memset(&p, 0, sizeof(p));
+  p.source = source;
+  p.sub = s;
   if (source_delay[source] == 0) {
-    gather_push(cycle, source, s, d.sub[s].prio);
+    read_state(&p);
+    gather_push(cycle, &p);
     return;
   }
   if (pending.cycle[slot] != push) {
@@ -485,66 +506,85 @@ static void activate(int source, int s, int64_t cycle, int committed, int64_t ma
     state_error(cycle, "more than %d activations for one push cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
     return;
   }
-  pending.source[slot][i] = source;
-  pending.sub[slot][i] = s;
-  pending.committed[slot][i] = committed;
-  pending.margin[slot][i] = margin;
+  pending.item[slot][i] = p;
   pending.count[slot]++;
 }
 
-/* Source filter on S(X), run at the start of the push cycle X before any of
- * its updates. The priority enable for the express choice is read here too. */
-static void filter_pushes(int64_t cycle) {
+/* Start of the push cycle X: the activations delayed to X and the
+ * subscriber wake-ups applied in X read S(X) before any update of X */
+static void read_pushes(int64_t cycle) {
   int slot = (int)(cycle % RING);
+  for (int i = 0; i < wakes.count; i++) {
+    event_t *e = wakes.event[i];
+    sub_t   *n = &d.sub[e->b];
+    e->value[2] = margin_sub(e->b);
+    e->value[3] = n->committed;
+    e->value[4] = n->prio;
+  }
+  wakes.count = 0;
   if (pending.cycle[slot] != cycle) return;
   for (int i = 0; i < pending.count[slot]; i++) {
-    int    source = pending.source[slot][i], s = pending.sub[slot][i];
-    sub_t *n = &d.sub[s];
-    int    keep = 1;
-    switch (source) {
-      case SOURCE_NOTICE_CLASS0:
-        keep = n->prio ? !n->member[LIST_PRIO]
-                       : !n->member[LIST_COMMITTED] && !n->member[LIST_EXCESS];
-        break;
-      case SOURCE_NOTICE: keep = !n->member[LIST_COMMITTED] && !n->member[LIST_EXCESS]; break;
-      case SOURCE_RELEASE: keep = append_bits(s) != 0; break;
-      case SOURCE_SUB_WAKE:
-        if (pending.committed[slot][i])
-          keep = pending.margin[slot][i] >= 0 && !n->member[LIST_COMMITTED];
-        else
-          keep = !((n->member[LIST_COMMITTED] || n->member[LIST_EXCESS]) &&
-                   (n->member[LIST_PRIO] || !n->prio));
-        break;
-      default: break;
-    }
-    if (d.verbose > 1 && !keep)
-      printf("MODEL @%lld: activation of subscriber %d from source %d dropped\n",
-             (long long)cycle, s, source);
-    if (keep) gather_push(cycle, source, s, n->prio);
+    read_state(&pending.item[slot][i]);
+    gather_push(cycle, &pending.item[slot][i]);
   }
   pending.count[slot] = 0;
   pending.cycle[slot] = -1;
 }
 
-/* The express limits are read at the start of the cycle, before the pushes
- * and the service of that cycle. One push per cycle takes the express queue,
- * a release ahead of a queue wake-up, because the release is gathered first. */
+/* Source filter. Every field comes from S(X) except the membership, which is
+ * taken as cycle X leaves it, after its pick edit or its appends. */
+static int filter_keeps(const push_t *p) {
+  sub_t *n = &d.sub[p->sub];
+  int    normal_member = n->member[LIST_COMMITTED] || n->member[LIST_EXCESS];
+  switch (p->source) {
+    case SOURCE_NOTICE_CLASS0:
+      return p->prio ? !n->member[LIST_PRIO] : !normal_member;
+    case SOURCE_NOTICE:
+      return !normal_member;
+    case SOURCE_RELEASE:
+      if (p->margin < 0) return 0;
+      if (p->prio && p->backlog_prio && !n->member[LIST_PRIO]) return 1;
+      if (!p->backlog_normal) return 0;
+      return !n->member[p->headroom >= 0 ? LIST_COMMITTED : LIST_EXCESS];
+    case SOURCE_SUB_WAKE:
+      if (p->committed) return p->margin >= 0 && !n->member[LIST_COMMITTED];
+      return !(n->member[p->headroom >= 0 ? LIST_COMMITTED : LIST_EXCESS] &&
+               (n->member[LIST_PRIO] || !p->prio));
+    default:
+      return 1;
+  }
+}
+
+/* End of the push cycle. The express limits are those of S(X), before the
+ * pushes and the service of the cycle. A subscriber wake-up takes the
+ * express queue ahead of a queue wake-up of the same cycle. */
 static void apply_pushes(int64_t cycle) {
   int room = d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count < EXPRESS_NOTICES &&
              d.act[AQ_EXPRESS].count < EXPRESS_WAITING;
+  int keep[PUSHES_PER_CYCLE], express = -1;
 
   for (int i = 0; i < pushes.count; i++) {
-    int source = pushes.source[i], s = pushes.sub[i];
-    int which = source_queue[source];
-    int express = source == SOURCE_RELEASE || source == SOURCE_QUEUE_WAKE ||
-                  source == SOURCE_SUB_WAKE;
-    if (express && pushes.prio[i] && room) {
-      which = AQ_EXPRESS;
-      room = 0;
-    }
+    const push_t *p = &pushes.item[i];
+    keep[i] = filter_keeps(p);
+    if (d.verbose > 1 && !keep[i])
+      printf("MODEL @%lld: activation of subscriber %d from source %d dropped\n",
+             (long long)cycle, p->sub, p->source);
+    if (!keep[i] || !room || !p->prio) continue;
+    if (p->source != SOURCE_RELEASE && p->source != SOURCE_QUEUE_WAKE &&
+        p->source != SOURCE_SUB_WAKE)
+      continue;
+    if (express < 0 || (p->source == SOURCE_SUB_WAKE &&
+                        pushes.item[express].source == SOURCE_QUEUE_WAKE))
+      express = i;
+  }
+
+  for (int i = 0; i < pushes.count; i++) {
+    int which = i == express ? AQ_EXPRESS : source_queue[pushes.item[i].source];
+    if (!keep[i]) continue;
     if (d.verbose > 1)
-      printf("MODEL @%lld: activation of subscriber %d in queue %d\n", (long long)cycle, s, which);
-    aq_push(which, s, cycle);
+      printf("MODEL @%lld: activation of subscriber %d in queue %d\n", (long long)cycle,
+             pushes.item[i].sub, which);
+    aq_push(which, pushes.item[i].sub, cycle);
   }
   pushes.count = 0;
 }
@@ -700,6 +740,7 @@ void disc_reset(void) {
     d.handshake_debit[p] = 0;
   }
   pushes.count = 0;
+  wakes.count = 0;
   for (int i = 0; i < RING; i++) {
     pending.cycle[i] = -1;
     pending.count[i] = 0;
@@ -928,7 +969,7 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
 
   if (margin_queue(e->a) >= 0 && margin_sub(e->b) >= 0 &&
       (queue_before < 0 || sub_before < 0 || (committed_before < 0 && s->committed >= 0)))
-    activate(SOURCE_RELEASE, e->b, cycle, 0, 0);
+    activate(SOURCE_RELEASE, e->b, cycle);
 }
 
 static void apply_group_wake(const event_t *e, int64_t cycle) {
@@ -957,7 +998,12 @@ static void take_wake(const event_t *e, int64_t cycle) {
   next->d = count == 0;
   next->value[0] = e->value[0];
   next->value[1] = e->value[1];
-  next->value[2] = e->a == 0 ? 0 : margin_sub(e->b);
+  if (e->a == 1) {
+    if (wakes.count == PUSHES_PER_CYCLE)
+      state_error(cycle, "more than %d subscriber wake-ups in one cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
+    else
+      wakes.event[wakes.count++] = next;
+  }
 }
 
 static void apply_node_wake(const event_t *e, int64_t cycle) {
@@ -977,7 +1023,7 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     check_wake(e, cycle);
     q->peak = e->value[0];
     q->flight = 0;
-    activate(SOURCE_QUEUE_WAKE, s, cycle, 0, 0);
+    activate(SOURCE_QUEUE_WAKE, s, cycle);
   } else {
     sub_t *s = &d.sub[e->b];
     if (e->c) {
@@ -990,7 +1036,17 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     } else {
       applied = 0;
     }
-    if (applied && e->value[0] >= 0) activate(SOURCE_SUB_WAKE, e->b, cycle, e->c, e->value[2]);
+    if (applied && e->value[0] >= 0) {
+      push_t p;
+      memset(&p, 0, sizeof(p));
+      p.source = SOURCE_SUB_WAKE;
+      p.sub = e->b;
+      p.committed = e->c;
+      p.margin = e->value[2];
+      p.headroom = e->value[3];
+      p.prio = (int)e->value[4];
+      gather_push(cycle, &p);
+    }
   }
 }
 
@@ -1001,7 +1057,7 @@ static void apply_notice(const event_t *e, int64_t cycle) {
   d.sub[s].arrivals[k == 0 ? 0 : 1]++;
   if (q->uncached == 0 && q->cached < CACHE_DEPTH) {
     q->cached++;
-    if (q->cached == 1) activate(k == 0 ? SOURCE_NOTICE_CLASS0 : SOURCE_NOTICE, s, cycle, 0, 0);
+    if (q->cached == 1) activate(k == 0 ? SOURCE_NOTICE_CLASS0 : SOURCE_NOTICE, s, cycle);
   } else {
     q->uncached++;
   }
@@ -1032,7 +1088,7 @@ static void apply_fill(const event_t *e, int64_t cycle) {
   }
   q->uncached--;
   q->cached++;
-  if (q->cached == 1) activate(SOURCE_FILL, sub_of(e->a), cycle, 0, 0);
+  if (q->cached == 1) activate(SOURCE_FILL, sub_of(e->a), cycle);
 }
 
 static void apply_table(const event_t *e) {
@@ -1657,7 +1713,7 @@ static void port_budget(int64_t cycle) {
 }
 
 static void step(int64_t cycle) {
-  filter_pushes(cycle);
+  read_pushes(cycle);
   take_fill(cycle);
   if ((cycle & 1) == 0) {
     decision_t *x;
