@@ -79,12 +79,14 @@ tok    Token engine                Queue, subscriber and group lanes, lazy refil
 whl    Timing wheel                One instance per level, fine and coarse wheel,
                                    peak and committed wake-ups
 cfg    Configuration               AXI4-Lite registers, time base, table access,
-                                   reciprocal, drop events, interrupt
+                                   reciprocal, shadow tables and commits, drop
+                                   events, interrupt
 sts    Statistics                  Sent and dropped packet and byte counters per
                                    queue and subscriber, read-and-clear
 =====  ==========================  ===================================================
 
-Memory protection covers the store and the queue table so far (see the
+Memory protection covers the store, the queue table and the shadow tables
+so far (see the
 known-issues list of the verification plan and section 14). The RAM
 wrapper has one read port and one write port with a registered read. A
 read and a write of one address in the same cycle return the old data. The
@@ -197,15 +199,22 @@ and then retires the tag.
 4.6 Wheel insertion, evaluation and wake-up
 --------------------------------------------
 
-Per level, the token engine sends one insertion request per release
-(``ins_valid[0]`` peak, ``ins_valid[1]`` committed, with the node and the two
-wake-up times). A peak request is made whenever the release leaves P below
-zero. A committed request is made whenever the release leaves C below zero
-and the committed rate is not zero, whether or not this release debited C,
-so that a node whose committed wake-up was spent while its decisions were in
-flight is armed again. ``ins_pexact`` (``ins_cexact``) is low when the wait was longer
-than the coarse span and the time was cut to it. ``touch_valid`` marks both
-entries of a node as stale after a configuration write of its rates.
+Per level, the token engine sends one request per release and kind, with
+the node and the two wake-up times. An insertion (``ins_valid[0]`` peak,
+``ins_valid[1]`` committed) is requested whenever the release leaves P below
+zero, and whenever it leaves C below zero and the committed rate is not zero,
+whether or not this release debited C, so that a node whose committed wake-up
+was spent while its decisions were in flight is armed again. With
+``ins_valid`` high, ``ins_pexact`` (``ins_cexact``) is low when the wait was
+longer than the coarse span and the time was cut to it. With ``ins_valid``
+low, a high ``ins_pexact`` (``ins_cexact``) is a cancel, sent for every other
+release. A configuration write of a node's rates or bursts sends one request
+with ``touch_valid``: a retime of both kinds to the times computed from the
+new codes, or a cancel of the committed kind when the new committed rate is
+zero. A table read or refresh that replaces an uncorrectable word sends the
+same request (section 14.4). Every request of a write or release leaves the
+token engine in the order the operations took its lane, and the wheel
+applies them in that order.
 
 The wheel holds at most one entry per node and kind. A request for a node
 whose entry of that kind is pending marks the entry stale instead. A stale or
@@ -217,8 +226,8 @@ and sends a wake-up for a result at or above zero. A trusted entry drains as
 a wake-up with headroom 0. Wake-ups go to the scheduler with ``wake_valid``
 and ``wake_ready`` (node, kind, headroom).
 
-The token engine announces every release to the wheel of each level one
-cycle after the release reaches it (``notice_valid``, ``notice_node``). An
+The token engine announces every release to the wheel of each level in the
+cycle the release reaches it (``notice_valid``, ``notice_node``). An
 evaluation result carries ``evres_stale`` when a release of its node reached
 the token engine after the evaluation was issued. With these the wheel holds
 back every wake-up that a later release has overtaken (section 7.1), so a
@@ -265,7 +274,78 @@ Counters        sent and dropped packets and bytes (read     sts
 ==============  ===========================================  ===============
 
 A counter read carries ``cfg_tbl_clear``, the clear option of the command.
-Counter tables go to the statistics unit alone.
+Counter tables go to the statistics unit alone. Shadow tables stay inside
+the configuration unit, and a write of a configuration table also goes to
+the shadow RAM of its level, which keeps the rates, bursts and weight.
+
+One sequencer (``etm_cfg_tbl``) runs every table operation, and an arbiter
+in front of it (``etm_cfg_shadow_commit``) gives it either the register
+command or an operation of the commit queue. The register command is taken
+only when the commit queue is empty, so commands and commits keep the
+order of their AXI4-Lite handshakes. A commit takes three operations: a
+read of its shadow entry, a read of its active entry from the units that
+hold fields it keeps (admission for queues and subscribers, the scheduler
+for subscribers and groups), and a write of the active entry with the
+shadow fields put in. The write is the
+same request as a register write, so the scheduler checks it first for
+subscribers and groups, the token engine applies it in a background slot
+of its lane, and the reciprocals come from ``etm_cfg_recip``. Because the
+guarded fields are written back as they were read, and no other write can
+come between the read and the write, the scheduler never refuses it. A
+commit's write does not go to the shadow RAM again. When the shadow read
+returns ECC_ERROR, the arbiter ends the commit there. It writes nothing,
+pops the commit as applied, and sets the sticky ERROR flag with the level
+and index of the commit unless the flag is already set.
+
+Commit operations enter the sequencer like commands, so they wait in the
+same way for initialization (the token engine's and the three shadow
+clears). A commit queued in the first cycle after reset stays queued until
+then and cannot read a shadow word that the clear has not yet reached.
+
+The commit queue holds eight entries of level and index in flops. A new
+commit is compared with every queued entry to set REPEAT, which takes eight
+18-bit compares and no RAM read. The queue takes a commit in the cycle after
+the register write, so it accepts one commit per slot, which is faster than
+the AXI4-Lite port can issue them. A full queue holds the write response
+until its head is applied, and traffic never waits on it.
+
+4.9 Shadow RAMs
+---------------
+
+The shadow tables are three protected RAMs behind ``etm_ram_ecc``, one per
+level, with one 64-bit word per node. The word holds, from bit 0, the peak
+rate code (16 bits), the committed rate code (16), the peak burst code
+(12), the committed burst code (12) and the weight (8). The RAMs are
+cleared to the zero code word at reset like every protected table, so each
+word is stored XOR the reset configuration (peak rate 0xFFFF, committed rate
+0, both bursts 0xFFF, weight 1) and a cleared word reads as that
+configuration. A table command waits for the three clears, which end with
+the queue RAM after NUM_QUEUES cycles, no later than the queue table's own
+initialization.
+
+A shadow access takes the read port for one cycle and returns the word in
+the next. The table command and the commit read never meet, because both
+run through the one sequencer. Each scrubber reads in every cycle without a
+table access, so a pass takes about as many cycles as its RAM has entries. The three RAMs share ECC
+table 15. Their counts are added with saturation.
+
+The captured address of table 15 is kept in its own register, in the order
+in which the errors are found. Each RAM keeps its own first error, and a
+RAM's capture is taken as new in the cycle in which it appears or turns
+uncorrectable, and in the cycle after a clear, because a clear can replace
+an uncorrectable capture with a corrected error of the clear's own cycle.
+A new capture fills an empty register or replaces a corrected one when it
+is uncorrectable. Captures that are new in the same cycle are ranked
+uncorrectable first, then by level from the queue RAM. The register adds the
+level, which the register block places in ECC_ADDR bits 29:28 of table 15.
+It lags the RAMs' own captures by one cycle. The register block shows table
+15 only once its status bus holds 16 tables (ECC_TABLES). With fewer, the
+counts and the captured address are kept but cannot be read through the
+registers.
+
+The sequencer reports a shadow read whose word is uncorrectable with the
+result ECC_ERROR (4), which widens the command result to three bits. The
+word is still returned as stored.
 
 5. Rate, burst and reciprocal codes
 ===================================
@@ -325,10 +405,20 @@ the coarse span (2^28 cycles) is cut to it and marked inexact.
 
 A release through a node and the next release through the same node one slot
 later are applied in order, with forwarding in the lane's read-modify-write.
-A background operation per slot and lane serves a configuration write (refill
-to the write cycle at the old rate, cap at the new burst, then switch to the
-new codes), an evaluation for the wheel, or the refresh sweep, which refills
-any node untouched for 2^30 cycles so that the timestamp never wraps.
+A background operation per slot and lane serves a configuration write, an
+evaluation for the wheel, or the refresh sweep, which refills any node
+untouched for 2^30 cycles so that the timestamp never wraps. A release always
+takes the lane in the cycle it arrives, so a write is applied in a cycle
+without a release.
+
+A configuration write refills both buckets to the write cycle at the old
+rates, caps them at the lower of the old and new bursts, stores the new
+codes and stamps the write cycle. Its wake-up times are computed from the
+capped buckets and the new reciprocals, from the write cycle, in the same way
+as for a release. A bucket at or above zero gives the write cycle itself.
+The table request holds the new reciprocals until it is done, so the lane
+takes them from the request rather than from the configuration RAM, whose
+read in the write's own cycle still returns the old codes.
 
 7. Timing wheel
 ===============
@@ -342,6 +432,33 @@ per slot, and accept up to two insertions per slot. A wake-up is never
 earlier than its time and, for an exact trusted entry, no later than its
 time plus one fine slot plus the drain backlog.
 
+Each kind has its own lane of node-indexed tables and slot lists. A node has
+at most one entry per kind. The slot lists are doubly linked through two node
+tables, next (successor and its slot) and previous, with a head and a tail
+word per list. The tail word also holds the list's epoch, a bit that flips
+every time the list is detached for draining or migration. The entry word of
+a node holds its flags and, while it is listed, its list and the list's
+epoch when it was appended, as the table below shows.
+
+==========  ==================================================================
+Field       Meaning
+==========  ==================================================================
+pending     The node has an entry, in a list, a chain, or out for evaluation
+stale       The time may be wrong, so the entry is evaluated when drained
+exact       The time was not cut to the coarse span
+cancelled   A release left the bucket at or above zero, so no wake-up follows
+retimed     Retimed while out for evaluation, so its result is evaluated again
+listed      In a slot list or a chain detached from one
+epoch       Epoch of the list when appended
+list        Fine or coarse list number
+==========  ==================================================================
+
+A listed entry whose epoch differs from its list's tail word has been
+detached with it. A fine list is detached again a full turn later and a
+coarse list half a turn later. The chain that holds the entry is drained
+or migrated before then, because the next detach of its kind waits for it,
+so one bit of epoch is enough.
+
 7.1 Wake-ups and releases of one node
 -------------------------------------
 
@@ -351,44 +468,88 @@ entry. A later release through the node changes the bucket, and its headroom
 must not be replaced by the older wake-up. The token engine and the wheel
 keep this order, and the scheduler applies what it receives.
 
-A release that reaches the token engine in cycle r is noticed by the wheels
-in r+1. Its headroom leaves in r+7 and is applied by the scheduler in r+9 or
-later. Its insertion request is issued by the wheel in r+11. A wake-up taken
-by the scheduler in cycle w is applied by w+1. The wheel treats a wake-up
-computed before the release as follows:
+A release whose dequeue handshake is in cycle h reaches the token engine in
+r = h+1 and is noticed by the wheels in the same cycle. Its headroom leaves
+in r+7 and is applied by the scheduler in r+9 or later. Its insertion or
+cancel request is issued by the wheel in r+11. A wake-up taken by the
+scheduler in cycle w is applied by w+1. The wheel treats a wake-up computed
+before the release as follows:
 
 * An evaluation issued in r-9 to r-1 returns with ``evres_stale``. The entry
   stays pending and stale, is queued for the next slot due and is evaluated
   again. An evaluation issued after r reads the bucket with the release in
   it, because the release takes the lane in its own cycle.
 * A result that waits in the wheel's result queue or second stage when the
-  notice arrives is handled in the same way.
-* A wake-up that waits in the wake queue when the notice arrives is dropped
-  from r+2 on. Its entry is no longer held, so the release's headroom stands
-  for it, followed by the release's own insertion request when the bucket is
-  still negative.
-* A trusted entry whose drain is issued in r to r+10 is evaluated instead
-  of woken, because the release's insertion request has not reached the
-  entry yet. The notice of the release that made an entry is always older
-  than that, so no entry is sent to evaluation by its own release.
+  notice arrives, or is pushed in the notice cycle, is handled in the same
+  way.
+* A wake-up that waits in the wake queue is withheld in the notice cycle and
+  dropped from r+1 on. Its entry is no longer held, so the release's headroom
+  stands for it, followed by the release's own insertion request when the
+  bucket is still negative.
+* A trusted entry whose drain is issued in r-1 to r+10 is evaluated instead
+  of woken, because the release's request has not reached the entry yet. The
+  notice of the release that made an entry is always older than that, so no
+  entry is sent to evaluation by its own release.
 
-The outcome for a wake-up computed before the release depends on the cycle
-in which the scheduler takes it, as the table below shows.
+The notice leaves the token engine in the cycle the release enters it, and
+the wheel compares it with the node at the head of its wake queue before
+``wake_valid``. This path from the dequeue unit's release register to the
+scheduler's wake-up input has no register, so that a wake-up is not taken in
+r. The outcome for a wake-up computed before the release depends on the
+cycle in which the scheduler takes it, as the table below shows.
 
 =================  ============================================================
 Wake-up taken      Outcome
 =================  ============================================================
-r-1 or earlier     Applied by r, then replaced by the release's headroom
-r                  Applied in r+1, then replaced by the release's headroom
-r+1                Applied in r+2, then replaced by the release's headroom
-r+2 or later       Not taken: dropped, or its entry is evaluated again
+r-2 or earlier     Applied by r-1, then replaced by the release's headroom
+r-1 (cycle h)      Applied in r, then replaced by the release's headroom
+r or later         Not taken: dropped, or its entry is evaluated again
 =================  ============================================================
 
-A release that leaves the bucket at or above zero sends no insertion
-request. A trusted entry of that node that drains more than ten cycles later
-still wakes with headroom 0. The release has already returned a headroom at
-or above zero, so the committed band does not change, and a peak headroom of
-0 is below the true bucket.
+A release that leaves a bucket at or above zero, or the committed bucket of
+a node whose committed rate is zero, sends a cancel for that kind. A pending
+entry of the kind is flagged and stays where it is, in its list or out for
+evaluation, and is dropped without a wake-up when it drains or its result
+returns. An insertion that reaches a cancelled entry clears the flag and
+marks it stale, so it is evaluated at its old time.
+
+Without the cancel, a trusted entry made before such a release would still
+wake the node with headroom 0, while the scheduler makes committed picks on
+the release's own headroom. Such a wake-up could be taken just before the
+release of one of those picks and replace C_h with 0 while C is already below
+zero. With it, a pending committed entry exists only while the node's last
+release left C below zero, and from nine cycles after that release the
+scheduler picks no more committed decisions. A committed decision picked
+earlier and released later can still meet the wake-up in the cycle of its
+dequeue handshake (h in the table), which neither the token engine nor the
+wheel sees.
+
+7.2 Moving an entry at a rate write
+-----------------------------------
+
+A retime request takes the lane's issue stage for four cycles, and nothing
+else is issued meanwhile, so no list changes under it. In the first cycle the
+entry, next and previous words of the node are read. A node with no entry,
+or a cancelled one, is left alone. An entry out for evaluation is flagged
+retimed, and its result, which used the old codes, is sent to evaluation
+again instead of being woken or appended. A listed entry is held, and in
+the third cycle the tail word of its list is read:
+
+* The list has the entry's epoch. The entry is unlinked: its predecessor's
+  next word (or the list head) takes its successor, and its successor's
+  previous word (or the list tail) takes its predecessor. The retime is then
+  issued again as an insertion, which appends the entry at its new time.
+* The list was detached as a coarse slot under migration. The link that
+  leads to the entry, the migration chain's head or its predecessor's next
+  word, is given the new slot, so the migration moves it to its new time.
+* The list was detached as a fine slot. The entry is due and is being
+  drained, so it is marked stale and evaluated with the new codes.
+
+A wake-up that has already left its entry keeps its headroom, as a decision
+in flight keeps its debit. The insertion queue holds eight requests, because
+requests may arrive in
+consecutive cycles while a retime holds the issue stage. A write reaches a
+lane at most once every eleven cycles, and releases at most once a slot.
 
 8. Scheduler
 ============
@@ -629,8 +790,11 @@ never claimed twice.
 The cache RAMs forward a write to a read of the same address in the same
 cycle. An operation read in the cycle in which the operation before it
 writes the same queue therefore gets the new append word, and an operation
-read in the cycle of a pick gets the pick's read pointer. The chain table is
-read and written in the write cycle of an operation.
+read in the cycle of a pick gets the pick's read pointer. The append word
+and its copy are encoded and written to the RAM one cycle after the
+operation, from a write stage, and a read of the staged address takes the
+staged word, so the order seen by the operations and the pick is unchanged.
+The chain table is read and written in the write cycle of an operation.
 
 These rules keep two facts true. Owed never exceeds uncached, so a direct
 append, which needs uncached at zero, never meets a busy chain, and a chain
@@ -665,15 +829,39 @@ Cycle  Phase  Work
 0      0      Port select. The group picks of every port and band are made
               beside the port round robin, from the band bits.
 1      1      Candidate check, or the alternate's when the candidate fails,
-              and DRR skip. The group's credit, pointer, count and margin
-              (less the largest debit) are updated, and the heads of the
-              three lists of both groups are taken, the candidate's with the
-              edit of this cycle applied.
+              and DRR skip. The port's pointers are updated, the group's
+              credit, count and margin (less the largest debit) are decided,
+              and the heads of the three lists of both groups are taken, the
+              candidate's with the edit of this cycle applied.
 2      0      List chosen, subscriber, queue and cache state read.
 3      1      Subscriber and queue choice. Every class is worked out as if it
               were chosen and the class round robin selects one. State and
               list edit are written, and the decision record is registered.
 =====  =====  ===============================================================
+
+The port select starts from registers. The margin sign and the port of every
+group are held in flops beside the group state, and each round-robin pointer
+is held as the mask of the groups at or above it. The margin signs take the
+pick of cycle 1 as they are written. The sign after the debit decided in
+cycle 3 is held in one flop with a mask of its group and is laid over that
+group's sign until the next cycle 3, so the end of the pick drives one flop
+rather than all 512. The
+candidate and its alternate are decoded as they are registered in cycle 0,
+so the check in cycle 1 only chooses between registers, and the list level
+keeps the heads of both groups until cycle 2 chooses. The margin, count and
+credit that the check changes are written in cycle 2 with the other group
+updates of that phase 0, and the port select and a wake-up of cycle 2 see
+them through forwarding. A release reads its group's margin and peak
+headroom in the cycle before it writes them, with a pick of that cycle on
+the same group taken in, so a release or a late debit written in cycle 2
+takes precedence over the pick's own margin.
+
+The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
+the decision's port is multiplied by every nibble value, so each quantum in
+cycle 3 is the sum of two table entries. The margins, deficits and flight
+sums of cycle 3 are formed as carry-save rows and one parallel-prefix add.
+The cache operation written beside the pick is worked out both with and
+without the pick's read pointer, and the pick selects one.
 
 The group-level effect of the debit (margin, deficit, DRR pointer, and the
 count of a spent decision) is decided in cycle 3 and written in cycle 4. The
@@ -840,6 +1028,9 @@ written it. Stage 1 therefore takes the entry from stage 3 or 4, or the low
 halves from stage 2, when they hold the same node, the newest first. When the
 match is in stage 2, its high halves are taken one cycle later from stage 3.
 Updates of one node on consecutive slots are applied in order with no stall.
+Every stage holds the value its operation writes, which is zero for a
+read-and-clear, and the value a command returns is kept in a register of its
+own that is never forwarded.
 
 Release and drop reports are registered once in the unit and enter their
 banks the next cycle. A table command enters its bank in a cycle without a
@@ -953,25 +1144,58 @@ sch queue headroom (x2)     pick, release, wake-up     2       2
 sch queue weight            pick, table                2       1
 sch flight entries          return, pick               1       1
 sts counters (x4)           traffic, table command     1       1
+tok bucket state (x3)       lane operations            2       2
+tok configuration (x3)      lane operations, table     2       1
+cfg queue shadow            table command              1       1
+cfg sub shadow              table command              1       1
+cfg group shadow            table command              1       1
 ==========================  =========================  ======  ======
 
 A counter bank takes one traffic update per slot and a table command in a
 spare cycle, so software uses the second read and write only now and then.
-Every store RAM keeps one read per slot for the scrubber. The scheduler RAMs
-are not protected and use the second read where it is listed.
+Every store RAM keeps one read per slot for the scrubber. A token lane
+issues one operation in every cycle, a release, an evaluation, a table
+operation or a refresh, and each reads the bucket state and the
+configuration of its node. The bucket state is written by a release and, in
+the other cycle of the slot, by a configuration write or by a refresh that
+refills a node untouched for 2^30 cycles. The unprotected scheduler RAMs
+use the second read where it is listed. Section 14.2 gives how the protected tables
+without a spare read are scrubbed.
+A shadow RAM sees table commands alone, and its scrubber takes the free
+reads.
 
 14. Memory protection
 =====================
 
-14.1 Protected RAM wrapper
---------------------------
+14.1 Protected RAM wrappers
+---------------------------
 
-A protected table uses ``etm_ram_ecc`` in place of ``etm_ram``. Its ports are
-those of ``etm_ram`` with the same one-cycle read, plus the error flags of the
-read, a scrub enable from the owner, the counter clear and the status bus.
+A protected table of the store or the queue table uses ``etm_ram_ecc`` in
+place of ``etm_ram``. Its ports are those of ``etm_ram`` with the same
+one-cycle read, plus the error flags of the read, a scrub enable from the
+owner, the counter clear and the status bus. The token lanes and the
+scheduler's head-length cache use ``etm_ecc_ram``, which has no clear sweep
+of its own because these owners already write every word after reset. It
+reports the errors it finds as events, and ``etm_ecc_table`` turns the
+events of one or more RAMs into the counters and status bus of one table.
+It uses the error block of ``etm_ram_ecc``, which counts up to one error per
+RAM in a cycle, because the class banks of the append word are read
+together.
 Every protected table uses the same parts: an encoder on the write port, a
-decoder on the read data, a write-back register, a scrubber and an error
-block with the counters.
+decoder on the read data, a write-back register, a scrubber and the error
+counters.
+
+``etm_ecc_ram`` has four options. With FORWARD it behaves as
+``etm_sch_ram`` towards its owner: a write is forwarded to a read of the
+same address in the same cycle, and the read data hold until the next owner
+read although scrub reads pass through the RAM output register in between.
+With REPAIR an uncorrectable word read by the owner is replaced by a word
+that the owner supplies, on the read data and in the RAM. URGENT_AFTER makes
+the scrubber ask its owner for a free read after that many cycles without
+one. With WRITE_STAGE, which needs FORWARD, the owner's word is registered
+and encoded and written in the next cycle, and an owner read of the staged
+address takes the word from the stage. The append word and its copy use it,
+so the encoder is not behind the update of an operation.
 
 The code is an extended Hamming code (SECDED). A word of W data bits carries
 C check bits, with 2^C at least W + C + 1, and one overall parity bit. The
@@ -980,16 +1204,20 @@ as they are. Data bit k takes the k-th Hamming position that is not a power
 of two, and check bit i is the parity of the data bits whose position has
 bit i set. The code widths of the protected tables are given below.
 
-==================  ==========  ==========  ==========
-Table               Data bits   Check bits  Code bits
-==================  ==========  ==========  ==========
-Store data          48          6           55
-Free-list FIFO      16          5           22
-Link, fetch copy    16          5           22
-Link, refill copy   30          6           37
-Queue depth         17          5           23
-Queue head, tail    16          5           22
-==================  ==========  ==========  ==========
+====================  ==========  ==========  ==========
+Table                 Data bits   Check bits  Code bits
+====================  ==========  ==========  ==========
+Store data            48          6           55
+Free-list FIFO        16          5           22
+Link, fetch copy      16          5           22
+Link, refill copy     30          6           37
+Queue depth           17          5           23
+Queue head, tail      16          5           22
+Bucket state          100         7           108
+Bucket configuration  88          7           96
+Append word and copy  37          6           44
+Shadow entry          64          7           72
+====================  ==========  ==========  ==========
 
 The decoder forms the syndrome and the overall parity in the cycle of the read
 data. Odd parity with a syndrome that names a position is a single error,
@@ -1000,38 +1228,78 @@ compare to the read data path, and the encoder about six XOR levels to the
 write path. The synthesis estimate at the default build leaves 22 ps of the
 2.5 ns clock in the store, whose latest path runs from the refill link read
 through the decoder to the fatal flag, and 29 ps in the queue table, whose
-latest path runs from the depth RAM read to the head RAM write data.
+latest path runs from the depth RAM read to the head RAM write data. The
+token engine meets the clock with 39 ps in the same estimate, with its latest
+path in the wake-up multipliers. The append word and its copy are written
+from a write stage, so the latest path of the head-length cache through the
+decoder runs from the append RAM read to the fatal flag and has 33 ps, while
+the scheduler's worst path does not pass through the protected RAMs. Each
+wrapper encodes the owner's data and the write-back word apart, so a late
+owner write enable only selects between two code words.
 
 14.2 Write-back and scrubbing
 -----------------------------
 
 A corrected word, found by an owner read or by the scrubber, is loaded into a
 one-word write-back register and written in the next cycle in which the owner
-does not write. An owner write to the same address cancels it. A correction
+does not write the RAM. An owner write to the same address cancels it. An owner write
+of the address in the cycle in which the read data arrive also stops the
+correction from being loaded, because that word is stale. A correction
 that finds the register busy is dropped, and the scrubber finds that word
 again on its next pass. A read that meets a write of its address in the same
 cycle returns the old word, which is being replaced, so it reports no error
-and is not written back.
+and is not written back. In ``etm_ecc_ram`` a read that meets the write-back
+of its own word returns the written word, so a replaced word never reaches
+the owner.
+
+In the token lanes the write-back takes a cycle in which the bucket-state
+RAM has no owner write. A release writes in at most one cycle of a slot, and
+the sequencer issues configuration writes one at a time, at most one in
+eleven cycles, so the write-back waits at most until the end of such a
+write. A run of refresh writes, which follows 2^30 cycles without
+traffic, can hold it longer. A refresh of the corrected node itself writes
+the corrected word and cancels the write-back.
 
 The scrubber walks the addresses in order and issues a read in every cycle in
 which the owner does not read and its scrub enable is set. The refill chains
 read the refill link copy only in the read cycle of their slot, so they
-enable its scrubber in the other cycle alone. The other owners hold the
-enable high, because an owner read always takes the port and each table
-leaves one read per slot free at line rate, except the queue depth RAM,
-which is read by enqueues and dequeues in both phases. The pass times are given in the Electra-TM Interface
-Specification.
+enable its scrubber in the other cycle alone. The store and queue table
+owners hold the enable high, because an owner read always takes the port and
+each table leaves one read per slot free at line rate, except the queue
+depth RAM, which is read by enqueues and dequeues in both phases.
+
+The token lanes have no spare read, since a lane issues an operation in every
+cycle. The refresh sweep reads the state and configuration of every node in
+turn and is the scrubber of both RAMs, so the wrappers' own scrubbers are
+left disabled. A sweep operation is issued at least once in 16 cycles: after
+15 cycles without one, evaluations and table operations wait, except a table
+operation that has waited 24 cycles. A release can take every second cycle,
+so the sweep moves on at least once in 20 cycles.
+
+The append RAM of a class is read by a notice or an answer of that class,
+and at line rate these can take both cycles of every slot. Its scrubber
+raises ``scrub_hold`` after 4,096 cycles without a read, which holds the
+answers of the head-length cache (section 8.8) until the scrubber reads.
+Notices come at most once per slot, so the read follows within three
+cycles. The hold costs at most three answer cycles in 4,099 on a class that
+is read in every cycle, and none otherwise. The copy of the append word is
+read by the pick in phase 0 only and is scrubbed in phase 1. The pass times
+are given in the Electra-TM Interface Specification.
 
 14.3 Initialization
 -------------------
 
-After reset each wrapper writes the zero code word, which is all zeros, to
-every address, one per cycle, and raises its own init-done. The owners take
-no traffic until then. The sweep replaces the depth initialization of the
-queue table and gives every word of the store a valid code, so neither the
-scrubber nor a read of a never-written link word (the tail's own link) can
-report an error on power-up contents. Initialization takes the larger of
-NUM_DESCRIPTORS and NUM_QUEUES cycles.
+After reset each ``etm_ram_ecc`` writes the zero code word, which is all
+zeros, to every address, one per cycle, and raises its own init-done. The
+owners take no traffic until then. The sweep replaces the depth
+initialization of the queue table and gives every word of the store a valid
+code, so neither the scrubber nor a read of a never-written link word (the
+tail's own link) can report an error on power-up contents. Initialization
+takes the larger of NUM_DESCRIPTORS and NUM_QUEUES cycles.
+
+The token lanes and the scheduler write their initial words through the
+encoder in their own sweeps and keep the scrub enable of ``etm_ecc_ram``
+low until then.
 
 14.4 Error handling
 -------------------
@@ -1052,16 +1320,72 @@ Queue depth             Always (a forwarded depth reports    Fatal
 Queue head at dequeue   Not replaced by the forwarded        Fatal
                         successor
 Queue tail at enqueue   The queue is not empty               Fatal, link not written
+Bucket state at a lane  Always                               Both buckets at TOKEN_LOWEST,
+operation                                                    stamped with the operation's
+                                                             time, written back
+Configuration at a      Always                               Closed configuration, written
+lane operation                                               back
+Append word at a        Always                               Fatal
+notice or answer
+Append copy at a pick   Always                               Fatal
+Shadow word at a        Always                               Commit ends without a write,
+commit                                                       SHD_STATUS.ERROR set
+Shadow word at a table  Always                               Result ECC_ERROR, word returned
+read                                                         as stored
 ======================  ===================================  ================================
 
-The fatal flags of the store and the queue table set a sticky flag in
-``etm_top``. From the next cycle enqueue TREADY is held low and no new
-dequeue transfer is presented, and the flag holds until reset. An
+The fatal flags of the store, the queue table and the head-length cache set a
+sticky flag in ``etm_top``. From the next cycle enqueue TREADY is held low
+and no new dequeue transfer is presented, and the flag holds until reset. An
 uncorrectable word found by the scrubber alone is counted but not fatal,
 because an idle entry may never be read again.
+
+A bucket or configuration word is not a pointer, so its loss is kept to its
+node. Both buckets of a lost word are set to the constant TOKEN_LOWEST,
+-335,300 bytes, the lowest value a bucket reaches in operation. A node has
+at most the 20 decisions of its port's credits in flight, and each debits
+at most 16,765 bytes. Every pick leaves the node's bucket, less its debits
+in flight, at or above zero, and a configuration write caps a bucket at a
+burst of at least 256 bytes, so no bucket falls below -20 x 16,765 bytes.
+The replacement therefore never gives the node tokens it did not have, and
+its peak bound of section 5.3 of the Electra-TM Interface Specification
+holds across the error. The node refills from the operation's time at its
+configured rate, so its next decision comes at most 335,300 bytes plus one
+burst at its peak rate later than without the error.
+
+A table read or a refresh that replaces a word also retimes the node's
+wheel entries as a configuration write does (section 7.2). A pending
+entry was computed from the lost word, and a trusted one would otherwise
+wake a node in debt with headroom 0. A release or an evaluation that
+replaces a word sends its own request for the node.
+
+The closed configuration has zero rates, parked reciprocals and the
+smallest bursts, because the configured rates are lost. The closed codes
+reach the scheduler's headroom at the node's next release, as a
+configuration write does (section 8.1). A closed configuration found by a
+table read, a refresh or an evaluation therefore leaves the node the
+decisions that its headroom in the scheduler still allows. Its first
+release returns a bucket below zero, and from then on the node takes no
+decision until software writes its configuration again. The write follows
+the usual rule of section 6 with the closed codes as the old ones.
+Both replacements are written back, so the error is counted once. A
+configuration error closes every node below it, so a group error stops its
+subscribers.
+
+The append word holds the cache-tail pointer, so an error in it is fatal.
+The flag arrives with the read data, and an operation whose word is
+uncorrectable sends no refill request, makes no direct append and no
+activation. It does not write the word either, so an operation of the same
+queue in the next cycle reads the bad word again rather than a forwarded
+copy with a valid code. Nothing is read through the corrupt cache-tail,
+which in a build with fewer descriptors than 65,536 can lie outside the
+store. The copy read by a pick is used in its cycle, and the stop in the
+next cycle comes before any refill or decision from it reaches the dequeue
+port.
 
 14.5 Not protected
 ------------------
 
-The token engine's bucket and configuration RAMs are not protected yet, and
-table 7 of the register block is kept for them. The scheduler RAMs and the flop FIFOs are not protected.
+The scheduler RAMs other than the append word and its copy and the flop
+FIFOs are not protected. Table 15 of the register block covers the three
+shadow RAMs of the configuration unit (section 4.9).

@@ -62,8 +62,8 @@ The findings of the first review are listed below.
    * - DR-7
      - An uncorrectable error in a link is followed, so one descriptor ends up in two queues and others are lost.
      - High
-     - Pointer errors are fatal: stop, report, recover by reset. Data errors are only flagged in TUSER.
-     - top_dr07_data_error_flag, top_ecc_pointer_fatal, enq_qd_ecc_q4
+     - Pointer errors, the scheduler's cache-tail word included, are fatal: stop, report, recover by reset. Data errors are only flagged in TUSER. A bucket word is replaced by empty buckets and a configuration word by a closed one, counted and reported.
+     - top_dr07_data_error_flag, top_ecc_pointer_fatal, enq_qd_ecc_q4, top_ecc_cache_tail_fatal, top_ecc_tok_tables
    * - DR-8
      - Priority enable is set while class 0 has a packet in normal staging, so the next packet overtakes it through the priority FIFO.
      - High
@@ -72,8 +72,8 @@ The findings of the first review are listed below.
    * - DR-9
      - Peak and committed wake-ups per release need two insertions and evaluations per slot and level against one, so wake-ups fall behind or nodes are lost.
      - High
-     - C is debited only for committed service and a parked P only refills, so wake-up times are exact. Each wheel takes two insertions and two drains per slot. A wake-up computed before a release of its node is dropped or evaluated again, because the token engine notices every release to the wheel of its level (Electra-TM Architecture, section 7.1).
-     - top_dr09_wheel_parking_load (no committed pick below zero is left; its rate figure is missed, see the known issues), whl_notice_256, whl_notice_random_256, tok_directed, whl_sustained_4k, whl_sustained_coarse
+     - C is debited only for committed service and a parked P only refills, so wake-up times are exact. Each wheel takes two insertions and two drains per slot. A wake-up computed before a release of its node is dropped or evaluated again, because the token engine notices every release to the wheel of its level in the cycle it reaches the token engine, and a noticed wake-up is withheld in that cycle. A release that leaves a bucket at or above zero cancels the pending entry of that kind, so an entry made by an earlier release cannot wake the node after committed picks made on the newer headroom (Electra-TM Architecture, section 7.1).
+     - top_dr09_wheel_parking_load (no committed pick or wake-up below zero is left; its rate figure is missed, see the known issues), whl_cancel_256, whl_notice_256, whl_notice_random_256, tok_directed, whl_sustained_4k, whl_sustained_coarse
    * - DR-10
      - C is charged for excess service, so a node whose excess share exceeds its committed rate stays in the excess band and the split is 50/50 instead of 75/25.
      - High
@@ -124,8 +124,8 @@ The findings of the second review are listed below.
    * - DR-17
      - A rate raised on a parked node takes effect only at the old wake-up time, up to 671 ms later.
      - Medium
-     - Not fixed. A configuration write marks the node's entries stale, which corrects them only when they drain. Doubly linked slot lists would allow moving them at the write.
-     - top_dr17_rate_raise_parked
+     - The token engine refills the buckets to the write cycle at the old rates, caps them at the new bursts and computes the wake-up times from the new reciprocals. The wheel moves the node's pending entries to those times: slot lists are doubly linked, so an entry is unlinked and appended again in four cycles, and an entry in a detached list is relinked or evaluated (Electra-TM Architecture, sections 6 and 7.2). A write and a release of one node are applied in the order they take the token engine's lane.
+     - top_dr17_rate_raise_parked, whl_retime_256, whl_stale_4k, tok_directed, formal proof whl_conservation
    * - DR-18
      - The queue-state banks of the subscriber level need about three accesses per slot against two, limiting the block to about 67 Gb/s.
      - High
@@ -165,6 +165,123 @@ was reviewed in the same way. The findings of that review are listed below.
      - Medium
      - The scrubber reads only words written since reset, and a null link is written into both link copies at allocation. Memory protection is not built yet.
      - None yet
+
+The shadow tables, the statistics unit and the extended memory protection were reviewed from the documents, and the findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-23
+     - Two bits flip in the exponent of a subscriber's stored peak rate code, so the shadow word reads as an unlimited rate. The datasheet committed an uncorrectable shadow word as stored, so the next commit of that subscriber lets it run at the port rate.
+     - High
+     - A commit whose shadow read is uncorrectable writes nothing. The error is counted in ECC table 15, SHD_STATUS.ERROR is set with the node in SHD_ERROR, and the commit counts as applied so the queue moves on. A table read of the word answers ECC_ERROR (result 4) with SLVERR.
+     - cfg_shadow_ecc, top_shadow_ecc_commit
+   * - DR-24
+     - After a clear the group shadow finds an uncorrectable error and later the queue shadow a corrected one. ECC_ADDR of table 15 was taken from the queue RAM first, so it named the corrected queue entry and hid the group entry.
+     - Medium
+     - Table 15 captures the first error over the three RAMs in time, an uncorrectable one replacing a corrected one, and holds the level in ECC_ADDR bits 29:28.
+     - cfg_shadow_capture (both orders, and two corrected errors)
+   * - DR-25
+     - SHD_COMMIT is written in the first cycle after reset, before the shadow clear has reached the node, so a commit that ran at once would apply the RAM's power-up contents.
+     - Medium
+     - Commits already entered the table sequencer, which waits for initialization. The datasheet now states that a commit written during initialization is queued and applied after it ends.
+     - cfg_commit_init, cfg_commit_init_s256 (shadow RAMs started from random contents)
+   * - DR-26
+     - A release's handshake and a commit's cut-over fall in the same cycle. One section gave such a release the old codes and another the new ones, and the commit window was defined on internal signals while the split was defined on handshakes.
+     - Low
+     - One rule is stated in section 5.6 of the datasheet and used in sections 7.4 and 10. A handshake before the cut-over cycle uses the old codes and one at or after it the new codes, and the window and the handshakes are counted in the same cycles.
+     - top_shadow_full_traffic, top_shadow_full_traffic_committed, top_shadow_full_traffic_group (the model accepts one cut-over per commit inside the window)
+   * - DR-27
+     - A second write is accepted while the response of a table command is pending. If it were applied at once, a commit written after the command would be applied before it and answered first.
+     - Low
+     - The slave accepts one further address and data while a response waits but applies a write only after the previous response was taken. The datasheet states this in section 6.
+     - cfg_axi_timing (second write sent while the first response is held), assertion a_write_after_response
+   * - DR-28
+     - The datasheet pointed to section 5.4.8 for the commit window, which lists only scheduler input timing.
+     - Low
+     - Both references point to section 5.6, which holds the window signals and the rule.
+     - None (document)
+   * - DR-29
+     - Two dequeue handshakes in consecutive cycles, after a stall of TREADY, would bring two release updates into a counter bank and a token lane within one slot, and a table command of the statistics unit would find no free cycle.
+     - Medium
+     - The dequeue arbiter presents the next descriptor no earlier than the second cycle after a handshake. The Interface Specification, section 3.3, now states it.
+     - top_deq_backpressure_s256_q4, top_deq_backpressure_s2k_q8 (smallest gap seen, 2 cycles)
+   * - DR-30
+     - A drop whose enqueue handshake is in the cycle of the TBL_CMD handshake reaches the statistics unit up to four cycles later. A command taken before it would leave the drop out of the value returned, against the rule of the Interface Specification, section 10.
+     - Medium
+     - No change. The design follows the rule at every offset tested.
+     - top_sts_clear_offsets, top_sts_clear_offsets_q1 (releases and drops of the node from 8 cycles before to 24 after the command)
+   * - DR-31
+     - A stage that forwarded the value a read-and-clear returns, rather than the zero it writes, would bring the cleared count back with the next update of the node.
+     - Low
+     - Every stage holds the value written, and the returned value has a register of its own. The architecture now says so.
+     - sts_clear_offsets, top_sts_clear_offsets
+   * - DR-32
+     - The carry into the high halves and the wrap at 2^64 take seconds of line rate to reach, and the counter tables are read only.
+     - Medium
+     - The unit testbench preloads counters near the carry and the wrap in the RAM simulation model. The shipped design is unchanged.
+     - sts_carry
+   * - DR-33
+     - The scrubber reads the old head word of an empty queue with a single error, and an enqueue writes that word in the cycle the read data arrive. Loading the correction then would write the old head over the new one.
+     - High
+     - A correction is not loaded when the owner writes its address in the cycle the read data arrive, and a waiting correction is cancelled by an owner write of its address. The architecture, section 14.2, now states both.
+     - ecc_race, ecc_race_wide, ecc_race_macro, top_ecc_head_race, checker of the protected RAM
+   * - DR-34
+     - A configuration write, or a commit, that raises the rate of a parked node, or restores a node closed by an uncorrectable configuration word, leaves the node parked until its old wake-up time.
+     - Medium
+     - Fixed with DR-17. The write retimes the node's parked entries from the new rates.
+     - top_dr17_rate_raise_parked, top_shadow_rate_change, whl_retime_256
+   * - DR-35
+     - The append word is decoded, updated and encoded again within one cycle of the cache pipeline, and no timing figure covered that path.
+     - Medium
+     - The write-back has its own encoder. The synthesis estimate of the scheduler at the default build puts the decoder path to the fatal flag at +59 ps.
+     - make synth-one SYNTH_ONE_TOP=etm_sch SYNTH_ONE_BUILD=default
+   * - DR-36
+     - Under one enqueue and one decision in every slot, as with 40-byte descriptors at line rate, the queue depth RAM has no free read, so its scrubber makes no progress.
+     - Medium
+     - Not fixed. Listed in the known issues of the Electra-TM Verification Plan.
+     - None yet
+   * - DR-37
+     - A second node closed by an uncorrectable configuration word in one table cannot be identified from the registers, and a closed node's queues keep taking pool descriptors.
+     - Medium
+     - Not fixed. Listed in the known issues of the Electra-TM Verification Plan.
+     - None yet
+   * - DR-38
+     - An uncorrectable bucket word of a parked node was replaced by empty buckets, which gave back its debt. At 1 Gb/s with a 2,048-byte burst and jumbo frames, 27,648 bytes left in 46,040 cycles against a bound of 25,652.
+     - High
+     - Both buckets are set to TOKEN_LOWEST (-335,300 bytes, the debits of 20 decisions in flight of the largest packet) and stamped with the operation's time. The worst delay is stated in the Interface Specification, section 11.5.
+     - top_ecc_tok_debt, top_ecc_tok_debt_short
+   * - DR-39
+     - A trusted wheel entry computed before a bucket word was replaced still woke the node in debt with headroom 0.
+     - High
+     - A table read or refresh that replaces a word retimes the node's entries as a configuration write does.
+     - top_ecc_tok_debt
+   * - DR-40
+     - Class 1 finds a corrected error and class 3 an uncorrectable one in the append words in the same cycle, and the datasheet gave no outcome for the shared table.
+     - Medium
+     - The table counts both and captures the uncorrectable error first, then the lowest class. The Interface Specification, section 11.3, states the rule.
+     - ecc_ram_owner
+   * - DR-41
+     - A notice reads a double error in the cache-tail, and a refill starts from a pointer outside a 4,096-descriptor store.
+     - Low
+     - An uncorrectable append word suppresses the refill request, the direct append, the activation and the word's own write.
+     - top_ecc_cache_refill
+   * - DR-42
+     - A configuration word closed by the refresh sweep of an idle node with full headroom still lets the node send on its old headroom.
+     - Low
+     - Stated in the Interface Specification, section 11.5: the node can be picked until the headroom of its next release is applied. The model exempts those decisions.
+     - top_ecc_closed_idle
+   * - DR-43
+     - The RAM budget listed one bucket-state write per slot, while a release and a configuration or refresh write make two.
+     - Low
+     - The table lists two writes, and the write-back waits for a cycle without an owner write.
+     - None (document)
 
 2. Changes to the plan
 ======================

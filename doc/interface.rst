@@ -83,7 +83,7 @@ uncorrectable error (section 11.4).
 
 The block accepts at most one descriptor every two cycles. TREADY is low
 while the block is in reset or initializing, in the fatal state (section
-11.5), and while the free-return FIFO cannot take another drop. Every accepted descriptor is either admitted into
+11.6), and while the free-return FIFO cannot take another drop. Every accepted descriptor is either admitted into
 its queue or dropped (section 4).
 
 3.3 Dequeue
@@ -93,7 +93,9 @@ A descriptor presented on the dequeue stream stays presented, unchanged,
 until its handshake. The handshake is the release of the packet: the token
 buckets, the port byte budget and the occupancy counts are updated with the
 handshake cycle as the release time. At most one descriptor is presented
-every two cycles.
+every two cycles, and the next descriptor is presented no earlier than the
+second cycle after a handshake, so two handshakes are at least two cycles
+apart.
 
 3.4 Free return
 ---------------
@@ -175,9 +177,14 @@ A configuration write of a node's rates or bursts refills both buckets to
 the cycle in which the token engine applies it, at the old rate, caps them at
 the new bursts, sets the timestamp to that cycle and then switches codes.
 That cycle is within a few hundred cycles of the write's AXI4-Lite
-handshake and is not otherwise visible. A node whose buckets are full stays
-full, so a model predicts it exactly when rates are written before traffic
-or on idle full nodes.
+handshake and is not otherwise visible. A node waiting for a wake-up is then
+woken at the time its bucket, as the write left it, returns to zero at the
+new rate, so a raised rate takes effect at once and a lowered one never
+wakes the node early. A committed wake-up is dropped when the new committed
+rate is zero. A node whose buckets are full stays full, so a model predicts
+it exactly when rates are written before traffic or on idle full nodes.
+A commit of a shadow entry (section 7.4) is such a write, and its window
+is given by internal signals in section 5.6.
 
 5.3 Eligibility
 ---------------
@@ -194,12 +201,15 @@ refilled to zero, and is eligible again no earlier than that time.
 
 A wake-up restores a node's headroom from its bucket as it was when the
 wake-up was computed. A release's headroom is never replaced by a wake-up
-computed before that release, except that a release which leaves the bucket
-at or above zero can be followed by a wake-up with headroom 0. A decision is
-therefore served on committed tokens at a level only when the node's
-committed bucket, refilled to the pick, is at or above zero, apart from the
-committed debits of releases whose headroom the scheduler has not applied
-yet.
+computed before that release, and a release that leaves a bucket at or
+above zero cancels every such wake-up of that kind. The headroom of a
+wake-up taken in cycle w is at most the bucket refilled to w, with every
+release whose dequeue handshake is before w. A release whose handshake is in
+w itself can be missing from it, and its own headroom replaces the wake-up's
+when it is applied. A decision is therefore served on committed tokens at a
+level only when the node's committed bucket, refilled to the pick, is at or
+above zero, apart from the committed debits of releases whose headroom the
+scheduler has not applied yet.
 
 Rates and bursts count debit bytes. The output of a node in any window of T
 cycles, counted in packet LENGTH bytes, is at most rate x T + burst + 9,216
@@ -804,7 +814,28 @@ deq_sch_budget                      104     Budget ahead of each port, 26 bits e
 u_sch.app_valid                     3       List appends of an activation in this cycle,
                                             bit 0 priority, 1 committed, 2 excess list
 u_sch.aux_sub                       14      Subscriber of those appends
+cfg_tbl_write                       1       Table request is a write
+cfg_tbl_id                          4       Table of the request (0 to 2 for a commit)
+cfg_tbl_index                       16      Node of the request
+cfg_tbl_wdata                       128     Entry written
+cfg_tbl_tok_valid                   1       Table request to the token engine
+u_cfg.seq_commit                    1       The table request belongs to a commit
+u_cfg.seq_done                      1       Table operation done at the configuration unit
 ==================================  ======  ================================================
+
+The request fields are held from the first valid to the last done of an
+operation, so a model reads the table write that reaches the scheduler
+(``sch_tbl_done``) from them. The write of a commit starts in the first
+cycle of ``cfg_tbl_tok_valid`` with ``cfg_tbl_write`` and
+``u_cfg.seq_commit`` high, and ends in the cycle in which ``u_cfg.seq_done``
+is high with both. The token engine applies the new codes at one cycle K of
+that window. A release whose dequeue handshake is before cycle K uses the old
+codes, and one whose handshake is in cycle K or later uses the new codes.
+The window and the handshakes are counted in the same cycles (TIME), and no
+shift between them is needed. The token engine stamps the write with K and a
+release with its handshake cycle, and a release takes the token engine in
+the cycle after its handshake, ahead of a write, so a write is never applied
+in the cycle that follows the handshake of a release.
 
 The list appends are given so that a model that does not mirror the
 activation queues can place each append exactly. A model that uses them
@@ -819,6 +850,13 @@ The registers are 32 bits wide at the byte addresses below. Reading an
 unmapped address returns 0 with SLVERR. Writing an unmapped address or a
 read-only register returns SLVERR and changes nothing. WSTRB is honoured byte
 by byte. Reserved bits read as 0.
+
+The AXI4-Lite slave applies one write at a time. While a write is applied or
+its response waits, the slave can accept one further write address and
+write data, but it does not apply that write until the response of the
+previous write has been taken (BVALID and BREADY high). Writes therefore take
+effect, and are answered, in the order of their handshakes. Reads are
+handled in the same way among themselves.
 
 =============  ==============  ======  ==========  ===========================
 Address        Name            Access  Reset       Fields
@@ -849,8 +887,14 @@ Address        Name            Access  Reset       Fields
 0x0080         TBL_CMD         RW      0           [3:0] table, [8] write,
                                                    [9] clear
 0x0084         TBL_INDEX       RW      0           [15:0] entry index
-0x0088         TBL_STATUS      RO      0           [0] busy, [2:1] result
+0x0088         TBL_STATUS      RO      0           [0] busy, [3:1] result
 0x0090-0x009C  TBL_DATA0..3    RW      0           Entry bits 0-127
+0x00A0         SHD_COMMIT      RW      0           [15:0] node, [17:16] level;
+                                                   a write commits the node
+0x00A4         SHD_STATUS      RO/WC   0           [3:0] QUEUED, [8] FULL,
+                                                   [9] REPEAT, [10] ERROR,
+                                                   [31:16] APPLIED
+0x00A8         SHD_ERROR       RO      0           [15:0] node, [17:16] level
 0x0100+16p     PORT_RATE       RW      0x07D0      [15:0] bytes per cycle,
                                                    8.8 fixed point
 0x0104+16p     PORT_BURST      RW      16384       [23:0] bytes
@@ -858,12 +902,14 @@ Address        Name            Access  Reset       Fields
 0x010C+16p     PORT_QUANTUM    RW      256         [15:0] DRR quantum unit
 0x0200+8t      ECC_COUNT       RO/WC   0           [15:0] corrected, [31:16]
                                                    uncorrectable, saturating
-0x0204+8t      ECC_ADDR        RO      0           [15:0] address, [30]
+0x0204+8t      ECC_ADDR        RO      0           [15:0] address, [29:28]
+                                                   level (table 15), [30]
                                                    uncorrectable, [31] valid
 =============  ==============  ======  ==========  ===========================
 
-RO/WC registers are cleared by any write, which returns OKAY. CTRL.ENABLE
-starts and stops scheduling decisions. Descriptors are admitted whether or
+RO/WC registers are cleared by any write, which returns OKAY. In SHD_STATUS
+only REPEAT and ERROR are cleared, and SHD_ERROR is cleared with ERROR.
+CTRL.ENABLE starts and stops scheduling decisions. Descriptors are admitted whether or
 not the block is enabled. A write that changes CTRL.MODE_100G while ENABLE
 is 1 (before or after the write) or while STATUS.DRAINED is 0 returns SLVERR
 and changes nothing. In 1x100G mode (MODE_100G = 1) every group is served on
@@ -871,9 +917,9 @@ port 0 whatever its port field, and software sets PORT_RATE of port 0 to
 31.25 bytes per cycle (0x1F40). A write of PORT_QUANTUM below 256 returns
 SLVERR and changes nothing. STATUS.DRAINED is 1 when no descriptor is stored
 or in flight. The port p registers are at 0x0100 plus 16 times p.
-STATUS.FATAL is 1 in the fatal state (section 11.5). The ECC registers of
-table t (section 11.1) are at 0x0200 plus 8 times t, and a write to ECC_COUNT
-clears both counters and ECC_ADDR of that table.
+STATUS.FATAL is 1 in the fatal state (section 11.6). The ECC registers of
+table t (section 11.1) are at 0x0200 plus 8 times t for t from 0 to 15, and
+a write to ECC_COUNT clears both counters and ECC_ADDR of that table.
 
 7. Tables
 =========
@@ -888,8 +934,9 @@ AXI4-Lite write response of TBL_CMD
 is returned when the command has completed: OKAY, or SLVERR when it was
 refused. TBL_STATUS holds the result of the last command, and a read command
 leaves the entry in TBL_DATA0 to TBL_DATA3. A write writes every field of the
-entry. While initialization runs, commands wait. Commands complete within a
-few hundred cycles under full traffic.
+entry. While initialization runs, commands wait. A command also waits until
+every commit accepted before it has been applied (section 7.4). Commands
+complete within a few hundred cycles under full traffic, plus that wait.
 
 =======  ===================  =======================================
 Result   Name                 Cause
@@ -899,9 +946,13 @@ Result   Name                 Cause
 2        NODE_BUSY            Guarded field changed on a busy node
 3        BAD_TABLE            Unknown or unbuilt table, or a write to a
                               read-only table
+4        ECC_ERROR            Read of a shadow entry whose word has an
+                              uncorrectable error
 =======  ===================  =======================================
 
-A refused command writes nothing. A guarded field is a subscriber's group or
+A refused command writes nothing. ECC_ERROR is answered with SLVERR like a
+refusal, and the entry is left in TBL_DATA0 to TBL_DATA3 as stored, which can
+be wrong in any field. A guarded field is a subscriber's group or
 priority enable, or a group's port. A change of a guarded field is accepted
 only while the node is idle: no descriptor stored in it, no decision in
 flight through it and not parked (its peak bucket at or above zero as last
@@ -926,9 +977,12 @@ Table  Name            Index    Access
 7      SUB_STATS       sub      read only, read-and-clear
 8      QUEUE_DROPS     queue    read only, read-and-clear
 9      SUB_DROPS       sub      read only, read-and-clear
+10     QUEUE_SHADOW    queue    read and write
+11     SUB_SHADOW      sub      read and write
+12     GROUP_SHADOW    group    read and write
 =====  ==============  =======  ============================
 
-Tables 10 to 15 are unknown and answer BAD_TABLE.
+Tables 13 to 15 are unknown and answer BAD_TABLE.
 
 The configuration entries hold the fields below. Every field not listed
 reads as 0.
@@ -949,6 +1003,12 @@ Bits      Field                   Tables       Reset
 103:96    Weight                  all three    1 (0 acts as 1)
 120:104   Static maximum          SUB          number of descriptors
 ========  ======================  ===========  ==========================
+
+A shadow entry holds the peak and committed rate codes, the peak and
+committed burst codes and the weight, at the bit positions of the
+configuration entry. Its reset values are those of the configuration entry.
+A shadow write writes these five fields and ignores the other bits, which
+read as 0.
 
 The bucket entries hold the stored state, not refilled to the read time.
 
@@ -984,6 +1044,76 @@ A read with the clear bit set returns the entry and sets both counters of
 the entry to zero in one operation. The clear bit is ignored by the other
 tables and by writes.
 
+7.4 Shadow tables and commits
+-----------------------------
+
+Every queue, subscriber and group has an active configuration entry (tables
+0 to 2), which the block uses, and a shadow entry (tables 10 to 12). A
+shadow write changes nothing that traffic sees. A commit copies the shadow
+rates, bursts and weight of one node into its active entry and leaves every
+other field of the entry and the shadow entry as they are. Software reads
+either copy through its own table.
+
+A write to SHD_COMMIT names one node by its level (0 queue, 1 subscriber,
+2 group) and its index, and queues a commit of that node. While fewer than
+eight commits are queued, the commit is counted in SHD_STATUS.QUEUED three
+cycles after the AXI4-Lite handshake of the write, and BVALID with OKAY
+follows two cycles later. With eight queued the response waits until the
+oldest is applied. A write with level 3
+or an index beyond the level's table returns SLVERR and queues nothing. The
+commit queue holds eight commits and applies them one at a time in the
+order of their handshakes, in the background. A commit is applied as the
+configuration write of section 5.2 with the shadow fields, at the cycle K
+given in section 5.6. A release whose handshake is before cycle K uses the
+old codes, and one whose handshake is in cycle K or later uses the new
+codes. A new weight is used from the node's next DRR quantum,
+because a deficit already granted is kept. A commit never changes a guarded
+field (section 7.1), so the scheduler never refuses it.
+
+SHD_COMMIT can be written at any time after reset, including the first
+cycle in which the AXI4-Lite port accepts a write. A commit written during
+initialization is queued and counted in QUEUED as usual, and is applied
+after initialization ends (section 9). It then reads the shadow entry as
+the clear left it, so a commit written before any shadow write applies the
+reset configuration.
+
+A commit is applied within 400 cycles of the latest of its own handshake,
+the end of initialization and the application of the commit before it.
+Under full traffic a commit takes about 50 cycles (Electra-TM Verification
+Plan, section 5). A commit of a
+node whose previous commit is still queued waits in the queue behind it and sets
+SHD_STATUS.REPEAT, and both apply the same shadow values, because a shadow
+write waits for the queue to empty. The status register is described below.
+
+=======  ==========  ==================================================
+Bits     Field       Meaning
+=======  ==========  ==================================================
+3:0      QUEUED      Commits accepted and not yet applied, 0 to 8
+8        FULL        QUEUED is 8
+9        REPEAT      A commit was queued while an earlier commit of the
+                     same node was queued. Cleared by any write
+10       ERROR       A commit found an uncorrectable error in its shadow
+                     word and was not applied. Cleared by any write
+31:16    APPLIED     Commits applied since reset, wrapping, refused
+                     commits of bit 10 included
+=======  ==========  ==================================================
+
+A commit whose shadow read finds an uncorrectable error writes nothing, so
+the node keeps its active entry and traffic keeps its rates. The error is
+counted in ECC table 15 (section 11.1), ERROR is set, the commit counts in
+APPLIED and the queue moves on to the next commit. SHD_ERROR holds the level
+and index of the first such commit after ERROR was last cleared. Software
+writes the shadow entry again and commits the node once more.
+
+A write to table 0, 1 or 2 applies every field at once, as without the
+shadow tables, and also writes the rates, bursts and weight into the shadow
+entry of that node, so a later commit never brings back older values. A
+refused write changes neither copy.
+
+Ports have no shadow entry. A port's rate and burst are each one register,
+and the port byte budget is refilled every cycle at the current value, so a
+write of either takes effect in the next cycle without disturbing the budget.
+
 8. Interrupts
 =============
 
@@ -1017,10 +1147,10 @@ After reset an initialization sequence writes every table, the counters
 included, which takes about as many cycles as the larger of the queue and
 descriptor counts (65,536 in the default build). The AXI4-Lite port accepts
 and answers register accesses from the first cycle after the internal reset
-is released. Table commands wait until initialization ends, and enqueue
-TREADY stays low until then. STATUS.INIT_DONE and INT_STATUS.INIT_DONE rise
-when it ends. A transfer offered in the first cycle in which TREADY is high
-is accepted normally.
+is released. Table commands and commits wait until initialization ends,
+and enqueue TREADY stays low until then. STATUS.INIT_DONE and
+INT_STATUS.INIT_DONE rise when it ends. A transfer offered in the first
+cycle in which TREADY is high is accepted normally.
 
 10. Concurrent requests
 =======================
@@ -1035,12 +1165,36 @@ The outcomes below hold where requests meet on one address or resource.
 * A release and a wake-up of one node, in the same cycle or one cycle apart
   in either order. The headroom that remains is the release's, or that of a
   later wake-up that was computed after the release. A wake-up computed
-  before the release takes effect after it only as a headroom of 0 after a
-  release that left the bucket at or above zero (section 5.3).
+  before the release is never taken after the cycle of the release's dequeue
+  handshake. When the release leaves the bucket at or above zero, no wake-up
+  of that kind computed before it follows at all (section 5.3).
 * A configuration write against traffic on the same node. The write takes
   effect at one cycle between its AXI4-Lite handshake and its write
   response. Releases before that cycle use the old codes, releases after it
-  the new ones (section 5.2).
+  the new ones (section 5.2). The write is applied in a cycle that no
+  release takes, so a release and a write of one node are never applied
+  together, even when they arrive in the same cycle or one cycle apart. The
+  node's wake-up follows the later of the two: a release after the write
+  computes it from the new codes, and a write after a release moves the
+  release's wake-up to the time of the new codes.
+* A commit and a release of one node in the same cycle or one cycle apart,
+  in either order. The commit takes effect at one cycle K of the window of
+  section 5.6. A release whose handshake is before cycle K refills and
+  debits at the old codes, and the commit then refills the buckets from
+  that release to cycle K at the old rates and caps them at the new bursts.
+  A release whose handshake is in cycle K or later uses the new codes.
+  Every release is applied exactly once, in handshake order.
+* Two commits of one node. The second waits behind the first, both are
+  applied, and REPEAT is set (section 7.4).
+* A commit against a table command or another commit. Commits and table
+  commands take effect in the order of their AXI4-Lite handshakes, because
+  a write is applied only after the previous write was answered (section 6)
+  and a table command waits until every commit before it has been applied.
+* A commit written during initialization. It is queued and applied after
+  initialization ends (section 7.4).
+* A commit of a shadow word with an uncorrectable error. Nothing is
+  written, ERROR is set and the commits behind it are applied in order
+  (section 7.4).
 * A PORT_OVERHEAD or PORT_QUANTUM write against decisions on the port.
   The scheduler uses the register value of the cycle before each pick, and
   the debit of a decision in flight keeps the overhead it was made with.
@@ -1064,6 +1218,9 @@ The outcomes below hold where requests meet on one address or resource.
   correction, so the written value is kept.
 * A normal read and a write of one protected word in one cycle. The read
   returns the old word as for an unprotected RAM, and reports no error.
+* A normal write of a protected word in the cycle after a read of it, by
+  the owner or the scrubber, that finds a single-bit error. The error is
+  counted and the written value is kept.
 * ECC_COUNT clear against a new error of that table. The new error is
   counted after the clear and, when the captured address is empty, captured.
 
@@ -1075,8 +1232,9 @@ The outcomes below hold where requests meet on one address or resource.
 
 The tables below are protected by a SECDED code. A single-bit error is
 corrected on every read and written back, and a double-bit error is detected.
-Each table has its own scrubber, counters and captured address. Table 7 reads
-as 0.
+Each table has its own scrubber, counters and captured address. The captured
+address is the entry number, which for the append tables is the queue
+number. Table 15 reads as 0.
 
 =====  ===============  ===============  =============  ==============
 Table  Name             Entries          Word           Error class
@@ -1090,8 +1248,37 @@ Table  Name             Entries          Word           Error class
 4      QTB_DEPTH        queues           Depth          Pointer
 5      QTB_HEAD         queues           Head           Pointer
 6      QTB_TAIL         queues           Tail           Pointer
-7      (reserved)
+7      TOK_Q_STATE      queues           Buckets and    Bucket
+                                         timestamp
+8      TOK_Q_CFG        queues           Rates and      Configuration
+                                         bursts
+9      TOK_S_STATE      subscribers      Buckets and    Bucket
+                                         timestamp
+10     TOK_S_CFG        subscribers      Rates and      Configuration
+                                         bursts
+11     TOK_G_STATE      groups           Buckets and    Bucket
+                                         timestamp
+12     TOK_G_CFG        groups           Rates and      Configuration
+                                         bursts
+13     SCH_APPEND       queues           Cache-tail     Pointer
+                                         and counts
+14     SCH_APPEND_COPY  queues           Cache-tail     Pointer
+                                         and counts
+15     CFG_SHADOW       queues,          Shadow rates,  Data
+                        subscribers,     bursts and
+                        groups           weight
 =====  ===============  ===============  =============  ==============
+
+Table 15 covers the three shadow RAMs, each with its own scrubber. Its
+counts are the saturating sums of the three RAMs' counts. Its ECC_ADDR
+follows the rule of section 11.3 over the three RAMs together, by the cycle
+in which each error is found, and holds the level of the entry (0 queue,
+1 subscriber, 2 group) in bits 29:28 with the entry index in bits 15:0.
+When errors of two RAMs are found in one cycle, an uncorrectable one is
+captured first and then the lowest level. ECC_ADDR of table 15 follows an
+error one cycle later than its counts. A shadow word with an
+uncorrectable error is returned as stored by a table read, with the result
+ECC_ERROR (section 7.1), and a commit of it writes nothing (section 7.4).
 
 11.2 Scrubbing
 --------------
@@ -1110,6 +1297,13 @@ its prefetch FIFO, which adds 8 cycles to its pass. The depth table is read by e
 worst case is the pool filling at one enqueue per slot while the ports
 dequeue at line rate.
 
+The token tables are scrubbed by the refresh sweep of their lane, which
+reads the bucket state and configuration of one node at least once in 20
+cycles at any load. The append word of a class can be read in every cycle
+by notices and refill answers, so its scrubber holds the answers for up to
+three cycles after 4,096 cycles without a free read. Its copy is read by
+the scheduler in one cycle of each slot and scrubbed in the other.
+
 ===============  ==============  ==========
 Table            Cycles          Time
 ===============  ==============  ==========
@@ -1120,12 +1314,22 @@ DSC_REFILL_LINK  131,072         328 us
 QTB_HEAD         131,072         328 us
 QTB_TAIL         131,072         328 us
 QTB_DEPTH        512,100         1.28 ms
+TOK_Q_STATE      1,310,720       3.28 ms
+TOK_Q_CFG        1,310,720       3.28 ms
+TOK_S_STATE      327,680         819 us
+TOK_S_CFG        327,680         819 us
+TOK_G_STATE      10,240          25.6 us
+TOK_G_CFG        10,240          25.6 us
+SCH_APPEND       67,158,016      168 ms
+SCH_APPEND_COPY  32,768          81.9 us
 ===============  ==============  ==========
 
 With no traffic a pass takes as many cycles as the table has entries, except
 on DSC_REFILL_LINK. An admitted enqueue and a decision on every slot, which
 is above line rate, leave the depth table no free read, and its scrubber
-waits until the load drops.
+waits until the load drops. The SCH_APPEND figure applies only while one
+class of queues carries a notice or a refill answer in every cycle. With the
+load spread over the classes, a pass takes about two cycles an entry.
 
 11.3 Counters and captured address
 ----------------------------------
@@ -1133,9 +1337,18 @@ waits until the load drops.
 ECC_COUNT holds a corrected and an uncorrectable count, each saturating at
 65,535. Every error found by a normal read or by the scrubber is counted
 once. A corrected word read again before its write-back is not counted
-again. ECC_ADDR captures the entry of the first error after a clear, and an
+again, and neither is a replaced bucket or configuration word (section
+11.5). ECC_ADDR captures the entry of the first error after a clear, and an
 uncorrectable error replaces a captured corrected one. Each count raises
 INT_STATUS.ECC_CORR or ECC_UNCORR.
+
+SCH_APPEND and SCH_APPEND_COPY each cover one RAM per class, and their RAMs
+can find errors in the same cycle. Every one of them is counted. Of the
+errors found in one cycle, an uncorrectable one is captured before a
+corrected one, and among errors of one kind the one of the lowest class.
+For example, a corrected error at queue 41 (class 1) and an uncorrectable
+error at queue 311 (class 3) found together after a clear leave ECC_COUNT
+at one of each and ECC_ADDR at 311 with bit 30 set.
 
 11.4 Data errors
 ----------------
@@ -1147,16 +1360,53 @@ its transfer. TDATA carries the handle and color as read, which can be
 wrong. QUEUE and LENGTH are unaffected, because they are taken from the
 decision.
 
-11.5 Pointer errors and the fatal state
+11.5 Bucket and configuration errors
+------------------------------------
+
+An uncorrectable bucket word of a node is replaced by a committed and a
+peak bucket of -335,300 bytes each, stamped with the time of the read that
+found it. This is the lowest value a bucket can reach in operation (20
+decisions in flight at the largest debit of 16,765 bytes), so the node is
+never given tokens it did not have and the peak bound of section 5.3 holds
+across the error. The node refills from then at its configured rates. Its
+next decision after the error can come up to (335,300 + peak burst) / peak
+rate later than without the error, which is 2.7 ms plus one burst time at 1
+Gb/s and scales inversely with the rate. Committed service waits in the
+same way at the committed rate. A table read of the node's bucket returns
+the replaced values.
+
+An uncorrectable configuration word is replaced by a closed configuration,
+with both rates and bursts at code 0 and the node parked. The closed codes
+reach the scheduler at the node's next release, as a configuration write
+does. When a release finds the word, its own headroom already carries the
+closed bucket. When a table read, the refresh sweep or an evaluation finds
+it, the node can still be picked while its headroom in the scheduler
+allows, until the headroom of its next release is applied. Decisions
+picked until then are released normally and are not held to the closed
+codes. From that headroom on, the node and every node below it send
+nothing more until software writes the node's configuration again, and the
+write applies as in section 5.2 with the closed codes as the old ones. A
+table read of the node returns the closed codes until then.
+
+Both replacements are written back, so each error is counted once in
+ECC_COUNT, captured in ECC_ADDR with the node number and raises
+INT_STATUS.ECC_UNCORR. They are not fatal and do not change the ports,
+except that the node's traffic waits as described. Software restores a
+closed node from its own copy of the configuration.
+
+11.6 Pointer errors and the fatal state
 ---------------------------------------
 
 An uncorrectable error in a pointer that the block is about to use is fatal.
 The pointers are a free-list entry taken for allocation, the successor of a
 fetched descriptor that has one, the successor and length read by a refill of
 the head-length cache, the depth of a queue at any enqueue or dequeue, the
-head of a queue at a dequeue and the tail of a non-empty queue at an
-enqueue. An uncorrectable pointer found by the scrubber alone is only
-counted.
+head of a queue at a dequeue, the tail of a non-empty queue at an enqueue,
+and the cache-tail word of a queue read by the scheduler at a length notice,
+a refill answer or a pick. An uncorrectable pointer found by the scrubber
+alone is only counted. A notice or refill answer that reads an
+uncorrectable cache-tail word sends no refill request for the queue and
+leaves the word as it is.
 
 The block enters the fatal state in the second cycle after the read that
 finds the error, and stays in it until ``rst_n`` is asserted. Nothing is

@@ -20,27 +20,30 @@ the specification without reading the RTL.
 
 The model predicts decisions by mirroring the scheduler state of section 5.4
 of the Electra-TM Interface Specification: credits and port pointers, the
-group lists, the subscriber class pointers, deficits with their fresh flags,
-headrooms and in-flight sums, the head-length cache counts and the activation
-queues. It takes the internal event interfaces named there (length notices,
-refill reads and fills, releases, headroom returns, wake-ups, table command
-completions and list appends) in the cycle in which they occur, and steps the
-four decision stages four cycles behind the design, so that the record of
-every decision it predicts is already known. Every field of every record is
-compared with the prediction, including spent records. An alternative outcome
-is accepted only where the specification leaves the design a freedom:
+port budget ahead with the normal debits in flight, the group lists, the
+subscriber class pointers, deficits with their fresh flags, headrooms and
+in-flight sums, the head-length cache counts with the sent refill reads of
+each queue, and the activation queues. It takes the internal event
+interfaces named there (length notices, refill requests, sent reads and
+fills, releases, headroom returns, wake-ups, table command completions and
+list appends) in the cycle in which they occur. The port budget is formed
+from the releases and the port registers, not from the arbiter's figure. The
+model steps the four decision stages four cycles behind the design, so that
+the record of every decision it predicts is already known. Every field of
+every record is compared with the prediction, including spent records.
+Because the model follows the fills and the sent reads, the servability of
+every queue and the cycle of every fill activation are exact. The only
+alternative accepted is an unused slot where a decision was predicted,
+because holds are not seen.
 
-* an unused slot where a decision was predicted, because holds are not seen,
-* the servability of a queue that holds uncached descriptors, and with it
-  the cycle of a fill activation, because the model applies each fill at its
-  earliest cycle and does not know every cause that delays it.
-
-Each top-level test prints ``FIGURE discipline exact=N window=M``. N counts
-the decisions that matched the model's own prediction and M those that
-matched only through the second freedom. Any other decision fails the test.
-The mirror also checks every list append against the activation rules,
-every headroom return against the bucket model, and every applied wake-up
-against the bucket it claims to have refilled.
+Each top-level test prints ``FIGURE discipline exact=N window=M wrong=W``. N
+counts the decisions that matched the prediction, M the predicted decisions
+whose slot was left unused although the candidate or its alternate would
+have passed the group check (a hold), and W the wrong choices and scheduler
+state errors. The mirror also checks every list append against the
+activation rules, every headroom return against the bucket model, and every
+applied wake-up against the bucket it claims to have refilled. A wrong
+choice or a failed state check fails every top-level test.
 
 The model holds the four counters of every queue and subscriber (Interface
 Specification, section 7.3). A release is counted in its dequeue handshake
@@ -48,7 +51,11 @@ cycle and a drop in its enqueue handshake cycle. The value returned by a
 counter read must hold every event up to the handshake of its TBL_CMD write
 and none after the write response, and a read-and-clear leaves in the
 counter exactly the events that the returned value did not hold (section
-10). A register write is applied by the model from the cycle in which its
+10). The top-level testbench also measures every release and drop against
+the TBL_CMD handshake of each read-and-clear of its queue or subscriber and
+counts the offsets reached from 8 cycles before the handshake to 24 cycles
+after it, which is past the write response (13 cycles at most in these
+tests). A register write is applied by the model from the cycle in which its
 address and data have both been accepted. Decisions are therefore accepted
 from that cycle on when the write sets CTRL.ENABLE, and for 32 cycles after
 the write response when it clears it.
@@ -64,7 +71,9 @@ Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
 equal to chain length, one decision per slot, credits within range, results
 in order, no wheel entry lost or drained early, every refill answer the link
-of the queue and descriptor it names. Every test runs with the
+of the queue and descriptor it names, and no write-back of a protected word
+that the owner wrote in or after the cycle of the read that found its error.
+Every test runs with the
 checkers bound, on fixed seeds, and prints ``TEST PASSED checks=N`` only when
 no check failed and at least one was made. A cycle watchdog ends a test that
 stops making progress.
@@ -93,11 +102,79 @@ Target                 Check                                               State
 
 The mutant table holds deliberate test bugs. Each row is applied to a copy
 of the tree, never to the product, and counts as killed only when the copy
-passes the synthesis lint, elaborates and then fails its test. A survivor
-gets a new test, or is proved equivalent by an eqy proof that the mutant run
-repeats on the copy (M46 of the statistics unit, whose length operand is
-zero-extended whatever its padding), or is waived with a reason (two at
-most).
+passes the synthesis lint, elaborates and then fails its test, by a failed
+check or the cycle watchdog. A build error or a wall-clock time-out is no
+kill. The tests of a row run in the order given and stop at the first
+failure, so the fastest known killer is named first. ``make mutants
+ROWS=REGEX`` runs only the rows whose identifier matches, whether or not
+their unit is enabled. A survivor gets a new test, or is proved equivalent by
+an eqy proof that the mutant run repeats on the copy (M46 of the statistics
+unit, whose length operand is zero-extended whatever its padding), or is
+waived with a reason (two at most).
+
+The scheduler's drawn rows and the three planted faults of its discipline
+(P01 to P03, chosen by hand) were run on their own with ``make mutants
+ROWS=...``. The results are listed below. Each time is the wall-clock time of
+the killing test, or of the proof, on a loaded machine, two at a time.
+
+=====  ===================  ==================================  ===================  ========
+Row    File                 Fault                               Killed by            Time
+=====  ===================  ==================================  ===================  ========
+M26    etm_sch_port.v       ``sel_valid`` set instead of        sch_smoke_mixed      9 s
+                            cleared
+M28    etm_sch_port.v       ``cand_valid`` set instead of       Survives
+                            cleared
+M29    etm_sch_pick.v       ``s_wr`` set instead of cleared     sch_reset_traffic    2 s
+M37    etm_sch_cache.v      Cache entry left busy               sch_line_rate        5 s
+M52    etm_sch_list.v       Membership write dropped            sch_smoke_mixed      9 s
+M53    etm_sch_port.v       Committed mask ORed with the port   sch_credit_class     2 s
+M54    etm_sch_pick.v       Class loop one pass too long        Proved equivalent    8 min
+P01    etm_sch_port.v       Round-robin mask kept at the        sch_random_1         10 s
+                            group just served
+P02    etm_sch_pick.v       Deficit not replenished on a skip   sch_drr_skip         6 s
+P03    etm_sch_list.v       Append at the head of a list        sch_credit_class     6 s
+=====  ===================  ==================================  ===================  ========
+
+M36 (a cache add on an empty burst) left the table because its line is gone.
+The cache now chooses its add between two candidates formed early. P01 and P02 were planted again on the lines that now do the same work.
+The committed round-robin pointer of a port is a mask of the groups above the
+one served, and P01 leaves it at the mask from that group on. P02 writes the
+deficit of a skipped subscriber back without its quantum.
+
+M54 is proved equivalent at one queue per subscriber. The extra pass only
+sets the keep flag of the class at the class count, and the class choice can
+never select it, because it requests only classes below the count. The proof
+leaves the loop's temporaries and the keep flags unmatched and amends the
+class choice into the partitions that read it. Without this, a cut point can
+offer a class index or class pointer equal to the class count, and eqy
+reports those partitions unequal.
+
+M28 survived every test of both scheduler test lists on all four build
+points, top_reset_mid_traffic, top_randinit and sch_reset_traffic (a reset of
+the scheduler in mid-traffic with the enable held), and it survives the seven
+tests of its row on the rewritten port stage. ``cand_valid`` is read only
+where the slot phase is 1 or the alternate candidate is valid, and both are
+cleared by the same reset. The register is rewritten in the first cycle after
+reset, whose phase is 0, before any of its readers can act. This argument
+needs the phase sequence, which an eqy partition cannot assume, because every
+partition that reads the register takes the phase as a free input or starts
+from an undefined state. eqy reads and prepares the port stage at 512 groups
+in about 7 minutes once the loop unroll limit of the reader is raised. The
+two waivers are taken, so the scheduler is not enabled in CI until M28 is
+killed or proved.
+
+The rows drawn for the wheel's slot removal (M57, M58), the shadow tables
+(M59, M60) and the error table shared by several RAMs (M61, M62) run in the
+check with their units. M57 to M61 are killed, and M62 is proved equivalent:
+it changes the default of the uncorrectable address, which is read only when
+an uncorrectable event is present and is then overwritten by the loop. Its
+proof leaves the default unmatched and amends the address select and the
+event flag into the partition that reads them.
+
+In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
+spent records through the freedom for queues that hold more than four
+descriptors, and only the drain limit failed. sch_drr_skip reports it as a
+model mismatch at cycle 667.
 
 3. Test environments
 ====================
@@ -174,6 +251,16 @@ coarse span, stale entries, backpressure            whl_stale_*, whl_backpressur
 Two insertions and two drains per slot sustained    whl_sustained_4k, whl_sustained_coarse
 A release and a wake-up or evaluation of one node   tok_directed, whl_notice_256,
 in the same cycle and one cycle apart, both orders  top_dr09_wheel_parking_load
+A release that leaves a bucket at or above zero     whl_cancel_256, tok_random_q4,
+cancels a listed entry, one out for evaluation and  top_dr09_wheel_parking_load
+a result, and an insertion after the cancel
+Rate writes on a parked node: raised and lowered    whl_retime_256, whl_stale_*, tok_directed,
+peak and committed rates in the fine and coarse     top_dr17_rate_raise_parked
+spans and across them, from and to rate zero, the
+head, middle and tail of a list, an entry in
+evaluation, in a draining slot and under migration
+A rate write and a release of one node 0 to 3       tok_directed, whl_retime_256
+cycles apart, both orders
 Band order, priority propagation, credit class      sch_priority, sch_committed,
                                                     sch_credit_class, top_dr12_prio_latency_port3
 DRR with small and large quanta and skips           sch_drr_small, sch_drr_large, sch_drr_mixed,
@@ -196,11 +283,26 @@ Jumbo frames at headroom near one frame             sch_jumbo, top_dr05_jumbo_he
 Guarded table writes on busy nodes                  sch_cfg_guard, top_dr08_prio_enable_busy
 Counter updates every slot on few and many nodes,   sts_random_few, sts_random_many,
 one node on consecutive slots                       sts_random_q1, sts_random_q8, sts_one_node
-Read-and-clear at every offset from an update of    sts_clear_offsets, top_statistics
+Read-and-clear at every offset from an update of    sts_clear_offsets
 the same node, under traffic
+Read-and-clear at every offset from -8 to 24        top_sts_clear_offsets,
+cycles between its TBL_CMD handshake and a release  top_sts_clear_offsets_q1
+or a drop of the same queue or subscriber, alone
+and on a busy node (counted in the log), a clear
+issued right after a reset under traffic
 Counter carry from bit 31 to 32 and 64-bit wrap     sts_carry
 Counters against the ports, every drop reason,      top_statistics
 refused counter commands
+Every counter of every node touched against the     top_sts_drops, top_sts_drops_s256_q4,
+model after drops of every reason, queues at their  top_sts_drops_s256_q1,
+static and dynamic maxima, subscribers at their     top_sts_drops_s2k_q8
+static maximum, the pool at the priority reserve
+and full, no free descriptor under normal and
+priority traffic, read-and-clear of the nodes
+being updated, on every build point (each reason
+counted in the log and checked above zero, reason
+1 except on the default build, where every queue
+number is valid)
 AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, cfg_reset_values,
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
 Port, group and class pointers with three or        top_discipline, top_discipline_s256_q4,
@@ -222,6 +324,13 @@ Every single-bit position corrected and written     ecc_seed1, ecc_wide,
 back, double flips detected, scrub pass on an       ecc_macro
 idle RAM, saturation and capture of the counters,
 flop and register-file macro mapping
+Owner-initialized wrapper: forwarding as the        ecc_ram_owner
+scheduler RAM, also with the write stage and
+single-bit errors, urgent scrubber beside an owner
+that reads in every cycle, replacement of an
+uncorrectable word, counters of four RAMs with
+saturation and capture, a corrected and an
+uncorrectable error of two classes in one cycle
 Single and double flips in idle words and single    enq_qd_ecc_q4, enq_qd_ecc_q1
 flips in traffic in every protected table of the
 store and queue table, a data double error
@@ -231,9 +340,60 @@ Scrub pass of every table but the depth table       enq_qd_scrub_linerate_q4,
 within two cycles an entry under a full load of     enq_qd_scrub_linerate_q1
 enqueues, decisions and refills
 ECC registers, clears and interrupt causes          cfg_ecc
+Shadow writes and reads of both copies at every     cfg_shadow, cfg_shadow_s256_q1,
+level, commits with their read and write, queue     cfg_commit_wait, cfg_commit_wait_s2k,
+full, a repeated node, refused commits, a table     cfg_shadow_ecc
+command behind commits, shadow RAM errors, a
+commit of an uncorrectable shadow word
+Captured address of the shadow RAMs in time         cfg_shadow_capture
+order, with the level
+Commit written in the first cycle after reset,      cfg_commit_init, cfg_commit_init_s256
+shadow RAMs from random contents
+Commits under full traffic, during a pause, of      top_shadow_full_traffic,
+weights and of a rate from 10 Mb/s to 1 Gb/s and    top_shadow_full_traffic_committed,
+back, with every bucket predicted across them       top_shadow_long_pause, top_shadow_weights,
+                                                    top_shadow_rate_change
+Commit of an uncorrectable shadow word under        top_shadow_ecc_commit
+traffic: active entry kept, rate held at 1 Gb/s
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
 fatal stop on a pointer error, recovery with an     top_ecc_pointer_fatal
 access in the first cycle after reset
+Dequeue TREADY held per port in long stalls,        top_deq_backpressure_s256_q4,
+alternation, random and all ports released          top_deq_backpressure_s2k_q8
+together, handshakes at least two cycles apart,
+read-and-clear of every counter table at every
+offset from -4 to +8 cycles of two close releases
+of its node, counters and buckets of every touched
+node against the model
+A single error found by an owner or scrubber read,  ecc_race, ecc_race_wide, ecc_race_macro,
+then an owner write of that word or of another      top_ecc_head_race
+word 0 to 4 cycles later, with and without a busy
+write port, and an enqueue into an empty queue
+around the scrub read of its old head
+Single flips in bucket, configuration and append    top_ecc_tok_tables
+words of busy nodes corrected under traffic,
+double flips in idle bucket and configuration
+words replaced and counted once, a closed node
+opened again by its table write
+Scrub pass of every token and append table within   top_ecc_scrub_pass
+its stated time with every subscriber backlogged,
+timed from the error event
+Double flip in the append word and in its copy,     top_ecc_cache_tail_fatal
+fatal stop, no handle released twice, out of
+order or skipped before the stop, recovery
+Double flip in the cache-tail and uncached count    top_ecc_cache_refill
+of an append word read by a notice in the
+4,096-descriptor build: no refill request, fatal
+stop, assertions quiet
+Double flip in the bucket word of a subscriber in   top_ecc_tok_debt,
+jumbo debt, found by a table read and by the        top_ecc_tok_debt_short
+lane's own reads: lowest bucket, peak bound over
+every window, next release after the stated
+refill
+Double flip in the configuration word of an idle    top_ecc_closed_idle
+subscriber with a full bucket, found by the sweep:
+picks on the old headroom until the next release,
+none after it, restore by a table write
 ==================================================  ==========================================
 
 5. Targets
@@ -260,7 +420,7 @@ DRR among 16 deep subscribers of one   top_slot_16_subs                      1.0
 group, one packet per turn
 One deep queue on every slot after     top_slot_one_queue_after_burst        1.000       0.999         Met
 its cached lengths are used up
-Enqueues at one per slot into empty    top_slot_enqueue_into_empty           1.000       0.999         Met
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.013       0.999         Missed
 queues while 64 deep queues drain
 Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
 the store
@@ -271,7 +431,7 @@ Priority latency after a pause with    top_dr16_prio_behind_jumbos           72 
 seven jumbo frames queued
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
-Priority latency, idle port while      top_prio_latency_notice_storm         22 cycles   32 cycles     Met
+Priority latency, idle port while      top_prio_latency_notice_storm         3,714       32 cycles     Missed
 another port takes enqueues into
 empty queues
 Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.010%      0.5%          Met
@@ -282,7 +442,20 @@ burst
 Fairness, 64-byte packets, 10,000      top_fairness                          0.10%       2%            Met
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
-Parking at every packet, rate error    top_dr03_list_edit_load               1.630%      0.5%          Missed
+Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
+Slot use with commits of peak rates,   top_shadow_full_traffic               1.001       0.999         Met
+bursts and weights, 256 subscribers
+Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
+change committed rates
+Slot use with commits of the group     top_shadow_full_traffic_group         0.993       0.999         Missed
+as well                                top_shadow_group_slot_loss (seed 70)  0.996                     Missed
+Fairness after weights are committed   top_shadow_weights                    0.10%       2%            Met
+Commit time under full traffic, mean   top_shadow_full_traffic               42, 105     400 cycles    Met
+and longest                                                                  cycles
+Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%      0.5%          Met
+Gb/s
+Rate after a commit, 1 Gb/s to 10      top_shadow_rate_change                0.006%      0.5%          Met
+Mb/s
 =====================================  ====================================  ==========  ============  ======
 
 The loaded-port latency targets are one 9,216-byte packet time at the port
@@ -290,27 +463,41 @@ rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
 
-Synthesis at the slow corner (``make synth`` at the default build) gives the
-worst paths below against the 2.5 ns clock and the 100 ps setup uncertainty
-of the constraints. The estimate is the synthesis figure with its layout
+Synthesis at the slow corner gives the worst paths below against the 2.5 ns
+clock and the 100 ps setup uncertainty of the constraints. Each unit and
+etm_top were synthesized alone at the default build by ``make synth-one
+SYNTH_ONE_TOP=<unit> SYNTH_ONE_BUILD=default``, the step that ``make synth``
+runs for every top. The estimate is the synthesis figure with its layout
 estimate, on which timing is judged. The ideal figure is static timing with
-ideal clocks and wire loads by fan-out, and is given for comparison. Slacks
-are in ps.
+ideal clocks and wire loads by fan-out, before any repair, and is given for
+comparison. Slacks are in ps. The scheduler, the token engine, the wheel and
+the configuration unit were measured on the design as it stands, with the
+memory protection of the token engine and the append words, the wheel's
+slot removal and the shadow tables. etm_adm, etm_dsc, etm_qtb, etm_deq and
+etm_sts were measured before those changes. Of their logic only the error
+counter of the protected RAMs in etm_dsc and etm_qtb changed since, and they
+were not synthesized again. Neither was etm_top, so its row gives the design
+before.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
 ==========  ================================================  ========  ======
-etm_adm     Subscriber occupancy RAM read to its write data   12        -35
-etm_dsc     Link RAM read to the refill length output         5         -115
-etm_qtb     Depth RAM read to its write data                  91        62
+etm_adm     Queue occupancy RAM read to its write data        21        97
+etm_dsc     Refill link RAM read to the fatal error output    22        -11
+etm_qtb     Depth RAM read to the head RAM write data         29        -128
 etm_deq     Port rate input to the port budget                52        -362
-etm_tok     Group refill multiplier stages                    44        -218
-etm_whl     Lane initialization to the tail RAM read enable   9         -1,324
-etm_cfg     Reciprocal remainder to the reciprocal result     827       787
-etm_sch     Cache length RAM read, through the pick, to the   -143      -547
-            cache append RAM write data
-etm_top     The etm_sch path. The wheel lanes set the ideal   -80       -1,228
-            figure.
+etm_tok     Bucket state RAM read to the elapsed time of the  25        -250
+            queue lane's peak refill
+etm_whl     Lane initialization to the tail RAM read enable   5         -1,465
+etm_cfg     Queue shadow RAM read address to its write-back   6         -121
+            data
+etm_sts     Counter RAM read to the byte sum of a bank        8         111
+etm_sch     Length RAM read, through the pick's debit, to     -245      -694
+            the late margin sign of the port level
+etm_top     Length RAM read, through the pick, to the         28        -1,350
+            margin signs of the port select, before the
+            memory protection of the append words. The wheel
+            lanes set the ideal figure.
 ==========  ================================================  ========  ======
 
 The pick-to-pickable latency of the head-length cache is printed by
@@ -319,6 +506,15 @@ the store) and sch_refill_latency (8 to 10 cycles with queues switching on
 every slot, with the store stand-in of the scheduler testbench). Both checks
 fail above 14 cycles, the time that eight cached lengths cover, and the budget
 in the Electra-TM Architecture, section 12, is 10 cycles.
+
+The smallest gap between two dequeue handshakes is printed by
+top_deq_backpressure_s256_q4 and top_deq_backpressure_s2k_q8 (``FIGURE
+deq_handshake_gap_min``). With TREADY held low per port and then raised, in
+about 5,400 handshakes of each test, it was 2 cycles for one port and for
+any two ports, and a pair of releases of one node released together from
+staging was 2 cycles apart. Both tests fail on a gap of one cycle, because
+the token engine and the statistics unit take at most one release per slot
+(Electra-TM Architecture, sections 6 and 11).
 
 6. Known issues
 ===============
@@ -330,78 +526,57 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-Model bucket after a rate write     The top-level model applies a configuration write after
-                                    every release it has seen, and with an unlimited old rate
-                                    it refills to the burst in both of its timing cases. A
-                                    release between the cycle in which the token engine
-                                    takes the write and the write's response therefore loses
-                                    its debit in the model, while the bucket is still marked
-                                    exact. The
-                                    design debits it after the refill, as section 5.2 of the
-                                    Interface Specification states. With seed 33,
-                                    top_config_under_traffic hit this at one step of the
-                                    activation filter (peak bucket of subscriber 12 at 11,989
-                                    bytes against 13,120) and passes with the present timing.
-                                    A release inside the write's window must leave the
-                                    model's bucket inexact.
-top_dr03_list_edit_load             Rate figure 1.630% against 0.5%. Every subscriber runs
-                                    1.0% to 1.6% above its rate from its 40th release, a fixed
-                                    offset of 27 to 44 bytes inside its 256-byte burst (0.30%
-                                    over 120,000 cycles). The cause is the activation
-                                    service of one per slot. The 256 subscribers start
-                                    together, and in the start-up drain every slot serves a
-                                    notice activation, because the refill after each release
-                                    enqueues into an empty queue. At the end of the drain
-                                    release activations follow at nearly one per slot, and
-                                    the wake-up activations of the subscribers that begin to
-                                    park wait behind both. Between cycles 36,000 and 40,000
-                                    the wake-up ready is low in about 1,100 of the 2,000
-                                    phase 0 cycles, and the wake-ups arrive about 1,000
-                                    cycles late. The subscribers save tokens meanwhile and
-                                    spend them inside the measured window. Serving the
-                                    wake-ups ahead of the releases meets the figure (0.29%)
-                                    but brings
-                                    top_dr09_wheel_parking_load to 35.7%, and alternating
-                                    the two gives 4.7%, so neither is taken. Before the
-                                    activation filter, release activations that could not
-                                    append held decisions and paced the drain.
-top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
-                                    missed: 10.3% against 0.5%. With the activation filter
-                                    nearly every queued activation appends, and the wake-up
-                                    ready is low in 17% of cycles (40% before the filter),
-                                    yet the figure did not improve. Serving the wake-up
-                                    activations ahead of the releases brings the low ready
-                                    to 12% and the figure to 13.8%, so the activation queues
-                                    are not the whole cause. The subscribers save tokens
-                                    while their wake-ups wait and spend them in the measured
-                                    window of 26 packets.
-top_discipline,                     Exact discipline check at the top level. The model's
-top_discipline_s256_q4,             scheduler mirror does not yet follow the Interface
-top_discipline_s256_q1,             Specification, section 5.4, as it now stands for the
-top_discipline_s2k_q8,              refill chains, the eight-length cache, the port budget
-top_discipline_full_pool            ahead and the re-pipelined port level, and departs from
-                                    the design within the first thousand decisions. Only
-                                    these tests fail on a wrong choice. The other top-level
-                                    tests print their exact, window and wrong counts (FIGURE
-                                    discipline) and keep their eligibility and band checks.
-top_discipline_dry_s256_q4,         Committed wake-ups applied with headroom 0 while the
-top_discipline_dry_s2k_q8,          committed bucket is 120 to 1,500 bytes below zero. Every
-top_discipline_dense_full_pool      decision of these tests matches the model.
-top_dr17_rate_raise_parked          Design review finding DR-17 is not fixed: the new rate
-                                    takes effect when the old wheel entry drains.
-Timing                              ``make synth``: the scheduler misses the clock by 143 ps
-                                    and etm_top by 80 ps in the estimate at the default
-                                    build, on one path of the scheduler, from the cached
-                                    length through the pick into the append RAM of the cache
-                                    and the queue deficit register. Its ideal figure (-547 ps)
-                                    is set by the pick outcome, which reaches the list state
-                                    and the group margins in the same cycle. The estimate
-                                    moved by up to 140 ps between runs after small changes of
-                                    the RTL.
-                                    These figures were taken without the alternate
-                                    port-level candidate, which adds 512-wide pickers and
-                                    lookups beside the port select and has not been
-                                    synthesized.
+top_slot_enqueue_into_empty         Slot use 0.013 against 0.999. While enqueues arrive at one
+                                    per slot into empty queues, decisions almost stop although
+                                    64 deep queues are backlogged on the ready port. They
+                                    resume only when the arrivals end or the pool is full.
+                                    The scheduler serves one activation per slot and serves
+                                    notice activations ahead of release activations, so under
+                                    such a storm the release activations pile up past 16 and
+                                    decisions are held. Two activations per slot, as the plan
+                                    has, are needed.
+top_prio_latency_notice_storm       Priority latency 3,714 cycles against 32 on an idle port.
+                                    While enqueues at one per slot go into empty queues of new
+                                    subscribers on another port, decisions stop for every
+                                    port, for the same cause.
+top_dr09_wheel_parking_load         No committed pick below zero and no committed wake-up
+                                    above its bucket is left. The rate figure is
+                                    missed: 10.6% against 0.5%. The scheduler's wake-up ready
+                                    is low in about 40% of cycles, because its wake-up
+                                    activation queues stay full (one activation per slot), so
+                                    subscriber peak wake-ups arrive about 1,000 cycles late.
+                                    The subscribers save tokens meanwhile and spend them in
+                                    the measured window of 26 packets. Without committed
+                                    rates (top_dr03_list_edit_load) the ready stays high.
+                                    Every decision matches the exact discipline check.
+Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
+                                    POOL_SIZE) cannot occur as the Interface Specification,
+                                    section 4, orders the checks. FREE is then 0, so the
+                                    dynamic check drops the descriptor first with reason 7,
+                                    whatever DYN_SHIFT holds. The top_sts_drops tests print
+                                    the count as priority_pool and find it 0. For the same
+                                    cause NO_DESCRIPTOR (reason 10) occurs only while
+                                    POOL_SIZE is above the number of descriptors, and with
+                                    the reset values a full store drops with reason 7.
+                                    Either the clause is removed or the pool check is moved
+                                    ahead of the dynamic one.
+Scheduler timing                    The scheduler misses the clock in the estimate by 245 ps
+                                    (section 5). Its latest paths run from the cached length
+                                    read through the pick's debit to the late margin sign
+                                    and the DRR pointers of the port level and to the
+                                    subscriber flight write, all within 21 ps. The length
+                                    notice input reaches the forwarding register of the
+                                    append word 26 ps late. The estimate moves by up to
+                                    140 ps after small changes elsewhere in the unit. A debit
+                                    formed by a two-operand add measured 95 ps worse, with
+                                    the latest path moved to the pick's list edit and the
+                                    check's pointer masks. The ideal figure of the scheduler
+                                    (-694 ps) is set by the pick
+                                    outcome, which reaches the list heads, the link RAM write
+                                    enables and the group state in the same cycle, and by the
+                                    head read address, which reaches the read enables of every
+                                    scheduler RAM. Layout must buffer these nets as the
+                                    estimate assumes.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
@@ -412,24 +587,60 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-Not built                           Shadow tables with per-node commit.
+top_shadow_group_slot_loss          Slot use 0.996 against 0.999 at seed 70. While the one
+                                    group above 256 backlogged subscribers is rewritten and
+                                    committed, some group writes are followed by bursts of
+                                    lost slots, up to 110 in 1,000 cycles in a traced run.
+                                    Direct writes of the same
+                                    entries lose slots as well (0.997), so the cause is in the
+                                    handling of a group configuration write, not in the
+                                    commit path. The same test passes at seed 75.
+top_shadow_full_traffic_group       Slot use 0.9929 against 0.999 at seed 75. The symptom is
+                                    that of top_shadow_group_slot_loss. The subscriber peak
+                                    headroom mismatches of about 120 bytes seen before are
+                                    gone since the model places the releases of a commit
+                                    window around its cut-over.
+Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with little
+                                    margin (0.9996). A subscriber or group commit reads and
+                                    writes the scheduler's entry, and each access takes an
+                                    activation slot.
+Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
+                                    block shows once it has 16 tables. Until then their counts
+                                    are checked on the internal status bus only
+                                    (cfg_shadow_ecc, cfg_shadow_capture,
+                                    top_shadow_ecc_commit).
 Store bench load                    The random, reset and chains tests of the store bench queue
                                     their decisions in order, so a chain started near a queue's
                                     head can slow every decision behind it. Nothing in them
                                     checks throughput, so their load can fall in some runs
                                     without a failure. The line-rate tests pick their queues.
-Design review                       The statistics unit and the memory protection have not
-                                    been reviewed by reviewers who had no part in them.
-Memory protection, partial          The token engine's bucket and configuration RAMs (ECC
-                                    table 7) are not protected yet, so an error in them is
-                                    neither corrected nor reported. The scheduler's cache-tail
-                                    pointers lie in its unprotected append RAM, so an error
-                                    there is not fatal as the requirements ask.
+Memory protection, partial          The scheduler RAMs other than the append word and its
+                                    copy are not protected. The ledger of planted faults in
+                                    the model predicts the counters of a table only after the
+                                    test has waited one stated pass, and a double flip in an
+                                    append table only as a floor, since the scrubber finds it
+                                    again on every pass.
+top_ecc_cache_tail_fatal            After a double error in an append word, the store's refill
+                                    checker reports a refill answer that is not the link of
+                                    its descriptor, around the fatal stop. Every decision
+                                    matches the model and the stop is taken. The cause is not
+                                    yet found.
 Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
                                     both phases of a slot, so its scrubber gets no read while
-                                    both fill every slot (above line rate, as in
-                                    enq_qd_scrub_linerate_q4). Its pass time is bounded only
-                                    at line rate.
+                                    both fill every slot. This happens at line rate with
+                                    40-byte descriptors, one enqueue and one decision in every
+                                    slot (design review finding DR-36), and in
+                                    enq_qd_scrub_linerate_q4. The pass time is then unbounded.
+Closed nodes                        Only the first node closed by an uncorrectable
+                                    configuration word in a table is captured in ECC_ADDR,
+                                    and admission keeps taking descriptors into the queues of
+                                    a closed node (design review finding DR-37).
+Two protected RAM wrappers          etm_ram_ecc (store, queue table, shadow tables, with its
+                                    own clear sweep) and etm_ecc_ram (token engine and append
+                                    words, cleared by their owners, with the write stage)
+                                    repeat their decoder, write-back and error capture logic.
+                                    They are to be merged into one wrapper with options, and
+                                    etm_ecc_ram has no mutant rows drawn yet.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
                                     estimate at the default build meets 2.5 ns with 22 ps to
                                     spare in etm_dsc (refill link read and decoder to the
@@ -438,7 +649,7 @@ Timing with memory protection       With the SECDED decoder on the read data, th
                                     etm_dsc misses by 10 ps at the stale-read flag of the
                                     refill link copy, on the path from the refill chain
                                     arbitration through the position mux to the address
-                                    compare. etm_cfg and etm_top were not synthesized again.
+                                    compare.
 Activation bandwidth                One activation per slot. Under a storm of notices, table
                                     commands to the scheduler waited up to 122 cycles.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
@@ -462,13 +673,15 @@ Activation order                    Wake-up activations are served after notice 
                                     waited 1,188 cycles and a class 0 notice activation 154
                                     cycles (FIGURE activation_wait), so under a storm of
                                     notices a parked subscriber is listed late and loses rate.
-Mutants of the scheduler            Its rows are drawn but not run in the check, because
-                                    the scheduler's own tests do not all pass.
+Mutants of the scheduler            Not run in the check. M28 survives, and the waiver
+                                    list is full (section 2).
 Mutant M41                          Waived as an equivalent fault. It changes the reset value
                                     of the wheel's due flag, which is rewritten in every cycle
                                     and read only after initialization. eqy finds the flag's
                                     own partition unequal, because the argument needs the
                                     initialization sequence.
-File size                           etm_sch_sub has 672 lines, of which about 170 are its
-                                    port list and declarations.
+File size                           etm_sch_port has 997 lines, with the group state, the port
+                                    select and the check in one module, and etm_sch_sub has
+                                    718 lines, of which about 170 are its port list and
+                                    declarations. Neither is split yet.
 ==================================  ==========================================================

@@ -5,6 +5,8 @@ rtl/etm_ecc_dec.v
 rtl/etm_ecc_err.v
 rtl/etm_ecc_scrub.v
 rtl/etm_ram_ecc.v
+rtl/etm_ecc_ram.v
+rtl/etm_ecc_table.v
 rtl/etm_sync.v
 rtl/etm_rst_sync.v
 rtl/etm_fifo.v
@@ -17,6 +19,8 @@ rtl/etm_qtb.v
 rtl/etm_cfg_recip.v
 rtl/etm_cfg_axil.v
 rtl/etm_cfg_regs.v
+rtl/etm_cfg_shadow.v
+rtl/etm_cfg_shadow_commit.v
 rtl/etm_cfg_tbl.v
 rtl/etm_cfg.v
 rtl/etm_tok_refill.v

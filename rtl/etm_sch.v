@@ -77,7 +77,12 @@ module etm_sch (
     input  wire                   whl_g_wake_kind,
     input  wire [25:0]            whl_g_wake_hr,
 
-    output reg                    sch_init_done
+    output reg                    sch_init_done,
+
+    // Memory protection of the cache-tail words
+    output wire                   sch_fatal,
+    input  wire [1:0]             sch_ecc_clear,
+    output wire [2*52-1:0]        sch_ecc_status
 );
 
 `include "etm_params.vh"
@@ -215,9 +220,10 @@ module etm_sch (
   wire [15:0]       rel_r1_queue;
   wire [14:0]       rel_r1_debit;
   wire [4*HR_W-1:0] rel_r1_hr;
+  wire [8:0]        rel_r1_group;
+  wire [HR_W-1:0]   rel_r1_group_hr;
   wire              rel_r2;
   wire [8:0]        rel_r2_group;
-  wire [14:0]       rel_r2_debit;
   wire [2*HR_W-1:0] rel_r2_hr;
 
   etm_sch_flight u_flight (
@@ -237,9 +243,10 @@ module etm_sch (
       .rel1_queue   (rel_r1_queue),
       .rel1_debit   (rel_r1_debit),
       .rel1_hr      (rel_r1_hr),
+      .rel1_group   (rel_r1_group),
+      .rel1_group_hr(rel_r1_group_hr),
       .rel2_valid   (rel_r2),
       .rel2_group   (rel_r2_group),
-      .rel2_debit   (rel_r2_debit),
       .rel2_hr      (rel_r2_hr)
   );
 
@@ -278,7 +285,6 @@ module etm_sch (
       .list_ne_prio    (ne_prio),
       .list_ne_commit  (ne_commit),
       .list_ne_excess  (ne_excess),
-      .edit_valid      (phase && edit_valid),
       .edit_group      (sel_group),
       .edit_list       (s1_list),
       .edit_move_list  (move_list),
@@ -299,9 +305,11 @@ module etm_sch (
       .late_debit      (pick_debit),
       .late_class_debit(pick_class_debit),
       .late_class      (pick_class),
+      .rel_pre_group   (rel_r1_group),
+      .rel_pre_debit   (rel_r1_debit),
+      .rel_pre_hr_peak (rel_r1_group_hr),
       .rel_valid       (rel_r2),
       .rel_group       (rel_r2_group),
-      .rel_debit       (rel_r2_debit),
       .rel_hr_peak     (rel_r2_hr[0+:HR_W]),
       .rel_hr_commit   (rel_r2_hr[HR_W+:HR_W]),
       .wake_valid      (whl_g_wake_valid),
@@ -379,6 +387,8 @@ module etm_sch (
   // ==========================================================================
   // Head-length cache
   // ==========================================================================
+  wire cache_scrub_hold;
+
   etm_sch_cache u_cache (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -411,7 +421,7 @@ module etm_sch (
       .pick_wr_valid(phase && rptr_valid),
       .pick_wr_queue(rptr_queue),
       .pick_wr_rptr (rptr_value),
-      .hold         (!act_room_fill),
+      .hold         (!act_room_fill || cache_scrub_hold),
       .act_valid    (cache_act_valid),
       .act_sub      (cache_act_sub),
       .act_class0   (cache_act_class0),
@@ -421,7 +431,11 @@ module etm_sch (
       .arr_rd_data  (arr_data),
       .rel_arr_rd_en  (rel_rd_valid),
       .rel_arr_rd_sub (rel_rd_sub),
-      .rel_arr_rd_data(rel_arr_data)
+      .rel_arr_rd_data(rel_arr_data),
+      .cache_fatal     (sch_fatal),
+      .scrub_hold      (cache_scrub_hold),
+      .cache_ecc_clear (sch_ecc_clear),
+      .cache_ecc_status(sch_ecc_status)
   );
 
   // ==========================================================================
@@ -446,6 +460,7 @@ module etm_sch (
       .init_addr        (init_addr),
       .cfg_port_overhead(port_overhead_q),
       .cfg_port_quantum (port_quantum_q),
+      .cfg_quantum_next (cfg_port_quantum),
       .pick_valid       (pick_go),
       .pick_ne          (phase ? s1_ne : head_ne),
       .pick_head        (head_sub),

@@ -71,7 +71,13 @@ module etm_sch_cache (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [13:0]                            rel_arr_rd_sub,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [33:0]                            rel_arr_rd_data
+    output wire [33:0]                            rel_arr_rd_data,
+
+    // Memory protection of the append word and its copy
+    output wire                                   cache_fatal,
+    output wire                                   scrub_hold,
+    input  wire [1:0]                             cache_ecc_clear,
+    output wire [2*52-1:0]                        cache_ecc_status
 );
 
 `include "etm_params.vh"
@@ -198,40 +204,81 @@ module etm_sch_cache (
   wire [SUB_IDX_W-1:0] pick_wr_sub   = pick_wr_queue[QUEUE_IDX_W-1-:SUB_IDX_W];
   wire [CLASS_W-1:0]   pick_wr_class = class_of(pick_wr_queue);
 
+  // Longest scrub wait of an append bank, in cycles
+  localparam integer APPEND_SCRUB_WAIT = 4096;
+
+  wire [QPS-1:0]           append_uncorr;
+  wire [QPS-1:0]           append_urgent;
+  wire [QPS-1:0]           append_event_corr;
+  wire [QPS-1:0]           append_event_uncorr;
+  wire [QPS*SUB_IDX_W-1:0] append_event_addr;
+  wire [QPS-1:0]           copy_uncorr;
+  wire [QPS-1:0]           copy_event_corr;
+  wire [QPS-1:0]           copy_event_uncorr;
+  wire [QPS*SUB_IDX_W-1:0] copy_event_addr;
+
   genvar c;
   genvar e;
   generate
     for (c = 0; c < QPS; c = c + 1) begin : g_bank
-      wire                 bank_op = op_valid && (op_class == c);
+      wire                 bank_op = op_valid && (op_class == c) && !append_uncorr[c];
       wire                 wr_en   = init_active || bank_op;
       wire [SUB_IDX_W-1:0] wr_addr = init_active ? init_addr[SUB_IDX_W-1:0] : op_sub;
       wire [APPEND_W-1:0]  wr_data = init_active ? {APPEND_W{1'b0}} : op_append;
 
-      etm_sch_ram #(
-          .DEPTH(NUM_SUBSCRIBERS),
-          .WIDTH(APPEND_W)
+      // The append RAM has no spare read at line rate, because notices and
+      // answers can take both cycles of every slot for one class. Its
+      // scrubber asks for the answer path to hold after a long wait.
+      /* verilator lint_off PINCONNECTEMPTY */
+      etm_ecc_ram #(
+          .DEPTH       (NUM_SUBSCRIBERS),
+          .WIDTH       (APPEND_W),
+          .FORWARD     (1),
+          .URGENT_AFTER(APPEND_SCRUB_WAIT),
+          .WRITE_STAGE (1)
       ) u_append (
-          .clk    (clk),
-          .rd_en  (issue && issue_class == c),
-          .rd_addr(issue_sub),
-          .rd_data(append_rd[c]),
-          .wr_en  (wr_en),
-          .wr_addr(wr_addr),
-          .wr_data(wr_data)
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .rd_en       (issue && issue_class == c),
+          .rd_addr     (issue_sub),
+          .rd_data     (append_rd[c]),
+          .wr_en       (wr_en),
+          .wr_addr     (wr_addr),
+          .wr_data     (wr_data),
+          .rd_corr     (),
+          .rd_uncorr   (append_uncorr[c]),
+          .repair_data ({APPEND_W{1'b0}}),
+          .scrub_spare (!init_active),
+          .scrub_urgent(append_urgent[c]),
+          .event_corr  (append_event_corr[c]),
+          .event_uncorr(append_event_uncorr[c]),
+          .event_addr  (append_event_addr[c*SUB_IDX_W+:SUB_IDX_W])
       );
 
-      etm_sch_ram #(
-          .DEPTH(NUM_SUBSCRIBERS),
-          .WIDTH(APPEND_W)
+      etm_ecc_ram #(
+          .DEPTH      (NUM_SUBSCRIBERS),
+          .WIDTH      (APPEND_W),
+          .FORWARD    (1),
+          .WRITE_STAGE(1)
       ) u_append_copy (
-          .clk    (clk),
-          .rd_en  (pick_rd_en),
-          .rd_addr(pick_rd_sub[SUB_IDX_W-1:0]),
-          .rd_data(pick_word[c]),
-          .wr_en  (wr_en),
-          .wr_addr(wr_addr),
-          .wr_data(wr_data)
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .rd_en       (pick_rd_en),
+          .rd_addr     (pick_rd_sub[SUB_IDX_W-1:0]),
+          .rd_data     (pick_word[c]),
+          .wr_en       (wr_en),
+          .wr_addr     (wr_addr),
+          .wr_data     (wr_data),
+          .rd_corr     (),
+          .rd_uncorr   (copy_uncorr[c]),
+          .repair_data ({APPEND_W{1'b0}}),
+          .scrub_spare (!init_active),
+          .scrub_urgent(),
+          .event_corr  (copy_event_corr[c]),
+          .event_uncorr(copy_event_uncorr[c]),
+          .event_addr  (copy_event_addr[c*SUB_IDX_W+:SUB_IDX_W])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
 
       assign pick_append[c*APPEND_W+:APPEND_W] = pick_word[c];
 
@@ -271,6 +318,37 @@ module etm_sch_cache (
       assign pick_len[8*DEPTH*14-1:QPS*DEPTH*14]    = {((8 - QPS) * DEPTH * 14) {1'b0}};
     end
   endgenerate
+
+  // Every owner read of a bad word is fatal, because the word holds the
+  // cache-tail pointer. The table address is the queue number.
+  assign cache_fatal = (|append_uncorr) || (|copy_uncorr);
+  assign scrub_hold  = |append_urgent;
+
+  etm_ecc_table #(
+      .SOURCES(QPS),
+      .ADDR_W (SUB_IDX_W)
+  ) u_append_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (cache_ecc_clear[0]),
+      .corr_event  (append_event_corr),
+      .uncorr_event(append_event_uncorr),
+      .event_addr  (append_event_addr),
+      .status      (cache_ecc_status[0+:ECC_ST_W])
+  );
+
+  etm_ecc_table #(
+      .SOURCES(QPS),
+      .ADDR_W (SUB_IDX_W)
+  ) u_copy_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (cache_ecc_clear[1]),
+      .corr_event  (copy_event_corr),
+      .uncorr_event(copy_event_uncorr),
+      .event_addr  (copy_event_addr),
+      .status      (cache_ecc_status[ECC_ST_W+:ECC_ST_W])
+  );
 
   etm_sch_ram #(
       .DEPTH(NUM_SUBSCRIBERS),
@@ -338,6 +416,7 @@ module etm_sch_cache (
   reg  [CHAINS-1:0]  nxt_start;
   reg  [15:0]        nxt_desc [0:CHAINS-1];
   reg  [3:0]         nxt_free;
+  reg  [3:0]         free_now;
 
   integer i;
 
@@ -446,8 +525,15 @@ module etm_sch_cache (
   // and takes the pick's read pointer. The pick's refill decision follows in
   // the next cycle from the state this operation leaves, so a room that the
   // operation claims is not claimed twice.
+  //
+  // An operation whose append word is uncorrectable sends no refill request,
+  // appends nothing and activates nothing, because its cache-tail can point
+  // outside the store. It does not write the word either, so a following
+  // operation of the queue reads the bad word again instead of a forwarded
+  // copy that looks valid. The block stops in the second cycle.
   wire [APPEND_W-1:0] cur;
   wire [PTR_W-1:0]    rptr_bank;
+  wire                op_bad;
 
   // A single bank is named directly, because a one-bit class would index
   // past the end of it.
@@ -455,18 +541,23 @@ module etm_sch_cache (
     if (QPS > 1) begin : g_op_bank
       assign cur       = append_rd[op_class];
       assign rptr_bank = rptr_rd[op_class];
+      assign op_bad    = append_uncorr[op_class];
     end else begin : g_op_one
       assign cur       = append_rd[0];
       assign rptr_bank = rptr_rd[0];
+      assign op_bad    = append_uncorr[0];
     end
   endgenerate
 
+  // The pick's outcome arrives late, so the operation is worked out both
+  // with and without the pick's read pointer, and the pick selects.
   wire              pick_hit = phase && pick_wr_valid && (pick_wr_queue == op_queue);
-  wire [PTR_W-1:0]  rptr     = pick_hit ? pick_wr_rptr : rptr_bank;
   wire [PTR_W-1:0]  wptr     = cur[HCACHE_AP_WPTR_LSB+:PTR_W];
   wire [UNC_W-1:0]  uncached = cur[HCACHE_AP_UNC_LSB+:UNC_W];
   wire [15:0]       tail     = cur[HCACHE_AP_TAIL_LSB+:16];
-  wire [PTR_W-1:0]  occ      = wptr - rptr;
+  wire [PTR_W-1:0]  occ_bank = wptr - rptr_bank;
+  wire [PTR_W-1:0]  occ_pick = wptr - pick_wr_rptr;
+  wire [PTR_W-1:0]  occ      = pick_hit ? occ_pick : occ_bank;
 
   reg               op_hit;
   reg [CHAIN_W-1:0] op_idx;
@@ -476,15 +567,23 @@ module etm_sch_cache (
   reg [UNC_W-1:0]   new_unc;
   reg [15:0]        new_tail;
   reg [PTR_W-1:0]   new_owed;
-  reg [PTR_W-1:0]   new_occ;
-  reg [PTR_W-1:0]   room;
-  reg [UNC_W-1:0]   unasked;
+  reg [PTR_W-1:0]   base_owed;
   reg [PTR_W-1:0]   burst;
   reg               op_add;
   reg               op_new;
   reg               op_done;
   reg               op_filled;
   reg [CHAIN_W-1:0] op_chain;
+
+  reg [PTR_W-1:0]   try_occ   [0:1];
+  reg               try_append[0:1];
+  reg [UNC_W-1:0]   try_unc   [0:1];
+  reg [PTR_W-1:0]   try_new_occ;
+  reg [PTR_W-1:0]   try_room;
+  reg [UNC_W-1:0]   try_unasked;
+  reg [PTR_W-1:0]   try_burst [0:1];
+  reg               try_add   [0:1];
+  integer           v;
 
   always @(*) begin
     op_hit     = 1'b0;
@@ -502,42 +601,44 @@ module etm_sch_cache (
       end
     end
 
-    do_append = 1'b0;
-    new_unc   = uncached;
-    new_tail  = tail;
-    new_owed  = op_hit ? mid_owed[op_idx] : PTR_ZERO;
+    base_owed = op_hit ? mid_owed[op_idx] : PTR_ZERO;
+    new_owed  = (op_kind == OP_NOTICE) ? base_owed : base_owed - PTR_ONE;
     op_filled = op_valid && (op_kind == OP_FILL) && op_hit;
-    if (op_kind == OP_NOTICE) begin
-      if (uncached == {UNC_W{1'b0}} && occ < DEPTH_P) begin
-        do_append = 1'b1;
-        new_tail  = op_data[29:14];
-      end else begin
-        new_unc = uncached + 1'b1;
-      end
-    end else begin
-      do_append = 1'b1;
-      new_tail  = op_data[29:14];
-      new_unc   = uncached - 1'b1;
-      new_owed  = new_owed - PTR_ONE;
-    end
-    new_occ = occ + {{(PTR_W - 1) {1'b0}}, do_append};
+    op_chain  = op_hit ? op_idx : op_free;
 
     // Request what is uncached and not yet asked for, as far as it fits
-    room     = ({1'b0, new_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P}) ?
-               (DEPTH_P - new_occ - new_owed) : PTR_ZERO;
-    unasked  = (new_unc > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
-               (new_unc - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
-    burst    = smaller(room, unasked);
-    op_add   = op_valid && (burst != PTR_ZERO) && (op_hit || op_free_ok);
-    op_new   = op_add && !op_hit;
-    op_chain = op_hit ? op_idx : op_free;
-    op_done  = op_filled && (new_owed == PTR_ZERO) && !op_add;
+    try_occ[0] = occ_bank;
+    try_occ[1] = occ_pick;
+    for (v = 0; v < 2; v = v + 1) begin
+      if (op_kind == OP_NOTICE) begin
+        try_append[v] = (uncached == {UNC_W{1'b0}}) && (try_occ[v] < DEPTH_P);
+        try_unc[v]    = try_append[v] ? uncached : uncached + 1'b1;
+      end else begin
+        try_append[v] = 1'b1;
+        try_unc[v]    = uncached - 1'b1;
+      end
+      try_new_occ  = try_occ[v] + {{(PTR_W - 1) {1'b0}}, try_append[v]};
+      try_room     = ({1'b0, try_new_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P}) ?
+                     (DEPTH_P - try_new_occ - new_owed) : PTR_ZERO;
+      try_unasked  = (try_unc[v] > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
+                     (try_unc[v] - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
+      try_burst[v] = smaller(try_room, try_unasked);
+      try_add[v]   = op_valid && !op_bad && (try_burst[v] != PTR_ZERO) && (op_hit || op_free_ok);
+    end
+
+    do_append = pick_hit ? try_append[1] : try_append[0];
+    new_unc   = pick_hit ? try_unc[1] : try_unc[0];
+    burst     = pick_hit ? try_burst[1] : try_burst[0];
+    op_add    = pick_hit ? try_add[1] : try_add[0];
+    new_tail  = do_append ? op_data[29:14] : tail;
+    op_new    = op_add && !op_hit;
+    op_done   = op_filled && (new_owed == PTR_ZERO) && !op_add;
 
     op_append = {APPEND_W{1'b0}};
     op_append[HCACHE_AP_WPTR_LSB+:PTR_W] = wptr + {{(PTR_W - 1) {1'b0}}, do_append};
     op_append[HCACHE_AP_UNC_LSB+:UNC_W]  = new_unc;
     op_append[HCACHE_AP_TAIL_LSB+:16]    = new_tail;
-    op_len_wr = op_valid && do_append;
+    op_len_wr = op_valid && !op_bad && do_append;
     op_slot   = wptr[HCACHE_IDX_W-1:0];
 
     arr_op_wr  = op_valid && (op_kind == OP_NOTICE);
@@ -556,7 +657,7 @@ module etm_sch_cache (
       act_class0 <= 1'b0;
       act_fill   <= 1'b0;
     end else begin
-      act_valid  <= op_valid && do_append && (occ == PTR_ZERO);
+      act_valid  <= op_valid && !op_bad && do_append && (occ == PTR_ZERO);
       act_sub    <= {{(14 - SUB_IDX_W) {1'b0}}, op_sub};
       act_class0 <= (op_class == 0);
       act_fill   <= (op_kind == OP_FILL);
@@ -581,6 +682,13 @@ module etm_sch_cache (
         send_any = 1'b1;
         send_idx = send_probe;
       end
+    end
+  end
+
+  always @(*) begin
+    free_now = 4'd0;
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      free_now = free_now + {3'd0, !ch_busy[i]};
     end
   end
 
@@ -625,10 +733,10 @@ module etm_sch_cache (
       end
     end
 
-    nxt_free = 4'd0;
-    for (i = 0; i < CHAINS; i = i + 1) begin
-      nxt_free = nxt_free + {3'd0, !nxt_busy[i]};
-    end
+    // A cycle takes at most the pick's and the operation's new chains and
+    // frees at most one, so the free count is formed from the registers and
+    // the late events only adjust it.
+    nxt_free = free_now - {3'd0, pk_new} - {3'd0, op_new} + {3'd0, op_done};
   end
 
   always @(posedge clk or negedge rst_n) begin

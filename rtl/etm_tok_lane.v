@@ -44,7 +44,11 @@ module etm_tok_lane (
     evres_stale,
     notice_valid,
     notice_node,
-    init_done
+    init_done,
+    state_ecc_clear,
+    state_ecc_status,
+    cfg_ecc_clear,
+    cfg_ecc_status
 );
 
 `include "etm_params.vh"
@@ -125,6 +129,11 @@ module etm_tok_lane (
   output wire [NODE_W-1:0] notice_node;
 
   output reg init_done;
+
+  input wire state_ecc_clear;
+  output wire [ECC_ST_W-1:0] state_ecc_status;
+  input wire cfg_ecc_clear;
+  output wire [ECC_ST_W-1:0] cfg_ecc_status;
 
   integer i;
 
@@ -236,30 +245,102 @@ module etm_tok_lane (
   assign cfg_wr_addr = init_busy ? init_addr : s0_node;
   assign cfg_wr_data = init_busy ? CFG_INIT : cfg_new;
 
-  etm_ram #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(STATE_W)
+  // An uncorrectable word is replaced on its read and in the RAM. Both
+  // buckets take the lowest value they can reach, as of the operation's time,
+  // so the node never gets tokens it did not have. A configuration becomes
+  // closed (zero rates, parked, smallest bursts) until software writes it
+  // again, because its rates are lost.
+  localparam [CFG_W-1:0] CFG_CLOSED = {{(2 * BURST_CODE_W) {1'b0}}, RECIP_NEVER, RECIP_NEVER,
+                                       RATE_ZERO, RATE_ZERO};
+
+  reg  [TIME_W-1:0]  repair_time;
+  wire               state_rd_uncorr;
+  wire               cfg_rd_uncorr;
+  wire [STATE_W-1:0] state_repair = {repair_time, TOKEN_LOWEST, TOKEN_LOWEST};
+  wire               state_event_corr;
+  wire               state_event_uncorr;
+  wire [ADDR_W-1:0]  state_event_addr;
+  wire               cfg_event_corr;
+  wire               cfg_event_uncorr;
+  wire [ADDR_W-1:0]  cfg_event_addr;
+
+  // Every cycle after the initialization issues an operation, so neither RAM
+  // has a spare read. The refresh sweep reads every node in turn and is the
+  // scrubber of both.
+  always @(posedge clk) begin
+    repair_time <= s0_time;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  etm_ecc_ram #(
+      .DEPTH (NUM_NODES),
+      .WIDTH (STATE_W),
+      .REPAIR(1)
   ) u_state_ram (
-      .clk    (clk),
-      .rd_en  (s0_valid),
-      .rd_addr(s0_node),
-      .rd_data(state_rd_data),
-      .wr_en  (state_wr_en),
-      .wr_addr(state_wr_addr),
-      .wr_data(state_wr_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (s0_valid),
+      .rd_addr     (s0_node),
+      .rd_data     (state_rd_data),
+      .wr_en       (state_wr_en),
+      .wr_addr     (state_wr_addr),
+      .wr_data     (state_wr_data),
+      .rd_corr     (),
+      .rd_uncorr   (state_rd_uncorr),
+      .repair_data (state_repair),
+      .scrub_spare (1'b0),
+      .scrub_urgent(),
+      .event_corr  (state_event_corr),
+      .event_uncorr(state_event_uncorr),
+      .event_addr  (state_event_addr)
   );
 
-  etm_ram #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(CFG_W)
+  etm_ecc_ram #(
+      .DEPTH (NUM_NODES),
+      .WIDTH (CFG_W),
+      .REPAIR(1)
   ) u_cfg_ram (
-      .clk    (clk),
-      .rd_en  (s0_valid),
-      .rd_addr(s0_node),
-      .rd_data(cfg_rd_data),
-      .wr_en  (cfg_wr_en),
-      .wr_addr(cfg_wr_addr),
-      .wr_data(cfg_wr_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (s0_valid),
+      .rd_addr     (s0_node),
+      .rd_data     (cfg_rd_data),
+      .wr_en       (cfg_wr_en),
+      .wr_addr     (cfg_wr_addr),
+      .wr_data     (cfg_wr_data),
+      .rd_corr     (),
+      .rd_uncorr   (cfg_rd_uncorr),
+      .repair_data (CFG_CLOSED),
+      .scrub_spare (1'b0),
+      .scrub_urgent(),
+      .event_corr  (cfg_event_corr),
+      .event_uncorr(cfg_event_uncorr),
+      .event_addr  (cfg_event_addr)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  etm_ecc_table #(
+      .ADDR_W(ADDR_W)
+  ) u_state_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (state_ecc_clear),
+      .corr_event  (state_event_corr),
+      .uncorr_event(state_event_uncorr),
+      .event_addr  (state_event_addr),
+      .status      (state_ecc_status)
+  );
+
+  etm_ecc_table #(
+      .ADDR_W(ADDR_W)
+  ) u_cfg_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (cfg_ecc_clear),
+      .corr_event  (cfg_event_corr),
+      .uncorr_event(cfg_event_uncorr),
+      .event_addr  (cfg_event_addr),
+      .status      (cfg_ecc_status)
   );
 
   // ==========================================================================
@@ -342,6 +423,13 @@ module etm_tok_lane (
       .refill   (refill_commit)
   );
 
+  // A rate write refills at the old codes and computes its wake-up times
+  // from the new ones, which the table request holds until done.
+  wire                   s1_write = (s1_op == OP_WRITE);
+  wire [CODE_EXP_W-1:0]  s1_cexp  = s1_write ?
+                                    tbl_wdata[TE_CRATE_LSB+CODE_FRAC_W+:CODE_EXP_W] :
+                                    cfg_rd_data[CF_CRATE+CODE_FRAC_W+:CODE_EXP_W];
+
   // Control and operands carried alongside the refill
   reg                   sv_valid[2:5];
   reg [TOK_OP_W-1:0]    sv_op[2:5];
@@ -357,6 +445,7 @@ module etm_tok_lane (
   reg [RATE_CODE_W-1:0] sv_crecip[2:5];
   reg                   sv_czero[2:5];
   reg                   sv_marked[2:5];
+  reg                   sv_replaced[2:5];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,10 +470,11 @@ module etm_tok_lane (
     sv_stamp[2]      <= s1_stamp;
     sv_raw_peak[2]   <= state_rd_data[ST_PEAK+:TOKEN_W];
     sv_raw_commit[2] <= state_rd_data[ST_COMMIT+:TOKEN_W];
-    sv_precip[2]     <= cfg_rd_data[CF_PRECIP+:RATE_CODE_W];
-    sv_crecip[2]     <= cfg_rd_data[CF_CRECIP+:RATE_CODE_W];
-    sv_czero[2]      <= (cfg_rd_data[CF_CRATE+CODE_FRAC_W+:CODE_EXP_W] == {CODE_EXP_W{1'b0}});
+    sv_precip[2]     <= s1_write ? tbl_recip_peak : cfg_rd_data[CF_PRECIP+:RATE_CODE_W];
+    sv_crecip[2]     <= s1_write ? tbl_recip_commit : cfg_rd_data[CF_CRECIP+:RATE_CODE_W];
+    sv_czero[2]      <= (s1_cexp == {CODE_EXP_W{1'b0}});
     sv_marked[2]     <= mark_hit(s1_node);
+    sv_replaced[2]   <= state_rd_uncorr || cfg_rd_uncorr;
     for (i = 3; i <= 5; i = i + 1) begin
       sv_op[i]         <= sv_op[i-1];
       sv_node[i]       <= sv_node[i-1];
@@ -397,6 +487,7 @@ module etm_tok_lane (
       sv_crecip[i]     <= sv_crecip[i-1];
       sv_czero[i]      <= sv_czero[i-1];
       sv_marked[i]     <= sv_marked[i-1] || mark_hit(sv_node[i-1]);
+      sv_replaced[i]   <= sv_replaced[i-1];
     end
     for (i = 3; i <= 4; i = i + 1) begin
       sv_debit[i]  <= sv_debit[i-1];
@@ -537,6 +628,7 @@ module etm_tok_lane (
   reg [RATE_CODE_W-1:0] s6_crecip;
   reg [TIME_W-1:0]      s6_stamp;
   reg                   s6_marked;
+  reg                   s6_replaced;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,6 +648,7 @@ module etm_tok_lane (
     s6_crecip      <= sv_crecip[5];
     s6_stamp       <= sv_stamp[5];
     s6_marked      <= sv_marked[5] || mark_hit(sv_node[5]);
+    s6_replaced    <= sv_replaced[5];
     hist_peak[6]   <= s5_new_peak[TOKEN_W-1:0];
     hist_commit[6] <= s5_new_commit[TOKEN_W-1:0];
     for (i = 7; i <= LAST_STAGE; i = i + 1) begin
@@ -618,6 +711,7 @@ module etm_tok_lane (
       .s6_commit_token(s6_commit_token),
       .s6_eval_hr     (s6_kind ? hr_commit : hr_peak),
       .s6_marked      (s6_marked),
+      .s6_replaced    (s6_replaced),
       .ins_valid      (ins_valid),
       .ins_node       (ins_node),
       .ins_ptime      (ins_ptime),
@@ -636,9 +730,11 @@ module etm_tok_lane (
       .tbl_done       (tbl_done)
   );
 
-  // Release notice, one cycle after the release enters the lane
-  assign notice_valid = s1_valid && (s1_op == OP_RELEASE);
-  assign notice_node  = {{(NODE_W - ADDR_W) {1'b0}}, s1_node};
+  // Release notice in the cycle the release enters the lane. It goes straight
+  // from the dequeue unit's registers to the wheel, which withholds a wake-up
+  // of the node in that same cycle.
+  assign notice_valid = issue_release;
+  assign notice_node  = {{(NODE_W - ADDR_W) {1'b0}}, rel_node[ADDR_W-1:0]};
 
   // ==========================================================================
   // Writer track shift

@@ -19,6 +19,7 @@ module etm_tok_wake (
     s6_commit_token,
     s6_eval_hr,
     s6_marked,
+    s6_replaced,
     ins_valid,
     ins_node,
     ins_ptime,
@@ -64,6 +65,7 @@ module etm_tok_wake (
   input wire [TOKEN_W-1:0] s6_commit_token;
   input wire [HR_W-1:0] s6_eval_hr;
   input wire s6_marked;
+  input wire s6_replaced;
 
   output wire [1:0] ins_valid;
   output wire [NODE_W-1:0] ins_node;
@@ -89,8 +91,13 @@ module etm_tok_wake (
   // ==========================================================================
   // Wait units
   // ==========================================================================
-  // A zero committed rate never refills, whatever its reciprocal says.
+  // A zero committed rate never refills, whatever its reciprocal and bucket
+  // say. A bucket at or above zero needs no wait otherwise.
   wire [RATE_CODE_W-1:0] s6_commit_recip = s6_czero ? RECIP_NEVER : s6_crecip;
+  wire [TOKEN_W-1:0]     s6_commit_wait  = s6_czero ? {TOKEN_W{1'b1}} : s6_commit_token;
+
+  wire wait_pexact;
+  wire wait_cexact;
 
   etm_tok_wait u_wait_peak (
       .clk       (clk),
@@ -98,16 +105,16 @@ module etm_tok_wake (
       .recip_code(s6_precip),
       .start_time(s6_time),
       .wake_time (ins_ptime),
-      .wake_exact(ins_pexact)
+      .wake_exact(wait_pexact)
   );
 
   etm_tok_wait u_wait_commit (
       .clk       (clk),
-      .token     (s6_commit_token),
+      .token     (s6_commit_wait),
       .recip_code(s6_commit_recip),
       .start_time(s6_time),
       .wake_time (ins_ctime),
-      .wake_exact(ins_cexact)
+      .wake_exact(wait_cexact)
   );
 
   // ==========================================================================
@@ -119,8 +126,10 @@ module etm_tok_wake (
   reg                sw_kind[7:10];
   reg                sw_neg_peak[7:10];
   reg                sw_neg_commit[7:10];
+  reg                sw_czero[7:10];
   reg [HR_W-1:0]     sw_eval_hr[7:10];
   reg                sw_marked[7:10];
+  reg                sw_replaced[7:10];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,16 +151,20 @@ module etm_tok_wake (
     sw_kind[7]       <= s6_kind;
     sw_neg_peak[7]   <= s6_peak[TOKEN_W-1];
     sw_neg_commit[7] <= !s6_czero && s6_commit_token[TOKEN_W-1];
+    sw_czero[7]      <= s6_czero;
     sw_eval_hr[7]    <= s6_eval_hr;
     sw_marked[7]     <= s6_marked || (release_valid && (release_node == s6_node));
+    sw_replaced[7]   <= s6_replaced;
     for (i = 8; i <= 10; i = i + 1) begin
       sw_op[i]         <= sw_op[i-1];
       sw_node[i]       <= sw_node[i-1];
       sw_kind[i]       <= sw_kind[i-1];
       sw_neg_peak[i]   <= sw_neg_peak[i-1];
       sw_neg_commit[i] <= sw_neg_commit[i-1];
+      sw_czero[i]      <= sw_czero[i-1];
       sw_eval_hr[i]    <= sw_eval_hr[i-1];
       sw_marked[i]     <= sw_marked[i-1] || (release_valid && (release_node == sw_node[i-1]));
+      sw_replaced[i]   <= sw_replaced[i-1];
     end
   end
 
@@ -160,13 +173,33 @@ module etm_tok_wake (
   // ==========================================================================
   wire [NODE_W-1:0] s10_node = {{(NODE_W - ADDR_W) {1'b0}}, sw_node[10]};
   wire s10_release = sw_valid[10] && (sw_op[10] == OP_RELEASE);
+  wire s10_write   = sw_valid[10] && (sw_op[10] == OP_WRITE);
 
-  assign ins_valid   = {s10_release && sw_neg_commit[10], s10_release && sw_neg_peak[10]};
+  // A table read or refresh that replaced a word retimes the node as a write
+  // does. A pending entry computed from the lost word may be trusted, and it
+  // would wake a node in debt with headroom 0. A release or an evaluation
+  // sends its own request for the node.
+  wire s10_replaced = sw_valid[10] && sw_replaced[10] &&
+                      ((sw_op[10] == OP_READ_CFG) || (sw_op[10] == OP_READ_BUCKET) ||
+                       (sw_op[10] == OP_REFRESH));
+  wire s10_retime   = s10_write || s10_replaced;
+
+  assign ins_valid   = {(s10_release && sw_neg_commit[10]) || (s10_retime && !sw_czero[10]),
+                        (s10_release && sw_neg_peak[10]) || s10_retime};
   assign ins_node    = s10_node;
 
-  // Touch leaves after the insertions of every earlier release, so that none
-  // of them is trusted at the old rate.
-  assign touch_valid = sw_valid[10] && (sw_op[10] == OP_WRITE);
+  // A release that leaves a bucket at or above zero cancels that kind's
+  // pending entry, because an older wake-up could otherwise land after the
+  // scheduler has made committed picks on the newer headroom.
+  assign ins_pexact  = (s10_release && (sw_neg_peak[10] ? wait_pexact : 1'b1)) ||
+                       (s10_retime && wait_pexact);
+  assign ins_cexact  = (s10_release && (sw_neg_commit[10] ? wait_cexact : 1'b1)) ||
+                       (s10_retime && (sw_czero[10] || wait_cexact));
+
+  // A rate write sends its request after those of every earlier release,
+  // with touch_valid, so that the wheel moves the node's pending entries to
+  // the new times.
+  assign touch_valid = s10_retime;
   assign touch_node  = s10_node;
 
   // A marked result misses a release that the wheel may already have acted
@@ -176,7 +209,7 @@ module etm_tok_wake (
   assign evres_kind  = sw_kind[10];
   assign evres_hr    = sw_eval_hr[10];
   assign evres_time  = sw_kind[10] ? ins_ctime : ins_ptime;
-  assign evres_exact = sw_kind[10] ? ins_cexact : ins_pexact;
+  assign evres_exact = sw_kind[10] ? wait_cexact : wait_pexact;
   assign evres_stale = sw_marked[10];
 
   assign tbl_done = sw_valid[10] &&

@@ -28,6 +28,9 @@
 #define ETM_REG_TBL_INDEX         0x0084u
 #define ETM_REG_TBL_STATUS        0x0088u
 #define ETM_REG_TBL_DATA(n)       (0x0090u + 4u * (n))
+#define ETM_REG_SHD_COMMIT        0x00A0u
+#define ETM_REG_SHD_STATUS        0x00A4u
+#define ETM_REG_SHD_ERROR         0x00A8u
 
 #define ETM_NUM_PORTS             4u
 #define ETM_REG_PORT_BASE         0x0100u
@@ -37,7 +40,7 @@
 #define ETM_REG_PORT_OVERHEAD(p)  (ETM_REG_PORT_BASE + ETM_REG_PORT_STRIDE * (p) + 0x8u)
 #define ETM_REG_PORT_QUANTUM(p)   (ETM_REG_PORT_BASE + ETM_REG_PORT_STRIDE * (p) + 0xCu)
 
-#define ETM_ECC_TABLES            8u
+#define ETM_ECC_TABLES            16u
 #define ETM_REG_ECC_BASE          0x0200u
 #define ETM_REG_ECC_STRIDE        0x0008u
 #define ETM_REG_ECC_COUNT(t)      (ETM_REG_ECC_BASE + ETM_REG_ECC_STRIDE * (t) + 0x0u)
@@ -130,6 +133,8 @@
 
 /* ECC_ADDR */
 #define ETM_ECC_ADDR_MASK         0x0000FFFFu
+#define ETM_ECC_ADDR_LEVEL_SHIFT  28u
+#define ETM_ECC_ADDR_LEVEL_MASK   0x30000000u
 #define ETM_ECC_ADDR_UNCORR       (1u << 30)
 #define ETM_ECC_ADDR_VALID        (1u << 31)
 
@@ -141,6 +146,15 @@
 #define ETM_ECC_QTB_DEPTH         4u
 #define ETM_ECC_QTB_HEAD          5u
 #define ETM_ECC_QTB_TAIL          6u
+#define ETM_ECC_TOK_Q_STATE       7u
+#define ETM_ECC_TOK_Q_CFG         8u
+#define ETM_ECC_TOK_S_STATE       9u
+#define ETM_ECC_TOK_S_CFG         10u
+#define ETM_ECC_TOK_G_STATE       11u
+#define ETM_ECC_TOK_G_CFG         12u
+#define ETM_ECC_SCH_APPEND        13u
+#define ETM_ECC_SCH_APPEND_COPY   14u
+#define ETM_ECC_CFG_SHADOW        15u
 
 /* ----------------------------------------------------------------------------
  * Table access
@@ -151,13 +165,14 @@
 #define ETM_TBL_INDEX_MASK        0x0000FFFFu
 #define ETM_TBL_STATUS_BUSY       (1u << 0)
 #define ETM_TBL_STATUS_RESULT_SHIFT 1u
-#define ETM_TBL_STATUS_RESULT_MASK  0x00000006u
+#define ETM_TBL_STATUS_RESULT_MASK  0x0000000Eu
 
 /* Command results */
 #define ETM_TBL_OK                0u
 #define ETM_TBL_BAD_INDEX         1u
 #define ETM_TBL_NODE_BUSY         2u
 #define ETM_TBL_BAD_TABLE         3u
+#define ETM_TBL_ECC_ERROR         4u
 
 /* Table numbers */
 #define ETM_TBL_QUEUE_CFG         0u
@@ -170,6 +185,24 @@
 #define ETM_TBL_SUB_STATS         7u
 #define ETM_TBL_QUEUE_DROPS       8u
 #define ETM_TBL_SUB_DROPS         9u
+#define ETM_TBL_QUEUE_SHADOW      10u
+#define ETM_TBL_SUB_SHADOW        11u
+#define ETM_TBL_GROUP_SHADOW      12u
+
+/* SHD_COMMIT and SHD_ERROR: node. SHD_STATUS: a write clears REPEAT and ERROR */
+#define ETM_SHD_INDEX_MASK        0x0000FFFFu
+#define ETM_SHD_LEVEL_SHIFT       16u
+#define ETM_SHD_LEVEL_MASK        0x00030000u
+#define ETM_SHD_LEVEL_QUEUE       0u
+#define ETM_SHD_LEVEL_SUB         1u
+#define ETM_SHD_LEVEL_GROUP       2u
+#define ETM_SHD_QUEUED_MASK       0x0000000Fu
+#define ETM_SHD_FULL              (1u << 8)
+#define ETM_SHD_REPEAT            (1u << 9)
+#define ETM_SHD_ERROR             (1u << 10)
+#define ETM_SHD_APPLIED_SHIFT     16u
+#define ETM_SHD_APPLIED_MASK      0xFFFF0000u
+#define ETM_SHD_QUEUE_DEPTH       8u
 
 #define ETM_TBL_WORDS             4u
 

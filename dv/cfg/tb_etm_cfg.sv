@@ -427,22 +427,49 @@ module tb_etm_cfg;
   endfunction
 
   function automatic bit is_read_only(input bit [15:0] word);
-    return word inside {16'h0000, 16'h0004, 16'h000C, 16'h0028, 16'h0034, 16'h0088};
+    return word inside {16'h0000, 16'h0004, 16'h000C, 16'h0028, 16'h0034, 16'h0088, 16'h00A8};
   endfunction
 
   function automatic bit is_ecc(input bit [15:0] word);
-    return word >= 16'h0200 && word < 16'h0240;
+    return word >= 16'h0200 && word < 16'h0280;
   endfunction
 
   function automatic bit is_mapped(input bit [15:0] word);
     return rw_mask(word) != 0 || is_read_only(word) || is_ecc(word) ||
-           word inside {16'h0020, 16'h002C, 16'h0030};
+           word inside {16'h0020, 16'h002C, 16'h0030, 16'h00A0, 16'h00A4};
+  endfunction
+
+  // Shadow entries written so far, by level and index; the rest hold the reset fields
+  localparam bit [127:0] SHADOW_FIELDS = 128'h000000FF_0FFF0FFF_FFFFFFFF_00000000;
+  localparam bit [127:0] SHADOW_RESET  = 128'h00000001_0FFF0FFF_0000FFFF_00000000;
+
+  bit [127:0]  shadow_model[int];
+  bit [31:0]   commit_word;
+  int unsigned commits_applied;
+  bit          commit_repeat;
+  bit          commit_error;
+  bit [17:0]   commit_error_node;
+  bit          shadow_uncorr;
+
+  function automatic bit [127:0] shadow_entry(input int level, input int index);
+    int key;
+    key = level * 65536 + index;
+    return shadow_model.exists(key) ? shadow_model[key] : SHADOW_RESET;
+  endfunction
+
+  function automatic void shadow_store(input int level, input int index, input bit [127:0] data);
+    shadow_model[level*65536+index] = data & SHADOW_FIELDS;
+  endfunction
+
+  // With no commit queued
+  function automatic bit [31:0] shadow_status();
+    return {commits_applied[15:0], 5'd0, commit_error, commit_repeat, 9'd0};
   endfunction
 
   // ECC register words from the status bus of each table
   function automatic bit [31:0] ecc_word(input bit [15:0] word);
     bit [ECC_ST_W-1:0] status;
-    status = ecc_status[word[5:3]*ECC_ST_W+:ECC_ST_W];
+    status = ecc_status[word[6:3]*ECC_ST_W+:ECC_ST_W];
     if (word[2] == 1'b0) return {status[31:16], status[15:0]};
     return {status[48], status[49], 14'd0, status[47:32]};
   endfunction
@@ -453,6 +480,13 @@ module tb_etm_cfg;
       if (rw_mask(a[15:0]) != 0) model[a[15:0]] = reset_value(a[15:0]);
     end
     model_int_status = '0;
+    shadow_model.delete();
+    commit_word     = '0;
+    commits_applied = 0;
+    commit_repeat   = 1'b0;
+    commit_error    = 1'b0;
+    commit_error_node = '0;
+    shadow_uncorr   = 1'b0;
   endfunction
 
   function automatic bit [31:0] build_value();
@@ -480,6 +514,12 @@ module tb_etm_cfg;
         return OKAY;
       end
       16'h002C, 16'h0030: return OKAY;
+      16'h00A4: begin
+        commit_repeat     = 1'b0;
+        commit_error      = 1'b0;
+        commit_error_node = '0;
+        return OKAY;
+      end
       default: return (is_ecc(word) && word[2:0] == 3'd0) ? OKAY : SLVERR;
     endcase
   endfunction
@@ -492,6 +532,9 @@ module tb_etm_cfg;
       16'h0004: return build_value();
       16'h000C: return {28'd0, model[16'h0008][0], used_count == 0, fatal, init_done};
       16'h0020: return model_int_status;
+      16'h00A0: return commit_word;
+      16'h00A4: return shadow_status();
+      16'h00A8: return {14'd0, commit_error_node};
       default:  return is_ecc(word) ? ecc_word(word) : 0;
     endcase
   endfunction
@@ -596,7 +639,7 @@ module tb_etm_cfg;
     repeat (40) begin
       case ($urandom_range(3, 0))
         0:       address = $urandom_range(16'h007C, 16'h0038);
-        1:       address = $urandom_range(16'h00FC, 16'h00A0);
+        1:       address = $urandom_range(16'h00FC, 16'h00A8);
         2:       address = 16'h008C | $urandom_range(3, 0);
         default: address = $urandom_range(16'hFFFF, 16'h0140);
       endcase
@@ -770,9 +813,9 @@ module tb_etm_cfg;
   // ==========================================================================
   function automatic int unsigned table_limit(input bit [3:0] id);
     case (id)
-      TBL_QUEUE_CFG, TBL_QUEUE_BUCKET, TBL_QUEUE_STATS, TBL_QUEUE_DROPS:
+      TBL_QUEUE_CFG, TBL_QUEUE_BUCKET, TBL_QUEUE_STATS, TBL_QUEUE_DROPS, TBL_QUEUE_SHADOW:
         return `ETM_NUM_SUBSCRIBERS * `ETM_QUEUES_PER_SUBSCRIBER;
-      TBL_SUB_CFG, TBL_SUB_BUCKET, TBL_SUB_STATS, TBL_SUB_DROPS:
+      TBL_SUB_CFG, TBL_SUB_BUCKET, TBL_SUB_STATS, TBL_SUB_DROPS, TBL_SUB_SHADOW:
         return `ETM_NUM_SUBSCRIBERS;
       default:                         return 512;
     endcase
@@ -788,13 +831,14 @@ module tb_etm_cfg;
   endfunction
 
   // Writes TBL_INDEX and TBL_DATA, issues the command and checks every unit
-  task automatic run_command(input bit write, input bit [3:0] id, input bit [15:0] index);
+  task automatic run_command(input bit write, input bit [3:0] id, input bit [15:0] index,
+                             input bit use_given = 1'b0, input bit [127:0] given = '0);
     bit   [127:0]   data;
     logic [1:0]     response;
     logic [1:0]     expected_response;
     logic [31:0]    value;
-    bit   [1:0]     expected_result;
-    bit   [127:0]   expected_rdata;
+    bit   [2:0]     expected_result;
+    bit   [127:0]   expected_rdata = '0;
     bit   [31:0]    command;
     bit             use_adm, use_sch, use_tok, use_sts, guarded, refused;
     table_request_t request;
@@ -802,6 +846,7 @@ module tb_etm_cfg;
     data = {$urandom, $urandom, $urandom, $urandom};
     data[47:32] = random_rate();
     data[63:48] = random_rate();
+    if (use_given) data = given;
     write_check(16'h0084, {16'($urandom), index}, 4'hF);
     for (int w = 0; w < 4; w++) write_check(16'h0090 + 4 * w, data[32*w+:32], 4'hF);
 
@@ -813,7 +858,7 @@ module tb_etm_cfg;
     u_sch.max_delay = $urandom_range(6, 0);
     u_tok.max_delay = $urandom_range(6, 0);
     u_sts.max_delay = $urandom_range(6, 0);
-    u_sch.refuse_percent = 35;
+    u_sch.refuse_percent = use_given ? 0 : 35;
 
     command       = $urandom;
     command[8]    = write;
@@ -826,9 +871,10 @@ module tb_etm_cfg;
     use_adm = id inside {TBL_QUEUE_CFG, TBL_SUB_CFG};
     use_sch = id inside {TBL_QUEUE_CFG, TBL_SUB_CFG, TBL_GROUP_CFG};
     use_sts = id inside {TBL_QUEUE_STATS, TBL_SUB_STATS, TBL_QUEUE_DROPS, TBL_SUB_DROPS};
-    use_tok = !use_sts;
+    use_tok = !use_sts && !(id inside {TBL_QUEUE_SHADOW, TBL_SUB_SHADOW, TBL_GROUP_SHADOW});
     guarded = write && id inside {TBL_SUB_CFG, TBL_GROUP_CFG};
-    if (id > TBL_SUB_DROPS || (write && id > TBL_GROUP_CFG)) expected_result = TBL_BAD_TABLE;
+    if (id > TBL_GROUP_SHADOW || (write && id > TBL_GROUP_CFG && id < TBL_QUEUE_SHADOW))
+      expected_result = TBL_BAD_TABLE;
     else if (index >= table_limit(id)) expected_result = TBL_BAD_INDEX;
     else expected_result = TBL_OK;
 
@@ -849,6 +895,19 @@ module tb_etm_cfg;
     end
     expected_response = (expected_result == TBL_OK) ? OKAY : SLVERR;
 
+    // Shadow copy: written by shadow writes and direct configuration writes
+    if (expected_result == TBL_OK && id >= TBL_QUEUE_SHADOW) begin
+      if (write) shadow_store(id - TBL_QUEUE_SHADOW, index, data);
+      else expected_rdata = shadow_entry(id - TBL_QUEUE_SHADOW, index);
+      // A word set up with two flipped bits is returned as stored, with ECC_ERROR
+      if (!write && shadow_uncorr) begin
+        expected_result   = TBL_ECC_ERROR;
+        expected_response = SLVERR;
+      end
+    end else if (expected_result == TBL_OK && write && id <= TBL_GROUP_CFG) begin
+      shadow_store(id, index, data);
+    end
+
     check(response == expected_response,
           $sformatf("table %0d index %0d write %0d: response %0d, expected %0d", id, index, write,
                     response, expected_response));
@@ -862,7 +921,7 @@ module tb_etm_cfg;
                                                      u_sts.requests.size()));
 
     // Payload seen by every unit, reciprocals at the token engine
-    expected_rdata = '0;
+    if (id < TBL_QUEUE_SHADOW) expected_rdata = '0;
     for (int u = 0; u < 4; u++) begin
       table_request_t queue[$];
       case (u)
@@ -892,9 +951,9 @@ module tb_etm_cfg;
     end
 
     read_value(16'h0088, value);
-    check(value == {29'd0, expected_result, 1'b0}, $sformatf("TBL_STATUS 0x%08h, expected result %0d",
+    check(value == {28'd0, expected_result, 1'b0}, $sformatf("TBL_STATUS 0x%08h, expected result %0d",
                                                               value, expected_result));
-    if (!write && expected_result == TBL_OK) begin
+    if (!write && (expected_result == TBL_OK || expected_result == TBL_ECC_ERROR)) begin
       for (int w = 0; w < 4; w++) model[16'h0090+4*w] = expected_rdata[32*w+:32];
     end
     for (int w = 0; w < 4; w++) read_check(16'h0090 + 4 * w);
@@ -911,6 +970,7 @@ module tb_etm_cfg;
       case ($urandom_range(9, 0))
         0:       id = $urandom_range(15, 6);
         1, 2:    id = $urandom_range(5, 3);
+        3:       id = $urandom_range(12, 10);
         default: id = $urandom_range(2, 0);
       endcase
       write = $urandom_range(1, 0);
@@ -926,7 +986,7 @@ module tb_etm_cfg;
     end
 
     // Each table at its last index and one past it
-    for (int t = 0; t < 10; t++) begin
+    for (int t = 0; t < 13; t++) begin
       for (int w = 0; w < 2; w++) begin
         run_command(w, t, table_limit(t) - 1);
         if (table_limit(t) < 65536) run_command(w, t, table_limit(t));
@@ -1227,6 +1287,8 @@ module tb_etm_cfg;
     // Event bits raise their interrupt causes
     write_check(16'h0024, 32'h1C, 4'hF);
     for (int t = 0; t < ECC_TABLES; t++) begin
+      // The shadow table's status comes from inside the unit (test shadow_ecc)
+      if (t == ECC_TBL_CFG_SHADOW) continue;
       pulse_ecc_event(t, ECC_ST_CORR_EVT);
       model_int_status[INT_ECC_CORR] = 1'b1;
       expect_irq(1'b1, 3);
@@ -1332,6 +1394,10 @@ module tb_etm_cfg;
     u_adm.max_delay = 60;
     u_sch.max_delay = 60;
     u_sch.refuse_percent = 0;
+
+    // Commands also wait for the sweep of the shadow tables after reset
+    wait (dut.shd_init_done);
+    @(negedge clk);
     fork
       begin
         send_aw(16'h0080);
@@ -1365,6 +1431,617 @@ module tb_etm_cfg;
   endtask
 
   // ==========================================================================
+  // Test: shadow tables and commits
+  // ==========================================================================
+  function automatic int unsigned level_limit(input int level);
+    return table_limit(TBL_QUEUE_CFG + level[3:0]);
+  endfunction
+
+  function automatic bit [127:0] random_fields();
+    bit [127:0] data;
+    data        = {$urandom, $urandom, $urandom, $urandom};
+    data[47:32] = random_rate();
+    data[63:48] = random_rate();
+    return data;
+  endfunction
+
+  function automatic void clear_requests();
+    u_adm.requests.delete();
+    u_sch.requests.delete();
+    u_tok.requests.delete();
+    u_sts.requests.delete();
+  endfunction
+
+  function automatic void set_delays(input int unsigned low, input int unsigned high);
+    u_adm.min_delay = low;
+    u_sch.min_delay = low;
+    u_tok.min_delay = low;
+    u_sts.min_delay = low;
+    u_adm.max_delay = high;
+    u_sch.max_delay = high;
+    u_tok.max_delay = high;
+    u_sts.max_delay = high;
+    u_sch.refuse_percent = 0;
+  endfunction
+
+  // Expected response of a commit write, with its effect on the model
+  function automatic logic [1:0] model_commit(input bit [31:0] data, input bit [3:0] strobe);
+    commit_word = ((commit_word & ~byte_mask(strobe)) | (data & byte_mask(strobe))) & 32'h0003FFFF;
+    if (commit_word[17:16] == 2'd3 || commit_word[15:0] >= level_limit(commit_word[17:16]))
+      return SLVERR;
+    return OKAY;
+  endfunction
+
+  task automatic commit_node(input int level, input int index, output int unsigned latency,
+                             input bit [3:0] strobe = 4'hF);
+    logic [1:0]      response;
+    logic [1:0]      expected;
+    longint unsigned start;
+    bit   [31:0]     data;
+    data     = {$urandom_range(16383, 0), 2'(level), 16'(index)};
+    expected = model_commit(data, strobe);
+    start    = cycle;
+    axi_write(16'h00A0, data, strobe, response);
+    latency = int'(cycle - start);
+    check(response == expected, $sformatf("commit of level %0d node %0d: response %0d, expected %0d",
+                                          level, index, response, expected));
+  endtask
+
+  // Commit acceptance timing: counted three cycles after the later of the
+  // address and data handshakes, BVALID two cycles after that
+  longint unsigned commit_aw_cycle = 0;
+  longint unsigned commit_w_cycle = 0;
+  longint unsigned commit_counted = 0;
+  bit              commit_timed = 1'b0;
+  bit              commit_room = 1'b0;
+  logic [3:0]      queued_seen = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid && awready) begin
+        commit_timed    = (awaddr[15:2] == 14'h0028);
+        commit_aw_cycle = cycle;
+        commit_room     = (dut.u_commit.count_q < 4'd8);
+      end
+      if (wvalid && wready) commit_w_cycle = cycle;
+      if (dut.u_commit.count_q == queued_seen + 4'd1 && commit_timed && commit_room) begin
+        commit_counted = cycle;
+        check(cycle - ((commit_aw_cycle > commit_w_cycle) ? commit_aw_cycle : commit_w_cycle) == 3,
+              $sformatf("commit counted %0d cycles after its handshake",
+                        cycle - ((commit_aw_cycle > commit_w_cycle) ? commit_aw_cycle :
+                                 commit_w_cycle)));
+      end
+      if (bvalid && commit_timed && commit_room && commit_counted != 0) begin
+        check(cycle - commit_counted == 2, $sformatf("commit BVALID %0d cycles after it was counted",
+                                                     cycle - commit_counted));
+        commit_counted = 0;
+        commit_timed   = 1'b0;
+      end
+      queued_seen = dut.u_commit.count_q;
+    end
+  end
+
+  // Polls SHD_STATUS until the queue is empty
+  task automatic wait_commits();
+    logic [31:0] value;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      read_value(16'h00A4, value);
+      polls++;
+    end while (value[3:0] != 0 && polls < 2000);
+    check(value[3:0] == 0, "commit queue never drained");
+  endtask
+
+  // Read then write of the active entry, write data from the shadow. The
+  // read goes only to the units whose fields are kept.
+  function automatic int commit_requests(input int level, input int unit_index);
+    case (unit_index)
+      0:       return (level == 2) ? 0 : 2;
+      1:       return (level == 0) ? 1 : 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  task automatic check_commit(input int level, input int index);
+    bit [127:0]     active;
+    bit [127:0]     expected;
+    table_request_t queue[$];
+    active   = '0;
+    for (int u = 0; u < 3; u++) begin
+      case (u)
+        0:       queue = u_adm.requests;
+        1:       queue = u_sch.requests;
+        default: queue = u_tok.requests;
+      endcase
+      check(queue.size() == commit_requests(level, u),
+            $sformatf("commit of level %0d: unit %0d saw %0d requests", level, u, queue.size()));
+      if (queue.size() == 2) begin
+        check(!queue[0].write && queue[0].id == level && queue[0].index == index,
+              $sformatf("commit of level %0d node %0d: unit %0d first request is not the read", level,
+                        index, u));
+        active |= queue[0].rdata;
+      end
+    end
+    check(u_sts.requests.size() == 0, "commit reached the statistics unit");
+    expected = (active & ~SHADOW_FIELDS) | shadow_entry(level, index);
+    for (int u = 0; u < 3; u++) begin
+      table_request_t last;
+      case (u)
+        0:       queue = u_adm.requests;
+        1:       queue = u_sch.requests;
+        default: queue = u_tok.requests;
+      endcase
+      if (queue.size() > 0 && queue.size() == commit_requests(level, u)) begin
+        last = queue[queue.size()-1];
+        check(last.write && last.id == level && last.index == index && last.wdata == expected,
+              $sformatf("commit of level %0d node %0d: unit %0d write 0x%032h, expected 0x%032h",
+                        level, index, u, last.wdata, expected));
+        if (level != 0 && u != 1 && u_sch.requests.size() == 2)
+          check(last.start_cycle > u_sch.requests[1].done_cycle,
+                $sformatf("commit of level %0d: unit %0d written before the scheduler answered",
+                          level, u));
+        if (u == 2) begin
+          check(last.recip_peak == recip_reference(expected[47:32]) &&
+                last.recip_commit == recip_reference(expected[63:48]),
+                "commit: reciprocals at the token engine");
+        end
+      end
+    end
+  endtask
+
+  // Shadow writes reach no unit, both copies read back, one commit at a time
+  task automatic test_shadow();
+    int          level;
+    int          index;
+    int unsigned latency;
+    bit [127:0]  data;
+    init_done = 1'b1;
+
+    // Untouched entries hold the reset configuration
+    for (int l = 0; l < 3; l++) begin
+      run_command(1'b0, TBL_QUEUE_SHADOW + l, 0);
+      run_command(1'b0, TBL_QUEUE_SHADOW + l, level_limit(l) - 1);
+    end
+
+    repeat (60) begin
+      level = $urandom_range(2, 0);
+      index = ($urandom_range(3, 0) == 0) ? level_limit(level) - 1 :
+              $urandom_range(level_limit(level) - 1, 0);
+      set_delays(0, 6);
+      data = random_fields();
+      run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+      run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+      run_command(1'b0, level, index);
+      if ($urandom_range(3, 0) == 0) begin
+        run_command(1'b1, level, index, 1'b1, random_fields());
+        run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+      end
+      if ($urandom_range(1, 0) == 0) begin
+        run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, random_fields());
+      end
+
+      clear_requests();
+      set_delays($urandom_range(3, 0), 8);
+      commit_node(level, index, latency);
+      check(latency < 16, $sformatf("commit answered after %0d cycles", latency));
+      commits_applied++;
+      wait_commits();
+      read_check(16'h00A4);
+      read_check(16'h00A0);
+      read_check(16'h0088);
+      check_commit(level, index);
+
+      // The commit leaves the shadow as it was
+      run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+    end
+
+    // Byte strobes: the level byte alone, then the index bytes alone
+    for (int c = 0; c < 8; c++) begin
+      bit [3:0] strobe;
+      strobe = (c % 2 == 0) ? 4'b0100 : 4'b0011;
+      clear_requests();
+      commit_node($urandom_range(3, 0), $urandom_range(65535, 0), latency, strobe);
+      if (commit_word[17:16] != 2'd3 && commit_word[15:0] < level_limit(commit_word[17:16]))
+        commits_applied++;
+      wait_commits();
+      read_check(16'h00A0);
+      read_check(16'h00A4);
+    end
+  endtask
+
+  // Queue full, repeated nodes, refused commits and a command behind commits
+  task automatic test_commit_wait();
+    int unsigned     latency;
+    int unsigned     applied_before;
+    int              levels[$];
+    int              indexes[$];
+    bit              repeated;
+    bit              sure;
+    logic [31:0]     value;
+    logic [1:0]      response;
+    longint unsigned last_done;
+    table_request_t  queue[$];
+    init_done = 1'b1;
+
+    repeat (6) begin
+      write_check(16'h00A4, 32'h0, 4'hF);
+      clear_requests();
+      set_delays(20, 30);
+      applied_before   = commits_applied;
+      repeated = 1'b0;
+      levels.delete();
+      indexes.delete();
+
+      // Twelve commits back to back, some to one node twice. A repeat is
+      // certain to meet its predecessor when two commits were queued before it.
+      for (int c = 0; c < 12; c++) begin
+        int level;
+        int index;
+        level = $urandom_range(2, 0);
+        index = $urandom_range(level_limit(level) - 1, 0);
+        sure  = 1'b0;
+        if (c > 0 && $urandom_range(2, 0) == 0) begin
+          level = levels[c-1];
+          index = indexes[c-1];
+          read_value(16'h00A4, value);
+          sure     = (value[3:0] >= 4'd2);
+          repeated = 1'b1;
+        end
+        levels.push_back(level);
+        indexes.push_back(index);
+        commit_node(level, index, latency);
+        read_value(16'h00A4, value);
+        check(int'(value[3:0]) + int'(value[31:16] - applied_before[15:0]) == c + 1,
+              $sformatf("SHD_STATUS 0x%08h after %0d commits", value, c + 1));
+        check(value[8] == (value[3:0] == 4'd8), $sformatf("SHD_STATUS 0x%08h: FULL", value));
+        check(value[3:0] <= 4'd8, "more than eight commits queued");
+        if (sure) check(value[9], "REPEAT not reported");
+        if (!repeated) check(!value[9], "REPEAT without a repeated node");
+      end
+
+      // Refused commits queue nothing
+      commit_node(3, 0, latency);
+      if (level_limit(0) < 65536) commit_node(0, level_limit(0), latency);
+      commit_node(1, level_limit(1), latency);
+      commit_node(2, 512 + $urandom_range(1000, 0), latency);
+
+      // A direct command waits for every commit before it
+      write_check(16'h0084, $urandom_range(511, 0), 4'hF);
+      axi_write(16'h0080, TBL_GROUP_CFG, 4'hF, response);
+      model[16'h0080] = TBL_GROUP_CFG;
+      check(response == OKAY, "direct read behind commits refused");
+      commits_applied += 12;
+      queue = u_sch.requests;
+      begin
+        int expected_requests;
+        expected_requests = 1;
+        foreach (levels[c]) expected_requests += commit_requests(levels[c], 1);
+        check(queue.size() == expected_requests,
+              $sformatf("%0d scheduler requests for twelve commits and a read, expected %0d",
+                        queue.size(), expected_requests));
+      end
+      last_done = 0;
+      for (int r = 0; r + 1 < queue.size(); r++) begin
+        if (queue[r].done_cycle > last_done) last_done = queue[r].done_cycle;
+      end
+      if (queue.size() > 0) begin
+        check(queue[queue.size()-1].id == TBL_GROUP_CFG && !queue[queue.size()-1].write &&
+              queue[queue.size()-1].start_cycle > last_done,
+              "direct command started before the commits ahead of it were applied");
+      end
+      begin
+        int r;
+        r = 0;
+        for (int c = 0; c < 12 && r < queue.size(); c++) begin
+          if (commit_requests(levels[c], 1) == 2) begin
+            check(!queue[r].write, $sformatf("commit %0d: no read before its write", c));
+            r++;
+          end
+          if (r < queue.size())
+            check(queue[r].write && queue[r].id == levels[c] && queue[r].index == indexes[c],
+                  $sformatf("commit %0d applied out of order", c));
+          r++;
+        end
+      end
+      if (queue.size() > 0 && u_tok.requests.size() > 0) begin
+        bit [127:0] gathered;
+        gathered = queue[queue.size()-1].rdata | u_tok.requests[u_tok.requests.size()-1].rdata;
+        for (int w = 0; w < 4; w++) model[16'h0090+4*w] = gathered[32*w+:32];
+      end
+      write_check(16'h00A4, $urandom, 4'hF);
+      read_check(16'h00A4);
+    end
+    axi_write(16'h00A4, 32'h0, 4'h0, response);
+    check(response == OKAY, "SHD_STATUS clear refused");
+  endtask
+
+  // ==========================================================================
+  // Test: shadow RAM protection
+  // ==========================================================================
+  // Flips stored bits of one word of each shadow RAM. A single flip reads back
+  // corrected and counts once, a double flip reads back as stored and counts
+  // as uncorrectable. The three RAMs report as one table.
+  task automatic flip_shadow(input int level, input int index, input int bit_index);
+    case (level)
+      0: dut.u_shadow.u_queue_ram.u_ram.g_flops.mem[index][bit_index] =
+             !dut.u_shadow.u_queue_ram.u_ram.g_flops.mem[index][bit_index];
+      1: dut.u_shadow.u_sub_ram.u_ram.g_flops.mem[index][bit_index] =
+             !dut.u_shadow.u_sub_ram.u_ram.g_flops.mem[index][bit_index];
+      default: dut.u_shadow.u_group_ram.u_ram.g_flops.mem[index][bit_index] =
+                   !dut.u_shadow.u_group_ram.u_ram.g_flops.mem[index][bit_index];
+    endcase
+  endtask
+
+  task automatic test_shadow_ecc();
+    bit [ECC_ST_W-1:0] status;
+    int                corrected;
+    int                uncorrectable;
+    int                index;
+    int                flip;
+    bit [127:0]        data;
+    bit [127:0]        stored;
+    int unsigned       latency;
+    init_done = 1'b1;
+    set_delays(0, 4);
+    corrected     = 0;
+    uncorrectable = 0;
+    for (int level = 0; level < 3; level++) begin
+      index = $urandom_range(level_limit(level) - 1, 0);
+      data  = random_fields();
+      run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+      flip = $urandom_range(71, 0);
+      flip_shadow(level, index, flip);
+      run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+      corrected++;
+      status = dut.shd_ecc_status;
+      check(status[ECC_ST_CORR_LSB+:16] == corrected && status[ECC_ST_UNCORR_LSB+:16] == uncorrectable,
+            $sformatf("shadow level %0d bit %0d: counts %0d %0d", level, flip,
+                      status[ECC_ST_CORR_LSB+:16], status[ECC_ST_UNCORR_LSB+:16]));
+      check(status[ECC_ST_VALID_BIT], "shadow error not captured");
+
+      // Double flip in a data bit pair: the word is returned as stored
+      run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+      flip_shadow(level, index, 3);
+      flip_shadow(level, index, 40);
+      stored = shadow_entry(level, index);
+      shadow_store(level, index, stored ^ ((128'd1 << 35) | (128'd1 << 72)));
+      shadow_uncorr = 1'b1;
+      run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+      shadow_uncorr = 1'b0;
+
+      // The scrubber may find the word as well, and counts it on each pass
+      status = dut.shd_ecc_status;
+      check(status[ECC_ST_UNCORR_LSB+:16] > uncorrectable,
+            $sformatf("shadow level %0d: %0d uncorrectable, expected above %0d", level,
+                      status[ECC_ST_UNCORR_LSB+:16], uncorrectable));
+      uncorrectable = status[ECC_ST_UNCORR_LSB+:16];
+
+      // A commit of the bad word writes no unit, raises ERROR and moves on
+      commit_bad_word(level, index);
+      status = dut.shd_ecc_status;
+      check(status[ECC_ST_UNCORR_LSB+:16] > uncorrectable,
+            $sformatf("shadow level %0d: commit read not counted", level));
+
+      // The scrubber counts the word on each pass until it is written again
+      run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+      status = dut.shd_ecc_status;
+      uncorrectable = status[ECC_ST_UNCORR_LSB+:16];
+
+      // The node commits normally once the shadow is written again
+      clear_requests();
+      commit_node(level, index, latency);
+      commits_applied++;
+      wait_commits();
+      check_commit(level, index);
+      read_check(16'h00A4);
+      read_check(16'h00A8);
+      write_check(16'h00A4, $urandom, 4'hF);
+      read_check(16'h00A4);
+      read_check(16'h00A8);
+    end
+  endtask
+
+  // Commit of a shadow word that holds two flipped bits, with a good commit
+  // of another node queued behind it
+  task automatic commit_bad_word(input int level, input int index);
+    int unsigned latency;
+    int          other_level;
+    int          other_index;
+    bit [17:0]   node;
+    other_level = (level + 1) % 3;
+    other_index = $urandom_range(level_limit(other_level) - 1, 0);
+    node        = {2'(level), 16'(index)};
+    set_delays(10, 20);
+    clear_requests();
+    commit_node(level, index, latency);
+    commit_node(other_level, other_index, latency);
+    commits_applied += 2;
+    if (!commit_error) commit_error_node = node;
+    commit_error = 1'b1;
+    wait_commits();
+    read_check(16'h00A4);
+    read_check(16'h00A8);
+    foreach (u_adm.requests[r])
+      check(u_adm.requests[r].id != level || u_adm.requests[r].index != index,
+            $sformatf("bad shadow word of level %0d node %0d reached admission", level, index));
+    foreach (u_sch.requests[r])
+      check(u_sch.requests[r].id != level || u_sch.requests[r].index != index,
+            $sformatf("bad shadow word of level %0d node %0d reached the scheduler", level, index));
+    foreach (u_tok.requests[r])
+      check(u_tok.requests[r].id != level || u_tok.requests[r].index != index,
+            $sformatf("bad shadow word of level %0d node %0d reached the token engine", level,
+                      index));
+    check_commit(other_level, other_index);
+
+    // ERROR keeps the first node until it is cleared
+    shadow_uncorr = 1'b1;
+    clear_requests();
+    commit_node(level, index, latency);
+    commits_applied++;
+    wait_commits();
+    shadow_uncorr = 1'b0;
+    check(u_adm.requests.size() + u_sch.requests.size() + u_tok.requests.size() == 0,
+          "second commit of a bad shadow word reached a unit");
+    read_check(16'h00A4);
+    read_check(16'h00A8);
+    set_delays(0, 4);
+  endtask
+
+  // ==========================================================================
+  // Test: captured address of the shadow RAMs in time order
+  // ==========================================================================
+  // The group RAM is scrubbed every 512 cycles, so a flipped group word is
+  // found within that time; a queue word is found at once by a table read.
+  // The three counters and captures of table 15 are cleared together.
+  task automatic clear_shadow_errors();
+    @(negedge clk);
+    force dut.shd_ecc_clear = 1'b1;
+    @(negedge clk);
+    release dut.shd_ecc_clear;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic shadow_error(input int level, input int index, input bit double);
+    bit [127:0] data;
+    data = random_fields();
+    run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, data);
+    flip_shadow(level, index, 5);
+    if (double) begin
+      flip_shadow(level, index, 50);
+      shadow_store(level, index, shadow_entry(level, index) ^ ((128'd1 << 37) | (128'd1 << 86)));
+    end
+    if (level == 0) begin
+      shadow_uncorr = double;
+      run_command(1'b0, TBL_QUEUE_SHADOW, index);
+      shadow_uncorr = 1'b0;
+    end else begin
+      repeat (2 * NUM_GROUPS + 8) @(negedge clk);
+    end
+  endtask
+
+  task automatic check_capture(input string name, input int level, input int index,
+                               input bit uncorr);
+    bit [ECC_ST_W-1:0] status;
+    repeat (4) @(negedge clk);
+    status = dut.shd_ecc_status;
+    check(status[ECC_ST_VALID_BIT] && status[ECC_ST_KIND_BIT] == uncorr &&
+          status[ECC_ST_ADDR_LSB+:16] == index && dut.shd_ecc_level == level,
+          $sformatf("%s: captured valid %0d kind %0d level %0d index %0d, expected %0d %0d %0d", name,
+                    status[ECC_ST_VALID_BIT], status[ECC_ST_KIND_BIT], dut.shd_ecc_level,
+                    status[ECC_ST_ADDR_LSB+:16], uncorr, level, index));
+
+    // Through the registers once the status bus holds table 15
+    if (ECC_TABLES > ECC_TBL_CFG_SHADOW) begin
+      logic [31:0] value;
+      read_value(REG_ECC_BASE + 8 * ECC_TBL_CFG_SHADOW + REG_ECC_ADDR, value);
+      check(value == {1'b1, uncorr, 2'(level), 12'd0, 16'(index)},
+            $sformatf("%s: ECC_ADDR of table 15 0x%08h", name, value));
+    end
+  endtask
+
+  task automatic test_shadow_capture();
+    int group;
+    int queue;
+    int sub;
+    init_done = 1'b1;
+    set_delays(0, 4);
+    wait (dut.shd_init_done);
+    for (int round = 0; round < 3; round++) begin
+      group = $urandom_range(NUM_GROUPS - 1, 0);
+      queue = $urandom_range(level_limit(0) - 1, 0);
+      sub   = $urandom_range(level_limit(1) - 1, 0);
+
+      // Uncorrectable group word, then a corrected queue word: the group stays
+      clear_shadow_errors();
+      shadow_error(2, group, 1'b1);
+      check_capture("group uncorrectable first", 2, group, 1'b1);
+      shadow_error(0, queue, 1'b0);
+      check_capture("corrected queue second", 2, group, 1'b1);
+      run_command(1'b1, TBL_GROUP_SHADOW, group);
+
+      // Corrected queue word, then an uncorrectable group word replaces it
+      clear_shadow_errors();
+      shadow_error(0, queue, 1'b0);
+      check_capture("corrected queue first", 0, queue, 1'b0);
+      shadow_error(2, group, 1'b1);
+      check_capture("group uncorrectable second", 2, group, 1'b1);
+      run_command(1'b1, TBL_GROUP_SHADOW, group);
+
+      // Two corrected errors: the earlier one is kept, whatever its RAM
+      clear_shadow_errors();
+      shadow_error(1, sub, 1'b0);
+      repeat (2 * level_limit(1) + 8) @(negedge clk);
+      check_capture("corrected subscriber first", 1, sub, 1'b0);
+      shadow_error(0, queue, 1'b0);
+      check_capture("corrected queue after a subscriber", 1, sub, 1'b0);
+
+      // Uncorrectable queue word, then an uncorrectable group word
+      clear_shadow_errors();
+      shadow_error(0, queue, 1'b1);
+      check_capture("queue uncorrectable first", 0, queue, 1'b1);
+      shadow_error(2, group, 1'b1);
+      check_capture("group uncorrectable second", 0, queue, 1'b1);
+      run_command(1'b1, TBL_GROUP_SHADOW, group);
+      run_command(1'b1, TBL_QUEUE_SHADOW, queue);
+    end
+    clear_shadow_errors();
+    check(!dut.shd_ecc_status[ECC_ST_VALID_BIT], "capture survived the clear");
+  endtask
+
+  // ==========================================================================
+  // Test: commit written in the first cycle after reset
+  // ==========================================================================
+  // The shadow RAMs start from random contents in this test, so a commit that
+  // ran before the clear sweep would read a random word.
+  task automatic test_commit_init();
+    logic [1:0]  response;
+    logic [31:0] value;
+    int          level;
+    int          index;
+    for (int round = 0; round < 3; round++) begin
+      level = round;
+      index = $urandom_range(level_limit(level) - 1, 0);
+      set_delays(0, 4);
+      @(negedge clk);
+      rst_n     = 1'b0;
+      init_done = 1'b0;
+      bready    = 1'b0;
+      awvalid   = 1'b1;
+      awaddr    = 16'h00A0;
+      wvalid    = 1'b1;
+      wdata     = {14'd0, 2'(level), 16'(index)};
+      wstrb     = 4'hF;
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      #0;
+      model_reset();
+      clear_requests();
+      early_requests = 0;
+      check(awready && wready, "commit not taken in the first cycle after reset");
+      @(negedge clk);
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      commit_word = {14'd0, 2'(level), 16'(index)};
+      take_b(response);
+      check(response == OKAY, "first-cycle commit refused");
+      read_value(16'h00A4, value);
+      check(value[3:0] == 4'd1 && value[31:16] == 0,
+            $sformatf("SHD_STATUS 0x%08h while initialization runs", value));
+      wait (dut.shd_init_done);
+      repeat ($urandom_range(200, 20)) @(negedge clk);
+      read_value(16'h00A4, value);
+      check(value[3:0] == 4'd1, "commit applied before INIT_DONE");
+      check(early_requests == 0, "commit reached a unit during initialization");
+      init_done = 1'b1;
+      commits_applied++;
+      wait_commits();
+      check_commit(level, index);
+      read_check(16'h00A4);
+    end
+  endtask
+
+  // ==========================================================================
   // Test: register header against the RTL definitions
   // ==========================================================================
   import "DPI-C" function int unsigned etm_hdr_count();
@@ -1393,8 +2070,14 @@ module tb_etm_cfg;
         CODE_FRAC_W, RATE_BIAS, RECIP_BIAS, RATE_ZERO, RATE_UNLIMITED, RECIP_ZERO, RECIP_NEVER,
         BURST_FRAC_W, BURST_MAX, DEFAULT_MAX_LEN, NUM_PORTS, TBL_DATA_W / 32,
         TBL_QUEUE_DROPS, TBL_SUB_DROPS, TE_PACKETS_LSB, TE_BYTES_LSB, 1 << 9,
+        REG_SHD_COMMIT, REG_SHD_STATUS, TBL_QUEUE_SHADOW, TBL_SUB_SHADOW, TBL_GROUP_SHADOW,
+        SHD_LEVEL_LSB, 1 << SHD_FULL_BIT, 1 << SHD_REPEAT_BIT, SHD_APPLIED_LSB, SHD_QUEUE_DEPTH,
+        ECC_TBL_CFG_SHADOW,
         REG_ECC_BASE, REG_ECC_COUNT, REG_ECC_ADDR, ECC_TABLES, ECC_TBL_DSC_DATA, ECC_TBL_DSC_FREE,
-        ECC_TBL_DSC_FLINK, ECC_TBL_DSC_RLINK, ECC_TBL_QTB_DEPTH, ECC_TBL_QTB_HEAD, ECC_TBL_QTB_TAIL
+        ECC_TBL_DSC_FLINK, ECC_TBL_DSC_RLINK, ECC_TBL_QTB_DEPTH, ECC_TBL_QTB_HEAD, ECC_TBL_QTB_TAIL,
+        ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_QCFG, ECC_TBL_TOK_SSTATE, ECC_TBL_TOK_SCFG,
+        ECC_TBL_TOK_GSTATE, ECC_TBL_TOK_GCFG, ECC_TBL_SCH_APPEND, ECC_TBL_SCH_APPCPY,
+        REG_SHD_ERROR, 1 << SHD_ERROR_BIT, TBL_ECC_ERROR, ((1 << TBL_RESULT_W) - 1) << 1, 28
     };
     check(etm_hdr_count() == rtl_values.size(),
           $sformatf("header lists %0d values, RTL %0d", etm_hdr_count(), rtl_values.size()));
@@ -1443,6 +2126,11 @@ module tb_etm_cfg;
       event_queue.delete();
       test_ecc();
     end
+    if (name == "shadow" || name == "all") test_shadow();
+    if (name == "commit_wait" || name == "all") test_commit_wait();
+    if (name == "shadow_ecc" || name == "all") test_shadow_ecc();
+    if (name == "shadow_capture" || name == "all") test_shadow_capture();
+    if (name == "commit_init" || name == "all") test_commit_init();
     if (name == "reset" || name == "all") test_reset();
     if (name == "header" || name == "all") test_header();
 

@@ -25,6 +25,9 @@ module etm_whl_chk #(
     input logic               do_append,
     input logic               do_wake,
     input logic               do_eval,
+    input logic               do_drop,
+    input logic               do_unlink,
+    input logic               do_relink,
     input logic               entry_wr_en,
     input logic [NODE_W-1:0]  entry_wr_addr,
     input logic [ENTRY_W-1:0] entry_wr_data,
@@ -38,6 +41,7 @@ module etm_whl_chk #(
   localparam int LISTS = 1 << LIST_W;
 
   localparam logic [3:0] OP_INSERT   = 4'd1;
+  localparam logic [3:0] OP_UNLINK   = 4'd2;
   localparam logic [3:0] OP_RESULT   = 4'd3;
   localparam logic [3:0] OP_MOVE     = 4'd4;
   localparam logic [3:0] OP_DRAIN    = 4'd5;
@@ -128,7 +132,7 @@ module etm_whl_chk #(
           if (early(slot_of[exec_node])) begin
             $error("whl: node %0d drained before its slot", exec_node);
           end
-          where[exec_node] = do_wake ? AT_NONE : AT_EVAL;
+          where[exec_node] = (do_wake || do_drop) ? AT_NONE : AT_EVAL;
         end else begin
           if (list_of[exec_node] != move_list) begin
             $error("whl: node %0d migrated from list %0d, queued in %0d", exec_node, move_list,
@@ -165,12 +169,37 @@ module etm_whl_chk #(
         length[exec_detach_list] = 0;
       end
 
+      // Unlink takes a listed entry out of its list, and a relink gives an
+      // entry in the migration chain its new slot
+      if (do_unlink) begin
+        if (where[exec_node] != AT_LIST) begin
+          $error("whl: node %0d unlinked while not in a list", exec_node);
+        end else if (length[list_of[exec_node]] == 0) begin
+          $error("whl: node %0d unlinked from empty list %0d", exec_node, list_of[exec_node]);
+        end else begin
+          length[list_of[exec_node]]--;
+        end
+        where[exec_node] = AT_NONE;
+      end
+      if (do_relink) begin
+        if (where[exec_node] != AT_LIST || move_left == 0 || list_of[exec_node] != move_list) begin
+          $error("whl: node %0d relinked outside the migration chain", exec_node);
+        end
+        slot_of[exec_node] = exec_slot;
+      end
+      if ((do_unlink || do_relink) && exec_op != OP_UNLINK) begin
+        $error("whl: unlink outside its operation");
+      end
+
       // Results come back only for evaluated entries
       if (exec_op == OP_RESULT && where[exec_node] != AT_EVAL) begin
         $error("whl: result for node %0d, which is not being evaluated", exec_node);
       end
-      if (exec_op == OP_RESULT && do_wake) begin
+      if (exec_op == OP_RESULT && (do_wake || do_drop)) begin
         where[exec_node] = AT_NONE;
+      end
+      if (do_drop && (do_wake || do_eval || do_append)) begin
+        $error("whl: cancelled node %0d woken, evaluated or appended", exec_node);
       end
 
       // Each entry in at most one list
@@ -187,8 +216,8 @@ module etm_whl_chk #(
         length[exec_list]++;
       end
 
-      if (do_eval && exec_op != OP_DRAIN) begin
-        $error("whl: evaluation outside a drain");
+      if (do_eval && exec_op != OP_DRAIN && exec_op != OP_RESULT) begin
+        $error("whl: evaluation outside a drain or result");
       end
     end
 
@@ -196,9 +225,12 @@ module etm_whl_chk #(
       pending[entry_wr_addr] = entry_wr_data[PENDING_BIT];
     end
 
-    // A wake-up pushed before a notice of its node is not taken after the
-    // notice cycle
+    // A wake-up pushed before a notice of its node is not taken in or after
+    // the notice cycle
     if (rst_n) begin
+      if (wake_valid && wake_ready && notice_valid && notice_node == wake_node) begin
+        $error("whl: wake-up of node %0d taken in its notice cycle", wake_node);
+      end
       if (wake_valid && wake_ready && noticed_at[wake_node] > pushed_at[wake_node]) begin
         $error("whl: wake-up of node %0d pushed in cycle %0d taken after its notice in %0d",
                wake_node, pushed_at[wake_node], noticed_at[wake_node]);
@@ -242,6 +274,9 @@ bind etm_whl_lane etm_whl_chk #(
     .do_append       (do_append),
     .do_wake         (do_wake),
     .do_eval         (do_eval),
+    .do_drop         (do_drop),
+    .do_unlink       (do_unlink),
+    .do_relink       (relink_head || relink_prev),
     .entry_wr_en     (entry_wr_en),
     .entry_wr_addr   (entry_wr_addr),
     .entry_wr_data   (entry_wr_data),

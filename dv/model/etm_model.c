@@ -23,6 +23,9 @@
 #define MAX_BURST_BYTES 16744448LL
 #define TOKEN_FLOOR     (-(1LL << 32))   /* -2^24 bytes in 1/256 */
 #define PEAK_ALLOWANCE  9216LL
+/* Replacement of an uncorrectable bucket word: 20 decisions in flight at the
+   largest debit, the lowest bucket in operation, in 1/256 bytes */
+#define TOKEN_LOWEST    (-((20LL * (16383 + 127 + 255)) << 8))
 
 /* Releases within this many cycles of an enqueue may or may not have been
  * seen by admission, so a decision that depends on them is accepted either
@@ -58,9 +61,17 @@
 #define REG_TBL_INDEX    0x0084
 #define REG_TBL_STATUS   0x0088
 #define REG_TBL_DATA0    0x0090
+#define REG_SHD_COMMIT   0x00A0
+#define REG_SHD_STATUS   0x00A4
+#define REG_SHD_ERROR    0x00A8
 #define REG_PORT_BASE    0x0100
 #define REG_ECC_BASE     0x0200
-#define REG_ECC_END      0x0240
+#define REG_ECC_END      0x0280
+#define ECC_TABLES         16
+#define ECC_TBL_TOK_QSTATE 7
+#define ECC_TBL_TOK_GCFG   12
+#define ECC_TBL_SCH_APPEND 13
+#define ECC_TBL_SCH_APPCPY 14
 
 #define ETM_ID_VALUE     0x45544D10u
 
@@ -75,9 +86,19 @@
 #define TBL_BAD_INDEX    1
 #define TBL_NODE_BUSY    2
 #define TBL_BAD_TABLE    3
+#define TBL_ECC_ERROR    4
 
 #define TBL_QUEUE_STATS  6
 #define TBL_SUB_DROPS    9
+#define TBL_QUEUE_SHADOW 10
+#define TBL_GROUP_SHADOW 12
+
+/* Commit queue: depth, SHD_STATUS fields, commits remembered while waiting */
+#define SHD_DEPTH        8
+#define SHD_FULL         (1u << 8)
+#define SHD_REPEAT       (1u << 9)
+#define SHD_ERROR        (1u << 10)
+#define SHD_LIST         64
 #define STAT_TABLES      4
 
 /* Counter events are kept this long so that a table command can place the
@@ -114,6 +135,9 @@ typedef struct {
 
 typedef struct {
   uint32_t entry[4];      /* configuration entry as written */
+  uint32_t shadow[4];     /* shadow rate, burst and weight fields */
+  int      shadow_bad;    /* a test planted an uncorrectable error in the shadow word */
+  int      cutover;       /* open rate write, or -1 */
   int64_t  peak;          /* 1/256 bytes */
   int64_t  committed;
   int64_t  ts;
@@ -140,7 +164,29 @@ typedef struct {
   int64_t  picks;
   int64_t  committed_picks;
   int64_t  peak_excess;   /* largest overshoot beyond rate x T + burst */
+  int      closed_open;   /* closed by an error, picks on the old headroom */
+  int64_t  closed_first;  /* first release after the closure, -1 before it */
+  int64_t  bucket_release;       /* handshake of the latest release */
+  int64_t  before_high[2];       /* peak and committed refilled to it, before its debit */
+  int64_t  park_release[2][2];   /* latest release that may leave the bucket below zero */
+  int64_t  cancel_release[2][2]; /* latest release that leaves it at or above zero */
 } node_t;
+
+/* Faults that a test plants in a followed table, as the registers must show
+   them once every planted word has been read */
+typedef struct {
+  int followed;
+  int settled;
+  int corr;
+  int uncorr;
+  int uncorr_repeats;     /* a double-bit word stays and is found again */
+  int first_valid;
+  int first_uncorr;
+  int first_addr;
+  int first_known;
+  int singles;
+  int doubles;
+} ecc_ledger_t;
 
 typedef struct {
   int head;               /* oldest entry not yet released */
@@ -223,6 +269,7 @@ static struct {
   int      event_fuzzy;
   int      int_fuzzy;
   int      fault_planted;
+  ecc_ledger_t ecc[ECC_TABLES];
 
   /* tables */
   node_t  *nodes[NUM_LEVELS];
@@ -247,12 +294,26 @@ static struct {
 
   /* counter tables: sent and dropped, queue and subscriber */
   counter_t       *counters[STAT_TABLES];
+  counter_t       *counter_totals[STAT_TABLES];
   unsigned char   *counter_unknown[STAT_TABLES];
   counter_event_t *counter_log;
   int              counter_log_count;
   int              counter_log_size;
   int64_t          counter_log_latest;
   counter_read_t   counter_read;
+
+  /* shadow commits accepted and not yet applied, oldest first */
+  uint32_t shd_commit;
+  int      shd_level[SHD_LIST];
+  int      shd_index[SHD_LIST];
+  int      shd_count;
+  uint32_t shd_applied;
+  int      shd_repeat;
+  int      shd_repeat_unknown;
+  int      shd_error;
+  uint32_t shd_error_node;
+  int64_t  shd_event;
+  int64_t  shd_repeat_event;
 
   /* CTRL write taken but not yet answered */
   int      ctrl_pending;
@@ -276,6 +337,7 @@ static struct {
   int checks;
   int errors;
   int drops[16];
+  int drops_priority[16];
 } m;
 
 /* ----------------------------------------------------------------------------
@@ -420,11 +482,17 @@ static const uint32_t entry_mask[3][4] = {
     {0x00000003u, 0xFFFFFFFFu, 0x0FFF0FFFu, 0x000000FFu},
 };
 
+/* Fields held by the shadow tables */
+static const uint32_t shadow_mask[4] = {0x00000000u, 0xFFFFFFFFu, 0x0FFF0FFFu, 0x000000FFu};
+
 static void node_defaults(int level, node_t *n) {
   memset(n, 0, sizeof(*n));
   n->entry[1] = 0x0000FFFFu;
   n->entry[2] = 0x0FFF0FFFu;
   n->entry[3] = 1;
+  n->shadow[1] = n->entry[1];
+  n->shadow[2] = n->entry[2];
+  n->shadow[3] = 1;
   if (level == ETM_LEVEL_QUEUE) n->entry[0] = 0x80000000u | (uint32_t)m.descriptors;
   if (level == ETM_LEVEL_SUB) n->entry[3] |= (uint32_t)m.descriptors << 8;
   n->peak = MAX_BURST_BYTES << 8;
@@ -438,12 +506,21 @@ static void node_defaults(int level, node_t *n) {
   n->ts_alt = 0;
   n->headroom_since = -1;
   n->first_release = -1;
+  n->cutover = -1;
+  n->bucket_release = -1;
+  for (int i = 0; i < 4; i++) {
+    n->park_release[i / 2][i % 2] = -1;
+    n->cancel_release[i / 2][i % 2] = -1;
+  }
   for (int i = 0; i < RECENT_DEPTH; i++) n->recent_time[i] = -1000000;
   n->last_release = -1;
+  n->closed_open = 0;
+  n->closed_first = -1;
 }
 
 static int sub_of(int queue) { return queue / m.queues_per_sub; }
 static void counter_reset(void);
+static void cutover_reset(void);
 static int group_of_sub(int sub) { return m.nodes[ETM_LEVEL_SUB][sub].entry[0] & 0x1FF; }
 static int port_of_group(int group) {
   if (m.ctrl & 2) return 0;
@@ -456,6 +533,8 @@ static int sub_adjust(int sub) { return (int8_t)(m.nodes[ETM_LEVEL_SUB][sub].ent
  * ------------------------------------------------------------------------- */
 int etm_cfg_quantum(int port) { return (int)m.port_quantum[port]; }
 int etm_cfg_overhead(int port) { return (int)m.port_overhead[port]; }
+int etm_cfg_port_rate(int port) { return (int)m.port_rate[port]; }
+int etm_cfg_port_burst(int port) { return (int)m.port_burst[port]; }
 int etm_cfg_mode_100g(void) { return (int)((m.ctrl >> 1) & 1); }
 int etm_cfg_enabled(void) { return (int)(m.ctrl & 1); }
 
@@ -480,6 +559,7 @@ static void free_state(void) {
 void etm_model_reset(void) {
   int counts[NUM_LEVELS] = {m.queues, m.subscribers, NUM_GROUPS};
   free_state();
+  cutover_reset();
   for (int level = 0; level < NUM_LEVELS; level++) {
     m.node_count[level] = counts[level];
     m.nodes[level] = (node_t *)malloc(sizeof(node_t) * counts[level]);
@@ -538,9 +618,19 @@ void etm_model_reset(void) {
   m.event_fuzzy = 0;
   m.int_fuzzy = 0;
   m.fault_planted = 0;
+  memset(m.ecc, 0, sizeof(m.ecc));
   m.last_release_time = -1000000;
   m.last_enqueue_time = -1000000;
   m.ctrl_pending = 0;
+  m.shd_commit = 0;
+  m.shd_count = 0;
+  m.shd_applied = 0;
+  m.shd_repeat = 0;
+  m.shd_repeat_unknown = 0;
+  m.shd_error = 0;
+  m.shd_error_node = 0;
+  m.shd_event = -1000000;
+  m.shd_repeat_event = -1000000;
   counter_reset();
   disc_reset();
 }
@@ -553,6 +643,7 @@ int etm_model_init(int subscribers, int queues_per_sub, int descriptors) {
   m.checks = 0;
   m.errors = 0;
   memset(m.drops, 0, sizeof(m.drops));
+  memset(m.drops_priority, 0, sizeof(m.drops_priority));
   disc_init(subscribers, queues_per_sub);
   etm_model_reset();
   return 0;
@@ -578,13 +669,19 @@ void etm_model_sched_notice(int64_t now, int queue, int length) {
   disc_notice(now, queue, length);
 }
 
-void etm_model_sched_refill(int64_t now, int queue) { disc_refill(now, queue); }
+void etm_model_sched_refill(int64_t now, int chain, int start, int queue) {
+  disc_refill(now, chain, start, queue);
+}
+
+void etm_model_sched_sent(int64_t now, int chain) { disc_sent(now, chain); }
 
 void etm_model_sched_fill(int64_t now, int queue) { disc_fill(now, queue); }
 
-void etm_model_sched_release(int64_t now, int tag, int port, int prio) {
-  disc_release(now, tag, port, prio);
+void etm_model_sched_release(int64_t now, int tag, int port, int prio, int debit) {
+  disc_release(now, tag, port, prio, debit);
 }
+
+void etm_model_sched_budget(int64_t now, int port, int64_t ahead) { disc_budget(now, port, ahead); }
 
 void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t queue_committed,
                               int64_t sub_peak, int64_t sub_committed, int64_t group_peak,
@@ -606,10 +703,8 @@ void etm_model_sched_table(int64_t now, int busy, int table, int write, int inde
 
 void etm_model_sched_append(int64_t now, int bits, int sub) { disc_append(now, bits, sub); }
 
-/* Outside the discipline tests a wrong choice is counted and reported but
-   fails nothing, because the mirror of the cache refill and of the wake-up
-   timing does not match the design yet (see the known issues). */
-static int disc_strict = 0;
+/* A wrong choice fails every test unless a test turns the check off */
+static int disc_strict = 1;
 
 void etm_model_discipline_strict(int on) { disc_strict = on; }
 
@@ -630,6 +725,9 @@ int etm_model_checks(void) { return m.checks; }
 int etm_model_last_debit(void) { return m.last_debit; }
 int etm_model_errors(void) { return m.errors; }
 int etm_model_drops(int reason) { return reason >= 0 && reason < 16 ? m.drops[reason] : 0; }
+int etm_model_drops_priority(int reason) {
+  return reason >= 0 && reason < 16 ? m.drops_priority[reason] : 0;
+}
 
 /* ----------------------------------------------------------------------------
  * Admission
@@ -718,8 +816,11 @@ static void counter_add(int table, int queue, int bytes, int64_t time) {
   int ids[2] = {queue, sub_of(queue)};
   for (int i = 0; i < 2; i++) {
     counter_t *c = &m.counters[table + i][ids[i]];
+    counter_t *total = &m.counter_totals[table + i][ids[i]];
     c->packets++;
     c->bytes += (uint64_t)bytes;
+    total->packets++;
+    total->bytes += (uint64_t)bytes;
     counter_log_push(table + i, ids[i], bytes, time);
   }
 }
@@ -728,8 +829,10 @@ static void counter_reset(void) {
   int counts[STAT_TABLES] = {m.queues, m.subscribers, m.queues, m.subscribers};
   for (int t = 0; t < STAT_TABLES; t++) {
     free(m.counters[t]);
+    free(m.counter_totals[t]);
     free(m.counter_unknown[t]);
     m.counters[t] = (counter_t *)calloc(counts[t], sizeof(counter_t));
+    m.counter_totals[t] = (counter_t *)calloc(counts[t], sizeof(counter_t));
     m.counter_unknown[t] = (unsigned char *)calloc(counts[t], 1);
   }
   m.counter_log_count = 0;
@@ -838,6 +941,7 @@ static void record_drop(desc_t *d, int reason) {
   d->state = D_DROPPED;
   d->reason = reason;
   m.drops[reason]++;
+  if (d->queue < m.queues && is_priority(d->queue)) m.drops_priority[reason]++;
   if (reason == ETM_DROP_INVALID_QUEUE) m.drop_invalid++;
   else counter_add(2, d->queue, d->length, d->t_enqueue);
   push_event(d->queue, reason, d->color);
@@ -1032,31 +1136,165 @@ static uint32_t field(int64_t low, int64_t high, int lsb, int width) {
   return (uint32_t)(value & ((1ULL << width) - 1));
 }
 
-/* Largest and smallest value over the two scenarios of a node */
+/* ----------------------------------------------------------------------------
+ * Cut-over of a rate write
+ * ------------------------------------------------------------------------- */
+#define CUTOVERS          8
+#define CUTOVER_RELEASES  256
+
+/* A configuration write or a commit switches a node's codes at one cycle a
+ * of its window. Every release with its handshake before a uses the old
+ * codes, the write then refills to a at the old rates and caps at the new
+ * bursts, and every later release uses the new codes. The model runs every
+ * a of the window from both scenarios held at the opening, because the
+ * bucket is not monotonic in a once a cap is involved. */
+typedef struct {
+  int      used, waiting, table, level, index;
+  int64_t  start;
+  uint32_t old_entry[4], new_entry[4];
+  int64_t  peak[2], committed[2], ts[2];
+  int      count;
+  int64_t  time[CUTOVER_RELEASES];
+  int      debit[CUTOVER_RELEASES];
+  int      committed_flag[CUTOVER_RELEASES];
+} cutover_t;
+
+static cutover_t cutovers[CUTOVERS];
+
+static void cutover_reset(void) { memset(cutovers, 0, sizeof(cutovers)); }
+
+static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int64_t ts,
+                             int debit, int committed, int64_t now);
+
+/* Buckets at time until with the cut-over at a, or never when a < 0. Every
+ * release of the window is taken, as the node's own buckets take every
+ * release seen so far even when asked for an earlier cycle. */
+static void cutover_path(const cutover_t *w, int scenario, int64_t a, int64_t until,
+                         int after_release, int64_t *peak, int64_t *committed) {
+  node_t  codes;
+  int64_t p = w->peak[scenario], c = w->committed[scenario], ts = w->ts[scenario];
+  int     switched = 0;
+  memcpy(codes.entry, w->old_entry, sizeof(codes.entry));
+  for (int i = 0; i <= w->count; i++) {
+    int64_t next = i < w->count ? w->time[i] : until;
+    if (!switched && a >= 0 && a <= next) {
+      p = refill(p, peak_burst(&codes), peak_rate(&codes), a - ts);
+      c = refill(c, committed_burst(&codes), committed_rate(&codes), a - ts);
+      memcpy(codes.entry, w->new_entry, sizeof(codes.entry));
+      if (p > peak_burst(&codes)) p = peak_burst(&codes);
+      if (c > committed_burst(&codes)) c = committed_burst(&codes);
+      ts = a;
+      switched = 1;
+    }
+    if (i == w->count) break;
+    scenario_release(&codes, &p, &c, ts, w->debit[i], w->committed_flag[i], w->time[i]);
+    ts = w->time[i];
+  }
+  if (after_release && until == ts) {
+    *peak = p;
+    *committed = c;
+    return;
+  }
+  *peak = refill(p, peak_burst(&codes), peak_rate(&codes), until - ts);
+  *committed = refill(c, committed_burst(&codes), committed_rate(&codes), until - ts);
+}
+
+/* Smallest and largest bucket at time until over every cut-over up to
+ * last, and over no cut-over yet when pending is set */
+static void cutover_range(const cutover_t *w, int64_t until, int64_t last, int pending,
+                          int after_release, int64_t low[2], int64_t high[2]) {
+  low[0] = low[1] = INT64_MAX;
+  high[0] = high[1] = INT64_MIN;
+  for (int scenario = 0; scenario < 2; scenario++) {
+    for (int64_t a = pending ? -1 : w->start; a <= last; a = a < 0 ? w->start : a + 1) {
+      int64_t value[2];
+      cutover_path(w, scenario, a, until, after_release, &value[0], &value[1]);
+      for (int k = 0; k < 2; k++) {
+        if (value[k] < low[k]) low[k] = value[k];
+        if (value[k] > high[k]) high[k] = value[k];
+      }
+    }
+  }
+}
+
+/* Buckets refilled to now. Just after a release at now they are taken as
+ * the release left them, since an unlimited rate would refill them to the
+ * burst again. */
+static void node_range(const node_t *n, int64_t now, int after_release, int64_t low[2],
+                       int64_t high[2]) {
+  int64_t a, b;
+  if (n->cutover >= 0) {
+    const cutover_t *w = &cutovers[n->cutover];
+    cutover_range(w, now, now, 1, after_release, low, high);
+    return;
+  }
+  if (!after_release) {
+    a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
+    b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
+    low[0] = a < b ? a : b;
+    high[0] = a < b ? b : a;
+    a = refill(n->committed, committed_burst(n), committed_rate(n), now - n->ts);
+    b = refill(n->committed_alt, committed_burst(n), committed_rate(n), now - n->ts_alt);
+    low[1] = a < b ? a : b;
+    high[1] = a < b ? b : a;
+    return;
+  }
+  a = now > n->ts ? refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts) : n->peak;
+  b = now > n->ts_alt ? refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt)
+                      : n->peak_alt;
+  low[0] = a < b ? a : b;
+  high[0] = a < b ? b : a;
+  a = now > n->ts ? refill(n->committed, committed_burst(n), committed_rate(n), now - n->ts)
+                  : n->committed;
+  b = now > n->ts_alt
+          ? refill(n->committed_alt, committed_burst(n), committed_rate(n), now - n->ts_alt)
+          : n->committed_alt;
+  low[1] = a < b ? a : b;
+  high[1] = a < b ? b : a;
+}
+
+/* Largest and smallest value over every scenario of a node */
 static int64_t peak_now(const node_t *n, int64_t now) {
-  int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
-  int64_t b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
-  return a > b ? a : b;
+  int64_t low[2], high[2];
+  node_range(n, now, 0, low, high);
+  return high[0];
 }
 
 static int64_t peak_low(const node_t *n, int64_t now) {
-  int64_t a = refill(n->peak, peak_burst(n), peak_rate(n), now - n->ts);
-  int64_t b = refill(n->peak_alt, peak_burst(n), peak_rate(n), now - n->ts_alt);
-  return a < b ? a : b;
+  int64_t low[2], high[2];
+  node_range(n, now, 0, low, high);
+  return low[0];
 }
 
 static int64_t committed_now(const node_t *n, int64_t now) {
-  int64_t a = refill(n->committed, committed_burst(n), committed_rate(n), now - n->ts);
-  int64_t b = refill(n->committed_alt, committed_burst(n), committed_rate(n), now - n->ts_alt);
-  return a > b ? a : b;
+  int64_t low[2], high[2];
+  node_range(n, now, 0, low, high);
+  return high[1];
 }
 
-/* Largest bucket value at a wake-up, whole bytes, for the wake-up check */
+/* Largest bucket value at a wake-up, whole bytes, for the wake-up check. A
+ * release whose handshake is in the wake-up's own cycle can be missing from
+ * the wake-up, so the bucket before its debit is taken. */
 int64_t etm_bucket_high(int level, int index, int committed, int64_t now) {
   const node_t *n;
   if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return 0;
   n = &m.nodes[level][index];
+  if (n->bucket_release == now) return n->before_high[committed ? 1 : 0] >> 8;
   return (committed ? committed_now(n, now) : peak_now(n, now)) >> 8;
+}
+
+/* A wake-up of a kind taken in cycle w needs a release before w that may
+ * have left that bucket below zero, and no later release before w that left
+ * it at or above zero, because such a release cancels the older wake-ups.
+ * Gives 1 when allowed, 0 when cancelled, -1 with no release to judge by. */
+int etm_bucket_wake_allowed(int level, int index, int committed, int64_t now) {
+  const node_t *n;
+  int           set, kind = committed ? 1 : 0;
+  if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return -1;
+  n = &m.nodes[level][index];
+  set = n->bucket_release == now ? 1 : 0;
+  if (n->park_release[set][kind] < 0 && n->cancel_release[set][kind] < 0) return -1;
+  return n->park_release[set][kind] > n->cancel_release[set][kind];
 }
 
 static int debit_of(int queue, int length, int port) {
@@ -1385,6 +1623,22 @@ static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int6
 }
 
 static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
+  int64_t low[2], high[2];
+  node_range(n, now, 0, low, high);
+  n->before_high[0] = high[0];
+  n->before_high[1] = high[1];
+  n->bucket_release = now;
+  if (n->cutover >= 0) {
+    cutover_t *w = &cutovers[n->cutover];
+    if (w->count == CUTOVER_RELEASES) {
+      fail(now, "more than %d releases inside one rate write", CUTOVER_RELEASES);
+    } else {
+      w->time[w->count] = now;
+      w->debit[w->count] = debit;
+      w->committed_flag[w->count] = committed;
+      w->count++;
+    }
+  }
   scenario_release(n, &n->peak, &n->committed, n->ts, debit, committed, now);
   scenario_release(n, &n->peak_alt, &n->committed_alt, n->ts_alt, debit, committed, now);
   n->ts = now;
@@ -1393,6 +1647,13 @@ static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
   if (n->headroom_since < 0) n->headroom_since = now;
   n->peak_exact = n->peak == n->peak_alt;
   n->committed_exact = n->committed == n->committed_alt;
+  node_range(n, now, 1, low, high);
+  for (int kind = 0; kind < 2; kind++) {
+    n->park_release[1][kind] = n->park_release[0][kind];
+    n->cancel_release[1][kind] = n->cancel_release[0][kind];
+    if (low[kind] < 0) n->park_release[0][kind] = now;
+    else n->cancel_release[0][kind] = now;
+  }
   if (committed) {
     n->recent_time[n->recent_pos] = now;
     n->recent_debit[n->recent_pos] = debit;
@@ -1400,17 +1661,42 @@ static void bucket_release(node_t *n, int debit, int committed, int64_t now) {
   }
 }
 
-/* Whole bytes rounded down, over both scenarios of a write */
-static void release_headroom(const node_t *n, int level, disc_headroom_t *h) {
-  int64_t plo = n->peak < n->peak_alt ? n->peak : n->peak_alt;
-  int64_t phi = n->peak < n->peak_alt ? n->peak_alt : n->peak;
-  int64_t clo = n->committed < n->committed_alt ? n->committed : n->committed_alt;
-  int64_t chi = n->committed < n->committed_alt ? n->committed_alt : n->committed;
+/* Whole bytes rounded down, over every scenario of a write */
+static void release_headroom(const node_t *n, int level, int64_t now, disc_headroom_t *h) {
+  int64_t low[2], high[2];
+  int64_t plo, phi, clo, chi;
   int     committed_zero = ((committed_rate(n) >> 11) & 0x1F) == 0;
+  int     either_zero = committed_zero;
+  node_range(n, now, 1, low, high);
+  plo = low[0];
+  phi = high[0];
+  clo = low[1];
+  chi = high[1];
+
+  /* Inside a rate write either code can hold */
+  if (n->cutover >= 0) {
+    int new_zero = ((cutovers[n->cutover].new_entry[1] >> 27) & 0x1F) == 0;
+    either_zero = committed_zero || new_zero;
+    committed_zero = committed_zero && new_zero;
+  }
+  /* Between two scenarios the design truncates its refill at a cycle in
+     between, which can land one fraction step outside either of them */
+  if (plo != phi) {
+    plo -= 2;
+    phi += 2;
+  }
+  if (clo != chi) {
+    clo -= 2;
+    chi += 2;
+  }
   h->low[2 * level] = plo >> 8;
   h->high[2 * level] = phi >> 8;
   h->low[2 * level + 1] = committed_zero ? -1 : clo >> 8;
   h->high[2 * level + 1] = committed_zero ? -1 : chi >> 8;
+  if (either_zero && !committed_zero) {
+    if (h->low[2 * level + 1] > -1) h->low[2 * level + 1] = -1;
+    if (h->high[2 * level + 1] < -1) h->high[2 * level + 1] = -1;
+  }
 }
 
 /* Output in any window stays within rate x T + burst + one packet */
@@ -1513,7 +1799,13 @@ int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enq
   for (int level = 0; level < NUM_LEVELS; level++) {
     node_t *n = &m.nodes[level][ids[level]];
     bucket_release(n, d->dec_debit, (d->dec_cflag >> level) & 1, now);
-    bound_release(n, level, ids[level], d->dec_debit, now);
+    if (n->closed_open && n->closed_first < 0) n->closed_first = now;
+    if (n->closed_open && d->t_pick < n->closed_first) {
+      n->bound_valid = 0;
+    } else {
+      n->closed_open = 0;
+      bound_release(n, level, ids[level], d->dec_debit, now);
+    }
     n->pending_debit -= d->dec_debit;
     n->pending_count--;
     if (n->packets == 0) {
@@ -1531,7 +1823,7 @@ int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enq
   {
     disc_headroom_t headroom;
     for (int level = 0; level < NUM_LEVELS; level++)
-      release_headroom(&m.nodes[level][ids[level]], level, &headroom);
+      release_headroom(&m.nodes[level][ids[level]], level, now, &headroom);
     disc_release_result(&headroom);
   }
 
@@ -1568,35 +1860,110 @@ static int node_busy(int level, int index, int64_t now) {
   return 0;
 }
 
-/* Bucket state after a configuration write, applied at an unknown cycle
- * between the request and the response: the first scenario applies it at
- * the request, the second at the response. */
 static int settled(int64_t value, int64_t burst, uint32_t code) {
   uint32_t exponent = (code >> 11) & 0x1F;
   return value >= burst || exponent == 0 || exponent == 31;
 }
 
-static void config_buckets(node_t *n, const uint32_t *old_entry, int64_t start, int64_t end) {
-  int64_t pburst = peak_burst(n), cburst = committed_burst(n);
-  node_t  old = *n;
-  int64_t p_early, p_late, c_early, c_late;
-  memcpy(old.entry, old_entry, sizeof(old.entry));
-  p_early = refill(old.peak, peak_burst(&old), peak_rate(&old), start - old.ts);
-  c_early = refill(old.committed, committed_burst(&old), committed_rate(&old), start - old.ts);
-  p_late = refill(old.peak_alt, peak_burst(&old), peak_rate(&old), end - old.ts_alt);
-  c_late = refill(old.committed_alt, committed_burst(&old), committed_rate(&old), end - old.ts_alt);
-  n->peak = p_early < pburst ? p_early : pburst;
-  n->committed = c_early < cburst ? c_early : cburst;
-  n->peak_alt = p_late < pburst ? p_late : pburst;
-  n->committed_alt = c_late < cburst ? c_late : cburst;
-  n->ts = start;
-  n->ts_alt = end;
+static void cutover_start(node_t *n, cutover_t *w, int64_t start) {
+  w->waiting = 0;
+  w->start = start;
+  w->count = 0;
+  memcpy(w->old_entry, n->entry, sizeof(w->old_entry));
+  w->peak[0] = n->peak;
+  w->committed[0] = n->committed;
+  w->ts[0] = n->ts;
+  w->peak[1] = n->peak_alt;
+  w->committed[1] = n->committed_alt;
+  w->ts[1] = n->ts_alt;
+  n->peak_exact = 0;
+  n->committed_exact = 0;
   n->ts_known = 0;
-  n->peak_exact = n->peak == n->peak_alt && settled(n->peak, pburst, peak_rate(n));
-  n->committed_exact =
-      n->committed == n->committed_alt && settled(n->committed, cburst, committed_rate(n));
-  n->bound_valid = 0;
-  n->headroom_since = -1;
+}
+
+/* Opens the window of a rate write at its start. The node keeps the old
+ * codes, and its own buckets follow the write not yet applied. A write that
+ * meets an open one on the same node waits behind it, because commits and
+ * table commands are applied in handshake order. */
+static void cutover_open(int level, int index, const uint32_t *new_entry, int table,
+                         int64_t start) {
+  node_t    *n = &m.nodes[level][index];
+  cutover_t *w = NULL;
+  int        slot = -1;
+  for (int i = 0; i < CUTOVERS && slot < 0; i++)
+    if (!cutovers[i].used) slot = i;
+  if (slot < 0) {
+    fail(start, "more than %d rate writes open", CUTOVERS);
+    return;
+  }
+  w = &cutovers[slot];
+  w->used = 1;
+  w->table = table;
+  w->level = level;
+  w->index = index;
+  memcpy(w->new_entry, new_entry, sizeof(w->new_entry));
+  if (n->cutover >= 0) {
+    w->waiting = 1;
+    return;
+  }
+  n->cutover = slot;
+  cutover_start(n, w, start);
+}
+
+/* Closes the window at its end. An applied write leaves the smallest and
+ * the largest bucket over every cut-over cycle as the node's two scenarios,
+ * which later refills and debits keep in order. */
+static void cutover_close(node_t *n, int table, int64_t end, int applied) {
+  cutover_t *w;
+  int64_t    low[2], high[2];
+  if (n->cutover < 0 || cutovers[n->cutover].table != table) return;
+  w = &cutovers[n->cutover];
+  n->cutover = -1;
+  w->used = 0;
+  if (!applied) {
+    n->peak_exact = n->peak == n->peak_alt;
+    n->committed_exact = n->committed == n->committed_alt;
+  } else {
+    cutover_range(w, end, end, 0, 0, low, high);
+    memcpy(n->entry, w->new_entry, sizeof(n->entry));
+    n->peak = low[0];
+    n->peak_alt = high[0];
+    n->committed = low[1];
+    n->committed_alt = high[1];
+    n->ts = end;
+    n->ts_alt = end;
+    n->ts_known = 0;
+    n->peak_exact = n->peak == n->peak_alt && settled(n->peak, peak_burst(n), peak_rate(n));
+    n->committed_exact = n->committed == n->committed_alt &&
+                         settled(n->committed, committed_burst(n), committed_rate(n));
+    n->bound_valid = 0;
+    n->headroom_since = -1;
+  }
+
+  /* A write waiting on the node opens now */
+  for (int i = 0; i < CUTOVERS; i++) {
+    cutover_t *next = &cutovers[i];
+    if (!next->used || !next->waiting || &m.nodes[next->level][next->index] != n) continue;
+    n->cutover = i;
+    cutover_start(n, next, end);
+    break;
+  }
+}
+
+/* Rate or burst fields of a table write, seen at its handshake */
+static void cutover_accept(uint32_t command, int64_t start) {
+  int      table = command & 0xF;
+  int      index = m.tbl_index & 0xFFFF;
+  int      level = table % 3;
+  node_t  *n;
+  uint32_t masked[4];
+  if (!((command >> 8) & 1) || table >= 3 || index >= m.node_count[level]) return;
+  n = &m.nodes[level][index];
+  for (int i = 0; i < 4; i++) masked[i] = m.tbl_data[i] & entry_mask[level][i];
+  if (masked[1] == n->entry[1] && masked[2] == n->entry[2]) return;
+  masked[0] = n->entry[0];
+  masked[3] = n->entry[3];
+  cutover_open(level, index, masked, 1, start);
 }
 
 static int table_command(uint32_t command, int64_t start, int64_t end, int *either) {
@@ -1608,7 +1975,21 @@ static int table_command(uint32_t command, int64_t start, int64_t end, int *eith
   uint32_t masked[4];
   *either = 0;
   counter_read_close();
-  if (table > TBL_SUB_DROPS || (write && table >= 3)) return TBL_BAD_TABLE;
+  if (table > TBL_GROUP_SHADOW || (write && table >= 3 && table < TBL_QUEUE_SHADOW))
+    return TBL_BAD_TABLE;
+  if (table >= TBL_QUEUE_SHADOW) {
+    level = table - TBL_QUEUE_SHADOW;
+    if (index >= m.node_count[level]) return TBL_BAD_INDEX;
+    if (!write) {
+      /* The word is returned as stored, which the model does not follow */
+      for (int i = 0; i < 4; i++) {
+        m.tbl_data[i] = m.nodes[level][index].shadow[i];
+        m.tbl_data_mask[i] = m.nodes[level][index].shadow_bad ? 0 : 0xFFFFFFFFu;
+      }
+      if (m.nodes[level][index].shadow_bad) return TBL_ECC_ERROR;
+    }
+    return TBL_OK;
+  }
   if (table >= TBL_QUEUE_STATS) {
     table -= TBL_QUEUE_STATS;
     if (index >= m.node_count[counter_level(table)]) return TBL_BAD_INDEX;
@@ -1655,14 +2036,136 @@ static int table_command(uint32_t command, int64_t start, int64_t end, int *eith
   return TBL_OK;
 }
 
+/* A write of a configuration table is copied into its shadow entry */
 static void table_apply(uint32_t command, int64_t start, int64_t end) {
-  int      level = (command & 0xF) % 3;
+  int      table = command & 0xF;
+  int      level = table >= TBL_QUEUE_SHADOW ? table - TBL_QUEUE_SHADOW : table % 3;
   int      index = m.tbl_index & 0xFFFF;
   node_t  *n = &m.nodes[level][index];
-  uint32_t old[4];
-  memcpy(old, n->entry, sizeof(old));
-  for (int i = 0; i < 4; i++) n->entry[i] = m.tbl_data[i] & entry_mask[level][i];
-  if (old[1] != n->entry[1] || old[2] != n->entry[2]) config_buckets(n, old, start, end);
+  uint32_t entry[4];
+  for (int i = 0; i < 4; i++) n->shadow[i] = m.tbl_data[i] & shadow_mask[i];
+  n->shadow_bad = 0;
+  if (table >= TBL_QUEUE_SHADOW) return;
+  for (int i = 0; i < 4; i++) entry[i] = m.tbl_data[i] & entry_mask[level][i];
+
+  /* A write given to the model at its response only, as the model's own
+     test does, opens its window here, with no release inside it */
+  if ((entry[1] != n->entry[1] || entry[2] != n->entry[2]) && n->cutover < 0)
+    cutover_open(level, index, entry, 1, start);
+  cutover_close(n, 1, end, 1);
+  memcpy(n->entry, entry, sizeof(entry));
+}
+
+/* ----------------------------------------------------------------------------
+ * Shadow commits
+ * ------------------------------------------------------------------------- */
+static int commit_valid(uint32_t word) {
+  int level = (word >> 16) & 3;
+  int index = word & 0xFFFF;
+  return level < NUM_LEVELS && index < m.node_count[level];
+}
+
+/* A commit is queued in the cycle after its handshake, unless the queue is full */
+static void commit_accept(uint32_t word, int64_t now) {
+  int level = (word >> 16) & 3;
+  int index = word & 0xFFFF;
+  if (!commit_valid(word)) return;
+  if (m.shd_count == SHD_LIST) {
+    fail(now, "more than %d commits outstanding", SHD_LIST);
+    return;
+  }
+  for (int i = 0; i < m.shd_count; i++) {
+    if (m.shd_level[i] == level && m.shd_index[i] == index) {
+      m.shd_repeat = 1;
+      m.shd_repeat_event = now;
+    }
+  }
+  /* A commit that waits for room meets the queue as it is when room frees,
+     so REPEAT is left unchecked until the next clear */
+  if (m.shd_count >= SHD_DEPTH) m.shd_repeat_unknown = 1;
+  m.shd_level[m.shd_count] = level;
+  m.shd_index[m.shd_count] = index;
+  m.shd_count++;
+  m.shd_event = now;
+}
+
+/* A test planted an uncorrectable error in a node's shadow word */
+void etm_model_shadow_fault(int level, int index) {
+  m.nodes[level][index].shadow_bad = 1;
+}
+
+/* The shadow read of the oldest commit has ended. A commit of a word with an
+ * uncorrectable error writes nothing, counts as applied and raises ERROR. */
+int etm_model_commit_read(int64_t end, int level, int index) {
+  int errors = 0;
+  evaluate_until(end, end);
+  if (m.shd_count == 0) return fail(end, "shadow read of level %d node %d without a commit", level, index);
+  errors += check(end, m.shd_level[0] == level && m.shd_index[0] == index,
+                  "shadow read of level %d node %d, expected level %d node %d", level, index,
+                  m.shd_level[0], m.shd_index[0]);
+  level = m.shd_level[0];
+  index = m.shd_index[0];
+  if (!m.nodes[level][index].shadow_bad) return errors;
+  if (!m.shd_error) m.shd_error_node = ((uint32_t)level << 16) | (uint32_t)index;
+  m.shd_error = 1;
+  for (int i = 1; i < m.shd_count; i++) {
+    m.shd_level[i - 1] = m.shd_level[i];
+    m.shd_index[i - 1] = m.shd_index[i];
+  }
+  m.shd_count--;
+  m.shd_applied = (m.shd_applied + 1) & 0xFFFF;
+  m.shd_event = end;
+  return errors;
+}
+
+/* The write of a commit opens at its token engine request and closes at the
+ * end of the command, and the buckets take the new codes at one cycle of
+ * that window (a cut-over, above). */
+int etm_model_commit_open(int64_t start, int level, int index) {
+  node_t  *n;
+  uint32_t entry[4];
+  int      errors = 0;
+  evaluate_until(start, start);
+  if (m.shd_count == 0) return fail(start, "commit of level %d node %d was never accepted", level, index);
+  errors += check(start, m.shd_level[0] == level && m.shd_index[0] == index,
+                  "commit of level %d node %d applied, expected level %d node %d", level, index,
+                  m.shd_level[0], m.shd_index[0]);
+  level = m.shd_level[0];
+  index = m.shd_index[0];
+  n = &m.nodes[level][index];
+  errors += check(start, !n->shadow_bad,
+                  "commit of level %d node %d wrote a shadow word with an uncorrectable error",
+                  level, index);
+  for (int i = 0; i < 4; i++) entry[i] = (n->entry[i] & ~shadow_mask[i]) | n->shadow[i];
+  cutover_open(level, index, entry, 0, start);
+  n->entry[3] = entry[3];
+  n->bound_valid = 0;
+  n->headroom_since = -1;
+  return errors;
+}
+
+int etm_model_commit(int64_t start, int64_t end, int level, int index) {
+  node_t  *n;
+  uint32_t entry[4];
+  (void)start;
+  evaluate_until(end, end);
+  m.shd_event = end;
+  if (m.shd_count == 0) return fail(end, "commit of level %d node %d closed but never opened", level, index);
+  level = m.shd_level[0];
+  index = m.shd_index[0];
+  for (int i = 1; i < m.shd_count; i++) {
+    m.shd_level[i - 1] = m.shd_level[i];
+    m.shd_index[i - 1] = m.shd_index[i];
+  }
+  m.shd_count--;
+  m.shd_applied = (m.shd_applied + 1) & 0xFFFF;
+  n = &m.nodes[level][index];
+  if (n->cutover < 0 || cutovers[n->cutover].table)
+    return fail(end, "commit of level %d node %d closed but never opened", level, index);
+  memcpy(entry, cutovers[n->cutover].new_entry, sizeof(entry));
+  cutover_close(n, 0, end, 1);
+  memcpy(n->entry, entry, sizeof(entry));
+  return 0;
 }
 
 static uint32_t merge(uint32_t old, uint32_t data, int strb) {
@@ -1690,11 +2193,126 @@ static int ecc_register(int addr) {
   return addr >= REG_ECC_BASE && addr < REG_ECC_END && (addr & 3) == 0;
 }
 
+/* A planted fault of a followed table. A single-bit word is corrected and
+   written back at its first read, so it is counted once. A double-bit word
+   of a token table is replaced at its first read and counted once, and a
+   configuration word becomes closed. One of the scheduler's append tables
+   is fatal at an owner read and is found again by every scrub pass. The
+   captured address is known when the order of discovery does not matter. */
+void etm_model_ecc_plant(int table, int addr, int flips) {
+  ecc_ledger_t *e = &m.ecc[table];
+  e->followed = 1;
+  e->settled = 0;
+  if (flips == 1) {
+    e->corr++;
+    e->singles++;
+    if (!e->first_uncorr) {
+      e->first_valid = 1;
+      e->first_addr = addr;
+      e->first_known = e->singles == 1;
+    }
+  } else {
+    e->uncorr++;
+    e->doubles++;
+    e->uncorr_repeats = table >= ECC_TBL_SCH_APPEND;
+    e->first_valid = 1;
+    e->first_uncorr = 1;
+    e->first_addr = addr;
+    e->first_known = e->doubles == 1;
+    if (table >= ECC_TBL_TOK_QSTATE && table <= ECC_TBL_TOK_GCFG &&
+        ((table - ECC_TBL_TOK_QSTATE) & 1)) {
+      node_t *n = &m.nodes[(table - ECC_TBL_TOK_QSTATE) >> 1][addr];
+      n->entry[1] = 0;
+      n->entry[2] &= ~0x0FFF0FFFu;
+      /* The scheduler keeps the old headroom until the node's next release,
+         so picks are checked again only after that release, and decisions
+         picked before it are not held to the closed codes */
+      n->headroom_since = -1;
+      n->closed_open = 1;
+      n->closed_first = -1;
+    }
+  }
+}
+
+/* An uncorrectable bucket word of a node was replaced by a lane operation
+   between two cycles. Both scenarios take the lowest bucket, one stamped at
+   each end, so every check in between accepts either stamp. */
+void etm_model_tok_replaced(int level, int index, int64_t earliest, int64_t latest) {
+  node_t *n;
+  if (level < 0 || level >= NUM_LEVELS || index < 0 || index >= m.node_count[level]) return;
+  n = &m.nodes[level][index];
+  n->peak = TOKEN_LOWEST;
+  n->committed = TOKEN_LOWEST;
+  n->peak_alt = TOKEN_LOWEST;
+  n->committed_alt = TOKEN_LOWEST;
+  n->ts = earliest;
+  n->ts_alt = latest;
+  n->ts_known = earliest == latest;
+  n->peak_exact = 1;
+  n->committed_exact = 1;
+
+  /* An open cut-over starts again from the replaced word, because its own
+     copies of the buckets are what the checks read until it closes */
+  if (n->cutover >= 0) {
+    cutover_t *w = &cutovers[n->cutover];
+    w->peak[0] = w->peak[1] = TOKEN_LOWEST;
+    w->committed[0] = w->committed[1] = TOKEN_LOWEST;
+    w->ts[0] = earliest;
+    w->ts[1] = latest;
+    w->count = 0;
+  }
+}
+
+int64_t etm_model_token_lowest(void) { return TOKEN_LOWEST; }
+
+/* The test has waited longer than a scrub pass since its last plant */
+void etm_model_ecc_settled(int table) { m.ecc[table].settled = 1; }
+
+int etm_model_ecc_fatal(void) {
+  return m.ecc[ECC_TBL_SCH_APPEND].doubles + m.ecc[ECC_TBL_SCH_APPCPY].doubles > 0;
+}
+
+/* Predicted COUNT and ADDR words and the bits that are known */
+static void ecc_expect(int addr, uint32_t *expect, uint32_t *mask) {
+  ecc_ledger_t *e = &m.ecc[(addr - REG_ECC_BASE) >> 3];
+  *expect = 0;
+  *mask = 0xFFFFFFFFu;
+  if (!e->followed) {
+    if (m.fault_planted) *mask = 0;
+    return;
+  }
+  if (!e->settled) {
+    *mask = 0;
+  } else if ((addr & 4) == 0) {
+    *expect = ((uint32_t)e->uncorr << 16) | (uint32_t)e->corr;
+    if (e->uncorr_repeats) *mask = 0x0000FFFFu;
+  } else {
+    *expect = ((uint32_t)e->first_valid << 31) | ((uint32_t)e->first_uncorr << 30) |
+              (uint32_t)e->first_addr;
+    if (!e->first_known) *mask = 0xFFFF0000u;
+  }
+}
+
+int etm_model_ecc_uncorr_floor(int table) { return m.ecc[table].uncorr; }
+
+static int ecc_followed(void) {
+  for (int t = 0; t < ECC_TABLES; t++)
+    if (m.ecc[t].followed) return 1;
+  return 0;
+}
+
 /* A CTRL write is applied by the block in one cycle between its handshake
  * and its response, so from the handshake on a decision is accepted under
  * the ENABLE it sets. The write is settled when its response is seen. */
 void etm_model_reg_accept(int addr, int data, int strb, int64_t now) {
-  (void)now;
+  if (addr == REG_SHD_COMMIT) {
+    commit_accept(merge(m.shd_commit, (uint32_t)data, strb) & 0x3FFFF, now);
+    return;
+  }
+  if (addr == REG_TBL_CMD) {
+    cutover_accept(merge(m.tbl_cmd, (uint32_t)data, strb) & 0x30F, now);
+    return;
+  }
   if (addr != REG_CTRL) return;
   m.ctrl_pending = 1;
   m.ctrl_pending_value = merge(m.ctrl, (uint32_t)data, strb) & 3;
@@ -1738,6 +2356,20 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
     case REG_EVENT_LOST: m.event_lost = 0; break;
     case REG_DROP_INVALID: m.drop_invalid = 0; break;
     case REG_TBL_INDEX: m.tbl_index = merge(m.tbl_index, value, strb) & 0xFFFF; break;
+    case REG_SHD_COMMIT:
+      m.shd_commit = merge(m.shd_commit, value, strb) & 0x3FFFF;
+      if (!commit_valid(m.shd_commit)) expect = RESP_SLVERR;
+      break;
+    case REG_SHD_STATUS:
+      m.shd_repeat = 0;
+      m.shd_repeat_unknown = 0;
+      m.shd_repeat_event = end;
+      m.shd_error = 0;
+      m.shd_error_node = 0;
+      break;
+    case REG_SHD_ERROR:
+      expect = RESP_SLVERR;
+      break;
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
     case REG_TBL_DATA0 + 8:
@@ -1755,6 +2387,9 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
       if (either && resp == RESP_SLVERR) result = TBL_NODE_BUSY;
       expect = result == TBL_OK ? RESP_OKAY : RESP_SLVERR;
       if (result == TBL_OK && ((command >> 8) & 1)) table_apply(command, start, end);
+      else if (((command >> 8) & 1) && (command & 0xF) < 3 &&
+               (int)(m.tbl_index & 0xFFFF) < m.node_count[(command & 0xF) % 3])
+        cutover_close(&m.nodes[(command & 0xF) % 3][m.tbl_index & 0xFFFF], 1, end, 0);
       m.tbl_status = (uint32_t)result << 1;
       break;
     }
@@ -1777,7 +2412,16 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
           }
         }
       } else if (ecc_register(addr)) {
-        if (addr & 4) expect = RESP_SLVERR;
+        if (addr & 4) {
+          expect = RESP_SLVERR;
+        } else {
+          ecc_ledger_t *e = &m.ecc[(addr - REG_ECC_BASE) >> 3];
+          int followed = e->followed, repeats = e->uncorr_repeats;
+          memset(e, 0, sizeof(*e));
+          e->followed = followed;
+          e->uncorr_repeats = repeats;
+          e->settled = !repeats;
+        }
       } else {
         expect = RESP_SLVERR;
       }
@@ -1808,7 +2452,7 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
       int is_drained = drained(start);
       expect = (m.init_done ? 1u : 0u) | ((uint32_t)(is_drained == 1) << 2) | ((m.ctrl & 1) << 3);
       mask = 0xFFFFFFFAu | (m.init_done ? 1u : 0u) | (is_drained >= 0 ? 4u : 0u);
-      if (m.fault_planted) mask &= ~2u;
+      if (m.fault_planted || ecc_followed()) mask &= ~2u;
       /* ENABLE may be read back one way or the other right after a write */
       if (start - m.enable_change < 4) mask &= ~8u;
       break;
@@ -1821,7 +2465,8 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
       expect = m.int_status;
       if (!m.init_done) mask &= ~(1u << INT_INIT_DONE);
       if (m.int_fuzzy || m.event_fuzzy) mask &= ~3u;
-      if (m.fault_planted) mask &= ~((1u << INT_FATAL) | (1u << INT_ECC_CORR) | (1u << INT_ECC_UNCORR));
+      if (m.fault_planted || ecc_followed())
+        mask &= ~((1u << INT_FATAL) | (1u << INT_ECC_CORR) | (1u << INT_ECC_UNCORR));
       break;
     case REG_INT_ENABLE: expect = m.int_enable; break;
     case REG_EVENT:
@@ -1846,6 +2491,21 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
     case REG_TBL_CMD: expect = m.tbl_cmd; break;
     case REG_TBL_INDEX: expect = m.tbl_index; break;
     case REG_TBL_STATUS: expect = m.tbl_status; break;
+    case REG_SHD_COMMIT: expect = m.shd_commit; break;
+    case REG_SHD_ERROR:
+      expect = m.shd_error_node;
+      if (m.shd_event >= start - 4) mask = 0;
+      break;
+    case REG_SHD_STATUS: {
+      int queued = m.shd_count < SHD_DEPTH ? m.shd_count : SHD_DEPTH;
+      expect = (uint32_t)queued | (queued == SHD_DEPTH ? SHD_FULL : 0) |
+               (m.shd_repeat ? SHD_REPEAT : 0) | (m.shd_error ? SHD_ERROR : 0) |
+               (m.shd_applied << 16);
+      /* The count and the flags move a few cycles after the model sees the event */
+      if (m.shd_event >= start - 4) mask &= ~(0xFFFF010Fu | SHD_ERROR);
+      if (m.shd_repeat_event >= start - 4 || m.shd_repeat_unknown) mask &= ~SHD_REPEAT;
+      break;
+    }
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
     case REG_TBL_DATA0 + 8:
@@ -1865,7 +2525,7 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
           default: expect = m.port_quantum[port];
         }
       } else if (ecc_register(addr)) {
-        if (m.fault_planted) mask = 0;
+        ecc_expect(addr, &expect, &mask);
       } else {
         expect_resp = RESP_SLVERR;
       }
@@ -1930,6 +2590,33 @@ int64_t etm_model_stat(int level, int index, int what) {
     case ETM_STAT_DEBIT_AT_FIRST: return n->first_debit;
     default: return 0;
   }
+}
+
+/* Counter field (0 packets, 1 bytes) of table 0 to 3 as the model holds it */
+int64_t etm_model_counter(int table, int index, int field) {
+  const counter_t *c;
+  if (table < 0 || table >= STAT_TABLES || index < 0 ||
+      index >= m.node_count[counter_level(table)])
+    return 0;
+  c = &m.counters[table][index];
+  return (int64_t)(field ? c->bytes : c->packets);
+}
+
+/* 0 once a clear's returned value was lost, so the node can't be predicted */
+int etm_model_counter_known(int table, int index) {
+  if (table < 0 || table >= STAT_TABLES || index < 0 ||
+      index >= m.node_count[counter_level(table)])
+    return 0;
+  return !m.counter_unknown[table][index];
+}
+
+/* Counts since reset, clears ignored: field 0 packets, 1 bytes */
+int64_t etm_model_counter_total(int table, int index, int field) {
+  int counts[STAT_TABLES] = {m.queues, m.subscribers, m.queues, m.subscribers};
+  if (table < 0 || table >= STAT_TABLES || index < 0 || index >= counts[table]) return -1;
+  if (!m.counter_totals[table]) return 0;
+  return (int64_t)(field ? m.counter_totals[table][index].bytes
+                         : m.counter_totals[table][index].packets);
 }
 
 int64_t etm_model_bucket(int level, int index, int committed) {

@@ -52,6 +52,12 @@ void etm_model_reset(void);
 void etm_model_set_verbose(int level);
 void etm_model_init_done(int64_t now);
 void etm_model_fault_planted(void);
+void etm_model_ecc_plant(int table, int addr, int flips);
+void etm_model_ecc_settled(int table);
+void etm_model_tok_replaced(int level, int index, int64_t earliest, int64_t latest);
+int64_t etm_model_token_lowest(void);
+int  etm_model_ecc_fatal(void);
+int  etm_model_ecc_uncorr_floor(int table);
 
 /* ----------------------------------------------------------------------------
  * Port events (each returns the number of mismatches found)
@@ -67,9 +73,11 @@ int etm_model_step(int64_t now);
 
 /* Scheduler events at the internal interfaces, in the cycle they are seen */
 void etm_model_sched_notice(int64_t now, int queue, int length);
-void etm_model_sched_refill(int64_t now, int queue);
+void etm_model_sched_refill(int64_t now, int chain, int start, int queue);
+void etm_model_sched_sent(int64_t now, int chain);
 void etm_model_sched_fill(int64_t now, int queue);
-void etm_model_sched_release(int64_t now, int tag, int port, int prio);
+void etm_model_sched_release(int64_t now, int tag, int port, int prio, int debit);
+void etm_model_sched_budget(int64_t now, int port, int64_t ahead);
 void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t queue_committed,
                               int64_t sub_peak, int64_t sub_committed, int64_t group_peak,
                               int64_t group_committed);
@@ -77,6 +85,10 @@ void etm_model_sched_wake(int64_t now, int level, int node, int kind, int64_t va
 void etm_model_sched_table(int64_t now, int busy, int table, int write, int index, int word0,
                            int word1, int word2, int word3);
 void etm_model_sched_append(int64_t now, int bits, int sub);
+void etm_model_shadow_fault(int level, int index);
+int  etm_model_commit_read(int64_t end, int level, int index);
+int  etm_model_commit_open(int64_t start, int level, int index);
+int  etm_model_commit(int64_t start, int64_t end, int level, int index);
 void etm_model_discipline_strict(int on);
 int  etm_model_sched_tick(int64_t now, int valid, int spent, int64_t low, int64_t high);
 
@@ -94,10 +106,14 @@ int     etm_model_outstanding(int64_t now);
 int     etm_model_report_outstanding(int limit);
 int64_t etm_model_stat(int level, int index, int what);
 int64_t etm_model_bucket(int level, int index, int committed);
+int64_t etm_model_counter_total(int table, int index, int field);
 int     etm_model_checks(void);
 int     etm_model_last_debit(void);
 int     etm_model_errors(void);
 int     etm_model_drops(int reason);
+int     etm_model_drops_priority(int reason);
+int64_t etm_model_counter(int table, int index, int field);
+int     etm_model_counter_known(int table, int index);
 int     etm_model_rate_code(double bytes_per_cycle);
 int     etm_model_burst_code(int bytes);
 double  etm_model_rate_value(int code);

@@ -13,6 +13,13 @@ package etm_tb_pkg;
   import "DPI-C" function void etm_model_set_verbose(int level);
   import "DPI-C" function void etm_model_init_done(longint now);
   import "DPI-C" function void etm_model_fault_planted();
+  import "DPI-C" function void etm_model_ecc_plant(int table_number, int addr, int flips);
+  import "DPI-C" function void etm_model_ecc_settled(int table_number);
+  import "DPI-C" function void etm_model_tok_replaced(int level, int index, longint earliest,
+                                                     longint latest);
+  import "DPI-C" function longint etm_model_token_lowest();
+  import "DPI-C" function int etm_model_ecc_fatal();
+  import "DPI-C" function int etm_model_ecc_uncorr_floor(int table_number);
   import "DPI-C" function void etm_model_set_band_check(int lag);
   import "DPI-C" function void etm_model_set_discipline(int on);
 
@@ -30,9 +37,13 @@ package etm_tb_pkg;
   import "DPI-C" function int etm_model_pause(int port, int level, longint now);
   import "DPI-C" function int etm_model_step(longint now);
   import "DPI-C" function void etm_model_sched_notice(longint now, int queue_number, int length);
-  import "DPI-C" function void etm_model_sched_refill(longint now, int queue_number);
+  import "DPI-C" function void etm_model_sched_refill(longint now, int chain, int start,
+                                                      int queue_number);
+  import "DPI-C" function void etm_model_sched_sent(longint now, int chain);
   import "DPI-C" function void etm_model_sched_fill(longint now, int queue_number);
-  import "DPI-C" function void etm_model_sched_release(longint now, int tag, int port, int prio);
+  import "DPI-C" function void etm_model_sched_release(longint now, int tag, int port, int prio,
+                                                       int debit);
+  import "DPI-C" function void etm_model_sched_budget(longint now, int port, longint ahead);
   import "DPI-C" function void etm_model_sched_headroom(longint now, int tag, longint queue_peak,
                                                         longint queue_committed,
                                                         longint sub_peak,
@@ -45,6 +56,11 @@ package etm_tb_pkg;
                                                      int write, int index, int word0, int word1,
                                                      int word2, int word3);
   import "DPI-C" function void etm_model_sched_append(longint now, int bits, int sub);
+  import "DPI-C" function void etm_model_shadow_fault(int level, int index);
+  import "DPI-C" function int etm_model_commit_read(longint finish, int level, int index);
+  import "DPI-C" function int etm_model_commit_open(longint start, int level, int index);
+  import "DPI-C" function int etm_model_commit(longint start, longint finish, int level,
+                                               int index);
   import "DPI-C" function void etm_model_discipline_strict(int on);
   import "DPI-C" function int etm_model_sched_tick(longint now, int valid, int spent,
                                                    longint low, longint high);
@@ -61,9 +77,13 @@ package etm_tb_pkg;
   import "DPI-C" function int etm_model_report_outstanding(int limit);
   import "DPI-C" function longint etm_model_stat(int level, int index, int what);
   import "DPI-C" function longint etm_model_bucket(int level, int index, int committed);
+  import "DPI-C" function longint etm_model_counter_total(int table_index, int index, int field);
   import "DPI-C" function int etm_model_checks();
   import "DPI-C" function int etm_model_errors();
   import "DPI-C" function int etm_model_drops(int reason);
+  import "DPI-C" function int etm_model_drops_priority(int reason);
+  import "DPI-C" function longint etm_model_counter(int table_index, int index, int field);
+  import "DPI-C" function int etm_model_counter_known(int table_index, int index);
   import "DPI-C" function int etm_model_last_debit();
   import "DPI-C" function int etm_model_discipline(int what);
   import "DPI-C" function int etm_model_rate_code(real bytes_per_cycle);

@@ -129,8 +129,8 @@
     logic [127:0] entry;
     int rw[$] = '{REG_MAX_LEN, REG_POOL_SIZE, REG_PRIO_RESERVE, REG_DYN_SHIFT, REG_INT_ENABLE,
                   REG_TBL_INDEX, REG_TBL_DATA0, REG_TBL_DATA1, REG_TBL_DATA2, REG_TBL_DATA3};
-    int ro[$] = '{REG_ID, REG_BUILD, REG_STATUS, REG_EVENT, REG_TIME, REG_TBL_STATUS};
-    int unmapped[$] = '{16'h0038, 16'h007C, 16'h008C, 16'h00A0, 16'h00FC, 16'h0140, 16'h1000,
+    int ro[$] = '{REG_ID, REG_BUILD, REG_STATUS, REG_EVENT, REG_TIME, REG_TBL_STATUS, REG_SHD_ERROR};
+    int unmapped[$] = '{16'h0038, 16'h007C, 16'h008C, 16'h00AC, 16'h00FC, 16'h0140, 16'h1000,
                         16'hFFFC};
     start();
     read_all_registers();
@@ -1088,7 +1088,7 @@
     // The model stops here. Only a descriptor already presented may still
     // complete its handshake, and no enqueue is taken.
     model_live = 1'b0;
-    deq_tready <= 1'b1;
+    deq_ready_drive <= 1'b1;
     after_stop = 0;
     for (int i = 0; i < 3000; i++) begin
       @(posedge clk);
@@ -1136,6 +1136,619 @@
     quiet();
     expect_true(!dut.fatal && tuser_releases == 0, "errors after the recovery");
     expect_true(releases > 200, $sformatf("only %0d releases after the recovery", releases));
+  endtask
+
+  // ==========================================================================
+  // Memory protection of the token engine and the cache-tail words
+  // ==========================================================================
+  // Faults are planted in the RAM models of the bucket state and configuration
+  // words of every lane (tables 7 to 12) and in the append word and its copy
+  // of class 0 (tables 13 and 14). The expected registers come from the
+  // model's ledger of planted faults.
+  localparam int STATE_BITS = TIME_W + 2 * TOKEN_W;
+  localparam int CFG_BITS = 4 * RATE_CODE_W + 2 * BURST_CODE_W;
+  localparam int TOK_NODES[3] = '{NUM_QUEUES, NUM_SUBSCRIBERS, NUM_GROUPS};
+
+  // Longest sweep step of a lane at line rate, in cycles: the sweep waits at
+  // most 15 cycles, then up to one release and one table operation
+  localparam int SWEEP_STEP = 20;
+
+  // Longest scrub wait of an append bank and of its copy per word, in cycles
+  localparam int APPEND_STEP = 4099;
+  localparam int COPY_STEP = 2;
+
+  function automatic int tok_table(int level, bit cfg);
+    return ECC_TBL_TOK_QSTATE + 2 * level + cfg;
+  endfunction
+
+  function automatic int table_bits(int table_number);
+    if (table_number >= ECC_TBL_SCH_APPEND) return HCACHE_APPEND_W;
+    return ((table_number - ECC_TBL_TOK_QSTATE) & 1) ? CFG_BITS : STATE_BITS;
+  endfunction
+
+  // Worst scrub pass of a table at this build, in cycles
+  function automatic longint pass_cycles(int table_number);
+    if (table_number == ECC_TBL_SCH_APPEND) return longint'(NUM_SUBSCRIBERS) * APPEND_STEP;
+    if (table_number == ECC_TBL_SCH_APPCPY) return longint'(NUM_SUBSCRIBERS) * COPY_STEP;
+    return longint'(TOK_NODES[(table_number - ECC_TBL_TOK_QSTATE) >> 1]) * SWEEP_STEP;
+  endfunction
+
+  function automatic bit [127:0] stored_word(int table_number, int addr);
+    case (table_number)
+      ECC_TBL_TOK_QSTATE: return 128'(dut.u_tok.u_queue_lane.u_state_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_QCFG: return 128'(dut.u_tok.u_queue_lane.u_cfg_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_SSTATE: return 128'(dut.u_tok.u_sub_lane.u_state_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_SCFG: return 128'(dut.u_tok.u_sub_lane.u_cfg_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_GSTATE: return 128'(dut.u_tok.u_group_lane.u_state_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_TOK_GCFG: return 128'(dut.u_tok.u_group_lane.u_cfg_ram.u_ram.g_flops.mem[addr]);
+      ECC_TBL_SCH_APPEND: return 128'(dut.u_sch.u_cache.g_bank[0].u_append.u_ram.g_flops.mem[addr]);
+      default: return 128'(dut.u_sch.u_cache.g_bank[0].u_append_copy.u_ram.g_flops.mem[addr]);
+    endcase
+  endfunction
+
+  task automatic flip_word(int table_number, int addr, int bit_index);
+    case (table_number)
+      ECC_TBL_TOK_QSTATE:
+        dut.u_tok.u_queue_lane.u_state_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_QCFG:
+        dut.u_tok.u_queue_lane.u_cfg_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_SSTATE:
+        dut.u_tok.u_sub_lane.u_state_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_SCFG: dut.u_tok.u_sub_lane.u_cfg_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_GSTATE:
+        dut.u_tok.u_group_lane.u_state_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_TOK_GCFG:
+        dut.u_tok.u_group_lane.u_cfg_ram.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      ECC_TBL_SCH_APPEND:
+        dut.u_sch.u_cache.g_bank[0].u_append.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+      default: dut.u_sch.u_cache.g_bank[0].u_append_copy.u_ram.g_flops.mem[addr][bit_index] ^= 1'b1;
+    endcase
+  endtask
+
+  // Address of a word in its table register: the node, or for the append
+  // tables the queue number of the class 0 word of a subscriber
+  function automatic int table_addr(int table_number, int index);
+    return table_number >= ECC_TBL_SCH_APPEND ? qid(index, 0) : index;
+  endfunction
+
+  // One or two bit flips, told to the model. A double flip lands in one data
+  // bit and one check bit.
+  task automatic plant(int table_number, int index, int flips);
+    int width = table_bits(table_number);
+    int first = $urandom_range(0, width - 1);
+    flip_word(table_number, index, first);
+    if (flips == 2) flip_word(table_number, index, width + $urandom_range(0, 4));
+    etm_model_ecc_plant(table_number, table_addr(table_number, index), flips);
+  endtask
+
+  task automatic check_clean(int table_number, int index);
+    expect_true(ecc_ref_clean(stored_word(table_number, index), table_bits(table_number)),
+                $sformatf("table %0d word %0d not written back", table_number, index));
+  endtask
+
+  // Registers of every table against the model
+  task automatic read_ecc_registers();
+    int value;
+    for (int t = 0; t < ECC_TABLES; t++) begin
+      rd(REG_ECC_BASE + 8 * t + REG_ECC_COUNT, value);
+      rd(REG_ECC_BASE + 8 * t + REG_ECC_ADDR, value);
+    end
+  endtask
+
+  task automatic settle_tables(int first_table, int last_table);
+    longint longest = 0;
+    for (int t = first_table; t <= last_table; t++)
+      if (pass_cycles(t) > longest) longest = pass_cycles(t);
+    wait_cycles(int'(longest) + 100);
+    for (int t = first_table; t <= last_table; t++) etm_model_ecc_settled(t);
+  endtask
+
+  // Single flips in words of active nodes, corrected while traffic goes on,
+  // then double flips in idle nodes, which the sweep replaces. A closed
+  // configuration is opened again by a table write and carries traffic.
+  task automatic test_ecc_tok();
+    int value;
+    int subs = 16;
+    int busy_queue = qid(2, 0);
+    int idle_sub = NUM_SUBSCRIBERS - 3;
+    int idle_queue = qid(NUM_SUBSCRIBERS - 9, 0);
+    int idle_group = NUM_GROUPS - 5;
+    longint planted_at;
+    longint lowest = etm_model_token_lowest();
+    logic [127:0] entry;
+    start();
+    random_config(subs);
+    set_enable(1'b1);
+    random_traffic(packets(400), 0);
+    quiet();
+
+    // Single flips on the path of a busy queue and in its append word. The
+    // copy is flipped for an idle subscriber, because every operation of a
+    // queue writes both words, and a flip written over is never found.
+    plant(tok_table(LVL_QUEUE, 0), busy_queue, 1);
+    plant(tok_table(LVL_QUEUE, 1), busy_queue + 1, 1);
+    plant(tok_table(LVL_SUB, 0), 2, 1);
+    plant(tok_table(LVL_SUB, 1), 5, 1);
+    plant(tok_table(LVL_GROUP, 0), 2, 1);
+    plant(tok_table(LVL_GROUP, 1), 7, 1);
+    plant(ECC_TBL_SCH_APPEND, 2, 1);
+    plant(ECC_TBL_SCH_APPCPY, subs + 20, 1);
+    for (int i = 0; i < 30; i++) enqueue(busy_queue, 64 + i);
+    random_traffic(packets(400), 0);
+    quiet();
+    // The append word was read by the queue's first notice
+    etm_model_ecc_settled(ECC_TBL_SCH_APPEND);
+    settle_tables(ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_GCFG);
+    settle_tables(ECC_TBL_SCH_APPCPY, ECC_TBL_SCH_APPCPY);
+    read_ecc_registers();
+    check_clean(tok_table(LVL_QUEUE, 0), busy_queue);
+    check_clean(tok_table(LVL_QUEUE, 1), busy_queue + 1);
+    check_clean(tok_table(LVL_SUB, 0), 2);
+    check_clean(tok_table(LVL_SUB, 1), 5);
+    check_clean(tok_table(LVL_GROUP, 0), 2);
+    check_clean(tok_table(LVL_GROUP, 1), 7);
+    check_clean(ECC_TBL_SCH_APPEND, 2);
+    check_clean(ECC_TBL_SCH_APPCPY, subs + 20);
+    check_path_buckets(busy_queue);
+    rd(REG_INT_STATUS, value);
+    expect_true(value[INT_ECC_CORR] && !value[INT_ECC_UNCORR] && !value[INT_FATAL],
+                $sformatf("INT_STATUS %02x after single flips", value));
+    for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++)
+      wr(REG_ECC_BASE + 8 * t + REG_ECC_COUNT, 0);
+    wr(REG_INT_STATUS, (1 << INT_ECC_CORR) | (1 << INT_ECC_UNCORR));
+    read_ecc_registers();
+
+    // Double flips in idle nodes while traffic runs elsewhere
+    wr(REG_INT_ENABLE, 1 << INT_ECC_UNCORR);
+    planted_at = now();
+    plant(tok_table(LVL_QUEUE, 0), idle_queue + 1, 2);
+    plant(tok_table(LVL_QUEUE, 1), idle_queue, 2);
+    plant(tok_table(LVL_SUB, 0), idle_sub + 1, 2);
+    plant(tok_table(LVL_SUB, 1), idle_sub, 2);
+    plant(tok_table(LVL_GROUP, 0), idle_group + 1, 2);
+    plant(tok_table(LVL_GROUP, 1), idle_group, 2);
+    random_traffic(packets(200), 0);
+    settle_tables(ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_GCFG);
+    quiet();
+    read_ecc_registers();
+    rd(REG_INT_STATUS, value);
+    expect_true(value[INT_ECC_UNCORR] && !value[INT_FATAL],
+                $sformatf("INT_STATUS %02x after double flips", value));
+    expect_true(irq == 1'b1, "irq low with an uncorrectable bucket word");
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set by a bucket word");
+    for (int level = 0; level < 3; level++) begin
+      int node = level == 0 ? idle_queue : (level == 1 ? idle_sub : idle_group);
+      bit [127:0] state = stored_word(tok_table(level, 0), node + 1);
+      bit [127:0] cfg = stored_word(tok_table(level, 1), node);
+      longint stamp = longint'(state[2*TOKEN_W+:TIME_W]);
+      check_clean(tok_table(level, 0), node + 1);
+      check_clean(tok_table(level, 1), node);
+      expect_true(state[2*TOKEN_W-1:0] == {2{lowest[TOKEN_W-1:0]}},
+                  $sformatf("level %0d bucket %0d not at the lowest value: %h", level, node + 1,
+                            state[2*TOKEN_W-1:0]));
+      expect_true(stamp >= planted_at - 16 && stamp <= now() + 16,
+                  $sformatf("level %0d bucket %0d stamped %0d, planted at %0d", level, node + 1,
+                            stamp, planted_at));
+      expect_true(cfg[CFG_BITS-1:0] == {24'h0, 16'hFFFF, 16'hFFFF, 32'h0},
+                  $sformatf("level %0d configuration %0d not closed: %h", level, node,
+                            cfg[CFG_BITS-1:0]));
+    end
+    table_read(TBL_QUEUE_CFG, idle_queue, entry);
+    table_read(TBL_SUB_CFG, idle_sub, entry);
+    table_read(TBL_GROUP_CFG, idle_group, entry);
+
+    // The closed queue and subscriber carry traffic again after their writes
+    set_sub(idle_sub, 1, 0, 0, rate(gbps(2.0)), 0, burst(16384), burst(8192));
+    set_queue(idle_queue, rate(gbps(1.5)), 0, burst(16384), burst(16384));
+    set_queue(qid(idle_sub, NORMAL_CLASS));
+    for (int i = 0; i < 40; i++) begin
+      enqueue(idle_queue, 64 + 8 * i);
+      enqueue(qid(idle_sub, NORMAL_CLASS), 128 + 4 * i);
+    end
+    random_traffic(packets(200), 0);
+    quiet();
+    check_path_buckets(idle_queue);
+    check_path_buckets(qid(idle_sub, NORMAL_CLASS));
+    read_ecc_registers();
+  endtask
+
+  // A scrub pass of every new table within its stated time while every
+  // subscriber of the build is backlogged at line rate
+  // Position of the scrubber or sweep of a table, to plant behind it
+  function automatic int scrub_position(int table_number);
+    case (table_number)
+      ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_QCFG: return int'(dut.u_tok.u_queue_lane.u_issue.sweep_node);
+      ECC_TBL_TOK_SSTATE, ECC_TBL_TOK_SCFG: return int'(dut.u_tok.u_sub_lane.u_issue.sweep_node);
+      ECC_TBL_TOK_GSTATE, ECC_TBL_TOK_GCFG: return int'(dut.u_tok.u_group_lane.u_issue.sweep_node);
+      ECC_TBL_SCH_APPEND: return int'(dut.u_sch.u_cache.g_bank[0].u_append.u_scrub.scrub_addr);
+      default: return int'(dut.u_sch.u_cache.g_bank[0].u_append_copy.u_scrub.scrub_addr);
+    endcase
+  endfunction
+
+  // Busy words are written by traffic, so a flip in them may never be read.
+  // Every eighth subscriber is idle, and so are the other classes of the
+  // busy ones and every group but 0.
+  function automatic bit scrub_idle(int table_number, int index);
+    int level = (table_number - ECC_TBL_TOK_QSTATE) >> 1;
+    if (table_number >= ECC_TBL_SCH_APPEND) return index % 8 == 7;
+    if (((table_number - ECC_TBL_TOK_QSTATE) & 1) != 0) return 1'b1;
+    if (level == LVL_GROUP) return index != 0;
+    if (level == LVL_SUB) return index % 8 == 7;
+    return (index / QUEUES_PER_SUBSCRIBER) % 8 == 7 ||
+           index % QUEUES_PER_SUBSCRIBER != (index / QUEUES_PER_SUBSCRIBER) % QUEUES_PER_SUBSCRIBER;
+  endfunction
+
+  // Corrected-error event of a table's RAM at a word, in the cycle the
+  // wrapper reports it
+  function automatic bit scrub_event(int table_number, int index);
+    case (table_number)
+      ECC_TBL_TOK_QSTATE:
+        return dut.u_tok.u_queue_lane.state_event_corr &&
+               int'(dut.u_tok.u_queue_lane.state_event_addr) == index;
+      ECC_TBL_TOK_QCFG:
+        return dut.u_tok.u_queue_lane.cfg_event_corr &&
+               int'(dut.u_tok.u_queue_lane.cfg_event_addr) == index;
+      ECC_TBL_TOK_SSTATE:
+        return dut.u_tok.u_sub_lane.state_event_corr &&
+               int'(dut.u_tok.u_sub_lane.state_event_addr) == index;
+      ECC_TBL_TOK_SCFG:
+        return dut.u_tok.u_sub_lane.cfg_event_corr &&
+               int'(dut.u_tok.u_sub_lane.cfg_event_addr) == index;
+      ECC_TBL_TOK_GSTATE:
+        return dut.u_tok.u_group_lane.state_event_corr &&
+               int'(dut.u_tok.u_group_lane.state_event_addr) == index;
+      ECC_TBL_TOK_GCFG:
+        return dut.u_tok.u_group_lane.cfg_event_corr &&
+               int'(dut.u_tok.u_group_lane.cfg_event_addr) == index;
+      ECC_TBL_SCH_APPEND:
+        return dut.u_sch.u_cache.append_event_corr[0] &&
+               (int'(dut.u_sch.u_cache.append_event_addr) & (NUM_SUBSCRIBERS - 1)) == index;
+      default:
+        return dut.u_sch.u_cache.copy_event_corr[0] &&
+               (int'(dut.u_sch.u_cache.copy_event_addr) & (NUM_SUBSCRIBERS - 1)) == index;
+    endcase
+  endfunction
+
+  // A flip in the idle word just behind the scrubber of every new table is
+  // found after close to a full pass, while every busy subscriber is
+  // backlogged at line rate. The pass is timed from the error event, and
+  // the registers are polled only to confirm the count.
+  task automatic test_ecc_scrub_pass();
+    localparam int POLL = 100;
+    // Plant to the event: the flip lands behind the read in flight, and the
+    // wrapper reports two cycles after its read
+    localparam int EVENT_LAG = 4;
+    longint started;
+    longint first_release;
+    longint found[int];
+    int     planted[int];
+    int     value;
+    int     spare[$];
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23, 20);
+    for (int s = 0; s < NUM_SUBSCRIBERS; s++)
+      if (s % 8 != 7) add_feed(qid(s, s % QUEUES_PER_SUBSCRIBER), 4, 64, 64);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(2000);
+
+    for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++) begin
+      int nodes = t >= ECC_TBL_SCH_APPEND ? NUM_SUBSCRIBERS : TOK_NODES[(t - ECC_TBL_TOK_QSTATE) >> 1];
+      int index = scrub_position(t);
+      do index = (index + nodes - 1) % nodes; while (!scrub_idle(t, index));
+      plant(t, index, 1);
+      planted[t] = index;
+    end
+    started = now();
+    first_release = releases;
+    fork
+      while (found.size() < planted.size() && now() - started < pass_cycles(ECC_TBL_SCH_APPEND)) begin
+        @(posedge clk);
+        foreach (planted[t])
+          if (!found.exists(t) && scrub_event(t, planted[t])) found[t] = now();
+      end
+    join_none
+    for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++) spare.push_back(t);
+    while (spare.size() > 0 && now() - started < pass_cycles(ECC_TBL_SCH_APPEND)) begin
+      wait_cycles(POLL);
+      for (int i = spare.size() - 1; i >= 0; i--) begin
+        rd(REG_ECC_BASE + 8 * spare[i] + REG_ECC_COUNT, value);
+        if (value[15:0] != 0) begin
+          expect_true(found.exists(spare[i]), $sformatf("table %0d counted an error at no event",
+                                                        spare[i]));
+          if (found.exists(spare[i]))
+            figure($sformatf("scrub_pass_table_%0d", spare[i]), real'(found[spare[i]] - started),
+                   "cycles", real'(pass_cycles(spare[i]) + EVENT_LAG), 1'b0);
+          spare.delete(i);
+        end
+      end
+    end
+    expect_true(spare.size() == 0, $sformatf("%0d tables not scrubbed in time", spare.size()));
+    figure("ecc_scrub_throughput", real'(releases - first_release) / (real'(now() - started) / 2.0),
+           "releases/slot", 0.99, 1'b1);
+    for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++) etm_model_ecc_settled(t);
+    quiet();
+    read_ecc_registers();
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set by single flips");
+  endtask
+
+  // A double-bit error in a cache-tail word stops the block at its first
+  // owner read. Every handle released before the stop is released once and
+  // in its queue's order, and a reset recovers the block.
+  task automatic cache_tail_fatal(int table_number);
+    int     value;
+    int     sub = 6;
+    int     queue = qid(sub, 0);
+    int     other = qid(9, NORMAL_CLASS);
+    int     waited;
+    int     after_stop;
+    int     seen[int];
+    int     last_of[int];
+    int     first;
+    start();
+    first = next_handle;
+    wr(REG_INT_ENABLE, 1 << INT_FATAL);
+    set_sub(sub, 0, 1);
+    set_enable(1'b1);
+    deq_ready_pct = 30;
+    for (int i = 0; i < 12; i++) begin
+      enqueue(queue, 64 + i);
+      enqueue(other, 64);
+    end
+    wait_releases(4);
+    if (table_number == ECC_TBL_SCH_APPEND) begin
+      // The next notice of the queue reads its append word
+      plant(table_number, sub, 2);
+      for (int i = 0; i < 4; i++) enqueue(queue, 128 + i);
+    end else begin
+      // The next pick of the subscriber reads the copy
+      plant(table_number, sub, 2);
+    end
+    expect_true(etm_model_ecc_fatal() != 0, "model predicts no stop for a cache-tail error");
+    waited = 0;
+    while (!dut.fatal && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(dut.fatal, $sformatf("cache-tail error in table %0d did not stop the block",
+                                     table_number));
+
+    model_live = 1'b0;
+    deq_ready_pct = 100;
+    after_stop = 0;
+    for (int i = 0; i < 3000; i++) begin
+      @(posedge clk);
+      if (enq_tready) begin
+        expect_true(0, "enqueue TREADY high in the fatal state");
+        break;
+      end
+      if (deq_tvalid && deq_tready) after_stop++;
+    end
+    expect_true(after_stop <= 1, $sformatf("%0d descriptors released after the fatal stop", after_stop));
+    foreach (released_handles[i]) begin
+      int handle = released_handles[i];
+      int q = handle_queue[handle];
+      expect_true(!seen.exists(handle), $sformatf("handle %08x released twice", handle));
+      seen[handle] = 1;
+      if (last_of.exists(q))
+        expect_true(handle > last_of[q], $sformatf("handle %08x of queue %0d out of order", handle, q));
+      last_of[q] = handle;
+    end
+
+    // No handle of a queue is missing ahead of its last release
+    foreach (handle_queue[handle]) begin
+      int q = handle_queue[handle];
+      if (handle >= first && last_of.exists(q) && handle < last_of[q])
+        expect_true(seen.exists(handle), $sformatf("handle %08x of queue %0d lost before the stop",
+                                                   handle, q));
+    end
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b1, "STATUS.FATAL clear in the fatal state");
+    rd(REG_INT_STATUS, value);
+    expect_true(value[INT_FATAL], "INT_STATUS.FATAL clear in the fatal state");
+    expect_true(irq == 1'b1, "irq low in the fatal state");
+    rd(REG_ECC_BASE + 8 * table_number + REG_ECC_ADDR, value);
+    expect_true(value[31] && value[30] && value[15:0] == queue,
+                $sformatf("table %0d ECC_ADDR %08x, queue %0d", table_number, value, queue));
+    rd(REG_ECC_BASE + 8 * table_number + REG_ECC_COUNT, value);
+    expect_true(value[31:16] >= etm_model_ecc_uncorr_floor(table_number),
+                $sformatf("table %0d ECC_COUNT %08x", table_number, value));
+
+    // Recovery with traffic
+    apply_reset(5);
+    wait_init();
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set after the reset");
+    random_config(8);
+    set_enable(1'b1);
+    random_traffic(300, 0);
+    quiet();
+    expect_true(!dut.fatal, "fatal after the recovery");
+    expect_true(releases > 200, $sformatf("only %0d releases after the recovery", releases));
+    read_ecc_registers();
+  endtask
+
+  task automatic test_ecc_cache_fatal();
+    cache_tail_fatal(ECC_TBL_SCH_APPEND);
+    cache_tail_fatal(ECC_TBL_SCH_APPCPY);
+  endtask
+
+  // Uncorrectable bucket words of two parked subscribers, each with a jumbo
+  // debt. The bucket of the first is read by a table read, whose lane
+  // operation falls between the command and its status. The second is left
+  // to the lane's own reads (refresh or evaluation), and the test takes the
+  // cycle of that read from the error event, because the sweep position is
+  // not the model's to predict. The model's buckets take the lowest value at
+  // the replacement, and its peak bound covers every window around it.
+  task automatic test_ecc_tok_debt();
+    int           read_sub = 4;
+    int           swept_sub = 9;
+    int           read_queue = qid(read_sub, NORMAL_CLASS);
+    int           swept_queue = qid(swept_sub, NORMAL_CLASS);
+    real          read_gbps = 10.0;
+    real          swept_gbps = 5.0;
+    real          read_rate;
+    real          swept_rate;
+    int           jumbos = 4;
+    longint       lowest = etm_model_token_lowest();
+    longint       read_at;
+    longint       swept_at = -1;
+    longint       resumed[2];
+    real          stated[2];
+    logic [127:0] entry;
+    void'($value$plusargs("READ_GBPS=%f", read_gbps));
+    void'($value$plusargs("SWEPT_GBPS=%f", swept_gbps));
+    read_rate  = gbps(read_gbps);
+    swept_rate = gbps(swept_gbps);
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20, 20);
+    set_sub(read_sub, 0, 0, 0, rate(read_rate), 0, burst(2048), burst(2048));
+    set_sub(swept_sub, 0, 0, 0, rate(swept_rate), 0, burst(2048), burst(2048));
+    set_enable(1'b1);
+    for (int i = 0; i < jumbos; i++) begin
+      enqueue(read_queue, 9216);
+      enqueue(swept_queue, 9216);
+    end
+    wait_releases(2);
+    wait_cycles(50);
+    expect_true(etm_model_bucket(LVL_SUB, read_sub, 0) < 0 &&
+                etm_model_bucket(LVL_SUB, swept_sub, 0) < 0, "subscribers not parked in debt");
+
+    fork
+      begin
+        while (swept_at < 0) begin
+          @(posedge clk);
+          if (dut.u_tok.u_sub_lane.state_event_uncorr &&
+              int'(dut.u_tok.u_sub_lane.state_event_addr) == swept_sub) begin
+            swept_at = now();
+            etm_model_tok_replaced(LVL_SUB, swept_sub, swept_at - 24, swept_at);
+          end
+        end
+      end
+      begin
+        plant(tok_table(LVL_SUB, 0), swept_sub, 2);
+        plant(tok_table(LVL_SUB, 0), read_sub, 2);
+        read_at = now();
+        etm_model_tok_replaced(LVL_SUB, read_sub, read_at, read_at + 400);
+        table_read(TBL_SUB_BUCKET, read_sub, entry);
+        expect_true(now() <= read_at + 400, "bucket read outside its stated window");
+        expect_true(entry[63:32] == 32'(lowest >>> 8), $sformatf(
+                    "replaced peak bucket %0d bytes, expected %0d", $signed(entry[63:32]),
+                    lowest >>> 8));
+      end
+    join
+    fork
+      begin
+        while (release_count[read_queue] < 2) @(posedge clk);
+        resumed[0] = now();
+      end
+      begin
+        while (release_count[swept_queue] < 2) @(posedge clk);
+        resumed[1] = now();
+      end
+    join_none
+    settle_tables(ECC_TBL_TOK_SSTATE, ECC_TBL_TOK_SSTATE);
+
+    // Every jumbo leaves after the lowest bucket has refilled at the slower
+    // rate, which can take longer than quiet() waits
+    begin
+      real    slower = read_rate < swept_rate ? read_rate : swept_rate;
+      longint limit = longint'((real'(-lowest) / 256.0 + jumbos * 9236.0) / slower) + 20000;
+      while ((release_count[read_queue] < jumbos || release_count[swept_queue] < jumbos) &&
+             now() - read_at < limit)
+        @(posedge clk);
+    end
+    quiet();
+    expect_true(release_count[read_queue] == jumbos && release_count[swept_queue] == jumbos,
+                "jumbos left behind");
+    check_buckets(LVL_SUB, read_sub);
+    check_buckets(LVL_SUB, swept_sub);
+    read_ecc_registers();
+
+    // Delay from the replacement to the next release, against the lowest
+    // bucket refilled at the peak rate
+    stated[0] = real'(-lowest) / 256.0 / read_rate;
+    stated[1] = real'(-lowest) / 256.0 / swept_rate;
+    $display("lowest bucket %0d bytes, stated refill %0.0f and %0.0f cycles", lowest >>> 8,
+             stated[0], stated[1]);
+    figure("ecc_debt_delay_read", real'(resumed[0] - read_at) / stated[0], "x refill", 1.05,
+           1'b0);
+    figure("ecc_debt_delay_swept", real'(resumed[1] - swept_at) / stated[1], "x refill", 1.05,
+           1'b0);
+  endtask
+
+  // A closed configuration found by the refresh sweep on an idle subscriber
+  // with a full bucket. The subscriber may still be picked on its headroom in
+  // the scheduler until the headroom of its next release is applied, and then
+  // takes no decision until its configuration is written again. The model
+  // holds every later pick to the closed codes.
+  task automatic test_ecc_closed_idle();
+    int     sub = 5;
+    int     queue = qid(sub, NORMAL_CLASS);
+    int     offered = 24;
+    longint sent;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20, 20);
+    set_sub(sub, 0, 0, 0, rate(gbps(10.0)), 0, burst(65536), burst(2048));
+    set_enable(1'b1);
+    enqueue(queue, 1000);
+    quiet();
+
+    plant(tok_table(LVL_SUB, 1), sub, 2);
+    settle_tables(ECC_TBL_TOK_SCFG, ECC_TBL_TOK_SCFG);
+    for (int i = 0; i < offered; i++) enqueue(queue, 1000);
+    wait_cycles(20000);
+    sent = release_count[queue] - 1;
+    $display("closed subscriber released %0d of %0d on its old headroom", sent, offered);
+    expect_true(sent < offered, "a closed subscriber released everything offered");
+    expect_true(sent <= PRIO_CREDIT + NORMAL_CREDIT + 2,
+                $sformatf("%0d releases of a closed subscriber, more than its port's credits",
+                          sent));
+    read_ecc_registers();
+
+    // The restored subscriber sends the rest
+    set_sub(sub, 0, 0, 0, rate(gbps(10.0)), 0, burst(65536), burst(2048));
+    quiet();
+    expect_true(release_count[queue] == offered + 1, "restored subscriber left packets behind");
+    check_path_buckets(queue);
+  endtask
+
+  // A notice reads an append word whose cache-tail and uncached count are
+  // both flipped, so its refill decision would start a chain at a descriptor
+  // beyond the store. No refill request of the queue may leave, and the
+  // block stops.
+  task automatic test_ecc_cache_refill();
+    int sub = 6;
+    int queue = qid(sub, 0);
+    int requests = 0;
+    int waited = 0;
+    start();
+    set_sub(sub, 0, 1);
+    port_pause[0] <= 1'b1;
+    set_enable(1'b1);
+    for (int i = 0; i < 2; i++) enqueue(queue, 64 + i);
+    wait_enqueued();
+    wait_cycles(200);
+    expect_true(!dut.fatal, "stopped before the error was planted");
+
+    flip_word(ECC_TBL_SCH_APPEND, sub, HCACHE_AP_UNC_LSB);
+    flip_word(ECC_TBL_SCH_APPEND, sub, HCACHE_AP_TAIL_LSB + 15);
+    etm_model_ecc_plant(ECC_TBL_SCH_APPEND, queue, 2);
+    fork
+      enqueue(queue, 300);
+      while (waited < 2000) begin
+        @(posedge clk);
+        waited++;
+        if (dut.u_sch.u_cache.refill_valid && dut.u_sch.u_cache.refill_queue == queue) requests++;
+      end
+    join
+    model_live = 1'b0;
+    expect_true(dut.fatal, "an uncorrectable append word at a notice did not stop the block");
+    expect_true(requests == 0, $sformatf("%0d refill requests from a bad cache-tail", requests));
+    port_pause[0] <= 1'b0;
+    wait_cycles(500);
   endtask
 
   // DR-8: priority enable refused while class 0 is staged
@@ -1882,7 +2495,6 @@
     if (disc_dense) disc_groups = 16;
     else checked = {checked, COVER_PRIO_PORT, COVER_PRIO_GROUP};
     start();
-    etm_model_discipline_strict(1);
     if (QUEUES_PER_SUBSCRIBER >= 4) checked.push_back(COVER_COMMITTED_CLASS);
     if (QUEUES_PER_SUBSCRIBER >= 8 || (disc_dry && QUEUES_PER_SUBSCRIBER >= 4))
       checked.push_back(COVER_EXCESS_CLASS);
@@ -1989,6 +2601,13 @@
       "dr06": test_dr06();
       "dr07": test_dr07();
       "ecc_fatal": test_ecc_fatal();
+      "ecc_head_race": test_ecc_head_race();
+      "ecc_tok": test_ecc_tok();
+      "ecc_scrub_pass": test_ecc_scrub_pass();
+      "ecc_cache_fatal": test_ecc_cache_fatal();
+      "ecc_cache_refill": test_ecc_cache_refill();
+      "ecc_tok_debt": test_ecc_tok_debt();
+      "ecc_closed_idle": test_ecc_closed_idle();
       "dr08": test_dr08();
       "dr09": test_dr09();
       "dr10": test_dr10();
@@ -2002,6 +2621,7 @@
       "dr18": test_dr18();
       "discipline": test_discipline();
       "statistics": test_statistics();
+      "deq_backpressure": test_deq_backpressure();
       default: run_store_test(name);
     endcase
   endtask
@@ -2359,6 +2979,148 @@
       "pool_fill_notice_storm": test_pool_fill_notice_storm();
       "slot_pool_exhausted": test_slot_pool_exhausted();
       "prio_latency_notice_storm": test_prio_latency_notice_storm();
-      default: $fatal(1, "unknown test %s", name);
+      default: run_shadow_test(name);
     endcase
+  endtask
+
+  // ==========================================================================
+  // Head write-back against an enqueue into an empty queue
+  // ==========================================================================
+  // Scrub reads and owner writes of one head word, as the head RAM's ports
+  // show them. A read on the RAM model's port without an owner read is the
+  // scrubber's.
+  int     head_watch = -1;
+  int     head_scrub_last = -1;
+  longint head_scrub_edges[$];
+  longint head_write_edges[$];
+
+  always @(posedge clk) begin
+    if (dut.u_qtb.u_head_ram.u_ram.rd_en && !dut.u_qtb.u_head_ram.rd_en) begin
+      head_scrub_last <= int'(dut.u_qtb.u_head_ram.u_ram.rd_addr);
+      if (int'(dut.u_qtb.u_head_ram.u_ram.rd_addr) == head_watch)
+        head_scrub_edges.push_back(edge_count);
+    end
+    if (dut.u_qtb.u_head_ram.wr_en && int'(dut.u_qtb.u_head_ram.wr_addr) == head_watch)
+      head_write_edges.push_back(edge_count);
+  end
+
+  task automatic flip_head(int queue, int bit_index);
+    dut.u_qtb.u_head_ram.u_ram.g_flops.mem[queue][bit_index] =
+        !dut.u_qtb.u_head_ram.u_ram.g_flops.mem[queue][bit_index];
+  endtask
+
+  // Cycles from the scrubber's next read to its read of a queue's head word
+  function automatic int head_scrub_distance(int queue);
+    return ((queue - head_scrub_last - 1) % NUM_QUEUES + NUM_QUEUES) % NUM_QUEUES;
+  endfunction
+
+  // The scrubber reads the old head word of an empty queue, which holds a
+  // single flip, and the enqueue that makes the queue non-empty writes that
+  // word around the read. The scrubber walks in order and the idle block has
+  // no head read of its own, so the enqueue is pushed when the scrubber is a
+  // chosen distance from the word. Every offset from the read to the write
+  // in -1..5 is aimed at, and the offsets seen are counted. A head write falls
+  // in one cycle of the slot, so the number of descriptors, which sets how
+  // far the dequeues' head reads hold back the scrubber, is varied as well.
+  task automatic test_ecc_head_race();
+    int     queues[4] = '{qid(5, NORMAL_CLASS), qid(11, 0), qid(6, NORMAL_CLASS),
+                          qid(12, QUEUES_PER_SUBSCRIBER - 1)};
+    int     trial = 0;
+    int     code_bits = $bits(dut.u_qtb.u_head_ram.u_ram.g_flops.mem[0]);
+    int     hits[int];
+    int     lead;
+    int     margin;
+    int     counted = 0;
+    int     value;
+    longint push_edge;
+    string  line;
+
+    start();
+    set_enable(1'b1);
+    etm_model_fault_planted();
+
+    // Push-to-write latency of an enqueue into an empty queue
+    head_watch = queues[0];
+    head_write_edges.delete();
+    @(negedge clk);
+    push_edge = edge_count;
+    enqueue(queues[0], 64);
+    wait_cycles(60);
+    expect_true(head_write_edges.size() > 0, "no head write by an enqueue into an empty queue");
+    if (head_write_edges.size() == 0) return;
+    lead = int'(head_write_edges[0] - push_edge);
+    margin = lead + 16;
+    $display("enqueue push to head write: %0d cycles", lead);
+    quiet(20);
+    for (int index = 1; index < 4; index++) enqueue(queues[index], 64);
+    quiet(20);
+
+    foreach (queues[index]) begin
+      for (int aim = -1; aim <= 5; aim++) begin
+        int queue = queues[index];
+        int bit_index = $urandom_range(0, code_bits - 1);
+        int first = next_handle;
+        int offset;
+        int nearest;
+
+        // Plant the flip, let the scrubber move away, then wait for the
+        // distance that puts the head write aim cycles after its read
+        head_watch = queue;
+        head_scrub_edges.delete();
+        head_write_edges.delete();
+        @(negedge clk);
+        flip_head(queue, bit_index);
+        do @(negedge clk);
+        while (head_scrub_distance(queue) < margin ||
+               head_scrub_distance(queue) > NUM_QUEUES - margin);
+        do @(negedge clk);
+        while (head_scrub_distance(queue) != ((lead - aim) % NUM_QUEUES + NUM_QUEUES) % NUM_QUEUES);
+        push_edge = edge_count;
+        enqueue(queue, 64);
+        for (int i = 1; i < 2 + trial % 3; i++) enqueue(queue, 64 + 16 * i);
+        wait_cycles(lead + 12);
+
+        // Offset from the nearest scrub read of the word to the enqueue's write
+        expect_true(head_write_edges.size() > 0 && head_scrub_edges.size() > 0,
+                    $sformatf("queue %0d: no head write or scrub read seen", queue));
+        if (head_write_edges.size() == 0 || head_scrub_edges.size() == 0) return;
+        nearest = int'(head_write_edges[0] - head_scrub_edges[0]);
+        foreach (head_scrub_edges[i]) begin
+          offset = int'(head_write_edges[0] - head_scrub_edges[i]);
+          if ((offset < 0 ? -offset : offset) < (nearest < 0 ? -nearest : nearest))
+            nearest = offset;
+        end
+        offset = nearest;
+        hits[offset] = hits.exists(offset) ? hits[offset] + 1 : 1;
+        $display("queue %0d, aim %0d: head write %0d cycles from the scrub read, bit %0d flipped",
+                 queue, aim, offset, bit_index);
+
+        // The descriptors leave in order, and the read counts the error
+        // unless the write replaced the word before or during it
+        quiet(20);
+        if (offset >= 1) counted++;
+        rd(REG_ECC_BASE + 8 * ECC_TBL_QTB_HEAD + REG_ECC_COUNT, value);
+        expect_true(value[15:0] == counted && value[31:16] == 0,
+                    $sformatf("queue %0d, write at %0d: head ECC_COUNT %08x, expected %0d corrected",
+                              queue, offset, value, counted));
+        for (int handle = first; handle < next_handle; handle++) begin
+          int seen = 0;
+          foreach (released_handles[i]) if (released_handles[i] == handle) seen++;
+          expect_true(seen == 1, $sformatf("queue %0d, write at %0d: handle %08x released %0d times",
+                                           queue, offset, handle, seen));
+        end
+        expect_true(!dut.fatal, $sformatf("queue %0d: fatal stop", queue));
+        trial++;
+      end
+    end
+
+    // Offsets hit
+    line = "FIGURE ecc_head_race offsets";
+    for (int offset = -1; offset <= 5; offset++)
+      line = {line, $sformatf(" %0d:%0d", offset, hits.exists(offset) ? hits[offset] : 0)};
+    foreach (hits[offset])
+      if (offset < -1 || offset > 5) line = {line, $sformatf(" %0d:%0d", offset, hits[offset])};
+    $display("%s", line);
+    for (int offset = 0; offset <= 3; offset++)
+      expect_true(hits.exists(offset), $sformatf("write at %0d from the scrub read never hit", offset));
   endtask

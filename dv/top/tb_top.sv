@@ -5,6 +5,7 @@
 module tb_top;
 
   import etm_tb_pkg::*;
+  import etm_ecc_ref_pkg::*;
 
 `include "etm_params.vh"
 `include "etm_defs.vh"
@@ -21,7 +22,10 @@ module tb_top;
   wire         enq_tready;
   logic [63:0] enq_tdata = '0;
   wire         deq_tvalid;
-  logic        deq_tready = 1'b0;
+  logic        deq_ready_drive = 1'b0;
+  bit          deq_port_gate = 1'b0;
+  logic [3:0]  deq_port_ready = 4'b0;
+  wire         deq_tready;
   wire  [63:0] deq_tdata;
   wire  [1:0]  deq_tdest;
   wire  [0:0]  deq_tuser;
@@ -48,6 +52,9 @@ module tb_top;
   wire  [31:0] rdata;
   wire  [1:0]  rresp;
   wire         irq;
+
+  // With the port gate set, TREADY follows the ready of the presented port
+  assign deq_tready = deq_port_gate ? deq_tvalid && deq_port_ready[deq_tdest] : deq_ready_drive;
 
   // One time unit per half period, so that no timescale is needed
   always #1 clk = ~clk;
@@ -184,6 +191,8 @@ module tb_top;
   int           table_cmd_write = 0;
   int           table_cmd_index = 0;
   logic [127:0] table_cmd_entry = '0;
+  longint       commit_start = 0;
+  bit           commit_tok_seen = 1'b0;
 
   function automatic longint headroom(int index);
     return longint'(signed'(dut.tok_sch_hr[26*index+:26]));
@@ -237,7 +246,7 @@ module tb_top;
         end
       end
       enq_tvalid <= 1'b0;
-      deq_tready <= 1'b0;
+      deq_ready_drive <= 1'b0;
       free_tready <= 1'b0;
       prev_deq_valid = 1'b0;
       prev_free_valid = 1'b0;
@@ -343,12 +352,18 @@ module tb_top;
       // Scheduler events at the internal interfaces
       if (dut.qtb_sch_len_valid)
         etm_model_sched_notice(t, int'(dut.qtb_sch_len_queue), int'(dut.qtb_sch_len_len));
-      if (dut.sch_dsc_refill_valid) etm_model_sched_refill(t, int'(dut.sch_dsc_refill_queue));
+      if (dut.sch_dsc_refill_valid)
+        etm_model_sched_refill(t, int'(dut.sch_dsc_refill_chain), int'(dut.sch_dsc_refill_start),
+                               int'(dut.sch_dsc_refill_queue));
+      if (dut.dsc_sch_refill_sent) etm_model_sched_sent(t, int'(dut.dsc_sch_refill_sent_chain));
       if (dut.dsc_sch_refill_valid) etm_model_sched_fill(t, int'(dut.dsc_sch_refill_queue));
       if (dut.deq_rel_valid)
         etm_model_sched_release(t, int'(dut.deq_rel_data[DEC_TAG_LSB+:7]),
                                 int'(dut.deq_rel_data[DEC_PORT_LSB+:2]),
-                                int'(dut.deq_rel_data[DEC_PRIO_BIT]));
+                                int'(dut.deq_rel_data[DEC_PRIO_BIT]),
+                                int'(dut.deq_rel_data[DEC_DEBIT_LSB+:DEBIT_W]));
+      for (int p = 0; p < 4; p++)
+        etm_model_sched_budget(t, p, longint'(signed'(dut.deq_sch_budget[p*HR_W+:HR_W])));
       if (dut.tok_sch_valid)
         etm_model_sched_headroom(t, int'(dut.tok_sch_tag), headroom(0), headroom(1), headroom(2),
                                  headroom(3), headroom(4), headroom(5));
@@ -356,10 +371,29 @@ module tb_top;
         if (dut.whl_sch_wake_valid[l] && dut.sch_whl_wake_ready[l])
           etm_model_sched_wake(t, l, int'(dut.whl_sch_wake_node[l]), int'(dut.whl_sch_wake_kind[l]),
                                longint'(signed'(dut.whl_sch_wake_hr[l])));
+      // The request as held by the configuration unit, a commit's included
       if (dut.sch_tbl_done)
-        etm_model_sched_table(t, int'(dut.sch_tbl_busy), table_cmd_id, table_cmd_write,
-                              table_cmd_index, table_cmd_entry[31:0], table_cmd_entry[63:32],
-                              table_cmd_entry[95:64], table_cmd_entry[127:96]);
+        etm_model_sched_table(t, int'(dut.sch_tbl_busy), int'(dut.cfg_tbl_id),
+                              int'(dut.cfg_tbl_write), int'(dut.cfg_tbl_index),
+                              dut.cfg_tbl_wdata[31:0], dut.cfg_tbl_wdata[63:32],
+                              dut.cfg_tbl_wdata[95:64], dut.cfg_tbl_wdata[127:96]);
+
+      // End of a commit's shadow read
+      if (dut.u_cfg.seq_done && dut.u_cfg.seq_commit && !dut.cfg_tbl_write &&
+          dut.cfg_tbl_id >= TBL_QUEUE_SHADOW)
+        note(etm_model_commit_read(t, int'(dut.cfg_tbl_id) - TBL_QUEUE_SHADOW,
+                                   int'(dut.cfg_tbl_index)), "shadow commit");
+
+      // Commit writes, from the token engine request to the end of the command
+      if (dut.u_cfg.seq_commit && dut.cfg_tbl_write && dut.cfg_tbl_tok_valid && !commit_tok_seen) begin
+        commit_start = t;
+        note(etm_model_commit_open(t, int'(dut.cfg_tbl_id), int'(dut.cfg_tbl_index)),
+             "shadow commit");
+      end
+      commit_tok_seen = dut.u_cfg.seq_commit && dut.cfg_tbl_write && dut.cfg_tbl_tok_valid;
+      if (dut.u_cfg.seq_done && dut.u_cfg.seq_commit && dut.cfg_tbl_write)
+        note(etm_model_commit(commit_start, t, int'(dut.cfg_tbl_id), int'(dut.cfg_tbl_index)),
+             "shadow commit");
       if (dut.u_sch.app_valid != 0)
         etm_model_sched_append(t, int'(dut.u_sch.app_valid), int'(dut.u_sch.aux_sub));
       note(etm_model_sched_tick(t, int'(dut.sch_mon_valid), int'(dut.sch_mon_spent),
@@ -404,7 +438,7 @@ module tb_top;
           enq_tvalid <= 1'b0;
         end
       end
-      deq_tready <= $urandom_range(99) < deq_ready_pct;
+      deq_ready_drive <= $urandom_range(99) < deq_ready_pct;
       free_tready <= $urandom_range(99) < free_ready_pct;
     end
   end
@@ -793,6 +827,9 @@ module tb_top;
   endtask
 
 `include "tb_tests.svh"
+`include "tb_sts_tests.svh"
+`include "tb_shadow_tests.svh"
+`include "tb_backpressure_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -804,7 +841,8 @@ module tb_top;
     void'(etm_model_init(NUM_SUBSCRIBERS, QUEUES_PER_SUBSCRIBER, NUM_DESCRIPTORS));
     $display("test %s: %0d subscribers, %0d queues each, %0d descriptors", test_name,
              NUM_SUBSCRIBERS, QUEUES_PER_SUBSCRIBER, NUM_DESCRIPTORS);
-    run_test(test_name);
+    if (test_name.substr(0, 3) == "sts_") run_sts_test(test_name);
+    else run_test(test_name);
     finish_test();
   end
 

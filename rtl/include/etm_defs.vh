@@ -122,6 +122,9 @@ localparam [3:0] TBL_QUEUE_STATS  = 4'd6;
 localparam [3:0] TBL_SUB_STATS    = 4'd7;
 localparam [3:0] TBL_QUEUE_DROPS  = 4'd8;
 localparam [3:0] TBL_SUB_DROPS    = 4'd9;
+localparam [3:0] TBL_QUEUE_SHADOW = 4'd10;
+localparam [3:0] TBL_SUB_SHADOW   = 4'd11;
+localparam [3:0] TBL_GROUP_SHADOW = 4'd12;
 
 localparam integer TBL_DATA_W = 128;
 
@@ -150,11 +153,23 @@ localparam integer TE_BPFRAC_LSB    = 104;
 localparam integer TE_PACKETS_LSB   = 0;     // packets, 64 bits
 localparam integer TE_BYTES_LSB     = 64;    // bytes, 64 bits
 
+// Shadow word: the rate, burst and weight fields of an entry, stored XOR
+// SHD_RESET so that the cleared RAM reads as the reset configuration
+localparam integer SHD_W            = 64;
+localparam integer SHD_PRATE_LSB    = 0;
+localparam integer SHD_CRATE_LSB    = 16;
+localparam integer SHD_PBURST_LSB   = 32;
+localparam integer SHD_CBURST_LSB   = 44;
+localparam integer SHD_WEIGHT_LSB   = 56;
+localparam [63:0] SHD_RESET         = 64'h01FF_FFFF_0000_FFFF;
+
 // Table command results
-localparam [1:0] TBL_OK        = 2'd0;
-localparam [1:0] TBL_BAD_INDEX = 2'd1;
-localparam [1:0] TBL_NODE_BUSY = 2'd2;
-localparam [1:0] TBL_BAD_TABLE = 2'd3;
+localparam integer TBL_RESULT_W  = 3;
+localparam [2:0] TBL_OK        = 3'd0;
+localparam [2:0] TBL_BAD_INDEX = 3'd1;
+localparam [2:0] TBL_NODE_BUSY = 3'd2;
+localparam [2:0] TBL_BAD_TABLE = 3'd3;
+localparam [2:0] TBL_ECC_ERROR = 3'd4;   // shadow word uncorrectable
 
 // ----------------------------------------------------------------------------
 // Rate, reciprocal and burst codes
@@ -174,6 +189,10 @@ localparam [15:0] RECIP_ZERO      = 16'h0000;   // unlimited rate: no wait
 localparam [15:0] RECIP_NEVER     = 16'hFFFF;   // zero rate: parked until changed
 localparam [11:0] BURST_MAX       = 12'hFFF;
 localparam signed [TOKEN_W-1:0] TOKEN_FLOOR = -(34'sd1 <<< 32);   // -2^24 bytes
+// Lowest bucket in operation: every decision in flight through a node at the
+// largest debit, 20 x 16,765 bytes. An uncorrectable bucket word takes it.
+localparam integer DEBT_MAX_BYTES = (PRIO_CREDIT + NORMAL_CREDIT) * (MAX_LEN_LIMIT + 127 + 255);
+localparam signed [TOKEN_W-1:0] TOKEN_LOWEST = -($signed(DEBT_MAX_BYTES[TOKEN_W-9:0]) <<< 8);
 
 // Wheel geometry
 localparam integer FINE_SLOTS        = 4096;
@@ -206,6 +225,9 @@ localparam [15:0] REG_TBL_DATA0    = 16'h0090;
 localparam [15:0] REG_TBL_DATA1    = 16'h0094;
 localparam [15:0] REG_TBL_DATA2    = 16'h0098;
 localparam [15:0] REG_TBL_DATA3    = 16'h009C;
+localparam [15:0] REG_SHD_COMMIT   = 16'h00A0;
+localparam [15:0] REG_SHD_STATUS   = 16'h00A4;
+localparam [15:0] REG_SHD_ERROR    = 16'h00A8;
 localparam [15:0] REG_PORT_BASE    = 16'h0100;   // + 16 x port
 localparam [15:0] REG_PORT_RATE    = 16'h0000;
 localparam [15:0] REG_PORT_BURST   = 16'h0004;
@@ -216,6 +238,18 @@ localparam [15:0] REG_ECC_COUNT    = 16'h0000;
 localparam [15:0] REG_ECC_ADDR     = 16'h0004;
 
 localparam [31:0] ETM_ID_VALUE     = 32'h45544D10;
+
+// SHD_COMMIT, SHD_STATUS and SHD_ERROR fields
+localparam integer SHD_INDEX_LSB    = 0;
+localparam integer SHD_LEVEL_LSB    = 16;
+localparam integer SHD_QUEUED_LSB   = 0;
+localparam integer SHD_QUEUED_W     = 4;
+localparam integer SHD_FULL_BIT     = 8;
+localparam integer SHD_REPEAT_BIT   = 9;
+localparam integer SHD_ERROR_BIT    = 10;
+localparam integer SHD_APPLIED_LSB  = 16;
+localparam integer SHD_APPLIED_W    = 16;
+localparam integer SHD_QUEUE_DEPTH  = 8;
 
 // Interrupt causes (INT_STATUS and INT_ENABLE bits)
 localparam integer INT_EVENT       = 0;
@@ -242,7 +276,7 @@ localparam integer ECC_ST_UNCORR_EVT  = 51;
 localparam integer ECC_ST_W           = 52;
 
 // Table numbers of the ECC register block
-localparam integer ECC_TABLES         = 8;
+localparam integer ECC_TABLES         = 16;
 localparam integer ECC_TBL_DSC_DATA   = 0;
 localparam integer ECC_TBL_DSC_FREE   = 1;
 localparam integer ECC_TBL_DSC_FLINK  = 2;
@@ -250,6 +284,17 @@ localparam integer ECC_TBL_DSC_RLINK  = 3;
 localparam integer ECC_TBL_QTB_DEPTH  = 4;
 localparam integer ECC_TBL_QTB_HEAD   = 5;
 localparam integer ECC_TBL_QTB_TAIL   = 6;
+localparam integer ECC_TBL_TOK_QSTATE = 7;
+localparam integer ECC_TBL_TOK_QCFG   = 8;
+localparam integer ECC_TBL_TOK_SSTATE = 9;
+localparam integer ECC_TBL_TOK_SCFG   = 10;
+localparam integer ECC_TBL_TOK_GSTATE = 11;
+localparam integer ECC_TBL_TOK_GCFG   = 12;
+localparam integer ECC_TBL_SCH_APPEND = 13;
+localparam integer ECC_TBL_SCH_APPCPY = 14;
 localparam integer ECC_DSC_TABLES     = 4;    // data, free list, both link copies
 localparam integer ECC_QTB_TABLES     = 3;
+localparam integer ECC_TOK_TABLES     = 6;    // state and configuration by level
+localparam integer ECC_SCH_TABLES     = 2;    // append word and its copy
+localparam integer ECC_TBL_CFG_SHADOW = 15;   // queue, subscriber and group shadows
 /* verilator lint_on UNUSEDPARAM */
