@@ -683,10 +683,26 @@ wake-up makes it peak-eligible, or when its committed headroom returns to
 zero or above (committed list). A node that reaches a head in a state that
 does not match the list is served there if its current band permits it, and
 otherwise is removed and the decision is spent. The list engine applies one
-pick edit and one activation per slot. An activation appends its subscriber
+pick edit and two activations per slot. An activation appends its subscriber
 to at most two lists, the priority list and one normal list. Activations are
 served priority first, and the pick edit of one slot is forwarded to the
 group check of the next.
+
+The two activations of a slot are taken from two different activation
+queues, the first and the next non-empty one in the service order. Both
+read their subscriber's state in the same phase 1 cycle and append in the
+following phase 0 cycle, so the state loops keep their two cycles and the
+pick edit keeps its own phase. The second activation reads its own copies of
+the state that the first reads: the group and priority enable, P_h, the sign
+of C_h, the flight sum, the arrivals, the departures and the list
+membership. The list links and the membership bits, with their filter
+copies, and the subscriber deficit, whose fresh flag an excess append sets,
+take a second write port for the second append. When both activations name
+one subscriber, the second is ignored. Where both append to one list of one
+group, the link of the first subscriber is written with the second, so the
+tail moves by two in one cycle. Serving two queues per slot lets notices,
+releases and wake-ups progress together, so a storm of one kind no longer
+holds the others back by thousands of cycles.
 
 Most events that push an activation find the subscriber already in the list
 it would join, so activations are filtered at their source, and only those
@@ -700,9 +716,9 @@ would append. A subscriber wake-up is dropped when it leaves the subscriber
 below zero or finds it in the lists it could open, the normal one chosen by
 C_h from the headroom copy. Every event that lets a
 subscriber join a list pushes its own activation, so a dropped one loses no
-append. With the filter, one activation per slot covers a notice and a
+append. With the filter, two activations per slot cover a notice and a
 release in every slot, which a storm of enqueues into empty queues beside
-line-rate decisions needs.
+line-rate decisions needs, and leave room for the wake-ups.
 
 Every filter read is issued in the cycle before the push, beside the read
 that the source makes anyway (the headroom read of a release or a wake-up)
@@ -1102,7 +1118,10 @@ of round-robin wait among chains.
 ===================
 
 Every RAM has one read port and one write port, two reads and two writes per
-slot. The port use at line rate is given below as reads and writes per slot.
+slot. The list links and membership bits, their copies and the subscriber
+deficit have a second write port, used only by the second append of a slot,
+and so take three writes per slot. The port use at line rate is given below
+as reads and writes per slot.
 
 ==========================  =========================  ======  ======
 RAM                         Clients                    Reads   Writes
@@ -1119,12 +1138,17 @@ sch cache arrivals          pipeline (2), notice       2       1
 sch cache arrival copy      activation, notice         1       1
 sch cache arrival copy,     release filter, notice     1       1
 release
-sch list link (x3)          pick, edit and append      1       2
-sch list membership (x3)    pick, activation, edits    2       2
-sch filter membership,      notice filter, edits       1       2
-notice (x3)
-sch filter membership,      release and wake-up        2       2
-source (x3)                 filters, edits
+sch cache arrival copy,     second activation, notice  1       1
+second
+sch list link (x3)          pick, edit, two appends    1       3
+sch list membership (x3)    pick, activation, edit,    2       3
+                            two appends
+sch filter membership,      notice filter, edit, two   1       3
+notice (x3)                 appends
+sch filter membership,      release and wake-up        2       3
+source (x3)                 filters, edit, two appends
+sch second membership (x3)  second activation, edit,   1       3
+                            two appends
 sch filter prio enable      notice filter, table       1       1
 sch sub config              pick, activation, table    2       1
 sch sub flight              pick, release              2       2
@@ -1132,10 +1156,17 @@ sch sub flight copy         pick, activation, release  2       2
 sch sub headroom (x2)       pick, release, wake-up     2       2
 sch sub headroom copy (x2)  activation, wake-up,       2       2
                             release
-sch sub deficit             pick, activation           1       2
+sch sub deficit             pick, two activations      1       3
 sch sub pointers            pick                       1       1
 sch sub departures          pick, activation           2       1
 sch sub departures copy     release filter, pick       1       1
+sch sub departures copy,    second activation, pick    1       1
+second
+sch sub group copy          second activation, table   1       1
+sch sub headroom copy,      second activation,         1       2
+second (x2)                 wake-up, release
+sch sub flight copy,        second activation, pick,   1       2
+second                      release
 sch sub prio enable (x2)    release, wake-ups, table   2       1
 sch queue pick              pick                       1       1
 sch queue flight            pick, release              2       2

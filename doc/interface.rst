@@ -550,15 +550,18 @@ express queue is also read in S(X). Queue wake-ups and fills are not
 filtered. A dropped activation loses no append, because every later event
 that lets the subscriber join a list pushes an activation of its own.
 
-One activation is served per slot, in the phase 1 cycle P, taken from the
-first non-empty queue in the order of the table above. A table access of the
-scheduler (section 7.1) takes the slot instead when one waits and fewer than
-16 notice activations wait. Such an access is served in P = D - 2, where D is
-the cycle of its ``sch_tbl_done``. An activation
-pushed in cycle X can be served from cycle X + 1. The served activation reads
-the subscriber's state in cycle P, including the decision whose subscriber
-level runs in P, and appends in cycle P + 1 as follows, when the margin of s
-is at or above zero:
+Two activations are served per slot, both in the phase 1 cycle P. The first
+is the head of the first non-empty queue in the order of the table above.
+The second is the head of the next non-empty queue after that one in the
+same order, so the two never come from one queue. A table access of the
+scheduler (section 7.1) takes the place of the first when one waits and
+fewer than 16 notice activations wait, and the second is then the head of
+the first non-empty queue. Such an access is served in P = D - 2, where D is
+the cycle of its ``sch_tbl_done``. An activation pushed in cycle X can be
+served from cycle X + 1. Each served activation reads the state of its
+subscriber s in cycle P, including the decision whose subscriber level runs
+in P, and appends in cycle P + 1 as follows, when the margin of s is at or
+above zero:
 
 * Priority list, when s has priority enable, class 0 has backlog (arrivals
   differ from departures) and s is not a member.
@@ -567,6 +570,11 @@ is at or above zero:
   member.
 * Excess list, when C_h of s is below zero, s has normal backlog and s is
   not a member. The deficit of s becomes fresh.
+
+Neither activation of a slot sees the appends of the other. When both name
+the same subscriber, only the first appends. Otherwise both append in cycle
+P + 1, and where both join the same list of the same group, the subscriber
+of the first is placed ahead of that of the second.
 
 An append in cycle P + 1 comes after the list edit of the decision reported
 in P + 1 and before the edit of the decision reported in P + 3. It is in
@@ -811,9 +819,11 @@ dsc_sch_refill_valid                1       Fill returned
 dsc_sch_refill_queue                16      Queue of the fill
 deq_sch_budget                      104     Budget ahead of each port, 26 bits each
                                             from port 0, signed whole bytes
-u_sch.app_valid                     3       List appends of an activation in this cycle,
-                                            bit 0 priority, 1 committed, 2 excess list
+u_sch.app_valid                     3       List appends of the first activation in this
+                                            cycle, bit 0 priority, 1 committed, 2 excess
 u_sch.aux_sub                       14      Subscriber of those appends
+u_sch.app_second_valid              3       List appends of the second activation
+u_sch.app_second_sub                14      Subscriber of those appends
 cfg_tbl_write                       1       Table request is a write
 cfg_tbl_id                          4       Table of the request (0 to 2 for a commit)
 cfg_tbl_index                       16      Node of the request
