@@ -35,6 +35,7 @@ rtl/etm_whl_chain.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
 rtl/etm_sch_ram.v
+rtl/etm_sch_ram_2w.v
 rtl/etm_sch_port.v
 rtl/etm_sch_list.v
 rtl/etm_sch_cache.v
@@ -43,6 +44,7 @@ rtl/etm_sch_queue.v
 rtl/etm_sch_sub.v
 rtl/etm_sch_flight.v
 rtl/etm_sch_act_filter.v
+rtl/etm_sch_act_copy.v
 rtl/etm_sch_act.v
 rtl/etm_sch.v
 rtl/etm_sts_bank.v

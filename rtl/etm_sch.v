@@ -205,6 +205,31 @@ module etm_sch (
   wire [13:0]   act_sub_sel;
   wire [15:0]   aux_queue_sel;
   wire [13:0]   aux_sub;
+
+  // Second activation of the slot
+  wire [13:0]   second_sub_sel;
+  wire [8:0]    second_group;
+  wire          second_prio_en;
+  wire [25:0]   second_sph;
+  wire          second_sch_sign;
+  wire [21:0]   second_sflight;
+  wire [33:0]   second_sdep;
+  wire [33:0]   second_arr;
+  wire [2:0]    app_second_valid;
+  wire [13:0]   app_second_sub;
+  wire          fresh_second_wr;
+
+  wire                 copy_ph_wr_en;
+  wire                 copy_ch_wr_en;
+  wire [SUB_IDX_W-1:0] copy_hr_wr_addr;
+  wire [25:0]          copy_ph_wr_data;
+  wire                 copy_ch_wr_sign;
+  wire                 copy_flight_wr_en;
+  wire [SUB_IDX_W-1:0] copy_flight_wr_addr;
+  wire [21:0]          copy_flight_wr_sum;
+  wire                 copy_dep_wr_en;
+  wire [SUB_IDX_W-1:0] copy_dep_wr_addr;
+  wire [33:0]          copy_dep_wr_data;
   wire          rel_backlog;
   wire          wake_room;
   wire          act_room_fill;
@@ -374,6 +399,9 @@ module etm_sch (
       .app_valid     (app_valid),
       .app_group     (aux_scfg[17:9]),
       .app_node      (aux_sub),
+      .app_second_valid(app_second_valid),
+      .app_second_group(second_group),
+      .app_second_node (app_second_sub),
       .memb_rd_en    (1'b1),
       .memb_rd_node  (phase ? act_sub_sel : head_sub),
       .memb_rd_data  (memb_data),
@@ -432,6 +460,9 @@ module etm_sch (
       .rel_arr_rd_en  (rel_rd_valid),
       .rel_arr_rd_sub (rel_rd_sub),
       .rel_arr_rd_data(rel_arr_data),
+      .second_arr_rd_en  (phase),
+      .second_arr_rd_sub (second_sub_sel),
+      .second_arr_rd_data(second_arr),
       .cache_fatal     (sch_fatal),
       .scrub_hold      (cache_scrub_hold),
       .cache_ecc_clear (sch_ecc_clear),
@@ -528,7 +559,48 @@ module etm_sch (
       .qwt_wr_queue     (cfg_tbl_index),
       .qwt_wr_data      (cfg_tbl_wdata[TE_WEIGHT_LSB+:WEIGHT_W]),
       .fresh_wr_valid   (fresh_wr),
-      .fresh_wr_sub     (aux_sub)
+      .fresh_wr_sub     (aux_sub),
+      .fresh_second_wr_valid(fresh_second_wr),
+      .fresh_second_wr_sub  (app_second_sub),
+      .copy_ph_wr_en        (copy_ph_wr_en),
+      .copy_ch_wr_en        (copy_ch_wr_en),
+      .copy_hr_wr_addr      (copy_hr_wr_addr),
+      .copy_ph_wr_data      (copy_ph_wr_data),
+      .copy_ch_wr_sign      (copy_ch_wr_sign),
+      .copy_flight_wr_en    (copy_flight_wr_en),
+      .copy_flight_wr_addr  (copy_flight_wr_addr),
+      .copy_flight_wr_sum   (copy_flight_wr_sum),
+      .copy_dep_wr_en       (copy_dep_wr_en),
+      .copy_dep_wr_addr     (copy_dep_wr_addr),
+      .copy_dep_wr_data     (copy_dep_wr_data)
+  );
+
+  etm_sch_act_copy u_act_copy (
+      .clk           (clk),
+      .phase         (phase),
+      .init_active   (init_active),
+      .init_addr     (init_addr),
+      .scfg_wr_valid (scfg_wr_valid),
+      .scfg_wr_sub   (aux_sub),
+      .scfg_wr_data  (scfg_wr_data),
+      .rd_sub        (second_sub_sel),
+      .rd_group      (second_group),
+      .rd_prio_en    (second_prio_en),
+      .rd_ph         (second_sph),
+      .rd_ch_sign    (second_sch_sign),
+      .rd_flight     (second_sflight),
+      .rd_dep        (second_sdep),
+      .ph_wr_en      (copy_ph_wr_en),
+      .ch_wr_en      (copy_ch_wr_en),
+      .hr_wr_addr    (copy_hr_wr_addr),
+      .ph_wr_data    (copy_ph_wr_data),
+      .ch_wr_sign    (copy_ch_wr_sign),
+      .flight_wr_en  (copy_flight_wr_en),
+      .flight_wr_addr(copy_flight_wr_addr),
+      .flight_wr_sum (copy_flight_wr_sum),
+      .dep_wr_en     (copy_dep_wr_en),
+      .dep_wr_addr   (copy_dep_wr_addr),
+      .dep_wr_data   (copy_dep_wr_data)
   );
 
   // ==========================================================================
@@ -631,11 +703,21 @@ module etm_sch (
       .arr_data        (arr_data),
       .rel_arr_data    (rel_arr_data),
       .memb_data       (memb_data),
+      .second_sub_sel  (second_sub_sel),
+      .second_prio_en  (second_prio_en),
+      .second_sph      (second_sph),
+      .second_sch_sign (second_sch_sign),
+      .second_sflight  (second_sflight),
+      .second_sdep     (second_sdep),
+      .second_arr      (second_arr),
       .grp_rd_port     (grp_rd_port),
       .grp_rd_weight   (grp_rd_weight),
       .grp_rd_idle     (grp_rd_idle),
       .app_valid       (app_valid),
       .fresh_wr        (fresh_wr),
+      .app_second_valid(app_second_valid),
+      .app_second_sub  (app_second_sub),
+      .fresh_second_wr (fresh_second_wr),
       .scfg_wr_valid   (scfg_wr_valid),
       .scfg_wr_data    (scfg_wr_data),
       .qwt_wr_valid    (qwt_wr_valid),

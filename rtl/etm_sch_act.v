@@ -66,11 +66,21 @@ module etm_sch_act (
     arr_data,
     rel_arr_data,
     memb_data,
+    second_sub_sel,
+    second_prio_en,
+    second_sph,
+    second_sch_sign,
+    second_sflight,
+    second_sdep,
+    second_arr,
     grp_rd_port,
     grp_rd_weight,
     grp_rd_idle,
     app_valid,
     fresh_wr,
+    app_second_valid,
+    app_second_sub,
+    fresh_second_wr,
     scfg_wr_valid,
     scfg_wr_data,
     qwt_wr_valid,
@@ -162,6 +172,13 @@ module etm_sch_act (
   input  wire [33:0]               arr_data;
   input  wire [33:0]               rel_arr_data;
   input  wire [2:0]                memb_data;
+  output reg  [SUB_W-1:0]          second_sub_sel;
+  input  wire                      second_prio_en;
+  input  wire [HR_W-1:0]           second_sph;
+  input  wire                      second_sch_sign;
+  input  wire [21:0]               second_sflight;
+  input  wire [33:0]               second_sdep;
+  input  wire [33:0]               second_arr;
   input  wire [PORT_W-1:0]         grp_rd_port;
   input  wire [WEIGHT_W-1:0]       grp_rd_weight;
   input  wire                      grp_rd_idle;
@@ -169,6 +186,9 @@ module etm_sch_act (
   // Writes in phase 0
   output reg  [2:0]                app_valid;
   output reg                       fresh_wr;
+  output reg  [2:0]                app_second_valid;
+  output reg  [SUB_W-1:0]          app_second_sub;
+  output reg                       fresh_second_wr;
   output reg                       scfg_wr_valid;
   output reg  [25:0]               scfg_wr_data;
   output reg                       qwt_wr_valid;
@@ -176,6 +196,8 @@ module etm_sch_act (
 
   wire [7:0] act_count[0:ACT_SRCS-1];
   reg        aux_act;
+  reg        second_act;
+  wire [2:0] second_memb;
 
   // Notices are never held, so their activations come right after the
   // express queue in the service order and keep the room above this mark.
@@ -215,6 +237,11 @@ module etm_sch_act (
       .list_ne_excess  (list_ne_excess),
       .app_valid       (app_valid),
       .app_sub         (aux_sub),
+      .app_second_valid(app_second_valid),
+      .app_second_sub  (app_second_sub),
+      .second_rd_valid (phase),
+      .second_rd_sub   (second_sub_sel),
+      .second_memb     (second_memb),
       .prio_wr_valid   (scfg_wr_valid),
       .prio_wr_sub     (aux_sub),
       .prio_wr_data    (scfg_wr_data[8]),
@@ -254,6 +281,7 @@ module etm_sch_act (
   wire [ACT_SRCS-1:0] act_empty;
   wire [13:0]         act_head[0:ACT_SRCS-1];
   reg  [ACT_SRCS-1:0] act_pop;
+  reg  [ACT_SRCS-1:0] second_pop;
 
   // Releases and wake-ups of priority subscribers take the express queue,
   // served first, so that priority work never waits behind normal
@@ -318,7 +346,7 @@ module etm_sch_act (
           .rst_n    (rst_n),
           .push     (push),
           .push_data(act_push_sub[a]),
-          .pop      (act_pop[a]),
+          .pop      (act_pop[a] || second_pop[a]),
           .pop_data (act_head[a]),
           .empty    (act_empty[a]),
           .full     (),
@@ -333,33 +361,42 @@ module etm_sch_act (
   // ==========================================================================
   // Activation and table access (read in phase 1, apply in phase 0)
   // ==========================================================================
-  reg        cfg_start;
-  reg        cfg_active;
-  reg        cfg_wait;
-  reg        aux_cfg;
-  integer    s;
+  reg                 cfg_start;
+  reg                 cfg_active;
+  reg                 cfg_wait;
+  reg                 aux_cfg;
+  integer             s;
+
+  // The first and the next non-empty queue in the service order
+  wire [ACT_SRCS-1:0] act_ready     = ~act_empty;
+  wire [ACT_SRCS-1:0] first_ready   = act_ready & (~act_ready + 1'b1);
+  wire [ACT_SRCS-1:0] later_ready   = act_ready & ~first_ready;
+  wire [ACT_SRCS-1:0] second_ready  = later_ready & (~later_ready + 1'b1);
+  wire [ACT_SRCS-1:0] second_choice = cfg_start ? first_ready : second_ready;
 
   always @(*) begin
-    act_pop     = {ACT_SRCS{1'b0}};
-    act_sub_sel = act_head[ACT_SRCS-1];
-    cfg_start   = phase && sch_init_done && cfg_tbl_valid && !cfg_active && !cfg_wait &&
-                  act_room_cfg;
+    act_pop        = {ACT_SRCS{1'b0}};
+    second_pop     = {ACT_SRCS{1'b0}};
+    act_sub_sel    = act_head[ACT_SRCS-1];
+    second_sub_sel = 14'd0;
+    cfg_start      = phase && sch_init_done && cfg_tbl_valid && !cfg_active && !cfg_wait &&
+                     act_room_cfg;
     for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
       if (!act_empty[s]) begin
         act_sub_sel = act_head[s];
+      end
+      if (second_choice[s]) begin
+        second_sub_sel = act_head[s];
       end
     end
     if (cfg_start) begin
       act_sub_sel = (cfg_tbl_id == TBL_QUEUE_CFG) ?
                     ({{(14 - SUB_IDX_W) {1'b0}}, cfg_tbl_index[QUEUE_IDX_W-1-:SUB_IDX_W]}) :
                     cfg_tbl_index[13:0];
+      second_pop  = first_ready;
     end else if (phase) begin
-      for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
-        if (!act_empty[s]) begin
-          act_pop    = {ACT_SRCS{1'b0}};
-          act_pop[s] = 1'b1;
-        end
-      end
+      act_pop    = first_ready;
+      second_pop = second_ready;
     end
     aux_queue_sel = (cfg_start && cfg_tbl_id == TBL_QUEUE_CFG) ? cfg_tbl_index :
                     ({2'd0, act_sub_sel} << CLASS_IDX_W);
@@ -368,11 +405,13 @@ module etm_sch_act (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aux_act    <= 1'b0;
+      second_act <= 1'b0;
       aux_cfg    <= 1'b0;
       cfg_active <= 1'b0;
       cfg_wait   <= 1'b0;
     end else begin
-      aux_act  <= |act_pop;
+      aux_act    <= |act_pop;
+      second_act <= |second_pop;
       aux_cfg  <= cfg_start;
       cfg_wait <= sch_tbl_done;
       if (cfg_start) begin
@@ -385,7 +424,8 @@ module etm_sch_act (
 
   always @(posedge clk) begin
     if (phase) begin
-      aux_sub <= act_sub_sel;
+      aux_sub        <= act_sub_sel;
+      app_second_sub <= second_sub_sel;
     end
   end
 
@@ -411,6 +451,31 @@ module etm_sch_act (
       end else begin
         app_valid[2] = want_norm && !memb_data[2];
         fresh_wr     = want_norm && !memb_data[2];
+      end
+    end
+  end
+
+  // Second activation: the same appends from its own copies. A subscriber
+  // served by both activations is appended by the first alone, because
+  // neither sees the other's appends.
+  wire second_elig      = $signed({{2{second_sph[HR_W-1]}}, second_sph}) >=
+                          $signed({6'd0, second_sflight});
+  wire second_back0     = (second_arr[16:0] != second_sdep[16:0]);
+  wire second_backn     = (second_arr[33:17] != second_sdep[33:17]);
+  wire second_want_prio = second_prio_en && second_back0;
+  wire second_want_norm = second_backn || (!second_prio_en && second_back0);
+  wire second_same      = aux_act && (app_second_sub == aux_sub);
+
+  always @(*) begin
+    app_second_valid = 3'b000;
+    fresh_second_wr  = 1'b0;
+    if (!phase && second_act && second_elig && !second_same) begin
+      app_second_valid[0] = second_want_prio && !second_memb[0];
+      if (!second_sch_sign) begin
+        app_second_valid[1] = second_want_norm && !second_memb[1];
+      end else begin
+        app_second_valid[2] = second_want_norm && !second_memb[2];
+        fresh_second_wr     = second_want_norm && !second_memb[2];
       end
     end
   end

@@ -19,6 +19,11 @@ module etm_sch_act_filter (
     list_ne_excess,
     app_valid,
     app_sub,
+    app_second_valid,
+    app_second_sub,
+    second_rd_valid,
+    second_rd_sub,
+    second_memb,
     prio_wr_valid,
     prio_wr_sub,
     prio_wr_data,
@@ -75,6 +80,8 @@ module etm_sch_act_filter (
   input  wire [NUM_GROUPS-1:0]  list_ne_excess;
   input  wire [2:0]             app_valid;
   input  wire [SUB_W-1:0]       app_sub;
+  input  wire [2:0]             app_second_valid;
+  input  wire [SUB_W-1:0]       app_second_sub;
   input  wire                   prio_wr_valid;
   input  wire [SUB_W-1:0]       prio_wr_sub;
   input  wire                   prio_wr_data;
@@ -90,7 +97,10 @@ module etm_sch_act_filter (
   input  wire [SUB_W-1:0]       rel_act_sub;
   input  wire [SUB_W-1:0]       ws_act_sub;
   input  wire [SUB_W-1:0]       cache_act_sub;
+  input  wire [SUB_W-1:0]       second_rd_sub;
   /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                   second_rd_valid;
+  output wire [NUM_LISTS-1:0]   second_memb;
   input  wire                   cache_act_class0;
   input  wire                   cache_act_fill;
   output wire                   cache_act_keep;
@@ -117,7 +127,7 @@ module etm_sch_act_filter (
   // Membership writes
   // ==========================================================================
   // The copies take the writes of the list membership RAMs: the pick edit
-  // in phase 1, the appends in phase 0 and the clear of initialization. An
+  // in phase 1, both appends in phase 0 and the clear of initialization. An
   // edit of an empty list is ignored there, and here as well.
   reg                  edit_ne;
   reg [NUM_LISTS-1:0]  memb_wr_valid;
@@ -156,11 +166,16 @@ module etm_sch_act_filter (
                   phase ? edit_head[SUB_IDX_W-1:0] : app_sub[SUB_IDX_W-1:0];
   end
 
+  wire [NUM_LISTS-1:0] second_wr_valid = (init_active || phase) ? {NUM_LISTS{1'b0}} :
+                                                                   app_second_valid;
+  wire [SUB_IDX_W-1:0] second_wr_sub   = app_second_sub[SUB_IDX_W-1:0];
+
   // ==========================================================================
   // Membership and priority enable copies
   // ==========================================================================
-  // One copy serves the notices, which come in either phase. The other serves
-  // the releases in phase 1 and the wake-ups in phase 0.
+  // One copy serves the notices, which come in either phase, one the
+  // releases in phase 1 and the wake-ups in phase 0, and the third the
+  // second activation of the slot.
   wire                 source_rd   = rel_rd_valid || ws_rd_valid;
   wire [SUB_IDX_W-1:0] source_sub  = phase ? rel_rd_sub[SUB_IDX_W-1:0] :
                                              ws_rd_sub[SUB_IDX_W-1:0];
@@ -172,30 +187,52 @@ module etm_sch_act_filter (
   genvar l;
   generate
     for (l = 0; l < NUM_LISTS; l = l + 1) begin : g_copy
-      etm_sch_ram #(
+      etm_sch_ram_2w #(
           .DEPTH(NUM_SUBSCRIBERS),
           .WIDTH(1)
       ) u_notice_memb (
-          .clk    (clk),
-          .rd_en  (notice_rd_valid),
-          .rd_addr(notice_rd_sub[SUB_IDX_W-1:0]),
-          .rd_data(notice_memb[l]),
-          .wr_en  (memb_wr_valid[l]),
-          .wr_addr(memb_wr_sub),
-          .wr_data(memb_wr_bits[l])
+          .clk           (clk),
+          .rd_en         (notice_rd_valid),
+          .rd_addr       (notice_rd_sub[SUB_IDX_W-1:0]),
+          .rd_data       (notice_memb[l]),
+          .wr_en         (memb_wr_valid[l]),
+          .wr_addr       (memb_wr_sub),
+          .wr_data       (memb_wr_bits[l]),
+          .second_wr_en  (second_wr_valid[l]),
+          .second_wr_addr(second_wr_sub),
+          .second_wr_data(1'b1)
       );
 
-      etm_sch_ram #(
+      etm_sch_ram_2w #(
           .DEPTH(NUM_SUBSCRIBERS),
           .WIDTH(1)
       ) u_source_memb (
-          .clk    (clk),
-          .rd_en  (source_rd),
-          .rd_addr(source_sub),
-          .rd_data(source_memb[l]),
-          .wr_en  (memb_wr_valid[l]),
-          .wr_addr(memb_wr_sub),
-          .wr_data(memb_wr_bits[l])
+          .clk           (clk),
+          .rd_en         (source_rd),
+          .rd_addr       (source_sub),
+          .rd_data       (source_memb[l]),
+          .wr_en         (memb_wr_valid[l]),
+          .wr_addr       (memb_wr_sub),
+          .wr_data       (memb_wr_bits[l]),
+          .second_wr_en  (second_wr_valid[l]),
+          .second_wr_addr(second_wr_sub),
+          .second_wr_data(1'b1)
+      );
+
+      etm_sch_ram_2w #(
+          .DEPTH(NUM_SUBSCRIBERS),
+          .WIDTH(1)
+      ) u_second_memb (
+          .clk           (clk),
+          .rd_en         (second_rd_valid),
+          .rd_addr       (second_rd_sub[SUB_IDX_W-1:0]),
+          .rd_data       (second_memb[l]),
+          .wr_en         (memb_wr_valid[l]),
+          .wr_addr       (memb_wr_sub),
+          .wr_data       (memb_wr_bits[l]),
+          .second_wr_en  (second_wr_valid[l]),
+          .second_wr_addr(second_wr_sub),
+          .second_wr_data(1'b1)
       );
     end
   endgenerate
@@ -226,9 +263,17 @@ module etm_sch_act_filter (
                                     {NUM_LISTS{memb_wr_sub == rel_act_sub[SUB_IDX_W-1:0]}};
   wire [NUM_LISTS-1:0] ws_fwd     = memb_wr_valid &
                                     {NUM_LISTS{memb_wr_sub == ws_act_sub[SUB_IDX_W-1:0]}};
-  wire [NUM_LISTS-1:0] notice_now = (notice_fwd & memb_wr_bits) | (~notice_fwd & notice_memb);
-  wire [NUM_LISTS-1:0] rel_now    = (rel_fwd & memb_wr_bits) | (~rel_fwd & source_memb);
-  wire [NUM_LISTS-1:0] ws_now     = (ws_fwd & memb_wr_bits) | (~ws_fwd & source_memb);
+  wire [NUM_LISTS-1:0] notice_second = second_wr_valid &
+                                       {NUM_LISTS{second_wr_sub == cache_act_sub[SUB_IDX_W-1:0]}};
+  wire [NUM_LISTS-1:0] rel_second    = second_wr_valid &
+                                       {NUM_LISTS{second_wr_sub == rel_act_sub[SUB_IDX_W-1:0]}};
+  wire [NUM_LISTS-1:0] ws_second     = second_wr_valid &
+                                       {NUM_LISTS{second_wr_sub == ws_act_sub[SUB_IDX_W-1:0]}};
+  wire [NUM_LISTS-1:0] notice_now    = notice_second | (notice_fwd & memb_wr_bits) |
+                                       (~notice_fwd & notice_memb);
+  wire [NUM_LISTS-1:0] rel_now       = rel_second | (rel_fwd & memb_wr_bits) |
+                                       (~rel_fwd & source_memb);
+  wire [NUM_LISTS-1:0] ws_now        = ws_second | (ws_fwd & memb_wr_bits) | (~ws_fwd & source_memb);
 
   // ==========================================================================
   // Notices

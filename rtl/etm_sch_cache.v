@@ -73,6 +73,13 @@ module etm_sch_cache (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [33:0]                            rel_arr_rd_data,
 
+    // Arrival counts for the second activation (phase 1 read)
+    input  wire                                   second_arr_rd_en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [13:0]                            second_arr_rd_sub,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [33:0]                            second_arr_rd_data,
+
     // Memory protection of the append word and its copy
     output wire                                   cache_fatal,
     output wire                                   scrub_hold,
@@ -385,6 +392,19 @@ module etm_sch_cache (
       .rd_en  (rel_arr_rd_en),
       .rd_addr(rel_arr_rd_sub[SUB_IDX_W-1:0]),
       .rd_data(rel_arr_rd_data),
+      .wr_en  (init_active || arr_op_wr),
+      .wr_addr(init_active ? init_addr[SUB_IDX_W-1:0] : op_sub),
+      .wr_data(init_active ? {ARR_W{1'b0}} : arr_op_new)
+  );
+
+  etm_sch_ram #(
+      .DEPTH(NUM_SUBSCRIBERS),
+      .WIDTH(ARR_W)
+  ) u_arrive_second (
+      .clk    (clk),
+      .rd_en  (second_arr_rd_en),
+      .rd_addr(second_arr_rd_sub[SUB_IDX_W-1:0]),
+      .rd_data(second_arr_rd_data),
       .wr_en  (init_active || arr_op_wr),
       .wr_addr(init_active ? init_addr[SUB_IDX_W-1:0] : op_sub),
       .wr_data(init_active ? {ARR_W{1'b0}} : arr_op_new)

@@ -33,11 +33,16 @@ module etm_sch_list (
     input  wire                  move_valid,
     input  wire [1:0]            move_list,
 
-    // Appends of one activation (phase 0)
+    // Appends of the two activations of a slot (phase 0), the first ahead
     input  wire [2:0]            app_valid,
     input  wire [8:0]            app_group,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [13:0]           app_node,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [2:0]            app_second_valid,
+    input  wire [8:0]            app_second_group,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [13:0]           app_second_node,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Membership read (head in phase 0, activation in phase 1)
@@ -90,36 +95,47 @@ module etm_sch_list (
   reg                  memb_wr_en  [0:NUM_LISTS-1];
   reg  [SUB_IDX_W-1:0] memb_wr_addr[0:NUM_LISTS-1];
   reg                  memb_wr_data[0:NUM_LISTS-1];
+  reg                  second_link_en  [0:NUM_LISTS-1];
+  reg  [SUB_IDX_W-1:0] second_link_addr[0:NUM_LISTS-1];
+  reg                  second_memb_en  [0:NUM_LISTS-1];
+  wire [SUB_IDX_W-1:0] app_second_sub = app_second_node[SUB_IDX_W-1:0];
+  wire                 app_same_group = (app_second_group == app_group);
   wire                 memb_data   [0:NUM_LISTS-1];
   assign memb_rd_data = {memb_data[2], memb_data[1], memb_data[0]};
 
   genvar l;
   generate
     for (l = 0; l < NUM_LISTS; l = l + 1) begin : g_list
-      etm_sch_ram #(
+      etm_sch_ram_2w #(
           .DEPTH(NUM_SUBSCRIBERS),
           .WIDTH(SUB_IDX_W)
       ) u_link (
-          .clk    (clk),
-          .rd_en  (!phase && pick_list == l),
-          .rd_addr(pick_sub),
-          .rd_data(link_rd_data[l]),
-          .wr_en  (link_wr_en[l]),
-          .wr_addr(link_wr_addr[l]),
-          .wr_data(link_wr_data[l])
+          .clk           (clk),
+          .rd_en         (!phase && pick_list == l),
+          .rd_addr       (pick_sub),
+          .rd_data       (link_rd_data[l]),
+          .wr_en         (link_wr_en[l]),
+          .wr_addr       (link_wr_addr[l]),
+          .wr_data       (link_wr_data[l]),
+          .second_wr_en  (second_link_en[l]),
+          .second_wr_addr(second_link_addr[l]),
+          .second_wr_data(app_second_sub)
       );
 
-      etm_sch_ram #(
+      etm_sch_ram_2w #(
           .DEPTH(NUM_SUBSCRIBERS),
           .WIDTH(1)
       ) u_memb (
-          .clk    (clk),
-          .rd_en  (memb_rd_en),
-          .rd_addr(memb_rd_node[SUB_IDX_W-1:0]),
-          .rd_data(memb_data[l]),
-          .wr_en  (memb_wr_en[l]),
-          .wr_addr(memb_wr_addr[l]),
-          .wr_data(memb_wr_data[l])
+          .clk           (clk),
+          .rd_en         (memb_rd_en),
+          .rd_addr       (memb_rd_node[SUB_IDX_W-1:0]),
+          .rd_data       (memb_data[l]),
+          .wr_en         (memb_wr_en[l]),
+          .wr_addr       (memb_wr_addr[l]),
+          .wr_data       (memb_wr_data[l]),
+          .second_wr_en  (second_memb_en[l]),
+          .second_wr_addr(app_second_sub),
+          .second_wr_data(1'b1)
       );
     end
   endgenerate
@@ -147,6 +163,15 @@ module etm_sch_list (
       memb_wr_en[k]   = 1'b0;
       memb_wr_addr[k] = app_sub;
       memb_wr_data[k] = 1'b1;
+
+      // The second append follows the first when both join one list of one
+      // group, so its link is written at the first subscriber.
+      second_link_addr[k] = (app_valid[k] && app_same_group) ? app_sub :
+                                                               tail_q[{k[1:0], app_second_group}];
+      second_link_en[k]   = !init_active && !phase && app_second_valid[k] &&
+                            ((app_valid[k] && app_same_group) || ne_q[k][app_second_group]);
+      second_memb_en[k]   = !init_active && !phase && app_second_valid[k];
+
       if (init_active) begin
         memb_wr_en[k]   = 1'b1;
         memb_wr_addr[k] = init_addr[SUB_IDX_W-1:0];
@@ -259,14 +284,17 @@ module etm_sch_list (
   assign pick_sub  = pick_prio ? cand_head[0] : (pick_commit ? cand_head[1] : cand_head[2]);
 
   wire   pick_app  = pick_prio ? app_valid[0] : (pick_excess ? app_valid[2] : app_valid[1]);
+  wire   pick_app_second = pick_prio ? app_second_valid[0] :
+                           (pick_excess ? app_second_valid[2] : app_second_valid[1]);
 
   assign pick_head = {{(14 - SUB_IDX_W) {1'b0}}, pick_sub};
 
   always @(posedge clk) begin
     if (!phase) begin
       edit_head <= pick_sub;
-      edit_tail <= (pick_app && app_group == pick_group) ? app_sub :
-                                                           tail_q[{pick_list, pick_group}];
+      edit_tail <= (pick_app_second && app_second_group == pick_group) ? app_second_sub :
+                   (pick_app && app_group == pick_group) ? app_sub :
+                   tail_q[{pick_list, pick_group}];
     end
   end
 
@@ -313,6 +341,13 @@ module etm_sch_list (
           if (!ne_q[i][app_group]) begin
             head_q[{i[1:0], app_group}] <= app_sub;
             ne_q[i][app_group]          <= 1'b1;
+          end
+        end
+        if (app_second_valid[i]) begin
+          tail_q[{i[1:0], app_second_group}] <= app_second_sub;
+          if (!ne_q[i][app_second_group] && !(app_valid[i] && app_same_group)) begin
+            head_q[{i[1:0], app_second_group}] <= app_second_sub;
+            ne_q[i][app_second_group]          <= 1'b1;
           end
         end
       end

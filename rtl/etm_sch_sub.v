@@ -78,7 +78,20 @@ module etm_sch_sub (
     qwt_wr_queue,
     qwt_wr_data,
     fresh_wr_valid,
-    fresh_wr_sub
+    fresh_wr_sub,
+    fresh_second_wr_valid,
+    fresh_second_wr_sub,
+    copy_ph_wr_en,
+    copy_ch_wr_en,
+    copy_hr_wr_addr,
+    copy_ph_wr_data,
+    copy_ch_wr_sign,
+    copy_flight_wr_en,
+    copy_flight_wr_addr,
+    copy_flight_wr_sum,
+    copy_dep_wr_en,
+    copy_dep_wr_addr,
+    copy_dep_wr_data
 );
 
 `include "etm_params.vh"
@@ -189,6 +202,23 @@ module etm_sch_sub (
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire  [13:0]                     fresh_wr_sub;
   /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                             fresh_second_wr_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire  [13:0]                     fresh_second_wr_sub;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Writes of the subscriber state that the second activation reads
+  output wire                             copy_ph_wr_en;
+  output wire                             copy_ch_wr_en;
+  output wire [SUB_IDX_W-1:0]             copy_hr_wr_addr;
+  output wire [25:0]                      copy_ph_wr_data;
+  output wire                             copy_ch_wr_sign;
+  output wire                             copy_flight_wr_en;
+  output wire [SUB_IDX_W-1:0]             copy_flight_wr_addr;
+  output wire [21:0]                      copy_flight_wr_sum;
+  output wire                             copy_dep_wr_en;
+  output wire [SUB_IDX_W-1:0]             copy_dep_wr_addr;
+  output wire [33:0]                      copy_dep_wr_data;
 
   // ==========================================================================
   // Port use per slot
@@ -378,14 +408,17 @@ module etm_sch_sub (
       .wr_data(sch_wr_data)
   );
 
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(DEF_W)) u_sdef (
-      .clk    (clk),
-      .rd_en  (pick_rd),
-      .rd_addr(head_sub),
-      .rd_data(sdef_rd),
-      .wr_en  (init_active || (phase ? sdef_wr : fresh_wr_valid)),
-      .wr_addr(init_active ? init_sub : (phase ? head_q : fresh_wr_sub[SUB_IDX_W-1:0])),
-      .wr_data((init_active || !phase) ? {1'b1, {DEFICIT_W{1'b0}}} : sdef_new)
+  etm_sch_ram_2w #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(DEF_W)) u_sdef (
+      .clk           (clk),
+      .rd_en         (pick_rd),
+      .rd_addr       (head_sub),
+      .rd_data       (sdef_rd),
+      .wr_en         (init_active || (phase ? sdef_wr : fresh_wr_valid)),
+      .wr_addr       (init_active ? init_sub : (phase ? head_q : fresh_wr_sub[SUB_IDX_W-1:0])),
+      .wr_data       ((init_active || !phase) ? {1'b1, {DEFICIT_W{1'b0}}} : sdef_new),
+      .second_wr_en  (!init_active && !phase && fresh_second_wr_valid),
+      .second_wr_addr(fresh_second_wr_sub[SUB_IDX_W-1:0]),
+      .second_wr_data({1'b1, {DEFICIT_W{1'b0}}})
   );
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(6)) u_sptr (
@@ -448,6 +481,18 @@ module etm_sch_sub (
   assign rel_act_prio = spen_rd;
   assign ws_act_prio  = spen_rd;
   assign wq_act_prio  = spen_q_rd;
+
+  assign copy_ph_wr_en       = sph_wr_en;
+  assign copy_ch_wr_en       = sch_wr_en;
+  assign copy_hr_wr_addr     = sh_wr_addr;
+  assign copy_ph_wr_data     = sph_wr_data;
+  assign copy_ch_wr_sign     = sch_wr_data[HR_W-1];
+  assign copy_flight_wr_en   = sfl_wr_en;
+  assign copy_flight_wr_addr = sfl_wr_addr;
+  assign copy_flight_wr_sum  = sfl_wr_data[21:0];
+  assign copy_dep_wr_en      = init_active || (phase && pick_moved);
+  assign copy_dep_wr_addr    = init_active ? init_sub : head_q;
+  assign copy_dep_wr_data    = init_active ? 34'd0 : sdep_new;
 
   assign aux_scfg    = scfg_rd;
   assign aux_sph     = sphx_rd;

@@ -30,6 +30,9 @@ module etm_sch_chk (
     input wire [2:0]                    app_valid,
     input wire [8:0]                    app_group,
     input wire [13:0]                   app_node,
+    input wire [2:0]                    app_second_valid,
+    input wire [8:0]                    app_second_group,
+    input wire [13:0]                   app_second_node,
     input wire [511:0]                  ne_prio,
     input wire [511:0]                  ne_commit,
     input wire [511:0]                  ne_excess,
@@ -176,6 +179,13 @@ module etm_sch_chk (
           member[idx] = 1'b1;
           length[l*NUM_GROUPS+app_group] = length[l*NUM_GROUPS+app_group] + 1;
         end
+        if (app_second_valid[l]) begin
+          idx = l * NUM_SUBSCRIBERS + app_second_node;
+          assert (!member[idx])
+          else $error("subscriber %0d appended twice to list %0d", app_second_node, l);
+          member[idx] = 1'b1;
+          length[l*NUM_GROUPS+app_second_group] = length[l*NUM_GROUPS+app_second_group] + 1;
+        end
       end
     end
   end
@@ -221,6 +231,9 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .app_valid    (app_valid),
     .app_group    (aux_scfg[17:9]),
     .app_node     (aux_sub),
+    .app_second_valid(app_second_valid),
+    .app_second_group(second_group),
+    .app_second_node (app_second_sub),
     .ne_prio      (ne_prio),
     .ne_commit    (ne_commit),
     .ne_excess    (ne_excess),

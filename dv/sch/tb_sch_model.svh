@@ -113,6 +113,8 @@
   model_record_t model_records[longint];
   int            model_append_bits[longint];
   int            model_append_sub[longint];
+  int            model_second_bits[longint];
+  int            model_second_sub[longint];
   model_slot_t   model_slots[$];
   model_flight_t model_flight[NUM_TAGS];
   bit            model_flight_valid[NUM_TAGS];
@@ -136,6 +138,8 @@
   int     model_express_wait;
   int     model_served_kind;
   int     model_served_sub;
+  int     model_second_kind;
+  int     model_second_served;
   bit     model_table_slot[longint];
   longint model_disabled = 0;
   longint model_refill_seen = -1000;
@@ -202,6 +206,8 @@
     model_records.delete();
     model_append_bits.delete();
     model_append_sub.delete();
+    model_second_bits.delete();
+    model_second_sub.delete();
     model_slots.delete();
     model_hr_tag.delete();
     model_hr_value.delete();
@@ -415,6 +421,12 @@
       model_append_sub[cycle]  = u_sch.aux_sub;
       if (model_phase_base < 0) model_phase_base = cycle;
       else if (!model_phase0(cycle)) fail("list appends in a phase 1 cycle");
+    end
+    if (u_sch.app_second_valid != 0) begin
+      model_second_bits[cycle] = u_sch.app_second_valid;
+      model_second_sub[cycle]  = u_sch.app_second_sub;
+      if (model_phase_base < 0) model_phase_base = cycle;
+      else if (!model_phase0(cycle)) fail("second list appends in a phase 1 cycle");
     end
     if (!cfg_enable || !init_done) model_disabled = cycle;
     if (sch_dsc_refill_valid || dsc_sch_refill_valid) model_refill_seen = cycle;
@@ -1118,56 +1130,109 @@
                      model_prio_en[s], depth);
   endfunction
 
-  // One activation per slot, in the phase 1 cycle
+  // Takes the head of one activation queue and counts its wait
+  function automatic int model_take(input int kind, input longint at);
+    int s;
+    s = model_act_sub[kind].pop_front();
+    if (at - model_act_at[kind][0] > model_wait_by_kind[kind]) model_wait_by_kind[kind] = at - model_act_at[kind][0];
+    void'(model_act_at[kind].pop_front());
+    model_activations++;
+    model_served_by_kind[kind]++;
+    return s;
+  endfunction
+
+  // Two activations per slot in the phase 1 cycle, from the first and the
+  // next non-empty queue. The fill queue is not mirrored and comes last, so
+  // a fill can be served only where no mirrored queue is left for its lane.
   task automatic model_activate(input longint at);
-    int  kind;
-    int  s;
+    int  first_kind;
+    int  second_kind;
+    int  first_sub;
+    int  second_sub;
     int  want;
     bit  seen;
     int  bits;
     int  seen_sub;
-    model_served_kind = -1;
-    model_served_sub  = -1;
-    seen     = model_append_bits.exists(at + 1);
-    bits     = seen ? model_append_bits[at + 1] : 0;
-    seen_sub = seen ? model_append_sub[at + 1] : -1;
+    bit  seen2;
+    int  bits2;
+    int  seen_sub2;
+    bit  table_slot;
+    model_served_kind   = -1;
+    model_served_sub    = -1;
+    model_second_kind   = -1;
+    model_second_served = -1;
+    seen      = model_append_bits.exists(at + 1);
+    bits      = seen ? model_append_bits[at + 1] : 0;
+    seen_sub  = seen ? model_append_sub[at + 1] : -1;
+    seen2     = model_second_bits.exists(at + 1);
+    bits2     = seen2 ? model_second_bits[at + 1] : 0;
+    seen_sub2 = seen2 ? model_second_sub[at + 1] : -1;
 
-    // Slot taken by a table access
-    if (model_table_slot.exists(at)) begin
+    table_slot = model_table_slot.exists(at);
+    if (table_slot) begin
       model_table_slot.delete(at);
       if (seen) model_mismatch($sformatf("appends %b of subscriber %0d in the slot of a table access", bits[2:0],
                                          seen_sub));
-      return;
     end
 
-    kind = -1;
-    for (int k = 0; k < ACT_QUEUES && kind < 0; k++)
-      if (model_act_sub[k].size() > 0 && model_act_at[k][0] < at) kind = k;
-
-    // Only a fill activation can be served when every other queue is empty
-    if (kind < 0) begin
-      if (!seen) return;
-      model_fills++;
-      want = model_append_want(seen_sub);
-      if (want != bits)
-        model_mismatch($sformatf("fill activation appends %b of subscriber %0d, expected %b (%s)", bits[2:0],
-                                 seen_sub, want[2:0], model_sub_text(seen_sub)));
-      return;
+    first_kind  = -1;
+    second_kind = -1;
+    for (int k = 0; k < ACT_QUEUES; k++) begin
+      if (model_act_sub[k].size() > 0 && model_act_at[k][0] < at) begin
+        if (first_kind < 0 && !table_slot) first_kind = k;
+        else if (second_kind < 0) second_kind = k;
+      end
     end
 
-    s = model_act_sub[kind].pop_front();
-    if (at - model_act_at[kind][0] > model_wait_by_kind[kind]) model_wait_by_kind[kind] = at - model_act_at[kind][0];
-    void'(model_act_at[kind].pop_front());
-    model_served_kind = kind;
-    model_served_sub  = s;
-    model_activations++;
-    model_served_by_kind[kind]++;
-    want = model_append_want(s);
-    if (model_tracing(at)) $display("model %0d: activation of subscriber %0d from queue %0d appends %b", at, s, kind,
-                                    want[2:0]);
-    if (want != bits || (want != 0 && seen_sub != s))
-      model_mismatch($sformatf("activation of subscriber %0d from queue %0d: expected appends %b, seen %b of subscriber %0d (%s)",
-                               s, kind, want[2:0], bits[2:0], seen_sub, model_sub_text(s)));
+    // First activation
+    first_sub = -1;
+    if (!table_slot && first_kind < 0) begin
+      if (seen) begin
+        model_fills++;
+        want = model_append_want(seen_sub);
+        if (want != bits)
+          model_mismatch($sformatf("fill activation appends %b of subscriber %0d, expected %b (%s)", bits[2:0],
+                                   seen_sub, want[2:0], model_sub_text(seen_sub)));
+        first_sub = seen_sub;
+      end
+    end else if (!table_slot) begin
+      first_sub         = model_take(first_kind, at);
+      model_served_kind = first_kind;
+      model_served_sub  = first_sub;
+      want = model_append_want(first_sub);
+      if (model_tracing(at)) $display("model %0d: activation of subscriber %0d from queue %0d appends %b", at,
+                                      first_sub, first_kind, want[2:0]);
+      if (want != bits || (want != 0 && seen_sub != first_sub))
+        model_mismatch($sformatf("activation of subscriber %0d from queue %0d: expected appends %b, seen %b of subscriber %0d (%s)",
+                                 first_sub, first_kind, want[2:0], bits[2:0], seen_sub, model_sub_text(first_sub)));
+    end
+
+    // Second activation, nothing when it names the first one's subscriber
+    if (second_kind < 0) begin
+      if (seen2) begin
+        if (table_slot || first_kind >= 0) begin
+          model_fills++;
+          want = seen_sub2 == first_sub ? 0 : model_append_want(seen_sub2);
+          if (want != bits2)
+            model_mismatch($sformatf("second fill activation appends %b of subscriber %0d, expected %b (%s)",
+                                     bits2[2:0], seen_sub2, want[2:0], model_sub_text(seen_sub2)));
+        end else begin
+          model_mismatch($sformatf("second appends %b of subscriber %0d with no second activation", bits2[2:0],
+                                   seen_sub2));
+        end
+      end
+    end else begin
+      second_sub          = model_take(second_kind, at);
+      model_second_kind   = second_kind;
+      model_second_served = second_sub;
+      want = second_sub == first_sub ? 0 : model_append_want(second_sub);
+      if (model_tracing(at)) $display("model %0d: second activation of subscriber %0d from queue %0d appends %b",
+                                      at, second_sub, second_kind, want[2:0]);
+      if (want != bits2 || (want != 0 && seen_sub2 != second_sub))
+        model_mismatch($sformatf("second activation of subscriber %0d from queue %0d: expected appends %b, seen %b of subscriber %0d (%s)",
+                                 second_sub, second_kind, want[2:0], bits2[2:0], seen_sub2,
+                                 model_sub_text(second_sub)));
+    end
   endtask
 
   // Pushes of this cycle into the activation queues
@@ -1180,6 +1245,7 @@
     last = model_act_sub[kind].size() - 1;
     if (last >= 0 && model_act_sub[kind][last] == s) return;
     if (last < 0 && model_served_kind == kind && model_served_sub == s) return;
+    if (last < 0 && model_second_kind == kind && model_second_served == s) return;
     model_act_sub[kind].push_back(s);
     model_act_at[kind].push_back(model_now);
   endtask
@@ -1268,11 +1334,23 @@
   task automatic model_append(input longint at);
     int s;
     int bits;
-    if (!model_append_bits.exists(at)) return;
-    s    = model_append_sub[at];
-    bits = model_append_bits[at];
-    model_append_bits.delete(at);
-    model_append_sub.delete(at);
+    if (model_append_bits.exists(at)) begin
+      s    = model_append_sub[at];
+      bits = model_append_bits[at];
+      model_append_bits.delete(at);
+      model_append_sub.delete(at);
+      model_join_all(at, s, bits);
+    end
+    if (model_second_bits.exists(at)) begin
+      s    = model_second_sub[at];
+      bits = model_second_bits[at];
+      model_second_bits.delete(at);
+      model_second_sub.delete(at);
+      model_join_all(at, s, bits);
+    end
+  endtask
+
+  task automatic model_join_all(input longint at, input int s, input int bits);
     if (s >= NUM_SUBSCRIBERS) return;
     if (model_tracing(at)) $display("model %0d: appends %b subscriber %0d", at, bits[2:0], s);
     for (int b = 0; b < 3; b++) begin
@@ -1346,6 +1424,7 @@
     model_append(at);
     while (model_events.size() > 0 && model_events[0].at <= at) model_apply(model_events.pop_front());
     model_served_kind  = -1;
+    model_second_kind  = -1;
     model_notices_wait = model_act_sub[ACT_CLASS0].size() + model_act_sub[ACT_NOTICE].size();
     model_express_wait = model_act_sub[ACT_EXPRESS].size();
     if (phase1 && !model_lost) model_activate(at);
