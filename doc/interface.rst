@@ -546,7 +546,9 @@ cycle. The rules are as follows:
   below), and is a member of the priority list or has no priority enable.
 
 The priority enable that routes a release or a subscriber wake-up to the
-express queue is also read in S(X). Queue wake-ups and fills are not
+express queue is also read in S(X), and so are the counts of waiting notice
+and express activations that the express queue checks, before the pushes
+and the service of cycle X. Queue wake-ups and fills are not
 filtered. A dropped activation loses no append, because every later event
 that lets the subscriber join a list pushes an activation of its own.
 
@@ -558,7 +560,8 @@ scheduler (section 7.1) takes the place of the first when one waits and
 fewer than 16 notice activations wait, and the second is then the head of
 the first non-empty queue. Such an access is served in P = D - 2, where D is
 the cycle of its ``sch_tbl_done``. An activation pushed in cycle X can be
-served from cycle X + 1. Each served activation reads the state of its
+served from cycle X + 1, so a queue that holds only activations pushed in P
+counts as empty for both choices in P. Each served activation reads the state of its
 subscriber s in cycle P, including the decision whose subscriber level runs
 in P, and appends in cycle P + 1 as follows, when the margin of s is at or
 above zero:
@@ -822,7 +825,8 @@ deq_sch_budget                      104     Budget ahead of each port, 26 bits e
 u_sch.app_valid                     3       List appends of the first activation in this
                                             cycle, bit 0 priority, 1 committed, 2 excess
 u_sch.aux_sub                       14      Subscriber of those appends
-u_sch.app_second_valid              3       List appends of the second activation
+u_sch.app_second_valid              3       List appends of the second activation, which
+                                            is the only one in the slot of a table access
 u_sch.app_second_sub                14      Subscriber of those appends
 cfg_tbl_write                       1       Table request is a write
 cfg_tbl_id                          4       Table of the request (0 to 2 for a commit)
