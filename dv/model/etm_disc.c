@@ -196,9 +196,8 @@ static struct {
   int64_t   ahead_seen_cycle[RING];
 
   aqueue_t  act[AQ_COUNT];
-  int       expect_sub, expect_bits;
+  int       expect_sub[2], expect_bits[2], expect_queue[2];
   int64_t   expect_cycle;
-  int       expect_queue;
   int64_t   table_done;
 
   disc_headroom_t *results;
@@ -600,27 +599,44 @@ static int append_bits(int s) {
   return bits;
 }
 
-/* One activation per slot in the phase 1 cycle, unless a table access takes
- * the slot. An activation can be served from the cycle after its push. */
-static void serve_activation(int64_t cycle) {
-  d.expect_bits = 0;
-  d.expect_sub = -1;
-  d.expect_queue = -1;
-  d.expect_cycle = cycle + 1;
-  if (d.table_done == cycle + 2) return;
-  for (int which = 0; which < AQ_COUNT; which++) {
+/* Head of the first queue from which that holds an activation pushed before
+ * this cycle, taken off its queue */
+static int serve_from(int from, int64_t cycle, int which_served) {
+  for (int which = from; which < AQ_COUNT; which++) {
     aqueue_t *q = &d.act[which];
+    int       s;
     if (q->count == 0 || q->item[q->head].pushed >= cycle) continue;
-    d.expect_sub = q->item[q->head].sub;
-    d.expect_queue = which;
-    d.expect_bits = append_bits(d.expect_sub);
-    if (d.verbose > 1)
-      printf("MODEL @%lld: serves activation of subscriber %d from queue %d, appends %d\n",
-             (long long)cycle, d.expect_sub, which, d.expect_bits);
+    s = q->item[q->head].sub;
+    d.expect_sub[which_served] = s;
+    d.expect_queue[which_served] = which;
+    d.expect_bits[which_served] = append_bits(s);
     q->head = (q->head + 1) % q->size;
     q->count--;
-    return;
+    return which;
   }
+  return AQ_COUNT;
+}
+
+/* Two activations per slot in the phase 1 cycle, from two different queues.
+ * A table access takes the place of the first. Both read the state of this
+ * cycle, so neither sees the appends of the other, and a second activation
+ * of the first one's subscriber appends nothing. */
+static void serve_activation(int64_t cycle) {
+  int next = 0;
+  for (int i = 0; i < 2; i++) {
+    d.expect_bits[i] = 0;
+    d.expect_sub[i] = -1;
+    d.expect_queue[i] = -1;
+  }
+  d.expect_cycle = cycle + 1;
+  if (d.table_done != cycle + 2) next = serve_from(0, cycle, 0) + 1;
+  if (next <= AQ_COUNT) serve_from(next, cycle, 1);
+  if (d.expect_sub[1] >= 0 && d.expect_sub[1] == d.expect_sub[0]) d.expect_bits[1] = 0;
+  if (d.verbose > 1)
+    for (int i = 0; i < 2; i++)
+      if (d.expect_sub[i] >= 0)
+        printf("MODEL @%lld: serves activation of subscriber %d from queue %d, appends %d\n",
+               (long long)cycle, d.expect_sub[i], d.expect_queue[i], d.expect_bits[i]);
 }
 
 static void apply_appends(int bits, int s) {
@@ -635,33 +651,42 @@ static void apply_appends(int bits, int s) {
   }
 }
 
-/* Appends seen in this cycle against the activation served one cycle before */
-static void check_appends(int64_t cycle, int bits, int s) {
-  if (d.verbose > 1 && bits)
-    printf("MODEL @%lld: appends %d of subscriber %d to group %d\n", (long long)cycle, bits, s,
-           d.sub[s].group);
-  if (bits != d.expect_bits || (bits != 0 && s != d.expect_sub)) {
-    state_error(cycle, "appends %d of subscriber %d where the activation queues give %d", bits, s,
-                d.expect_bits);
-    if (d.expect_sub >= 0 && d.expect_sub != s && state_errors <= 40)
-      printf("MODEL:   expected subscriber %d from queue %d\n", d.expect_sub, d.expect_queue);
-    if (state_errors <= 40) {
-      int    shown = s >= 0 ? s : d.expect_sub;
-      sub_t *n = shown >= 0 ? &d.sub[shown] : NULL;
-      if (n)
-        printf("MODEL:   subscriber %d: margin %lld C_h %lld members %d%d%d arrivals %lld/%lld "
-               "departures %lld/%lld\n", shown, (long long)margin_sub(shown),
-               (long long)n->committed, n->member[0], n->member[1], n->member[2],
-               (long long)n->arrivals[0], (long long)n->arrivals[1], (long long)n->departures[0],
-               (long long)n->departures[1]);
-      for (int which = 0; which < AQ_COUNT; which++)
-        if (d.act[which].count) printf("MODEL:   activation queue %d holds %d\n", which,
-                                       d.act[which].count);
-    }
+static void show_sub(int s) {
+  sub_t *n = &d.sub[s];
+  printf("MODEL:   subscriber %d: margin %lld C_h %lld members %d%d%d arrivals %lld/%lld "
+         "departures %lld/%lld\n", s, (long long)margin_sub(s), (long long)n->committed,
+         n->member[0], n->member[1], n->member[2], (long long)n->arrivals[0],
+         (long long)n->arrivals[1], (long long)n->departures[0], (long long)n->departures[1]);
+}
+
+/* Appends seen in this cycle against the two activations served one cycle
+ * before. Where both join one list, the first is placed ahead. */
+static void check_appends(int64_t cycle, const int *bits, const int *sub) {
+  for (int i = 0; i < 2; i++) {
+    if (d.verbose > 1 && bits[i])
+      printf("MODEL @%lld: appends %d of subscriber %d to group %d\n", (long long)cycle, bits[i],
+             sub[i], d.sub[sub[i]].group);
+    if (bits[i] == d.expect_bits[i] && (bits[i] == 0 || sub[i] == d.expect_sub[i])) continue;
+    state_error(cycle, "appends %d of subscriber %d where the activation queues give %d", bits[i],
+                sub[i], d.expect_bits[i]);
+    if (state_errors > 40) continue;
+    printf("MODEL:   %s activation of the slot", i ? "second" : "first");
+    if (d.expect_sub[i] >= 0)
+      printf(", expected subscriber %d from queue %d", d.expect_sub[i], d.expect_queue[i]);
+    printf("\n");
+    if (bits[i] && sub[i] >= 0) show_sub(sub[i]);
+    if (d.expect_sub[i] >= 0 && d.expect_sub[i] != sub[i]) show_sub(d.expect_sub[i]);
+    for (int which = 0; which < AQ_COUNT; which++)
+      if (d.act[which].count) printf("MODEL:   activation queue %d holds %d\n", which,
+                                     d.act[which].count);
   }
-  if (bits) apply_appends(bits, s);
-  d.expect_bits = 0;
-  d.expect_sub = -1;
+  for (int i = 0; i < 2; i++)
+    if (bits[i]) apply_appends(bits[i], sub[i]);
+  if (bits[0] && bits[1]) d.cover[COVER_TWO_APPENDS]++;
+  for (int i = 0; i < 2; i++) {
+    d.expect_bits[i] = 0;
+    d.expect_sub[i] = -1;
+  }
   d.expect_cycle = -1;
 }
 
@@ -746,9 +771,11 @@ void disc_reset(void) {
     pending.count[i] = 0;
   }
   for (int i = 0; i < AQ_COUNT; i++) d.act[i].head = d.act[i].count = 0;
-  d.expect_bits = 0;
-  d.expect_sub = -1;
-  d.expect_queue = -1;
+  for (int i = 0; i < 2; i++) {
+    d.expect_bits[i] = 0;
+    d.expect_sub[i] = -1;
+    d.expect_queue[i] = -1;
+  }
   d.expect_cycle = -1;
   d.table_done = -1;
   d.result_head = d.result_count = 0;
@@ -932,10 +959,12 @@ void disc_budget(int64_t now, int port, int64_t ahead) {
   d.ahead_seen_cycle[now % RING] = now;
 }
 
-void disc_append(int64_t now, int bits, int sub) {
+void disc_append(int64_t now, int bits, int sub, int second_bits, int second_sub) {
   event_t *event = schedule(now, EV_APPEND);
   event->a = bits;
   event->b = sub;
+  event->c = second_bits;
+  event->d = second_sub;
 }
 
 /* ----------------------------------------------------------------------------
@@ -1128,7 +1157,11 @@ static void updates(int64_t cycle, int last_kind) {
       case EV_HANDSHAKE: d.handshake_debit[e->a] += e->c; break;
       case EV_TABLE: apply_table(e); break;
       case EV_PORT_FIELD: d.group[e->b].port = e->c; break;
-      case EV_APPEND: check_appends(cycle, e->a, e->b); break;
+      case EV_APPEND: {
+        int bits[2] = {e->a, e->c}, sub[2] = {e->b, e->d};
+        check_appends(cycle, bits, sub);
+        break;
+      }
       default: break;
     }
     free(e);
@@ -1728,7 +1761,10 @@ static void step(int64_t cycle) {
       }
     }
     updates(cycle, EV_APPEND);
-    if (d.expect_cycle == cycle) check_appends(cycle, 0, -1);
+    if (d.expect_cycle == cycle) {
+      static const int none[2] = {0, 0}, nobody[2] = {-1, -1};
+      check_appends(cycle, none, nobody);
+    }
   } else {
     decision_t *sub_stage = slot(cycle + 1);
     decision_t *check = slot(cycle + 3);

@@ -701,7 +701,9 @@ void etm_model_sched_table(int64_t now, int busy, int table, int write, int inde
   disc_table(now, busy, table, write, index, entry);
 }
 
-void etm_model_sched_append(int64_t now, int bits, int sub) { disc_append(now, bits, sub); }
+void etm_model_sched_append(int64_t now, int bits, int sub, int second_bits, int second_sub) {
+  disc_append(now, bits, sub, second_bits, second_sub);
+}
 
 /* A wrong choice fails every test unless a test turns the check off */
 static int disc_strict = 1;

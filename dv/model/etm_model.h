@@ -84,7 +84,7 @@ void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t 
 void etm_model_sched_wake(int64_t now, int level, int node, int kind, int64_t value);
 void etm_model_sched_table(int64_t now, int busy, int table, int write, int index, int word0,
                            int word1, int word2, int word3);
-void etm_model_sched_append(int64_t now, int bits, int sub);
+void etm_model_sched_append(int64_t now, int bits, int sub, int second_bits, int second_sub);
 void etm_model_shadow_fault(int level, int index);
 int  etm_model_commit_read(int64_t end, int level, int index);
 int  etm_model_commit_open(int64_t start, int level, int index);

@@ -55,7 +55,8 @@ package etm_tb_pkg;
   import "DPI-C" function void etm_model_sched_table(longint now, int busy, int table_id,
                                                      int write, int index, int word0, int word1,
                                                      int word2, int word3);
-  import "DPI-C" function void etm_model_sched_append(longint now, int bits, int sub);
+  import "DPI-C" function void etm_model_sched_append(longint now, int bits, int sub,
+                                                     int second_bits, int second_sub);
   import "DPI-C" function void etm_model_shadow_fault(int level, int index);
   import "DPI-C" function int etm_model_commit_read(longint finish, int level, int index);
   import "DPI-C" function int etm_model_commit_open(longint start, int level, int index);
@@ -125,7 +126,8 @@ package etm_tb_pkg;
   localparam int COVER_QUEUE_SKIP = 9;
   localparam int COVER_APPEND_BEHIND = 10;
   localparam int COVER_ROTATE_BEHIND = 11;
-  localparam int COVER_COUNT = 12;
+  localparam int COVER_TWO_APPENDS = 12;
+  localparam int COVER_COUNT = 13;
 
   // Rates in bytes per cycle at 400 MHz
   function automatic real gbps(real rate);

@@ -2486,7 +2486,7 @@
     string names[COVER_COUNT] = '{"prio_port", "normal_port", "prio_group", "committed_group",
                                   "excess_group", "committed_class", "excess_class",
                                   "group_skip", "sub_skip", "queue_skip", "append_behind",
-                                  "rotate_behind"};
+                                  "rotate_behind", "two_appends"};
     bit full_pool = $test$plusargs("FULL_POOL");
     disc_dry = $test$plusargs("DRY");
 

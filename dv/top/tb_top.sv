@@ -394,8 +394,9 @@ module tb_top;
       if (dut.u_cfg.seq_done && dut.u_cfg.seq_commit && dut.cfg_tbl_write)
         note(etm_model_commit(commit_start, t, int'(dut.cfg_tbl_id), int'(dut.cfg_tbl_index)),
              "shadow commit");
-      if (dut.u_sch.app_valid != 0)
-        etm_model_sched_append(t, int'(dut.u_sch.app_valid), int'(dut.u_sch.aux_sub));
+      if (dut.u_sch.app_valid != 0 || dut.u_sch.app_second_valid != 0)
+        etm_model_sched_append(t, int'(dut.u_sch.app_valid), int'(dut.u_sch.aux_sub),
+                               int'(dut.u_sch.app_second_valid), int'(dut.u_sch.app_second_sub));
       note(etm_model_sched_tick(t, int'(dut.sch_mon_valid), int'(dut.sch_mon_spent),
                                 dut.sch_mon_data[63:0], longint'(dut.sch_mon_data[DEC_W-1:64])),
            "scheduler discipline");
