@@ -442,15 +442,15 @@ burst
 Fairness, 64-byte packets, 10,000      top_fairness                          0.10%       2%            Met
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
-Parking at every packet, rate error    top_dr03_list_edit_load               1.598%      0.5%          Missed
-Slot use with commits of peak rates,   top_shadow_full_traffic               1.002       0.999         Met
+Parking at every packet, rate error    top_dr03_list_edit_load               0.014%      0.5%          Met
+Slot use with commits of peak rates,   top_shadow_full_traffic               1.000       0.999         Met
 bursts and weights, 256 subscribers
 Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
 change committed rates
-Slot use with commits of the group     top_shadow_full_traffic_group         0.993       0.999         Missed
+Slot use with commits of the group     top_shadow_full_traffic_group         0.9987      0.999         Missed
 as well                                top_shadow_group_slot_loss (seed 70)  0.996                     Missed
 Fairness after weights are committed   top_shadow_weights                    0.10%       2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic               42, 105     400 cycles    Met
+Commit time under full traffic, mean   top_shadow_full_traffic               41, 42      400 cycles    Met
 and longest                                                                  cycles
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%      0.5%          Met
 Gb/s
@@ -526,37 +526,13 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-top_dr03_list_edit_load             Rate figure 1.630% against 0.5%. Every subscriber runs
-                                    1.0% to 1.6% above its rate from its 40th release, a fixed
-                                    offset of 27 to 44 bytes inside its 256-byte burst (0.30%
-                                    over 120,000 cycles). The cause is the activation
-                                    service of one per slot. The 256 subscribers start
-                                    together, and in the start-up drain every slot serves a
-                                    notice activation, because the refill after each release
-                                    enqueues into an empty queue. At the end of the drain
-                                    release activations follow at nearly one per slot, and
-                                    the wake-up activations of the subscribers that begin to
-                                    park wait behind both. Between cycles 36,000 and 40,000
-                                    the wake-up ready is low in about 1,100 of the 2,000
-                                    phase 0 cycles, and the wake-ups arrive about 1,000
-                                    cycles late. The subscribers save tokens meanwhile and
-                                    spend them inside the measured window. Serving the
-                                    wake-ups ahead of the releases meets the figure (0.29%)
-                                    but brings
-                                    top_dr09_wheel_parking_load to 35.7%, and alternating
-                                    the two gives 4.7%, so neither is taken. Before the
-                                    activation filter, release activations that could not
-                                    append held decisions and paced the drain.
-top_dr09_wheel_parking_load         No committed pick below zero is left. The rate figure is
-                                    missed: 9.5% against 0.5%. With the activation filter
-                                    nearly every queued activation appends, and the wake-up
-                                    ready is low in 17% of cycles (40% before the filter),
-                                    yet the figure did not improve. Serving the wake-up
-                                    activations ahead of the releases brings the low ready
-                                    to 12% and the figure to 13.8%, so the activation queues
-                                    are not the whole cause. The subscribers save tokens
-                                    while their wake-ups wait and spend them in the measured
-                                    window of 26 packets.
+top_dr09_wheel_parking_load         No committed pick below zero is left, and every decision
+                                    matches the model. The rate figure is missed: 1.65%
+                                    against 0.5% with two activations served per slot (7.9%
+                                    with one). The subscribers save tokens while their
+                                    wake-up activations wait and spend them in the measured
+                                    window of 26 packets. The rest of the offset has not been
+                                    traced.
 Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
                                     POOL_SIZE) cannot occur as the Interface Specification,
                                     section 4, orders the checks. FREE is then 0, so the
@@ -568,42 +544,6 @@ Priority pool drop                  Reason 9 for a priority descriptor (USED at 
                                     the reset values a full store drops with reason 7.
                                     Either the clause is removed or the pool check is moved
                                     ahead of the dynamic one.
-top_shadow_full_traffic,            With 256 subscribers backlogged at line rate on port 0,
-top_shadow_full_traffic_committed,  a TBL_CMD write of the shadow rewrites gets no write
-top_shadow_full_traffic_group       response within the testbench's time-out of 20,000
-                                    cycles, near cycle 27,900. The Interface Specification,
-                                    section 5.2, applies a write within a few hundred cycles
-                                    of its handshake. The run fails the same way with the
-                                    reference model as it stood before the activation filter
-                                    and the cut-over bucket rule, so the model is not the
-                                    cause. The hang is taken as a design fault and has not
-                                    been traced.
-top_ecc_cache_tail_fatal            The bound checker of the refill path reports twice that
-                                    the refill answer of descriptor 21 is not its link,
-                                    after the planted cache-tail error, while the test's own
-                                    checks pass. The run fails the same way with the
-                                    reference model as it stood before the activation filter,
-                                    so the model is not the cause. Whether the checker or the
-                                    design is at fault has not been traced.
-top_pool_fill_notice_storm          The test's premise is not met. No QUEUE_DYNAMIC, POOL or
-                                    NO_DESCRIPTOR drop occurs, because enqueues into empty
-                                    queues at one per slot no longer outrun the decisions
-                                    now that activations are filtered at their source. The
-                                    run fails the same way with the reference model as it
-                                    stood before the activation filter, and every decision
-                                    matches the model. The stimulus needs a faster feed or a
-                                    smaller pool.
-top_dr10_committed_split            Committed share 0.696 against 0.75, an error of 7.25%
-                                    against 2%. Group 0 runs at 10 Gb/s with subscriber 1
-                                    committed at 5 Gb/s and subscriber 0 at none, both
-                                    backlogged with 64-byte packets. Subscriber 1 gets 1,218
-                                    committed and 474 excess picks and subscriber 0 gets 739
-                                    excess picks, so the committed half is met and the
-                                    excess is not split by weight. Every decision, headroom
-                                    return and wake-up matches the model, so no pick is
-                                    wrong. The shortfall comes from the discipline of
-                                    section 5.4 itself or from the cycles of the wake-ups,
-                                    which the model takes from the design.
 Scheduler timing                    The scheduler misses the clock in the estimate by 245 ps
                                     (section 5). Its latest paths run from the cached length
                                     read through the pick's debit to the late margin sign
@@ -639,15 +579,11 @@ top_shadow_group_slot_loss          Slot use 0.996 against 0.999 at seed 70. Whi
                                     entries lose slots as well (0.997), so the cause is in the
                                     handling of a group configuration write, not in the
                                     commit path. The same test passes at seed 75.
-top_shadow_full_traffic_group       Slot use 0.9929 against 0.999 at seed 75. The symptom is
-                                    that of top_shadow_group_slot_loss. The subscriber peak
-                                    headroom mismatches of about 120 bytes seen before are
-                                    gone since the model places the releases of a commit
-                                    window around its cut-over.
-Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with little
-                                    margin (0.9996). A subscriber or group commit reads and
-                                    writes the scheduler's entry, and each access takes an
-                                    activation slot.
+top_shadow_full_traffic_group       Slot use 0.9987 against 0.999 at seed 75, with every
+                                    decision matching the model. The symptom is that of
+                                    top_shadow_group_slot_loss. Every TBL_CMD write is
+                                    answered, and the time-out seen with the first form of the
+                                    activation filter does not recur.
 Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
                                     block shows once it has 16 tables. Until then their counts
                                     are checked on the internal status bus only
