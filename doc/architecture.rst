@@ -894,7 +894,7 @@ wrapper.
 Activations run beside the decisions. The cycles of each source, counted
 from its event in cycle 0, are listed below. A filter read sees the writes
 of its own cycle, and an activation is served in the first phase 1 cycle
-after its push.
+after its push when at most one queue ahead of its own holds an activation.
 
 ==============  ==========  ==========  ==============================================
 Source          Filter      Push        Event
@@ -905,8 +905,8 @@ Sub wake-up     0           1           Wake-up taken in phase 0
 Queue wake-up   none        1           Wake-up taken in phase 0
 ==============  ==========  ==========  ==============================================
 
-The served activation reads the subscriber's state in its phase 1 cycle and
-appends in the phase 0 cycle after it.
+Both served activations read the subscriber's state in their phase 1 cycle
+and append in the phase 0 cycle after it.
 
 9. Descriptor store
 ===================

@@ -420,7 +420,7 @@ DRR among 16 deep subscribers of one   top_slot_16_subs                      1.0
 group, one packet per turn
 One deep queue on every slot after     top_slot_one_queue_after_burst        1.000       0.999         Met
 its cached lengths are used up
-Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.013       0.999         Missed
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty           1.000       0.999         Met
 queues while 64 deep queues drain
 Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
 the store
@@ -431,7 +431,7 @@ Priority latency after a pause with    top_dr16_prio_behind_jumbos           72 
 seven jumbo frames queued
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
-Priority latency, idle port while      top_prio_latency_notice_storm         3,714       32 cycles     Missed
+Priority latency, idle port while      top_prio_latency_notice_storm         22          32 cycles     Met
 another port takes enqueues into
 empty queues
 Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.010%      0.5%          Met
@@ -442,7 +442,7 @@ burst
 Fairness, 64-byte packets, 10,000      top_fairness                          0.10%       2%            Met
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
-Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
+Parking at every packet, rate error    top_dr03_list_edit_load               0.014%      0.5%          Met
 Slot use with commits of peak rates,   top_shadow_full_traffic               1.001       0.999         Met
 bursts and weights, 256 subscribers
 Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
@@ -526,29 +526,23 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-top_slot_enqueue_into_empty         Slot use 0.013 against 0.999. While enqueues arrive at one
-                                    per slot into empty queues, decisions almost stop although
-                                    64 deep queues are backlogged on the ready port. They
-                                    resume only when the arrivals end or the pool is full.
-                                    The scheduler serves one activation per slot and serves
-                                    notice activations ahead of release activations, so under
-                                    such a storm the release activations pile up past 16 and
-                                    decisions are held. Two activations per slot, as the plan
-                                    has, are needed.
-top_prio_latency_notice_storm       Priority latency 3,714 cycles against 32 on an idle port.
-                                    While enqueues at one per slot go into empty queues of new
-                                    subscribers on another port, decisions stop for every
-                                    port, for the same cause.
+Two activations per slot at the      The top-level model still serves one activation per slot,
+top level                           and Interface Specification 5.4.6 now serves two, so
+                                    top_slot_enqueue_into_empty, top_prio_latency_notice_storm
+                                    and top_dr03_list_edit_load fail on the exact discipline
+                                    check alone. Their figures are met (slot use 1.000, 22
+                                    cycles, 0.014%). Other top-level tests that reach a second
+                                    activation fail in the same way until the model follows
+                                    the rule. top_throughput, top_pool_fill_notice_storm and
+                                    top_dr10_committed_split pass.
 top_dr09_wheel_parking_load         No committed pick below zero and no committed wake-up
                                     above its bucket is left. The rate figure is
-                                    missed: 10.6% against 0.5%. The scheduler's wake-up ready
-                                    is low in about 40% of cycles, because its wake-up
-                                    activation queues stay full (one activation per slot), so
-                                    subscriber peak wake-ups arrive about 1,000 cycles late.
-                                    The subscribers save tokens meanwhile and spend them in
-                                    the measured window of 26 packets. Without committed
-                                    rates (top_dr03_list_edit_load) the ready stays high.
-                                    Every decision matches the exact discipline check.
+                                    missed: 1.65% against 0.5%. With one activation per slot
+                                    it was 10.6%, because the subscriber peak wake-ups waited
+                                    behind notice and release activations for about 1,000
+                                    cycles. The subscribers still save some tokens and spend
+                                    them in the measured window of 26 packets, and the cause
+                                    of the remaining offset has not been traced.
 Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
                                     POOL_SIZE) cannot occur as the Interface Specification,
                                     section 4, orders the checks. FREE is then 0, so the
@@ -650,8 +644,11 @@ Timing with memory protection       With the SECDED decoder on the read data, th
                                     refill link copy, on the path from the refill chain
                                     arbitration through the position mux to the address
                                     compare.
-Activation bandwidth                One activation per slot. Under a storm of notices, table
-                                    commands to the scheduler waited up to 122 cycles.
+Activation bandwidth                A table command to the scheduler takes the first of the
+                                    two activations of a slot, and only while fewer than 16
+                                    notice activations wait. Under a storm of notices such
+                                    commands waited up to 122 cycles with one activation per
+                                    slot, and the wait has not been measured since.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
                                     as bounded proofs only (depth 24 cycles each), because
                                     induction and PDR did not finish. The free list is proved
