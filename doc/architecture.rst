@@ -1147,8 +1147,8 @@ sch filter membership,      notice filter, edit, two   1       3
 notice (x3)                 appends
 sch filter membership,      release and wake-up        2       3
 source (x3)                 filters, edit, two appends
-sch second membership (x3)  second activation, edit,   1       3
-                            two appends
+sch list membership,        second activation, edit,   1       3
+second (x3)                 two appends
 sch filter prio enable      notice filter, table       1       1
 sch sub config              pick, activation, table    2       1
 sch sub flight              pick, release              2       2
