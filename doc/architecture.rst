@@ -1146,7 +1146,8 @@ sch list membership (x3)    pick, activation, edit,    2       3
 sch filter membership,      notice filter, edit, two   1       3
 notice (x3)                 appends
 sch filter membership,      release and wake-up        2       3
-source (x3)                 filters, edit, two appends
+source (x3)                 filters, edit, two
+                            appends
 sch list membership,        second activation, edit,   1       3
 second (x3)                 two appends
 sch filter prio enable      notice filter, table       1       1
