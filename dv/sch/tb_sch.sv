@@ -1290,6 +1290,8 @@ module tb_sch;
              test_name, model_wait_by_kind[ACT_EXPRESS], model_wait_by_kind[ACT_CLASS0],
              model_wait_by_kind[ACT_NOTICE], model_wait_by_kind[ACT_RELEASE], model_wait_by_kind[ACT_QUEUE_WAKE],
              model_wait_by_kind[ACT_SUB_WAKE]);
+    $display("FIGURE %s second_activations served=%0d same_subscriber=%0d table_slot=%0d shared_list=%0d",
+             test_name, model_seconds, model_seconds_same, model_seconds_table, model_seconds_shared);
   endtask
 
   // ==========================================================================

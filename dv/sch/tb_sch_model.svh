@@ -149,6 +149,12 @@
   longint model_wait_by_kind[ACT_QUEUES];
   longint model_fills = 0;
 
+  // Cases of the second activation met by a test
+  longint model_seconds        = 0;
+  longint model_seconds_same   = 0;
+  longint model_seconds_table  = 0;
+  longint model_seconds_shared = 0;
+
   // Headroom returns waiting to be taken
   int                model_hr_tag[$];
   logic [6*HR_W-1:0] model_hr_value[$];
@@ -1225,6 +1231,9 @@
       second_sub          = model_take(second_kind, at);
       model_second_kind   = second_kind;
       model_second_served = second_sub;
+      model_seconds++;
+      if (second_sub == first_sub) model_seconds_same++;
+      if (table_slot) model_seconds_table++;
       want = second_sub == first_sub ? 0 : model_append_want(second_sub);
       if (model_tracing(at)) $display("model %0d: second activation of subscriber %0d from queue %0d appends %b",
                                       at, second_sub, second_kind, want[2:0]);
@@ -1334,16 +1343,23 @@
   task automatic model_append(input longint at);
     int s;
     int bits;
+    int first_group;
+    int first_bits;
+    first_group = -1;
+    first_bits  = 0;
     if (model_append_bits.exists(at)) begin
       s    = model_append_sub[at];
       bits = model_append_bits[at];
       model_append_bits.delete(at);
       model_append_sub.delete(at);
+      if (s < NUM_SUBSCRIBERS) first_group = model_group[s];
+      first_bits = bits;
       model_join_all(at, s, bits);
     end
     if (model_second_bits.exists(at)) begin
       s    = model_second_sub[at];
       bits = model_second_bits[at];
+      if (s < NUM_SUBSCRIBERS && model_group[s] == first_group && (first_bits & bits) != 0) model_seconds_shared++;
       model_second_bits.delete(at);
       model_second_sub.delete(at);
       model_join_all(at, s, bits);
