@@ -561,10 +561,10 @@ fewer than 16 notice activations wait, and the second is then the head of
 the first non-empty queue. Such an access is served in P = D - 2, where D is
 the cycle of its ``sch_tbl_done``. An activation pushed in cycle X can be
 served from cycle X + 1, so a queue that holds only activations pushed in P
-counts as empty for both choices in P. Each served activation reads the state of its
-subscriber s in cycle P, including the decision whose subscriber level runs
-in P, and appends in cycle P + 1 as follows, when the margin of s is at or
-above zero:
+counts as empty for both choices in P. Each served activation reads the
+state of its subscriber s in cycle P, including the decision whose
+subscriber level runs in P, and appends in cycle P + 1 as follows, when the
+margin of s is at or above zero:
 
 * Priority list, when s has priority enable, class 0 has backlog (arrivals
   differ from departures) and s is not a member.
