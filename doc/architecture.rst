@@ -894,7 +894,7 @@ wrapper.
 Activations run beside the decisions. The cycles of each source, counted
 from its event in cycle 0, are listed below. A filter read sees the writes
 of its own cycle, and an activation is served in the first phase 1 cycle
-after its push.
+after its push when at most one queue ahead of its own holds an activation.
 
 ==============  ==========  ==========  ==============================================
 Source          Filter      Push        Event
@@ -905,8 +905,8 @@ Sub wake-up     0           1           Wake-up taken in phase 0
 Queue wake-up   none        1           Wake-up taken in phase 0
 ==============  ==========  ==========  ==============================================
 
-The served activation reads the subscriber's state in its phase 1 cycle and
-appends in the phase 0 cycle after it.
+Both served activations read the subscriber's state in their phase 1 cycle
+and append in the phase 0 cycle after it.
 
 9. Descriptor store
 ===================
@@ -1146,9 +1146,10 @@ sch list membership (x3)    pick, activation, edit,    2       3
 sch filter membership,      notice filter, edit, two   1       3
 notice (x3)                 appends
 sch filter membership,      release and wake-up        2       3
-source (x3)                 filters, edit, two appends
-sch second membership (x3)  second activation, edit,   1       3
-                            two appends
+source (x3)                 filters, edit, two
+                            appends
+sch list membership,        second activation, edit,   1       3
+second (x3)                 two appends
 sch filter prio enable      notice filter, table       1       1
 sch sub config              pick, activation, table    2       1
 sch sub flight              pick, release              2       2

@@ -275,6 +275,9 @@ on every build point
 Every activation queue, the express limits, queue   sch_storm, sch_storm_q8
 and subscriber wake-ups in one cycle, release
 holds, table accesses taking activation slots
+Two activations in one slot, of one subscriber,     sch_storm, sch_mix_q4, sch_mix_full,
+into one list of one group, and beside a table      sch_random_2, sch_random_q1
+access (counted in the FIGURE lines)
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
                                                     top_dr09_wheel_parking_load
@@ -630,8 +633,11 @@ Timing with memory protection       With the SECDED decoder on the read data, th
                                     refill link copy, on the path from the refill chain
                                     arbitration through the position mux to the address
                                     compare.
-Activation bandwidth                One activation per slot. Under a storm of notices, table
-                                    commands to the scheduler waited up to 122 cycles.
+Activation bandwidth                A table command to the scheduler takes the first of the
+                                    two activations of a slot, and only while fewer than 16
+                                    notice activations wait. Under a storm of notices such
+                                    commands waited up to 122 cycles with one activation per
+                                    slot, and the wait has not been measured since.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
                                     as bounded proofs only (depth 24 cycles each), because
                                     induction and PDR did not finish. The free list is proved
