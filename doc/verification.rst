@@ -276,8 +276,8 @@ Every activation queue, the express limits, queue   sch_storm, sch_storm_q8
 and subscriber wake-ups in one cycle, release
 holds, table accesses taking activation slots
 Two activations in one slot, of one subscriber,     sch_storm, sch_mix_q4, sch_mix_full,
-into one list of one group, and beside a table      sch_random_2, sch_random_q1
-access (counted in the FIGURE lines)
+into one list of one group, and beside a table      sch_random_2, sch_random_q1,
+access (counted in the FIGURE lines)                top_discipline (cover two_appends)
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
                                                     top_dr09_wheel_parking_load
