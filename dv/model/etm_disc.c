@@ -462,7 +462,7 @@ static void aq_push(int which, int s, int64_t cycle) {
   q->count++;
 }
 
-/* Backlog and priority enable of the subscriber as they stand now */
+/* Subscriber state that the filter and the express choice read, as it stands now */
 static void read_state(push_t *p) {
   sub_t *n = &d.sub[p->sub];
   p->prio = n->prio;
