@@ -428,8 +428,8 @@ queues while 64 deep queues drain
 Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
 the store
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded               907         1,215         Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                 229         328           Met
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded               837         1,215         Met
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                 224         328           Met
 Priority latency after a pause with    top_dr16_prio_behind_jumbos           72          328           Met
 seven jumbo frames queued
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
@@ -437,10 +437,10 @@ Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23 
 Priority latency, idle port while      top_prio_latency_notice_storm         22 cycles   32 cycles     Met
 another port takes enqueues into
 empty queues
-Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.010%      0.5%          Met
-Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.033%      0.5%          Met
-Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.006%      0.5%          Met
-Peak bound excess over rate x T +      top_peak_bound                        9,074       9,216 bytes   Met
+Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%      0.5%          Met
+Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.034%      0.5%          Met
+Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.024%      0.5%          Met
+Peak bound excess over rate x T +      top_peak_bound                        9,070       9,216 bytes   Met
 burst
 Fairness, 64-byte packets, 10,000      top_fairness                          0.10%       2%            Met
 packets
@@ -451,8 +451,8 @@ bursts and weights, 256 subscribers
 Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
 change committed rates
 Slot use with commits of the group     top_shadow_full_traffic_group         0.9987      0.999         Missed
-as well                                top_shadow_group_slot_loss (seed 70)  0.996                     Missed
-Fairness after weights are committed   top_shadow_weights                    0.10%       2%            Met
+as well                                top_shadow_group_slot_loss (seed 70)  0.9932                    Missed
+Fairness after weights are committed   top_shadow_weights                    0.05%       2%            Met
 Commit time under full traffic, mean   top_shadow_full_traffic               41, 42      400 cycles    Met
 and longest                                                                  cycles
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%      0.5%          Met
@@ -574,7 +574,7 @@ Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes 
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
                                     about 4,000 spacing violations at the macro pins.
-top_shadow_group_slot_loss          Slot use 0.996 against 0.999 at seed 70. While the one
+top_shadow_group_slot_loss          Slot use 0.9932 against 0.999 at seed 70. While the one
                                     group above 256 backlogged subscribers is rewritten and
                                     committed, some group writes are followed by bursts of
                                     lost slots, up to 110 in 1,000 cycles in a traced run.
