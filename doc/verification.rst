@@ -536,6 +536,15 @@ top_dr09_wheel_parking_load         No committed pick below zero is left, and ev
                                     wake-up activations wait and spend them in the measured
                                     window of 26 packets. The rest of the offset has not been
                                     traced.
+Second activation reach             The top-level tests reach a slot in which both
+                                    activations append 46 to 58 times in each of
+                                    top_discipline, top_discipline_s2k_q8 and
+                                    top_discipline_dry_s256_q4. A mirror that took both
+                                    activations of a slot from one queue was caught by four
+                                    appends in top_discipline_s256_q4 and passed
+                                    top_slot_enqueue_into_empty. A stimulus that keeps
+                                    several activation queues filled together is not
+                                    written yet.
 Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
                                     POOL_SIZE) cannot occur as the Interface Specification,
                                     section 4, orders the checks. FREE is then 0, so the
