@@ -534,10 +534,11 @@ top level                           and Interface Specification 5.4.6 now serves
                                     top_slot_enqueue_into_empty, top_prio_latency_notice_storm
                                     and top_dr03_list_edit_load fail on the exact discipline
                                     check alone. Their figures are met (slot use 1.000, 22
-                                    cycles, 0.014%). Other top-level tests that reach a second
-                                    activation fail in the same way until the model follows
-                                    the rule. top_throughput, top_pool_fill_notice_storm and
-                                    top_dr10_committed_split pass.
+                                    cycles, 0.014%). In a run of the whole top-level list, 33
+                                    more tests that pass with one activation per slot failed
+                                    with model errors alone and met every figure. They stand
+                                    in the known-failures list with this cause and leave it
+                                    when the model follows the rule.
 top_dr09_wheel_parking_load         No committed pick below zero and no committed wake-up
                                     above its bucket is left. The rate figure is
                                     missed: 1.65% against 0.5%. With one activation per slot
