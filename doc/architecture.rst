@@ -1120,8 +1120,10 @@ of round-robin wait among chains.
 Every RAM has one read port and one write port, two reads and two writes per
 slot. The list links and membership bits, their copies and the subscriber
 deficit have a second write port, used only by the second append of a slot,
-and so take three writes per slot. The port use at line rate is given below
-as reads and writes per slot.
+and so take three writes per slot. That port writes a second bank, and a
+table of one flop per word names the bank written last, so every bank keeps
+one read and one write port. The port use at line rate is given below as
+reads and writes per slot.
 
 ==========================  =========================  ======  ======
 RAM                         Clients                    Reads   Writes
