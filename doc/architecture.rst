@@ -684,10 +684,53 @@ wake-up makes it peak-eligible, or when its committed headroom returns to
 zero or above (committed list). A node that reaches a head in a state that
 does not match the list is served there if its current band permits it, and
 otherwise is removed and the decision is spent. The list engine applies one
-pick edit and one activation per slot. An activation appends its subscriber
+pick edit and two activations per slot. An activation appends its subscriber
 to at most two lists, the priority list and one normal list. Activations are
 served priority first, and the pick edit of one slot is forwarded to the
 group check of the next.
+
+The two activations of a slot are taken from two different activation
+queues, the first and the next non-empty one in the service order. Both
+read their subscriber's state in the same phase 1 cycle and append in the
+following phase 0 cycle, so the state loops keep their two cycles and the
+pick edit keeps its own phase. The second activation reads its own copies of
+the state that the first reads: the group and priority enable, P_h, the sign
+of C_h, the flight sum, the arrivals, the departures and the list
+membership. The list links and the membership bits, with their filter
+copies, and the subscriber deficit, whose fresh flag an excess append sets,
+take a second write port for the second append. When both activations name
+one subscriber, the second is ignored. Where both append to one list of one
+group, the link of the first subscriber is written with the second, so the
+tail moves by two in one cycle. Serving two queues per slot lets notices,
+releases and wake-ups progress together, so a storm of one kind no longer
+holds the others back by thousands of cycles.
+
+Most events that push an activation find the subscriber already in the list
+it would join, so activations are filtered at their source, and only those
+that can append are queued. The filter reads copies of the membership bits
+and of the priority enable, written with the lists and the table. A notice is
+dropped when the subscriber is in the list of its class (the priority list
+for class 0 with priority enable, a normal list otherwise). A release is
+checked with the subscriber's backlog as well, from the arrival and departure
+copies, and with its own new C_h, so it is queued only when the activation
+would append. A subscriber wake-up is dropped when it leaves the subscriber
+below zero or finds it in the lists it could open, the normal one chosen by
+C_h from the headroom copy. Every event that lets a
+subscriber join a list pushes its own activation, so a dropped one loses no
+append. With the filter, two activations per slot cover a notice and a
+release in every slot, which a storm of enqueues into empty queues beside
+line-rate decisions needs, and leave room for the wake-ups.
+
+Every filter read is issued in the cycle before the push, beside the read
+that the source makes anyway (the headroom read of a release or a wake-up)
+or in the cycle between a notice and its activation, so the filter adds no
+cycle to any source.
+The release filter combines its reads with the new C_h in the push cycle.
+The arrivals are held in a second copy for it, because the activation reads
+the first copy in the same phase 1 cycle. The membership write of the push
+cycle is forwarded to the filter, because a pick edit in that cycle can
+remove a subscriber on headroom or backlog read before the event, and the
+activation must then be pushed.
 
 8.6 Committed flags
 -------------------
@@ -848,6 +891,23 @@ pointer is written in cycle 3, so the notice or answer written beside the pick
 takes it. A pick of the same subscriber reads
 them in that cycle through the write forwarding of the scheduler RAM
 wrapper.
+
+Activations run beside the decisions. The cycles of each source, counted
+from its event in cycle 0, are listed below. A filter read sees the writes
+of its own cycle, and an activation is served in the first phase 1 cycle
+after its push when at most one queue ahead of its own holds an activation.
+
+==============  ==========  ==========  ==============================================
+Source          Filter      Push        Event
+==============  ==========  ==========  ==============================================
+Notice          1           2           Length notice (either phase)
+Release         1           2           Headroom return taken in phase 0
+Sub wake-up     0           1           Wake-up taken in phase 0
+Queue wake-up   none        1           Wake-up taken in phase 0
+==============  ==========  ==========  ==============================================
+
+Both served activations read the subscriber's state in their phase 1 cycle
+and append in the phase 0 cycle after it.
 
 9. Descriptor store
 ===================
@@ -1022,7 +1082,10 @@ Margin                                             2
 =================================================  ======
 
 Priority work takes precedence in port select, in the dequeue arbiter and in
-the list engine, so a busy port adds no round-robin turn to this path.
+the list engine, so a busy port adds no round-robin turn to this path. The
+activation filter reads the notice's subscriber in the cycle between the
+notice and its activation, so it adds no cycle to the step from notice to
+decision.
 
 The head-length cache must hold enough lengths for a queue picked on every
 slot to be picked again before its first refill is back. The time from a
@@ -1056,7 +1119,12 @@ of round-robin wait among chains.
 ===================
 
 Every RAM has one read port and one write port, two reads and two writes per
-slot. The port use at line rate is given below as reads and writes per slot.
+slot. The list links and membership bits, their copies and the subscriber
+deficit have a second write port, used only by the second append of a slot,
+and so take three writes per slot. That port writes a second bank, and a
+table of one flop per word names the bank written last, so every bank keeps
+one read and one write port. The port use at line rate is given below as
+reads and writes per slot.
 
 ==========================  =========================  ======  ======
 RAM                         Clients                    Reads   Writes
@@ -1071,17 +1139,39 @@ sch cache read pointer      pipeline (2), pick         2       1
 sch cache lengths (x8)      pick, pipeline (2)         1       2
 sch cache arrivals          pipeline (2), notice       2       1
 sch cache arrival copy      activation, notice         1       1
-sch list link (x3)          pick, edit and append      1       2
-sch list membership (x3)    pick, activation, edits    2       2
+sch cache arrival copy,     release filter, notice     1       1
+release
+sch cache arrival copy,     second activation, notice  1       1
+second
+sch list link (x3)          pick, edit, two appends    1       3
+sch list membership (x3)    pick, activation, edit,    2       3
+                            two appends
+sch filter membership,      notice filter, edit, two   1       3
+notice (x3)                 appends
+sch filter membership,      release and wake-up        2       3
+source (x3)                 filters, edit, two
+                            appends
+sch list membership,        second activation, edit,   1       3
+second (x3)                 two appends
+sch filter prio enable      notice filter, table       1       1
 sch sub config              pick, activation, table    2       1
 sch sub flight              pick, release              2       2
 sch sub flight copy         pick, activation, release  2       2
 sch sub headroom (x2)       pick, release, wake-up     2       2
-sch sub headroom copy (x2)  pick, activation, wake-up  2       2
-sch sub deficit             pick, activation           1       2
+sch sub headroom copy (x2)  activation, wake-up,       2       2
+                            release
+sch sub deficit             pick, two activations      1       3
 sch sub pointers            pick                       1       1
 sch sub departures          pick, activation           2       1
-sch sub prio enable (x2)    pick, release, table       2       1
+sch sub departures copy     release filter, pick       1       1
+sch sub departures copy,    second activation, pick    1       1
+second
+sch sub group copy          second activation, table   1       1
+sch sub headroom copy,      second activation,         1       2
+second (x2)                 wake-up, release
+sch sub flight copy,        second activation, pick,   1       2
+second                      release
+sch sub prio enable (x2)    release, wake-ups, table   2       1
 sch queue pick              pick                       1       1
 sch queue flight            pick, release              2       2
 sch queue flight copy       wake-up, release, pick     1       2

@@ -504,10 +504,11 @@ only when its margin less the debit is at or above zero. The list edit is then a
 ~~~~~~~~~~~~~~~~~
 
 A subscriber enters a list through an activation. The events below push an
-activation of the subscriber into one of seven activation queues.
+activation of the subscriber into one of seven activation queues, in the
+cycle X given in the table, unless the source filter below drops it.
 
 ==============  ===================================================  ===========
-Queue           Pushed by                                            Cycle
+Queue           Pushed by                                            Cycle X
 ==============  ===================================================  ===========
 Express         A release or wake-up activation of a subscriber      as source
                 with priority enable, while fewer than 8 notice
@@ -521,26 +522,60 @@ Release         A headroom return after which the margins of the     T + 2
                 one of them was below zero before or C_h of the
                 subscriber rises from below zero to zero or more
 Queue wake-up   A peak wake-up of a queue that is applied            W + 1
-Sub wake-up     A wake-up of a subscriber that is applied            W + 1
+Sub wake-up     A wake-up of a subscriber that is applied with a     W + 1
+                headroom at or above zero
 Fill            A fill taken in cycle F whose queue has no cached    F + 2
                 descriptor left when it is applied (section 5.4.7)
 ==============  ===================================================  ===========
 
-T, W and F are defined in section 5.4.8. A queue wake-up and a subscriber
+T, W and F are defined in section 5.4.8. Releases are pushed in phase 0
+cycles and wake-ups in phase 1 cycles. A queue wake-up and a subscriber
 wake-up that both qualify for the express queue in one cycle put the
 subscriber wake-up there and the queue wake-up in its own queue. A push that
 names the same subscriber as the newest entry still waiting in the same queue
 (or served in that cycle) is dropped.
 
-One activation is served per slot, in the phase 1 cycle P, taken from the
-first non-empty queue in the order of the table above. A table access of the
-scheduler (section 7.1) takes the slot instead when one waits and fewer than
-16 notice activations wait. Such an access is served in P = D - 2, where D is
-the cycle of its ``sch_tbl_done``. An activation
-pushed in cycle X can be served from cycle X + 1. The served activation reads
-the subscriber's state in cycle P, including the decision whose subscriber
-level runs in P, and appends in cycle P + 1 as follows, when the margin of s
-is at or above zero:
+The source filter drops an activation that could not append its subscriber
+to any list it is not a member of yet. It reads the state S(X) at the start
+of the push cycle X, that is after every update of cycle X - 1 and before
+any update of cycle X. The list membership is the exception: the filter
+takes it as cycle X leaves it, after the pick edit or the appends of that
+cycle. The rules are as follows:
+
+* Notice. Dropped when the subscriber is a member of the priority list, for
+  a class 0 notice of a subscriber with priority enable, and otherwise when
+  it is a member of the committed or the excess list.
+* Release. Pushed only when the appends listed below would append the
+  subscriber to at least one list. The appends take the backlog and
+  priority enable of S(X), the membership as above, and the C_h and margin
+  that the release itself leaves (the release is applied in cycle X, so S(X)
+  does not hold it yet).
+* Sub wake-up, committed. Dropped when the margin of the subscriber in S(X)
+  is below zero, or when it is a member of the committed list.
+* Sub wake-up, peak. Dropped when the subscriber is a member of the normal
+  list that its C_h in S(X) selects (committed at or above zero, excess
+  below), and is a member of the priority list or has no priority enable.
+
+The priority enable that routes a release or a subscriber wake-up to the
+express queue is also read in S(X), and so are the counts of waiting notice
+and express activations that the express queue checks, before the pushes
+and the service of cycle X. Queue wake-ups and fills are not
+filtered. A dropped activation loses no append, because every later event
+that lets the subscriber join a list pushes an activation of its own.
+
+Two activations are served per slot, both in the phase 1 cycle P. The first
+is the head of the first non-empty queue in the order of the table above.
+The second is the head of the next non-empty queue after that one in the
+same order, so the two never come from one queue. A table access of the
+scheduler (section 7.1) takes the place of the first when one waits and
+fewer than 16 notice activations wait, and the second is then the head of
+the first non-empty queue. Such an access is served in P = D - 2, where D is
+the cycle of its ``sch_tbl_done``. An activation pushed in cycle X can be
+served from cycle X + 1, so a queue that holds only activations pushed in P
+counts as empty for both choices in P. Each served activation reads the
+state of its subscriber s in cycle P, including the decision whose
+subscriber level runs in P, and appends in cycle P + 1 as follows, when the
+margin of s is at or above zero:
 
 * Priority list, when s has priority enable, class 0 has backlog (arrivals
   differ from departures) and s is not a member.
@@ -549,6 +584,11 @@ is at or above zero:
   member.
 * Excess list, when C_h of s is below zero, s has normal backlog and s is
   not a member. The deficit of s becomes fresh.
+
+Neither activation of a slot sees the appends of the other. When both name
+the same subscriber, only the first appends. Otherwise both append in cycle
+P + 1, and where both join the same list of the same group, the subscriber
+of the first is placed ahead of that of the second.
 
 An append in cycle P + 1 comes after the list edit of the decision reported
 in P + 1 and before the edit of the decision reported in P + 3. It is in
@@ -793,9 +833,12 @@ dsc_sch_refill_valid                1       Fill returned
 dsc_sch_refill_queue                16      Queue of the fill
 deq_sch_budget                      104     Budget ahead of each port, 26 bits each
                                             from port 0, signed whole bytes
-u_sch.app_valid                     3       List appends of an activation in this cycle,
-                                            bit 0 priority, 1 committed, 2 excess list
+u_sch.app_valid                     3       List appends of the first activation in this
+                                            cycle, bit 0 priority, 1 committed, 2 excess
 u_sch.aux_sub                       14      Subscriber of those appends
+u_sch.app_second_valid              3       List appends of the second activation, which
+                                            is the only one in the slot of a table access
+u_sch.app_second_sub                14      Subscriber of those appends
 cfg_tbl_write                       1       Table request is a write
 cfg_tbl_id                          4       Table of the request (0 to 2 for a commit)
 cfg_tbl_index                       16      Node of the request

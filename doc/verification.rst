@@ -294,6 +294,9 @@ on every build point
 Every activation queue, the express limits, queue   sch_storm, sch_storm_q8
 and subscriber wake-ups in one cycle, release
 holds, table accesses taking activation slots
+Two activations in one slot, of one subscriber,     sch_storm, sch_mix_q4, sch_mix_full,
+into one list of one group, and beside a table      sch_random_2, sch_random_q1,
+access (counted in the FIGURE lines)                top_discipline (cover two_appends)
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
                                                     top_dr09_wheel_parking_load
@@ -442,30 +445,30 @@ DRR among 16 deep subscribers of one   top_slot_16_subs                      1.0
 group, one packet per turn
 One deep queue on every slot after     top_slot_one_queue_after_burst        1.000       0.999         Met
 its cached lengths are used up
-Enqueues at one per slot into empty    top_slot_enqueue_into_empty           0.013       0.999         Missed
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty           1.000       0.999         Met
 queues while 64 deep queues drain
 Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
 the store
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded               907         1,215         Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                 229         328           Met
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded               837         1,215         Met
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                 224         328           Met
 Priority latency after a pause with    top_dr16_prio_behind_jumbos           72          328           Met
 seven jumbo frames queued
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
 0 to 2 saturated
-Priority latency, idle port while      top_prio_latency_notice_storm         3,714       32 cycles     Missed
+Priority latency, idle port while      top_prio_latency_notice_storm         22 cycles   32 cycles     Met
 another port takes enqueues into
 empty queues
-Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.010%      0.5%          Met
-Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.033%      0.5%          Met
-Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.006%      0.5%          Met
-Peak bound excess over rate x T +      top_peak_bound                        9,074       9,216 bytes   Met
+Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%      0.5%          Met
+Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.034%      0.5%          Met
+Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.024%      0.5%          Met
+Peak bound excess over rate x T +      top_peak_bound                        9,070       9,216 bytes   Met
 burst
 Fairness, 64-byte packets, 10,000      top_fairness                          0.10%       2%            Met
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
-Parking at every packet, rate error    top_dr03_list_edit_load               0.048%      0.5%          Met
-Slot use with commits of peak rates,   top_shadow_full_traffic               1.001       0.999         Met
+Parking at every packet, rate error    top_dr03_list_edit_load               0.014%      0.5%          Met
+Slot use with commits of peak rates,   top_shadow_full_traffic               1.000       0.999         Met
 bursts and weights, 256 subscribers
 Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
 change committed rates
@@ -473,8 +476,8 @@ Slot use with commits of the group     top_shadow_full_traffic_group         1.0
 as well                                top_shadow_group_slot_loss (seed 70)  1.001                     Met
 Slot use with a 1,024-byte burst on    top_shadow_small_group_burst          1.000       0.999         Met
 the unlimited group
-Fairness after weights are committed   top_shadow_weights                    0.10%       2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic               42, 105     400 cycles    Met
+Fairness after weights are committed   top_shadow_weights                    0.05%       2%            Met
+Commit time under full traffic, mean   top_shadow_full_traffic               41, 42      400 cycles    Met
 and longest                                                                  cycles
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%      0.5%          Met
 Gb/s
@@ -551,29 +554,22 @@ not fail it.
 ==================================  ==========================================================
 Issue                               Reason or state
 ==================================  ==========================================================
-top_slot_enqueue_into_empty         Slot use 0.013 against 0.999. While enqueues arrive at one
-                                    per slot into empty queues, decisions almost stop although
-                                    64 deep queues are backlogged on the ready port. They
-                                    resume only when the arrivals end or the pool is full.
-                                    The scheduler serves one activation per slot and serves
-                                    notice activations ahead of release activations, so under
-                                    such a storm the release activations pile up past 16 and
-                                    decisions are held. Two activations per slot, as the plan
-                                    has, are needed.
-top_prio_latency_notice_storm       Priority latency 3,714 cycles against 32 on an idle port.
-                                    While enqueues at one per slot go into empty queues of new
-                                    subscribers on another port, decisions stop for every
-                                    port, for the same cause.
-top_dr09_wheel_parking_load         No committed pick below zero and no committed wake-up
-                                    above its bucket is left. The rate figure is
-                                    missed: 10.6% against 0.5%. The scheduler's wake-up ready
-                                    is low in about 40% of cycles, because its wake-up
-                                    activation queues stay full (one activation per slot), so
-                                    subscriber peak wake-ups arrive about 1,000 cycles late.
-                                    The subscribers save tokens meanwhile and spend them in
-                                    the measured window of 26 packets. Without committed
-                                    rates (top_dr03_list_edit_load) the ready stays high.
-                                    Every decision matches the exact discipline check.
+top_dr09_wheel_parking_load         No committed pick below zero is left, and every decision
+                                    matches the model. The rate figure is missed: 1.65%
+                                    against 0.5% with two activations served per slot (7.9%
+                                    with one). The subscribers save tokens while their
+                                    wake-up activations wait and spend them in the measured
+                                    window of 26 packets. The rest of the offset has not been
+                                    traced.
+Second activation reach             The top-level tests reach a slot in which both
+                                    activations append 46 to 58 times in each of
+                                    top_discipline, top_discipline_s2k_q8 and
+                                    top_discipline_dry_s256_q4. A mirror that took both
+                                    activations of a slot from one queue was caught by four
+                                    appends in top_discipline_s256_q4 and passed
+                                    top_slot_enqueue_into_empty. A stimulus that keeps
+                                    several activation queues filled together is not
+                                    written yet.
 Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
                                     POOL_SIZE) cannot occur as the Interface Specification,
                                     section 4, orders the checks. FREE is then 0, so the
@@ -664,8 +660,11 @@ Timing with memory protection       With the SECDED decoder on the read data, th
                                     the refill chain counters and by 36 ps at the stale-read
                                     flag of the refill link copy, both on paths from the
                                     refill chain arbitration.
-Activation bandwidth                One activation per slot. Under a storm of notices, table
-                                    commands to the scheduler waited up to 122 cycles.
+Activation bandwidth                A table command to the scheduler takes the first of the
+                                    two activations of a slot, and only while fewer than 16
+                                    notice activations wait. Under a storm of notices such
+                                    commands waited up to 122 cycles with one activation per
+                                    slot, and the wait has not been measured since.
 Formal depth                        ``make formal`` proves queue order and wheel conservation
                                     as bounded proofs only (depth 24 cycles each), because
                                     induction and PDR did not finish. The free list is proved

@@ -38,6 +38,7 @@ rtl/etm_whl_lane_write.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
 rtl/etm_sch_ram.v
+rtl/etm_sch_ram_2w.v
 rtl/etm_sch_port.v
 rtl/etm_sch_list.v
 rtl/etm_sch_cache.v
@@ -45,6 +46,8 @@ rtl/etm_sch_pick.v
 rtl/etm_sch_queue.v
 rtl/etm_sch_sub.v
 rtl/etm_sch_flight.v
+rtl/etm_sch_act_filter.v
+rtl/etm_sch_act_copy.v
 rtl/etm_sch_act.v
 rtl/etm_sch.v
 rtl/etm_sts_bank.v

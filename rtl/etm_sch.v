@@ -163,17 +163,27 @@ module etm_sch (
   wire          cache_act_class0;
   wire          cache_act_fill;
   wire [33:0]   arr_data;
+  wire [33:0]   rel_arr_data;
+  wire          rel_rd_valid;
+  wire [13:0]   rel_rd_sub;
+  wire          ws_rd_valid;
+  wire [13:0]   ws_rd_sub;
   wire [2:0]    memb_data;
 
   wire          rel_act_valid;
   wire [13:0]   rel_act_sub;
   wire          rel_act_prio;
+  wire          rel_act_commit;
+  wire [33:0]   rel_act_sdep;
   wire          wq_act_valid;
   wire [13:0]   wq_act_sub;
   wire          wq_act_prio;
   wire          ws_act_valid;
   wire [13:0]   ws_act_sub;
   wire          ws_act_prio;
+  wire          ws_act_live;
+  wire          ws_act_peak;
+  wire          ws_act_commit;
 
   wire [25:0]   aux_scfg;
   wire [25:0]   aux_sph;
@@ -195,6 +205,31 @@ module etm_sch (
   wire [13:0]   act_sub_sel;
   wire [15:0]   aux_queue_sel;
   wire [13:0]   aux_sub;
+
+  // Second activation of the slot
+  wire [13:0]   second_sub_sel;
+  wire [8:0]    second_group;
+  wire          second_prio_en;
+  wire [25:0]   second_sph;
+  wire          second_sch_sign;
+  wire [21:0]   second_sflight;
+  wire [33:0]   second_sdep;
+  wire [33:0]   second_arr;
+  wire [2:0]    app_second_valid;
+  wire [13:0]   app_second_sub;
+  wire          fresh_second_wr;
+
+  wire                 copy_ph_wr_en;
+  wire                 copy_ch_wr_en;
+  wire [SUB_IDX_W-1:0] copy_hr_wr_addr;
+  wire [25:0]          copy_ph_wr_data;
+  wire                 copy_ch_wr_sign;
+  wire                 copy_flight_wr_en;
+  wire [SUB_IDX_W-1:0] copy_flight_wr_addr;
+  wire [21:0]          copy_flight_wr_sum;
+  wire                 copy_dep_wr_en;
+  wire [SUB_IDX_W-1:0] copy_dep_wr_addr;
+  wire [33:0]          copy_dep_wr_data;
   wire          rel_backlog;
   wire          wake_room;
   wire          act_room_fill;
@@ -364,6 +399,9 @@ module etm_sch (
       .app_valid     (app_valid),
       .app_group     (aux_scfg[17:9]),
       .app_node      (aux_sub),
+      .app_second_valid(app_second_valid),
+      .app_second_group(second_group),
+      .app_second_node (app_second_sub),
       .memb_rd_en    (1'b1),
       .memb_rd_node  (phase ? act_sub_sel : head_sub),
       .memb_rd_data  (memb_data),
@@ -419,6 +457,12 @@ module etm_sch (
       .arr_rd_en    (phase),
       .arr_rd_sub   (act_sub_sel),
       .arr_rd_data  (arr_data),
+      .rel_arr_rd_en  (rel_rd_valid),
+      .rel_arr_rd_sub (rel_rd_sub),
+      .rel_arr_rd_data(rel_arr_data),
+      .second_arr_rd_en  (phase),
+      .second_arr_rd_sub (second_sub_sel),
+      .second_arr_rd_data(second_arr),
       .cache_fatal     (sch_fatal),
       .scrub_hold      (cache_scrub_hold),
       .cache_ecc_clear (sch_ecc_clear),
@@ -481,6 +525,8 @@ module etm_sch (
       .rel_act_valid    (rel_act_valid),
       .rel_act_sub      (rel_act_sub),
       .rel_act_prio     (rel_act_prio),
+      .rel_act_commit   (rel_act_commit),
+      .rel_act_sdep     (rel_act_sdep),
       .wq_valid         (wq_take),
       .wq_node          (whl_q_wake_node),
       .wq_kind          (whl_q_wake_kind),
@@ -495,6 +541,9 @@ module etm_sch (
       .ws_act_valid     (ws_act_valid),
       .ws_act_sub       (ws_act_sub),
       .ws_act_prio      (ws_act_prio),
+      .ws_act_live      (ws_act_live),
+      .ws_act_peak      (ws_act_peak),
+      .ws_act_commit    (ws_act_commit),
       .aux_rd_en        (phase),
       .aux_queue        (aux_queue_sel),
       .aux_scfg         (aux_scfg),
@@ -510,17 +559,92 @@ module etm_sch (
       .qwt_wr_queue     (cfg_tbl_index),
       .qwt_wr_data      (cfg_tbl_wdata[TE_WEIGHT_LSB+:WEIGHT_W]),
       .fresh_wr_valid   (fresh_wr),
-      .fresh_wr_sub     (aux_sub)
+      .fresh_wr_sub     (aux_sub),
+      .fresh_second_wr_valid(fresh_second_wr),
+      .fresh_second_wr_sub  (app_second_sub),
+      .copy_ph_wr_en        (copy_ph_wr_en),
+      .copy_ch_wr_en        (copy_ch_wr_en),
+      .copy_hr_wr_addr      (copy_hr_wr_addr),
+      .copy_ph_wr_data      (copy_ph_wr_data),
+      .copy_ch_wr_sign      (copy_ch_wr_sign),
+      .copy_flight_wr_en    (copy_flight_wr_en),
+      .copy_flight_wr_addr  (copy_flight_wr_addr),
+      .copy_flight_wr_sum   (copy_flight_wr_sum),
+      .copy_dep_wr_en       (copy_dep_wr_en),
+      .copy_dep_wr_addr     (copy_dep_wr_addr),
+      .copy_dep_wr_data     (copy_dep_wr_data)
+  );
+
+  etm_sch_act_copy u_act_copy (
+      .clk           (clk),
+      .phase         (phase),
+      .init_active   (init_active),
+      .init_addr     (init_addr),
+      .scfg_wr_valid (scfg_wr_valid),
+      .scfg_wr_sub   (aux_sub),
+      .scfg_wr_data  (scfg_wr_data),
+      .rd_sub        (second_sub_sel),
+      .rd_group      (second_group),
+      .rd_prio_en    (second_prio_en),
+      .rd_ph         (second_sph),
+      .rd_ch_sign    (second_sch_sign),
+      .rd_flight     (second_sflight),
+      .rd_dep        (second_sdep),
+      .ph_wr_en      (copy_ph_wr_en),
+      .ch_wr_en      (copy_ch_wr_en),
+      .hr_wr_addr    (copy_hr_wr_addr),
+      .ph_wr_data    (copy_ph_wr_data),
+      .ch_wr_sign    (copy_ch_wr_sign),
+      .flight_wr_en  (copy_flight_wr_en),
+      .flight_wr_addr(copy_flight_wr_addr),
+      .flight_wr_sum (copy_flight_wr_sum),
+      .dep_wr_en     (copy_dep_wr_en),
+      .dep_wr_addr   (copy_dep_wr_addr),
+      .dep_wr_data   (copy_dep_wr_data)
   );
 
   // ==========================================================================
   // Activation queues and table access
   // ==========================================================================
+  // The cache turns a notice into an activation two cycles after it arrives,
+  // so the filter reads the notice's subscriber in the cycle between.
+  reg        notice_rd_valid;
+  reg [13:0] notice_rd_sub;
+  reg [13:0] edit_head;
+
+  // Releases and subscriber wake-ups are read in the cycle before their push,
+  // beside the read of the headroom tables.
+  assign rel_rd_valid = phase && rel_r1;
+  assign rel_rd_sub   = {{(14 - SUB_IDX_W) {1'b0}}, rel_r1_queue[QUEUE_IDX_W-1-:SUB_IDX_W]};
+  assign ws_rd_valid  = !phase && ws_take;
+  assign ws_rd_sub    = {{(14 - SUB_IDX_W) {1'b0}}, whl_s_wake_node[SUB_IDX_W-1:0]};
+
+  // Head of the pick edit, as the list engine takes it
+  always @(posedge clk) begin
+    if (!phase) begin
+      edit_head <= head_sub;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_rd_valid <= 1'b0;
+    end else begin
+      notice_rd_valid <= qtb_sch_len_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    notice_rd_sub <= {{(14 - SUB_IDX_W) {1'b0}},
+                      qtb_sch_len_queue[QUEUE_IDX_W-1-:SUB_IDX_W]};
+  end
+
   etm_sch_act u_act (
       .clk             (clk),
       .rst_n           (rst_n),
       .phase           (phase),
       .init_active     (init_active),
+      .init_addr       (init_addr),
       .sch_init_done   (sch_init_done),
       .cfg_tbl_valid   (cfg_tbl_valid),
       .cfg_tbl_write   (cfg_tbl_write),
@@ -534,15 +658,36 @@ module etm_sch (
       .cache_act_sub   (cache_act_sub),
       .cache_act_class0(cache_act_class0),
       .cache_act_fill  (cache_act_fill),
+      .notice_rd_valid (notice_rd_valid),
+      .notice_rd_sub   (notice_rd_sub),
+      .edit_valid      (edit_valid),
+      .edit_remove     (edit_remove),
+      .edit_group      (sel_group),
+      .edit_list       (s1_list),
+      .edit_head       (edit_head),
+      .move_valid      (move_valid),
+      .move_list       (move_list),
+      .list_ne_prio    (ne_prio),
+      .list_ne_commit  (ne_commit),
+      .list_ne_excess  (ne_excess),
+      .rel_rd_valid    (rel_rd_valid),
+      .rel_rd_sub      (rel_rd_sub),
+      .ws_rd_valid     (ws_rd_valid),
+      .ws_rd_sub       (ws_rd_sub),
       .rel_act_valid   (rel_act_valid),
       .rel_act_sub     (rel_act_sub),
       .rel_act_prio    (rel_act_prio),
+      .rel_act_commit  (rel_act_commit),
+      .rel_act_sdep    (rel_act_sdep),
       .wq_act_valid    (wq_act_valid),
       .wq_act_sub      (wq_act_sub),
       .wq_act_prio     (wq_act_prio),
       .ws_act_valid    (ws_act_valid),
       .ws_act_sub      (ws_act_sub),
       .ws_act_prio     (ws_act_prio),
+      .ws_act_live     (ws_act_live),
+      .ws_act_peak     (ws_act_peak),
+      .ws_act_commit   (ws_act_commit),
       .rel_backlog     (rel_backlog),
       .fill_room       (act_room_fill),
       .wake_room       (wake_room),
@@ -556,12 +701,23 @@ module etm_sch (
       .aux_sdep        (aux_sdep),
       .aux_qweight     (aux_qweight),
       .arr_data        (arr_data),
+      .rel_arr_data    (rel_arr_data),
       .memb_data       (memb_data),
+      .second_sub_sel  (second_sub_sel),
+      .second_prio_en  (second_prio_en),
+      .second_sph      (second_sph),
+      .second_sch_sign (second_sch_sign),
+      .second_sflight  (second_sflight),
+      .second_sdep     (second_sdep),
+      .second_arr      (second_arr),
       .grp_rd_port     (grp_rd_port),
       .grp_rd_weight   (grp_rd_weight),
       .grp_rd_idle     (grp_rd_idle),
       .app_valid       (app_valid),
       .fresh_wr        (fresh_wr),
+      .app_second_valid(app_second_valid),
+      .app_second_sub  (app_second_sub),
+      .fresh_second_wr (fresh_second_wr),
       .scfg_wr_valid   (scfg_wr_valid),
       .scfg_wr_data    (scfg_wr_data),
       .qwt_wr_valid    (qwt_wr_valid),

@@ -7,6 +7,7 @@ module etm_sch_act (
     rst_n,
     phase,
     init_active,
+    init_addr,
     sch_init_done,
     cfg_tbl_valid,
     cfg_tbl_write,
@@ -20,15 +21,36 @@ module etm_sch_act (
     cache_act_sub,
     cache_act_class0,
     cache_act_fill,
+    rel_rd_valid,
+    rel_rd_sub,
+    ws_rd_valid,
+    ws_rd_sub,
+    notice_rd_valid,
+    notice_rd_sub,
+    edit_valid,
+    edit_remove,
+    edit_group,
+    edit_list,
+    edit_head,
+    move_valid,
+    move_list,
+    list_ne_prio,
+    list_ne_commit,
+    list_ne_excess,
     rel_act_valid,
     rel_act_sub,
     rel_act_prio,
+    rel_act_commit,
+    rel_act_sdep,
     wq_act_valid,
     wq_act_sub,
     wq_act_prio,
     ws_act_valid,
     ws_act_sub,
     ws_act_prio,
+    ws_act_live,
+    ws_act_peak,
+    ws_act_commit,
     rel_backlog,
     fill_room,
     wake_room,
@@ -42,12 +64,23 @@ module etm_sch_act (
     aux_sdep,
     aux_qweight,
     arr_data,
+    rel_arr_data,
     memb_data,
+    second_sub_sel,
+    second_prio_en,
+    second_sph,
+    second_sch_sign,
+    second_sflight,
+    second_sdep,
+    second_arr,
     grp_rd_port,
     grp_rd_weight,
     grp_rd_idle,
     app_valid,
     fresh_wr,
+    app_second_valid,
+    app_second_sub,
+    fresh_second_wr,
     scfg_wr_valid,
     scfg_wr_data,
     qwt_wr_valid,
@@ -72,6 +105,7 @@ module etm_sch_act (
   input  wire                      rst_n;
   input  wire                      phase;
   input  wire                      init_active;
+  input  wire [13:0]               init_addr;
   input  wire                      sch_init_done;
 
   // Table access
@@ -89,15 +123,36 @@ module etm_sch_act (
   input  wire [SUB_W-1:0]          cache_act_sub;
   input  wire                      cache_act_class0;
   input  wire                      cache_act_fill;
+  input  wire                      rel_rd_valid;
+  input  wire [SUB_W-1:0]          rel_rd_sub;
+  input  wire                      ws_rd_valid;
+  input  wire [SUB_W-1:0]          ws_rd_sub;
+  input  wire                      notice_rd_valid;
+  input  wire [SUB_W-1:0]          notice_rd_sub;
+  input  wire                      edit_valid;
+  input  wire                      edit_remove;
+  input  wire [GROUP_W-1:0]        edit_group;
+  input  wire [1:0]                edit_list;
+  input  wire [SUB_W-1:0]          edit_head;
+  input  wire                      move_valid;
+  input  wire [1:0]                move_list;
+  input  wire [NUM_GROUPS-1:0]     list_ne_prio;
+  input  wire [NUM_GROUPS-1:0]     list_ne_commit;
+  input  wire [NUM_GROUPS-1:0]     list_ne_excess;
   input  wire                      rel_act_valid;
   input  wire [SUB_W-1:0]          rel_act_sub;
   input  wire                      rel_act_prio;
+  input  wire                      rel_act_commit;
+  input  wire [33:0]               rel_act_sdep;
   input  wire                      wq_act_valid;
   input  wire [SUB_W-1:0]          wq_act_sub;
   input  wire                      wq_act_prio;
   input  wire                      ws_act_valid;
   input  wire [SUB_W-1:0]          ws_act_sub;
   input  wire                      ws_act_prio;
+  input  wire                      ws_act_live;
+  input  wire                      ws_act_peak;
+  input  wire                      ws_act_commit;
 
   // Queue levels for the sources that cannot wait
   output wire                      rel_backlog;
@@ -115,7 +170,15 @@ module etm_sch_act (
   input  wire [33:0]               aux_sdep;
   input  wire [WEIGHT_W-1:0]       aux_qweight;
   input  wire [33:0]               arr_data;
+  input  wire [33:0]               rel_arr_data;
   input  wire [2:0]                memb_data;
+  output reg  [SUB_W-1:0]          second_sub_sel;
+  input  wire                      second_prio_en;
+  input  wire [HR_W-1:0]           second_sph;
+  input  wire                      second_sch_sign;
+  input  wire [21:0]               second_sflight;
+  input  wire [33:0]               second_sdep;
+  input  wire [33:0]               second_arr;
   input  wire [PORT_W-1:0]         grp_rd_port;
   input  wire [WEIGHT_W-1:0]       grp_rd_weight;
   input  wire                      grp_rd_idle;
@@ -123,6 +186,9 @@ module etm_sch_act (
   // Writes in phase 0
   output reg  [2:0]                app_valid;
   output reg                       fresh_wr;
+  output reg  [2:0]                app_second_valid;
+  output reg  [SUB_W-1:0]          app_second_sub;
+  output reg                       fresh_second_wr;
   output reg                       scfg_wr_valid;
   output reg  [25:0]               scfg_wr_data;
   output reg                       qwt_wr_valid;
@@ -130,6 +196,8 @@ module etm_sch_act (
 
   wire [7:0] act_count[0:ACT_SRCS-1];
   reg        aux_act;
+  reg        second_act;
+  wire [2:0] second_memb;
 
   // Notices are never held, so their activations come right after the
   // express queue in the service order and keep the room above this mark.
@@ -144,6 +212,68 @@ module etm_sch_act (
   assign rel_backlog  = (act_count[ACT_REL] > 8'd16);
 
   // ==========================================================================
+  // Source filter
+  // ==========================================================================
+  wire              cache_act_keep;
+  wire              rel_push;
+  wire [SUB_W-1:0]  rel_push_sub;
+  wire              ws_push;
+  wire [SUB_W-1:0]  ws_push_sub;
+
+  etm_sch_act_filter u_filter (
+      .clk             (clk),
+      .phase           (phase),
+      .init_active     (init_active),
+      .init_addr       (init_addr),
+      .edit_valid      (edit_valid),
+      .edit_remove     (edit_remove),
+      .edit_group      (edit_group),
+      .edit_list       (edit_list),
+      .edit_head       (edit_head),
+      .move_valid      (move_valid),
+      .move_list       (move_list),
+      .list_ne_prio    (list_ne_prio),
+      .list_ne_commit  (list_ne_commit),
+      .list_ne_excess  (list_ne_excess),
+      .app_valid       (app_valid),
+      .app_sub         (aux_sub),
+      .app_second_valid(app_second_valid),
+      .app_second_sub  (app_second_sub),
+      .second_rd_valid (phase),
+      .second_rd_sub   (second_sub_sel),
+      .second_memb     (second_memb),
+      .prio_wr_valid   (scfg_wr_valid),
+      .prio_wr_sub     (aux_sub),
+      .prio_wr_data    (scfg_wr_data[8]),
+      .notice_rd_valid (notice_rd_valid),
+      .notice_rd_sub   (notice_rd_sub),
+      .rel_rd_valid    (rel_rd_valid),
+      .rel_rd_sub      (rel_rd_sub),
+      .ws_rd_valid     (ws_rd_valid),
+      .ws_rd_sub       (ws_rd_sub),
+      .cache_act_sub   (cache_act_sub),
+      .cache_act_class0(cache_act_class0),
+      .cache_act_fill  (cache_act_fill),
+      .cache_act_keep  (cache_act_keep),
+      .rel_act_valid   (rel_act_valid),
+      .rel_act_sub     (rel_act_sub),
+      .rel_act_commit  (rel_act_commit),
+      .rel_act_prio    (rel_act_prio),
+      .rel_act_sdep    (rel_act_sdep),
+      .arr_data        (rel_arr_data),
+      .rel_push        (rel_push),
+      .rel_push_sub    (rel_push_sub),
+      .ws_act_valid    (ws_act_valid),
+      .ws_act_sub      (ws_act_sub),
+      .ws_act_live     (ws_act_live),
+      .ws_act_peak     (ws_act_peak),
+      .ws_act_commit   (ws_act_commit),
+      .ws_act_prio     (ws_act_prio),
+      .ws_push         (ws_push),
+      .ws_push_sub     (ws_push_sub)
+  );
+
+  // ==========================================================================
   // Activation queues
   // ==========================================================================
   wire [ACT_SRCS-1:0] act_push;
@@ -151,30 +281,32 @@ module etm_sch_act (
   wire [ACT_SRCS-1:0] act_empty;
   wire [13:0]         act_head[0:ACT_SRCS-1];
   reg  [ACT_SRCS-1:0] act_pop;
+  reg  [ACT_SRCS-1:0] second_pop;
 
   // Releases and wake-ups of priority subscribers take the express queue,
   // served first, so that priority work never waits behind normal
   // activations. It is used only while the notice activations are few, which
   // keeps the bound on their queues.
   wire express_room = (act_count_cache < 9'd8) && (act_count[ACT_EXPRESS] < 8'd4);
-  wire rel_express  = rel_act_valid && rel_act_prio && express_room;
-  wire ws_express   = ws_act_valid && ws_act_prio && express_room;
+  wire rel_express  = rel_push && rel_act_prio && express_room;
+  wire ws_express   = ws_push && ws_act_prio && express_room;
   wire wq_express   = wq_act_valid && wq_act_prio && express_room && !ws_express;
+  wire notice_push  = cache_act_valid && !cache_act_fill && cache_act_keep;
 
   assign act_push[ACT_EXPRESS]     = rel_express || ws_express || wq_express;
-  assign act_push[ACT_PRIO]        = cache_act_valid && !cache_act_fill && cache_act_class0;
-  assign act_push[ACT_CACHE]       = cache_act_valid && !cache_act_fill && !cache_act_class0;
+  assign act_push[ACT_PRIO]        = notice_push && cache_act_class0;
+  assign act_push[ACT_CACHE]       = notice_push && !cache_act_class0;
   assign act_push[ACT_FILL]        = cache_act_valid && cache_act_fill;
-  assign act_push[ACT_REL]         = rel_act_valid && !rel_express;
+  assign act_push[ACT_REL]         = rel_push && !rel_express;
   assign act_push[ACT_WQ]          = wq_act_valid && !wq_express;
-  assign act_push[ACT_WS]          = ws_act_valid && !ws_express;
-  assign act_push_sub[ACT_EXPRESS] = rel_express ? rel_act_sub :
-                                     ws_express  ? ws_act_sub : wq_act_sub;
+  assign act_push[ACT_WS]          = ws_push && !ws_express;
+  assign act_push_sub[ACT_EXPRESS] = rel_express ? rel_push_sub :
+                                     ws_express  ? ws_push_sub : wq_act_sub;
   assign act_push_sub[ACT_PRIO]    = cache_act_sub;
   assign act_push_sub[ACT_CACHE]   = cache_act_sub;
-  assign act_push_sub[ACT_REL]     = rel_act_sub;
+  assign act_push_sub[ACT_REL]     = rel_push_sub;
   assign act_push_sub[ACT_WQ]      = wq_act_sub;
-  assign act_push_sub[ACT_WS]      = ws_act_sub;
+  assign act_push_sub[ACT_WS]      = ws_push_sub;
   assign act_push_sub[ACT_FILL]    = cache_act_sub;
 
   // Release activations get room for every tag, because a release cannot be
@@ -214,7 +346,7 @@ module etm_sch_act (
           .rst_n    (rst_n),
           .push     (push),
           .push_data(act_push_sub[a]),
-          .pop      (act_pop[a]),
+          .pop      (act_pop[a] || second_pop[a]),
           .pop_data (act_head[a]),
           .empty    (act_empty[a]),
           .full     (),
@@ -229,33 +361,42 @@ module etm_sch_act (
   // ==========================================================================
   // Activation and table access (read in phase 1, apply in phase 0)
   // ==========================================================================
-  reg        cfg_start;
-  reg        cfg_active;
-  reg        cfg_wait;
-  reg        aux_cfg;
-  integer    s;
+  reg                 cfg_start;
+  reg                 cfg_active;
+  reg                 cfg_wait;
+  reg                 aux_cfg;
+  integer             s;
+
+  // The first and the next non-empty queue in the service order
+  wire [ACT_SRCS-1:0] act_ready     = ~act_empty;
+  wire [ACT_SRCS-1:0] first_ready   = act_ready & (~act_ready + 1'b1);
+  wire [ACT_SRCS-1:0] later_ready   = act_ready & ~first_ready;
+  wire [ACT_SRCS-1:0] second_ready  = later_ready & (~later_ready + 1'b1);
+  wire [ACT_SRCS-1:0] second_choice = cfg_start ? first_ready : second_ready;
 
   always @(*) begin
-    act_pop     = {ACT_SRCS{1'b0}};
-    act_sub_sel = act_head[ACT_SRCS-1];
-    cfg_start   = phase && sch_init_done && cfg_tbl_valid && !cfg_active && !cfg_wait &&
-                  act_room_cfg;
+    act_pop        = {ACT_SRCS{1'b0}};
+    second_pop     = {ACT_SRCS{1'b0}};
+    act_sub_sel    = act_head[ACT_SRCS-1];
+    second_sub_sel = 14'd0;
+    cfg_start      = phase && sch_init_done && cfg_tbl_valid && !cfg_active && !cfg_wait &&
+                     act_room_cfg;
     for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
       if (!act_empty[s]) begin
         act_sub_sel = act_head[s];
+      end
+      if (second_choice[s]) begin
+        second_sub_sel = act_head[s];
       end
     end
     if (cfg_start) begin
       act_sub_sel = (cfg_tbl_id == TBL_QUEUE_CFG) ?
                     ({{(14 - SUB_IDX_W) {1'b0}}, cfg_tbl_index[QUEUE_IDX_W-1-:SUB_IDX_W]}) :
                     cfg_tbl_index[13:0];
+      second_pop  = first_ready;
     end else if (phase) begin
-      for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
-        if (!act_empty[s]) begin
-          act_pop    = {ACT_SRCS{1'b0}};
-          act_pop[s] = 1'b1;
-        end
-      end
+      act_pop    = first_ready;
+      second_pop = second_ready;
     end
     aux_queue_sel = (cfg_start && cfg_tbl_id == TBL_QUEUE_CFG) ? cfg_tbl_index :
                     ({2'd0, act_sub_sel} << CLASS_IDX_W);
@@ -264,11 +405,13 @@ module etm_sch_act (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aux_act    <= 1'b0;
+      second_act <= 1'b0;
       aux_cfg    <= 1'b0;
       cfg_active <= 1'b0;
       cfg_wait   <= 1'b0;
     end else begin
-      aux_act  <= |act_pop;
+      aux_act    <= |act_pop;
+      second_act <= |second_pop;
       aux_cfg  <= cfg_start;
       cfg_wait <= sch_tbl_done;
       if (cfg_start) begin
@@ -281,7 +424,8 @@ module etm_sch_act (
 
   always @(posedge clk) begin
     if (phase) begin
-      aux_sub <= act_sub_sel;
+      aux_sub        <= act_sub_sel;
+      app_second_sub <= second_sub_sel;
     end
   end
 
@@ -307,6 +451,31 @@ module etm_sch_act (
       end else begin
         app_valid[2] = want_norm && !memb_data[2];
         fresh_wr     = want_norm && !memb_data[2];
+      end
+    end
+  end
+
+  // Second activation: the same appends from its own copies. A subscriber
+  // served by both activations is appended by the first alone, because
+  // neither sees the other's appends.
+  wire second_elig      = $signed({{2{second_sph[HR_W-1]}}, second_sph}) >=
+                          $signed({6'd0, second_sflight});
+  wire second_back0     = (second_arr[16:0] != second_sdep[16:0]);
+  wire second_backn     = (second_arr[33:17] != second_sdep[33:17]);
+  wire second_want_prio = second_prio_en && second_back0;
+  wire second_want_norm = second_backn || (!second_prio_en && second_back0);
+  wire second_same      = aux_act && (app_second_sub == aux_sub);
+
+  always @(*) begin
+    app_second_valid = 3'b000;
+    fresh_second_wr  = 1'b0;
+    if (!phase && second_act && second_elig && !second_same) begin
+      app_second_valid[0] = second_want_prio && !second_memb[0];
+      if (!second_sch_sign) begin
+        app_second_valid[1] = second_want_norm && !second_memb[1];
+      end else begin
+        app_second_valid[2] = second_want_norm && !second_memb[2];
+        fresh_second_wr     = second_want_norm && !second_memb[2];
       end
     end
   end

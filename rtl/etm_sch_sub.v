@@ -44,6 +44,8 @@ module etm_sch_sub (
     rel_act_valid,
     rel_act_sub,
     rel_act_prio,
+    rel_act_commit,
+    rel_act_sdep,
     wq_valid,
     wq_node,
     wq_kind,
@@ -58,6 +60,9 @@ module etm_sch_sub (
     ws_act_valid,
     ws_act_sub,
     ws_act_prio,
+    ws_act_live,
+    ws_act_peak,
+    ws_act_commit,
     aux_rd_en,
     aux_queue,
     aux_scfg,
@@ -73,7 +78,20 @@ module etm_sch_sub (
     qwt_wr_queue,
     qwt_wr_data,
     fresh_wr_valid,
-    fresh_wr_sub
+    fresh_wr_sub,
+    fresh_second_wr_valid,
+    fresh_second_wr_sub,
+    copy_ph_wr_en,
+    copy_ch_wr_en,
+    copy_hr_wr_addr,
+    copy_ph_wr_data,
+    copy_ch_wr_sign,
+    copy_flight_wr_en,
+    copy_flight_wr_addr,
+    copy_flight_wr_sum,
+    copy_dep_wr_en,
+    copy_dep_wr_addr,
+    copy_dep_wr_data
 );
 
 `include "etm_params.vh"
@@ -138,6 +156,8 @@ module etm_sch_sub (
   output reg  rel_act_valid;
   output wire [13:0]                     rel_act_sub;
   output wire rel_act_prio;
+  output wire                            rel_act_commit;
+  output wire [33:0]                     rel_act_sdep;
 
   // Wake-ups: reads in phase 0, writes in phase 1
   input  wire                             wq_valid;
@@ -157,6 +177,9 @@ module etm_sch_sub (
   output reg  ws_act_valid;
   output wire [13:0]                     ws_act_sub;
   output wire ws_act_prio;
+  output wire                            ws_act_live;
+  output wire                            ws_act_peak;
+  output wire                            ws_act_commit;
 
   // Activation and table access: reads in phase 1, writes in phase 0
   input  wire                             aux_rd_en;
@@ -179,6 +202,23 @@ module etm_sch_sub (
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire  [13:0]                     fresh_wr_sub;
   /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                             fresh_second_wr_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire  [13:0]                     fresh_second_wr_sub;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Writes of the subscriber state that the second activation reads
+  output wire                             copy_ph_wr_en;
+  output wire                             copy_ch_wr_en;
+  output wire [SUB_IDX_W-1:0]             copy_hr_wr_addr;
+  output wire [25:0]                      copy_ph_wr_data;
+  output wire                             copy_ch_wr_sign;
+  output wire                             copy_flight_wr_en;
+  output wire [SUB_IDX_W-1:0]             copy_flight_wr_addr;
+  output wire [21:0]                      copy_flight_wr_sum;
+  output wire                             copy_dep_wr_en;
+  output wire [SUB_IDX_W-1:0]             copy_dep_wr_addr;
+  output wire [33:0]                      copy_dep_wr_data;
 
   // ==========================================================================
   // Port use per slot
@@ -195,6 +235,7 @@ module etm_sch_sub (
   //   sub deficit    -                 activation        pick
   //   sub pointers   -                 -                 pick
   //   sub departures activation/table  -                 pick
+  //   sub dep. copy  release           -                 pick
   //   sub prio en.   release           table             -
   //   sub prio en. q -                 table             -
   //   queue pick     -                 -                 pick
@@ -203,8 +244,9 @@ module etm_sch_sub (
   //   queue headroom release           release           wake-up
   //   queue weight   table             table             -
   //
-  // The wake-up reads its flight copy in phase 0 beside the pick, and the
-  // two priority enable copies in phase 0 as well.
+  // The wake-up reads its flight and headroom copies in phase 0 beside the
+  // pick, and both priority enable copies in phase 0 as well. The release
+  // filter reads the departures copy in phase 1.
 
   // ==========================================================================
   // Addresses
@@ -348,8 +390,8 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_sph_copy (
       .clk    (clk),
-      .rd_en  (phase && aux_rd_en),
-      .rd_addr(aux_sub),
+      .rd_en  ((!phase && ws_valid) || (phase && aux_rd_en)),
+      .rd_addr(phase ? aux_sub : ws_node[SUB_IDX_W-1:0]),
       .rd_data(sphx_rd),
       .wr_en  (sph_wr_en),
       .wr_addr(sh_wr_addr),
@@ -358,22 +400,25 @@ module etm_sch_sub (
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_sch_copy (
       .clk    (clk),
-      .rd_en  (phase && aux_rd_en),
-      .rd_addr(aux_sub),
+      .rd_en  ((!phase && ws_valid) || (phase && aux_rd_en)),
+      .rd_addr(phase ? aux_sub : ws_node[SUB_IDX_W-1:0]),
       .rd_data(schx_rd),
       .wr_en  (sch_wr_en),
       .wr_addr(sh_wr_addr),
       .wr_data(sch_wr_data)
   );
 
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(DEF_W)) u_sdef (
-      .clk    (clk),
-      .rd_en  (pick_rd),
-      .rd_addr(head_sub),
-      .rd_data(sdef_rd),
-      .wr_en  (init_active || (phase ? sdef_wr : fresh_wr_valid)),
-      .wr_addr(init_active ? init_sub : (phase ? head_q : fresh_wr_sub[SUB_IDX_W-1:0])),
-      .wr_data((init_active || !phase) ? {1'b1, {DEFICIT_W{1'b0}}} : sdef_new)
+  etm_sch_ram_2w #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(DEF_W)) u_sdef (
+      .clk           (clk),
+      .rd_en         (pick_rd),
+      .rd_addr       (head_sub),
+      .rd_data       (sdef_rd),
+      .wr_en         (init_active || (phase ? sdef_wr : fresh_wr_valid)),
+      .wr_addr       (init_active ? init_sub : (phase ? head_q : fresh_wr_sub[SUB_IDX_W-1:0])),
+      .wr_data       ((init_active || !phase) ? {1'b1, {DEFICIT_W{1'b0}}} : sdef_new),
+      .second_wr_en  (!init_active && !phase && fresh_second_wr_valid),
+      .second_wr_addr(fresh_second_wr_sub[SUB_IDX_W-1:0]),
+      .second_wr_data({1'b1, {DEFICIT_W{1'b0}}})
   );
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(6)) u_sptr (
@@ -396,7 +441,17 @@ module etm_sch_sub (
       .wr_data(init_active ? 34'd0 : sdep_new)
   );
 
-  // Priority enable copies for the express activation queue
+  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(34)) u_sdep_copy (
+      .clk    (clk),
+      .rd_en  (rel_rd),
+      .rd_addr(rel_sub),
+      .rd_data(rel_act_sdep),
+      .wr_en  (init_active || (phase && pick_moved)),
+      .wr_addr(init_active ? init_sub : head_q),
+      .wr_data(init_active ? 34'd0 : sdep_new)
+  );
+
+  // Priority enable copies for the express queue and the activation filter
   wire spen_wr_en = init_active || (!phase && scfg_wr_valid);
   wire [SUB_IDX_W-1:0] spen_wr_addr = init_active ? init_sub : scfg_wr_sub[SUB_IDX_W-1:0];
   wire spen_wr_data = !init_active && scfg_wr_data[8];
@@ -426,6 +481,18 @@ module etm_sch_sub (
   assign rel_act_prio = spen_rd;
   assign ws_act_prio  = spen_rd;
   assign wq_act_prio  = spen_q_rd;
+
+  assign copy_ph_wr_en       = sph_wr_en;
+  assign copy_ch_wr_en       = sch_wr_en;
+  assign copy_hr_wr_addr     = sh_wr_addr;
+  assign copy_ph_wr_data     = sph_wr_data;
+  assign copy_ch_wr_sign     = sch_wr_data[HR_W-1];
+  assign copy_flight_wr_en   = sfl_wr_en;
+  assign copy_flight_wr_addr = sfl_wr_addr;
+  assign copy_flight_wr_sum  = sfl_wr_data[21:0];
+  assign copy_dep_wr_en      = init_active || (phase && pick_moved);
+  assign copy_dep_wr_addr    = init_active ? init_sub : head_q;
+  assign copy_dep_wr_data    = init_active ? 34'd0 : sdep_new;
 
   assign aux_scfg    = scfg_rd;
   assign aux_sph     = sphx_rd;
@@ -693,7 +760,8 @@ module etm_sch_sub (
                        (sch_rd[HR_W-1] && !hr_sc[HR_W-1]));
   end
 
-  assign rel_act_sub = {{(14 - SUB_IDX_W) {1'b0}}, wr_rel_sub};
+  assign rel_act_sub    = {{(14 - SUB_IDX_W) {1'b0}}, wr_rel_sub};
+  assign rel_act_commit = !hr_sc[HR_W-1];
 
   // ==========================================================================
   // Wake-up compute (phase 1)
@@ -714,5 +782,14 @@ module etm_sch_sub (
 
   assign wq_act_sub = {{(14 - SUB_IDX_W) {1'b0}}, sub_of(wq_node_q)};
   assign ws_act_sub = {{(14 - SUB_IDX_W) {1'b0}}, ws_node_q};
+
+  // A wake-up that leaves the subscriber below zero cannot append it. The
+  // margin of a committed wake-up is taken before the pick of this cycle.
+  wire signed [MARGIN_W-1:0] ws_margin = $signed({{2{sphx_rd[HR_W-1]}}, sphx_rd}) -
+                                         $signed({6'd0, sflightx_rd[SUM_W-1:0]});
+
+  assign ws_act_peak   = (ws_kind_q == WAKE_PEAK);
+  assign ws_act_live   = !ws_hr_q[HR_W-1] && (ws_act_peak || !ws_margin[MARGIN_W-1]);
+  assign ws_act_commit = !ws_act_peak || !schx_rd[HR_W-1];
 
 endmodule

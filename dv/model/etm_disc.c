@@ -49,8 +49,7 @@ enum {
   EV_HANDSHAKE,
   EV_TABLE,
   EV_PORT_FIELD,
-  EV_APPEND,
-  EV_PUSH
+  EV_APPEND
 };
 
 /* Decision record fields */
@@ -197,9 +196,8 @@ static struct {
   int64_t   ahead_seen_cycle[RING];
 
   aqueue_t  act[AQ_COUNT];
-  int       expect_sub, expect_bits;
+  int       expect_sub[2], expect_bits[2], expect_queue[2];
   int64_t   expect_cycle;
-  int       expect_queue;
   int64_t   table_done;
 
   disc_headroom_t *results;
@@ -401,8 +399,8 @@ static void list_rotate(int s, int list) {
  * Activations
  *
  * Every rule of the activation path is kept in this section: the push cycle
- * of each source, the express choice, the repeated push, the service order,
- * the table slot and the appends of a served activation.
+ * of each source, the source filter, the express choice, the repeated push,
+ * the service order, the table slot and the appends of a served activation.
  * ------------------------------------------------------------------------- */
 enum { SOURCE_NOTICE_CLASS0 = 0, SOURCE_NOTICE, SOURCE_RELEASE, SOURCE_QUEUE_WAKE,
        SOURCE_SUB_WAKE, SOURCE_FILL };
@@ -418,11 +416,34 @@ static const int source_queue[] = {AQ_CLASS0, AQ_NOTICE, AQ_RELEASE, AQ_QUEUE_WA
 #define EXPRESS_NOTICES  8
 #define EXPRESS_WAITING  4
 
+/* An activation on its way to its queue, with the state of S(X) that the
+ * filter and the express choice read */
+typedef struct {
+  int     source, sub;
+  int     committed;    /* committed subscriber wake-up */
+  int     prio;
+  int64_t margin, headroom;
+  int     backlog_prio, backlog_normal;
+} push_t;
+
+/* Activations of the push cycle being stepped */
 static struct {
-  int source[PUSHES_PER_CYCLE];
-  int sub[PUSHES_PER_CYCLE];
-  int count;
+  push_t item[PUSHES_PER_CYCLE];
+  int    count;
 } pushes;
+
+/* Activations waiting for their push cycle */
+static struct {
+  int64_t cycle[RING];
+  push_t  item[RING][PUSHES_PER_CYCLE];
+  int     count[RING];
+} pending;
+
+/* Subscriber wake-ups applied in the next cycle, whose filter reads S(W + 1) */
+static struct {
+  event_t *event[PUSHES_PER_CYCLE];
+  int      count;
+} wakes;
 
 static void aq_push(int which, int s, int64_t cycle) {
   aqueue_t *q = &d.act[which];
@@ -441,44 +462,128 @@ static void aq_push(int which, int s, int64_t cycle) {
   q->count++;
 }
 
-/* Called by the update that causes an activation, in the cycle it is applied */
-static void activate(int source, int s, int64_t cycle) {
-  event_t *event = schedule(cycle + source_delay[source], EV_PUSH);
-  event->a = source;
-  event->b = s;
+/* Subscriber state that the filter and the express choice read, as it stands now */
+static void read_state(push_t *p) {
+  sub_t *n = &d.sub[p->sub];
+  p->prio = n->prio;
+  p->margin = margin_sub(p->sub);
+  p->headroom = n->committed;
+  p->backlog_prio = n->arrivals[0] != n->departures[0];
+  p->backlog_normal = normal_backlog(p->sub);
 }
 
-static void gather_push(const event_t *e) {
+static void gather_push(int64_t cycle, const push_t *p) {
   if (pushes.count == PUSHES_PER_CYCLE) {
-    state_error(e->cycle, "more than %d activation pushes in one cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
+    state_error(cycle, "more than %d activation pushes in one cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
     return;
   }
-  pushes.source[pushes.count] = e->a;
-  pushes.sub[pushes.count] = e->b;
-  pushes.count++;
+  pushes.item[pushes.count++] = *p;
 }
 
-/* The express limits are read at the start of the cycle, before the pushes
- * and the service of that cycle. A subscriber wake-up takes the express queue
- * ahead of a queue wake-up of the same cycle. */
+/* Called by the update that causes an activation, in the cycle it is
+ * applied. A release is read here, with the margin and C_h it leaves and
+ * the backlog of the start of the cycle, because the headroom return is
+ * the first update of its cycle. */
+static void activate(int source, int s, int64_t cycle) {
+  int64_t push = cycle + source_delay[source];
+  int     slot = (int)(push % RING), i;
+  push_t  p;
+  memset(&p, 0, sizeof(p));
+  p.source = source;
+  p.sub = s;
+  if (source_delay[source] == 0) {
+    read_state(&p);
+    gather_push(cycle, &p);
+    return;
+  }
+  if (pending.cycle[slot] != push) {
+    pending.cycle[slot] = push;
+    pending.count[slot] = 0;
+  }
+  i = pending.count[slot];
+  if (i == PUSHES_PER_CYCLE) {
+    state_error(cycle, "more than %d activations for one push cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
+    return;
+  }
+  pending.item[slot][i] = p;
+  pending.count[slot]++;
+}
+
+/* Start of the push cycle X: the activations delayed to X and the
+ * subscriber wake-ups applied in X read S(X) before any update of X */
+static void read_pushes(int64_t cycle) {
+  int slot = (int)(cycle % RING);
+  for (int i = 0; i < wakes.count; i++) {
+    event_t *e = wakes.event[i];
+    sub_t   *n = &d.sub[e->b];
+    e->value[2] = margin_sub(e->b);
+    e->value[3] = n->committed;
+    e->value[4] = n->prio;
+  }
+  wakes.count = 0;
+  if (pending.cycle[slot] != cycle) return;
+  for (int i = 0; i < pending.count[slot]; i++) {
+    read_state(&pending.item[slot][i]);
+    gather_push(cycle, &pending.item[slot][i]);
+  }
+  pending.count[slot] = 0;
+  pending.cycle[slot] = -1;
+}
+
+/* Source filter. Every field comes from S(X) except the membership, which is
+ * taken as cycle X leaves it, after its pick edit or its appends. */
+static int filter_keeps(const push_t *p) {
+  sub_t *n = &d.sub[p->sub];
+  int    normal_member = n->member[LIST_COMMITTED] || n->member[LIST_EXCESS];
+  switch (p->source) {
+    case SOURCE_NOTICE_CLASS0:
+      return p->prio ? !n->member[LIST_PRIO] : !normal_member;
+    case SOURCE_NOTICE:
+      return !normal_member;
+    case SOURCE_RELEASE:
+      if (p->margin < 0) return 0;
+      if (p->prio && p->backlog_prio && !n->member[LIST_PRIO]) return 1;
+      if (!p->backlog_normal) return 0;
+      return !n->member[p->headroom >= 0 ? LIST_COMMITTED : LIST_EXCESS];
+    case SOURCE_SUB_WAKE:
+      if (p->committed) return p->margin >= 0 && !n->member[LIST_COMMITTED];
+      return !(n->member[p->headroom >= 0 ? LIST_COMMITTED : LIST_EXCESS] &&
+               (n->member[LIST_PRIO] || !p->prio));
+    default:
+      return 1;
+  }
+}
+
+/* End of the push cycle. The express limits are those of S(X), before the
+ * pushes and the service of the cycle. A subscriber wake-up takes the
+ * express queue ahead of a queue wake-up of the same cycle. */
 static void apply_pushes(int64_t cycle) {
   int room = d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count < EXPRESS_NOTICES &&
              d.act[AQ_EXPRESS].count < EXPRESS_WAITING;
-  int sub_wake_express = 0;
-
-  for (int i = 0; i < pushes.count; i++)
-    if (pushes.source[i] == SOURCE_SUB_WAKE && d.sub[pushes.sub[i]].prio) sub_wake_express = 1;
+  int keep[PUSHES_PER_CYCLE], express = -1;
 
   for (int i = 0; i < pushes.count; i++) {
-    int source = pushes.source[i], s = pushes.sub[i];
-    int which = source_queue[source];
-    int wake = source == SOURCE_QUEUE_WAKE || source == SOURCE_SUB_WAKE;
-    if ((source == SOURCE_RELEASE || wake) && d.sub[s].prio && room &&
-        !(source == SOURCE_QUEUE_WAKE && sub_wake_express))
-      which = AQ_EXPRESS;
+    const push_t *p = &pushes.item[i];
+    keep[i] = filter_keeps(p);
+    if (d.verbose > 1 && !keep[i])
+      printf("MODEL @%lld: activation of subscriber %d from source %d dropped\n",
+             (long long)cycle, p->sub, p->source);
+    if (!keep[i] || !room || !p->prio) continue;
+    if (p->source != SOURCE_RELEASE && p->source != SOURCE_QUEUE_WAKE &&
+        p->source != SOURCE_SUB_WAKE)
+      continue;
+    if (express < 0 || (p->source == SOURCE_SUB_WAKE &&
+                        pushes.item[express].source == SOURCE_QUEUE_WAKE))
+      express = i;
+  }
+
+  for (int i = 0; i < pushes.count; i++) {
+    int which = i == express ? AQ_EXPRESS : source_queue[pushes.item[i].source];
+    if (!keep[i]) continue;
     if (d.verbose > 1)
-      printf("MODEL @%lld: activation of subscriber %d in queue %d\n", (long long)cycle, s, which);
-    aq_push(which, s, cycle);
+      printf("MODEL @%lld: activation of subscriber %d in queue %d\n", (long long)cycle,
+             pushes.item[i].sub, which);
+    aq_push(which, pushes.item[i].sub, cycle);
   }
   pushes.count = 0;
 }
@@ -494,27 +599,44 @@ static int append_bits(int s) {
   return bits;
 }
 
-/* One activation per slot in the phase 1 cycle, unless a table access takes
- * the slot. An activation can be served from the cycle after its push. */
-static void serve_activation(int64_t cycle) {
-  d.expect_bits = 0;
-  d.expect_sub = -1;
-  d.expect_queue = -1;
-  d.expect_cycle = cycle + 1;
-  if (d.table_done == cycle + 2) return;
-  for (int which = 0; which < AQ_COUNT; which++) {
+/* Head of the first queue from which that holds an activation pushed before
+ * this cycle, taken off its queue */
+static int serve_from(int from, int64_t cycle, int which_served) {
+  for (int which = from; which < AQ_COUNT; which++) {
     aqueue_t *q = &d.act[which];
+    int       s;
     if (q->count == 0 || q->item[q->head].pushed >= cycle) continue;
-    d.expect_sub = q->item[q->head].sub;
-    d.expect_queue = which;
-    d.expect_bits = append_bits(d.expect_sub);
-    if (d.verbose > 1)
-      printf("MODEL @%lld: serves activation of subscriber %d from queue %d, appends %d\n",
-             (long long)cycle, d.expect_sub, which, d.expect_bits);
+    s = q->item[q->head].sub;
+    d.expect_sub[which_served] = s;
+    d.expect_queue[which_served] = which;
+    d.expect_bits[which_served] = append_bits(s);
     q->head = (q->head + 1) % q->size;
     q->count--;
-    return;
+    return which;
   }
+  return AQ_COUNT;
+}
+
+/* Two activations per slot in the phase 1 cycle, from two different queues.
+ * A table access takes the place of the first. Both read the state of this
+ * cycle, so neither sees the appends of the other, and a second activation
+ * of the first one's subscriber appends nothing. */
+static void serve_activation(int64_t cycle) {
+  int next = 0;
+  for (int i = 0; i < 2; i++) {
+    d.expect_bits[i] = 0;
+    d.expect_sub[i] = -1;
+    d.expect_queue[i] = -1;
+  }
+  d.expect_cycle = cycle + 1;
+  if (d.table_done != cycle + 2) next = serve_from(0, cycle, 0) + 1;
+  if (next <= AQ_COUNT) serve_from(next, cycle, 1);
+  if (d.expect_sub[1] >= 0 && d.expect_sub[1] == d.expect_sub[0]) d.expect_bits[1] = 0;
+  if (d.verbose > 1)
+    for (int i = 0; i < 2; i++)
+      if (d.expect_sub[i] >= 0)
+        printf("MODEL @%lld: serves activation of subscriber %d from queue %d, appends %d\n",
+               (long long)cycle, d.expect_sub[i], d.expect_queue[i], d.expect_bits[i]);
 }
 
 static void apply_appends(int bits, int s) {
@@ -529,33 +651,42 @@ static void apply_appends(int bits, int s) {
   }
 }
 
-/* Appends seen in this cycle against the activation served one cycle before */
-static void check_appends(int64_t cycle, int bits, int s) {
-  if (d.verbose > 1 && bits)
-    printf("MODEL @%lld: appends %d of subscriber %d to group %d\n", (long long)cycle, bits, s,
-           d.sub[s].group);
-  if (bits != d.expect_bits || (bits != 0 && s != d.expect_sub)) {
-    state_error(cycle, "appends %d of subscriber %d where the activation queues give %d", bits, s,
-                d.expect_bits);
-    if (d.expect_sub >= 0 && d.expect_sub != s && state_errors <= 40)
-      printf("MODEL:   expected subscriber %d from queue %d\n", d.expect_sub, d.expect_queue);
-    if (state_errors <= 40) {
-      int    shown = s >= 0 ? s : d.expect_sub;
-      sub_t *n = shown >= 0 ? &d.sub[shown] : NULL;
-      if (n)
-        printf("MODEL:   subscriber %d: margin %lld C_h %lld members %d%d%d arrivals %lld/%lld "
-               "departures %lld/%lld\n", shown, (long long)margin_sub(shown),
-               (long long)n->committed, n->member[0], n->member[1], n->member[2],
-               (long long)n->arrivals[0], (long long)n->arrivals[1], (long long)n->departures[0],
-               (long long)n->departures[1]);
-      for (int which = 0; which < AQ_COUNT; which++)
-        if (d.act[which].count) printf("MODEL:   activation queue %d holds %d\n", which,
-                                       d.act[which].count);
-    }
+static void show_sub(int s) {
+  sub_t *n = &d.sub[s];
+  printf("MODEL:   subscriber %d: margin %lld C_h %lld members %d%d%d arrivals %lld/%lld "
+         "departures %lld/%lld\n", s, (long long)margin_sub(s), (long long)n->committed,
+         n->member[0], n->member[1], n->member[2], (long long)n->arrivals[0],
+         (long long)n->arrivals[1], (long long)n->departures[0], (long long)n->departures[1]);
+}
+
+/* Appends seen in this cycle against the two activations served one cycle
+ * before. Where both join one list, the first is placed ahead. */
+static void check_appends(int64_t cycle, const int *bits, const int *sub) {
+  for (int i = 0; i < 2; i++) {
+    if (d.verbose > 1 && bits[i])
+      printf("MODEL @%lld: appends %d of subscriber %d to group %d\n", (long long)cycle, bits[i],
+             sub[i], d.sub[sub[i]].group);
+    if (bits[i] == d.expect_bits[i] && (bits[i] == 0 || sub[i] == d.expect_sub[i])) continue;
+    state_error(cycle, "appends %d of subscriber %d where the activation queues give %d", bits[i],
+                sub[i], d.expect_bits[i]);
+    if (state_errors > 40) continue;
+    printf("MODEL:   %s activation of the slot", i ? "second" : "first");
+    if (d.expect_sub[i] >= 0)
+      printf(", expected subscriber %d from queue %d", d.expect_sub[i], d.expect_queue[i]);
+    printf("\n");
+    if (bits[i] && sub[i] >= 0) show_sub(sub[i]);
+    if (d.expect_sub[i] >= 0 && d.expect_sub[i] != sub[i]) show_sub(d.expect_sub[i]);
+    for (int which = 0; which < AQ_COUNT; which++)
+      if (d.act[which].count) printf("MODEL:   activation queue %d holds %d\n", which,
+                                     d.act[which].count);
   }
-  if (bits) apply_appends(bits, s);
-  d.expect_bits = 0;
-  d.expect_sub = -1;
+  for (int i = 0; i < 2; i++)
+    if (bits[i]) apply_appends(bits[i], sub[i]);
+  if (bits[0] && bits[1]) d.cover[COVER_TWO_APPENDS]++;
+  for (int i = 0; i < 2; i++) {
+    d.expect_bits[i] = 0;
+    d.expect_sub[i] = -1;
+  }
   d.expect_cycle = -1;
 }
 
@@ -634,10 +765,17 @@ void disc_reset(void) {
     d.handshake_debit[p] = 0;
   }
   pushes.count = 0;
+  wakes.count = 0;
+  for (int i = 0; i < RING; i++) {
+    pending.cycle[i] = -1;
+    pending.count[i] = 0;
+  }
   for (int i = 0; i < AQ_COUNT; i++) d.act[i].head = d.act[i].count = 0;
-  d.expect_bits = 0;
-  d.expect_sub = -1;
-  d.expect_queue = -1;
+  for (int i = 0; i < 2; i++) {
+    d.expect_bits[i] = 0;
+    d.expect_sub[i] = -1;
+    d.expect_queue[i] = -1;
+  }
   d.expect_cycle = -1;
   d.table_done = -1;
   d.result_head = d.result_count = 0;
@@ -821,10 +959,12 @@ void disc_budget(int64_t now, int port, int64_t ahead) {
   d.ahead_seen_cycle[now % RING] = now;
 }
 
-void disc_append(int64_t now, int bits, int sub) {
+void disc_append(int64_t now, int bits, int sub, int second_bits, int second_sub) {
   event_t *event = schedule(now, EV_APPEND);
   event->a = bits;
   event->b = sub;
+  event->c = second_bits;
+  event->d = second_sub;
 }
 
 /* ----------------------------------------------------------------------------
@@ -887,6 +1027,12 @@ static void take_wake(const event_t *e, int64_t cycle) {
   next->d = count == 0;
   next->value[0] = e->value[0];
   next->value[1] = e->value[1];
+  if (e->a == 1) {
+    if (wakes.count == PUSHES_PER_CYCLE)
+      state_error(cycle, "more than %d subscriber wake-ups in one cycle%d%d", PUSHES_PER_CYCLE, 0, 0);
+    else
+      wakes.event[wakes.count++] = next;
+  }
 }
 
 static void apply_node_wake(const event_t *e, int64_t cycle) {
@@ -919,7 +1065,17 @@ static void apply_node_wake(const event_t *e, int64_t cycle) {
     } else {
       applied = 0;
     }
-    if (applied) activate(SOURCE_SUB_WAKE, e->b, cycle);
+    if (applied && e->value[0] >= 0) {
+      push_t p;
+      memset(&p, 0, sizeof(p));
+      p.source = SOURCE_SUB_WAKE;
+      p.sub = e->b;
+      p.committed = e->c;
+      p.margin = e->value[2];
+      p.headroom = e->value[3];
+      p.prio = (int)e->value[4];
+      gather_push(cycle, &p);
+    }
   }
 }
 
@@ -1001,8 +1157,12 @@ static void updates(int64_t cycle, int last_kind) {
       case EV_HANDSHAKE: d.handshake_debit[e->a] += e->c; break;
       case EV_TABLE: apply_table(e); break;
       case EV_PORT_FIELD: d.group[e->b].port = e->c; break;
-      case EV_APPEND: check_appends(cycle, e->a, e->b); break;
-      default: gather_push(e); break;
+      case EV_APPEND: {
+        int bits[2] = {e->a, e->c}, sub[2] = {e->b, e->d};
+        check_appends(cycle, bits, sub);
+        break;
+      }
+      default: break;
     }
     free(e);
   }
@@ -1586,6 +1746,7 @@ static void port_budget(int64_t cycle) {
 }
 
 static void step(int64_t cycle) {
+  read_pushes(cycle);
   take_fill(cycle);
   if ((cycle & 1) == 0) {
     decision_t *x;
@@ -1599,8 +1760,11 @@ static void step(int64_t cycle) {
         x->live = 0;
       }
     }
-    updates(cycle, EV_PUSH);
-    if (d.expect_cycle == cycle) check_appends(cycle, 0, -1);
+    updates(cycle, EV_APPEND);
+    if (d.expect_cycle == cycle) {
+      static const int none[2] = {0, 0}, nobody[2] = {-1, -1};
+      check_appends(cycle, none, nobody);
+    }
   } else {
     decision_t *sub_stage = slot(cycle + 1);
     decision_t *check = slot(cycle + 3);
@@ -1624,7 +1788,7 @@ static void step(int64_t cycle) {
       finish(sub_stage);
       sub_stage->live = 0;
     }
-    updates(cycle, EV_PUSH);
+    updates(cycle, EV_APPEND);
     serve_activation(cycle);
     for (int g = 0; g < NUM_GROUPS; g++)
       if (empty[g] && d.group[g].updated != cycle) d.group[g].fresh = 1;

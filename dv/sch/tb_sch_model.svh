@@ -113,21 +113,33 @@
   model_record_t model_records[longint];
   int            model_append_bits[longint];
   int            model_append_sub[longint];
+  int            model_second_bits[longint];
+  int            model_second_sub[longint];
   model_slot_t   model_slots[$];
   model_flight_t model_flight[NUM_TAGS];
   bit            model_flight_valid[NUM_TAGS];
 
-  // Activation queues, pushes of this cycle and notice pushes to come
+  // Activation queues, pushes of this cycle and notice pushes to come.
+  // Releases and subscriber wake-ups are filtered on the state at the start
+  // of the cycle they are applied in, and pushed in that cycle.
   int     model_act_sub[ACT_QUEUES][$];
   longint model_act_at [ACT_QUEUES][$];
   int     model_push_kind[$];
   int     model_push_sub[$];
+  longint model_wake_margin[int];
+  longint model_wake_ch[int];
+  bit     model_start_prio[int];
+  bit     model_start_back0[int];
+  bit     model_start_normal[int];
   int     model_notice_sub[longint];
   int     model_notice_kind[longint];
+  bit     model_notice_prio_list[longint];
   int     model_notices_wait;
   int     model_express_wait;
   int     model_served_kind;
   int     model_served_sub;
+  int     model_second_kind;
+  int     model_second_served;
   bit     model_table_slot[longint];
   longint model_disabled = 0;
   longint model_refill_seen = -1000;
@@ -136,6 +148,12 @@
   int     model_served_by_kind[ACT_QUEUES];
   longint model_wait_by_kind[ACT_QUEUES];
   longint model_fills = 0;
+
+  // Cases of the second activation met by a test
+  longint model_seconds        = 0;
+  longint model_seconds_same   = 0;
+  longint model_seconds_table  = 0;
+  longint model_seconds_shared = 0;
 
   // Headroom returns waiting to be taken
   int                model_hr_tag[$];
@@ -194,6 +212,8 @@
     model_records.delete();
     model_append_bits.delete();
     model_append_sub.delete();
+    model_second_bits.delete();
+    model_second_sub.delete();
     model_slots.delete();
     model_hr_tag.delete();
     model_hr_value.delete();
@@ -204,7 +224,13 @@
     end
     model_push_kind.delete();
     model_push_sub.delete();
+    model_wake_margin.delete();
+    model_wake_ch.delete();
+    model_start_prio.delete();
+    model_start_back0.delete();
+    model_start_normal.delete();
     model_notice_sub.delete();
+    model_notice_prio_list.delete();
     model_notice_kind.delete();
     model_table_slot.delete();
     for (int n = 0; n < NODES; n++) begin
@@ -402,6 +428,12 @@
       if (model_phase_base < 0) model_phase_base = cycle;
       else if (!model_phase0(cycle)) fail("list appends in a phase 1 cycle");
     end
+    if (u_sch.app_second_valid != 0) begin
+      model_second_bits[cycle] = u_sch.app_second_valid;
+      model_second_sub[cycle]  = u_sch.app_second_sub;
+      if (model_phase_base < 0) model_phase_base = cycle;
+      else if (!model_phase0(cycle)) fail("second list appends in a phase 1 cycle");
+    end
     if (!cfg_enable || !init_done) model_disabled = cycle;
     if (sch_dsc_refill_valid || dsc_sch_refill_valid) model_refill_seen = cycle;
 
@@ -479,8 +511,10 @@
     model_released_group = idx[2];
     if (model_margin(0, idx[0]) >= 0 && model_margin(1, idx[1]) >= 0 &&
         (below || (ch_before < 0 && model_ch[nid(1, idx[1])] >= 0))) begin
-      model_push_kind.push_back(ACT_RELEASE);
-      model_push_sub.push_back(idx[1]);
+      if (model_release_keep(idx[1])) begin
+        model_push_kind.push_back(ACT_RELEASE);
+        model_push_sub.push_back(idx[1]);
+      end
     end
   endtask
 
@@ -501,9 +535,17 @@
       model_push_kind.push_back(ACT_QUEUE_WAKE);
       model_push_sub.push_back(node / QPS);
     end
-    if (level == 1) begin
-      model_push_kind.push_back(ACT_SUB_WAKE);
-      model_push_sub.push_back(node);
+    // A wake-up that leaves the subscriber below zero is dropped. A committed
+    // wake-up takes the margin, and a peak wake-up C_h, from the start of its
+    // cycle.
+    if (level == 1 && value >= 0 &&
+        (kind != WAKE_COMMITTED || !model_wake_margin.exists(node) || model_wake_margin[node] >= 0)) begin
+      if (model_wake_keep(node, kind != WAKE_COMMITTED,
+                          kind == WAKE_COMMITTED ||
+                          (model_wake_ch.exists(node) ? model_wake_ch[node] >= 0 : model_ch[n] >= 0))) begin
+        model_push_kind.push_back(ACT_SUB_WAKE);
+        model_push_sub.push_back(node);
+      end
     end
   endtask
 
@@ -1094,56 +1136,112 @@
                      model_prio_en[s], depth);
   endfunction
 
-  // One activation per slot, in the phase 1 cycle
+  // Takes the head of one activation queue and counts its wait
+  function automatic int model_take(input int kind, input longint at);
+    int s;
+    s = model_act_sub[kind].pop_front();
+    if (at - model_act_at[kind][0] > model_wait_by_kind[kind]) model_wait_by_kind[kind] = at - model_act_at[kind][0];
+    void'(model_act_at[kind].pop_front());
+    model_activations++;
+    model_served_by_kind[kind]++;
+    return s;
+  endfunction
+
+  // Two activations per slot in the phase 1 cycle, from the first and the
+  // next non-empty queue. The fill queue is not mirrored and comes last, so
+  // a fill can be served only where no mirrored queue is left for its lane.
   task automatic model_activate(input longint at);
-    int  kind;
-    int  s;
+    int  first_kind;
+    int  second_kind;
+    int  first_sub;
+    int  second_sub;
     int  want;
     bit  seen;
     int  bits;
     int  seen_sub;
-    model_served_kind = -1;
-    model_served_sub  = -1;
-    seen     = model_append_bits.exists(at + 1);
-    bits     = seen ? model_append_bits[at + 1] : 0;
-    seen_sub = seen ? model_append_sub[at + 1] : -1;
+    bit  seen2;
+    int  bits2;
+    int  seen_sub2;
+    bit  table_slot;
+    model_served_kind   = -1;
+    model_served_sub    = -1;
+    model_second_kind   = -1;
+    model_second_served = -1;
+    seen      = model_append_bits.exists(at + 1);
+    bits      = seen ? model_append_bits[at + 1] : 0;
+    seen_sub  = seen ? model_append_sub[at + 1] : -1;
+    seen2     = model_second_bits.exists(at + 1);
+    bits2     = seen2 ? model_second_bits[at + 1] : 0;
+    seen_sub2 = seen2 ? model_second_sub[at + 1] : -1;
 
-    // Slot taken by a table access
-    if (model_table_slot.exists(at)) begin
+    table_slot = model_table_slot.exists(at);
+    if (table_slot) begin
       model_table_slot.delete(at);
       if (seen) model_mismatch($sformatf("appends %b of subscriber %0d in the slot of a table access", bits[2:0],
                                          seen_sub));
-      return;
     end
 
-    kind = -1;
-    for (int k = 0; k < ACT_QUEUES && kind < 0; k++)
-      if (model_act_sub[k].size() > 0 && model_act_at[k][0] < at) kind = k;
-
-    // Only a fill activation can be served when every other queue is empty
-    if (kind < 0) begin
-      if (!seen) return;
-      model_fills++;
-      want = model_append_want(seen_sub);
-      if (want != bits)
-        model_mismatch($sformatf("fill activation appends %b of subscriber %0d, expected %b (%s)", bits[2:0],
-                                 seen_sub, want[2:0], model_sub_text(seen_sub)));
-      return;
+    first_kind  = -1;
+    second_kind = -1;
+    for (int k = 0; k < ACT_QUEUES; k++) begin
+      if (model_act_sub[k].size() > 0 && model_act_at[k][0] < at) begin
+        if (first_kind < 0 && !table_slot) first_kind = k;
+        else if (second_kind < 0) second_kind = k;
+      end
     end
 
-    s = model_act_sub[kind].pop_front();
-    if (at - model_act_at[kind][0] > model_wait_by_kind[kind]) model_wait_by_kind[kind] = at - model_act_at[kind][0];
-    void'(model_act_at[kind].pop_front());
-    model_served_kind = kind;
-    model_served_sub  = s;
-    model_activations++;
-    model_served_by_kind[kind]++;
-    want = model_append_want(s);
-    if (model_tracing(at)) $display("model %0d: activation of subscriber %0d from queue %0d appends %b", at, s, kind,
-                                    want[2:0]);
-    if (want != bits || (want != 0 && seen_sub != s))
-      model_mismatch($sformatf("activation of subscriber %0d from queue %0d: expected appends %b, seen %b of subscriber %0d (%s)",
-                               s, kind, want[2:0], bits[2:0], seen_sub, model_sub_text(s)));
+    // First activation
+    first_sub = -1;
+    if (!table_slot && first_kind < 0) begin
+      if (seen) begin
+        model_fills++;
+        want = model_append_want(seen_sub);
+        if (want != bits)
+          model_mismatch($sformatf("fill activation appends %b of subscriber %0d, expected %b (%s)", bits[2:0],
+                                   seen_sub, want[2:0], model_sub_text(seen_sub)));
+        first_sub = seen_sub;
+      end
+    end else if (!table_slot) begin
+      first_sub         = model_take(first_kind, at);
+      model_served_kind = first_kind;
+      model_served_sub  = first_sub;
+      want = model_append_want(first_sub);
+      if (model_tracing(at)) $display("model %0d: activation of subscriber %0d from queue %0d appends %b", at,
+                                      first_sub, first_kind, want[2:0]);
+      if (want != bits || (want != 0 && seen_sub != first_sub))
+        model_mismatch($sformatf("activation of subscriber %0d from queue %0d: expected appends %b, seen %b of subscriber %0d (%s)",
+                                 first_sub, first_kind, want[2:0], bits[2:0], seen_sub, model_sub_text(first_sub)));
+    end
+
+    // Second activation, nothing when it names the first one's subscriber
+    if (second_kind < 0) begin
+      if (seen2) begin
+        if (table_slot || first_kind >= 0) begin
+          model_fills++;
+          want = seen_sub2 == first_sub ? 0 : model_append_want(seen_sub2);
+          if (want != bits2)
+            model_mismatch($sformatf("second fill activation appends %b of subscriber %0d, expected %b (%s)",
+                                     bits2[2:0], seen_sub2, want[2:0], model_sub_text(seen_sub2)));
+        end else begin
+          model_mismatch($sformatf("second appends %b of subscriber %0d with no second activation", bits2[2:0],
+                                   seen_sub2));
+        end
+      end
+    end else begin
+      second_sub          = model_take(second_kind, at);
+      model_second_kind   = second_kind;
+      model_second_served = second_sub;
+      model_seconds++;
+      if (second_sub == first_sub) model_seconds_same++;
+      if (table_slot) model_seconds_table++;
+      want = second_sub == first_sub ? 0 : model_append_want(second_sub);
+      if (model_tracing(at)) $display("model %0d: second activation of subscriber %0d from queue %0d appends %b",
+                                      at, second_sub, second_kind, want[2:0]);
+      if (want != bits2 || (want != 0 && seen_sub2 != second_sub))
+        model_mismatch($sformatf("second activation of subscriber %0d from queue %0d: expected appends %b, seen %b of subscriber %0d (%s)",
+                                 second_sub, second_kind, want[2:0], bits2[2:0], seen_sub2,
+                                 model_sub_text(second_sub)));
+    end
   endtask
 
   // Pushes of this cycle into the activation queues
@@ -1156,6 +1254,7 @@
     last = model_act_sub[kind].size() - 1;
     if (last >= 0 && model_act_sub[kind][last] == s) return;
     if (last < 0 && model_served_kind == kind && model_served_sub == s) return;
+    if (last < 0 && model_second_kind == kind && model_second_served == s) return;
     model_act_sub[kind].push_back(s);
     model_act_at[kind].push_back(model_now);
   endtask
@@ -1164,9 +1263,19 @@
     bit queue_wake_express;
     bit sub_wake_express;
     if (model_notice_sub.exists(at)) begin
-      model_push(model_notice_kind[at], model_notice_sub[at]);
+      int s;
+      bit member;
+      s = model_notice_sub[at];
+      if (model_notice_prio_list[at]) member = model_member[s][LIST_PRIO];
+      else member = model_member[s][LIST_COMMITTED] || model_member[s][LIST_EXCESS];
+      if (member) begin
+        if (model_tracing(at)) $display("model %0d: notice activation of subscriber %0d dropped", at, s);
+      end else begin
+        model_push(model_notice_kind[at], s);
+      end
       model_notice_sub.delete(at);
       model_notice_kind.delete(at);
+      model_notice_prio_list.delete(at);
     end
 
     // The express limits are read at the start of the cycle. A subscriber
@@ -1189,14 +1298,75 @@
     model_push_sub.delete();
   endtask
 
+  // The notice filter takes the priority enable at the start of the push
+  // cycle, and the list membership as the push cycle leaves it.
+  task automatic model_filter(input longint at);
+    if (model_notice_sub.exists(at + 1))
+      model_notice_prio_list[at + 1] = model_notice_kind[at + 1] == ACT_CLASS0 &&
+                                       model_prio_en[model_notice_sub[at + 1]];
+  endtask
+
+  // Priority enable and backlog at the start of the cycle, for the releases
+  // and subscriber wake-ups applied in it. Their membership is taken when
+  // they are applied, after the pick edit or the appends of the cycle.
+  task automatic model_start_state(input int s);
+    model_start_prio[s]   = model_prio_en[s];
+    model_start_back0[s]  = model_backlog[s * QPS].size() > 0;
+    model_start_normal[s] = model_normal_backlog(s);
+  endtask
+
+  // A release takes its new C_h and the start state of its cycle
+  function automatic bit model_release_keep(input int s);
+    bit keep;
+    bit prio_want;
+    bit normal_want;
+    prio_want   = model_start_prio[s] && model_start_back0[s] && !model_member[s][LIST_PRIO];
+    normal_want = model_start_normal[s] &&
+                  !model_member[s][model_ch[nid(1, s)] >= 0 ? LIST_COMMITTED : LIST_EXCESS];
+    keep = prio_want || normal_want;
+    if (model_tracing(model_now))
+      $display("model %0d: release activation of subscriber %0d %s", model_now, s,
+               keep ? "passes the filter" : "dropped");
+    return keep;
+  endfunction
+
+  function automatic bit model_wake_keep(input int s, input bit peak, input bit commit);
+    bit keep;
+    keep = !((!peak || !model_start_prio[s] || model_member[s][LIST_PRIO]) &&
+             model_member[s][commit ? LIST_COMMITTED : LIST_EXCESS]);
+    if (model_tracing(model_now))
+      $display("model %0d: wake-up activation of subscriber %0d %s", model_now, s,
+               keep ? "passes the filter" : "dropped");
+    return keep;
+  endfunction
+
   task automatic model_append(input longint at);
     int s;
     int bits;
-    if (!model_append_bits.exists(at)) return;
-    s    = model_append_sub[at];
-    bits = model_append_bits[at];
-    model_append_bits.delete(at);
-    model_append_sub.delete(at);
+    int first_group;
+    int first_bits;
+    first_group = -1;
+    first_bits  = 0;
+    if (model_append_bits.exists(at)) begin
+      s    = model_append_sub[at];
+      bits = model_append_bits[at];
+      model_append_bits.delete(at);
+      model_append_sub.delete(at);
+      if (s < NUM_SUBSCRIBERS) first_group = model_group[s];
+      first_bits = bits;
+      model_join_all(at, s, bits);
+    end
+    if (model_second_bits.exists(at)) begin
+      s    = model_second_sub[at];
+      bits = model_second_bits[at];
+      if (s < NUM_SUBSCRIBERS && model_group[s] == first_group && (first_bits & bits) != 0) model_seconds_shared++;
+      model_second_bits.delete(at);
+      model_second_sub.delete(at);
+      model_join_all(at, s, bits);
+    end
+  endtask
+
+  task automatic model_join_all(input longint at, input int s, input int bits);
     if (s >= NUM_SUBSCRIBERS) return;
     if (model_tracing(at)) $display("model %0d: appends %b subscriber %0d", at, bits[2:0], s);
     for (int b = 0; b < 3; b++) begin
@@ -1215,6 +1385,24 @@
     bit phase1;
     phase0 = model_phase0(at);
     phase1 = model_phase_base >= 0 && !phase0;
+
+    // Margins of the subscribers whose wake-ups are applied in this cycle,
+    // before its pick, and the filter state of its releases and wake-ups
+    model_wake_margin.delete();
+    model_wake_ch.delete();
+    model_start_prio.delete();
+    model_start_back0.delete();
+    model_start_normal.delete();
+    foreach (model_events[i]) begin
+      if (model_events[i].at > at) break;
+      if (model_events[i].kind == EVENT_WAKE && model_events[i].first == 1) begin
+        model_wake_margin[model_events[i].second] = model_margin(1, model_events[i].second);
+        model_wake_ch[model_events[i].second]     = model_ch[nid(1, model_events[i].second)];
+        model_start_state(model_events[i].second);
+      end
+      if (model_events[i].kind == EVENT_HEADROOM && model_flight_valid[model_events[i].first])
+        model_start_state(model_flight[model_events[i].first].sub);
+    end
     model_released_group = -1;
     model_moved_node[0]  = -1;
     model_moved_node[1]  = -1;
@@ -1252,10 +1440,12 @@
     model_append(at);
     while (model_events.size() > 0 && model_events[0].at <= at) model_apply(model_events.pop_front());
     model_served_kind  = -1;
+    model_second_kind  = -1;
     model_notices_wait = model_act_sub[ACT_CLASS0].size() + model_act_sub[ACT_NOTICE].size();
     model_express_wait = model_act_sub[ACT_EXPRESS].size();
     if (phase1 && !model_lost) model_activate(at);
     model_pushes(at);
+    model_filter(at);
 
     while (model_slots.size() > 0 && model_slots[0].report <= at) void'(model_slots.pop_front());
     if (model_records.exists(at - 8)) model_records.delete(at - 8);

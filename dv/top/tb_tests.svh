@@ -2486,7 +2486,7 @@
     string names[COVER_COUNT] = '{"prio_port", "normal_port", "prio_group", "committed_group",
                                   "excess_group", "committed_class", "excess_class",
                                   "group_skip", "sub_skip", "queue_skip", "append_behind",
-                                  "rotate_behind"};
+                                  "rotate_behind", "two_appends"};
     bit full_pool = $test$plusargs("FULL_POOL");
     disc_dry = $test$plusargs("DRY");
 
@@ -2897,6 +2897,10 @@
       for (int c = 0; c < QUEUES_PER_SUBSCRIBER; c++) add_feed(qid(s, c), 1, 64, 64);
     set_enable(1'b1);
     wait_releases(100);
+
+    // Decisions keep up with the storm, so the dequeue is held off while it
+    // runs and the arrivals alone fill the pool.
+    deq_ready_pct = 0;
     feeding = 1'b1;
     while (enqueues < NUM_DESCRIPTORS + 3000) @(posedge clk);
     feeding = 1'b0;
@@ -2905,6 +2909,7 @@
              etm_model_drops(9), etm_model_drops(10));
     expect_true(etm_model_drops(7) + etm_model_drops(9) + etm_model_drops(10) > 0,
                 "the pool never filled");
+    deq_ready_pct = 100;
     quiet();
     $display("enqueues %0d, releases %0d, drops %0d", enqueues, releases,
              etm_model_drops(7) + etm_model_drops(9) + etm_model_drops(10));
