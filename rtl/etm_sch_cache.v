@@ -471,11 +471,17 @@ module etm_sch_cache (
   reg                 pk_new;
   reg  [CHAIN_W-1:0]  pk_chain;
 
+  // A pick that reads an uncorrectable copy makes no refill decision, so no
+  // chain starts from its cache-tail
+  wire pick_bad;
+
   generate
     if (QPS > 1) begin : g_pick_word
       assign pick_view = pick_word[pick_wr_class];
+      assign pick_bad  = copy_uncorr[pick_wr_class];
     end else begin : g_pick_one
       assign pick_view = pick_word[0];
+      assign pick_bad  = copy_uncorr[0];
     end
   endgenerate
 
@@ -484,7 +490,7 @@ module etm_sch_cache (
       pk_valid_q  <= 1'b0;
       fwd_valid_q <= 1'b0;
     end else begin
-      pk_valid_q  <= pick_wr_valid;
+      pk_valid_q  <= pick_wr_valid && !pick_bad;
       fwd_valid_q <= op_valid;
     end
   end
