@@ -1064,6 +1064,9 @@ dsc data                    fetch, allocation          1       1
 dsc free-list FIFO          allocation, release        1       1
 dsc link fetch copy         fetch, link                1       1
 dsc link refill copy        refill chain, link         1       1
+qtb depth                   enqueue, dequeue           2       2
+qtb head                    dequeue                    1       2
+qtb tail                    enqueue                    1       1
 sch cache append            pipeline (2)               2       2
 sch cache append copy       pick, pipeline (2)         1       2
 sch cache read pointer      pipeline (2), pick         2       1
@@ -1103,8 +1106,10 @@ operation or a refresh, and each reads the bucket state and the
 configuration of its node. The bucket state is written by a release and, in
 the other cycle of the slot, by a configuration write or by a refresh that
 refills a node untouched for 2^30 cycles. The unprotected scheduler RAMs
-use the second read where it is listed. Section 14.2 gives how the protected tables
-without a spare read are scrubbed.
+use the second read where it is listed. The queue depth RAM is read and
+written by an enqueue and by a dequeue in every slot when both arrive at
+their highest rate. Section 14.2 gives how the protected tables without a
+spare read are scrubbed.
 A shadow RAM sees table commands alone, and its scrubber takes the free
 reads.
 
@@ -1211,6 +1216,20 @@ enable its scrubber in the other cycle alone. The store and queue table
 owners hold the enable high, because an owner read always takes the port and
 each table leaves one read per slot free at line rate, except the queue
 depth RAM, which is read by enqueues and dequeues in both phases.
+
+The queue table counts the cycles in which the depth RAM has an owner read.
+After 4,090 such cycles in a row it pulses ``qtb_adm_hold`` and restarts the
+count. Admission then holds enqueue TREADY low until three cycles have
+passed without a handshake, so two handshakes around the pulse are at least
+four cycles apart. An admitted enqueue reaches the depth RAM three or four
+cycles after its handshake, so the phase 0 cycle after the last one before
+the gap has no read, at most six cycles after the pulse, and the scrubber
+reads at least once in 4,096 cycles. The cycle after a read-free cycle has
+no owner write, because every depth write follows its read by one cycle, so
+a waiting correction is written by the next such cycle at the latest. The
+gap costs one handshake in 2,048 slots while an admitted enqueue and a
+decision fill every slot, which line rate reaches only with packets of 42
+bytes or less, and nothing at any lower load.
 
 The token lanes have no spare read, since a lane issues an operation in every
 cycle. The refresh sweep reads the state and configuration of every node in

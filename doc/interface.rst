@@ -83,7 +83,12 @@ uncorrectable error (section 11.4).
 
 The block accepts at most one descriptor every two cycles. TREADY is low
 while the block is in reset or initializing, in the fatal state (section
-11.6), and while the free-return FIFO cannot take another drop. Every accepted descriptor is either admitted into
+11.6), and while the free-return FIFO cannot take another drop. After 4,090
+cycles in which admitted descriptors and decisions have filled every slot,
+TREADY is also held low until three cycles have passed without a handshake,
+so that the depth table is scrubbed (section 11.2). This costs at most one
+handshake in 2,048 slots, and line rate reaches that load only with packets
+of 42 bytes or less. Every accepted descriptor is either admitted into
 its queue or dropped (section 4).
 
 3.3 Dequeue
@@ -1264,8 +1269,13 @@ and tail tables are read in at most one cycle of each two-cycle slot. The
 refill chains read DSC_REFILL_LINK in one fixed cycle of each slot, and its
 scrubber reads only in the other cycle, so its pass takes two cycles an entry
 at any load. The free list can be read on up to four cycles in a row to fill
-its prefetch FIFO, which adds 8 cycles to its pass. The depth table is read by every admitted enqueue and every decision, and its
-worst case is the pool filling at one enqueue per slot while the ports
+its prefetch FIFO, which adds 8 cycles to its pass. The depth table is read
+by every admitted enqueue and every decision. Its scrubber reads at least
+once in every 4,096 cycles at any load, because an enqueue gap is made for
+it (section 3.2), and a corrected word is written back within 4,097 cycles
+of its read. A pass of the depth table therefore takes at most 4,096 cycles
+an entry, 268,435,456 cycles (671 ms) at the default build. Its line-rate
+figure below is the pool filling at one enqueue per slot while the ports
 dequeue at line rate.
 
 The token tables are scrubbed by the refresh sweep of their lane, which
@@ -1296,9 +1306,7 @@ SCH_APPEND_COPY  32,768          81.9 us
 ===============  ==============  ==========
 
 With no traffic a pass takes as many cycles as the table has entries, except
-on DSC_REFILL_LINK. An admitted enqueue and a decision on every slot, which
-is above line rate, leave the depth table no free read, and its scrubber
-waits until the load drops. The SCH_APPEND figure applies only while one
+on DSC_REFILL_LINK. The SCH_APPEND figure applies only while one
 class of queues carries a notice or a refill answer in every cycle. With the
 load spread over the classes, a pass takes about two cycles an entry.
 

@@ -394,6 +394,12 @@ Double flip in the configuration word of an idle    top_ecc_closed_idle
 subscriber with a full bucket, found by the sweep:
 picks on the old headroom until the next release,
 none after it, restore by a table write
+Single flip in an idle depth word a few entries     top_ecc_depth_full_load
+ahead of the scrubber while 40-byte descriptors
+are enqueued and dequeued in nearly every slot:
+found within 4,096 cycles a read and written back
+within 4,097 cycles more, with the admitted and
+dequeued load checked above 0.95 per slot
 ==================================================  ==========================================
 
 5. Targets
@@ -625,12 +631,6 @@ top_ecc_cache_tail_fatal            After a double error in an append word, the 
                                     its descriptor, around the fatal stop. Every decision
                                     matches the model and the stop is taken. The cause is not
                                     yet found.
-Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
-                                    both phases of a slot, so its scrubber gets no read while
-                                    both fill every slot. This happens at line rate with
-                                    40-byte descriptors, one enqueue and one decision in every
-                                    slot (design review finding DR-36), and in
-                                    enq_qd_scrub_linerate_q4. The pass time is then unbounded.
 Closed nodes                        Only the first node closed by an uncorrectable
                                     configuration word in a table is captured in ECC_ADDR,
                                     and admission keeps taking descriptors into the queues of

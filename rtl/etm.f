@@ -22,6 +22,7 @@ rtl/etm_cfg_regs.v
 rtl/etm_cfg_shadow.v
 rtl/etm_cfg_shadow_commit.v
 rtl/etm_cfg_tbl.v
+rtl/etm_cfg_closed.v
 rtl/etm_cfg.v
 rtl/etm_tok_refill.v
 rtl/etm_tok_wait.v

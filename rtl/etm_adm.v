@@ -9,6 +9,9 @@ module etm_adm (
     s_axis_enq_tready,
     s_axis_enq_tdata,
     enq_stop,
+    qtb_adm_hold,
+    cfg_closed_valid,
+    cfg_closed_index,
     m_axis_free_tvalid,
     m_axis_free_tready,
     m_axis_free_tdata,
@@ -49,6 +52,9 @@ module etm_adm (
 
   localparam integer DATA_W = HANDLE_W + LEN_W + COLOR_W;
   localparam integer CFG_W = COUNT_W + 1;
+  localparam integer SCFG_W = GROUP_IDX_W + CFG_W;
+  localparam integer CLOSED_ENTRIES = CLOSED_LEVELS * CLOSED_SLOTS;
+  localparam [1:0] QUIET_DONE = 2'd3;
   localparam integer FREE_DEPTH = 8;
   localparam integer REL_DEPTH = 2;
   localparam integer FREE_CNT_W = $clog2(FREE_DEPTH + 1);
@@ -73,6 +79,9 @@ module etm_adm (
 
   input wire init_done;
   input wire enq_stop;
+  input wire qtb_adm_hold;
+  input wire [CLOSED_ENTRIES-1:0] cfg_closed_valid;
+  input wire [CLOSED_ENTRIES*ECC_ADDR_W-1:0] cfg_closed_index;
   input wire [LEN_W-1:0] cfg_max_len;
   input wire [COUNT_W-1:0] cfg_pool_size;
   input wire [COUNT_W-1:0] cfg_prio_reserve;
@@ -176,6 +185,37 @@ module etm_adm (
   end
 
   // ==========================================================================
+  // Closed nodes
+  // ==========================================================================
+  // The queue and subscriber are looked up in the closed lists ahead of the
+  // read stage, and the group once its subscriber entry has been read.
+  wire [CLOSED_SLOTS-1:0] queue_closed_hit;
+  wire [CLOSED_SLOTS-1:0] sub_closed_hit;
+  wire [CLOSED_SLOTS-1:0] group_closed_hit;
+  wire [GROUP_IDX_W-1:0]  d_group;
+
+  genvar c;
+  generate
+    for (c = 0; c < CLOSED_SLOTS; c = c + 1) begin : g_closed
+      localparam integer QUEUE_ENTRY = c;
+      localparam integer SUB_ENTRY = CLOSED_SLOTS + c;
+      localparam integer GROUP_ENTRY = 2 * CLOSED_SLOTS + c;
+      wire [ECC_ADDR_W-1:0] queue_node = cfg_closed_index[QUEUE_ENTRY*ECC_ADDR_W+:ECC_ADDR_W];
+      wire [ECC_ADDR_W-1:0] sub_node = cfg_closed_index[SUB_ENTRY*ECC_ADDR_W+:ECC_ADDR_W];
+      wire [ECC_ADDR_W-1:0] group_node = cfg_closed_index[GROUP_ENTRY*ECC_ADDR_W+:ECC_ADDR_W];
+
+      assign queue_closed_hit[c] = cfg_closed_valid[QUEUE_ENTRY] &&
+                                   (queue_node == {{(ECC_ADDR_W - QUEUE_IDX_W) {1'b0}},
+                                                   s1_queue_q[QUEUE_IDX_W-1:0]});
+      assign sub_closed_hit[c] = cfg_closed_valid[SUB_ENTRY] &&
+                                 (sub_node == {{(ECC_ADDR_W - SUB_IDX_W) {1'b0}},
+                                               s1_queue_q[CLASS_IDX_W+:SUB_IDX_W]});
+      assign group_closed_hit[c] = cfg_closed_valid[GROUP_ENTRY] &&
+                                   (group_node == {{(ECC_ADDR_W - GROUP_IDX_W) {1'b0}}, d_group});
+    end
+  endgenerate
+
+  // ==========================================================================
   // Release queue
   // ==========================================================================
   wire                 rel_empty;
@@ -228,6 +268,7 @@ module etm_adm (
   reg  [      LEN_W-1:0] d_len_q;
   reg  [    COLOR_W-1:0] d_color_q;
   reg  [   REASON_W-1:0] d_reason_q;
+  reg                    d_closed_q;
   reg                    d_tbl_read_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -248,6 +289,7 @@ module etm_adm (
     d_len_q    <= s1_len_q;
     d_color_q  <= s1_color_q;
     d_reason_q <= s1_reason_q;
+    d_closed_q <= |{queue_closed_hit, sub_closed_hit};
   end
 
   // ==========================================================================
@@ -256,7 +298,7 @@ module etm_adm (
   wire [COUNT_W-1:0] qocc_rd_data;
   wire [COUNT_W-1:0] socc_rd_data;
   wire [CFG_W-1:0] qcfg_rd_data;
-  wire [CFG_W-1:0] scfg_rd_data;
+  wire [SCFG_W-1:0] scfg_rd_data;
 
   wire occ_wr_en;
   wire [COUNT_W-1:0] qocc_wr_data;
@@ -268,8 +310,10 @@ module etm_adm (
   wire [CFG_W-1:0] qcfg_tbl_data = {
     cfg_tbl_wdata[TE_QENABLE_BIT], cfg_tbl_wdata[TE_QSTATIC_LSB+:COUNT_W]
   };
-  wire [CFG_W-1:0] scfg_tbl_data = {
-    cfg_tbl_wdata[TE_PRIO_EN_BIT], cfg_tbl_wdata[TE_SSTATIC_LSB+:COUNT_W]
+  wire [SCFG_W-1:0] scfg_tbl_data = {
+    cfg_tbl_wdata[TE_GROUP_LSB+:GROUP_IDX_W],
+    cfg_tbl_wdata[TE_PRIO_EN_BIT],
+    cfg_tbl_wdata[TE_SSTATIC_LSB+:COUNT_W]
   };
 
   etm_ram #(
@@ -313,7 +357,7 @@ module etm_adm (
 
   etm_ram #(
       .DEPTH(NUM_SUBSCRIBERS),
-      .WIDTH(CFG_W)
+      .WIDTH(SCFG_W)
   ) u_scfg_ram (
       .clk    (clk),
       .rd_en  (op_admit || (tbl_read_issue && tbl_is_sub)),
@@ -321,7 +365,7 @@ module etm_adm (
       .rd_data(scfg_rd_data),
       .wr_en  (init_busy_q || (tbl_write_fire && tbl_is_sub)),
       .wr_addr(init_busy_q ? init_index_q[SUB_IDX_W-1:0] : cfg_tbl_index[SUB_IDX_W-1:0]),
-      .wr_data(init_busy_q ? {1'b0, STATIC_RESET} : scfg_tbl_data)
+      .wr_data(init_busy_q ? {{GROUP_IDX_W{1'b0}}, 1'b0, STATIC_RESET} : scfg_tbl_data)
   );
 
   // ==========================================================================
@@ -380,6 +424,8 @@ module etm_adm (
   wire prio_enable = scfg_rd_data[COUNT_W];
   wire [COUNT_W-1:0] sub_static = scfg_rd_data[COUNT_W-1:0];
 
+  assign d_group = scfg_rd_data[CFG_W+:GROUP_IDX_W];
+
   wire class_zero;
   generate
     if (CLASS_IDX_W > 0) begin : g_class
@@ -407,6 +453,8 @@ module etm_adm (
       d_reason = d_reason_q;
     end else if (!queue_enable) begin
       d_reason = DROP_QUEUE_DISABLED;
+    end else if (d_closed_q || (|group_closed_hit)) begin
+      d_reason = DROP_CLOSED;
     end else if (qocc >= queue_static) begin
       d_reason = DROP_QUEUE_STATIC;
     end else if (qocc >= thr_color) begin
@@ -535,8 +583,28 @@ module etm_adm (
                                      {{FREE_CNT_W{1'b0}}, d_valid_q && d_admit_q} +
                                      {{FREE_CNT_W{1'b0}}, w_valid_q};
 
-  assign s_axis_enq_tready = init_done && !enq_stop && !init_busy_q && !s1_valid_q &&
-                             (free_claimed < FREE_LIMIT);
+  // Scrub gap of the queue table: no handshake in the three cycles after the
+  // last one, so that the depth RAM sees a phase without an enqueue.
+  reg  [1:0] quiet_q;
+  reg        scrub_gap_q;
+  wire       scrub_gap = (qtb_adm_hold || scrub_gap_q) && (quiet_q != QUIET_DONE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q     <= QUIET_DONE;
+      scrub_gap_q <= 1'b0;
+    end else begin
+      if (enq_fire) begin
+        quiet_q <= 2'd0;
+      end else if (quiet_q != QUIET_DONE) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+      scrub_gap_q <= scrub_gap;
+    end
+  end
+
+  assign s_axis_enq_tready = init_done && !enq_stop && !scrub_gap && !init_busy_q &&
+                             !s1_valid_q && (free_claimed < FREE_LIMIT);
 
   // ==========================================================================
   // Table access

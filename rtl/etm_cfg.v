@@ -60,6 +60,8 @@ module etm_cfg (
     fatal,
     ecc_status,
     cfg_ecc_clear,
+    cfg_closed_valid,
+    cfg_closed_index,
     adm_used_count,
     adm_evt_valid,
     adm_evt_data,
@@ -76,6 +78,7 @@ module etm_cfg (
   localparam integer BURST_W     = 24;
   localparam integer SHIFT_W     = 12;
   localparam integer TBL_INDEX_W = 16;
+  localparam integer CLOSED_ENTRIES = CLOSED_LEVELS * CLOSED_SLOTS;
 
   input wire clk;
   input wire rst_n;
@@ -137,6 +140,8 @@ module etm_cfg (
   input wire fatal;
   input wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status;
   output wire [ECC_TABLES-1:0] cfg_ecc_clear;
+  output wire [CLOSED_ENTRIES-1:0] cfg_closed_valid;
+  output wire [CLOSED_ENTRIES*ECC_ADDR_W-1:0] cfg_closed_index;
   input wire [COUNT_W-1:0] adm_used_count;
   input wire adm_evt_valid;
   input wire [EVT_W-1:0] adm_evt_data;
@@ -212,6 +217,10 @@ module etm_cfg (
   wire [SHD_LEVEL_LSB+1:0] shd_error_node;
   wire [1:0]               shd_ecc_level;
   wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status_all;
+  wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status_regs;
+  wire [ECC_TABLES-1:0]    regs_ecc_clear;
+  wire                     closed_lost_clear;
+  wire [CLOSED_LOST_W-1:0] closed_lost;
 
   etm_cfg_regs u_regs (
       .clk              (clk),
@@ -259,9 +268,13 @@ module etm_cfg (
       .shd_error_node   (shd_error_node),
       .init_done        (init_done),
       .fatal            (fatal),
-      .ecc_status       (ecc_status_all),
-      .ecc_clear        (cfg_ecc_clear),
+      .ecc_status       (ecc_status_regs),
+      .ecc_clear        (regs_ecc_clear),
       .shd_ecc_level    (shd_ecc_level),
+      .closed_valid     (cfg_closed_valid),
+      .closed_index     (cfg_closed_index),
+      .closed_lost      (closed_lost),
+      .closed_lost_clear(closed_lost_clear),
       .adm_used_count   (adm_used_count),
       .adm_evt_valid    (adm_evt_valid),
       .adm_evt_data     (adm_evt_data),
@@ -346,7 +359,7 @@ module etm_cfg (
   // once the bus has that many tables.
   generate
     if (ECC_TBL_CFG_SHADOW < ECC_TABLES) begin : g_shd_ecc
-      assign shd_ecc_clear = cfg_ecc_clear[ECC_TBL_CFG_SHADOW];
+      assign shd_ecc_clear = regs_ecc_clear[ECC_TBL_CFG_SHADOW];
       assign ecc_status_all = (ecc_status &
                                ~({{((ECC_TABLES - 1) * ECC_ST_W) {1'b0}}, {ECC_ST_W{1'b1}}} <<
                                  (ECC_TBL_CFG_SHADOW * ECC_ST_W))) |
@@ -357,6 +370,91 @@ module etm_cfg (
       assign ecc_status_all = ecc_status;
     end
   endgenerate
+
+  // ==========================================================================
+  // Closed nodes
+  // ==========================================================================
+  // The error capture of a token configuration table is cleared in every
+  // cycle in which it holds an error, so its status shows each error one
+  // cycle after it is found, with its node. The counters and captured
+  // address of these tables are kept here from that stream, one cycle later
+  // than in the token engine. Every uncorrectable error of them closes its
+  // node, and a write or commit of the node's configuration opens it again.
+  wire [CLOSED_LEVELS-1:0]            close_valid;
+  wire [CLOSED_LEVELS*ECC_ADDR_W-1:0] close_index;
+  wire [ECC_TABLES-1:0]               drain_clear;
+
+  genvar t;
+  generate
+    for (t = 0; t < ECC_TABLES; t = t + 1) begin : g_ecc
+      wire [ECC_ST_W-1:0] status = ecc_status_all[t*ECC_ST_W+:ECC_ST_W];
+
+      if (t == ECC_TBL_TOK_QCFG || t == ECC_TBL_TOK_SCFG || t == ECC_TBL_TOK_GCFG) begin : g_drain
+        localparam integer LEVEL = (t - ECC_TBL_TOK_QCFG) / 2;
+        wire                   found = status[ECC_ST_VALID_BIT];
+        wire                   found_uncorr = found && status[ECC_ST_KIND_BIT];
+        wire [ECC_ADDR_W-1:0]  found_addr = status[ECC_ST_ADDR_LSB+:ECC_ADDR_W];
+        wire [ECC_COUNT_W-1:0] corr_count;
+        wire [ECC_COUNT_W-1:0] uncorr_count;
+        wire                   first_valid;
+        wire                   first_uncorr;
+        wire [ ECC_ADDR_W-1:0] first_addr;
+
+        etm_ecc_err #(
+            .ADDR_W (ECC_ADDR_W),
+            .COUNT_W(ECC_COUNT_W)
+        ) u_err (
+            .clk         (clk),
+            .rst_n       (rst_n),
+            .clear       (regs_ecc_clear[t]),
+            .corr_event  (found && !found_uncorr),
+            .uncorr_event(found_uncorr),
+            .event_addr  (found_addr),
+            .corr_count  (corr_count),
+            .uncorr_count(uncorr_count),
+            .first_valid (first_valid),
+            .first_uncorr(first_uncorr),
+            .first_addr  (first_addr)
+        );
+
+        assign drain_clear[t] = found;
+        assign close_valid[LEVEL] = found_uncorr;
+        assign close_index[LEVEL*ECC_ADDR_W+:ECC_ADDR_W] = found_addr;
+        assign ecc_status_regs[t*ECC_ST_W+:ECC_ST_W] = {
+          status[ECC_ST_UNCORR_EVT],
+          status[ECC_ST_CORR_EVT],
+          first_uncorr,
+          first_valid,
+          first_addr,
+          uncorr_count,
+          corr_count
+        };
+      end else begin : g_pass
+        assign drain_clear[t] = 1'b0;
+        assign ecc_status_regs[t*ECC_ST_W+:ECC_ST_W] = status;
+      end
+    end
+  endgenerate
+
+  assign cfg_ecc_clear = regs_ecc_clear | drain_clear;
+
+  // A write of table 0, 1 or 2 that was carried out, a commit's included
+  wire open_valid = seq_done && cfg_tbl_write && (seq_result == TBL_OK) &&
+                    (cfg_tbl_id <= TBL_GROUP_CFG);
+
+  etm_cfg_closed u_closed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .close_valid(close_valid),
+      .close_index(close_index),
+      .open_valid (open_valid),
+      .open_level (cfg_tbl_id[1:0]),
+      .open_index (cfg_tbl_index),
+      .lost_clear (closed_lost_clear),
+      .list_valid (cfg_closed_valid),
+      .list_index (cfg_closed_index),
+      .lost_count (closed_lost)
+  );
 
   // ==========================================================================
   // Table sequencer

@@ -51,6 +51,10 @@ module etm_cfg_regs (
     ecc_status,
     ecc_clear,
     shd_ecc_level,
+    closed_valid,
+    closed_index,
+    closed_lost,
+    closed_lost_clear,
     adm_used_count,
     adm_evt_valid,
     adm_evt_data,
@@ -98,6 +102,13 @@ module etm_cfg_regs (
   localparam integer ECC_ADDR_VALID_BIT = 31;
   localparam integer ECC_ADDR_KIND_BIT = 30;
   localparam integer ECC_ADDR_LEVEL_LSB = 28;
+
+  // Closed-node registers: the count word, then one word per list entry
+  localparam integer CLOSED_ENTRIES = CLOSED_LEVELS * CLOSED_SLOTS;
+  localparam integer CLOSED_ENTRY_W = $clog2(CLOSED_ENTRIES);
+  localparam integer CLOSED_BLOCK_BYTES = 4 * CLOSED_ENTRIES;
+  localparam [AXI_ADDR_W-1:0] CLOSED_BLOCK_END = CLOSED_BLOCK_BYTES[AXI_ADDR_W-1:0];
+  localparam integer CLOSED_VALID_BIT = 31;
 
   input wire clk;
   input wire rst_n;
@@ -153,6 +164,10 @@ module etm_cfg_regs (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [1:0] shd_ecc_level;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [CLOSED_ENTRIES-1:0] closed_valid;
+  input wire [CLOSED_ENTRIES*ECC_ADDR_W-1:0] closed_index;
+  input wire [CLOSED_LOST_W-1:0] closed_lost;
+  output wire closed_lost_clear;
   input wire [COUNT_W-1:0] adm_used_count;
   input wire adm_evt_valid;
   input wire [EVT_W-1:0] adm_evt_data;
@@ -291,6 +306,7 @@ module etm_cfg_regs (
       REG_TBL_CMD:                                                       wr_table_cmd = 1'b1;
       REG_SHD_COMMIT:                                                    wr_commit = 1'b1;
       REG_SHD_STATUS:                                                    wr_refused = 1'b0;
+      REG_CLOSED_COUNT:                                                  wr_refused = 1'b0;
       default: begin
         if (wr_port_blk) begin
           wr_refused = (wr_port_reg == REG_PORT_QUANTUM) && quantum_refused;
@@ -461,6 +477,9 @@ module etm_cfg_regs (
     end
   end
 
+  // A write of any value to CLOSED_COUNT clears its lost count
+  assign closed_lost_clear = wr_apply && (wr_word == REG_CLOSED_COUNT);
+
   // ==========================================================================
   // Write response
   // ==========================================================================
@@ -556,6 +575,27 @@ module etm_cfg_regs (
                                          ECC_TBL_CFG_SHADOW);
   wire                  drained     = (adm_used_count == {COUNT_W{1'b0}});
 
+  wire [AXI_ADDR_W-1:0] rd_closed_offset = rd_word - REG_CLOSED_NODE;
+  wire                  rd_closed_blk    = (rd_word >= REG_CLOSED_NODE) &&
+                                           (rd_closed_offset < CLOSED_BLOCK_END);
+  wire [CLOSED_ENTRY_W-1:0] rd_closed_entry = rd_closed_offset[2+:CLOSED_ENTRY_W];
+
+  // Listed nodes of each level
+  reg [CLOSED_LEVELS*CLOSED_COUNT_W-1:0] closed_listed;
+  integer                                level;
+  integer                                slot;
+
+  always @(*) begin
+    closed_listed = {(CLOSED_LEVELS * CLOSED_COUNT_W) {1'b0}};
+    for (level = 0; level < CLOSED_LEVELS; level = level + 1) begin
+      for (slot = 0; slot < CLOSED_SLOTS; slot = slot + 1) begin
+        closed_listed[level*CLOSED_COUNT_W+:CLOSED_COUNT_W] =
+            closed_listed[level*CLOSED_COUNT_W+:CLOSED_COUNT_W] +
+            {{(CLOSED_COUNT_W - 1) {1'b0}}, closed_valid[level*CLOSED_SLOTS+slot]};
+      end
+    end
+  end
+
   assign event_pop = rd_valid && (rd_word == REG_EVENT) && !event_empty;
 
   reg [DATA_W-1:0] rd_value;
@@ -596,8 +636,19 @@ module etm_cfg_regs (
       REG_SHD_COMMIT:   rd_value[SHD_LEVEL_LSB+1:0] = shd_commit_q;
       REG_SHD_STATUS:   rd_value = shd_status;
       REG_SHD_ERROR:    rd_value[SHD_LEVEL_LSB+1:0] = shd_error_node;
+      REG_CLOSED_COUNT: begin
+        rd_value[0+:CLOSED_COUNT_W]                = closed_listed[0+:CLOSED_COUNT_W];
+        rd_value[8+:CLOSED_COUNT_W]                = closed_listed[CLOSED_COUNT_W+:CLOSED_COUNT_W];
+        rd_value[16+:CLOSED_COUNT_W]               = closed_listed[2*CLOSED_COUNT_W+:CLOSED_COUNT_W];
+        rd_value[CLOSED_LOST_LSB+:CLOSED_LOST_W]   = closed_lost;
+      end
       default: begin
-        if (rd_port_blk) begin
+        if (rd_closed_blk) begin
+          if (closed_valid[rd_closed_entry]) begin
+            rd_value[CLOSED_VALID_BIT] = 1'b1;
+            rd_value[ECC_ADDR_W-1:0]   = closed_index[rd_closed_entry*ECC_ADDR_W+:ECC_ADDR_W];
+          end
+        end else if (rd_port_blk) begin
           case (rd_port_reg)
             REG_PORT_RATE:     rd_value[RATE_W-1:0] = port_rate_q[rd_port];
             REG_PORT_BURST:    rd_value[BURST_W-1:0] = port_burst_q[rd_port];

@@ -28,6 +28,7 @@ module etm_qtb (
     dsc_qtb_fetch_next_err,
     qtb_deq_valid,
     qtb_deq_data,
+    qtb_adm_hold,
     qtb_fatal,
     cfg_qtb_ecc_clear,
     qtb_ecc_status,
@@ -44,6 +45,12 @@ module etm_qtb (
   localparam integer DEPTH_ST_LSB = (ECC_TBL_QTB_DEPTH - ECC_TBL_QTB_DEPTH) * ECC_ST_W;
   localparam integer HEAD_ST_LSB = (ECC_TBL_QTB_HEAD - ECC_TBL_QTB_DEPTH) * ECC_ST_W;
   localparam integer TAIL_ST_LSB = (ECC_TBL_QTB_TAIL - ECC_TBL_QTB_DEPTH) * ECC_ST_W;
+
+  // Enqueue gap request after this many cycles without a spare depth read
+  localparam integer DEPTH_HOLD_AFTER = 4090;
+  localparam integer DEPTH_BUSY_W = $clog2(DEPTH_HOLD_AFTER);
+  localparam integer DEPTH_BUSY_LAST_INDEX = DEPTH_HOLD_AFTER - 1;
+  localparam [DEPTH_BUSY_W-1:0] DEPTH_BUSY_LAST = DEPTH_BUSY_LAST_INDEX[DEPTH_BUSY_W-1:0];
 
   // Enqueues read in phase 0 and dequeues in phase 1
   localparam PHASE_ENQ = 1'b0;
@@ -81,6 +88,7 @@ module etm_qtb (
   output wire qtb_deq_valid;
   output wire [FET_W-1:0] qtb_deq_data;
 
+  output reg qtb_adm_hold;
   output wire qtb_fatal;
   input wire [ECC_QTB_TABLES-1:0] cfg_qtb_ecc_clear;
   output wire [ECC_QTB_TABLES*ECC_ST_W-1:0] qtb_ecc_status;
@@ -271,6 +279,32 @@ module etm_qtb (
       .err_status (qtb_ecc_status[TAIL_ST_LSB+:ECC_ST_W]),
       .init_done  (tail_init_done)
   );
+
+  // ==========================================================================
+  // Depth scrub slot
+  // ==========================================================================
+  // An enqueue and a dequeue in every slot leave the depth RAM no spare read
+  // or write. After 4,090 busy cycles admission is asked for one enqueue
+  // gap of four cycles, which leaves a phase 0 read free at most six cycles
+  // later, so the scrubber reads at least once in 4,096 cycles and its
+  // write-back finds the following cycle free.
+  reg [DEPTH_BUSY_W-1:0] depth_busy_q;
+  wire                   depth_read = enq_op || deq_op;
+  wire                   depth_busy_last = (depth_busy_q == DEPTH_BUSY_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depth_busy_q <= {DEPTH_BUSY_W{1'b0}};
+      qtb_adm_hold <= 1'b0;
+    end else begin
+      if (!depth_read || depth_busy_last) begin
+        depth_busy_q <= {DEPTH_BUSY_W{1'b0}};
+      end else begin
+        depth_busy_q <= depth_busy_q + 1'b1;
+      end
+      qtb_adm_hold <= depth_read && depth_busy_last;
+    end
+  end
 
   // Depth written in the previous cycle, forwarded past the RAM's old data
   reg                   depth_fwd_valid_q;

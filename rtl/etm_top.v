@@ -150,6 +150,9 @@ module etm_top (
   wire                        qtb_deq_valid;
   wire [FET_W-1:0]            qtb_deq_data;
   wire                        qtb_fatal;
+  wire                        qtb_adm_hold;
+  wire [CLOSED_LEVELS*CLOSED_SLOTS-1:0] cfg_closed_valid;
+  wire [CLOSED_LEVELS*CLOSED_SLOTS*ECC_ADDR_W-1:0] cfg_closed_index;
   wire [ECC_QTB_TABLES*ECC_ST_W-1:0] qtb_ecc_status;
   wire                        qtb_init_done;
 
@@ -335,6 +338,8 @@ module etm_top (
       .fatal               (fatal),
       .ecc_status          (ecc_status),
       .cfg_ecc_clear       (cfg_ecc_clear),
+      .cfg_closed_valid    (cfg_closed_valid),
+      .cfg_closed_index    (cfg_closed_index),
       .adm_used_count      (adm_used_count),
       .adm_evt_valid       (adm_evt_valid),
       .adm_evt_data        (adm_evt_data),
@@ -351,6 +356,9 @@ module etm_top (
       .s_axis_enq_tready (adm_enq_tready),
       .s_axis_enq_tdata  (s_axis_enq_tdata),
       .enq_stop          (fatal_q),
+      .qtb_adm_hold      (qtb_adm_hold),
+      .cfg_closed_valid  (cfg_closed_valid),
+      .cfg_closed_index  (cfg_closed_index),
       .m_axis_free_tvalid(m_axis_free_tvalid),
       .m_axis_free_tready(m_axis_free_tready),
       .m_axis_free_tdata (m_axis_free_tdata),
@@ -454,6 +462,7 @@ module etm_top (
       .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .qtb_deq_valid      (qtb_deq_valid),
       .qtb_deq_data       (qtb_deq_data),
+      .qtb_adm_hold       (qtb_adm_hold),
       .qtb_fatal          (qtb_fatal),
       .cfg_qtb_ecc_clear  (cfg_ecc_clear[ECC_TBL_QTB_TAIL:ECC_TBL_QTB_DEPTH]),
       .qtb_ecc_status     (qtb_ecc_status),

@@ -46,6 +46,11 @@
 #define ETM_REG_ECC_COUNT(t)      (ETM_REG_ECC_BASE + ETM_REG_ECC_STRIDE * (t) + 0x0u)
 #define ETM_REG_ECC_ADDR(t)       (ETM_REG_ECC_BASE + ETM_REG_ECC_STRIDE * (t) + 0x4u)
 
+#define ETM_CLOSED_LEVELS         3u
+#define ETM_CLOSED_SLOTS          8u
+#define ETM_REG_CLOSED_COUNT      0x0300u
+#define ETM_REG_CLOSED_NODE(l, s) (0x0340u + 4u * (ETM_CLOSED_SLOTS * (l) + (s)))
+
 /* ----------------------------------------------------------------------------
  * Register fields and reset values
  * ------------------------------------------------------------------------- */
@@ -108,6 +113,7 @@
 #define ETM_DROP_SUB_STATIC       8u
 #define ETM_DROP_POOL             9u
 #define ETM_DROP_NO_DESCRIPTOR    10u
+#define ETM_DROP_CLOSED           11u
 
 /* Colors */
 #define ETM_COLOR_GREEN           0u

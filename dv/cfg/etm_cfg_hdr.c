@@ -144,6 +144,11 @@ static const unsigned header_values[] = {
     ETM_TBL_ECC_ERROR,
     ETM_TBL_STATUS_RESULT_MASK,
     ETM_ECC_ADDR_LEVEL_SHIFT,
+    ETM_DROP_CLOSED,
+    ETM_REG_CLOSED_COUNT,
+    ETM_REG_CLOSED_NODE(0, 0),
+    ETM_REG_CLOSED_NODE(1, 0) - ETM_REG_CLOSED_NODE(0, 0),
+    ETM_CLOSED_LEVELS,
 };
 
 unsigned etm_hdr_count(void)

@@ -171,6 +171,8 @@ module tb_etm_cfg;
       .fatal               (fatal),
       .ecc_status          (ecc_status),
       .cfg_ecc_clear       (ecc_clear),
+      .cfg_closed_valid    (),
+      .cfg_closed_index    (),
       .adm_used_count      (used_count),
       .adm_evt_valid       (evt_valid),
       .adm_evt_data        (evt_data),
@@ -435,8 +437,8 @@ module tb_etm_cfg;
   endfunction
 
   function automatic bit is_mapped(input bit [15:0] word);
-    return rw_mask(word) != 0 || is_read_only(word) || is_ecc(word) ||
-           word inside {16'h0020, 16'h002C, 16'h0030, 16'h00A0, 16'h00A4};
+    return rw_mask(word) != 0 || is_read_only(word) || is_ecc(word) || is_closed_node(word) ||
+           word inside {16'h0020, 16'h002C, 16'h0030, 16'h00A0, 16'h00A4, 16'h0300};
   endfunction
 
   // Shadow entries written so far, by level and index; the rest hold the reset fields
@@ -466,12 +468,47 @@ module tb_etm_cfg;
     return {commits_applied[15:0], 5'd0, commit_error, commit_repeat, 9'd0};
   endfunction
 
-  // ECC register words from the status bus of each table
+  // ECC register words from the status bus of each table. The token
+  // configuration tables report each error once, one cycle after it is
+  // found, and the unit keeps their counters and capture.
+  function automatic int tok_cfg_level(input int table_index);
+    if (table_index == ECC_TBL_TOK_QCFG) return 0;
+    if (table_index == ECC_TBL_TOK_SCFG) return 1;
+    if (table_index == ECC_TBL_TOK_GCFG) return 2;
+    return -1;
+  endfunction
+
   function automatic bit [31:0] ecc_word(input bit [15:0] word);
     bit [ECC_ST_W-1:0] status;
+    int level;
     status = ecc_status[word[6:3]*ECC_ST_W+:ECC_ST_W];
+    level  = tok_cfg_level(int'(word[6:3]));
+    if (level >= 0) begin
+      if (word[2] == 1'b0) return {ref_uncorr[level][15:0], ref_corr[level][15:0]};
+      return {ref_valid[level], ref_kind[level], 14'd0, ref_addr[level]};
+    end
     if (word[2] == 1'b0) return {status[31:16], status[15:0]};
     return {status[48], status[49], 14'd0, status[47:32]};
+  endfunction
+
+  // Closed-node lists: a closing takes the lowest free slot of its level
+  function automatic bit [31:0] closed_count_word();
+    bit [31:0] value = '0;
+    for (int l = 0; l < CLOSED_LEVELS; l++)
+      for (int s = 0; s < CLOSED_SLOTS; s++) value[8*l+:4] += ref_slot_valid[l][s];
+    value[31:24] = ref_lost;
+    return value;
+  endfunction
+
+  function automatic bit is_closed_node(input bit [15:0] word);
+    return word >= 16'h0340 && word < 16'h0340 + 4 * CLOSED_LEVELS * CLOSED_SLOTS;
+  endfunction
+
+  function automatic bit [31:0] closed_node_word(input bit [15:0] word);
+    int entry = (word - 16'h0340) / 4;
+    int l = entry / CLOSED_SLOTS;
+    int s = entry % CLOSED_SLOTS;
+    return ref_slot_valid[l][s] ? {1'b1, 15'd0, ref_slot_node[l][s]} : 32'd0;
   endfunction
 
   function automatic void model_clear();
@@ -514,6 +551,10 @@ module tb_etm_cfg;
         return OKAY;
       end
       16'h002C, 16'h0030: return OKAY;
+      16'h0300: begin
+        ref_lost = 0;
+        return OKAY;
+      end
       16'h00A4: begin
         commit_repeat     = 1'b0;
         commit_error      = 1'b0;
@@ -535,7 +576,8 @@ module tb_etm_cfg;
       16'h00A0: return commit_word;
       16'h00A4: return shadow_status();
       16'h00A8: return {14'd0, commit_error_node};
-      default:  return is_ecc(word) ? ecc_word(word) : 0;
+      16'h0300: return closed_count_word();
+      default:  return is_ecc(word) ? ecc_word(word) : is_closed_node(word) ? closed_node_word(word) : 0;
     endcase
   endfunction
 
@@ -1250,6 +1292,79 @@ module tb_etm_cfg;
   // ==========================================================================
   int unsigned ecc_clears[ECC_TABLES];
 
+  // Reference of the token configuration tables' counters and capture, and
+  // of the closed-node lists, from the error stream on the status buses
+  int unsigned ref_corr[3];
+  int unsigned ref_uncorr[3];
+  bit          ref_valid[3];
+  bit          ref_kind[3];
+  bit   [15:0] ref_addr[3];
+  bit          ref_slot_valid[3][CLOSED_SLOTS];
+  bit   [15:0] ref_slot_node[3][CLOSED_SLOTS];
+  int unsigned ref_lost;
+
+  function automatic void ref_reset();
+    for (int l = 0; l < 3; l++) begin
+      ref_corr[l] = 0;
+      ref_uncorr[l] = 0;
+      ref_valid[l] = 1'b0;
+      ref_kind[l] = 1'b0;
+      ref_addr[l] = '0;
+      for (int s = 0; s < CLOSED_SLOTS; s++) ref_slot_valid[l][s] = 1'b0;
+    end
+    ref_lost = 0;
+  endfunction
+
+  function automatic void ref_close(input int l, input bit [15:0] node);
+    for (int s = 0; s < CLOSED_SLOTS; s++) if (ref_slot_valid[l][s] && ref_slot_node[l][s] == node) return;
+    for (int s = 0; s < CLOSED_SLOTS; s++) begin
+      if (!ref_slot_valid[l][s]) begin
+        ref_slot_valid[l][s] = 1'b1;
+        ref_slot_node[l][s]  = node;
+        return;
+      end
+    end
+    if (ref_lost < 255) ref_lost++;
+  endfunction
+
+  function automatic void ref_open(input int l, input bit [15:0] node);
+    for (int s = 0; s < CLOSED_SLOTS; s++)
+      if (ref_slot_valid[l][s] && ref_slot_node[l][s] == node) ref_slot_valid[l][s] = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_reset();
+    end else begin
+      for (int l = 0; l < 3; l++) begin
+        bit [ECC_ST_W-1:0] status;
+        bit found, uncorr, clear, keep;
+        status = ecc_status[(ECC_TBL_TOK_QCFG + 2 * l)*ECC_ST_W+:ECC_ST_W];
+        found  = status[ECC_ST_VALID_BIT];
+        uncorr = found && status[ECC_ST_KIND_BIT];
+        clear  = dut.regs_ecc_clear[ECC_TBL_TOK_QCFG + 2 * l];
+        if (clear) begin
+          ref_corr[l]   = found && !uncorr;
+          ref_uncorr[l] = uncorr;
+        end else begin
+          if (found && !uncorr && ref_corr[l] < 16'hFFFF) ref_corr[l]++;
+          if (uncorr && ref_uncorr[l] < 16'hFFFF) ref_uncorr[l]++;
+        end
+        keep = ref_valid[l] && !clear && (ref_kind[l] || !uncorr);
+        if (found && !keep) begin
+          ref_valid[l] = 1'b1;
+          ref_kind[l]  = uncorr;
+          ref_addr[l]  = status[ECC_ST_ADDR_LSB+:16];
+        end else if (clear) begin
+          ref_valid[l] = 1'b0;
+          ref_kind[l]  = 1'b0;
+          ref_addr[l]  = '0;
+        end
+        if (uncorr) ref_close(l, status[ECC_ST_ADDR_LSB+:16]);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int t = 0; t < ECC_TABLES; t++) ecc_clears[t] += ecc_clear[t];
@@ -1272,7 +1387,10 @@ module tb_etm_cfg;
       for (int a = 16'h0200; a < 16'h0240; a += 4) read_check(a[15:0]);
     end
 
-    // A write of any value to a count word clears that table alone
+    // A write of any value to a count word clears that table alone. The
+    // status buses go quiet first, because the unit clears the capture of
+    // a token configuration table in every cycle that shows an error.
+    ecc_status = '0;
     for (int t = 0; t < ECC_TABLES; t++) ecc_clears[t] = 0;
     for (int t = 0; t < ECC_TABLES; t++) begin
       write_check(16'h0200 + 8 * t, $urandom, $urandom);
@@ -1319,6 +1437,91 @@ module tb_etm_cfg;
     fatal = 1'b0;
     ecc_status = '0;
     read_check(16'h000C);
+  endtask
+
+  // ==========================================================================
+  // Test: closed-node lists
+  // ==========================================================================
+  // One error of a token configuration table on its status bus for one
+  // cycle, as the capture shows it
+  task automatic tok_cfg_error(input int level, input bit [15:0] node, input bit uncorr);
+    int t = ECC_TBL_TOK_QCFG + 2 * level;
+    @(negedge clk);
+    ecc_status[t*ECC_ST_W+ECC_ST_VALID_BIT] = 1'b1;
+    ecc_status[t*ECC_ST_W+ECC_ST_KIND_BIT] = uncorr;
+    ecc_status[t*ECC_ST_W+ECC_ST_ADDR_LSB+:16] = node;
+    @(negedge clk);
+    ecc_status[t*ECC_ST_W+ECC_ST_VALID_BIT] = 1'b0;
+    ecc_status[t*ECC_ST_W+ECC_ST_KIND_BIT] = 1'b0;
+  endtask
+
+  task automatic read_closed();
+    read_check(16'h0300);
+    for (int e = 0; e < CLOSED_LEVELS * CLOSED_SLOTS; e++) read_check(16'h0340 + 4 * e);
+    for (int t = ECC_TBL_TOK_QCFG; t <= ECC_TBL_TOK_GCFG; t += 2) begin
+      read_check(16'h0200 + 8 * t);
+      read_check(16'h0204 + 8 * t);
+    end
+  endtask
+
+  task automatic test_closed();
+    int drains = 0;
+    read_closed();
+
+    // Two queues, a subscriber and a group, a repeat and a corrected error
+    tok_cfg_error(0, 100, 1'b1);
+    tok_cfg_error(0, 7, 1'b1);
+    tok_cfg_error(1, 3, 1'b1);
+    tok_cfg_error(2, 9, 1'b1);
+    tok_cfg_error(0, 7, 1'b1);
+    tok_cfg_error(0, 55, 1'b0);
+    repeat (2) @(negedge clk);
+    read_closed();
+
+    // Errors of all three tables in one cycle, and the capture cleared on each
+    for (int t = 0; t < ECC_TABLES; t++) ecc_clears[t] = 0;
+    @(negedge clk);
+    for (int l = 0; l < 3; l++) begin
+      ecc_status[(ECC_TBL_TOK_QCFG+2*l)*ECC_ST_W+ECC_ST_VALID_BIT] = 1'b1;
+      ecc_status[(ECC_TBL_TOK_QCFG+2*l)*ECC_ST_W+ECC_ST_KIND_BIT] = 1'b1;
+      ecc_status[(ECC_TBL_TOK_QCFG+2*l)*ECC_ST_W+ECC_ST_ADDR_LSB+:16] = 16'(200 + l);
+    end
+    @(negedge clk);
+    ecc_status = '0;
+    repeat (2) @(negedge clk);
+    for (int l = 0; l < 3; l++) drains += ecc_clears[ECC_TBL_TOK_QCFG + 2 * l];
+    check(drains == 3, $sformatf("%0d capture clears for three errors", drains));
+    read_closed();
+
+    // A full queue list counts the closings it cannot hold
+    for (int i = 0; i < CLOSED_SLOTS; i++) tok_cfg_error(0, 16'(1000 + i), 1'b1);
+    repeat (2) @(negedge clk);
+    read_closed();
+    write_check(16'h0300, $urandom, 4'hF);
+    read_closed();
+
+    // Writes of the node's configuration open it
+    init_done = 1'b1;
+    run_command(1'b1, 4'd0, 16'd7, 1'b1, {$urandom, $urandom, $urandom, $urandom});
+    ref_open(0, 7);
+    run_command(1'b1, 4'd2, 16'd9, 1'b1, {$urandom, $urandom, $urandom, 32'd0});
+    ref_open(2, 9);
+    read_closed();
+    tok_cfg_error(0, 16'd7, 1'b1);
+    repeat (2) @(negedge clk);
+    read_closed();
+    for (int e = 0; e < CLOSED_LEVELS * CLOSED_SLOTS; e++) begin
+      check(dut.cfg_closed_valid[e] == ref_slot_valid[e/CLOSED_SLOTS][e%CLOSED_SLOTS],
+            $sformatf("closed list output %0d valid", e));
+      if (ref_slot_valid[e/CLOSED_SLOTS][e%CLOSED_SLOTS])
+        check(dut.cfg_closed_index[16*e+:16] == ref_slot_node[e/CLOSED_SLOTS][e%CLOSED_SLOTS],
+              $sformatf("closed list output %0d node", e));
+    end
+
+    // ECC clear of a token configuration table keeps its list
+    write_check(16'h0200 + 8 * ECC_TBL_TOK_QCFG, 0, 4'hF);
+    repeat (2) @(negedge clk);
+    read_closed();
   endtask
 
   // ==========================================================================
@@ -2077,7 +2280,8 @@ module tb_etm_cfg;
         ECC_TBL_DSC_FLINK, ECC_TBL_DSC_RLINK, ECC_TBL_QTB_DEPTH, ECC_TBL_QTB_HEAD, ECC_TBL_QTB_TAIL,
         ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_QCFG, ECC_TBL_TOK_SSTATE, ECC_TBL_TOK_SCFG,
         ECC_TBL_TOK_GSTATE, ECC_TBL_TOK_GCFG, ECC_TBL_SCH_APPEND, ECC_TBL_SCH_APPCPY,
-        REG_SHD_ERROR, 1 << SHD_ERROR_BIT, TBL_ECC_ERROR, ((1 << TBL_RESULT_W) - 1) << 1, 28
+        REG_SHD_ERROR, 1 << SHD_ERROR_BIT, TBL_ECC_ERROR, ((1 << TBL_RESULT_W) - 1) << 1, 28,
+        DROP_CLOSED, REG_CLOSED_COUNT, REG_CLOSED_NODE, 4 * CLOSED_SLOTS, CLOSED_LEVELS
     };
     check(etm_hdr_count() == rtl_values.size(),
           $sformatf("header lists %0d values, RTL %0d", etm_hdr_count(), rtl_values.size()));
@@ -2125,6 +2329,11 @@ module tb_etm_cfg;
       apply_reset(2);
       event_queue.delete();
       test_ecc();
+    end
+    if (name == "closed" || name == "all") begin
+      apply_reset(2);
+      event_queue.delete();
+      test_closed();
     end
     if (name == "shadow" || name == "all") test_shadow();
     if (name == "commit_wait" || name == "all") test_commit_wait();

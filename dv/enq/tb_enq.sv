@@ -79,6 +79,7 @@ module tb_enq;
   wire                   dsc_qtb_fetch_next_err;
   wire                   dsc_fatal;
   wire                   qtb_fatal;
+  wire                   qtb_adm_hold;
   wire  [ECC_DSC_TABLES*ECC_ST_W-1:0] dsc_ecc_status;
   wire  [ECC_QTB_TABLES*ECC_ST_W-1:0] qtb_ecc_status;
   wire                   init_done = adm_init_done & dsc_init_done & qtb_init_done;
@@ -90,6 +91,9 @@ module tb_enq;
       .s_axis_enq_tready (enq_tready),
       .s_axis_enq_tdata  (enq_tdata),
       .enq_stop          (1'b0),
+      .qtb_adm_hold      (qtb_adm_hold),
+      .cfg_closed_valid  ('0),
+      .cfg_closed_index  ('0),
       .m_axis_free_tvalid(free_tvalid),
       .m_axis_free_tready(free_tready),
       .m_axis_free_tdata (free_tdata),
@@ -186,6 +190,7 @@ module tb_enq;
       .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .qtb_deq_valid      (qtb_deq_valid),
       .qtb_deq_data       (qtb_deq_data),
+      .qtb_adm_hold(qtb_adm_hold),
       .qtb_fatal(qtb_fatal),
       .cfg_qtb_ecc_clear({ECC_QTB_TABLES{1'b0}}),
       .qtb_ecc_status(qtb_ecc_status),

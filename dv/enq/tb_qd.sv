@@ -152,6 +152,7 @@ module tb_qd;
       .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .qtb_deq_valid      (qtb_deq_valid),
       .qtb_deq_data       (qtb_deq_data),
+      .qtb_adm_hold(),
       .qtb_fatal(qtb_fatal),
       .cfg_qtb_ecc_clear(qtb_ecc_clear),
       .qtb_ecc_status(qtb_ecc_status),

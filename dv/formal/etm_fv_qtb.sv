@@ -124,6 +124,7 @@ module etm_fv_qtb (
       .dsc_qtb_fetch_next_err(dsc_qtb_fetch_next_err),
       .qtb_deq_valid      (qtb_deq_valid),
       .qtb_deq_data       (qtb_deq_data),
+      .qtb_adm_hold       (),
       .qtb_fatal          (qtb_fatal),
       .cfg_qtb_ecc_clear  ({ECC_QTB_TABLES{1'b0}}),
       .qtb_ecc_status     (qtb_ecc_status),

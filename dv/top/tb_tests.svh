@@ -2974,6 +2974,7 @@
       "pool_fill_notice_storm": test_pool_fill_notice_storm();
       "slot_pool_exhausted": test_slot_pool_exhausted();
       "prio_latency_notice_storm": test_prio_latency_notice_storm();
+      "ecc_depth_full_load": test_ecc_depth_full_load();
       default: run_shadow_test(name);
     endcase
   endtask
@@ -3119,3 +3120,5 @@
     for (int offset = 0; offset <= 3; offset++)
       expect_true(hits.exists(offset), $sformatf("write at %0d from the scrub read never hit", offset));
   endtask
+
+`include "tb_ecc_closed_tests.svh"

@@ -38,6 +38,7 @@ localparam [3:0] DROP_QUEUE_DYNAMIC  = 4'd7;
 localparam [3:0] DROP_SUB_STATIC     = 4'd8;
 localparam [3:0] DROP_POOL           = 4'd9;
 localparam [3:0] DROP_NO_DESCRIPTOR  = 4'd10;
+localparam [3:0] DROP_CLOSED         = 4'd11;
 
 // Drop event word, as read from the EVENT register
 localparam integer EVT_QUEUE_LSB  = 0;
@@ -236,6 +237,15 @@ localparam [15:0] REG_PORT_QUANTUM = 16'h000C;
 localparam [15:0] REG_ECC_BASE     = 16'h0200;   // + 8 x table
 localparam [15:0] REG_ECC_COUNT    = 16'h0000;
 localparam [15:0] REG_ECC_ADDR     = 16'h0004;
+localparam [15:0] REG_CLOSED_COUNT = 16'h0300;
+localparam [15:0] REG_CLOSED_NODE  = 16'h0340;   // + 4 x (8 x level + slot)
+
+// Closed-node lists and the CLOSED_COUNT fields
+localparam integer CLOSED_SLOTS      = 8;
+localparam integer CLOSED_LEVELS     = 3;
+localparam integer CLOSED_COUNT_W    = 4;
+localparam integer CLOSED_LOST_W     = 8;
+localparam integer CLOSED_LOST_LSB   = 24;
 
 localparam [31:0] ETM_ID_VALUE     = 32'h45544D10;
 

@@ -1,0 +1,102 @@
+// ============================================================================
+// tb_ecc_closed_tests.svh : depth scrubbing at full load, closed nodes
+// ============================================================================
+
+  // ==========================================================================
+  // Depth table scrubbing at full load
+  // ==========================================================================
+  // The depth table's scrubber reads at least once in 4,096 cycles at any
+  // load, and a correction is written back within 4,097 cycles of its read
+  // (Electra-TM Interface Specification, section 11.2).
+  localparam int DEPTH_READ_GAP = 4096;
+  localparam int DEPTH_WRITE_BACK = 4097;
+  localparam int DEPTH_EVENT_LAG = 4;
+  localparam int DEPTH_AHEAD = 8;
+
+  function automatic bit [127:0] depth_word(int queue);
+    return 128'(dut.u_qtb.u_depth_ram.u_ram.g_flops.mem[queue]);
+  endfunction
+
+  // Every eighth subscriber is idle and the other classes of the busy ones
+  function automatic bit depth_idle(int queue);
+    int sub = queue / QUEUES_PER_SUBSCRIBER;
+    return sub % 8 == 7 || queue != qid(sub, NORMAL_CLASS);
+  endfunction
+
+  // A single flip in an idle depth word a few reads ahead of the scrubber,
+  // while an admitted enqueue and a decision fill nearly every slot with
+  // 40-byte descriptors. Without spare reads the scrubber moves only on the
+  // enqueue gaps it asks for, one read in 4,096 cycles.
+  task automatic test_ecc_depth_full_load();
+    longint bound;
+    longint started;
+    longint found = -1;
+    longint fixed = -1;
+    longint first_decision;
+    int     admitted = 0;
+    int     admitted_found = 0;
+    longint decisions_found = 0;
+    int     reads;
+    int     position;
+    int     index;
+    int     value;
+    bit     counting = 1'b1;
+
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 23, 20);
+    for (int s = 0; s < NUM_SUBSCRIBERS; s++)
+      if (s % 8 != 7) add_feed(qid(s, NORMAL_CLASS), 4, 40, 40);
+    set_enable(1'b1);
+    feeding = 1'b1;
+    wait_releases(2000);
+
+    position = int'(dut.u_qtb.u_depth_ram.u_scrub.scrub_addr);
+    index = (position + DEPTH_AHEAD) % NUM_QUEUES;
+    while (!depth_idle(index)) index = (index + 1) % NUM_QUEUES;
+    reads = (index - position + NUM_QUEUES) % NUM_QUEUES + 1;
+    bound = longint'(reads) * DEPTH_READ_GAP + DEPTH_EVENT_LAG;
+    dut.u_qtb.u_depth_ram.u_ram.g_flops.mem[index][$urandom_range(0, COUNT_W - 1)] ^= 1'b1;
+    etm_model_ecc_plant(ECC_TBL_QTB_DEPTH, index, 1);
+    started = now();
+    first_decision = decisions;
+
+    fork
+      while (counting) begin
+        @(posedge clk);
+        if (dut.adm_qtb_valid) admitted++;
+      end
+    join_none
+    while (fixed < 0 && now() - started < bound + DEPTH_WRITE_BACK) begin
+      @(posedge clk);
+      if (found < 0 && dut.qtb_ecc_status[ECC_ST_CORR_EVT]) begin
+        found = now();
+        admitted_found = admitted;
+        decisions_found = decisions - first_decision;
+      end
+      if (found >= 0 && ecc_ref_clean(depth_word(index), COUNT_W)) fixed = now();
+    end
+    counting = 1'b0;
+
+    expect_true(found >= 0, $sformatf("depth word %0d, %0d reads ahead, not found within %0d cycles",
+                                      index, reads, bound));
+    expect_true(fixed >= 0, $sformatf("depth word %0d not written back", index));
+    if (found >= 0) begin
+      figure("depth_scrub_found", real'(found - started), "cycles", real'(bound), 1'b0);
+      figure("depth_scrub_load_admitted", real'(admitted_found) / (real'(found - started) / 2.0),
+             "per slot", 0.95, 1'b1);
+      figure("depth_scrub_load_decisions", real'(decisions_found) / (real'(found - started) / 2.0),
+             "per slot", 0.95, 1'b1);
+    end
+    if (fixed >= 0)
+      figure("depth_scrub_fixed", real'(fixed - started), "cycles", real'(bound + DEPTH_WRITE_BACK),
+             1'b0);
+
+    etm_model_ecc_settled(ECC_TBL_QTB_DEPTH);
+    quiet();
+    rd(REG_ECC_BASE + 8 * ECC_TBL_QTB_DEPTH + REG_ECC_COUNT, value);
+    expect_true(value == 1, $sformatf("depth table ECC_COUNT %08x after one single flip", value));
+    rd(REG_ECC_BASE + 8 * ECC_TBL_QTB_DEPTH + REG_ECC_ADDR, value);
+    expect_true(value == ((1 << 31) | index), $sformatf("depth table ECC_ADDR %08x", value));
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set by a single flip");
+  endtask
