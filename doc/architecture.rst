@@ -1335,6 +1335,26 @@ Both replacements are written back, so the error is counted once. A
 configuration error closes every node below it, so a group error stops its
 subscribers.
 
+The token engine reports its errors only through the status bus of each
+table, which holds the first captured address. The configuration unit
+therefore clears the capture of tables 8, 10 and 12 in every cycle in which
+the bus shows one, so each error appears on the bus once, one cycle after it
+is found, with its node. The unit keeps the counters and captured address of
+these tables itself from that stream (``etm_ecc_err`` in ``etm_cfg``), and
+every uncorrectable error among them is a closing. ``etm_cfg_closed`` holds
+eight slots per level. A closing takes the lowest free slot unless its node
+is listed already, and a full list counts the closing in LOST. A table write
+of the node's configuration that completes with OK, or a commit of the node,
+frees its slot when the sequencer finishes. A closing and an opening of one
+node in one cycle leave it listed, which is the safe side.
+
+The 24 slots go to admission as ``cfg_closed_valid`` and
+``cfg_closed_index``. Admission compares the queue and the subscriber of an
+enqueue with their lists in the cycle after the handshake, and the group,
+which its subscriber entry now holds (written with the subscriber table),
+once that entry has been read. A hit drops the descriptor with reason
+CLOSED, so a closed node's queues take no descriptor from the pool.
+
 The append word holds the cache-tail pointer, so an error in it is fatal.
 The flag arrives with the read data, and an operation whose word is
 uncorrectable sends no refill request, makes no direct append and no

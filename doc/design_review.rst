@@ -250,8 +250,8 @@ The shadow tables, the statistics unit and the extended memory protection were r
    * - DR-37
      - A second node closed by an uncorrectable configuration word in one table cannot be identified from the registers, and a closed node's queues keep taking pool descriptors.
      - Medium
-     - Not fixed. Listed in the known issues of the Electra-TM Verification Plan.
-     - None yet
+     - Every closed node is listed, eight per level, in CLOSED_COUNT and CLOSED_NODE, and admission drops the descriptors of a listed queue, subscriber or group with the new reason CLOSED until the node's configuration is written or committed (Interface Specification, sections 4 and 11.5). A closing that finds its list full is counted in LOST.
+     - cfg_closed, top_ecc_closed_nodes, top_ecc_closed_idle
    * - DR-38
      - An uncorrectable bucket word of a parked node was replaced by empty buckets, which gave back its debt. At 1 Gb/s with a 2,048-byte burst and jumbo frames, 27,648 bytes left in 46,040 cycles against a bound of 25,652.
      - High

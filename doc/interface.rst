@@ -123,6 +123,8 @@ Reason  Name              Drop condition
 3       OVERSIZE          LENGTH above MAX_LEN
 4       COLOR             COLOR is 3
 5       QUEUE_DISABLED    The queue's enable bit is 0
+11      CLOSED            The queue, its subscriber or its group is listed
+                          as closed (section 11.5)
 6       QUEUE_STATIC      Queue occupancy at or above its static maximum
 7       QUEUE_DYNAMIC     Queue occupancy at or above FREE >> SHIFT(COLOR)
 8       SUB_STATIC        Subscriber occupancy at or above its static maximum
@@ -142,6 +144,14 @@ least two cycles after the release's dequeue handshake. A released
 descriptor can be handed out again to an enqueue whose handshake is at least
 eight cycles after the release. Admission decides within three cycles of the
 enqueue handshake, and every decision counts for the next enqueue.
+
+A node enters the closed list of section 11.5 within eight cycles of the
+read that finds its error. An enqueue whose handshake is after that is
+dropped with reason CLOSED. An enqueue whose handshake is before the
+AXI4-Lite handshake of the TBL_CMD write that opens the node is dropped,
+and one whose handshake is after the write response is checked as usual.
+For a commit the same holds with the SHD_COMMIT handshake and the
+application of the commit.
 
 A drop sends the handle to the free-return stream, writes a drop event
 (queue, reason, color) to the event FIFO and, for reason 1, counts the drop
@@ -881,6 +891,11 @@ Address        Name            Access  Reset       Fields
 0x0204+8t      ECC_ADDR        RO      0           [15:0] address, [29:28]
                                                    level (table 15), [30]
                                                    uncorrectable, [31] valid
+0x0300         CLOSED_COUNT    RO/WC   0           [3:0] queues, [11:8]
+                                                   subscribers, [19:16] groups
+                                                   listed, [31:24] LOST,
+                                                   saturating
+0x0340+4n      CLOSED_NODE     RO      0           [15:0] node, [31] valid
 =============  ==============  ======  ==========  ===========================
 
 RO/WC registers are cleared by any write, which returns OKAY. In SHD_STATUS
@@ -896,6 +911,9 @@ or in flight. The port p registers are at 0x0100 plus 16 times p.
 STATUS.FATAL is 1 in the fatal state (section 11.6). The ECC registers of
 table t (section 11.1) are at 0x0200 plus 8 times t for t from 0 to 15, and
 a write to ECC_COUNT clears both counters and ECC_ADDR of that table.
+CLOSED_NODE n is slot n mod 8 of the closed list of level n / 8 (0 queue,
+1 subscriber, 2 group), for n from 0 to 23, and a write to CLOSED_COUNT
+clears LOST (section 11.5).
 
 7. Tables
 =========
@@ -1199,6 +1217,11 @@ The outcomes below hold where requests meet on one address or resource.
   counted and the written value is kept.
 * ECC_COUNT clear against a new error of that table. The new error is
   counted after the clear and, when the captured address is empty, captured.
+* A configuration error found in a node and a write or commit that opens
+  the same node, with the error reported in the cycle of the opening. The
+  node stays listed, so software writes it again.
+* An enqueue against the write that opens a closed node. The outcome
+  follows the handshake order given in section 4.
 
 11. Memory protection
 =====================
@@ -1372,6 +1395,22 @@ ECC_COUNT, captured in ECC_ADDR with the node number and raises
 INT_STATUS.ECC_UNCORR. They are not fatal and do not change the ports,
 except that the node's traffic waits as described. Software restores a
 closed node from its own copy of the configuration.
+
+Every node closed in this way is entered in the closed list of its level,
+which holds eight nodes and is read in CLOSED_NODE. A node takes the lowest
+free slot and is listed once, however often it closes. CLOSED_COUNT gives
+the number of nodes listed at each level. A closing that finds its list
+full is counted in LOST and is not listed, and admission does not refuse
+its descriptors. While a node is listed, admission drops every descriptor
+of its queues with reason CLOSED (section 4), so a closed node takes no
+descriptor from the pool. A write of the node's configuration table entry
+(table 0, 1 or 2) that completes with OK, or a commit of the node, takes the
+node off the list, and it is listed again if it closes again. A refused
+write leaves it listed.
+
+The counters and captured address of tables 8, 10 and 12 are kept by the
+configuration unit from the errors as they are reported, and follow an
+error one cycle later than those of the other tables.
 
 11.6 Pointer errors and the fatal state
 ---------------------------------------

@@ -391,9 +391,20 @@ lane's own reads: lowest bucket, peak bound over
 every window, next release after the stated
 refill
 Double flip in the configuration word of an idle    top_ecc_closed_idle
-subscriber with a full bucket, found by the sweep:
-picks on the old headroom until the next release,
-none after it, restore by a table write
+subscriber with a full bucket and descriptors
+stored while decisions are stopped, found by the
+sweep: picks on the old headroom until the next
+release, none after it, restore by a table write
+Closed-node lists: closings of every level, a       cfg_closed
+repeat, three in one cycle, a full list with LOST
+and its clear, opening by a table write, a closing
+again, lists at the admission outputs
+Two queues closed in one table and a group in       top_ecc_closed_nodes
+another, both queues read back, every descriptor
+of their queues dropped with reason CLOSED while
+decisions are stopped, pool occupancy and drop
+counters against the model, a queue opened by its
+write
 Single flip in an idle depth word a few entries     top_ecc_depth_full_load
 ahead of the scrubber while 40-byte descriptors
 are enqueued and dequeued in nearly every slot:
@@ -631,10 +642,9 @@ top_ecc_cache_tail_fatal            After a double error in an append word, the 
                                     its descriptor, around the fatal stop. Every decision
                                     matches the model and the stop is taken. The cause is not
                                     yet found.
-Closed nodes                        Only the first node closed by an uncorrectable
-                                    configuration word in a table is captured in ECC_ADDR,
-                                    and admission keeps taking descriptors into the queues of
-                                    a closed node (design review finding DR-37).
+Closed-node list capacity           A ninth node closed at one level is counted in LOST and
+                                    not listed, so admission keeps taking descriptors into
+                                    its queues until a slot is free and it closes again.
 Two protected RAM wrappers          etm_ram_ecc (store, queue table, shadow tables, with its
                                     own clear sweep) and etm_ecc_ram (token engine and append
                                     words, cleared by their owners, with the write stage)

@@ -67,8 +67,12 @@
 #define REG_PORT_BASE    0x0100
 #define REG_ECC_BASE     0x0200
 #define REG_ECC_END      0x0280
+#define REG_CLOSED_COUNT 0x0300
+#define REG_CLOSED_NODE  0x0340
+#define CLOSED_SLOTS     8
 #define ECC_TABLES         16
 #define ECC_TBL_TOK_QSTATE 7
+#define ECC_TBL_TOK_QCFG   8
 #define ECC_TBL_TOK_GCFG   12
 #define ECC_TBL_SCH_APPEND 13
 #define ECC_TBL_SCH_APPCPY 14
@@ -165,6 +169,10 @@ typedef struct {
   int64_t  committed_picks;
   int64_t  peak_excess;   /* largest overshoot beyond rate x T + burst */
   int      closed_open;   /* closed by an error, picks on the old headroom */
+  int      listed;        /* in the closed list, refused by admission */
+  int64_t  close_time;    /* the fault was planted, found some time later */
+  int64_t  open_start;    /* handshake of the write or commit that opens it */
+  int64_t  open_end;      /* its response, or the end of the commit */
   int64_t  closed_first;  /* first release after the closure, -1 before it */
   int64_t  bucket_release;       /* handshake of the latest release */
   int64_t  before_high[2];       /* peak and committed refilled to it, before its debit */
@@ -337,6 +345,7 @@ static struct {
   int checks;
   int errors;
   int drops[16];
+  int closed_lost;        /* closings that found their level's list full */
   int drops_priority[16];
 } m;
 
@@ -516,6 +525,7 @@ static void node_defaults(int level, node_t *n) {
   n->last_release = -1;
   n->closed_open = 0;
   n->closed_first = -1;
+  n->listed = 0;
 }
 
 static int sub_of(int queue) { return queue / m.queues_per_sub; }
@@ -619,6 +629,7 @@ void etm_model_reset(void) {
   m.int_fuzzy = 0;
   m.fault_planted = 0;
   memset(m.ecc, 0, sizeof(m.ecc));
+  m.closed_lost = 0;
   m.last_release_time = -1000000;
   m.last_enqueue_time = -1000000;
   m.ctrl_pending = 0;
@@ -744,7 +755,59 @@ static void push_event(int queue, int reason, int color) {
   }
 }
 
-static int admit_check(const desc_t *d, int qocc, int socc, int used) {
+/* A listed node refuses descriptors whose handshake is before the command
+   that opens it and admits those after its response. In between either
+   outcome is possible, which the two bounds of the check carry. A closing
+   is certain once the test has waited a pass after the plant. */
+static int node_closed(const node_t *n, int level, int64_t t, int worst) {
+  if (!n->listed || t < n->close_time) return 0;
+  if (!worst && !m.ecc[ECC_TBL_TOK_QCFG + 2 * level].settled) return 0;
+  if (n->open_end < 0) return 1;
+  return worst ? t <= n->open_end : t < n->open_start;
+}
+
+static int path_closed(int queue, int64_t t, int worst) {
+  int sub = sub_of(queue);
+  return node_closed(&m.nodes[ETM_LEVEL_QUEUE][queue], ETM_LEVEL_QUEUE, t, worst) ||
+         node_closed(&m.nodes[ETM_LEVEL_SUB][sub], ETM_LEVEL_SUB, t, worst) ||
+         node_closed(&m.nodes[ETM_LEVEL_GROUP][group_of_sub(sub)], ETM_LEVEL_GROUP, t, worst);
+}
+
+/* A write or commit of a node's configuration takes it off the list */
+static void node_open(node_t *n, int64_t start, int64_t end) {
+  if (!n->listed || n->open_end >= 0) return;
+  n->open_start = start;
+  n->open_end = end;
+}
+
+/* Nodes of a level listed at a time, and whether an opening around it
+   leaves the count open */
+static int listed_count(int level, int64_t at, int *unsure) {
+  int count = 0;
+  for (int i = 0; i < m.node_count[level]; i++) {
+    const node_t *n = &m.nodes[level][i];
+    if (!n->listed) continue;
+    if (n->open_end < 0 || n->open_start > at) count++;
+    else if (n->open_end > at && unsure) *unsure = 1;
+  }
+  return count;
+}
+
+/* A closing takes a free slot of its level's list, eight in all */
+static void list_close(int level, int index, int64_t now) {
+  node_t *n = &m.nodes[level][index];
+  if (n->listed && n->open_end < 0) return;
+  n->listed = 0;
+  if (listed_count(level, now, NULL) >= CLOSED_SLOTS) {
+    if (m.closed_lost < 255) m.closed_lost++;
+    return;
+  }
+  n->listed = 1;
+  n->open_end = -1;
+  n->close_time = now;
+}
+
+static int admit_check(const desc_t *d, int qocc, int socc, int used, int worst) {
   int      queue = d->queue;
   int      sub;
   uint32_t free_count, shift, limit;
@@ -753,6 +816,7 @@ static int admit_check(const desc_t *d, int qocc, int socc, int used) {
   if ((uint32_t)d->length > m.max_len) return ETM_DROP_OVERSIZE;
   if (d->color == 3) return ETM_DROP_COLOR;
   if (!(m.nodes[ETM_LEVEL_QUEUE][queue].entry[0] >> 31)) return ETM_DROP_QUEUE_DISABLED;
+  if (path_closed(queue, d->t_enqueue, worst)) return ETM_DROP_CLOSED;
   if ((uint32_t)qocc >= (m.nodes[ETM_LEVEL_QUEUE][queue].entry[0] & 0x1FFFF))
     return ETM_DROP_QUEUE_STATIC;
   free_count = (uint32_t)used < m.pool_size ? m.pool_size - (uint32_t)used : 0;
@@ -1010,8 +1074,8 @@ static void evaluate(int index, int64_t now) {
     ulo--;
   }
 
-  hi = admit_check(d, qhi, shi, uhi);
-  lo = admit_check(d, qlo, slo, ulo);
+  hi = admit_check(d, qhi, shi, uhi, 1);
+  lo = admit_check(d, qlo, slo, ulo, 0);
 
   if (hi == lo && hi == ETM_DROP_NONE) {
     d->state = D_ADMITTED;
@@ -2047,6 +2111,7 @@ static void table_apply(uint32_t command, int64_t start, int64_t end) {
   n->shadow_bad = 0;
   if (table >= TBL_QUEUE_SHADOW) return;
   for (int i = 0; i < 4; i++) entry[i] = m.tbl_data[i] & entry_mask[level][i];
+  node_open(n, start, end);
 
   /* A write given to the model at its response only, as the model's own
      test does, opens its window here, with no release inside it */
@@ -2147,7 +2212,6 @@ int etm_model_commit_open(int64_t start, int level, int index) {
 int etm_model_commit(int64_t start, int64_t end, int level, int index) {
   node_t  *n;
   uint32_t entry[4];
-  (void)start;
   evaluate_until(end, end);
   m.shd_event = end;
   if (m.shd_count == 0) return fail(end, "commit of level %d node %d closed but never opened", level, index);
@@ -2163,6 +2227,7 @@ int etm_model_commit(int64_t start, int64_t end, int level, int index) {
   if (n->cutover < 0 || cutovers[n->cutover].table)
     return fail(end, "commit of level %d node %d closed but never opened", level, index);
   memcpy(entry, cutovers[n->cutover].new_entry, sizeof(entry));
+  node_open(n, start, end);
   cutover_close(n, 0, end, 1);
   memcpy(n->entry, entry, sizeof(entry));
   return 0;
@@ -2230,6 +2295,7 @@ void etm_model_ecc_plant(int table, int addr, int flips) {
       n->headroom_since = -1;
       n->closed_open = 1;
       n->closed_first = -1;
+      list_close((table - ECC_TBL_TOK_QSTATE) >> 1, addr, m.last_step);
     }
   }
 }
@@ -2370,6 +2436,7 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
     case REG_SHD_ERROR:
       expect = RESP_SLVERR;
       break;
+    case REG_CLOSED_COUNT: m.closed_lost = 0; break;
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
     case REG_TBL_DATA0 + 8:
@@ -2506,6 +2573,18 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
       if (m.shd_repeat_event >= start - 4 || m.shd_repeat_unknown) mask &= ~SHD_REPEAT;
       break;
     }
+    case REG_CLOSED_COUNT:
+      for (int level = 0; level < NUM_LEVELS; level++) {
+        int unsure = 0;
+        expect |= (uint32_t)listed_count(level, start, &unsure) << (8 * level);
+        if (unsure || (m.ecc[ECC_TBL_TOK_QCFG + 2 * level].followed &&
+                       !m.ecc[ECC_TBL_TOK_QCFG + 2 * level].settled)) {
+          mask &= ~(0xFFu << (8 * level));
+          mask &= 0x00FFFFFFu;
+        }
+      }
+      expect |= (uint32_t)m.closed_lost << 24;
+      break;
     case REG_TBL_DATA0:
     case REG_TBL_DATA0 + 4:
     case REG_TBL_DATA0 + 8:
@@ -2526,6 +2605,11 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
         }
       } else if (ecc_register(addr)) {
         ecc_expect(addr, &expect, &mask);
+      } else if (addr >= REG_CLOSED_NODE && addr < REG_CLOSED_NODE + 4 * NUM_LEVELS * CLOSED_SLOTS &&
+                 (addr & 3) == 0) {
+        /* Slots fill in the order the errors are found, which the model
+           does not follow, so the test checks the lists */
+        mask = 0;
       } else {
         expect_resp = RESP_SLVERR;
       }
@@ -2541,6 +2625,13 @@ int etm_model_reg_read(int addr, int data, int resp, int64_t start, int64_t end)
 /* ----------------------------------------------------------------------------
  * Queries
  * ------------------------------------------------------------------------- */
+/* Pool occupancy once every enqueue up to now is decided, -1 while one is
+   still open */
+int etm_model_used(int64_t now) {
+  evaluate_until(now, now);
+  return m.uncertain_count > 0 ? -1 : m.used;
+}
+
 int etm_model_outstanding(int64_t now) {
   int count = 0;
   evaluate_until(now, now);

@@ -27,7 +27,8 @@ enum {
   ETM_DROP_QUEUE_DYNAMIC,
   ETM_DROP_SUB_STATIC,
   ETM_DROP_POOL,
-  ETM_DROP_NO_DESCRIPTOR
+  ETM_DROP_NO_DESCRIPTOR,
+  ETM_DROP_CLOSED
 };
 
 enum { ETM_BAND_NONE = 0, ETM_BAND_PRIO, ETM_BAND_COMMITTED, ETM_BAND_EXCESS };
@@ -103,6 +104,7 @@ int  etm_model_reg_read(int addr, int data, int resp,
  * Queries for tests
  * ------------------------------------------------------------------------- */
 int     etm_model_outstanding(int64_t now);
+int     etm_model_used(int64_t now);
 int     etm_model_report_outstanding(int limit);
 int64_t etm_model_stat(int level, int index, int what);
 int64_t etm_model_bucket(int level, int index, int committed);

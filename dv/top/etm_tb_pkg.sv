@@ -74,6 +74,7 @@ package etm_tb_pkg;
   // Queries
   // --------------------------------------------------------------------------
   import "DPI-C" function int etm_model_outstanding(longint now);
+  import "DPI-C" function int etm_model_used(longint now);
   import "DPI-C" function int etm_model_report_outstanding(int limit);
   import "DPI-C" function longint etm_model_stat(int level, int index, int what);
   import "DPI-C" function longint etm_model_bucket(int level, int index, int committed);

@@ -100,3 +100,92 @@
     rd(REG_STATUS, value);
     expect_true(value[1] == 1'b0, "STATUS.FATAL set by a single flip");
   endtask
+
+  // ==========================================================================
+  // Closed nodes
+  // ==========================================================================
+  task automatic expect_listed(int level, int expected[$], string what);
+    int nodes[$];
+    int value;
+    for (int s = 0; s < CLOSED_SLOTS; s++) begin
+      rd(REG_CLOSED_NODE + 4 * (CLOSED_SLOTS * level + s), value);
+      if (value[31]) nodes.push_back(value[15:0]);
+    end
+    rd(REG_CLOSED_COUNT, value);
+    expect_true(value[8*level+:4] == expected.size(),
+                $sformatf("%s: CLOSED_COUNT %08x, %0d nodes expected at level %0d", what, value,
+                          expected.size(), level));
+    expect_true(nodes.size() == expected.size(),
+                $sformatf("%s: %0d nodes listed at level %0d, %0d expected", what, nodes.size(),
+                          level, expected.size()));
+    foreach (expected[i])
+      expect_true(expected[i] inside {nodes}, $sformatf("%s: node %0d of level %0d not listed",
+                                                        what, expected[i], level));
+  endtask
+
+  // Two queues closed in one table and a group closed in another, found by
+  // the sweep on idle nodes. Both queues are read back, and while decisions
+  // are stopped every descriptor offered to a queue of a closed node is
+  // dropped with reason CLOSED and takes nothing from the pool. A write of
+  // the queue's configuration opens it again.
+  task automatic test_ecc_closed_nodes();
+    int           queue_a = qid(3, NORMAL_CLASS);
+    int           queue_b = qid(9, 0);
+    int           sub_g = 12;
+    int           group_g = 5;
+    int           queue_g = qid(sub_g, NORMAL_CLASS);
+    int           queue_open = qid(20, NORMAL_CLASS);
+    int           offered = 20;
+    int           used;
+    int           value;
+    logic [127:0] entry;
+
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20, 20);
+    set_sub(sub_g, group_g);
+    expect_listed(LVL_QUEUE, '{}, "after reset");
+
+    plant(tok_table(LVL_QUEUE, 1), queue_a, 2);
+    plant(tok_table(LVL_QUEUE, 1), queue_b, 2);
+    plant(tok_table(LVL_GROUP, 1), group_g, 2);
+    settle_tables(ECC_TBL_TOK_QCFG, ECC_TBL_TOK_GCFG);
+    expect_listed(LVL_QUEUE, '{queue_a, queue_b}, "two closed queues");
+    expect_listed(LVL_SUB, '{}, "no closed subscriber");
+    expect_listed(LVL_GROUP, '{group_g}, "closed group");
+    read_ecc_registers();
+
+    for (int i = 0; i < offered; i++) begin
+      enqueue(queue_a, 100 + i);
+      enqueue(queue_b, 200 + i);
+      enqueue(queue_g, 300 + i);
+      enqueue(queue_open, 400 + i);
+    end
+    wait_enqueued();
+    wait_cycles(50);
+    used = etm_model_used(now());
+    expect_true(used == offered, $sformatf("model pool occupancy %0d, %0d expected", used, offered));
+    expect_true(int'(dut.adm_used_count) == used,
+                $sformatf("pool occupancy %0d, model %0d", dut.adm_used_count, used));
+    expect_true(etm_model_drops(int'(DROP_CLOSED)) == 3 * offered,
+                $sformatf("model counts %0d CLOSED drops", etm_model_drops(int'(DROP_CLOSED))));
+    table_read(TBL_QUEUE_DROPS, queue_a, entry);
+    table_read(TBL_QUEUE_DROPS, queue_b, entry);
+    table_read(TBL_SUB_DROPS, sub_g, entry);
+    for (int i = 0; i < 8; i++) rd(REG_EVENT, value);
+
+    // The queue opened by its write takes descriptors again
+    set_queue(queue_a);
+    expect_listed(LVL_QUEUE, '{queue_b}, "after the write of one queue");
+    for (int i = 0; i < offered; i++) enqueue(queue_a, 500 + i);
+    set_enable(1'b1);
+    quiet();
+    expect_true(release_count.exists(queue_a) && release_count[queue_a] == offered,
+                "the opened queue did not release what it admitted");
+    expect_true(release_count.exists(queue_open) && release_count[queue_open] == offered,
+                "the open queue did not release what it admitted");
+    expect_true(!release_count.exists(queue_b) && !release_count.exists(queue_g),
+                "a queue of a closed node released a descriptor");
+    rd(REG_STATUS, value);
+    expect_true(value[1] == 1'b0, "STATUS.FATAL set by closed nodes");
+    read_ecc_registers();
+  endtask

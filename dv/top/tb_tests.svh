@@ -1679,11 +1679,13 @@
            1'b0);
   endtask
 
-  // A closed configuration found by the refresh sweep on an idle subscriber
-  // with a full bucket. The subscriber may still be picked on its headroom in
-  // the scheduler until the headroom of its next release is applied, and then
-  // takes no decision until its configuration is written again. The model
-  // holds every later pick to the closed codes.
+  // A closed configuration found by the refresh sweep on a subscriber with a
+  // full bucket, whose descriptors were stored while decisions were stopped,
+  // because admission refuses them once the subscriber is closed. The
+  // subscriber may still be picked on its headroom in the scheduler until the
+  // headroom of its next release is applied, and then takes no decision
+  // until its configuration is written again. The model holds every later
+  // pick to the closed codes.
   task automatic test_ecc_closed_idle();
     int     sub = 5;
     int     queue = qid(sub, NORMAL_CLASS);
@@ -1696,9 +1698,12 @@
     enqueue(queue, 1000);
     quiet();
 
+    set_enable(1'b0);
+    for (int i = 0; i < offered; i++) enqueue(queue, 1000);
+    wait_enqueued();
     plant(tok_table(LVL_SUB, 1), sub, 2);
     settle_tables(ECC_TBL_TOK_SCFG, ECC_TBL_TOK_SCFG);
-    for (int i = 0; i < offered; i++) enqueue(queue, 1000);
+    set_enable(1'b1);
     wait_cycles(20000);
     sent = release_count[queue] - 1;
     $display("closed subscriber released %0d of %0d on its old headroom", sent, offered);
@@ -2975,6 +2980,7 @@
       "slot_pool_exhausted": test_slot_pool_exhausted();
       "prio_latency_notice_storm": test_prio_latency_notice_storm();
       "ecc_depth_full_load": test_ecc_depth_full_load();
+      "ecc_closed_nodes": test_ecc_closed_nodes();
       default: run_shadow_test(name);
     endcase
   endtask
