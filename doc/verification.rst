@@ -171,6 +171,13 @@ an uncorrectable event is present and is then overwritten by the loop. Its
 proof leaves the default unmatched and amends the address select and the
 event flag into the partition that reads them.
 
+The rows drawn for the closed-node lists (M63 to M66, killed by cfg_closed),
+for admission (M67 and M71) and for the queue table (M69 and M70) are killed.
+M67 changes a generate condition that is true at four queues per
+subscriber, so only enq_adm_directed_q1 kills it. M68 left the table because
+it does not build: its extra pass of the closed-list loop selects past the
+end of the list vectors, which slang rejects.
+
 In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
 spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a

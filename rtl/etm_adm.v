@@ -192,7 +192,7 @@ module etm_adm (
   wire [CLOSED_SLOTS-1:0] queue_closed_hit;
   wire [CLOSED_SLOTS-1:0] sub_closed_hit;
   wire [CLOSED_SLOTS-1:0] group_closed_hit;
-  wire [GROUP_IDX_W-1:0]  d_group;
+  wire [ GROUP_IDX_W-1:0] d_group;
 
   genvar c;
   generate
@@ -585,9 +585,9 @@ module etm_adm (
 
   // Scrub gap of the queue table: no handshake in the three cycles after the
   // last one, so that the depth RAM sees a phase without an enqueue.
-  reg  [1:0] quiet_q;
-  reg        scrub_gap_q;
-  wire       scrub_gap = (qtb_adm_hold || scrub_gap_q) && (quiet_q != QUIET_DONE);
+  reg [1:0] quiet_q;
+  reg scrub_gap_q;
+  wire scrub_gap = (qtb_adm_hold || scrub_gap_q) && (quiet_q != QUIET_DONE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

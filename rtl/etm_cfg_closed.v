@@ -48,7 +48,7 @@ module etm_cfg_closed (
     for (l = 0; l < CLOSED_LEVELS; l = l + 1) begin : g_level
       localparam [1:0] LEVEL = l;
 
-      wire [  ECC_ADDR_W-1:0] new_index = close_index[l*ECC_ADDR_W+:ECC_ADDR_W];
+      wire [ECC_ADDR_W-1:0] new_index = close_index[l*ECC_ADDR_W+:ECC_ADDR_W];
       wire [CLOSED_SLOTS-1:0] slot_valid = list_valid[l*CLOSED_SLOTS+:CLOSED_SLOTS];
       wire [CLOSED_SLOTS-1:0] slot_hit;
       wire [CLOSED_SLOTS-1:0] slot_open;
@@ -56,7 +56,7 @@ module etm_cfg_closed (
       wire [CLOSED_SLOTS-1:0] slot_take = slot_free & (~slot_free + 1'b1);
       wire                    opening = open_valid && (open_level == LEVEL) &&
                                         !(close_valid[l] && new_index == open_index);
-      wire                    insert = close_valid[l] && !(|slot_hit);
+      wire insert = close_valid[l] && !(|slot_hit);
 
       for (s = 0; s < CLOSED_SLOTS; s = s + 1) begin : g_slot
         localparam integer ENTRY = l * CLOSED_SLOTS + s;
@@ -99,8 +99,7 @@ module etm_cfg_closed (
     lost_sum = {1'b0, level_lost[0]} + {1'b0, level_lost[1]} + {1'b0, level_lost[2]};
   end
 
-  wire [CLOSED_LOST_W:0] lost_next = {1'b0, lost_count} +
-                                     {{(CLOSED_LOST_W - 1) {1'b0}}, lost_sum};
+  wire [CLOSED_LOST_W:0] lost_next = {1'b0, lost_count} + {{(CLOSED_LOST_W - 1) {1'b0}}, lost_sum};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -106,6 +106,7 @@ module etm_cfg_regs (
   // Closed-node registers: the count word, then one word per list entry
   localparam integer CLOSED_ENTRIES = CLOSED_LEVELS * CLOSED_SLOTS;
   localparam integer CLOSED_ENTRY_W = $clog2(CLOSED_ENTRIES);
+  localparam integer CLOSED_PAD = (1 << CLOSED_ENTRY_W) - CLOSED_ENTRIES;
   localparam integer CLOSED_BLOCK_BYTES = 4 * CLOSED_ENTRIES;
   localparam [AXI_ADDR_W-1:0] CLOSED_BLOCK_END = CLOSED_BLOCK_BYTES[AXI_ADDR_W-1:0];
   localparam integer CLOSED_VALID_BIT = 31;
@@ -580,6 +581,12 @@ module etm_cfg_regs (
                                            (rd_closed_offset < CLOSED_BLOCK_END);
   wire [CLOSED_ENTRY_W-1:0] rd_closed_entry = rd_closed_offset[2+:CLOSED_ENTRY_W];
 
+  // Padded to a power of two, so the entry select never passes the end
+  wire [CLOSED_ENTRIES+CLOSED_PAD-1:0] closed_valid_all = {{CLOSED_PAD{1'b0}}, closed_valid};
+  wire [(CLOSED_ENTRIES+CLOSED_PAD)*ECC_ADDR_W-1:0] closed_index_all = {
+    {(CLOSED_PAD * ECC_ADDR_W) {1'b0}}, closed_index
+  };
+
   // Listed nodes of each level
   reg [CLOSED_LEVELS*CLOSED_COUNT_W-1:0] closed_listed;
   integer                                level;
@@ -644,9 +651,9 @@ module etm_cfg_regs (
       end
       default: begin
         if (rd_closed_blk) begin
-          if (closed_valid[rd_closed_entry]) begin
+          if (closed_valid_all[rd_closed_entry]) begin
             rd_value[CLOSED_VALID_BIT] = 1'b1;
-            rd_value[ECC_ADDR_W-1:0]   = closed_index[rd_closed_entry*ECC_ADDR_W+:ECC_ADDR_W];
+            rd_value[ECC_ADDR_W-1:0]   = closed_index_all[rd_closed_entry*ECC_ADDR_W+:ECC_ADDR_W];
           end
         end else if (rd_port_blk) begin
           case (rd_port_reg)

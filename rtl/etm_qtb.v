@@ -288,9 +288,9 @@ module etm_qtb (
   // gap of four cycles, which leaves a phase 0 read free at most six cycles
   // later, so the scrubber reads at least once in 4,096 cycles and its
   // write-back finds the following cycle free.
-  reg [DEPTH_BUSY_W-1:0] depth_busy_q;
-  wire                   depth_read = enq_op || deq_op;
-  wire                   depth_busy_last = (depth_busy_q == DEPTH_BUSY_LAST);
+  reg  [DEPTH_BUSY_W-1:0] depth_busy_q;
+  wire                    depth_read = enq_op || deq_op;
+  wire                    depth_busy_last = (depth_busy_q == DEPTH_BUSY_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -468,6 +468,17 @@ module tb_etm_cfg;
     return {commits_applied[15:0], 5'd0, commit_error, commit_repeat, 9'd0};
   endfunction
 
+  // Reference of the token configuration tables' counters and capture, and
+  // of the closed-node lists, from the error stream on the status buses
+  int unsigned ref_corr[3];
+  int unsigned ref_uncorr[3];
+  bit          ref_valid[3];
+  bit          ref_kind[3];
+  bit   [15:0] ref_addr[3];
+  bit          ref_slot_valid[3][CLOSED_SLOTS];
+  bit   [15:0] ref_slot_node[3][CLOSED_SLOTS];
+  int unsigned ref_lost;
+
   // ECC register words from the status bus of each table. The token
   // configuration tables report each error once, one cycle after it is
   // found, and the unit keeps their counters and capture.
@@ -1291,17 +1302,6 @@ module tb_etm_cfg;
   // Test: ECC counters, clears and the fatal status
   // ==========================================================================
   int unsigned ecc_clears[ECC_TABLES];
-
-  // Reference of the token configuration tables' counters and capture, and
-  // of the closed-node lists, from the error stream on the status buses
-  int unsigned ref_corr[3];
-  int unsigned ref_uncorr[3];
-  bit          ref_valid[3];
-  bit          ref_kind[3];
-  bit   [15:0] ref_addr[3];
-  bit          ref_slot_valid[3][CLOSED_SLOTS];
-  bit   [15:0] ref_slot_node[3][CLOSED_SLOTS];
-  int unsigned ref_lost;
 
   function automatic void ref_reset();
     for (int l = 0; l < 3; l++) begin

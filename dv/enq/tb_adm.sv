@@ -55,6 +55,10 @@ module tb_adm;
   wire  [   COUNT_W-1:0] used_count;
   wire                   adm_init_done;
 
+  // Closed-node lists as the configuration unit gives them, eight per level
+  logic [CLOSED_LEVELS*CLOSED_SLOTS-1:0]            closed_valid = '0;
+  logic [CLOSED_LEVELS*CLOSED_SLOTS*ECC_ADDR_W-1:0] closed_index = '0;
+
   etm_adm u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -63,8 +67,8 @@ module tb_adm;
       .s_axis_enq_tdata  (enq_tdata),
       .enq_stop          (1'b0),
       .qtb_adm_hold      (1'b0),
-      .cfg_closed_valid  ('0),
-      .cfg_closed_index  ('0),
+      .cfg_closed_valid  (closed_valid),
+      .cfg_closed_index  (closed_index),
       .m_axis_free_tvalid(free_tvalid),
       .m_axis_free_tready(free_tready),
       .m_axis_free_tdata (free_tdata),
@@ -137,6 +141,7 @@ module tb_adm;
   int unsigned       m_qmax     [     NUM_QUEUES];
   int unsigned       m_smax     [NUM_SUBSCRIBERS];
   bit                m_prio     [NUM_SUBSCRIBERS];
+  int unsigned       m_group    [NUM_SUBSCRIBERS];
   int unsigned       m_used;
   int unsigned       m_free;
   int unsigned       reason_seen[             16];
@@ -145,6 +150,19 @@ module tb_adm;
   int unsigned       expect_free[              $];
   int unsigned       outstanding[              $];
   logic        [3:0] got_reasons[              $];
+
+  function automatic bit listed(input int level, input int unsigned node);
+    for (int s = 0; s < CLOSED_SLOTS; s++)
+      if (closed_valid[level*CLOSED_SLOTS+s] &&
+          closed_index[(level*CLOSED_SLOTS+s)*ECC_ADDR_W+:ECC_ADDR_W] == node[ECC_ADDR_W-1:0])
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic set_listed(input int level, input int slot, input int unsigned node);
+    closed_valid[level*CLOSED_SLOTS+slot] = 1'b1;
+    closed_index[(level*CLOSED_SLOTS+slot)*ECC_ADDR_W+:ECC_ADDR_W] = node[ECC_ADDR_W-1:0];
+  endtask
 
   function automatic void model_reset();
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -156,6 +174,7 @@ module tb_adm;
       m_socc[s] = 0;
       m_smax[s] = NUM_DESCRIPTORS;
       m_prio[s] = 1'b0;
+      m_group[s] = 0;
     end
     m_used = 0;
     expect_out.delete();
@@ -182,6 +201,8 @@ module tb_adm;
     else if (len > cfg_max_len) result.reason = DROP_OVERSIZE;
     else if (color == 3) result.reason = DROP_COLOR;
     else if (!m_qen[queue]) result.reason = DROP_QUEUE_DISABLED;
+    else if (listed(0, queue) || listed(1, sub) || listed(2, m_group[sub]))
+      result.reason = DROP_CLOSED;
     else if (m_qocc[queue] >= m_qmax[queue]) result.reason = DROP_QUEUE_STATIC;
     else if (m_qocc[queue] >= (free_count >> shift)) result.reason = DROP_QUEUE_DYNAMIC;
     else if (m_socc[sub] >= m_smax[sub]) result.reason = DROP_SUB_STATIC;
@@ -413,10 +434,11 @@ module tb_adm;
     word                          = '0;
     word[TE_PRIO_EN_BIT]          = prio;
     word[TE_SSTATIC_LSB+:COUNT_W] = limit[COUNT_W-1:0];
-    word[TE_GROUP_LSB+:9]         = 9'h1FF;  // not ours, must be ignored
+    word[TE_GROUP_LSB+:9]         = 9'(sub % 3);  // kept for the closed-group check
     table_access(1'b1, TBL_SUB_CFG, sub, word, unused);
-    m_smax[sub] = limit;
-    m_prio[sub] = prio;
+    m_smax[sub]  = limit;
+    m_prio[sub]  = prio;
+    m_group[sub] = sub % 3;
   endtask
 
   task automatic check_tables(input int unsigned queue);
@@ -490,7 +512,7 @@ module tb_adm;
   // ==========================================================================
   task automatic directed();
     logic [3:0] want[$];
-    int unsigned q0, q1, q2, sub, base;
+    int unsigned q0, q1, q2, qx, sub, gsub, base;
     base = (NUM_SUBSCRIBERS / 2) * QUEUES_PER_SUBSCRIBER;
     q0   = base;
     q1   = base + QUEUES_PER_SUBSCRIBER - 1;
@@ -522,6 +544,29 @@ module tb_adm;
       want.push_back(DROP_INVALID_QUEUE);
     end
     expect_sequence(want, "header");
+    release_all();
+
+    // Queues of a listed queue, subscriber or group, and the lists cleared.
+    // The listed group is not the group of q0's subscriber.
+    gsub = (m_group[sub] == (sub + 8) % 3) ? sub + 9 : sub + 8;
+    qx   = (sub + 2) * QUEUES_PER_SUBSCRIBER;
+    sub_cfg(gsub, 1'b0, NUM_DESCRIPTORS);
+    set_listed(0, 3, qx);
+    set_listed(1, 0, sub + 1);
+    set_listed(2, 7, m_group[gsub]);
+    set_listed(2, 2, m_group[sub]);
+    closed_valid[2*CLOSED_SLOTS+2] = 1'b0;
+    beats.push_back(beat(qx, 100, COLOR_GREEN));
+    beats.push_back(beat(q2, 100, COLOR_GREEN));
+    beats.push_back(beat(gsub * QUEUES_PER_SUBSCRIBER, 100, COLOR_GREEN));
+    beats.push_back(beat(q0, 100, COLOR_GREEN));
+    beats.push_back(beat(qx, 0, COLOR_GREEN));
+    expect_sequence('{DROP_CLOSED, DROP_CLOSED, DROP_CLOSED, DROP_NONE, DROP_ZERO_LENGTH},
+                    "closed");
+    closed_valid = '0;
+    beats.push_back(beat(qx, 100, COLOR_GREEN));
+    beats.push_back(beat(gsub * QUEUES_PER_SUBSCRIBER, 100, COLOR_GREEN));
+    expect_sequence('{DROP_NONE, DROP_NONE}, "opened");
     release_all();
 
     // Disabled queue, then enabled again

@@ -14,6 +14,8 @@ dv/checkers/etm_tok_chk.sv
 dv/checkers/etm_whl_chk.sv
 dv/checkers/etm_cfg_chk.sv
 dv/checkers/etm_cfg_shadow_chk.sv
+dv/checkers/etm_cfg_closed_chk.sv
+dv/checkers/etm_depth_scrub_chk.sv
 dv/model/etm_model.c
 dv/model/etm_disc.c
 dv/common/etm_ecc_ref_pkg.sv
