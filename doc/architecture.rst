@@ -63,7 +63,7 @@ Unit   Name                        Function
 =====  ==========================  ===================================================
 adm    Admission                   Checks, limits, color-aware drop, free return,
                                    drop events, per-queue and per-subscriber
-                                   occupancy, pool accounting
+                                   occupancy, pool accounting, closed nodes
 dsc    Descriptor store            Data RAM, free-list index FIFO, link RAM in a fetch
                                    copy and a refill copy, refill chains
 qtb    Queue table                 Head, tail and depth of every queue, descriptor
@@ -80,7 +80,7 @@ whl    Timing wheel                One instance per level, fine and coarse wheel
                                    peak and committed wake-ups
 cfg    Configuration               AXI4-Lite registers, time base, table access,
                                    reciprocal, shadow tables and commits, drop
-                                   events, interrupt
+                                   events, interrupt, closed-node lists
 sts    Statistics                  Sent and dropped packet and byte counters per
                                    queue and subscriber, read-and-clear
 =====  ==========================  ===================================================
@@ -272,6 +272,10 @@ Buckets         committed, peak, timestamp (read only)       tok
 Counters        sent and dropped packets and bytes (read     sts
                 only, optional clear)
 ==============  ===========================================  ===============
+
+Admission also keeps a copy of each subscriber's group, written with the
+subscriber entry and not returned by a read, to check the group against the
+closed list (section 14.4).
 
 A counter read carries ``cfg_tbl_clear``, the clear option of the command.
 Counter tables go to the statistics unit alone. Shadow tables stay inside

@@ -583,8 +583,8 @@ module etm_adm (
                                      {{FREE_CNT_W{1'b0}}, d_valid_q && d_admit_q} +
                                      {{FREE_CNT_W{1'b0}}, w_valid_q};
 
-  // Scrub gap of the queue table: no handshake in the three cycles after the
-  // last one, so that the depth RAM sees a phase without an enqueue.
+  // When the queue table asks for a scrub gap, no handshake follows the last
+  // one for three cycles, so the depth RAM sees a phase without an enqueue.
   reg [1:0] quiet_q;
   reg scrub_gap_q;
   wire scrub_gap = (qtb_adm_hold || scrub_gap_q) && (quiet_q != QUIET_DONE);
