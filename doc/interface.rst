@@ -1286,8 +1286,9 @@ The scrubber of a table reads one word in every cycle in which the table has
 no normal read, walking the addresses in order, and corrects a single-bit
 error in place. An uncorrectable word is counted each time a pass finds it
 and is left as it is. The worst-case pass times at the default build are
-given below for line rate with 64-byte packets (148.8 million per second)
-and port rates summing to at most 100 Gb/s. The store tables and the head
+given below and hold at any load. Only the depth table's pass is shorter at
+line rate, with 64-byte packets (148.8 million per second) and port rates
+summing to at most 100 Gb/s. The store tables and the head
 and tail tables are read in at most one cycle of each two-cycle slot. The
 refill chains read DSC_REFILL_LINK in one fixed cycle of each slot, and its
 scrubber reads only in the other cycle, so its pass takes two cycles an entry
@@ -1297,9 +1298,9 @@ by every admitted enqueue and every decision. Its scrubber reads at least
 once in every 4,096 cycles at any load, because an enqueue gap is made for
 it (section 3.2), and a corrected word is written back within 4,097 cycles
 of its read. A pass of the depth table therefore takes at most 4,096 cycles
-an entry, 268,435,456 cycles (671 ms) at the default build. Its line-rate
-figure below is the pool filling at one enqueue per slot while the ports
-dequeue at line rate.
+an entry. At line rate its worst case is the pool filling at one enqueue per
+slot while the ports dequeue at line rate, which takes 512,100 cycles
+(1.28 ms).
 
 The token tables are scrubbed by the refresh sweep of their lane, which
 reads the bucket state and configuration of one node at least once in 20
@@ -1317,7 +1318,7 @@ DSC_FETCH_LINK   131,072         328 us
 DSC_REFILL_LINK  131,072         328 us
 QTB_HEAD         131,072         328 us
 QTB_TAIL         131,072         328 us
-QTB_DEPTH        512,100         1.28 ms
+QTB_DEPTH        268,435,456     671 ms
 TOK_Q_STATE      1,310,720       3.28 ms
 TOK_Q_CFG        1,310,720       3.28 ms
 TOK_S_STATE      327,680         819 us
