@@ -123,6 +123,10 @@
                                                         what, expected[i], level));
   endtask
 
+  // A node is listed within eight cycles of the read that finds its error
+  // (Electra-TM Interface Specification, section 4).
+  localparam int CLOSED_LIST_LAG = 8;
+
   // Two queues closed in one table and a group closed in another, found by
   // the sweep on idle nodes. Both queues are read back, and while decisions
   // are stopped every descriptor offered to a queue of a closed node is
@@ -138,6 +142,8 @@
     int           offered = 20;
     int           used;
     int           value;
+    longint       found_at = -1;
+    longint       listed_at = -1;
     logic [127:0] entry;
 
     start();
@@ -145,10 +151,22 @@
     set_sub(sub_g, group_g);
     expect_listed(LVL_QUEUE, '{}, "after reset");
 
+    fork
+      begin
+        while (!dut.u_tok.u_queue_lane.cfg_rd_uncorr) @(posedge clk);
+        found_at = now();
+        while (dut.cfg_closed_valid[CLOSED_SLOTS-1:0] == '0) @(posedge clk);
+        listed_at = now();
+      end
+    join_none
     plant(tok_table(LVL_QUEUE, 1), queue_a, 2);
     plant(tok_table(LVL_QUEUE, 1), queue_b, 2);
     plant(tok_table(LVL_GROUP, 1), group_g, 2);
     settle_tables(ECC_TBL_TOK_QCFG, ECC_TBL_TOK_GCFG);
+    expect_true(found_at >= 0 && listed_at >= 0 && listed_at - found_at <= CLOSED_LIST_LAG,
+                $sformatf("first closed queue found at %0d and listed at %0d", found_at, listed_at));
+    if (found_at >= 0 && listed_at >= 0)
+      figure("closed_list_lag", real'(listed_at - found_at), "cycles", real'(CLOSED_LIST_LAG), 1'b0);
     expect_listed(LVL_QUEUE, '{queue_a, queue_b}, "two closed queues");
     expect_listed(LVL_SUB, '{}, "no closed subscriber");
     expect_listed(LVL_GROUP, '{group_g}, "closed group");
