@@ -1222,18 +1222,22 @@ each table leaves one read per slot free at line rate, except the queue
 depth RAM, which is read by enqueues and dequeues in both phases.
 
 The queue table counts the cycles in which the depth RAM has an owner read.
-After 4,090 such cycles in a row it pulses ``qtb_adm_hold`` and restarts the
+After 65,530 such cycles in a row it pulses ``qtb_adm_hold`` and restarts the
 count. Admission then holds enqueue TREADY low until three cycles have
 passed without a handshake, so two handshakes around the pulse are at least
 four cycles apart. An admitted enqueue reaches the depth RAM three or four
 cycles after its handshake, so the phase 0 cycle after the last one before
 the gap has no read, at most six cycles after the pulse, and the scrubber
-reads at least once in 4,096 cycles. The cycle after a read-free cycle has
+reads at least once in 65,536 cycles. The cycle after a read-free cycle has
 no owner write, because every depth write follows its read by one cycle, so
 a waiting correction is written by the next such cycle at the latest. The
-gap costs one handshake in 2,048 slots while an admitted enqueue and a
+gap costs one handshake in 32,768 slots while an admitted enqueue and a
 decision fill every slot, which line rate reaches only with packets of 42
-bytes or less, and nothing at any lower load.
+bytes or less, and nothing at any lower load. A gap every 4,096 cycles was
+tried first. Under that load it left the wake-up activation of a parked
+subscriber unserved from one gap to the next in
+top_dr04_shaped_alone_in_group, which lost 31% of its shaped rate, so the
+gap is kept rare.
 
 The token lanes have no spare read, since a lane issues an operation in every
 cycle. The refresh sweep reads the state and configuration of every node in

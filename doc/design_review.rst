@@ -245,7 +245,7 @@ The shadow tables, the statistics unit and the extended memory protection were r
    * - DR-36
      - Under one enqueue and one decision in every slot, as with 40-byte descriptors at line rate, the queue depth RAM has no free read, so its scrubber makes no progress.
      - Medium
-     - After 4,090 cycles with a depth read in each, the queue table asks admission for one enqueue gap of four cycles, so the scrubber reads at least once in 4,096 cycles and the write-back takes the cycle after such a read. The pass time (268,435,456 cycles at the default build) is stated in the Interface Specification, section 11.2.
+     - After 65,530 cycles with a depth read in each, the queue table asks admission for one enqueue gap of four cycles, so the scrubber reads at least once in 65,536 cycles and the write-back takes the cycle after such a read. The pass time (4,294,967,296 cycles at the default build) is stated in the Interface Specification, section 11.2.
      - top_ecc_depth_full_load
    * - DR-37
      - A second node closed by an uncorrectable configuration word in one table cannot be identified from the registers, and a closed node's queues keep taking pool descriptors.

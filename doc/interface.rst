@@ -83,11 +83,11 @@ uncorrectable error (section 11.4).
 
 The block accepts at most one descriptor every two cycles. TREADY is low
 while the block is in reset or initializing, in the fatal state (section
-11.6), and while the free-return FIFO cannot take another drop. After 4,090
+11.6), and while the free-return FIFO cannot take another drop. After 65,530
 cycles in which admitted descriptors and decisions have filled every slot,
 TREADY is also held low until three cycles have passed without a handshake,
 so that the depth table is scrubbed (section 11.2). This costs at most one
-handshake in 2,048 slots, and line rate reaches that load only with packets
+handshake in 32,768 slots, and line rate reaches that load only with packets
 of 42 bytes or less. Every accepted descriptor is either admitted into
 its queue or dropped (section 4).
 
@@ -1295,9 +1295,9 @@ scrubber reads only in the other cycle, so its pass takes two cycles an entry
 at any load. The free list can be read on up to four cycles in a row to fill
 its prefetch FIFO, which adds 8 cycles to its pass. The depth table is read
 by every admitted enqueue and every decision. Its scrubber reads at least
-once in every 4,096 cycles at any load, because an enqueue gap is made for
-it (section 3.2), and a corrected word is written back within 4,097 cycles
-of its read. A pass of the depth table therefore takes at most 4,096 cycles
+once in every 65,536 cycles at any load, because an enqueue gap is made for
+it (section 3.2), and a corrected word is written back within 65,537 cycles
+of its read. A pass of the depth table therefore takes at most 65,536 cycles
 an entry. At line rate its worst case is the pool filling at one enqueue per
 slot while the ports dequeue at line rate, which takes 512,100 cycles
 (1.28 ms).
@@ -1318,7 +1318,7 @@ DSC_FETCH_LINK   131,072         328 us
 DSC_REFILL_LINK  131,072         328 us
 QTB_HEAD         131,072         328 us
 QTB_TAIL         131,072         328 us
-QTB_DEPTH        268,435,456     671 ms
+QTB_DEPTH        4,294,967,296   10.7 s
 TOK_Q_STATE      1,310,720       3.28 ms
 TOK_Q_CFG        1,310,720       3.28 ms
 TOK_S_STATE      327,680         819 us

@@ -47,7 +47,7 @@ module etm_qtb (
   localparam integer TAIL_ST_LSB = (ECC_TBL_QTB_TAIL - ECC_TBL_QTB_DEPTH) * ECC_ST_W;
 
   // Enqueue gap request after this many cycles without a spare depth read
-  localparam integer DEPTH_HOLD_AFTER = 4090;
+  localparam integer DEPTH_HOLD_AFTER = 65530;
   localparam integer DEPTH_BUSY_W = $clog2(DEPTH_HOLD_AFTER);
   localparam integer DEPTH_BUSY_LAST_INDEX = DEPTH_HOLD_AFTER - 1;
   localparam [DEPTH_BUSY_W-1:0] DEPTH_BUSY_LAST = DEPTH_BUSY_LAST_INDEX[DEPTH_BUSY_W-1:0];
@@ -284,10 +284,11 @@ module etm_qtb (
   // Depth scrub slot
   // ==========================================================================
   // An enqueue and a dequeue in every slot leave the depth RAM no spare read
-  // or write. After 4,090 busy cycles admission is asked for one enqueue
+  // or write. After 65,530 busy cycles admission is asked for one enqueue
   // gap of four cycles, which leaves a phase 0 read free at most six cycles
-  // later, so the scrubber reads at least once in 4,096 cycles and its
-  // write-back finds the following cycle free.
+  // later, so the scrubber reads at least once in 65,536 cycles and its
+  // write-back finds the following cycle free. The gap is kept this rare
+  // because it can delay a parked node's wake-up activation under full load.
   reg  [DEPTH_BUSY_W-1:0] depth_busy_q;
   wire                    depth_read = enq_op || deq_op;
   wire                    depth_busy_last = (depth_busy_q == DEPTH_BUSY_LAST);

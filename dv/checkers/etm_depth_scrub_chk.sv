@@ -3,7 +3,7 @@
 // ============================================================================
 
 module etm_depth_scrub_chk #(
-    parameter int GAP = 4096
+    parameter int GAP = 65536
 ) (
     input wire clk,
     input wire rst_n,

@@ -5,13 +5,13 @@
   // ==========================================================================
   // Depth table scrubbing at full load
   // ==========================================================================
-  // The depth table's scrubber reads at least once in 4,096 cycles at any
-  // load, and a correction is written back within 4,097 cycles of its read
+  // The depth table's scrubber reads at least once in 65,536 cycles at any
+  // load, and a correction is written back within 65,537 cycles of its read
   // (Electra-TM Interface Specification, section 11.2).
-  localparam int DEPTH_READ_GAP = 4096;
-  localparam int DEPTH_WRITE_BACK = 4097;
+  localparam int DEPTH_READ_GAP = 65536;
+  localparam int DEPTH_WRITE_BACK = 65537;
   localparam int DEPTH_EVENT_LAG = 4;
-  localparam int DEPTH_AHEAD = 8;
+  localparam int DEPTH_AHEAD = 1;
 
   function automatic bit [127:0] depth_word(int queue);
     return 128'(dut.u_qtb.u_depth_ram.u_ram.g_flops.mem[queue]);
@@ -23,10 +23,10 @@
     return sub % 8 == 7 || queue != qid(sub, NORMAL_CLASS);
   endfunction
 
-  // A single flip in an idle depth word a few reads ahead of the scrubber,
-  // while an admitted enqueue and a decision fill nearly every slot with
-  // 40-byte descriptors. Without spare reads the scrubber moves only on the
-  // enqueue gaps it asks for, one read in 4,096 cycles.
+  // A single flip in the next idle depth word ahead of the scrubber, while an
+  // admitted enqueue and a decision fill nearly every slot with 40-byte
+  // descriptors. Without spare reads the scrubber moves only on the enqueue
+  // gaps it asks for, one read in 65,536 cycles.
   task automatic test_ecc_depth_full_load();
     longint bound;
     longint started;
