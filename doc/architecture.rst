@@ -63,7 +63,7 @@ Unit   Name                        Function
 =====  ==========================  ===================================================
 adm    Admission                   Checks, limits, color-aware drop, free return,
                                    drop events, per-queue and per-subscriber
-                                   occupancy, pool accounting
+                                   occupancy, pool accounting, closed nodes
 dsc    Descriptor store            Data RAM, free-list index FIFO, link RAM in a fetch
                                    copy and a refill copy, refill chains
 qtb    Queue table                 Head, tail and depth of every queue, descriptor
@@ -80,7 +80,7 @@ whl    Timing wheel                One instance per level, fine and coarse wheel
                                    peak and committed wake-ups
 cfg    Configuration               AXI4-Lite registers, time base, table access,
                                    reciprocal, shadow tables and commits, drop
-                                   events, interrupt
+                                   events, interrupt, closed-node lists
 sts    Statistics                  Sent and dropped packet and byte counters per
                                    queue and subscriber, read-and-clear
 =====  ==========================  ===================================================
@@ -273,6 +273,10 @@ Buckets         committed, peak, timestamp (read only)       tok
 Counters        sent and dropped packets and bytes (read     sts
                 only, optional clear)
 ==============  ===========================================  ===============
+
+Admission also keeps a copy of each subscriber's group, written with the
+subscriber entry and not returned by a read, to check the group against the
+closed list (section 14.4).
 
 A counter read carries ``cfg_tbl_clear``, the clear option of the command.
 Counter tables go to the statistics unit alone. Shadow tables stay inside
@@ -1133,6 +1137,9 @@ dsc data                    fetch, allocation          1       1
 dsc free-list FIFO          allocation, release        1       1
 dsc link fetch copy         fetch, link                1       1
 dsc link refill copy        refill chain, link         1       1
+qtb depth                   enqueue, dequeue           2       2
+qtb head                    dequeue                    1       2
+qtb tail                    enqueue                    1       1
 sch cache append            pipeline (2)               2       2
 sch cache append copy       pick, pipeline (2)         1       2
 sch cache read pointer      pipeline (2), pick         2       1
@@ -1194,8 +1201,10 @@ operation or a refresh, and each reads the bucket state and the
 configuration of its node. The bucket state is written by a release and, in
 the other cycle of the slot, by a configuration write or by a refresh that
 refills a node untouched for 2^30 cycles. The unprotected scheduler RAMs
-use the second read where it is listed. Section 14.2 gives how the protected tables
-without a spare read are scrubbed.
+use the second read where it is listed. The queue depth RAM is read and
+written by an enqueue and by a dequeue in every slot when both arrive at
+their highest rate. Section 14.2 gives how the protected tables without a
+spare read are scrubbed.
 A shadow RAM sees table commands alone, and its scrubber takes the free
 reads.
 
@@ -1317,6 +1326,24 @@ owners hold the enable high, because an owner read always takes the port and
 each table leaves one read per slot free at line rate, except the queue
 depth RAM, which is read by enqueues and dequeues in both phases.
 
+The queue table counts the cycles in which the depth RAM has an owner read.
+After 65,530 such cycles in a row it pulses ``qtb_adm_hold`` and restarts the
+count. Admission then holds enqueue TREADY low until three cycles have
+passed without a handshake, so two handshakes around the pulse are at least
+four cycles apart. An admitted enqueue reaches the depth RAM three or four
+cycles after its handshake, so the phase 0 cycle after the last one before
+the gap has no read, at most six cycles after the pulse, and the scrubber
+reads at least once in 65,536 cycles. The cycle after a read-free cycle has
+no owner write, because every depth write follows its read by one cycle, so
+a waiting correction is written by the next such cycle at the latest. The
+gap costs one handshake in 32,768 slots while an admitted enqueue and a
+decision fill every slot, which line rate reaches only with packets of 42
+bytes or less, and nothing at any lower load. A gap every 4,096 cycles was
+tried first. Under that load it left the wake-up activation of a parked
+subscriber unserved from one gap to the next in
+top_dr04_shaped_alone_in_group, which lost 31% of its shaped rate, so the
+gap is kept rare.
+
 The token lanes have no spare read, since a lane issues an operation in every
 cycle. The refresh sweep reads the state and configuration of every node in
 turn and is the scrubber of both RAMs, so the wrappers' own scrubbers are
@@ -1421,6 +1448,26 @@ the usual rule of section 6 with the closed codes as the old ones.
 Both replacements are written back, so the error is counted once. A
 configuration error closes every node below it, so a group error stops its
 subscribers.
+
+The token engine reports its errors only through the status bus of each
+table, which holds the first captured address. The configuration unit
+therefore clears the capture of tables 8, 10 and 12 in every cycle in which
+the bus shows one, so each error appears on the bus once, one cycle after it
+is found, with its node. The unit keeps the counters and captured address of
+these tables itself from that stream (``etm_ecc_err`` in ``etm_cfg``), and
+every uncorrectable error among them is a closing. ``etm_cfg_closed`` holds
+eight slots per level. A closing takes the lowest free slot unless its node
+is listed already, and a full list counts the closing in LOST. A table write
+of the node's configuration that completes with OK, or a commit of the node,
+frees its slot when the sequencer finishes. A closing and an opening of one
+node in one cycle leave it listed, which is the safe side.
+
+The 24 slots go to admission as ``cfg_closed_valid`` and
+``cfg_closed_index``. Admission compares the queue and the subscriber of an
+enqueue with their lists in the cycle after the handshake, and the group,
+which its subscriber entry now holds (written with the subscriber table),
+once that entry has been read. A hit drops the descriptor with reason
+CLOSED, so a closed node's queues take no descriptor from the pool.
 
 The append word holds the cache-tail pointer, so an error in it is fatal.
 The flag arrives with the read data, and an operation whose word is

@@ -245,13 +245,13 @@ The shadow tables, the statistics unit and the extended memory protection were r
    * - DR-36
      - Under one enqueue and one decision in every slot, as with 40-byte descriptors at line rate, the queue depth RAM has no free read, so its scrubber makes no progress.
      - Medium
-     - Not fixed. Listed in the known issues of the Electra-TM Verification Plan.
-     - None yet
+     - After 65,530 cycles with a depth read in each, the queue table asks admission for one enqueue gap of four cycles, so the scrubber reads at least once in 65,536 cycles and the write-back takes the cycle after such a read. The pass time (4,294,967,296 cycles at the default build) is stated in the Interface Specification, section 11.2.
+     - top_ecc_depth_full_load
    * - DR-37
      - A second node closed by an uncorrectable configuration word in one table cannot be identified from the registers, and a closed node's queues keep taking pool descriptors.
      - Medium
-     - Not fixed. Listed in the known issues of the Electra-TM Verification Plan.
-     - None yet
+     - Every closed node is listed, eight per level, in CLOSED_COUNT and CLOSED_NODE, and admission drops the descriptors of a listed queue, subscriber or group with the new reason CLOSED until the node's configuration is written or committed (Interface Specification, sections 4 and 11.5). A closing that finds its list full is counted in LOST.
+     - cfg_closed, top_ecc_closed_nodes, top_ecc_closed_idle
    * - DR-38
      - An uncorrectable bucket word of a parked node was replaced by empty buckets, which gave back its debt. At 1 Gb/s with a 2,048-byte burst and jumbo frames, 27,648 bytes left in 46,040 cycles against a bound of 25,652.
      - High

@@ -83,7 +83,12 @@ uncorrectable error (section 11.4).
 
 The block accepts at most one descriptor every two cycles. TREADY is low
 while the block is in reset or initializing, in the fatal state (section
-11.6), and while the free-return FIFO cannot take another drop. Every accepted descriptor is either admitted into
+11.6), and while the free-return FIFO cannot take another drop. After 65,530
+cycles in which admitted descriptors and decisions have filled every slot,
+TREADY is also held low until three cycles have passed without a handshake,
+so that the depth table is scrubbed (section 11.2). This costs at most one
+handshake in 32,768 slots, and line rate reaches that load only with packets
+of 42 bytes or less. Every accepted descriptor is either admitted into
 its queue or dropped (section 4).
 
 3.3 Dequeue
@@ -118,6 +123,8 @@ Reason  Name              Drop condition
 3       OVERSIZE          LENGTH above MAX_LEN
 4       COLOR             COLOR is 3
 5       QUEUE_DISABLED    The queue's enable bit is 0
+11      CLOSED            The queue, its subscriber or its group is listed
+                          as closed (section 11.5)
 6       QUEUE_STATIC      Queue occupancy at or above its static maximum
 7       QUEUE_DYNAMIC     Queue occupancy at or above FREE >> SHIFT(COLOR)
 8       SUB_STATIC        Subscriber occupancy at or above its static maximum
@@ -137,6 +144,14 @@ least two cycles after the release's dequeue handshake. A released
 descriptor can be handed out again to an enqueue whose handshake is at least
 eight cycles after the release. Admission decides within three cycles of the
 enqueue handshake, and every decision counts for the next enqueue.
+
+A node enters the closed list of section 11.5 within eight cycles of the
+read that finds its error. An enqueue whose handshake is after that is
+dropped with reason CLOSED. An enqueue whose handshake is before the
+AXI4-Lite handshake of the TBL_CMD write that opens the node is dropped,
+and one whose handshake is after the write response is checked as usual.
+For a commit the same holds with the SHD_COMMIT handshake and the
+application of the commit.
 
 A drop sends the handle to the free-return stream, writes a drop event
 (queue, reason, color) to the event FIFO and, for reason 1, counts the drop
@@ -930,6 +945,11 @@ Address        Name            Access  Reset       Fields
 0x0204+8t      ECC_ADDR        RO      0           [15:0] address, [29:28]
                                                    level (table 15), [30]
                                                    uncorrectable, [31] valid
+0x0300         CLOSED_COUNT    RO/WC   0           [3:0] queues, [11:8]
+                                                   subscribers, [19:16] groups
+                                                   listed, [31:24] LOST,
+                                                   saturating
+0x0340+4n      CLOSED_NODE     RO      0           [15:0] node, [31] valid
 =============  ==============  ======  ==========  ===========================
 
 RO/WC registers are cleared by any write, which returns OKAY. In SHD_STATUS
@@ -945,6 +965,9 @@ or in flight. The port p registers are at 0x0100 plus 16 times p.
 STATUS.FATAL is 1 in the fatal state (section 11.6). The ECC registers of
 table t (section 11.1) are at 0x0200 plus 8 times t for t from 0 to 15, and
 a write to ECC_COUNT clears both counters and ECC_ADDR of that table.
+CLOSED_NODE n is slot n mod 8 of the closed list of level n / 8 (0 queue,
+1 subscriber, 2 group), for n from 0 to 23, and a write to CLOSED_COUNT
+clears LOST (section 11.5).
 
 7. Tables
 =========
@@ -1248,6 +1271,11 @@ The outcomes below hold where requests meet on one address or resource.
   counted and the written value is kept.
 * ECC_COUNT clear against a new error of that table. The new error is
   counted after the clear and, when the captured address is empty, captured.
+* A configuration error found in a node and a write or commit that opens
+  the same node, with the error reported in the cycle of the opening. The
+  node stays listed, so software writes it again.
+* An enqueue against the write that opens a closed node. The outcome
+  follows the handshake order given in section 4.
 
 11. Memory protection
 =====================
@@ -1312,15 +1340,21 @@ The scrubber of a table reads one word in every cycle in which the table has
 no normal read, walking the addresses in order, and corrects a single-bit
 error in place. An uncorrectable word is counted each time a pass finds it
 and is left as it is. The worst-case pass times at the default build are
-given below for line rate with 64-byte packets (148.8 million per second)
-and port rates summing to at most 100 Gb/s. The store tables and the head
+given below and hold at any load. Only the depth table's pass is shorter at
+line rate, with 64-byte packets (148.8 million per second) and port rates
+summing to at most 100 Gb/s. The store tables and the head
 and tail tables are read in at most one cycle of each two-cycle slot. The
 refill chains read DSC_REFILL_LINK in one fixed cycle of each slot, and its
 scrubber reads only in the other cycle, so its pass takes two cycles an entry
 at any load. The free list can be read on up to four cycles in a row to fill
-its prefetch FIFO, which adds 8 cycles to its pass. The depth table is read by every admitted enqueue and every decision, and its
-worst case is the pool filling at one enqueue per slot while the ports
-dequeue at line rate.
+its prefetch FIFO, which adds 8 cycles to its pass. The depth table is read
+by every admitted enqueue and every decision. Its scrubber reads at least
+once in every 65,536 cycles at any load, because an enqueue gap is made for
+it (section 3.2), and a corrected word is written back within 65,537 cycles
+of its read. A pass of the depth table therefore takes at most 65,536 cycles
+an entry. At line rate its worst case is the pool filling at one enqueue per
+slot while the ports dequeue at line rate, which takes 512,100 cycles
+(1.28 ms).
 
 The token tables are scrubbed by the refresh sweep of their lane, which
 reads the bucket state and configuration of one node at least once in 20
@@ -1338,7 +1372,7 @@ DSC_FETCH_LINK   131,072         328 us
 DSC_REFILL_LINK  131,072         328 us
 QTB_HEAD         131,072         328 us
 QTB_TAIL         131,072         328 us
-QTB_DEPTH        512,100         1.28 ms
+QTB_DEPTH        4,294,967,296   10.7 s
 TOK_Q_STATE      1,310,720       3.28 ms
 TOK_Q_CFG        1,310,720       3.28 ms
 TOK_S_STATE      327,680         819 us
@@ -1350,9 +1384,7 @@ SCH_APPEND_COPY  32,768          81.9 us
 ===============  ==============  ==========
 
 With no traffic a pass takes as many cycles as the table has entries, except
-on DSC_REFILL_LINK. An admitted enqueue and a decision on every slot, which
-is above line rate, leave the depth table no free read, and its scrubber
-waits until the load drops. The SCH_APPEND figure applies only while one
+on DSC_REFILL_LINK. The SCH_APPEND figure applies only while one
 class of queues carries a notice or a refill answer in every cycle. With the
 load spread over the classes, a pass takes about two cycles an entry.
 
@@ -1418,6 +1450,22 @@ ECC_COUNT, captured in ECC_ADDR with the node number and raises
 INT_STATUS.ECC_UNCORR. They are not fatal and do not change the ports,
 except that the node's traffic waits as described. Software restores a
 closed node from its own copy of the configuration.
+
+Every node closed in this way is entered in the closed list of its level,
+which holds eight nodes and is read in CLOSED_NODE. A node takes the lowest
+free slot and is listed once, however often it closes. CLOSED_COUNT gives
+the number of nodes listed at each level. A closing that finds its list
+full is counted in LOST and is not listed, and admission does not refuse
+its descriptors. While a node is listed, admission drops every descriptor
+of its queues with reason CLOSED (section 4), so a closed node takes no
+descriptor from the pool. A write of the node's configuration table entry
+(table 0, 1 or 2) that completes with OK, or a commit of the node, takes the
+node off the list, and it is listed again if it closes again. A refused
+write leaves it listed.
+
+The counters and captured address of tables 8, 10 and 12 are kept by the
+configuration unit from the errors as they are reported, and follow an
+error one cycle later than those of the other tables.
 
 11.6 Pointer errors and the fatal state
 ---------------------------------------

@@ -190,6 +190,13 @@ M66    etm_ecc_ram.v        Repeated correction matched on      ecc_ram_owner   
                             another address
 =====  ===================  ==================================  ===================  ========
 
+The rows drawn for the closed-node lists (M72 to M75, killed by cfg_closed),
+for admission (M76 and M79) and for the queue table (M77 and M78) are killed.
+M76 changes a generate condition that is true at four queues per
+subscriber, so only enq_adm_directed_q1 kills it. One more row drawn there left the table because
+it does not build: its extra pass of the closed-list loop selects past the
+end of the list vectors, which slang rejects.
+
 In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
 spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a
@@ -416,9 +423,26 @@ lane's own reads: lowest bucket, peak bound over
 every window, next release after the stated
 refill
 Double flip in the configuration word of an idle    top_ecc_closed_idle
-subscriber with a full bucket, found by the sweep:
-picks on the old headroom until the next release,
-none after it, restore by a table write
+subscriber with a full bucket and descriptors
+stored while decisions are stopped, found by the
+sweep: picks on the old headroom until the next
+release, none after it, restore by a table write
+Closed-node lists: closings of every level, a       cfg_closed
+repeat, three in one cycle, a full list with LOST
+and its clear, opening by a table write, a closing
+again, lists at the admission outputs
+Two queues closed in one table and a group in       top_ecc_closed_nodes
+another, both queues read back, every descriptor
+of their queues dropped with reason CLOSED while
+decisions are stopped, pool occupancy and drop
+counters against the model, a queue opened by its
+write
+Single flip in the next idle depth word ahead of    top_ecc_depth_full_load
+the scrubber while 40-byte descriptors are
+enqueued and dequeued in nearly every slot: found
+within 65,536 cycles a read and written back
+within 65,537 cycles more, with the admitted and
+dequeued load checked above 0.95 per slot
 ==================================================  ==========================================
 
 5. Targets
@@ -634,23 +658,16 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     test has waited one stated pass, and a double flip in an
                                     append table only as a floor, since the scrubber finds it
                                     again on every pass.
-Pick after a bad append copy        The pick still starts a refill chain from an
-                                    uncorrectable copy of the append word, with a cache-tail
-                                    and an uncached count that are not the queue's. Its
-                                    request reaches the store after the fatal stop, where the
-                                    top level holds it back (top_ecc_cache_tail_fatal), but
-                                    the cache does not drop it itself as it does for a bad
-                                    append word.
-Depth table scrubbing               The queue depth RAM is read by enqueues and decisions in
-                                    both phases of a slot, so its scrubber gets no read while
-                                    both fill every slot. This happens at line rate with
-                                    40-byte descriptors, one enqueue and one decision in every
-                                    slot (design review finding DR-36), and in
-                                    enq_qd_scrub_linerate_q4. The pass time is then unbounded.
-Closed nodes                        Only the first node closed by an uncorrectable
-                                    configuration word in a table is captured in ECC_ADDR,
-                                    and admission keeps taking descriptors into the queues of
-                                    a closed node (design review finding DR-37).
+Depth scrub gap and wake-ups        At full load the enqueue gap made for the depth table's
+                                    scrubber can leave a parked subscriber's wake-up
+                                    activation unserved until the next gap. With a gap every
+                                    4,096 cycles top_dr04_shaped_alone_in_group lost 31% of
+                                    its shaped rate. The gap now comes once in 65,536 busy
+                                    cycles, which that test does not reach, so the depth
+                                    pass takes up to 10.7 s at the default build.
+Closed-node list capacity           A ninth node closed at one level is counted in LOST and
+                                    not listed, so admission keeps taking descriptors into
+                                    its queues until a slot is free and it closes again.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
                                     estimate at the default build meets 2.5 ns with 12 ps to
                                     spare in etm_dsc (data RAM read and decoder to the fetch
