@@ -35,6 +35,8 @@ rtl/etm_whl_chain.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
 rtl/etm_sch_ram.v
+rtl/etm_sch_port_select.v
+rtl/etm_sch_port_pointer.v
 rtl/etm_sch_port.v
 rtl/etm_sch_list.v
 rtl/etm_sch_cache.v

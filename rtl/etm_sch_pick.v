@@ -235,6 +235,40 @@ module etm_sch_pick (
     end
   endfunction
 
+  // Up to seven early operands reduced to two carry-save rows, {carry, sum}
+  function automatic [2*FAST_W-1:0] rows7(input [FAST_W-1:0] a, input [FAST_W-1:0] b,
+                                          input [FAST_W-1:0] c, input [FAST_W-1:0] d,
+                                          input [FAST_W-1:0] e, input [FAST_W-1:0] f,
+                                          input [FAST_W-1:0] g);
+    reg [FAST_W-1:0] s1, c1, s2, c2, s3, c3, s4, c4, s5, c5;
+    begin
+      s1    = a ^ b ^ c;
+      c1    = row_carry(a, b, c);
+      s2    = d ^ e ^ f;
+      c2    = row_carry(d, e, f);
+      s3    = s1 ^ c1 ^ s2;
+      c3    = row_carry(s1, c1, s2);
+      s4    = s3 ^ c3 ^ c2;
+      c4    = row_carry(s3, c3, c2);
+      s5    = s4 ^ c4 ^ g;
+      c5    = row_carry(s4, c4, g);
+      rows7 = {c5, s5};
+    end
+  endfunction
+
+  // Two early rows and the late length: one carry-save level and the prefix
+  // add, so the cache read passes no more than that
+  function automatic [FAST_W-1:0] add_late(input [2*FAST_W-1:0] rows, input [FAST_W-1:0] late);
+    reg [FAST_W-1:0] early_sum;
+    reg [FAST_W-1:0] early_carry;
+    begin
+      early_sum   = rows[FAST_W-1:0];
+      early_carry = rows[2*FAST_W-1:FAST_W];
+      add_late    = prefix_add(early_sum ^ early_carry ^ late,
+                               row_carry(early_sum, early_carry, late));
+    end
+  endfunction
+
   localparam [FAST_W-1:0] ZERO  = {FAST_W{1'b0}};
   localparam [FAST_W-1:0] ONE   = 1;
   localparam [FAST_W-1:0] THREE = 3;
@@ -439,17 +473,19 @@ module etm_sch_pick (
         end
       end
       len_x       = {{(FAST_W - LEN_W) {1'b0}}, q_len[k]};
-      debit_x     = sum8(len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO, ZERO);
+      debit_x     = add_late(rows7(adj_x, oh_x, ZERO, ZERO, ZERO, ZERO, ZERO), len_x);
       q_sat[k]    = debit_x[FAST_W-1];
       q_debit[k]  = q_sat[k] ? {DEBIT_W{1'b0}} : debit_x[DEBIT_W-1:0];
 
       // State after serving this class. Every sum takes the length and the
       // adjustment off in its own rows, and the floor of the debit at zero
       // then selects the result.
-      q_less_x    = sum8(q_def_a, q_def_b, ~len_x, ~adj_x, ~oh_x, THREE, ZERO, ZERO);
-      q_rot_x     = sum8(q_def_a, q_def_b, q_quant_hi, q_quant_lo, ~len_x, ~adj_x, ~oh_x, THREE);
-      s_less_x    = sum8(s_def_a, s_def_b, ~len_x, ~adj_x, ~oh_x, THREE, ZERO, ZERO);
-      s_rot_x     = sum8(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~len_x, ~adj_x, ~oh_x, THREE);
+      q_less_x    = add_late(rows7(q_def_a, q_def_b, ~adj_x, ~oh_x, THREE, ZERO, ZERO), ~len_x);
+      q_rot_x     = add_late(rows7(q_def_a, q_def_b, q_quant_hi, q_quant_lo, ~adj_x, ~oh_x, THREE),
+                             ~len_x);
+      s_less_x    = add_late(rows7(s_def_a, s_def_b, ~adj_x, ~oh_x, THREE, ZERO, ZERO), ~len_x);
+      s_rot_x     = add_late(rows7(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~adj_x, ~oh_x, THREE),
+                             ~len_x);
       q_def_skip[k] = q_skip_x[DEFICIT_W-1:0];
       q_def_after = q_sat[k] ? q_def[k] : q_less_x[DEFICIT_W-1:0];
       q_def_rot   = q_sat[k] ? q_skip_x[DEFICIT_W-1:0] : q_rot_x[DEFICIT_W-1:0];
@@ -461,16 +497,16 @@ module etm_sch_pick (
       s_def_next[k] = s_rotate[k] ? s_def_rot : s_def_after;
 
       // Flight sums
-      q_sum_x     = sum8(qsum_x, len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO);
-      s_sum_x     = sum8(ssum_x, len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO);
+      q_sum_x     = add_late(rows7(qsum_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO), len_x);
+      s_sum_x     = add_late(rows7(ssum_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO), len_x);
       q_sum_new   = q_sat[k] ? q_flight[SUM_W-1:0] : q_sum_x[SUM_W-1:0];
       s_sum_new   = q_sat[k] ? sflight_rd[SUM_W-1:0] : s_sum_x[SUM_W-1:0];
       q_flight_new[k] = {q_flight[FLIGHT_W-1-:8] + 8'd1, q_sum_new};
       s_flight_new[k] = {sflight_rd[FLIGHT_W-1-:8] + 8'd1, s_sum_new};
 
       // Margins after the debit
-      q_after_x      = sum8(qph_x, ~qsum_x, ~len_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO);
-      s_after_x      = sum8(sph_x, ~ssum_x, ~len_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO);
+      q_after_x      = add_late(rows7(qph_x, ~qsum_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO), ~len_x);
+      s_after_x      = add_late(rows7(sph_x, ~ssum_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO), ~len_x);
       q_after_neg[k] = q_sat[k] ? q_margin_x[FAST_W-1] : q_after_x[FAST_W-1];
       s_after_neg[k] = q_sat[k] ? s_neg : s_after_x[FAST_W-1];
     end

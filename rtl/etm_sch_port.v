@@ -84,7 +84,6 @@ module etm_sch_port (
   localparam integer MARGIN_W  = HR_W + 2;
   localparam integer MAX_DEBIT = MAX_LEN_LIMIT + 127 + 255;
   localparam integer GCOUNT_W  = 8;
-  localparam integer NFLIGHT_W = 20;
 
   // ==========================================================================
   // Group state
@@ -98,24 +97,9 @@ module etm_sch_port (
   reg signed [DEFICIT_W-1:0] group_deficit   [0:NUM_GROUPS-1];
   reg                        group_fresh     [0:NUM_GROUPS-1];
 
-  reg [CREDIT_W-1:0]  prio_credit  [0:NUM_PORTS-1];
-  reg [CREDIT_W-1:0]  norm_credit  [0:NUM_PORTS-1];
-  // The check's spend is registered and taken off in the next phase 0, and
-  // the port select of that phase 0 sees it through these flags.
-  reg                 prio_spend   [0:NUM_PORTS-1];
-  reg                 norm_spend   [0:NUM_PORTS-1];
-  reg [NUM_PORTS-1:0] prio_left;
-  reg [NUM_PORTS-1:0] norm_left;
-  // Round-robin pointers are kept as masks of the groups at or above them
-  reg [NUM_GROUPS-1:0]  rr_prio    [0:NUM_PORTS-1];
-  reg [NUM_GROUPS-1:0]  rr_commit  [0:NUM_PORTS-1];
-  reg [NUM_GROUPS-1:0]  drr_ptr    [0:NUM_PORTS-1];
-  reg [NUM_GROUPS-1:0]  port_member[0:NUM_PORTS-1];
-  reg [NUM_GROUPS-1:0]  margin_neg;
-  reg [1:0]           port_rr_prio;
-  reg [1:0]           port_rr_norm;
-  reg [NFLIGHT_W-1:0] norm_flight  [0:NUM_PORTS-1];
-  reg                 norm_open    [0:NUM_PORTS-1];
+  reg [NUM_PORTS*NUM_GROUPS-1:0] port_member;
+  reg [NUM_GROUPS-1:0]           margin_neg;
+  reg [NUM_GROUPS-1:0]           commit_neg;
 
   // ==========================================================================
   // Late debit, captured in phase 1 and applied in the next phase 0
@@ -148,20 +132,6 @@ module etm_sch_port (
     end
   end
 
-  // ==========================================================================
-  // Bands
-  // ==========================================================================
-  // In 1x100G mode every group belongs to port 0 whatever its port field.
-  // The margin signs and port members are flops, so the port select starts
-  // from registers.
-  reg [NUM_GROUPS-1:0] band_prio;
-  reg [NUM_GROUPS-1:0] band_commit;
-  reg [NUM_GROUPS-1:0] band_excess;
-  reg [NUM_GROUPS-1:0] on_port     [0:NUM_PORTS-1];
-  reg [NUM_GROUPS-1:0] alt_prio_bits;
-  reg [NUM_GROUPS-1:0] alt_commit_bits;
-  reg [NUM_GROUPS-1:0] alt_excess_bits;
-
   // Group of the last pick, left out of the alternate candidate
   reg [NUM_GROUPS-1:0] picked_mask;
 
@@ -169,273 +139,85 @@ module etm_sch_port (
   integer p;
 
   // The sign of the late group is held in one flop for the slot and laid
-  // over its flop here, to keep the end of the pick off the 512 sign flops.
+  // over its flop by the port select.
   reg                  late_neg_q;
   reg [NUM_GROUPS-1:0] late_mask_q;
-  wire [NUM_GROUPS-1:0] margin_neg_now = (margin_neg & ~late_mask_q) |
-                                         (late_mask_q & {NUM_GROUPS{late_neg_q}});
 
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      band_prio[g]   = !margin_neg_now[g] && list_ne_prio[g];
-      band_commit[g] = !margin_neg_now[g] && !group_commit[g][HR_W-1] &&
-                       (list_ne_commit[g] || list_ne_excess[g]);
-      band_excess[g] = !margin_neg_now[g] && group_commit[g][HR_W-1] &&
-                       (list_ne_commit[g] || list_ne_excess[g]);
-      alt_prio_bits[g]   = band_prio[g] && !picked_mask[g];
-      alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
-      alt_excess_bits[g] = band_excess[g] && !picked_mask[g];
-    end
-    on_port[0] = port_member[0] | {NUM_GROUPS{mode_q}};
-    for (p = 1; p < NUM_PORTS; p = p + 1) begin
-      on_port[p] = port_member[p] & {NUM_GROUPS{!mode_q}};
+      commit_neg[g] = group_commit[g][HR_W-1];
     end
   end
-
-  // ==========================================================================
-  // Round-robin helpers
-  // ==========================================================================
-  localparam integer BLOCK_W    = 16;
-  localparam integer NUM_BLOCKS = NUM_GROUPS / BLOCK_W;
-
-  // Lowest set bit of 512 in two levels of 16 and 32
-  function automatic [GROUP_IDX_W:0] first_set(input [NUM_GROUPS-1:0] req);
-    integer b;
-    integer i;
-    reg [NUM_BLOCKS-1:0] block_any;
-    reg [3:0]            block_first[0:NUM_BLOCKS-1];
-    reg [4:0]            block;
-    begin
-      for (b = 0; b < NUM_BLOCKS; b = b + 1) begin
-        block_any[b]   = |req[b*BLOCK_W+:BLOCK_W];
-        block_first[b] = 4'd0;
-        for (i = BLOCK_W - 1; i >= 0; i = i - 1) begin
-          if (req[b*BLOCK_W+i]) begin
-            block_first[b] = i[3:0];
-          end
-        end
-      end
-      block = 5'd0;
-      for (b = NUM_BLOCKS - 1; b >= 0; b = b - 1) begin
-        if (block_any[b]) begin
-          block = b[4:0];
-        end
-      end
-      first_set = {|block_any, block, block_first[block]};
-    end
-  endfunction
-
-  // First request in the pointer mask, else the first request
-  function automatic [GROUP_IDX_W:0] rr_pick(input [NUM_GROUPS-1:0] req,
-                                             input [NUM_GROUPS-1:0] mask);
-    reg [GROUP_IDX_W:0] hi;
-    reg [GROUP_IDX_W:0] lo;
-    begin
-      hi      = first_set(req & mask);
-      lo      = first_set(req);
-      rr_pick = hi[GROUP_IDX_W] ? hi : lo;
-    end
-  endfunction
-
-  // Pointer masks of the groups above a group, and from it on. A pointer
-  // past the last group wraps to 0, whose mask is full, and an empty mask
-  // picks the same group.
-  function automatic [NUM_GROUPS-1:0] groups_above(input [GROUP_IDX_W-1:0] group);
-    integer i;
-    begin
-      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
-        groups_above[i] = (i > group);
-      end
-    end
-  endfunction
-
-  function automatic [NUM_GROUPS-1:0] groups_from(input [GROUP_IDX_W-1:0] group);
-    integer i;
-    begin
-      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
-        groups_from[i] = (i >= group);
-      end
-    end
-  endfunction
-
-  function automatic [2:0] rr_port(input [3:0] req, input [1:0] ptr);
-    integer i;
-    reg [1:0] k;
-    reg found;
-    begin
-      found = 1'b0;
-      rr_port = 3'd0;
-      for (i = 0; i < 4; i = i + 1) begin
-        k = ptr + i[1:0];
-        if (!found && req[k]) begin
-          found = 1'b1;
-          rr_port = {1'b1, k};
-        end
-      end
-    end
-  endfunction
 
   // ==========================================================================
   // Port select (phase 0)
   // ==========================================================================
-  // Every port's group picks are made beside the port select, which then
-  // only chooses among them.
-  reg [3:0]             port_has_prio;
-  reg [3:0]             port_has_norm;
-  reg [2:0]             port_prio_pick;
-  reg [2:0]             port_norm_pick;
-  reg [NUM_GROUPS-1:0]  drr_ptr_now    [0:NUM_PORTS-1];
-  // The found bit of the priority and excess picks is implied by the port
-  // select, which saw the same band bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [GROUP_IDX_W:0]   port_prio_group  [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W:0]   port_excess_group[0:NUM_PORTS-1];
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [GROUP_IDX_W:0]   port_commit_group[0:NUM_PORTS-1];
+  wire [NUM_PORTS-1:0]            prio_left;
+  wire [NUM_PORTS-1:0]            norm_left;
+  wire [NUM_PORTS-1:0]            norm_open;
+  wire [1:0]                      port_rr_prio;
+  wire [1:0]                      port_rr_norm;
+  wire [NUM_PORTS*NUM_GROUPS-1:0] prio_pointer;
+  wire [NUM_PORTS*NUM_GROUPS-1:0] commit_pointer;
+  wire [NUM_PORTS*NUM_GROUPS-1:0] excess_pointer;
 
-  reg [3:0]             alt_has_prio;
-  reg [3:0]             alt_has_norm;
-  reg [2:0]             alt_prio_pick;
-  reg [2:0]             alt_norm_pick;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [GROUP_IDX_W:0]   alt_prio_group  [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W:0]   alt_excess_group[0:NUM_PORTS-1];
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [GROUP_IDX_W:0]   alt_commit_group[0:NUM_PORTS-1];
-
-  always @(*) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      prio_left[p]   = (prio_credit[p] != {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]});
-      norm_left[p]   = (norm_credit[p] != {{(CREDIT_W - 1) {1'b0}}, norm_spend[p]});
-      drr_ptr_now[p] = (late_q && late_q_rotate && late_q_port == p[1:0]) ?
-                       late_q_above : drr_ptr[p];
-      port_has_prio[p]     = |(band_prio & on_port[p]) && prio_left[p];
-      port_has_norm[p]     = |((band_commit | band_excess) & on_port[p]) &&
-                             norm_left[p] && norm_open[p];
-      port_prio_group[p]   = rr_pick(band_prio & on_port[p], rr_prio[p]);
-      port_commit_group[p] = rr_pick(band_commit & on_port[p], rr_commit[p]);
-      port_excess_group[p] = rr_pick(band_excess & on_port[p], drr_ptr_now[p]);
-      alt_has_prio[p]      = |(alt_prio_bits & on_port[p]) && prio_left[p];
-      alt_has_norm[p]      = |((alt_commit_bits | alt_excess_bits) & on_port[p]) &&
-                             norm_left[p] && norm_open[p];
-      alt_prio_group[p]    = rr_pick(alt_prio_bits & on_port[p], rr_prio[p]);
-      alt_commit_group[p]  = rr_pick(alt_commit_bits & on_port[p], rr_commit[p]);
-      alt_excess_group[p]  = rr_pick(alt_excess_bits & on_port[p], drr_ptr_now[p]);
-    end
-    if (mode_q) begin
-      port_has_prio[3:1] = 3'b000;
-      port_has_norm[3:1] = 3'b000;
-      alt_has_prio[3:1]  = 3'b000;
-      alt_has_norm[3:1]  = 3'b000;
-    end
-    port_prio_pick = rr_port(port_has_prio, port_rr_prio);
-    port_norm_pick = rr_port(port_has_norm, port_rr_norm);
-    alt_prio_pick  = rr_port(alt_has_prio, port_rr_prio);
-    alt_norm_pick  = rr_port(alt_has_norm, port_rr_norm);
-  end
-
-  wire       pick_any  = port_prio_pick[2] || port_norm_pick[2];
-  wire       pick_prio = port_prio_pick[2];
-  wire [1:0] pick_port = pick_prio ? port_prio_pick[1:0] : port_norm_pick[1:0];
-
-  wire       alt_any   = alt_prio_pick[2] || alt_norm_pick[2];
-  wire       alt_prio  = alt_prio_pick[2];
-  wire [1:0] alt_port  = alt_prio ? alt_prio_pick[1:0] : alt_norm_pick[1:0];
-
-  reg                   cand_valid;
-  reg [1:0]             cand_port;
-  reg                   cand_prio;
-  reg [1:0]             cand_band;
-  reg [GROUP_IDX_W-1:0] cand_group;
+  wire                   cand_valid;
+  wire [1:0]             cand_port;
+  wire                   cand_prio;
+  wire [1:0]             cand_band;
+  wire [GROUP_IDX_W-1:0] cand_group;
+  wire [NUM_GROUPS-1:0]  cand_hit;
+  wire [NUM_GROUPS-1:0]  cand_above;
+  wire                   alt_valid;
+  wire [1:0]             alt_cand_port;
+  wire                   alt_cand_prio;
+  wire [1:0]             alt_band;
+  wire [GROUP_IDX_W-1:0] alt_cand_group;
+  wire [NUM_GROUPS-1:0]  alt_hit;
+  wire [NUM_GROUPS-1:0]  alt_above;
 
   assign next_group = cand_group;
+  assign alt_group  = alt_cand_group;
 
-  // The alternate is the candidate of the same select with the group of the
-  // last pick left out. It differs from the candidate only when the candidate
-  // is that group, whose list edit may empty it during the check.
-  reg                   alt_valid;
-  reg [1:0]             alt_cand_port;
-  reg                   alt_cand_prio;
-  reg [1:0]             alt_band;
-  reg [GROUP_IDX_W-1:0] alt_cand_group;
-
-  assign alt_group = alt_cand_group;
-
-  wire [GROUP_IDX_W-1:0] alt_next_group =
-      alt_prio ? alt_prio_group[alt_port][GROUP_IDX_W-1:0] :
-      alt_commit_group[alt_port][GROUP_IDX_W] ? alt_commit_group[alt_port][GROUP_IDX_W-1:0] :
-                                                alt_excess_group[alt_port][GROUP_IDX_W-1:0];
-  wire [GROUP_IDX_W-1:0] cand_next_group =
-      pick_prio ? port_prio_group[pick_port][GROUP_IDX_W-1:0] :
-      port_commit_group[pick_port][GROUP_IDX_W] ? port_commit_group[pick_port][GROUP_IDX_W-1:0] :
-                                                  port_excess_group[pick_port][GROUP_IDX_W-1:0];
-
-  // Both groups are decoded as they are registered, so the late choice of
-  // the check in phase 1 only selects between registers.
-  reg [NUM_GROUPS-1:0] cand_hit;
-  reg [NUM_GROUPS-1:0] cand_above;
-  reg [NUM_GROUPS-1:0] alt_hit;
-  reg [NUM_GROUPS-1:0] alt_above;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_hit   <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
-      cand_above <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
-      alt_hit    <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
-      alt_above  <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
-    end else if (!phase) begin
-      cand_above <= groups_above(cand_next_group);
-      alt_above  <= groups_above(alt_next_group);
-      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        cand_hit[g] <= (cand_next_group == g[GROUP_IDX_W-1:0]);
-        alt_hit[g]  <= (alt_next_group == g[GROUP_IDX_W-1:0]);
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alt_valid      <= 1'b0;
-      alt_cand_port  <= 2'd0;
-      alt_cand_prio  <= 1'b0;
-      alt_band       <= BAND_NONE;
-      alt_cand_group <= {GROUP_IDX_W{1'b0}};
-    end else if (!phase) begin
-      alt_valid     <= run && !hold && alt_any;
-      alt_cand_port <= alt_port;
-      alt_cand_prio <= alt_prio;
-      alt_cand_group <= alt_next_group;
-      if (alt_prio) begin
-        alt_band <= BAND_PRIO;
-      end else if (alt_commit_group[alt_port][GROUP_IDX_W]) begin
-        alt_band <= BAND_COMMITTED;
-      end else begin
-        alt_band <= BAND_EXCESS;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_valid <= 1'b0;
-      cand_port  <= 2'd0;
-      cand_prio  <= 1'b0;
-      cand_band  <= BAND_NONE;
-      cand_group <= {GROUP_IDX_W{1'b0}};
-    end else if (!phase) begin
-      cand_valid <= run && !hold && pick_any;
-      cand_port  <= pick_port;
-      cand_prio  <= pick_prio;
-      cand_group <= cand_next_group;
-      if (pick_prio) begin
-        cand_band <= BAND_PRIO;
-      end else if (port_commit_group[pick_port][GROUP_IDX_W]) begin
-        cand_band <= BAND_COMMITTED;
-      end else begin
-        cand_band <= BAND_EXCESS;
-      end
-    end
-  end
+  etm_sch_port_select u_select (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .phase         (phase),
+      .run           (run),
+      .hold          (hold),
+      .mode_100g     (mode_q),
+      .list_ne_prio  (list_ne_prio),
+      .list_ne_commit(list_ne_commit),
+      .list_ne_excess(list_ne_excess),
+      .margin_neg    (margin_neg),
+      .late_mask     (late_mask_q),
+      .late_neg      (late_neg_q),
+      .commit_neg    (commit_neg),
+      .picked_mask   (picked_mask),
+      .port_members  (port_member),
+      .prio_left     (prio_left),
+      .norm_left     (norm_left),
+      .norm_open     (norm_open),
+      .port_rr_prio  (port_rr_prio),
+      .port_rr_norm  (port_rr_norm),
+      .prio_pointer  (prio_pointer),
+      .commit_pointer(commit_pointer),
+      .excess_pointer(excess_pointer),
+      .cand_valid    (cand_valid),
+      .cand_port     (cand_port),
+      .cand_prio     (cand_prio),
+      .cand_band     (cand_band),
+      .cand_group    (cand_group),
+      .cand_hit      (cand_hit),
+      .cand_above    (cand_above),
+      .alt_valid     (alt_valid),
+      .alt_cand_port (alt_cand_port),
+      .alt_cand_prio (alt_cand_prio),
+      .alt_band      (alt_band),
+      .alt_cand_group(alt_cand_group),
+      .alt_hit       (alt_hit),
+      .alt_above     (alt_above)
+  );
 
   // ==========================================================================
   // Group pick and DRR check (phase 1)
@@ -621,7 +403,30 @@ module etm_sch_port (
   wire signed [MARGIN_W-1:0] late_margin = group_margin[late_group];
   wire signed [MARGIN_W:0]   late_kept   = $signed({late_margin[MARGIN_W-1], late_margin});
   wire signed [MARGIN_W:0]   late_lifted = late_kept + $signed({1'b0, MAX_DEBIT[MARGIN_W-1:0]});
-  wire                       late_same   = pick_now && (check_group == late_group);
+
+  // Whether the check of this cycle picks the late group, formed for every
+  // edit outcome from early terms, so the edit only selects at the end
+  wire cand_open       = cand_valid && !cand_margin[MARGIN_W-1];
+  wire same_if_cand    = !((cand_band == BAND_EXCESS) && cand_empty) && (cand_group == late_group);
+  wire same_if_alt     = alt_valid && alt_still && !((alt_band == BAND_EXCESS) && alt_empty) &&
+                         (alt_cand_group == late_group);
+  wire same_plain      = (cand_open && still_plain) ? same_if_cand : same_if_alt;
+  wire same_cleared    = (cand_open && still_cleared) ? same_if_cand : same_if_alt;
+  wire same_opened     = (cand_open && still_opened) ? same_if_cand : same_if_alt;
+  wire same_both       = (cand_open && still_both) ? same_if_cand : same_if_alt;
+  wire same_edited     = edit_clear ? (edit_set ? same_both : same_cleared) :
+                                      (edit_set ? same_opened : same_plain);
+  wire late_same       = phase && (cand_same ? same_edited : same_plain);
+
+  // A margin goes below a debit of DEBIT_W bits only from under 2^DEBIT_W,
+  // so the sign takes a short compare instead of the full subtract.
+  function automatic below_debit(input signed [MARGIN_W:0] margin,
+                                 input [DEBIT_W-1:0] debit);
+    begin
+      below_debit = margin[MARGIN_W] ||
+                    ((margin[MARGIN_W-1:DEBIT_W] == 0) && (margin[DEBIT_W-1:0] < debit));
+    end
+  endfunction
 
   // The outcomes are worked out for the debit of every class and both
   // starting margins, and the pick selects one, to keep the carry chains off
@@ -631,8 +436,8 @@ module etm_sch_port (
   reg [7:0]                  class_neg_lifted;
   reg [DEBIT_W-1:0]          class_debit;
   reg signed [DEFICIT_W+1:0] class_after;
-  reg signed [MARGIN_W+1:0]  class_kept;
-  reg signed [MARGIN_W+1:0]  class_lifted;
+  reg signed [MARGIN_W-1:0]  class_kept;
+  reg signed [MARGIN_W-1:0]  class_lifted;
   reg signed [MARGIN_W-1:0]  class_margin_kept  [0:7];
   reg signed [MARGIN_W-1:0]  class_margin_lifted[0:7];
   integer                    cls;
@@ -642,21 +447,19 @@ module etm_sch_port (
       class_debit         = late_class_debit[cls*DEBIT_W+:DEBIT_W];
       class_after         = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1], late_base} -
                             $signed({13'd0, class_debit});
-      class_kept          = $signed({late_kept[MARGIN_W], late_kept}) -
-                            $signed({14'd0, class_debit});
-      class_lifted        = $signed({late_lifted[MARGIN_W], late_lifted}) -
-                            $signed({14'd0, class_debit});
+      class_kept          = late_kept[MARGIN_W-1:0] - $signed({13'd0, class_debit});
+      class_lifted        = late_lifted[MARGIN_W-1:0] - $signed({13'd0, class_debit});
       class_rotate[cls]     = (class_after <= 0);
-      class_neg_kept[cls]   = class_kept[MARGIN_W+1];
-      class_neg_lifted[cls] = class_lifted[MARGIN_W+1];
-      class_margin_kept[cls]   = class_kept[MARGIN_W-1:0];
-      class_margin_lifted[cls] = class_lifted[MARGIN_W-1:0];
+      class_neg_kept[cls]   = below_debit(late_kept, class_debit);
+      class_neg_lifted[cls] = below_debit(late_lifted, class_debit);
+      class_margin_kept[cls]   = class_kept;
+      class_margin_lifted[cls] = class_lifted;
     end
   end
 
-  wire late_neg = late_moved ?
-                  (late_same ? class_neg_kept[late_class] : class_neg_lifted[late_class]) :
-                  (late_same ? late_kept[MARGIN_W] : late_lifted[MARGIN_W]);
+  wire neg_kept   = late_moved ? class_neg_kept[late_class] : late_kept[MARGIN_W];
+  wire neg_lifted = late_moved ? class_neg_lifted[late_class] : late_lifted[MARGIN_W];
+  wire late_neg   = late_same ? neg_kept : neg_lifted;
 
   // Margin of the group after this debit, written in the next phase 0. Both
   // starting margins are registered and the pick of this cycle is chosen
@@ -691,7 +494,9 @@ module etm_sch_port (
       late_q_kept    <= late_margin_kept;
       late_q_lifted  <= late_margin_lifted;
       late_q_same    <= late_same;
-      late_q_above   <= groups_above(late_group);
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        late_q_above[g] <= (g > late_group);
+      end
       late_q_debit   <= late_debit;
       late_q_base    <= late_base;
       late_q_quantum <= late_quantum;
@@ -874,9 +679,7 @@ module etm_sch_port (
       margin_neg  <= {NUM_GROUPS{1'b0}};
       late_neg_q  <= 1'b0;
       late_mask_q <= {NUM_GROUPS{1'b0}};
-      for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        port_member[p] <= (p == 0) ? {NUM_GROUPS{1'b1}} : {NUM_GROUPS{1'b0}};
-      end
+      port_member <= {{((NUM_PORTS - 1) * NUM_GROUPS) {1'b0}}, {NUM_GROUPS{1'b1}}};
     end else begin
       if (phase) begin
         late_neg_q <= late_neg;
@@ -892,7 +695,7 @@ module etm_sch_port (
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         for (g = 0; g < NUM_GROUPS; g = g + 1) begin
           if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
-            port_member[p][g] <= (cfg_port == p[1:0]);
+            port_member[p*NUM_GROUPS+g] <= (cfg_port == p[1:0]);
           end
         end
       end
@@ -902,102 +705,41 @@ module etm_sch_port (
   // ==========================================================================
   // Pointers and credits
   // ==========================================================================
-  reg [CREDIT_W-1:0] prio_back[0:NUM_PORTS-1];
-  reg [CREDIT_W-1:0] norm_back[0:NUM_PORTS-1];
-
-  always @(*) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      prio_back[p] = prio_credit[p] +
-                     {{(CREDIT_W - 1) {1'b0}}, ret_valid && ret_prio && ret_port == p[1:0]} +
-                     {{(CREDIT_W - 1) {1'b0}}, refund_valid && refund_prio && refund_port == p[1:0]};
-      norm_back[p] = norm_credit[p] +
-                     {{(CREDIT_W - 1) {1'b0}}, ret_valid && !ret_prio && ret_port == p[1:0]} +
-                     {{(CREDIT_W - 1) {1'b0}}, refund_valid && !refund_prio && refund_port == p[1:0]};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_rr_prio <= 2'd0;
-      port_rr_norm <= 2'd0;
-      for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        prio_credit[p] <= PRIO_CREDIT[CREDIT_W-1:0];
-        norm_credit[p] <= NORMAL_CREDIT[CREDIT_W-1:0];
-        prio_spend[p]  <= 1'b0;
-        norm_spend[p]  <= 1'b0;
-        rr_prio[p]     <= {NUM_GROUPS{1'b1}};
-        rr_commit[p]   <= {NUM_GROUPS{1'b1}};
-        drr_ptr[p]     <= {NUM_GROUPS{1'b1}};
-      end
-    end else begin
-      if (pick_now) begin
-        if (check_prio) begin
-          port_rr_prio        <= check_port + 2'd1;
-          rr_prio[check_port] <= check_above;
-        end else begin
-          port_rr_norm <= check_port + 2'd1;
-          if (check_band == BAND_COMMITTED) begin
-            rr_commit[check_port] <= check_above;
-          end else begin
-            drr_ptr[check_port] <= check_from;
-          end
-        end
-      end
-      if (skip_now) begin
-        drr_ptr[check_port] <= check_above;
-      end
-      if (!phase && late_q && late_q_rotate) begin
-        drr_ptr[late_q_port] <= late_q_above;
-      end
-      for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        prio_spend[p]  <= pick_now && check_prio && check_port == p[1:0];
-        norm_spend[p]  <= pick_now && !check_prio && check_port == p[1:0];
-        prio_credit[p] <= prio_back[p] - {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]};
-        norm_credit[p] <= norm_back[p] - {{(CREDIT_W - 1) {1'b0}}, norm_spend[p]};
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Normal debits in flight against the port budget
-  // ==========================================================================
-  // The debit of a normal pick is counted one cycle after the pick, and
-  // the port select of a slot sees the sum of the cycle before, so a slot
-  // sees the normal picks made up to three slots earlier.
-  reg                  norm_take;
-  reg [1:0]            norm_take_port;
-  reg [DEBIT_W-1:0]    norm_take_debit;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      norm_take       <= 1'b0;
-      norm_take_port  <= 2'd0;
-      norm_take_debit <= {DEBIT_W{1'b0}};
-    end else begin
-      norm_take       <= phase && late_valid && late_moved && !sel_prio;
-      norm_take_port  <= sel_port;
-      norm_take_debit <= late_debit;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        norm_flight[p] <= {NFLIGHT_W{1'b0}};
-        norm_open[p]   <= 1'b1;
-      end
-    end else begin
-      for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        norm_flight[p] <= norm_flight[p] +
-                          ((norm_take && norm_take_port == p[1:0]) ?
-                           {{(NFLIGHT_W - DEBIT_W) {1'b0}}, norm_take_debit} : {NFLIGHT_W{1'b0}}) -
-                          ((ret_valid && !ret_prio && ret_port == p[1:0]) ?
-                           {{(NFLIGHT_W - DEBIT_W) {1'b0}}, ret_debit} : {NFLIGHT_W{1'b0}});
-        norm_open[p]   <= $signed({budget_ahead[p*HR_W+HR_W-1], budget_ahead[p*HR_W+:HR_W]}) >=
-                          $signed({1'b0, {(HR_W - NFLIGHT_W) {1'b0}}, norm_flight[p]});
-      end
-    end
-  end
+  etm_sch_port_pointer u_pointer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .phase         (phase),
+      .pick_now      (pick_now),
+      .skip_now      (skip_now),
+      .check_prio    (check_prio),
+      .check_port    (check_port),
+      .check_band    (check_band),
+      .check_above   (check_above),
+      .check_from    (check_from),
+      .late_q        (late_q),
+      .late_q_rotate (late_q_rotate),
+      .late_q_port   (late_q_port),
+      .late_q_above  (late_q_above),
+      .ret_valid     (ret_valid),
+      .ret_port      (ret_port),
+      .ret_prio      (ret_prio),
+      .ret_debit     (ret_debit),
+      .refund_valid  (refund_valid),
+      .refund_port   (refund_port),
+      .refund_prio   (refund_prio),
+      .budget_ahead  (budget_ahead),
+      .take_valid    (phase && late_valid && late_moved && !sel_prio),
+      .take_port     (sel_port),
+      .take_debit    (late_debit),
+      .prio_left     (prio_left),
+      .norm_left     (norm_left),
+      .norm_open     (norm_open),
+      .port_rr_prio  (port_rr_prio),
+      .port_rr_norm  (port_rr_norm),
+      .prio_pointer  (prio_pointer),
+      .commit_pointer(commit_pointer),
+      .excess_pointer(excess_pointer)
+  );
 
   // ==========================================================================
   // Group table read

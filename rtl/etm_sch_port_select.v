@@ -1,0 +1,319 @@
+// ============================================================================
+// etm_sch_port_select.v : port select and group candidates
+// ============================================================================
+
+module etm_sch_port_select (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            phase,
+    input  wire                            run,
+    input  wire                            hold,
+    input  wire                            mode_100g,
+
+    // Group state seen by the select
+    input  wire [511:0]                    list_ne_prio,
+    input  wire [511:0]                    list_ne_commit,
+    input  wire [511:0]                    list_ne_excess,
+    input  wire [511:0]                    margin_neg,
+    input  wire [511:0]                    late_mask,
+    input  wire                            late_neg,
+    input  wire [511:0]                    commit_neg,
+    input  wire [511:0]                    picked_mask,
+    input  wire [4*512-1:0]                port_members,
+
+    // Port credits and round-robin pointers
+    input  wire [3:0]                      prio_left,
+    input  wire [3:0]                      norm_left,
+    input  wire [3:0]                      norm_open,
+    input  wire [1:0]                      port_rr_prio,
+    input  wire [1:0]                      port_rr_norm,
+    input  wire [4*512-1:0]                prio_pointer,
+    input  wire [4*512-1:0]                commit_pointer,
+    input  wire [4*512-1:0]                excess_pointer,
+
+    // Candidate and alternate of the next check
+    output reg                             cand_valid,
+    output reg  [1:0]                      cand_port,
+    output reg                             cand_prio,
+    output reg  [1:0]                      cand_band,
+    output reg  [8:0]                      cand_group,
+    output reg  [511:0]                    cand_hit,
+    output reg  [511:0]                    cand_above,
+    output reg                             alt_valid,
+    output reg  [1:0]                      alt_cand_port,
+    output reg                             alt_cand_prio,
+    output reg  [1:0]                      alt_band,
+    output reg  [8:0]                      alt_cand_group,
+    output reg  [511:0]                    alt_hit,
+    output reg  [511:0]                    alt_above
+);
+
+`include "etm_params.vh"
+`include "etm_defs.vh"
+
+  integer g;
+  integer p;
+
+  // ==========================================================================
+  // Pointer and member masks per port
+  // ==========================================================================
+  reg [NUM_GROUPS-1:0] port_member[0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0] rr_prio    [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0] rr_commit  [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0] drr_ptr_now[0:NUM_PORTS-1];
+
+  always @(*) begin
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      port_member[p] = port_members[p*NUM_GROUPS+:NUM_GROUPS];
+      rr_prio[p]     = prio_pointer[p*NUM_GROUPS+:NUM_GROUPS];
+      rr_commit[p]   = commit_pointer[p*NUM_GROUPS+:NUM_GROUPS];
+      drr_ptr_now[p] = excess_pointer[p*NUM_GROUPS+:NUM_GROUPS];
+    end
+  end
+
+  // ==========================================================================
+  // Bands
+  // ==========================================================================
+  // In 1x100G mode every group belongs to port 0 whatever its port field.
+  // The margin signs and port members are flops, so the port select starts
+  // from registers.
+  reg [NUM_GROUPS-1:0] band_prio;
+  reg [NUM_GROUPS-1:0] band_commit;
+  reg [NUM_GROUPS-1:0] band_excess;
+  reg [NUM_GROUPS-1:0] on_port     [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0] alt_prio_bits;
+  reg [NUM_GROUPS-1:0] alt_commit_bits;
+  reg [NUM_GROUPS-1:0] alt_excess_bits;
+
+  // The sign of the late group is held in one flop for the slot and laid
+  // over its flop here, to keep the end of the pick off the 512 sign flops.
+  wire [NUM_GROUPS-1:0] margin_neg_now = (margin_neg & ~late_mask) |
+                                         (late_mask & {NUM_GROUPS{late_neg}});
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      band_prio[g]   = !margin_neg_now[g] && list_ne_prio[g];
+      band_commit[g] = !margin_neg_now[g] && !commit_neg[g] &&
+                       (list_ne_commit[g] || list_ne_excess[g]);
+      band_excess[g] = !margin_neg_now[g] && commit_neg[g] &&
+                       (list_ne_commit[g] || list_ne_excess[g]);
+      alt_prio_bits[g]   = band_prio[g] && !picked_mask[g];
+      alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
+      alt_excess_bits[g] = band_excess[g] && !picked_mask[g];
+    end
+    on_port[0] = port_member[0] | {NUM_GROUPS{mode_100g}};
+    for (p = 1; p < NUM_PORTS; p = p + 1) begin
+      on_port[p] = port_member[p] & {NUM_GROUPS{!mode_100g}};
+    end
+  end
+
+  // ==========================================================================
+  // Round-robin helpers
+  // ==========================================================================
+  localparam integer BLOCK_W    = 16;
+  localparam integer NUM_BLOCKS = NUM_GROUPS / BLOCK_W;
+
+  // Lowest set bit of 512 in two levels of 16 and 32
+  function automatic [GROUP_IDX_W:0] first_set(input [NUM_GROUPS-1:0] req);
+    integer b;
+    integer i;
+    reg [NUM_BLOCKS-1:0] block_any;
+    reg [3:0]            block_first[0:NUM_BLOCKS-1];
+    reg [4:0]            block;
+    begin
+      for (b = 0; b < NUM_BLOCKS; b = b + 1) begin
+        block_any[b]   = |req[b*BLOCK_W+:BLOCK_W];
+        block_first[b] = 4'd0;
+        for (i = BLOCK_W - 1; i >= 0; i = i - 1) begin
+          if (req[b*BLOCK_W+i]) begin
+            block_first[b] = i[3:0];
+          end
+        end
+      end
+      block = 5'd0;
+      for (b = NUM_BLOCKS - 1; b >= 0; b = b - 1) begin
+        if (block_any[b]) begin
+          block = b[4:0];
+        end
+      end
+      first_set = {|block_any, block, block_first[block]};
+    end
+  endfunction
+
+  // First request in the pointer mask, else the first request
+  function automatic [GROUP_IDX_W:0] rr_pick(input [NUM_GROUPS-1:0] req,
+                                             input [NUM_GROUPS-1:0] mask);
+    reg [GROUP_IDX_W:0] hi;
+    reg [GROUP_IDX_W:0] lo;
+    begin
+      hi      = first_set(req & mask);
+      lo      = first_set(req);
+      rr_pick = hi[GROUP_IDX_W] ? hi : lo;
+    end
+  endfunction
+
+  // Pointer mask of the groups above a group. A pointer past the last group
+  // wraps to 0, whose mask is full, and an empty mask picks the same group.
+  function automatic [NUM_GROUPS-1:0] groups_above(input [GROUP_IDX_W-1:0] group);
+    integer i;
+    begin
+      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
+        groups_above[i] = (i > group);
+      end
+    end
+  endfunction
+
+  function automatic [2:0] rr_port(input [3:0] req, input [1:0] ptr);
+    integer i;
+    reg [1:0] k;
+    reg found;
+    begin
+      found = 1'b0;
+      rr_port = 3'd0;
+      for (i = 0; i < 4; i = i + 1) begin
+        k = ptr + i[1:0];
+        if (!found && req[k]) begin
+          found = 1'b1;
+          rr_port = {1'b1, k};
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Port select (phase 0)
+  // ==========================================================================
+  // Every port's group picks are made beside the port select, which then
+  // only chooses among them.
+  reg [3:0]             port_has_prio;
+  reg [3:0]             port_has_norm;
+  reg [2:0]             port_prio_pick;
+  reg [2:0]             port_norm_pick;
+  // The found bit of the priority and excess picks is implied by the port
+  // select, which saw the same band bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   port_prio_group  [0:NUM_PORTS-1];
+  reg [GROUP_IDX_W:0]   port_excess_group[0:NUM_PORTS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   port_commit_group[0:NUM_PORTS-1];
+
+  reg [3:0]             alt_has_prio;
+  reg [3:0]             alt_has_norm;
+  reg [2:0]             alt_prio_pick;
+  reg [2:0]             alt_norm_pick;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   alt_prio_group  [0:NUM_PORTS-1];
+  reg [GROUP_IDX_W:0]   alt_excess_group[0:NUM_PORTS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [GROUP_IDX_W:0]   alt_commit_group[0:NUM_PORTS-1];
+
+  always @(*) begin
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      port_has_prio[p]     = |(band_prio & on_port[p]) && prio_left[p];
+      port_has_norm[p]     = |((band_commit | band_excess) & on_port[p]) &&
+                             norm_left[p] && norm_open[p];
+      port_prio_group[p]   = rr_pick(band_prio & on_port[p], rr_prio[p]);
+      port_commit_group[p] = rr_pick(band_commit & on_port[p], rr_commit[p]);
+      port_excess_group[p] = rr_pick(band_excess & on_port[p], drr_ptr_now[p]);
+      alt_has_prio[p]      = |(alt_prio_bits & on_port[p]) && prio_left[p];
+      alt_has_norm[p]      = |((alt_commit_bits | alt_excess_bits) & on_port[p]) &&
+                             norm_left[p] && norm_open[p];
+      alt_prio_group[p]    = rr_pick(alt_prio_bits & on_port[p], rr_prio[p]);
+      alt_commit_group[p]  = rr_pick(alt_commit_bits & on_port[p], rr_commit[p]);
+      alt_excess_group[p]  = rr_pick(alt_excess_bits & on_port[p], drr_ptr_now[p]);
+    end
+    if (mode_100g) begin
+      port_has_prio[3:1] = 3'b000;
+      port_has_norm[3:1] = 3'b000;
+      alt_has_prio[3:1]  = 3'b000;
+      alt_has_norm[3:1]  = 3'b000;
+    end
+    port_prio_pick = rr_port(port_has_prio, port_rr_prio);
+    port_norm_pick = rr_port(port_has_norm, port_rr_norm);
+    alt_prio_pick  = rr_port(alt_has_prio, port_rr_prio);
+    alt_norm_pick  = rr_port(alt_has_norm, port_rr_norm);
+  end
+
+  wire       pick_any  = port_prio_pick[2] || port_norm_pick[2];
+  wire       pick_prio = port_prio_pick[2];
+  wire [1:0] pick_port = pick_prio ? port_prio_pick[1:0] : port_norm_pick[1:0];
+
+  wire       alt_any   = alt_prio_pick[2] || alt_norm_pick[2];
+  wire       alt_prio  = alt_prio_pick[2];
+  wire [1:0] alt_port  = alt_prio ? alt_prio_pick[1:0] : alt_norm_pick[1:0];
+
+  // The alternate is the candidate of the same select with the group of the
+  // last pick left out. It differs from the candidate only when the candidate
+  // is that group, whose list edit may empty it during the check.
+  wire [GROUP_IDX_W-1:0] alt_next_group =
+      alt_prio ? alt_prio_group[alt_port][GROUP_IDX_W-1:0] :
+      alt_commit_group[alt_port][GROUP_IDX_W] ? alt_commit_group[alt_port][GROUP_IDX_W-1:0] :
+                                                alt_excess_group[alt_port][GROUP_IDX_W-1:0];
+  wire [GROUP_IDX_W-1:0] cand_next_group =
+      pick_prio ? port_prio_group[pick_port][GROUP_IDX_W-1:0] :
+      port_commit_group[pick_port][GROUP_IDX_W] ? port_commit_group[pick_port][GROUP_IDX_W-1:0] :
+                                                  port_excess_group[pick_port][GROUP_IDX_W-1:0];
+
+  // Both groups are decoded as they are registered, so the late choice of
+  // the check in phase 1 only selects between registers.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_hit   <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
+      cand_above <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
+      alt_hit    <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
+      alt_above  <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
+    end else if (!phase) begin
+      cand_above <= groups_above(cand_next_group);
+      alt_above  <= groups_above(alt_next_group);
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        cand_hit[g] <= (cand_next_group == g[GROUP_IDX_W-1:0]);
+        alt_hit[g]  <= (alt_next_group == g[GROUP_IDX_W-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alt_valid      <= 1'b0;
+      alt_cand_port  <= 2'd0;
+      alt_cand_prio  <= 1'b0;
+      alt_band       <= BAND_NONE;
+      alt_cand_group <= {GROUP_IDX_W{1'b0}};
+    end else if (!phase) begin
+      alt_valid     <= run && !hold && alt_any;
+      alt_cand_port <= alt_port;
+      alt_cand_prio <= alt_prio;
+      alt_cand_group <= alt_next_group;
+      if (alt_prio) begin
+        alt_band <= BAND_PRIO;
+      end else if (alt_commit_group[alt_port][GROUP_IDX_W]) begin
+        alt_band <= BAND_COMMITTED;
+      end else begin
+        alt_band <= BAND_EXCESS;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid <= 1'b0;
+      cand_port  <= 2'd0;
+      cand_prio  <= 1'b0;
+      cand_band  <= BAND_NONE;
+      cand_group <= {GROUP_IDX_W{1'b0}};
+    end else if (!phase) begin
+      cand_valid <= run && !hold && pick_any;
+      cand_port  <= pick_port;
+      cand_prio  <= pick_prio;
+      cand_group <= cand_next_group;
+      if (pick_prio) begin
+        cand_band <= BAND_PRIO;
+      end else if (port_commit_group[pick_port][GROUP_IDX_W]) begin
+        cand_band <= BAND_COMMITTED;
+      end else begin
+        cand_band <= BAND_EXCESS;
+      end
+    end
+  end
+
+endmodule
