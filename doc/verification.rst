@@ -680,8 +680,6 @@ Mutant M41                          Waived as an equivalent fault. It changes th
                                     and read only after initialization. eqy finds the flag's
                                     own partition unequal, because the argument needs the
                                     initialization sequence.
-File size                           etm_sch_port has 997 lines, with the group state, the port
-                                    select and the check in one module, and etm_sch_sub has
-                                    718 lines, of which about 170 are its port list and
-                                    declarations. Neither is split yet.
+File size                           etm_sch_sub has 718 lines, of which about 170 are its port
+                                    list and declarations. It is not split yet.
 ==================================  ==========================================================

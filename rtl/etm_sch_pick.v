@@ -340,7 +340,8 @@ module etm_sch_pick (
   reg [7:0]                  q_norm;
   reg [7:0]                  q_wait;
   reg [7:0]                  q_empty;
-  reg [HCACHE_PTR_W-1:0]     q_occ   [0:7];
+  reg [7:0]                  q_none;
+  reg [7:0]                  q_one;
   reg [HCACHE_PTR_W-1:0]     q_rptr  [0:7];
   reg [HCACHE_PTR_W-1:0]     q_rptr_next[0:7];
   reg signed [MARGIN_W-1:0]  q_margin[0:7];
@@ -411,7 +412,8 @@ module etm_sch_pick (
       q_norm[k]      = 1'b0;
       q_wait[k]      = 1'b0;
       q_empty[k]     = 1'b0;
-      q_occ[k]       = {HCACHE_PTR_W{1'b0}};
+      q_none[k]      = 1'b0;
+      q_one[k]       = 1'b0;
       q_rptr[k]      = {HCACHE_PTR_W{1'b0}};
       q_rptr_next[k] = {HCACHE_PTR_W{1'b0}};
       q_margin[k]    = {MARGIN_W{1'b0}};
@@ -436,13 +438,16 @@ module etm_sch_pick (
       q_cpick        = cpick_rd[k*CPICK_W+:DEF_W];
       q_rptr[k]      = cpick_rd[k*CPICK_W+DEF_W+:HCACHE_PTR_W];
       q_rptr_next[k] = q_rptr[k] + 1'b1;
-      q_occ[k]       = q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] - q_rptr[k];
+      // Occupancy of none or one is found by equality with the read pointer
+      // and its successor, to keep a subtract off the decoded append word
+      q_none[k]      = (q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] == q_rptr[k]);
+      q_one[k]       = (q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] == q_rptr_next[k]);
       // While descriptors stay uncached, the cache-tail entry waits until
       // the read of its link has been sent, so that no descriptor is freed
       // before that read.
-      q_serv[k]   = (q_occ[k] > 1) || ((q_occ[k] == 1) && ((q_unc == 0) || pick_reading[k]));
-      q_more[k]   = (q_occ[k] > 1) || (q_unc != 0);
-      q_wait[k]   = !q_serv[k] && ((q_unc != 0) || (q_occ[k] != 0));
+      q_serv[k]   = (!q_none[k] && !q_one[k]) || (q_one[k] && ((q_unc == 0) || pick_reading[k]));
+      q_more[k]   = (!q_none[k] && !q_one[k]) || (q_unc != 0);
+      q_wait[k]   = !q_serv[k] && ((q_unc != 0) || !q_none[k]);
       q_ph        = qph_rd[k*HR_W+:HR_W];
       q_flight    = qflight_rd[k*FLIGHT_W+:FLIGHT_W];
       q_margin[k] = $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight[SUM_W-1:0]});
