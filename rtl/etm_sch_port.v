@@ -192,6 +192,7 @@ module etm_sch_port (
       .margin_neg    (margin_neg),
       .late_mask     (late_mask_q),
       .late_neg      (late_neg_q),
+      .held_neg      (held_neg),
       .commit_neg    (commit_neg),
       .picked_mask   (picked_mask),
       .port_members  (port_member),
@@ -286,11 +287,8 @@ module etm_sch_port (
   wire [GROUP_IDX_W-1:0]     check_group  = use_alt ? alt_cand_group : cand_group;
   wire                       check_cneg   = use_alt ? alt_cneg : cand_cneg;
 
-  // Both groups are decoded and added early, and the late choice selects
+  // Both groups are decoded early, and the late choice selects
   reg [NUM_GROUPS-1:0] check_hit;
-
-  wire [NUM_GROUPS-1:0] check_above = use_alt ? alt_above : cand_above;
-  wire [NUM_GROUPS-1:0] check_from  = use_alt ? (alt_above | alt_hit) : (cand_above | cand_hit);
 
   always @(*) begin
     check_hit = use_alt ? alt_hit : cand_hit;
@@ -436,10 +434,6 @@ module etm_sch_port (
   reg [7:0]                  class_neg_lifted;
   reg [DEBIT_W-1:0]          class_debit;
   reg signed [DEFICIT_W+1:0] class_after;
-  reg signed [MARGIN_W-1:0]  class_kept;
-  reg signed [MARGIN_W-1:0]  class_lifted;
-  reg signed [MARGIN_W-1:0]  class_margin_kept  [0:7];
-  reg signed [MARGIN_W-1:0]  class_margin_lifted[0:7];
   integer                    cls;
 
   always @(*) begin
@@ -447,13 +441,9 @@ module etm_sch_port (
       class_debit         = late_class_debit[cls*DEBIT_W+:DEBIT_W];
       class_after         = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1], late_base} -
                             $signed({13'd0, class_debit});
-      class_kept          = late_kept[MARGIN_W-1:0] - $signed({13'd0, class_debit});
-      class_lifted        = late_lifted[MARGIN_W-1:0] - $signed({13'd0, class_debit});
       class_rotate[cls]     = (class_after <= 0);
       class_neg_kept[cls]   = below_debit(late_kept, class_debit);
       class_neg_lifted[cls] = below_debit(late_lifted, class_debit);
-      class_margin_kept[cls]   = class_kept;
-      class_margin_lifted[cls] = class_lifted;
     end
   end
 
@@ -462,12 +452,9 @@ module etm_sch_port (
   wire late_neg   = late_same ? neg_kept : neg_lifted;
 
   // Margin of the group after this debit, written in the next phase 0. Both
-  // starting margins are registered and the pick of this cycle is chosen
-  // there, so the end of the check does not reach the margin.
-  wire signed [MARGIN_W-1:0] late_margin_kept   =
-      late_moved ? class_margin_kept[late_class] : late_kept[MARGIN_W-1:0];
-  wire signed [MARGIN_W-1:0] late_margin_lifted =
-      late_moved ? class_margin_lifted[late_class] : late_lifted[MARGIN_W-1:0];
+  // starting margins are registered, and the pick of this cycle and the
+  // debit are applied there, so neither the end of the check nor the debit
+  // reaches a margin adder in this cycle.
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,8 +478,8 @@ module etm_sch_port (
       late_q_moved   <= late_moved;
       late_q_drr     <= late_drr;
       late_q_rotate  <= late_drr && class_rotate[late_class];
-      late_q_kept    <= late_margin_kept;
-      late_q_lifted  <= late_margin_lifted;
+      late_q_kept    <= late_kept[MARGIN_W-1:0];
+      late_q_lifted  <= late_lifted[MARGIN_W-1:0];
       late_q_same    <= late_same;
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         late_q_above[g] <= (g > late_group);
@@ -569,8 +556,6 @@ module etm_sch_port (
   wire                       wake_margin  = wake_apply && (wake_kind == WAKE_PEAK) &&
                                             !(rel_now && (rel_group == wake_node));
   wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
-  wire signed [MARGIN_W-1:0] margin_pick  = use_alt ? alt_margin + pick_delta :
-                                                      cand_margin + pick_delta;
 
   // The margin and count of the check's pick are written in the next phase 0
   // with the other group updates, so the end of the check drives registers
@@ -591,9 +576,21 @@ module etm_sch_port (
   // its decisions in flight, so with none in flight a peak wake-up sets the
   // margin to the new headroom and needs no adder.
   wire signed [MARGIN_W-1:0] margin_wake  = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
+
+  // Late margin: start, less the debit, plus a release delta of the group,
+  // in one carry-save row. The debit is taken as its complement with the
+  // missing one in the free low bit of the carry row.
+  wire [MARGIN_W-1:0] late_start = late_q_same ? late_q_kept : late_q_lifted;
+  wire [MARGIN_W-1:0] late_less  = late_q_moved ? ~{{(MARGIN_W - DEBIT_W) {1'b0}}, late_q_debit} :
+                                                  {MARGIN_W{1'b1}};
+  wire [MARGIN_W-1:0] late_rel   = rel_on_late ? rel_delta : {MARGIN_W{1'b0}};
+  wire [MARGIN_W-1:0] late_row   = late_start ^ late_less ^ late_rel;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MARGIN_W-1:0] late_major = (late_start & late_less) | (late_start & late_rel) |
+                                   (late_less & late_rel);
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [MARGIN_W-1:0] margin_late  = wake_on_late ? margin_wake :
-                                            (late_q_same ? late_q_kept : late_q_lifted) +
-                                            (rel_on_late ? rel_delta : {MARGIN_W{1'b0}});
+                                            late_row + {late_major[MARGIN_W-2:0], 1'b1};
 
   reg [NUM_GROUPS-1:0] up_late;
   reg [NUM_GROUPS-1:0] up_rel;
@@ -670,9 +667,10 @@ module etm_sch_port (
   // Margin signs and port members for the port select
   // ==========================================================================
   // The port select reads the margin signs after the pick and the late
-  // debit of the phase 1 before it. Phase 0 writes reach them at the next
-  // phase 1, before any port select can read them.
-  wire margin_pick_neg = margin_pick[MARGIN_W-1];
+  // debit of the phase 1 before it. Both are laid over these flops there,
+  // the pick's from its registered margin and picked_mask, and phase 0
+  // writes reach the flops at the next phase 1.
+  wire held_neg = margin_held[MARGIN_W-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -685,11 +683,7 @@ module etm_sch_port (
         late_neg_q <= late_neg;
         for (g = 0; g < NUM_GROUPS; g = g + 1) begin
           late_mask_q[g] <= late_valid && late_group == g[GROUP_IDX_W-1:0];
-          if (pick_now && check_hit[g]) begin
-            margin_neg[g] <= margin_pick_neg;
-          end else begin
-            margin_neg[g] <= group_margin[g][MARGIN_W-1];
-          end
+          margin_neg[g]  <= group_margin[g][MARGIN_W-1];
         end
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
@@ -714,8 +708,11 @@ module etm_sch_port (
       .check_prio    (check_prio),
       .check_port    (check_port),
       .check_band    (check_band),
-      .check_above   (check_above),
-      .check_from    (check_from),
+      .check_alt     (use_alt),
+      .cand_hit      (cand_hit),
+      .cand_above    (cand_above),
+      .alt_hit       (alt_hit),
+      .alt_above     (alt_above),
       .late_q        (late_q),
       .late_q_rotate (late_q_rotate),
       .late_q_port   (late_q_port),

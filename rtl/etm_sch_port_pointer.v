@@ -13,8 +13,13 @@ module etm_sch_port_pointer (
     input  wire                            check_prio,
     input  wire [1:0]                      check_port,
     input  wire [1:0]                      check_band,
-    input  wire [511:0]                    check_above,
-    input  wire [511:0]                    check_from,
+    input  wire                            check_alt,
+
+    // Decodes of the candidate and alternate groups
+    input  wire [511:0]                    cand_hit,
+    input  wire [511:0]                    cand_above,
+    input  wire [511:0]                    alt_hit,
+    input  wire [511:0]                    alt_above,
 
     // Rotation of the late debit, applied in phase 0
     input  wire                            late_q,
@@ -68,17 +73,53 @@ module etm_sch_port_pointer (
   reg [NFLIGHT_W-1:0]  norm_flight[0:NUM_PORTS-1];
 
   // ==========================================================================
+  // Pointer moves of the check, applied in phase 0
+  // ==========================================================================
+  // The check names its port and group late in phase 1, so it only sets
+  // these flags. The move is laid over the pointer in the next phase 0 from
+  // the group decodes, which hold until the end of that phase 0, and written
+  // there with it. This keeps the end of the check off the pointer flops.
+  // The priority pointer moves with the spend flag of its port.
+  reg [NUM_PORTS-1:0] move_commit_q;
+  reg [NUM_PORTS-1:0] move_excess_q;
+  reg                 move_skip_q;
+  reg                 move_alt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_commit_q <= {NUM_PORTS{1'b0}};
+      move_excess_q <= {NUM_PORTS{1'b0}};
+      move_skip_q   <= 1'b0;
+      move_alt_q    <= 1'b0;
+    end else begin
+      for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        move_commit_q[p] <= pick_now && !check_prio && (check_band == BAND_COMMITTED) &&
+                            check_port == p[1:0];
+        move_excess_q[p] <= ((pick_now && !check_prio && (check_band != BAND_COMMITTED)) ||
+                             skip_now) && check_port == p[1:0];
+      end
+      move_skip_q <= skip_now;
+      move_alt_q  <= check_alt;
+    end
+  end
+
+  wire [NUM_GROUPS-1:0] move_above = move_alt_q ? alt_above : cand_above;
+  wire [NUM_GROUPS-1:0] move_from  = move_alt_q ? (alt_above | alt_hit) : (cand_above | cand_hit);
+  wire [NUM_GROUPS-1:0] move_drr   = move_skip_q ? move_above : move_from;
+
+  // ==========================================================================
   // Credits and pointers seen by the port select
   // ==========================================================================
-  // A late rotation of phase 0 is laid over its port's DRR pointer
+  // A late rotation of phase 0 comes after the check, so it is laid last
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       prio_left[p] = (prio_credit[p] != {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]});
       norm_left[p] = (norm_credit[p] != {{(CREDIT_W - 1) {1'b0}}, norm_spend[p]});
-      prio_pointer[p*NUM_GROUPS+:NUM_GROUPS]   = rr_prio[p];
-      commit_pointer[p*NUM_GROUPS+:NUM_GROUPS] = rr_commit[p];
+      prio_pointer[p*NUM_GROUPS+:NUM_GROUPS]   = prio_spend[p] ? move_above : rr_prio[p];
+      commit_pointer[p*NUM_GROUPS+:NUM_GROUPS] = move_commit_q[p] ? move_above : rr_commit[p];
       excess_pointer[p*NUM_GROUPS+:NUM_GROUPS] =
-          (late_q && late_q_rotate && late_q_port == p[1:0]) ? late_q_above : drr_ptr[p];
+          (late_q && late_q_rotate && late_q_port == p[1:0]) ? late_q_above :
+          move_excess_q[p] ? move_drr : drr_ptr[p];
     end
   end
 
@@ -115,24 +156,17 @@ module etm_sch_port_pointer (
     end else begin
       if (pick_now) begin
         if (check_prio) begin
-          port_rr_prio        <= check_port + 2'd1;
-          rr_prio[check_port] <= check_above;
+          port_rr_prio <= check_port + 2'd1;
         end else begin
           port_rr_norm <= check_port + 2'd1;
-          if (check_band == BAND_COMMITTED) begin
-            rr_commit[check_port] <= check_above;
-          end else begin
-            drr_ptr[check_port] <= check_from;
-          end
         end
       end
-      if (skip_now) begin
-        drr_ptr[check_port] <= check_above;
-      end
-      if (!phase && late_q && late_q_rotate) begin
-        drr_ptr[late_q_port] <= late_q_above;
-      end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
+        if (!phase) begin
+          rr_prio[p]   <= prio_pointer[p*NUM_GROUPS+:NUM_GROUPS];
+          rr_commit[p] <= commit_pointer[p*NUM_GROUPS+:NUM_GROUPS];
+          drr_ptr[p]   <= excess_pointer[p*NUM_GROUPS+:NUM_GROUPS];
+        end
         prio_spend[p]  <= pick_now && check_prio && check_port == p[1:0];
         norm_spend[p]  <= pick_now && !check_prio && check_port == p[1:0];
         prio_credit[p] <= prio_back[p] - {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]};
