@@ -192,7 +192,6 @@ module etm_sch_port (
       .margin_neg    (margin_neg),
       .late_mask     (late_mask_q),
       .late_neg      (late_neg_q),
-      .held_neg      (held_neg),
       .commit_neg    (commit_neg),
       .picked_mask   (picked_mask),
       .port_members  (port_member),
@@ -667,10 +666,11 @@ module etm_sch_port (
   // Margin signs and port members for the port select
   // ==========================================================================
   // The port select reads the margin signs after the pick and the late
-  // debit of the phase 1 before it. Both are laid over these flops there,
-  // the pick's from its registered margin and picked_mask, and phase 0
-  // writes reach the flops at the next phase 1.
-  wire held_neg = margin_held[MARGIN_W-1];
+  // debit of the phase 1 before it. Phase 0 writes reach them at the next
+  // phase 1, before any port select can read them.
+  wire signed [MARGIN_W-1:0] margin_pick     = use_alt ? alt_margin + pick_delta :
+                                                         cand_margin + pick_delta;
+  wire                       margin_pick_neg = margin_pick[MARGIN_W-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -683,7 +683,11 @@ module etm_sch_port (
         late_neg_q <= late_neg;
         for (g = 0; g < NUM_GROUPS; g = g + 1) begin
           late_mask_q[g] <= late_valid && late_group == g[GROUP_IDX_W-1:0];
-          margin_neg[g]  <= group_margin[g][MARGIN_W-1];
+          if (pick_now && check_hit[g]) begin
+            margin_neg[g] <= margin_pick_neg;
+          end else begin
+            margin_neg[g] <= group_margin[g][MARGIN_W-1];
+          end
         end
       end
       for (p = 0; p < NUM_PORTS; p = p + 1) begin

@@ -17,7 +17,6 @@ module etm_sch_port_select (
     input  wire [511:0]                    margin_neg,
     input  wire [511:0]                    late_mask,
     input  wire                            late_neg,
-    input  wire                            held_neg,
     input  wire [511:0]                    commit_neg,
     input  wire [511:0]                    picked_mask,
     input  wire [4*512-1:0]                port_members,
@@ -86,12 +85,9 @@ module etm_sch_port_select (
   reg [NUM_GROUPS-1:0] alt_commit_bits;
   reg [NUM_GROUPS-1:0] alt_excess_bits;
 
-  // The signs of the late group and of the last pick are held in one flop
-  // each and laid over the group's flop here, to keep the end of the check
-  // and of the pick off the 512 sign flops. The late debit comes after the
-  // pick, so it is laid last.
-  wire [NUM_GROUPS-1:0] margin_neg_now = (margin_neg & ~late_mask & ~picked_mask) |
-                                         (picked_mask & ~late_mask & {NUM_GROUPS{held_neg}}) |
+  // The sign of the late group is held in one flop for the slot and laid
+  // over its flop here, to keep the end of the pick off the 512 sign flops.
+  wire [NUM_GROUPS-1:0] margin_neg_now = (margin_neg & ~late_mask) |
                                          (late_mask & {NUM_GROUPS{late_neg}});
 
   always @(*) begin
