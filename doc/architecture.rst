@@ -802,7 +802,7 @@ Cycle  Phase  Work
 0      0      Port select. The group picks of every port and band are made
               beside the port round robin, from the band bits.
 1      1      Candidate check, or the alternate's when the candidate fails,
-              and DRR skip. The port's pointers are updated, the group's
+              and DRR skip. The port's pointer moves, the group's
               credit, count and margin (less the largest debit) are decided,
               and the heads of the three lists of both groups are taken, the
               candidate's with the edit of this cycle applied.
@@ -818,16 +818,18 @@ is held as the mask of the groups at or above it. The margin signs take the
 pick of cycle 1 as they are written. The sign after the debit decided in
 cycle 3 is held in one flop with a mask of its group and is laid over that
 group's sign until the next cycle 3, so the end of the pick drives one flop
-rather than all 512. The
-candidate and its alternate are decoded as they are registered in cycle 0,
-so the check in cycle 1 only chooses between registers, and the list level
-keeps the heads of both groups until cycle 2 chooses. The margin, count and
-credit that the check changes are written in cycle 2 with the other group
-updates of that phase 0, and the port select and a wake-up of cycle 2 see
-them through forwarding. A release reads its group's margin and peak
-headroom in the cycle before it writes them, with a pick of that cycle on
-the same group taken in, so a release or a late debit written in cycle 2
-takes precedence over the pick's own margin.
+rather than all 512. The candidate and its alternate are decoded as they are
+registered in cycle 0, so the check in cycle 1 only chooses between
+registers, and the list level keeps the heads of both groups until cycle 2
+chooses. The margin, count, credit and pointer moves that the check decides
+are written in cycle 2 with the other group updates of that phase 0, and the
+port select and a wake-up of cycle 2 see them through forwarding. For the
+pointers this forwarding is an overlay of the registered move on the pointer
+flops, selected by the group decodes of cycle 0, which hold through cycle 2.
+A release reads its group's margin and peak headroom in the cycle before it
+writes them, with a pick of that cycle on the same group taken in, so a
+release or a late debit written in cycle 2 takes precedence over the pick's
+own margin.
 
 The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
 the decision's port is multiplied by every nibble value, so each quantum in

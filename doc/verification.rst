@@ -113,33 +113,35 @@ unit, whose length operand is zero-extended whatever its padding), or is
 waived with a reason (two at most).
 
 The scheduler's drawn rows and the three planted faults of its discipline
-(P01 to P03, chosen by hand) were run on their own with ``make mutants
+(P02 to P04, chosen by hand) were run on their own with ``make mutants
 ROWS=...``. The results are listed below. Each time is the wall-clock time of
 the killing test, or of the proof, on a loaded machine, two at a time.
 
-=====  ===================  ==================================  ===================  ========
-Row    File                 Fault                               Killed by            Time
-=====  ===================  ==================================  ===================  ========
-M26    etm_sch_port.v       ``sel_valid`` set instead of        sch_smoke_mixed      9 s
-                            cleared
-M28    etm_sch_port.v       ``cand_valid`` set instead of       Survives
-                            cleared
-M29    etm_sch_pick.v       ``s_wr`` set instead of cleared     sch_reset_traffic    2 s
-M37    etm_sch_cache.v      Cache entry left busy               sch_line_rate        5 s
-M52    etm_sch_list.v       Membership write dropped            sch_smoke_mixed      9 s
-M53    etm_sch_port.v       Committed mask ORed with the port   sch_credit_class     2 s
-M54    etm_sch_pick.v       Class loop one pass too long        Proved equivalent    8 min
-P01    etm_sch_port.v       Round-robin mask kept at the        sch_random_1         10 s
-                            group just served
-P02    etm_sch_pick.v       Deficit not replenished on a skip   sch_drr_skip         6 s
-P03    etm_sch_list.v       Append at the head of a list        sch_credit_class     6 s
-=====  ===================  ==================================  ===================  ========
+=====  ======================  ==================================  ===================  ========
+Row    File                    Fault                               Killed by            Time
+=====  ======================  ==================================  ===================  ========
+M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mixed      9 s
+                               cleared
+M28    etm_sch_port_select.v   ``cand_valid`` set instead of       Survives
+                               cleared
+M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_reset_traffic    2 s
+M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate        5 s
+M52    etm_sch_list.v          Membership write dropped            sch_smoke_mixed      9 s
+M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class     2 s
+M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent    8 min
+P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1         10 s
+                               group just served
+P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip         6 s
+P03    etm_sch_list.v          Append at the head of a list        sch_credit_class     6 s
+=====  ======================  ==================================  ===================  ========
 
 M36 (a cache add on an empty burst) left the table because its line is gone.
 The cache now chooses its add between two candidates formed early. P01 and P02 were planted again on the lines that now do the same work.
-The committed round-robin pointer of a port is a mask of the groups above the
-one served, and P01 leaves it at the mask from that group on. P02 writes the
-deficit of a skipped subscriber back without its quantum.
+P01 left the table when the port's pointer moves were put off to the next
+phase 0, and P04 plants the same fault on the pointer overlay that took its
+place. The committed round-robin pointer of a port is a mask of the groups
+above the one served, and P04 leaves it at the mask from that group on. P02
+writes the deficit of a skipped subscriber back without its quantum.
 
 M54 is proved equivalent at one queue per subscriber. The extra pass only
 sets the keep flag of the class at the class count, and the class choice can
@@ -477,7 +479,10 @@ slot removal and the shadow tables. etm_adm, etm_dsc, etm_qtb, etm_deq and
 etm_sts were measured before those changes. Of their logic only the error
 counter of the protected RAMs in etm_dsc and etm_qtb changed since, and they
 were not synthesized again. Neither was etm_top, so its row gives the design
-before.
+before. The scheduler row follows the re-pipelining of its port level, whose
+paths no longer appear among the worst. Before it, the worst path ran from
+the length RAM read through the pick's debit to the late margin sign of the
+port level, at -245 ps (ideal -694 ps).
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
@@ -492,8 +497,10 @@ etm_whl     Lane initialization to the tail RAM read enable   5         -1,465
 etm_cfg     Queue shadow RAM read address to its write-back   6         -121
             data
 etm_sts     Counter RAM read to the byte sum of a bank        8         111
-etm_sch     Length RAM read, through the pick's debit, to     -245      -694
-            the late margin sign of the port level
+etm_sch     Read of the pick's copy of the append word,       -168      -492
+            through its SECDED decode and the pick's class
+            choice, to the refill chain state of the
+            head-length cache
 etm_top     Length RAM read, through the pick, to the         28        -1,350
             margin signs of the port select, before the
             memory protection of the append words. The wheel
@@ -560,23 +567,20 @@ Priority pool drop                  Reason 9 for a priority descriptor (USED at 
                                     the reset values a full store drops with reason 7.
                                     Either the clause is removed or the pool check is moved
                                     ahead of the dynamic one.
-Scheduler timing                    The scheduler misses the clock in the estimate by 245 ps
-                                    (section 5). Its latest paths run from the cached length
-                                    read through the pick's debit to the late margin sign
-                                    and the DRR pointers of the port level and to the
-                                    subscriber flight write, all within 21 ps. The length
-                                    notice input reaches the forwarding register of the
-                                    append word 26 ps late. The estimate moves by up to
-                                    140 ps after small changes elsewhere in the unit. A debit
-                                    formed by a two-operand add measured 95 ps worse, with
-                                    the latest path moved to the pick's list edit and the
-                                    check's pointer masks. The ideal figure of the scheduler
-                                    (-694 ps) is set by the pick
-                                    outcome, which reaches the list heads, the link RAM write
-                                    enables and the group state in the same cycle, and by the
-                                    head read address, which reaches the read enables of every
-                                    scheduler RAM. Layout must buffer these nets as the
-                                    estimate assumes.
+Scheduler timing                    The scheduler misses the clock in the estimate by 168 ps
+                                    (section 5). Its latest paths run from the pick's copy
+                                    of the append word, through its SECDED decode and the
+                                    pick's class choice, to the refill chains of the
+                                    head-length cache. The port level's paths are no longer
+                                    among the worst. The estimate moves by up to 140 ps after
+                                    small changes elsewhere in the unit. A version that still
+                                    wrote the port's pointers in the check gave -156 ps with
+                                    those pointers latest, and one that also laid the pick's
+                                    margin sign over its flop gave -209 ps on the same cache
+                                    path. The ideal figure of the scheduler (-492 ps) is set
+                                    by the pick outcome, which reaches the list heads and the
+                                    link RAM write enables in the same cycle. Layout must
+                                    buffer these nets as the estimate assumes.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
