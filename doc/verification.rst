@@ -129,7 +129,7 @@ M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate
 M52    etm_sch_list.v          Membership write dropped            sch_smoke_mixed      9 s
 M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class     2 s
 M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent    8 min
-P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1         10 s
+P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1         21 s
                                group just served
 P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip         6 s
 P03    etm_sch_list.v          Append at the head of a list        sch_credit_class     6 s

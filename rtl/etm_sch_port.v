@@ -454,7 +454,6 @@ module etm_sch_port (
   // starting margins are registered, and the pick of this cycle and the
   // debit are applied there, so neither the end of the check nor the debit
   // reaches a margin adder in this cycle.
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_q         <= 1'b0;
