@@ -166,6 +166,21 @@ module etm_sch_pick (
     end
   endfunction
 
+  // The same choice as one bit per class, class 0 when nothing is requested
+  function automatic [7:0] rr_class_hot(input [7:0] req, input [2:0] ptr);
+    reg [7:0] upper;
+    begin
+      upper = req & (8'hff << ptr);
+      if (upper != 0) begin
+        rr_class_hot = upper & (~upper + 8'd1);
+      end else if (req != 0) begin
+        rr_class_hot = req & (~req + 8'd1);
+      end else begin
+        rr_class_hot = 8'd1;
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Fast sums
   // ==========================================================================
@@ -536,6 +551,9 @@ module etm_sch_pick (
   // Queue choice and outcome (phase 1)
   // ==========================================================================
   reg [3:0]                  com_pick;
+  reg [7:0]                  com_hot;
+  reg [7:0]                  exc_hot;
+  reg [7:0]                  chosen_hot;
   reg [3:0]                  exc_pick;
   reg                        found;
   reg [2:0]                  chosen;
@@ -552,8 +570,14 @@ module etm_sch_pick (
 
   always @(*) begin
     com_pick = rr_class(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
+    com_hot  = rr_class_hot(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
     // A queue whose next length is being refilled keeps its DRR turn
     exc_pick = rr_class(q_norm & (q_serv | q_wait) & q_elig & ~q_com, sptr_rd[5:3]);
+    exc_hot  = rr_class_hot(q_norm & (q_serv | q_wait) & q_elig & ~q_com, sptr_rd[5:3]);
+    // The cache takes the new read pointer late in its own cycle, so the
+    // pointer is selected by the one-hot choice rather than the class number
+    chosen_hot = (!pick_prio && com_pick[3]) ? com_hot :
+                 (!pick_prio && exc_pick[3]) ? exc_hot : 8'd1;
     found    = 1'b0;
     chosen   = 3'd0;
     qband    = BAND_NONE;
@@ -668,7 +692,10 @@ module etm_sch_pick (
     queue_num   = ({{(16 - SUB_IDX_W) {1'b0}}, pick_sub} << CLASS_IDX_W) | {13'd0, chosen};
     rptr_valid  = pick_moved;
     rptr_queue  = queue_num;
-    rptr_value  = q_rptr_next[chosen];
+    rptr_value  = {HCACHE_PTR_W{1'b0}};
+    for (k = 0; k < 8; k = k + 1) begin
+      rptr_value = rptr_value | (q_rptr_next[k] & {HCACHE_PTR_W{chosen_hot[k]}});
+    end
 
     // Decision record
     pick_dec                                = {DEC_W{1'b0}};
