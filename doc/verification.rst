@@ -497,7 +497,7 @@ etm_whl     Lane initialization to the tail RAM read enable   5         -1,465
 etm_cfg     Queue shadow RAM read address to its write-back   6         -121
             data
 etm_sts     Counter RAM read to the byte sum of a bank        8         111
-etm_sch     Read of the pick's copy of the append word,       -168      -492
+etm_sch     Read of the pick's copy of the append word,       -93       -442
             through its SECDED decode and the pick's class
             choice, to the refill chain state of the
             head-length cache
@@ -567,20 +567,18 @@ Priority pool drop                  Reason 9 for a priority descriptor (USED at 
                                     the reset values a full store drops with reason 7.
                                     Either the clause is removed or the pool check is moved
                                     ahead of the dynamic one.
-Scheduler timing                    The scheduler misses the clock in the estimate by 168 ps
+Scheduler timing                    The scheduler misses the clock in the estimate by 93 ps
                                     (section 5). Its latest paths run from the pick's copy
                                     of the append word, through its SECDED decode and the
-                                    pick's class choice, to the refill chains of the
-                                    head-length cache. The port level's paths are no longer
-                                    among the worst. The estimate moves by up to 140 ps after
-                                    small changes elsewhere in the unit. A version that still
-                                    wrote the port's pointers in the check gave -156 ps with
-                                    those pointers latest, and one that also laid the pick's
-                                    margin sign over its flop gave -209 ps on the same cache
-                                    path. The ideal figure of the scheduler (-492 ps) is set
-                                    by the pick outcome, which reaches the list heads and the
-                                    link RAM write enables in the same cycle. Layout must
-                                    buffer these nets as the estimate assumes.
+                                    pick's class choice, to the refill chain state of the
+                                    head-length cache, which takes the pick's new read
+                                    pointer in the same cycle. The port level's paths are no
+                                    longer among the worst. The estimate moves by up to
+                                    140 ps after small changes elsewhere in the unit. The
+                                    ideal figure of the scheduler (-442 ps) is set by the
+                                    pick's deficit of the subscriber, which reaches the
+                                    forwarding register of its RAM in the same cycle. Layout
+                                    must buffer these nets as the estimate assumes.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
