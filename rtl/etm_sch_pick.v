@@ -166,6 +166,21 @@ module etm_sch_pick (
     end
   endfunction
 
+  // The same choice as one bit per class, class 0 when nothing is requested
+  function automatic [7:0] rr_class_hot(input [7:0] req, input [2:0] ptr);
+    reg [7:0] upper;
+    begin
+      upper = req & (8'hff << ptr);
+      if (upper != 0) begin
+        rr_class_hot = upper & (~upper + 8'd1);
+      end else if (req != 0) begin
+        rr_class_hot = req & (~req + 8'd1);
+      end else begin
+        rr_class_hot = 8'd1;
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Fast sums
   // ==========================================================================
@@ -232,6 +247,40 @@ module etm_sch_pick (
       s6   = s5 ^ c5 ^ c4;
       c6   = row_carry(s5, c5, c4);
       sum8 = prefix_add(s6, c6);
+    end
+  endfunction
+
+  // Up to seven early operands reduced to two carry-save rows, {carry, sum}
+  function automatic [2*FAST_W-1:0] rows7(input [FAST_W-1:0] a, input [FAST_W-1:0] b,
+                                          input [FAST_W-1:0] c, input [FAST_W-1:0] d,
+                                          input [FAST_W-1:0] e, input [FAST_W-1:0] f,
+                                          input [FAST_W-1:0] g);
+    reg [FAST_W-1:0] s1, c1, s2, c2, s3, c3, s4, c4, s5, c5;
+    begin
+      s1    = a ^ b ^ c;
+      c1    = row_carry(a, b, c);
+      s2    = d ^ e ^ f;
+      c2    = row_carry(d, e, f);
+      s3    = s1 ^ c1 ^ s2;
+      c3    = row_carry(s1, c1, s2);
+      s4    = s3 ^ c3 ^ c2;
+      c4    = row_carry(s3, c3, c2);
+      s5    = s4 ^ c4 ^ g;
+      c5    = row_carry(s4, c4, g);
+      rows7 = {c5, s5};
+    end
+  endfunction
+
+  // Two early rows and the late length: one carry-save level and the prefix
+  // add, so the cache read passes no more than that
+  function automatic [FAST_W-1:0] add_late(input [2*FAST_W-1:0] rows, input [FAST_W-1:0] late);
+    reg [FAST_W-1:0] early_sum;
+    reg [FAST_W-1:0] early_carry;
+    begin
+      early_sum   = rows[FAST_W-1:0];
+      early_carry = rows[2*FAST_W-1:FAST_W];
+      add_late    = prefix_add(early_sum ^ early_carry ^ late,
+                               row_carry(early_sum, early_carry, late));
     end
   endfunction
 
@@ -306,7 +355,8 @@ module etm_sch_pick (
   reg [7:0]                  q_norm;
   reg [7:0]                  q_wait;
   reg [7:0]                  q_empty;
-  reg [HCACHE_PTR_W-1:0]     q_occ   [0:7];
+  reg [7:0]                  q_none;
+  reg [7:0]                  q_one;
   reg [HCACHE_PTR_W-1:0]     q_rptr  [0:7];
   reg [HCACHE_PTR_W-1:0]     q_rptr_next[0:7];
   reg signed [MARGIN_W-1:0]  q_margin[0:7];
@@ -377,7 +427,8 @@ module etm_sch_pick (
       q_norm[k]      = 1'b0;
       q_wait[k]      = 1'b0;
       q_empty[k]     = 1'b0;
-      q_occ[k]       = {HCACHE_PTR_W{1'b0}};
+      q_none[k]      = 1'b0;
+      q_one[k]       = 1'b0;
       q_rptr[k]      = {HCACHE_PTR_W{1'b0}};
       q_rptr_next[k] = {HCACHE_PTR_W{1'b0}};
       q_margin[k]    = {MARGIN_W{1'b0}};
@@ -402,13 +453,16 @@ module etm_sch_pick (
       q_cpick        = cpick_rd[k*CPICK_W+:DEF_W];
       q_rptr[k]      = cpick_rd[k*CPICK_W+DEF_W+:HCACHE_PTR_W];
       q_rptr_next[k] = q_rptr[k] + 1'b1;
-      q_occ[k]       = q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] - q_rptr[k];
+      // Occupancy of none or one is found by equality with the read pointer
+      // and its successor, to keep a subtract off the decoded append word
+      q_none[k]      = (q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] == q_rptr[k]);
+      q_one[k]       = (q_app[HCACHE_AP_WPTR_LSB+:HCACHE_PTR_W] == q_rptr_next[k]);
       // While descriptors stay uncached, the cache-tail entry waits until
       // the read of its link has been sent, so that no descriptor is freed
       // before that read.
-      q_serv[k]   = (q_occ[k] > 1) || ((q_occ[k] == 1) && ((q_unc == 0) || pick_reading[k]));
-      q_more[k]   = (q_occ[k] > 1) || (q_unc != 0);
-      q_wait[k]   = !q_serv[k] && ((q_unc != 0) || (q_occ[k] != 0));
+      q_serv[k]   = (!q_none[k] && !q_one[k]) || (q_one[k] && ((q_unc == 0) || pick_reading[k]));
+      q_more[k]   = (!q_none[k] && !q_one[k]) || (q_unc != 0);
+      q_wait[k]   = !q_serv[k] && ((q_unc != 0) || !q_none[k]);
       q_ph        = qph_rd[k*HR_W+:HR_W];
       q_flight    = qflight_rd[k*FLIGHT_W+:FLIGHT_W];
       q_margin[k] = $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight[SUM_W-1:0]});
@@ -439,17 +493,19 @@ module etm_sch_pick (
         end
       end
       len_x       = {{(FAST_W - LEN_W) {1'b0}}, q_len[k]};
-      debit_x     = sum8(len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO, ZERO);
+      debit_x     = add_late(rows7(adj_x, oh_x, ZERO, ZERO, ZERO, ZERO, ZERO), len_x);
       q_sat[k]    = debit_x[FAST_W-1];
       q_debit[k]  = q_sat[k] ? {DEBIT_W{1'b0}} : debit_x[DEBIT_W-1:0];
 
       // State after serving this class. Every sum takes the length and the
       // adjustment off in its own rows, and the floor of the debit at zero
       // then selects the result.
-      q_less_x    = sum8(q_def_a, q_def_b, ~len_x, ~adj_x, ~oh_x, THREE, ZERO, ZERO);
-      q_rot_x     = sum8(q_def_a, q_def_b, q_quant_hi, q_quant_lo, ~len_x, ~adj_x, ~oh_x, THREE);
-      s_less_x    = sum8(s_def_a, s_def_b, ~len_x, ~adj_x, ~oh_x, THREE, ZERO, ZERO);
-      s_rot_x     = sum8(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~len_x, ~adj_x, ~oh_x, THREE);
+      q_less_x    = add_late(rows7(q_def_a, q_def_b, ~adj_x, ~oh_x, THREE, ZERO, ZERO), ~len_x);
+      q_rot_x     = add_late(rows7(q_def_a, q_def_b, q_quant_hi, q_quant_lo, ~adj_x, ~oh_x, THREE),
+                             ~len_x);
+      s_less_x    = add_late(rows7(s_def_a, s_def_b, ~adj_x, ~oh_x, THREE, ZERO, ZERO), ~len_x);
+      s_rot_x     = add_late(rows7(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~adj_x, ~oh_x, THREE),
+                             ~len_x);
       q_def_skip[k] = q_skip_x[DEFICIT_W-1:0];
       q_def_after = q_sat[k] ? q_def[k] : q_less_x[DEFICIT_W-1:0];
       q_def_rot   = q_sat[k] ? q_skip_x[DEFICIT_W-1:0] : q_rot_x[DEFICIT_W-1:0];
@@ -461,16 +517,16 @@ module etm_sch_pick (
       s_def_next[k] = s_rotate[k] ? s_def_rot : s_def_after;
 
       // Flight sums
-      q_sum_x     = sum8(qsum_x, len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO);
-      s_sum_x     = sum8(ssum_x, len_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO);
+      q_sum_x     = add_late(rows7(qsum_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO), len_x);
+      s_sum_x     = add_late(rows7(ssum_x, adj_x, oh_x, ZERO, ZERO, ZERO, ZERO), len_x);
       q_sum_new   = q_sat[k] ? q_flight[SUM_W-1:0] : q_sum_x[SUM_W-1:0];
       s_sum_new   = q_sat[k] ? sflight_rd[SUM_W-1:0] : s_sum_x[SUM_W-1:0];
       q_flight_new[k] = {q_flight[FLIGHT_W-1-:8] + 8'd1, q_sum_new};
       s_flight_new[k] = {sflight_rd[FLIGHT_W-1-:8] + 8'd1, s_sum_new};
 
       // Margins after the debit
-      q_after_x      = sum8(qph_x, ~qsum_x, ~len_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO);
-      s_after_x      = sum8(sph_x, ~ssum_x, ~len_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO);
+      q_after_x      = add_late(rows7(qph_x, ~qsum_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO), ~len_x);
+      s_after_x      = add_late(rows7(sph_x, ~ssum_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO), ~len_x);
       q_after_neg[k] = q_sat[k] ? q_margin_x[FAST_W-1] : q_after_x[FAST_W-1];
       s_after_neg[k] = q_sat[k] ? s_neg : s_after_x[FAST_W-1];
     end
@@ -495,6 +551,9 @@ module etm_sch_pick (
   // Queue choice and outcome (phase 1)
   // ==========================================================================
   reg [3:0]                  com_pick;
+  reg [7:0]                  com_hot;
+  reg [7:0]                  exc_hot;
+  reg [7:0]                  chosen_hot;
   reg [3:0]                  exc_pick;
   reg                        found;
   reg [2:0]                  chosen;
@@ -511,8 +570,14 @@ module etm_sch_pick (
 
   always @(*) begin
     com_pick = rr_class(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
+    com_hot  = rr_class_hot(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
     // A queue whose next length is being refilled keeps its DRR turn
     exc_pick = rr_class(q_norm & (q_serv | q_wait) & q_elig & ~q_com, sptr_rd[5:3]);
+    exc_hot  = rr_class_hot(q_norm & (q_serv | q_wait) & q_elig & ~q_com, sptr_rd[5:3]);
+    // The cache takes the new read pointer late in its own cycle, so the
+    // pointer is selected by the one-hot choice rather than the class number
+    chosen_hot = (!pick_prio && com_pick[3]) ? com_hot :
+                 (!pick_prio && exc_pick[3]) ? exc_hot : 8'd1;
     found    = 1'b0;
     chosen   = 3'd0;
     qband    = BAND_NONE;
@@ -627,7 +692,10 @@ module etm_sch_pick (
     queue_num   = ({{(16 - SUB_IDX_W) {1'b0}}, pick_sub} << CLASS_IDX_W) | {13'd0, chosen};
     rptr_valid  = pick_moved;
     rptr_queue  = queue_num;
-    rptr_value  = q_rptr_next[chosen];
+    rptr_value  = {HCACHE_PTR_W{1'b0}};
+    for (k = 0; k < 8; k = k + 1) begin
+      rptr_value = rptr_value | (q_rptr_next[k] & {HCACHE_PTR_W{chosen_hot[k]}});
+    end
 
     // Decision record
     pick_dec                                = {DEC_W{1'b0}};
