@@ -52,6 +52,26 @@ def read_names(path):
     return names
 
 
+def apply_row(row, tree):
+    """Applies the row to the copy of the tree. Returns False if its line is gone."""
+    target = os.path.join(tree, row["file"])
+    if not os.path.exists(target):
+        return False
+    with open(target) as handle:
+        lines = handle.readlines()
+    # A line that moved is found again by its text, if that is unique
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
 def run_row(row, root, timeout, every=False):
     """Returns the row, its state and the (test, state, seconds) of each test run.
     The tests run in table order and stop at the first kill, unless every is set."""
@@ -60,19 +80,8 @@ def run_row(row, root, timeout, every=False):
     os.makedirs(work)
     for folder in ("rtl", "dv", "sw"):
         shutil.copytree(folder, os.path.join(work, folder))
-    target = os.path.join(work, row["file"])
-    with open(target) as handle:
-        lines = handle.readlines()
-    # A line that moved is found again by its text, if that is unique
-    index = row["line"] - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "line-gone", []
-        index = matches[0]
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    with open(target, "w") as handle:
-        handle.writelines(lines)
+    if not apply_row(row, work):
+        return row, "line-gone", []
     lists = [os.path.join("dv", d, "tests.list") for d in os.listdir("dv")
              if os.path.exists(os.path.join("dv", d, "tests.list"))]
     # Tests run in the row's order, so the fastest killer is named first
