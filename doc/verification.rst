@@ -112,6 +112,51 @@ an eqy proof that the mutant run repeats on the copy (M46 of the statistics
 unit, whose length operand is zero-extended whatever its padding), or is
 waived with a reason (two at most).
 
+A fault in the reset value of a register that is rewritten before it is read
+cannot be proved by eqy, because the argument needs the cycles after reset.
+Such a row is proved by a sequential equivalence check from reset. Two copies
+of the module that owns the line, or of the smallest enclosing module that
+carries the argument, one from the unmutated tree and one from the mutant
+copy, are placed in a miter. They share every input, reset included, and start
+from one free state. Reset is asserted in the first cycle and may be asserted
+again at any time, and every output must be equal in every cycle. An output
+that is read only with its valid is compared while that valid is asserted. A
+RAM wrapper is replaced in both copies by a cut whose read data is free but
+equal in the two copies, and the cut's enables, and its addresses and write
+data while enabled, must be equal. The miter is generated on every run from
+the row's file, line and text, so it follows a line that moves. A cover run
+must first reach eight cycles out of reset, because a proof under
+contradicting assumptions would pass. SymbiYosys then proves the miter
+unbounded with pdr, or by induction where the state is too large for pdr. For
+induction, every register of the two copies is also asserted equal, and the
+mutated register from the cycle after reset. The mutant run repeats the proof
+for a survivor listed as equivalent, and a failed, undecided or timed-out
+proof fails the row. ``python3 dv/mutants/seq_proof.py ID`` runs one proof on
+its own.
+
+The rows with a sequential proof are listed below. Each time is the
+wall-clock time of the cover run and the proof, two jobs at a time on a
+loaded machine.
+
+=====  =============  ===============================  ================================  ========
+Row    Module         Size                             Argument                          Time
+=====  =============  ===============================  ================================  ========
+M03    etm_adm        4 subscribers, one queue each    The threshold is rewritten in     4 min
+                                                       every cycle out of reset. Its
+                                                       reset value reaches only the
+                                                       event word, while the event
+                                                       valid is low.
+M41    etm_whl_lane   4 nodes, 4 fine and 4 coarse     The due flag is rewritten in      8 min
+                      slots of 2 and 8 cycles          every cycle out of reset, and
+                                                       the initialization holds back
+                                                       every detach until then.
+=====  =============  ===============================  ================================  ========
+
+The miter of M03 is not vacuous. It fails, as it must, with M01 or M02 in
+place of M03 (in 6 s and 7 minutes), and with the event word compared without
+its valid (in 12 s). At 256 subscribers the pdr proof of M03 did not end in
+15 minutes, because the initialization then takes 256 cycles.
+
 The scheduler's drawn rows and the three planted faults of its discipline
 (P01 to P03, chosen by hand) were run on their own with ``make mutants
 ROWS=...``. The results are listed below. Each time is the wall-clock time of
@@ -675,11 +720,6 @@ Activation order                    Wake-up activations are served after notice 
                                     notices a parked subscriber is listed late and loses rate.
 Mutants of the scheduler            Not run in the check. M28 survives, and the waiver
                                     list is full (section 2).
-Mutant M41                          Waived as an equivalent fault. It changes the reset value
-                                    of the wheel's due flag, which is rewritten in every cycle
-                                    and read only after initialization. eqy finds the flag's
-                                    own partition unequal, because the argument needs the
-                                    initialization sequence.
 File size                           etm_sch_port has 997 lines, with the group state, the port
                                     select and the check in one module, and etm_sch_sub has
                                     718 lines, of which about 170 are its port list and

@@ -7,7 +7,8 @@ of the tree and run against its test. A row whose line no longer holds its
 old text, or whose copy does not build, is reported and counts as neither
 killed nor survived. A wall-clock time-out is no kill. A survivor fails the
 run unless it is waived with a reason, or listed as equivalent and its
-equivalence proof passes again on the copy."""
+equivalence proof passes again on the copy. The proof is the sequential one
+of seq/ where the row has one, and the eqy proof otherwise."""
 
 import argparse
 import concurrent.futures
@@ -19,13 +20,16 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
+import seq_proof  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 ENABLED = "dv/mutants/enabled_units.list"
 WAIVED = "dv/mutants/waived.list"
 EQUIVALENT = "dv/mutants/equivalent.list"
 PROOFS = "dv/mutants/eqy"
+SEQUENTIAL = "dv/mutants/seq"
 
 
 def read_rows(path):
@@ -75,7 +79,7 @@ def apply_row(row, tree):
 def run_row(row, root, timeout, every=False):
     """Returns the row, its state and the (test, state, seconds) of each test run.
     The tests run in table order and stop at the first kill, unless every is set."""
-    work = os.path.join(root, row["id"])
+    work = os.path.join(root, row["work"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for folder in ("rtl", "dv", "sw"):
@@ -139,11 +143,18 @@ def run_row(row, root, timeout, every=False):
 
 
 def prove_equivalent(row, root, timeout):
-    """Runs the row's equivalence proof, the unmutated tree against the copy."""
-    work = os.path.abspath(os.path.join(root, row["id"]))
+    """Runs the row's equivalence proof, the unmutated tree against the copy.
+    Returns whether it passed and a line for the report."""
+    work = os.path.abspath(os.path.join(root, row["work"]))
+    if os.path.exists(os.path.join(SEQUENTIAL, row["id"] + ".sby")):
+        # Anything but a pass, an undecided proof included, fails the row
+        status, seconds, log = seq_proof.prove(row, os.getcwd(), work, os.path.join(work, "seq"),
+                                               timeout)
+        return status == "PASS", f"sequential proof {status} {seconds:.1f} s  {log}"
     template = os.path.join(PROOFS, row["id"] + ".eqy")
     if not os.path.exists(template):
-        return False
+        return False, "no proof"
+    start = time.time()
     text = open(template).read().replace("%GOLD%", os.getcwd()).replace("%GATE%", work)
     proof_dir = os.path.join(work, "proof")
     os.makedirs(proof_dir, exist_ok=True)
@@ -153,16 +164,18 @@ def prove_equivalent(row, root, timeout):
         proc = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=proof_dir, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, text=True, timeout=timeout)
     except (subprocess.TimeoutExpired, FileNotFoundError):
-        return False
+        return False, "eqy proof did not end"
     with open(os.path.join(proof_dir, "equiv.log"), "w") as handle:
         handle.write(proc.stdout)
-    return proc.returncode == 0 and "DONE (PASS" in proc.stdout
+    passed = proc.returncode == 0 and "DONE (PASS" in proc.stdout
+    return passed, f"eqy proof {'PASS' if passed else 'FAIL'} {time.time() - start:.1f} s"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--proof-timeout", type=int, default=1200)
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--rows", default="", help="regular expression on the row id")
     parser.add_argument("--every-test", action="store_true",
@@ -180,20 +193,29 @@ def main():
     if not selected:
         print("no mutant rows selected")
         return 1
+    # A row that the table holds twice runs in a folder of its own each time
+    seen = {}
+    for row in selected:
+        seen[row["id"]] = seen.get(row["id"], 0) + 1
+        row["work"] = row["id"] + ("" if seen[row["id"]] == 1 else f"_{seen[row['id']]}")
     os.makedirs(opts.out, exist_ok=True)
 
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         for row, state, results in pool.map(lambda r: run_row(r, opts.out, opts.timeout, opts.every_test),
                                             selected):
+            proof = ""
             if state == "survived" and row["id"] in waived:
                 state = "waived"
             elif state == "survived" and row["id"] in equivalent:
-                state = "equivalent" if prove_equivalent(row, opts.out, opts.timeout) else "survived"
+                passed, proof = prove_equivalent(row, opts.out, opts.proof_timeout)
+                state = "equivalent" if passed else "survived"
             counts[state] = counts.get(state, 0) + 1
             print(f"{row['id']:5s} {row['unit']:4s} {state:10s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}", flush=True)
             for name, test_state, seconds in results:
                 print(f"      {name:32s} {test_state:10s} {seconds:7.1f} s", flush=True)
+            if proof:
+                print(f"      {proof}", flush=True)
 
     bad = counts.get("no-test", 0) + counts.get("survived", 0) + counts.get("timeout", 0) + counts.get("no-build", 0) + counts.get("line-gone", 0)
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items())))

@@ -51,7 +51,7 @@ class ProofError(Exception):
 def read_spec(path):
     """Returns the [miter] settings and the remaining SymbiYosys sections."""
     settings = {"cut": [], "qualify": [], "environment": [], "define": [], "parameter": [],
-                "localparam": []}
+                "localparam": [], "strengthen": False}
     rest = []
     section = None
     with open(path) as handle:
@@ -81,6 +81,8 @@ def read_spec(path):
                 if len(words) != (2 if key == "parameter" else 3):
                     raise ProofError(f"{path}: bad {key} line")
                 settings[key].append(tuple(words))
+            elif key == "strengthen":
+                settings["strengthen"] = True
             elif key in ("top", "build", "reset"):
                 settings[key] = value
             else:
@@ -198,8 +200,11 @@ def netlist_facts(top, sources, options, folder, parameters):
             if isinstance(bit, int):
                 owner.setdefault(bit, path)
     state = set()
+    reset_state = set()
     for cell_name, cell in module["cells"].items():
         if cell["type"] in RESET_FF_TYPES:
+            reset_state.update(owner[bit] for bit in cell["connections"]["Q"]
+                               if isinstance(bit, int) and bit in owner)
             continue
         if cell["type"].startswith("$") and "ff" in cell["type"] and cell["type"] not in PLAIN_FF_TYPES:
             raise ProofError(f"register type {cell['type']} of {cell_name} is not handled")
@@ -213,13 +218,25 @@ def netlist_facts(top, sources, options, folder, parameters):
         state.add(memory.get("attributes", {}).get("hdlname", name).replace(" ", "."))
 
     cut_paths = sorted({path[:-len(".cut_data")] for path in owner.values() if path.endswith(".cut_data")})
-    return ports, sorted(state), cut_paths
+    return ports, sorted(state), sorted(reset_state - state), cut_paths
 
 
 # ----------------------------------------------------------------------------
 # Miter
 # ----------------------------------------------------------------------------
-def write_miter(path, gold_top, gate_top, ports, state, cut_paths, cut_types, settings):
+def mutated_register(row, names):
+    """Returns the path of the register that the row assigns."""
+    match = re.match(r"\s*(\w+)\s*<=", row["new"])
+    if not match:
+        raise ProofError("the row assigns no register")
+    found = [name for name in names if name.split(".")[-1] == match.group(1)]
+    if len(found) != 1:
+        raise ProofError(f"register {match.group(1)} found {len(found)} times")
+    return found[0]
+
+
+def write_miter(path, gold_top, gate_top, ports, state, cut_paths, cut_types, settings,
+                reset_state=(), flop=None):
     reset = settings["reset"]
     outputs = [p for p in ports if p[1] == "output"]
     inputs = [p for p in ports if p[1] == "input"]
@@ -310,6 +327,25 @@ def write_miter(path, gold_top, gate_top, ports, state, cut_paths, cut_types, se
     lines.append("`endif")
     lines.append("")
 
+    # Induction strengthening: all state equal, the mutated register from the
+    # cycle after reset
+    if flop:
+        lines.append("  reg reset_q = 1'b1;")
+        lines.append("")
+        lines.append("  always @(posedge clk) begin")
+        lines.append(f"    reset_q <= !{reset};")
+        lines.append("  end")
+        lines.append("")
+        lines.append("  always @(*) begin")
+        for name in sorted(set(state) | set(reset_state)):
+            same = f"gold.{name} == gate.{name}"
+            if name == flop:
+                lines.append(f"    assert (!{reset} || reset_q || {same});")
+            else:
+                lines.append(f"    assert ({same});")
+        lines.append("  end")
+        lines.append("")
+
     # Outputs
     lines.append("  always @(*) begin")
     for name, _, _ in outputs:
@@ -328,10 +364,11 @@ def write_miter(path, gold_top, gate_top, ports, state, cut_paths, cut_types, se
 # ----------------------------------------------------------------------------
 # Proof
 # ----------------------------------------------------------------------------
-def prove(ident, gold_root, gate_root, out, timeout, spec=None):
+def prove(row, gold_root, gate_root, out, timeout, spec=None):
     """Returns the proof status (PASS, FAIL, UNKNOWN, ERROR or TIMEOUT), the
     seconds taken and the log path."""
     start = time.time()
+    ident = row["id"]
     out = os.path.abspath(out)
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
@@ -348,18 +385,17 @@ def prove(ident, gold_root, gate_root, out, timeout, spec=None):
         includes = small_includes(includes, settings["localparam"], os.path.join(out, "include"))
         options = slang_options(defines, includes)
         gold_top, gate_top = "gold_" + settings["top"], "gate_" + settings["top"]
-        ports, state, cut_paths = netlist_facts(gold_top, gold_sources, options, os.path.join(out, "gold"),
-                                                 settings["parameter"])
-        gate_ports, gate_state, gate_cuts = netlist_facts(gate_top, gate_sources, options,
-                                                          os.path.join(out, "gate"),
-                                                          settings["parameter"])
-        if (ports, state, cut_paths) != (gate_ports, gate_state, gate_cuts):
-            raise ProofError("the copies differ in ports, state or cuts")
-        cut_types = {path: settings["cut"][0] for path in cut_paths}
+        ports, state, reset_state, cut_paths = netlist_facts(
+            gold_top, gold_sources, options, os.path.join(out, "gold"), settings["parameter"])
         if len(settings["cut"]) > 1:
             raise ProofError("one cut wrapper per proof")
+        cut_types = {path: settings["cut"][0] for path in cut_paths}
+        flop = None
+        if settings["strengthen"]:
+            flop = mutated_register(row, state + reset_state)
         miter = os.path.join(out, "miter.sv")
-        write_miter(miter, gold_top, gate_top, ports, state, cut_paths, cut_types, settings)
+        write_miter(miter, gold_top, gate_top, ports, state, cut_paths, cut_types, settings,
+                    reset_state, flop)
     except ProofError as error:
         with open(log_path, "w") as handle:
             handle.write(str(error) + "\n")
@@ -432,7 +468,7 @@ def main():
             print(f"{ident:5s} line-gone")
             failed += 1
             continue
-        status, seconds, log = prove(ident, ROOT, tree, os.path.join(work, "proof"), opts.timeout,
+        status, seconds, log = prove(rows[ident], ROOT, tree, os.path.join(work, "proof"), opts.timeout,
                                     opts.spec)
         failed += status != "PASS"
         print(f"{ident:5s} {status:8s} {seconds:7.1f} s  {log}", flush=True)
