@@ -79,7 +79,7 @@ def apply_row(row, tree):
 def run_row(row, root, timeout, every=False):
     """Returns the row, its state and the (test, state, seconds) of each test run.
     The tests run in table order and stop at the first kill, unless every is set."""
-    work = os.path.join(root, row["work"])
+    work = os.path.join(root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for folder in ("rtl", "dv", "sw"):
@@ -145,7 +145,7 @@ def run_row(row, root, timeout, every=False):
 def prove_equivalent(row, root, timeout):
     """Runs the row's equivalence proof, the unmutated tree against the copy.
     Returns whether it passed and a line for the report."""
-    work = os.path.abspath(os.path.join(root, row["work"]))
+    work = os.path.abspath(os.path.join(root, row["id"]))
     if os.path.exists(os.path.join(SEQUENTIAL, row["id"] + ".sby")):
         # Anything but a pass, an undecided proof included, fails the row
         status, seconds, log = seq_proof.prove(row, os.getcwd(), work, os.path.join(work, "seq"),
@@ -193,11 +193,6 @@ def main():
     if not selected:
         print("no mutant rows selected")
         return 1
-    # A row that the table holds twice runs in a folder of its own each time
-    seen = {}
-    for row in selected:
-        seen[row["id"]] = seen.get(row["id"], 0) + 1
-        row["work"] = row["id"] + ("" if seen[row["id"]] == 1 else f"_{seen[row['id']]}")
     os.makedirs(opts.out, exist_ok=True)
 
     counts = {}
