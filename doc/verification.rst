@@ -126,36 +126,41 @@ equal in the two copies, and the cut's enables, and its addresses and write
 data while enabled, must be equal. The miter is generated on every run from
 the row's file, line and text, so it follows a line that moves. A cover run
 must first reach eight cycles out of reset, because a proof under
-contradicting assumptions would pass. SymbiYosys then proves the miter
-unbounded with pdr, or by induction where the state is too large for pdr. For
-induction, every register of the two copies is also asserted equal, and the
-mutated register from the cycle after reset. The mutant run repeats the proof
-for a survivor listed as equivalent, and a failed, undecided or timed-out
-proof fails the row. ``python3 dv/mutants/seq_proof.py ID`` runs one proof on
-its own.
+contradicting assumptions would pass. SymbiYosys then proves the miter by
+induction, with every register of the two copies also asserted equal, and the
+mutated register from the cycle after reset. A register that the mutated one
+feeds in that cycle may be named to settle one cycle later. The mutant run
+repeats the proof for a survivor listed as equivalent, and a failed,
+undecided or timed-out proof fails the row. ``python3 dv/mutants/seq_proof.py
+ID`` runs one proof on its own.
 
 The rows with a sequential proof are listed below. Each time is the
-wall-clock time of the cover run and the proof, two jobs at a time on a
-loaded machine.
+wall-clock time of the cover run and the proof, run two at a time on a loaded
+machine. The induction depth is 3.
 
 =====  =============  ===============================  ================================  ========
 Row    Module         Size                             Argument                          Time
 =====  =============  ===============================  ================================  ========
-M03    etm_adm        4 subscribers, one queue each    The threshold is rewritten in     4 min
-                                                       every cycle out of reset. Its
-                                                       reset value reaches only the
-                                                       event word, while the event
+M03    etm_adm        256 subscribers, one queue each  The threshold is read only by     11 s
+                                                       the decision stage, whose valid
+                                                       is low in reset and in the first
+                                                       cycle after it. Its reset value
+                                                       reaches only the drop reason of
+                                                       the event word, while the event
                                                        valid is low.
-M41    etm_whl_lane   4 nodes, 4 fine and 4 coarse     The due flag is rewritten in      8 min
-                      slots of 2 and 8 cycles          every cycle out of reset, and
+M41    etm_whl_lane   256 nodes, full wheel            The due flag is rewritten in      47 s
+                                                       every cycle out of reset, and
                                                        the initialization holds back
                                                        every detach until then.
 =====  =============  ===============================  ================================  ========
 
-The miter of M03 is not vacuous. It fails, as it must, with M01 or M02 in
-place of M03 (in 6 s and 7 minutes), and with the event word compared without
-its valid (in 12 s). At 256 subscribers the pdr proof of M03 did not end in
-15 minutes, because the initialization then takes 256 cycles.
+The proofs are not vacuous. The miter of M03 fails in the base case with the
+event word compared without its valid, and without the drop reason allowed to
+settle a cycle later. The miter of M41 fails with the due flag inverted. An
+unbounded pdr proof of the same miters, without the extra assertions, passed
+for M03 at 4 subscribers in 4 minutes and for M41 at 4 nodes and a wheel of 4
+and 4 slots in 8 minutes, and did not end in 15 minutes for M03 at 256
+subscribers.
 
 The scheduler's drawn rows and the three planted faults of its discipline
 (P01 to P03, chosen by hand) were run on their own with ``make mutants

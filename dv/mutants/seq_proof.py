@@ -51,7 +51,7 @@ class ProofError(Exception):
 def read_spec(path):
     """Returns the [miter] settings and the remaining SymbiYosys sections."""
     settings = {"cut": [], "qualify": [], "environment": [], "define": [], "parameter": [],
-                "localparam": [], "strengthen": False}
+                "localparam": [], "strengthen": False, "settle": []}
     rest = []
     section = None
     with open(path) as handle:
@@ -83,6 +83,8 @@ def read_spec(path):
                 settings[key].append(tuple(words))
             elif key == "strengthen":
                 settings["strengthen"] = True
+            elif key == "settle":
+                settings["settle"] += value.split()
             elif key in ("top", "build", "reset"):
                 settings[key] = value
             else:
@@ -328,12 +330,17 @@ def write_miter(path, gold_top, gate_top, ports, state, cut_paths, cut_types, se
     lines.append("")
 
     # Induction strengthening: all state equal, the mutated register from the
-    # cycle after reset
+    # cycle after reset, and a register named in a settle line one cycle later
     if flop:
+        unknown = set(settings["settle"]) - set(state) - set(reset_state)
+        if unknown:
+            raise ProofError("settle names no register: " + " ".join(sorted(unknown)))
         lines.append("  reg reset_q = 1'b1;")
+        lines.append("  reg reset_late_q = 1'b1;")
         lines.append("")
         lines.append("  always @(posedge clk) begin")
-        lines.append(f"    reset_q <= !{reset};")
+        lines.append(f"    reset_q      <= !{reset};")
+        lines.append("    reset_late_q <= reset_q;")
         lines.append("  end")
         lines.append("")
         lines.append("  always @(*) begin")
@@ -341,6 +348,8 @@ def write_miter(path, gold_top, gate_top, ports, state, cut_paths, cut_types, se
             same = f"gold.{name} == gate.{name}"
             if name == flop:
                 lines.append(f"    assert (!{reset} || reset_q || {same});")
+            elif name in settings["settle"]:
+                lines.append(f"    assert (!{reset} || reset_q || reset_late_q || {same});")
             else:
                 lines.append(f"    assert ({same});")
         lines.append("  end")
