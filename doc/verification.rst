@@ -125,8 +125,8 @@ RAM wrapper is replaced in both copies by a cut whose read data is free but
 equal in the two copies, and the cut's enables, and its addresses and write
 data while enabled, must be equal. The miter is generated on every run from
 the row's file, line and text, so it follows a line that moves. A cover run
-must first reach eight cycles out of reset, because a proof under
-contradicting assumptions would pass. SymbiYosys then proves the miter by
+beside the proof must reach eight cycles out of reset, because a proof under
+contradicting assumptions would pass. SymbiYosys proves the miter by
 induction, with every register of the two copies also asserted equal, and the
 mutated register from the cycle after reset. A register that the mutated one
 feeds in that cycle may be named to settle one cycle later. The mutant run

@@ -2,14 +2,8 @@
 # ============================================================================
 # seq_proof.py : sequential equivalence of a mutant from reset
 # ============================================================================
-"""Builds a miter of the module named in dv/mutants/seq/<id>.sby, one copy
-from the original tree and one from the mutated copy, and proves with
-SymbiYosys that every output is equal in every cycle after a reset in the
-first cycle. The copies share every input, reset included, and start from the
-same state, which is free. A RAM wrapper named in a cut line is replaced in
-both copies by a stub whose read data is free but equal between the copies,
-and its enables, and its addresses and write data while enabled, are asserted
-equal."""
+"""Proves a reset-value mutant equal to the design from reset, on a miter of
+two copies of one module built from the row at every run."""
 
 import argparse
 import json
@@ -49,7 +43,9 @@ class ProofError(Exception):
 # Proof description
 # ----------------------------------------------------------------------------
 def read_spec(path):
-    """Returns the [miter] settings and the remaining SymbiYosys sections."""
+    """Returns the [miter] settings and the remaining SymbiYosys sections.
+    Settings: top, build, reset (one each), define, parameter, localparam,
+    cut, qualify, environment, settle (any number) and strengthen."""
     settings = {"cut": [], "qualify": [], "environment": [], "define": [], "parameter": [],
                 "localparam": [], "strengthen": False, "settle": []}
     rest = []
@@ -426,19 +422,27 @@ def prove(row, gold_root, gate_root, out, timeout, spec=None):
     with open(sby_path, "w") as handle:
         handle.write(sby_text.rstrip("\n") + "\n\n" + script([]))
 
-    # The cover run first, because a proof under contradicting assumptions passes
+    # The cover run and the proof run side by side. The cover must pass too,
+    # because a proof under contradicting assumptions passes.
     with open(log_path, "w") as handle:
-        for path, workdir in ((cover_path, "cover"), (sby_path, "prove")):
-            workdir = os.path.join(out, workdir)
-            status = run_sby(path, workdir, handle, timeout - (time.time() - start))
-            if status != "PASS":
-                return status if workdir.endswith("prove") else "VACUOUS", time.time() - start, log_path
+        runs = [start_sby(path, os.path.join(out, name), handle)
+                for path, name in ((cover_path, "cover"), (sby_path, "prove"))]
+        states = [finish_sby(run, timeout - (time.time() - start)) for run in runs]
+    if states[1] != "PASS":
+        return states[1], time.time() - start, log_path
+    if states[0] != "PASS":
+        return "VACUOUS", time.time() - start, log_path
     return "PASS", time.time() - start, log_path
 
 
-def run_sby(path, workdir, log, timeout):
+def start_sby(path, workdir, log):
     proc = subprocess.Popen(["sby", "-f", "-d", workdir, path], stdout=log,
                             stderr=subprocess.STDOUT, start_new_session=True)
+    return proc, workdir
+
+
+def finish_sby(run, timeout):
+    proc, workdir = run
     try:
         proc.wait(timeout=max(timeout, 1))
     except subprocess.TimeoutExpired:
