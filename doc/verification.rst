@@ -209,9 +209,20 @@ reset, whose phase is 0, before any of its readers can act. This argument
 needs the phase sequence, which an eqy partition cannot assume, because every
 partition that reads the register takes the phase as a free input or starts
 from an undefined state. eqy reads and prepares the port stage at 512 groups
-in about 7 minutes once the loop unroll limit of the reader is raised. The
-two waivers are taken, so the scheduler is not enabled in CI until M28 is
-killed or proved.
+in about 7 minutes once the loop unroll limit of the reader is raised.
+
+A sequential proof of M28 from reset is described on etm_sch_port at 512
+groups, with the slot phase assumed as the scheduler drives it: low in reset
+and in the first cycle after it, then toggling. The assumption is not proved
+by the check. It holds because the scheduler's phase register is reset low
+and inverted in every cycle. Reading and preparing the two copies takes about
+13 minutes for each of the cover run and the proof. The cover run had not
+reached eight cycles after 21 minutes of solving, and the induction at depth
+3 was not decided after 35 minutes of solving. M28 is therefore not
+listed as proved, and the scheduler is not enabled in CI. No waiver is taken,
+so one is free for M28. The other scheduler rows of the table above were run
+again with ``make mutants ROWS=...``: each is killed by the test named, and
+M54 is proved by eqy in 6 minutes.
 
 The rows drawn for the wheel's slot removal (M57, M58), the shadow tables
 (M59, M60) and the error table shared by several RAMs (M61, M62) run in the
@@ -723,8 +734,9 @@ Activation order                    Wake-up activations are served after notice 
                                     waited 1,188 cycles and a class 0 notice activation 154
                                     cycles (FIGURE activation_wait), so under a storm of
                                     notices a parked subscriber is listed late and loses rate.
-Mutants of the scheduler            Not run in the check. M28 survives, and the waiver
-                                    list is full (section 2).
+Mutants of the scheduler            Not run in the check. M28 survives, and its sequential
+                                    proof was not decided (section 2): the base case and the
+                                    induction were still solving after 35 minutes.
 File size                           etm_sch_port has 997 lines, with the group state, the port
                                     select and the check in one module, and etm_sch_sub has
                                     718 lines, of which about 170 are its port list and
