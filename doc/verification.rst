@@ -112,6 +112,56 @@ an eqy proof that the mutant run repeats on the copy (M46 of the statistics
 unit, whose length operand is zero-extended whatever its padding), or is
 waived with a reason (two at most).
 
+A fault in the reset value of a register that is rewritten before it is read
+cannot be proved by eqy, because the argument needs the cycles after reset.
+Such a row is proved by a sequential equivalence check from reset. Two copies
+of the module that owns the line, or of the smallest enclosing module that
+carries the argument, one from the unmutated tree and one from the mutant
+copy, are placed in a miter. They share every input, reset included, and start
+from one free state. Reset is asserted in the first cycle and may be asserted
+again at any time, and every output must be equal in every cycle. An output
+that is read only with its valid is compared while that valid is asserted. A
+RAM wrapper is replaced in both copies by a cut whose read data is free but
+equal in the two copies, and the cut's enables, and its addresses and write
+data while enabled, must be equal. The miter is generated on every run from
+the row's file, line and text, so it follows a line that moves. A cover run
+beside the proof must reach eight cycles out of reset, because a proof under
+contradicting assumptions would pass. SymbiYosys proves the miter by
+induction, with every register of the two copies also asserted equal, and the
+mutated register from the cycle after reset. A register that the mutated one
+feeds in that cycle may be named to settle one cycle later. The mutant run
+repeats the proof for a survivor listed as equivalent, and a failed,
+undecided or timed-out proof fails the row. ``python3 dv/mutants/seq_proof.py
+ID`` runs one proof on its own.
+
+The rows with a sequential proof are listed below. Each time is the
+wall-clock time of the cover run and the proof, run two at a time on a loaded
+machine. The induction depth is 3.
+
+=====  =============  ===============================  ================================  ========
+Row    Module         Size                             Argument                          Time
+=====  =============  ===============================  ================================  ========
+M03    etm_adm        256 subscribers, one queue each  The threshold is read only by     11 s
+                                                       the decision stage, whose valid
+                                                       is low in reset and in the first
+                                                       cycle after it. Its reset value
+                                                       reaches only the drop reason of
+                                                       the event word, while the event
+                                                       valid is low.
+M41    etm_whl_lane   256 nodes, full wheel            The due flag is rewritten in      47 s
+                                                       every cycle out of reset, and
+                                                       the initialization holds back
+                                                       every detach until then.
+=====  =============  ===============================  ================================  ========
+
+The proofs are not vacuous. The miter of M03 fails in the base case with the
+event word compared without its valid, and without the drop reason allowed to
+settle a cycle later. The miter of M41 fails with the due flag inverted. An
+unbounded pdr proof of the same miters, without the extra assertions, passed
+for M03 at 4 subscribers in 4 minutes and for M41 at 4 nodes and a wheel of 4
+and 4 slots in 8 minutes, and did not end in 15 minutes for M03 at 256
+subscribers.
+
 The scheduler's drawn rows and the three planted faults of its discipline
 (P02 to P04, chosen by hand) were run on their own with ``make mutants
 ROWS=...``. The results are listed below. Each time is the wall-clock time of
@@ -161,9 +211,20 @@ reset, whose phase is 0, before any of its readers can act. This argument
 needs the phase sequence, which an eqy partition cannot assume, because every
 partition that reads the register takes the phase as a free input or starts
 from an undefined state. eqy reads and prepares the port stage at 512 groups
-in about 7 minutes once the loop unroll limit of the reader is raised. The
-two waivers are taken, so the scheduler is not enabled in CI until M28 is
-killed or proved.
+in about 7 minutes once the loop unroll limit of the reader is raised.
+
+A sequential proof of M28 from reset is described on etm_sch_port at 512
+groups, with the slot phase assumed as the scheduler drives it: low in reset
+and in the first cycle after it, then toggling. The assumption is not proved
+by the check. It holds because the scheduler's phase register is reset low
+and inverted in every cycle. Reading and preparing the two copies takes about
+13 minutes for each of the cover run and the proof. The cover run had not
+reached eight cycles after 21 minutes of solving, and the induction at depth
+3 was not decided after 35 minutes of solving. M28 is therefore not
+listed as proved, and the scheduler is not enabled in CI. No waiver is taken,
+so one is free for M28. The other scheduler rows of the table above were run
+again with ``make mutants ROWS=...``: each is killed by the test named, and
+M54 is proved by eqy in 6 minutes.
 
 The rows drawn for the wheel's slot removal (M57, M58), the shadow tables
 (M59, M60) and the error table shared by several RAMs (M61, M62) run in the
@@ -705,13 +766,11 @@ Activation order                    Wake-up activations are served after notice 
                                     waited 1,188 cycles and a class 0 notice activation 154
                                     cycles (FIGURE activation_wait), so under a storm of
                                     notices a parked subscriber is listed late and loses rate.
-Mutants of the scheduler            Not run in the check. M28 survives, and the waiver
-                                    list is full (section 2).
-Mutant M41                          Waived as an equivalent fault. It changes the reset value
-                                    of the wheel's due flag, which is rewritten in every cycle
-                                    and read only after initialization. eqy finds the flag's
-                                    own partition unequal, because the argument needs the
-                                    initialization sequence.
-File size                           etm_sch_sub has 718 lines, of which about 170 are its port
-                                    list and declarations. It is not split yet.
+Mutant M28                          Waived (section 2). It changes the reset value of the port
+                                    level's candidate flag, which the check overwrites before
+                                    any read. Its sequential proof was not decided: the base
+                                    case and the induction were still solving after 35
+                                    minutes, too long for the check.
+File size                           etm_sch_pick has 615 lines of logic, just above the
+                                    house limit of about 600. It is not split.
 ==================================  ==========================================================

@@ -7,7 +7,8 @@ of the tree and run against its test. A row whose line no longer holds its
 old text, or whose copy does not build, is reported and counts as neither
 killed nor survived. A wall-clock time-out is no kill. A survivor fails the
 run unless it is waived with a reason, or listed as equivalent and its
-equivalence proof passes again on the copy."""
+equivalence proof passes again on the copy. The proof is the sequential one
+of seq/ where the row has one, and the eqy proof otherwise."""
 
 import argparse
 import concurrent.futures
@@ -19,13 +20,16 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
+import seq_proof  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 ENABLED = "dv/mutants/enabled_units.list"
 WAIVED = "dv/mutants/waived.list"
 EQUIVALENT = "dv/mutants/equivalent.list"
 PROOFS = "dv/mutants/eqy"
+SEQUENTIAL = "dv/mutants/seq"
 
 # Units whose top module is not named after the unit
 UNIT_TOPS = {"ram_ecc": "etm_ecc_ram"}
@@ -55,6 +59,26 @@ def read_names(path):
     return names
 
 
+def apply_row(row, tree):
+    """Applies the row to the copy of the tree. Returns False if its line is gone."""
+    target = os.path.join(tree, row["file"])
+    if not os.path.exists(target):
+        return False
+    with open(target) as handle:
+        lines = handle.readlines()
+    # A line that moved is found again by its text, if that is unique
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
 def run_row(row, root, timeout, every=False):
     """Returns the row, its state and the (test, state, seconds) of each test run.
     The tests run in table order and stop at the first kill, unless every is set."""
@@ -63,19 +87,8 @@ def run_row(row, root, timeout, every=False):
     os.makedirs(work)
     for folder in ("rtl", "dv", "sw"):
         shutil.copytree(folder, os.path.join(work, folder))
-    target = os.path.join(work, row["file"])
-    with open(target) as handle:
-        lines = handle.readlines()
-    # A line that moved is found again by its text, if that is unique
-    index = row["line"] - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return row, "line-gone", []
-        index = matches[0]
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    with open(target, "w") as handle:
-        handle.writelines(lines)
+    if not apply_row(row, work):
+        return row, "line-gone", []
     lists = [os.path.join("dv", d, "tests.list") for d in os.listdir("dv")
              if os.path.exists(os.path.join("dv", d, "tests.list"))]
     # Tests run in the row's order, so the fastest killer is named first
@@ -133,11 +146,18 @@ def run_row(row, root, timeout, every=False):
 
 
 def prove_equivalent(row, root, timeout):
-    """Runs the row's equivalence proof, the unmutated tree against the copy."""
+    """Runs the row's equivalence proof, the unmutated tree against the copy.
+    Returns whether it passed and a line for the report."""
     work = os.path.abspath(os.path.join(root, row["id"]))
+    if os.path.exists(os.path.join(SEQUENTIAL, row["id"] + ".sby")):
+        # Anything but a pass, an undecided proof included, fails the row
+        status, seconds, log = seq_proof.prove(row, os.getcwd(), work, os.path.join(work, "seq"),
+                                               timeout)
+        return status == "PASS", f"sequential proof {status} {seconds:.1f} s  {log}"
     template = os.path.join(PROOFS, row["id"] + ".eqy")
     if not os.path.exists(template):
-        return False
+        return False, "no proof"
+    start = time.time()
     text = open(template).read().replace("%GOLD%", os.getcwd()).replace("%GATE%", work)
     proof_dir = os.path.join(work, "proof")
     os.makedirs(proof_dir, exist_ok=True)
@@ -147,16 +167,18 @@ def prove_equivalent(row, root, timeout):
         proc = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=proof_dir, stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, text=True, timeout=timeout)
     except (subprocess.TimeoutExpired, FileNotFoundError):
-        return False
+        return False, "eqy proof did not end"
     with open(os.path.join(proof_dir, "equiv.log"), "w") as handle:
         handle.write(proc.stdout)
-    return proc.returncode == 0 and "DONE (PASS" in proc.stdout
+    passed = proc.returncode == 0 and "DONE (PASS" in proc.stdout
+    return passed, f"eqy proof {'PASS' if passed else 'FAIL'} {time.time() - start:.1f} s"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--proof-timeout", type=int, default=1200)
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--rows", default="", help="regular expression on the row id")
     parser.add_argument("--every-test", action="store_true",
@@ -180,14 +202,18 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         for row, state, results in pool.map(lambda r: run_row(r, opts.out, opts.timeout, opts.every_test),
                                             selected):
+            proof = ""
             if state == "survived" and row["id"] in waived:
                 state = "waived"
             elif state == "survived" and row["id"] in equivalent:
-                state = "equivalent" if prove_equivalent(row, opts.out, opts.timeout) else "survived"
+                passed, proof = prove_equivalent(row, opts.out, opts.proof_timeout)
+                state = "equivalent" if passed else "survived"
             counts[state] = counts.get(state, 0) + 1
             print(f"{row['id']:5s} {row['unit']:4s} {state:10s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}", flush=True)
             for name, test_state, seconds in results:
                 print(f"      {name:32s} {test_state:10s} {seconds:7.1f} s", flush=True)
+            if proof:
+                print(f"      {proof}", flush=True)
 
     bad = counts.get("no-test", 0) + counts.get("survived", 0) + counts.get("timeout", 0) + counts.get("no-build", 0) + counts.get("line-gone", 0)
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items())))
