@@ -592,28 +592,35 @@ wrappers were merged. The same runs just before the merge gave 12 and -96
 for etm_dsc (free-list read to the fatal output), and 65 and 11 for etm_qtb
 and 6 and -121 for etm_cfg on the paths listed. etm_adm, etm_deq and etm_sts were measured before those
 changes, and none of their logic changed since. etm_top was not synthesized
-again, so its row gives the design before. The scheduler row follows the re-pipelining of its port level, whose
-paths no longer appear among the worst. Before it, the worst path ran from
-the length RAM read through the pick's debit to the late margin sign of the
-port level, at -245 ps (ideal -694 ps).
+again, so its row gives the design before. The scheduler row gives the design with
+two activations served per slot (1,888,500 cells, 281,971 of them
+registers). With one activation per slot and the port level re-pipelined it
+was -93 (ideal -442, 934,961 cells), on the path from the pick's copy of the
+append word through its SECDED decode and the pick's class choice to the
+refill chain state of the head-length cache. Before the re-pipelining the
+worst path ran from the length RAM read through the pick's debit to the late
+margin sign of the port level, at -245 ps (ideal -694 ps). etm_adm and
+etm_cfg were measured with the closed-node lists. etm_top was synthesized on
+the design with two activations per slot, and the run was stopped by the
+machine's memory limit while tests ran beside it, so its row still gives the
+design before the memory protection of the append words.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
 ==========  ================================================  ========  ======
-etm_adm     Queue occupancy RAM read to its write data        21        97
+etm_adm     Queue occupancy RAM read to its write data        26        97
 etm_dsc     Data RAM read to the fetch data-error output      12        -40
 etm_qtb     Depth RAM read to the head RAM write data         7         -14
 etm_deq     Port rate input to the port budget                52        -362
 etm_tok     Bucket state RAM read to the elapsed time of the  25        -250
             queue lane's peak refill
 etm_whl     Lane initialization to the tail RAM read enable   3         -284
-etm_cfg     Queue shadow RAM read address to its write-back   15        -57
+etm_cfg     Queue shadow RAM read address to its write-back   16        -57
             data
 etm_sts     Counter RAM read to the byte sum of a bank        8         111
-etm_sch     Read of the pick's copy of the append word,       -93       -442
-            through its SECDED decode and the pick's class
-            choice, to the refill chain state of the
-            head-length cache
+etm_sch     Subscriber configuration RAM read, through the    -352      -592
+            release filter and the activation service, to
+            the count of the express activation queue
 etm_top     Length RAM read, through the pick, to the         28        -1,350
             margin signs of the port select, before the
             memory protection of the append words. The wheel
@@ -673,18 +680,22 @@ Priority pool drop                  Reason 9 for a priority descriptor (USED at 
                                     the reset values a full store drops with reason 7.
                                     Either the clause is removed or the pool check is moved
                                     ahead of the dynamic one.
-Scheduler timing                    The scheduler misses the clock in the estimate by 93 ps
-                                    (section 5). Its latest paths run from the pick's copy
-                                    of the append word, through its SECDED decode and the
-                                    pick's class choice, to the refill chain state of the
-                                    head-length cache, which takes the pick's new read
-                                    pointer in the same cycle. The port level's paths are no
-                                    longer among the worst. The estimate moves by up to
-                                    140 ps after small changes elsewhere in the unit. The
-                                    ideal figure of the scheduler (-442 ps) is set by the
-                                    pick's deficit of the subscriber, which reaches the
-                                    forwarding register of its RAM in the same cycle. Layout
-                                    must buffer these nets as the estimate assumes.
+Scheduler timing                    The scheduler misses the clock in the estimate by 352 ps
+                                    (section 5), on the path from the subscriber
+                                    configuration read through the release filter and the
+                                    activation service to the count of the express activation
+                                    queue. A push decided from a pick edit in the same cycle
+                                    is the long part. With one activation per slot it missed
+                                    by 93 ps. The estimate moves by up to 140 ps after small
+                                    changes elsewhere in the unit.
+Two-write scheduler RAMs            The list links, the membership RAMs and their filter
+                                    copies and the subscriber deficit take two writes in a
+                                    cycle for the second activation. Each is built as two
+                                    single-write banks and a live-value bit per word in
+                                    flops, which adds about 164,000 registers at the default
+                                    build and doubles the scheduler's cells. A two-write RAM
+                                    macro or banks coded so that the live value needs no
+                                    flops would remove them.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
