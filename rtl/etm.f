@@ -41,6 +41,9 @@ rtl/etm_sch_ram.v
 rtl/etm_sch_ram_2w.v
 rtl/etm_sch_port.v
 rtl/etm_sch_list.v
+rtl/etm_sch_cache_arrive.v
+rtl/etm_sch_cache_pick.v
+rtl/etm_sch_cache_op.v
 rtl/etm_sch_cache.v
 rtl/etm_sch_pick.v
 rtl/etm_sch_queue.v

@@ -94,14 +94,11 @@ module etm_sch_cache (
   localparam integer APPEND_W = HCACHE_APPEND_W;
   localparam integer DEPTH    = HCACHE_DEPTH;
   localparam integer PTR_W    = HCACHE_PTR_W;
-  localparam integer UNC_W    = HCACHE_UNC_W;
   localparam integer CHAINS   = HCACHE_CHAINS;
   localparam integer CHAIN_W  = HCACHE_CHAIN_W;
-  localparam integer ARR_W    = 34;
   localparam integer OP_W     = 46;
   localparam integer FILL_DEPTH = 4;
 
-  localparam [PTR_W-1:0] DEPTH_P   = DEPTH[PTR_W-1:0];
   localparam [PTR_W-1:0] PTR_ONE   = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [PTR_W-1:0] PTR_ZERO  = {PTR_W{1'b0}};
   localparam [3:0]       FREE_MIN  = 4'd3;
@@ -119,16 +116,6 @@ module etm_sch_cache (
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic [PTR_W-1:0] smaller(input [PTR_W-1:0] space, input [UNC_W-1:0] wanted);
-    begin
-      if (wanted < {{(UNC_W - PTR_W) {1'b0}}, space}) begin
-        smaller = wanted[PTR_W-1:0];
-      end else begin
-        smaller = space;
-      end
-    end
-  endfunction
 
   // ==========================================================================
   // Operation issue
@@ -200,12 +187,9 @@ module etm_sch_cache (
   wire [APPEND_W-1:0] append_rd[0:QPS-1];
   wire [PTR_W-1:0]    rptr_rd  [0:QPS-1];
   wire [APPEND_W-1:0] pick_word[0:QPS-1];
-  reg  [APPEND_W-1:0] op_append;
-  reg                 op_len_wr;
-  reg  [HCACHE_IDX_W-1:0] op_slot;
-  wire [ARR_W-1:0]    arr_op_rd;
-  reg  [ARR_W-1:0]    arr_op_new;
-  reg                 arr_op_wr;
+  wire [APPEND_W-1:0]     op_append;
+  wire                    op_len_wr;
+  wire [HCACHE_IDX_W-1:0] op_slot;
 
 
   wire [SUB_IDX_W-1:0] pick_wr_sub   = pick_wr_queue[QUEUE_IDX_W-1-:SUB_IDX_W];
@@ -357,57 +341,25 @@ module etm_sch_cache (
       .status      (cache_ecc_status[ECC_ST_W+:ECC_ST_W])
   );
 
-  etm_sch_ram #(
-      .DEPTH(NUM_SUBSCRIBERS),
-      .WIDTH(ARR_W)
-  ) u_arrive (
-      .clk    (clk),
-      .rd_en  (issue),
-      .rd_addr(issue_sub),
-      .rd_data(arr_op_rd),
-      .wr_en  (init_active || arr_op_wr),
-      .wr_addr(init_active ? init_addr[SUB_IDX_W-1:0] : op_sub),
-      .wr_data(init_active ? {ARR_W{1'b0}} : arr_op_new)
-  );
-
-  etm_sch_ram #(
-      .DEPTH(NUM_SUBSCRIBERS),
-      .WIDTH(ARR_W)
-  ) u_arrive_copy (
-      .clk    (clk),
-      .rd_en  (arr_rd_en),
-      .rd_addr(arr_rd_sub[SUB_IDX_W-1:0]),
-      .rd_data(arr_rd_data),
-      .wr_en  (init_active || arr_op_wr),
-      .wr_addr(init_active ? init_addr[SUB_IDX_W-1:0] : op_sub),
-      .wr_data(init_active ? {ARR_W{1'b0}} : arr_op_new)
-  );
-
-  // The activation and the release filter both read in phase 1
-  etm_sch_ram #(
-      .DEPTH(NUM_SUBSCRIBERS),
-      .WIDTH(ARR_W)
-  ) u_arrive_release (
-      .clk    (clk),
-      .rd_en  (rel_arr_rd_en),
-      .rd_addr(rel_arr_rd_sub[SUB_IDX_W-1:0]),
-      .rd_data(rel_arr_rd_data),
-      .wr_en  (init_active || arr_op_wr),
-      .wr_addr(init_active ? init_addr[SUB_IDX_W-1:0] : op_sub),
-      .wr_data(init_active ? {ARR_W{1'b0}} : arr_op_new)
-  );
-
-  etm_sch_ram #(
-      .DEPTH(NUM_SUBSCRIBERS),
-      .WIDTH(ARR_W)
-  ) u_arrive_second (
-      .clk    (clk),
-      .rd_en  (second_arr_rd_en),
-      .rd_addr(second_arr_rd_sub[SUB_IDX_W-1:0]),
-      .rd_data(second_arr_rd_data),
-      .wr_en  (init_active || arr_op_wr),
-      .wr_addr(init_active ? init_addr[SUB_IDX_W-1:0] : op_sub),
-      .wr_data(init_active ? {ARR_W{1'b0}} : arr_op_new)
+  etm_sch_cache_arrive u_arrive (
+      .clk               (clk),
+      .init_active       (init_active),
+      .init_addr         (init_addr),
+      .issue             (issue),
+      .issue_sub         (issue_sub),
+      .op_valid          (op_valid),
+      .op_notice         (op_kind == OP_NOTICE),
+      .op_class0         (op_class == 0),
+      .op_sub            (op_sub),
+      .arr_rd_en         (arr_rd_en),
+      .arr_rd_sub        (arr_rd_sub),
+      .arr_rd_data       (arr_rd_data),
+      .rel_arr_rd_en     (rel_arr_rd_en),
+      .rel_arr_rd_sub    (rel_arr_rd_sub),
+      .rel_arr_rd_data   (rel_arr_rd_data),
+      .second_arr_rd_en  (second_arr_rd_en),
+      .second_arr_rd_sub (second_arr_rd_sub),
+      .second_arr_rd_data(second_arr_rd_data)
   );
 
   // ==========================================================================
@@ -424,9 +376,13 @@ module etm_sch_cache (
 
   // State after the pick, which is ordered ahead of the operation written in
   // the same cycle
-  reg  [CHAINS-1:0]  mid_busy;
-  reg  [15:0]        mid_queue[0:CHAINS-1];
-  reg  [PTR_W-1:0]   mid_owed [0:CHAINS-1];
+  wire [CHAINS-1:0]        mid_busy;
+  wire [16*CHAINS-1:0]     mid_queue_all;
+  wire [PTR_W*CHAINS-1:0]  mid_owed_all;
+  wire [15:0]              mid_queue[0:CHAINS-1];
+  wire [PTR_W-1:0]         mid_owed [0:CHAINS-1];
+  wire [16*CHAINS-1:0]     ch_queue_all;
+  wire [PTR_W*CHAINS-1:0]  ch_owed_all;
 
   reg  [CHAINS-1:0]  nxt_busy;
   reg  [15:0]        nxt_queue[0:CHAINS-1];
@@ -443,33 +399,21 @@ module etm_sch_cache (
   // ==========================================================================
   // Pick refill decision (cycle after the pick)
   // ==========================================================================
-  // The pick's refill decision is taken from registers one cycle after the
-  // pick, to keep it off the end of the pick compute. It is ordered after the
-  // operation written beside the pick, whose result it takes by forwarding,
-  // and ahead of the operation written with it. The pick's copy of the append
-  // word already holds the operation written before the pick, because the
-  // RAM forwards a write to a read of the same cycle.
   wire [APPEND_W-1:0] pick_view;
-  reg                 pk_valid_q;
-  reg  [15:0]         pk_queue_q;
-  reg  [PTR_W-1:0]    pk_rptr_q;
-  reg  [APPEND_W-1:0] pk_view_q;
-  reg                 fwd_valid_q;
-  reg  [15:0]         fwd_queue_q;
-  reg  [APPEND_W-1:0] fwd_word_q;
-  reg  [APPEND_W-1:0] pk_word;
-  reg                 pk_hit;
-  reg  [CHAIN_W-1:0]  pk_idx;
-  reg                 pk_free_ok;
-  reg  [CHAIN_W-1:0]  pk_free;
-  reg  [PTR_W-1:0]    pk_owed;
-  reg  [PTR_W-1:0]    pk_occ;
-  reg  [PTR_W-1:0]    pk_room;
-  reg  [UNC_W-1:0]    pk_unasked;
-  reg  [PTR_W-1:0]    pk_burst;
-  reg                 pk_add;
-  reg                 pk_new;
-  reg  [CHAIN_W-1:0]  pk_chain;
+  wire [PTR_W-1:0]    pk_burst;
+  wire                pk_add;
+  wire                pk_new;
+  wire [CHAIN_W-1:0]  pk_chain;
+
+  // Also read by the chain table checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                pk_valid_q;
+  wire [15:0]         pk_queue_q;
+  wire [APPEND_W-1:0] pk_word;
+  wire                pk_hit;
+  wire                pk_free_ok;
+  wire [PTR_W-1:0]    pk_owed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A pick that reads an uncorrectable copy makes no refill decision, so no
   // chain starts from its cache-tail
@@ -485,64 +429,43 @@ module etm_sch_cache (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pk_valid_q  <= 1'b0;
-      fwd_valid_q <= 1'b0;
-    end else begin
-      pk_valid_q  <= pick_wr_valid && !pick_bad;
-      fwd_valid_q <= op_valid;
+  generate
+    for (c = 0; c < CHAINS; c = c + 1) begin : g_chain_bus
+      assign ch_queue_all[16*c+:16]       = ch_queue[c];
+      assign ch_owed_all[PTR_W*c+:PTR_W]  = ch_owed[c];
+      assign mid_queue[c]                 = mid_queue_all[16*c+:16];
+      assign mid_owed[c]                  = mid_owed_all[PTR_W*c+:PTR_W];
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    pk_queue_q  <= pick_wr_queue;
-    pk_rptr_q   <= pick_wr_rptr;
-    pk_view_q   <= pick_view;
-    fwd_queue_q <= op_queue;
-    fwd_word_q  <= op_append;
-  end
-
-  always @(*) begin
-    pk_word    = (fwd_valid_q && fwd_queue_q == pk_queue_q) ? fwd_word_q : pk_view_q;
-    pk_hit     = 1'b0;
-    pk_idx     = {CHAIN_W{1'b0}};
-    pk_free_ok = 1'b0;
-    pk_free    = {CHAIN_W{1'b0}};
-    for (i = CHAINS - 1; i >= 0; i = i - 1) begin
-      if (ch_busy[i] && ch_queue[i] == pk_queue_q) begin
-        pk_hit = 1'b1;
-        pk_idx = i[CHAIN_W-1:0];
-      end
-      if (!ch_busy[i]) begin
-        pk_free_ok = 1'b1;
-        pk_free    = i[CHAIN_W-1:0];
-      end
-    end
-
-    pk_owed    = pk_hit ? ch_owed[pk_idx] : PTR_ZERO;
-    pk_occ     = pk_word[HCACHE_AP_WPTR_LSB+:PTR_W] - pk_rptr_q;
-    pk_room    = ({1'b0, pk_occ} + {1'b0, pk_owed} < {1'b0, DEPTH_P}) ?
-                 (DEPTH_P - pk_occ - pk_owed) : PTR_ZERO;
-    pk_unasked = (pk_word[HCACHE_AP_UNC_LSB+:UNC_W] > {{(UNC_W - PTR_W) {1'b0}}, pk_owed}) ?
-                 (pk_word[HCACHE_AP_UNC_LSB+:UNC_W] - {{(UNC_W - PTR_W) {1'b0}}, pk_owed}) :
-                 {UNC_W{1'b0}};
-    pk_burst   = smaller(pk_room, pk_unasked);
-    pk_add     = pk_valid_q && (pk_burst != PTR_ZERO) && (pk_hit || pk_free_ok);
-    pk_new     = pk_add && !pk_hit;
-    pk_chain   = pk_hit ? pk_idx : pk_free;
-
-    for (i = 0; i < CHAINS; i = i + 1) begin
-      mid_busy[i]  = ch_busy[i];
-      mid_queue[i] = ch_queue[i];
-      mid_owed[i]  = ch_owed[i];
-    end
-    if (pk_add) begin
-      mid_busy[pk_chain]  = 1'b1;
-      mid_queue[pk_chain] = pk_queue_q;
-      mid_owed[pk_chain]  = pk_owed + pk_burst;
-    end
-  end
+  etm_sch_cache_pick u_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pick_wr_valid(pick_wr_valid),
+      .pick_wr_queue(pick_wr_queue),
+      .pick_wr_rptr (pick_wr_rptr),
+      .pick_view    (pick_view),
+      .pick_bad     (pick_bad),
+      .op_valid     (op_valid),
+      .op_queue     (op_queue),
+      .op_append    (op_append),
+      .ch_busy      (ch_busy),
+      .ch_queue_all (ch_queue_all),
+      .ch_owed_all  (ch_owed_all),
+      .pk_valid_q   (pk_valid_q),
+      .pk_queue_q   (pk_queue_q),
+      .pk_word      (pk_word),
+      .pk_hit       (pk_hit),
+      .pk_free_ok   (pk_free_ok),
+      .pk_owed      (pk_owed),
+      .pk_burst     (pk_burst),
+      .pk_add       (pk_add),
+      .pk_new       (pk_new),
+      .pk_chain     (pk_chain),
+      .mid_busy     (mid_busy),
+      .mid_queue_all(mid_queue_all),
+      .mid_owed_all (mid_owed_all)
+  );
 
   // ==========================================================================
   // Operation compute (write cycle)
@@ -575,106 +498,58 @@ module etm_sch_cache (
     end
   endgenerate
 
-  // The pick's outcome arrives late, so the operation is worked out both
-  // with and without the pick's read pointer, and the pick selects.
-  wire              pick_hit = phase && pick_wr_valid && (pick_wr_queue == op_queue);
-  wire [PTR_W-1:0]  wptr     = cur[HCACHE_AP_WPTR_LSB+:PTR_W];
-  wire [UNC_W-1:0]  uncached = cur[HCACHE_AP_UNC_LSB+:UNC_W];
-  wire [15:0]       tail     = cur[HCACHE_AP_TAIL_LSB+:16];
-  wire [PTR_W-1:0]  occ_bank = wptr - rptr_bank;
-  wire [PTR_W-1:0]  occ_pick = wptr - pick_wr_rptr;
-  wire [PTR_W-1:0]  occ      = pick_hit ? occ_pick : occ_bank;
+  wire [PTR_W-1:0]   occ;
+  wire [CHAIN_W-1:0] op_idx;
+  wire               do_append;
+  wire [15:0]        new_tail;
+  wire [PTR_W-1:0]   new_owed;
+  wire [PTR_W-1:0]   burst;
+  wire               op_add;
+  wire               op_new;
+  wire               op_done;
+  wire               op_filled;
+  wire [CHAIN_W-1:0] op_chain;
 
-  reg               op_hit;
-  reg [CHAIN_W-1:0] op_idx;
-  reg               op_free_ok;
-  reg [CHAIN_W-1:0] op_free;
-  reg               do_append;
-  reg [UNC_W-1:0]   new_unc;
-  reg [15:0]        new_tail;
-  reg [PTR_W-1:0]   new_owed;
-  reg [PTR_W-1:0]   base_owed;
-  reg [PTR_W-1:0]   burst;
-  reg               op_add;
-  reg               op_new;
-  reg               op_done;
-  reg               op_filled;
-  reg [CHAIN_W-1:0] op_chain;
+  // Also read by the chain table checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire               pick_hit;
+  wire               op_hit;
+  wire               op_free_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [PTR_W-1:0]   try_occ   [0:1];
-  reg               try_append[0:1];
-  reg [UNC_W-1:0]   try_unc   [0:1];
-  reg [PTR_W-1:0]   try_new_occ;
-  reg [PTR_W-1:0]   try_room;
-  reg [UNC_W-1:0]   try_unasked;
-  reg [PTR_W-1:0]   try_burst [0:1];
-  reg               try_add   [0:1];
-  integer           v;
-
-  always @(*) begin
-    op_hit     = 1'b0;
-    op_idx     = {CHAIN_W{1'b0}};
-    op_free_ok = 1'b0;
-    op_free    = {CHAIN_W{1'b0}};
-    for (i = CHAINS - 1; i >= 0; i = i - 1) begin
-      if (mid_busy[i] && mid_queue[i] == op_queue) begin
-        op_hit = 1'b1;
-        op_idx = i[CHAIN_W-1:0];
-      end
-      if (!mid_busy[i]) begin
-        op_free_ok = 1'b1;
-        op_free    = i[CHAIN_W-1:0];
-      end
-    end
-
-    base_owed = op_hit ? mid_owed[op_idx] : PTR_ZERO;
-    new_owed  = (op_kind == OP_NOTICE) ? base_owed : base_owed - PTR_ONE;
-    op_filled = op_valid && (op_kind == OP_FILL) && op_hit;
-    op_chain  = op_hit ? op_idx : op_free;
-
-    // Request what is uncached and not yet asked for, as far as it fits
-    try_occ[0] = occ_bank;
-    try_occ[1] = occ_pick;
-    for (v = 0; v < 2; v = v + 1) begin
-      if (op_kind == OP_NOTICE) begin
-        try_append[v] = (uncached == {UNC_W{1'b0}}) && (try_occ[v] < DEPTH_P);
-        try_unc[v]    = try_append[v] ? uncached : uncached + 1'b1;
-      end else begin
-        try_append[v] = 1'b1;
-        try_unc[v]    = uncached - 1'b1;
-      end
-      try_new_occ  = try_occ[v] + {{(PTR_W - 1) {1'b0}}, try_append[v]};
-      try_room     = ({1'b0, try_new_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P}) ?
-                     (DEPTH_P - try_new_occ - new_owed) : PTR_ZERO;
-      try_unasked  = (try_unc[v] > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
-                     (try_unc[v] - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
-      try_burst[v] = smaller(try_room, try_unasked);
-      try_add[v]   = op_valid && !op_bad && (try_burst[v] != PTR_ZERO) && (op_hit || op_free_ok);
-    end
-
-    do_append = pick_hit ? try_append[1] : try_append[0];
-    new_unc   = pick_hit ? try_unc[1] : try_unc[0];
-    burst     = pick_hit ? try_burst[1] : try_burst[0];
-    op_add    = pick_hit ? try_add[1] : try_add[0];
-    new_tail  = do_append ? op_data[29:14] : tail;
-    op_new    = op_add && !op_hit;
-    op_done   = op_filled && (new_owed == PTR_ZERO) && !op_add;
-
-    op_append = {APPEND_W{1'b0}};
-    op_append[HCACHE_AP_WPTR_LSB+:PTR_W] = wptr + {{(PTR_W - 1) {1'b0}}, do_append};
-    op_append[HCACHE_AP_UNC_LSB+:UNC_W]  = new_unc;
-    op_append[HCACHE_AP_TAIL_LSB+:16]    = new_tail;
-    op_len_wr = op_valid && !op_bad && do_append;
-    op_slot   = wptr[HCACHE_IDX_W-1:0];
-
-    arr_op_wr  = op_valid && (op_kind == OP_NOTICE);
-    arr_op_new = arr_op_rd;
-    if (op_class == 0) begin
-      arr_op_new[16:0] = arr_op_rd[16:0] + 1'b1;
-    end else begin
-      arr_op_new[33:17] = arr_op_rd[33:17] + 1'b1;
-    end
-  end
+  etm_sch_cache_op u_op (
+      .phase        (phase),
+      .pick_wr_valid(pick_wr_valid),
+      .pick_wr_queue(pick_wr_queue),
+      .pick_wr_rptr (pick_wr_rptr),
+      .op_valid     (op_valid),
+      .op_kind      (op_kind),
+      .op_queue     (op_queue),
+      .op_desc      (op_data[29:14]),
+      .cur          (cur),
+      .rptr_bank    (rptr_bank),
+      .op_bad       (op_bad),
+      .mid_busy     (mid_busy),
+      .mid_queue_all(mid_queue_all),
+      .mid_owed_all (mid_owed_all),
+      .pick_hit     (pick_hit),
+      .occ          (occ),
+      .op_hit       (op_hit),
+      .op_idx       (op_idx),
+      .op_free_ok   (op_free_ok),
+      .do_append    (do_append),
+      .new_tail     (new_tail),
+      .new_owed     (new_owed),
+      .burst        (burst),
+      .op_add       (op_add),
+      .op_new       (op_new),
+      .op_done      (op_done),
+      .op_filled    (op_filled),
+      .op_chain     (op_chain),
+      .op_append    (op_append),
+      .op_len_wr    (op_len_wr),
+      .op_slot      (op_slot)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
