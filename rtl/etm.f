@@ -47,6 +47,7 @@ rtl/etm_sch_cache_op.v
 rtl/etm_sch_cache.v
 rtl/etm_sch_pick.v
 rtl/etm_sch_queue.v
+rtl/etm_sch_sub_ram.v
 rtl/etm_sch_sub.v
 rtl/etm_sch_flight.v
 rtl/etm_sch_act_filter.v

@@ -103,7 +103,6 @@ module etm_sch_sub (
   localparam integer DEF_W    = DEFICIT_W + 1;
   localparam integer CPICK_W  = DEFICIT_W + 1 + HCACHE_PTR_W;
   localparam integer MARGIN_W = HR_W + 2;
-  localparam [25:0]  SCFG_RESET = 26'h0040000;
 
   input  wire                             clk;
   input  wire                             rst_n;
@@ -319,180 +318,78 @@ module etm_sch_sub (
   reg  [FLIGHT_W-1:0] rel_qflight_new;
   reg                 ws_wr;
   reg                 wq_wr;
+  wire                spen_rd;
+  wire                spen_q_rd;
 
-  // Flight sums: pick in phase 1, release in phase 0
-  wire                sfl_wr_en   = init_active || (phase ? pick_moved : rel_wr);
-  wire [SUB_IDX_W-1:0] sfl_wr_addr = init_active ? init_sub : (phase ? head_q : wr_rel_sub);
-  wire [FLIGHT_W-1:0] sfl_wr_data = init_active ? {FLIGHT_W{1'b0}} :
-                                    (phase ? sflight_new : rel_sflight_new);
-
-  // Headrooms: release in phase 0, wake-up in phase 1
-  wire                 sph_wr_en   = init_active || (phase ? (ws_wr && ws_kind_q == WAKE_PEAK) :
-                                                             rel_wr);
-  wire                 sch_wr_en   = init_active || (phase ? (ws_wr && ws_kind_q != WAKE_PEAK) :
-                                                             rel_wr);
-  wire [SUB_IDX_W-1:0] sh_wr_addr  = init_active ? init_sub :
-                                     (phase ? ws_node_q : wr_rel_sub);
-  wire [HR_W-1:0]      sph_wr_data = init_active ? {HR_W{1'b0}} :
-                                     (phase ? ws_hr_q : rel_hr_q[2*HR_W+:HR_W]);
-  wire [HR_W-1:0]      sch_wr_data = init_active ? {HR_W{1'b1}} :
-                                     (phase ? ws_hr_q : rel_hr_q[3*HR_W+:HR_W]);
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(26)) u_scfg (
-      .clk    (clk),
-      .rd_en  (pick_rd || (phase && aux_rd_en)),
-      .rd_addr(phase ? aux_sub : head_sub),
-      .rd_data(scfg_rd),
-      .wr_en  (init_active || (!phase && scfg_wr_valid)),
-      .wr_addr(init_active ? init_sub : scfg_wr_sub[SUB_IDX_W-1:0]),
-      .wr_data(init_active ? SCFG_RESET : scfg_wr_data)
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(FLIGHT_W)) u_sflight (
-      .clk    (clk),
-      .rd_en  (pick_rd || rel_rd),
-      .rd_addr(rd_sub),
-      .rd_data(sflight_rd),
-      .wr_en  (sfl_wr_en),
-      .wr_addr(sfl_wr_addr),
-      .wr_data(sfl_wr_data)
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(FLIGHT_W)) u_sflight_copy (
-      .clk    (clk),
-      .rd_en  ((!phase && ws_valid) || (phase && aux_rd_en)),
-      .rd_addr(phase ? aux_sub : ws_node[SUB_IDX_W-1:0]),
-      .rd_data(sflightx_rd),
-      .wr_en  (sfl_wr_en),
-      .wr_addr(sfl_wr_addr),
-      .wr_data(sfl_wr_data)
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_sph (
-      .clk    (clk),
-      .rd_en  (pick_rd || rel_rd),
-      .rd_addr(rd_sub),
-      .rd_data(sph_rd),
-      .wr_en  (sph_wr_en),
-      .wr_addr(sh_wr_addr),
-      .wr_data(sph_wr_data)
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_sch (
-      .clk    (clk),
-      .rd_en  (pick_rd || rel_rd),
-      .rd_addr(rd_sub),
-      .rd_data(sch_rd),
-      .wr_en  (sch_wr_en),
-      .wr_addr(sh_wr_addr),
-      .wr_data(sch_wr_data)
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_sph_copy (
-      .clk    (clk),
-      .rd_en  ((!phase && ws_valid) || (phase && aux_rd_en)),
-      .rd_addr(phase ? aux_sub : ws_node[SUB_IDX_W-1:0]),
-      .rd_data(sphx_rd),
-      .wr_en  (sph_wr_en),
-      .wr_addr(sh_wr_addr),
-      .wr_data(sph_wr_data)
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(HR_W)) u_sch_copy (
-      .clk    (clk),
-      .rd_en  ((!phase && ws_valid) || (phase && aux_rd_en)),
-      .rd_addr(phase ? aux_sub : ws_node[SUB_IDX_W-1:0]),
-      .rd_data(schx_rd),
-      .wr_en  (sch_wr_en),
-      .wr_addr(sh_wr_addr),
-      .wr_data(sch_wr_data)
-  );
-
-  etm_sch_ram_2w #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(DEF_W)) u_sdef (
-      .clk           (clk),
-      .rd_en         (pick_rd),
-      .rd_addr       (head_sub),
-      .rd_data       (sdef_rd),
-      .wr_en         (init_active || (phase ? sdef_wr : fresh_wr_valid)),
-      .wr_addr       (init_active ? init_sub : (phase ? head_q : fresh_wr_sub[SUB_IDX_W-1:0])),
-      .wr_data       ((init_active || !phase) ? {1'b1, {DEFICIT_W{1'b0}}} : sdef_new),
-      .second_wr_en  (!init_active && !phase && fresh_second_wr_valid),
-      .second_wr_addr(fresh_second_wr_sub[SUB_IDX_W-1:0]),
-      .second_wr_data({1'b1, {DEFICIT_W{1'b0}}})
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(6)) u_sptr (
-      .clk    (clk),
-      .rd_en  (pick_rd),
-      .rd_addr(head_sub),
-      .rd_data(sptr_rd),
-      .wr_en  (init_active || sptr_wr_q),
-      .wr_addr(init_active ? init_sub : head_q),
-      .wr_data(init_active ? 6'd0 : sptr_new_q)
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(34)) u_sdep (
-      .clk    (clk),
-      .rd_en  (pick_rd || (phase && aux_rd_en)),
-      .rd_addr(phase ? aux_sub : head_sub),
-      .rd_data(sdep_rd),
-      .wr_en  (init_active || (phase && pick_moved)),
-      .wr_addr(init_active ? init_sub : head_q),
-      .wr_data(init_active ? 34'd0 : sdep_new)
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(34)) u_sdep_copy (
-      .clk    (clk),
-      .rd_en  (rel_rd),
-      .rd_addr(rel_sub),
-      .rd_data(rel_act_sdep),
-      .wr_en  (init_active || (phase && pick_moved)),
-      .wr_addr(init_active ? init_sub : head_q),
-      .wr_data(init_active ? 34'd0 : sdep_new)
-  );
-
-  // Priority enable copies for the express queue and the activation filter
-  wire spen_wr_en = init_active || (!phase && scfg_wr_valid);
-  wire [SUB_IDX_W-1:0] spen_wr_addr = init_active ? init_sub : scfg_wr_sub[SUB_IDX_W-1:0];
-  wire spen_wr_data = !init_active && scfg_wr_data[8];
-  wire spen_rd;
-  wire spen_q_rd;
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(1)) u_spen (
-      .clk    (clk),
-      .rd_en  (rel_rd || (!phase && ws_valid)),
-      .rd_addr(phase ? rel_sub : ws_node[SUB_IDX_W-1:0]),
-      .rd_data(spen_rd),
-      .wr_en  (spen_wr_en),
-      .wr_addr(spen_wr_addr),
-      .wr_data(spen_wr_data)
-  );
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(1)) u_spen_q (
-      .clk    (clk),
-      .rd_en  (!phase && wq_valid),
-      .rd_addr(sub_of(wq_node)),
-      .rd_data(spen_q_rd),
-      .wr_en  (spen_wr_en),
-      .wr_addr(spen_wr_addr),
-      .wr_data(spen_wr_data)
+  etm_sch_sub_ram u_sub_ram (
+      .clk                  (clk),
+      .phase                (phase),
+      .init_active          (init_active),
+      .init_sub             (init_sub),
+      .pick_rd              (pick_rd),
+      .head_sub             (head_sub),
+      .head_q               (head_q),
+      .rd_sub               (rd_sub),
+      .rel_rd               (rel_rd),
+      .rel_sub              (rel_sub),
+      .wr_rel_sub           (wr_rel_sub),
+      .aux_rd_en            (aux_rd_en),
+      .aux_sub              (aux_sub),
+      .ws_valid             (ws_valid),
+      .ws_sub               (ws_node[SUB_IDX_W-1:0]),
+      .wq_valid             (wq_valid),
+      .wq_sub               (sub_of(wq_node)),
+      .scfg_wr_valid        (scfg_wr_valid),
+      .scfg_wr_sub          (scfg_wr_sub[SUB_IDX_W-1:0]),
+      .scfg_wr_data         (scfg_wr_data),
+      .fresh_wr_valid       (fresh_wr_valid),
+      .fresh_wr_sub         (fresh_wr_sub[SUB_IDX_W-1:0]),
+      .fresh_second_wr_valid(fresh_second_wr_valid),
+      .fresh_second_wr_sub  (fresh_second_wr_sub[SUB_IDX_W-1:0]),
+      .pick_moved           (pick_moved),
+      .sflight_new          (sflight_new),
+      .sdef_wr              (sdef_wr),
+      .sdef_new             (sdef_new),
+      .sptr_wr_q            (sptr_wr_q),
+      .sptr_new_q           (sptr_new_q),
+      .sdep_new             (sdep_new),
+      .rel_wr               (rel_wr),
+      .rel_sflight_new      (rel_sflight_new),
+      .rel_sph              (rel_hr_q[2*HR_W+:HR_W]),
+      .rel_sch              (rel_hr_q[3*HR_W+:HR_W]),
+      .ws_wr                (ws_wr),
+      .ws_kind_q            (ws_kind_q),
+      .ws_node_q            (ws_node_q),
+      .ws_hr_q              (ws_hr_q),
+      .scfg_rd              (scfg_rd),
+      .sflight_rd           (sflight_rd),
+      .sph_rd               (sph_rd),
+      .sch_rd               (sch_rd),
+      .sphx_rd              (sphx_rd),
+      .schx_rd              (schx_rd),
+      .sdef_rd              (sdef_rd),
+      .sptr_rd              (sptr_rd),
+      .sdep_rd              (sdep_rd),
+      .sflightx_rd          (sflightx_rd),
+      .rel_act_sdep         (rel_act_sdep),
+      .spen_rd              (spen_rd),
+      .spen_q_rd            (spen_q_rd),
+      .copy_ph_wr_en        (copy_ph_wr_en),
+      .copy_ch_wr_en        (copy_ch_wr_en),
+      .copy_hr_wr_addr      (copy_hr_wr_addr),
+      .copy_ph_wr_data      (copy_ph_wr_data),
+      .copy_ch_wr_sign      (copy_ch_wr_sign),
+      .copy_flight_wr_en    (copy_flight_wr_en),
+      .copy_flight_wr_addr  (copy_flight_wr_addr),
+      .copy_flight_wr_sum   (copy_flight_wr_sum),
+      .copy_dep_wr_en       (copy_dep_wr_en),
+      .copy_dep_wr_addr     (copy_dep_wr_addr),
+      .copy_dep_wr_data     (copy_dep_wr_data)
   );
 
   assign rel_act_prio = spen_rd;
   assign ws_act_prio  = spen_rd;
   assign wq_act_prio  = spen_q_rd;
-
-  assign copy_ph_wr_en       = sph_wr_en;
-  assign copy_ch_wr_en       = sch_wr_en;
-  assign copy_hr_wr_addr     = sh_wr_addr;
-  assign copy_ph_wr_data     = sph_wr_data;
-  assign copy_ch_wr_sign     = sch_wr_data[HR_W-1];
-  assign copy_flight_wr_en   = sfl_wr_en;
-  assign copy_flight_wr_addr = sfl_wr_addr;
-  assign copy_flight_wr_sum  = sfl_wr_data[21:0];
-  assign copy_dep_wr_en      = init_active || (phase && pick_moved);
-  assign copy_dep_wr_addr    = init_active ? init_sub : head_q;
-  assign copy_dep_wr_data    = init_active ? 34'd0 : sdep_new;
 
   assign aux_scfg    = scfg_rd;
   assign aux_sph     = sphx_rd;
