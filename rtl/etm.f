@@ -53,6 +53,7 @@ rtl/etm_sch_flight.v
 rtl/etm_sch_act_filter.v
 rtl/etm_sch_act_copy.v
 rtl/etm_sch_act.v
+rtl/etm_sch_slot.v
 rtl/etm_sch.v
 rtl/etm_sts_bank.v
 rtl/etm_sts.v

@@ -43,11 +43,11 @@ module etm_sch (
     input  wire [13:0]            dsc_sch_refill_len,
 
     // Decisions and monitor
-    output reg                    sch_dec_valid,
-    output reg  [86:0]            sch_dec_data,
-    output reg                    sch_mon_valid,
-    output reg                    sch_mon_spent,
-    output reg  [86:0]            sch_mon_data,
+    output wire                   sch_dec_valid,
+    output wire [86:0]            sch_dec_data,
+    output wire                   sch_mon_valid,
+    output wire                   sch_mon_spent,
+    output wire [86:0]            sch_mon_data,
 
     // Release and headroom return
     input  wire                   deq_rel_valid,
@@ -77,7 +77,7 @@ module etm_sch (
     input  wire                   whl_g_wake_kind,
     input  wire [25:0]            whl_g_wake_hr,
 
-    output reg                    sch_init_done,
+    output wire                   sch_init_done,
 
     // Memory protection of the cache-tail words
     output wire                   sch_fatal,
@@ -88,34 +88,13 @@ module etm_sch (
 `include "etm_params.vh"
 `include "etm_defs.vh"
 
-  localparam [13:0]  INIT_LAST = NUM_SUBSCRIBERS[13:0] - 14'd1;
-
   // ==========================================================================
   // Slot phase and table initialization
   // ==========================================================================
-  reg                  phase;
-  reg                  init_active;
-  reg  [13:0]          init_addr;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase         <= 1'b0;
-      init_active   <= 1'b1;
-      init_addr     <= 14'd0;
-      sch_init_done <= 1'b0;
-    end else begin
-      phase <= !phase;
-      if (init_active) begin
-        init_addr <= init_addr + 1'b1;
-        if (init_addr == INIT_LAST) begin
-          init_active   <= 1'b0;
-          sch_init_done <= 1'b1;
-        end
-      end
-    end
-  end
-
-  wire run = init_done && cfg_enable && sch_init_done;
+  wire                 phase;
+  wire                 init_active;
+  wire [13:0]          init_addr;
+  wire                 run;
 
   // ==========================================================================
   // Wires between the levels
@@ -138,8 +117,8 @@ module etm_sch (
 
   wire          head_ne;
   wire [13:0]   head_sub;
-  reg           s1_ne;
-  reg  [1:0]    s1_list;
+  wire          s1_ne;
+  wire [1:0]    s1_list;
 
   wire          pick_moved;
   wire [14:0]   pick_debit;
@@ -278,24 +257,9 @@ module etm_sch (
   // ==========================================================================
   // Port level
   // ==========================================================================
-  // Port overhead and quantum unit are register settings. They are taken
-  // through a register, a cycle after the write, to keep them off the
-  // decision paths.
-  reg [4*8-1:0]  port_overhead_q;
-  reg [4*16-1:0] port_quantum_q;
-
-  always @(posedge clk) begin
-    port_overhead_q <= cfg_port_overhead;
-    port_quantum_q  <= cfg_port_quantum;
-  end
-
-  // A table command holds its index, so the group number of the access is
-  // taken a cycle ahead of its use to keep the group decode off the input.
-  reg [8:0] cfg_group_q;
-
-  always @(posedge clk) begin
-    cfg_group_q <= cfg_tbl_index[8:0];
-  end
+  wire [4*8-1:0]  port_overhead_q;
+  wire [4*16-1:0] port_quantum_q;
+  wire [8:0]      cfg_group_q;
 
   wire       s0_hold   = (tag_count < 8'd3) || chain_full || rel_backlog;
 
@@ -365,16 +329,6 @@ module etm_sch (
   // Group lists
   // ==========================================================================
   wire [1:0] head_list;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_ne   <= 1'b0;
-      s1_list <= 2'd0;
-    end else if (!phase) begin
-      s1_ne   <= head_ne && pick_go;
-      s1_list <= head_list;
-    end
-  end
 
   etm_sch_list u_list (
       .clk           (clk),
@@ -472,16 +426,8 @@ module etm_sch (
   // ==========================================================================
   // Subscriber and queue level
   // ==========================================================================
-  reg  wq_take;
-  reg  ws_take;
-
-  assign sch_whl_q_wake_ready = !phase && wake_room;
-  assign sch_whl_s_wake_ready = !phase && wake_room;
-
-  always @(*) begin
-    wq_take = whl_q_wake_valid && sch_whl_q_wake_ready;
-    ws_take = whl_s_wake_valid && sch_whl_s_wake_ready;
-  end
+  wire wq_take;
+  wire ws_take;
 
   etm_sch_sub u_sub (
       .clk              (clk),
@@ -606,38 +552,9 @@ module etm_sch (
   // ==========================================================================
   // Activation queues and table access
   // ==========================================================================
-  // The cache turns a notice into an activation two cycles after it arrives,
-  // so the filter reads the notice's subscriber in the cycle between.
-  reg        notice_rd_valid;
-  reg [13:0] notice_rd_sub;
-  reg [13:0] edit_head;
-
-  // Releases and subscriber wake-ups are read in the cycle before their push,
-  // beside the read of the headroom tables.
-  assign rel_rd_valid = phase && rel_r1;
-  assign rel_rd_sub   = {{(14 - SUB_IDX_W) {1'b0}}, rel_r1_queue[QUEUE_IDX_W-1-:SUB_IDX_W]};
-  assign ws_rd_valid  = !phase && ws_take;
-  assign ws_rd_sub    = {{(14 - SUB_IDX_W) {1'b0}}, whl_s_wake_node[SUB_IDX_W-1:0]};
-
-  // Head of the pick edit, as the list engine takes it
-  always @(posedge clk) begin
-    if (!phase) begin
-      edit_head <= head_sub;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      notice_rd_valid <= 1'b0;
-    end else begin
-      notice_rd_valid <= qtb_sch_len_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    notice_rd_sub <= {{(14 - SUB_IDX_W) {1'b0}},
-                      qtb_sch_len_queue[QUEUE_IDX_W-1-:SUB_IDX_W]};
-  end
+  wire        notice_rd_valid;
+  wire [13:0] notice_rd_sub;
+  wire [13:0] edit_head;
 
   etm_sch_act u_act (
       .clk             (clk),
@@ -725,24 +642,57 @@ module etm_sch (
   );
 
   // ==========================================================================
-  // Decision and monitor outputs
+  // Slot phase, stage registers and outputs
   // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_dec_valid <= 1'b0;
-      sch_dec_data  <= {DEC_W{1'b0}};
-      sch_mon_valid <= 1'b0;
-      sch_mon_spent <= 1'b0;
-      sch_mon_data  <= {DEC_W{1'b0}};
-    end else begin
-      sch_dec_valid <= phase && pick_moved;
-      sch_mon_valid <= phase && sel_valid;
-      sch_mon_spent <= !pick_moved;
-      if (phase) begin
-        sch_dec_data <= pick_dec;
-        sch_mon_data <= pick_dec;
-      end
-    end
-  end
+  etm_sch_slot u_slot (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_done           (init_done),
+      .cfg_enable          (cfg_enable),
+      .cfg_port_overhead   (cfg_port_overhead),
+      .cfg_port_quantum    (cfg_port_quantum),
+      .cfg_tbl_index       (cfg_tbl_index),
+      .phase               (phase),
+      .init_active         (init_active),
+      .init_addr           (init_addr),
+      .sch_init_done       (sch_init_done),
+      .run                 (run),
+      .port_overhead_q     (port_overhead_q),
+      .port_quantum_q      (port_quantum_q),
+      .cfg_group_q         (cfg_group_q),
+      .pick_go             (pick_go),
+      .head_ne             (head_ne),
+      .head_list           (head_list),
+      .head_sub            (head_sub),
+      .s1_ne               (s1_ne),
+      .s1_list             (s1_list),
+      .edit_head           (edit_head),
+      .qtb_sch_len_valid   (qtb_sch_len_valid),
+      .qtb_sch_len_queue   (qtb_sch_len_queue),
+      .notice_rd_valid     (notice_rd_valid),
+      .notice_rd_sub       (notice_rd_sub),
+      .rel_r1              (rel_r1),
+      .rel_r1_queue        (rel_r1_queue),
+      .rel_rd_valid        (rel_rd_valid),
+      .rel_rd_sub          (rel_rd_sub),
+      .whl_q_wake_valid    (whl_q_wake_valid),
+      .whl_s_wake_valid    (whl_s_wake_valid),
+      .whl_s_wake_node     (whl_s_wake_node),
+      .wake_room           (wake_room),
+      .sch_whl_q_wake_ready(sch_whl_q_wake_ready),
+      .sch_whl_s_wake_ready(sch_whl_s_wake_ready),
+      .wq_take             (wq_take),
+      .ws_take             (ws_take),
+      .ws_rd_valid         (ws_rd_valid),
+      .ws_rd_sub           (ws_rd_sub),
+      .sel_valid           (sel_valid),
+      .pick_moved          (pick_moved),
+      .pick_dec            (pick_dec),
+      .sch_dec_valid       (sch_dec_valid),
+      .sch_dec_data        (sch_dec_data),
+      .sch_mon_valid       (sch_mon_valid),
+      .sch_mon_spent       (sch_mon_spent),
+      .sch_mon_data        (sch_mon_data)
+  );
 
 endmodule
