@@ -405,7 +405,7 @@ module etm_sch_cache (
   wire                pk_new;
   wire [CHAIN_W-1:0]  pk_chain;
 
-  // Also read by the chain table checker
+  // Outputs that the chain table checker reads
   /* verilator lint_off UNUSEDSIGNAL */
   wire                pk_valid_q;
   wire [15:0]         pk_queue_q;
@@ -510,7 +510,7 @@ module etm_sch_cache (
   wire               op_filled;
   wire [CHAIN_W-1:0] op_chain;
 
-  // Also read by the chain table checker
+  // Outputs that the chain table checker reads
   /* verilator lint_off UNUSEDSIGNAL */
   wire               pick_hit;
   wire               op_hit;
