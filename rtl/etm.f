@@ -44,14 +44,19 @@ rtl/etm_sch_port_select.v
 rtl/etm_sch_port_pointer.v
 rtl/etm_sch_port.v
 rtl/etm_sch_list.v
+rtl/etm_sch_cache_arrive.v
+rtl/etm_sch_cache_pick.v
+rtl/etm_sch_cache_op.v
 rtl/etm_sch_cache.v
 rtl/etm_sch_pick.v
 rtl/etm_sch_queue.v
+rtl/etm_sch_sub_ram.v
 rtl/etm_sch_sub.v
 rtl/etm_sch_flight.v
 rtl/etm_sch_act_filter.v
 rtl/etm_sch_act_copy.v
 rtl/etm_sch_act.v
+rtl/etm_sch_slot.v
 rtl/etm_sch.v
 rtl/etm_sts_bank.v
 rtl/etm_sts.v
