@@ -369,7 +369,8 @@ into one list of one group, and beside a table      sch_random_2, sch_random_q1,
 access (counted in the FIGURE lines)                top_discipline (cover two_appends)
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
-                                                    top_dr09_wheel_parking_load
+                                                    top_dr09_wheel_parking_load,
+                                                    top_dr09_parking_long_window
 Jumbo frames at headroom near one frame             sch_jumbo, top_dr05_jumbo_headroom,
                                                     top_jumbo_over_burst
 Guarded table writes on busy nodes                  sch_cfg_guard, top_dr08_prio_enable_busy
@@ -555,6 +556,9 @@ Fairness, 64-byte packets, 10,000      top_fairness                          0.1
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%      0.5%          Met
+Parking at every packet with           top_dr09_wheel_parking_load           1.65%       0.5%          Missed
+committed rates, rate error
+The same over 200,000 cycles           top_dr09_parking_long_window          0.21%       0.5%          Met
 Slot use with commits of peak rates,   top_shadow_full_traffic               1.000       0.999         Met
 bursts and weights, 256 subscribers
 Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
@@ -656,10 +660,15 @@ Issue                               Reason or state
 top_dr09_wheel_parking_load         No committed pick below zero is left, and every decision
                                     matches the model. The rate figure is missed: 1.65%
                                     against 0.5% with two activations served per slot (7.9%
-                                    with one). The subscribers save tokens while their
-                                    wake-up activations wait and spend them in the measured
-                                    window of 26 packets. The rest of the offset has not been
-                                    traced.
+                                    with one), over a window of about 26 packets per
+                                    subscriber. The excess is a nearly constant 150 to 280
+                                    bytes per subscriber, less than one burst and one packet,
+                                    so it falls as the window grows. The long-term rate that
+                                    the requirements bind is measured by
+                                    top_dr09_parking_long_window, the same test over 200,000
+                                    cycles, at 0.21%. The cause of the offset, tokens saved
+                                    while wake-up activations wait, has not been traced
+                                    further.
 Second activation reach             The top-level tests reach a slot in which both
                                     activations append 46 to 58 times in each of
                                     top_discipline, top_discipline_s2k_q8 and
