@@ -95,7 +95,7 @@ Target                 Check                                               State
 ``make mutants``       Planted one-line faults of the units whose tests    Run in CI for the
                        pass, each against the test named in its row        enabled units
 ``make coverage``      Line and branch coverage with Verilator             Not in CI yet
-``make formal``        SymbiYosys proofs at small sizes                    Not in CI yet
+``make formal``        SymbiYosys proofs at small sizes                    Run in CI
 ``make synth``         Synthesis of every unit at the slow corner          Release only
 ``make pnr``           Layout of units at reduced size                     Release only
 =====================  ==================================================  ==================
@@ -791,6 +791,8 @@ Mutant M28                          Waived (section 2). It changes the reset val
                                     any read. Its sequential proof was not decided: the base
                                     case and the induction were still solving after 35
                                     minutes, too long for the check.
-File size                           etm_sch_pick has 615 lines of logic, just above the
-                                    house limit of about 600. It is not split.
+File size                           etm_sch has 621 and etm_sch_pick 615 lines of logic, just
+                                    above the house limit of about 600. What is left in
+                                    etm_sch is mostly the wiring of the instances that the
+                                    checkers reach by path. Neither is split further.
 ==================================  ==========================================================
