@@ -287,6 +287,11 @@ The shadow tables, the statistics unit and the extended memory protection were r
      - High
      - A release through a node with an unlimited peak rate returns a peak headroom of 2^25 - 1, so the node is never held at its peak bucket, which is at BURST at every release before its debit. A group with a limited peak rate still needs a peak burst of about 18,000 bytes to take consecutive slots. Both rules are stated in the Interface Specification, section 5.3.
      - top_shadow_full_traffic_group, top_shadow_group_slot_loss
+   * - DR-45
+     - Enqueues arrive at one per slot into empty queues of new subscribers while 64 deep queues drain on a ready port. Every slot brings a notice activation and a release activation against one activation served per slot, so release activations pile up and decisions are held: slot use 0.013, and a priority packet on an idle port waits 3,714 cycles.
+     - High
+     - Activations are filtered at their source, so only those that can append are queued, and two activations are served per slot from different activation queues. The list links, the membership RAMs and the subscriber deficit take a second write port (Electra-TM Architecture, section 8.5; Interface Specification, section 5.4.6).
+     - top_slot_enqueue_into_empty, top_prio_latency_notice_storm, top_dr03_list_edit_load, top_discipline (cover two_appends)
 
 2. Changes to the plan
 ======================
