@@ -709,8 +709,9 @@ Priority latency margin             With the alternate port-level candidate the 
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
                                     rose from 24 to 309 cycles against its 328-cycle limit.
-Check time                          ``make check`` took 18 minutes on 8 cores, above the ten
-                                    minutes aimed at. The top-level tests are most of it.
+Check time                          ``make check`` took 24 minutes on 8 cores, above the ten
+                                    minutes aimed at. The top-level tests and the scheduler's
+                                    mutant rows, with the eqy proof of M54, are most of it.
 Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes clean, meets
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
