@@ -604,10 +604,10 @@ append word through its SECDED decode and the pick's class choice to the
 refill chain state of the head-length cache. Before the re-pipelining the
 worst path ran from the length RAM read through the pick's debit to the late
 margin sign of the port level, at -245 ps (ideal -694 ps). etm_adm and
-etm_cfg were measured with the closed-node lists. etm_top was synthesized on
-the design with two activations per slot, and the run was stopped by the
-machine's memory limit while tests ran beside it, so its row still gives the
-design before the memory protection of the append words.
+etm_cfg were measured with the closed-node lists. etm_top was synthesized on the design
+with two activations per slot (2,367,143 cells, 321,133 of them registers),
+once the machine was free, because a run beside the tests was stopped by
+the memory limit.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
@@ -625,10 +625,10 @@ etm_sts     Counter RAM read to the byte sum of a bank        8         111
 etm_sch     Subscriber configuration RAM read, through the    -352      -592
             release filter and the activation service, to
             the count of the express activation queue
-etm_top     Length RAM read, through the pick, to the         28        -1,350
-            margin signs of the port select, before the
-            memory protection of the append words. The wheel
-            lanes set the ideal figure.
+etm_top     Read of the pick's copy of the append word,       -265      -1,469
+            through its SECDED decode and the pick, to the
+            owed count of a refill chain in the head-length
+            cache
 ==========  ================================================  ========  ======
 
 The pick-to-pickable latency of the head-length cache is printed by
