@@ -90,7 +90,8 @@ so far (see the
 known-issues list of the verification plan and section 14). The RAM
 wrapper has one read port and one write port with a registered read. A
 read and a write of one address in the same cycle return the old data. The
-scheduler's RAM wrapper forwards the write to such a read instead. Two reads
+scheduler's RAM wrapper forwards the write to such a read instead, and in
+the list engine it also holds one buffered write (section 8.5). Two reads
 and two writes per slot is the budget of every RAM. Section 13 gives the
 port use of every RAM of the store and the
 scheduler.
@@ -688,26 +689,187 @@ wake-up makes it peak-eligible, or when its committed headroom returns to
 zero or above (committed list). A node that reaches a head in a state that
 does not match the list is served there if its current band permits it, and
 otherwise is removed and the decision is spent. The list engine applies one
-pick edit and two activations per slot. An activation appends its subscriber
-to at most two lists, the priority list and one normal list. Activations are
-served priority first, and the pick edit of one slot is forwarded to the
-group check of the next.
+pick edit and up to two activations per slot. An activation appends its
+subscriber to at most two lists, the priority list and one normal list.
+Priority activations are served first, and the pick edit of one slot is
+forwarded to the group check of the next.
 
 The two activations of a slot are taken from two different activation
-queues, the first and the next non-empty one in the service order. Both
-read their subscriber's state in the same phase 1 cycle and append in the
-following phase 0 cycle, so the state loops keep their two cycles and the
-pick edit keeps its own phase. The second activation reads its own copies of
-the state that the first reads: the group and priority enable, P_h, the sign
-of C_h, the flight sum, the arrivals, the departures and the list
-membership. The list links and the membership bits, with their filter
-copies, and the subscriber deficit, whose fresh flag an excess append sets,
-take a second write port for the second append. When both activations name
-one subscriber, the second is ignored. Where both append to one list of one
-group, the link of the first subscriber is written with the second, so the
-tail moves by two in one cycle. Serving two queues per slot lets notices,
-releases and wake-ups progress together, so a storm of one kind no longer
-holds the others back by thousands of cycles.
+queues. Both read their subscriber's state in the same phase 1 cycle and
+append in the following phase 0 cycle, so the state loops keep their two
+cycles and the pick edit keeps its own phase. The second activation reads
+its own copies of the state that the first reads: the group and priority
+enable, P_h, the sign of C_h, the flight sum, the arrivals, the departures
+and the list membership. When both activations name one subscriber, the
+second is ignored. Where both append to one list of one group, the link of
+the first subscriber is written with the second, so the tail moves by two in
+one cycle.
+
+List storage
+~~~~~~~~~~~~
+
+A list kind is one of the three lists (priority, committed, excess) of every
+group together. The head, the tail and the non-empty flag of each list of
+each group are flops, indexed by group, because port select and the group
+check read them in the cycle in which the group is chosen. Everything indexed
+by subscriber is a RAM. Each list kind has the RAMs below, each a plain
+scheduler RAM (``etm_sch_ram``) with one read port and one write port. The
+subscriber deficit, whose fresh flag an excess append sets, is counted with
+the excess kind.
+
+======================  =====  ==================================================
+RAM (per list kind)     Bits   Contents
+======================  =====  ==================================================
+link                    14     Successor of the subscriber in its list
+membership              1      Subscriber is a member
+membership, notice      1      Copy read by the notice filter
+membership, source      1      Copy read by the release and wake-up filters
+membership, second      1      Copy read by the second activation
+======================  =====  ==================================================
+
+Every copy takes the same writes in the same cycles as the membership RAM.
+No word has a second bank, and no flop says where a word's value lives.
+
+Write cycles
+~~~~~~~~~~~~
+
+Each RAM has one write cycle in phase 1 and one in phase 0 of every slot.
+They are used as follows.
+
+=========  ===================================================================
+Phase      Writes
+=========  ===================================================================
+1          The pick edit, from the subscriber level of cycle 3: a rotation
+           writes the link of the old tail, a removal clears the membership
+           bit of the head, a move writes the link of the other normal list's
+           tail and sets the head's membership there. The subscriber level
+           of a decision taken from a normal list writes the deficit.
+0          The appends of the activations served in the phase 1 cycle
+           before. In each list kind the first activation's append takes the
+           write cycle, or the second's when the first does not append to
+           that kind.
+=========  ===================================================================
+
+A pick edit writes no link when it removes its head, and one link when it
+rotates or moves it. A rotation writes no membership bit. Every append after
+a subscriber's first listing follows a removal of it, of which there is at
+most one per slot, so over any long window the link RAM of a list kind takes
+at most one write per slot and its membership RAM at most two, plus first
+listings. Two appends to one list kind in one slot are therefore the
+exception, and they wait only for the next cycle without a write of that
+kind.
+
+When both activations of a slot append to one list kind, the second
+activation's writes in that kind (link, membership and its copies, and the
+fresh deficit for the excess kind) are placed in a one-entry write buffer in
+each RAM wrapper, and the list kind becomes pending. The head, tail and
+non-empty flops take both appends in the phase 0 cycle as before, so the
+lists change exactly as if both were written at once. A RAM wrapper with a
+buffered write behaves as follows.
+
+* The buffered write is made in the first later cycle in which its RAM has
+  no other write.
+* A write to the same word before then replaces it, so a removal of the
+  buffered subscriber is never undone.
+* A read of the buffered word returns the buffered data, and a read in the
+  cycle in which the write enters the buffer returns it too (as the
+  wrapper's ordinary forwarding does for a write made in the read cycle).
+
+A list kind stops being pending at the end of the first cycle that is free
+for it. A phase 0 cycle is free for a kind when no activation appends to it.
+A phase 1 cycle c is free for the priority kind unless the decision whose
+subscriber level runs in c took a subscriber from a priority list, and free
+for both normal kinds unless it took one from a committed or excess list
+(a move reaches the other normal list). In a free cycle no edit and no append
+writes any RAM of the kind, so every buffer of the kind is written in that
+cycle at the latest. Whether cycle c is free is known in cycle c - 1 from the
+list chosen at the head read.
+
+The second activation of a slot is withheld in P when a list kind is pending
+as P leaves it, that is after a free cycle P has cleared it. Only the first
+activation is then served. Its appends take the phase 0 write cycle
+directly, and a buffered write keeps waiting for a free cycle. A buffer is
+therefore filled only in a slot in which every buffer is empty, and one entry
+per RAM never overflows. The activation of a table access slot appends alone
+and is never withheld.
+
+Decisions are held in a port select cycle c when the service of cycle c - 1
+withheld a second activation, unless the port select of c - 2 was held for
+that reason. The held decision has no subscriber level in c + 3, so c + 3 is
+free for every list kind, and the service of c + 3 is not withheld. Counted
+from a slot that fills a buffer, the second activation is withheld in at most
+the two services that follow, and at most one decision in three slots is
+held this way. Both facts are known a cycle ahead from registers: the pending
+flags, the free flag of the coming phase 1 cycle and the emptiness of the
+queues.
+
+The four cases that stress the structure are worked through below, with the
+service in P and the list kind X.
+
+* A pick edit and two activations on X in one slot. The edit of P writes in
+  phase 1, the first append in P + 1, the second goes to the buffers and X is
+  pending. The buffer is written in P + 2 unless the decision of P + 2 took
+  a normal head, and otherwise no later than the held decision's free cycle.
+* Both activations on one group's list of X. The tail moves by two in P + 1.
+  The first writes the old tail's link, the second's link write (at the
+  first subscriber) is buffered. A head read of that word before the buffer
+  is written is answered from the buffer.
+* A removal and an append of one subscriber s in one slot. The edit of P
+  clears s's membership in P, and an activation that read s in P sees the
+  clear through the wrapper's forwarding and appends s in P + 1. When the
+  append is buffered and a later edit removes s again before the buffer is
+  written, the edit's write replaces the buffered one.
+* An activation storm with every list busy. Every decision takes a normal
+  head and every first activation appends to X. The second activation is
+  withheld twice, one decision is held, and its free cycle writes the
+  buffers, so the second activation is served in at least one slot in three.
+
+Activation service
+~~~~~~~~~~~~~~~~~~
+
+The first activation is the head of the first non-empty queue in the fixed
+order express, class 0 notice, notice, release, queue wake-up, subscriber
+wake-up, fill, so priority activations come first (DR-12). The second is the
+head of the first non-empty queue other than the first's in the cyclic order
+class 0 notice, notice, release, queue wake-up, subscriber wake-up, fill,
+starting at a pointer that then moves past the queue served. A table access
+takes the place of the first, and the only activation of its slot is then
+taken in the fixed order. The exact rules are given in the Electra-TM
+Interface Specification, Section 5.4.6.
+
+Each activation kind has a bound on its wait, counted in slots from the
+first phase 1 cycle after its push, with k the activations ahead of it in
+its own queue. Three facts give them.
+
+1. The express queue is served first in every slot.
+2. Table accesses start at most every other slot, and the second activation
+   is withheld in at most two consecutive services, so the second activation
+   is served at least once in any four consecutive slots.
+3. The pointer of the second activation moves past every queue it serves,
+   so a non-empty queue other than express is served within six services
+   of the second activation.
+
+=======================  ==============  =======================================
+Kind                     Bound (slots)   Largest k
+=======================  ==============  =======================================
+Express                  k + 1           3 (four entries)
+Class 0 notice, notice   k + 196         63, counting both notice queues
+Release                  24 (k + 1)      127 (one entry per tag)
+Queue or sub wake-up     24 (k + 1)      27 (the wake-up is not taken at 28)
+Fill                     24 (k + 1)      15 (queue depth)
+=======================  ==============  =======================================
+
+For a notice, k counts the notice activations ahead of it in both notice
+queues. While eight or more notice activations wait no express activation is
+pushed, so after at most four slots the first activation serves a notice in
+every slot, which is their largest arrival rate (one enqueue per slot). Once
+fewer than eight are ahead, facts 2 and 3 give at most 24 x 8 slots. A
+release is also bounded by the hold of decisions while more than 16 release
+activations wait. The bounds are far above the waits seen under the storm
+tests, which print the largest wait of each kind.
+
+Activation filter
+~~~~~~~~~~~~~~~~~
 
 Most events that push an activation find the subscriber already in the list
 it would join, so activations are filtered at their source, and only those
@@ -725,16 +887,22 @@ append. With the filter, two activations per slot cover a notice and a
 release in every slot, which a storm of enqueues into empty queues beside
 line-rate decisions needs, and leave room for the wake-ups.
 
-Every filter read is issued in the cycle before the push, beside the read
-that the source makes anyway (the headroom read of a release or a wake-up)
-or in the cycle between a notice and its activation, so the filter adds no
-cycle to any source.
-The release filter combines its reads with the new C_h in the push cycle.
-The arrivals are held in a second copy for it, because the activation reads
-the first copy in the same phase 1 cycle. The membership write of the push
-cycle is forwarded to the filter, because a pick edit in that cycle can
-remove a subscriber on headroom or backlog read before the event, and the
-activation must then be pushed.
+Every filter read is issued beside the read that the source makes anyway
+(the headroom read of a release or a wake-up) or in the cycle between a
+notice and its activation. The notice and wake-up filters combine their
+reads in the push cycle. The release filter combines its reads with the new
+C_h in the cycle after the read, T + 2 for a return taken in T, and its
+result is registered, so the release activation is pushed in T + 3 and no
+path runs from the configuration read through the filter to the count of an
+activation queue. The arrivals are held in a second copy for it, because the
+activation reads the first copy in the same phase 1 cycle. The membership
+write of the filter cycle is forwarded to the filter, and the buffered
+writes are forwarded by the RAM wrappers. A pick edit in T + 3 that removes
+the release's subscriber from a list, or moves it, makes the push whatever
+the registered result, because the registered result may have seen it as a
+member. The subscriber of the edit is known in phase 0, so only the removal
+itself is late. A release push and a wake-up push can meet in one phase 1
+cycle, and the express queue then takes the release.
 
 8.6 Committed flags
 -------------------
@@ -899,21 +1067,50 @@ them in that cycle through the write forwarding of the scheduler RAM
 wrapper.
 
 Activations run beside the decisions. The cycles of each source, counted
-from its event in cycle 0, are listed below. A filter read sees the writes
-of its own cycle, and an activation is served in the first phase 1 cycle
-after its push when at most one queue ahead of its own holds an activation.
+from its event in cycle 0, are listed below. The filter column gives the
+cycle of the filter's reads and, after the slash, the cycle in which it
+combines them. A filter sees the membership as its combining cycle leaves
+it, with the writes buffered in the RAM wrappers.
 
 ==============  ==========  ==========  ==============================================
 Source          Filter      Push        Event
 ==============  ==========  ==========  ==============================================
-Notice          1           2           Length notice (either phase)
-Release         1           2           Headroom return taken in phase 0
-Sub wake-up     0           1           Wake-up taken in phase 0
+Notice          1 / 2       2           Length notice (either phase)
+Release         1 / 2       3           Headroom return taken in phase 0; the result
+                                        is registered in 2, and a removal of the
+                                        subscriber by the pick edit of 3 also pushes
+Sub wake-up     0 / 1       1           Wake-up taken in phase 0
 Queue wake-up   none        1           Wake-up taken in phase 0
 ==============  ==========  ==========  ==============================================
 
-Both served activations read the subscriber's state in their phase 1 cycle
-and append in the phase 0 cycle after it.
+A release is pushed in a phase 1 cycle, like the wake-ups, and in that cycle
+the express queue takes a release ahead of a subscriber wake-up, and a
+subscriber wake-up ahead of a queue wake-up. The service of the activations
+and the write cycles of their appends are given below, with the service in
+cycle P (phase 1).
+
+=====  =====  ===============================================================
+Cycle  Phase  Work
+=====  =====  ===============================================================
+P - 1  0      Head read of the decision whose subscriber level runs in P,
+              which tells whether P is free for each list kind.
+P      1      The queues are chosen and popped, both activations read their
+              subscriber's state (each from its own copies), and the pick
+              edit of P writes. A pending list kind not freed by P withholds
+              the second activation, and the withhold, registered, holds
+              the port select of P + 1 (section 8.5).
+P + 1  0      Both appends update the head, tail and non-empty flops. Each
+              list kind's RAMs are written by one append, and a second
+              append to the same kind enters the write buffers and makes the
+              kind pending.
+P + 2  1      The buffers of a kind are written when P + 2 is free for it,
+              and the kind stops being pending.
+=====  =====  ===============================================================
+
+The withhold is decided from registers of cycle P - 1 (the pending flags,
+the free flags of P and the emptiness of the queues), and the hold it causes
+is registered in P, so neither reaches the port select through logic of the
+cycle in which it is used.
 
 9. Descriptor store
 ===================
@@ -1125,12 +1322,8 @@ of round-robin wait among chains.
 ===================
 
 Every RAM has one read port and one write port, two reads and two writes per
-slot. The list links and membership bits, their copies and the subscriber
-deficit have a second write port, used only by the second append of a slot,
-and so take three writes per slot. That port writes a second bank, and a
-table of one flop per word names the bank written last, so every bank keeps
-one read and one write port. The port use at line rate is given below as
-reads and writes per slot.
+slot. No RAM has a second write port or a second bank. The port use at line
+rate is given below as reads and writes per slot.
 
 ==========================  =========================  ======  ======
 RAM                         Clients                    Reads   Writes
@@ -1152,16 +1345,15 @@ sch cache arrival copy,     release filter, notice     1       1
 release
 sch cache arrival copy,     second activation, notice  1       1
 second
-sch list link (x3)          pick, edit, two appends    1       3
-sch list membership (x3)    pick, activation, edit,    2       3
-                            two appends
-sch filter membership,      notice filter, edit, two   1       3
-notice (x3)                 appends
-sch filter membership,      release and wake-up        2       3
-source (x3)                 filters, edit, two
-                            appends
-sch list membership,        second activation, edit,   1       3
-second (x3)                 two appends
+sch list link (x3)          pick, edit, append         1       2
+sch list membership (x3)    pick, activation, edit,    2       2
+                            append
+sch filter membership,      notice filter, edit,       1       2
+notice (x3)                 append
+sch filter membership,      release and wake-up        2       2
+source (x3)                 filters, edit, append
+sch list membership,        second activation, edit,   1       2
+second (x3)                 append
 sch filter prio enable      notice filter, table       1       1
 sch sub config              pick, activation, table    2       1
 sch sub flight              pick, release              2       2
@@ -1169,7 +1361,7 @@ sch sub flight copy         pick, activation, release  2       2
 sch sub headroom (x2)       pick, release, wake-up     2       2
 sch sub headroom copy (x2)  activation, wake-up,       2       2
                             release
-sch sub deficit             pick, two activations      1       3
+sch sub deficit             pick, append               1       2
 sch sub pointers            pick                       1       1
 sch sub departures          pick, activation           2       1
 sch sub departures copy     release filter, pick       1       1
@@ -1194,6 +1386,37 @@ cfg queue shadow            table command              1       1
 cfg sub shadow              table command              1       1
 cfg group shadow            table command              1       1
 ==========================  =========================  ======  ======
+
+In the list engine the append column means one append per list kind and
+slot in its own write cycle. A second append to the same kind in one slot
+waits in the one-entry write buffer of each RAM for a cycle without another
+write (section 8.5), so it adds no write port. The RAMs whose writes the list
+engine schedules are given below by phase, for the slot whose activations
+are served in phase 1 cycle P. The phase 1 row is the edit's cycle P; the
+phase 0 row is P + 1.
+
+=========================  ======================  ====================  ======================  ==================================
+RAM                        Read, phase 0           Read, phase 1         Write, phase 0          Write, phase 1
+=========================  ======================  ====================  ======================  ==================================
+sch list link (x3)         head read of the pick   none                  one append, or a        pick edit (rotation, move), or a
+                                                                         buffered write          buffered write when free
+sch list membership (x3)   head read of the pick   first activation      one append, or a        pick edit (removal, move), or a
+                                                                         buffered write          buffered write when free
+filter membership,         notice filter           notice filter         as the membership       as the membership
+notice (x3)
+filter membership,         wake-up filter          release filter        as the membership       as the membership
+source (x3)
+list membership,           none                    second activation     as the membership       as the membership
+second (x3)
+sch sub deficit            head read of the pick   none                  one excess append, or   subscriber level of a normal
+                                                                         a buffered write        decision, or a buffered write
+                                                                                                 when free
+=========================  ======================  ====================  ======================  ==================================
+
+The notice filter reads in the cycle after the notice, in either phase, and
+at most once a slot, because notices arrive at most once a slot. The
+initialization sweep writes every one of these RAMs in every cycle while no
+activation or decision runs.
 
 A counter bank takes one traffic update per slot and a table command in a
 spare cycle, so software uses the second read and write only now and then.

@@ -285,8 +285,12 @@ A slot is unused, and gives no record, when the port select finds no
 candidate, when the candidate and its alternate both fail the group check,
 while CTRL.ENABLE is 0 or initialization runs, and while decisions are held.
 Decisions are held in the port select cycle while fewer than three in-flight tags are free, while
-fewer than three of the eight refill chains are free (section 5.4.7) and
-while more than 16 release activations wait (section 5.4.6). Holds cannot be
+fewer than three of the eight refill chains are free (section 5.4.7),
+while more than 16 release activations wait (section 5.4.6), and in a port
+select cycle c when the activation service of cycle c - 1 withheld its
+second activation, unless the port select of c - 2 was held for that reason
+(section 5.4.6). The two activation holds are exact, and a model predicts
+them. Holds cannot be
 seen at the ports, so a model accepts an unused slot wherever it predicts a
 decision. An unused slot changes no state, so the next decision is predicted
 from the state at its own cycles. The port budget is not a hold. It takes the
@@ -532,7 +536,7 @@ Express         A release or wake-up activation of a subscriber      as source
 Class 0 notice  A notice of a class 0 queue in cycle N that finds    N + 2
                 the queue's backlog empty when it is applied
 Notice          The same for the other classes                       N + 2
-Release         A headroom return after which the margins of the     T + 2
+Release         A headroom return after which the margins of the     T + 3
                 queue and the subscriber are at or above zero, when
                 one of them was below zero before or C_h of the
                 subscriber rises from below zero to zero or more
@@ -543,54 +547,72 @@ Fill            A fill taken in cycle F whose queue has no cached    F + 2
                 descriptor left when it is applied (section 5.4.7)
 ==============  ===================================================  ===========
 
-T, W and F are defined in section 5.4.8. Releases are pushed in phase 0
-cycles and wake-ups in phase 1 cycles. A queue wake-up and a subscriber
-wake-up that both qualify for the express queue in one cycle put the
-subscriber wake-up there and the queue wake-up in its own queue. A push that
+T, W and F are defined in section 5.4.8. Releases and wake-ups are pushed
+in phase 1 cycles. The express queue takes one push per cycle. When more
+than one of a release, a subscriber wake-up and a queue wake-up qualify for
+it in one cycle, it takes the first of them in that order, and the others go
+to their own queues. A push that
 names the same subscriber as the newest entry still waiting in the same queue
 (or served in that cycle) is dropped.
 
 The source filter drops an activation that could not append its subscriber
-to any list it is not a member of yet. It reads the state S(X) at the start
-of the push cycle X, that is after every update of cycle X - 1 and before
-any update of cycle X. The list membership is the exception: the filter
-takes it as cycle X leaves it, after the pick edit or the appends of that
-cycle. The rules are as follows:
+to any list it is not a member of yet. It decides in its filter cycle Y,
+which is the push cycle X for notices and wake-ups and X - 1 = T + 2 for
+releases. It reads the state S(Y) at the start of Y, that is after every
+update of cycle Y - 1 and before any update of cycle Y. The list membership
+is the exception: the filter takes it as cycle Y leaves it, after the pick
+edit or the appends of that cycle. The rules are as follows:
 
 * Notice. Dropped when the subscriber is a member of the priority list, for
   a class 0 notice of a subscriber with priority enable, and otherwise when
   it is a member of the committed or the excess list.
-* Release. Pushed only when the appends listed below would append the
-  subscriber to at least one list. The appends take the backlog and
-  priority enable of S(X), the membership as above, and the C_h and margin
-  that the release itself leaves (the release is applied in cycle X, so S(X)
-  does not hold it yet).
-* Sub wake-up, committed. Dropped when the margin of the subscriber in S(X)
+* Release. Pushed in X = T + 3 when the appends listed below would append
+  the subscriber to at least one list. The appends take the backlog and
+  priority enable of S(Y), the membership as above, and the C_h and margin
+  that the release itself leaves (the release is applied in cycle Y = T + 2,
+  so S(Y) does not hold it yet). A release that qualifies in the table is
+  also pushed, whatever the filter gave, when the subscriber level in cycle
+  X removes its subscriber from a list (section 5.4.5), because the filter
+  saw it as a member.
+* Sub wake-up, committed. Dropped when the margin of the subscriber in S(Y)
   is below zero, or when it is a member of the committed list.
 * Sub wake-up, peak. Dropped when the subscriber is a member of the normal
-  list that its C_h in S(X) selects (committed at or above zero, excess
+  list that its C_h in S(Y) selects (committed at or above zero, excess
   below), and is a member of the priority list or has no priority enable.
 
 The priority enable that routes a release or a subscriber wake-up to the
-express queue is also read in S(X), and so are the counts of waiting notice
-and express activations that the express queue checks, before the pushes
-and the service of cycle X. Queue wake-ups and fills are not
+express queue is read in S(Y). The counts of waiting notice and express
+activations that the express queue checks are those of the push cycle X,
+before the pushes and the service of cycle X. Queue wake-ups and fills are not
 filtered. A dropped activation loses no append, because every later event
 that lets the subscriber join a list pushes an activation of its own.
 
-Two activations are served per slot, both in the phase 1 cycle P. The first
-is the head of the first non-empty queue in the order of the table above.
-The second is the head of the next non-empty queue after that one in the
-same order, so the two never come from one queue. A table access of the
-scheduler (section 7.1) takes the place of the first when one waits and
-fewer than 16 notice activations wait, and the second is then the head of
-the first non-empty queue. Such an access is served in P = D - 2, where D is
-the cycle of its ``sch_tbl_done``. An activation pushed in cycle X can be
-served from cycle X + 1, so a queue that holds only activations pushed in P
-counts as empty for both choices in P. Each served activation reads the
-state of its subscriber s in cycle P, including the decision whose
-subscriber level runs in P, and appends in cycle P + 1 as follows, when the
-margin of s is at or above zero:
+Up to two activations are served per slot, both in the phase 1 cycle P. An
+activation pushed in cycle X can be served from cycle X + 1, so a queue that
+holds only activations pushed in P counts as empty for every choice in P.
+
+* First. The head of the first non-empty queue in the order of the table
+  above (express first).
+* Second. The head of the first non-empty queue, other than the first's, in
+  the cyclic order class 0 notice, notice, release, queue wake-up, sub
+  wake-up, fill, starting at the queue named by the second pointer RA. RA
+  is class 0 notice after reset and is set to the queue after the second's
+  when a second activation is served. The express queue is never taken
+  second.
+* Table access. A table access of the scheduler (section 7.1) takes the
+  place of the first when one waits and fewer than 16 notice activations
+  wait. The only activation of that slot is then the head of the first
+  non-empty queue in the order of the table, it counts as the second for
+  the appends and the signals of section 5.6, and RA does not change. Such
+  an access is served in P = D - 2, where D is the cycle of its
+  ``sch_tbl_done``.
+* Withhold. The second activation is not served, and RA does not change,
+  when a list kind is pending in P (below). The activation of a table
+  access slot is never withheld.
+
+Each served activation reads the state of its subscriber s in cycle P,
+including the decision whose subscriber level runs in P, and appends in
+cycle P + 1 as follows, when the margin of s is at or above zero:
 
 * Priority list, when s has priority enable, class 0 has backlog (arrivals
   differ from departures) and s is not a member.
@@ -604,6 +626,51 @@ Neither activation of a slot sees the appends of the other. When both name
 the same subscriber, only the first appends. Otherwise both append in cycle
 P + 1, and where both join the same list of the same group, the subscriber
 of the first is placed ahead of that of the second.
+
+A list kind is the priority, the committed or the excess list of every group
+together. Each kind has a pending flag, clear after reset. It is set at the
+end of cycle P + 1 when both activations served in P append to a list of
+that kind, in one group or in two. It is cleared at the end of every later
+cycle that is free for the kind:
+
+* A phase 0 cycle is free for a kind when no activation appends to a list
+  of that kind in it.
+* A phase 1 cycle c is free for the priority kind unless the decision whose
+  subscriber level runs in c took a subscriber from a priority list, and
+  free for the committed and the excess kind unless it took one from a
+  committed or excess list. A decision took a subscriber when its record in
+  c + 1 holds SUB (section 5.6), and PRIO tells which list kind it came
+  from. A slot without a record in c + 1, a group skip and a decision that
+  found its list empty take none.
+
+The second activation is withheld in P when, for some kind, the flag is set
+at the end of P - 1 and P is not free for that kind. A withhold in P holds
+the port select of P + 1 (section 5.4.1), unless the port select of P - 1
+was held for that reason. The held decision takes no subscriber in P + 4,
+so every kind is free in P + 4, and the second activation is withheld in at
+most two services in a row, not counting table access slots.
+
+Each activation kind has a bound on its wait, in slots from the first phase
+1 cycle after its push to the cycle P in which it is served, with k the
+activations ahead of it in its own queue (in both notice queues, for a
+notice). The bounds hold under any load of events.
+
+=======================  ==============  =======================================
+Kind                     Bound (slots)   Largest k
+=======================  ==============  =======================================
+Express                  k + 1           3
+Class 0 notice, notice   k + 196         63
+Release                  24 (k + 1)      127
+Queue or sub wake-up     24 (k + 1)      27
+Fill                     24 (k + 1)      15
+=======================  ==============  =======================================
+
+The express queue is served first in every slot. Table accesses are served
+at most every other slot and the second activation is withheld in at most
+two services in a row, so a second activation is served in any four
+consecutive slots in which one is waiting, and RA reaches every non-empty
+queue within six of them. The Electra-TM Architecture, Section 8.5, gives
+the argument for each kind.
 
 An append in cycle P + 1 comes after the list edit of the decision reported
 in P + 1 and before the edit of the decision reported in P + 3. It is in
@@ -678,7 +745,7 @@ Headroom, taken in T         Queue and subscriber P_h, C_h   T + 2      t >= T +
 (``tok_sch_valid``)          and sums, tag freed
 Headroom, taken in T         Group P_h, C_h, margin, count   T + 2      check: t >= T + 6,
                                                                         port select: t >= T + 8
-Headroom, taken in T         Activation                      T + 2      t >= T + 10
+Headroom, taken in T         Activation                      T + 3      t >= T + 12
 Release, cycle R             Credit of the decision's port   R          t >= R + 5
 (``deq_rel_valid``)          and class
 Release, cycle R             Normal debits in flight of the  R          port select: t >= R + 6
@@ -878,7 +945,10 @@ the cycle after its handshake, ahead of a write, so a write is never applied
 in the cycle that follows the handshake of a release.
 
 The list appends are given so that a model that does not mirror the
-activation queues can place each append exactly. A model that uses them
+activation queues can place each append exactly. Such a model also follows
+the pending flags of section 5.4.6 from them: a kind becomes pending when
+both signals append to it in one cycle, and the records tell which phase 1
+cycles are free. A model that uses them
 still checks every append against the rules of section 5.4.6 and checks
 that no activation it expects is missing for longer than the activation
 queues can hold it.
