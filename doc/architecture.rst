@@ -712,197 +712,222 @@ A list kind is one of the three lists (priority, committed, excess) of every
 group together. The head, the tail and the non-empty flag of each list of
 each group are flops, indexed by group, because port select and the group
 check read them in the cycle in which the group is chosen. Everything indexed
-by subscriber is a RAM. Each list kind has the RAMs below, each a plain
-scheduler RAM (``etm_sch_ram``) with one read port and one write port. The
-subscriber deficit, whose fresh flag an excess append sets, is counted with
-the excess kind.
+by subscriber is a plain scheduler RAM (``etm_sch_ram``) with one read port
+and one write port, in the RAMs below.
 
-======================  =====  ==================================================
-RAM (per list kind)     Bits   Contents
-======================  =====  ==================================================
-link                    14     Successor of the subscriber in its list
-membership              1      Subscriber is a member
-membership, notice      1      Copy read by the notice filter
-membership, source      1      Copy read by the release and wake-up filters
-membership, second      1      Copy read by the second activation
-======================  =====  ==================================================
+=======================  =====  ================================================
+RAM                      Bits   Contents
+=======================  =====  ================================================
+link (one per kind)      14     Successor of the subscriber in its list
+append toggles           3      One bit per kind, inverted by every append
+removal toggles          3      One bit per kind, inverted by every removal
+                                and by every move into the kind
+subscriber deficit       17     D, a fresh flag and the excess append toggle
+                                under which D was written
+=======================  =====  ================================================
 
-Every copy takes the same writes in the same cycles as the membership RAM.
-No word has a second bank, and no flop says where a word's value lives.
+A subscriber is a member of a list kind when its append and removal toggles
+of that kind differ. Appends write only the append toggles and the pick edit
+writes only the removal toggles, so no RAM holding membership takes writes
+from both. Each write inverts the bits of the kinds it changes in the word
+its writer read: an activation reads the append toggles of its subscriber in
+P, and the head read reads the removal toggles of the head one cycle before
+the edit. No other write of the same word can fall between the read and the
+write. The toggle RAMs are kept in four copies, each read by one reader and
+written with the same data in the same cycle.
+
+============  =====================================  ===============================
+Copy          Reads (phase 0)                        Reads (phase 1)
+============  =====================================  ===============================
+list          head read of the pick                  first activation
+notice        notice filter                          notice filter
+source        wake-up filter                         release filter
+second        none                                   second activation
+============  =====================================  ===============================
+
+The deficit is fresh when its fresh flag is set or when its stored append
+toggle differs from the subscriber's excess append toggle, read with it at
+the head read. An excess append inverts that toggle, so every deficit written
+before it reads as fresh, and the append writes no deficit. The deficit RAM is
+written only by the subscriber level of a normal decision, which stores the
+toggle it read. A move to the excess list sets the fresh flag. No word has a
+second bank, and no flop says where a word's value lives.
 
 Write cycles
 ~~~~~~~~~~~~
 
 Each RAM has one write cycle in phase 1 and one in phase 0 of every slot.
-They are used as follows.
+For the slot whose activations are served in phase 1 cycle P they are used
+as follows.
 
-=========  ===================================================================
-Phase      Writes
-=========  ===================================================================
-1          The pick edit, from the subscriber level of cycle 3: a rotation
-           writes the link of the old tail, a removal clears the membership
-           bit of the head, a move writes the link of the other normal list's
-           tail and sets the head's membership there. The subscriber level
-           of a decision taken from a normal list writes the deficit.
-0          The appends of the activations served in the phase 1 cycle
-           before. In each list kind the first activation's append takes the
-           write cycle, or the second's when the first does not append to
-           that kind.
-=========  ===================================================================
+==========================  ==========================  ==========================
+RAM                         Phase 0 (P + 1)             Phase 1 (P + 2)
+==========================  ==========================  ==========================
+append toggles (4 copies)   First append                Second append, from a write
+                                                        stage
+removal toggles (4 copies)  none                        Pick edit (removal, move)
+link (per kind)             First append, or the        Pick edit (rotation, move),
+                            second when the first       or the buffered write
+                            writes no link of the kind
+subscriber deficit          none                        Subscriber level of a
+                                                        normal decision
+==========================  ==========================  ==========================
 
-A pick edit writes no link when it removes its head, and one link when it
-rotates or moves it. A rotation writes no membership bit. Every append after
-a subscriber's first listing follows a removal of it, of which there is at
-most one per slot, so over any long window the link RAM of a list kind takes
-at most one write per slot and its membership RAM at most two, plus first
-listings. Two appends to one list kind in one slot are therefore the
-exception, and they wait only for the next cycle without a write of that
-kind.
+The second append writes the append toggles one cycle after the first, from
+a write stage. A read of the staged word in the stage cycle returns the
+staged data, so every reader sees both appends in P + 1, the cycle in which
+the head, tail and non-empty flops take them.
 
-When both activations of a slot append to one list kind, the second
-activation's writes in that kind (link, membership and its copies, and the
-fresh deficit for the excess kind) are placed in a one-entry write buffer in
-each RAM wrapper, and the list kind becomes pending. The head, tail and
-non-empty flops take both appends in the phase 0 cycle as before, so the
-lists change exactly as if both were written at once. A RAM wrapper with a
-buffered write behaves as follows.
+A pick edit writes a link when it rotates its head in a list of more than one
+member, or moves it to a non-empty list. An append writes a link when the
+list it joins is not empty before it. When both activations of a slot write a
+link of one kind, the second's write enters a one-entry buffer in the link
+RAM wrapper of that kind. The buffered write is made in the first later cycle
+in which the RAM has no other write, which is P + 2 unless the edit of P + 2
+rotates or moves into that kind. A read of a link RAM returns, in this order:
 
-* The buffered write is made in the first later cycle in which its RAM has
-  no other write.
-* A write to the same word before then replaces it, so a removal of the
-  buffered subscriber is never undone.
-* A read of the buffered word returns the buffered data, and a read in the
-  cycle in which the write enters the buffer returns it too (as the
-  wrapper's ordinary forwarding does for a write made in the read cycle).
+1. the data of a write made through the write port in the read cycle,
+2. the data of a write entering the buffer in the read cycle,
+3. the buffered data, when the buffer holds the word read,
+4. the RAM data.
 
-A list kind stops being pending at the end of the first cycle that is free
-for it. A phase 0 cycle is free for a kind when no activation appends to it.
-A phase 1 cycle c is free for the priority kind unless the decision whose
-subscriber level runs in c took a subscriber from a priority list, and free
-for both normal kinds unless it took one from a committed or excess list
-(a move reaches the other normal list). In a free cycle no edit and no append
-writes any RAM of the kind, so every buffer of the kind is written in that
-cycle at the latest. Whether cycle c is free is known in cycle c - 1 from the
-list chosen at the head read.
+A write through the write port to the buffered word empties the buffer in
+its own cycle, because it is the newer. The wrapper asserts that no write
+enters an occupied buffer, and that a write entering the buffer and a write
+through the port never name one word in the same cycle. Neither can happen
+in the list engine: the buffered word is the link of a subscriber that has
+just been followed by a second one, so it is not a tail, and only a tail's
+link is written.
 
-The second activation of a slot is withheld in P when a list kind is pending
-as P leaves it, that is after a free cycle P has cleared it. Only the first
-activation is then served. Its appends take the phase 0 write cycle
-directly, and a buffered write keeps waiting for a free cycle. A buffer is
-therefore filled only in a slot in which every buffer is empty, and one entry
-per RAM never overflows. The activation of a table access slot appends alone
-and is never withheld.
+Withheld service
+~~~~~~~~~~~~~~~~
 
-Decisions are held in a port select cycle c when the service of cycle c - 1
-withheld a second activation, unless the port select of c - 2 was held for
-that reason. The held decision has no subscriber level in c + 3, so c + 3 is
-free for every list kind, and the service of c + 3 is not withheld. Counted
-from a slot that fills a buffer, the second activation is withheld in at most
-the two services that follow, and at most one decision in three slots is
-held this way. Both facts are known a cycle ahead from registers: the pending
-flags, the free flag of the coming phase 1 cycle and the emptiness of the
-queues.
+When a link buffer still holds its write as the service cycle P leaves it,
+the service of P is withheld. That is the case when a buffer holds a write
+at the start of P and the edit of P writes a link of the same kind. A withheld service
+serves no second activation, and serves the first only when it comes from a
+notice queue. Notices cannot be held at their source, so their queues keep
+their service in every slot. No decision is held for the list engine.
 
-The four cases that stress the structure are worked through below, with the
-service in P and the list kind X.
+A first activation served in a withheld slot writes a link of the held kind
+in P + 1 only when it joins a non-empty list of that kind, and otherwise the
+buffer is written in P + 1. A buffer is filled only in a slot whose service
+was not withheld, and such a slot starts with every buffer empty, so one
+entry never overflows.
+
+The cases that stress the structure are worked below, with the service in
+P and the list kind X.
 
 * A pick edit and two activations on X in one slot. The edit of P writes in
-  phase 1, the first append in P + 1, the second goes to the buffers and X is
-  pending. The buffer is written in P + 2 unless the decision of P + 2 took
-  a normal head, and otherwise no later than the held decision's free cycle.
+  P, the first append writes its link in P + 1 and the second's link enters
+  the buffer. The edit of P + 2 removes a head (the storm of enqueues into
+  empty queues beside line-rate decisions), so the buffer is written in
+  P + 2 and the service of P + 2 serves both activations again. Both
+  membership writes of each slot take the append toggles in their own
+  cycles, beside the removal toggles of the edits, so this storm runs at two
+  activations and one decision per slot.
 * Both activations on one group's list of X. The tail moves by two in P + 1.
-  The first writes the old tail's link, the second's link write (at the
-  first subscriber) is buffered. A head read of that word before the buffer
-  is written is answered from the buffer.
+  The first writes the old tail's link, and the second's link (at the first
+  subscriber) is buffered. A head read of that word while it is buffered is
+  answered from the buffer.
 * A removal and an append of one subscriber s in one slot. The edit of P
-  clears s's membership in P, and an activation that read s in P sees the
-  clear through the wrapper's forwarding and appends s in P + 1. When the
-  append is buffered and a later edit removes s again before the buffer is
-  written, the edit's write replaces the buffered one.
-* An activation storm with every list busy. Every decision takes a normal
-  head and every first activation appends to X. The second activation is
-  withheld twice, one decision is held, and its free cycle writes the
-  buffers, so the second activation is served in at least one slot in three.
+  inverts s's removal toggle in P. The activation that read s in P reads the
+  removal toggles through the wrapper's forwarding, sees s as no member and
+  appends it in P + 1 by inverting the append toggle.
+* A rotation in every slot. The edit of P + 2 rotates a list of X, so the
+  service of P + 2 is withheld, and the buffer is written in P + 3 unless a
+  notice served in P + 2 joins a non-empty list of X.
 
 Activation service
 ~~~~~~~~~~~~~~~~~~
 
 The first activation is the head of the first non-empty queue in the fixed
-order express, class 0 notice, notice, release, queue wake-up, subscriber
-wake-up, fill, so priority activations come first (DR-12). The second is the
-head of the first non-empty queue other than the first's in the cyclic order
-class 0 notice, notice, release, queue wake-up, subscriber wake-up, fill,
-starting at a pointer that then moves past the queue served. A table access
-takes the place of the first, and the only activation of its slot is then
-taken in the fixed order. The exact rules are given in the Electra-TM
-Interface Specification, Section 5.4.6.
+order class 0 notice, express, notice, release, queue wake-up, subscriber
+wake-up, fill, so a class 0 notice is never behind another activation
+(DR-12, DR-47). The second is the head of the express queue when it is not
+empty, was not taken first and the last second activation was not taken
+from it. Otherwise it is the head of the first non-empty queue other than the
+first's in the cyclic order class 0 notice, notice, release, queue wake-up,
+subscriber wake-up, fill, starting at a pointer that then moves past the
+queue served. A table access takes the place of the first, and the only
+activation of its slot is then taken in the fixed order. A table access does
+not start in the slot after a withheld service. The exact rules are given in
+the Electra-TM Interface Specification, Section 5.4.6.
 
 Each activation kind has a bound on its wait, counted in slots from the
-first phase 1 cycle after its push, with k the activations ahead of it in
-its own queue. Three facts give them.
+first phase 1 cycle after its push up to the one that serves it, with k the
+activations ahead of it in its own queue. The facts below give them.
 
-1. The express queue is served first in every slot.
-2. Table accesses start at most every other slot, and the second activation
-   is withheld in at most two consecutive services, so the second activation
-   is served at least once in any four consecutive slots.
-3. The pointer of the second activation moves past every queue it serves,
-   so a non-empty queue other than express is served within six services
-   of the second activation.
+1. A class 0 notice is served first in every slot, withheld or not, and in
+   a table access slot.
+2. A withheld service follows a slot that served two activations or another
+   withheld service. A table access follows a slot that served two
+   activations. Apart from a withheld service that follows another, a slot
+   that serves no second activation is therefore always next to one that
+   does.
+3. The express queue is served first when no class 0 notice waits, and
+   second in at least every other slot that serves a second activation.
+4. The pointer of the second activation moves past every queue it serves,
+   and it is used in at least every other slot that serves a second
+   activation, so a non-empty queue reached by it is served within six of
+   its uses.
 
 =======================  ==============  =======================================
 Kind                     Bound (slots)   Largest k
 =======================  ==============  =======================================
-Express                  k + 1           3 (four entries)
-Class 0 notice, notice   k + 196         63, counting both notice queues
+Class 0 notice           k + 1           31 (queue depth 32)
+Express                  4 (k + 1)       3 (four entries)
+Notice                   24 (k + 1)      31 (queue depth 32)
 Release                  24 (k + 1)      127 (one entry per tag)
 Queue or sub wake-up     24 (k + 1)      27 (the wake-up is not taken at 28)
-Fill                     24 (k + 1)      15 (queue depth)
+Fill                     24 (k + 1)      15 (queue depth 16)
 =======================  ==============  =======================================
 
-For a notice, k counts the notice activations ahead of it in both notice
-queues. While eight or more notice activations wait no express activation is
-pushed, so after at most four slots the first activation serves a notice in
-every slot, which is their largest arrival rate (one enqueue per slot). Once
-fewer than eight are ahead, facts 2 and 3 give at most 24 x 8 slots. A
-release is also bounded by the hold of decisions while more than 16 release
-activations wait. The bounds are far above the waits seen under the storm
-tests, which print the largest wait of each kind.
+A withheld service that follows another is not counted in the bounds other
+than that of the class 0 notice. Such a slot serves a notice that joined a
+non-empty list of the held kind in the cycle before, and its edit rotated a
+list of that kind or moved a subscriber into it, so the kind lost no member.
+A run of them therefore needs a new notice activation in every slot and ends
+within NUM_SUBSCRIBERS slots (DR-50). While eight or more notice activations
+wait no express activation is pushed, so after at most four slots a notice is
+served in every slot, which is their largest arrival rate (one enqueue per
+slot), and the notice queues never overflow. Releases are also bounded by the
+hold of decisions while more than 16 release activations wait. The storm
+tests print the largest wait of each kind.
 
 Activation filter
 ~~~~~~~~~~~~~~~~~
 
 Most events that push an activation find the subscriber already in the list
 it would join, so activations are filtered at their source, and only those
-that can append are queued. The filter reads copies of the membership bits
-and of the priority enable, written with the lists and the table. A notice is
+that can append are queued. The filter reads copies of the toggle words and
+of the priority enable, written with the lists and the table. A notice is
 dropped when the subscriber is in the list of its class (the priority list
 for class 0 with priority enable, a normal list otherwise). A release is
 checked with the subscriber's backlog as well, from the arrival and departure
 copies, and with its own new C_h, so it is queued only when the activation
 would append. A subscriber wake-up is dropped when it leaves the subscriber
 below zero or finds it in the lists it could open, the normal one chosen by
-C_h from the headroom copy. Every event that lets a
-subscriber join a list pushes its own activation, so a dropped one loses no
-append. With the filter, two activations per slot cover a notice and a
-release in every slot, which a storm of enqueues into empty queues beside
-line-rate decisions needs, and leave room for the wake-ups.
+C_h from the headroom copy. Every event that lets a subscriber join a list
+pushes its own activation, so a dropped one loses no append. With the filter,
+two activations per slot cover a notice and a release in every slot, which a
+storm of enqueues into empty queues beside line-rate decisions needs, and
+leave room for the wake-ups.
 
 Every filter read is issued beside the read that the source makes anyway
 (the headroom read of a release or a wake-up) or in the cycle between a
 notice and its activation. The notice and wake-up filters combine their
-reads in the push cycle. The release filter combines its reads with the new
-C_h in the cycle after the read, T + 2 for a return taken in T, and its
-result is registered, so the release activation is pushed in T + 3 and no
-path runs from the configuration read through the filter to the count of an
+reads in the push cycle, and the appends and edit of that cycle are laid
+over the membership read. The release filter reads in T + 1 and combines
+its reads with the new C_h in T + 2 for a return taken in T. Its result is
+registered, and the release activation is pushed in T + 3, so no path runs
+from the configuration read through the filter to the count of an
 activation queue. The arrivals are held in a second copy for it, because the
-activation reads the first copy in the same phase 1 cycle. The membership
-write of the filter cycle is forwarded to the filter, and the buffered
-writes are forwarded by the RAM wrappers. A pick edit in T + 3 that removes
-the release's subscriber from a list, or moves it, makes the push whatever
-the registered result, because the registered result may have seen it as a
-member. The subscriber of the edit is known in phase 0, so only the removal
-itself is late. A release push and a wake-up push can meet in one phase 1
-cycle, and the express queue then takes the release.
+activation reads the first copy in the same phase 1 cycle. A decision whose
+subscriber level runs in T + 3 read its head with the release applied, so a
+removal it makes follows from the state the release left, and a later event
+pushes the activation that state needs. A release push and a wake-up push
+can meet in one phase 1 cycle, and the express queue then takes the release.
 
 8.6 Committed flags
 -------------------
@@ -1070,15 +1095,14 @@ Activations run beside the decisions. The cycles of each source, counted
 from its event in cycle 0, are listed below. The filter column gives the
 cycle of the filter's reads and, after the slash, the cycle in which it
 combines them. A filter sees the membership as its combining cycle leaves
-it, with the writes buffered in the RAM wrappers.
+it.
 
 ==============  ==========  ==========  ==============================================
 Source          Filter      Push        Event
 ==============  ==========  ==========  ==============================================
 Notice          1 / 2       2           Length notice (either phase)
-Release         1 / 2       3           Headroom return taken in phase 0; the result
-                                        is registered in 2, and a removal of the
-                                        subscriber by the pick edit of 3 also pushes
+Release         1 / 2       3           Headroom return taken in phase 0, the result
+                                        registered in 2
 Sub wake-up     0 / 1       1           Wake-up taken in phase 0
 Queue wake-up   none        1           Wake-up taken in phase 0
 ==============  ==========  ==========  ==============================================
@@ -1092,25 +1116,24 @@ cycle P (phase 1).
 =====  =====  ===============================================================
 Cycle  Phase  Work
 =====  =====  ===============================================================
-P - 1  0      Head read of the decision whose subscriber level runs in P,
-              which tells whether P is free for each list kind.
-P      1      The queues are chosen and popped, both activations read their
+P      1      The queue heads are chosen, both activations read their
               subscriber's state (each from its own copies), and the pick
-              edit of P writes. A pending list kind not freed by P withholds
-              the second activation, and the withhold, registered, holds
-              the port select of P + 1 (section 8.5).
-P + 1  0      Both appends update the head, tail and non-empty flops. Each
-              list kind's RAMs are written by one append, and a second
-              append to the same kind enters the write buffers and makes the
-              kind pending.
-P + 2  1      The buffers of a kind are written when P + 2 is free for it,
-              and the kind stops being pending.
+              edit of P writes. The service is withheld when a link buffer
+              is not written in P.
+P + 1  0      The queues are popped for the activations served in P. Both
+              appends update the head, tail and non-empty flops and the
+              first append's toggles and link are written. The second's
+              toggles enter the write stage, and its link enters the buffer
+              when the first wrote a link of the same kind.
+P + 2  1      The second's toggles are written, and a buffered link is
+              written unless the edit of P + 2 writes a link of its kind.
 =====  =====  ===============================================================
 
-The withhold is decided from registers of cycle P - 1 (the pending flags,
-the free flags of P and the emptiness of the queues), and the hold it causes
-is registered in P, so neither reaches the port select through logic of the
-cycle in which it is used.
+Whether the service of P is withheld depends on the link writes of the edit
+of P, which are known late in P. The queue heads and the reads of P are
+therefore chosen as if it were served, and the queues are popped in P + 1
+from a register of the outcome. The counts that the pushes and holds of
+P + 1 check are taken less the pops still to be made.
 
 9. Descriptor store
 ===================
@@ -1345,15 +1368,21 @@ sch cache arrival copy,     release filter, notice     1       1
 release
 sch cache arrival copy,     second activation, notice  1       1
 second
-sch list link (x3)          pick, edit, append         1       2
-sch list membership (x3)    pick, activation, edit,    2       2
-                            append
-sch filter membership,      notice filter, edit,       1       2
-notice (x3)                 append
-sch filter membership,      release and wake-up        2       2
-source (x3)                 filters, edit, append
-sch list membership,        second activation, edit,   1       2
-second (x3)                 append
+sch list link (x3)          pick, edit, appends        1       2
+sch append toggles          pick, activation, appends  2       2
+sch append toggles,         notice filter, appends     1       2
+notice
+sch append toggles,         release and wake-up        2       2
+source                      filters, appends
+sch append toggles,         second activation,         1       2
+second                      appends
+sch removal toggles         pick, activation, edit     2       1
+sch removal toggles,        notice filter, edit        1       1
+notice
+sch removal toggles,        release and wake-up        2       1
+source                      filters, edit
+sch removal toggles,        second activation, edit    1       1
+second
 sch filter prio enable      notice filter, table       1       1
 sch sub config              pick, activation, table    2       1
 sch sub flight              pick, release              2       2
@@ -1361,7 +1390,7 @@ sch sub flight copy         pick, activation, release  2       2
 sch sub headroom (x2)       pick, release, wake-up     2       2
 sch sub headroom copy (x2)  activation, wake-up,       2       2
                             release
-sch sub deficit             pick, append               1       2
+sch sub deficit             pick                       1       1
 sch sub pointers            pick                       1       1
 sch sub departures          pick, activation           2       1
 sch sub departures copy     release filter, pick       1       1
@@ -1387,30 +1416,31 @@ cfg sub shadow              table command              1       1
 cfg group shadow            table command              1       1
 ==========================  =========================  ======  ======
 
-In the list engine the append column means one append per list kind and
-slot in its own write cycle. A second append to the same kind in one slot
-waits in the one-entry write buffer of each RAM for a cycle without another
-write (section 8.5), so it adds no write port. The RAMs whose writes the list
-engine schedules are given below by phase, for the slot whose activations
-are served in phase 1 cycle P. The phase 1 row is the edit's cycle P; the
-phase 0 row is P + 1.
+The list engine writes its RAMs in the cycles below, for the slot whose
+activations are served in phase 1 cycle P. The phase 1 columns are the
+edit's cycle P, and the phase 0 columns are P + 1. The second append writes
+the append toggles from its write stage in P + 2, which is the phase 1 cycle
+of the next slot, and the buffered link write of section 8.5 takes a write
+cycle of its RAM that nothing else uses.
 
 =========================  ======================  ====================  ======================  ==================================
 RAM                        Read, phase 0           Read, phase 1         Write, phase 0          Write, phase 1
 =========================  ======================  ====================  ======================  ==================================
-sch list link (x3)         head read of the pick   none                  one append, or a        pick edit (rotation, move), or a
-                                                                         buffered write          buffered write when free
-sch list membership (x3)   head read of the pick   first activation      one append, or a        pick edit (removal, move), or a
-                                                                         buffered write          buffered write when free
-filter membership,         notice filter           notice filter         as the membership       as the membership
-notice (x3)
-filter membership,         wake-up filter          release filter        as the membership       as the membership
-source (x3)
-list membership,           none                    second activation     as the membership       as the membership
-second (x3)
-sch sub deficit            head read of the pick   none                  one excess append, or   subscriber level of a normal
-                                                                         a buffered write        decision, or a buffered write
-                                                                                                 when free
+sch list link (x3)         head read of the pick   none                  first append, second    pick edit (rotation, move), or
+                                                                         append when the first   the buffered write when the edit
+                                                                         writes none, or the     writes none
+                                                                         buffered write
+sch append toggles         head read of the pick   first activation      first append            second append of the slot before
+sch append toggles,        notice filter           notice filter         as the list copy        as the list copy
+notice
+sch append toggles,        wake-up filter          release filter        as the list copy        as the list copy
+source
+sch append toggles,        none                    second activation     as the list copy        as the list copy
+second
+sch removal toggles        head read of the pick   first activation      none                    pick edit (removal, move)
+(and its three copies)     (copies as above)       (copies as above)
+sch sub deficit            head read of the pick   none                  none                    subscriber level of a normal
+                                                                                                 decision
 =========================  ======================  ====================  ======================  ==================================
 
 The notice filter reads in the cycle after the notice, in either phase, and

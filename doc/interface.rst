@@ -285,12 +285,9 @@ A slot is unused, and gives no record, when the port select finds no
 candidate, when the candidate and its alternate both fail the group check,
 while CTRL.ENABLE is 0 or initialization runs, and while decisions are held.
 Decisions are held in the port select cycle while fewer than three in-flight tags are free, while
-fewer than three of the eight refill chains are free (section 5.4.7),
-while more than 16 release activations wait (section 5.4.6), and in a port
-select cycle c when the activation service of cycle c - 1 withheld its
-second activation, unless the port select of c - 2 was held for that reason
-(section 5.4.6). The two activation holds are exact, and a model predicts
-them. Holds cannot be
+fewer than three of the eight refill chains are free (section 5.4.7), and
+while more than 16 release activations wait (section 5.4.6). The release
+hold is exact, and a model predicts it. Holds cannot be
 seen at the ports, so a model accepts an unused slot wherever it predicts a
 decision. An unused slot changes no state, so the next decision is predicted
 from the state at its own cycles. The port budget is not a hold. It takes the
@@ -570,10 +567,7 @@ edit or the appends of that cycle. The rules are as follows:
   the subscriber to at least one list. The appends take the backlog and
   priority enable of S(Y), the membership as above, and the C_h and margin
   that the release itself leaves (the release is applied in cycle Y = T + 2,
-  so S(Y) does not hold it yet). A release that qualifies in the table is
-  also pushed, whatever the filter gave, when the subscriber level in cycle
-  X removes its subscriber from a list (section 5.4.5), because the filter
-  saw it as a member.
+  so S(Y) does not hold it yet).
 * Sub wake-up, committed. Dropped when the margin of the subscriber in S(Y)
   is below zero, or when it is a member of the committed list.
 * Sub wake-up, peak. Dropped when the subscriber is a member of the normal
@@ -590,25 +584,35 @@ that lets the subscriber join a list pushes an activation of its own.
 Up to two activations are served per slot, both in the phase 1 cycle P. An
 activation pushed in cycle X can be served from cycle X + 1, so a queue that
 holds only activations pushed in P counts as empty for every choice in P.
+The queues of the table above are numbered in its order, and the notice
+queues are the class 0 notice and the notice queue.
 
-* First. The head of the first non-empty queue in the order of the table
-  above (express first).
-* Second. The head of the first non-empty queue, other than the first's, in
-  the cyclic order class 0 notice, notice, release, queue wake-up, sub
-  wake-up, fill, starting at the queue named by the second pointer RA. RA
-  is class 0 notice after reset and is set to the queue after the second's
-  when a second activation is served. The express queue is never taken
-  second.
+* First. The head of the first non-empty queue in the order class 0 notice,
+  express, notice, release, queue wake-up, sub wake-up, fill.
+* Second, express. The head of the express queue when it is not empty, the
+  first was not taken from it, and either the flag EX is clear or no queue
+  qualifies below.
+* Second, otherwise. The head of the first non-empty queue, other than the
+  first's, in the cyclic order class 0 notice, notice, release, queue
+  wake-up, sub wake-up, fill, starting at the queue named by the second
+  pointer RA.
+* RA and EX. Both are cleared by reset (RA names class 0 notice). When a
+  second activation is served, EX is set if it came from the express queue
+  and cleared otherwise, and in the latter case RA is set to the queue after
+  the second's. They do not change in a slot without a second activation.
 * Table access. A table access of the scheduler (section 7.1) takes the
-  place of the first when one waits and fewer than 16 notice activations
-  wait. The only activation of that slot is then the head of the first
-  non-empty queue in the order of the table, it counts as the second for
-  the appends and the signals of section 5.6, and RA does not change. Such
-  an access is served in P = D - 2, where D is the cycle of its
-  ``sch_tbl_done``.
-* Withhold. The second activation is not served, and RA does not change,
-  when a list kind is pending in P (below). The activation of a table
-  access slot is never withheld.
+  place of the first when one waits, fewer than 16 notice activations wait,
+  and the service of P - 2 was not withheld. The only activation of that
+  slot is then the head of the first non-empty queue in the order of the
+  first, it counts as the second for the appends and the signals of
+  section 5.6, and RA and EX do not change. Such an access is served in
+  P = D - 2, where D is the cycle of its ``sch_tbl_done``.
+* Withheld service. The service of P is withheld when, for some list kind,
+  the link buffer (below) holds a write at the start of P and the subscriber
+  level in P makes a link write of that kind. A withheld service serves no
+  second activation, and serves the first, or the only activation of a
+  table access slot, only when it comes from a notice queue. RA and EX do
+  not change. A table access itself is served as in any other slot.
 
 Each served activation reads the state of its subscriber s in cycle P,
 including the decision whose subscriber level runs in P, and appends in
@@ -628,49 +632,50 @@ P + 1, and where both join the same list of the same group, the subscriber
 of the first is placed ahead of that of the second.
 
 A list kind is the priority, the committed or the excess list of every group
-together. Each kind has a pending flag, clear after reset. It is set at the
-end of cycle P + 1 when both activations served in P append to a list of
-that kind, in one group or in two. It is cleared at the end of every later
-cycle that is free for the kind:
+together. Each kind has a link buffer, empty after reset, that follows the
+link writes of the kind:
 
-* A phase 0 cycle is free for a kind when no activation appends to a list
-  of that kind in it.
-* A phase 1 cycle c is free for the priority kind unless the decision whose
-  subscriber level runs in c took a subscriber from a priority list, and
-  free for the committed and the excess kind unless it took one from a
-  committed or excess list. A decision took a subscriber when its record in
-  c + 1 holds SUB (section 5.6), and PRIO tells which list kind it came
-  from. A slot without a record in c + 1, a group skip and a decision that
-  found its list empty take none.
+* The subscriber level in a phase 1 cycle makes a link write of a kind when
+  it rotates its head in a list of that kind with more than one member, or
+  moves its head to a non-empty list of that kind (section 5.4.5).
+* An append makes a link write when the list it joins is not empty before
+  it. For the second activation's append, a list that the first joins in
+  the same cycle counts as not empty.
+* When both activations served in P make a link write of one kind in P + 1,
+  the buffer of that kind holds a write from the end of P + 1. It is
+  emptied at the end of the first later cycle in which no other link write
+  of its kind is made.
 
-The second activation is withheld in P when, for some kind, the flag is set
-at the end of P - 1 and P is not free for that kind. A withhold in P holds
-the port select of P + 1 (section 5.4.1), unless the port select of P - 1
-was held for that reason. The held decision takes no subscriber in P + 4,
-so every kind is free in P + 4, and the second activation is withheld in at
-most two services in a row, not counting table access slots.
+In a withheld service the buffer holds its write through P, and no second
+activation can fill a buffer in P + 1, so a buffer never holds two writes.
+The buffer has no effect on the lists other than the withheld services.
 
 Each activation kind has a bound on its wait, in slots from the first phase
-1 cycle after its push to the cycle P in which it is served, with k the
-activations ahead of it in its own queue (in both notice queues, for a
-notice). The bounds hold under any load of events.
+1 cycle after its push up to and including the cycle P in which it is
+served, with k the activations ahead of it in its own queue. The bounds hold
+under any load of events. For every kind except the class 0 notice, a
+withheld service whose previous service was withheld too is not counted.
 
 =======================  ==============  =======================================
 Kind                     Bound (slots)   Largest k
 =======================  ==============  =======================================
-Express                  k + 1           3
-Class 0 notice, notice   k + 196         63
+Class 0 notice           k + 1           31
+Express                  4 (k + 1)       3
+Notice                   24 (k + 1)      31
 Release                  24 (k + 1)      127
 Queue or sub wake-up     24 (k + 1)      27
 Fill                     24 (k + 1)      15
 =======================  ==============  =======================================
 
-The express queue is served first in every slot. Table accesses are served
-at most every other slot and the second activation is withheld in at most
-two services in a row, so a second activation is served in any four
-consecutive slots in which one is waiting, and RA reaches every non-empty
-queue within six of them. The Electra-TM Architecture, Section 8.5, gives
-the argument for each kind.
+A class 0 notice is served in every slot. Every slot that serves no second
+activation, apart from a withheld service after another, follows a slot
+that serves one. In two slots that serve a second activation while express
+waits, express is served at least once, and RA is used at least once, and
+RA reaches every non-empty queue within six uses. A run of withheld services
+needs a notice activation that joins a non-empty list of the held kind in
+every slot, while no subscriber leaves that kind, so it ends within
+NUM_SUBSCRIBERS slots. The Electra-TM Architecture, Section 8.5, gives the
+argument for each kind.
 
 An append in cycle P + 1 comes after the list edit of the decision reported
 in P + 1 and before the edit of the decision reported in P + 3. It is in
@@ -945,10 +950,7 @@ the cycle after its handshake, ahead of a write, so a write is never applied
 in the cycle that follows the handshake of a release.
 
 The list appends are given so that a model that does not mirror the
-activation queues can place each append exactly. Such a model also follows
-the pending flags of section 5.4.6 from them: a kind becomes pending when
-both signals append to it in one cycle, and the records tell which phase 1
-cycles are free. A model that uses them
+activation queues can place each append exactly. A model that uses them
 still checks every append against the rules of section 5.4.6 and checks
 that no activation it expects is missing for longer than the activation
 queues can hold it.
