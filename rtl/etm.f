@@ -39,7 +39,8 @@ rtl/etm_whl_lane_write.v
 rtl/etm_whl_lane.v
 rtl/etm_whl.v
 rtl/etm_sch_ram.v
-rtl/etm_sch_ram_2w.v
+rtl/etm_sch_ram_buf.v
+rtl/etm_sch_memb.v
 rtl/etm_sch_port_select.v
 rtl/etm_sch_port_pointer.v
 rtl/etm_sch_port.v

@@ -179,7 +179,15 @@ module etm_sch (
   wire          qwt_wr_valid;
   wire          grp_wr_valid;
   wire [2:0]    app_valid;
-  wire          fresh_wr;
+  wire          head_excess_toggle;
+  wire [2:0]    second_app_word;
+  wire          tog_app_wr_en;
+  wire [2:0]    tog_app_wr_data;
+  wire          tog_stage_wr_en;
+  wire [2:0]    tog_stage_wr_data;
+  wire          tog_rem_wr_en;
+  wire [2:0]    tog_rem_wr_data;
+  wire          act_withhold;
 
   wire [13:0]   act_sub_sel;
   wire [15:0]   aux_queue_sel;
@@ -196,7 +204,6 @@ module etm_sch (
   wire [33:0]   second_arr;
   wire [2:0]    app_second_valid;
   wire [13:0]   app_second_sub;
-  wire          fresh_second_wr;
 
   wire                 copy_ph_wr_en;
   wire                 copy_ch_wr_en;
@@ -359,6 +366,15 @@ module etm_sch (
       .memb_rd_en    (1'b1),
       .memb_rd_node  (phase ? act_sub_sel : head_sub),
       .memb_rd_data  (memb_data),
+      .head_excess_toggle(head_excess_toggle),
+      .second_app_word   (second_app_word),
+      .tog_app_wr_en     (tog_app_wr_en),
+      .tog_app_wr_data   (tog_app_wr_data),
+      .tog_stage_wr_en   (tog_stage_wr_en),
+      .tog_stage_wr_data (tog_stage_wr_data),
+      .tog_rem_wr_en     (tog_rem_wr_en),
+      .tog_rem_wr_data   (tog_rem_wr_data),
+      .act_withhold      (act_withhold),
       .list_ne_prio  (ne_prio),
       .list_ne_commit(ne_commit),
       .list_ne_excess(ne_excess),
@@ -504,10 +520,7 @@ module etm_sch (
       .qwt_wr_valid     (qwt_wr_valid),
       .qwt_wr_queue     (cfg_tbl_index),
       .qwt_wr_data      (cfg_tbl_wdata[TE_WEIGHT_LSB+:WEIGHT_W]),
-      .fresh_wr_valid   (fresh_wr),
-      .fresh_wr_sub     (aux_sub),
-      .fresh_second_wr_valid(fresh_second_wr),
-      .fresh_second_wr_sub  (app_second_sub),
+      .sdef_toggle      (head_excess_toggle),
       .copy_ph_wr_en        (copy_ph_wr_en),
       .copy_ch_wr_en        (copy_ch_wr_en),
       .copy_hr_wr_addr      (copy_hr_wr_addr),
@@ -620,6 +633,14 @@ module etm_sch (
       .arr_data        (arr_data),
       .rel_arr_data    (rel_arr_data),
       .memb_data       (memb_data),
+      .act_withhold    (act_withhold),
+      .second_app_word (second_app_word),
+      .tog_app_wr_en   (tog_app_wr_en),
+      .tog_app_wr_data (tog_app_wr_data),
+      .tog_stage_wr_en (tog_stage_wr_en),
+      .tog_stage_wr_data(tog_stage_wr_data),
+      .tog_rem_wr_en   (tog_rem_wr_en),
+      .tog_rem_wr_data (tog_rem_wr_data),
       .second_sub_sel  (second_sub_sel),
       .second_prio_en  (second_prio_en),
       .second_sph      (second_sph),
@@ -631,10 +652,8 @@ module etm_sch (
       .grp_rd_weight   (grp_rd_weight),
       .grp_rd_idle     (grp_rd_idle),
       .app_valid       (app_valid),
-      .fresh_wr        (fresh_wr),
       .app_second_valid(app_second_valid),
       .app_second_sub  (app_second_sub),
-      .fresh_second_wr (fresh_second_wr),
       .scfg_wr_valid   (scfg_wr_valid),
       .scfg_wr_data    (scfg_wr_data),
       .qwt_wr_valid    (qwt_wr_valid),

@@ -66,6 +66,14 @@ module etm_sch_act (
     arr_data,
     rel_arr_data,
     memb_data,
+    act_withhold,
+    second_app_word,
+    tog_app_wr_en,
+    tog_app_wr_data,
+    tog_stage_wr_en,
+    tog_stage_wr_data,
+    tog_rem_wr_en,
+    tog_rem_wr_data,
     second_sub_sel,
     second_prio_en,
     second_sph,
@@ -77,10 +85,8 @@ module etm_sch_act (
     grp_rd_weight,
     grp_rd_idle,
     app_valid,
-    fresh_wr,
     app_second_valid,
     app_second_sub,
-    fresh_second_wr,
     scfg_wr_valid,
     scfg_wr_data,
     qwt_wr_valid,
@@ -92,9 +98,9 @@ module etm_sch_act (
 
   localparam integer ACT_SRCS = 7;
 
-  // Activation sources, highest priority first
-  localparam integer ACT_EXPRESS = 0;
-  localparam integer ACT_PRIO    = 1;
+  // Activation sources in the order of the first activation
+  localparam integer ACT_PRIO    = 0;
+  localparam integer ACT_EXPRESS = 1;
   localparam integer ACT_CACHE   = 2;
   localparam integer ACT_REL     = 3;
   localparam integer ACT_WQ      = 4;
@@ -172,6 +178,14 @@ module etm_sch_act (
   input  wire [33:0]               arr_data;
   input  wire [33:0]               rel_arr_data;
   input  wire [2:0]                memb_data;
+  input  wire                      act_withhold;
+  output wire [2:0]                second_app_word;
+  input  wire                      tog_app_wr_en;
+  input  wire [2:0]                tog_app_wr_data;
+  input  wire                      tog_stage_wr_en;
+  input  wire [2:0]                tog_stage_wr_data;
+  input  wire                      tog_rem_wr_en;
+  input  wire [2:0]                tog_rem_wr_data;
   output reg  [SUB_W-1:0]          second_sub_sel;
   input  wire                      second_prio_en;
   input  wire [HR_W-1:0]           second_sph;
@@ -185,10 +199,8 @@ module etm_sch_act (
 
   // Writes in phase 0
   output reg  [2:0]                app_valid;
-  output reg                       fresh_wr;
   output reg  [2:0]                app_second_valid;
   output reg  [SUB_W-1:0]          app_second_sub;
-  output reg                       fresh_second_wr;
   output reg                       scfg_wr_valid;
   output reg  [25:0]               scfg_wr_data;
   output reg                       qwt_wr_valid;
@@ -222,6 +234,7 @@ module etm_sch_act (
 
   etm_sch_act_filter u_filter (
       .clk             (clk),
+      .rst_n           (rst_n),
       .phase           (phase),
       .init_active     (init_active),
       .init_addr       (init_addr),
@@ -242,6 +255,13 @@ module etm_sch_act (
       .second_rd_valid (phase),
       .second_rd_sub   (second_sub_sel),
       .second_memb     (second_memb),
+      .second_app_word (second_app_word),
+      .tog_app_wr_en   (tog_app_wr_en),
+      .tog_app_wr_data (tog_app_wr_data),
+      .tog_stage_wr_en (tog_stage_wr_en),
+      .tog_stage_wr_data(tog_stage_wr_data),
+      .tog_rem_wr_en   (tog_rem_wr_en),
+      .tog_rem_wr_data (tog_rem_wr_data),
       .prio_wr_valid   (scfg_wr_valid),
       .prio_wr_sub     (aux_sub),
       .prio_wr_data    (scfg_wr_data[8]),
@@ -280,34 +300,60 @@ module etm_sch_act (
   wire [13:0]         act_push_sub[0:ACT_SRCS-1];
   wire [ACT_SRCS-1:0] act_empty;
   wire [13:0]         act_head[0:ACT_SRCS-1];
-  reg  [ACT_SRCS-1:0] act_pop;
-  reg  [ACT_SRCS-1:0] second_pop;
 
   // Releases and wake-ups of priority subscribers take the express queue,
   // served first, so that priority work never waits behind normal
   // activations. It is used only while the notice activations are few, which
   // keeps the bound on their queues.
+  //
+  // The release filter decides in phase 0 and its result is registered, so
+  // the release is pushed in phase 1 beside the wake-ups and takes the
+  // express queue first.
+  reg         rel_push_q;
+  reg  [13:0] rel_push_sub_q;
+  reg         rel_prio_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_push_q <= 1'b0;
+    end else begin
+      rel_push_q <= !phase && rel_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!phase) begin
+      rel_push_sub_q <= rel_push_sub;
+      rel_prio_q     <= rel_act_prio;
+    end
+  end
+
   wire express_room = (act_count_cache < 9'd8) && (act_count[ACT_EXPRESS] < 8'd4);
-  wire rel_express  = rel_push && rel_act_prio && express_room;
-  wire ws_express   = ws_push && ws_act_prio && express_room;
-  wire wq_express   = wq_act_valid && wq_act_prio && express_room && !ws_express;
+  wire rel_express  = rel_push_q && rel_prio_q && express_room;
+  wire ws_express   = ws_push && ws_act_prio && express_room && !rel_express;
+  wire wq_express   = wq_act_valid && wq_act_prio && express_room && !rel_express && !ws_express;
   wire notice_push  = cache_act_valid && !cache_act_fill && cache_act_keep;
 
   assign act_push[ACT_EXPRESS]     = rel_express || ws_express || wq_express;
   assign act_push[ACT_PRIO]        = notice_push && cache_act_class0;
   assign act_push[ACT_CACHE]       = notice_push && !cache_act_class0;
   assign act_push[ACT_FILL]        = cache_act_valid && cache_act_fill;
-  assign act_push[ACT_REL]         = rel_push && !rel_express;
+  assign act_push[ACT_REL]         = rel_push_q && !rel_express;
   assign act_push[ACT_WQ]          = wq_act_valid && !wq_express;
   assign act_push[ACT_WS]          = ws_push && !ws_express;
-  assign act_push_sub[ACT_EXPRESS] = rel_express ? rel_push_sub :
+  assign act_push_sub[ACT_EXPRESS] = rel_express ? rel_push_sub_q :
                                      ws_express  ? ws_push_sub : wq_act_sub;
   assign act_push_sub[ACT_PRIO]    = cache_act_sub;
   assign act_push_sub[ACT_CACHE]   = cache_act_sub;
-  assign act_push_sub[ACT_REL]     = rel_push_sub;
+  assign act_push_sub[ACT_REL]     = rel_push_sub_q;
   assign act_push_sub[ACT_WQ]      = wq_act_sub;
   assign act_push_sub[ACT_WS]      = ws_push_sub;
   assign act_push_sub[ACT_FILL]    = cache_act_sub;
+
+  // Whether the service of a phase 1 cycle is withheld is known late in
+  // that cycle, so the queues are popped in the next cycle from a register
+  // and the counts leave out the pops still to be made.
+  reg  [ACT_SRCS-1:0] pop_q;
 
   // Release activations get room for every tag, because a release cannot be
   // held. Notice activations are bounded by their place in the service
@@ -318,8 +364,10 @@ module etm_sch_act (
     for (a = 0; a < ACT_SRCS; a = a + 1) begin : g_act
       localparam integer ACT_DEPTH = (a == ACT_REL) ? NUM_TAGS :
                                      (a == ACT_EXPRESS) ? 8 : (a == ACT_FILL) ? 16 : 32;
+      localparam integer CNT_W     = $clog2(ACT_DEPTH + 1);
 
-      wire [$clog2(ACT_DEPTH+1)-1:0] count;
+      wire [CNT_W-1:0] count;
+      wire [CNT_W-1:0] count_left = count - {{(CNT_W - 1) {1'b0}}, pop_q[a]};
 
       // An activation reads the subscriber state when it is served, so a
       // repeat of the newest queued entry is dropped.
@@ -346,14 +394,15 @@ module etm_sch_act (
           .rst_n    (rst_n),
           .push     (push),
           .push_data(act_push_sub[a]),
-          .pop      (act_pop[a] || second_pop[a]),
+          .pop      (pop_q[a]),
           .pop_data (act_head[a]),
-          .empty    (act_empty[a]),
+          .empty    (),
           .full     (),
           .count    (count)
       );
 
-      assign act_count[a] = {{(8 - $clog2(ACT_DEPTH + 1)) {1'b0}}, count};
+      assign act_empty[a] = (count_left == {CNT_W{1'b0}});
+      assign act_count[a] = {{(8 - CNT_W) {1'b0}}, count_left};
     end
   endgenerate
   /* verilator lint_on PINCONNECTEMPTY */
@@ -365,22 +414,54 @@ module etm_sch_act (
   reg                 cfg_active;
   reg                 cfg_wait;
   reg                 aux_cfg;
+  reg                 withheld_q;
+  reg                 express_last_q;
+  reg  [2:0]          rotate_q;
   integer             s;
 
-  // The first and the next non-empty queue in the service order
-  wire [ACT_SRCS-1:0] act_ready     = ~act_empty;
-  wire [ACT_SRCS-1:0] first_ready   = act_ready & (~act_ready + 1'b1);
-  wire [ACT_SRCS-1:0] later_ready   = act_ready & ~first_ready;
-  wire [ACT_SRCS-1:0] second_ready  = later_ready & (~later_ready + 1'b1);
+  localparam [ACT_SRCS-1:0] EXPRESS_BIT = 7'b0000001 << ACT_EXPRESS;
+  localparam [ACT_SRCS-1:0] NOTICE_BITS = (7'b0000001 << ACT_PRIO) | (7'b0000001 << ACT_CACHE);
+
+  // The first activation takes the first non-empty queue in index order.
+  wire [ACT_SRCS-1:0] act_ready   = ~act_empty;
+  wire [ACT_SRCS-1:0] first_ready = act_ready & (~act_ready + 1'b1);
+
+  // The second takes express every other time, and otherwise the first
+  // non-empty queue at or after the rotating pointer.
+  wire [ACT_SRCS-1:0] rotate_set   = act_ready & ~first_ready & ~EXPRESS_BIT;
+  wire [ACT_SRCS-1:0] rotate_mask  = {ACT_SRCS{1'b1}} << rotate_q;
+  wire [ACT_SRCS-1:0] rotate_upper = rotate_set & rotate_mask;
+  wire [ACT_SRCS-1:0] rotate_from  = (rotate_upper != {ACT_SRCS{1'b0}}) ? rotate_upper : rotate_set;
+  wire [ACT_SRCS-1:0] rotate_pick  = rotate_from & (~rotate_from + 1'b1);
+  wire                express_free = act_ready[ACT_EXPRESS] && !first_ready[ACT_EXPRESS];
+  wire                take_express = express_free &&
+                                     (!express_last_q || (rotate_set == {ACT_SRCS{1'b0}}));
+  wire [ACT_SRCS-1:0] second_ready = take_express ? EXPRESS_BIT : rotate_pick;
   wire [ACT_SRCS-1:0] second_choice = cfg_start ? first_ready : second_ready;
 
+  // A withheld service keeps only a notice taken first.
+  wire [ACT_SRCS-1:0] first_kept   = act_withhold ? (first_ready & NOTICE_BITS) : first_ready;
+  wire [ACT_SRCS-1:0] first_served = cfg_start ? {ACT_SRCS{1'b0}} : first_kept;
+  wire [ACT_SRCS-1:0] second_served = cfg_start ? first_kept :
+                                      (act_withhold ? {ACT_SRCS{1'b0}} : second_ready);
+
+  reg  [2:0]          rotate_next;
+  integer             r;
+
   always @(*) begin
-    act_pop        = {ACT_SRCS{1'b0}};
-    second_pop     = {ACT_SRCS{1'b0}};
+    rotate_next = rotate_q;
+    for (r = 0; r < ACT_SRCS; r = r + 1) begin
+      if (rotate_pick[r]) begin
+        rotate_next = (r == ACT_SRCS - 1) ? 3'd0 : (r == ACT_EXPRESS - 1) ? 3'd2 : r[2:0] + 3'd1;
+      end
+    end
+  end
+
+  always @(*) begin
     act_sub_sel    = act_head[ACT_SRCS-1];
     second_sub_sel = 14'd0;
     cfg_start      = phase && sch_init_done && cfg_tbl_valid && !cfg_active && !cfg_wait &&
-                     act_room_cfg;
+                     act_room_cfg && !withheld_q;
     for (s = ACT_SRCS - 1; s >= 0; s = s - 1) begin
       if (!act_empty[s]) begin
         act_sub_sel = act_head[s];
@@ -393,10 +474,6 @@ module etm_sch_act (
       act_sub_sel = (cfg_tbl_id == TBL_QUEUE_CFG) ?
                     ({{(14 - SUB_IDX_W) {1'b0}}, cfg_tbl_index[QUEUE_IDX_W-1-:SUB_IDX_W]}) :
                     cfg_tbl_index[13:0];
-      second_pop  = first_ready;
-    end else if (phase) begin
-      act_pop    = first_ready;
-      second_pop = second_ready;
     end
     aux_queue_sel = (cfg_start && cfg_tbl_id == TBL_QUEUE_CFG) ? cfg_tbl_index :
                     ({2'd0, act_sub_sel} << CLASS_IDX_W);
@@ -404,20 +481,34 @@ module etm_sch_act (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aux_act    <= 1'b0;
-      second_act <= 1'b0;
-      aux_cfg    <= 1'b0;
-      cfg_active <= 1'b0;
-      cfg_wait   <= 1'b0;
+      aux_act        <= 1'b0;
+      second_act     <= 1'b0;
+      aux_cfg        <= 1'b0;
+      cfg_active     <= 1'b0;
+      cfg_wait       <= 1'b0;
+      pop_q          <= {ACT_SRCS{1'b0}};
+      withheld_q     <= 1'b0;
+      express_last_q <= 1'b0;
+      rotate_q       <= 3'd0;
     end else begin
-      aux_act    <= |act_pop;
-      second_act <= |second_pop;
-      aux_cfg  <= cfg_start;
-      cfg_wait <= sch_tbl_done;
+      aux_act    <= phase && (first_served != {ACT_SRCS{1'b0}});
+      second_act <= phase && (second_served != {ACT_SRCS{1'b0}});
+      pop_q      <= phase ? (first_served | second_served) : {ACT_SRCS{1'b0}};
+      aux_cfg    <= cfg_start;
+      cfg_wait   <= sch_tbl_done;
       if (cfg_start) begin
         cfg_active <= 1'b1;
       end else if (sch_tbl_done) begin
         cfg_active <= 1'b0;
+      end
+      if (phase) begin
+        withheld_q <= act_withhold;
+      end
+      if (phase && !cfg_start && !act_withhold && (second_ready != {ACT_SRCS{1'b0}})) begin
+        express_last_q <= take_express;
+        if (!take_express) begin
+          rotate_q <= rotate_next;
+        end
       end
     end
   end
@@ -443,14 +534,12 @@ module etm_sch_act (
 
   always @(*) begin
     app_valid = 3'b000;
-    fresh_wr  = 1'b0;
     if (!phase && aux_act && aux_elig) begin
       app_valid[0] = want_prio && !memb_data[0];
       if (to_commit) begin
         app_valid[1] = want_norm && !memb_data[1];
       end else begin
         app_valid[2] = want_norm && !memb_data[2];
-        fresh_wr     = want_norm && !memb_data[2];
       end
     end
   end
@@ -468,14 +557,12 @@ module etm_sch_act (
 
   always @(*) begin
     app_second_valid = 3'b000;
-    fresh_second_wr  = 1'b0;
     if (!phase && second_act && second_elig && !second_same) begin
       app_second_valid[0] = second_want_prio && !second_memb[0];
       if (!second_sch_sign) begin
         app_second_valid[1] = second_want_norm && !second_memb[1];
       end else begin
         app_second_valid[2] = second_want_norm && !second_memb[2];
-        fresh_second_wr     = second_want_norm && !second_memb[2];
       end
     end
   end

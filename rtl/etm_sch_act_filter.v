@@ -4,6 +4,7 @@
 
 module etm_sch_act_filter (
     clk,
+    rst_n,
     phase,
     init_active,
     init_addr,
@@ -24,6 +25,13 @@ module etm_sch_act_filter (
     second_rd_valid,
     second_rd_sub,
     second_memb,
+    second_app_word,
+    tog_app_wr_en,
+    tog_app_wr_data,
+    tog_stage_wr_en,
+    tog_stage_wr_data,
+    tog_rem_wr_en,
+    tog_rem_wr_data,
     prio_wr_valid,
     prio_wr_sub,
     prio_wr_data,
@@ -61,6 +69,7 @@ module etm_sch_act_filter (
   localparam integer NUM_LISTS = 3;
 
   input  wire                   clk;
+  input  wire                   rst_n;
   input  wire                   phase;
   input  wire                   init_active;
   // Subscriber buses are 14 bits wide and smaller builds use the low bits
@@ -101,6 +110,15 @@ module etm_sch_act_filter (
   /* verilator lint_on UNUSEDSIGNAL */
   input  wire                   second_rd_valid;
   output wire [NUM_LISTS-1:0]   second_memb;
+  output wire [NUM_LISTS-1:0]   second_app_word;
+
+  // Toggle writes of the list copy, taken by every copy
+  input  wire                   tog_app_wr_en;
+  input  wire [NUM_LISTS-1:0]   tog_app_wr_data;
+  input  wire                   tog_stage_wr_en;
+  input  wire [NUM_LISTS-1:0]   tog_stage_wr_data;
+  input  wire                   tog_rem_wr_en;
+  input  wire [NUM_LISTS-1:0]   tog_rem_wr_data;
   input  wire                   cache_act_class0;
   input  wire                   cache_act_fill;
   output wire                   cache_act_keep;
@@ -124,11 +142,11 @@ module etm_sch_act_filter (
   output wire [SUB_W-1:0]       ws_push_sub;
 
   // ==========================================================================
-  // Membership writes
+  // Membership changes of the cycle
   // ==========================================================================
-  // The copies take the writes of the list membership RAMs: the pick edit
-  // in phase 1, both appends in phase 0 and the clear of initialization. An
-  // edit of an empty list is ignored there, and here as well.
+  // The filters take the membership as their combining cycle leaves it, so
+  // the pick edit of phase 1 and both appends of phase 0 are laid over the
+  // bits read in the cycle before. An edit of an empty list is ignored.
   reg                  edit_ne;
   reg [NUM_LISTS-1:0]  memb_wr_valid;
   reg [NUM_LISTS-1:0]  memb_wr_bits;
@@ -151,7 +169,7 @@ module etm_sch_act_filter (
     for (k = 0; k < NUM_LISTS; k = k + 1) begin
       kl = k[1:0];
       if (init_active) begin
-        memb_wr_valid[k] = 1'b1;
+        memb_wr_valid[k] = 1'b0;
         memb_wr_bits[k]  = 1'b0;
       end else if (phase) begin
         memb_wr_valid[k] = (edit_now && edit_list == kl && edit_remove) ||
@@ -162,8 +180,7 @@ module etm_sch_act_filter (
         memb_wr_bits[k]  = 1'b1;
       end
     end
-    memb_wr_sub = init_active ? init_addr[SUB_IDX_W-1:0] :
-                  phase ? edit_head[SUB_IDX_W-1:0] : app_sub[SUB_IDX_W-1:0];
+    memb_wr_sub = phase ? edit_head[SUB_IDX_W-1:0] : app_sub[SUB_IDX_W-1:0];
   end
 
   wire [NUM_LISTS-1:0] second_wr_valid = (init_active || phase) ? {NUM_LISTS{1'b0}} :
@@ -177,65 +194,79 @@ module etm_sch_act_filter (
   // releases in phase 1 and the wake-ups in phase 0, and the third the
   // second activation of the slot.
   wire                 source_rd   = rel_rd_valid || ws_rd_valid;
-  wire [SUB_IDX_W-1:0] source_sub  = phase ? rel_rd_sub[SUB_IDX_W-1:0] :
-                                             ws_rd_sub[SUB_IDX_W-1:0];
+  wire [SUB_W-1:0]     source_sub  = phase ? rel_rd_sub : ws_rd_sub;
   wire [SUB_IDX_W-1:0] init_sub    = init_addr[SUB_IDX_W-1:0];
-  wire [NUM_LISTS-1:0] notice_memb;
-  wire [NUM_LISTS-1:0] source_memb;
+  wire [NUM_LISTS-1:0] notice_app;
+  wire [NUM_LISTS-1:0] notice_rem;
+  wire [NUM_LISTS-1:0] source_app;
+  wire [NUM_LISTS-1:0] source_rem;
+  wire [NUM_LISTS-1:0] second_rem;
   wire                 notice_prio;
 
-  genvar l;
-  generate
-    for (l = 0; l < NUM_LISTS; l = l + 1) begin : g_copy
-      etm_sch_ram_2w #(
-          .DEPTH(NUM_SUBSCRIBERS),
-          .WIDTH(1)
-      ) u_notice_memb (
-          .clk           (clk),
-          .rd_en         (notice_rd_valid),
-          .rd_addr       (notice_rd_sub[SUB_IDX_W-1:0]),
-          .rd_data       (notice_memb[l]),
-          .wr_en         (memb_wr_valid[l]),
-          .wr_addr       (memb_wr_sub),
-          .wr_data       (memb_wr_bits[l]),
-          .second_wr_en  (second_wr_valid[l]),
-          .second_wr_addr(second_wr_sub),
-          .second_wr_data(1'b1)
-      );
+  etm_sch_memb u_notice_memb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_active  (init_active),
+      .init_addr    (init_addr),
+      .rd_sub       (notice_rd_sub),
+      .rd_en        (notice_rd_valid),
+      .app_rd       (notice_app),
+      .rem_rd       (notice_rem),
+      .app_wr_en    (tog_app_wr_en),
+      .app_wr_sub   (app_sub),
+      .app_wr_data  (tog_app_wr_data),
+      .stage_wr_en  (tog_stage_wr_en),
+      .stage_wr_sub (app_second_sub),
+      .stage_wr_data(tog_stage_wr_data),
+      .rem_wr_en    (tog_rem_wr_en),
+      .rem_wr_sub   (edit_head),
+      .rem_wr_data  (tog_rem_wr_data)
+  );
 
-      etm_sch_ram_2w #(
-          .DEPTH(NUM_SUBSCRIBERS),
-          .WIDTH(1)
-      ) u_source_memb (
-          .clk           (clk),
-          .rd_en         (source_rd),
-          .rd_addr       (source_sub),
-          .rd_data       (source_memb[l]),
-          .wr_en         (memb_wr_valid[l]),
-          .wr_addr       (memb_wr_sub),
-          .wr_data       (memb_wr_bits[l]),
-          .second_wr_en  (second_wr_valid[l]),
-          .second_wr_addr(second_wr_sub),
-          .second_wr_data(1'b1)
-      );
+  etm_sch_memb u_source_memb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_active  (init_active),
+      .init_addr    (init_addr),
+      .rd_sub       (source_sub),
+      .rd_en        (source_rd),
+      .app_rd       (source_app),
+      .rem_rd       (source_rem),
+      .app_wr_en    (tog_app_wr_en),
+      .app_wr_sub   (app_sub),
+      .app_wr_data  (tog_app_wr_data),
+      .stage_wr_en  (tog_stage_wr_en),
+      .stage_wr_sub (app_second_sub),
+      .stage_wr_data(tog_stage_wr_data),
+      .rem_wr_en    (tog_rem_wr_en),
+      .rem_wr_sub   (edit_head),
+      .rem_wr_data  (tog_rem_wr_data)
+  );
 
-      etm_sch_ram_2w #(
-          .DEPTH(NUM_SUBSCRIBERS),
-          .WIDTH(1)
-      ) u_second_memb (
-          .clk           (clk),
-          .rd_en         (second_rd_valid),
-          .rd_addr       (second_rd_sub[SUB_IDX_W-1:0]),
-          .rd_data       (second_memb[l]),
-          .wr_en         (memb_wr_valid[l]),
-          .wr_addr       (memb_wr_sub),
-          .wr_data       (memb_wr_bits[l]),
-          .second_wr_en  (second_wr_valid[l]),
-          .second_wr_addr(second_wr_sub),
-          .second_wr_data(1'b1)
-      );
-    end
-  endgenerate
+  etm_sch_memb u_second_memb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_active  (init_active),
+      .init_addr    (init_addr),
+      .rd_sub       (second_rd_sub),
+      .rd_en        (second_rd_valid),
+      .app_rd       (second_app_word),
+      .rem_rd       (second_rem),
+      .app_wr_en    (tog_app_wr_en),
+      .app_wr_sub   (app_sub),
+      .app_wr_data  (tog_app_wr_data),
+      .stage_wr_en  (tog_stage_wr_en),
+      .stage_wr_sub (app_second_sub),
+      .stage_wr_data(tog_stage_wr_data),
+      .rem_wr_en    (tog_rem_wr_en),
+      .rem_wr_sub   (edit_head),
+      .rem_wr_data  (tog_rem_wr_data)
+  );
+
+  wire [NUM_LISTS-1:0] notice_memb = notice_app ^ notice_rem;
+  wire [NUM_LISTS-1:0] source_memb = source_app ^ source_rem;
+
+  assign second_memb = second_app_word ^ second_rem;
 
   etm_sch_ram #(
       .DEPTH(NUM_SUBSCRIBERS),

@@ -47,10 +47,21 @@ module etm_sch_list (
 
     // Membership read (head in phase 0, activation in phase 1)
     input  wire                  memb_rd_en,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [13:0]           memb_rd_node,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [2:0]            memb_rd_data,
+    output wire                  head_excess_toggle,
+
+    // Toggle writes for every membership copy
+    input  wire [2:0]            second_app_word,
+    output wire                  tog_app_wr_en,
+    output wire [2:0]            tog_app_wr_data,
+    output wire                  tog_stage_wr_en,
+    output wire [2:0]            tog_stage_wr_data,
+    output wire                  tog_rem_wr_en,
+    output wire [2:0]            tog_rem_wr_data,
+
+    // Service of the slot withheld for a held link write
+    output wire                  act_withhold,
 
     output wire                  edit_clear,
     output wire                  edit_set,
@@ -84,7 +95,7 @@ module etm_sch_list (
   wire [SUB_IDX_W-1:0] pick_sub;
 
   // ==========================================================================
-  // Link and membership RAMs
+  // Link RAMs
   // ==========================================================================
   wire [SUB_IDX_W-1:0] link_rd_data[0:LIST_SLOTS-1];
 
@@ -92,58 +103,82 @@ module etm_sch_list (
   reg                  link_wr_en  [0:NUM_LISTS-1];
   reg  [SUB_IDX_W-1:0] link_wr_addr[0:NUM_LISTS-1];
   reg  [SUB_IDX_W-1:0] link_wr_data[0:NUM_LISTS-1];
-  reg                  memb_wr_en  [0:NUM_LISTS-1];
-  reg  [SUB_IDX_W-1:0] memb_wr_addr[0:NUM_LISTS-1];
-  reg                  memb_wr_data[0:NUM_LISTS-1];
-  reg                  second_link_en  [0:NUM_LISTS-1];
+  reg                  first_link  [0:NUM_LISTS-1];
+  reg                  second_link [0:NUM_LISTS-1];
   reg  [SUB_IDX_W-1:0] second_link_addr[0:NUM_LISTS-1];
-  reg                  second_memb_en  [0:NUM_LISTS-1];
+  wire [NUM_LISTS-1:0] link_held;
   wire [SUB_IDX_W-1:0] app_second_sub = app_second_node[SUB_IDX_W-1:0];
   wire                 app_same_group = (app_second_group == app_group);
-  wire                 memb_data   [0:NUM_LISTS-1];
-  assign memb_rd_data = {memb_data[2], memb_data[1], memb_data[0]};
 
   genvar l;
   generate
     for (l = 0; l < NUM_LISTS; l = l + 1) begin : g_list
-      etm_sch_ram_2w #(
+      // The second append's link waits in the buffer when the first append
+      // writes a link of the same kind in that cycle.
+      etm_sch_ram_buf #(
           .DEPTH(NUM_SUBSCRIBERS),
           .WIDTH(SUB_IDX_W)
       ) u_link (
-          .clk           (clk),
-          .rd_en         (!phase && pick_list == l),
-          .rd_addr       (pick_sub),
-          .rd_data       (link_rd_data[l]),
-          .wr_en         (link_wr_en[l]),
-          .wr_addr       (link_wr_addr[l]),
-          .wr_data       (link_wr_data[l]),
-          .second_wr_en  (second_link_en[l]),
-          .second_wr_addr(second_link_addr[l]),
-          .second_wr_data(app_second_sub)
-      );
-
-      etm_sch_ram_2w #(
-          .DEPTH(NUM_SUBSCRIBERS),
-          .WIDTH(1)
-      ) u_memb (
-          .clk           (clk),
-          .rd_en         (memb_rd_en),
-          .rd_addr       (memb_rd_node[SUB_IDX_W-1:0]),
-          .rd_data       (memb_data[l]),
-          .wr_en         (memb_wr_en[l]),
-          .wr_addr       (memb_wr_addr[l]),
-          .wr_data       (memb_wr_data[l]),
-          .second_wr_en  (second_memb_en[l]),
-          .second_wr_addr(app_second_sub),
-          .second_wr_data(1'b1)
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .rd_en      (!phase && pick_list == l),
+          .rd_addr    (pick_sub),
+          .rd_data    (link_rd_data[l]),
+          .wr_en      (link_wr_en[l]),
+          .wr_addr    (link_wr_addr[l]),
+          .wr_data    (link_wr_data[l]),
+          .buf_wr_en  (first_link[l] && second_link[l]),
+          .buf_wr_addr(second_link_addr[l]),
+          .buf_wr_data(app_second_sub),
+          .buf_valid  (link_held[l])
       );
     end
   endgenerate
 
   // ==========================================================================
-  // Edit decode
+  // Membership toggles, list copy
   // ==========================================================================
   reg  [SUB_IDX_W-1:0] edit_head;
+  wire [13:0]          edit_head_node = {{(14 - SUB_IDX_W) {1'b0}}, edit_head};
+  wire [2:0]           app_word;
+  wire [2:0]           rem_word;
+  reg  [2:0]           rem_toggle;
+
+  etm_sch_memb u_memb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_active  (init_active),
+      .init_addr    (init_addr),
+      .rd_sub       (memb_rd_node),
+      .rd_en        (memb_rd_en),
+      .app_rd       (app_word),
+      .rem_rd       (rem_word),
+      .app_wr_en    (tog_app_wr_en),
+      .app_wr_sub   (app_node),
+      .app_wr_data  (tog_app_wr_data),
+      .stage_wr_en  (tog_stage_wr_en),
+      .stage_wr_sub (app_second_node),
+      .stage_wr_data(tog_stage_wr_data),
+      .rem_wr_en    (tog_rem_wr_en),
+      .rem_wr_sub   (edit_head_node),
+      .rem_wr_data  (tog_rem_wr_data)
+  );
+
+  assign memb_rd_data       = app_word ^ rem_word;
+  assign head_excess_toggle = app_word[2];
+
+  // Every write inverts the bits of the kinds it changes in the word that
+  // its writer read: the activations in phase 1, the head read in phase 0.
+  assign tog_app_wr_en     = !init_active && !phase && (app_valid != 3'b000);
+  assign tog_app_wr_data   = app_word ^ app_valid;
+  assign tog_stage_wr_en   = !init_active && !phase && (app_second_valid != 3'b000);
+  assign tog_stage_wr_data = second_app_word ^ app_second_valid;
+  assign tog_rem_wr_en     = !init_active && (rem_toggle != 3'b000);
+  assign tog_rem_wr_data   = rem_word ^ rem_toggle;
+
+  // ==========================================================================
+  // Edit decode
+  // ==========================================================================
   reg  [SUB_IDX_W-1:0] edit_tail;
   wire                 edit_alone = (edit_head == edit_tail);
   wire                 edit_now   = phase && edit_valid && ne_q[edit_list][edit_group];
@@ -151,51 +186,49 @@ module etm_sch_list (
   wire                 move_now   = edit_now && move_valid && (move_list != edit_list);
   wire [10:0]          move_slot  = {move_list, edit_group};
 
+  reg  [NUM_LISTS-1:0] edit_link;
+
   integer k;
   reg [1:0] kl;
 
   always @(*) begin
     for (k = 0; k < NUM_LISTS; k = k + 1) begin
       kl              = k[1:0];
-      link_wr_en[k]   = 1'b0;
-      link_wr_addr[k] = tail_q[{k[1:0], app_group}];
-      link_wr_data[k] = app_sub;
-      memb_wr_en[k]   = 1'b0;
-      memb_wr_addr[k] = app_sub;
-      memb_wr_data[k] = 1'b1;
+      edit_link[k]    = 1'b0;
+      rem_toggle[k]   = 1'b0;
 
       // The second append follows the first when both join one list of one
       // group, so its link is written at the first subscriber.
+      first_link[k]       = !init_active && !phase && app_valid[k] && ne_q[k][app_group];
       second_link_addr[k] = (app_valid[k] && app_same_group) ? app_sub :
                                                                tail_q[{k[1:0], app_second_group}];
-      second_link_en[k]   = !init_active && !phase && app_second_valid[k] &&
+      second_link[k]      = !init_active && !phase && app_second_valid[k] &&
                             ((app_valid[k] && app_same_group) || ne_q[k][app_second_group]);
-      second_memb_en[k]   = !init_active && !phase && app_second_valid[k];
 
-      if (init_active) begin
-        memb_wr_en[k]   = 1'b1;
-        memb_wr_addr[k] = init_addr[SUB_IDX_W-1:0];
-        memb_wr_data[k] = 1'b0;
-      end else if (phase) begin
+      if (phase) begin
         // Addresses and data follow the list numbers alone, so that only the
         // enables wait for the outcome of the pick.
+        if (edit_now && edit_list == kl) begin
+          edit_link[k]  = !edit_remove && !edit_alone;
+          rem_toggle[k] = edit_remove;
+        end else if (move_now && move_list == kl) begin
+          edit_link[k]  = ne_q[k][edit_group];
+          rem_toggle[k] = 1'b1;
+        end
+        link_wr_en[k]   = edit_link[k];
         link_wr_addr[k] = (edit_list == kl) ? edit_tail : tail_q[{k[1:0], edit_group}];
         link_wr_data[k] = edit_head;
-        memb_wr_addr[k] = edit_head;
-        memb_wr_data[k] = (edit_list != kl);
-        if (edit_now && edit_list == kl) begin
-          link_wr_en[k] = !edit_remove && !edit_alone;
-          memb_wr_en[k] = edit_remove;
-        end else if (move_now && move_list == kl) begin
-          link_wr_en[k] = ne_q[k][edit_group];
-          memb_wr_en[k] = 1'b1;
-        end
-      end else if (app_valid[k]) begin
-        link_wr_en[k] = ne_q[k][app_group];
-        memb_wr_en[k] = 1'b1;
+      end else begin
+        link_wr_en[k]   = first_link[k] || second_link[k];
+        link_wr_addr[k] = first_link[k] ? tail_q[{k[1:0], app_group}] : second_link_addr[k];
+        link_wr_data[k] = first_link[k] ? app_sub : app_second_sub;
       end
     end
   end
+
+  // A link buffer that the edit of the service cycle does not empty holds
+  // back the service of that cycle.
+  assign act_withhold = phase && ((link_held & edit_link) != {NUM_LISTS{1'b0}});
 
   // Outcome of the edit for the port level check: the edited list empties,
   // or the moved subscriber opens the other list. A removal or a move is

@@ -77,10 +77,7 @@ module etm_sch_sub (
     qwt_wr_valid,
     qwt_wr_queue,
     qwt_wr_data,
-    fresh_wr_valid,
-    fresh_wr_sub,
-    fresh_second_wr_valid,
-    fresh_second_wr_sub,
+    sdef_toggle,
     copy_ph_wr_en,
     copy_ch_wr_en,
     copy_hr_wr_addr,
@@ -197,14 +194,7 @@ module etm_sch_sub (
   input  wire                             qwt_wr_valid;
   input  wire  [15:0]                     qwt_wr_queue;
   input  wire  [7:0]                      qwt_wr_data;
-  input  wire                             fresh_wr_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  wire  [13:0]                     fresh_wr_sub;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  wire                             fresh_second_wr_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  wire  [13:0]                     fresh_second_wr_sub;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                             sdef_toggle;
 
   // Writes of the subscriber state that the second activation reads
   output wire                             copy_ph_wr_en;
@@ -342,10 +332,7 @@ module etm_sch_sub (
       .scfg_wr_valid        (scfg_wr_valid),
       .scfg_wr_sub          (scfg_wr_sub[SUB_IDX_W-1:0]),
       .scfg_wr_data         (scfg_wr_data),
-      .fresh_wr_valid       (fresh_wr_valid),
-      .fresh_wr_sub         (fresh_wr_sub[SUB_IDX_W-1:0]),
-      .fresh_second_wr_valid(fresh_second_wr_valid),
-      .fresh_second_wr_sub  (fresh_second_wr_sub[SUB_IDX_W-1:0]),
+      .sdef_toggle          (sdef_toggle),
       .pick_moved           (pick_moved),
       .sflight_new          (sflight_new),
       .sdef_wr              (sdef_wr),

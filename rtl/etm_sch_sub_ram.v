@@ -23,10 +23,7 @@ module etm_sch_sub_ram (
     scfg_wr_valid,
     scfg_wr_sub,
     scfg_wr_data,
-    fresh_wr_valid,
-    fresh_wr_sub,
-    fresh_second_wr_valid,
-    fresh_second_wr_sub,
+    sdef_toggle,
     pick_moved,
     sflight_new,
     sdef_wr,
@@ -99,10 +96,7 @@ module etm_sch_sub_ram (
   input  wire                 scfg_wr_valid;
   input  wire [SUB_IDX_W-1:0] scfg_wr_sub;
   input  wire [25:0]          scfg_wr_data;
-  input  wire                 fresh_wr_valid;
-  input  wire [SUB_IDX_W-1:0] fresh_wr_sub;
-  input  wire                 fresh_second_wr_valid;
-  input  wire [SUB_IDX_W-1:0] fresh_second_wr_sub;
+  input  wire                 sdef_toggle;
 
   // Pick writes
   input  wire                 pick_moved;
@@ -239,18 +233,23 @@ module etm_sch_sub_ram (
       .wr_data(sch_wr_data)
   );
 
-  etm_sch_ram_2w #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(DEF_W)) u_sdef (
-      .clk           (clk),
-      .rd_en         (pick_rd),
-      .rd_addr       (head_sub),
-      .rd_data       (sdef_rd),
-      .wr_en         (init_active || (phase ? sdef_wr : fresh_wr_valid)),
-      .wr_addr       (init_active ? init_sub : (phase ? head_q : fresh_wr_sub)),
-      .wr_data       ((init_active || !phase) ? {1'b1, {DEFICIT_W{1'b0}}} : sdef_new),
-      .second_wr_en  (!init_active && !phase && fresh_second_wr_valid),
-      .second_wr_addr(fresh_second_wr_sub),
-      .second_wr_data({1'b1, {DEFICIT_W{1'b0}}})
+  // The deficit keeps the excess append toggle of the head read under
+  // which it was written. An excess append inverts that toggle, so the
+  // deficit reads as fresh without a write of its own.
+  wire [DEF_W:0] sdef_raw;
+
+  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(DEF_W + 1)) u_sdef (
+      .clk    (clk),
+      .rd_en  (pick_rd),
+      .rd_addr(head_sub),
+      .rd_data(sdef_raw),
+      .wr_en  (init_active || (phase && sdef_wr)),
+      .wr_addr(init_active ? init_sub : head_q),
+      .wr_data(init_active ? {2'b01, {DEFICIT_W{1'b0}}} : {sdef_toggle, sdef_new})
   );
+
+  assign sdef_rd = {sdef_raw[DEFICIT_W] || (sdef_raw[DEF_W] != sdef_toggle),
+                    sdef_raw[DEFICIT_W-1:0]};
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(6)) u_sptr (
       .clk    (clk),

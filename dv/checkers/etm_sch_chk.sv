@@ -244,3 +244,43 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .late_pending    (u_port.late_q),
     .late_group      (u_port.late_q_group)
 );
+
+// ============================================================================
+// Write buffer of a scheduler RAM
+// ============================================================================
+module etm_sch_ram_buf_chk #(
+    parameter integer ADDR_W = 10
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              wr_en,
+    input wire [ADDR_W-1:0] wr_addr,
+    input wire              buf_wr_en,
+    input wire [ADDR_W-1:0] buf_wr_addr,
+    input wire              buf_valid
+);
+
+  // The buffer holds one write, and a write enters it only when it is empty.
+  a_buf_room : assert property (@(posedge clk) disable iff (!rst_n)
+      buf_wr_en |-> !buf_valid)
+    else $error("write entered an occupied buffer");
+
+  // The port and the buffer never take one word in one cycle, so the order
+  // of the two never decides a read.
+  a_buf_word : assert property (@(posedge clk) disable iff (!rst_n)
+      (buf_wr_en && wr_en) |-> (buf_wr_addr != wr_addr))
+    else $error("port write and buffered write of word %0d in one cycle", wr_addr);
+
+endmodule
+
+bind etm_sch_ram_buf etm_sch_ram_buf_chk #(
+    .ADDR_W($clog2(DEPTH))
+) u_buf_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .wr_en      (wr_en),
+    .wr_addr    (wr_addr),
+    .buf_wr_en  (buf_wr_en),
+    .buf_wr_addr(buf_wr_addr),
+    .buf_valid  (buf_valid)
+);
