@@ -750,7 +750,9 @@ toggle differs from the subscriber's excess append toggle, read with it at
 the head read. An excess append inverts that toggle, so every deficit written
 before it reads as fresh, and the append writes no deficit. The deficit RAM is
 written only by the subscriber level of a normal decision, which stores the
-toggle it read. A move to the excess list sets the fresh flag. No word has a
+toggle it read. Every decision that removes its head from an excess list
+writes it, so two excess appends never meet the same stored toggle without a
+write between them. A move to the excess list sets the fresh flag. No word has a
 second bank, and no flop says where a word's value lives.
 
 Write cycles

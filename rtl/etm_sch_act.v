@@ -351,9 +351,12 @@ module etm_sch_act (
   assign act_push_sub[ACT_FILL]    = cache_act_sub;
 
   // Whether the service of a phase 1 cycle is withheld is known late in
-  // that cycle, so the queues are popped in the next cycle from a register
-  // and the counts leave out the pops still to be made.
+  // that cycle, so the queues are popped in the next cycle from a register.
+  // The releases and wake-ups of a phase 1 cycle are pushed in the next
+  // cycle as well, because their filters take the pick edit of the push
+  // cycle. The counts take both as made.
   reg  [ACT_SRCS-1:0] pop_q;
+  wire [ACT_SRCS-1:0] push_q;
 
   // Release activations get room for every tag, because a release cannot be
   // held. Notice activations are bounded by their place in the service
@@ -366,8 +369,12 @@ module etm_sch_act (
                                      (a == ACT_EXPRESS) ? 8 : (a == ACT_FILL) ? 16 : 32;
       localparam integer CNT_W     = $clog2(ACT_DEPTH + 1);
 
+      localparam integer LATE_PUSH = ((a == ACT_EXPRESS) || (a == ACT_REL) || (a == ACT_WQ) ||
+                                      (a == ACT_WS)) ? 1 : 0;
+
       wire [CNT_W-1:0] count;
-      wire [CNT_W-1:0] count_left = count - {{(CNT_W - 1) {1'b0}}, pop_q[a]};
+      wire [CNT_W-1:0] count_left = count + {{(CNT_W - 1) {1'b0}}, push_q[a]} -
+                                    {{(CNT_W - 1) {1'b0}}, pop_q[a]};
 
       // An activation reads the subscriber state when it is served, so a
       // repeat of the newest queued entry is dropped.
@@ -386,14 +393,31 @@ module etm_sch_act (
         end
       end
 
+      reg         late_push_q;
+      reg  [13:0] late_sub_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          late_push_q <= 1'b0;
+        end else begin
+          late_push_q <= (LATE_PUSH != 0) && push;
+        end
+      end
+
+      always @(posedge clk) begin
+        late_sub_q <= act_push_sub[a];
+      end
+
+      assign push_q[a] = late_push_q;
+
       etm_fifo #(
           .DEPTH(ACT_DEPTH),
           .WIDTH(14)
       ) u_act_fifo (
           .clk      (clk),
           .rst_n    (rst_n),
-          .push     (push),
-          .push_data(act_push_sub[a]),
+          .push     ((LATE_PUSH != 0) ? late_push_q : push),
+          .push_data((LATE_PUSH != 0) ? late_sub_q : act_push_sub[a]),
           .pop      (pop_q[a]),
           .pop_data (act_head[a]),
           .empty    (),

@@ -630,8 +630,11 @@ module etm_sch_pick (
       // and a committed head passes its turn on.
       edit_valid = (pick_list == LIST_COMMIT);
     end else if (s_neg || !found) begin
+      // A removal from the excess list rewrites the deficit under the
+      // current append toggle, so the next excess append makes it fresh.
       edit_valid  = 1'b1;
       edit_remove = 1'b1;
+      sdef_wr     = (pick_list == LIST_EXCESS);
     end else if (s_skip) begin
       edit_valid = 1'b1;
       sdef_wr    = 1'b1;

@@ -15,9 +15,9 @@ module etm_sch_ram #(
     input  wire [WIDTH-1:0]         wr_data
 );
 
+  localparam integer ADDR_W = $clog2(DEPTH);
+
   wire [WIDTH-1:0] ram_data;
-  reg              bypass_q;
-  reg  [WIDTH-1:0] bypass_data_q;
 
   etm_ram #(
       .DEPTH(DEPTH),
@@ -32,15 +32,24 @@ module etm_sch_ram #(
       .wr_data(wr_data)
   );
 
-  // The wrapper returns old data on a same-cycle collision. Capture the
-  // write instead so a read issued in the write cycle sees the new value.
+  // The wrapper returns old data on a same-cycle collision, so the write of
+  // the read cycle is kept and returned instead. The addresses are compared
+  // in the cycle after the read, which keeps a late write address off the
+  // path into the register.
+  reg              bypass_q;
+  reg [ADDR_W-1:0] bypass_addr_q;
+  reg [ADDR_W-1:0] read_addr_q;
+  reg [WIDTH-1:0]  bypass_data_q;
+
   always @(posedge clk) begin
     if (rd_en) begin
-      bypass_q      <= wr_en && (wr_addr == rd_addr);
+      bypass_q      <= wr_en;
+      bypass_addr_q <= wr_addr;
+      read_addr_q   <= rd_addr;
       bypass_data_q <= wr_data;
     end
   end
 
-  assign rd_data = bypass_q ? bypass_data_q : ram_data;
+  assign rd_data = (bypass_q && (bypass_addr_q == read_addr_q)) ? bypass_data_q : ram_data;
 
 endmodule

@@ -77,21 +77,37 @@ module etm_sch_ram_buf #(
   // ==========================================================================
   // A port write of the read cycle comes first and is forwarded by the RAM
   // wrapper, then a write entering the buffer, then a buffered word that
-  // stays in the buffer, then the RAM.
-  reg             over_q;
-  reg [WIDTH-1:0] over_data_q;
-
-  wire port_hit  = port_en && (port_addr == rd_addr);
-  wire enter_hit = buf_wr_en && (buf_wr_addr == rd_addr);
-  wire held_hit  = buf_valid_q && wr_en && (buf_addr_q == rd_addr);
+  // stays in the buffer, then the RAM. The addresses are compared in the
+  // cycle after the read.
+  reg [ADDR_W-1:0] read_addr_q;
+  reg              port_q;
+  reg [ADDR_W-1:0] port_addr_q;
+  reg              enter_q;
+  reg [ADDR_W-1:0] enter_addr_q;
+  reg [WIDTH-1:0]  enter_data_q;
+  reg              held_q;
+  reg [ADDR_W-1:0] held_addr_q;
+  reg [WIDTH-1:0]  held_data_q;
 
   always @(posedge clk) begin
     if (rd_en) begin
-      over_q      <= !port_hit && (enter_hit || held_hit);
-      over_data_q <= enter_hit ? buf_wr_data : buf_data_q;
+      read_addr_q  <= rd_addr;
+      port_q       <= port_en;
+      port_addr_q  <= port_addr;
+      enter_q      <= buf_wr_en;
+      enter_addr_q <= buf_wr_addr;
+      enter_data_q <= buf_wr_data;
+      held_q       <= buf_valid_q && wr_en;
+      held_addr_q  <= buf_addr_q;
+      held_data_q  <= buf_data_q;
     end
   end
 
-  assign rd_data = over_q ? over_data_q : ram_data;
+  wire port_hit  = port_q && (port_addr_q == read_addr_q);
+  wire enter_hit = enter_q && (enter_addr_q == read_addr_q);
+  wire held_hit  = held_q && (held_addr_q == read_addr_q);
+
+  assign rd_data = (port_hit || !(enter_hit || held_hit)) ? ram_data :
+                   enter_hit ? enter_data_q : held_data_q;
 
 endmodule
