@@ -128,6 +128,8 @@ typedef struct {
 typedef struct {
   int     sub;
   int64_t pushed;
+  int     ahead;        /* activations ahead of it in its queue */
+  int64_t skipped;      /* uncounted services before its wait starts */
 } activation_t;
 
 typedef struct {
@@ -196,6 +198,15 @@ static struct {
   int64_t   ahead_seen_cycle[RING];
 
   aqueue_t  act[AQ_COUNT];
+  int       ra, ex;
+  int       buffer[LIST_COUNT];             /* link buffer of each list kind */
+  int       edit_writes[LIST_COUNT];        /* link writes of this cycle's edit */
+  int       append_writes[2][LIST_COUNT];   /* link writes of this cycle's appends */
+  int       withheld_last;
+  int64_t   uncounted;                      /* withheld services after another */
+  int       withheld, buffered, over_bound;
+  int       wait_worst[AQ_COUNT], wait_bound[AQ_COUNT], wait_slack[AQ_COUNT];
+  int       served[AQ_COUNT];
   int       expect_sub[2], expect_bits[2], expect_queue[2];
   int64_t   expect_cycle;
   int64_t   table_done;
@@ -395,6 +406,18 @@ static void list_rotate(int s, int list) {
   list_append(s, list);
 }
 
+/* Pick edits that write a link of their list kind */
+static void edit_rotate(int s, int list) {
+  if (d.group[d.sub[s].group].size[list] > 1) d.edit_writes[list] = 1;
+  list_rotate(s, list);
+}
+
+static void edit_move(int s, int list) {
+  if (d.sub[s].member[list]) return;
+  if (d.group[d.sub[s].group].size[list] > 0) d.edit_writes[list] = 1;
+  list_append(s, list);
+}
+
 /* ----------------------------------------------------------------------------
  * Activations
  *
@@ -432,6 +455,13 @@ static struct {
   int    count;
 } pushes;
 
+/* Releases filtered in their filter cycle Y, pushed in Y + 1 */
+static struct {
+  int64_t cycle;
+  push_t  item[PUSHES_PER_CYCLE];
+  int     count;
+} filtered;
+
 /* Activations waiting for their push cycle */
 static struct {
   int64_t cycle[RING];
@@ -446,7 +476,8 @@ static struct {
 } wakes;
 
 static void aq_push(int which, int s, int64_t cycle) {
-  aqueue_t *q = &d.act[which];
+  aqueue_t     *q = &d.act[which];
+  activation_t *item;
   if (q->count > 0 && q->item[(q->head + q->count - 1) % q->size].sub == s) return;
   if (q->count == q->size) {
     int           size = q->size ? 2 * q->size : 64;
@@ -457,8 +488,11 @@ static void aq_push(int which, int s, int64_t cycle) {
     q->head = 0;
     q->size = size;
   }
-  q->item[(q->head + q->count) % q->size].sub = s;
-  q->item[(q->head + q->count) % q->size].pushed = cycle;
+  item = &q->item[(q->head + q->count) % q->size];
+  item->sub = s;
+  item->pushed = cycle;
+  item->ahead = q->count;
+  item->skipped = d.uncounted;
   q->count++;
 }
 
@@ -554,38 +588,60 @@ static int filter_keeps(const push_t *p) {
   }
 }
 
-/* End of the push cycle. The express limits are those of S(X), before the
- * pushes and the service of the cycle. A subscriber wake-up takes the
- * express queue ahead of a queue wake-up of the same cycle. */
+/* Express choice among the pushes of one cycle: release, then subscriber
+ * wake-up, then queue wake-up */
+static int express_rank(int source) {
+  switch (source) {
+    case SOURCE_RELEASE: return 0;
+    case SOURCE_SUB_WAKE: return 1;
+    case SOURCE_QUEUE_WAKE: return 2;
+    default: return -1;
+  }
+}
+
+/* End of the cycle. The express limits are those of the push cycle, before
+ * its pushes and its service. A release is filtered in Y, as Y leaves the
+ * lists, and pushed in Y + 1. */
 static void apply_pushes(int64_t cycle) {
   int room = d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count < EXPRESS_NOTICES &&
              d.act[AQ_EXPRESS].count < EXPRESS_WAITING;
-  int keep[PUSHES_PER_CYCLE], express = -1;
+  push_t items[2 * PUSHES_PER_CYCLE];
+  int    count = 0, express = -1, held = 0;
+
+  if (filtered.count > 0 && filtered.cycle == cycle)
+    for (int i = 0; i < filtered.count; i++) items[count++] = filtered.item[i];
+  filtered.count = 0;
 
   for (int i = 0; i < pushes.count; i++) {
     const push_t *p = &pushes.item[i];
-    keep[i] = filter_keeps(p);
-    if (d.verbose > 1 && !keep[i])
+    int           keep = filter_keeps(p);
+    if (d.verbose > 1 && !keep)
       printf("MODEL @%lld: activation of subscriber %d from source %d dropped\n",
              (long long)cycle, p->sub, p->source);
-    if (!keep[i] || !room || !p->prio) continue;
-    if (p->source != SOURCE_RELEASE && p->source != SOURCE_QUEUE_WAKE &&
-        p->source != SOURCE_SUB_WAKE)
+    if (!keep) continue;
+    if (p->source == SOURCE_RELEASE) {
+      filtered.item[held++] = *p;
       continue;
-    if (express < 0 || (p->source == SOURCE_SUB_WAKE &&
-                        pushes.item[express].source == SOURCE_QUEUE_WAKE))
-      express = i;
+    }
+    items[count++] = *p;
+  }
+  filtered.count = held;
+  filtered.cycle = cycle + 1;
+  pushes.count = 0;
+
+  for (int i = 0; i < count; i++) {
+    int rank = express_rank(items[i].source);
+    if (!room || !items[i].prio || rank < 0) continue;
+    if (express < 0 || rank < express_rank(items[express].source)) express = i;
   }
 
-  for (int i = 0; i < pushes.count; i++) {
-    int which = i == express ? AQ_EXPRESS : source_queue[pushes.item[i].source];
-    if (!keep[i]) continue;
+  for (int i = 0; i < count; i++) {
+    int which = i == express ? AQ_EXPRESS : source_queue[items[i].source];
     if (d.verbose > 1)
       printf("MODEL @%lld: activation of subscriber %d in queue %d\n", (long long)cycle,
-             pushes.item[i].sub, which);
-    aq_push(which, pushes.item[i].sub, cycle);
+             items[i].sub, which);
+    aq_push(which, items[i].sub, cycle);
   }
-  pushes.count = 0;
 }
 
 /* Lists an activation of s appends to, read in the cycle it is served */
@@ -599,50 +655,147 @@ static int append_bits(int s) {
   return bits;
 }
 
-/* Head of the first queue from which that holds an activation pushed before
- * this cycle, taken off its queue */
-static int serve_from(int from, int64_t cycle, int which_served) {
-  for (int which = from; which < AQ_COUNT; which++) {
-    aqueue_t *q = &d.act[which];
-    int       s;
-    if (q->count == 0 || q->item[q->head].pushed >= cycle) continue;
-    s = q->item[q->head].sub;
-    d.expect_sub[which_served] = s;
-    d.expect_queue[which_served] = which;
-    d.expect_bits[which_served] = append_bits(s);
-    q->head = (q->head + 1) % q->size;
-    q->count--;
-    return which;
-  }
-  return AQ_COUNT;
+/* A queue holding only activations pushed in the service cycle counts as empty */
+static int ready(int which, int64_t cycle) {
+  aqueue_t *q = &d.act[which];
+  return q->count > 0 && q->item[q->head].pushed < cycle;
 }
 
-/* Two activations per slot in the phase 1 cycle, from two different queues.
- * A table access takes the place of the first. Both read the state of this
- * cycle, so neither sees the appends of the other, and a second activation
- * of the first one's subscriber appends nothing. */
+static int wait_bound(int which, int ahead) {
+  switch (which) {
+    case AQ_CLASS0: return ahead + 1;
+    case AQ_EXPRESS: return 4 * (ahead + 1);
+    default: return 24 * (ahead + 1);
+  }
+}
+
+/* Wait in slots from the first phase 1 cycle after the push up to the
+ * service. Withheld services after another are not counted, except for a
+ * class 0 notice. */
+static void count_wait(int which, const activation_t *a, int64_t cycle) {
+  int64_t start = (a->pushed & 1) ? a->pushed + 2 : a->pushed + 1;
+  int64_t wait = (cycle - start) / 2 + 1;
+  int     bound = wait_bound(which, a->ahead);
+  if (which != AQ_CLASS0) wait -= d.uncounted - a->skipped;
+  d.served[which]++;
+  if (wait > d.wait_worst[which]) {
+    d.wait_worst[which] = (int)wait;
+    d.wait_bound[which] = bound;
+  }
+  if (bound - wait < d.wait_slack[which]) d.wait_slack[which] = bound - (int)wait;
+  if (wait > bound) {
+    d.over_bound++;
+    state_error(cycle, "activation of subscriber %d from queue %d waited %d slots", a->sub, which,
+                (int)wait);
+    if (state_errors <= 40)
+      printf("MODEL:   bound %d slots, %d ahead of it at its push in cycle %lld\n", bound,
+             a->ahead, (long long)a->pushed);
+  }
+}
+
+/* Takes the head of a queue as the first (0) or second (1) activation */
+static void serve_from(int which, int64_t cycle, int which_served) {
+  aqueue_t     *q = &d.act[which];
+  activation_t *a = &q->item[q->head];
+  count_wait(which, a, cycle);
+  d.expect_sub[which_served] = a->sub;
+  d.expect_queue[which_served] = which;
+  d.expect_bits[which_served] = append_bits(a->sub);
+  q->head = (q->head + 1) % q->size;
+  q->count--;
+}
+
+/* First in the order class 0 notice, express, then the table order */
+static const int first_order[AQ_COUNT] = {AQ_CLASS0, AQ_EXPRESS, AQ_NOTICE, AQ_RELEASE,
+                                          AQ_QUEUE_WAKE, AQ_SUB_WAKE, AQ_FILL};
+
+#define RA_QUEUES (AQ_COUNT - 1)
+
+/* Up to two activations per slot in the phase 1 cycle. Both read the state
+ * of this cycle, so neither sees the appends of the other, and a second
+ * activation of the first one's subscriber appends nothing. */
 static void serve_activation(int64_t cycle) {
-  int next = 0;
+  int table = d.table_done == cycle + 2;
+  int withheld = 0, first = -1, second = -1, other = -1;
+
   for (int i = 0; i < 2; i++) {
     d.expect_bits[i] = 0;
     d.expect_sub[i] = -1;
     d.expect_queue[i] = -1;
   }
   d.expect_cycle = cycle + 1;
-  if (d.table_done != cycle + 2) next = serve_from(0, cycle, 0) + 1;
-  if (next <= AQ_COUNT) serve_from(next, cycle, 1);
+
+  for (int l = 0; l < LIST_COUNT; l++)
+    if (d.buffer[l] && d.edit_writes[l]) withheld = 1;
+  if (withheld) {
+    d.withheld++;
+    if (d.withheld_last) d.uncounted++;
+  }
+  if (table) {
+    int notices = d.act[AQ_CLASS0].count + d.act[AQ_NOTICE].count;
+    if (d.withheld_last)
+      state_error(cycle, "table access served in the slot after a withheld service%d%d%d", 0, 0, 0);
+    if (notices >= 16)
+      state_error(cycle, "table access served while %d notice activations wait%d%d", notices, 0, 0);
+  }
+
+  for (int i = 0; i < AQ_COUNT && first < 0; i++)
+    if (ready(first_order[i], cycle)) first = first_order[i];
+  if (withheld && first != AQ_CLASS0 && first != AQ_NOTICE) first = -1;
+
+  if (table) {
+    if (first >= 0) serve_from(first, cycle, 1);
+  } else {
+    if (first >= 0) serve_from(first, cycle, 0);
+    if (!withheld) {
+      for (int i = 0; i < RA_QUEUES && other < 0; i++) {
+        int which = AQ_CLASS0 + (d.ra - AQ_CLASS0 + i) % RA_QUEUES;
+        if (which != first && ready(which, cycle)) other = which;
+      }
+      if (first != AQ_EXPRESS && ready(AQ_EXPRESS, cycle) && (!d.ex || other < 0))
+        second = AQ_EXPRESS;
+      else
+        second = other;
+      if (second >= 0) {
+        serve_from(second, cycle, 1);
+        d.ex = second == AQ_EXPRESS;
+        if (!d.ex) d.ra = AQ_CLASS0 + (second - AQ_CLASS0 + 1) % RA_QUEUES;
+      }
+    }
+  }
+  d.withheld_last = withheld;
   if (d.expect_sub[1] >= 0 && d.expect_sub[1] == d.expect_sub[0]) d.expect_bits[1] = 0;
-  if (d.verbose > 1)
+
+  /* Waits of this cycle's pushes start after this service */
+  for (int which = 0; which < AQ_COUNT; which++) {
+    aqueue_t *q = &d.act[which];
+    for (int i = q->count - 1; i >= 0; i--) {
+      activation_t *a = &q->item[(q->head + i) % q->size];
+      if (a->pushed != cycle) break;
+      a->skipped = d.uncounted;
+    }
+  }
+
+  /* A buffer is written in a cycle without another link write of its kind */
+  for (int l = 0; l < LIST_COUNT; l++)
+    if (!d.edit_writes[l]) d.buffer[l] = 0;
+
+  if (d.verbose > 1) {
+    if (withheld) printf("MODEL @%lld: service withheld\n", (long long)cycle);
     for (int i = 0; i < 2; i++)
       if (d.expect_sub[i] >= 0)
         printf("MODEL @%lld: serves activation of subscriber %d from queue %d, appends %d\n",
                (long long)cycle, d.expect_sub[i], d.expect_queue[i], d.expect_bits[i]);
+  }
 }
 
-static void apply_appends(int bits, int s) {
+static void apply_appends(int bits, int s, int which) {
   group_t *g = &d.group[d.sub[s].group];
   for (int l = 0; l < LIST_COUNT; l++)
-    if (((bits >> l) & 1) && g->size[l] > 0) d.cover[COVER_APPEND_BEHIND]++;
+    if (((bits >> l) & 1) && g->size[l] > 0) {
+      d.cover[COVER_APPEND_BEHIND]++;
+      d.append_writes[which][l] = 1;
+    }
   if (bits & 1) list_append(s, LIST_PRIO);
   if (bits & 2) list_append(s, LIST_COMMITTED);
   if (bits & 4) {
@@ -681,7 +834,7 @@ static void check_appends(int64_t cycle, const int *bits, const int *sub) {
                                      d.act[which].count);
   }
   for (int i = 0; i < 2; i++)
-    if (bits[i]) apply_appends(bits[i], sub[i]);
+    if (bits[i]) apply_appends(bits[i], sub[i], i);
   if (bits[0] && bits[1]) d.cover[COVER_TWO_APPENDS]++;
   for (int i = 0; i < 2; i++) {
     d.expect_bits[i] = 0;
@@ -699,6 +852,11 @@ void disc_init(int subscribers, int queues_per_sub) {
   d.queues = subscribers * queues_per_sub;
   d.check = 1;
   d.exact = d.window = d.wrong = d.spent = d.unused = 0;
+  d.withheld = d.buffered = d.over_bound = 0;
+  for (int i = 0; i < AQ_COUNT; i++) {
+    d.wait_worst[i] = d.wait_bound[i] = d.served[i] = 0;
+    d.wait_slack[i] = 1 << 30;
+  }
   memset(d.cover, 0, sizeof(d.cover));
   state_errors = 0;
   d.reported = 0;
@@ -771,6 +929,14 @@ void disc_reset(void) {
     pending.count[i] = 0;
   }
   for (int i = 0; i < AQ_COUNT; i++) d.act[i].head = d.act[i].count = 0;
+  filtered.count = 0;
+  d.ra = AQ_CLASS0;
+  d.ex = 0;
+  d.withheld_last = 0;
+  d.uncounted = 0;
+  memset(d.buffer, 0, sizeof(d.buffer));
+  memset(d.edit_writes, 0, sizeof(d.edit_writes));
+  memset(d.append_writes, 0, sizeof(d.append_writes));
   for (int i = 0; i < 2; i++) {
     d.expect_bits[i] = 0;
     d.expect_sub[i] = -1;
@@ -795,7 +961,15 @@ int disc_count(int what) {
     case DISC_WRONG: return d.wrong + state_errors;
     case DISC_SPENT: return d.spent;
     case DISC_UNUSED: return d.unused;
+    case DISC_WITHHELD: return d.withheld;
+    case DISC_BUFFERED: return d.buffered;
+    case DISC_OVER_BOUND: return d.over_bound;
     default:
+      if (what >= DISC_WAIT && what < DISC_WAIT + AQ_COUNT) return d.wait_worst[what - DISC_WAIT];
+      if (what >= DISC_WAIT_BOUND && what < DISC_WAIT_BOUND + AQ_COUNT)
+        return d.wait_bound[what - DISC_WAIT_BOUND];
+      if (what >= DISC_SLACK && what < DISC_SLACK + AQ_COUNT) return d.wait_slack[what - DISC_SLACK];
+      if (what >= DISC_SERVED && what < DISC_SERVED + AQ_COUNT) return d.served[what - DISC_SERVED];
       return what >= DISC_COVER && what < DISC_COVER + DISC_COVER_COUNT ? d.cover[what - DISC_COVER]
                                                                        : 0;
   }
@@ -1516,12 +1690,12 @@ static void sub_level(decision_t *x, int64_t cycle) {
     case 1:
       list_remove(x->sub, LIST_COMMITTED);
       if (margin_sub(x->sub) >= 0 && (o.found >= 0 || o.waits) && !s->member[LIST_EXCESS]) {
-        list_append(x->sub, LIST_EXCESS);
+        edit_move(x->sub, LIST_EXCESS);
         s->fresh = 1;
       }
       break;
     case 2:
-      if (x->list == LIST_COMMITTED) list_rotate(x->sub, LIST_COMMITTED);
+      if (x->list == LIST_COMMITTED) edit_rotate(x->sub, LIST_COMMITTED);
       break;
     case 3:
       list_remove(x->sub, x->list);
@@ -1529,7 +1703,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
     case 4: {
       int64_t q_sub = quantum(s->weight, x->port);
       d.cover[COVER_SUB_SKIP]++;
-      list_rotate(x->sub, LIST_EXCESS);
+      edit_rotate(x->sub, LIST_EXCESS);
       s->deficit = read_deficit(s->deficit, s->fresh, q_sub) + q_sub;
       s->fresh = 0;
       break;
@@ -1589,21 +1763,21 @@ static void sub_level(decision_t *x, int64_t cycle) {
       keep = sub_margin >= 0 && work;
 
       if (x->list != LIST_EXCESS) {
-        if (keep) list_rotate(x->sub, x->list);
+        if (keep) edit_rotate(x->sub, x->list);
         else list_remove(x->sub, x->list);
       } else if (!keep || s->committed >= 0) {
         int64_t q_sub = quantum(s->weight, x->port);
         s->deficit = read_deficit(s->deficit, s->fresh, q_sub);
         s->fresh = 0;
         list_remove(x->sub, LIST_EXCESS);
-        if (keep) list_append(x->sub, LIST_COMMITTED);
+        if (keep) edit_move(x->sub, LIST_COMMITTED);
       } else {
         int64_t q_sub = quantum(s->weight, x->port);
         s->deficit = read_deficit(s->deficit, s->fresh, q_sub) - x->debit;
         s->fresh = 0;
         if (s->deficit <= 0) {
           if (g_list_size(x) > 1) d.cover[COVER_ROTATE_BEHIND]++;
-          list_rotate(x->sub, LIST_EXCESS);
+          edit_rotate(x->sub, LIST_EXCESS);
           s->deficit += q_sub;
         }
       }
@@ -1745,6 +1919,21 @@ static void port_budget(int64_t cycle) {
   }
 }
 
+/* Appends of a phase 0 cycle: both activations of the slot writing a link
+ * of one kind fill its buffer, and a kind without a link write empties it */
+static void link_buffers(int64_t cycle) {
+  for (int l = 0; l < LIST_COUNT; l++) {
+    int both = d.append_writes[0][l] && d.append_writes[1][l];
+    if (!d.append_writes[0][l] && !d.append_writes[1][l]) d.buffer[l] = 0;
+    if (both) {
+      if (d.buffer[l]) state_error(cycle, "link buffer of list kind %d filled twice%d%d", l, 0, 0);
+      d.buffer[l] = 1;
+      d.buffered++;
+    }
+    d.append_writes[0][l] = d.append_writes[1][l] = 0;
+  }
+}
+
 static void step(int64_t cycle) {
   read_pushes(cycle);
   take_fill(cycle);
@@ -1765,6 +1954,7 @@ static void step(int64_t cycle) {
       static const int none[2] = {0, 0}, nobody[2] = {-1, -1};
       check_appends(cycle, none, nobody);
     }
+    link_buffers(cycle);
   } else {
     decision_t *sub_stage = slot(cycle + 1);
     decision_t *check = slot(cycle + 3);
@@ -1772,6 +1962,7 @@ static void step(int64_t cycle) {
     for (int g = 0; g < NUM_GROUPS; g++)
       empty[g] = d.group[g].size[LIST_COMMITTED] == 0 && d.group[g].size[LIST_EXCESS] == 0;
 
+    memset(d.edit_writes, 0, sizeof(d.edit_writes));
     if (sub_stage->t == cycle + 1 && sub_stage->live && sub_stage->picked) {
       if (sub_stage->sub >= 0) sub_level(sub_stage, cycle);
     }

@@ -47,7 +47,12 @@ void disc_table(int64_t now, int busy, int table, int write, int index, const ui
 void disc_append(int64_t now, int bits, int sub, int second_bits, int second_sub);
 int  disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high);
 
-enum { DISC_EXACT = 0, DISC_WINDOW, DISC_WRONG, DISC_SPENT, DISC_UNUSED, DISC_COVER = 8 };
+enum { DISC_EXACT = 0, DISC_WINDOW, DISC_WRONG, DISC_SPENT, DISC_UNUSED, DISC_WITHHELD,
+       DISC_BUFFERED, DISC_OVER_BOUND, DISC_COVER = 8 };
+
+/* Activation figures by queue, express first: worst wait in slots, the bound
+ * of that activation, the least slack below a bound and the count served */
+enum { DISC_WAIT = 32, DISC_WAIT_BOUND = 40, DISC_SLACK = 48, DISC_SERVED = 56 };
 
 /* Situations in which a discipline fault changes a choice */
 enum {

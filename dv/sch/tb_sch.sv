@@ -1279,19 +1279,28 @@ module tb_sch;
     check(refill_q.size() == 0, "refill answers left");
     check(model_exact > 0, "no decision predicted exactly");
     check(!model_lost, "model lost its place");
-    $display("FIGURE %s exact_moved=%0d exact_spent=%0d release_holds=%0d refill_holds=%0d activations=%0d fill_activations=%0d ambiguous=%0d",
-             test_name, model_exact, model_exact_spent, model_holds, model_refill_holds, model_activations,
-             model_fills, model_ambiguous);
-    $display("FIGURE %s activations express=%0d class0_notice=%0d notice=%0d release=%0d queue_wake=%0d sub_wake=%0d",
+    $display("FIGURE %s exact_moved=%0d exact_spent=%0d release_holds=%0d activations=%0d", test_name, model_exact,
+             model_exact_spent, model_holds, model_activations);
+    $display("FIGURE %s freedoms ambiguous=%0d refill_holds=%0d", test_name, model_ambiguous, model_refill_holds);
+    $display("FIGURE %s activations express=%0d class0_notice=%0d notice=%0d release=%0d queue_wake=%0d sub_wake=%0d fill=%0d",
              test_name, model_served_by_kind[ACT_EXPRESS], model_served_by_kind[ACT_CLASS0],
              model_served_by_kind[ACT_NOTICE], model_served_by_kind[ACT_RELEASE], model_served_by_kind[ACT_QUEUE_WAKE],
-             model_served_by_kind[ACT_SUB_WAKE]);
-    $display("FIGURE %s activation_wait express=%0d class0_notice=%0d notice=%0d release=%0d queue_wake=%0d sub_wake=%0d",
-             test_name, model_wait_by_kind[ACT_EXPRESS], model_wait_by_kind[ACT_CLASS0],
-             model_wait_by_kind[ACT_NOTICE], model_wait_by_kind[ACT_RELEASE], model_wait_by_kind[ACT_QUEUE_WAKE],
-             model_wait_by_kind[ACT_SUB_WAKE]);
+             model_served_by_kind[ACT_SUB_WAKE], model_served_by_kind[ACT_FILL]);
+    $display("FIGURE %s activation_wait express=%0d/%0d class0_notice=%0d/%0d notice=%0d/%0d release=%0d/%0d queue_wake=%0d/%0d sub_wake=%0d/%0d fill=%0d/%0d",
+             test_name, model_wait_by_kind[ACT_EXPRESS], model_wait_bound[ACT_EXPRESS], model_wait_by_kind[ACT_CLASS0],
+             model_wait_bound[ACT_CLASS0], model_wait_by_kind[ACT_NOTICE], model_wait_bound[ACT_NOTICE],
+             model_wait_by_kind[ACT_RELEASE], model_wait_bound[ACT_RELEASE], model_wait_by_kind[ACT_QUEUE_WAKE],
+             model_wait_bound[ACT_QUEUE_WAKE], model_wait_by_kind[ACT_SUB_WAKE], model_wait_bound[ACT_SUB_WAKE],
+             model_wait_by_kind[ACT_FILL], model_wait_bound[ACT_FILL]);
+    $display("FIGURE %s activation_slack express=%0d class0_notice=%0d notice=%0d release=%0d queue_wake=%0d sub_wake=%0d fill=%0d over_bound=%0d",
+             test_name, model_wait_slack[ACT_EXPRESS], model_wait_slack[ACT_CLASS0], model_wait_slack[ACT_NOTICE],
+             model_wait_slack[ACT_RELEASE], model_wait_slack[ACT_QUEUE_WAKE], model_wait_slack[ACT_SUB_WAKE],
+             model_wait_slack[ACT_FILL], model_over_bound);
     $display("FIGURE %s second_activations served=%0d same_subscriber=%0d table_slot=%0d shared_list=%0d",
              test_name, model_seconds, model_seconds_same, model_seconds_table, model_seconds_shared);
+    $display("FIGURE %s list_writes two_appends=%0d buffered=%0d withheld=%0d delayed=%0d crowded=%0d busiest=%0d",
+             test_name, model_two_appends, model_buffered, model_withheld, model_delayed, model_crowded,
+             model_busiest);
   endtask
 
   // ==========================================================================

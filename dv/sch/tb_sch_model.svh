@@ -27,14 +27,20 @@
   localparam integer EVENT_CREDIT     = 3;
   localparam integer EVENT_TABLE      = 4;
 
-  // Activation queues in service order, the fill queue last and not mirrored
+  // Activation queues in the order of their table
   localparam integer ACT_EXPRESS      = 0;
   localparam integer ACT_CLASS0       = 1;
   localparam integer ACT_NOTICE       = 2;
   localparam integer ACT_RELEASE      = 3;
   localparam integer ACT_QUEUE_WAKE   = 4;
   localparam integer ACT_SUB_WAKE     = 5;
-  localparam integer ACT_QUEUES       = 6;
+  localparam integer ACT_FILL         = 6;
+  localparam integer ACT_QUEUES       = 7;
+  localparam integer ACT_CYCLIC       = 6;
+  localparam integer EXPRESS_NOTICES  = 8;
+  localparam integer EXPRESS_WAITING  = 4;
+  localparam integer TABLE_NOTICES    = 16;
+  localparam integer FILL_WAITING     = 12;
 
   // ==========================================================================
   // Types
@@ -124,6 +130,8 @@
   // of the cycle they are applied in, and pushed in that cycle.
   int     model_act_sub[ACT_QUEUES][$];
   longint model_act_at [ACT_QUEUES][$];
+  int     model_act_ahead[ACT_QUEUES][$];
+  longint model_act_skip[ACT_QUEUES][$];
   int     model_push_kind[$];
   int     model_push_sub[$];
   longint model_wake_margin[int];
@@ -141,13 +149,44 @@
   int     model_second_kind;
   int     model_second_served;
   bit     model_table_slot[longint];
+
+  // Releases filtered in Y and pushed in Y + 1, with the priority enable of Y
+  int     model_release_sub[$];
+  bit     model_release_prio[$];
+  longint model_release_at[$];
+
+  // Cached and uncached backlog of each queue, fills and their activations
+  int     model_cached  [NUM_QUEUES];
+  int     model_uncached[NUM_QUEUES];
+  int     model_fill_wait[$];
+  longint model_fill_ready[$];
+  int     model_fill_taken[longint];
+  int     model_fill_sub[longint];
+  bit     model_notice_at[longint];
+
+  // Second pointer, express flag and the link buffers of the list kinds
+  int     model_ra;
+  bit     model_ex;
+  bit     model_buffer[3];
+  bit     model_edit_write[3];
+  bit     model_append_write[2][3];
+  bit     model_withheld_last;
+  longint model_uncounted;
+  longint model_withheld     = 0;
+  longint model_delayed      = 0;
+  longint model_buffered     = 0;
+  longint model_two_appends  = 0;
+  longint model_over_bound   = 0;
+  longint model_crowded      = 0;
+  int     model_busiest      = 0;
+  longint model_wait_bound[ACT_QUEUES];
+  longint model_wait_slack[ACT_QUEUES] = '{default: 1000000};
   longint model_disabled = 0;
   longint model_refill_seen = -1000;
   longint model_refill_holds = 0;
   longint model_activations = 0;
   int     model_served_by_kind[ACT_QUEUES];
   longint model_wait_by_kind[ACT_QUEUES];
-  longint model_fills = 0;
 
   // Cases of the second activation met by a test
   longint model_seconds        = 0;
@@ -221,6 +260,26 @@
     for (int k = 0; k < ACT_QUEUES; k++) begin
       model_act_sub[k].delete();
       model_act_at[k].delete();
+      model_act_ahead[k].delete();
+      model_act_skip[k].delete();
+    end
+    model_release_sub.delete();
+    model_release_prio.delete();
+    model_release_at.delete();
+    model_fill_wait.delete();
+    model_fill_ready.delete();
+    model_fill_taken.delete();
+    model_fill_sub.delete();
+    model_notice_at.delete();
+    model_ra            = ACT_CLASS0;
+    model_ex            = 1'b0;
+    model_withheld_last = 1'b0;
+    model_uncounted     = 0;
+    for (int l = 0; l < 3; l++) begin
+      model_buffer[l]          = 1'b0;
+      model_edit_write[l]      = 1'b0;
+      model_append_write[0][l] = 1'b0;
+      model_append_write[1][l] = 1'b0;
     end
     model_push_kind.delete();
     model_push_sub.delete();
@@ -256,7 +315,9 @@
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       model_backlog[q].delete();
-      model_deep[q] = 1'b0;
+      model_deep[q]     = 1'b0;
+      model_cached[q]   = 0;
+      model_uncached[q] = 0;
     end
     for (int p = 0; p < 4; p++) begin
       model_credit[p][0] = NORMAL_CREDIT;
@@ -379,7 +440,12 @@
     e.data  = '0;
     e.third = 0;
 
+    if (dsc_sch_refill_valid) begin
+      model_fill_wait.push_back(dsc_sch_refill_queue);
+      model_fill_ready.push_back(cycle);
+    end
     if (qtb_sch_len_valid) begin
+      model_notice_at[cycle] = 1'b1;
       e.kind   = EVENT_NOTICE;
       e.at     = cycle + 1;
       e.first  = qtb_sch_len_queue;
@@ -477,6 +543,8 @@
         end
         model_backlog[e.first].push_back(e.second);
         if (model_backlog[e.first].size() > CACHE_EXACT) model_deep[e.first] = 1'b1;
+        if (model_uncached[e.first] == 0 && model_cached[e.first] < HCACHE_DEPTH) model_cached[e.first]++;
+        else model_uncached[e.first]++;
       end
       EVENT_HEADROOM: model_headroom(e.first, e.hr);
       EVENT_WAKE: model_wake(e.first, e.second, e.third, $signed(e.hr[HR_W-1:0]));
@@ -512,8 +580,9 @@
     if (model_margin(0, idx[0]) >= 0 && model_margin(1, idx[1]) >= 0 &&
         (below || (ch_before < 0 && model_ch[nid(1, idx[1])] >= 0))) begin
       if (model_release_keep(idx[1])) begin
-        model_push_kind.push_back(ACT_RELEASE);
-        model_push_sub.push_back(idx[1]);
+        model_release_sub.push_back(idx[1]);
+        model_release_prio.push_back(model_start_prio[idx[1]]);
+        model_release_at.push_back(model_now + 1);
       end
     end
   endtask
@@ -934,6 +1003,17 @@
     if (list == LIST_EXCESS) model_fresh[nid(1, sub)] = 1'b1;
   endtask
 
+  // Pick edits that write a link of their list kind
+  task automatic model_edit_rotate(input int group, input int list);
+    if (model_list[group][list].size() > 1) model_edit_write[list] = 1'b1;
+    model_rotate_head(group, list);
+  endtask
+
+  task automatic model_edit_move(input int group, input int list, input int sub);
+    if (model_list[group][list].size() > 0) model_edit_write[list] = 1'b1;
+    model_join(group, list, sub);
+  endtask
+
   task automatic model_sub_level(input longint at);
     int             i;
     model_record_t  r;
@@ -1022,14 +1102,14 @@
       1: begin
         model_remove_head(g, LIST_COMMITTED, s);
         if (model_margin(1, s) >= 0 && (o.found >= 0 || o.waits) && !model_member[s][LIST_EXCESS])
-          model_join(g, LIST_EXCESS, s);
+          model_edit_move(g, LIST_EXCESS, s);
       end
-      2: if (list == LIST_COMMITTED) model_rotate_head(g, list);
+      2: if (list == LIST_COMMITTED) model_edit_rotate(g, list);
       3: model_remove_head(g, list, s);
       4: begin
         model_deficit[ns] = model_read_deficit(1, s, p) + model_quantum(1, s, p);
         model_fresh[ns]   = 1'b0;
-        model_rotate_head(g, list);
+        model_edit_rotate(g, list);
       end
       5: begin
         model_deficit[nq] = model_read_deficit(0, q, p) + model_quantum(0, q, p);
@@ -1049,6 +1129,8 @@
         model_count[ns]++;
         void'(model_backlog[q].pop_front());
         if (model_backlog[q].size() == 0) model_deep[q] = 1'b0;
+        if (model_cached[q] > 0) model_cached[q]--;
+        else model_mismatch($sformatf("queue %0d picked with no cached descriptor", q));
         model_moved_node[0] = q;
         model_moved_node[1] = s;
 
@@ -1082,19 +1164,19 @@
 
         // List edit
         if (list != LIST_EXCESS) begin
-          if (keep) model_rotate_head(g, list);
+          if (keep) model_edit_rotate(g, list);
           else model_remove_head(g, list, s);
         end else if (!keep || model_ch[ns] >= 0) begin
           model_deficit[ns] = model_read_deficit(1, s, p);
           model_fresh[ns]   = 1'b0;
           model_remove_head(g, list, s);
-          if (keep && !model_member[s][LIST_COMMITTED]) model_join(g, LIST_COMMITTED, s);
+          if (keep && !model_member[s][LIST_COMMITTED]) model_edit_move(g, LIST_COMMITTED, s);
         end else begin
           model_deficit[ns] = model_read_deficit(1, s, p) - debit;
           model_fresh[ns]   = 1'b0;
           if (model_deficit[ns] <= 0) begin
             model_deficit[ns] += model_quantum(1, s, p);
-            model_rotate_head(g, list);
+            model_edit_rotate(g, list);
           end
         end
 
@@ -1136,26 +1218,57 @@
                      model_prio_en[s], depth);
   endfunction
 
-  // Takes the head of one activation queue and counts its wait
-  function automatic int model_take(input int kind, input longint at);
-    int s;
-    s = model_act_sub[kind].pop_front();
-    if (at - model_act_at[kind][0] > model_wait_by_kind[kind]) model_wait_by_kind[kind] = at - model_act_at[kind][0];
-    void'(model_act_at[kind].pop_front());
-    model_activations++;
-    model_served_by_kind[kind]++;
-    return s;
+  function automatic bit model_ready(input int kind, input longint at);
+    return model_act_sub[kind].size() > 0 && model_act_at[kind][0] < at;
   endfunction
 
-  // Two activations per slot in the phase 1 cycle, from the first and the
-  // next non-empty queue. The fill queue is not mirrored and comes last, so
-  // a fill can be served only where no mirrored queue is left for its lane.
+  function automatic int model_bound(input int kind, input int ahead);
+    if (kind == ACT_CLASS0) return ahead + 1;
+    if (kind == ACT_EXPRESS) return 4 * (ahead + 1);
+    return 24 * (ahead + 1);
+  endfunction
+
+  // Takes the head of one activation queue and checks its wait, in slots from
+  // the first phase 1 cycle after its push up to this one. Withheld services
+  // after another are not counted, except for a class 0 notice.
+  task automatic model_take(input int kind, input longint at, output int s);
+    longint start;
+    longint waited;
+    int     bound;
+    s     = model_act_sub[kind].pop_front();
+    start = model_phase0(model_act_at[kind][0]) ? model_act_at[kind][0] + 1 : model_act_at[kind][0] + 2;
+    waited  = (at - start) / 2 + 1;
+    if (kind != ACT_CLASS0) waited -= model_uncounted - model_act_skip[kind][0];
+    bound = model_bound(kind, model_act_ahead[kind][0]);
+    if (waited > model_wait_by_kind[kind]) begin
+      model_wait_by_kind[kind] = waited;
+      model_wait_bound[kind]   = bound;
+    end
+    if (bound - waited < model_wait_slack[kind]) model_wait_slack[kind] = bound - waited;
+    checks++;
+    if (waited > bound) begin
+      model_over_bound++;
+      fail($sformatf("activation of subscriber %0d from queue %0d pushed in %0d waited %0d slots, bound %0d with %0d ahead",
+                     s, kind, model_act_at[kind][0], waited, bound, model_act_ahead[kind][0]));
+    end
+    void'(model_act_at[kind].pop_front());
+    void'(model_act_ahead[kind].pop_front());
+    void'(model_act_skip[kind].pop_front());
+    model_activations++;
+    model_served_by_kind[kind]++;
+  endtask
+
+  // Up to two activations per slot in the phase 1 cycle. The first comes in
+  // a fixed order with class 0 notices ahead of express. The second is
+  // express every other time, and otherwise the next queue from RA.
   task automatic model_activate(input longint at);
     int  first_kind;
     int  second_kind;
+    int  other;
     int  first_sub;
     int  second_sub;
     int  want;
+    int  busy;
     bit  seen;
     int  bits;
     int  seen_sub;
@@ -1163,6 +1276,9 @@
     int  bits2;
     int  seen_sub2;
     bit  table_slot;
+    bit  withheld;
+    int  order[ACT_QUEUES] = '{ACT_CLASS0, ACT_EXPRESS, ACT_NOTICE, ACT_RELEASE, ACT_QUEUE_WAKE, ACT_SUB_WAKE,
+                               ACT_FILL};
     model_served_kind   = -1;
     model_served_sub    = -1;
     model_second_kind   = -1;
@@ -1174,35 +1290,60 @@
     bits2     = seen2 ? model_second_bits[at + 1] : 0;
     seen_sub2 = seen2 ? model_second_sub[at + 1] : -1;
 
+    busy = 0;
+    for (int k = 0; k < ACT_QUEUES; k++) busy += model_ready(k, at);
+    if (busy > model_busiest) model_busiest = busy;
+    if (busy >= 3) model_crowded++;
+
+    // A link buffer still holding its write at the end of this cycle
+    withheld = 1'b0;
+    for (int l = 0; l < 3; l++) if (model_buffer[l] && model_edit_write[l]) withheld = 1'b1;
+
     table_slot = model_table_slot.exists(at);
     if (table_slot) begin
       model_table_slot.delete(at);
       if (seen) model_mismatch($sformatf("appends %b of subscriber %0d in the slot of a table access", bits[2:0],
                                          seen_sub));
+      if (model_withheld_last) model_mismatch("table access served in the slot after a withheld service");
+      if (model_notices_wait >= TABLE_NOTICES)
+        model_mismatch($sformatf("table access served while %0d notice activations wait", model_notices_wait));
     end
 
-    first_kind  = -1;
+    first_kind = -1;
+    foreach (order[i]) if (first_kind < 0 && model_ready(order[i], at)) first_kind = order[i];
     second_kind = -1;
-    for (int k = 0; k < ACT_QUEUES; k++) begin
-      if (model_act_sub[k].size() > 0 && model_act_at[k][0] < at) begin
-        if (first_kind < 0 && !table_slot) first_kind = k;
-        else if (second_kind < 0) second_kind = k;
+    if (!table_slot) begin
+      other = -1;
+      for (int k = 0; k < ACT_CYCLIC && other < 0; k++) begin
+        int kind;
+        kind = ACT_CLASS0 + (model_ra - ACT_CLASS0 + k) % ACT_CYCLIC;
+        if (kind != first_kind && model_ready(kind, at)) other = kind;
+      end
+      if (first_kind != ACT_EXPRESS && model_ready(ACT_EXPRESS, at) && (!model_ex || other < 0))
+        second_kind = ACT_EXPRESS;
+      else second_kind = other;
+    end
+    if (withheld) begin
+      model_withheld++;
+      if (model_withheld_last) model_uncounted++;
+      if (second_kind >= 0) model_delayed++;
+      second_kind = -1;
+      if (first_kind >= 0 && first_kind != ACT_CLASS0 && first_kind != ACT_NOTICE) begin
+        model_delayed++;
+        first_kind = -1;
       end
     end
+    model_withheld_last = withheld;
+    if (table_slot) begin
+      second_kind = first_kind;
+      first_kind  = -1;
+    end
+    if (model_tracing(at) && withheld) $display("model %0d: service withheld", at);
 
     // First activation
     first_sub = -1;
-    if (!table_slot && first_kind < 0) begin
-      if (seen) begin
-        model_fills++;
-        want = model_append_want(seen_sub);
-        if (want != bits)
-          model_mismatch($sformatf("fill activation appends %b of subscriber %0d, expected %b (%s)", bits[2:0],
-                                   seen_sub, want[2:0], model_sub_text(seen_sub)));
-        first_sub = seen_sub;
-      end
-    end else if (!table_slot) begin
-      first_sub         = model_take(first_kind, at);
+    if (first_kind >= 0) begin
+      model_take(first_kind, at, first_sub);
       model_served_kind = first_kind;
       model_served_sub  = first_sub;
       want = model_append_want(first_sub);
@@ -1211,26 +1352,19 @@
       if (want != bits || (want != 0 && seen_sub != first_sub))
         model_mismatch($sformatf("activation of subscriber %0d from queue %0d: expected appends %b, seen %b of subscriber %0d (%s)",
                                  first_sub, first_kind, want[2:0], bits[2:0], seen_sub, model_sub_text(first_sub)));
+    end else if (seen && !table_slot) begin
+      model_mismatch($sformatf("appends %b of subscriber %0d with no activation waiting", bits[2:0], seen_sub));
     end
 
     // Second activation, nothing when it names the first one's subscriber
-    if (second_kind < 0) begin
-      if (seen2) begin
-        if (table_slot || first_kind >= 0) begin
-          model_fills++;
-          want = seen_sub2 == first_sub ? 0 : model_append_want(seen_sub2);
-          if (want != bits2)
-            model_mismatch($sformatf("second fill activation appends %b of subscriber %0d, expected %b (%s)",
-                                     bits2[2:0], seen_sub2, want[2:0], model_sub_text(seen_sub2)));
-        end else begin
-          model_mismatch($sformatf("second appends %b of subscriber %0d with no second activation", bits2[2:0],
-                                   seen_sub2));
-        end
-      end
-    end else begin
-      second_sub          = model_take(second_kind, at);
+    if (second_kind >= 0) begin
+      model_take(second_kind, at, second_sub);
       model_second_kind   = second_kind;
       model_second_served = second_sub;
+      if (!table_slot) begin
+        model_ex = second_kind == ACT_EXPRESS;
+        if (!model_ex) model_ra = ACT_CLASS0 + (second_kind - ACT_CLASS0 + 1) % ACT_CYCLIC;
+      end
       model_seconds++;
       if (second_sub == first_sub) model_seconds_same++;
       if (table_slot) model_seconds_table++;
@@ -1241,8 +1375,20 @@
         model_mismatch($sformatf("second activation of subscriber %0d from queue %0d: expected appends %b, seen %b of subscriber %0d (%s)",
                                  second_sub, second_kind, want[2:0], bits2[2:0], seen_sub2,
                                  model_sub_text(second_sub)));
+    end else if (seen2) begin
+      model_mismatch($sformatf("second appends %b of subscriber %0d with no second activation", bits2[2:0],
+                               seen_sub2));
     end
+
+    // A buffer is written in a cycle without another link write of its kind
+    for (int l = 0; l < 3; l++) if (!model_edit_write[l]) model_buffer[l] = 1'b0;
   endtask
+
+  function automatic int model_express_rank(input int kind);
+    if (kind == ACT_RELEASE) return 0;
+    if (kind == ACT_SUB_WAKE) return 1;
+    return 2;
+  endfunction
 
   // Pushes of this cycle into the activation queues
   task automatic model_push(input int kind, input int s);
@@ -1255,13 +1401,21 @@
     if (last >= 0 && model_act_sub[kind][last] == s) return;
     if (last < 0 && model_served_kind == kind && model_served_sub == s) return;
     if (last < 0 && model_second_kind == kind && model_second_served == s) return;
+    model_act_ahead[kind].push_back(model_act_sub[kind].size());
+    model_act_skip[kind].push_back(model_uncounted);
     model_act_sub[kind].push_back(s);
     model_act_at[kind].push_back(model_now);
   endtask
 
+  // The express queue takes one push per cycle: a release, then a subscriber
+  // wake-up, then a queue wake-up. Its limits are read at the start of the
+  // cycle.
   task automatic model_pushes(input longint at);
-    bit queue_wake_express;
-    bit sub_wake_express;
+    int  kinds[$];
+    int  subs[$];
+    bit  prios[$];
+    int  express;
+    bit  room;
     if (model_notice_sub.exists(at)) begin
       int s;
       bit member;
@@ -1277,25 +1431,56 @@
       model_notice_kind.delete(at);
       model_notice_prio_list.delete(at);
     end
+    if (model_fill_sub.exists(at)) begin
+      model_push(ACT_FILL, model_fill_sub[at]);
+      model_fill_sub.delete(at);
+    end
 
-    // The express limits are read at the start of the cycle. A subscriber
-    // wake-up takes the express queue before a queue wake-up of the same cycle.
-    queue_wake_express = 1'b0;
-    sub_wake_express   = 1'b0;
-    foreach (model_push_kind[i]) begin
-      if (model_prio_en[model_push_sub[i]] && model_push_kind[i] == ACT_QUEUE_WAKE) queue_wake_express = 1'b1;
-      if (model_prio_en[model_push_sub[i]] && model_push_kind[i] == ACT_SUB_WAKE) sub_wake_express = 1'b1;
+    while (model_release_at.size() > 0 && model_release_at[0] <= at) begin
+      kinds.push_back(ACT_RELEASE);
+      subs.push_back(model_release_sub.pop_front());
+      prios.push_back(model_release_prio.pop_front());
+      void'(model_release_at.pop_front());
     end
     foreach (model_push_kind[i]) begin
-      int kind;
-      kind = model_push_kind[i];
-      if (model_prio_en[model_push_sub[i]] && model_notices_wait < 8 && model_express_wait < 4 &&
-          !(kind == ACT_QUEUE_WAKE && sub_wake_express))
-        kind = ACT_EXPRESS;
-      model_push(kind, model_push_sub[i]);
+      kinds.push_back(model_push_kind[i]);
+      subs.push_back(model_push_sub[i]);
+      prios.push_back(model_start_prio.exists(model_push_sub[i]) ? model_start_prio[model_push_sub[i]] :
+                                                                   model_prio_en[model_push_sub[i]]);
     end
+    room    = model_notices_wait < EXPRESS_NOTICES && model_express_wait < EXPRESS_WAITING;
+    express = -1;
+    foreach (kinds[i]) begin
+      if (!room || !prios[i]) continue;
+      if (express < 0 || model_express_rank(kinds[i]) < model_express_rank(kinds[express])) express = i;
+    end
+    foreach (kinds[i]) model_push(i == express ? ACT_EXPRESS : kinds[i], subs[i]);
     model_push_kind.delete();
     model_push_sub.delete();
+  endtask
+
+  // Fills are taken one per cycle in arrival order, not in a cycle in which a
+  // notice arrives, and only while fewer than 12 fill activations wait. A
+  // fill applied to a queue with no cached descriptor pushes an activation.
+  task automatic model_take_fill(input longint at);
+    if (model_fill_wait.size() == 0 || model_fill_ready[0] > at) return;
+    if (model_notice_at.exists(at) || model_act_sub[ACT_FILL].size() >= FILL_WAITING) return;
+    model_fill_taken[at + 1] = model_fill_wait.pop_front();
+    void'(model_fill_ready.pop_front());
+  endtask
+
+  task automatic model_apply_fill(input longint at);
+    int q;
+    if (!model_fill_taken.exists(at)) return;
+    q = model_fill_taken[at];
+    model_fill_taken.delete(at);
+    if (model_uncached[q] == 0) begin
+      model_mismatch($sformatf("fill of queue %0d with no uncached descriptor", q));
+      return;
+    end
+    model_uncached[q]--;
+    model_cached[q]++;
+    if (model_cached[q] == 1) model_fill_sub[at + 1] = q / QPS;
   endtask
 
   // The notice filter takes the priority enable at the start of the push
@@ -1354,26 +1539,44 @@
       model_append_sub.delete(at);
       if (s < NUM_SUBSCRIBERS) first_group = model_group[s];
       first_bits = bits;
-      model_join_all(at, s, bits);
+      model_join_all(at, s, bits, 0);
     end
     if (model_second_bits.exists(at)) begin
       s    = model_second_sub[at];
       bits = model_second_bits[at];
       if (s < NUM_SUBSCRIBERS && model_group[s] == first_group && (first_bits & bits) != 0) model_seconds_shared++;
+      if (first_bits != 0 && bits != 0) model_two_appends++;
       model_second_bits.delete(at);
       model_second_sub.delete(at);
-      model_join_all(at, s, bits);
+      model_join_all(at, s, bits, 1);
     end
   endtask
 
-  task automatic model_join_all(input longint at, input int s, input int bits);
+  // An append writes a link when its list is not empty before it
+  task automatic model_join_all(input longint at, input int s, input int bits, input int which);
     if (s >= NUM_SUBSCRIBERS) return;
     if (model_tracing(at)) $display("model %0d: appends %b subscriber %0d", at, bits[2:0], s);
     for (int b = 0; b < 3; b++) begin
       if (bits[b]) begin
+        if (model_list[model_group[s]][b].size() > 0) model_append_write[which][b] = 1'b1;
         model_join(model_group[s], b, s);
         model_appends++;
       end
+    end
+  endtask
+
+  // Appends of a phase 0 cycle: both activations of the slot writing a link
+  // of one kind fill its buffer, and a kind without a link write empties it
+  task automatic model_link_buffers();
+    for (int l = 0; l < 3; l++) begin
+      if (!model_append_write[0][l] && !model_append_write[1][l]) model_buffer[l] = 1'b0;
+      if (model_append_write[0][l] && model_append_write[1][l]) begin
+        if (model_buffer[l]) model_mismatch($sformatf("link buffer of list kind %0d filled twice", l));
+        model_buffer[l] = 1'b1;
+        model_buffered++;
+      end
+      model_append_write[0][l] = 1'b0;
+      model_append_write[1][l] = 1'b0;
     end
   endtask
 
@@ -1400,17 +1603,23 @@
         model_wake_ch[model_events[i].second]     = model_ch[nid(1, model_events[i].second)];
         model_start_state(model_events[i].second);
       end
+      if (model_events[i].kind == EVENT_WAKE && model_events[i].first == 0 &&
+          !model_start_prio.exists(model_events[i].second / QPS))
+        model_start_state(model_events[i].second / QPS);
       if (model_events[i].kind == EVENT_HEADROOM && model_flight_valid[model_events[i].first])
         model_start_state(model_flight[model_events[i].first].sub);
     end
     model_released_group = -1;
     model_moved_node[0]  = -1;
     model_moved_node[1]  = -1;
-    if (phase1)
+    model_take_fill(at);
+    if (phase1) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         model_group_empty[g] = !model_normal_lists(g);
         model_deficit_set[g] = 1'b0;
       end
+      for (int l = 0; l < 3; l++) model_edit_write[l] = 1'b0;
+    end
 
     // Stages
     if (phase0) begin
@@ -1438,7 +1647,9 @@
 
     // Updates of this cycle
     model_append(at);
+    if (phase0) model_link_buffers();
     while (model_events.size() > 0 && model_events[0].at <= at) model_apply(model_events.pop_front());
+    model_apply_fill(at);
     model_served_kind  = -1;
     model_second_kind  = -1;
     model_notices_wait = model_act_sub[ACT_CLASS0].size() + model_act_sub[ACT_NOTICE].size();
@@ -1449,6 +1660,7 @@
 
     while (model_slots.size() > 0 && model_slots[0].report <= at) void'(model_slots.pop_front());
     if (model_records.exists(at - 8)) model_records.delete(at - 8);
+    if (model_notice_at.exists(at)) model_notice_at.delete(at);
   endtask
 
   task automatic model_step();
