@@ -424,6 +424,7 @@ module tb_sch;
   longint last_dec = -100;
   longint last_mon = -100;
   longint last_refill = -100;
+  int     refill_gap = 2;
   bit     ever_enabled = 1'b0;
   longint last_enabled = 0;
   int     wake_pick_limit = 0;
@@ -727,7 +728,7 @@ module tb_sch;
     end
 
     // One read per slot, round robin over the chains with reads left
-    if (sch_dsc_refill_hold || cycle - last_refill < 2) return;
+    if (sch_dsc_refill_hold || cycle - last_refill < refill_gap) return;
     k = -1;
     for (int n = HCACHE_CHAINS - 1; n >= 0; n--) begin
       if (chain_left[(chain_rr + n) % HCACHE_CHAINS] != 0) k = (chain_rr + n) % HCACHE_CHAINS;

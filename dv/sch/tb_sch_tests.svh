@@ -941,6 +941,62 @@
   endtask
 
   // ==========================================================================
+  // Several activation queues filled at once
+  // ==========================================================================
+  // Notices into empty queues of many subscribers, parking subscribers and
+  // queues woken by the wheel, priority subscribers whose releases and
+  // wake-ups go to the express queue, deep queues answered by fills, and
+  // table writes that take activation slots.
+  task automatic test_act_queues();
+    int nsubs;
+    int rounds;
+    nsubs  = 96;
+    rounds = 8;
+    void'($value$plusargs("subs=%d", nsubs));
+    void'($value$plusargs("rounds=%d", rounds));
+    for (int p = 0; p < 4; p++) setup_port(p, 20, 512);
+    for (int g = 1; g <= 8; g++) setup_group(g, (g - 1) % 4, 1 + g % 3);
+    for (int i = 0; i < nsubs; i++) begin
+      int s;
+      s = 100 + i;
+      setup_sub(s, 1 + i % 8, i % 3 == 0, 0, 1 + i % 4);
+      if (i % 2 == 0) set_rates(1, s, 1.5, 512, 0.0, MAX_BURST);
+      if (QPS > 1 && i % 4 == 1) set_rates(0, s * QPS + QPS - 1, 1.0, 512, 0.0, MAX_BURST);
+      for (int c = 0; c < QPS; c++) keep_q.push_back(s * QPS + c);
+    end
+    cfg_enable <= 1'b1;
+
+    len_mode      = 1;
+    len_min       = 64;
+    len_max       = 600;
+    keep_depth    = 1;
+    rel_delay_max = 6;
+    tok_delay_max = 3;
+
+    // A slow store stand-in lets picks empty the caches of deep queues
+    refill_gap    = 8;
+    for (int r = 0; r < rounds; r++) begin
+      for (int j = 0; j < 3 * HCACHE_DEPTH; j++) enqueue((100 + 3 * (r % (nsubs / 3))) * QPS, 64);
+      for (int k = 0; k < 3; k++) begin
+        int q;
+        q = (100 + $urandom_range(nsubs - 1, 0)) * QPS + $urandom_range(QPS - 1, 0);
+        for (int j = 0; j < 2 * HCACHE_DEPTH; j++) enqueue(q, next_len());
+      end
+      for (int k = 0; k < 30; k++) begin
+        write_queue((100 + $urandom_range(nsubs - 1, 0)) * QPS + $urandom_range(QPS - 1, 0),
+                    $urandom_range(3, 0));
+        wait_cycles($urandom_range(60, 0));
+      end
+    end
+    drain(80000);
+    refill_gap = 2;
+
+    check(model_crowded > 0, "no service found three activation queues waiting");
+    check(model_two_appends > 0, "no slot appended two subscribers");
+    check(model_served_by_kind[ACT_FILL] > 0, "no fill activation served");
+  endtask
+
+  // ==========================================================================
   // DRR skips: jumbo heads wait several turns on a small quantum
   // ==========================================================================
   task automatic test_drr_skip();
@@ -1054,6 +1110,7 @@
       "random":       test_random();
       "mix":          test_mix();
       "storm":        test_storm();
+      "act_queues":   test_act_queues();
       "discipline":   test_discipline(1);
       "discipline_ports": test_discipline(4);
       default:        fail($sformatf("unknown test %s", name));
