@@ -296,32 +296,32 @@ The shadow tables, the statistics unit and the extended memory protection were r
      - Every slot brings a notice and a release activation that both join committed lists, and every decision removes its head. With one membership RAM per list kind written by appends and by the pick edit, the kind needs three writes per slot. The list engine held one decision in three slots for a free write cycle, so slot use fell to 66.7% (50% with the release hold) and the output to 89.6% of line rate.
      - High
      - Membership of a kind is the difference of an append toggle, written only by appends, and a removal toggle, written only by the pick edit, so appends never share a RAM with removals. The second append writes its toggles in the phase 1 cycle from a write stage. The deficit stores the excess append toggle under which it was written and reads as fresh when it differs, so an excess append writes no deficit. The second append's link write waits in a one-entry buffer for the next cycle without a link write of its kind, which is the phase 1 cycle of a removal. No decision is held for the list engine (Electra-TM Architecture, section 8.5).
-     - top_slot_enqueue_into_empty, top_throughput, top_slot_drr_8q, sch_storm_mixed (written by the verification side; prints the slots with two appends and the activations that waited for a write cycle)
+     - top_slot_enqueue_into_empty, top_throughput, top_slot_drr_8q, sch_act_queues and sch_act_queues_q8 (print the slots with two appends, the buffered link writes and the withheld services)
    * - DR-47
      - On 4x25G with ports 1 to 3 busy, express takes an entry every slot and a class 0 notice for a conforming subscriber on idle port 0 waits behind it for the second activation's round robin, about 10 cycles over the latency budget. The activation holds of decisions also stopped the priority decisions of every port.
      - High
      - The class 0 notice is first in the first activation's order, ahead of express, and is served in every slot, a withheld service and a table access slot included, so its bound is k + 1. Express is at the head of the second activation's order. No decision is held for the activations (Interface Specification, section 5.4.6).
-     - top_prio_latency_notice_storm, top_storm_wake_notice (written by the verification side)
+     - top_prio_latency_notice_storm, sch_priority, sch_act_queues (every class 0 notice wait checked against k + 1)
    * - DR-48
      - With table accesses in the slots after a withheld second activation, the second activation missed four slots in a row, so the stated bounds of 24 (k + 1) slots were exceeded (30 (k + 1) in a repeating pattern).
      - Medium
      - A table access does not start in the slot after a withheld service, so a slot without a second activation always follows one that served it. The bounds are restated for the revised service with table accesses counted: class 0 notice k + 1, express 4 (k + 1), the other kinds 24 (k + 1) (Interface Specification, section 5.4.6).
-     - sch_storm, top_storm_wake_notice (the largest wait of each kind is printed; written by the verification side)
+     - sch_storm, sch_act_queues, top_storm_parked_wake (the largest wait of each kind is printed and checked against its bound)
    * - DR-49
      - A buffered membership write of subscriber b met a removal of b through the write port in the cycle of a filter read. The order between the port, the buffer and the RAM was not stated, and read literally the filter saw b as a member and dropped its activation, so b was left out of every list.
      - High
      - Membership has no buffer. The link RAM wrapper returns a write through the port in the read cycle first, then a write entering the buffer in that cycle, then the buffer, then the RAM, and a port write to the buffered word empties the buffer. The wrapper asserts that no write enters an occupied buffer and that the port and the entering write never name one word (Electra-TM Architecture, section 8.5).
-     - sch_link_buffer_order (written by the verification side), the wrapper assertions in every scheduler and top-level test
+     - The wrapper assertions in every scheduler and top-level test, and sch_act_queues, which fills a link buffer 116 times and withholds 5 services at its seed. No test writes the buffered word through the port, because the list engine cannot.
    * - DR-50
      - Withholding every activation of a slot whose link buffer is still held stops the notice queues, which cannot be held at their source. With a fill and a withheld slot in turn and notices arriving every slot, the notice queues gain one entry every two slots and overflow after 64 slots.
      - High
      - A withheld service still serves the first activation when it comes from a notice queue, so notices are served in every slot. A run of withheld services then needs a notice that joins a non-empty list of the held kind in every slot while every decision rotates a list of that kind or moves a subscriber into it, and ends within NUM_SUBSCRIBERS slots. The other kinds wait for such a run, which their bounds do not count. No decision or notice is held for it.
-     - sch_storm_notice_run (written by the verification side)
+     - sch_act_queues reaches withheld services. No test reaches a run of them.
    * - DR-51
      - With express always at the head of the second activation's order, class 0 notices and express activations arriving at one per slot each take both activations of every slot, and the release, wake-up and fill queues get no service while that lasts.
      - Medium
      - The second activation takes express only when the last second activation was not taken from it, or when no other queue waits, so the round robin of the other queues is used in at least every other slot that serves a second activation.
-     - sch_storm_mixed (written by the verification side)
+     - sch_act_queues (express and the other queues filled at once)
 
 2. Changes to the plan
 ======================
