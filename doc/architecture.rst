@@ -1134,8 +1134,10 @@ P + 2  1      The second's toggles are written, and a buffered link is
 Whether the service of P is withheld depends on the link writes of the edit
 of P, which are known late in P. The queue heads and the reads of P are
 therefore chosen as if it were served, and the queues are popped in P + 1
-from a register of the outcome. The counts that the pushes and holds of
-P + 1 check are taken less the pops still to be made.
+from a register of the outcome. The wake-up filters take the pick edit of
+their push cycle, so the releases and wake-ups pushed in a phase 1 cycle
+enter their queues in the next cycle from registers as well. The counts that
+the pushes and holds check take both as made.
 
 9. Descriptor store
 ===================
