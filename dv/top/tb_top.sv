@@ -831,6 +831,7 @@ module tb_top;
 `include "tb_sts_tests.svh"
 `include "tb_shadow_tests.svh"
 `include "tb_backpressure_tests.svh"
+`include "tb_storm_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -843,6 +844,7 @@ module tb_top;
     $display("test %s: %0d subscribers, %0d queues each, %0d descriptors", test_name,
              NUM_SUBSCRIBERS, QUEUES_PER_SUBSCRIBER, NUM_DESCRIPTORS);
     if (test_name.substr(0, 3) == "sts_") run_sts_test(test_name);
+    else if (test_name.substr(0, 5) == "storm_") run_storm_test(test_name);
     else run_test(test_name);
     finish_test();
   end
