@@ -361,12 +361,22 @@ switched between none, unlimited and finite
 Random weights, priority, committed and excess      sch_mix_q1, sch_mix_q4, sch_mix_q8,
 traffic, parking and table writes under traffic     sch_mix_full
 on every build point
-Every activation queue, the express limits, queue   sch_storm, sch_storm_q8
-and subscriber wake-ups in one cycle, release
-holds, table accesses taking activation slots
+Every activation queue, the express limits, queue   sch_storm, sch_storm_q8, sch_act_queues,
+and subscriber wake-ups in one cycle, release       sch_act_queues_q8
+holds, table accesses taking activation slots,
+fill activations
 Two activations in one slot, of one subscriber,     sch_storm, sch_mix_q4, sch_mix_full,
 into one list of one group, and beside a table      sch_random_2, sch_random_q1,
 access (counted in the FIGURE lines)                top_discipline (cover two_appends)
+Three or more activation queues waiting at one      sch_act_queues, sch_act_queues_q8,
+service, two link writes of one list kind in one    top_storm_parked_wake,
+slot, withheld services, and the wait of every      top_storm_parked_wake_s256_q4
+served activation against its bound (FIGURE
+list_writes and activation_wait; a wait above its
+bound fails the test)
+Parked subscribers woken by the wheel during a      top_storm_parked_wake,
+storm of enqueues into empty queues, at their       top_storm_parked_wake_s256_q4
+shaped rate
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
                                                     top_dr09_wheel_parking_load,
@@ -675,9 +685,20 @@ Second activation reach             The top-level tests reach a slot in which bo
                                     top_discipline_dry_s256_q4. A mirror that took both
                                     activations of a slot from one queue was caught by four
                                     appends in top_discipline_s256_q4 and passed
-                                    top_slot_enqueue_into_empty. A stimulus that keeps
-                                    several activation queues filled together is not
-                                    written yet.
+                                    top_slot_enqueue_into_empty. sch_act_queues keeps
+                                    several activation queues filled together and finds
+                                    three or more waiting at 56 services, with 471 slots in
+                                    which both activations append (``make test
+                                    ONLY=^sch_act_queues``).
+sch_act_queues_q8                   An excess append must make the subscriber's deficit
+                                    fresh (Interface Specification, section 5.4.6). The
+                                    design keeps the stale deficit when the subscriber was
+                                    appended to the excess list once before without a
+                                    deficit write between: subscriber 136 leaves the list
+                                    with D 8, is appended, removed by a case 3 decision and
+                                    appended again, and its next move rotates it as with D 8
+                                    instead of leaving it at the head with D 333. The cycle
+                                    model is exact up to that decision.
 Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
                                     POOL_SIZE) cannot occur as the Interface Specification,
                                     section 4, orders the checks. FREE is then 0, so the
@@ -775,18 +796,30 @@ Coverage                            ``make coverage`` measured 99.9% of lines an
                                     changes. It is not part of the check: that run took 39
                                     minutes and fails on the tests listed above, which fail
                                     in Verilator too.
-Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads and
-                                    fills. For a queue that held more than four descriptors
-                                    it accepts a servable or a waiting class (``ambiguous``),
-                                    it accepts an unused slot within 64 cycles of refill
-                                    traffic (``refill_holds``), and it accepts any fill
-                                    activation that keeps the activation rules. Holds for
+Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads.
+                                    For a queue that held more than four descriptors it
+                                    accepts a servable or a waiting class (``ambiguous``),
+                                    and it accepts an unused slot within 64 cycles of refill
+                                    traffic (``refill_holds``). Every scheduler test prints
+                                    both counts (FIGURE freedoms). Fills and their
+                                    activations, the activation service and the holds for
                                     release activations are predicted exactly.
-Activation order                    Wake-up activations are served after notice and release
-                                    activations. In sch_storm a subscriber wake-up activation
-                                    waited 1,188 cycles and a class 0 notice activation 154
-                                    cycles (FIGURE activation_wait), so under a storm of
-                                    notices a parked subscriber is listed late and loses rate.
+Activation order                    The second activation takes the express queue every
+                                    other time and the other queues in turn, so wake-ups no
+                                    longer wait behind a storm of notices. The worst waits
+                                    in sch_storm were 9 slots for express (bound 16), 1 for a
+                                    class 0 notice (bound 1), 3 for a release (bound 48) and
+                                    7 for a subscriber wake-up (bound 48) (``make test
+                                    ONLY=^sch_storm``). In top_storm_parked_wake_s256_q4 the
+                                    parked subscribers kept their 1 Gb/s within 0.0103%
+                                    while a subscriber wake-up waited at most 1 slot (``make
+                                    test ONLY=^top_storm``).
+top_storm_parked_wake               On the s2k_q8_d16k build the shaped subscribers of
+                                    this stimulus receive no service and no subscriber
+                                    wake-up is served, while every decision matches the
+                                    model (wrong=0). The same test passes on s256_q4_d4k.
+                                    The cause, in the stimulus or the design, has not been
+                                    traced.
 Mutant M28                          Waived (section 2). It changes the reset value of the port
                                     level's candidate flag, which the check overwrites before
                                     any read. Its sequential proof was not decided: the base
