@@ -377,24 +377,34 @@ module etm_sch_act (
                                     {{(CNT_W - 1) {1'b0}}, pop_q[a]};
 
       // An activation reads the subscriber state when it is served, so a
-      // repeat of the newest queued entry is dropped.
+      // repeat of the newest queued entry is dropped. The express queue
+      // compares every source, so that its late choice only selects.
       reg  [13:0] last_sub;
       reg         last_queued;
-      wire        repeat_push = last_queued && !act_empty[a] && (last_sub == act_push_sub[a]);
-      wire        push        = act_push[a] && !repeat_push;
+      reg         late_push_q;
+      reg  [13:0] late_sub_q;
+      wire        match_own    = (last_sub == act_push_sub[a]);
+      wire        match_rel    = (last_sub == rel_push_sub_q);
+      wire        match_ws     = (last_sub == ws_push_sub);
+      wire        match_wq     = (last_sub == wq_act_sub);
+      wire        match_source = rel_express ? match_rel : (ws_express ? match_ws : match_wq);
+      wire        repeat_match = (a == ACT_EXPRESS) ? match_source : match_own;
+      wire        repeat_push  = last_queued && !act_empty[a] && repeat_match;
+      wire        push         = act_push[a] && !repeat_push;
+      wire        last_take    = (LATE_PUSH != 0) ? late_push_q : push;
+      wire [13:0] last_next    = (LATE_PUSH != 0) ? late_sub_q : act_push_sub[a];
 
+      // The queues pushed in phase 1 note their newest entry in the next
+      // cycle, before their next push.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           last_sub    <= 14'd0;
           last_queued <= 1'b0;
-        end else if (push) begin
-          last_sub    <= act_push_sub[a];
+        end else if (last_take) begin
+          last_sub    <= last_next;
           last_queued <= 1'b1;
         end
       end
-
-      reg         late_push_q;
-      reg  [13:0] late_sub_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
