@@ -113,7 +113,8 @@ their buffers after the dequeue.
 ============
 
 The checks below are made for every accepted descriptor in the order given.
-The first that fails drops the descriptor with its reason code.
+The first that fails drops the descriptor with its reason code, so when
+several drop conditions hold, the one listed first decides the reason.
 
 ======  ================  ==================================================
 Reason  Name              Drop condition
@@ -126,12 +127,26 @@ Reason  Name              Drop condition
 11      CLOSED            The queue, its subscriber or its group is listed
                           as closed (section 11.5)
 6       QUEUE_STATIC      Queue occupancy at or above its static maximum
-7       QUEUE_DYNAMIC     Queue occupancy at or above FREE >> SHIFT(COLOR)
-8       SUB_STATIC        Subscriber occupancy at or above its static maximum
 9       POOL              USED at or above POOL_SIZE - PRIO_RESERVE (normal),
                           or at or above POOL_SIZE (priority)
+7       QUEUE_DYNAMIC     Queue occupancy at or above FREE >> SHIFT(COLOR)
+8       SUB_STATIC        Subscriber occupancy at or above its static maximum
 10      NO_DESCRIPTOR     No free descriptor in the store
 ======  ================  ==================================================
+
+The pool check comes after the queue's static check and before its dynamic
+check. A descriptor that finds USED at or above its pool limit (POOL_SIZE -
+PRIO_RESERVE for a normal descriptor, POOL_SIZE for a priority one) is
+therefore dropped with POOL, also when its queue is at or above its dynamic
+limit or its subscriber at its static maximum, and with QUEUE_STATIC when its
+queue is also at its static maximum. QUEUE_DYNAMIC drops only descriptors
+that pass the pool check, for which FREE is at least 1 (above PRIO_RESERVE
+for a normal descriptor). A priority descriptor is dropped with POOL
+when USED is at or above POOL_SIZE, whatever DYN_SHIFT holds. With POOL_SIZE
+at or below the number of descriptors a full store drops every descriptor
+that reaches the pool check with POOL. When POOL_SIZE is above the number of
+descriptors, a full store drops the descriptors that pass every earlier
+check with NO_DESCRIPTOR.
 
 Occupancy counts descriptors admitted and not yet released. USED is the
 occupancy of the whole block. FREE is POOL_SIZE minus USED, and 0 when USED
@@ -945,6 +960,17 @@ Address        Name            Access  Reset       Fields
 0x0204+8t      ECC_ADDR        RO      0           [15:0] address, [29:28]
                                                    level (table 15), [30]
                                                    uncorrectable, [31] valid
+0x0278         SHD_ECC_COUNT   RO/WC   0           ECC_COUNT of table 15:
+                                                   [15:0] corrected, [31:16]
+                                                   uncorrectable, each the
+                                                   saturating sum over the
+                                                   three shadow RAMs
+0x027C         SHD_ECC_ADDR    RO      0           ECC_ADDR of table 15:
+                                                   [15:0] entry index,
+                                                   [29:28] level (0 queue,
+                                                   1 subscriber, 2 group),
+                                                   [30] uncorrectable, [31]
+                                                   valid
 0x0300         CLOSED_COUNT    RO/WC   0           [3:0] queues, [11:8]
                                                    subscribers, [19:16] groups
                                                    listed, [31:24] LOST,
@@ -964,7 +990,14 @@ SLVERR and changes nothing. STATUS.DRAINED is 1 when no descriptor is stored
 or in flight. The port p registers are at 0x0100 plus 16 times p.
 STATUS.FATAL is 1 in the fatal state (section 11.6). The ECC registers of
 table t (section 11.1) are at 0x0200 plus 8 times t for t from 0 to 15, and
-a write to ECC_COUNT clears both counters and ECC_ADDR of that table.
+a write to ECC_COUNT clears both counters and ECC_ADDR of that table. Bits
+29:28 of ECC_ADDR read as 0 for tables 0 to 14. SHD_ECC_COUNT and
+SHD_ECC_ADDR are the ECC_COUNT and ECC_ADDR of table 15, the shadow RAMs of
+the queue, subscriber and group levels (section 11.1). A write of any value
+to SHD_ECC_COUNT clears the counters and the captured address of all three
+RAMs together, and a write to SHD_ECC_ADDR returns SLVERR and changes
+nothing, as for every ECC_ADDR. The counts of SHD_ECC_COUNT raise
+INT_STATUS.ECC_CORR and ECC_UNCORR like those of every other table.
 CLOSED_NODE n is slot n mod 8 of the closed list of level n / 8 (0 queue,
 1 subscriber, 2 group), for n from 0 to 23, and a write to CLOSED_COUNT
 clears LOST (section 11.5).
@@ -1287,7 +1320,8 @@ The tables below are protected by a SECDED code. A single-bit error is
 corrected on every read and written back, and a double-bit error is detected.
 Each table has its own scrubber, counters and captured address. The captured
 address is the entry number, which for the append tables is the queue
-number. Table 15 reads as 0.
+number. The registers of table 15 are SHD_ECC_COUNT and SHD_ECC_ADDR
+(section 6).
 
 =====  ===============  ===============  =============  ==============
 Table  Name             Entries          Word           Error class

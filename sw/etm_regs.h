@@ -45,6 +45,9 @@
 #define ETM_REG_ECC_STRIDE        0x0008u
 #define ETM_REG_ECC_COUNT(t)      (ETM_REG_ECC_BASE + ETM_REG_ECC_STRIDE * (t) + 0x0u)
 #define ETM_REG_ECC_ADDR(t)       (ETM_REG_ECC_BASE + ETM_REG_ECC_STRIDE * (t) + 0x4u)
+/* Table 15, the three shadow RAMs: ECC_COUNT(15) and ECC_ADDR(15) */
+#define ETM_REG_SHD_ECC_COUNT     0x0278u
+#define ETM_REG_SHD_ECC_ADDR      0x027Cu
 
 #define ETM_CLOSED_LEVELS         3u
 #define ETM_CLOSED_SLOTS          8u
@@ -137,10 +140,13 @@
 #define ETM_ECC_UNCORR_SHIFT      16u
 #define ETM_ECC_UNCORR_MASK       0xFFFF0000u
 
-/* ECC_ADDR */
+/* ECC_ADDR; the level is that of the shadow RAM (table 15) and 0 elsewhere */
 #define ETM_ECC_ADDR_MASK         0x0000FFFFu
 #define ETM_ECC_ADDR_LEVEL_SHIFT  28u
 #define ETM_ECC_ADDR_LEVEL_MASK   0x30000000u
+#define ETM_ECC_ADDR_LEVEL_QUEUE  0u
+#define ETM_ECC_ADDR_LEVEL_SUB    1u
+#define ETM_ECC_ADDR_LEVEL_GROUP  2u
 #define ETM_ECC_ADDR_UNCORR       (1u << 30)
 #define ETM_ECC_ADDR_VALID        (1u << 31)
 
