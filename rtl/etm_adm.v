@@ -457,12 +457,12 @@ module etm_adm (
       d_reason = DROP_CLOSED;
     end else if (qocc >= queue_static) begin
       d_reason = DROP_QUEUE_STATIC;
+    end else if (pool_full) begin
+      d_reason = DROP_POOL;
     end else if (qocc >= thr_color) begin
       d_reason = DROP_QUEUE_DYNAMIC;
     end else if (socc >= sub_static) begin
       d_reason = DROP_SUB_STATIC;
-    end else if (pool_full) begin
-      d_reason = DROP_POOL;
     end else if (!dsc_free_valid) begin
       d_reason = DROP_NO_DESCRIPTOR;
     end else begin

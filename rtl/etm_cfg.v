@@ -332,10 +332,7 @@ module etm_cfg (
   wire                  shd_uncorr;
   wire [TBL_DATA_W-1:0] shd_rdata;
   wire                  shd_ecc_clear;
-  // Not read while the status bus has fewer tables than the shadow's number
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ECC_ST_W-1:0]   shd_ecc_status;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                  shd_init_done;
 
   etm_cfg_shadow u_shadow (
@@ -355,8 +352,9 @@ module etm_cfg (
       .init_done     (shd_init_done)
   );
 
-  // The shadow status replaces its slot of the register block's status bus
-  // once the bus has that many tables.
+  // The shadow status replaces its slot (table 15) of the register block's
+  // status bus, and the register block's clear of that table clears the
+  // three shadow RAMs.
   generate
     if (ECC_TBL_CFG_SHADOW < ECC_TABLES) begin : g_shd_ecc
       assign shd_ecc_clear = regs_ecc_clear[ECC_TBL_CFG_SHADOW];

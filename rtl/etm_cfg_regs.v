@@ -96,7 +96,8 @@ module etm_cfg_regs (
   // Port register block: 0x100 to 0x13F
   localparam integer PORT_SEL_LSB = 6;
 
-  // ECC register block: 0x200 to 0x27F, two words per table
+  // ECC register block: 0x200 to 0x27F, two words per table. Table 15 is the
+  // shadow RAMs (SHD_ECC_COUNT, SHD_ECC_ADDR), whose ECC_ADDR adds the level.
   localparam integer ECC_SEL_LSB = 7;
   localparam integer ECC_TBL_W = 4;
   localparam integer ECC_ADDR_VALID_BIT = 31;
@@ -161,10 +162,8 @@ module etm_cfg_regs (
   input wire fatal;
   input wire [ECC_TABLES*ECC_ST_W-1:0] ecc_status;
   output reg [ECC_TABLES-1:0] ecc_clear;
-  // Read only once the status bus reaches the shadow's table number
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Level of the shadow RAM whose error table 15 (SHD_ECC_ADDR) captured
   input wire [1:0] shd_ecc_level;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CLOSED_ENTRIES-1:0] closed_valid;
   input wire [CLOSED_ENTRIES*ECC_ADDR_W-1:0] closed_index;
   input wire [CLOSED_LOST_W-1:0] closed_lost;

@@ -270,10 +270,12 @@ module etm_top (
   assign m_axis_deq_tvalid = deq_out_tvalid && !deq_stop;
   assign deq_out_tready    = m_axis_deq_tready && !deq_stop;
 
-  // The last table number is spare and has no counters to clear
+  // Table 15 is the shadow RAMs inside the configuration unit, which clears
+  // them itself
   wire unused_ecc_clear = &{1'b0, cfg_ecc_clear[ECC_TABLES-1]};
 
-  // ECC status of every table, in register order
+  // ECC status of every table, in register order. The configuration unit
+  // puts the shadow RAMs into table 15.
   assign ecc_status = {
     {((ECC_TABLES - ECC_TBL_SCH_APPCPY - 1) * ECC_ST_W) {1'b0}},
     sch_ecc_status,

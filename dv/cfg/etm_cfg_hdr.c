@@ -149,6 +149,11 @@ static const unsigned header_values[] = {
     ETM_REG_CLOSED_NODE(0, 0),
     ETM_REG_CLOSED_NODE(1, 0) - ETM_REG_CLOSED_NODE(0, 0),
     ETM_CLOSED_LEVELS,
+    ETM_REG_SHD_ECC_COUNT,
+    ETM_REG_SHD_ECC_ADDR,
+    ETM_REG_ECC_COUNT(ETM_ECC_CFG_SHADOW),
+    ETM_ECC_ADDR_LEVEL_SUB,
+    ETM_ECC_ADDR_LEVEL_GROUP,
 };
 
 unsigned etm_hdr_count(void)

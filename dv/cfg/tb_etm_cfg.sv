@@ -494,6 +494,12 @@ module tb_etm_cfg;
     int level;
     status = ecc_status[word[6:3]*ECC_ST_W+:ECC_ST_W];
     level  = tok_cfg_level(int'(word[6:3]));
+    // Table 15 comes from the shadow RAMs inside the unit, with their level
+    if (int'(word[6:3]) == ECC_TBL_CFG_SHADOW) begin
+      status = dut.shd_ecc_status;
+      if (word[2] == 1'b0) return {status[31:16], status[15:0]};
+      return {status[48], status[49], dut.shd_ecc_level, 12'd0, status[47:32]};
+    end
     if (level >= 0) begin
       if (word[2] == 1'b0) return {ref_uncorr[level][15:0], ref_corr[level][15:0]};
       return {ref_valid[level], ref_kind[level], 14'd0, ref_addr[level]};
@@ -2193,6 +2199,115 @@ module tb_etm_cfg;
   endtask
 
   // ==========================================================================
+  // Test: shadow RAM counters and capture through SHD_ECC_COUNT and
+  // SHD_ECC_ADDR (0x0278, 0x027C)
+  // ==========================================================================
+  localparam bit [15:0] SHD_ECC_COUNT = REG_ECC_BASE + 8 * ECC_TBL_CFG_SHADOW + REG_ECC_COUNT;
+  localparam bit [15:0] SHD_ECC_ADDR  = REG_ECC_BASE + 8 * ECC_TBL_CFG_SHADOW + REG_ECC_ADDR;
+
+  // Both words against the values given here and against the internal bus
+  task automatic expect_shadow_regs(input string name, input bit [15:0] corr,
+                                    input bit [15:0] uncorr, input bit valid, input bit kind,
+                                    input bit [1:0] level, input bit [15:0] index);
+    logic [31:0] value;
+    repeat (4) @(negedge clk);
+    read_value(SHD_ECC_COUNT, value);
+    check(value == {uncorr, corr},
+          $sformatf("%s: SHD_ECC_COUNT 0x%08h, expected 0x%08h", name, value, {uncorr, corr}));
+    read_check(SHD_ECC_COUNT);
+    read_value(SHD_ECC_ADDR, value);
+    check(value == {valid, kind, level, 12'd0, index},
+          $sformatf("%s: SHD_ECC_ADDR 0x%08h, expected 0x%08h", name, value,
+                    {valid, kind, level, 12'd0, index}));
+    read_check(SHD_ECC_ADDR);
+  endtask
+
+  // A single flip in one shadow word, found by a table read of the word
+  task automatic shadow_single(input int level, input int index);
+    run_command(1'b1, TBL_QUEUE_SHADOW + level, index, 1'b1, random_fields());
+    flip_shadow(level, index, $urandom_range(71, 0));
+    run_command(1'b0, TBL_QUEUE_SHADOW + level, index);
+  endtask
+
+  task automatic test_shadow_ecc_regs();
+    int          index[3];
+    int          order[3];
+    int          clears_before[ECC_TABLES];
+    bit [127:0]  data;
+    int unsigned uncorr;
+    init_done = 1'b1;
+    set_delays(0, 4);
+    wait (dut.shd_init_done);
+    for (int l = 0; l < 3; l++) index[l] = $urandom_range(level_limit(l) - 1, 0);
+    write_check(16'h0024, 32'h18, 4'hF);
+    write_check(16'h0020, 32'h3F, 4'hF);
+    model_int_status = '0;
+    expect_irq(1'b0, 3);
+    expect_shadow_regs("after reset", 0, 0, 1'b0, 1'b0, 2'd0, 16'd0);
+
+    for (int round = 0; round < 2; round++) begin
+      // One corrected word in each RAM: each counts once, the first stays
+      // captured with its level, ECC_CORR is raised. Round 0 starts with
+      // the queue RAM, round 1 with the subscriber RAM.
+      order = (round == 0) ? '{0, 1, 2} : '{1, 2, 0};
+      for (int n = 0; n < 3; n++) begin
+        shadow_single(order[n], index[order[n]]);
+        model_int_status[INT_ECC_CORR] = 1'b1;
+        expect_irq(1'b1, 8);
+        expect_shadow_regs($sformatf("round %0d corrected level %0d", round, order[n]),
+                           16'(n + 1), 16'd0, 1'b1, 1'b0, 2'(order[0]), 16'(index[order[0]]));
+      end
+      read_check(16'h0020);
+      write_check(16'h0020, 32'h08, 4'hF);
+      expect_irq(1'b0, 3);
+
+      // An uncorrectable group word replaces the captured corrected one and
+      // raises ECC_UNCORR. It is written again at once, so the count settles
+      // (the scrubber may have found it as well).
+      data = random_fields();
+      run_command(1'b1, TBL_GROUP_SHADOW, index[2], 1'b1, data);
+      flip_shadow(2, index[2], 3);
+      flip_shadow(2, index[2], 40);
+      shadow_store(2, index[2], shadow_entry(2, index[2]) ^ ((128'd1 << 35) | (128'd1 << 72)));
+      shadow_uncorr = 1'b1;
+      run_command(1'b0, TBL_GROUP_SHADOW, index[2]);
+      shadow_uncorr = 1'b0;
+      run_command(1'b1, TBL_GROUP_SHADOW, index[2], 1'b1, data);
+      model_int_status[INT_ECC_UNCORR] = 1'b1;
+      expect_irq(1'b1, 8);
+      repeat (4) @(negedge clk);
+      uncorr = dut.shd_ecc_status[ECC_ST_UNCORR_LSB+:16];
+      check(uncorr >= 1, $sformatf("round %0d: uncorrectable group word not counted", round));
+      expect_shadow_regs($sformatf("round %0d uncorrectable group", round), 16'd3, 16'(uncorr),
+                         1'b1, 1'b1, 2'd2, 16'(index[2]));
+      read_check(16'h0020);
+
+      // SHD_ECC_ADDR is read only: SLVERR, nothing cleared
+      for (int t = 0; t < ECC_TABLES; t++) clears_before[t] = ecc_clears[t];
+      write_check(SHD_ECC_ADDR, $urandom, 4'hF);
+      expect_shadow_regs($sformatf("round %0d after a write to SHD_ECC_ADDR", round), 16'd3,
+                         16'(uncorr), 1'b1, 1'b1, 2'd2, 16'(index[2]));
+      for (int t = 0; t < ECC_TABLES; t++)
+        check(ecc_clears[t] == clears_before[t],
+              $sformatf("write to SHD_ECC_ADDR cleared table %0d", t));
+
+      // Any write to SHD_ECC_COUNT clears the counters and capture of the
+      // three RAMs, and of no other table
+      write_check(SHD_ECC_COUNT, $urandom, $urandom);
+      repeat (2) @(negedge clk);
+      for (int t = 0; t < ECC_TABLES; t++)
+        check(ecc_clears[t] == clears_before[t] + (t == ECC_TBL_CFG_SHADOW),
+              $sformatf("write to SHD_ECC_COUNT: table %0d cleared %0d times", t,
+                        ecc_clears[t] - clears_before[t]));
+      expect_shadow_regs($sformatf("round %0d cleared", round), 16'd0, 16'd0, 1'b0, 1'b0, 2'd0,
+                         16'd0);
+      write_check(16'h0020, 32'h18, 4'hF);
+      expect_irq(1'b0, 3);
+      read_check(16'h0020);
+    end
+  endtask
+
+  // ==========================================================================
   // Test: commit written in the first cycle after reset
   // ==========================================================================
   // The shadow RAMs start from random contents in this test, so a commit that
@@ -2281,7 +2396,9 @@ module tb_etm_cfg;
         ECC_TBL_TOK_QSTATE, ECC_TBL_TOK_QCFG, ECC_TBL_TOK_SSTATE, ECC_TBL_TOK_SCFG,
         ECC_TBL_TOK_GSTATE, ECC_TBL_TOK_GCFG, ECC_TBL_SCH_APPEND, ECC_TBL_SCH_APPCPY,
         REG_SHD_ERROR, 1 << SHD_ERROR_BIT, TBL_ECC_ERROR, ((1 << TBL_RESULT_W) - 1) << 1, 28,
-        DROP_CLOSED, REG_CLOSED_COUNT, REG_CLOSED_NODE, 4 * CLOSED_SLOTS, CLOSED_LEVELS
+        DROP_CLOSED, REG_CLOSED_COUNT, REG_CLOSED_NODE, 4 * CLOSED_SLOTS, CLOSED_LEVELS,
+        SHD_ECC_COUNT, SHD_ECC_ADDR, REG_ECC_BASE + 8 * ECC_TBL_CFG_SHADOW + REG_ECC_COUNT,
+        LEVEL_SUB, LEVEL_GROUP
     };
     check(etm_hdr_count() == rtl_values.size(),
           $sformatf("header lists %0d values, RTL %0d", etm_hdr_count(), rtl_values.size()));
@@ -2339,6 +2456,7 @@ module tb_etm_cfg;
     if (name == "commit_wait" || name == "all") test_commit_wait();
     if (name == "shadow_ecc" || name == "all") test_shadow_ecc();
     if (name == "shadow_capture" || name == "all") test_shadow_capture();
+    if (name == "shadow_ecc_regs" || name == "all") test_shadow_ecc_regs();
     if (name == "commit_init" || name == "all") test_commit_init();
     if (name == "reset" || name == "all") test_reset();
     if (name == "header" || name == "all") test_header();

@@ -21,7 +21,10 @@ module etm_adm_chk (
     input wire [16:0] sub_occupancy,
     input wire [16:0] used_count,
     input wire        alloc,
-    input wire        free_valid
+    input wire        free_valid,
+    input wire        decide,
+    input wire        pool_full,
+    input wire [ 3:0] reason
 );
 
   // Stream rules
@@ -66,6 +69,14 @@ module etm_adm_chk (
       occ_release |-> queue_occupancy != 17'd0 && sub_occupancy != 17'd0 && used_count != 17'd0)
   else $error("release below zero occupancy");
 
+  // Check order (Interface Specification, section 4): a descriptor that
+  // reaches the pool check with the pool full is a pool drop
+  a_pool_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide && pool_full |-> reason != 4'd7 && reason != 4'd8 && reason != 4'd10 &&
+                              reason != 4'd0)
+  else $error("pool full but drop reason %0d", reason);
+
   a_alloc_valid :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_valid)
   else $error("allocation without a free descriptor");
@@ -91,5 +102,8 @@ bind etm_adm etm_adm_chk u_adm_chk (
     .sub_occupancy  (socc),
     .used_count     (used_q),
     .alloc          (adm_alloc),
-    .free_valid     (dsc_free_valid)
+    .free_valid     (dsc_free_valid),
+    .decide         (d_valid_q && d_admit_q),
+    .pool_full      (pool_full),
+    .reason         (d_reason)
 );

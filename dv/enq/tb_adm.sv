@@ -203,13 +203,15 @@ module tb_adm;
     else if (!m_qen[queue]) result.reason = DROP_QUEUE_DISABLED;
     else if (listed(0, queue) || listed(1, sub) || listed(2, m_group[sub]))
       result.reason = DROP_CLOSED;
-    else if (m_qocc[queue] >= m_qmax[queue]) result.reason = DROP_QUEUE_STATIC;
-    else if (m_qocc[queue] >= (free_count >> shift)) result.reason = DROP_QUEUE_DYNAMIC;
-    else if (m_socc[sub] >= m_smax[sub]) result.reason = DROP_SUB_STATIC;
     else begin
+      // Interface Specification, section 4: the pool check comes between the
+      // queue's static and dynamic checks
       if (m_prio[sub] && cls == 0) limit = cfg_pool_size;
       else limit = (cfg_pool_size > cfg_prio_reserve) ? cfg_pool_size - cfg_prio_reserve : 0;
-      if (m_used >= limit) result.reason = DROP_POOL;
+      if (m_qocc[queue] >= m_qmax[queue]) result.reason = DROP_QUEUE_STATIC;
+      else if (m_used >= limit) result.reason = DROP_POOL;
+      else if (m_qocc[queue] >= (free_count >> shift)) result.reason = DROP_QUEUE_DYNAMIC;
+      else if (m_socc[sub] >= m_smax[sub]) result.reason = DROP_SUB_STATIC;
       else if (m_free == 0) result.reason = DROP_NO_DESCRIPTOR;
     end
     result.admit = (result.reason == DROP_NONE);
@@ -510,6 +512,52 @@ module tb_adm;
   // ==========================================================================
   // Directed cases
   // ==========================================================================
+  // One class-0 queue in each of five subscribers from first_sub on
+  task automatic order_checks(input int unsigned first_sub);
+    int unsigned qa, qb, qc, qd, qe;
+    qa               = (first_sub + 0) * QUEUES_PER_SUBSCRIBER;
+    qb               = (first_sub + 1) * QUEUES_PER_SUBSCRIBER;
+    qc               = (first_sub + 2) * QUEUES_PER_SUBSCRIBER;
+    qd               = (first_sub + 3) * QUEUES_PER_SUBSCRIBER;
+    qe               = (first_sub + 4) * QUEUES_PER_SUBSCRIBER;
+    cfg_pool_size    = 6;
+    cfg_prio_reserve = 2;
+    cfg_dyn_shift    = 12'h000;
+    cycles(2);
+    beats.push_back(beat(qa, 64, COLOR_GREEN));
+    beats.push_back(beat(qb, 64, COLOR_GREEN));
+    beats.push_back(beat(qc, 64, COLOR_GREEN));
+    beats.push_back(beat(qd, 64, COLOR_GREEN));
+    expect_sequence('{DROP_NONE, DROP_NONE, DROP_NONE, DROP_NONE}, "order fill");
+
+    // USED 4 at the normal limit, FREE 2: a subscriber at its static maximum
+    // and below the dynamic threshold is a pool drop, and a queue at its
+    // static maximum wins over the full pool
+    sub_cfg(first_sub + 1, 1'b0, 1);
+    queue_cfg(qa, 1'b1, 1);
+    beats.push_back(beat(qb, 64, COLOR_GREEN));
+    beats.push_back(beat(qa, 64, COLOR_GREEN));
+    expect_sequence('{DROP_POOL, DROP_QUEUE_STATIC}, "order static and pool");
+    queue_cfg(qa, 1'b1, NUM_DESCRIPTORS);
+    sub_cfg(first_sub + 1, 1'b0, NUM_DESCRIPTORS);
+
+    // Pool of 5 without reserve: USED 4, FREE 1. A queue holding one is at
+    // its dynamic threshold with room in the pool, then the pool fills and
+    // the same queue is a pool drop.
+    cfg_pool_size    = 5;
+    cfg_prio_reserve = 0;
+    cycles(2);
+    beats.push_back(beat(qa, 64, COLOR_GREEN));
+    beats.push_back(beat(qe, 64, COLOR_GREEN));
+    beats.push_back(beat(qa, 64, COLOR_GREEN));
+    beats.push_back(beat(qe, 64, COLOR_RED));
+    expect_sequence('{DROP_QUEUE_DYNAMIC, DROP_NONE, DROP_POOL, DROP_POOL},
+                    "order dynamic behind pool");
+    release_all();
+    defaults();
+    cycles(2);
+  endtask
+
   task automatic directed();
     logic [3:0] want[$];
     int unsigned q0, q1, q2, qx, sub, gsub, base;
@@ -652,7 +700,8 @@ module tb_adm;
       beats.push_back(beat((sub + 8 + i) * QUEUES_PER_SUBSCRIBER, 64, COLOR_GREEN));
     for (int i = 0; i < 3; i++)
       beats.push_back(beat((sub + 4 + i) * QUEUES_PER_SUBSCRIBER, 64, COLOR_GREEN));
-    // With the pool full the threshold is zero, so that check fires first
+    // With the pool full the dynamic threshold is zero as well, but the pool
+    // check comes first: a priority descriptor at POOL_SIZE is a pool drop
     want = '{
         DROP_NONE,
         DROP_NONE,
@@ -661,11 +710,11 @@ module tb_adm;
         DROP_POOL,
         DROP_NONE,
         DROP_NONE,
-        DROP_QUEUE_DYNAMIC
+        DROP_POOL
     };
     if (QUEUES_PER_SUBSCRIBER > 1) begin
       beats.push_back(beat((sub + 4) * QUEUES_PER_SUBSCRIBER + 1, 64, COLOR_GREEN));
-      want.push_back(DROP_QUEUE_DYNAMIC);
+      want.push_back(DROP_POOL);
     end
     expect_sequence(want, "pool reserve");
     release_all();
@@ -691,6 +740,11 @@ module tb_adm;
     expect_sequence(want, "pool priority boundary");
     release_all();
     for (int i = 0; i < 3; i++) sub_cfg(sub + 4 + i, 1'b0, NUM_DESCRIPTORS);
+
+    // Check order where several conditions hold: QUEUE_STATIC before POOL,
+    // POOL before QUEUE_DYNAMIC and SUB_STATIC. Pool of 6 with a reserve of 2
+    // and shift 0: four normal descriptors reach the normal limit with FREE 2.
+    order_checks(sub + 8);
     sub_cfg(sub, 1'b1, NUM_DESCRIPTORS);
 
     // Free descriptors run out while priority traffic arrives
