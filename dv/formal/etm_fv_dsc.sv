@@ -150,11 +150,9 @@ module etm_fv_dsc (
   );
 
   // ==========================================================================
-  // Reset of the proof and free list lemmas
+  // Reset of the proof
   // ==========================================================================
-  // Every place that can hold a free descriptor is one entry below: the free
-  // list RAM, the read in flight, the prefetch FIFO and the output. Valid
-  // entries are distinct, below the fresh counter and not allocated.
+  // The lemmas of the induction are in etm_fv_dsc_inv.sv, bound here.
 `ifdef FORMAL
   reg start_q = 1'b1;
 
@@ -164,113 +162,6 @@ module etm_fv_dsc (
 
   always @(*) begin
     assume (rst_n == !start_q);
-  end
-
-  localparam integer PREFETCH_SLOTS = 4;
-  localparam integer ENTRIES = NUM_DESCRIPTORS + PREFETCH_SLOTS + 2;
-
-  wire [COUNT_W-1:0] fresh = u_dut.fresh_q;
-  wire [COUNT_W-1:0] queued = u_dut.free_count_q;
-  wire [DESC_IDX_W-1:0] queue_rd = u_dut.free_rd_ptr_q;
-  wire [DESC_IDX_W-1:0] queue_wr = u_dut.free_wr_ptr_q;
-  wire [1:0] pre_rd = u_dut.u_prefetch_fifo.rd_ptr_q;
-  wire [1:0] pre_wr = u_dut.u_prefetch_fifo.wr_ptr_q;
-  wire [2:0] pre_count = u_dut.u_prefetch_fifo.count_q;
-  wire [NUM_DESCRIPTORS-1:0] owned = u_dut.u_fv_chk.owned_q;
-  reg [DESC_W-1:0] entry[0:ENTRIES-1];
-  reg [ENTRIES-1:0] entry_valid;
-  reg [COUNT_W-1:0] owned_sum;
-  reg [DESC_IDX_W-1:0] queue_offset;
-  reg [1:0] pre_offset;
-  integer k;
-  integer m;
-
-  always @(*) begin
-    owned_sum = {COUNT_W{1'b0}};
-    for (k = 0; k < NUM_DESCRIPTORS; k = k + 1) begin
-      owned_sum       = owned_sum + owned[k];
-      queue_offset    = k[DESC_IDX_W-1:0] - queue_rd;
-      entry[k]        = u_dut.u_free_ram.u_ram.g_flops.mem[k][DESC_W-1:0];
-      entry_valid[k]  = {1'b0, queue_offset} < queued;
-    end
-    for (k = 0; k < PREFETCH_SLOTS; k = k + 1) begin
-      pre_offset                           = k[1:0] - pre_rd;
-      entry[NUM_DESCRIPTORS+k]             = u_dut.u_prefetch_fifo.slot_q[k];
-      entry_valid[NUM_DESCRIPTORS+k]       = {1'b0, pre_offset} < pre_count;
-    end
-    entry[ENTRIES-2]       = u_dut.free_rd_data;
-    entry_valid[ENTRIES-2] = u_dut.free_read_q;
-    entry[ENTRIES-1]       = dsc_free_desc;
-    entry_valid[ENTRIES-1] = dsc_free_valid;
-  end
-
-  // The free list RAM holds code words. Every word is one after the clear,
-  // so no correction is ever made and the decoded entry is the stored one.
-  localparam integer FREE_CODE_W = DESC_W + 6;
-
-  wire [FREE_CODE_W-1:0] free_word[0:NUM_DESCRIPTORS-1];
-  wire [FREE_CODE_W-1:0] free_code[0:NUM_DESCRIPTORS-1];
-  wire [FREE_CODE_W-1:0] out_word = u_dut.u_free_ram.read_code;
-  wire [FREE_CODE_W-1:0] out_code;
-  wire                   clearing = u_dut.u_free_ram.clearing;
-  wire [DESC_IDX_W-1:0]  cleared = u_dut.u_free_ram.clear_addr;
-
-  genvar g;
-  generate
-    for (g = 0; g < NUM_DESCRIPTORS; g = g + 1) begin : g_code
-      assign free_word[g] = u_dut.u_free_ram.u_ram.g_flops.mem[g];
-
-      etm_ecc_enc #(
-          .DATA_W(DESC_W)
-      ) u_enc (
-          .data(free_word[g][DESC_W-1:0]),
-          .code(free_code[g])
-      );
-    end
-  endgenerate
-
-  etm_ecc_enc #(
-      .DATA_W(DESC_W)
-  ) u_out_enc (
-      .data(out_word[DESC_W-1:0]),
-      .code(out_code)
-  );
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      lemma_clearing : assert (!clearing || (queued == 0 && !u_dut.free_read_q &&
-                                             !u_dut.u_free_ram.scrub_q));
-      lemma_no_fix : assert (!u_dut.u_free_ram.fix_valid_q);
-      lemma_out_word : assert (!(u_dut.u_free_ram.read_q || u_dut.u_free_ram.scrub_q) ||
-                               out_word == out_code);
-      for (k = 0; k < NUM_DESCRIPTORS; k = k + 1) begin
-        if (!clearing || k < cleared) begin
-          assert (free_word[k] == free_code[k]);
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      lemma_shadow : assert (held_q == owned);
-      lemma_count : assert (owned_sum == u_dut.u_fv_chk.owned_total);
-      lemma_fresh : assert (fresh <= NUM_DESCRIPTORS);
-      lemma_queue : assert (queued <= NUM_DESCRIPTORS &&
-                            queue_wr == queue_rd + queued[DESC_IDX_W-1:0]);
-      lemma_prefetch : assert (pre_count <= PREFETCH_SLOTS && pre_wr == pre_rd + pre_count[1:0]);
-      for (k = 0; k < NUM_DESCRIPTORS; k = k + 1) begin
-        assert (!owned[k] || k < fresh);
-      end
-      for (k = 0; k < ENTRIES; k = k + 1) begin
-        if (entry_valid[k]) begin
-          assert (entry[k] < fresh && !owned[entry[k][DESC_IDX_W-1:0]]);
-          for (m = k + 1; m < ENTRIES; m = m + 1) begin
-            assert (!entry_valid[m] || entry[m] != entry[k]);
-          end
-        end
-      end
-    end
   end
 `endif
 

@@ -104,14 +104,14 @@ module etm_fv_dsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !owned_q[free_desc[INDEX_W-1:0]])
   else begin
     failures++;
-    $error("free output offers descriptor %0d, which is allocated", free_desc);
+    $error("a_offered_free: free output offers descriptor %0d, which is allocated", free_desc);
   end
 
   a_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) conserved)
   else begin
     failures++;
-    $error("descriptors: %0d allocated and %0d free of %0d", owned_total, free_total, NUM_DESC);
+    $error("a_conserved: descriptors: %0d allocated and %0d free of %0d", owned_total, free_total, NUM_DESC);
   end
 
   a_exhausted :
@@ -119,7 +119,7 @@ module etm_fv_dsc_chk #(
       !free_valid && quiet_q >= 4'(QUIET) |-> all_owned)
   else begin
     failures++;
-    $error("no free descriptor offered with only %0d of %0d allocated", owned_total, NUM_DESC);
+    $error("a_exhausted: no free descriptor offered with only %0d of %0d allocated", owned_total, NUM_DESC);
   end
 
   a_offered_when_free :
@@ -127,7 +127,7 @@ module etm_fv_dsc_chk #(
       not_offerable == COUNT_W'(NUM_DESC))
   else begin
     failures++;
-    $error("no free descriptor offered with %0d allocated or just released of %0d",
+    $error("a_offered_when_free: no free descriptor offered with %0d allocated or just released of %0d",
            not_offerable, NUM_DESC);
   end
 `endif

@@ -31,8 +31,8 @@ module etm_fv_qtb_chk #(
   // ==========================================================================
   // Tracked enqueue
   // ==========================================================================
-  // One enqueue, chosen freely, is followed to its dequeue. Proving order for
-  // an arbitrary one proves it for all.
+  // One enqueue, chosen freely, is followed to its dequeue, and then another
+  // may be chosen. Proving order for an arbitrary one proves it for all.
 `ifdef FORMAL
   (* anyseq *) wire track_go;
 `else
@@ -45,7 +45,6 @@ module etm_fv_qtb_chk #(
 
   localparam [1:0] TRACK_IDLE = 2'd0;
   localparam [1:0] TRACK_WAIT = 2'd1;
-  localparam [1:0] TRACK_DONE = 2'd2;
 
   wire [QINDEX_W-1:0] enq_q = enq_queue[QINDEX_W-1:0];
   wire [QINDEX_W-1:0] out_q = out_queue[QINDEX_W-1:0];
@@ -60,6 +59,9 @@ module etm_fv_qtb_chk #(
   reg [QINDEX_W-1:0] track_queue_q;
   reg [DINDEX_W-1:0] track_desc_q;
   reg [COUNT_W-1:0] track_ahead_q;
+  // Descriptors of the same queue ahead of each queued descriptor, for the
+  // strengthening invariants of the induction (etm_fv_qtb_inv.sv)
+  reg [COUNT_W-1:0] rank_q[0:NUM_DESC-1];
   integer i;
 
   wire start = enq_valid && track_go && (track_state_q == TRACK_IDLE);
@@ -73,11 +75,24 @@ module etm_fv_qtb_chk #(
       track_queue_q <= {QINDEX_W{1'b0}};
       track_desc_q  <= {DINDEX_W{1'b0}};
       track_ahead_q <= {COUNT_W{1'b0}};
+      for (i = 0; i < NUM_DESC; i = i + 1) begin
+        rank_q[i] <= {COUNT_W{1'b0}};
+      end
       for (i = 0; i < NUM_Q; i = i + 1) begin
         waiting_q[i] <= {COUNT_W{1'b0}};
         chain_q[i]   <= {COUNT_W{1'b0}};
       end
     end else begin
+      if (out_valid) begin
+        for (i = 0; i < NUM_DESC; i = i + 1) begin
+          if (queued_q[i] && queue_of_q[i] == out_q && out_d != DINDEX_W'(i)) begin
+            rank_q[i] <= rank_q[i] - 1'b1;
+          end
+        end
+      end
+      if (enq_valid) begin
+        rank_q[enq_d] <= waiting_q[enq_q] - COUNT_W'(same_out);
+      end
       if (out_valid) begin
         queued_q[out_d] <= 1'b0;
       end
@@ -99,7 +114,7 @@ module etm_fv_qtb_chk #(
         track_ahead_q <= waiting_q[enq_q] - COUNT_W'(same_out);
       end else if (track_out) begin
         if (track_ahead_q == {COUNT_W{1'b0}}) begin
-          track_state_q <= TRACK_DONE;
+          track_state_q <= TRACK_IDLE;
         end else begin
           track_ahead_q <= track_ahead_q - 1'b1;
         end
@@ -143,7 +158,7 @@ module etm_fv_qtb_chk #(
       out_valid |-> queued_q[out_d] && queue_of_q[out_d] == out_q)
   else begin
     failures++;
-    $error("descriptor %0d left queue %0d without being queued there", out_d, out_q);
+    $error("a_out_owned: descriptor %0d left queue %0d without being queued there", out_d, out_q);
   end
 
   a_in_order :
@@ -151,7 +166,7 @@ module etm_fv_qtb_chk #(
       track_out |-> (out_d == track_desc_q) == (track_ahead_q == 0))
   else begin
     failures++;
-    $error("queue %0d: descriptor %0d out of order, %0d ahead of it", track_queue_q,
+    $error("a_in_order: queue %0d: descriptor %0d out of order, %0d ahead of it", track_queue_q,
               track_desc_q, track_ahead_q);
   end
 
@@ -160,7 +175,7 @@ module etm_fv_qtb_chk #(
       enq_step |-> depth_written == chain_q[enq_index] + 1)
   else begin
     failures++;
-    $error("queue %0d: depth %0d after enqueue, chain holds %0d", enq_index, depth_written,
+    $error("a_enq_depth: queue %0d: depth %0d after enqueue, chain holds %0d", enq_index, depth_written,
               chain_q[enq_index] + 1);
   end
 
@@ -169,7 +184,7 @@ module etm_fv_qtb_chk #(
       deq_step |-> chain_q[deq_index] != 0 && depth_written == chain_q[deq_index] - 1)
   else begin
     failures++;
-    $error("queue %0d: depth %0d after dequeue, chain held %0d", deq_index, depth_written,
+    $error("a_deq_depth: queue %0d: depth %0d after dequeue, chain held %0d", deq_index, depth_written,
               chain_q[deq_index]);
   end
 `endif

@@ -145,7 +145,7 @@ module etm_fv_whl_chk #(
   end
 
   always @(posedge clk) begin
-    if (rst_n) checks <= checks + reads + (op == OP_MOVE) + append;
+    if (rst_n) checks <= checks + reads + (op == OP_MOVE) + append + (op == OP_RESULT);
   end
 
   a_pending_matches :
@@ -153,7 +153,7 @@ module etm_fv_whl_chk #(
       reads |-> pending == (listed_q[node] || evaluating_q[node]))
   else begin
     failures++;
-    $error("node %0d: pending bit %0d, listed %0d, evaluating %0d", node, pending,
+    $error("a_pending_matches: node %0d: pending bit %0d, listed %0d, evaluating %0d", node, pending,
               listed_q[node], evaluating_q[node]);
   end
 
@@ -162,28 +162,28 @@ module etm_fv_whl_chk #(
       op == OP_DRAIN || op == OP_MOVE |-> listed_q[node])
   else begin
     failures++;
-    $error("node %0d drained or moved without being listed", node);
+    $error("a_drain_listed: node %0d drained or moved without being listed", node);
   end
 
   a_append_once :
   assert property (@(posedge clk) disable iff (!rst_n) append |-> !listed_q[node])
   else begin
     failures++;
-    $error("node %0d appended to a second list", node);
+    $error("a_append_once: node %0d appended to a second list", node);
   end
 
   a_never_early :
   assert property (@(posedge clk) disable iff (!rst_n) op == OP_DRAIN |-> !lead[SLOT_W-1])
   else begin
     failures++;
-    $error("node %0d drained in slot %0d before its slot %0d", node, now_slot, due_q[node]);
+    $error("a_never_early: node %0d drained in slot %0d before its slot %0d", node, now_slot, due_q[node]);
   end
 
   a_not_passed :
   assert property (@(posedge clk) disable iff (!rst_n) !passed)
   else begin
     failures++;
-    $error("cursor at slot %0d passed a listed entry", cursor);
+    $error("a_not_passed: cursor at slot %0d passed a listed entry", cursor);
   end
 
   a_unlink_listed :
@@ -191,14 +191,14 @@ module etm_fv_whl_chk #(
       unlink || relink |-> op == OP_UNLINK && listed_q[node])
   else begin
     failures++;
-    $error("node %0d unlinked or relinked without being listed", node);
+    $error("a_unlink_listed: node %0d unlinked or relinked without being listed", node);
   end
 
   a_move_keeps_time :
   assert property (@(posedge clk) disable iff (!rst_n) op == OP_MOVE |-> slot == due_q[node])
   else begin
     failures++;
-    $error("node %0d moved with slot %0d instead of %0d", node, slot, due_q[node]);
+    $error("a_move_keeps_time: node %0d moved with slot %0d instead of %0d", node, slot, due_q[node]);
   end
 `endif
 
@@ -208,6 +208,13 @@ module etm_fv_whl_chk #(
     if (rst_n) begin
       p_result_expected : assert (result_expected);
     end
+  end
+`else
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) op == OP_RESULT |-> evaluating_q[node])
+  else begin
+    failures++;
+    $error("a_result_expected: node %0d: result without an evaluation out", node);
   end
 `endif
 

@@ -15,16 +15,19 @@ import time
 # ----------------------------------------------------------------------------
 # Proofs
 # ----------------------------------------------------------------------------
+# Each takes well under a CPU-minute but the wheel's bounded check (about
+# three), so a proof still running after its time-out has gone wrong, and
+# the time-out fails it.
 # name               sby file             timeout (s)
 PROOFS = [
-    ("dsc_free_list",    "dv/formal/dsc.sby", 1800),
-    ("qtb_queue_order",  "dv/formal/qtb.sby", 1800),
-    ("whl_conservation", "dv/formal/whl.sby", 1800),
+    ("dsc_free_list",    "dv/formal/dsc.sby", 600),
+    ("qtb_queue_order",  "dv/formal/qtb.sby", 600),
+    ("whl_conservation", "dv/formal/whl.sby", 900),
 ]
 
 # The wheel geometry and the time width are fixed in the include files. The
-# wheel proofs read copies with these values, small enough that a whole coarse
-# turn fits the depth.
+# wheel check reads copies with these values: a fine slot of 2 cycles, a
+# coarse slot of one fine turn (8 cycles) and a coarse turn of 32 cycles.
 WHEEL_GEOMETRY = {
     "etm_params.vh": {"TIME_W": 12, "HR_W": 4},
     "etm_defs.vh": {"FINE_SLOTS": 4, "FINE_SLOT_CYCLES": 2,
@@ -81,20 +84,29 @@ def run(proof, out):
     with open(log, "w") as handle:
         proc = subprocess.Popen(["sby", "-f", "-d", workdir, sby], stdout=handle,
                                 stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = proc.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # The solvers run under sby, so the whole group is stopped
-            os.killpg(proc.pid, signal.SIGTERM)
-            proc.wait()
-            code = -1
+        # wait4 gives the CPU time of sby and of the solvers it waited for
+        code = None
+        while code is None:
+            pid, wait_status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(wait_status)
+                cpu = usage.ru_utime + usage.ru_stime
+            elif time.time() - start > timeout:
+                # The solvers run under sby, so the whole group is stopped
+                os.killpg(proc.pid, signal.SIGTERM)
+                _, _, usage = os.wait4(proc.pid, 0)
+                cpu = usage.ru_utime + usage.ru_stime
+                code = -1
+            else:
+                time.sleep(0.2)
+        proc.returncode = code
     status = "UNDECIDED"
     status_file = os.path.join(workdir, "status")
     if code != -1 and os.path.exists(status_file):
         with open(status_file) as handle:
             words = handle.read().split()
         status = words[0] if words else "UNDECIDED"
-    return proof, status, time.time() - start, log
+    return proof, status, time.time() - start, cpu, log
 
 
 # ----------------------------------------------------------------------------
@@ -114,16 +126,20 @@ def main():
         sys.exit("no proof selected")
 
     failed = 0
+    total_cpu = 0.0
+    begin = time.time()
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for proof, status, seconds, log in pool.map(lambda p: run(p, opts.out), proofs):
+        for proof, status, seconds, cpu, log in pool.map(lambda p: run(p, opts.out), proofs):
             name, sby, _ = proof
             # Anything but a pass, an undecided proof included, is a failure
             state = "PASS" if status == "PASS" else "FAIL"
             failed += state != "PASS"
+            total_cpu += cpu
             kind = describe(sby_options(sby))
-            print(f"{state:5s} {name:18s} {kind:24s} {status:9s} {seconds:7.1f} s  {log}",
-                  flush=True)
-    print(f"formal: {len(proofs) - failed} passed, {failed} failed")
+            print(f"{state:5s} {name:18s} {kind:26s} {status:9s} {seconds:7.1f} s wall "
+                  f"{cpu:7.1f} s CPU  {log}", flush=True)
+    print(f"formal: {len(proofs) - failed} passed, {failed} failed, "
+          f"{time.time() - begin:.1f} s wall, {total_cpu:.1f} s CPU")
     return 1 if failed else 0
 
 

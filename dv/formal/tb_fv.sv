@@ -56,9 +56,18 @@ module tb_fv_dsc;
       release_pct = (phase % 2 == 0) ? 5 : 90;
       repeat (cycles / 8) @(posedge clk);
     end
+`ifdef ETM_FV_INV
+    // The strengthening invariants of the induction, bound at the proof size
+    if (u_harness.u_dut.u_fv_chk.checks == 0 || u_harness.u_inv.checks == 0)
+      $error("no property was evaluated");
+    else if (u_harness.u_dut.u_fv_chk.failures == 0 && u_harness.u_inv.failures == 0)
+      $display("TEST PASSED checks=%0d", u_harness.u_dut.u_fv_chk.checks +
+               u_harness.u_inv.checks);
+`else
     if (u_harness.u_dut.u_fv_chk.checks == 0) $error("no property was evaluated");
     else if (u_harness.u_dut.u_fv_chk.failures == 0)
       $display("TEST PASSED checks=%0d", u_harness.u_dut.u_fv_chk.checks);
+`endif
     $finish;
   end
 
@@ -107,9 +116,18 @@ module tb_fv_qtb;
       enq_pct = (phase % 2 == 0) ? 80 : 30;
       repeat (cycles / 8) @(posedge clk);
     end
+`ifdef ETM_FV_INV
+    // The strengthening invariants of the induction, bound at the proof size
+    if (u_harness.u_dut.u_fv_chk.checks == 0 || u_harness.u_inv.checks == 0)
+      $error("no property was evaluated");
+    else if (u_harness.u_dut.u_fv_chk.failures == 0 && u_harness.u_inv.failures == 0)
+      $display("TEST PASSED checks=%0d", u_harness.u_dut.u_fv_chk.checks +
+               u_harness.u_inv.checks);
+`else
     if (u_harness.u_dut.u_fv_chk.checks == 0) $error("no property was evaluated");
     else if (u_harness.u_dut.u_fv_chk.failures == 0)
       $display("TEST PASSED checks=%0d", u_harness.u_dut.u_fv_chk.checks);
+`endif
     $finish;
   end
 
