@@ -265,6 +265,70 @@ spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a
 model mismatch at cycle 667.
 
+Formal proofs. ``make formal`` runs three SymbiYosys proofs at small sizes
+(``dv/formal/README.rst``). An undecided induction, a time-out or a crash
+fails the target as a failed proof does. The free list and per-queue order
+are proved unbounded by k-induction, each with strengthening invariants that
+relate the units' state to the checker's shadow, and the induction proves
+the invariants too. The wheel is checked to a bound only. The times below
+were measured on 8 cores with a load average of about 50 from other work,
+the three in parallel: 268 s of wall-clock time and 247 s of CPU time in
+all (150 s and 184 s in an earlier run at a lighter load; 3 min 46 s and 6
+min of CPU with queue order bounded at 24 cycles).
+
+================  =======================  ===============  ===========  =====  ======  ======
+Proof             Size                     Engine           Mode         Depth  Wall    CPU
+================  =======================  ===============  ===========  =====  ======  ======
+dsc_free_list     8 descriptors            smtbmc bitwuzla  k-induction  12     60 s    41 s
+qtb_queue_order   2 queues, 4 descriptors  smtbmc bitwuzla  k-induction  2      37 s    23 s
+whl_conservation  4 nodes, 4 fine and 4    abc bmc3         bounded      24     268 s   184 s
+                  coarse slots of 2 and 8
+                  cycles
+================  =======================  ===============  ===========  =====  ======  ======
+
+The queue-order invariants give every queued descriptor a rank, the number
+of descriptors of its queue ahead of it, and say where each rank is: the
+descriptor fetched and not yet out, then the chain from the effective head
+(the successor being fetched, or the head RAM) through the links to the
+tail, then the enqueue in stage e and the one in the input FIFO. With them
+go the counts of each queue's descriptors and notices by place, the depth
+RAM against the chain count, the words read by each stage, the slot phases
+of the stages and input FIFOs, the code words of every protected RAM, the
+clear after reset, and the free list of the store with the harness's
+release line. The free-list invariants are those of the store alone. Both
+sets are listed in ``dv/formal/README.rst``.
+
+The wheel's bound of 24 cycles is reset, the 8-cycle sweep of its tables and
+15 cycles of traffic. It does not cover the wheel at this size. ``now``
+reaches slot 11, so the cursor detaches at most 12 fine slots and no coarse
+slot falls due twice, an insertion with a wait above 13 cycles is never
+drained within the bound (an entry lives up to the 32-cycle coarse turn),
+and the 12-bit time never wraps. Every state would take on the order of 73
+cycles: the sweep, the longest life of an entry and a turn of the cursor to
+bring it to each phase. The wheel does not close by induction. Without
+invariants it fails in the first step, on entry pending bits that disagree
+with the checker's shadow. That invariant holds through a drain only if the
+drained node is listed, which needs invariants for each lane's linked slot
+lists with their epochs and prev links, the drain, queued and migration
+chains detached from them, a retime's unlink in flight, the evaluation
+credits and marked queues, and every entry's slot against the cursor. They
+were not written. PDR at 2 nodes and an 8-bit time did not close in 10
+minutes. Past the bound the wheel properties are
+checked in simulation only (fv_whl_sim, 16 nodes, full geometry, 200,000
+cycles).
+
+Every property and every invariant is also a concurrent assertion of the
+same name with an ``a_`` prefix in its checker, and runs in simulation:
+the free-list properties in fv_dsc_sim and fv_dsc_inv_sim, the order
+properties in fv_qtb_sim, fv_qtb_sim_wide and fv_qtb_inv_sim, the wheel
+properties in fv_whl_sim, the free-list invariants in fv_dsc_inv_sim and
+the queue-order invariants in fv_qtb_inv_sim (``dv/formal/tests.list``; the
+invariant rows run at the proof sizes). Each can fail: ``python3
+dv/formal/plant_faults.py`` plants 32 faults, one per row, on copies of the
+tree (27 in the RTL, 5 in the harnesses or the checkers' shadows), and each
+row's test fails with the assertions the row names. Every assertion is named
+by at least one row, and all 32 rows are caught.
+
 3. Test environments
 ====================
 
@@ -766,10 +830,11 @@ Activation bandwidth                A table command to the scheduler takes the f
                                     notice activations wait. Under a storm of notices such
                                     commands waited up to 122 cycles with one activation per
                                     slot, and the wait has not been measured since.
-Formal depth                        ``make formal`` proves queue order and wheel conservation
-                                    as bounded proofs only (depth 24 cycles each), because
-                                    induction and PDR did not finish. The free list is proved
-                                    unbounded by k-induction over 12 cycles.
+Formal depth                        ``make formal`` proves the free list and queue order
+                                    unbounded by k-induction. Wheel conservation is checked
+                                    to 24 cycles only, which does not reach every state of
+                                    the wheel at its small size (section 2); past it the
+                                    wheel properties are checked in simulation.
 Coverage                            ``make coverage`` measured 99.9% of lines and 99.8% of
                                     branches in one run made before the last scheduler
                                     changes. It is not part of the check: that run took 39

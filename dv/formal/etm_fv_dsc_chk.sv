@@ -111,7 +111,8 @@ module etm_fv_dsc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) conserved)
   else begin
     failures++;
-    $error("a_conserved: descriptors: %0d allocated and %0d free of %0d", owned_total, free_total, NUM_DESC);
+    $error("a_conserved: descriptors: %0d allocated and %0d free of %0d",
+           owned_total, free_total, NUM_DESC);
   end
 
   a_exhausted :
@@ -119,7 +120,8 @@ module etm_fv_dsc_chk #(
       !free_valid && quiet_q >= 4'(QUIET) |-> all_owned)
   else begin
     failures++;
-    $error("a_exhausted: no free descriptor offered with only %0d of %0d allocated", owned_total, NUM_DESC);
+    $error("a_exhausted: no free descriptor offered with only %0d of %0d allocated",
+           owned_total, NUM_DESC);
   end
 
   a_offered_when_free :
@@ -127,7 +129,7 @@ module etm_fv_dsc_chk #(
       not_offerable == COUNT_W'(NUM_DESC))
   else begin
     failures++;
-    $error("a_offered_when_free: no free descriptor offered with %0d allocated or just released of %0d",
+    $error("a_offered_when_free: none offered, %0d of %0d allocated or just released",
            not_offerable, NUM_DESC);
   end
 `endif

@@ -107,7 +107,9 @@ module etm_fv_dsc_inv (
   wire l_count = (owned_sum == u_dut.u_fv_chk.owned_total);
   wire l_fresh = (fresh <= ND);
   wire l_queue = (queued <= ND) && (queue_wr == queue_rd + queued[DI-1:0]);
-  wire l_prefetch = (pre_count <= PREFETCH_SLOTS) && (pre_wr == pre_rd + pre_count[1:0]);
+  // A read is issued only while the prefetch FIFO has room for it
+  wire l_prefetch = (pre_count + 3'(u_dut.free_read_q) <= PREFETCH_SLOTS) &&
+                    (pre_wr == pre_rd + pre_count[1:0]);
 
   // ==========================================================================
   // Assertions
@@ -156,7 +158,7 @@ module etm_fv_dsc_inv (
   a_inv_owned : assert property (@(posedge clk) disable iff (!rst_n) l_owned)
   else begin failures++; $error("a_inv_owned: an allocated descriptor at or above fresh"); end
   a_inv_entries : assert property (@(posedge clk) disable iff (!rst_n) l_entries)
-  else begin failures++; $error("a_inv_entries: a free place holds an owned, repeated or unissued descriptor"); end
+  else begin failures++; $error("a_inv_entries: a free place holds a bad descriptor"); end
 `endif
 
 endmodule

@@ -175,7 +175,8 @@ module etm_fv_qtb_chk #(
       enq_step |-> depth_written == chain_q[enq_index] + 1)
   else begin
     failures++;
-    $error("a_enq_depth: queue %0d: depth %0d after enqueue, chain holds %0d", enq_index, depth_written,
+    $error("a_enq_depth: queue %0d: depth %0d after enqueue, chain holds %0d",
+           enq_index, depth_written,
               chain_q[enq_index] + 1);
   end
 
@@ -184,7 +185,8 @@ module etm_fv_qtb_chk #(
       deq_step |-> chain_q[deq_index] != 0 && depth_written == chain_q[deq_index] - 1)
   else begin
     failures++;
-    $error("a_deq_depth: queue %0d: depth %0d after dequeue, chain held %0d", deq_index, depth_written,
+    $error("a_deq_depth: queue %0d: depth %0d after dequeue, chain held %0d",
+           deq_index, depth_written,
               chain_q[deq_index]);
   end
 `endif

@@ -149,6 +149,7 @@ module etm_fv_qtb_inv (
   endfunction
 
   wire             phase = u_dut.phase_q;
+  wire [RELEASE_DELAY-1:0] rel_valid = etm_fv_qtb.release_valid_q;
   wire             e_valid = u_dut.e_valid_q;
   wire [QI-1:0]    e_index = u_dut.e_index;
   wire [DESC_W-1:0] e_desc = u_dut.e_desc_q;
@@ -217,7 +218,7 @@ module etm_fv_qtb_inv (
   // Nothing moves while the RAMs clear
   wire l_clear = !(qtb_clear || dsc_clear) ||
       (queued == 0 && !e_valid && !x_valid && !f_valid && !g_valid && !ef_full && !df_full &&
-       !u_dut.qtb_sch_len_valid && !etm_fv_qtb.enq_q && !etm_fv_qtb.dec_q && etm_fv_qtb.release_valid_q == 0 &&
+       !u_dut.qtb_sch_len_valid && !etm_fv_qtb.enq_q && !etm_fv_qtb.dec_q && rel_valid == 0 &&
        u_dsc.free_count_q == 0 && !u_dsc.free_read_q && u_dsc.u_prefetch_fifo.count_q == 0 &&
        !u_dsc.u_free_ram.scrub_q && !u_dut.depth_fwd_valid_q);
 
@@ -305,6 +306,7 @@ module etm_fv_qtb_inv (
   // descriptors below the fresh counter that are not owned, and owned and
   // free descriptors add up to the fresh counter.
   reg [DESC_W-1:0]  place[0:FREE_PLACES-1];
+  reg [DESC_W-1:0]  rel_desc[0:RELEASE_DELAY-1];
   reg [FREE_PLACES-1:0] place_valid;
   reg [ND-1:0]      owned;
   reg [COUNT_W-1:0] owned_sum;
@@ -319,7 +321,8 @@ module etm_fv_qtb_inv (
   always @(*) begin
     owned = queued;
     for (d = 0; d < RELEASE_DELAY; d = d + 1) begin
-      if (etm_fv_qtb.release_valid_q[d]) owned[etm_fv_qtb.release_desc_q[d][DI-1:0]] = 1'b1;
+      rel_desc[d] = etm_fv_qtb.release_desc_q[d];
+      if (rel_valid[d]) owned[rel_desc[d][DI-1:0]] = 1'b1;
     end
     owned_sum = {COUNT_W{1'b0}};
     for (d = 0; d < ND; d = d + 1) begin
@@ -340,7 +343,7 @@ module etm_fv_qtb_inv (
 
     l_free = (fresh <= ND) && (free_queued <= ND) &&
              (u_dsc.free_wr_ptr_q == u_dsc.free_rd_ptr_q + free_queued[DI-1:0]) &&
-             (pre_count <= PREFETCH_SLOTS) &&
+             (pre_count + 3'(u_dsc.free_read_q) <= PREFETCH_SLOTS) &&
              (u_dsc.u_prefetch_fifo.wr_ptr_q == u_dsc.u_prefetch_fifo.rd_ptr_q + pre_count[1:0]) &&
              (owned_sum + free_queued + COUNT_W'(u_dsc.free_read_q) + COUNT_W'(pre_count) +
               COUNT_W'(u_dsc.dsc_free_valid) == fresh);
@@ -348,10 +351,10 @@ module etm_fv_qtb_inv (
       if (owned[d] && d >= fresh) l_free = 1'b0;
     end
     for (d = 0; d < RELEASE_DELAY; d = d + 1) begin
-      if (etm_fv_qtb.release_valid_q[d]) begin
-        if (!is_desc(etm_fv_qtb.release_desc_q[d]) || queued[etm_fv_qtb.release_desc_q[d][DI-1:0]]) l_free = 1'b0;
+      if (rel_valid[d]) begin
+        if (!is_desc(rel_desc[d]) || queued[rel_desc[d][DI-1:0]]) l_free = 1'b0;
         for (m = d + 1; m < RELEASE_DELAY; m = m + 1) begin
-          if (etm_fv_qtb.release_valid_q[m] && etm_fv_qtb.release_desc_q[m] == etm_fv_qtb.release_desc_q[d]) l_free = 1'b0;
+          if (rel_valid[m] && rel_desc[m] == rel_desc[d]) l_free = 1'b0;
         end
       end
     end

@@ -153,7 +153,8 @@ module etm_fv_whl_chk #(
       reads |-> pending == (listed_q[node] || evaluating_q[node]))
   else begin
     failures++;
-    $error("a_pending_matches: node %0d: pending bit %0d, listed %0d, evaluating %0d", node, pending,
+    $error("a_pending_matches: node %0d: pending bit %0d, listed %0d, evaluating %0d",
+           node, pending,
               listed_q[node], evaluating_q[node]);
   end
 
@@ -176,7 +177,8 @@ module etm_fv_whl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) op == OP_DRAIN |-> !lead[SLOT_W-1])
   else begin
     failures++;
-    $error("a_never_early: node %0d drained in slot %0d before its slot %0d", node, now_slot, due_q[node]);
+    $error("a_never_early: node %0d drained in slot %0d before its slot %0d",
+           node, now_slot, due_q[node]);
   end
 
   a_not_passed :
@@ -198,7 +200,8 @@ module etm_fv_whl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) op == OP_MOVE |-> slot == due_q[node])
   else begin
     failures++;
-    $error("a_move_keeps_time: node %0d moved with slot %0d instead of %0d", node, slot, due_q[node]);
+    $error("a_move_keeps_time: node %0d moved with slot %0d instead of %0d",
+           node, slot, due_q[node]);
   end
 `endif
 
