@@ -6,19 +6,23 @@
 environment (SIM, SIM_SEED_OPT, SIM_RANDINIT_OPT). A test passes only when
 the simulator exits 0 and the log holds a line 'TEST PASSED checks=N' with
 N above zero. Tests named in the known-failures list are run and reported,
-and do not fail the run."""
+and do not fail the run. Each test reports its wall-clock and CPU time, and
+the tests start longest first, by the CPU times of the estimate file."""
 
 import argparse
 import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 PASS_RE = re.compile(r"^TEST PASSED checks=(\d+)", re.M)
 FIGURE_RE = re.compile(r"^FIGURE (.*)$", re.M)
+TIMES = "dv/test_times.list"
 
 
 def read_list(path):
@@ -67,28 +71,76 @@ def command(test, outdir):
     return args
 
 
-def run(test, outdir, timeout):
-    log = os.path.join(outdir, test["name"] + ".log")
+def run_child(args, log, timeout, cwd=None):
+    """Runs the command with its output in the log. Returns the exit code, the
+    wall-clock seconds and the CPU seconds of the child and its descendants."""
     start = time.time()
+    with open(log, "w") as handle:
+        try:
+            proc = subprocess.Popen(args, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
+                                    start_new_session=True)
+        except OSError as exc:
+            handle.write(f"cannot start {args[0]}: {exc}\n")
+            return 127, 0.0, 0.0
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(proc.pid, 0)
+    finally:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
+        with open(log, "a") as handle:
+            handle.write(f"\nwall-clock time-out after {timeout} s\n")
+        return -1, time.time() - start, usage.ru_utime + usage.ru_stime
+    return proc.returncode, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def run(test, outdir, timeout):
+    """Returns the test, whether it passed, its wall-clock and CPU seconds,
+    its figures and its log."""
+    log = os.path.join(outdir, test["name"] + ".log")
     try:
         args = command(test, outdir)
     except ValueError as exc:
         with open(log, "w") as handle:
             handle.write(f"test line error: {exc}\n")
-        return test, False, 0.0, [], log
-    try:
-        proc = subprocess.run(args, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, timeout=timeout, text=True)
-        text, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        text = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-        text += f"\nwall-clock time-out after {timeout} s\n"
-        code = -1
-    with open(log, "w") as handle:
-        handle.write(text)
+        return test, False, 0.0, 0.0, [], log
+    code, seconds, cpu = run_child(args, log, timeout)
+    with open(log, errors="replace") as handle:
+        text = handle.read()
     match = PASS_RE.search(text)
     passed = code == 0 and match is not None and int(match.group(1)) > 0
-    return test, passed, time.time() - start, FIGURE_RE.findall(text), log
+    return test, passed, seconds, cpu, FIGURE_RE.findall(text), log
+
+
+def read_times(path):
+    """CPU seconds of each test from the estimate file."""
+    times = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split()
+                if len(words) >= 2:
+                    times[words[0]] = float(words[1])
+    return times
+
+
+def write_times(path, results):
+    with open(path, "w") as handle:
+        handle.write("# CPU seconds of each test in one run, written by run_tests.py --write-times\n")
+        handle.write("# and read to start the longest tests first\n")
+        for name, cpu in sorted(results.items(), key=lambda item: (-item[1], item[0])):
+            handle.write(f"{name:40s} {cpu:8.1f}\n")
 
 
 def main():
@@ -99,6 +151,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
+    parser.add_argument("--times", default=TIMES, help="CPU seconds of each test, for the order")
+    parser.add_argument("--write-times", default="", help="write the measured CPU seconds there")
     opts = parser.parse_args()
 
     os.makedirs(opts.out, exist_ok=True)
@@ -109,22 +163,41 @@ def main():
         sys.exit("no test selected")
     known = read_known(opts.known)
 
+    # Longest first, so that no long test starts last; a test without an
+    # estimate counts as long
+    times = read_times(opts.times)
+    default = max(times.values(), default=0.0)
+    order = sorted(range(len(tests)), key=lambda i: (-times.get(tests[i]["name"], default), i))
+
     passed = failed = known_failed = 0
-    figures = []
+    figures = {}
+    measured = {}
+    total_cpu = 0.0
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for test, ok, seconds, figs, log in pool.map(lambda t: run(t, opts.out, opts.timeout), tests):
+        futures = [pool.submit(run, tests[i], opts.out, opts.timeout) for i in order]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, seconds, cpu, figs, log = future.result()
             is_known = test["name"] in known
             state = "PASS" if ok else ("KNOWN-FAIL" if is_known else "FAIL")
-            print(f"{state:10s} {test['name']:40s} {seconds:7.1f} s  {log}", flush=True)
-            figures += [f"{test['name']}: {f}" for f in figs]
+            print(f"{state:10s} {test['name']:40s} {seconds:7.1f} s {cpu:7.1f} s cpu  {log}",
+                  flush=True)
+            figures[test["name"]] = figs
+            measured[test["name"]] = cpu
+            total_cpu += cpu
             if ok:
                 passed += 1
             elif is_known:
                 known_failed += 1
             else:
                 failed += 1
-    for line in figures:
-        print("FIGURE " + line)
+    for test in tests:
+        for line in figures[test["name"]]:
+            print(f"FIGURE {test['name']}: {line}")
+    if opts.write_times:
+        write_times(opts.write_times, measured)
+    print(f"time: {time.time() - start:.0f} s wall, {total_cpu / 60:.1f} CPU-minutes "
+          f"in {len(tests)} tests on {opts.jobs} jobs")
     if known_failed:
         print(f"known: {known_failed} failed, listed as known issues")
     print(f"{passed} passed, {failed} failed")
