@@ -8,14 +8,16 @@ old text, or whose copy does not build, is reported and counts as neither
 killed nor survived. A wall-clock time-out is no kill. A survivor fails the
 run unless it is waived with a reason, or listed as equivalent and its
 equivalence proof passes again on the copy. The proof is the sequential one
-of seq/ where the row has one, and the eqy proof otherwise."""
+of seq/ where the row has one, and the eqy proof otherwise. Rows start
+longest first, by the CPU times of the test estimate file, and each reports
+the wall-clock and CPU time of its tests."""
 
 import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
-import subprocess
 import sys
 import time
 
@@ -102,43 +104,34 @@ def run_row(row, root, timeout, every=False):
     # counts as a kill: a fault that no synthesis accepts is not hardware
     lint = os.environ["ELAB_LINT"].split() + ["--top", UNIT_TOPS.get(row["unit"], "etm_" + row["unit"]), "-f",
                                              "rtl/build/s256_q4_d4k.f", "-f", "rtl/etm.f"]
-    try:
-        proc = subprocess.run(lint, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=300)
-    except subprocess.TimeoutExpired:
-        return row, "no-build", []
-    if proc.returncode != 0:
-        return row, "no-build", []
-
     sim_words = len(os.environ["SIM"].split())
     elab = os.environ["SIM_ELAB"].split() + [w for w in run_tests.command(tests[0], None)[sim_words:]
                                             if w not in (os.environ["SIM_SEED_OPT"], tests[0]["seed"])]
-    try:
-        proc = subprocess.run(elab, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=300)
-    except subprocess.TimeoutExpired:
-        return row, "no-build", []
-    if proc.returncode != 0:
-        return row, "no-build", []
-
     results = []
+    for name, args in (("lint", lint), ("elab", elab)):
+        code, seconds, cpu = run_tests.run_child(args, os.path.join(work, name + ".log"), 300, work)
+        results.append((name, "built" if code == 0 else "failed", seconds, cpu))
+        if code != 0:
+            return row, "no-build", results
+
     for test in tests:
-        start = time.time()
         command = [sys.executable, "dv/run_tests.py", *lists, "--only", "^" + test["name"] + "$",
-                   "--out", "build/run", "--jobs", "1", "--timeout", str(timeout), "--known", "/dev/null"]
-        proc = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+                   "--out", "build/run", "--jobs", "1", "--timeout", str(timeout), "--known", "/dev/null",
+                   "--times", ""]
+        code, seconds, cpu = run_tests.run_child(command, os.path.join(work, test["name"] + ".out"),
+                                                 timeout + 60, work)
         log_path = os.path.join(work, "build", "run", test["name"] + ".log")
         log = open(log_path).read() if os.path.exists(log_path) else ""
-        if "wall-clock time-out" in log:
+        if "wall-clock time-out" in log or code == -1:
             state = "timeout"
-        elif proc.returncode != 0:
+        elif code != 0:
             state = "killed"
         else:
             state = "survived"
-        results.append((test["name"], state, time.time() - start))
+        results.append((test["name"], state, seconds, cpu))
         if state != "survived" and not every:
             break
-    states = [state for _, state, _ in results]
+    states = [state for _, state, _, _ in results]
     for state in ("killed", "timeout"):
         if state in states:
             return row, state, results
@@ -163,15 +156,12 @@ def prove_equivalent(row, root, timeout):
     os.makedirs(proof_dir, exist_ok=True)
     with open(os.path.join(proof_dir, "equiv.eqy"), "w") as handle:
         handle.write(text)
-    try:
-        proc = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=proof_dir, stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True, timeout=timeout)
-    except (subprocess.TimeoutExpired, FileNotFoundError):
+    log = os.path.join(proof_dir, "equiv.log")
+    code, seconds, cpu = run_tests.run_child(["eqy", "-f", "equiv.eqy"], log, timeout, proof_dir)
+    if code == -1:
         return False, "eqy proof did not end"
-    with open(os.path.join(proof_dir, "equiv.log"), "w") as handle:
-        handle.write(proc.stdout)
-    passed = proc.returncode == 0 and "DONE (PASS" in proc.stdout
-    return passed, f"eqy proof {'PASS' if passed else 'FAIL'} {time.time() - start:.1f} s"
+    passed = code == 0 and "DONE (PASS" in open(log, errors="replace").read()
+    return passed, f"eqy proof {'PASS' if passed else 'FAIL'} {seconds:.1f} s {cpu:.1f} s cpu"
 
 
 def main():
@@ -198,23 +188,44 @@ def main():
         return 1
     os.makedirs(opts.out, exist_ok=True)
 
+    # Rows with a proof first, then by the CPU estimate of the tests each
+    # will run: all of them for a survivor, else the first
+    times = run_tests.read_times(run_tests.TIMES)
+
+    def estimate(row):
+        names = row["test"].split(",")
+        proof = row["id"] in equivalent
+        if not (proof or row["id"] in waived):
+            names = names[:1]
+        return (not proof, -sum(times.get(name, 60.0) for name in names))
+
+    def work(row):
+        row, state, results = run_row(row, opts.out, opts.timeout, opts.every_test)
+        proof = ""
+        if state == "survived" and row["id"] in waived:
+            state = "waived"
+        elif state == "survived" and row["id"] in equivalent:
+            passed, proof = prove_equivalent(row, opts.out, opts.proof_timeout)
+            state = "equivalent" if passed else "survived"
+        return row, state, results, proof
+
     counts = {}
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for row, state, results in pool.map(lambda r: run_row(r, opts.out, opts.timeout, opts.every_test),
-                                            selected):
-            proof = ""
-            if state == "survived" and row["id"] in waived:
-                state = "waived"
-            elif state == "survived" and row["id"] in equivalent:
-                passed, proof = prove_equivalent(row, opts.out, opts.proof_timeout)
-                state = "equivalent" if passed else "survived"
+        futures = [pool.submit(work, row) for row in sorted(selected, key=estimate)]
+        for future in concurrent.futures.as_completed(futures):
+            row, state, results, proof = future.result()
             counts[state] = counts.get(state, 0) + 1
             print(f"{row['id']:5s} {row['unit']:4s} {state:10s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}", flush=True)
-            for name, test_state, seconds in results:
-                print(f"      {name:32s} {test_state:10s} {seconds:7.1f} s", flush=True)
+            for name, test_state, seconds, cpu in results:
+                print(f"      {name:32s} {test_state:10s} {seconds:7.1f} s {cpu:7.1f} s cpu", flush=True)
             if proof:
                 print(f"      {proof}", flush=True)
 
+    # Every child is waited for, so this holds the sequential proofs too
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"time: {time.time() - start:.0f} s wall, {(usage.ru_utime + usage.ru_stime) / 60:.1f} "
+          f"CPU-minutes in {len(selected)} rows on {opts.jobs} jobs")
     bad = counts.get("no-test", 0) + counts.get("survived", 0) + counts.get("timeout", 0) + counts.get("no-build", 0) + counts.get("line-gone", 0)
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items())))
     print(f"{counts.get('killed', 0) + counts.get('waived', 0) + counts.get('equivalent', 0)} passed, {bad} failed")
