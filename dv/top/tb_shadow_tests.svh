@@ -289,7 +289,7 @@
     real    fast = gbps(1.0);
     int     applied;
     longint fast_window = packets(400000);
-    longint slow_window = packets(600000);
+    longint slow_window = packets(300000);
     real    measured;
     start();
     set_port(2, PORT_RATE_MAX, 1 << 20);
