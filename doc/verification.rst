@@ -709,9 +709,23 @@ Priority latency margin             With the alternate port-level candidate the 
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
                                     rose from 24 to 309 cycles against its 328-cycle limit.
-Check time                          ``make check`` took 24 minutes on 8 cores, above the ten
-                                    minutes aimed at. The top-level tests and the scheduler's
-                                    mutant rows, with the eqy proof of M54, are most of it.
+Check time                          A clean run of ``make check`` took 45 minutes on 8 cores
+                                    and 234 CPU-minutes, which 2 cores cannot finish within
+                                    the 120 minutes of continuous integration. ``make test``
+                                    and ``make mutants`` now report the wall-clock and CPU
+                                    time of every test and the total CPU-minutes, and start
+                                    the longest tests and the rows with a proof first. Run by
+                                    the test runner of ``make test`` two at a time, on 8 cores
+                                    with a load average of 20 to 80, the 166 unit tests took
+                                    13.2 CPU-minutes in all. Twenty of the 91 top-level tests
+                                    took 18.1 CPU-minutes, and each of them but the model
+                                    self-test took 16 to 148 CPU-seconds (top_throughput the
+                                    longest), most of it the initialization after reset and
+                                    the drain at the end. top_shadow_rate_change now measures
+                                    its 10 Mb/s rate over 300,000 cycles and took 117
+                                    CPU-seconds instead of 162. The other 71 top-level tests,
+                                    the mutant rows as a whole and the check on 2 and 8 cores
+                                    were not timed after these changes.
 Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes clean, meets
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
