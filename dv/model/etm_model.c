@@ -77,6 +77,7 @@
 #define ECC_TBL_TOK_GCFG   12
 #define ECC_TBL_SCH_APPEND 13
 #define ECC_TBL_SCH_APPCPY 14
+#define ECC_TBL_CFG_SHADOW 15
 
 #define ETM_ID_VALUE     0x45544D10u
 
@@ -128,6 +129,7 @@ typedef struct {
   int      state;
   int      reason;        /* certain drop, or the drop of an uncertain one */
   int      may_admit;     /* uncertain: admission is one of the outcomes */
+  int      in_reserve;    /* USED was at or above the normal pool limit for certain */
   int      next;          /* next entry of the queue list */
   int      picked;
   int      released;
@@ -349,6 +351,8 @@ static struct {
   int drops[16];
   int closed_lost;        /* closings that found their level's list full */
   int drops_priority[16];
+  int admitted[2];        /* admissions of normal and priority descriptors */
+  int admitted_reserve;   /* priority admissions into the reserve */
 } m;
 
 /* ----------------------------------------------------------------------------
@@ -658,6 +662,8 @@ int etm_model_init(int subscribers, int queues_per_sub, int descriptors) {
   m.errors = 0;
   memset(m.drops, 0, sizeof(m.drops));
   memset(m.drops_priority, 0, sizeof(m.drops_priority));
+  memset(m.admitted, 0, sizeof(m.admitted));
+  m.admitted_reserve = 0;
   disc_init(subscribers, queues_per_sub);
   etm_model_reset();
   return 0;
@@ -744,6 +750,14 @@ int etm_model_drops(int reason) { return reason >= 0 && reason < 16 ? m.drops[re
 int etm_model_drops_priority(int reason) {
   return reason >= 0 && reason < 16 ? m.drops_priority[reason] : 0;
 }
+int etm_model_admitted(int what) {
+  switch (what) {
+    case ETM_ADM_NORMAL: return m.admitted[0];
+    case ETM_ADM_PRIORITY: return m.admitted[1];
+    case ETM_ADM_RESERVE: return m.admitted_reserve;
+    default: return 0;
+  }
+}
 
 /* ----------------------------------------------------------------------------
  * Admission
@@ -812,10 +826,21 @@ static void list_close(int level, int index, int64_t now) {
   n->close_time = now;
 }
 
+/* Pool limit of a queue's descriptors: POOL_SIZE for a priority queue,
+   POOL_SIZE - PRIO_RESERVE (saturating) for a normal one */
+static uint32_t pool_limit(int queue) {
+  if (is_priority(queue)) return m.pool_size;
+  return m.pool_size > m.prio_reserve ? m.pool_size - m.prio_reserve : 0;
+}
+
+/* The checks of the Interface Specification, section 4, in its order: the
+   pool check after the queue's static check and ahead of its dynamic
+   check, so that a descriptor at its pool limit is dropped with POOL
+   whatever DYN_SHIFT holds */
 static int admit_check(const desc_t *d, int qocc, int socc, int used, int worst) {
   int      queue = d->queue;
   int      sub;
-  uint32_t free_count, shift, limit;
+  uint32_t free_count, shift;
   if (queue >= m.queues) return ETM_DROP_INVALID_QUEUE;
   if (d->length == 0) return ETM_DROP_ZERO_LENGTH;
   if ((uint32_t)d->length > m.max_len) return ETM_DROP_OVERSIZE;
@@ -824,17 +849,24 @@ static int admit_check(const desc_t *d, int qocc, int socc, int used, int worst)
   if (path_closed(queue, d->t_enqueue, worst)) return ETM_DROP_CLOSED;
   if ((uint32_t)qocc >= (m.nodes[ETM_LEVEL_QUEUE][queue].entry[0] & 0x1FFFF))
     return ETM_DROP_QUEUE_STATIC;
+  if ((uint32_t)used >= pool_limit(queue)) return ETM_DROP_POOL;
   free_count = (uint32_t)used < m.pool_size ? m.pool_size - (uint32_t)used : 0;
   shift = (m.dyn_shift >> (4 * d->color)) & 0xF;
   if ((uint32_t)qocc >= (free_count >> shift)) return ETM_DROP_QUEUE_DYNAMIC;
   sub = sub_of(queue);
   if ((uint32_t)socc >= ((m.nodes[ETM_LEVEL_SUB][sub].entry[3] >> 8) & 0x1FFFF))
     return ETM_DROP_SUB_STATIC;
-  limit = is_priority(queue) ? m.pool_size
-                             : (m.pool_size > m.prio_reserve ? m.pool_size - m.prio_reserve : 0);
-  if ((uint32_t)used >= limit) return ETM_DROP_POOL;
   if (used >= m.descriptors) return ETM_DROP_NO_DESCRIPTOR;
   return ETM_DROP_NONE;
+}
+
+/* Admissions by class, and those that took the reserve: a priority
+   descriptor admitted while even the lowest USED that admission can have
+   seen was at or above the normal limit */
+static void count_admission(const desc_t *d) {
+  int prio = is_priority(d->queue);
+  m.admitted[prio]++;
+  if (prio && d->in_reserve) m.admitted_reserve++;
 }
 
 static void count_in(int queue, int delta) {
@@ -1032,6 +1064,7 @@ static void resolve(int index, int admitted) {
   if (admitted) {
     d->state = D_ADMITTED;
     count_in(d->queue, 1);
+    count_admission(d);
   } else {
     record_drop(d, d->reason);
   }
@@ -1081,10 +1114,13 @@ static void evaluate(int index, int64_t now) {
 
   hi = admit_check(d, qhi, shi, uhi, 1);
   lo = admit_check(d, qlo, slo, ulo, 0);
+  d->in_reserve = d->queue < m.queues && ulo >= 0 &&
+                  (uint32_t)ulo >= (m.pool_size > m.prio_reserve ? m.pool_size - m.prio_reserve : 0);
 
   if (hi == lo && hi == ETM_DROP_NONE) {
     d->state = D_ADMITTED;
     count_in(d->queue, 1);
+    count_admission(d);
     list_append(index);
   } else if (hi == lo) {
     record_drop(d, hi);
@@ -2286,12 +2322,19 @@ static int ecc_register(int addr) {
    captured address is known when the order of discovery does not matter. */
 void etm_model_ecc_plant(int table, int addr, int flips) {
   ecc_ledger_t *e = &m.ecc[table];
+  /* The shadow table (addresses with the level in bits 29:28): once the test
+     has waited a pass, the error captured so far stays, unless a corrected
+     one is replaced by an uncorrectable one */
+  int keep = table == ECC_TBL_CFG_SHADOW && e->settled && e->first_valid &&
+             (flips == 1 || e->first_uncorr);
   e->followed = 1;
   e->settled = 0;
   if (flips == 1) {
     e->corr++;
     e->singles++;
-    if (!e->first_uncorr) {
+    if (keep) {
+      /* captured before */
+    } else if (!e->first_uncorr) {
       e->first_valid = 1;
       e->first_addr = addr;
       e->first_known = e->singles == 1;
@@ -2300,10 +2343,12 @@ void etm_model_ecc_plant(int table, int addr, int flips) {
     e->uncorr++;
     e->doubles++;
     e->uncorr_repeats = table >= ECC_TBL_SCH_APPEND;
-    e->first_valid = 1;
-    e->first_uncorr = 1;
-    e->first_addr = addr;
-    e->first_known = e->doubles == 1;
+    if (!keep) {
+      e->first_valid = 1;
+      e->first_uncorr = 1;
+      e->first_addr = addr;
+      e->first_known = e->doubles == 1;
+    }
     if (table >= ECC_TBL_TOK_QSTATE && table <= ECC_TBL_TOK_GCFG &&
         ((table - ECC_TBL_TOK_QSTATE) & 1)) {
       node_t *n = &m.nodes[(table - ECC_TBL_TOK_QSTATE) >> 1][addr];
@@ -2375,7 +2420,8 @@ static void ecc_expect(int addr, uint32_t *expect, uint32_t *mask) {
   } else {
     *expect = ((uint32_t)e->first_valid << 31) | ((uint32_t)e->first_uncorr << 30) |
               (uint32_t)e->first_addr;
-    if (!e->first_known) *mask = 0xFFFF0000u;
+    if (!e->first_known)
+      *mask = (addr - REG_ECC_BASE) >> 3 == ECC_TBL_CFG_SHADOW ? 0xC0000000u : 0xFFFF0000u;
   }
 }
 

@@ -33,6 +33,9 @@ enum {
 
 enum { ETM_BAND_NONE = 0, ETM_BAND_PRIO, ETM_BAND_COMMITTED, ETM_BAND_EXCESS };
 
+/* Admission counts for etm_model_admitted */
+enum { ETM_ADM_NORMAL = 0, ETM_ADM_PRIORITY, ETM_ADM_RESERVE };
+
 /* Statistics selectors for etm_model_stat */
 enum {
   ETM_STAT_PACKETS = 0,
@@ -114,6 +117,7 @@ int     etm_model_last_debit(void);
 int     etm_model_errors(void);
 int     etm_model_drops(int reason);
 int     etm_model_drops_priority(int reason);
+int     etm_model_admitted(int what);
 int64_t etm_model_counter(int table, int index, int field);
 int     etm_model_counter_known(int table, int index);
 int     etm_model_rate_code(double bytes_per_cycle);

@@ -84,6 +84,7 @@ package etm_tb_pkg;
   import "DPI-C" function int etm_model_errors();
   import "DPI-C" function int etm_model_drops(int reason);
   import "DPI-C" function int etm_model_drops_priority(int reason);
+  import "DPI-C" function int etm_model_admitted(int what);
   import "DPI-C" function longint etm_model_counter(int table_index, int index, int field);
   import "DPI-C" function int etm_model_counter_known(int table_index, int index);
   import "DPI-C" function int etm_model_last_debit();
@@ -107,6 +108,11 @@ package etm_tb_pkg;
   localparam int STAT_COMMITTED_PICKS = 5;
   localparam int STAT_PEAK_EXCESS = 6;
   localparam int STAT_DEBIT_AT_FIRST = 7;
+
+  // Admissions counted by etm_model_admitted
+  localparam int ADM_NORMAL = 0;
+  localparam int ADM_PRIORITY = 1;
+  localparam int ADM_RESERVE = 2;
 
   localparam int DISC_EXACT = 0;
   localparam int DISC_WINDOW = 1;

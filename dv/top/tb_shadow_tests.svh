@@ -412,6 +412,6 @@
       "shadow_weights": test_shadow_weights();
       "shadow_rate_change": test_shadow_rate_change();
       "shadow_ecc_commit": test_shadow_ecc_commit();
-      default: $fatal(1, "unknown test %s", name);
+      default: run_closure_test(name);
     endcase
   endtask

@@ -2558,6 +2558,18 @@
         wait_cycles(400);
         port_pause <= 4'h0;
       end
+
+      // Dense: normal work piles up in the three committed groups of every
+      // port while all ports are paused for longer than a committed bucket
+      // takes from its lowest value (a jumbo debit) back to zero at 2 Gb/s,
+      // so that more than two groups of a port are in the committed band
+      if (disc_dense && (i == count / 4 || i == 3 * count / 4)) begin
+        port_pause <= 4'hF;
+        for (int s = 0; s < subs; s++)
+          if (s % disc_groups < 12) enqueue(qid(s, NORMAL_CLASS), $urandom_range(64, 256));
+        wait_cycles(16000);
+        port_pause <= 4'h0;
+      end
     end
 
     // Shaped queues hold jumbo frames, so draining takes longer than usual
@@ -2565,6 +2577,9 @@
     wait_cycles(200);
 
     foreach (names[i]) $display("discipline cover %s %0d", names[i], etm_model_discipline(DISC_COVER + i));
+    if (disc_dense)
+      $display("FIGURE discipline_committed_group %0d",
+               etm_model_discipline(DISC_COVER + COVER_COMMITTED_GROUP));
     foreach (checked[i])
       expect_true(etm_model_discipline(DISC_COVER + checked[i]) > 0,
                   $sformatf("discipline situation %s never reached", names[checked[i]]));

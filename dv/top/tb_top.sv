@@ -831,6 +831,7 @@ module tb_top;
 `include "tb_sts_tests.svh"
 `include "tb_shadow_tests.svh"
 `include "tb_backpressure_tests.svh"
+`include "tb_closure_tests.svh"
 
   // ==========================================================================
   // Test selection
