@@ -311,6 +311,21 @@ Cover point                                         Tests
 ==================================================  ==========================================
 Every drop reason, every limit at its boundary,     enq_adm_directed_q4, enq_adm_random_q4,
 each color, the priority reserve                    top_admission, top_free_exhaustion_prio
+The pool check behind the queue's static check and  top_adm_pool_normal, top_adm_pool_prio,
+ahead of the dynamic and subscriber checks, for     top_adm_no_descriptor (each drop's reason
+normal and priority descriptors: POOL for a queue   and queue read from EVENT and checked,
+also at its dynamic limit or a subscriber at its    the counts on FIGURE lines)
+maximum, priority POOL with FREE 0, QUEUE_DYNAMIC
+inside the reserve and below the pool limit,
+NO_DESCRIPTOR for both classes with POOL_SIZE
+above the store, the store taken again to its last
+descriptor after a drain
+Free-list exhaustion with priority arrivals under   top_adm_exhaustion_prio
+traffic: priority admitted into the reserve while
+normal arrivals drop with POOL, the store full and
+both classes dropped with POOL, normal arrivals
+admitted again as the store drains, the store
+taken again to its last descriptor
 Enqueue and dequeue of one queue at depths 0, 1,    enq_qd_collide_q4, enq_qd_collide_q1,
 2, 4, 5 at every slot offset                        top_dr01_enqueue_pick_race
 Free-list exhaustion and refill, chained refill     enq_qd_exhaust_q4, enq_qd_exhaust_q1
@@ -401,7 +416,10 @@ response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, to
 Port, group and class pointers with three or        top_discipline, top_discipline_s256_q4,
 more competitors, DRR skips of groups,              top_discipline_s256_q1,
 subscribers and queues, appends and rotations       top_discipline_s2k_q8 (counted in the
-behind other list members                           log, each count checked above zero)
+behind other list members                           log, each count checked above zero),
+                                                    top_discipline_dense_full_pool (three
+                                                    committed groups of every port filled
+                                                    during a pause of all ports)
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
                                                     top_randinit, top_dr19_reset_refilling_queue,
@@ -448,6 +466,14 @@ weights and of a rate from 10 Mb/s to 1 Gb/s and    top_shadow_full_traffic_comm
 back, with every bucket predicted across them, and  top_shadow_long_pause, top_shadow_weights,
 a 1,024-byte burst on an unlimited group            top_shadow_rate_change,
                                                     top_shadow_small_group_burst
+Shadow RAM errors read through SHD_ECC_COUNT and    top_shadow_ecc_registers
+SHD_ECC_ADDR: single flips at every level counted
+once and written back, the first captured with its
+level, a clear by any write, a refused write of
+SHD_ECC_ADDR, an uncorrectable word counted by
+every pass and by a read of its entry and not
+replaced by a later corrected one, INT_STATUS
+causes, repair by a shadow write and its commit
 Commit of an uncorrectable shadow word under        top_shadow_ecc_commit
 traffic: active entry kept, rate held at 1 Gb/s
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
@@ -559,6 +585,10 @@ Parking at every packet, rate error    top_dr03_list_edit_load               0.0
 Parking at every packet with           top_dr09_wheel_parking_load           1.65%       0.5%          Missed
 committed rates, rate error
 The same over 200,000 cycles           top_dr09_parking_long_window          0.21%       0.5%          Met
+Rate of a group limited to 60 Gb/s     top_small_burst_limited_group         0.006%      0.5%          Met
+with a 16,384-byte peak burst and
+64-byte packets
+The same at 80 Gb/s                    top_small_burst_limited_group         16.0%       0.5%          Missed
 Slot use with commits of peak rates,   top_shadow_full_traffic               1.000       0.999         Met
 bursts and weights, 256 subscribers
 Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
@@ -678,17 +708,6 @@ Second activation reach             The top-level tests reach a slot in which bo
                                     top_slot_enqueue_into_empty. A stimulus that keeps
                                     several activation queues filled together is not
                                     written yet.
-Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
-                                    POOL_SIZE) cannot occur as the Interface Specification,
-                                    section 4, orders the checks. FREE is then 0, so the
-                                    dynamic check drops the descriptor first with reason 7,
-                                    whatever DYN_SHIFT holds. The top_sts_drops tests print
-                                    the count as priority_pool and find it 0. For the same
-                                    cause NO_DESCRIPTOR (reason 10) occurs only while
-                                    POOL_SIZE is above the number of descriptors, and with
-                                    the reset values a full store drops with reason 7.
-                                    Either the clause is removed or the pool check is moved
-                                    ahead of the dynamic one.
 Scheduler timing                    The scheduler misses the clock in the estimate by 352 ps
                                     (section 5), on the path from the subscriber
                                     configuration read through the release filter and the
@@ -720,17 +739,17 @@ Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.99
                                     margin (0.9996). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an
                                     activation slot.
-Small burst on a limited group      A group with a limited peak rate is picked in consecutive
+top_small_burst_limited_group       A group with a limited peak rate is picked in consecutive
                                     slots only while its peak headroom exceeds its debits in
                                     flight by 16,765 bytes, so with a peak burst below about
                                     18,000 bytes it takes at most every other slot. With
                                     64-byte packets its rate then falls short of a setting
-                                    above about 67 Gb/s. No test measures this case.
-Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
-                                    block shows once it has 16 tables. Until then their counts
-                                    are checked on the internal status bus only
-                                    (cfg_shadow_ecc, cfg_shadow_capture,
-                                    top_shadow_ecc_commit).
+                                    above about 67 Gb/s. The test measures a group with a
+                                    16,384-byte peak burst and 16 backlogged subscribers
+                                    over 10,000 cycles: at 60 Gb/s it meets the rate
+                                    (0.006%), at 80 Gb/s it carries exactly every other slot,
+                                    21.0 bytes a cycle against 25.0 (16.0%). Every decision
+                                    matches the model.
 Store bench load                    The random, reset and chains tests of the store bench queue
                                     their decisions in order, so a chain started near a queue's
                                     head can slow every decision behind it. Nothing in them
