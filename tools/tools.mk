@@ -2,8 +2,9 @@
 # tools.mk : commands of the proprietary flow
 # ============================================================================
 
-# Simulation
-SIM               := poppy sim
+# Simulation. One thread a run: the test runner runs one test per core, and
+# runs of several threads each spin against one another on a full machine.
+SIM               := poppy sim --threads 1
 SIM_ELAB          := poppy elab
 SIM_SEED_OPT      := --seed
 SIM_RANDINIT_OPT  := --two-state=random:%SEED% --two-state-module %DUT%
