@@ -156,12 +156,17 @@ module etm_sch_cache (
   // most one does, so two free entries are enough.
   assign refill_hold = (fill_count >= 3'd2);
 
-  wire [OP_W-1:0] issue_data = len_valid ? {len_queue, len_desc, len_len} :
-                               take_fill ? fill_data : {fill_queue, fill_next, fill_len};
-  wire            issue      = len_valid || take_fill || fill_direct;
+  // The notice arrives late, so the answer side is chosen without it and the
+  // notice then takes its place: a notice only selects.
+  wire            fill_take  = !hold && !fill_empty;
+  wire            fill_issue = !hold && (!fill_empty || fill_valid);
+  wire [OP_W-1:0] fill_issue_data = fill_take ? fill_data : {fill_queue, fill_next, fill_len};
+  wire [OP_W-1:0] issue_data = len_valid ? {len_queue, len_desc, len_len} : fill_issue_data;
+  wire            issue      = len_valid || fill_issue;
 
   wire [SUB_IDX_W-1:0]   issue_sub   = issue_data[30+CLASS_IDX_W+:SUB_IDX_W];
-  wire [CLASS_W-1:0]     issue_class = class_of(issue_data[45:30]);
+  wire [CLASS_W-1:0]     len_class   = class_of(len_queue);
+  wire [CLASS_W-1:0]     fill_class  = class_of(fill_issue_data[45:30]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,6 +221,7 @@ module etm_sch_cache (
       wire                 wr_en   = init_active || bank_op;
       wire [SUB_IDX_W-1:0] wr_addr = init_active ? init_addr[SUB_IDX_W-1:0] : op_sub;
       wire [APPEND_W-1:0]  wr_data = init_active ? {APPEND_W{1'b0}} : op_append;
+      wire                 bank_rd = len_valid ? (len_class == c) : (fill_issue && fill_class == c);
 
       // The append RAM has no spare read at line rate, because notices and
       // answers can take both cycles of every slot for one class. Its
@@ -230,7 +236,7 @@ module etm_sch_cache (
       ) u_append (
           .clk         (clk),
           .rst_n       (rst_n),
-          .rd_en       (issue && issue_class == c),
+          .rd_en       (bank_rd),
           .rd_addr     (issue_sub),
           .rd_data     (append_rd[c]),
           .wr_en       (wr_en),
@@ -278,7 +284,7 @@ module etm_sch_cache (
           .WIDTH(PTR_W)
       ) u_rptr (
           .clk    (clk),
-          .rd_en  (issue && issue_class == c),
+          .rd_en  (bank_rd),
           .rd_addr(issue_sub),
           .rd_data(rptr_rd[c]),
           .wr_en  (init_active || (pick_wr_valid && pick_wr_class == c)),
@@ -311,8 +317,22 @@ module etm_sch_cache (
   endgenerate
 
   // Every owner read of a bad word is fatal, because the word holds the
-  // cache-tail pointer. The table address is the queue number.
-  assign cache_fatal = (|append_uncorr) || (|copy_uncorr);
+  // cache-tail pointer. The table address is the queue number. The flag
+  // leaves from a register, a cycle after the read data, so the decoder is
+  // not in front of the block's fatal flag. The operation or pick that reads
+  // the bad word is stopped at once by its own flag.
+  wire cache_bad = (|append_uncorr) || (|copy_uncorr);
+  reg  cache_bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_bad_q <= 1'b0;
+    end else begin
+      cache_bad_q <= cache_bad;
+    end
+  end
+
+  assign cache_fatal = cache_bad_q;
   assign scrub_hold  = |append_urgent;
 
   etm_ecc_table #(
@@ -391,8 +411,13 @@ module etm_sch_cache (
   reg  [PTR_W-1:0]   nxt_sent [0:CHAINS-1];
   reg  [CHAINS-1:0]  nxt_start;
   reg  [15:0]        nxt_desc [0:CHAINS-1];
-  reg  [3:0]         nxt_free;
   reg  [3:0]         free_now;
+  reg  [3:0]         free_mid;
+  reg  [3:0]         free_add;
+  reg  [3:0]         free_keep;
+  reg                full_next;
+  reg  [PTR_W-1:0]   pend_pre[0:CHAINS-1];
+  reg  [PTR_W*CHAINS-1:0] pend_pre_all;
 
   integer i;
 
@@ -498,12 +523,12 @@ module etm_sch_cache (
     end
   endgenerate
 
-  wire [PTR_W-1:0]   occ;
+  wire               op_first;
   wire [CHAIN_W-1:0] op_idx;
-  wire               do_append;
   wire [15:0]        new_tail;
   wire [PTR_W-1:0]   new_owed;
-  wire [PTR_W-1:0]   burst;
+  wire [PTR_W-1:0]   owed_add;
+  wire [PTR_W-1:0]   pend_add;
   wire               op_add;
   wire               op_new;
   wire               op_done;
@@ -513,6 +538,7 @@ module etm_sch_cache (
   // Outputs that the chain table checker reads
   /* verilator lint_off UNUSEDSIGNAL */
   wire               pick_hit;
+  wire [PTR_W-1:0]   burst;
   wire               op_hit;
   wire               op_free_ok;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -532,15 +558,17 @@ module etm_sch_cache (
       .mid_busy     (mid_busy),
       .mid_queue_all(mid_queue_all),
       .mid_owed_all (mid_owed_all),
+      .pend_pre_all (pend_pre_all),
       .pick_hit     (pick_hit),
-      .occ          (occ),
+      .op_first     (op_first),
       .op_hit       (op_hit),
       .op_idx       (op_idx),
       .op_free_ok   (op_free_ok),
-      .do_append    (do_append),
       .new_tail     (new_tail),
       .new_owed     (new_owed),
       .burst        (burst),
+      .owed_add     (owed_add),
+      .pend_add     (pend_add),
       .op_add       (op_add),
       .op_new       (op_new),
       .op_done      (op_done),
@@ -558,7 +586,7 @@ module etm_sch_cache (
       act_class0 <= 1'b0;
       act_fill   <= 1'b0;
     end else begin
-      act_valid  <= op_valid && !op_bad && do_append && (occ == PTR_ZERO);
+      act_valid  <= op_valid && !op_bad && op_first;
       act_sub    <= {{(14 - SUB_IDX_W) {1'b0}}, op_sub};
       act_class0 <= (op_class == 0);
       act_fill   <= (op_kind == OP_FILL);
@@ -593,12 +621,28 @@ module etm_sch_cache (
     end
   end
 
+  // Pending reads after the send and the pick, to which the operation adds
+  always @(*) begin
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      pend_pre[i] = (send_any && send_idx == i[CHAIN_W-1:0]) ? PTR_ZERO : ch_pend[i];
+    end
+    if (pk_add) begin
+      pend_pre[pk_chain] = pend_pre[pk_chain] + pk_burst;
+    end
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      pend_pre_all[PTR_W*i+:PTR_W] = pend_pre[i];
+    end
+  end
+
+  // The operation's add arrives late, behind the pick of its cycle, so its
+  // sums are formed for every read pointer of the pick in etm_sch_cache_op
+  // and the free count is formed for both outcomes of the add.
   always @(*) begin
     for (i = 0; i < CHAINS; i = i + 1) begin
       nxt_busy[i]  = mid_busy[i];
       nxt_queue[i] = mid_queue[i];
       nxt_owed[i]  = mid_owed[i];
-      nxt_pend[i]  = (send_any && send_idx == i[CHAIN_W-1:0]) ? PTR_ZERO : ch_pend[i];
+      nxt_pend[i]  = pend_pre[i];
       nxt_start[i] = (send_any && send_idx == i[CHAIN_W-1:0]) ? 1'b0 : ch_start[i];
       nxt_desc[i]  = ch_desc[i];
       nxt_sent[i]  = ch_sent[i];
@@ -607,12 +651,9 @@ module etm_sch_cache (
       end
     end
 
-    if (pk_add) begin
-      nxt_pend[pk_chain] = nxt_pend[pk_chain] + pk_burst;
-      if (pk_new) begin
-        nxt_start[pk_chain] = 1'b1;
-        nxt_desc[pk_chain]  = pk_word[HCACHE_AP_TAIL_LSB+:16];
-      end
+    if (pk_new) begin
+      nxt_start[pk_chain] = 1'b1;
+      nxt_desc[pk_chain]  = pk_word[HCACHE_AP_TAIL_LSB+:16];
     end
 
     if (op_filled) begin
@@ -621,8 +662,8 @@ module etm_sch_cache (
     if (op_add) begin
       nxt_busy[op_chain]  = 1'b1;
       nxt_queue[op_chain] = op_queue;
-      nxt_owed[op_chain]  = new_owed + burst;
-      nxt_pend[op_chain]  = nxt_pend[op_chain] + burst;
+      nxt_owed[op_chain]  = owed_add;
+      nxt_pend[op_chain]  = pend_add;
       if (op_new) begin
         nxt_start[op_chain] = 1'b1;
         nxt_desc[op_chain]  = new_tail;
@@ -637,7 +678,10 @@ module etm_sch_cache (
     // A cycle takes at most the pick's and the operation's new chains and
     // frees at most one, so the free count is formed from the registers and
     // the late events only adjust it.
-    nxt_free = free_now - {3'd0, pk_new} - {3'd0, op_new} + {3'd0, op_done};
+    free_mid  = free_now - {3'd0, pk_new};
+    free_add  = free_mid - {3'd0, !op_hit};
+    free_keep = free_mid + {3'd0, op_filled && (new_owed == PTR_ZERO)};
+    full_next = op_add ? (free_add < FREE_MIN) : (free_keep < FREE_MIN);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -662,7 +706,7 @@ module etm_sch_cache (
     end else begin
       ch_busy    <= nxt_busy;
       ch_start   <= nxt_start;
-      chain_full <= (nxt_free < FREE_MIN);
+      chain_full <= full_next;
       for (i = 0; i < CHAINS; i = i + 1) begin
         ch_queue[i] <= nxt_queue[i];
         ch_owed[i]  <= nxt_owed[i];

@@ -17,15 +17,17 @@ module etm_sch_cache_op (
     mid_busy,
     mid_queue_all,
     mid_owed_all,
+    pend_pre_all,
     pick_hit,
-    occ,
+    op_first,
     op_hit,
     op_idx,
     op_free_ok,
-    do_append,
     new_tail,
     new_owed,
     burst,
+    owed_add,
+    pend_add,
     op_add,
     op_new,
     op_done,
@@ -74,16 +76,20 @@ module etm_sch_cache_op (
   input  wire [16*CHAINS-1:0]        mid_queue_all;
   input  wire [PTR_W*CHAINS-1:0]     mid_owed_all;
 
+  // Pending reads of every chain after the pick and the send
+  input  wire [PTR_W*CHAINS-1:0]     pend_pre_all;
+
   // Outcome
   output wire                        pick_hit;
-  output wire [PTR_W-1:0]            occ;
+  output reg                         op_first;
   output reg                         op_hit;
   output reg  [CHAIN_W-1:0]          op_idx;
   output reg                         op_free_ok;
-  output reg                         do_append;
   output reg  [15:0]                 new_tail;
   output reg  [PTR_W-1:0]            new_owed;
   output reg  [PTR_W-1:0]            burst;
+  output reg  [PTR_W-1:0]            owed_add;
+  output reg  [PTR_W-1:0]            pend_add;
   output reg                         op_add;
   output reg                         op_new;
   output reg                         op_done;
@@ -104,43 +110,37 @@ module etm_sch_cache_op (
   endfunction
 
   // ==========================================================================
-  // Occupancy with and without the pick
+  // Candidates with and without the pick
   // ==========================================================================
-  // The pick's outcome arrives late, so the operation is worked out both
-  // with and without the pick's read pointer, and the pick selects.
+  // The pick's outcome arrives late, so the operation is worked out for its
+  // own read pointer and for every read pointer that the pick can write, and
+  // the pick only selects. Candidate r is the pick's read pointer r, and
+  // candidate CANDS-1 is the read pointer of the bank.
+  localparam integer CANDS  = (1 << PTR_W) + 1;
+  localparam integer BANK   = CANDS - 1;
+
   wire [PTR_W-1:0]  wptr     = cur[HCACHE_AP_WPTR_LSB+:PTR_W];
   wire [UNC_W-1:0]  uncached = cur[HCACHE_AP_UNC_LSB+:UNC_W];
   wire [15:0]       tail     = cur[HCACHE_AP_TAIL_LSB+:16];
-  wire [PTR_W-1:0]  occ_bank = wptr - rptr_bank;
-  wire [PTR_W-1:0]  occ_pick = wptr - pick_wr_rptr;
 
   assign pick_hit = phase && pick_wr_valid && (pick_wr_queue == op_queue);
-  assign occ      = pick_hit ? occ_pick : occ_bank;
 
   // ==========================================================================
-  // Chain, burst and append word
+  // Chain
   // ==========================================================================
   reg [15:0]        mid_queue[0:CHAINS-1];
   reg [PTR_W-1:0]   mid_owed [0:CHAINS-1];
+  reg [PTR_W-1:0]   pend_pre [0:CHAINS-1];
   reg [CHAIN_W-1:0] op_free;
-  reg [UNC_W-1:0]   new_unc;
   reg [PTR_W-1:0]   base_owed;
-
-  reg [PTR_W-1:0]   try_occ   [0:1];
-  reg               try_append[0:1];
-  reg [UNC_W-1:0]   try_unc   [0:1];
-  reg [PTR_W-1:0]   try_new_occ;
-  reg [PTR_W-1:0]   try_room;
-  reg [UNC_W-1:0]   try_unasked;
-  reg [PTR_W-1:0]   try_burst [0:1];
-  reg               try_add   [0:1];
+  reg [PTR_W-1:0]   pend_base;
   integer           i;
-  integer           v;
 
   always @(*) begin
     for (i = 0; i < CHAINS; i = i + 1) begin
       mid_queue[i] = mid_queue_all[16*i+:16];
       mid_owed[i]  = mid_owed_all[PTR_W*i+:PTR_W];
+      pend_pre[i]  = pend_pre_all[PTR_W*i+:PTR_W];
     end
   end
 
@@ -164,38 +164,69 @@ module etm_sch_cache_op (
     new_owed  = (op_kind == OP_NOTICE) ? base_owed : base_owed - PTR_ONE;
     op_filled = op_valid && (op_kind == OP_FILL) && op_hit;
     op_chain  = op_hit ? op_idx : op_free;
+    pend_base = pend_pre[op_chain];
+  end
 
-    // Request what is uncached and not yet asked for, as far as it fits
-    try_occ[0] = occ_bank;
-    try_occ[1] = occ_pick;
-    for (v = 0; v < 2; v = v + 1) begin
-      if (op_kind == OP_NOTICE) begin
-        try_append[v] = (uncached == {UNC_W{1'b0}}) && (try_occ[v] < DEPTH_P);
-        try_unc[v]    = try_append[v] ? uncached : uncached + 1'b1;
-      end else begin
-        try_append[v] = 1'b1;
-        try_unc[v]    = uncached - 1'b1;
+  // ==========================================================================
+  // Refill and append of each candidate
+  // ==========================================================================
+  // Request what is uncached and not yet asked for, as far as it fits
+  wire             can_add  = op_valid && !op_bad && (op_hit || op_free_ok);
+  wire [UNC_W-1:0] unc_keep = (op_kind == OP_NOTICE) ? uncached : uncached - 1'b1;
+  wire [UNC_W-1:0] unc_more = (op_kind == OP_NOTICE) ? uncached + 1'b1 : uncached - 1'b1;
+
+  // Uncached and not yet asked for, with and without an append
+  wire [UNC_W-1:0] ask_keep = (unc_keep > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
+                              (unc_keep - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
+  wire [UNC_W-1:0] ask_more = (unc_more > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
+                              (unc_more - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
+
+  // Per candidate: append, burst, add, owed after the add, pending after the
+  // add, and a first length of an empty cache
+  localparam integer C_W = 3 + 3 * PTR_W;
+
+  wire [C_W-1:0] cand[0:CANDS-1];
+  wire [C_W-1:0] cand_pick[0:BANK-1];
+
+  genvar r;
+  generate
+    for (r = 0; r < CANDS; r = r + 1) begin : g_cand
+      localparam integer RI = r;
+      wire [PTR_W-1:0] c_rptr    = (RI == BANK) ? rptr_bank : RI[PTR_W-1:0];
+      wire [PTR_W-1:0] c_occ     = wptr - c_rptr;
+      wire             c_append  = (op_kind == OP_NOTICE) ?
+                                   ((uncached == {UNC_W{1'b0}}) && (c_occ < DEPTH_P)) : 1'b1;
+      wire [UNC_W-1:0] c_unasked = c_append ? ask_keep : ask_more;
+      wire [PTR_W-1:0] c_new_occ = c_occ + {{(PTR_W - 1) {1'b0}}, c_append};
+      wire [PTR_W-1:0] c_room    = ({1'b0, c_new_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P}) ?
+                                   (DEPTH_P - c_new_occ - new_owed) : PTR_ZERO;
+      wire [PTR_W-1:0] c_burst   = smaller(c_room, c_unasked);
+      wire             c_add     = can_add && (c_burst != PTR_ZERO);
+
+      assign cand[r] = {c_append && (c_occ == PTR_ZERO), c_add, c_append, c_burst,
+                        new_owed + c_burst, pend_base + c_burst};
+      if (r < BANK) begin : g_pick
+        assign cand_pick[r] = cand[r];
       end
-      try_new_occ  = try_occ[v] + {{(PTR_W - 1) {1'b0}}, try_append[v]};
-      try_room     = ({1'b0, try_new_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P}) ?
-                     (DEPTH_P - try_new_occ - new_owed) : PTR_ZERO;
-      try_unasked  = (try_unc[v] > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
-                     (try_unc[v] - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
-      try_burst[v] = smaller(try_room, try_unasked);
-      try_add[v]   = op_valid && !op_bad && (try_burst[v] != PTR_ZERO) && (op_hit || op_free_ok);
     end
+  endgenerate
 
-    do_append = pick_hit ? try_append[1] : try_append[0];
-    new_unc   = pick_hit ? try_unc[1] : try_unc[0];
-    burst     = pick_hit ? try_burst[1] : try_burst[0];
-    op_add    = pick_hit ? try_add[1] : try_add[0];
+  wire [C_W-1:0] chosen = pick_hit ? cand_pick[pick_wr_rptr] : cand[BANK];
+
+  // ==========================================================================
+  // Outcome
+  // ==========================================================================
+  reg do_append;
+
+  always @(*) begin
+    {op_first, op_add, do_append, burst, owed_add, pend_add} = chosen;
     new_tail  = do_append ? op_desc : tail;
     op_new    = op_add && !op_hit;
     op_done   = op_filled && (new_owed == PTR_ZERO) && !op_add;
 
     op_append = {APPEND_W{1'b0}};
     op_append[HCACHE_AP_WPTR_LSB+:PTR_W] = wptr + {{(PTR_W - 1) {1'b0}}, do_append};
-    op_append[HCACHE_AP_UNC_LSB+:UNC_W]  = new_unc;
+    op_append[HCACHE_AP_UNC_LSB+:UNC_W]  = do_append ? unc_keep : unc_more;
     op_append[HCACHE_AP_TAIL_LSB+:16]    = new_tail;
     op_len_wr = op_valid && !op_bad && do_append;
     op_slot   = wptr[HCACHE_IDX_W-1:0];

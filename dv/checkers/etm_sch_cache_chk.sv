@@ -33,8 +33,8 @@ module etm_sch_cache_chk #(
     input wire [ 4*CHAINS-1:0] sent
 );
 
-  // An uncorrectable append word stops the block at once, and the chain
-  // table may hold anything after it until reset
+  // An uncorrectable append word or copy stops the block, and the chain
+  // table may hold anything from the cycle that reads it until reset
   bit halted = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -176,7 +176,7 @@ bind etm_sch etm_sch_cache_chk #(
 ) u_cache_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .halt(u_cache.cache_fatal),
+    .halt(u_cache.cache_bad),
     .phase(phase),
     .pick_add(u_cache.pk_add),
     .pick_chain(u_cache.pk_chain),
