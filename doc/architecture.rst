@@ -808,6 +808,16 @@ beside the pick by forwarding and is ordered ahead of the operation written
 with it. A room that an operation has claimed is counted in owed, so it is
 never claimed twice.
 
+The pick's read pointer and its queue arrive late in the cycle, behind the
+pick's class choice, which takes the decoded copy of the append word. The
+operation written beside the pick is therefore worked out for the read
+pointer of its bank and for each of the 16 values that the pick's read
+pointer can take, each with its burst, its add, and the owed and pending
+counts after the add. The pick's queue and read pointer only select one of
+them, and the count of free chains is formed for both outcomes of the add.
+A notice is likewise taken in the cycle it arrives by selecting it over the
+answer that would issue without it, which is chosen beforehand.
+
 The cache RAMs forward a write to a read of the same address in the same
 cycle. An operation read in the cycle in which the operation before it
 writes the same queue therefore gets the new append word, and an operation
@@ -824,6 +834,12 @@ every uncached descriptor has been requested, so a chain is started only for
 room that a pick makes, by the pick's decision or by the operation written
 beside the pick. Decisions stop while fewer than three chains are free,
 which keeps a chain ready for every pick in flight.
+
+An operation or a pick that reads an uncorrectable append word or copy is
+stopped by the read flag in the cycle of the read data, as section 14.4
+states. The scheduler's fatal flag is registered from these read flags, so
+no decoder is in front of it, and the block enters the fatal state one cycle
+later than for the other pointer errors: in the third cycle after the read.
 
 After reset the scheduler sweeps every subscriber and clears the append
 word, its copy and the read pointer of every class. The lengths need no

@@ -1482,7 +1482,8 @@ uncorrectable cache-tail word sends no refill request for the queue and
 leaves the word as it is.
 
 The block enters the fatal state in the second cycle after the read that
-finds the error, and stays in it until ``rst_n`` is asserted. Nothing is
+finds the error, or in the third for the cache-tail word read by the
+scheduler, and stays in it until ``rst_n`` is asserted. Nothing is
 written through the bad pointer, no descriptor reached through it is
 released, and a refill answer that holds it does not reach the scheduler. In
 the fatal state the ports behave as follows.
