@@ -18,3 +18,4 @@ export SIM SIM_ELAB SIM_SEED_OPT SIM_RANDINIT_OPT SIM_ASSERT_DEFINE ELAB_LINT
 tools-check:
 	@bash tools/check.sh
 include tools/synth.mk
+include tools/gate.mk
