@@ -56,3 +56,22 @@ formal:
 # Line and branch coverage of every test list, built with Verilator
 coverage:
 	python3 dv/coverage/run_coverage.py --jobs 4 --out build/fv/coverage
+
+# ============================================================================
+# Gate-level simulation
+# ============================================================================
+.PHONY: gate
+
+GATE_BUILD   := s256_q4_d4k
+GATE_NETLIST := build/syn/$(GATE_BUILD)/etm_top/etm_top.v
+GATE_CELLS    = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_SOURCES := $(wildcard rtl/*.v rtl/include/*.vh rtl/*.f rtl/build/$(GATE_BUILD).f) syn/etm.sdc \
+                tools/synth.tcl
+
+# The synthesized etm_top in one top-level test beside the RTL, and from X
+gate: $(GATE_NETLIST)
+	python3 dv/gate/run_gate.py --build $(GATE_BUILD) --netlist $(GATE_NETLIST) \
+	  --out build/gate $(GATE_CELLS)
+
+$(GATE_NETLIST): $(GATE_SOURCES)
+	$(MAKE) --no-print-directory synth-one SYNTH_ONE_TOP=etm_top SYNTH_ONE_BUILD=$(GATE_BUILD)
