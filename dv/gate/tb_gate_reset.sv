@@ -205,7 +205,7 @@ module tb_gate_reset;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Access in the first cycle after reset, then wait for table initialization
+    // Read one cycle after reset, then wait for table initialization
     reg_read(REG_STATUS, value);
     while (value[0] !== 1'b1) begin
       repeat (64) @(posedge clk);
