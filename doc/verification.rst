@@ -98,6 +98,8 @@ Target                 Check                                               State
 ``make formal``        SymbiYosys proofs at small sizes                    Run in CI
 ``make synth``         Synthesis of every unit at the slow corner          Release only
 ``make pnr``           Layout of units at reduced size                     Release only
+``make gate``          Synthesized etm_top at the s256_q4_d4k build in     Release only
+                       one top-level test and from an unknown state
 =====================  ==================================================  ==================
 
 The mutant table holds deliberate test bugs. Each row is applied to a copy
@@ -292,12 +294,73 @@ dv/sch_smoke    Scheduler main path                 Directed expectations
 dv/dsc          Head-length cache with the store's  Per-queue descriptor order: every picked
                 refill chains                       length is that of the queue's head
 dv/top          Whole block                         C reference model over DPI-C
+dv/gate         Synthesized etm_top                 The RTL on the same inputs with the C
+                                                    reference model, known-value check of
+                                                    the control outputs
 ==============  ==================================  =========================================
 
 Memory faults are planted by flipping bits of the stored code words in the
 RAM models, through hierarchical references from the testbench. The flop
 array of ``etm_ram`` is written directly, and the register-file model has a
 ``flip_bit`` task. Nothing in the product is added for it.
+
+The gate-level tests run the netlist of etm_top that synthesis writes for the
+s256_q4_d4k build, with the PDK's RVT cell models at zero delay and the
+project's own model of the register-file macro, in four states and with no
+random initialization. ``make gate`` synthesizes the netlist again when it is
+missing or older than the RTL, the constraints or the synthesis script. It
+runs the tests of its list two at a time and fails on any failure, a known one
+included.
+
+The top-level testbench reads about ninety internal signals of the RTL (the
+decision monitor, the event interfaces of the scheduler and the RAM arrays
+that the memory tests write), and synthesis removes the decision monitor
+because nothing in the block uses it. The netlist is therefore run beside the
+RTL on the same inputs, bound into etm_top, and every output is compared at
+each falling clock edge from the first reset on. The valid and ready signals
+and the interrupt must be equal and known in every cycle, and each payload
+(TDATA, TDEST and TUSER, the free-return handle, BRESP, RDATA and RRESP) while
+its valid is high. The testbench, the C reference model and the bound
+checkers run unchanged on the RTL, so the model checks port values that the
+netlist matches in every cycle, and no checker is left out.
+
+The reset test starts the netlist with every flop and RAM output unknown,
+runs the clock for four cycles with rst_n high, asserts it for eight cycles
+and releases it. From the falling edge after rst_n falls it checks in every
+cycle that the enqueue TREADY, the dequeue TVALID and TDEST, the free-return
+TVALID, AWREADY, WREADY, BVALID, BRESP, ARREADY, RVALID, RRESP and the
+interrupt are known. A STATUS read is started one cycle after rst_n rises,
+STATUS is polled until INIT_DONE, and INT_ENABLE is written and read back
+before 256 more cycles. gate_reset_fault runs the same test on a copy of the
+netlist in which the flop of the dequeue unit's output valid has no reset and
+holds its value, and passes only when the test fails on the dequeue TVALID.
+
+The results of the last ``make gate`` run are listed below. The netlist has
+1,471,017 cells, 289,839 of them flops, and 1,237 register-file macros.
+
+==================  ==================================================  ============
+Test                Result                                              State
+==================  ==================================================  ============
+gate_top_smoke      TEST PASSED checks=531, one decision and one        Pass
+                    release, 9,591 output comparisons, no mismatch
+gate_reset_from_x   8,546 cycles checked. Every control output known    Fails, known
+                    but the dequeue TDEST, unknown in 8,543 checks      issue
+                    (section 6)
+gate_reset_fault    The planted fault leaves the dequeue TVALID         Pass
+                    unknown in 8,543 checks and is reported
+==================  ==================================================  ============
+
+The three tests took 13 minutes of wall time and 10.3 minutes of CPU time in
+one run of ``make gate`` with the netlist already synthesized, on a machine
+shared with other jobs. The top-level test took 8.6 minutes of wall time and
+4.4 minutes of CPU time, the reset test 2.6 minutes of CPU time and the
+planted fault 3.2. Synthesis of the netlist by ``make synth-one
+SYNTH_ONE_TOP=etm_top SYNTH_ONE_BUILD=s256_q4_d4k SYNTH_THREADS=2`` took 9.1
+minutes of wall time and 8.7 minutes of CPU time. top_admission was also run
+once against the netlist in the same way, with the model checking 4,100
+decisions and 4,096 releases, and passed (83,255 checks, 36,792 output
+comparisons, no mismatch). It took 11 minutes of CPU time, so it is not in
+the gate-level list.
 
 4. Cover points
 ===============
@@ -792,6 +855,14 @@ Mutant M28                          Waived (section 2). It changes the reset val
                                     any read. Its sequential proof was not decided: the base
                                     case and the induction were still solving after 35
                                     minutes, too long for the check.
+gate_reset_from_x                   The dequeue TDEST is unknown from reset until the first
+                                    descriptor is presented, in the netlist and in the RTL,
+                                    run once through the same test. It is taken from the port
+                                    field of the dequeue unit's output record, which has no
+                                    reset.
+                                    Every other control output is known from the first cycle
+                                    of reset. A reset of that field, or TDEST held at 0 while
+                                    TVALID is low, would close it.
 File size                           etm_sch has 621 and etm_sch_pick 615 lines of logic, just
                                     above the house limit of about 600. What is left in
                                     etm_sch is mostly the wiring of the instances that the
