@@ -17,7 +17,7 @@ SLANG_LINT     := slang --top etm_top -Wextra --error-limit=50
 all: check
 
 # The test command of the README and of continuous integration
-check: lint elab test mutants formal
+check: lint elab test mutants formal coverage
 
 # Lint of every build point
 lint:
@@ -53,6 +53,8 @@ clean:
 formal:
 	python3 dv/formal/run_formal.py --out build/fv/formal
 
-# Line and branch coverage of every test list, built with Verilator
+# Line and branch coverage of the RTL and the cover points of the test plan,
+# from the subset of tests in dv/coverage/subset.list run under Verilator at
+# the default build; fails below 90% of lines or branches
 coverage:
-	python3 dv/coverage/run_coverage.py --jobs 4 --out build/fv/coverage
+	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --out build/fv/coverage
