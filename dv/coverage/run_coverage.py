@@ -307,8 +307,9 @@ def main():
 
     failures = []
     data_files = []
-    # Each build compiles with make -j, so the builds share the jobs
-    build_jobs = max(1, opts.jobs // len(builds))
+    # Each build compiles with make -j of all the jobs: the builds end at
+    # different times, and the top-level one is the longest
+    build_jobs = opts.jobs
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         built_ok = {}
         jobs = [pool.submit(build, key, t, d, opts.out, build_jobs) for key, (t, d) in builds.items()]
