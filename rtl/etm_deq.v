@@ -128,9 +128,10 @@ module etm_deq (
   // Presented descriptor
   reg                  out_valid_q;
   reg  [FET_W-1:0]     out_record_q;
+  reg  [PORT_W-1:0]    out_port_q;
 
   wire                 handshake = out_valid_q && m_axis_deq_tready;
-  wire [PORT_W-1:0]    out_port  = out_record_q[DEC_PORT_LSB+:PORT_W];
+  wire [PORT_W-1:0]    out_port  = out_port_q;
   wire [DEBIT_W-1:0]   out_debit = out_record_q[DEC_DEBIT_LSB+:DEBIT_W];
   wire [NUM_PORTS-1:0] budget_negative;
 
@@ -228,6 +229,15 @@ module etm_deq (
   always @(posedge clk) begin
     if (pick_valid) begin
       out_record_q <= pick_record;
+    end
+  end
+
+  // TDEST is held in its own reset flops, so it is known from reset on
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_port_q <= {PORT_W{1'b0}};
+    end else if (pick_valid) begin
+      out_port_q <= pick_record[DEC_PORT_LSB+:PORT_W];
     end
   end
 
