@@ -283,13 +283,16 @@
   // wake-up still timed at the old rate shows as lost bytes. The 10 Mb/s
   // window runs from the first release after the commit, because the tokens
   // held at the change (up to the burst) are a large part of its few packets.
+  // The 1 Gb/s window holds about 62,500 debit bytes, so one packet's 84 bytes
+  // are 0.13 % of it and a wake-up late by a 10 Mb/s interval loses 13 %. The
+  // 10 Mb/s window holds six releases 26,880 cycles apart, timed to the slot.
   task automatic test_shadow_rate_change();
     int     queue = qid(2, NORMAL_CLASS);
     real    slow = gbps(0.01);
     real    fast = gbps(1.0);
     int     applied;
-    longint fast_window = packets(400000);
-    longint slow_window = packets(300000);
+    longint fast_window = packets(200000);
+    longint slow_window = packets(150000);
     real    measured;
     start();
     set_port(2, PORT_RATE_MAX, 1 << 20);
@@ -342,7 +345,7 @@
     int           applied;
     int           value;
     int           count;
-    longint       fast_window = packets(400000);
+    longint       fast_window = packets(200000);
     real          measured;
     logic [127:0] entry;
     start();
