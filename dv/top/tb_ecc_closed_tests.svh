@@ -11,7 +11,11 @@
   localparam int DEPTH_READ_GAP = 65536;
   localparam int DEPTH_WRITE_BACK = 65537;
   localparam int DEPTH_EVENT_LAG = 4;
-  localparam int DEPTH_AHEAD = 1;
+
+  // The flip goes into the first idle word from the scrubber's next address
+  // on, so the read comes on the first enqueue gap and the write-back on the
+  // second. Planting one word further on only adds a 65,536-cycle wait.
+  localparam int DEPTH_AHEAD = 0;
 
   function automatic bit [127:0] depth_word(int queue);
     return 128'(dut.u_qtb.u_depth_ram.u_ram.g_flops.mem[queue]);
@@ -23,7 +27,7 @@
     return sub % 8 == 7 || queue != qid(sub, NORMAL_CLASS);
   endfunction
 
-  // A single flip in the next idle depth word ahead of the scrubber, while an
+  // A single flip in the next idle depth word the scrubber reads, while an
   // admitted enqueue and a decision fill nearly every slot with 40-byte
   // descriptors. Without spare reads the scrubber moves only on the enqueue
   // gaps it asks for, one read in 65,536 cycles.
