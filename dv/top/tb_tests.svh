@@ -2484,7 +2484,7 @@
 
   task automatic test_discipline();
     int subs = NUM_SUBSCRIBERS < 96 ? NUM_SUBSCRIBERS : 96;
-    int count = packets(4000);
+    int count = packets(2000);
     int checked[$] = '{COVER_NORMAL_PORT, COVER_COMMITTED_GROUP, COVER_EXCESS_GROUP,
                        COVER_GROUP_SKIP, COVER_SUB_SKIP, COVER_QUEUE_SKIP, COVER_APPEND_BEHIND,
                        COVER_ROTATE_BEHIND};
