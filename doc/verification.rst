@@ -808,7 +808,26 @@ Check time                          A clean run of ``make check`` took 45 minute
                                     its 10 Mb/s rate over 300,000 cycles and took 117
                                     CPU-seconds instead of 162. The other 71 top-level tests,
                                     the mutant rows as a whole and the check on 2 and 8 cores
-                                    were not timed after these changes.
+                                    were not timed after these changes. The discipline tests
+                                    now send 2,000 bursts instead of 4,000, and every cover
+                                    count that was above zero stays above zero at each seed.
+                                    top_ecc_depth_full_load plants its flip at the depth
+                                    scrubber's next address and waits two enqueue gaps
+                                    instead of three, and the 1 Gb/s and 10 Mb/s windows of
+                                    top_shadow_rate_change and top_shadow_ecc_commit are
+                                    halved. On a machine with a load average near 46, in
+                                    CPU-seconds: top_discipline 124,
+                                    top_discipline_dry_s2k_q8 118,
+                                    top_discipline_s256_q4 83,
+                                    top_discipline_s256_q1 68,
+                                    top_discipline_dense_full_pool 77,
+                                    top_ecc_depth_full_load 153, top_shadow_rate_change 85
+                                    and top_shadow_ecc_commit 66. top_discipline_s256_q4,
+                                    top_discipline_s256_q1 and top_ecc_depth_full_load had
+                                    run past the runner's 900-second limit before, in runs
+                                    that the simulator had started anew after an internal
+                                    fault. The whole ``make test`` was not
+                                    timed after these changes.
 Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes clean, meets
                                     setup and hold at both corners and is equivalent to its
                                     RTL. A unit with register-file macros (etm_tok) leaves
