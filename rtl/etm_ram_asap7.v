@@ -15,66 +15,135 @@ module etm_ram_asap7 #(
     input  wire [WIDTH-1:0]         wr_data
 );
 
-  localparam integer TILE_DEPTH = 128;
-  localparam integer TILE_WIDTH = 64;
-  localparam integer ADDR_W     = $clog2(DEPTH);
+  localparam integer TILE_DEPTH  = 128;
+  localparam integer TILE_WIDTH  = 64;
   localparam integer TILE_ADDR_W = 7;
-  localparam integer ROWS       = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam integer COLUMNS    = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam integer ROW_W      = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam integer PAD_WIDTH  = COLUMNS * TILE_WIDTH;
+  localparam integer ADDR_W      = $clog2(DEPTH);
 
-  wire [PAD_WIDTH-1:0] write_padded = {{(PAD_WIDTH - WIDTH){1'b0}}, wr_data};
-  wire [PAD_WIDTH-1:0] row_data[0:ROWS-1];
-  reg  [ROW_W-1:0]     read_row_q;
+  // Full-width columns, one word per tile row
+  localparam integer FULL_COLUMNS = WIDTH / TILE_WIDTH;
+  localparam integer FULL_WIDTH   = FULL_COLUMNS * TILE_WIDTH;
+  localparam integer FULL_ROWS    = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam integer FULL_ROW_W   = (FULL_ROWS > 1) ? $clog2(FULL_ROWS) : 1;
+  localparam integer FULL_EXT_W   = TILE_ADDR_W + FULL_ROW_W;
 
-  wire [ROW_W-1:0]       read_row;
-  wire [ROW_W-1:0]       write_row;
-  wire [TILE_ADDR_W-1:0] read_offset;
-  wire [TILE_ADDR_W-1:0] write_offset;
+  // The narrow rest is folded, several words to a tile row under the write mask
+  localparam integer REST_WIDTH = WIDTH - FULL_WIDTH;
+  localparam integer REST_FOLD  = (REST_WIDTH == 0) ? 1 :
+                                  (REST_WIDTH <= 1)  ? 64 :
+                                  (REST_WIDTH <= 2)  ? 32 :
+                                  (REST_WIDTH <= 4)  ? 16 :
+                                  (REST_WIDTH <= 8)  ? 8 :
+                                  (REST_WIDTH <= 16) ? 4 :
+                                  (REST_WIDTH <= 32) ? 2 : 1;
+  localparam integer LANE_W     = $clog2(REST_FOLD);
+  localparam integer LANE_SEL_W = (LANE_W > 0) ? LANE_W : 1;
+  localparam integer REST_ROWS  = (DEPTH + TILE_DEPTH * REST_FOLD - 1) / (TILE_DEPTH * REST_FOLD);
+  localparam integer REST_ROW_W = (REST_ROWS > 1) ? $clog2(REST_ROWS) : 1;
+  localparam integer REST_EXT_W = LANE_W + TILE_ADDR_W + REST_ROW_W;
+  localparam integer LANE_BITS  = REST_FOLD * ((REST_WIDTH > 0) ? REST_WIDTH : 1);
 
-  // Address split
+  localparam integer PAD_W = ADDR_W + FULL_EXT_W + REST_EXT_W;
+
+  // Addresses widened past every split
+  wire [PAD_W-1:0] read_padded = {{(FULL_EXT_W + REST_EXT_W) {1'b0}}, rd_addr};
+  wire [PAD_W-1:0] write_padded = {{(FULL_EXT_W + REST_EXT_W) {1'b0}}, wr_addr};
+
+  genvar row;
+  genvar column;
+
+  // Full-width columns
   generate
-    if (ROWS > 1) begin : g_split
-      assign read_row     = rd_addr[ADDR_W-1:TILE_ADDR_W];
-      assign write_row    = wr_addr[ADDR_W-1:TILE_ADDR_W];
-      assign read_offset  = rd_addr[TILE_ADDR_W-1:0];
-      assign write_offset = wr_addr[TILE_ADDR_W-1:0];
-    end else begin : g_single
-      assign read_row     = 1'b0;
-      assign write_row    = 1'b0;
-      assign read_offset  = {{(TILE_ADDR_W - ADDR_W){1'b0}}, rd_addr};
-      assign write_offset = {{(TILE_ADDR_W - ADDR_W){1'b0}}, wr_addr};
+    if (FULL_COLUMNS > 0) begin : g_full
+      wire [FULL_WIDTH-1:0]  row_data     [0:FULL_ROWS-1];
+      wire [FULL_ROW_W-1:0]  read_row = read_padded[TILE_ADDR_W+:FULL_ROW_W];
+      wire [FULL_ROW_W-1:0]  write_row = write_padded[TILE_ADDR_W+:FULL_ROW_W];
+      wire [TILE_ADDR_W-1:0] read_offset = read_padded[TILE_ADDR_W-1:0];
+      wire [TILE_ADDR_W-1:0] write_offset = write_padded[TILE_ADDR_W-1:0];
+      reg  [FULL_ROW_W-1:0]  read_row_q;
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      for (row = 0; row < FULL_ROWS; row = row + 1) begin : g_row
+        for (column = 0; column < FULL_COLUMNS; column = column + 1) begin : g_column
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (rd_en && (read_row == row)),
+              .raddr_in (read_offset),
+              .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (wr_en && (write_row == row)),
+              .waddr_in (write_offset),
+              .wdata_in (wr_data[column*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end
+      end
+
+      assign rd_data[FULL_WIDTH-1:0] = row_data[read_row_q];
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      read_row_q <= read_row;
-    end
-  end
-
-  // Macro grid
-  genvar row;
-  genvar column;
+  // Folded rest
   generate
-    for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+    if (REST_WIDTH > 0) begin : g_rest
+      wire [TILE_WIDTH-1:0]  row_data     [0:REST_ROWS-1];
+      wire [LANE_SEL_W-1:0]  read_lane;
+      wire [LANE_SEL_W-1:0]  write_lane;
+      wire [REST_ROW_W-1:0]  read_row = read_padded[LANE_W+TILE_ADDR_W+:REST_ROW_W];
+      wire [REST_ROW_W-1:0]  write_row = write_padded[LANE_W+TILE_ADDR_W+:REST_ROW_W];
+      wire [TILE_ADDR_W-1:0] read_offset = read_padded[LANE_W+:TILE_ADDR_W];
+      wire [TILE_ADDR_W-1:0] write_offset = write_padded[LANE_W+:TILE_ADDR_W];
+      wire [2*TILE_WIDTH-1:0] lanes_data;
+      wire [2*TILE_WIDTH-1:0] lanes_mask;
+      wire [TILE_WIDTH-1:0]  write_data;
+      wire [TILE_WIDTH-1:0]  write_mask;
+      wire [TILE_WIDTH-1:0]  read_word;
+      reg  [REST_ROW_W-1:0]  read_row_q;
+      reg  [LANE_SEL_W-1:0]  read_lane_q;
+
+      if (LANE_W > 0) begin : g_lane
+        assign read_lane  = read_padded[LANE_W-1:0];
+        assign write_lane = write_padded[LANE_W-1:0];
+      end else begin : g_no_lane
+        assign read_lane  = 1'b0;
+        assign write_lane = 1'b0;
+      end
+
+      // Write data copied into every lane, the mask opens one
+      assign lanes_data = {{(2 * TILE_WIDTH - LANE_BITS) {1'b0}}, {REST_FOLD{wr_data[WIDTH-1:FULL_WIDTH]}}};
+      assign lanes_mask = {{(2 * TILE_WIDTH - REST_WIDTH) {1'b0}}, {REST_WIDTH{1'b1}}} << (write_lane * REST_WIDTH);
+      assign write_data = lanes_data[TILE_WIDTH-1:0];
+      assign write_mask = lanes_mask[TILE_WIDTH-1:0];
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          read_row_q  <= read_row;
+          read_lane_q <= read_lane;
+        end
+      end
+
+      for (row = 0; row < REST_ROWS; row = row + 1) begin : g_row
         fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .ren_in   (rd_en && (read_row == row)),
             .raddr_in (read_offset),
-            .rdata_out(row_data[row][column*TILE_WIDTH+:TILE_WIDTH]),
+            .rdata_out(row_data[row]),
             .wclk     (clk),
             .wen_in   (wr_en && (write_row == row)),
             .waddr_in (write_offset),
-            .wdata_in (write_padded[column*TILE_WIDTH+:TILE_WIDTH]),
-            .wmask_in ({TILE_WIDTH{1'b1}})
+            .wdata_in (write_data),
+            .wmask_in (write_mask)
         );
       end
+
+      assign read_word = row_data[read_row_q];
+      assign rd_data[WIDTH-1:FULL_WIDTH] = read_word[read_lane_q*REST_WIDTH+:REST_WIDTH];
     end
   endgenerate
-
-  assign rd_data = row_data[read_row_q][WIDTH-1:0];
 
 endmodule

@@ -116,15 +116,15 @@ module tb_ecc_race;
 
   task automatic flip(input integer addr, input integer bit_index);
     if (addr < TILE_DEPTH)
-      u_ram_ecc.u_ram.g_macro.u_macro.g_row[0].g_column[0].u_macro.flip_bit(addr, bit_index);
+      u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[0].u_macro.flip_bit(addr, bit_index);
     else
-      u_ram_ecc.u_ram.g_macro.u_macro.g_row[1].g_column[0].u_macro.flip_bit(addr - TILE_DEPTH,
+      u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[1].u_macro.flip_bit(addr - TILE_DEPTH,
                                                                             bit_index);
   endtask
 
   function automatic bit [CODE_W-1:0] stored(input integer addr);
-    if (addr < TILE_DEPTH) return u_ram_ecc.u_ram.g_macro.u_macro.g_row[0].g_column[0].u_macro.mem[addr];
-    return u_ram_ecc.u_ram.g_macro.u_macro.g_row[1].g_column[0].u_macro.mem[addr-TILE_DEPTH];
+    if (addr < TILE_DEPTH) return u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[0].u_macro.mem[addr];
+    return u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[1].u_macro.mem[addr-TILE_DEPTH];
   endfunction
 `else
   task automatic flip(input integer addr, input integer bit_index);

@@ -4,7 +4,10 @@
 
 module tb_wrappers;
 
-`ifdef TB_LARGE_RAM
+`ifdef TB_RAM_DEPTH
+  localparam integer DEPTH = `TB_RAM_DEPTH;
+  localparam integer WIDTH = `TB_RAM_WIDTH;
+`elsif TB_LARGE_RAM
   localparam integer DEPTH = 512;
   localparam integer WIDTH = 70;
 `else
