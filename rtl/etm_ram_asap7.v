@@ -84,7 +84,11 @@ module etm_ram_asap7 #(
         end
       end
 
-      assign rd_data[FULL_WIDTH-1:0] = row_data[read_row_q];
+      if (FULL_ROWS > 1) begin : g_read_rows
+        assign rd_data[FULL_WIDTH-1:0] = row_data[read_row_q];
+      end else begin : g_read_single
+        assign rd_data[FULL_WIDTH-1:0] = row_data[0];
+      end
     end
   endgenerate
 
@@ -141,8 +145,17 @@ module etm_ram_asap7 #(
         );
       end
 
-      assign read_word = row_data[read_row_q];
-      assign rd_data[WIDTH-1:FULL_WIDTH] = read_word[read_lane_q*REST_WIDTH+:REST_WIDTH];
+      if (REST_ROWS > 1) begin : g_read_rows
+        assign read_word = row_data[read_row_q];
+      end else begin : g_read_single
+        assign read_word = row_data[0];
+      end
+
+      if (LANE_W > 0) begin : g_read_lane
+        assign rd_data[WIDTH-1:FULL_WIDTH] = read_word[read_lane_q*REST_WIDTH+:REST_WIDTH];
+      end else begin : g_read_word
+        assign rd_data[WIDTH-1:FULL_WIDTH] = read_word[REST_WIDTH-1:0];
+      end
     end
   endgenerate
 
