@@ -15,9 +15,12 @@ module etm_ram_asap7 #(
     input  wire [WIDTH-1:0]         wr_data
 );
 
-  localparam integer TILE_DEPTH  = 128;
+  // The 64-word register file is used because the pins of the 128-word one
+  // lie 24 nm from its wide M4 power rails, so that every wire on them breaks
+  // the 72 nm wide-metal spacing.
+  localparam integer TILE_DEPTH  = 64;
   localparam integer TILE_WIDTH  = 64;
-  localparam integer TILE_ADDR_W = 7;
+  localparam integer TILE_ADDR_W = 6;
   localparam integer ADDR_W      = $clog2(DEPTH);
 
   // Full-width columns, one word per tile row
@@ -70,7 +73,7 @@ module etm_ram_asap7 #(
 
       for (row = 0; row < FULL_ROWS; row = row + 1) begin : g_row
         for (column = 0; column < FULL_COLUMNS; column = column + 1) begin : g_column
-          fakeregfile_128x64 u_macro (
+          fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .ren_in   (rd_en && (read_row == row)),
               .raddr_in (read_offset),
@@ -132,7 +135,7 @@ module etm_ram_asap7 #(
       end
 
       for (row = 0; row < REST_ROWS; row = row + 1) begin : g_row
-        fakeregfile_128x64 u_macro (
+        fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .ren_in   (rd_en && (read_row == row)),
             .raddr_in (read_offset),

@@ -181,22 +181,27 @@ module tb_ecc;
   end
 
   // Fault injection and inspection through the RAM model. A macro build has
-  // two register-file tiles of 128 words, one code word to a row (too wide to
+  // four register-file tiles of 64 words, one code word to a row (too wide to
   // fold), reached through the model's task.
 `ifdef ETM_ASAP7_MACROS
-  localparam integer TILE_DEPTH = 128;
+  localparam integer TILE_DEPTH = 64;
 
   task automatic flip(input integer addr, input integer bit_index);
-    if (addr < TILE_DEPTH)
-      u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[0].u_macro.flip_bit(addr, bit_index);
-    else
-      u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[1].u_macro.flip_bit(addr - TILE_DEPTH,
-                                                                            bit_index);
+    case (addr / TILE_DEPTH)
+      0: u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[0].u_macro.flip_bit(addr % TILE_DEPTH, bit_index);
+      1: u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[1].u_macro.flip_bit(addr % TILE_DEPTH, bit_index);
+      2: u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[2].u_macro.flip_bit(addr % TILE_DEPTH, bit_index);
+      default: u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[3].u_macro.flip_bit(addr % TILE_DEPTH, bit_index);
+    endcase
   endtask
 
   function automatic bit [CODE_W-1:0] stored(input integer addr);
-    if (addr < TILE_DEPTH) return u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[0].u_macro.mem[addr];
-    return u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[1].u_macro.mem[addr-TILE_DEPTH];
+    case (addr / TILE_DEPTH)
+      0: return u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[0].u_macro.mem[addr%TILE_DEPTH];
+      1: return u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[1].u_macro.mem[addr%TILE_DEPTH];
+      2: return u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[2].u_macro.mem[addr%TILE_DEPTH];
+      default: return u_ram_ecc.u_ram.g_macro.u_macro.g_rest.g_row[3].u_macro.mem[addr%TILE_DEPTH];
+    endcase
   endfunction
 `else
   task automatic flip(input integer addr, input integer bit_index);

@@ -1,22 +1,22 @@
 // ============================================================================
-// fakeregfile_128x64.v : simulation model of the ASAP7 register file
+// fakeregfile_64x64.v : simulation model of the ASAP7 register file
 // ============================================================================
 // The kit ships timing views only. This model reads on the rising edge and
 // returns the old word when a read and a write meet on one address.
 
-module fakeregfile_128x64 (
+module fakeregfile_64x64 (
     input  wire        rclk,
     input  wire        ren_in,
-    input  wire [6:0]  raddr_in,
+    input  wire [5:0]  raddr_in,
     output reg  [63:0] rdata_out,
     input  wire        wclk,
     input  wire        wen_in,
-    input  wire [6:0]  waddr_in,
+    input  wire [5:0]  waddr_in,
     input  wire [63:0] wdata_in,
     input  wire [63:0] wmask_in
 );
 
-  reg [63:0] mem[0:127];
+  reg [63:0] mem[0:63];
 
   always @(posedge rclk) begin
     if (ren_in) begin
