@@ -19,14 +19,18 @@ export SDC_FILE         = $(abspath $(SYN_DIR)etm.sdc)
 # ----------------------------------------------------------------------------
 export CORNER           = WC
 export CORNERS          = WC BC
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The register-file macros come as abstracts with no GDS
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The 212 pins of a register file sit at a 0.144 um pitch on its M4 left
+# edge and can only be entered along M4, because a via on a pin comes too
+# close to the wide M4 obstruction beside it. A 2 um halo left no room for
+# that escape between facing pin edges, so the halo is 6 um left and right.
+export MACRO_PLACE_HALO = 6 2
 
 # ----------------------------------------------------------------------------
 # Floorplan and placement
@@ -35,3 +39,8 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)corner_slack.tcl)

@@ -24,12 +24,9 @@ set output_delay_min   20
 set port_driver        BUFx2_ASAP7_75t_R
 set port_load          2
 
-# rst_n gets no delay, since it reaches the flops unbuffered until layout
-set untimed_inputs [get_ports -quiet {clk rst_n port_pause*}]
-set data_inputs    [all_inputs]
-foreach port $untimed_inputs {
-  set data_inputs [delete_from_list $data_inputs $port]
-}
+# rst_n of a unit is released by the synchronizer of the top, so its release
+# is timed like data. port_pause gets delays too and is cut below.
+set data_inputs    [delete_from_list [all_inputs] [get_ports clk]]
 set data_outputs   [all_outputs]
 
 set_input_delay  -clock clk -max $input_delay_max  $data_inputs

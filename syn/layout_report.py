@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+# ============================================================================
+# layout_report.py : result line of one unit's layout
+# ============================================================================
+
+import argparse
+import json
+import os
+import sys
+
+CORNERS = ("WC", "BC")
+
+
+def read_metrics(path):
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def read_corner_slacks(path):
+    # Lines of "CORNER setup|hold SLACK", in ps as the libraries give them
+    slacks = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) != 3:
+                    sys.exit(f"{path}: unparsed line: {line.rstrip()}")
+                slacks[(words[1], words[0])] = float(words[2])
+    return slacks
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--reports", required=True)
+    parser.add_argument("--equiv-status", required=True)
+    parser.add_argument("--target", required=True)
+    opts = parser.parse_args()
+
+    faults = []
+    route = read_metrics(os.path.join(opts.logs, "5_2_route.json"))
+    final = read_metrics(os.path.join(opts.logs, "6_report.json"))
+    if route is None or final is None:
+        faults.append("layout did not finish")
+        route = route or {}
+        final = final or {}
+
+    # Routing
+    drc = route.get("detailedroute__route__drc_errors")
+    if drc is None:
+        faults.append("no router DRC count")
+    elif int(drc) != 0:
+        faults.append(f"{int(drc)} router DRC violations")
+    unrouted = final.get("finish__design__instance__count__unrouted_nets",
+                         route.get("detailedroute__route__net__unrouted"))
+    drc_report = os.path.join(opts.reports, "5_route_drc.rpt")
+    if os.path.exists(drc_report) and os.path.getsize(drc_report) > 0 and drc == 0:
+        faults.append("router DRC report not empty")
+
+    # Timing at both corners
+    slacks = read_corner_slacks(os.path.join(opts.reports, "6_corner_slack.txt"))
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            value = slacks.setdefault((check, corner), None)
+            if value is None:
+                faults.append(f"no {check} slack at {corner}")
+            elif value < 0:
+                faults.append(f"{check} slack {value:.1f} at {corner}")
+
+    # Equivalence of the routed netlist
+    if os.path.exists(opts.equiv_status):
+        with open(opts.equiv_status) as handle:
+            status = handle.read().strip()
+        equiv = "equal" if status == "0" else f"not proved (exit {status})"
+    else:
+        equiv = "not run"
+    if equiv != "equal":
+        faults.append(f"equivalence {equiv}")
+
+    cells = final.get("finish__design__instance__count__stdcell",
+                      final.get("finish__design__instance__count"))
+    macros = final.get("finish__design__instance__count__macros")
+
+    def show(value):
+        return "-" if value is None else f"{value:.1f}"
+
+    fields = [
+        opts.unit, opts.build,
+        f"cells={cells if cells is not None else '-'}",
+        f"macros={macros if macros is not None else '-'}",
+        f"drc={int(drc) if drc is not None else '-'}",
+        f"unrouted={unrouted if unrouted is not None else '-'}",
+    ]
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            fields.append(f"{check}_{corner}={show(slacks[(check, corner)])}")
+    fields.append(f"equivalence={equiv}")
+    fields.append("clean" if not faults else "FAILED: " + "; ".join(faults))
+    fields.append(f"({opts.target})")
+    print(" ".join(fields))
+    return 0 if not faults else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
