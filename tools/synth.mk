@@ -10,15 +10,19 @@ SYNTH_CMD      := gatesyn
 PNR_EXE         = $(shell command -v laypnr)
 EQUIV_CMD      := eqcheck
 
-SYNTH_BUILDS   ?= default s256_q4_d4k
+SYNTH_BUILDS   ?= default
 SYNTH_TOPS     ?= etm_adm etm_dsc etm_qtb etm_sch etm_deq etm_tok etm_whl etm_cfg etm_sts etm_top
 SYNTH_THREADS  ?= 4
-SYNTH_DIR      := build/syn
+SYNTH_DIR      := build/synth
 
+# Units laid out one at a time, each at the reduced build
+PNR_UNITS      ?= etm_adm etm_dsc etm_qtb etm_sch etm_deq etm_tok etm_whl etm_cfg etm_sts
 PNR_TOP        ?= etm_deq
 PNR_BUILD      ?= s256_q4_d4k
-PNR_DIR        := $(SYNTH_DIR)/pnr/$(PNR_BUILD)/$(PNR_TOP)
-PNR_MINUTES    ?= 20
+PNR_CORES      ?= 3
+PNR_ROOT       := build/pnr
+PNR_DIR        := $(PNR_ROOT)/$(PNR_TOP)
+PNR_MINUTES    ?= 60
 
 # ----------------------------------------------------------------------------
 # Libraries
@@ -30,7 +34,7 @@ SYNTH_LIBS = \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
+  $(ASAP7_LIB_DIR)/fakeregfile_64x64.lib
 
 # Same list as DONT_USE_CELLS of the platform
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -63,25 +67,27 @@ SYNTH_STAGES='$(4)' \
 $(SYNTH_CMD) tools/synth.tcl > $(3)/synth.log 2>&1
 endef
 
-.PHONY: synth synth-one synth-summary pnr pnr-flow pnr-equiv
+.PHONY: synth synth-one synth-summary pnr pnr-one pnr-flow pnr-equiv
 
 # ----------------------------------------------------------------------------
 # Synthesis of every unit and the top at each build
 # ----------------------------------------------------------------------------
-synth:
-	@for build in $(SYNTH_BUILDS); do \
-	  for top in $(SYNTH_TOPS); do \
-	    out=$(SYNTH_DIR)/$$build/$$top; \
-	    rm -f $$out/summary.txt; \
-	    echo "synth $$top $$build"; \
-	    $(MAKE) --no-print-directory synth-one SYNTH_ONE_TOP=$$top SYNTH_ONE_BUILD=$$build \
-	      || echo "synth $$top $$build failed, see $$out/synth.log"; \
-	  done; \
-	done
+# One make goal a run, so that a failed run stops the target with its error
+SYNTH_RUNS := $(foreach build,$(SYNTH_BUILDS),$(foreach top,$(SYNTH_TOPS),synth-run/$(build)/$(top)))
+
+synth: $(SYNTH_RUNS)
 	@$(MAKE) --no-print-directory synth-summary
 
-synth-one:
-	@$(call synth_run,$(SYNTH_ONE_TOP),$(SYNTH_ONE_BUILD),$(SYNTH_DIR)/$(SYNTH_ONE_BUILD)/$(SYNTH_ONE_TOP),)
+# synth-run/BUILD/TOP names no file, so each run is made on every call
+synth-run/%:
+	@echo "synth $(notdir $*) $(patsubst %/,%,$(dir $*))"
+	@rm -f $(SYNTH_DIR)/$*/summary.txt
+	@$(call synth_run,$(notdir $*),$(patsubst %/,%,$(dir $*)),$(SYNTH_DIR)/$*,) \
+	  || { echo "synth $* failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
+	@test -s $(SYNTH_DIR)/$*/summary.txt \
+	  || { echo "synth $* wrote no summary, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
+
+synth-one: synth-run/$(SYNTH_ONE_BUILD)/$(SYNTH_ONE_TOP)
 
 synth-summary:
 	@{ printf '%-12s %-10s %8s %8s %6s %12s %10s %10s\n' \
@@ -96,34 +102,50 @@ synth-summary:
 	      fi; \
 	    done; \
 	  done; } | tee $(SYNTH_DIR)/summary.txt
+	@! grep -q ' failed$$' $(SYNTH_DIR)/summary.txt
 
 # ----------------------------------------------------------------------------
-# Layout of one unit, then equivalence of the routed netlist
+# Layout of every unit, one at a time
 # ----------------------------------------------------------------------------
+# Every unit is laid out and reported, and the target fails if any one does
+pnr:
+	@mkdir -p $(PNR_ROOT); rm -f $(PNR_ROOT)/summary.txt; failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$unit || failed="$$failed $$unit"; \
+	  cat $(PNR_ROOT)/$$unit/result.txt >> $(PNR_ROOT)/summary.txt; \
+	done; \
+	echo; cat $(PNR_ROOT)/summary.txt; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+# Layout, equivalence of the routed netlist, then the report that judges both
+pnr-one:
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR); \
+	$(MAKE) --no-print-directory pnr-flow && \
+	  { $(MAKE) --no-print-directory pnr-equiv; echo $$? > $(PNR_DIR)/equiv.status; }; \
+	python3 syn/layout_report.py --unit $(PNR_TOP) --build $(PNR_BUILD) \
+	  --logs $(PNR_LOGS) --reports $(PNR_REPORTS) --equiv-status $(PNR_DIR)/equiv.status \
+	  --target 'make pnr-one PNR_TOP=$(PNR_TOP)' > $(PNR_DIR)/result.txt; \
+	status=$$?; cat $(PNR_DIR)/result.txt; exit $$status
+
 PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
 PNR_WORK    := $(abspath $(PNR_DIR)/flow)
 PNR_RESULTS := $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 PNR_LOGS    := $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
-PNR_METRICS := detailedroute__route__drc_errors|detailedroute__antenna__violating__nets|finish__timing__(setup|hold)__ws|finish__timing__drv__(setup|hold)_violation_count|finish__design__instance__(area|utilization)
-
-pnr:
-	@$(MAKE) --no-print-directory pnr-flow
-	@$(MAKE) --no-print-directory pnr-equiv
+PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base
 
 pnr-flow:
 	@echo "synth $(PNR_TOP) $(PNR_BUILD) for layout"
 	@$(call synth_run,$(PNR_TOP),$(PNR_BUILD),$(PNR_DIR)/synth,1)
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
-	timeout $(PNR_MINUTES)m $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	@echo "layout $(PNR_TOP) $(PNR_BUILD) on $(PNR_CORES) cores"
+	@timeout $(PNR_MINUTES)m $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(PNR_TOP) \
 	  WORK_HOME=$(PNR_WORK) \
 	  OPENROAD_EXE=$(PNR_EXE) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
-	  NUM_CORES=$(SYNTH_THREADS) \
+	  NUM_CORES=$(PNR_CORES) \
 	  > $(PNR_DIR)/flow.log 2>&1
-	@grep -hoE '"($(PNR_METRICS))": [^,}]*' $(PNR_LOGS)/5_2_route.json $(PNR_LOGS)/6_report.json \
-	  | tee $(PNR_DIR)/layout.txt
 
 # The checker wants its inputs one folder below where it runs
 PNR_EQUIV := $(PNR_DIR)/equiv
@@ -132,7 +154,7 @@ pnr-equiv:
 	@rm -rf $(PNR_EQUIV) && mkdir -p $(PNR_EQUIV)/in
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV)/in/routed.v
 	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQUIV)/in/stages
-	$(SYNTH_CMD) ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	@$(SYNTH_CMD) ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
 	  --findings $(PNR_EQUIV)/in/ref.findings -o $(PNR_EQUIV)/in/ref.v \
 	  $(addprefix -f ,$(call SYNTH_LISTS,$(PNR_BUILD))) $(SYNTH_EXTRA) \
 	  > $(PNR_EQUIV)/ref.log 2>&1
@@ -150,6 +172,6 @@ pnr-equiv:
 	   echo "report_json: 'equiv.json'"; \
 	   echo "log_file: 'equiv.log'"; \
 	   echo "budget_wall_s: 900"; \
-	   echo "threads: $(SYNTH_THREADS)"; } > $(PNR_EQUIV)/job.yaml
-	cd $(PNR_EQUIV) && $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; \
+	   echo "threads: $(PNR_CORES)"; } > $(PNR_EQUIV)/job.yaml
+	@cd $(PNR_EQUIV) && $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; \
 	  status=$$?; tail -n 5 equiv.out; exit $$status
