@@ -43,4 +43,4 @@ export PLACE_DENSITY    ?= 0.60
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
-export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)corner_slack.tcl)
+export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)final_checks.tcl)

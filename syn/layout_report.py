@@ -18,17 +18,21 @@ def read_metrics(path):
         return json.load(handle)
 
 
-def read_corner_slacks(path):
-    # Lines of "CORNER setup|hold SLACK", in ps as the libraries give them
+def read_final_checks(path):
+    # "CORNER setup|hold SLACK" in ps as the libraries give them, "all unrouted N"
     slacks = {}
+    unrouted = None
     if os.path.exists(path):
         with open(path) as handle:
             for line in handle:
                 words = line.split()
-                if len(words) != 3:
+                if len(words) == 3 and words[1] in ("setup", "hold"):
+                    slacks[(words[1], words[0])] = float(words[2])
+                elif len(words) == 3 and words[:2] == ["all", "unrouted"]:
+                    unrouted = int(words[2])
+                else:
                     sys.exit(f"{path}: unparsed line: {line.rstrip()}")
-                slacks[(words[1], words[0])] = float(words[2])
-    return slacks
+    return slacks, unrouted
 
 
 def main():
@@ -55,14 +59,16 @@ def main():
         faults.append("no router DRC count")
     elif int(drc) != 0:
         faults.append(f"{int(drc)} router DRC violations")
-    unrouted = final.get("finish__design__instance__count__unrouted_nets",
-                         route.get("detailedroute__route__net__unrouted"))
     drc_report = os.path.join(opts.reports, "5_route_drc.rpt")
     if os.path.exists(drc_report) and os.path.getsize(drc_report) > 0 and drc == 0:
         faults.append("router DRC report not empty")
 
-    # Timing at both corners
-    slacks = read_corner_slacks(os.path.join(opts.reports, "6_corner_slack.txt"))
+    # Unrouted nets and timing at both corners
+    slacks, unrouted = read_final_checks(os.path.join(opts.reports, "6_final_checks.txt"))
+    if unrouted is None:
+        faults.append("no count of unrouted nets")
+    elif unrouted != 0:
+        faults.append(f"{unrouted} unrouted nets")
     for check in ("setup", "hold"):
         for corner in CORNERS:
             value = slacks.setdefault((check, corner), None)
