@@ -96,8 +96,10 @@ Target                 Check                                               State
                        pass, each against the test named in its row        enabled units
 ``make coverage``      Line and branch coverage with Verilator             Not in CI yet
 ``make formal``        SymbiYosys proofs at small sizes                    Run in CI
-``make synth``         Synthesis of every unit at the slow corner          Release only
-``make pnr``           Layout of units at reduced size                     Release only
+``make synth``         Synthesis of every unit and etm_top at the default  Release only
+                       build at the slow corner; a failed run fails it
+``make pnr``           Layout of every unit at s256_q4_d4k, clean route,   Release only
+                       timing at both corners, equivalence (section 5.2)
 =====================  ==================================================  ==================
 
 The mutant table holds deliberate test bugs. Each row is applied to a copy
@@ -413,6 +415,10 @@ no free descriptor at line rate                     top_dr20_refill_answers_back
                                                     top_dr21_notice_in_pick_cycle,
                                                     top_slot_enqueue_into_empty,
                                                     top_slot_pool_exhausted
+RAM wrapper on register-file macros: full 64-bit    wrappers_macro, wrappers_macro_bit,
+columns, a rest folded 2, 8 and 64 words to a row   wrappers_macro_fold2, wrappers_macro_wide
+through the write mask, several tile rows, read
+and write of one address in a cycle
 Wrapper with its clear sweep and counters: every    ecc_seed1, ecc_wide,
 single-bit position corrected and written back,     ecc_macro
 double flips detected, scrub pass on an idle RAM,
@@ -582,46 +588,37 @@ counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
 
 Synthesis at the slow corner gives the worst paths below against the 2.5 ns
-clock and the 100 ps setup uncertainty of the constraints. Each unit and
-etm_top were synthesized alone at the default build by ``make synth-one
-SYNTH_ONE_TOP=<unit> SYNTH_ONE_BUILD=default``, the step that ``make synth``
-runs for every top. The estimate is the synthesis figure with its layout
-estimate, on which timing is judged. The ideal figure is static timing with
-ideal clocks and wire loads by fan-out, before any repair, and is given for
-comparison. Slacks are in ps. The scheduler, the token engine and the wheel
-were measured on the design as it stands, with the memory protection of the
-token engine and the append words and the wheel's slot removal. etm_dsc,
-etm_qtb and etm_cfg were measured again after the two protected RAM
-wrappers were merged. The same runs just before the merge gave 12 and -96
-for etm_dsc (free-list read to the fatal output), and 65 and 11 for etm_qtb
-and 6 and -121 for etm_cfg on the paths listed. etm_adm, etm_deq and etm_sts were measured before those
-changes, and none of their logic changed since. etm_top was not synthesized
-again, so its row gives the design before. The scheduler row gives the design with
-two activations served per slot (1,888,500 cells, 281,971 of them
-registers). With one activation per slot and the port level re-pipelined it
-was -93 (ideal -442, 934,961 cells), on the path from the pick's copy of the
-append word through its SECDED decode and the pick's class choice to the
-refill chain state of the head-length cache. Before the re-pipelining the
-worst path ran from the length RAM read through the pick's debit to the late
-margin sign of the port level, at -245 ps (ideal -694 ps). etm_adm and
-etm_cfg were measured with the closed-node lists. etm_top was synthesized on the design
-with two activations per slot (2,367,143 cells, 321,133 of them registers),
-once the machine was free, because a run beside the tests was stopped by
-the memory limit.
+clock and the 100 ps setup uncertainty of the constraints. The estimate is
+the synthesis figure with its layout estimate, on which timing is judged.
+The ideal figure is static timing with ideal clocks and wire loads by
+fan-out, before any repair, and is given for comparison. Slacks are in ps.
+Every unit but the scheduler was synthesized at the default build by ``make
+synth SYNTH_TOPS=...`` with the RAMs folded onto 64-word register files
+(section 5.1), on the design as it stands. The constraints then also gave
+rst_n and port_pause their minimum and maximum delays. The folded RAMs read
+through a multiplexer of up to 1,024 tile rows, which now lies on the worst
+path of etm_adm, etm_whl and etm_sts. The scheduler and etm_top rows give the
+design before the RAM change, synthesized alone by ``make synth-one``, and are
+taken again after the scheduler's redesign. The scheduler row gives the
+design with two activations served per slot (1,888,500 cells, 281,971 of
+them registers). etm_top was synthesized on the same design (2,367,143
+cells, 321,133 of them registers) once the machine was free, because a run
+beside the tests was stopped by the memory limit.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
 ==========  ================================================  ========  ======
-etm_adm     Queue occupancy RAM read to its write data        26        97
-etm_dsc     Data RAM read to the fetch data-error output      12        -40
-etm_qtb     Depth RAM read to the head RAM write data         7         -14
+etm_adm     Queue occupancy RAM read row, through the tile    2         -40
+            multiplexer, to its write data
+etm_dsc     Refill link RAM read to the fatal output          12        112
+etm_qtb     Depth RAM read to the fetch link valid output     24        -270
 etm_deq     Port rate input to the port budget                52        -362
-etm_tok     Bucket state RAM read to the elapsed time of the  25        -250
-            queue lane's peak refill
-etm_whl     Lane initialization to the tail RAM read enable   3         -284
-etm_cfg     Queue shadow RAM read address to its write-back   16        -57
-            data
-etm_sts     Counter RAM read to the byte sum of a bank        8         111
+etm_tok     Peak multiplier operand to its product in the     89        -863
+            group lane's wait
+etm_whl     Lane operation to the tail RAM read enable        5         -1,430
+etm_cfg     Queue shadow RAM read to the table read data      12        -978
+etm_sts     Queue drop counter RAM read row, through the      6         78
+            tile multiplexer, to the byte sum of a bank
 etm_sch     Subscriber configuration RAM read, through the    -352      -592
             release filter and the activation service, to
             the count of the express activation queue
@@ -646,6 +643,82 @@ any two ports, and a pair of releases of one node released together from
 staging was 2 cycles apart. Both tests fail on a gap of one cycle, because
 the token engine and the statistics unit take at most one release per slot
 (Electra-TM Architecture, sections 6 and 11).
+
+5.1 RAM macros
+--------------
+
+In a layout build every RAM over 4,096 bits is built from ASAP7's 64-word by
+64-bit register file, which has one read port, one write port and a write
+mask of one bit per data bit. The 128-word register file is not used,
+because its signal pins lie 24 nm from the 96 nm wide M4 power rails of its
+abstract, so that every wire that reaches one of them breaks the 72 nm
+wide-metal spacing. With it the router still left over 3,000 such
+violations at the pins of etm_tok when it was stopped. Each full
+64-bit slice of a word takes one column of tiles. A rest narrower than 64
+bits is folded, 2 to 64 words to a tile row by powers of two, and written
+through the write mask with the data copied into every lane, so no read is
+added to a write. A 10-bit RAM of 8,192 words thus takes 32 tiles instead
+of 128. The wrapper benches wrappers_macro, wrappers_macro_bit (16,384 x 1),
+wrappers_macro_fold2 (2,048 x 20) and wrappers_macro_wide (1,024 x 96), and
+the protected RAM benches ecc_macro and ecc_race_macro, run the wrapper on
+the register-file model.
+
+The macro count and area of each unit at the default build are listed below,
+from ``make synth`` with every RAM folded. The area is that of the abstract
+(8.36 um by 28.0 um a tile). The count before folding is counted from the
+RAM shapes for the unfolded 128-word tiles of the wrapper before, for
+comparison. The scheduler is counted after its redesign.
+
+==========  ======  ===============  =====================
+Unit        Macros  Macro area, mm2  Before folding (128w)
+==========  ======  ===============  =====================
+etm_adm     1,280   0.300            1,280
+etm_dsc     3,072   0.719            2,048
+etm_qtb     1,536   0.360            1,536
+etm_deq     0       0                0
+etm_tok     4,508   1.055            2,576
+etm_whl     332     0.078            264
+etm_cfg     1,449   0.339            1,288
+etm_sts     5,120   1.198            2,560
+==========  ======  ===============  =====================
+
+5.2 Layout
+----------
+
+``make pnr`` lays out every unit alone at the s256_q4_d4k build, because the
+units at the default build are past 40,000 cells. It runs one unit at a
+time on three cores: synthesis, then the stock OpenROAD flow with the layout
+settings and constraints of syn/, then the equivalence of the routed
+netlist to the RTL. A unit passes when every signal net has wire, the router
+leaves no DRC violation, the setup and hold slack is not negative at the
+slow (WC) and fast (BC) corner at 2.5 ns, with minimum and maximum delays on
+every port but the clock, and the routed netlist is proved equal. A unit
+that does not finish or misses any of these is reported as failed, and the
+target fails. ``make pnr-one PNR_TOP=<unit>`` lays out one unit. The register
+files get a 6 um halo left and right, because their pins can only be
+reached along M4 from their edge, and a 2 um halo left too little room
+between facing pin edges.
+
+The results of ``make pnr`` at s256_q4_d4k are listed below, each unit
+laid out by ``make pnr-one PNR_TOP=<unit>``. Cells are the standard cells of
+the final layout with tap cells and without fillers. Slacks are in ps.
+
+==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
+Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
+==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
+etm_adm     12,747   20      0    97           1,159        38          6           Equal
+etm_dsc     84,116   192     0    -71          913          59          19          Equal
+etm_qtb     14,809   24      0    237          1,011        37          5           Equal
+etm_deq     58,764   0       0    56           1,030        51          12          Equal
+etm_tok     102,224  98      0    108          940          28          4           Equal
+etm_whl     152,642  332     0    31           759          10          7           Equal
+etm_cfg     34,381   32      0    700          1,092        48          11          Equal
+etm_sts     37,841   80      0    565          1,405        40          7           Equal
+==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
+
+Every unit but etm_dsc passes. Every signal net of every unit has wire. The
+scheduler was not laid out, because it is being redesigned, and is laid out
+with its new design.
 
 6. Known issues
 ===============
@@ -712,10 +785,21 @@ Priority latency margin             With the alternate port-level candidate the 
 Check time                          ``make check`` took 24 minutes on 8 cores, above the ten
                                     minutes aimed at. The top-level tests and the scheduler's
                                     mutant rows, with the eqy proof of M54, are most of it.
-Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes clean, meets
-                                    setup and hold at both corners and is equivalent to its
-                                    RTL. A unit with register-file macros (etm_tok) leaves
-                                    about 4,000 spacing violations at the macro pins.
+Layout of etm_dsc                   ``make pnr``: at s256_q4_d4k etm_dsc routes clean and is
+                                    equal to its RTL, but misses setup at the slow corner by
+                                    71 ps (best of three layouts). After the clock tree its
+                                    192 register files are clocked about 400 ps before its
+                                    registers (medians of the second layout, tree skew 383 ps),
+                                    over 9,000 hold buffers are inserted, and the worst path
+                                    runs from the refill chain input through 35 of them. A core at 30% utilization gave
+                                    -124 ps, and wider clock sink clusters with tree buffers
+                                    100 um apart -117 ps, with the same skew, so the layout
+                                    settings were left as they were. The other seven units
+                                    pass. The scheduler is laid out after its redesign.
+Register-file area                  The 64-word register files take 1.67 times the area per
+                                    bit of the 128-word ones, whose abstract cannot be routed
+                                    clean (section 5.1). etm_sts and etm_tok carry the most
+                                    macro area at the default build (1.20 and 1.06 mm2).
 Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with little
                                     margin (0.9996). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an
