@@ -404,26 +404,26 @@ before 256 more cycles. gate_reset_fault runs the same test on a copy of the
 netlist in which the flop of the dequeue unit's output valid has no reset and
 holds its value, and passes only when the test fails on the dequeue TVALID.
 
-The results of the last ``make gate`` run are listed below. The netlist has
-1,471,017 cells, 289,839 of them flops, and 1,237 register-file macros.
+The results of the last ``make gate`` run are listed below, after the
+dequeue TDEST was given reset flops of its own. The netlist of that run has
+1,471,017 cells, 289,839 of them flops, and 1,237 register-file macros, as
+synthesized before the RAM wrapper moved to 64-word register files.
 
 ==================  ==================================================  ============
 Test                Result                                              State
 ==================  ==================================================  ============
 gate_top_smoke      TEST PASSED checks=531, one decision and one        Pass
                     release, 9,591 output comparisons, no mismatch
-gate_reset_from_x   8,546 cycles checked. Every control output known    Fails, known
-                    but the dequeue TDEST, unknown in 8,543 checks      issue
-                    (section 6)
+gate_reset_from_x   8,546 cycles checked, every control output known    Pass
+                    in every check
 gate_reset_fault    The planted fault leaves the dequeue TVALID         Pass
                     unknown in 8,543 checks and is reported
 ==================  ==================================================  ============
 
-The three tests took 13 minutes of wall time and 10.3 minutes of CPU time in
-one run of ``make gate`` with the netlist already synthesized, on a machine
-shared with other jobs. The top-level test took 8.6 minutes of wall time and
-4.4 minutes of CPU time, the reset test 2.6 minutes of CPU time and the
-planted fault 3.2. Synthesis of the netlist by ``make synth-one
+The three tests took 14.5 minutes of wall time and 9.1 minutes of CPU time
+in the last run of ``make gate``, with the netlist synthesized by the same
+run, on a machine shared with other jobs. The top-level test took 4.4
+minutes of CPU time, the reset test 2.4 and the planted fault 2.3. Synthesis of the netlist by ``make synth-one
 SYNTH_ONE_TOP=etm_top SYNTH_ONE_BUILD=s256_q4_d4k SYNTH_THREADS=2`` took 9.1
 minutes of wall time and 8.7 minutes of CPU time. top_admission was also run
 once against the netlist in the same way, with the model checking 4,100
@@ -1228,14 +1228,6 @@ Mutant M28                          Waived (section 2). It changes the reset val
                                     any read. Its sequential proof was not decided: the base
                                     case and the induction were still solving after 35
                                     minutes, too long for the check.
-gate_reset_from_x                   The dequeue TDEST is unknown from reset until the first
-                                    descriptor is presented, in the netlist and in the RTL,
-                                    run once through the same test. It is taken from the port
-                                    field of the dequeue unit's output record, which has no
-                                    reset.
-                                    Every other control output is known from the first cycle
-                                    of reset. A reset of that field, or TDEST held at 0 while
-                                    TVALID is low, would close it.
 File size                           etm_sch has 621 and etm_sch_pick 615 lines of logic, just
                                     above the house limit of about 600. What is left in
                                     etm_sch is mostly the wiring of the instances that the
