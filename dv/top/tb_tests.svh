@@ -1421,8 +1421,10 @@
     localparam int EVENT_LAG = 4;
     longint started;
     longint first_release;
-    longint found[int];
-    int     planted[int];
+    longint found[ECC_TBL_TOK_QSTATE:ECC_TBL_SCH_APPCPY];
+    bit     seen[ECC_TBL_TOK_QSTATE:ECC_TBL_SCH_APPCPY];
+    int     planted[ECC_TBL_TOK_QSTATE:ECC_TBL_SCH_APPCPY];
+    int     seen_count = 0;
     int     value;
     int     spare[$];
     start();
@@ -1439,14 +1441,19 @@
       do index = (index + nodes - 1) % nodes; while (!scrub_idle(t, index));
       plant(t, index, 1);
       planted[t] = index;
+      seen[t] = 1'b0;
     end
     started = now();
     first_release = releases;
     fork
-      while (found.size() < planted.size() && now() - started < pass_cycles(ECC_TBL_SCH_APPEND)) begin
+      while (seen_count < $size(planted) && now() - started < pass_cycles(ECC_TBL_SCH_APPEND)) begin
         @(posedge clk);
-        foreach (planted[t])
-          if (!found.exists(t) && scrub_event(t, planted[t])) found[t] = now();
+        for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++)
+          if (!seen[t] && scrub_event(t, planted[t])) begin
+            found[t] = now();
+            seen[t] = 1'b1;
+            seen_count++;
+          end
       end
     join_none
     for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++) spare.push_back(t);
@@ -1455,9 +1462,9 @@
       for (int i = spare.size() - 1; i >= 0; i--) begin
         rd(REG_ECC_BASE + 8 * spare[i] + REG_ECC_COUNT, value);
         if (value[15:0] != 0) begin
-          expect_true(found.exists(spare[i]), $sformatf("table %0d counted an error at no event",
-                                                        spare[i]));
-          if (found.exists(spare[i]))
+          expect_true(seen[spare[i]], $sformatf("table %0d counted an error at no event",
+                                                spare[i]));
+          if (seen[spare[i]])
             figure($sformatf("scrub_pass_table_%0d", spare[i]), real'(found[spare[i]] - started),
                    "cycles", real'(pass_cycles(spare[i]) + EVENT_LAG), 1'b0);
           spare.delete(i);
