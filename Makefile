@@ -53,11 +53,12 @@ clean:
 formal:
 	python3 dv/formal/run_formal.py --out build/fv/formal
 
-# Line and branch coverage of the RTL and the cover points of the test plan,
-# from the subset of tests in dv/coverage/subset.list run under Verilator at
-# the default build; fails below 90% of lines or branches
+# Line and branch coverage of the RTL from the tests of dv/coverage/subset.list
+# under Verilator at the default build, failing below 90%, and the test plan's
+# cover points summed over the top-level logs of the last make test
 coverage:
-	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --out build/fv/coverage
+	python3 dv/coverage/run_coverage.py --jobs $(JOBS) --out build/fv/coverage \
+	  --test-logs build/test
 
 # ============================================================================
 # Gate-level simulation

@@ -1,12 +1,9 @@
 // ============================================================================
 // etm_top_cov.sv : cover properties of the test plan, bound to etm_top
 // ============================================================================
-// Each property is named after a row of section 4 of the Verification Plan
-// (the prefix before the second underscore names the row, see the table of
-// cover properties there). Only the coverage build of make coverage reads
-// this file; Verilator counts every property as a user coverage point, and
-// run_coverage.py reports each with its hit count and lists those not hit.
-// Nothing here checks or changes the design.
+// Bound in every top-level test. Each property counts its hits, and a final
+// block prints them as 'COVER <name> <hits>' for make coverage to sum over
+// the logs. Nothing here checks or changes the design.
 
 module etm_top_cov (
     input wire        clk,
@@ -94,7 +91,10 @@ module etm_top_cov (
   wire deq_hs  = deq_valid && deq_ready;
   wire tbl_any = tbl_sch || tbl_tok || tbl_adm || tbl_sts;
 
-`define ETM_COVER(name, expr) name: cover property (@(posedge clk) disable iff (!core_rst_n) (expr));
+`define ETM_COVER(name, expr) \
+  int unsigned name``_hits = 0; \
+  name: cover property (@(posedge clk) disable iff (!core_rst_n) (expr)) name``_hits++; \
+  final $display("COVER %s %0d", `"name`", name``_hits);
 
   // adm: every drop reason, each color, the priority reserve
   `ETM_COVER(adm_drop_r01_invalid_queue,  drop_valid && drop_reason == 4'd1)
@@ -182,7 +182,10 @@ module etm_top_cov (
 `undef ETM_COVER
 
   // A reset taken while descriptors are stored: sampled without the disable
-  rst_mid_traffic: cover property (@(posedge clk) !core_rst_n && core_rst_q && !used_full && (enq_valid || deq_valid));
+  int unsigned rst_mid_traffic_hits = 0;
+  rst_mid_traffic: cover property (@(posedge clk) !core_rst_n && core_rst_q && !used_full && (enq_valid || deq_valid))
+    rst_mid_traffic_hits++;
+  final $display("COVER %s %0d", "rst_mid_traffic", rst_mid_traffic_hits);
 
 endmodule
 

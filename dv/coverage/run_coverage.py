@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# run_coverage.py : line, branch and cover-point coverage of a test subset
+# run_coverage.py : line and branch coverage, and test-plan cover points
 # ============================================================================
 
 import argparse
@@ -20,19 +20,27 @@ import run_tests  # noqa: E402
 TARGET = 90.0
 DEFAULT_BUILD = "default"
 SUBSET = "dv/coverage/subset.list"
-# The design and testbench are generated here and compiled by make below, so
-# that the optimization can differ per file (see compile_options)
+# Testbench files carry no coverage counters (coverage.vlt)
 VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing",
-             "--coverage-line", "--coverage-user", "--assert",
+             "--coverage-line", "--assert",
              "-Wno-fatal", "-Wno-lint", "-Wno-style",
-             "--x-assign", "unique", "--x-initial", "unique"]
-COVER_FILES = ["dv/coverage/etm_top_cov.sv"]
-# The design is compiled at -O1: at -O0 a test at the default build runs
-# about five times slower. A generated file above this many lines (the
-# testbench's initial block, which inlines every test task) is compiled at
-# -O0 without the precompiled header, which -O1 would take over 10 minutes.
-OPT = "-O1"
+             "--x-assign", "unique", "--x-initial", "unique",
+             "dv/coverage/coverage.vlt"]
+# The top-level testbench is compiled at -O1, because its test runs about
+# five times slower at -O0, all but one generated file of about 630,000
+# lines (its initial block, with every test task inlined) above this size.
+# The unit benches run short tests and are compiled at -O0.
 LARGE_FILE_LINES = 200000
+TOP_BENCH = "tb_top"
+TOP_OPT = "-O1"
+UNIT_OPT = "-O0"
+
+# Cover properties of the test plan, counted in the top-level tests of
+# make test
+COVER_SOURCE = "dv/coverage/etm_top_cov.sv"
+TOP_FILELIST = "dv/top/tb_top.f"
+COVER_RE = re.compile(r"^COVER\b.*$", re.M)
+COVER_LINE_RE = re.compile(r"^COVER (\w+) (\d+)$")
 
 
 # ----------------------------------------------------------------------------
@@ -51,29 +59,6 @@ def build_key(test):
     text = " ".join([test["build"], test["filelist"], test["top"]] + defines)
     digest = hashlib.sha1(text.encode()).hexdigest()[:8]
     return f"{test['top']}_{test['build']}_{digest}", defines
-
-
-def patch_assoc_writes(mdir):
-    """Verilator 5.052 emits a write to an associative array that a fork
-    shares (a member of a dynamic scope) as a write through the const at()
-    accessor, which does not compile (test_ecc_scrub_pass of tb_top). The
-    write accessor is atWrite(); each such line is rewritten and counted."""
-    count = 0
-    for path in glob.glob(os.path.join(mdir, "*.cpp")):
-        with open(path) as handle:
-            lines = handle.read().split("\n")
-        changed = False
-        for i in range(len(lines) - 1):
-            if re.match(r"\s*= ", lines[i + 1]) and \
-                    re.search(r"VDynScope.*\.at\([^;]*\)\s*$", lines[i]):
-                j = lines[i].rfind(".at(")
-                lines[i] = lines[i][:j] + ".atWrite(" + lines[i][j + 4:]
-                changed = True
-                count += 1
-        if changed:
-            with open(path, "w") as handle:
-                handle.write("\n".join(lines))
-    return count
 
 
 def compile_options(mdir, prefix):
@@ -97,30 +82,30 @@ def compile_options(mdir, prefix):
     return large
 
 
-def build(key, test, defines, outdir, jobs):
+def build(key, test, defines, outdir, jobserver):
     mdir = os.path.join(outdir, "obj", key)
     log = os.path.join(outdir, "obj", key + ".log")
     prefix = "V" + test["top"]
     args = VERILATOR + ["--Mdir", mdir, "--prefix", prefix, "-o", "sim",
                         "-f", f"rtl/build/{test['build']}.f", "-f", "rtl/etm.f",
-                        "-f", test["filelist"]] + COVER_FILES + \
-        ["+define+ETM_ASSERT"] + defines + ["--top-module", test["top"]]
+                        "-f", test["filelist"], "+define+ETM_ASSERT"] + defines + ["--top-module", test["top"]]
     start = time.time()
     with open(log, "w") as handle:
         handle.write(" ".join(args) + "\n")
         handle.flush()
         ok = subprocess.run(args, stdout=handle, stderr=subprocess.STDOUT).returncode == 0
         if ok:
-            patched = patch_assoc_writes(mdir)
+            opt = TOP_OPT if test["top"] == TOP_BENCH else UNIT_OPT
             large = compile_options(mdir, prefix)
-            handle.write(f"patched associative-array writes: {patched}\n"
-                         f"compiled at -O0: {' '.join(large) or 'none'}\n")
+            handle.write(f"compiled at {opt}, and at -O0: {' '.join(large) or 'none'}\n")
             handle.flush()
-            margs = ["make", "-C", mdir, "-f", "coverage.mk", "-j", str(jobs),
-                     f"OPT_FAST={OPT}", "OPT_SLOW=-O0", f"OPT_GLOBAL={OPT}", "sim"]
+            margs = ["make", "-C", mdir, "-f", "coverage.mk",
+                     f"OPT_FAST={opt}", "OPT_SLOW=-O0", f"OPT_GLOBAL={opt}", "sim"]
             handle.write(" ".join(margs) + "\n")
             handle.flush()
-            ok = subprocess.run(margs, stdout=handle, stderr=subprocess.STDOUT).returncode == 0
+            env = dict(os.environ, MAKEFLAGS=f"-j --jobserver-auth={jobserver[0]},{jobserver[1]}")
+            ok = subprocess.run(margs, stdout=handle, stderr=subprocess.STDOUT, env=env,
+                                pass_fds=jobserver).returncode == 0
     binary = os.path.join(mdir, "sim")
     return key, ok and os.path.exists(binary), log, time.time() - start
 
@@ -183,22 +168,58 @@ class AllLines:
 ALL_LINES = AllLines()
 
 
-def read_user_points(path):
-    """Cover properties and covergroup bins (page v_user) of a coverage data
-    file, as (hierarchy.name, file:line) -> hits"""
-    points = {}
-    with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
+def cover_names(path):
+    """Cover property names of the bound module, in file order"""
+    with open(path) as handle:
+        text = handle.read()
+    names = re.findall(r"^\s*`ETM_COVER\((\w+),", text, re.M)
+    names += re.findall(r"^\s*(\w+): cover property", text, re.M)
+    return names
+
+
+def read_cover_logs(tests, log_dir, names, failures):
+    """Hits of each cover point, summed over the logs of the top-level tests,
+    as name -> [total, {test: hits}]"""
+    points = {name: [0, {}] for name in names}
+    for test in tests:
+        log = os.path.join(log_dir, test["name"] + ".log")
+        if not os.path.exists(log):
+            failures.append(f"no log of top-level test {test['name']} in {log_dir}")
+            continue
+        with open(log, errors="replace") as handle:
+            lines = COVER_RE.findall(handle.read())
+        seen = set()
+        for line in lines:
+            match = COVER_LINE_RE.match(line.rstrip())
+            if not match:
+                failures.append(f"unparsed cover line in {log}: {line.strip()}")
                 continue
-            body, _, count = line.rstrip().rpartition("' ")
-            fields = dict(f.split("\x02", 1) for f in body[3:].split("\x01") if "\x02" in f)
-            if not fields.get("page", "").startswith("v_user"):
+            name, hits = match.group(1), int(match.group(2))
+            if name not in points or name in seen:
+                failures.append(f"{'unknown' if name not in points else 'repeated'} "
+                                f"cover point {name} in {log}")
                 continue
-            name = f"{fields.get('h', '')}.{fields.get('o', '')}".strip(".")
-            where = f"{fields.get('f', '')}:{fields.get('l', '')}"
-            points[(name, where)] = points.get((name, where), 0) + int(count)
+            seen.add(name)
+            points[name][0] += hits
+            if hits:
+                points[name][1][test["name"]] = hits
+        for name in names:
+            if name not in seen:
+                failures.append(f"no count of {name} in {log}")
     return points
+
+
+def cover_report(points, tests):
+    unhit = [name for name, (total, _) in points.items() if total == 0]
+    print(f"\ncover points (test plan), summed over the logs of {len(tests)} "
+          f"top-level tests: {len(points) - len(unhit)} of {len(points)} hit")
+    for name in sorted(points):
+        total, by_test = points[name]
+        print(f"COVER {name:32s} {total:10d}  {len(by_test):3d} tests  "
+              f"{' '.join(sorted(by_test))}")
+    for name in sorted(unhit):
+        print(f"COVER-UNHIT {name}")
+    return unhit
 
 
 def read_info(path):
@@ -284,6 +305,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.list")
+    parser.add_argument("--test-logs", default="build/test")
     opts = parser.parse_args()
     start = time.time()
 
@@ -307,17 +329,21 @@ def main():
 
     failures = []
     data_files = []
-    # Each build compiles with make -j of all the jobs: the builds end at
-    # different times, and the top-level one is the longest
-    build_jobs = opts.jobs
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        built_ok = {}
-        jobs = [pool.submit(build, key, t, d, opts.out, build_jobs) for key, (t, d) in builds.items()]
+    # The compiles of every build share one job server of --jobs tokens, each
+    # make holding one of its own. Two builds at a time: the top-level one is
+    # the longest, and the unit benches follow one another beside it.
+    jobserver = os.pipe()
+    os.write(jobserver[1], b"+" * max(0, opts.jobs - 2))
+    order = sorted(builds.items(), key=lambda item: item[1][0]["top"] != TOP_BENCH)
+    built_ok = {}
+    with concurrent.futures.ThreadPoolExecutor(2) as pool:
+        jobs = [pool.submit(build, key, t, d, opts.out, jobserver) for key, (t, d) in order]
         for job in concurrent.futures.as_completed(jobs):
             key, ok, log, seconds = job.result()
             built_ok[key] = ok
             print(f"{'BUILT' if ok else 'NO-BUILD':10s} {key:40s} {seconds:7.1f} s  {log}", flush=True)
 
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         runnable = []
         for test in tests:
             if built_ok[test["key"]]:
@@ -356,18 +382,19 @@ def main():
             if name not in measured and procedural:
                 failures.append(f"not instantiated by any test: {name}")
 
-        # Cover points of the test plan
-        points = read_user_points(merged)
-        unhit = sorted(name for (name, _), hits in points.items() if hits == 0)
-        print(f"\ncover points (test plan): {len(points) - len(unhit)} of {len(points)} hit")
-        for (name, where), hits in sorted(points.items()):
-            print(f"COVER {name.rsplit('.', 1)[-1]:32s} {hits:10d}  {where}")
-        for name in unhit:
-            print(f"COVER-UNHIT {name.rsplit('.', 1)[-1]}")
-        if not points:
-            failures.append("no cover point in the coverage data")
     else:
         failures.append("no coverage data")
+
+    # Cover points of the test plan, from the logs of make test
+    names = cover_names(COVER_SOURCE)
+    top_tests = [t for lst in sorted(glob.glob("dv/*/tests.list"))
+                 for t in run_tests.read_list(lst) if t["filelist"] == TOP_FILELIST]
+    if not names:
+        failures.append(f"no cover property found in {COVER_SOURCE}")
+    elif not top_tests:
+        failures.append(f"no top-level test uses {TOP_FILELIST}")
+    else:
+        cover_report(read_cover_logs(top_tests, opts.test_logs, names, failures), top_tests)
 
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     cpu = usage.ru_utime + usage.ru_stime

@@ -21,3 +21,4 @@ dv/model/etm_disc.c
 dv/common/etm_ecc_ref_pkg.sv
 dv/top/etm_tb_pkg.sv
 dv/top/tb_top.sv
+dv/coverage/etm_top_cov.sv
