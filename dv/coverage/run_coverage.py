@@ -173,7 +173,7 @@ def cover_names(path):
     with open(path) as handle:
         text = handle.read()
     names = re.findall(r"^\s*`ETM_COVER\((\w+),", text, re.M)
-    names += re.findall(r"^\s*(\w+): cover property", text, re.M)
+    names += re.findall(r"^\s*(\w+): cover property[^\\\n]*$", text, re.M)
     return names
 
 
