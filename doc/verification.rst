@@ -668,36 +668,33 @@ dequeued load checked above 0.95 per slot
 4.1 Coverage
 ------------
 
-``make coverage`` (part of ``make check``) runs ``dv/coverage/run_coverage.py``.
-It builds each testbench of the subset below under Verilator 5.052 at the
-default build (``rtl/build/default.f``) with line, branch and user coverage
-and the checkers bound, runs the tests, merges their data with
-``verilator_coverage`` and counts the lines and branches of the RTL files
-(``rtl/*.v``) only, after the exclusions of ``dv/coverage/exclusions.list``.
-It fails when either figure is below 90%, when a build or a test fails,
-when a test writes no coverage data, when a file with procedural code has
-no coverage point, or when no figure can be computed. It prints each file,
-the total on a ``COVERAGE`` line, every cover point with its hit count
-(``COVER``), the cover points not hit (``COVER-UNHIT``) and its wall and CPU
-time.
+``make coverage`` (part of ``make check``, after ``make test``) measures two
+things. Line and branch coverage of the RTL comes from a subset of tests run
+under Verilator 5.052 at the default build. The cover points of section 4
+are counted in every top-level test of ``make test`` by the simulator.
 
-The subset (``dv/coverage/subset.list``) holds tests of the suite at the
-default build, chosen for the coverage they add per CPU second, because a
-test of the whole block at the default build runs at about 1 ms per cycle
-in Verilator and its build takes about 7.5 CPU-minutes: top_smoke; cfg_access,
-cfg_axi_timing, cfg_table, cfg_events, cfg_irq, cfg_ecc, cfg_closed,
-cfg_shadow, cfg_commit_wait, cfg_shadow_ecc, cfg_recip_all; whl_fine_4k,
-whl_coarse_4k, whl_stale_4k, whl_backpressure_4k, whl_sameslot_4k;
-sch_smoke_mixed_full; sts_random_few. top_throughput (199 CPU-seconds) added
-0.4% of lines to top_smoke, and top_discipline and top_sts_drops did not end
-within 230 CPU-seconds each, so none of them is in the subset.
+For line and branch coverage, ``dv/coverage/run_coverage.py`` builds each
+testbench of the subset with line coverage and the checkers bound, runs the
+tests, merges their data with ``verilator_coverage`` and counts the lines
+and branches of the RTL files (``rtl/*.v``) only, after the exclusions of
+``dv/coverage/exclusions.list``. Testbench files carry no coverage counters
+(``dv/coverage/coverage.vlt``). The unit benches are compiled at -O0. The
+top-level testbench is compiled at -O1, because top_smoke runs about five
+times slower at -O0, except the generated file of its initial block (about
+630,000 lines, with every test task inlined), which is compiled at -O0. The
+compiles share one job server of ``JOBS`` tokens. The run fails when either
+figure is below 90%, when a build or a test fails, when a test writes no
+coverage data, when a file with procedural code has no coverage point, or
+when no figure can be computed.
 
-Two workarounds of the Verilator build are in the script. Verilator 5.052
-writes an element of an associative array shared with a fork (``planted``
-and ``found`` of ``test_ecc_scrub_pass``) through the read accessor, which
-does not compile; the script rewrites those lines to the write accessor and
-logs the count. The generated file that holds the top-level testbench's
-initial block (about 640,000 lines) is compiled at -O0, the rest at -O1.
+The subset (``dv/coverage/subset.list``) holds eleven tests on five
+testbenches, because a build costs more than the short tests run on it.
+top_smoke is the only test of the units that have no unit test at the
+default build (admission, descriptor store, queue table, dequeue and token
+engine). The others are cfg_table, cfg_events, cfg_ecc, cfg_closed,
+cfg_commit_wait and cfg_shadow_ecc; whl_stale_4k and whl_backpressure_4k;
+sch_smoke_mixed_full; sts_random_few. Each of them reaches lines or
+branches that the others miss.
 
 Exclusions:
 
@@ -711,126 +708,35 @@ rtl/etm_ram_asap7.v      all    ASAP7 macro mapping of etm_ram, compiled only
                                 ``make test``
 =======================  =====  ==============================================
 
-Figures printed by ``make coverage``: 95.1% of lines (3244 of 3410) and 93.7%
-of branches (3499 of 3735) of the RTL, 9 of 74 cover points hit. The run took
-44.6 minutes of wall time and 31.7 CPU-minutes with ``--jobs 8`` on a machine
-shared with other jobs (load average about 40 to 50 on 8 cores), builds
-included, against a budget of 15 CPU-minutes and 8 minutes. The builds were
-most of it: etm_cfg's bench at -O1 (2,489 s of wall time) and the top-level
-bench (1,881 s), each then compiled one job at a time; the script now gives
-every build all the jobs. The 19 tests took 587 s of wall time in all,
-top_smoke 186 s of it. Building the unit benches at -O0, whose tests are
-short, is the next cut. The lowest files were: etm_dsc_refill 68.9% of lines,
-etm_sch_cache 70.5% of branches and etm_tok_lane_gain 53.8% of branches.
+Figures printed by ``make coverage`` with ``JOBS=4``: 94.7% of lines and
+93.0% of branches of the RTL over the eleven tests. The run took 913 s of
+wall time and 866 CPU-seconds, builds from clean included, on a machine
+shared with other jobs (load average about 40 on 8 cores), against a budget
+of about 12 CPU-minutes. The top-level build took 683 s of wall time, the
+cfg bench 319 s, sch_smoke 131 s, whl 74 s and sts 52 s.
 
 The cover points of the table above are cover properties in
-``dv/coverage/etm_top_cov.sv``, bound to etm_top, so only the top-level test
-of the subset counts them. Each property is named with the unit of its row
-(adm, qd, deq, sch, tok, whl, sts, cfg, rst, ecc) and the condition.
+``dv/coverage/etm_top_cov.sv``, which the top-level testbench's file list
+binds to etm_top. Each property is named with the unit of its row (adm, qd,
+deq, sch, tok, whl, sts, cfg, rst, ecc) and the condition, counts its hits,
+and prints them at the end of the run on a line ``COVER <name> <hits>``.
+``make coverage`` sums these lines over the logs of the top-level tests in
+``build/test`` and prints every point with its total and the tests that hit
+it (``COVER``), then the points not hit (``COVER-UNHIT``). It fails when the
+log of a top-level test is missing or a point's line is missing or cannot be
+parsed. A point that is not hit is listed here, not failed. The bound
+module added about 1% of CPU time to top_random in the simulator (62.6 s
+against 61.9 s, one run each with and without it on a shared machine,
+started by hand with the command of ``make test``).
 
-=============================  ==========
-Cover property                       Hits
-=============================  ==========
-adm_drop_r01_invalid_queue              0
-adm_drop_r02_zero_length                0
-adm_drop_r03_oversize                   0
-adm_drop_r04_color                      0
-adm_drop_r05_queue_disabled             0
-adm_drop_r06_queue_static               0
-adm_drop_r07_queue_dynamic              0
-adm_drop_r08_sub_static                 0
-adm_drop_r09_pool                       0
-adm_drop_r10_no_descriptor              0
-adm_drop_r11_closed                     0
-adm_drop_red                            0
-adm_enq_green                           1
-adm_enq_red                             0
-adm_enq_yellow                          0
-cfg_aw_before_w                        19
-cfg_b_stalled                          11
-cfg_closed_node                         0
-cfg_irq                                 0
-cfg_r_stalled                         390
-cfg_read_error                          0
-cfg_shadow_table                        0
-cfg_w_before_aw                        19
-cfg_write_error                         0
-deq_free_backpressure                   0
-deq_long_stall_64                       0
-deq_mode_1x100g                         0
-deq_mode_4x25g                          1
-deq_pause_port0                         0
-deq_pause_port1                         0
-deq_pause_port2                         0
-deq_pause_port3                         0
-deq_prio_decision                       0
-deq_tready_low                          0
-ecc_deq_error_flag                      0
-ecc_fatal                               0
-ecc_fetch_data_error                    0
-qd_enq_deq_same_cycle                   0
-qd_enq_held_by_table                    0
-qd_pool_full                            0
-qd_refill_back_to_back                  0
-qd_refill_req_and_answer                0
-qd_refill_sent_and_answer               0
-rst_access_first_cycles                 1
-rst_enq_first_cycles                    0
-rst_mid_traffic                         0
-sch_band_committed                      0
-sch_band_excess                         1
-sch_band_prio                           0
-sch_committed_group                     0
-sch_committed_queue                     0
-sch_decision_consecutive                0
-sch_jumbo_decision                      0
-sch_spent_record                        0
-sch_table_busy_node                     0
-sch_table_under_traffic                 0
-sts_clear                               0
-sts_clear_and_drop                      0
-sts_clear_and_release                   0
-sts_read                                0
-tok_rate_write_and_release              0
-tok_release_and_eval                    0
-tok_release_then_eval                   0
-tok_table_write                         0
-whl_insert_consecutive                  0
-whl_notice_any                          1
-whl_stale_result                        0
-whl_touch_cancel                        0
-whl_two_levels_insert                   0
-whl_wake_backpressure                   0
-whl_wake_committed                      0
-whl_wake_group                          0
-whl_wake_queue                          0
-whl_wake_sub                            0
-=============================  ==========
-
-Not hit by the subset: adm_drop_r01_invalid_queue, adm_drop_r02_zero_length,
-adm_drop_r03_oversize, adm_drop_r04_color, adm_drop_r05_queue_disabled,
-adm_drop_r06_queue_static, adm_drop_r07_queue_dynamic,
-adm_drop_r08_sub_static, adm_drop_r09_pool, adm_drop_r10_no_descriptor,
-adm_drop_r11_closed, adm_drop_red, adm_enq_red, adm_enq_yellow,
-cfg_closed_node, cfg_irq, cfg_read_error, cfg_shadow_table, cfg_write_error,
-deq_free_backpressure, deq_long_stall_64, deq_mode_1x100g, deq_pause_port0,
-deq_pause_port1, deq_pause_port2, deq_pause_port3, deq_prio_decision,
-deq_tready_low, ecc_deq_error_flag, ecc_fatal, ecc_fetch_data_error,
-qd_enq_deq_same_cycle, qd_enq_held_by_table, qd_pool_full,
-qd_refill_back_to_back, qd_refill_req_and_answer, qd_refill_sent_and_answer,
-rst_enq_first_cycles, rst_mid_traffic, sch_band_committed, sch_band_prio,
-sch_committed_group, sch_committed_queue, sch_decision_consecutive,
-sch_jumbo_decision, sch_spent_record, sch_table_busy_node,
-sch_table_under_traffic, sts_clear, sts_clear_and_drop, sts_clear_and_release,
-sts_read, tok_rate_write_and_release, tok_release_and_eval,
-tok_release_then_eval, tok_table_write, whl_insert_consecutive,
-whl_stale_result, whl_touch_cancel, whl_two_levels_insert,
-whl_wake_backpressure, whl_wake_committed, whl_wake_group, whl_wake_queue,
-whl_wake_sub. Whether they are reached is not measured: the simulator of
-``make test`` counts no coverage, and the top-level tests that the table above
-names for these rows are not in the subset (top_discipline and top_sts_drops,
-the other top-level tests at the default build, did not end within 230 CPU-
-seconds each).
+In that run ``build/test`` held the log of one top-level test with the
+bound module, top_ecc_scrub_pass, and ``make coverage`` failed for the 95
+other top-level tests, whose logs were missing. Over that log 9 of the 74
+points were hit: adm_enq_green, cfg_aw_before_w, cfg_r_stalled,
+cfg_w_before_aw, deq_mode_4x25g, qd_enq_deq_same_cycle,
+rst_access_first_cycles, sch_band_excess and whl_notice_any. The totals over
+every top-level test, and the list of points they leave unhit, will come
+from the first ``make check`` with the bound module.
 
 5. Targets
 ==========
@@ -1101,13 +1007,14 @@ Formal depth                        ``make formal`` proves the free list and que
                                     to 24 cycles only, which does not reach every state of
                                     the wheel at its small size (section 2); past it the
                                     wheel properties are checked in simulation.
-Coverage                            ``make coverage`` is in the check. At the default build
-                                    it printed 95.1% of lines and 93.7% of branches over a
-                                    subset of 19 tests (section 4.1). 65 of the 74 cover
-                                    properties are not hit: only top_smoke of the top-level
-                                    tests is in the subset. The run took 44.6 minutes and
-                                    31.7 CPU-minutes on a loaded machine, over its budget of 8
-                                    minutes and 15 CPU-minutes.
+Coverage                            ``make coverage`` is in the check. Over eleven tests at
+                                    the default build it printed 94.7% of lines and 93.0% of
+                                    branches (section 4.1), in 866 CPU-seconds and 913 s on a
+                                    loaded machine, over its budget of about 12 CPU-minutes.
+                                    The cover points are counted in every top-level test of
+                                    ``make test``. They have been summed over the log of
+                                    top_ecc_scrub_pass only, which hit 9 of the 74, because
+                                    the whole suite has not yet run with the bound module.
 Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads and
                                     fills. For a queue that held more than four descriptors
                                     it accepts a servable or a waiting class (``ambiguous``),
