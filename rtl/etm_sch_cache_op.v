@@ -99,16 +99,6 @@ module etm_sch_cache_op (
   output reg                         op_len_wr;
   output reg  [HCACHE_IDX_W-1:0]     op_slot;
 
-  function automatic [PTR_W-1:0] smaller(input [PTR_W-1:0] space, input [UNC_W-1:0] wanted);
-    begin
-      if (wanted < {{(UNC_W - PTR_W) {1'b0}}, space}) begin
-        smaller = wanted[PTR_W-1:0];
-      end else begin
-        smaller = space;
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // Candidates with and without the pick
   // ==========================================================================
@@ -170,19 +160,55 @@ module etm_sch_cache_op (
   // ==========================================================================
   // Refill and append of each candidate
   // ==========================================================================
-  // Request what is uncached and not yet asked for, as far as it fits
+  // A burst never exceeds the depth, so the uncached count only takes part
+  // capped at the depth, and the compares and sums stay as narrow as the
+  // read pointers. The burst is the smaller of the room and what is
+  // uncached and not yet asked for, both less the owed reads, so the smaller
+  // of the two is chosen before the owed reads are taken off.
   wire             can_add  = op_valid && !op_bad && (op_hit || op_free_ok);
   wire [UNC_W-1:0] unc_keep = (op_kind == OP_NOTICE) ? uncached : uncached - 1'b1;
   wire [UNC_W-1:0] unc_more = (op_kind == OP_NOTICE) ? uncached + 1'b1 : uncached - 1'b1;
 
-  // Uncached and not yet asked for, with and without an append
-  wire [UNC_W-1:0] ask_keep = (unc_keep > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
-                              (unc_keep - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
-  wire [UNC_W-1:0] ask_more = (unc_more > {{(UNC_W - PTR_W) {1'b0}}, new_owed}) ?
-                              (unc_more - {{(UNC_W - PTR_W) {1'b0}}, new_owed}) : {UNC_W{1'b0}};
+  // Uncached count saturated at the pointer range
+  wire             unc_zero = (uncached == {UNC_W{1'b0}});
+  wire             unc_ones = &uncached;
+  wire [PTR_W-1:0] unc_sat  = (|uncached[UNC_W-1:PTR_W]) ? {PTR_W{1'b1}} : uncached[PTR_W-1:0];
+  wire [PTR_W:0]   unc_up   = {1'b0, unc_sat} + {{PTR_W{1'b0}}, 1'b1};
+  wire [PTR_W:0]   unc_down = {1'b0, unc_sat} - {{PTR_W{1'b0}}, 1'b1};
 
-  // Per candidate: append, burst, add, owed after the add, pending after the
-  // add, and a first length of an empty cache
+  // Wanted reads capped at the depth. An appending notice has nothing
+  // uncached, and one that cannot append finds no room, so a notice with
+  // nothing uncached wants nothing.
+  reg [PTR_W-1:0] want;
+
+  always @(*) begin
+    if (op_kind == OP_NOTICE) begin
+      if (unc_zero || unc_ones) begin
+        want = PTR_ZERO;
+      end else if (unc_up > {1'b0, DEPTH_P}) begin
+        want = DEPTH_P;
+      end else begin
+        want = unc_up[PTR_W-1:0];
+      end
+    end else begin
+      if (unc_zero || unc_down > {1'b0, DEPTH_P}) begin
+        want = DEPTH_P;
+      end else begin
+        want = unc_down[PTR_W-1:0];
+      end
+    end
+  end
+
+  // Burst and sums when the wanted reads are the smaller
+  wire             want_left  = (want > new_owed);
+  wire [PTR_W-1:0] want_burst = want_left ? (want - new_owed) : PTR_ZERO;
+  wire [PTR_W-1:0] want_owed  = want_left ? want : new_owed;
+  wire [PTR_W-1:0] want_pend  = pend_base + want_burst;
+
+  // Per candidate: first length of an empty cache, add, append, burst, owed
+  // after the add, pending after the add. The room of a notice is counted
+  // before its append, because a notice appends only with nothing uncached
+  // and then wants no reads.
   localparam integer C_W = 3 + 3 * PTR_W;
 
   wire [C_W-1:0] cand[0:CANDS-1];
@@ -192,19 +218,21 @@ module etm_sch_cache_op (
   generate
     for (r = 0; r < CANDS; r = r + 1) begin : g_cand
       localparam integer RI = r;
-      wire [PTR_W-1:0] c_rptr    = (RI == BANK) ? rptr_bank : RI[PTR_W-1:0];
-      wire [PTR_W-1:0] c_occ     = wptr - c_rptr;
-      wire             c_append  = (op_kind == OP_NOTICE) ?
-                                   ((uncached == {UNC_W{1'b0}}) && (c_occ < DEPTH_P)) : 1'b1;
-      wire [UNC_W-1:0] c_unasked = c_append ? ask_keep : ask_more;
-      wire [PTR_W-1:0] c_new_occ = c_occ + {{(PTR_W - 1) {1'b0}}, c_append};
-      wire [PTR_W-1:0] c_room    = ({1'b0, c_new_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P}) ?
-                                   (DEPTH_P - c_new_occ - new_owed) : PTR_ZERO;
-      wire [PTR_W-1:0] c_burst   = smaller(c_room, c_unasked);
-      wire             c_add     = can_add && (c_burst != PTR_ZERO);
+      wire [PTR_W-1:0] c_rptr     = (RI == BANK) ? rptr_bank : RI[PTR_W-1:0];
+      wire [PTR_W-1:0] c_occ      = wptr - c_rptr;
+      wire             c_append   = (op_kind == OP_NOTICE) ?
+                                    (unc_zero && (c_occ < DEPTH_P)) : 1'b1;
+      wire [PTR_W-1:0] c_room_occ = c_occ + {{(PTR_W - 1) {1'b0}}, op_kind};
+      wire             c_has_room = ({1'b0, c_room_occ} + {1'b0, new_owed} < {1'b0, DEPTH_P});
+      wire [PTR_W-1:0] c_space    = DEPTH_P - c_room_occ;
+      wire [PTR_W-1:0] c_spare    = c_has_room ? (c_space - new_owed) : PTR_ZERO;
+      wire             c_want     = ({1'b0, want} + {1'b0, c_room_occ} < {1'b0, DEPTH_P});
+      wire [PTR_W-1:0] c_burst    = c_want ? want_burst : c_spare;
+      wire [PTR_W-1:0] c_owed     = c_want ? want_owed : (c_has_room ? c_space : new_owed);
+      wire [PTR_W-1:0] c_pend     = c_want ? want_pend : (pend_base + c_spare);
+      wire             c_add      = can_add && (c_want ? want_left : c_has_room);
 
-      assign cand[r] = {c_append && (c_occ == PTR_ZERO), c_add, c_append, c_burst,
-                        new_owed + c_burst, pend_base + c_burst};
+      assign cand[r] = {c_append && (c_occ == PTR_ZERO), c_add, c_append, c_burst, c_owed, c_pend};
       if (r < BANK) begin : g_pick
         assign cand_pick[r] = cand[r];
       end

@@ -81,16 +81,6 @@ module etm_sch_cache_pick (
   output reg  [16*CHAINS-1:0]      mid_queue_all;
   output reg  [PTR_W*CHAINS-1:0]   mid_owed_all;
 
-  function automatic [PTR_W-1:0] smaller(input [PTR_W-1:0] space, input [UNC_W-1:0] wanted);
-    begin
-      if (wanted < {{(UNC_W - PTR_W) {1'b0}}, space}) begin
-        smaller = wanted[PTR_W-1:0];
-      end else begin
-        smaller = space;
-      end
-    end
-  endfunction
-
   // ==========================================================================
   // Decision registers
   // ==========================================================================
@@ -133,7 +123,8 @@ module etm_sch_cache_pick (
   reg  [CHAIN_W-1:0]  pk_free;
   reg  [PTR_W-1:0]    pk_occ;
   reg  [PTR_W-1:0]    pk_room;
-  reg  [UNC_W-1:0]    pk_unasked;
+  reg  [PTR_W-1:0]    pk_want;
+  reg  [PTR_W-1:0]    pk_unasked;
   integer             i;
 
   always @(*) begin
@@ -161,13 +152,15 @@ module etm_sch_cache_pick (
     end
 
     pk_owed    = pk_hit ? ch_owed[pk_idx] : PTR_ZERO;
+
+    // A burst never exceeds the depth, so the uncached count is capped there
+    pk_want    = (pk_word[HCACHE_AP_UNC_LSB+:UNC_W] > {{(UNC_W - PTR_W) {1'b0}}, DEPTH_P}) ?
+                 DEPTH_P : pk_word[HCACHE_AP_UNC_LSB+:PTR_W];
     pk_occ     = pk_word[HCACHE_AP_WPTR_LSB+:PTR_W] - pk_rptr_q;
     pk_room    = ({1'b0, pk_occ} + {1'b0, pk_owed} < {1'b0, DEPTH_P}) ?
                  (DEPTH_P - pk_occ - pk_owed) : PTR_ZERO;
-    pk_unasked = (pk_word[HCACHE_AP_UNC_LSB+:UNC_W] > {{(UNC_W - PTR_W) {1'b0}}, pk_owed}) ?
-                 (pk_word[HCACHE_AP_UNC_LSB+:UNC_W] - {{(UNC_W - PTR_W) {1'b0}}, pk_owed}) :
-                 {UNC_W{1'b0}};
-    pk_burst   = smaller(pk_room, pk_unasked);
+    pk_unasked = (pk_want > pk_owed) ? (pk_want - pk_owed) : PTR_ZERO;
+    pk_burst   = (pk_unasked < pk_room) ? pk_unasked : pk_room;
     pk_add     = pk_valid_q && (pk_burst != PTR_ZERO) && (pk_hit || pk_free_ok);
     pk_new     = pk_add && !pk_hit;
     pk_chain   = pk_hit ? pk_idx : pk_free;
