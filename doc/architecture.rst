@@ -818,6 +818,16 @@ them, and the count of free chains is formed for both outcomes of the add.
 A notice is likewise taken in the cycle it arrives by selecting it over the
 answer that would issue without it, which is chosen beforehand.
 
+The append word arrives from the decoder late in the write cycle, so the
+refill decision keeps its arithmetic as narrow as the pointers. A burst never
+exceeds the room, which is at most HCACHE_DEPTH, so the uncached count takes
+part only capped at HCACHE_DEPTH, and every compare and sum of the decision
+is at most five bits wide. The burst, the smaller of the room and the unasked count,
+equals the smaller of HCACHE_DEPTH minus the occupancy and uncached, less owed
+and not below zero. The two are therefore compared before owed is taken off,
+and the burst and the owed and pending counts after the add are formed for
+both outcomes of the compare.
+
 The cache RAMs forward a write to a read of the same address in the same
 cycle. An operation read in the cycle in which the operation before it
 writes the same queue therefore gets the new append word, and an operation
@@ -1307,9 +1317,15 @@ table, whose latest path runs from the depth RAM read to the head RAM write
 data. The
 token engine meets the clock with 39 ps in the same estimate, with its latest
 path in the wake-up multipliers. The append word and its copy are written
-from a write stage, so the latest path of the head-length cache through the
-decoder runs from the append RAM read to the fatal flag and has 33 ps, while
-the scheduler's worst path does not pass through the protected RAMs. The
+from a write stage, and the head-length cache registers its fatal flag from
+the read flags, so the decoder of the append word leads only the refill
+decision of a notice or answer (section 8.8). In the synthesis of etm_sch at
+the default build (``make synth-one SYNTH_ONE_TOP=etm_sch
+SYNTH_ONE_BUILD=default``), at ideal clocks, the 40 latest endpoints of the
+cache all lie in its chain table, with slacks from -271 ps to -175 ps, and
+none of their paths starts at the append RAM. They start at the round robin
+of the refill requests and at the pick. The scheduler's worst path does not
+pass through the protected RAMs. The
 wrapper encodes the owner's data and the write-back word apart, so a late
 owner write enable only selects between two code words.
 
@@ -1492,16 +1508,18 @@ The flag arrives with the read data, and an operation whose word is
 uncorrectable sends no refill request, makes no direct append and no
 activation. It does not write the word either, so an operation of the same
 queue in the next cycle reads the bad word again rather than a forwarded
-copy with a valid code. Nothing is read through the corrupt cache-tail,
-which in a build with fewer descriptors than 65,536 can lie outside the
-store. The copy read by a pick is used in its cycle, and the stop in the
-next cycle comes before any refill or decision from it reaches the dequeue
-port. The pick can still start a refill chain from the bad copy, with a
-cache-tail and an uncached count that do not belong to the queue, and its
-request reaches the store two cycles after the stop at the earliest. The
-top level therefore passes no refill request to the store in the fatal
-state, so the store never reads links past a queue's tail for a chain made
-from a bad word, and no such answer reaches the scheduler.
+copy with a valid code. A pick that reads an uncorrectable copy makes no
+refill decision, so no chain starts from a bad cache-tail. Nothing is read
+through the corrupt cache-tail, which in a build with fewer descriptors than
+65,536 can lie outside the store. The scheduler registers its fatal flag
+from the read flags, so the block enters the fatal state in the third cycle
+after the read, one cycle later than for the other pointers. The pick still
+uses the bad copy for its class and length choice in the cycle of the read
+data, and the stop comes before the descriptor of that decision, which is
+fetched through the queue table and the store (section 4.2), reaches the
+dequeue port. The top level also passes no refill request to the store in
+the fatal state, so a chain table left undefined by the error cannot make
+the store read links past a queue's tail.
 
 14.5 Not protected
 ------------------
