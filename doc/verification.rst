@@ -714,12 +714,11 @@ rtl/etm_ram_asap7.v      all    ASAP7 macro mapping of etm_ram, compiled only
                                 ``make test``
 =======================  =====  ==============================================
 
-Figures printed by ``make coverage`` with ``JOBS=4``: 94.7% of lines and
-93.0% of branches of the RTL over the eleven tests. The run took 913 s of
-wall time and 866 CPU-seconds, builds from clean included, on a machine
-shared with other jobs (load average about 40 on 8 cores), against a budget
-of about 12 CPU-minutes. The top-level build took 683 s of wall time, the
-cfg bench 319 s, sch_smoke 131 s, whl 74 s and sts 52 s.
+Figures printed by ``make coverage`` in the last ``make check`` (8 jobs, on
+a machine shared with other jobs): 94.5% of lines and 92.8% of branches of
+the RTL over the eleven tests. The step took 296 s of wall time and 841
+CPU-seconds, builds from clean included, within its budget of about 15
+CPU-minutes.
 
 The cover points of the table above are cover properties in
 ``dv/coverage/etm_top_cov.sv``, which the top-level testbench's file list
@@ -735,14 +734,25 @@ module added about 1% of CPU time to top_random in the simulator (62.6 s
 against 61.9 s, one run each with and without it on a shared machine,
 started by hand with the command of ``make test``).
 
-In that run ``build/test`` held the log of one top-level test with the
-bound module, top_ecc_scrub_pass, and ``make coverage`` failed for the 95
-other top-level tests, whose logs were missing. Over that log 9 of the 74
-points were hit: adm_enq_green, cfg_aw_before_w, cfg_r_stalled,
-cfg_w_before_aw, deq_mode_4x25g, qd_enq_deq_same_cycle,
-rst_access_first_cycles, sch_band_excess and whl_notice_any. The totals over
-every top-level test, and the list of points they leave unhit, will come
-from the first ``make check`` with the bound module.
+In the last ``make check`` the 74 points were summed over the 96 top-level
+tests, and 68 were hit. The six points below were not hit by any test:
+
+=========================  ====================================================
+Point                      Property
+=========================  ====================================================
+cfg_shadow_table           A table command on tables 10 to 12
+qd_refill_sent_and_answer  A sent refill read and a refill answer in one cycle
+qd_refill_back_to_back     Refill answers in consecutive cycles
+rst_mid_traffic            Core reset falling while an enqueue or dequeue is
+                           valid and the pool is not full
+sch_decision_consecutive   Decision valid in consecutive cycles
+whl_insert_consecutive     Subscriber wheel insertions in consecutive cycles
+=========================  ====================================================
+
+The shadow tests write tables 10 to 12, so cfg_shadow_table may sample the
+wrong command signals, and decisions are made at most once per two-cycle
+slot, so sch_decision_consecutive as written cannot be hit. These two
+properties, and why the other four are not reached, were not traced further.
 
 5. Targets
 ==========
@@ -791,9 +801,9 @@ Fairness, 64-byte packets, 10,000      top_fairness                          0.1
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%      0.5%          Met
-Parking at every packet with           top_dr09_wheel_parking_load           1.65%       0.5%          Missed
+Parking at every packet with           top_dr09_wheel_parking_load           2.81%       0.5%          Missed
 committed rates, rate error
-The same over 200,000 cycles           top_dr09_parking_long_window          0.21%       0.5%          Met
+The same over 200,000 cycles           top_dr09_parking_long_window          0.34%       0.5%          Met
 Rate of a group limited to 60 Gb/s     top_small_burst_limited_group         0.006%      0.5%          Met
 with a 16,384-byte peak burst and
 64-byte packets
@@ -933,7 +943,9 @@ reached along M4 from their edge, and a 2 um halo left too little room
 between facing pin edges.
 
 The results of ``make pnr`` at s256_q4_d4k are listed below, each unit
-laid out by ``make pnr-one PNR_TOP=<unit>``. Cells are the standard cells of
+laid out by ``make pnr-one PNR_TOP=<unit>``. The layouts were made before the
+admission unit's new check order and the dequeue unit's TDEST flops, so
+etm_adm and etm_deq were not laid out again in their present form. Cells are the standard cells of
 the final layout with tap cells and without fillers. Slacks are in ps.
 
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
@@ -964,15 +976,17 @@ not fail it.
 Issue                               Reason or state
 ==================================  ==========================================================
 top_dr09_wheel_parking_load         No committed pick below zero is left, and every decision
-                                    matches the model. The rate figure is missed: 1.65%
-                                    against 0.5% with two activations served per slot (7.9%
-                                    with one), over a window of about 26 packets per
+                                    matches the model. The rate figure is missed: 2.81%
+                                    against 0.5% in the last ``make check`` (1.65% before the
+                                    admission order and test changes of the same landing,
+                                    7.9% with one activation per slot; which change moved it
+                                    was not traced), over a window of about 26 packets per
                                     subscriber. The excess is a nearly constant 150 to 280
                                     bytes per subscriber, less than one burst and one packet,
                                     so it falls as the window grows. The long-term rate that
                                     the requirements bind is measured by
                                     top_dr09_parking_long_window, the same test over 200,000
-                                    cycles, at 0.21%. The cause of the offset, tokens saved
+                                    cycles, at 0.34% in the last ``make check``. The cause of the offset, tokens saved
                                     while wake-up activations wait, has not been traced
                                     further.
 Second activation reach             The top-level tests reach a slot in which both
@@ -1004,42 +1018,27 @@ Priority latency margin             With the alternate port-level candidate the 
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
                                     rose from 24 to 309 cycles against its 328-cycle limit.
-Check time                          A clean run of ``make check`` took 45 minutes on 8 cores
-                                    and 234 CPU-minutes, which 2 cores cannot finish within
-                                    the 120 minutes of continuous integration. ``make test``
-                                    and ``make mutants`` now report the wall-clock and CPU
-                                    time of every test and the total CPU-minutes, and start
-                                    the longest tests and the rows with a proof first. Run by
-                                    the test runner of ``make test`` two at a time, on 8 cores
-                                    with a load average of 20 to 80, the 166 unit tests took
-                                    13.2 CPU-minutes in all. Twenty of the 91 top-level tests
-                                    took 18.1 CPU-minutes, and each of them but the model
-                                    self-test took 16 to 148 CPU-seconds (top_throughput the
-                                    longest), most of it the initialization after reset and
-                                    the drain at the end. top_shadow_rate_change now measures
-                                    its 10 Mb/s rate over 300,000 cycles and took 117
-                                    CPU-seconds instead of 162. The other 71 top-level tests,
-                                    the mutant rows as a whole and the check on 2 and 8 cores
-                                    were not timed after these changes. The discipline tests
-                                    now send 2,000 bursts instead of 4,000, and every cover
-                                    count that was above zero stays above zero at each seed.
-                                    top_ecc_depth_full_load plants its flip at the depth
-                                    scrubber's next address and waits two enqueue gaps
-                                    instead of three, and the 1 Gb/s and 10 Mb/s windows of
+Check time                          ``.ci/run`` (``make check`` with 8 jobs) passed from a
+                                    clean clone with an empty HOME in 27.8 minutes on 8 cores
+                                    and 136 CPU-minutes, on a machine shared with one
+                                    synthesis run. Of it, ``make test`` took 15.2 minutes and
+                                    107 CPU-minutes, ``make mutants`` 4.4 and 10.7, ``make
+                                    formal`` 2.3 and 3.1, and ``make coverage`` 4.9 and 14.0.
+                                    The check was not run with ``JOBS=2``. At 136
+                                    CPU-minutes two cores need at least 68 minutes, so it is
+                                    expected to finish within the 120 minutes of continuous
+                                    integration, but that is not measured. The simulator now
+                                    runs one thread per test (it took eight before, which
+                                    spun against the other tests on a full machine), the
+                                    runners start the longest tests and rows first from
+                                    ``dv/test_times.list``, and the discipline tests send
+                                    2,000 bursts instead of 4,000 (every cover count that
+                                    was above zero stays above zero at each seed).
+                                    top_ecc_depth_full_load waits two enqueue gaps instead
+                                    of three, and the rate windows of
                                     top_shadow_rate_change and top_shadow_ecc_commit are
-                                    halved. On a machine with a load average near 46, in
-                                    CPU-seconds: top_discipline 124,
-                                    top_discipline_dry_s2k_q8 118,
-                                    top_discipline_s256_q4 83,
-                                    top_discipline_s256_q1 68,
-                                    top_discipline_dense_full_pool 77,
-                                    top_ecc_depth_full_load 153, top_shadow_rate_change 85
-                                    and top_shadow_ecc_commit 66. top_discipline_s256_q4,
-                                    top_discipline_s256_q1 and top_ecc_depth_full_load had
-                                    run past the runner's 900-second limit before, in runs
-                                    that the simulator had started anew after an internal
-                                    fault. The whole ``make test`` was not
-                                    timed after these changes.
+                                    halved. The longest test, top_discipline_s256_q4, took
+                                    216 CPU-seconds.
 Layout of etm_dsc                   ``make pnr``: at s256_q4_d4k etm_dsc routes clean and is
                                     equal to its RTL, but misses setup at the slow corner by
                                     71 ps (best of three layouts). After the clock tree its
@@ -1111,13 +1110,9 @@ Formal depth                        ``make formal`` proves the free list and que
                                     the wheel at its small size (section 2); past it the
                                     wheel properties are checked in simulation.
 Coverage                            ``make coverage`` is in the check. Over eleven tests at
-                                    the default build it printed 94.7% of lines and 93.0% of
-                                    branches (section 4.1), in 866 CPU-seconds and 913 s on a
-                                    loaded machine, over its budget of about 12 CPU-minutes.
-                                    The cover points are counted in every top-level test of
-                                    ``make test``. They have been summed over the log of
-                                    top_ecc_scrub_pass only, which hit 9 of the 74, because
-                                    the whole suite has not yet run with the bound module.
+                                    the default build it printed 94.5% of lines and 92.8% of
+                                    branches (section 4.1). Six of the 74 cover points were
+                                    not hit by any top-level test (section 4.1).
 Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads and
                                     fills. For a queue that held more than four descriptors
                                     it accepts a servable or a waiting class (``ambiguous``),
