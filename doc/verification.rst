@@ -841,12 +841,16 @@ synth SYNTH_TOPS=...`` with the RAMs folded onto 64-word register files
 rst_n and port_pause their minimum and maximum delays. The folded RAMs read
 through a multiplexer of up to 1,024 tile rows, which now lies on the worst
 path of etm_adm, etm_whl and etm_sts. The scheduler and etm_top rows give the
-design before the RAM change, synthesized alone by ``make synth-one``, and are
-taken again after the scheduler's redesign. The scheduler row gives the
-design with two activations served per slot (1,888,500 cells, 281,971 of
-them registers). etm_top was synthesized on the same design (2,367,143
-cells, 321,133 of them registers) once the machine was free, because a run
-beside the tests was stopped by the memory limit.
+design before the RAM change, synthesized alone by ``make synth-one``. The
+scheduler row is the design with two activations served per slot and the
+head-length cache as it stands (1,896,056 cells and 281,972 registers in the
+run before the cache's four-bit refill decision, not counted since). The
+cache's append-word paths are off the worst 40 cache endpoints there, and the
+worst left in the cache is -271 ps ideal, from the round robin of the refill
+requests to the pending counts of the chains. etm_top was synthesized before
+the head-length cache changes (2,367,143 cells, 321,133 of them registers)
+and not since, because runs beside the other jobs were stopped by the memory
+limit.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
@@ -862,9 +866,9 @@ etm_whl     Lane operation to the tail RAM read enable        5         -1,430
 etm_cfg     Queue shadow RAM read to the table read data      12        -978
 etm_sts     Queue drop counter RAM read row, through the      6         78
             tile multiplexer, to the byte sum of a bank
-etm_sch     Subscriber configuration RAM read, through the    -352      -592
-            release filter and the activation service, to
-            the count of the express activation queue
+etm_sch     Length RAM read of the head-length cache,         -421      -919
+            through the pick, to the count of an activation
+            queue
 etm_top     Read of the pick's copy of the append word,       -265      -1,469
             through its SECDED decode and the pick, to the
             owed count of a refill chain in the head-length
@@ -910,7 +914,8 @@ The macro count and area of each unit at the default build are listed below,
 from ``make synth`` with every RAM folded. The area is that of the abstract
 (8.36 um by 28.0 um a tile). The count before folding is counted from the
 RAM shapes for the unfolded 128-word tiles of the wrapper before, for
-comparison. The scheduler is counted after its redesign.
+comparison. The scheduler and etm_top were not synthesized after the wrapper
+changed, so they are not listed.
 
 ==========  ======  ===============  =====================
 Unit        Macros  Macro area, mm2  Before folding (128w)
