@@ -81,8 +81,9 @@ stops making progress.
 2. Checks and make targets
 ==========================
 
-The checks below are run by the make targets named. ``make check`` runs the
-first four and is the command of continuous integration.
+The checks below are run by the make targets named. ``make check`` runs
+lint, elab, test, mutants, formal and coverage and is the command of
+continuous integration.
 
 =====================  ==================================================  ==================
 Target                 Check                                               State
@@ -94,10 +95,16 @@ Target                 Check                                               State
 ``make test``          Every test of every test list                       Run in CI
 ``make mutants``       Planted one-line faults of the units whose tests    Run in CI for the
                        pass, each against the test named in its row        enabled units
-``make coverage``      Line and branch coverage with Verilator             Not in CI yet
+``make coverage``      Line and branch coverage of the RTL with Verilator  Run in CI
+                       at the default build, cover points of section 4
+                       (section 4.1); fails below 90%
 ``make formal``        SymbiYosys proofs at small sizes                    Run in CI
-``make synth``         Synthesis of every unit at the slow corner          Release only
-``make pnr``           Layout of units at reduced size                     Release only
+``make synth``         Synthesis of every unit and etm_top at the default  Release only
+                       build at the slow corner; a failed run fails it
+``make pnr``           Layout of every unit at s256_q4_d4k, clean route,   Release only
+                       timing at both corners, equivalence (section 5.2)
+``make gate``          Synthesized etm_top at the s256_q4_d4k build in     Release only
+                       one top-level test and from an unknown state
 =====================  ==================================================  ==================
 
 The mutant table holds deliberate test bugs. Each row is applied to a copy
@@ -265,6 +272,70 @@ spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a
 model mismatch at cycle 667.
 
+Formal proofs. ``make formal`` runs three SymbiYosys proofs at small sizes
+(``dv/formal/README.rst``). An undecided induction, a time-out or a crash
+fails the target as a failed proof does. The free list and per-queue order
+are proved unbounded by k-induction, each with strengthening invariants that
+relate the units' state to the checker's shadow, and the induction proves
+the invariants too. The wheel is checked to a bound only. The times below
+were measured on 8 cores with a load average of about 50 from other work,
+the three in parallel: 268 s of wall-clock time and 247 s of CPU time in
+all (150 s and 184 s in an earlier run at a lighter load; 3 min 46 s and 6
+min of CPU with queue order bounded at 24 cycles).
+
+================  =======================  ===============  ===========  =====  ======  ======
+Proof             Size                     Engine           Mode         Depth  Wall    CPU
+================  =======================  ===============  ===========  =====  ======  ======
+dsc_free_list     8 descriptors            smtbmc bitwuzla  k-induction  12     60 s    41 s
+qtb_queue_order   2 queues, 4 descriptors  smtbmc bitwuzla  k-induction  2      37 s    23 s
+whl_conservation  4 nodes, 4 fine and 4    abc bmc3         bounded      24     268 s   184 s
+                  coarse slots of 2 and 8
+                  cycles
+================  =======================  ===============  ===========  =====  ======  ======
+
+The queue-order invariants give every queued descriptor a rank, the number
+of descriptors of its queue ahead of it, and say where each rank is: the
+descriptor fetched and not yet out, then the chain from the effective head
+(the successor being fetched, or the head RAM) through the links to the
+tail, then the enqueue in stage e and the one in the input FIFO. With them
+go the counts of each queue's descriptors and notices by place, the depth
+RAM against the chain count, the words read by each stage, the slot phases
+of the stages and input FIFOs, the code words of every protected RAM, the
+clear after reset, and the free list of the store with the harness's
+release line. The free-list invariants are those of the store alone. Both
+sets are listed in ``dv/formal/README.rst``.
+
+The wheel's bound of 24 cycles is reset, the 8-cycle sweep of its tables and
+15 cycles of traffic. It does not cover the wheel at this size. ``now``
+reaches slot 11, so the cursor detaches at most 12 fine slots and no coarse
+slot falls due twice, an insertion with a wait above 13 cycles is never
+drained within the bound (an entry lives up to the 32-cycle coarse turn),
+and the 12-bit time never wraps. Every state would take on the order of 73
+cycles: the sweep, the longest life of an entry and a turn of the cursor to
+bring it to each phase. The wheel does not close by induction. Without
+invariants it fails in the first step, on entry pending bits that disagree
+with the checker's shadow. That invariant holds through a drain only if the
+drained node is listed, which needs invariants for each lane's linked slot
+lists with their epochs and prev links, the drain, queued and migration
+chains detached from them, a retime's unlink in flight, the evaluation
+credits and marked queues, and every entry's slot against the cursor. They
+were not written. PDR at 2 nodes and an 8-bit time did not close in 10
+minutes. Past the bound the wheel properties are
+checked in simulation only (fv_whl_sim, 16 nodes, full geometry, 200,000
+cycles).
+
+Every property and every invariant is also a concurrent assertion of the
+same name with an ``a_`` prefix in its checker, and runs in simulation:
+the free-list properties in fv_dsc_sim and fv_dsc_inv_sim, the order
+properties in fv_qtb_sim, fv_qtb_sim_wide and fv_qtb_inv_sim, the wheel
+properties in fv_whl_sim, the free-list invariants in fv_dsc_inv_sim and
+the queue-order invariants in fv_qtb_inv_sim (``dv/formal/tests.list``; the
+invariant rows run at the proof sizes). Each can fail: ``python3
+dv/formal/plant_faults.py`` plants 32 faults, one per row, on copies of the
+tree (27 in the RTL, 5 in the harnesses or the checkers' shadows), and each
+row's test fails with the assertions the row names. Every assertion is named
+by at least one row, and all 32 rows are caught.
+
 3. Test environments
 ====================
 
@@ -292,12 +363,73 @@ dv/sch_smoke    Scheduler main path                 Directed expectations
 dv/dsc          Head-length cache with the store's  Per-queue descriptor order: every picked
                 refill chains                       length is that of the queue's head
 dv/top          Whole block                         C reference model over DPI-C
+dv/gate         Synthesized etm_top                 The RTL on the same inputs with the C
+                                                    reference model, known-value check of
+                                                    the control outputs
 ==============  ==================================  =========================================
 
 Memory faults are planted by flipping bits of the stored code words in the
 RAM models, through hierarchical references from the testbench. The flop
 array of ``etm_ram`` is written directly, and the register-file model has a
 ``flip_bit`` task. Nothing in the product is added for it.
+
+The gate-level tests run the netlist of etm_top that synthesis writes for the
+s256_q4_d4k build, with the PDK's RVT cell models at zero delay and the
+project's own model of the register-file macro, in four states and with no
+random initialization. ``make gate`` synthesizes the netlist again when it is
+missing or older than the RTL, the constraints or the synthesis script. It
+runs the tests of its list two at a time and fails on any failure, a known one
+included.
+
+The top-level testbench reads about ninety internal signals of the RTL (the
+decision monitor, the event interfaces of the scheduler and the RAM arrays
+that the memory tests write), and synthesis removes the decision monitor
+because nothing in the block uses it. The netlist is therefore run beside the
+RTL on the same inputs, bound into etm_top, and every output is compared at
+each falling clock edge from the first reset on. The valid and ready signals
+and the interrupt must be equal and known in every cycle, and each payload
+(TDATA, TDEST and TUSER, the free-return handle, BRESP, RDATA and RRESP) while
+its valid is high. The testbench, the C reference model and the bound
+checkers run unchanged on the RTL, so the model checks port values that the
+netlist matches in every cycle, and no checker is left out.
+
+The reset test starts the netlist with every flop and RAM output unknown,
+runs the clock for four cycles with rst_n high, asserts it for eight cycles
+and releases it. From the falling edge after rst_n falls it checks in every
+cycle that the enqueue TREADY, the dequeue TVALID and TDEST, the free-return
+TVALID, AWREADY, WREADY, BVALID, BRESP, ARREADY, RVALID, RRESP and the
+interrupt are known. A STATUS read is started one cycle after rst_n rises,
+STATUS is polled until INIT_DONE, and INT_ENABLE is written and read back
+before 256 more cycles. gate_reset_fault runs the same test on a copy of the
+netlist in which the flop of the dequeue unit's output valid has no reset and
+holds its value, and passes only when the test fails on the dequeue TVALID.
+
+The results of the last ``make gate`` run are listed below, after the
+dequeue TDEST was given reset flops of its own. The netlist of that run has
+1,471,017 cells, 289,839 of them flops, and 1,237 register-file macros, as
+synthesized before the RAM wrapper moved to 64-word register files.
+
+==================  ==================================================  ============
+Test                Result                                              State
+==================  ==================================================  ============
+gate_top_smoke      TEST PASSED checks=531, one decision and one        Pass
+                    release, 9,591 output comparisons, no mismatch
+gate_reset_from_x   8,546 cycles checked, every control output known    Pass
+                    in every check
+gate_reset_fault    The planted fault leaves the dequeue TVALID         Pass
+                    unknown in 8,543 checks and is reported
+==================  ==================================================  ============
+
+The three tests took 14.5 minutes of wall time and 9.1 minutes of CPU time
+in the last run of ``make gate``, with the netlist synthesized by the same
+run, on a machine shared with other jobs. The top-level test took 4.4
+minutes of CPU time, the reset test 2.4 and the planted fault 2.3. Synthesis of the netlist by ``make synth-one
+SYNTH_ONE_TOP=etm_top SYNTH_ONE_BUILD=s256_q4_d4k SYNTH_THREADS=2`` took 9.1
+minutes of wall time and 8.7 minutes of CPU time. top_admission was also run
+once against the netlist in the same way, with the model checking 4,100
+decisions and 4,096 releases, and passed (83,255 checks, 36,792 output
+comparisons, no mismatch). It took 11 minutes of CPU time, so it is not in
+the gate-level list.
 
 4. Cover points
 ===============
@@ -311,6 +443,21 @@ Cover point                                         Tests
 ==================================================  ==========================================
 Every drop reason, every limit at its boundary,     enq_adm_directed_q4, enq_adm_random_q4,
 each color, the priority reserve                    top_admission, top_free_exhaustion_prio
+The pool check behind the queue's static check and  top_adm_pool_normal, top_adm_pool_prio,
+ahead of the dynamic and subscriber checks, for     top_adm_no_descriptor (each drop's reason
+normal and priority descriptors: POOL for a queue   and queue read from EVENT and checked,
+also at its dynamic limit or a subscriber at its    the counts on FIGURE lines)
+maximum, priority POOL with FREE 0, QUEUE_DYNAMIC
+inside the reserve and below the pool limit,
+NO_DESCRIPTOR for both classes with POOL_SIZE
+above the store, the store taken again to its last
+descriptor after a drain
+Free-list exhaustion with priority arrivals under   top_adm_exhaustion_prio
+traffic: priority admitted into the reserve while
+normal arrivals drop with POOL, the store full and
+both classes dropped with POOL, normal arrivals
+admitted again as the store drains, the store
+taken again to its last descriptor
 Enqueue and dequeue of one queue at depths 0, 1,    enq_qd_collide_q4, enq_qd_collide_q1,
 2, 4, 5 at every slot offset                        top_dr01_enqueue_pick_race
 Free-list exhaustion and refill, chained refill     enq_qd_exhaust_q4, enq_qd_exhaust_q1
@@ -411,7 +558,10 @@ response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, to
 Port, group and class pointers with three or        top_discipline, top_discipline_s256_q4,
 more competitors, DRR skips of groups,              top_discipline_s256_q1,
 subscribers and queues, appends and rotations       top_discipline_s2k_q8 (counted in the
-behind other list members                           log, each count checked above zero)
+behind other list members                           log, each count checked above zero),
+                                                    top_discipline_dense_full_pool (three
+                                                    committed groups of every port filled
+                                                    during a pause of all ports)
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
                                                     top_randinit, top_dr19_reset_refilling_queue,
@@ -423,6 +573,10 @@ no free descriptor at line rate                     top_dr20_refill_answers_back
                                                     top_dr21_notice_in_pick_cycle,
                                                     top_slot_enqueue_into_empty,
                                                     top_slot_pool_exhausted
+RAM wrapper on register-file macros: full 64-bit    wrappers_macro, wrappers_macro_bit,
+columns, a rest folded 2, 8 and 64 words to a row   wrappers_macro_fold2, wrappers_macro_wide
+through the write mask, several tile rows, read
+and write of one address in a cycle
 Wrapper with its clear sweep and counters: every    ecc_seed1, ecc_wide,
 single-bit position corrected and written back,     ecc_macro
 double flips detected, scrub pass on an idle RAM,
@@ -458,6 +612,14 @@ weights and of a rate from 10 Mb/s to 1 Gb/s and    top_shadow_full_traffic_comm
 back, with every bucket predicted across them, and  top_shadow_long_pause, top_shadow_weights,
 a 1,024-byte burst on an unlimited group            top_shadow_rate_change,
                                                     top_shadow_small_group_burst
+Shadow RAM errors read through SHD_ECC_COUNT and    top_shadow_ecc_registers
+SHD_ECC_ADDR: single flips at every level counted
+once and written back, the first captured with its
+level, a clear by any write, a refused write of
+SHD_ECC_ADDR, an uncorrectable word counted by
+every pass and by a read of its entry and not
+replaced by a later corrected one, INT_STATUS
+causes, repair by a shadow write and its commit
 Commit of an uncorrectable shadow word under        top_shadow_ecc_commit
 traffic: active entry kept, rate held at 1 Gb/s
 Data double error flagged in TUSER at release,      top_dr07_data_error_flag,
@@ -519,6 +681,89 @@ within 65,537 cycles more, with the admitted and
 dequeued load checked above 0.95 per slot
 ==================================================  ==========================================
 
+4.1 Coverage
+------------
+
+``make coverage`` (part of ``make check``, after ``make test``) measures two
+things. Line and branch coverage of the RTL comes from a subset of tests run
+under Verilator 5.052 at the default build. The cover points of section 4
+are counted in every top-level test of ``make test`` by the simulator.
+
+For line and branch coverage, ``dv/coverage/run_coverage.py`` builds each
+testbench of the subset with line coverage and the checkers bound, runs the
+tests, merges their data with ``verilator_coverage`` and counts the lines
+and branches of the RTL files (``rtl/*.v``) only, after the exclusions of
+``dv/coverage/exclusions.list``. Testbench files carry no coverage counters
+(``dv/coverage/coverage.vlt``). The unit benches are compiled at -O0. The
+top-level testbench is compiled at -O1, because top_smoke runs about five
+times slower at -O0, except the generated file of its initial block (about
+630,000 lines, with every test task inlined), which is compiled at -O0. The
+compiles share one job server of ``JOBS`` tokens. The run fails when either
+figure is below 90%, when a build or a test fails, when a test writes no
+coverage data, when a file with procedural code has no coverage point, or
+when no figure can be computed.
+
+The subset (``dv/coverage/subset.list``) holds eleven tests on five
+testbenches, because a build costs more than the short tests run on it.
+top_smoke is the only test of the units that have no unit test at the
+default build (admission, descriptor store, queue table, dequeue and token
+engine). The others are cfg_table, cfg_events, cfg_ecc, cfg_closed,
+cfg_commit_wait and cfg_shadow_ecc; whl_stale_4k and whl_backpressure_4k;
+sch_smoke_mixed_full; sts_random_few. Each of them reaches lines or
+branches that the others miss.
+
+Exclusions:
+
+=======================  =====  ==============================================
+File                     Lines  Reason
+=======================  =====  ==============================================
+rtl/etm_ram_asap7.v      all    ASAP7 macro mapping of etm_ram, compiled only
+                                with ETM_ASAP7_MACROS in the layout build; the
+                                default build maps every RAM to flops.
+                                ecc_macro and wrappers_macro run it in
+                                ``make test``
+=======================  =====  ==============================================
+
+Figures printed by ``make coverage`` in the last ``make check`` (8 jobs, on
+a machine shared with other jobs): 94.5% of lines and 92.8% of branches of
+the RTL over the eleven tests. The step took 296 s of wall time and 841
+CPU-seconds, builds from clean included, within its budget of about 15
+CPU-minutes.
+
+The cover points of the table above are cover properties in
+``dv/coverage/etm_top_cov.sv``, which the top-level testbench's file list
+binds to etm_top. Each property is named with the unit of its row (adm, qd,
+deq, sch, tok, whl, sts, cfg, rst, ecc) and the condition, counts its hits,
+and prints them at the end of the run on a line ``COVER <name> <hits>``.
+``make coverage`` sums these lines over the logs of the top-level tests in
+``build/test`` and prints every point with its total and the tests that hit
+it (``COVER``), then the points not hit (``COVER-UNHIT``). It fails when the
+log of a top-level test is missing or a point's line is missing or cannot be
+parsed. A point that is not hit is listed here, not failed. The bound
+module added about 1% of CPU time to top_random in the simulator (62.6 s
+against 61.9 s, one run each with and without it on a shared machine,
+started by hand with the command of ``make test``).
+
+In the last ``make check`` the 74 points were summed over the 96 top-level
+tests, and 68 were hit. The six points below were not hit by any test:
+
+=========================  ====================================================
+Point                      Property
+=========================  ====================================================
+cfg_shadow_table           A table command on tables 10 to 12
+qd_refill_sent_and_answer  A sent refill read and a refill answer in one cycle
+qd_refill_back_to_back     Refill answers in consecutive cycles
+rst_mid_traffic            Core reset falling while an enqueue or dequeue is
+                           valid and the pool is not full
+sch_decision_consecutive   Decision valid in consecutive cycles
+whl_insert_consecutive     Subscriber wheel insertions in consecutive cycles
+=========================  ====================================================
+
+The shadow tests write tables 10 to 12, so cfg_shadow_table may sample the
+wrong command signals, and decisions are made at most once per two-cycle
+slot, so sch_decision_consecutive as written cannot be hit. These two
+properties, and why the other four are not reached, were not traced further.
+
 5. Targets
 ==========
 
@@ -566,9 +811,13 @@ Fairness, 64-byte packets, 10,000      top_fairness                          0.1
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%      0.5%          Met
-Parking at every packet with           top_dr09_wheel_parking_load           1.65%       0.5%          Missed
+Parking at every packet with           top_dr09_wheel_parking_load           2.81%       0.5%          Missed
 committed rates, rate error
-The same over 200,000 cycles           top_dr09_parking_long_window          0.21%       0.5%          Met
+The same over 200,000 cycles           top_dr09_parking_long_window          0.34%       0.5%          Met
+Rate of a group limited to 60 Gb/s     top_small_burst_limited_group         0.006%      0.5%          Met
+with a 16,384-byte peak burst and
+64-byte packets
+The same at 80 Gb/s                    top_small_burst_limited_group         16.0%       0.5%          Missed
 Slot use with commits of peak rates,   top_shadow_full_traffic               1.000       0.999         Met
 bursts and weights, 256 subscribers
 Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
@@ -592,49 +841,44 @@ counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states.
 
 Synthesis at the slow corner gives the worst paths below against the 2.5 ns
-clock and the 100 ps setup uncertainty of the constraints. Each unit and
-etm_top were synthesized alone at the default build by ``make synth-one
-SYNTH_ONE_TOP=<unit> SYNTH_ONE_BUILD=default``, the step that ``make synth``
-runs for every top. The estimate is the synthesis figure with its layout
-estimate, on which timing is judged. The ideal figure is static timing with
-ideal clocks and wire loads by fan-out, before any repair, and is given for
-comparison. Slacks are in ps. The scheduler, the token engine and the wheel
-were measured on the design as it stands, with the memory protection of the
-token engine and the append words and the wheel's slot removal. etm_dsc,
-etm_qtb and etm_cfg were measured again after the two protected RAM
-wrappers were merged. The same runs just before the merge gave 12 and -96
-for etm_dsc (free-list read to the fatal output), and 65 and 11 for etm_qtb
-and 6 and -121 for etm_cfg on the paths listed. etm_adm, etm_deq and etm_sts were measured before those
-changes, and none of their logic changed since. etm_top was not synthesized
-again, so its row gives the design before. The scheduler row gives the design with
-two activations served per slot (1,888,500 cells, 281,971 of them
-registers). With one activation per slot and the port level re-pipelined it
-was -93 (ideal -442, 934,961 cells), on the path from the pick's copy of the
-append word through its SECDED decode and the pick's class choice to the
-refill chain state of the head-length cache. Before the re-pipelining the
-worst path ran from the length RAM read through the pick's debit to the late
-margin sign of the port level, at -245 ps (ideal -694 ps). etm_adm and
-etm_cfg were measured with the closed-node lists. etm_top was synthesized on the design
-with two activations per slot (2,367,143 cells, 321,133 of them registers),
-once the machine was free, because a run beside the tests was stopped by
-the memory limit.
+clock and the 100 ps setup uncertainty of the constraints. The estimate is
+the synthesis figure with its layout estimate, on which timing is judged.
+The ideal figure is static timing with ideal clocks and wire loads by
+fan-out, before any repair, and is given for comparison. Slacks are in ps.
+Every unit but the scheduler was synthesized at the default build by ``make
+synth SYNTH_TOPS=...`` with the RAMs folded onto 64-word register files
+(section 5.1), on the design as it stands. The constraints then also gave
+rst_n and port_pause their minimum and maximum delays. The folded RAMs read
+through a multiplexer of up to 1,024 tile rows, which now lies on the worst
+path of etm_adm, etm_whl and etm_sts. The scheduler and etm_top rows give the
+design before the RAM change, synthesized alone by ``make synth-one``. The
+scheduler row is the design with two activations served per slot and the
+head-length cache as it stands (1,896,056 cells and 281,972 registers in the
+run before the cache's four-bit refill decision, not counted since). The
+cache's append-word paths are off the worst 40 cache endpoints there, and the
+worst left in the cache is -271 ps ideal, from the round robin of the refill
+requests to the pending counts of the chains. etm_top was synthesized before
+the head-length cache changes (2,367,143 cells, 321,133 of them registers)
+and not since, because runs beside the other jobs were stopped by the memory
+limit.
 
 ==========  ================================================  ========  ======
 Unit        Worst estimated path                              Estimate  Ideal
 ==========  ================================================  ========  ======
-etm_adm     Queue occupancy RAM read to its write data        26        97
-etm_dsc     Data RAM read to the fetch data-error output      12        -40
-etm_qtb     Depth RAM read to the head RAM write data         7         -14
+etm_adm     Queue occupancy RAM read row, through the tile    2         -40
+            multiplexer, to its write data
+etm_dsc     Refill link RAM read to the fatal output          12        112
+etm_qtb     Depth RAM read to the fetch link valid output     24        -270
 etm_deq     Port rate input to the port budget                52        -362
-etm_tok     Bucket state RAM read to the elapsed time of the  25        -250
-            queue lane's peak refill
-etm_whl     Lane initialization to the tail RAM read enable   3         -284
-etm_cfg     Queue shadow RAM read address to its write-back   16        -57
-            data
-etm_sts     Counter RAM read to the byte sum of a bank        8         111
-etm_sch     Subscriber configuration RAM read, through the    -352      -592
-            release filter and the activation service, to
-            the count of the express activation queue
+etm_tok     Peak multiplier operand to its product in the     89        -863
+            group lane's wait
+etm_whl     Lane operation to the tail RAM read enable        5         -1,430
+etm_cfg     Queue shadow RAM read to the table read data      12        -978
+etm_sts     Queue drop counter RAM read row, through the      6         78
+            tile multiplexer, to the byte sum of a bank
+etm_sch     Length RAM read of the head-length cache,         -421      -919
+            through the pick, to the count of an activation
+            queue
 etm_top     Read of the pick's copy of the append word,       -265      -1,469
             through its SECDED decode and the pick, to the
             owed count of a refill chain in the head-length
@@ -657,6 +901,85 @@ staging was 2 cycles apart. Both tests fail on a gap of one cycle, because
 the token engine and the statistics unit take at most one release per slot
 (Electra-TM Architecture, sections 6 and 11).
 
+5.1 RAM macros
+--------------
+
+In a layout build every RAM over 4,096 bits is built from ASAP7's 64-word by
+64-bit register file, which has one read port, one write port and a write
+mask of one bit per data bit. The 128-word register file is not used,
+because its signal pins lie 24 nm from the 96 nm wide M4 power rails of its
+abstract, so that every wire that reaches one of them breaks the 72 nm
+wide-metal spacing. With it the router still left over 3,000 such
+violations at the pins of etm_tok when it was stopped. Each full
+64-bit slice of a word takes one column of tiles. A rest narrower than 64
+bits is folded, 2 to 64 words to a tile row by powers of two, and written
+through the write mask with the data copied into every lane, so no read is
+added to a write. A 10-bit RAM of 8,192 words thus takes 32 tiles instead
+of 128. The wrapper benches wrappers_macro, wrappers_macro_bit (16,384 x 1),
+wrappers_macro_fold2 (2,048 x 20) and wrappers_macro_wide (1,024 x 96), and
+the protected RAM benches ecc_macro and ecc_race_macro, run the wrapper on
+the register-file model.
+
+The macro count and area of each unit at the default build are listed below,
+from ``make synth`` with every RAM folded. The area is that of the abstract
+(8.36 um by 28.0 um a tile). The count before folding is counted from the
+RAM shapes for the unfolded 128-word tiles of the wrapper before, for
+comparison. The scheduler and etm_top were not synthesized after the wrapper
+changed, so they are not listed.
+
+==========  ======  ===============  =====================
+Unit        Macros  Macro area, mm2  Before folding (128w)
+==========  ======  ===============  =====================
+etm_adm     1,280   0.300            1,280
+etm_dsc     3,072   0.719            2,048
+etm_qtb     1,536   0.360            1,536
+etm_deq     0       0                0
+etm_tok     4,508   1.055            2,576
+etm_whl     332     0.078            264
+etm_cfg     1,449   0.339            1,288
+etm_sts     5,120   1.198            2,560
+==========  ======  ===============  =====================
+
+5.2 Layout
+----------
+
+``make pnr`` lays out every unit alone at the s256_q4_d4k build, because the
+units at the default build are past 40,000 cells. It runs one unit at a
+time on three cores: synthesis, then the stock OpenROAD flow with the layout
+settings and constraints of syn/, then the equivalence of the routed
+netlist to the RTL. A unit passes when every signal net has wire, the router
+leaves no DRC violation, the setup and hold slack is not negative at the
+slow (WC) and fast (BC) corner at 2.5 ns, with minimum and maximum delays on
+every port but the clock, and the routed netlist is proved equal. A unit
+that does not finish or misses any of these is reported as failed, and the
+target fails. ``make pnr-one PNR_TOP=<unit>`` lays out one unit. The register
+files get a 6 um halo left and right, because their pins can only be
+reached along M4 from their edge, and a 2 um halo left too little room
+between facing pin edges.
+
+The results of ``make pnr`` at s256_q4_d4k are listed below, each unit
+laid out by ``make pnr-one PNR_TOP=<unit>``. The layouts were made before the
+admission unit's new check order and the dequeue unit's TDEST flops, so
+etm_adm and etm_deq were not laid out again in their present form. Cells are the standard cells of
+the final layout with tap cells and without fillers. Slacks are in ps.
+
+==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
+Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
+==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
+etm_adm     12,747   20      0    97           1,159        38          6           Equal
+etm_dsc     84,116   192     0    -71          913          59          19          Equal
+etm_qtb     14,809   24      0    237          1,011        37          5           Equal
+etm_deq     58,764   0       0    56           1,030        51          12          Equal
+etm_tok     102,224  98      0    108          940          28          4           Equal
+etm_whl     152,642  332     0    31           759          10          7           Equal
+etm_cfg     34,381   32      0    700          1,092        48          11          Equal
+etm_sts     37,841   80      0    565          1,405        40          7           Equal
+==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
+
+Every unit but etm_dsc passes. Every signal net of every unit has wire. The
+scheduler was not laid out, because it is being redesigned, and is laid out
+with its new design.
+
 6. Known issues
 ===============
 
@@ -668,15 +991,17 @@ not fail it.
 Issue                               Reason or state
 ==================================  ==========================================================
 top_dr09_wheel_parking_load         No committed pick below zero is left, and every decision
-                                    matches the model. The rate figure is missed: 1.65%
-                                    against 0.5% with two activations served per slot (7.9%
-                                    with one), over a window of about 26 packets per
+                                    matches the model. The rate figure is missed: 2.81%
+                                    against 0.5% in the last ``make check`` (1.65% before the
+                                    admission order and test changes of the same landing,
+                                    7.9% with one activation per slot; which change moved it
+                                    was not traced), over a window of about 26 packets per
                                     subscriber. The excess is a nearly constant 150 to 280
                                     bytes per subscriber, less than one burst and one packet,
                                     so it falls as the window grows. The long-term rate that
                                     the requirements bind is measured by
                                     top_dr09_parking_long_window, the same test over 200,000
-                                    cycles, at 0.21%. The cause of the offset, tokens saved
+                                    cycles, at 0.34% in the last ``make check``. The cause of the offset, tokens saved
                                     while wake-up activations wait, has not been traced
                                     further.
 Second activation reach             The top-level tests reach a slot in which both
@@ -690,26 +1015,6 @@ Second activation reach             The top-level tests reach a slot in which bo
                                     three or more waiting at 56 services, with 471 slots in
                                     which both activations append (``make test
                                     ONLY=^sch_act_queues``).
-sch_act_queues_q8                   An excess append must make the subscriber's deficit
-                                    fresh (Interface Specification, section 5.4.6). The
-                                    design keeps the stale deficit when the subscriber was
-                                    appended to the excess list once before without a
-                                    deficit write between: subscriber 136 leaves the list
-                                    with D 8, is appended, removed by a case 3 decision and
-                                    appended again, and its next move rotates it as with D 8
-                                    instead of leaving it at the head with D 333. The cycle
-                                    model is exact up to that decision.
-Priority pool drop                  Reason 9 for a priority descriptor (USED at or above
-                                    POOL_SIZE) cannot occur as the Interface Specification,
-                                    section 4, orders the checks. FREE is then 0, so the
-                                    dynamic check drops the descriptor first with reason 7,
-                                    whatever DYN_SHIFT holds. The top_sts_drops tests print
-                                    the count as priority_pool and find it 0. For the same
-                                    cause NO_DESCRIPTOR (reason 10) occurs only while
-                                    POOL_SIZE is above the number of descriptors, and with
-                                    the reset values a full store drops with reason 7.
-                                    Either the clause is removed or the pool check is moved
-                                    ahead of the dynamic one.
 Scheduler timing                    The scheduler misses the clock in the estimate by 352 ps
                                     (section 5), on the path from the subscriber
                                     configuration read through the release filter and the
@@ -730,28 +1035,57 @@ Priority latency margin             With the alternate port-level candidate the 
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
                                     rose from 24 to 309 cycles against its 328-cycle limit.
-Check time                          ``make check`` took 24 minutes on 8 cores, above the ten
-                                    minutes aimed at. The top-level tests and the scheduler's
-                                    mutant rows, with the eqy proof of M54, are most of it.
-Layout                              ``make pnr``: etm_deq at s256_q4_d4k routes clean, meets
-                                    setup and hold at both corners and is equivalent to its
-                                    RTL. A unit with register-file macros (etm_tok) leaves
-                                    about 4,000 spacing violations at the macro pins.
+Check time                          ``.ci/run`` (``make check`` with 8 jobs) passed from a
+                                    clean clone with an empty HOME in 27.8 minutes on 8 cores
+                                    and 136 CPU-minutes, on a machine shared with one
+                                    synthesis run. Of it, ``make test`` took 15.2 minutes and
+                                    107 CPU-minutes, ``make mutants`` 4.4 and 10.7, ``make
+                                    formal`` 2.3 and 3.1, and ``make coverage`` 4.9 and 14.0.
+                                    The check was not run with ``JOBS=2``. At 136
+                                    CPU-minutes two cores need at least 68 minutes, so it is
+                                    expected to finish within the 120 minutes of continuous
+                                    integration, but that is not measured. The simulator now
+                                    runs one thread per test (it took eight before, which
+                                    spun against the other tests on a full machine), the
+                                    runners start the longest tests and rows first from
+                                    ``dv/test_times.list``, and the discipline tests send
+                                    2,000 bursts instead of 4,000 (every cover count that
+                                    was above zero stays above zero at each seed).
+                                    top_ecc_depth_full_load waits two enqueue gaps instead
+                                    of three, and the rate windows of
+                                    top_shadow_rate_change and top_shadow_ecc_commit are
+                                    halved. The longest test, top_discipline_s256_q4, took
+                                    216 CPU-seconds.
+Layout of etm_dsc                   ``make pnr``: at s256_q4_d4k etm_dsc routes clean and is
+                                    equal to its RTL, but misses setup at the slow corner by
+                                    71 ps (best of three layouts). After the clock tree its
+                                    192 register files are clocked about 400 ps before its
+                                    registers (medians of the second layout, tree skew 383 ps),
+                                    over 9,000 hold buffers are inserted, and the worst path
+                                    runs from the refill chain input through 35 of them. A core at 30% utilization gave
+                                    -124 ps, and wider clock sink clusters with tree buffers
+                                    100 um apart -117 ps, with the same skew, so the layout
+                                    settings were left as they were. The other seven units
+                                    pass. The scheduler is laid out after its redesign.
+Register-file area                  The 64-word register files take 1.67 times the area per
+                                    bit of the 128-word ones, whose abstract cannot be routed
+                                    clean (section 5.1). etm_sts and etm_tok carry the most
+                                    macro area at the default build (1.20 and 1.06 mm2).
 Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with little
                                     margin (0.9996). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an
                                     activation slot.
-Small burst on a limited group      A group with a limited peak rate is picked in consecutive
+top_small_burst_limited_group       A group with a limited peak rate is picked in consecutive
                                     slots only while its peak headroom exceeds its debits in
                                     flight by 16,765 bytes, so with a peak burst below about
                                     18,000 bytes it takes at most every other slot. With
                                     64-byte packets its rate then falls short of a setting
-                                    above about 67 Gb/s. No test measures this case.
-Shadow ECC status                   The shadow RAMs report as ECC table 15, which the register
-                                    block shows once it has 16 tables. Until then their counts
-                                    are checked on the internal status bus only
-                                    (cfg_shadow_ecc, cfg_shadow_capture,
-                                    top_shadow_ecc_commit).
+                                    above about 67 Gb/s. The test measures a group with a
+                                    16,384-byte peak burst and 16 backlogged subscribers
+                                    over 10,000 cycles: at 60 Gb/s it meets the rate
+                                    (0.006%), at 80 Gb/s it carries exactly every other slot,
+                                    21.0 bytes a cycle against 25.0 (16.0%). Every decision
+                                    matches the model.
 Store bench load                    The random, reset and chains tests of the store bench queue
                                     their decisions in order, so a chain started near a queue's
                                     head can slow every decision behind it. Nothing in them
@@ -787,15 +1121,15 @@ Activation bandwidth                A table command to the scheduler takes the f
                                     notice activations wait. Under a storm of notices such
                                     commands waited up to 122 cycles with one activation per
                                     slot, and the wait has not been measured since.
-Formal depth                        ``make formal`` proves queue order and wheel conservation
-                                    as bounded proofs only (depth 24 cycles each), because
-                                    induction and PDR did not finish. The free list is proved
-                                    unbounded by k-induction over 12 cycles.
-Coverage                            ``make coverage`` measured 99.9% of lines and 99.8% of
-                                    branches in one run made before the last scheduler
-                                    changes. It is not part of the check: that run took 39
-                                    minutes and fails on the tests listed above, which fail
-                                    in Verilator too.
+Formal depth                        ``make formal`` proves the free list and queue order
+                                    unbounded by k-induction. Wheel conservation is checked
+                                    to 24 cycles only, which does not reach every state of
+                                    the wheel at its small size (section 2); past it the
+                                    wheel properties are checked in simulation.
+Coverage                            ``make coverage`` is in the check. Over eleven tests at
+                                    the default build it printed 94.5% of lines and 92.8% of
+                                    branches (section 4.1). Six of the 74 cover points were
+                                    not hit by any top-level test (section 4.1).
 Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads.
                                     For a queue that held more than four descriptors it
                                     accepts a servable or a waiting class (``ambiguous``),

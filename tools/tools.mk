@@ -2,8 +2,9 @@
 # tools.mk : commands of the proprietary flow
 # ============================================================================
 
-# Simulation
-SIM               := poppy sim
+# Simulation. One thread a run: the test runner runs one test per core, and
+# runs of several threads each spin against one another on a full machine.
+SIM               := poppy sim --threads 1
 SIM_ELAB          := poppy elab
 SIM_SEED_OPT      := --seed
 SIM_RANDINIT_OPT  := --two-state=random:%SEED% --two-state-module %DUT%
@@ -18,3 +19,4 @@ export SIM SIM_ELAB SIM_SEED_OPT SIM_RANDINIT_OPT SIM_ASSERT_DEFINE ELAB_LINT
 tools-check:
 	@bash tools/check.sh
 include tools/synth.mk
+include tools/gate.mk

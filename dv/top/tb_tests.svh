@@ -1421,8 +1421,10 @@
     localparam int EVENT_LAG = 4;
     longint started;
     longint first_release;
-    longint found[int];
-    int     planted[int];
+    longint found[ECC_TBL_TOK_QSTATE:ECC_TBL_SCH_APPCPY];
+    bit     seen[ECC_TBL_TOK_QSTATE:ECC_TBL_SCH_APPCPY];
+    int     planted[ECC_TBL_TOK_QSTATE:ECC_TBL_SCH_APPCPY];
+    int     seen_count = 0;
     int     value;
     int     spare[$];
     start();
@@ -1439,14 +1441,19 @@
       do index = (index + nodes - 1) % nodes; while (!scrub_idle(t, index));
       plant(t, index, 1);
       planted[t] = index;
+      seen[t] = 1'b0;
     end
     started = now();
     first_release = releases;
     fork
-      while (found.size() < planted.size() && now() - started < pass_cycles(ECC_TBL_SCH_APPEND)) begin
+      while (seen_count < $size(planted) && now() - started < pass_cycles(ECC_TBL_SCH_APPEND)) begin
         @(posedge clk);
-        foreach (planted[t])
-          if (!found.exists(t) && scrub_event(t, planted[t])) found[t] = now();
+        for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++)
+          if (!seen[t] && scrub_event(t, planted[t])) begin
+            found[t] = now();
+            seen[t] = 1'b1;
+            seen_count++;
+          end
       end
     join_none
     for (int t = ECC_TBL_TOK_QSTATE; t <= ECC_TBL_SCH_APPCPY; t++) spare.push_back(t);
@@ -1455,9 +1462,9 @@
       for (int i = spare.size() - 1; i >= 0; i--) begin
         rd(REG_ECC_BASE + 8 * spare[i] + REG_ECC_COUNT, value);
         if (value[15:0] != 0) begin
-          expect_true(found.exists(spare[i]), $sformatf("table %0d counted an error at no event",
-                                                        spare[i]));
-          if (found.exists(spare[i]))
+          expect_true(seen[spare[i]], $sformatf("table %0d counted an error at no event",
+                                                spare[i]));
+          if (seen[spare[i]])
             figure($sformatf("scrub_pass_table_%0d", spare[i]), real'(found[spare[i]] - started),
                    "cycles", real'(pass_cycles(spare[i]) + EVENT_LAG), 1'b0);
           spare.delete(i);
@@ -2484,7 +2491,7 @@
 
   task automatic test_discipline();
     int subs = NUM_SUBSCRIBERS < 96 ? NUM_SUBSCRIBERS : 96;
-    int count = packets(4000);
+    int count = packets(2000);
     int checked[$] = '{COVER_NORMAL_PORT, COVER_COMMITTED_GROUP, COVER_EXCESS_GROUP,
                        COVER_GROUP_SKIP, COVER_SUB_SKIP, COVER_QUEUE_SKIP, COVER_APPEND_BEHIND,
                        COVER_ROTATE_BEHIND};
@@ -2558,6 +2565,18 @@
         wait_cycles(400);
         port_pause <= 4'h0;
       end
+
+      // Dense: normal work piles up in the three committed groups of every
+      // port while all ports are paused for longer than a committed bucket
+      // takes from its lowest value (a jumbo debit) back to zero at 2 Gb/s,
+      // so that more than two groups of a port are in the committed band
+      if (disc_dense && (i == count / 4 || i == 3 * count / 4)) begin
+        port_pause <= 4'hF;
+        for (int s = 0; s < subs; s++)
+          if (s % disc_groups < 12) enqueue(qid(s, NORMAL_CLASS), $urandom_range(64, 256));
+        wait_cycles(16000);
+        port_pause <= 4'h0;
+      end
     end
 
     // Shaped queues hold jumbo frames, so draining takes longer than usual
@@ -2565,6 +2584,9 @@
     wait_cycles(200);
 
     foreach (names[i]) $display("discipline cover %s %0d", names[i], etm_model_discipline(DISC_COVER + i));
+    if (disc_dense)
+      $display("FIGURE discipline_committed_group %0d",
+               etm_model_discipline(DISC_COVER + COVER_COMMITTED_GROUP));
     foreach (checked[i])
       expect_true(etm_model_discipline(DISC_COVER + checked[i]) > 0,
                   $sformatf("discipline situation %s never reached", names[checked[i]]));
