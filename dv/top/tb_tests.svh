@@ -1796,7 +1796,133 @@
 
   // DR-9: parking with equal and unequal committed and peak rates
   task automatic test_dr09();
-    parking_load(1'b1, packets(40000));
+    typedef struct {
+      longint cycle;
+      longint peak;
+      longint saved;
+      longint late;
+      longint pick_wait;
+    } dr09_release_t;
+
+    int            subs = NUM_SUBSCRIBERS < 256 ? NUM_SUBSCRIBERS : 256;
+    real           coded = etm_model_rate_value(rate(0.9 * 42.0 / real'(subs)));
+    string         random_state = process::self().get_randstate();
+    bit            loaded = 1'b0;
+    int            counts[int];
+    longint        window_bytes[int];
+    longint        due[int];
+    longint        woken[int];
+    longint        pick_times[int][$];
+    longint        pick_wakes[int][$];
+    dr09_release_t first[int];
+    dr09_release_t last[int];
+    longint        late_sum = 0;
+    longint        late_count = 0;
+    longint        late_worst = 0;
+    int            above_zero = 0;
+    int            worst_sub = -1;
+    real           worst = 0.0;
+
+    fork
+      // The load runs with the random state the task had, so its draws and
+      // its figure are those of the same test without the monitor.
+      begin
+        process::self().set_randstate(random_state);
+        parking_load(1'b1, packets(40000));
+        loaded = 1'b1;
+      end
+
+      // Wake-ups, picks and releases of the subscribers while fed
+      begin
+        bit     released;
+        int     sub;
+        longint t;
+        wait (feeding);
+        while (feeding) begin
+          @(posedge clk);
+          t = now();
+          released = deq_tvalid && deq_tready;
+          sub = int'(deq_tdata[47:32]) / QUEUES_PER_SUBSCRIBER;
+          if (dut.whl_sch_wake_valid[LVL_SUB] && dut.sch_whl_wake_ready[LVL_SUB] &&
+              dut.whl_sch_wake_kind[LVL_SUB] == 0 &&
+              !woken.exists(int'(dut.whl_sch_wake_node[LVL_SUB])))
+            woken[int'(dut.whl_sch_wake_node[LVL_SUB])] = t;
+          if (dut.sch_mon_valid && !dut.sch_mon_spent) begin
+            int picked = int'(dut.sch_mon_data[DEC_SUB_LSB+:14]);
+            pick_times[picked].push_back(t);
+            pick_wakes[picked].push_back(woken.exists(picked) ? woken[picked] : -1);
+            woken.delete(picked);
+          end
+
+          // Bucket after the release, once the monitor has applied it
+          @(negedge clk);
+          if (released && feeding) begin
+            dr09_release_t entry;
+            longint pick = -1;
+            longint wake = -1;
+            if (pick_times[sub].size() > 0) begin
+              pick = pick_times[sub].pop_front();
+              wake = pick_wakes[sub].pop_front();
+            end
+            if (!counts.exists(sub)) counts[sub] = 0;
+            counts[sub]++;
+            entry.cycle = t;
+            entry.peak = etm_model_bucket(LVL_SUB, sub, 0);
+            entry.saved = entry.peak + 256 * longint'(etm_model_last_debit());
+            entry.late = due.exists(sub) && wake >= 0 ? wake - due[sub] : -1;
+            entry.pick_wait = wake >= 0 ? pick - wake : -1;
+            if (entry.late >= 0 && counts[sub] > warmup_releases) begin
+              late_sum += entry.late;
+              late_count++;
+              if (entry.late > late_worst) late_worst = entry.late;
+            end
+
+            // Fine slot of the zero crossing, counted from the token engine's cycle
+            if (entry.peak < 0)
+              due[sub] = 16 * longint'($ceil((real'(t + 1) + real'(-entry.peak) / 256.0 / coded) /
+                                             16.0));
+            else due.delete(sub);
+
+            if (counts[sub] == warmup_releases) begin
+              first[sub] = entry;
+              window_bytes[sub] = 0;
+            end else if (counts[sub] > warmup_releases) begin
+              last[sub] = entry;
+              window_bytes[sub] += etm_model_last_debit();
+            end
+          end
+        end
+        wait (loaded);
+      end
+    join
+
+    // Window accounting of the subscriber with the largest error
+    foreach (last[s]) begin
+      real error = error_percent(real'(window_bytes[s]) / real'(last[s].cycle - first[s].cycle),
+                                 0.9 * 42.0 / real'(subs));
+      if (first[s].peak >= 0) above_zero++;
+      if (error > worst) begin
+        worst = error;
+        worst_sub = s;
+      end
+    end
+    if (worst_sub >= 0) begin
+      dr09_release_t a = first[worst_sub];
+      dr09_release_t b = last[worst_sub];
+      longint span = b.cycle - a.cycle;
+      $display("subscriber %0d: %0d bytes in %0d cycles, %0.2f at the coded rate, error %0.4f %%",
+               worst_sub, window_bytes[worst_sub], span, coded * real'(span), worst);
+      $display("subscriber %0d: bucket %0.2f and %0.2f bytes, %0.2f and %0.2f saved", worst_sub,
+               real'(a.peak) / 256.0, real'(b.peak) / 256.0, real'(a.saved) / 256.0,
+               real'(b.saved) / 256.0);
+      $display("subscriber %0d: wake-up %0d and %0d cycles late, picked %0d and %0d cycles later",
+               worst_sub, a.late, b.late, a.pick_wait, b.pick_wait);
+    end
+    $display("peak wake-ups behind their wheel slot: %0d cycles on average, %0d at worst",
+             late_count > 0 ? late_sum / late_count : 0, late_worst);
+    $display("%0d of %0d subscribers with the bucket above zero at the window start", above_zero,
+             subs);
+    activation_figures("dr09_parking");
   endtask
 
   // DR-10: committed 0 and half the parent rate, equal weights: 25/75
