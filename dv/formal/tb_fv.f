@@ -9,3 +9,4 @@ dv/formal/etm_fv_qtb_chk.sv
 dv/formal/etm_fv_whl.sv
 dv/formal/etm_fv_whl_chk.sv
 dv/formal/tb_fv.sv
+dv/formal/tb_fv_whl_stall.sv
