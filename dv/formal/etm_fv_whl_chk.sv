@@ -129,9 +129,11 @@ module etm_fv_whl_chk #(
       p_pending_matches : assert (pending_matches);
       p_drain_listed : assert (drain_listed);
       p_append_once : assert (append_once);
+`ifndef ETM_FV_WHL_UNTIMED
       p_never_early : assert (never_early);
-      p_move_keeps_time : assert (move_keeps_time);
       p_not_passed : assert (!passed);
+`endif
+      p_move_keeps_time : assert (move_keeps_time);
       p_unlink_listed : assert (unlink_listed);
     end
   end

@@ -18,11 +18,12 @@ import time
 # Each takes well under a CPU-minute but the wheel's bounded check (about
 # three), so a proof still running after its time-out has gone wrong, and
 # the time-out fails it.
-# name               sby file             timeout (s)
+# name               sby file                    timeout (s)
 PROOFS = [
-    ("dsc_free_list",    "dv/formal/dsc.sby", 600),
-    ("qtb_queue_order",  "dv/formal/qtb.sby", 600),
-    ("whl_conservation", "dv/formal/whl.sby", 900),
+    ("dsc_free_list",    "dv/formal/dsc.sby",        600),
+    ("qtb_queue_order",  "dv/formal/qtb.sby",        600),
+    ("whl_conservation", "dv/formal/whl.sby",        600),
+    ("whl_timing",       "dv/formal/whl_timing.sby", 900),
 ]
 
 # The wheel geometry and the time width are fixed in the include files. The
