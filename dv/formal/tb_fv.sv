@@ -167,7 +167,11 @@ module tb_fv_whl;
 
   always #5 clk = ~clk;
 
+`ifdef ETM_FV_WHL_NODES
+  etm_fv_whl #(.NUM_NODES(`ETM_FV_WHL_NODES)) u_harness (.*);
+`else
   etm_fv_whl #(.NUM_NODES(16)) u_harness (.*);
+`endif
 
   // Mostly waits within the fine wheel, a few into the coarse wheel
   function automatic logic [31:0] wait_time();
@@ -201,6 +205,17 @@ module tb_fv_whl;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (cycles) @(posedge clk);
+`ifdef ETM_FV_INV
+    // The strengthening invariants of the induction
+    if (u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.checks == 0 ||
+        u_harness.u_dut.g_lane[1].u_lane.u_fv_chk.checks == 0 || u_harness.u_inv.checks == 0)
+      $error("no property was evaluated");
+    else if (u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.failures == 0 &&
+             u_harness.u_dut.g_lane[1].u_lane.u_fv_chk.failures == 0 &&
+             u_harness.u_inv.failures == 0)
+      $display("TEST PASSED checks=%0d", u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.checks +
+               u_harness.u_dut.g_lane[1].u_lane.u_fv_chk.checks + u_harness.u_inv.checks);
+`else
     if (u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.checks == 0 ||
         u_harness.u_dut.g_lane[1].u_lane.u_fv_chk.checks == 0)
       $error("no property was evaluated");
@@ -208,6 +223,7 @@ module tb_fv_whl;
              u_harness.u_dut.g_lane[1].u_lane.u_fv_chk.failures == 0)
       $display("TEST PASSED checks=%0d", u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.checks +
                u_harness.u_dut.g_lane[1].u_lane.u_fv_chk.checks);
+`endif
     $finish;
   end
 

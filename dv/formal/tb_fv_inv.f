@@ -3,3 +3,4 @@
 dv/formal/etm_fv_ecc_inv.sv
 dv/formal/etm_fv_dsc_inv.sv
 dv/formal/etm_fv_qtb_inv.sv
+dv/formal/etm_fv_whl_inv.sv
