@@ -272,25 +272,28 @@ spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a
 model mismatch at cycle 667.
 
-Formal proofs. ``make formal`` runs three SymbiYosys proofs at small sizes
+Formal proofs. ``make formal`` runs four SymbiYosys runs at small sizes
 (``dv/formal/README.rst``). An undecided induction, a time-out or a crash
-fails the target as a failed proof does. The free list and per-queue order
-are proved unbounded by k-induction, each with strengthening invariants that
-relate the units' state to the checker's shadow, and the induction proves
-the invariants too. The wheel is checked to a bound only. The times below
-were measured on 8 cores with a load average of about 50 from other work,
-the three in parallel: 268 s of wall-clock time and 247 s of CPU time in
-all (150 s and 184 s in an earlier run at a lighter load; 3 min 46 s and 6
-min of CPU with queue order bounded at 24 cycles).
+fails the target as a failed proof does. The free list, per-queue order and
+wheel conservation are proved unbounded by k-induction, each with
+strengthening invariants that relate the units' state to the checker's
+shadow, and the induction proves the invariants too. The wheel's two timing
+properties are checked to a bound only. The times below were measured by
+``make formal`` on 8 cores with a load average of 35 to 50 from other work,
+three runs in parallel: 191 s of wall-clock time and 189 s of CPU time in
+all. The wheel conservation induction also passed at 4 nodes in a run
+outside the target (smtbmc bitwuzla, 303 s of CPU time, 573 s of wall-clock
+time at a load average of about 70), too long for it.
 
 ================  =======================  ===============  ===========  =====  ======  ======
 Proof             Size                     Engine           Mode         Depth  Wall    CPU
 ================  =======================  ===============  ===========  =====  ======  ======
-dsc_free_list     8 descriptors            smtbmc bitwuzla  k-induction  12     60 s    41 s
-qtb_queue_order   2 queues, 4 descriptors  smtbmc bitwuzla  k-induction  2      37 s    23 s
-whl_conservation  4 nodes, 4 fine and 4    abc bmc3         bounded      24     268 s   184 s
+dsc_free_list     8 descriptors            smtbmc bitwuzla  k-induction  12     42 s    27 s
+qtb_queue_order   2 queues, 4 descriptors  smtbmc bitwuzla  k-induction  2      27 s    16 s
+whl_conservation  2 nodes, 4 fine and 4    smtbmc yices     k-induction  2      38 s    24 s
                   coarse slots of 2 and 8
                   cycles
+whl_timing        4 nodes, the same slots  abc bmc3         bounded      24     163 s   122 s
 ================  =======================  ===============  ===========  =====  ======  ======
 
 The queue-order invariants give every queued descriptor a rank, the number
@@ -302,39 +305,52 @@ go the counts of each queue's descriptors and notices by place, the depth
 RAM against the chain count, the words read by each stage, the slot phases
 of the stages and input FIFOs, the code words of every protected RAM, the
 clear after reset, and the free list of the store with the harness's
-release line. The free-list invariants are those of the store alone. Both
-sets are listed in ``dv/formal/README.rst``.
+release line. The free-list invariants are those of the store alone.
 
-The wheel's bound of 24 cycles is reset, the 8-cycle sweep of its tables and
-15 cycles of traffic. It does not cover the wheel at this size. ``now``
-reaches slot 11, so the cursor detaches at most 12 fine slots and no coarse
-slot falls due twice, an insertion with a wait above 13 cycles is never
-drained within the bound (an entry lives up to the 32-cycle coarse turn),
-and the 12-bit time never wraps. Every state would take on the order of 73
-cycles: the sweep, the longest life of an entry and a turn of the cursor to
-bring it to each phase. The wheel does not close by induction. Without
-invariants it fails in the first step, on entry pending bits that disagree
-with the checker's shadow. That invariant holds through a drain only if the
-drained node is listed, which needs invariants for each lane's linked slot
-lists with their epochs and prev links, the drain, queued and migration
-chains detached from them, a retime's unlink in flight, the evaluation
-credits and marked queues, and every entry's slot against the cursor. They
-were not written. PDR at 2 nodes and an 8-bit time did not close in 10
-minutes. Past the bound the wheel properties are
-checked in simulation only (fv_whl_sim, 16 nodes, full geometry, 200,000
-cycles).
+The wheel invariants walk every slot list with a valid tail and the drain,
+queued and migration chains from head to tail through the next words, with
+the epochs, previous words and link slots of their members, and place every
+listed entry in exactly one of them. With them go the entry words against
+the checker's shadow, every node under evaluation in exactly one queue or
+stage as the credits count, the words read by the second stage, and the
+table sweep after reset. The proof assumes that the cursor does not detach
+the drain chain's list again while that chain is held. The lane does not
+ensure this: a fine detach waits for the queued chain only, and with the
+drain chain held for a fine turn the cursor comes back to its list.
+fv_whl_stall_sim holds the wake queue that long at the full geometry and
+retimes the held entry, which is then unlinked from the wrong list, woken
+before its slot and drained twice. The test fails and is a known issue.
+
+The timing properties (no early drain, the cursor never more than 3 slots
+past a listed entry) do not hold at every depth at the proof's geometry.
+With fine slots of 2 cycles the lane needs at least 12 cycles to detach the
+6 slots of an 8-cycle fine turn, so its cursor falls behind time, and after
+about 4,000 cycles the slot compares wrap. A run of the fv_whl_sim harness
+at that geometry (outside the test list) failed a_never_early near cycle
+10,000. A held drain chain is passed by the cursor, so a_not_passed fails
+whenever a drain chain waits while the cursor detaches 3 more slots. The
+bound of 24 cycles is reset, the 8-cycle sweep and 15 cycles of traffic. It
+does not cover the wheel at this size, where every state would take on the
+order of 73 cycles (the sweep, the longest life of an entry and a turn of
+the cursor), and each cycle of depth costs about twice the one before. Past
+the bound the timing properties are checked in simulation only
+(fv_whl_sim, 16 nodes, full geometry, 200,000 cycles).
 
 Every property and every invariant is also a concurrent assertion of the
 same name with an ``a_`` prefix in its checker, and runs in simulation:
 the free-list properties in fv_dsc_sim and fv_dsc_inv_sim, the order
 properties in fv_qtb_sim, fv_qtb_sim_wide and fv_qtb_inv_sim, the wheel
-properties in fv_whl_sim, the free-list invariants in fv_dsc_inv_sim and
-the queue-order invariants in fv_qtb_inv_sim (``dv/formal/tests.list``; the
-invariant rows run at the proof sizes). Each can fail: ``python3
-dv/formal/plant_faults.py`` plants 32 faults, one per row, on copies of the
-tree (27 in the RTL, 5 in the harnesses or the checkers' shadows), and each
-row's test fails with the assertions the row names. Every assertion is named
-by at least one row, and all 32 rows are caught.
+properties in fv_whl_sim and fv_whl_inv_sim, the free-list invariants in
+fv_dsc_inv_sim, the queue-order invariants in fv_qtb_inv_sim and the wheel
+invariants, with the wheel proof's assumption as an assertion, in
+fv_whl_inv_sim (``dv/formal/tests.list``). The store and queue-order
+invariant rows run at the proof sizes, and fv_whl_inv_sim at 4
+nodes with the full slot geometry, which is fixed in
+the include files. Each can fail: ``python3 dv/formal/plant_faults.py``
+plants 39 faults, one per row, on copies of the tree (34 in the RTL, 5 in
+the harnesses or the checkers' shadows), and each row's test fails with the
+assertions the row names. Every assertion is named by at least one row, and
+all 39 rows are caught.
 
 3. Test environments
 ====================

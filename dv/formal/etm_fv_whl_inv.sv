@@ -65,8 +65,6 @@ module etm_fv_whl_inv #(
   wire sweep_ok = (u_dut.g_lane[0].u_lane.init_done == u_dut.g_lane[1].u_lane.init_done) &&
                   (u_dut.g_lane[0].u_lane.init_index_q == u_dut.g_lane[1].u_lane.init_index_q);
 
-  wire [1:0] lane_ok;
-
   // ==========================================================================
   // Lanes
   // ==========================================================================
@@ -415,8 +413,6 @@ module etm_fv_whl_inv #(
           end
         end
       end
-
-      assign lane_ok[k] = (init_done ? (l_entry && l_lists) : l_sweep) && l_read && l_stage && l_eval;
 
 `ifdef FORMAL
       always @(*) begin
