@@ -1041,6 +1041,13 @@ Subscriber wake-up backlog          The scheduler takes one subscriber wake-up p
                                     its rate. A 1 Gb/s subscriber with a 256-byte burst in the
                                     same load reached the cap once and lost 2 bytes, in a
                                     probe that is not in the suite.
+Wheel drain chain held a fine turn  A fine detach waits for the queued chain but not for the
+                                    drain chain. A drain chain held for a whole fine turn
+                                    (4,096 slots, 65,536 cycles, with the wake-up or
+                                    evaluation queue full and the other fine lists empty) has
+                                    its list detached again, and a retime of its entry then
+                                    breaks the lists (fv_whl_stall_sim fails). The wheel
+                                    conservation proof assumes this does not happen.
 Second activation reach             The top-level tests reach a slot in which both
                                     activations append 46 to 58 times in each of
                                     top_discipline, top_discipline_s2k_q8 and
@@ -1158,11 +1165,16 @@ Activation bandwidth                A table command to the scheduler takes the f
                                     notice activations wait. Under a storm of notices such
                                     commands waited up to 122 cycles with one activation per
                                     slot, and the wait has not been measured since.
-Formal depth                        ``make formal`` proves the free list and queue order
-                                    unbounded by k-induction. Wheel conservation is checked
-                                    to 24 cycles only, which does not reach every state of
-                                    the wheel at its small size (section 2); past it the
-                                    wheel properties are checked in simulation.
+Formal depth                        ``make formal`` proves the free list, queue order and wheel
+                                    conservation unbounded by k-induction, the wheel at 2
+                                    nodes and under the assumption that a drain chain's list
+                                    is not detached again while the chain is held. The wheel's
+                                    timing properties are checked to 24 cycles only. At the
+                                    proof's 2-cycle fine slots the cursor falls behind time
+                                    and a_never_early fails near cycle 10,000 in simulation,
+                                    and a_not_passed fails whenever a drain chain waits while
+                                    the cursor detaches 3 more slots (section 2). Past the
+                                    bound they are checked in simulation only.
 Coverage                            ``make coverage`` is in the check. Over eleven tests at
                                     the default build it printed 94.5% of lines and 92.8% of
                                     branches (section 4.1). Six of the 74 cover points were
