@@ -682,7 +682,12 @@ Edits are made only at a head or a tail. After a pick the served node leaves
 the list it was picked from when it has no eligible backlog of that list's
 kind (priority, or normal for both normal lists) or is no longer
 peak-eligible. A subscriber served from the excess list while its C_h is at
-or above zero leaves it and is appended to the committed list. The parent's
+or above zero is appended to the committed list and stays at the head of the
+excess list with its deficit unchanged. The append that a committed return
+makes can land in the cycle of the head read, which does not see it,
+because the release activation is pushed in T + 3. A removal at that point
+would cost the subscriber its turn in the excess round robin each time its
+C_h rises to zero. The parent's
 band bits follow the emptiness of its lists. A node is appended again when a
 length reaches the empty cache of one of its queues, when a release or a
 wake-up makes it peak-eligible, or when its committed headroom returns to
@@ -752,7 +757,11 @@ before it reads as fresh, and the append writes no deficit. The deficit RAM is
 written only by the subscriber level of a normal decision, which stores the
 toggle it read. Every decision that removes its head from an excess list
 writes it, so two excess appends never meet the same stored toggle without a
-write between them. A move to the excess list sets the fresh flag. No word has a
+write between them. A move to the excess list sets the fresh flag. A move
+from the excess list to the committed list inverts only the committed removal
+toggle, makes the committed link write of a move and writes no deficit. It
+writes less than a move that removes the head, and the write cycles below
+are unchanged. No word has a
 second bank, and no flop says where a word's value lives.
 
 Write cycles

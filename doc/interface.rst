@@ -450,11 +450,12 @@ its record holds no subscriber.
 
 Lists are edited only at the head, by the subscriber level of a decision, and
 appended only at the tail. An edit either removes the head, or moves it to
-the tail of the same list (a rotation), or removes it and appends it to the
-tail of the other normal list (a move). A move is made only when the
-subscriber is not a member of the target list already, and otherwise the
-head is only removed. A subscriber can be a member of the committed and the
-excess list of its group at the same time.
+the tail of the same list (a rotation), or appends it to the tail of the
+other normal list (a move). A move from the committed list removes the head,
+and a move from the excess list leaves the head in place. A move is made
+only when the subscriber is not a member of the target list already, and
+otherwise the head is only removed or left in place. A subscriber can be a
+member of the committed and the excess list of its group at the same time.
 
 5.4.5 Subscriber level
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -524,9 +525,13 @@ only when its margin less the debit is at or above zero. The list edit is then a
 
 * Priority and committed list. The head rotates when it keeps its place and
   is removed otherwise. D of s does not change.
-* Excess list, when s does not keep its place or C_h of s is at or above
-  zero. The head is removed and D of s is stored as read (Q when fresh). When s keeps its
-  place, it is moved to the committed list.
+* Excess list, when s does not keep its place. The head is removed and D of
+  s is stored as read (Q when fresh).
+* Excess list, when s keeps its place and C_h of s is at or above zero. The
+  head stays in place, D of s does not change, and s is moved to the
+  committed list. The head is kept because s then resumes its excess turn
+  with its deficit when its C_h falls below zero again, even when the append
+  that put it in the committed list came too late for this decision.
 * Excess list otherwise. D of s (Q when fresh) is lowered by the debit. When it is then at
   or below zero the head rotates and D is raised by Q, otherwise the head
   stays in place.
