@@ -163,7 +163,7 @@ module etm_sch_act_filter (
   end
 
   wire edit_now = phase && edit_valid && edit_ne;
-  wire move_now = edit_now && move_valid && (move_list != edit_list);
+  wire move_now = phase && move_valid && edit_ne && (move_list != edit_list);
 
   always @(*) begin
     for (k = 0; k < NUM_LISTS; k = k + 1) begin

@@ -183,7 +183,8 @@ module etm_sch_list (
   wire                 edit_alone = (edit_head == edit_tail);
   wire                 edit_now   = phase && edit_valid && ne_q[edit_list][edit_group];
   wire [SUB_IDX_W-1:0] app_sub    = app_node[SUB_IDX_W-1:0];
-  wire                 move_now   = edit_now && move_valid && (move_list != edit_list);
+  wire                 move_now   = phase && move_valid && ne_q[edit_list][edit_group] &&
+                                    (move_list != edit_list);
   wire [10:0]          move_slot  = {move_list, edit_group};
 
   reg  [NUM_LISTS-1:0] edit_link;

@@ -661,16 +661,18 @@ module etm_sch_pick (
       end else if (pick_list == LIST_COMMIT) begin
         edit_valid  = 1'b1;
         edit_remove = !keep;
+      end else if (!keep) begin
+        edit_valid  = 1'b1;
+        edit_remove = 1'b1;
+        sdef_wr     = 1'b1;
+      end else if (s_commit) begin
+        // The head stays in place with its deficit, so the subscriber keeps
+        // its excess turn when its committed append lands after this read.
+        move_valid = !pick_memb[LIST_COMMIT];
       end else begin
-        sdef_wr = 1'b1;
-        if (!keep || s_commit) begin
-          edit_valid  = 1'b1;
-          edit_remove = 1'b1;
-          move_valid  = keep && s_commit && !pick_memb[LIST_COMMIT];
-        end else begin
-          edit_valid = s_rotate[chosen];
-          sdef_new   = {1'b0, s_def_next[chosen]};
-        end
+        edit_valid = s_rotate[chosen];
+        sdef_wr    = 1'b1;
+        sdef_new   = {1'b0, s_def_next[chosen]};
       end
     end
 

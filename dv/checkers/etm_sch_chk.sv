@@ -163,7 +163,7 @@ module etm_sch_chk (
         member[idx] = 1'b0;
         length[edit_list*NUM_GROUPS+edit_group] = length[edit_list*NUM_GROUPS+edit_group] - 1;
       end
-      if (edit_valid && edit_ne && move_valid && move_list != edit_list) begin
+      if (edit_ne && move_valid && move_list != edit_list) begin
         idx = move_list * NUM_SUBSCRIBERS + edit_node;
         assert (!member[idx])
         else $error("subscriber %0d moved into list %0d twice", edit_node, move_list);

@@ -1765,12 +1765,13 @@ static void sub_level(decision_t *x, int64_t cycle) {
       if (x->list != LIST_EXCESS) {
         if (keep) edit_rotate(x->sub, x->list);
         else list_remove(x->sub, x->list);
-      } else if (!keep || s->committed >= 0) {
+      } else if (!keep) {
         int64_t q_sub = quantum(s->weight, x->port);
         s->deficit = read_deficit(s->deficit, s->fresh, q_sub);
         s->fresh = 0;
         list_remove(x->sub, LIST_EXCESS);
-        if (keep) edit_move(x->sub, LIST_COMMITTED);
+      } else if (s->committed >= 0) {
+        edit_move(x->sub, LIST_COMMITTED);
       } else {
         int64_t q_sub = quantum(s->weight, x->port);
         s->deficit = read_deficit(s->deficit, s->fresh, q_sub) - x->debit;

@@ -1166,11 +1166,12 @@
         if (list != LIST_EXCESS) begin
           if (keep) model_edit_rotate(g, list);
           else model_remove_head(g, list, s);
-        end else if (!keep || model_ch[ns] >= 0) begin
+        end else if (!keep) begin
           model_deficit[ns] = model_read_deficit(1, s, p);
           model_fresh[ns]   = 1'b0;
           model_remove_head(g, list, s);
-          if (keep && !model_member[s][LIST_COMMITTED]) model_edit_move(g, LIST_COMMITTED, s);
+        end else if (model_ch[ns] >= 0) begin
+          if (!model_member[s][LIST_COMMITTED]) model_edit_move(g, LIST_COMMITTED, s);
         end else begin
           model_deficit[ns] = model_read_deficit(1, s, p) - debit;
           model_fresh[ns]   = 1'b0;
