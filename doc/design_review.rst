@@ -322,6 +322,11 @@ The shadow tables, the statistics unit and the extended memory protection were r
      - Medium
      - The second activation takes express only when the last second activation was not taken from it, or when no other queue waits, so the round robin of the other queues is used in at least every other slot that serves a second activation.
      - sch_act_queues (express and the other queues filled at once)
+   * - DR-52
+     - One group at 10 Gb/s holds subscriber 0 with committed rate 0 and subscriber 1 with committed rate 5 Gb/s, equal weights, both backlogged. With the release activation pushed in T + 3, the committed append of subscriber 1 can land in the cycle of the head read, which does not see it. The decision then serves subscriber 1 from the head of the excess list with C_h at or above zero and removes it there, so it rejoins the excess list at the tail with a fresh deficit when C_h falls below zero again. Subscriber 1 got 474 excess picks against 739 for subscriber 0, and its share was 69.6% against 75%, an error of 7.25% against the 2% target.
+     - High
+     - An excess head that keeps its place with C_h at or above zero stays in place with its deficit unchanged and is moved to the committed list when it is not a member. The move inverts only the committed removal toggle and writes the committed link as before, so the write schedule of the list engine does not change (Interface Specification, section 5.4.5; Electra-TM Architecture, section 8.5).
+     - top_dr10_committed_split
 
 2. Changes to the plan
 ======================
