@@ -114,7 +114,7 @@ The findings of the second review are listed below.
    * - DR-15
      - A node whose committed wake-up drains while it sits behind others in the excess list gets no committed service while a sibling with a large burst keeps the committed list busy.
      - Medium
-     - Separate links and membership bits for the committed and excess lists. The wake-up appends the node to the committed list and the stale excess entry is dropped when it reaches the head.
+     - Separate links and membership bits for the committed and excess lists. The wake-up appends the node to the committed list. The excess entry stays, and at the head it is removed only when the node no longer keeps its place (DR-52).
      - top_dr15_committed_return, sch_committed_return
    * - DR-16
      - Seven jumbo frames in normal staging ahead of a conforming subscriber's priority packet make it wait far longer than one jumbo plus 32 cycles.
