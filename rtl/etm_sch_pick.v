@@ -286,6 +286,7 @@ module etm_sch_pick (
 
   localparam [FAST_W-1:0] ZERO  = {FAST_W{1'b0}};
   localparam [FAST_W-1:0] ONE   = 1;
+  localparam [FAST_W-1:0] TWO   = 2;
   localparam [FAST_W-1:0] THREE = 3;
   localparam [FAST_W-1:0] FOUR  = 4;
 
@@ -354,6 +355,7 @@ module etm_sch_pick (
   reg [7:0]                  q_com;
   reg [7:0]                  q_norm;
   reg [7:0]                  q_wait;
+  reg [7:0]                  q_backlog;
   reg [7:0]                  q_empty;
   reg [7:0]                  q_none;
   reg [7:0]                  q_one;
@@ -392,6 +394,8 @@ module etm_sch_pick (
   reg [FAST_W-1:0]           q_less_x;
   reg [FAST_W-1:0]           q_rot_x;
   reg [FAST_W-1:0]           s_less_x;
+  reg [FAST_W-1:0]           q_below_x;
+  reg [FAST_W-1:0]           s_below_x;
   reg [FAST_W-1:0]           s_rot_x;
   reg [FAST_W-1:0]           q_sum_x;
   reg [FAST_W-1:0]           s_sum_x;
@@ -426,6 +430,7 @@ module etm_sch_pick (
       q_com[k]       = 1'b0;
       q_norm[k]      = 1'b0;
       q_wait[k]      = 1'b0;
+      q_backlog[k]   = 1'b0;
       q_empty[k]     = 1'b0;
       q_none[k]      = 1'b0;
       q_one[k]       = 1'b0;
@@ -463,6 +468,8 @@ module etm_sch_pick (
       q_serv[k]   = (!q_none[k] && !q_one[k]) || (q_one[k] && ((q_unc == 0) || pick_reading[k]));
       q_more[k]   = (!q_none[k] && !q_one[k]) || (q_unc != 0);
       q_wait[k]   = !q_serv[k] && ((q_unc != 0) || !q_none[k]);
+      // Servable or waiting, formed without the servable test
+      q_backlog[k] = !q_none[k] || (q_unc != 0);
       q_ph        = qph_rd[k*HR_W+:HR_W];
       q_flight    = qflight_rd[k*FLIGHT_W+:FLIGHT_W];
       q_margin[k] = $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight[SUM_W-1:0]});
@@ -506,13 +513,20 @@ module etm_sch_pick (
       s_less_x    = add_late(rows7(s_def_a, s_def_b, ~adj_x, ~oh_x, THREE, ZERO, ZERO), ~len_x);
       s_rot_x     = add_late(rows7(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~adj_x, ~oh_x, THREE),
                              ~len_x);
+
+      // A deficit at or below zero is one whose value less one is negative.
+      // The sign of a second sum gives it without a zero test behind the
+      // carry. A lowered deficit starts above zero and loses at most one
+      // debit, so the sum never wraps.
+      q_below_x   = add_late(rows7(q_def_a, q_def_b, ~adj_x, ~oh_x, TWO, ZERO, ZERO), ~len_x);
+      s_below_x   = add_late(rows7(s_def_a, s_def_b, ~adj_x, ~oh_x, TWO, ZERO, ZERO), ~len_x);
       q_def_skip[k] = q_skip_x[DEFICIT_W-1:0];
       q_def_after = q_sat[k] ? q_def[k] : q_less_x[DEFICIT_W-1:0];
       q_def_rot   = q_sat[k] ? q_skip_x[DEFICIT_W-1:0] : q_rot_x[DEFICIT_W-1:0];
       s_def_after = q_sat[k] ? s_def : s_less_x[DEFICIT_W-1:0];
       s_def_rot   = q_sat[k] ? s_def_raise : s_rot_x[DEFICIT_W-1:0];
-      q_rotate[k] = (q_def_after <= 0);
-      s_rotate[k] = (s_def_after <= 0);
+      q_rotate[k] = q_sat[k] ? (q_def[k] <= 0) : q_below_x[DEFICIT_W-1];
+      s_rotate[k] = q_sat[k] ? (s_def <= 0) : s_below_x[DEFICIT_W-1];
       q_def_next[k] = q_rotate[k] ? q_def_rot : q_def_after;
       s_def_next[k] = s_rotate[k] ? s_def_rot : s_def_after;
 
@@ -533,7 +547,7 @@ module etm_sch_pick (
 
     // Whether the subscriber stays in its list after serving each class
     for (k = 0; k < QPS; k = k + 1) begin
-      serv_after  = q_serv | q_wait;
+      serv_after  = q_backlog;
       elig_after  = q_elig;
       for (j = 0; j < 8; j = j + 1) begin
         if (j == k) begin
@@ -562,6 +576,7 @@ module etm_sch_pick (
   reg                        s_skip;
   reg                        waiting;
   reg                        keep;
+  reg                        rotate;
   reg [QUEUE_W-1:0]          queue_num;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -572,8 +587,8 @@ module etm_sch_pick (
     com_pick = rr_class(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
     com_hot  = rr_class_hot(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
     // A queue whose next length is being refilled keeps its DRR turn
-    exc_pick = rr_class(q_norm & (q_serv | q_wait) & q_elig & ~q_com, sptr_rd[5:3]);
-    exc_hot  = rr_class_hot(q_norm & (q_serv | q_wait) & q_elig & ~q_com, sptr_rd[5:3]);
+    exc_pick = rr_class(q_norm & q_backlog & q_elig & ~q_com, sptr_rd[5:3]);
+    exc_hot  = rr_class_hot(q_norm & q_backlog & q_elig & ~q_com, sptr_rd[5:3]);
     // The cache takes the new read pointer late in its own cycle, so the
     // pointer is selected by the one-hot choice rather than the class number
     chosen_hot = (!pick_prio && com_pick[3]) ? com_hot :
@@ -590,14 +605,18 @@ module etm_sch_pick (
       chosen = com_pick[2:0];
       qband  = BAND_COMMITTED;
     end else if (exc_pick[3]) begin
-      found  = q_serv[exc_pick[2:0]];
+      found  = |(exc_hot & q_serv);
       chosen = exc_pick[2:0];
       qband  = BAND_EXCESS;
-      q_skip = q_empty[exc_pick[2:0]];
+      q_skip = |(exc_hot & q_empty);
     end
     s_skip  = !pick_prio && (pick_list == LIST_EXCESS) && s_empty;
     waiting = pick_prio ? (prio_en && q_wait[0] && q_elig[0]) : |(q_norm & q_wait & q_elig);
-    keep    = q_keep[chosen];
+
+    // The list edit takes the chosen class's flags by the one-hot choice,
+    // which settles ahead of the class number
+    keep    = |(chosen_hot & q_keep);
+    rotate  = |(chosen_hot & s_rotate);
     q_margin_chosen = q_margin[chosen];
 
     // Outcome and list edit
@@ -668,7 +687,7 @@ module etm_sch_pick (
           edit_remove = 1'b1;
           move_valid  = keep && s_commit && !pick_memb[LIST_COMMIT];
         end else begin
-          edit_valid = s_rotate[chosen];
+          edit_valid = rotate;
           sdef_new   = {1'b0, s_def_next[chosen]};
         end
       end
