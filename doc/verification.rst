@@ -844,46 +844,58 @@ Synthesis at the slow corner gives the worst paths below against the 2.5 ns
 clock and the 100 ps setup uncertainty of the constraints. The estimate is
 the synthesis figure with its layout estimate, on which timing is judged.
 The ideal figure is static timing with ideal clocks and wire loads by
-fan-out, before any repair, and is given for comparison. Slacks are in ps.
-Every unit but the scheduler was synthesized at the default build by ``make
-synth SYNTH_TOPS=...`` with the RAMs folded onto 64-word register files
-(section 5.1), on the design as it stands. The constraints then also gave
-rst_n and port_pause their minimum and maximum delays. The folded RAMs read
-through a multiplexer of up to 1,024 tile rows, which now lies on the worst
-path of etm_adm, etm_whl and etm_sts. The scheduler and etm_top rows give the
-design before the RAM change, synthesized alone by ``make synth-one``. The
-scheduler row is the design with two activations served per slot and the
-head-length cache as it stands (1,896,056 cells and 281,972 registers in the
-run before the cache's four-bit refill decision, not counted since). The
-cache's append-word paths are off the worst 40 cache endpoints there, and the
-worst left in the cache is -271 ps ideal, from the round robin of the refill
-requests to the pending counts of the chains. etm_top was synthesized before
-the head-length cache changes (2,367,143 cells, 321,133 of them registers)
-and not since, because runs beside the other jobs were stopped by the memory
-limit.
+fan-out, before any repair, and is given for comparison only. Slacks are in
+ps. Every row is the design as it stands at the default build, with the RAMs
+folded onto 64-word register files (section 5.1). The eight other units
+were synthesized one after another by ``make synth SYNTH_TOPS='etm_adm
+etm_dsc etm_qtb etm_deq etm_tok etm_whl etm_cfg etm_sts'
+SYNTH_BUILDS=default`` (``make synth`` in the table). etm_sch and etm_top
+were each synthesized alone by ``make synth-one SYNTH_ONE_TOP=<unit>
+SYNTH_ONE_BUILD=default`` (``make synth-one``), because they need the most
+memory (6.6 GB and 15.6 GB at their peak). Every unit and etm_top meet the
+clock, etm_sch by 8.1 ps and etm_top by 0.9 ps.
 
-==========  ================================================  ========  ======
-Unit        Worst estimated path                              Estimate  Ideal
-==========  ================================================  ========  ======
-etm_adm     Queue occupancy RAM read row, through the tile    2         -40
-            multiplexer, to its write data
-etm_dsc     Refill link RAM read to the fatal output          12        112
-etm_qtb     Depth RAM read to the fetch link valid output     24        -270
-etm_deq     Port rate input to the port budget                52        -362
-etm_tok     Peak multiplier operand to its product in the     89        -863
-            group lane's wait
-etm_whl     Lane operation to the tail RAM read enable        5         -1,430
-etm_cfg     Queue shadow RAM read to the table read data      12        -978
-etm_sts     Queue drop counter RAM read row, through the      6         78
-            tile multiplexer, to the byte sum of a bank
-etm_sch     Length RAM read of the head-length cache,         -421      -919
-            through the pick, to the count of an activation
-            queue
-etm_top     Read of the pick's copy of the append word,       -265      -1,469
-            through its SECDED decode and the pick, to the
-            owed count of a refill chain in the head-length
-            cache
-==========  ================================================  ========  ======
+==========  ============================================  ========  ========  =========  =========  =====================
+Unit        Worst estimated path                          Estimate  Ideal     Cells      Registers  Measured by
+==========  ============================================  ========  ========  =========  =========  =====================
+etm_adm     Queue occupancy RAM read row, through the     17.4      46.1      30,824     704        ``make synth``
+            tile multiplexer, to the write data of a
+            tile
+etm_dsc     Refill link RAM read to the fatal output      12.1      111.9     84,821     1,213      ``make synth``
+etm_qtb     Depth RAM read to the fetch link valid        24.1      -270.0    43,792     1,177      ``make synth``
+            output
+etm_deq     Port rate input to the port budget            10.6      -332.5    43,077     11,684     ``make synth``
+etm_tok     Peak multiplier operand to its product in     88.7      -863.0    188,162    10,245     ``make synth``
+            the group lane's wait
+etm_whl     Lane operation to the tail RAM read enable    5.4       -1,430.1  35,189     7,209      ``make synth``
+etm_cfg     Queue shadow RAM read to the table read       11.6      -977.6    66,247     3,072      ``make synth``
+            data
+etm_sts     Queue drop counter RAM read row, through      5.8       78.0      235,452    2,914      ``make synth``
+            the tile multiplexer, to the byte sum of a
+            bank
+etm_sch     Second activation's subscriber in the         8.1       -1,773.5  1,127,356  119,562    ``make synth-one``
+            activation queues to the valid flag of the
+            excess list's link buffer
+etm_top     Class pick RAM read row of a queue bank,      0.9       -1,676.6  2,000,720  158,754    ``make synth-one``
+            through the pick, to the write mask of the
+            excess list's link RAM
+==========  ============================================  ========  ========  =========  =========  =====================
+
+The five largest register groups of etm_sch are listed below, counted by
+signal family in the netlist of the same ``make synth-one`` run. Together
+they hold 83,968 of its 119,562 registers.
+
+=====================  =========  =============================================
+Group                  Registers  Contents
+=====================  =========  =============================================
+u_list.head_q          21,504     Head subscriber of each list of each group
+                                  (3 x 512 x 14 bits)
+u_list.tail_q          21,504     Tail subscriber of each list of each group
+                                  (3 x 512 x 14 bits)
+u_port.group_margin    14,336     Margin of each group (512 x 28 bits)
+u_port.group_deficit   13,312     DRR deficit of each group (512 x 26 bits)
+u_port.group_peak      13,312     Peak headroom of each group (512 x 26 bits)
+=====================  =========  =============================================
 
 The pick-to-pickable latency of the head-length cache is printed by
 top_refill_latency (8 cycles for one deep queue picked on every slot, with
