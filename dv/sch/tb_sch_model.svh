@@ -90,6 +90,7 @@
     bit            alt_prio;
     int            alt_group;
     int            alt_gband;
+    int            link_read;
   } model_slot_t;
 
   // Fields a record holds: group level, subscriber, queue, everything
@@ -97,6 +98,11 @@
   localparam integer FIELDS_SUB   = 1;
   localparam integer FIELDS_QUEUE = 2;
   localparam integer FIELDS_ALL   = 3;
+
+  // Head reads of a link RAM while its buffer holds a write
+  localparam integer LINK_PLAIN      = 0;
+  localparam integer LINK_HELD_HIT   = 1;
+  localparam integer LINK_HELD_OTHER = 2;
 
   typedef struct {
     int  rule;
@@ -168,6 +174,8 @@
   int     model_ra;
   bit     model_ex;
   bit     model_buffer[3];
+  int     model_buffer_addr[3];
+  int     model_second_tail[3];
   bit     model_edit_write[3];
   bit     model_append_write[2][3];
   bit     model_withheld_last;
@@ -175,6 +183,8 @@
   longint model_withheld     = 0;
   longint model_delayed      = 0;
   longint model_buffered     = 0;
+  longint model_held_hits    = 0;
+  longint model_held_others  = 0;
   longint model_two_appends  = 0;
   longint model_over_bound   = 0;
   longint model_crowded      = 0;
@@ -277,6 +287,8 @@
     model_uncounted     = 0;
     for (int l = 0; l < 3; l++) begin
       model_buffer[l]          = 1'b0;
+      model_buffer_addr[l]     = -1;
+      model_second_tail[l]     = -1;
       model_edit_write[l]      = 1'b0;
       model_append_write[0][l] = 1'b0;
       model_append_write[1][l] = 1'b0;
@@ -728,6 +740,7 @@
     slot.debit  = 0;
     slot.fields = FIELDS_GROUP;
     slot.want   = '{default: 0};
+    slot.link_read = LINK_PLAIN;
 
     // The group picked one slot ahead is left out of the alternate
     left_out = -1;
@@ -1026,6 +1039,7 @@
     int             p;
     int             list;
     bit             matched;
+    bit             follows;
 
     i = model_find_slot(at + 1);
     if (i < 0 || !model_slots[i].picked) return;
@@ -1076,7 +1090,13 @@
     if (o.rule == 6) model_exact++;
     else model_exact_spent++;
     checks++;
+    follows = model_list[g][list].size() > 1;
     model_apply_sub(i, o);
+
+    // Held link reads that the edit followed to a new head
+    follows = follows && (model_list[g][list].size() == 0 || model_list[g][list][0] != s);
+    if (follows && slot.link_read == LINK_HELD_HIT) model_held_hits++;
+    if (follows && slot.link_read == LINK_HELD_OTHER) model_held_others++;
   endtask
 
   task automatic model_apply_sub(input int i, input model_outcome_t o);
@@ -1558,7 +1578,10 @@
     if (model_tracing(at)) $display("model %0d: appends %b subscriber %0d", at, bits[2:0], s);
     for (int b = 0; b < 3; b++) begin
       if (bits[b]) begin
-        if (model_list[model_group[s]][b].size() > 0) model_append_write[which][b] = 1'b1;
+        if (model_list[model_group[s]][b].size() > 0) begin
+          model_append_write[which][b] = 1'b1;
+          if (which == 1) model_second_tail[b] = model_list[model_group[s]][b][$];
+        end
         model_join(model_group[s], b, s);
         model_appends++;
       end
@@ -1572,12 +1595,28 @@
       if (!model_append_write[0][l] && !model_append_write[1][l]) model_buffer[l] = 1'b0;
       if (model_append_write[0][l] && model_append_write[1][l]) begin
         if (model_buffer[l]) model_mismatch($sformatf("link buffer of list kind %0d filled twice", l));
-        model_buffer[l] = 1'b1;
+        model_buffer[l]      = 1'b1;
+        model_buffer_addr[l] = model_second_tail[l];
         model_buffered++;
       end
       model_append_write[0][l] = 1'b0;
       model_append_write[1][l] = 1'b0;
     end
+  endtask
+
+  // A head read of a kind whose buffer stays occupied through the cycle,
+  // because an append writes the link port, is answered by the buffer
+  task automatic model_held_read(input longint at);
+    int i;
+    int l;
+    i = model_find_slot(at + 2);
+    if (i < 0 || !model_slots[i].picked || model_slots[i].list == LIST_NONE) return;
+    l = model_slots[i].list;
+    if (!model_buffer[l] || !(model_append_write[0][l] || model_append_write[1][l])) return;
+    model_slots[i].link_read = (model_slots[i].sub == model_buffer_addr[l]) ? LINK_HELD_HIT : LINK_HELD_OTHER;
+    if (model_tracing(at))
+      $display("model %0d: head %0d of list kind %0d read with subscriber %0d's link held", at, model_slots[i].sub,
+               l, model_buffer_addr[l]);
   endtask
 
   // ==========================================================================
@@ -1647,7 +1686,10 @@
 
     // Updates of this cycle
     model_append(at);
-    if (phase0) model_link_buffers();
+    if (phase0) begin
+      model_held_read(at);
+      model_link_buffers();
+    end
     while (model_events.size() > 0 && model_events[0].at <= at) model_apply(model_events.pop_front());
     model_apply_fill(at);
     model_served_kind  = -1;

@@ -997,6 +997,110 @@
   endtask
 
   // ==========================================================================
+  // Head reads of a link held in the link buffer
+  // ==========================================================================
+  // Every list is a committed list, so each pick of a subscriber with work
+  // left rotates it and writes a link. Parked subscribers of group 2 wake in
+  // a run beside notices of group 1, which appends one subscriber to each
+  // group in a slot. Where group 2 held its rotator alone, the rotator is the
+  // buffered word and is read as the head while the buffer is held.
+  localparam integer HOLD_JOINERS = 48;
+
+  task automatic unlimited_committed(input int level, input int index);
+    set_rates(level, index, -1.0, MAX_BURST, -1.0, MAX_BURST);
+  endtask
+
+  task automatic test_link_hold();
+    int rounds;
+    int wakers;
+    int joiner;
+    int first_waker;
+    int waited_cycles;
+    longint due;
+    rounds = 12;
+    wakers = 4;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("wakers=%d", wakers));
+
+    setup_port(0, 20, 256);
+    for (int g = 1; g <= 2; g++) begin
+      setup_group(g, 0, 1);
+      unlimited_committed(2, g);
+      setup_sub(g, g, 1'b0, 0, 1);
+      unlimited_committed(1, g);
+      unlimited_committed(0, drr_queue(g));
+      enqueue(drr_queue(g), 64);
+    end
+    for (int i = 0; i < rounds * wakers; i++) begin
+      setup_sub(20 + i, 2, 1'b0, 0, 1);
+      set_rates(1, 20 + i, 0.25, 256, -1.0, MAX_BURST);
+      unlimited_committed(0, drr_queue(20 + i));
+      enqueue(drr_queue(20 + i), 64);
+    end
+    for (int i = 0; i < HOLD_JOINERS; i++) begin
+      setup_sub(120 + i, 1, 1'b0, 0, 1);
+      unlimited_committed(1, 120 + i);
+      for (int c = 0; c < QPS; c++) begin
+        unlimited_committed(0, (120 + i) * QPS + c);
+        enqueue((120 + i) * QPS + c, 64);
+      end
+    end
+    cfg_enable <= 1'b1;
+
+    // One release of every node makes its committed headroom real
+    len_mode      = 0;
+    len_fixed     = 64;
+    rel_delay_max = 2;
+    tok_delay_max = 2;
+    drain(20000);
+    keep_depth = 24;
+    for (int g = 1; g <= 2; g++) keep_q.push_back(drr_queue(g));
+    wait_cycles(1600);
+
+    joiner = 0;
+    for (int r = 0; r < rounds; r++) begin
+      // Each waker parks after a large packet, with a small one left behind
+      first_waker = 20 + r * wakers;
+      for (int k = 0; k < wakers; k++) begin
+        enqueue(drr_queue(first_waker + k), 1000);
+        enqueue(drr_queue(first_waker + k), 64);
+      end
+
+      // The rotators are refilled with decisions stopped just before the
+      // wake-ups, because notices alone only keep pace with their picks
+      wait_cycles(400);
+      due = NEVER;
+      for (int k = 0; k < wakers; k++) begin
+        int key;
+        key = wkey(1, first_waker + k, WAKE_PEAK);
+        if (wake_due.exists(key) && wake_due[key] < due) due = wake_due[key];
+      end
+      check(due != NEVER, $sformatf("round %0d: no waker parked", r));
+      while (cycle < due - 200) @(posedge clk);
+      fill_keep();
+
+      // Notices into empty queues start with the first wake-up
+      waited_cycles = 0;
+      while (!(wake_valid[1] && wake_ready[1]) && waited_cycles < 8000) begin
+        @(posedge clk);
+        waited_cycles++;
+      end
+      check(waited_cycles < 8000, $sformatf("round %0d: no wake-up", r));
+      wait_cycles(r % 4);
+      for (int k = 0; k < wakers + 2; k++) begin
+        enqueue((120 + joiner % HOLD_JOINERS) * QPS + joiner / HOLD_JOINERS % QPS, 64);
+        joiner++;
+      end
+      wait_cycles(600);
+    end
+    drain(40000);
+
+    check(model_withheld > 0, "no service withheld");
+    check(model_held_hits > 0, "no head read of the link held in the buffer");
+    check(model_held_others > 0, "no head read of another link while the buffer held one");
+  endtask
+
+  // ==========================================================================
   // DRR skips: jumbo heads wait several turns on a small quantum
   // ==========================================================================
   task automatic test_drr_skip();
@@ -1111,6 +1215,7 @@
       "mix":          test_mix();
       "storm":        test_storm();
       "act_queues":   test_act_queues();
+      "link_hold":    test_link_hold();
       "discipline":   test_discipline(1);
       "discipline_ports": test_discipline(4);
       default:        fail($sformatf("unknown test %s", name));
