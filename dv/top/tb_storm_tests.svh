@@ -50,7 +50,8 @@
     int  shaped = 32;
     int  first_storm = 64;
     int  deep = 64;
-    int  last_storm = NUM_SUBSCRIBERS < 640 ? NUM_SUBSCRIBERS : 640;
+    int  storm_classes = QUEUES_PER_SUBSCRIBER < 4 ? QUEUES_PER_SUBSCRIBER : 4;
+    int  last_storm = first_storm + deep + 512 / storm_classes;
     real each = gbps(1.0);
     real worst = 0.0;
     real least = 1.0e9;
@@ -65,13 +66,15 @@
     end
 
     // Deep queues keep port 0 busy, then single enqueues into empty queues.
-    // The storm is kept to 512 subscribers, so that its queues leave
-    // descriptors for the shaped ones on the larger builds.
+    // The feeder gives each feed one enqueue per turn, so the storm is kept
+    // to 512 queues on every build. A longer turn starves the shaped queues,
+    // which then never empty their burst or park.
+    if (last_storm > NUM_SUBSCRIBERS) last_storm = NUM_SUBSCRIBERS;
     for (int i = 0; i < 40; i++)
       for (int s = first_storm; s < first_storm + deep; s++) enqueue(qid(s, NORMAL_CLASS), 64);
     wait_enqueued();
     for (int s = first_storm + deep; s < last_storm; s++)
-      for (int c = 0; c < QUEUES_PER_SUBSCRIBER; c++) add_feed(qid(s, c), 1, 64, 64);
+      for (int c = 0; c < storm_classes; c++) add_feed(qid(s, c), 1, 64, 64);
     set_enable(1'b1);
     feeding = 1'b1;
     wait_cycles(packets(60000));
