@@ -617,6 +617,11 @@ module tb_sch;
     end
   endtask
 
+  // A done answers a request held until it
+  task automatic observe_table();
+    if (sch_tbl_done) check(cfg_tbl_valid, "table done without a request");
+  endtask
+
   // ==========================================================================
   // Queue table stand-in: length notices
   // ==========================================================================
@@ -1033,6 +1038,7 @@ module tb_sch;
       end
       observe_decision();
       observe_monitor();
+      observe_table();
       observe_refill();
       drive_wake();
       drive_refill();
