@@ -1003,7 +1003,10 @@
   // left rotates it and writes a link. Parked subscribers of group 2 wake in
   // a run beside notices of group 1, which appends one subscriber to each
   // group in a slot. Where group 2 held its rotator alone, the rotator is the
-  // buffered word and is read as the head while the buffer is held.
+  // buffered word and is read as the head while the buffer is held. The
+  // wakers of the last rounds join group 3, whose list is empty, so the
+  // second append of their first slot writes no link, while a second
+  // rotator in groups 1 and 2 makes every edit of those groups write one.
   localparam integer HOLD_JOINERS = 48;
 
   task automatic unlimited_committed(input int level, input int index);
@@ -1012,27 +1015,31 @@
 
   task automatic test_link_hold();
     int rounds;
+    int empty_rounds;
     int wakers;
     int joiner;
     int first_waker;
     int waited_cycles;
     longint due;
-    rounds = 12;
-    wakers = 4;
+    rounds       = 18;
+    empty_rounds = 6;
+    wakers       = 4;
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("wakers=%d", wakers));
 
     setup_port(0, 20, 256);
-    for (int g = 1; g <= 2; g++) begin
+    for (int g = 1; g <= 3; g++) begin
       setup_group(g, 0, 1);
       unlimited_committed(2, g);
-      setup_sub(g, g, 1'b0, 0, 1);
+    end
+    for (int g = 1; g <= 4; g++) begin
+      setup_sub(g, 1 + (g - 1) % 2, 1'b0, 0, 1);
       unlimited_committed(1, g);
       unlimited_committed(0, drr_queue(g));
       enqueue(drr_queue(g), 64);
     end
     for (int i = 0; i < rounds * wakers; i++) begin
-      setup_sub(20 + i, 2, 1'b0, 0, 1);
+      setup_sub(20 + i, (i / wakers < rounds - empty_rounds) ? 2 : 3, 1'b0, 0, 1);
       set_rates(1, 20 + i, 0.25, 256, -1.0, MAX_BURST);
       unlimited_committed(0, drr_queue(20 + i));
       enqueue(drr_queue(20 + i), 64);
@@ -1059,6 +1066,11 @@
 
     joiner = 0;
     for (int r = 0; r < rounds; r++) begin
+      if (r == rounds - empty_rounds) begin
+        keep_q.push_back(drr_queue(3));
+        keep_q.push_back(drr_queue(4));
+      end
+
       // Each waker parks after a large packet, with a small one left behind
       first_waker = 20 + r * wakers;
       for (int k = 0; k < wakers; k++) begin
@@ -1076,18 +1088,23 @@
         if (wake_due.exists(key) && wake_due[key] < due) due = wake_due[key];
       end
       check(due != NEVER, $sformatf("round %0d: no waker parked", r));
-      while (cycle < due - 200) @(posedge clk);
+      while (cycle < due - 300) @(posedge clk);
       fill_keep();
 
-      // Notices into empty queues start with the first wake-up
-      waited_cycles = 0;
-      while (!(wake_valid[1] && wake_ready[1]) && waited_cycles < 8000) begin
-        @(posedge clk);
-        waited_cycles++;
+      // Notices into empty queues start with the first wake-up, or a few
+      // slots ahead of it where the first waker joins the empty list
+      if (r < rounds - empty_rounds) begin
+        waited_cycles = 0;
+        while (!(wake_valid[1] && wake_ready[1]) && waited_cycles < 8000) begin
+          @(posedge clk);
+          waited_cycles++;
+        end
+        check(waited_cycles < 8000, $sformatf("round %0d: no wake-up", r));
+        wait_cycles(r % 4);
+      end else begin
+        while (cycle < due - 2 - 2 * (r % 4)) @(posedge clk);
       end
-      check(waited_cycles < 8000, $sformatf("round %0d: no wake-up", r));
-      wait_cycles(r % 4);
-      for (int k = 0; k < wakers + 2; k++) begin
+      for (int k = 0; k < wakers + 6; k++) begin
         enqueue((120 + joiner % HOLD_JOINERS) * QPS + joiner / HOLD_JOINERS % QPS, 64);
         joiner++;
       end
