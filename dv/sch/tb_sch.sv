@@ -1305,9 +1305,9 @@ module tb_sch;
              model_wait_slack[ACT_FILL], model_over_bound);
     $display("FIGURE %s second_activations served=%0d same_subscriber=%0d table_slot=%0d shared_list=%0d",
              test_name, model_seconds, model_seconds_same, model_seconds_table, model_seconds_shared);
-    $display("FIGURE %s list_writes two_appends=%0d buffered=%0d withheld=%0d delayed=%0d crowded=%0d busiest=%0d held_hits=%0d held_others=%0d",
+    $display("FIGURE %s list_writes two_appends=%0d buffered=%0d withheld=%0d delayed=%0d crowded=%0d busiest=%0d held_hits=%0d held_others=%0d empty_seconds=%0d",
              test_name, model_two_appends, model_buffered, model_withheld, model_delayed, model_crowded,
-             model_busiest, model_held_hits, model_held_others);
+             model_busiest, model_held_hits, model_held_others, model_empty_seconds);
   endtask
 
   // ==========================================================================

@@ -176,6 +176,8 @@
   bit     model_buffer[3];
   int     model_buffer_addr[3];
   int     model_second_tail[3];
+  bit     model_second_empty[3];
+  bit     model_empty_beside[3];
   bit     model_edit_write[3];
   bit     model_append_write[2][3];
   bit     model_withheld_last;
@@ -185,6 +187,7 @@
   longint model_buffered     = 0;
   longint model_held_hits    = 0;
   longint model_held_others  = 0;
+  longint model_empty_seconds = 0;
   longint model_two_appends  = 0;
   longint model_over_bound   = 0;
   longint model_crowded      = 0;
@@ -289,6 +292,8 @@
       model_buffer[l]          = 1'b0;
       model_buffer_addr[l]     = -1;
       model_second_tail[l]     = -1;
+      model_second_empty[l]    = 1'b0;
+      model_empty_beside[l]    = 1'b0;
       model_edit_write[l]      = 1'b0;
       model_append_write[0][l] = 1'b0;
       model_append_write[1][l] = 1'b0;
@@ -1315,6 +1320,13 @@
     if (busy > model_busiest) model_busiest = busy;
     if (busy >= 3) model_crowded++;
 
+    // A second append into an empty list beside a first link write, then an
+    // edit link write of that kind, where no buffer is filled or held
+    for (int l = 0; l < 3; l++) begin
+      if (model_empty_beside[l] && model_edit_write[l]) model_empty_seconds++;
+      model_empty_beside[l] = 1'b0;
+    end
+
     // A link buffer still holding its write at the end of this cycle
     withheld = 1'b0;
     for (int l = 0; l < 3; l++) if (model_buffer[l] && model_edit_write[l]) withheld = 1'b1;
@@ -1581,6 +1593,8 @@
         if (model_list[model_group[s]][b].size() > 0) begin
           model_append_write[which][b] = 1'b1;
           if (which == 1) model_second_tail[b] = model_list[model_group[s]][b][$];
+        end else if (which == 1) begin
+          model_second_empty[b] = 1'b1;
         end
         model_join(model_group[s], b, s);
         model_appends++;
@@ -1592,6 +1606,8 @@
   // of one kind fill its buffer, and a kind without a link write empties it
   task automatic model_link_buffers();
     for (int l = 0; l < 3; l++) begin
+      model_empty_beside[l] = model_append_write[0][l] && model_second_empty[l];
+      model_second_empty[l] = 1'b0;
       if (!model_append_write[0][l] && !model_append_write[1][l]) model_buffer[l] = 1'b0;
       if (model_append_write[0][l] && model_append_write[1][l]) begin
         if (model_buffer[l]) model_mismatch($sformatf("link buffer of list kind %0d filled twice", l));

@@ -1115,6 +1115,7 @@
     check(model_withheld > 0, "no service withheld");
     check(model_held_hits > 0, "no head read of the link held in the buffer");
     check(model_held_others > 0, "no head read of another link while the buffer held one");
+    check(model_empty_seconds > 0, "no second append into an empty list beside a first link write");
   endtask
 
   // ==========================================================================
