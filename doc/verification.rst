@@ -1209,12 +1209,6 @@ Activation order                    The second activation takes the express queu
                                     parked subscribers kept their 1 Gb/s within 0.0103%
                                     while a subscriber wake-up waited at most 1 slot (``make
                                     test ONLY=^top_storm``).
-top_storm_parked_wake               On the s2k_q8_d16k build the shaped subscribers of
-                                    this stimulus receive no service and no subscriber
-                                    wake-up is served, while every decision matches the
-                                    model (wrong=0). The same test passes on s256_q4_d4k.
-                                    The cause, in the stimulus or the design, has not been
-                                    traced.
 Mutant M28                          Waived (section 2). It changes the reset value of the port
                                     level's candidate flag, which the check overwrites before
                                     any read. Its sequential proof was not decided: the base
