@@ -13,6 +13,7 @@ module etm_whl_chain (
     exec_drain,
     exec_move,
     exec_last,
+    exec_detach_slot,
     relink_valid,
     relink_slot,
     tail_valid,
@@ -27,6 +28,7 @@ module etm_whl_chain (
     drain_now_head,
     drain_now_tail,
     queued_now_valid,
+    drain_at_cursor,
     move_valid_q,
     move_head_q,
     move_tail_q,
@@ -58,6 +60,7 @@ module etm_whl_chain (
   input wire exec_drain;
   input wire exec_move;
   input wire exec_last;
+  input wire [FINE_W-1:0] exec_detach_slot;
   input wire relink_valid;
   input wire [SLOT_W-1:0] relink_slot;
 
@@ -75,6 +78,7 @@ module etm_whl_chain (
   output wire [NODE_W-1:0] drain_now_head;
   output wire [NODE_W-1:0] drain_now_tail;
   output wire queued_now_valid;
+  output wire drain_at_cursor;
 
   output reg move_valid_q;
   output reg [LINK_W-1:0] move_head_q;
@@ -95,9 +99,11 @@ module etm_whl_chain (
   reg              drain_valid_q;
   reg [NODE_W-1:0] drain_head_q;
   reg [NODE_W-1:0] drain_tail_q;
+  reg [FINE_W-1:0] drain_slot_q;
   reg              queued_valid_q;
   reg [NODE_W-1:0] queued_head_q;
   reg [NODE_W-1:0] queued_tail_q;
+  reg [FINE_W-1:0] queued_slot_q;
 
   wire [NODE_W-1:0] head_node = head_word[NODE_W-1:0];
   wire [NODE_W-1:0] next_node = next_word[NODE_W-1:0];
@@ -118,6 +124,13 @@ module etm_whl_chain (
   assign drain_now_tail   = exec_turn ? queued_tail_q : drain_tail_q;
   assign queued_now_valid = exec_turn ? 1'b0 : queued_valid_q;
 
+  // The cursor stops at the fine slot of a drain chain still held. Detaching
+  // that list again would flip its epoch back to the chain's own, and a
+  // retime would then unlink a chain entry from the list.
+  wire [FINE_W-1:0] drain_now_slot = exec_turn ? queued_slot_q : drain_slot_q;
+
+  assign drain_at_cursor  = drain_now_valid && (drain_now_slot == cursor_q[FINE_W-1:0]);
+
   assign move_busy        = exec_move ? !exec_last : move_valid_q;
 
   // ==========================================================================
@@ -136,9 +149,11 @@ module etm_whl_chain (
       drain_valid_q  <= 1'b0;
       drain_head_q   <= {NODE_W{1'b0}};
       drain_tail_q   <= {NODE_W{1'b0}};
+      drain_slot_q   <= {FINE_W{1'b0}};
       queued_valid_q <= 1'b0;
       queued_head_q  <= {NODE_W{1'b0}};
       queued_tail_q  <= {NODE_W{1'b0}};
+      queued_slot_q  <= {FINE_W{1'b0}};
       move_valid_q   <= 1'b0;
       move_head_q    <= {LINK_W{1'b0}};
       move_tail_q    <= {NODE_W{1'b0}};
@@ -165,15 +180,18 @@ module etm_whl_chain (
       drain_valid_q  <= drain_now_valid;
       drain_head_q   <= drain_now_head;
       drain_tail_q   <= drain_now_tail;
+      drain_slot_q   <= drain_now_slot;
       queued_valid_q <= queued_now_valid;
       if (drain_fill && !drain_now_valid) begin
         drain_valid_q <= 1'b1;
         drain_head_q  <= head_node;
         drain_tail_q  <= tail_node;
+        drain_slot_q  <= exec_detach_slot;
       end else if (drain_fill) begin
         queued_valid_q <= 1'b1;
         queued_head_q  <= head_node;
         queued_tail_q  <= tail_node;
+        queued_slot_q  <= exec_detach_slot;
       end
 
       // Migration chain

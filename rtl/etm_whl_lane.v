@@ -334,6 +334,7 @@ module etm_whl_lane (
   wire [NODE_W-1:0]   drain_now_head;
   wire [NODE_W-1:0]   drain_now_tail;
   wire                queued_now_valid;
+  wire                drain_at_cursor;
   wire                move_valid_q;
   wire [LINK_W-1:0]   move_head_q;
   wire [NODE_W-1:0]   move_tail_q;
@@ -356,6 +357,7 @@ module etm_whl_lane (
       .exec_drain         (exec_drain),
       .exec_move          (exec_move),
       .exec_last          (exec_last),
+      .exec_detach_slot   (exec_detach_list[FINE_W-1:0]),
       .relink_valid       (relink_head),
       .relink_slot        (unlink_slot_q),
       .tail_valid         (tail_valid),
@@ -370,6 +372,7 @@ module etm_whl_lane (
       .drain_now_head     (drain_now_head),
       .drain_now_tail     (drain_now_tail),
       .queued_now_valid   (queued_now_valid),
+      .drain_at_cursor    (drain_at_cursor),
       .move_valid_q       (move_valid_q),
       .move_head_q        (move_head_q),
       .move_tail_q        (move_tail_q),
@@ -405,6 +408,7 @@ module etm_whl_lane (
       .drain_now_head  (drain_now_head),
       .drain_now_tail  (drain_now_tail),
       .queued_now_valid(queued_now_valid),
+      .drain_at_cursor (drain_at_cursor),
       .move_valid_q    (move_valid_q),
       .move_head_q     (move_head_q),
       .move_tail_q     (move_tail_q),

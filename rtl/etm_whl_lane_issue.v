@@ -24,6 +24,7 @@ module etm_whl_lane_issue (
     drain_now_head,
     drain_now_tail,
     queued_now_valid,
+    drain_at_cursor,
     move_valid_q,
     move_head_q,
     move_tail_q,
@@ -89,6 +90,7 @@ module etm_whl_lane_issue (
   input wire [NODE_W-1:0] drain_now_head;
   input wire [NODE_W-1:0] drain_now_tail;
   input wire queued_now_valid;
+  input wire drain_at_cursor;
   input wire move_valid_q;
   input wire [LINK_W-1:0] move_head_q;
   input wire [NODE_W-1:0] move_tail_q;
@@ -189,7 +191,8 @@ module etm_whl_lane_issue (
                      (issue_op != OP_MOVE) && (issue_op != OP_UNLINK);
   wire detach_idle = init_done && lists_free && (exec_detach == DETACH_NONE);
   wire can_coarse  = detach_idle && coarse_due_q && !move_busy;
-  wire can_fine    = detach_idle && !coarse_due_q && !queued_now_valid && due_q;
+  wire can_fine    = detach_idle && !coarse_due_q && !queued_now_valid && !drain_at_cursor &&
+                     due_q;
 
   assign issue_detach = can_coarse ? DETACH_COARSE :
                         can_fine ? DETACH_FINE : DETACH_NONE;
