@@ -95,14 +95,17 @@ module tb_fv_whl_stall;
     held_slot = u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.list_slot_q[NODE_HELD];
     $display("node %0d held in the drain chain of slot %0d", NODE_HELD, held_slot);
 
-    // Same list one turn later
+    // Same list one turn later. The cursor must stop there while the chain
+    // is held, so the wait is bounded by time rather than by the detach.
     wait (u_harness.u_dut.g_lane[0].u_lane.cursor_q > held_slot);
     insert(NODE_C, wait_for(held_slot + FINE_SLOTS), 1'b0);
-    wait (u_harness.u_dut.g_lane[0].u_lane.u_chain.queued_valid_q &&
-          u_harness.u_dut.g_lane[0].u_lane.u_chain.queued_head_q == NODE_C);
-    $display("slot %0d detached with node %0d queued", held_slot + FINE_SLOTS, NODE_C);
+    wait (now >= (held_slot + FINE_SLOTS + 8) * FINE_SLOT_CYCLES);
+    if (u_harness.u_dut.g_lane[0].u_lane.cursor_q > held_slot + FINE_SLOTS)
+      $error("slot %0d detached while its drain chain is held", held_slot + FINE_SLOTS);
+    else
+      $display("cursor held at slot %0d", u_harness.u_dut.g_lane[0].u_lane.cursor_q);
 
-    // Append in the old epoch, then retime the held entry
+    // Append where the old epoch would be, then retime the held entry
     insert(NODE_B, wait_for(held_slot + 2 * FINE_SLOTS), 1'b0);
     repeat (4) @(negedge clk);
     insert(NODE_HELD, 20 * FINE_SLOT_CYCLES, 1'b1);
