@@ -32,6 +32,7 @@ module tb_fv_whl_stall;
   logic        pick_wake_ready = 1'b0;
   logic        pick_eval_ready = 1'b1;
   longint      held_slot;
+  bit          cursor_held = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -65,9 +66,10 @@ module tb_fv_whl_stall;
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  // The wake queue is filled and never taken, so the next drain chain stays.
-  // Its list is detached again a fine turn later, an entry is appended to it
-  // in the held entry's epoch, and the held entry is retimed.
+  // The wake queue is filled and not taken, so the next drain chain stays.
+  // The cursor must wait at the chain's list a fine turn later. An entry for
+  // the same fine slot a turn further on is then inserted, and the held
+  // entry is retimed.
   initial begin
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -95,17 +97,20 @@ module tb_fv_whl_stall;
     held_slot = u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.list_slot_q[NODE_HELD];
     $display("node %0d held in the drain chain of slot %0d", NODE_HELD, held_slot);
 
-    // Same list one turn later. The cursor must stop there while the chain
-    // is held, so the wait is bounded by time rather than by the detach.
+    // Same list one turn later. The cursor passes the other, empty lists and
+    // must stop at this one while the chain is held, so the wait is bounded
+    // by time rather than by the detach.
     wait (u_harness.u_dut.g_lane[0].u_lane.cursor_q > held_slot);
     insert(NODE_C, wait_for(held_slot + FINE_SLOTS), 1'b0);
     wait (now >= (held_slot + FINE_SLOTS + 8) * FINE_SLOT_CYCLES);
-    if (u_harness.u_dut.g_lane[0].u_lane.cursor_q > held_slot + FINE_SLOTS)
-      $error("slot %0d detached while its drain chain is held", held_slot + FINE_SLOTS);
+    cursor_held = (u_harness.u_dut.g_lane[0].u_lane.cursor_q == held_slot + FINE_SLOTS);
+    if (!cursor_held)
+      $error("cursor at slot %0d, expected to wait at slot %0d",
+             u_harness.u_dut.g_lane[0].u_lane.cursor_q, held_slot + FINE_SLOTS);
     else
       $display("cursor held at slot %0d", u_harness.u_dut.g_lane[0].u_lane.cursor_q);
 
-    // Append where the old epoch would be, then retime the held entry
+    // Append, then retime the held entry
     insert(NODE_B, wait_for(held_slot + 2 * FINE_SLOTS), 1'b0);
     repeat (4) @(negedge clk);
     insert(NODE_HELD, 20 * FINE_SLOT_CYCLES, 1'b1);
@@ -119,7 +124,7 @@ module tb_fv_whl_stall;
 
     if (u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.checks == 0)
       $error("no property was evaluated");
-    else if (u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.failures == 0 &&
+    else if (cursor_held && u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.failures == 0 &&
              u_harness.u_dut.g_lane[1].u_lane.u_fv_chk.failures == 0)
       $display("TEST PASSED checks=%0d", u_harness.u_dut.g_lane[0].u_lane.u_fv_chk.checks);
     $finish;
