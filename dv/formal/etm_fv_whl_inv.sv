@@ -444,8 +444,12 @@ module etm_fv_whl_inv #(
       // Premise of the epoch bit
       // ----------------------------------------------------------------------
       // The cursor does not detach the list of the drain chain again. The
-      // lane does not enforce this: a drain chain held for a fine turn
-      // breaks it (fv_whl_stall_sim). The proof assumes it.
+      // lane stops its cursor on the drain chain's own slot, which it keeps
+      // beside the chain, so the lemma ties those slots to the lists above.
+      wire l_slots =
+          (!`LANE.u_chain.drain_valid_q || `LANE.u_chain.drain_slot_q == drain_list_q[FINE_W-1:0]) &&
+          (!`LANE.u_chain.queued_valid_q || `LANE.u_chain.queued_slot_q == queued_list_q[FINE_W-1:0]);
+
       wire [LIST_W-1:0] drain_now_list = `LANE.u_chain.exec_turn ? queued_list_q : drain_list_q;
       wire revisit = (`LANE.issue_detach == DETACH_FINE) && `LANE.drain_now_valid &&
                      (drain_now_list == {1'b0, `LANE.cursor_q[FINE_W-1:0]});
@@ -453,10 +457,13 @@ module etm_fv_whl_inv #(
 `ifdef FORMAL
       always @(*) begin
         if (rst_n) begin
-          assume (!revisit);
+          inv_slots : assert (l_slots);
+          premise_revisit : assert (!revisit);
         end
       end
 `else
+      a_inv_slots : assert property (@(posedge clk) disable iff (!rst_n) l_slots)
+      else begin failures++; $error("a_inv_slots: lane %0d: chain slot off its list", k); end
       a_premise_revisit : assert property (@(posedge clk) disable iff (!rst_n) !revisit)
       else begin failures++; $error("a_premise_revisit: lane %0d: drain chain's list detached again", k); end
 `endif
@@ -478,7 +485,7 @@ module etm_fv_whl_inv #(
   end
 `else
   always @(posedge clk) begin
-    if (rst_n) checks <= checks + 15;
+    if (rst_n) checks <= checks + 17;
   end
 
   a_inv_harness : assert property (@(posedge clk) disable iff (!rst_n) l_harness)
