@@ -461,9 +461,12 @@ list        Fine or coarse list number
 
 A listed entry whose epoch differs from its list's tail word has been
 detached with it. A fine list is detached again a full turn later and a
-coarse list half a turn later. The chain that holds the entry is drained
-or migrated before then, because the next detach of its kind waits for it,
-so one bit of epoch is enough.
+coarse list half a turn later, but not while the chain last detached from
+it still holds entries. A coarse detach waits until the migration chain is
+empty, and the cursor stops at the fine slot of a drain chain that is still
+held. One bit of epoch is therefore enough. The cursor stops only when a
+drain chain is held for a whole fine turn, which needs the wake-up or
+evaluation queue to stay full that long.
 
 7.1 Wake-ups and releases of one node
 -------------------------------------
