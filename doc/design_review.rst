@@ -322,6 +322,11 @@ The shadow tables, the statistics unit and the extended memory protection were r
      - Medium
      - The second activation takes express only when the last second activation was not taken from it, or when no other queue waits, so the round robin of the other queues is used in at least every other slot that serves a second activation.
      - sch_act_queues (express and the other queues filled at once)
+   * - DR-53
+     - A wheel drain chain held for a whole fine turn (4,096 slots, with the wake-up or evaluation queue full and the other fine lists empty) had its list detached again by the cursor, which flipped the list's epoch back to the chain's. A retime of a held entry then unlinked it from the new list, so the entry was woken before its new slot, drained a second time, and a drain followed a broken link.
+     - High
+     - The lane keeps the fine slot of its drain and queued chains, and a fine detach waits while the cursor is on the slot of the drain chain. A coarse detach already waits until the migration chain is empty. The wheel conservation proof now proves that the drain chain's list is not detached again instead of assuming it (Electra-TM Architecture, section 7).
+     - fv_whl_stall_sim (the cursor must wait at the held chain's slot), the wheel conservation proof of make formal
 
 2. Changes to the plan
 ======================

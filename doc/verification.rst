@@ -1041,13 +1041,6 @@ Subscriber wake-up backlog          The scheduler takes one subscriber wake-up p
                                     its rate. A 1 Gb/s subscriber with a 256-byte burst in the
                                     same load reached the cap once and lost 2 bytes, in a
                                     probe that is not in the suite.
-Wheel drain chain held a fine turn  A fine detach waits for the queued chain but not for the
-                                    drain chain. A drain chain held for a whole fine turn
-                                    (4,096 slots, 65,536 cycles, with the wake-up or
-                                    evaluation queue full and the other fine lists empty) has
-                                    its list detached again, and a retime of its entry then
-                                    breaks the lists (fv_whl_stall_sim fails). The wheel
-                                    conservation proof assumes this does not happen.
 Second activation reach             The top-level tests reach a slot in which both
                                     activations append 46 to 58 times in each of
                                     top_discipline, top_discipline_s2k_q8 and
