@@ -126,10 +126,14 @@ module etm_whl_chain (
 
   // The cursor stops at the fine slot of a drain chain still held. Detaching
   // that list again would flip its epoch back to the chain's own, and a
-  // retime would then unlink a chain entry from the list.
-  wire [FINE_W-1:0] drain_now_slot = exec_turn ? queued_slot_q : drain_slot_q;
+  // retime would then unlink a chain entry from the list. Both compares
+  // start from registers, so only the last select waits for exec_turn.
+  wire [FINE_W-1:0] drain_now_slot  = exec_turn ? queued_slot_q : drain_slot_q;
+  wire              drain_slot_hit  = (drain_slot_q == cursor_q[FINE_W-1:0]);
+  wire              queued_slot_hit = (queued_slot_q == cursor_q[FINE_W-1:0]);
 
-  assign drain_at_cursor  = drain_now_valid && (drain_now_slot == cursor_q[FINE_W-1:0]);
+  assign drain_at_cursor  = exec_turn ? (queued_valid_q && queued_slot_hit) :
+                                        (drain_now_valid && drain_slot_hit);
 
   assign move_busy        = exec_move ? !exec_last : move_valid_q;
 
