@@ -313,13 +313,12 @@ the epochs, previous words and link slots of their members, and place every
 listed entry in exactly one of them. With them go the entry words against
 the checker's shadow, every node under evaluation in exactly one queue or
 stage as the credits count, the words read by the second stage, and the
-table sweep after reset. The proof assumes that the cursor does not detach
-the drain chain's list again while that chain is held. The lane does not
-ensure this: a fine detach waits for the queued chain only, and with the
-drain chain held for a fine turn the cursor comes back to its list.
-fv_whl_stall_sim holds the wake queue that long at the full geometry and
-retimes the held entry, which is then unlinked from the wrong list, woken
-before its slot and drained twice. The test fails and is a known issue.
+table sweep after reset. The proof also asserts that the cursor does not detach the drain chain's
+list again while that chain is held, with a lemma that ties the fine slots
+kept for the drain and queued chains to the lists the checker follows.
+fv_whl_stall_sim holds the wake queue for a fine turn at the full geometry,
+requires the cursor to wait at the held chain's slot, and retimes the held
+entry (design review DR-53).
 
 The timing properties (no early drain, the cursor never more than 3 slots
 past a listed entry) do not hold at every depth at the proof's geometry.
@@ -342,7 +341,7 @@ the free-list properties in fv_dsc_sim and fv_dsc_inv_sim, the order
 properties in fv_qtb_sim, fv_qtb_sim_wide and fv_qtb_inv_sim, the wheel
 properties in fv_whl_sim and fv_whl_inv_sim, the free-list invariants in
 fv_dsc_inv_sim, the queue-order invariants in fv_qtb_inv_sim and the wheel
-invariants, with the wheel proof's assumption as an assertion, in
+invariants, with the drain chain's premise, in
 fv_whl_inv_sim (``dv/formal/tests.list``). The store and queue-order
 invariant rows run at the proof sizes, and fv_whl_inv_sim at 4
 nodes with the full slot geometry, which is fixed in
@@ -1172,8 +1171,7 @@ Activation bandwidth                A table command to the scheduler takes the f
                                     slot, and the wait has not been measured since.
 Formal depth                        ``make formal`` proves the free list, queue order and wheel
                                     conservation unbounded by k-induction, the wheel at 2
-                                    nodes and under the assumption that a drain chain's list
-                                    is not detached again while the chain is held. The wheel's
+                                    nodes. The wheel's
                                     timing properties are checked to 24 cycles only. At the
                                     proof's 2-cycle fine slots the cursor falls behind time
                                     and a_never_early fails near cycle 10,000 in simulation,
