@@ -8,10 +8,10 @@ import concurrent.futures
 import os
 import re
 import shlex
-import subprocess
 import sys
-import threading
-import time
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+import run_tests  # noqa: E402
 
 PASS_RE = re.compile(r"^TEST PASSED checks=(\d+)", re.M)
 FAIL_RE = re.compile(r"^TEST FAILED", re.M)
@@ -95,27 +95,13 @@ def run(test, opts, netlists):
         ["--top", test["top"], os.environ["SIM_SEED_OPT"], test["seed"],
          os.environ.get("SIM_ASSERT_DEFINE", "+define+ETM_ASSERT")] + gate_opts + test["extra"]
     log = os.path.join(opts.out, test["name"] + ".log")
-    timed_out = threading.Event()
-    start = time.time()
-    with open(log, "w") as handle:
-        handle.write(" ".join(shlex.quote(word) for word in args) + "\n")
-        handle.flush()
-        proc = subprocess.Popen(args, stdout=handle, stderr=subprocess.STDOUT)
-        timer = threading.Timer(opts.timeout, lambda: (timed_out.set(), proc.kill()))
-        timer.start()
-        # The child's own usage, so that parallel runs are timed apart
-        _, status, usage = os.wait4(proc.pid, 0)
-        timer.cancel()
-        proc.returncode = os.waitstatus_to_exitcode(status)
-    wall = time.time() - start
-    cpu = usage.ru_utime + usage.ru_stime
-    code = proc.returncode
+
+    # The runner opens the log afresh, so the command line follows the output
+    code, wall, cpu = run_tests.run_child(args, log, opts.timeout)
+    with open(log, "a") as handle:
+        handle.write("command: " + " ".join(shlex.quote(word) for word in args) + "\n")
     with open(log, errors="replace") as handle:
         text = handle.read()
-    if timed_out.is_set():
-        code = -1
-        with open(log, "a") as handle:
-            handle.write(f"\nwall-clock time-out after {opts.timeout} s\n")
 
     match = PASS_RE.search(text)
     passed = code == 0 and match is not None and int(match.group(1)) > 0
