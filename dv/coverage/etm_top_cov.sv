@@ -39,6 +39,7 @@ module etm_top_cov (
     input wire [3:0]  drop_reason,
     input wire [1:0]  drop_color,
     input wire        used_full,
+    input wire        stored,
     input wire        qtb_hold,
     // Descriptor store and refill chains
     input wire        refill_req,
@@ -74,6 +75,8 @@ module etm_top_cov (
     input wire        sch_busy,
     input wire        tbl_sts,
     input wire        tbl_clear,
+    input wire        seq_done,
+    input wire        seq_commit,
     input wire        closed_valid
 );
 
@@ -81,10 +84,12 @@ module etm_top_cov (
   reg [7:0]  stall_cycles;
   reg [3:0]  since_reset;
   reg        core_rst_q;
+  reg        stored_q;
   always @(posedge clk) begin
     stall_cycles <= (deq_valid && !deq_ready) ? (stall_cycles == 8'hff ? 8'hff : stall_cycles + 8'd1) : 8'd0;
     since_reset  <= !core_rst_n ? 4'd0 : (since_reset == 4'hf ? 4'hf : since_reset + 4'd1);
     core_rst_q   <= core_rst_n;
+    stored_q     <= stored;
   end
 
   wire enq_hs  = enq_valid && enq_ready;
@@ -117,6 +122,8 @@ module etm_top_cov (
   `ETM_COVER(qd_pool_full,                used_full)
   `ETM_COVER(qd_enq_held_by_table,        enq_valid && qtb_hold)
   `ETM_COVER(qd_refill_req_and_answer,    refill_req && refill_ans)
+  // Not reachable: the store issues at most one refill read per slot, and a
+  // read's sent notice and answer follow it by one and two cycles
   `ETM_COVER(qd_refill_sent_and_answer,   refill_sent && refill_ans)
   `ETM_COVER(qd_refill_back_to_back,      refill_ans ##1 refill_ans)
   // deq: backpressure, long stall, pause per port, port modes, priority
@@ -138,7 +145,9 @@ module etm_top_cov (
   `ETM_COVER(sch_committed_group,         dec_valid && dec_cflag[2])
   `ETM_COVER(sch_jumbo_decision,          dec_valid && dec_len > 14'd9000)
   `ETM_COVER(sch_spent_record,            mon_valid && mon_spent)
-  `ETM_COVER(sch_decision_consecutive,    dec_valid ##1 dec_valid)
+  // Decisions leave in one phase of the two-cycle slot, so decisions of
+  // consecutive slots are two cycles apart
+  `ETM_COVER(sch_decision_consecutive,    dec_valid ##2 dec_valid)
   `ETM_COVER(sch_table_busy_node,         tbl_sch && sch_busy)
   `ETM_COVER(sch_table_under_traffic,     tbl_sch && tbl_write && dec_valid)
   // tok and whl: wake-ups per level and kind, stale results, backpressure
@@ -149,6 +158,7 @@ module etm_top_cov (
   `ETM_COVER(whl_wake_backpressure,       |(wake_valid & ~wake_ready))
   `ETM_COVER(whl_stale_result,            |(whl_evres & whl_stale))
   `ETM_COVER(whl_two_levels_insert,       whl_ins[0] && whl_ins[1])
+  // Not reachable: insertions follow releases, which are two cycles apart
   `ETM_COVER(whl_insert_consecutive,      whl_ins[1] ##1 whl_ins[1])
   `ETM_COVER(whl_touch_cancel,            |whl_touch)
   `ETM_COVER(whl_notice_any,              |whl_notice)
@@ -168,7 +178,9 @@ module etm_top_cov (
   `ETM_COVER(cfg_r_stalled,               rvalid && !rready)
   `ETM_COVER(cfg_write_error,             bvalid && bready && bresp != 2'd0)
   `ETM_COVER(cfg_read_error,              rvalid && rready && rresp != 2'd0)
-  `ETM_COVER(cfg_shadow_table,            tbl_any && tbl_id >= 4'd10 && tbl_id <= 4'd12)
+  // Shadow tables never leave the configuration unit, so their commands are
+  // seen at its sequencer and not on the unit table valids
+  `ETM_COVER(cfg_shadow_table,            seq_done && !seq_commit && tbl_id >= 4'd10 && tbl_id <= 4'd12)
   `ETM_COVER(cfg_closed_node,             closed_valid)
   `ETM_COVER(cfg_irq,                     irq)
   // rst: access right after reset, reset in mid-traffic
@@ -181,9 +193,11 @@ module etm_top_cov (
 
 `undef ETM_COVER
 
-  // A reset taken while descriptors are stored: sampled without the disable
+  // A reset taken while descriptors are stored: sampled without the disable.
+  // The reset clears the occupancy asynchronously, so it is taken from the
+  // cycle before.
   int unsigned rst_mid_traffic_hits = 0;
-  rst_mid_traffic: cover property (@(posedge clk) !core_rst_n && core_rst_q && !used_full && (enq_valid || deq_valid))
+  rst_mid_traffic: cover property (@(posedge clk) !core_rst_n && core_rst_q && stored_q && (enq_valid || deq_valid))
     rst_mid_traffic_hits++;
   final $display("COVER %s %0d", "rst_mid_traffic", rst_mid_traffic_hits);
 
@@ -220,6 +234,7 @@ bind etm_top etm_top_cov u_cov (
     .drop_reason (adm_evt_data[19:16]),
     .drop_color  (adm_evt_data[21:20]),
     .used_full   (adm_used_count >= cfg_pool_size),
+    .stored      (adm_used_count != 0),
     .qtb_hold    (qtb_adm_hold),
     .refill_req  (sch_dsc_refill_valid),
     .refill_ans  (dsc_sch_refill_valid),
@@ -234,7 +249,7 @@ bind etm_top etm_top_cov u_cov (
     .mon_valid   (sch_mon_valid),
     .mon_spent   (sch_mon_spent),
     .rel_valid   (deq_rel_valid),
-    .whl_ins     ({tok_whl_ins_valid[2], tok_whl_ins_valid[1], tok_whl_ins_valid[0]}),
+    .whl_ins     ({|tok_whl_ins_valid[2], |tok_whl_ins_valid[1], |tok_whl_ins_valid[0]}),
     .whl_touch   ({tok_whl_touch_valid[2], tok_whl_touch_valid[1], tok_whl_touch_valid[0]}),
     .whl_eval    ({whl_tok_eval_valid[2], whl_tok_eval_valid[1], whl_tok_eval_valid[0]}),
     .whl_evres   ({tok_whl_evres_valid[2], tok_whl_evres_valid[1], tok_whl_evres_valid[0]}),
@@ -251,5 +266,7 @@ bind etm_top etm_top_cov u_cov (
     .sch_busy    (sch_tbl_busy),
     .tbl_sts     (cfg_tbl_sts_valid),
     .tbl_clear   (cfg_tbl_clear),
+    .seq_done    (u_cfg.seq_done),
+    .seq_commit  (u_cfg.seq_commit),
     .closed_valid(|cfg_closed_valid)
 );
