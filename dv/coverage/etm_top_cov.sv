@@ -122,8 +122,9 @@ module etm_top_cov (
   `ETM_COVER(qd_pool_full,                used_full)
   `ETM_COVER(qd_enq_held_by_table,        enq_valid && qtb_hold)
   `ETM_COVER(qd_refill_req_and_answer,    refill_req && refill_ans)
-  // Not reachable: the store issues at most one refill read per slot, and a
-  // read's sent notice and answer follow it by one and two cycles
+  // The next two are not reachable. The store issues at most one refill read
+  // per slot, and a read's sent notice and answer follow it by one and two
+  // cycles.
   `ETM_COVER(qd_refill_sent_and_answer,   refill_sent && refill_ans)
   `ETM_COVER(qd_refill_back_to_back,      refill_ans ##1 refill_ans)
   // deq: backpressure, long stall, pause per port, port modes, priority
