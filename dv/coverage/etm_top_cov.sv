@@ -159,7 +159,6 @@ module etm_top_cov (
   `ETM_COVER(whl_wake_backpressure,       |(wake_valid & ~wake_ready))
   `ETM_COVER(whl_stale_result,            |(whl_evres & whl_stale))
   `ETM_COVER(whl_two_levels_insert,       whl_ins[0] && whl_ins[1])
-  // Not reachable: insertions follow releases, which are two cycles apart
   `ETM_COVER(whl_insert_consecutive,      whl_ins[1] ##1 whl_ins[1])
   `ETM_COVER(whl_touch_cancel,            |whl_touch)
   `ETM_COVER(whl_notice_any,              |whl_notice)
