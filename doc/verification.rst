@@ -724,11 +724,10 @@ rtl/etm_ram_asap7.v      all    ASAP7 macro mapping of etm_ram, compiled only
                                 ``make test``
 =======================  =====  ==============================================
 
-Figures printed by ``make coverage`` in the last ``make check`` (8 jobs, on
-a machine shared with other jobs): 94.5% of lines and 92.8% of branches of
-the RTL over the eleven tests. The step took 296 s of wall time and 841
-CPU-seconds, builds from clean included, within its budget of about 15
-CPU-minutes.
+Figures printed by ``make coverage JOBS=2``, on a machine shared with other
+jobs: 94.5% of lines and 92.7% of branches of the RTL over the eleven tests.
+The step took 665 s of wall time and 770 CPU-seconds, builds from clean
+included, within its budget of about 15 CPU-minutes.
 
 The cover points of the table above are cover properties in
 ``dv/coverage/etm_top_cov.sv``, which the top-level testbench's file list
@@ -744,25 +743,45 @@ module added about 1% of CPU time to top_random in the simulator (62.6 s
 against 61.9 s, one run each with and without it on a shared machine,
 started by hand with the command of ``make test``).
 
-In the last ``make check`` the 74 points were summed over the 96 top-level
-tests, and 68 were hit. The six points below were not hit by any test:
+Three properties need a note. Shadow tables never leave the configuration
+unit, and cfg_shadow_table therefore counts register table commands on
+tables 10 to 12 as they end in its table sequencer. A decision leaves in one
+phase of the two-cycle slot, so sch_decision_consecutive counts decisions
+two cycles apart, which are decisions of consecutive slots. rst_mid_traffic
+counts a core reset that falls while an enqueue or dequeue is offered, with
+descriptors stored in the cycle before, because the reset clears the
+occupancy asynchronously. The dequeue TVALID is already low at that edge,
+and only an enqueue offered across the reset reaches the point.
+top_cover_reset_offered and top_cover_reset_offered_q1 assert ``rst_n``
+half a cycle after such an edge, three times each with the dequeue stream
+stalled, slow and free running. They check every stream idle from the next
+edge, read TIME in the first cycle after each reset, and end with random
+traffic checked by the model.
+
+The 74 points were summed by ``make coverage`` over the logs of the 100
+top-level tests on tb_top, written by ``make test ONLY='^top_' JOBS=2``, and
+72 were hit. The two points below were not hit and cannot be:
 
 =========================  ====================================================
-Point                      Property
+Point                      Reason
 =========================  ====================================================
-cfg_shadow_table           A table command on tables 10 to 12
-qd_refill_sent_and_answer  A sent refill read and a refill answer in one cycle
-qd_refill_back_to_back     Refill answers in consecutive cycles
-rst_mid_traffic            Core reset falling while an enqueue or dequeue is
-                           valid and the pool is not full
-sch_decision_consecutive   Decision valid in consecutive cycles
-whl_insert_consecutive     Subscriber wheel insertions in consecutive cycles
+qd_refill_sent_and_answer  The store issues at most one refill read per slot,
+                           in a fixed phase. A read's sent notice follows it by
+                           one cycle and its answer by two, so a sent notice
+                           and an answer are never in one cycle. The store's
+                           checker asserts that no read follows another in
+                           the next cycle.
+qd_refill_back_to_back     Refill answers leave the store two cycles after
+                           their reads, which are at least two cycles apart.
+                           Back-to-back answers reach the cache pipeline only
+                           from the scheduler's answer FIFO, which the point
+                           does not sample.
 =========================  ====================================================
 
-The shadow tests write tables 10 to 12, so cfg_shadow_table may sample the
-wrong command signals, and decisions are made at most once per two-cycle
-slot, so sch_decision_consecutive as written cannot be hit. These two
-properties, and why the other four are not reached, were not traced further.
+whl_insert_consecutive, subscriber wheel insertions in consecutive cycles,
+was hit once, in top_ecc_tok_tables. Releases are at least two cycles apart,
+so the two requests left the token engine at different delays after their
+releases. Which case of the test did so was not traced.
 
 5. Targets
 ==========
