@@ -7,13 +7,18 @@ environment (SIM, SIM_SEED_OPT, SIM_RANDINIT_OPT). A test passes only when
 the simulator exits 0 and the log holds a line 'TEST PASSED checks=N' with
 N above zero. Tests named in the known-failures list are run and reported,
 and do not fail the run. Each test reports its wall-clock and CPU time, and
-the tests start longest first, by the CPU times of the estimate file."""
+the tests start longest first, by the CPU times of the estimate file.
+
+Where SIM_CACHE_OPT is set, the tests of one testbench, build and set of
+compile options share one compile kept in a folder of their own. The first
+test of such a group runs alone to fill that folder and the others of the
+group start only after it has ended, so that no two runs write it at once."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -21,6 +26,8 @@ import threading
 import time
 
 PASS_RE = re.compile(r"^TEST PASSED checks=(\d+)", re.M)
+RUNTIME_PLUSARG_RE = re.compile(r"\+(?!define\+|incdir\+|libext\+)\w+(=.*)?")
+FOREIGN_RE = re.compile(r"\.(c|cc|cpp|so)$")
 FIGURE_RE = re.compile(r"^FIGURE (.*)$", re.M)
 TIMES = "dv/test_times.list"
 
@@ -105,12 +112,14 @@ def run_child(args, log, timeout, cwd=None):
     return proc.returncode, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
-def run(test, outdir, timeout):
+def run(test, outdir, timeout, cache=None):
     """Returns the test, whether it passed, its wall-clock and CPU seconds,
     its figures and its log."""
     log = os.path.join(outdir, test["name"] + ".log")
     try:
         args = command(test, outdir)
+        if cache:
+            args += shlex.split(os.environ["SIM_CACHE_OPT"]) + [cache]
     except ValueError as exc:
         with open(log, "w") as handle:
             handle.write(f"test line error: {exc}\n")
@@ -121,6 +130,69 @@ def run(test, outdir, timeout):
     match = PASS_RE.search(text)
     passed = code == 0 and match is not None and int(match.group(1)) > 0
     return test, passed, seconds, cpu, FIGURE_RE.findall(text), log
+
+
+def filelist_words(path, seen=None):
+    """Every word of a file list and of the lists it includes."""
+    seen = set() if seen is None else seen
+    if path in seen or not os.path.exists(path):
+        return []
+    seen.add(path)
+    words = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0]
+            parts = line.split()
+            for index, word in enumerate(parts):
+                if index > 0 and parts[index - 1] in ("-f", "-F"):
+                    words += filelist_words(word, seen)
+                elif word not in ("-f", "-F"):
+                    words.append(word)
+    return words
+
+
+def compile_group(test):
+    """The key of the compile a test can share, or None. Runs from a random
+    initial state and testbenches with C sources keep no shared compile."""
+    if any(word.startswith("randinit=") for word in test["extra"]):
+        return None
+    sources = filelist_words(f"rtl/build/{test['build']}.f") + filelist_words("rtl/etm.f") \
+        + filelist_words(test["filelist"])
+    if any(FOREIGN_RE.search(word) for word in sources):
+        return None
+    options = tuple(word for word in test["extra"] if not RUNTIME_PLUSARG_RE.fullmatch(word))
+    return (test["build"], test["filelist"], test["top"], options)
+
+
+class Scheduler:
+    """Hands out tests in their order. A test of a compile group waits until
+    the group's first test, which fills the shared compile, has ended."""
+
+    def __init__(self, tests, groups):
+        self.pending = list(tests)
+        self.groups = groups
+        self.state = {}
+        self.lock = threading.Condition()
+
+    def take(self):
+        with self.lock:
+            while self.pending:
+                for index, test in enumerate(self.pending):
+                    group = self.groups.get(test["name"])
+                    if group is None or self.state.get(group) == "filled":
+                        return self.pending.pop(index)
+                    if group not in self.state:
+                        self.state[group] = "filling"
+                        return self.pending.pop(index)
+                self.lock.wait()
+            return None
+
+    def done(self, test):
+        with self.lock:
+            group = self.groups.get(test["name"])
+            if group is not None:
+                self.state[group] = "filled"
+            self.lock.notify_all()
 
 
 def read_times(path):
@@ -169,30 +241,75 @@ def main():
     default = max(times.values(), default=0.0)
     order = sorted(range(len(tests)), key=lambda i: (-times.get(tests[i]["name"], default), i))
 
+    # Groups of two or more tests share a compile, in a folder cleared first
+    groups = {}
+    folders = {}
+    cache_root = os.path.join(opts.out, "cache")
+    if os.environ.get("SIM_CACHE_OPT"):
+        shutil.rmtree(cache_root, ignore_errors=True)
+        keys = {test["name"]: compile_group(test) for test in tests}
+        counts = {}
+        for key in keys.values():
+            counts[key] = counts.get(key, 0) + 1
+        for name, key in keys.items():
+            if key is not None and counts[key] > 1:
+                groups[name] = key
+                if key not in folders:
+                    folders[key] = os.path.join(cache_root, f"{key[2]}.{key[0]}.{len(folders)}")
+        for folder in folders.values():
+            os.makedirs(folder)
+
     passed = failed = known_failed = 0
     figures = {}
     measured = {}
     total_cpu = 0.0
     start = time.time()
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        futures = [pool.submit(run, tests[i], opts.out, opts.timeout) for i in order]
-        for future in concurrent.futures.as_completed(futures):
-            test, ok, seconds, cpu, figs, log = future.result()
-            is_known = test["name"] in known
-            state = "PASS" if ok else ("KNOWN-FAIL" if is_known else "FAIL")
-            print(f"{state:10s} {test['name']:40s} {seconds:7.1f} s {cpu:7.1f} s cpu  {log}",
-                  flush=True)
-            figures[test["name"]] = figs
-            measured[test["name"]] = cpu
-            total_cpu += cpu
-            if ok:
-                passed += 1
-            elif is_known:
-                known_failed += 1
-            else:
-                failed += 1
+    scheduler = Scheduler([tests[i] for i in order], groups)
+    results = []
+    print_lock = threading.Lock()
+
+    def worker():
+        while True:
+            test = scheduler.take()
+            if test is None:
+                return
+            try:
+                result = run(test, opts.out, opts.timeout, folders.get(groups.get(test["name"])))
+            except Exception as exc:
+                result = (test, False, 0.0, 0.0, [], f"runner error: {exc}")
+            finally:
+                scheduler.done(test)
+            with print_lock:
+                results.append(result)
+                _, ok, seconds, cpu, _, log = result
+                is_known = test["name"] in known
+                state = "PASS" if ok else ("KNOWN-FAIL" if is_known else "FAIL")
+                print(f"{state:10s} {test['name']:40s} {seconds:7.1f} s {cpu:7.1f} s cpu  {log}",
+                      flush=True)
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, opts.jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    shutil.rmtree(cache_root, ignore_errors=True)
+
+    for test, ok, seconds, cpu, figs, log in results:
+        is_known = test["name"] in known
+        figures[test["name"]] = figs
+        measured[test["name"]] = cpu
+        total_cpu += cpu
+        if ok:
+            passed += 1
+        elif is_known:
+            known_failed += 1
+        else:
+            failed += 1
+    if len(results) != len(tests):
+        print(f"{len(tests) - len(results)} tests did not run")
+        failed += len(tests) - len(results)
     for test in tests:
-        for line in figures[test["name"]]:
+        for line in figures.get(test["name"], []):
             print(f"FIGURE {test['name']}: {line}")
     if opts.write_times:
         write_times(opts.write_times, measured)
