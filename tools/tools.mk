@@ -10,10 +10,14 @@ SIM_SEED_OPT      := --seed
 SIM_RANDINIT_OPT  := --two-state=random:%SEED% --two-state-module %DUT%
 SIM_ASSERT_DEFINE := +define+ETM_ASSERT
 
+# Compile kept in a folder and shared by the runs of one testbench and build.
+# The simulator keeps none for a testbench with C sources or a random start.
+SIM_CACHE_OPT     := --cache
+
 # Synthesis lint for elaboration checks
 ELAB_LINT         := gatesyn lint --rules chip --no-latches
 
-export SIM SIM_ELAB SIM_SEED_OPT SIM_RANDINIT_OPT SIM_ASSERT_DEFINE ELAB_LINT
+export SIM SIM_ELAB SIM_SEED_OPT SIM_RANDINIT_OPT SIM_ASSERT_DEFINE SIM_CACHE_OPT ELAB_LINT
 
 .PHONY: tools-check
 tools-check:
