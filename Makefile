@@ -34,9 +34,11 @@ elab:
 	  $(ELAB_LINT) --top etm_top -f rtl/build/$$b.f -f rtl/etm.f; \
 	done
 
-# Self-checking unit and top-level tests
+# Self-checking unit and top-level tests. WRITE_TIMES=dv/test_times.list
+# refreshes the CPU times that order the run.
 test:
-	python3 dv/run_tests.py $(TEST_LISTS) --jobs $(JOBS) --out build/test $(if $(ONLY),--only '$(ONLY)')
+	python3 dv/run_tests.py $(TEST_LISTS) --jobs $(JOBS) --out build/test $(if $(ONLY),--only '$(ONLY)') \
+	  $(if $(WRITE_TIMES),--write-times $(WRITE_TIMES))
 
 mutants:
 	python3 dv/mutants/run_mutants.py --jobs $(JOBS) $(if $(ROWS),--rows '$(ROWS)')

@@ -208,9 +208,12 @@ def read_times(path):
 
 
 def write_times(path, results):
+    """Writes the measured CPU seconds over the file's earlier estimates, so
+    that a run of some tests keeps the others' times."""
+    results = {**read_times(path), **results}
     with open(path, "w") as handle:
-        handle.write("# CPU seconds of each test in one run, written by run_tests.py --write-times\n")
-        handle.write("# and read to start the longest tests first\n")
+        handle.write("# CPU seconds of each test in its latest measured run, written by\n")
+        handle.write("# run_tests.py --write-times and read to start the longest tests first\n")
         for name, cpu in sorted(results.items(), key=lambda item: (-item[1], item[0])):
             handle.write(f"{name:40s} {cpu:8.1f}\n")
 
