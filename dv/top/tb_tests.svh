@@ -528,11 +528,15 @@
     set_sub(1, .peak(rate(bytes_per_cycle)), .peak_burst(burst(256)));
     set_enable(1'b1);
     trace_queue = queue;
-    enqueue(queue, 1000);
+
+    // Both waits stay about 15% beyond the fine span of 65,536 cycles. The
+    // first repays 840 bytes less the 256-byte burst and the second 580 bytes,
+    // each with the 20-byte overhead.
+    enqueue(queue, 840);
     wait_releases(1);
     wait_cycles(100);
-    enqueue(queue, 1000);
-    enqueue(queue, 1000);
+    enqueue(queue, 580);
+    enqueue(queue, 580);
     for (int i = 1; i < 3; i++) begin
       longint bucket = etm_model_bucket(LVL_SUB, 1, 0);
       longint ready = trace_times[i-1] +
