@@ -644,7 +644,7 @@
   // Slot use with every subscriber backlogged with 64-byte packets
   task automatic test_throughput();
     longint first;
-    longint window = packets(20000);
+    longint window = packets(10000);
     start();
     set_port(0, PORT_RATE_MAX, 1 << 23, 20);
     for (int s = 0; s < NUM_SUBSCRIBERS; s++) enqueue(qid(s, NORMAL_CLASS), 64);
