@@ -12,7 +12,10 @@ the tests start longest first, by the CPU times of the estimate file.
 Where SIM_CACHE_OPT is set, the tests of one testbench, build and set of
 compile options share one compile kept in a folder of their own. The first
 test of such a group runs alone to fill that folder and the others of the
-group start only after it has ended, so that no two runs write it at once."""
+group start after it has ended. The simulator adds to the compile as a run
+reaches new code, so each run gets a folder of links to the group's files,
+and the runner alone writes the group's folder. A run that ends with more
+compiled than the group holds replaces the group's files."""
 
 import argparse
 import os
@@ -164,6 +167,40 @@ def compile_group(test):
     return (test["build"], test["filelist"], test["top"], options)
 
 
+class SharedCompile:
+    """The group folders and the private folder of each run."""
+
+    def __init__(self, root):
+        self.root = root
+        self.lock = threading.Lock()
+
+    def files(self, folder):
+        return {name: os.stat(os.path.join(folder, name))
+                for name in os.listdir(folder) if not name.startswith(".")}
+
+    def take(self, group_folder, name):
+        private = os.path.join(self.root, "run", name)
+        shutil.rmtree(private, ignore_errors=True)
+        os.makedirs(private)
+        with self.lock:
+            for file in self.files(group_folder):
+                os.link(os.path.join(group_folder, file), os.path.join(private, file))
+            start = {file: stat.st_ino for file, stat in self.files(private).items()}
+        return private, start
+
+    def give_back(self, group_folder, private, start):
+        with self.lock:
+            ended = self.files(private)
+            changed = any(start.get(file) != stat.st_ino for file, stat in ended.items())
+            held = sum(stat.st_size for stat in self.files(group_folder).values())
+            if changed and sum(stat.st_size for stat in ended.values()) > held:
+                for file in self.files(group_folder):
+                    os.unlink(os.path.join(group_folder, file))
+                for file in ended:
+                    os.link(os.path.join(private, file), os.path.join(group_folder, file))
+        shutil.rmtree(private, ignore_errors=True)
+
+
 class Scheduler:
     """Hands out tests in their order. A test of a compile group waits until
     the group's first test, which fills the shared compile, has ended."""
@@ -261,6 +298,7 @@ def main():
                     folders[key] = os.path.join(cache_root, f"{key[2]}.{key[0]}.{len(folders)}")
         for folder in folders.values():
             os.makedirs(folder)
+        os.makedirs(os.path.join(cache_root, "run"))
 
     passed = failed = known_failed = 0
     figures = {}
@@ -268,6 +306,7 @@ def main():
     total_cpu = 0.0
     start = time.time()
     scheduler = Scheduler([tests[i] for i in order], groups)
+    shared = SharedCompile(cache_root)
     results = []
     print_lock = threading.Lock()
 
@@ -277,7 +316,13 @@ def main():
             if test is None:
                 return
             try:
-                result = run(test, opts.out, opts.timeout, folders.get(groups.get(test["name"])))
+                folder = folders.get(groups.get(test["name"]))
+                if folder:
+                    private, start = shared.take(folder, test["name"])
+                    result = run(test, opts.out, opts.timeout, private)
+                    shared.give_back(folder, private, start)
+                else:
+                    result = run(test, opts.out, opts.timeout)
             except Exception as exc:
                 result = (test, False, 0.0, 0.0, [], f"runner error: {exc}")
             finally:
