@@ -68,7 +68,7 @@ coverage:
 .PHONY: gate
 
 GATE_BUILD   := s256_q4_d4k
-GATE_NETLIST := build/syn/$(GATE_BUILD)/etm_top/etm_top.v
+GATE_NETLIST := build/synth/$(GATE_BUILD)/etm_top/etm_top.v
 GATE_CELLS    = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 GATE_SOURCES := $(wildcard rtl/*.v rtl/include/*.vh rtl/*.f rtl/build/$(GATE_BUILD).f) syn/etm.sdc \
                 tools/synth.tcl

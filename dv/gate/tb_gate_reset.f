@@ -1,3 +1,3 @@
 +incdir+rtl/include
-dv/models/fakeregfile_128x64.v
+dv/models/fakeregfile_64x64.v
 dv/gate/tb_gate_reset.sv

@@ -1,4 +1,4 @@
 -f rtl/etm.f
 -f dv/top/tb_top.f
-dv/models/fakeregfile_128x64.v
+dv/models/fakeregfile_64x64.v
 dv/gate/etm_gate_lockstep.sv
