@@ -580,7 +580,8 @@ behind other list members                           log, each count checked abov
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
                                                     top_randinit, top_dr19_reset_refilling_queue,
-                                                    sts_init_reset
+                                                    sts_init_reset, top_cover_reset_offered,
+                                                    top_cover_reset_offered_q1
 Queue or subscriber changing on every slot, one     top_slot_drr_2q, top_slot_drr_4q,
 queue after its cached lengths are used, notices    top_slot_drr_8q, top_slot_16_subs,
 between refill answers, enqueue into empty queues,  top_slot_one_queue_after_burst,
@@ -1198,9 +1199,10 @@ Formal depth                        ``make formal`` proves the free list, queue 
                                     the cursor detaches 3 more slots (section 2). Past the
                                     bound they are checked in simulation only.
 Coverage                            ``make coverage`` is in the check. Over eleven tests at
-                                    the default build it printed 94.5% of lines and 92.8% of
-                                    branches (section 4.1). Six of the 74 cover points were
-                                    not hit by any top-level test (section 4.1).
+                                    the default build it printed 94.5% of lines and 92.7% of
+                                    branches (section 4.1). 72 of the 74 cover points were
+                                    hit. The two refill points that were not hit cannot be
+                                    reached (section 4.1).
 Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads.
                                     For a queue that held more than four descriptors it
                                     accepts a servable or a waiting class (``ambiguous``),
