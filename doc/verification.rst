@@ -1091,14 +1091,6 @@ Scheduler timing                    The scheduler misses the clock in the estima
                                     is the long part. With one activation per slot it missed
                                     by 93 ps. The estimate moves by up to 140 ps after small
                                     changes elsewhere in the unit.
-Two-write scheduler RAMs            The list links, the membership RAMs and their filter
-                                    copies and the subscriber deficit take two writes in a
-                                    cycle for the second activation. Each is built as two
-                                    single-write banks and a live-value bit per word in
-                                    flops, which adds about 164,000 registers at the default
-                                    build and doubles the scheduler's cells. A two-write RAM
-                                    macro or banks coded so that the live value needs no
-                                    flops would remove them.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
@@ -1189,15 +1181,15 @@ Activation bandwidth                A table command to the scheduler takes the f
                                     notice activations wait. Under a storm of notices such
                                     commands waited up to 122 cycles with one activation per
                                     slot, and the wait has not been measured since.
-Formal depth                        ``make formal`` proves the free list, queue order and wheel
-                                    conservation unbounded by k-induction, the wheel at 2
-                                    nodes. The wheel's
-                                    timing properties are checked to 24 cycles only. At the
-                                    proof's 2-cycle fine slots the cursor falls behind time
-                                    and a_never_early fails near cycle 10,000 in simulation,
-                                    and a_not_passed fails whenever a drain chain waits while
-                                    the cursor detaches 3 more slots (section 2). Past the
-                                    bound they are checked in simulation only.
+Formal depth                        ``make formal`` proves the free list, queue order and
+                                    wheel conservation unbounded by k-induction, the wheel at
+                                    2 nodes. The wheel's timing properties are checked to 24
+                                    cycles only. At the proof's 2-cycle fine slots the cursor
+                                    falls behind time and a_never_early fails near cycle
+                                    10,000 in simulation, and a_not_passed fails whenever a
+                                    drain chain waits while the cursor detaches 3 more slots
+                                    (section 2). Past the bound they are checked in simulation
+                                    only.
 Coverage                            ``make coverage`` is in the check. Over eleven tests at
                                     the default build it printed 94.5% of lines and 92.7% of
                                     branches (section 4.1). 72 of the 74 cover points were
