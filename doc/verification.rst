@@ -971,8 +971,8 @@ The macro count and area of each unit at the default build are listed below,
 from ``make synth`` with every RAM folded. The area is that of the abstract
 (8.36 um by 28.0 um a tile). The count before folding is counted from the
 RAM shapes for the unfolded 128-word tiles of the wrapper before, for
-comparison. The scheduler and etm_top were not synthesized after the wrapper
-changed, so they are not listed.
+comparison. That count was not made for the scheduler and etm_top, whose
+list engine changed after the wrapper did.
 
 ==========  ======  ===============  =====================
 Unit        Macros  Macro area, mm2  Before folding (128w)
@@ -985,6 +985,8 @@ etm_tok     4,508   1.055            2,576
 etm_whl     332     0.078            264
 etm_cfg     1,449   0.339            1,288
 etm_sts     5,120   1.198            2,560
+etm_sch     10,354  2.424            not counted
+etm_top     33,363  7.810            not counted
 ==========  ======  ===============  =====================
 
 5.2 Layout
