@@ -884,7 +884,8 @@ ps. Every row is the design as it stands at the default build, with the RAMs
 folded onto 64-word register files (section 5.1). The eight other units
 were synthesized one after another by ``make synth SYNTH_TOPS='etm_adm
 etm_dsc etm_qtb etm_deq etm_tok etm_whl etm_cfg etm_sts'
-SYNTH_BUILDS=default`` (``make synth`` in the table). etm_sch and etm_top
+SYNTH_BUILDS=default`` (``make synth`` in the table), and etm_whl again
+after the cursor's stop at a held drain chain. etm_sch and etm_top
 were each synthesized alone by ``make synth-one SYNTH_ONE_TOP=<unit>
 SYNTH_ONE_BUILD=default`` (``make synth-one``), because they need the most
 memory (6.6 GB and 15.6 GB at their peak). Every unit and etm_top meet the
@@ -902,15 +903,16 @@ etm_qtb     Depth RAM read to the fetch link valid        24.1      -270.0    43
 etm_deq     Port rate input to the port budget            10.6      -332.5    43,077     11,684     ``make synth``
 etm_tok     Peak multiplier operand to its product in     88.7      -863.0    188,162    10,245     ``make synth``
             the group lane's wait
-etm_whl     Lane operation to the tail RAM read enable    5.4       -1,430.1  35,189     7,209      ``make synth``
+etm_whl     Lane's initialization flag to the tail RAM    31.7      -1,441.3  35,281     7,257      ``make synth-one``
+            read enable
 etm_cfg     Queue shadow RAM read to the table read       11.6      -977.6    66,247     3,072      ``make synth``
             data
 etm_sts     Queue drop counter RAM read row, through      5.8       78.0      235,452    2,914      ``make synth``
             the tile multiplexer, to the byte sum of a
             bank
-etm_sch     Second activation's subscriber in the         8.1       -1,773.5  1,127,356  119,562    ``make synth-one``
-            activation queues to the valid flag of the
-            excess list's link buffer
+etm_sch     Read address of the pick's copy of the        18.0      -1,643.6  1,129,046  119,562    ``make synth-one``
+            append word, through the pick, to the write
+            data of the notice filter's removal toggles
 etm_top     Class pick RAM read row of a queue bank,      0.9       -1,676.6  2,000,720  158,754    ``make synth-one``
             through the pick, to the write mask of the
             excess list's link RAM
