@@ -846,9 +846,9 @@ Fairness, 64-byte packets, 10,000      top_fairness                          0.1
 packets
 Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%      0.5%          Met
-Parking at every packet with           top_dr09_wheel_parking_load           3.88%       0.5%          Missed
+Parking at every packet with           top_dr09_wheel_parking_load           3.33%       0.5%          Missed
 committed rates, rate error
-The same over 200,000 cycles           top_dr09_parking_long_window          0.33%       0.5%          Met
+The same over 200,000 cycles           top_dr09_parking_long_window          0.32%       0.5%          Met
 Rate of a group limited to 60 Gb/s     top_small_burst_limited_group         0.006%      0.5%          Met
 with a 16,384-byte peak burst and
 64-byte packets
@@ -1042,27 +1042,29 @@ not fail it.
 Issue                               Reason or state
 ==================================  ==========================================================
 top_dr09_wheel_parking_load         No committed pick below zero is left, and every decision
-                                    matches the model. The rate figure is missed: 3.88%
-                                    against 0.5% (2.81% before the list engine moved to
-                                    single-write RAMs with bounded activation waits). The
-                                    window holds 30 or 31 packets per subscriber, so a
-                                    subscriber's error is the difference between the tokens it
-                                    had saved at the first and at the last release of the
-                                    window, and 0.5% is 12 bytes. The model's buckets account
-                                    for the whole offset within 0.1 byte. No token is lost at
-                                    the burst cap, the rate code gives -0.008% and refill
-                                    truncation -0.002%. A subscriber saves its rate times the
-                                    delay from its bucket reaching zero to its release, 70 to
-                                    1,120 cycles in this load. Of the worst subscriber's
-                                    3.88%, the delay of its peak wake-up behind its wheel slot
-                                    (534 and 163 cycles) gives 2.25% and the list wait after
-                                    the wake-up 1.65%. Over the 256 subscribers the error
-                                    averages -0.27% with a standard deviation of 1.0%. With
-                                    the wake-up delay taken out of the trace the list waits
-                                    alone still give up to 4.9%, so a window this short cannot
-                                    show the long-term rate, which
-                                    top_dr09_parking_long_window measures (0.33%). The test
-                                    prints these figures for its worst subscriber.
+                                    matches the model. The rate figure is missed: 3.33%
+                                    against 0.5% in the last ``make check``. The figures below
+                                    were traced at 3.88%, before the excess-list head that
+                                    keeps its place stayed in its list (DR-52), and 2.81%
+                                    before the list engine moved to single-write RAMs with
+                                    bounded activation waits. The window holds 30 or 31
+                                    packets per subscriber, so a subscriber's error is the
+                                    difference between the tokens it had saved at the first
+                                    and at the last release of the window, and 0.5% is 12
+                                    bytes. The model's buckets account for the whole offset
+                                    within 0.1 byte. No token is lost at the burst cap, the
+                                    rate code gives -0.008% and refill truncation -0.002%. A
+                                    subscriber saves its rate times the delay from its bucket
+                                    reaching zero to its release, 70 to 1,120 cycles in this
+                                    load. Of the worst subscriber's 3.88%, the delay of its
+                                    peak wake-up behind its wheel slot (534 and 163 cycles)
+                                    gives 2.25% and the list wait after the wake-up 1.65%.
+                                    Over the 256 subscribers the error averages -0.27% with a
+                                    standard deviation of 1.0%. With the wake-up delay taken
+                                    out of the trace the list waits alone still give up to
+                                    4.9%, so a window this short cannot show the long-term
+                                    rate, which top_dr09_parking_long_window measures (0.32%).
+                                    The test prints these figures for its worst subscriber.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
