@@ -1,7 +1,8 @@
 # M54 against the unmutated pick at one queue per subscriber, the smallest build with the loop
 # The loop's temporaries and keep flags are left unmatched, because their final
 # values differ by one pass. The class choice is amended into every partition
-# that reads it, so that a cut cannot offer a class at the class count.
+# that reads it, the one-hot choice included, so that a cut cannot offer a
+# class at the class count.
 [gold]
 read_slang -I%GOLD%/rtl/include -D ETM_NUM_SUBSCRIBERS=256 -D ETM_QUEUES_PER_SUBSCRIBER=1 -D ETM_NUM_DESCRIPTORS=4096 --top etm_sch_pick %GOLD%/rtl/etm_sch_pick.v
 prep -top etm_sch_pick
@@ -20,6 +21,9 @@ gold-nomatch q_keep
 
 [partition *]
 amend chosen
+amend chosen_hot
+amend com_hot
+amend exc_hot
 amend q_cls
 amend cpick_cls
 amend pick_class
