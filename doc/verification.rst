@@ -958,18 +958,20 @@ reached along M4 from their edge, and a 2 um halo left too little room
 between facing pin edges.
 
 The results of ``make pnr`` at s256_q4_d4k are listed below, each unit
-laid out by ``make pnr-one PNR_TOP=<unit>``. The layouts were made before the
-admission unit's new check order and the dequeue unit's TDEST flops, so
-etm_adm and etm_deq were not laid out again in their present form. Cells are the standard cells of
-the final layout with tap cells and without fillers. Slacks are in ps.
+laid out by ``make pnr-one PNR_TOP=<unit>``. etm_adm and etm_deq were laid
+out again after the admission unit's new check order and the dequeue unit's
+TDEST flops. The other rows are from the earlier layouts. Of those units
+only etm_cfg has changed since, in comments alone. Cells are the standard
+cells of the final layout with tap cells and without fillers. Slacks are in
+ps.
 
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
-etm_adm     12,747   20      0    97           1,159        38          6           Equal
+etm_adm     12,493   20      0    155          1,194        37          6           Equal
 etm_dsc     84,116   192     0    -71          913          59          19          Equal
 etm_qtb     14,809   24      0    237          1,011        37          5           Equal
-etm_deq     58,764   0       0    56           1,030        51          12          Equal
+etm_deq     57,186   0       0    57           1,025        53          14          Equal
 etm_tok     102,224  98      0    108          940          28          4           Equal
 etm_whl     152,642  332     0    31           759          10          7           Equal
 etm_cfg     34,381   32      0    700          1,092        48          11          Equal
