@@ -978,9 +978,38 @@ etm_cfg     34,381   32      0    700          1,092        48          11      
 etm_sts     37,841   80      0    565          1,405        40          7           Equal
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 
-Every unit but etm_dsc passes. Every signal net of every unit has wire. The
-scheduler was not laid out, because it is being redesigned, and is laid out
-with its new design.
+Every unit in the table but etm_dsc passes, and every signal net of each of
+them has wire.
+
+The scheduler (etm_sch) was not laid out to the end, so it has no row and
+fails ``make pnr``. At s256_q4_d4k it synthesizes to 1,263,028 cells, 239,722
+of them registers, and 122 macros (``make synth-one SYNTH_ONE_TOP=etm_sch
+SYNTH_ONE_BUILD=s256_q4_d4k``). Its subscriber RAMs of 256 words (57 of
+them 14 bits wide) hold fewer than the 4,096 bits that the RAM wrapper maps
+to macros, so they are built from flops. At s2k_q8_d16k, where they are
+macros, it is still 949,485 cells with 2,150 macros (``make synth-one`` with
+SYNTH_ONE_BUILD=s2k_q8_d16k), and by the rough count of synthesis a third of
+its gates are in the port level. Two layouts were made of the netlist that
+``make pnr-one PNR_TOP=etm_sch`` synthesized:
+
+* The first, by the target, was stopped in global placement at 9.5 GB for
+  lack of memory.
+* The second ran the layout flow of the target again with the routability and
+  timing passes of global placement off. It placed 1.35 million instances in
+  a core of 722 um by 722 um at 41% utilization. After detailed placement the
+  worst setup slack at WC was -3,416 ps, with 200,392 failing
+  endpoints. After the clock tree and its repair (1.71 million instances,
+  228,238 of them hold buffers, setup skew 509 ps) it was -1,723 ps, with
+  169,512 failing endpoints, and the worst hold slack was 0.6 ps at BC.
+  Global routing left 41,321 overflowing gcell edges, with 6.1% of the die
+  over capacity, and a setup slack of -1,908 ps before its repair. The layout
+  was stopped in that repair, so detailed routing, the final checks and the
+  equivalence did not run.
+
+The worst path after placement runs from the selected port of the port
+level to the release push of the activation unit (u_act.rel_push_q), and
+about half of its 5.8 ns arrival is in the buffers of long wires. These
+figures are from unfinished layouts and are not the results of the target.
 
 6. Known issues
 ===============
