@@ -1012,7 +1012,9 @@ The results of ``make pnr`` at s256_q4_d4k are listed below, each unit
 laid out by ``make pnr-one PNR_TOP=<unit>``. etm_adm and etm_deq were laid
 out again after the admission unit's new check order and the dequeue unit's
 TDEST flops. The other rows are from the earlier layouts. Of those units
-only etm_cfg has changed since, in comments alone. Cells are the standard
+etm_cfg has changed since in comments alone, and etm_whl in the cursor's
+stop at a held drain chain (design review DR-53), after which it was not
+laid out again. Cells are the standard
 cells of the final layout with tap cells and without fillers. Slacks are in
 ps.
 
@@ -1157,13 +1159,24 @@ Layout of etm_dsc                   ``make pnr``: at s256_q4_d4k etm_dsc routes 
                                     equal to its RTL, but misses setup at the slow corner by
                                     71 ps (best of three layouts). After the clock tree its
                                     192 register files are clocked about 400 ps before its
-                                    registers (medians of the second layout, tree skew 383 ps),
-                                    over 9,000 hold buffers are inserted, and the worst path
-                                    runs from the refill chain input through 35 of them. A core at 30% utilization gave
-                                    -124 ps, and wider clock sink clusters with tree buffers
-                                    100 um apart -117 ps, with the same skew, so the layout
-                                    settings were left as they were. The other seven units
-                                    pass. The scheduler is laid out after its redesign.
+                                    registers (medians of the second layout, tree skew 383
+                                    ps), over 9,000 hold buffers are inserted, and the worst
+                                    path runs from the refill chain input through 35 of them.
+                                    A core at 30% utilization gave -124 ps, and wider clock
+                                    sink clusters with tree buffers 100 um apart -117 ps, with
+                                    the same skew, so the layout settings were left as they
+                                    were.
+Layout of the scheduler             ``make pnr``: etm_sch at s256_q4_d4k is 1,263,028 cells,
+                                    239,722 of them registers, because its 256-word subscriber
+                                    RAMs hold fewer than 4,096 bits and are built from flops.
+                                    Two layouts stopped before detailed routing, the first in
+                                    global placement for lack of memory. The second reached
+                                    -1,723 ps setup at WC after the clock tree, with 169,512
+                                    failing endpoints, and its global routing left 41,321
+                                    overflowing gcell edges. Detailed routing, the final
+                                    checks and the equivalence did not run (section 5.2).
+                                    Mapping the small RAMs of a layout build to macros, or
+                                    laying out the scheduler in parts, is the likely way on.
 Register-file area                  The 64-word register files take 1.67 times the area per
                                     bit of the 128-word ones, whose abstract cannot be routed
                                     clean (section 5.1). etm_sts and etm_tok carry the most
