@@ -169,10 +169,12 @@ for M03 at 4 subscribers in 4 minutes and for M41 at 4 nodes and a wheel of 4
 and 4 slots in 8 minutes, and did not end in 15 minutes for M03 at 256
 subscribers.
 
-The scheduler's drawn rows and the three planted faults of its discipline
-(P02 to P04, chosen by hand) were run on their own with ``make mutants
-ROWS=...``. The results are listed below. Each time is the wall-clock time of
-the killing test, or of the proof, on a loaded machine, two at a time.
+The scheduler's drawn rows, the three planted faults of its discipline (P02
+to P04, chosen by hand) and the row on the wheel's held drain chain are
+listed below, from the mutant step of a ``make check`` with 8 jobs. Each
+time is the wall-clock time of the killing test, or of the proof, on a
+loaded machine. M52 left the table with the membership write it planted a
+fault in, when the list engine moved to single-write RAMs.
 
 =====  ======================  ==================================  ===================  ========
 Row    File                    Fault                               Killed by            Time
@@ -183,9 +185,26 @@ M28    etm_sch_port_select.v   ``cand_valid`` set instead of       Waived
                                cleared
 M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_reset_traffic    2 s
 M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate        5 s
-M52    etm_sch_list.v          Membership write dropped            sch_smoke_mixed      9 s
 M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class     2 s
-M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent    8 min
+M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent    4 min
+M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold        53 s
+                               port write
+M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold        55 s
+                               address
+M86    etm_sch_list.v          Second append's link written for    sch_link_hold        40 s
+                               either condition
+M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold        52 s
+                               conditions holds
+M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues       40 s
+M89    etm_sch_act.v           Second activation's margin sign     sch_link_hold        31 s
+                               inverted
+M90    etm_sch_act.v           Table access flag set in reset      sch_reset_traffic    6 s
+M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent    90 s
+                               widened
+M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues       44 s
+M93    etm_sch_list.v          Reset loop one pass past the lists  Waived
+M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim     2 s
+                               chain's slot inverted
 P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1         21 s
                                group just served
 P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip         6 s
