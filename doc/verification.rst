@@ -908,7 +908,7 @@ after the cursor's stop at a held drain chain. etm_sch and etm_top
 were each synthesized alone by ``make synth-one SYNTH_ONE_TOP=<unit>
 SYNTH_ONE_BUILD=default`` (``make synth-one``), because they need the most
 memory (6.6 GB and 15.6 GB at their peak). Every unit and etm_top meet the
-clock, etm_sch by 8.1 ps and etm_top by 0.9 ps.
+clock, etm_sch by 18.0 ps and etm_top by 16.1 ps.
 
 ==========  ============================================  ========  ========  =========  =========  =====================
 Unit        Worst estimated path                          Estimate  Ideal     Cells      Registers  Measured by
@@ -932,9 +932,9 @@ etm_sts     Queue drop counter RAM read row, through      5.8       78.0      23
 etm_sch     Read address of the pick's copy of the        18.0      -1,643.6  1,129,046  119,562    ``make synth-one``
             append word, through the pick, to the write
             data of the notice filter's removal toggles
-etm_top     Class pick RAM read row of a queue bank,      0.9       -1,676.6  2,000,720  158,754    ``make synth-one``
-            through the pick, to the write mask of the
-            excess list's link RAM
+etm_top     Candidate group of the port select to the     16.1      -1,646.0  2,005,644  158,898    ``make synth-one``
+            deficit of the skipped queue candidate in the
+            port level
 ==========  ============================================  ========  ========  =========  =========  =====================
 
 The five largest register groups of etm_sch are listed below, counted by
@@ -1141,14 +1141,14 @@ Second activation reach             The top-level tests reach a slot in which bo
                                     three or more waiting at 56 services, with 471 slots in
                                     which both activations append (``make test
                                     ONLY=^sch_act_queues``).
-Scheduler timing                    The scheduler misses the clock in the estimate by 352 ps
-                                    (section 5), on the path from the subscriber
-                                    configuration read through the release filter and the
-                                    activation service to the count of the express activation
-                                    queue. A push decided from a pick edit in the same cycle
-                                    is the long part. With one activation per slot it missed
-                                    by 93 ps. The estimate moves by up to 140 ps after small
-                                    changes elsewhere in the unit.
+Scheduler timing                    ``make synth-one`` at the default build meets the clock
+                                    with little margin: etm_sch by 18 ps, on the path from the
+                                    read address of the pick's copy of the append word through
+                                    the pick to the notice filter's removal toggles, and
+                                    etm_top by 16 ps (section 5). A small change to the
+                                    pick can bring back a negative slack. etm_top needs 15.6
+                                    GB in synthesis and was stopped by the memory limit when
+                                    run beside a layout.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
@@ -1264,14 +1264,17 @@ Coverage                            ``make coverage`` is in the check. Over elev
                                     branches (section 4.1). 72 of the 74 cover points were
                                     hit. The two refill points that were not hit cannot be
                                     reached (section 4.1).
-Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads.
-                                    For a queue that held more than four descriptors it
-                                    accepts a servable or a waiting class (``ambiguous``),
-                                    and it accepts an unused slot within 64 cycles of refill
-                                    traffic (``refill_holds``). Every scheduler test prints
-                                    both counts (FIGURE freedoms). Fills and their
-                                    activations, the activation service and the holds for
-                                    release activations are predicted exactly.
+Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads. For
+                                    a queue that held more than four descriptors it accepts a
+                                    servable or a waiting class (``ambiguous``), and it
+                                    accepts an unused slot within 64 cycles of refill traffic
+                                    (``refill_holds``). Every scheduler test prints both
+                                    counts (FIGURE freedoms). In the last ``make check`` the
+                                    35 tests of the scheduler testbench accepted either class
+                                    162 times, all in sch_act_queues (121) and
+                                    sch_act_queues_q8 (41), and never accepted an unused slot.
+                                    Fills and their activations, the activation service and
+                                    the holds for release activations are predicted exactly.
 Activation order                    The second activation takes the express queue every
                                     other time and the other queues in turn, so wake-ups no
                                     longer wait behind a storm of notices. The worst waits
