@@ -1030,10 +1030,9 @@ between facing pin edges.
 The results of ``make pnr`` at s256_q4_d4k are listed below, each unit
 laid out by ``make pnr-one PNR_TOP=<unit>``. etm_adm and etm_deq were laid
 out again after the admission unit's new check order and the dequeue unit's
-TDEST flops. The other rows are from the earlier layouts. Of those units
-etm_cfg has changed since in comments alone, and etm_whl in the cursor's
-stop at a held drain chain (design review DR-53), after which it was not
-laid out again. Cells are the standard
+TDEST flops, and etm_whl after the cursor's stop at a held drain chain
+(design review DR-53). The other rows are from the earlier layouts. Of
+those units only etm_cfg has changed since, in comments alone. Cells are the standard
 cells of the final layout with tap cells and without fillers. Slacks are in
 ps.
 
@@ -1045,7 +1044,7 @@ etm_dsc     84,116   192     0    -71          913          59          19      
 etm_qtb     14,809   24      0    237          1,011        37          5           Equal
 etm_deq     57,186   0       0    57           1,025        53          14          Equal
 etm_tok     102,224  98      0    108          940          28          4           Equal
-etm_whl     152,642  332     0    31           759          10          7           Equal
+etm_whl     175,169  332     0    207          864          38          11          Equal
 etm_cfg     34,381   32      0    700          1,092        48          11          Equal
 etm_sts     37,841   80      0    565          1,405        40          7           Equal
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
