@@ -438,32 +438,29 @@ before 256 more cycles. gate_reset_fault runs the same test on a copy of the
 netlist in which the flop of the dequeue unit's output valid has no reset and
 holds its value, and passes only when the test fails on the dequeue TVALID.
 
-The results of the last ``make gate`` run are listed below, after the
-dequeue TDEST was given reset flops of its own. The netlist of that run has
-1,471,017 cells, 289,839 of them flops, and 1,237 register-file macros, as
-synthesized before the RAM wrapper moved to 64-word register files.
+The results of the last ``make gate`` run on the design as it stands are
+listed below. The netlist of that run has 1,443,916 cells, 280,700 of them
+flops, and 1,624 register-file macros of 64 words, and meets the clock in
+the synthesis estimate by 19.6 ps.
 
 ==================  ==================================================  ============
 Test                Result                                              State
 ==================  ==================================================  ============
-gate_top_smoke      TEST PASSED checks=531, one decision and one        Pass
-                    release, 9,591 output comparisons, no mismatch
+gate_top_smoke      TEST PASSED checks=525, one decision and one        Pass
+                    release, 9,583 output comparisons, no mismatch
 gate_reset_from_x   8,546 cycles checked, every control output known    Pass
                     in every check
 gate_reset_fault    The planted fault leaves the dequeue TVALID         Pass
                     unknown in 8,543 checks and is reported
 ==================  ==================================================  ============
 
-The three tests took 14.5 minutes of wall time and 9.1 minutes of CPU time
-in the last run of ``make gate``, with the netlist synthesized by the same
-run, on a machine shared with other jobs. The top-level test took 4.4
-minutes of CPU time, the reset test 2.4 and the planted fault 2.3. Synthesis of the netlist by ``make synth-one
-SYNTH_ONE_TOP=etm_top SYNTH_ONE_BUILD=s256_q4_d4k SYNTH_THREADS=2`` took 9.1
-minutes of wall time and 8.7 minutes of CPU time. top_admission was also run
-once against the netlist in the same way, with the model checking 4,100
-decisions and 4,096 releases, and passed (83,255 checks, 36,792 output
-comparisons, no mismatch). It took 11 minutes of CPU time, so it is not in
-the gate-level list.
+The three tests took 7.1 minutes of wall time and 11.8 minutes of CPU time
+in that run of ``make gate``, after the synthesis of the netlist by the same
+run, on a machine shared with other jobs. An earlier run of top_admission
+against the netlist of the design before the list engine change, with the
+model checking 4,100 decisions and 4,096 releases, passed (83,255 checks,
+36,792 output comparisons, no mismatch). It took 11 minutes of CPU time, so
+it is not in the gate-level list.
 
 4. Cover points
 ===============
