@@ -1799,15 +1799,15 @@
   endtask
 
   // DR-9: parking with equal and unequal committed and peak rates
-  task automatic test_dr09();
-    typedef struct {
-      longint cycle;
-      longint peak;
-      longint saved;
-      longint late;
-      longint pick_wait;
-    } dr09_release_t;
+  typedef struct {
+    longint cycle;
+    longint peak;
+    longint saved;
+    longint late;
+    longint pick_wait;
+  } dr09_release_t;
 
+  task automatic test_dr09();
     int            subs = NUM_SUBSCRIBERS < 256 ? NUM_SUBSCRIBERS : 256;
     real           coded = etm_model_rate_value(rate(0.9 * 42.0 / real'(subs)));
     string         random_state = process::self().get_randstate();
