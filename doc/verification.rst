@@ -756,10 +756,11 @@ rtl/etm_ram_asap7.v      all    ASAP7 macro mapping of etm_ram, compiled only
                                 ``make test``
 =======================  =====  ==============================================
 
-Figures printed by ``make coverage JOBS=2``, on a machine shared with other
-jobs: 94.5% of lines and 92.7% of branches of the RTL over the eleven tests.
-The step took 665 s of wall time and 770 CPU-seconds, builds from clean
-included, within its budget of about 15 CPU-minutes.
+Figures printed by ``make coverage`` in the last ``make check`` (8 jobs, on
+a machine shared with other jobs): 94.5% of lines and 92.6% of branches of
+the RTL over the eleven tests. The step took 286 s of wall time and 808
+CPU-seconds, builds from clean included, within its budget of about 15
+CPU-minutes.
 
 The cover points of the table above are cover properties in
 ``dv/coverage/etm_top_cov.sv``, which the top-level testbench's file list
@@ -1150,26 +1151,28 @@ Priority latency margin             With the alternate port-level candidate the 
                                     the worst priority latency seen in top_dr12 on that port
                                     rose from 24 to 309 cycles against its 328-cycle limit.
 Check time                          ``.ci/run`` (``make check`` with 8 jobs) passed from a
-                                    clean clone with an empty HOME in 27.8 minutes on 8 cores
-                                    and 136 CPU-minutes, on a machine shared with one
-                                    synthesis run. Of it, ``make test`` took 15.2 minutes and
-                                    107 CPU-minutes, ``make mutants`` 4.4 and 10.7, ``make
-                                    formal`` 2.3 and 3.1, and ``make coverage`` 4.9 and 14.0.
-                                    The check was not run with ``JOBS=2``. At 136
-                                    CPU-minutes two cores need at least 68 minutes, so it is
-                                    expected to finish within the 120 minutes of continuous
-                                    integration, but that is not measured. The simulator now
-                                    runs one thread per test (it took eight before, which
-                                    spun against the other tests on a full machine), the
-                                    runners start the longest tests and rows first from
-                                    ``dv/test_times.list``, and the discipline tests send
-                                    2,000 bursts instead of 4,000 (every cover count that
-                                    was above zero stays above zero at each seed).
-                                    top_ecc_depth_full_load waits two enqueue gaps instead
-                                    of three, and the rate windows of
-                                    top_shadow_rate_change and top_shadow_ecc_commit are
-                                    halved. The longest test, top_discipline_s256_q4, took
-                                    216 CPU-seconds.
+                                    clean clone with an empty HOME in 27.9 minutes on 8 cores
+                                    and 140 CPU-minutes, on a machine shared with another
+                                    check pinned to two of its cores. Of it, ``make test``
+                                    took 13.9 minutes and 104.5 CPU-minutes over 278 tests,
+                                    ``make mutants`` 5.1 and 16.7, ``make formal`` 3.1 and
+                                    4.2, and ``make coverage`` 4.8 and 13.5. ``make check
+                                    JOBS=2``, pinned to two cores of the same machine while
+                                    that check and other jobs ran, took 65 minutes and 105
+                                    CPU-minutes: 49.8 minutes for lint, elaboration, the tests
+                                    and the mutants, 4.2 for the proofs and 11.2 for coverage.
+                                    It was run on the design before its last test change, in
+                                    three parts, because mutant M54's proof failed in the
+                                    first part and the coverage build stopped on a type
+                                    declared inside a task; the formal and coverage parts ran
+                                    after both were mended. Tests of one testbench, build and
+                                    compile options share one compile, except testbenches with
+                                    C sources (the top level), which the simulator does not
+                                    keep. top_throughput measures slot use over 10,000 cycles
+                                    instead of 20,000, and top_wake_beyond_fine waits about
+                                    75,000 cycles instead of 95,000 and 127,000, each still
+                                    past what its figure needs. The longest test,
+                                    top_dr14_committed_rewake, took 176 CPU-seconds.
 Layout of etm_dsc                   ``make pnr``: at s256_q4_d4k etm_dsc routes clean and is
                                     equal to its RTL, but misses setup at the slow corner by
                                     71 ps (best of three layouts). After the clock tree its
@@ -1256,7 +1259,7 @@ Formal depth                        ``make formal`` proves the free list, queue 
                                     (section 2). Past the bound they are checked in simulation
                                     only.
 Coverage                            ``make coverage`` is in the check. Over eleven tests at
-                                    the default build it printed 94.5% of lines and 92.7% of
+                                    the default build it printed 94.5% of lines and 92.6% of
                                     branches (section 4.1). 72 of the 74 cover points were
                                     hit. The two refill points that were not hit cannot be
                                     reached (section 4.1).
