@@ -931,8 +931,8 @@ etm_sch     Read address of the pick's copy of the        18.0      -1,643.6  1,
             append word, through the pick, to the write
             data of the notice filter's removal toggles
 etm_top     Candidate group of the port select to the     16.1      -1,646.0  2,005,644  158,898    ``make synth-one``
-            deficit of the skipped queue candidate in the
-            port level
+            deficit of the skipped queue candidate in
+            the port level
 ==========  ============================================  ========  ========  =========  =========  =====================
 
 The five largest register groups of etm_sch are listed below, counted by
