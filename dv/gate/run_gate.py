@@ -13,7 +13,6 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 import run_tests  # noqa: E402
 
-PASS_RE = re.compile(r"^TEST PASSED checks=(\d+)", re.M)
 FAIL_RE = re.compile(r"^TEST FAILED", re.M)
 LOCKSTEP_RE = re.compile(r"^GATE LOCKSTEP compares=(\d+) mismatches=(\d+)", re.M)
 MODULE_RE = re.compile(r"^\s*module\s+(\w+)", re.M)
@@ -76,17 +75,6 @@ def read_list(path):
     return tests
 
 
-def read_known(path):
-    known = set()
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    known.add(line.split()[0])
-    return known
-
-
 def run(test, opts, netlists):
     sim = shlex.split(os.environ["SIM"])
     gate_opts = shlex.split(os.environ.get("GATE_SIM_OPTS", ""))
@@ -103,7 +91,7 @@ def run(test, opts, netlists):
     with open(log, errors="replace") as handle:
         text = handle.read()
 
-    match = PASS_RE.search(text)
+    match = run_tests.PASS_RE.search(text)
     passed = code == 0 and match is not None and int(match.group(1)) > 0
     if test["top"] == "tb_top":
         lockstep = LOCKSTEP_RE.search(text)
@@ -154,7 +142,7 @@ def main():
             handle.write(plant_fault(clean, opts.fault_register))
 
     # A known failure is marked as such and still fails the run
-    known = read_known(opts.known)
+    known = run_tests.read_known(opts.known)
     failed = 0
     wall_sum = cpu_sum = 0.0
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
