@@ -717,22 +717,187 @@ List storage
 ~~~~~~~~~~~~
 
 A list kind is one of the three lists (priority, committed, excess) of every
-group together. The head, the tail and the non-empty flag of each list of
-each group are flops, indexed by group, because port select and the group
-check read them in the cycle in which the group is chosen. Everything indexed
-by subscriber is a plain scheduler RAM (``etm_sch_ram``) with one read port
-and one write port, in the RAMs below.
+group together. The non-empty flag of each list of each group is a flop,
+because port select and the group check read the flags of every group in
+every slot. The heads and tails are kept in RAMs indexed by group and are
+read after the group check has named its group. Everything indexed by
+subscriber is in plain scheduler RAMs (``etm_sch_ram``). Every RAM has one
+read port and one write port. The RAMs of the list engine are listed below.
 
-=======================  =====  ================================================
-RAM                      Bits   Contents
-=======================  =====  ================================================
-link (one per kind)      14     Successor of the subscriber in its list
-append toggles           3      One bit per kind, inverted by every append
-removal toggles          3      One bit per kind, inverted by every removal
-                                and by every move into the kind
-subscriber deficit       17     D, a fresh flag and the excess append toggle
-                                under which D was written
-=======================  =====  ================================================
+=================  ===============  ====  ======  ==========================================
+RAM                Depth            Bits  Copies  Contents
+=================  ===============  ====  ======  ==========================================
+head, first bank   512              14    1       Head of the list, one RAM per kind
+head, second bank  512              14    1       Head of the list, one RAM per kind
+tail, first bank   512              14    2       Tail of the list, one RAM per kind and copy
+tail, second bank  512              14    2       Tail of the list, one RAM per kind and copy
+link               NUM_SUBSCRIBERS  14    1       Successor of the subscriber in its list,
+                                                  one RAM per kind
+append toggles     NUM_SUBSCRIBERS  3     4       One bit per kind, inverted by every append
+removal toggles    NUM_SUBSCRIBERS  3     4       One bit per kind, inverted by every removal
+                                                  and by every move into the kind
+subscriber         NUM_SUBSCRIBERS  17    1       D, a fresh flag and the excess append toggle
+deficit                                           under which D was written
+=================  ===============  ====  ======  ==========================================
+
+Group banks
+~~~~~~~~~~~
+
+Two activations can append to lists of one kind in two different groups in
+the same phase 0 cycle, and each append can write a head and a tail. The
+pick edit writes them in phase 1. The head and tail words are therefore
+split by writer into two banks. The pick edit and the first append write
+the first bank, and the second append writes the second bank. A bank flop
+for each head and each tail of every list (a live-value table of one bit)
+names the bank that holds the current word. A write to the first bank
+clears it and a write to the second bank sets it. When both appends join
+one list of one group, the first bank takes the head (first subscriber, when
+the list was empty) and the tail (second subscriber), and the second bank
+is not written. Every reader reads both banks at one address and selects
+with the bank flop as it stood at the start of its read cycle. The flops
+kept for every group are listed below.
+
+==========  ====  ========================================================
+Flop        Bits  Meaning
+==========  ====  ========================================================
+non-empty   3     One per kind, the list is not empty
+head bank   3     One per kind, the head is held in the second bank
+tail bank   3     One per kind, the tail is held in the second bank
+==========  ====  ========================================================
+
+The head and tail RAMs are read and written in the cycles below. A
+decision's cycles are counted as in section 8.9, with its group check in
+cycle 1, and activations served in cycle P append in P + 1.
+
+====================  ===========================  ==============================  =======  =====
+Access                RAMs                         Address                         Cycle    Phase
+====================  ===========================  ==============================  =======  =====
+check read            head banks, tail banks       alternate group                 1        1
+                      (first copy)
+first append read     tail banks (first copy)      group of the first activation   P + 1    0
+second append read    tail banks (second copy)     group of the second activation  P + 1    0
+edit write            first bank                   decision's group                3        1
+first append write    first bank                   group of the first activation   P + 1    0
+second append write   second bank                  group of the second activation  P + 1    0
+====================  ===========================  ==============================  =======  =====
+
+Appends fall in phase 0 and the check and the edit in phase 1, so no RAM
+takes two reads or two writes in one cycle. Both copies of a tail bank are
+written with the same data in the same cycle. The edit writes the head of
+the list that it edits when it rotates or removes the head of a list of more
+than one member, and the head of the list that it moves into when that list
+is empty. It writes the tail of the list that it rotates or moves into. An
+append writes the tail of the list that it joins, and the head when the list
+is empty. The head and tail RAMs use the plain RAM wrapper (``etm_ram``),
+which returns the old word when a word is read and written in one cycle,
+because an append reads the old tail of its list in the cycle in which it
+writes the new one. The head and tail words are not cleared after reset. A word is used
+only while its list is not empty, and the head that cycle 2 passes to the
+subscriber level for an empty list is forced to zero.
+
+The group check reads one group only, the alternate. The alternate is
+chosen with the group picked one slot ahead left out, so it differs from the
+candidate only when the candidate is that group, and in every other case
+the one read serves both. When the candidate differs from the alternate, its
+heads and tails are taken from the registers of the decision one slot ahead,
+whose group it is, through the repeat group path below. The edit of that
+decision writes in the cycle of the check read, at its own group, which a
+valid alternate never is. The edit is laid over the candidate's heads and
+tails whenever the candidate is the edited group, whichever source they come
+from, so the check read needs no forwarding of its own. The read data
+arrives in cycle 2. The bank select, the choice between
+candidate and alternate, the choice of list and the zero of an empty list
+follow the RAM output there, and the head chosen addresses the subscriber
+reads of cycle 2 in the same cycle. Every select on that path is a register
+of cycle 1 or a function of the non-empty flags registered in cycle 1.
+
+Group forwarding
+~~~~~~~~~~~~~~~~
+
+Every change of a head or tail that a reader must see before it reaches the
+RAM is forwarded by one of the paths below.
+
+==============  ===================================  ==========================================
+Path            In flight                            Compare and select
+==============  ===================================  ==========================================
+repeat group    Heads and tails of the group         In cycle 1, the candidate against the
+                checked one slot ahead, with the     alternate. When they differ the candidate
+                appends of its cycle 2, and its      takes the registers of the decision one
+                edit, made in this cycle 1           slot ahead instead of the RAM. When the
+                                                     candidate is the edited group, the edit
+                                                     is laid over it. The edit's outcome
+                                                     arrives late, so the new head (the
+                                                     successor of the edited head, or the
+                                                     edited head for an empty list that it
+                                                     moves into) and a list emptied are
+                                                     registered as flags, and cycle 2 selects.
+                                                     The tails take the edited head for the
+                                                     list rotated or moved into.
+head read       Appends of cycle 2 to the group of   In cycle 2, group and kind of each append
+appends         the decision                         against the decision's group. The tails
+                                                     kept for the edit take the appended
+                                                     subscriber, the second's when both join
+                                                     one list. The head of an empty list takes
+                                                     the first subscriber appended to it.
+successor       Link write of an append decided in   In cycle 2, when the list read has one
+                cycle 2, made in cycle 3 from the    member (its tail equals its head) and an
+                write stage                          append of that cycle joins it, the
+                                                     successor of the head is the appended
+                                                     subscriber, the first when both join, in
+                                                     place of the link read.
+two appends     First append of P + 1 to the list    In P + 1, group and kind of the second
+                that the second joins                against the first. The old tail of the
+                                                     second is the first subscriber, and the
+                                                     second's tail read is not used.
+==============  ===================================  ==========================================
+
+The registers of the repeat group path are those that hold the heads and
+tails of a decision from cycle 2 to its edit in cycle 3, so the path spans
+exactly one slot. A run of picks of one group passes them from decision to
+decision. The appends of P + 1 read their old tails after the edit of P has
+been written, which is the order that the Electra-TM Interface
+Specification, section 5.4.6, gives.
+
+The cases that meet on one group are worked below, with the decisions
+counted from their own group checks.
+
+* One group picked in back-to-back slots. The second decision's candidate
+  is the group picked one slot ahead, so its alternate is another group or
+  none, and the check reads the alternate. The candidate takes the repeat
+  group registers, in which the first decision's edit, made in the same
+  cycle, sets the new head from the successor read in that decision's
+  cycle 2, or empties the list. A rotation's link write, decided in that
+  cycle, is made in the second decision's cycle 2, which is the cycle of its
+  link read, and the wrapper returns it when the new head is the old tail.
+* A release and a pick of one group in one cycle. A release changes no head,
+  tail or non-empty flag. It reaches the lists only through the activation
+  that it pushes, which appends like any other in a later slot.
+* A wake-up and a release of one group in one cycle. The same holds, and
+  when their activations are served in one slot for one subscriber, only the
+  first appends.
+* The alternate taken when the candidate's group has just emptied. The edit
+  in the check cycle removes the only member of the candidate's list, the
+  candidate fails, and the check goes on with the alternate. Its heads and
+  tails are those read in that cycle. The alternate is not the edited group,
+  so no write of that cycle is missing from them.
+* A DRR skip of a group followed by its pick in the next slot. A skip makes
+  no edit, and the next port select leaves no group out, so the alternate
+  equals the candidate and the check reads the group from the RAM with the
+  appends made in between.
+* Both activations of a slot appending to one group's lists. In one kind,
+  the first bank takes the head (when the list was empty) and the second
+  subscriber as the tail. The first decides the link write of the old tail
+  and the second that of the first subscriber, buffered when the first
+  writes a link. In two kinds, each append writes its own bank. When the
+  group is in its head read in that cycle, the head read appends and the
+  successor paths give the edit of the next cycle both subscribers.
+
+No stage is added to a decision or to an activation, so the cycles of the
+Electra-TM Interface Specification, section 5.4, and the latencies of
+section 12 are unchanged.
+
+Subscriber storage
+~~~~~~~~~~~~~~~~~~
 
 A subscriber is a member of a list kind when its append and removal toggles
 of that kind differ. Appends write only the append toggles and the pick edit
@@ -764,15 +929,16 @@ write between them. A move to the excess list sets the fresh flag. A move
 from the excess list to the committed list inverts only the committed removal
 toggle, makes the committed link write of a move and writes no deficit. It
 writes less than a move that removes the head, and the write cycles below
-are unchanged. No word has a
-second bank, and no flop says where a word's value lives.
+are unchanged. No subscriber word has a second bank, and no flop says where
+a subscriber word's value lives.
 
 Write cycles
 ~~~~~~~~~~~~
 
 Each RAM has one write cycle in phase 1 and one in phase 0 of every slot.
 For the slot whose activations are served in phase 1 cycle P they are used
-as follows.
+as follows. The link writes are given in the cycle in which they are
+decided.
 
 ==========================  ==========================  ==========================
 RAM                         Phase 0 (P + 1)             Phase 1 (P + 2)
@@ -790,7 +956,17 @@ subscriber deficit          none                        Subscriber level of a
 The second append writes the append toggles one cycle after the first, from
 a write stage. A read of the staged word in the stage cycle returns the
 staged data, so every reader sees both appends in P + 1, the cycle in which
-the head, tail and non-empty flops take them.
+the non-empty flops and the head and tail banks take them.
+
+Every link write is made one cycle after the cycle in which it is decided,
+from a write stage. An append writes the link of the old tail of its list,
+which is read from the tail RAM in the append's own cycle, so the address is
+known only in the next cycle. The edit's link writes pass through the stage
+as well, so the link RAM and its buffer see the sequence of writes of the
+table, one cycle later. The read of the head read in cycle 2 sees the writes
+decided in cycle 1 through the wrapper, because they are made in its own
+cycle, and the appends decided in cycle 2 through the successor path. The
+rules below are given in the cycles in which the writes are decided.
 
 A pick edit writes a link when it rotates its head in a list of more than one
 member, or moves it to a non-empty list. An append writes a link when the
@@ -811,7 +987,11 @@ enters an occupied buffer, and that a write entering the buffer and a write
 through the port never name one word in the same cycle. Neither can happen
 in the list engine: the buffered word is the link of a subscriber that has
 just been followed by a second one, so it is not a tail, and only a tail's
-link is written.
+link is written. The withheld service below is decided from a flag per kind
+that follows the buffer in the cycles of the decided writes. It is set when
+both appends of a slot write a link of the kind and cleared at the end of
+the first later cycle in which no other link write of the kind is decided,
+so it equals the buffer's own flag one cycle later.
 
 Withheld service
 ~~~~~~~~~~~~~~~~
@@ -1085,8 +1265,10 @@ Cycle  Phase  Work
 1      1      Candidate check, or the alternate's when the candidate fails,
               and DRR skip. The port's pointer moves, the group's
               credit, count and margin (less the largest debit) are decided,
-              and the heads of the three lists of both groups are taken, the
-              candidate's with the edit of this cycle applied.
+              and the heads and tails of the alternate's lists are read. The
+              candidate's are taken from registers when it is the group of
+              the decision one slot ahead, with the edit of this cycle
+              applied.
 2      0      List chosen, subscriber, queue and cache state read.
 3      1      Subscriber and queue choice. Every class is worked out as if it
               were chosen and the class round robin selects one. State and
@@ -1161,12 +1343,14 @@ P      1      The queue heads are chosen, both activations read their
               edit of P writes. The service is withheld when a link buffer
               is not written in P.
 P + 1  0      The queues are popped for the activations served in P. Both
-              appends update the head, tail and non-empty flops and the
-              first append's toggles and link are written. The second's
-              toggles enter the write stage, and its link enters the buffer
-              when the first wrote a link of the same kind.
-P + 2  1      The second's toggles are written, and a buffered link is
-              written unless the edit of P + 2 writes a link of its kind.
+              appends read their old tails and write the head and tail
+              banks and the non-empty flops, and the first append's toggles
+              are written. The link writes are decided. The second's toggles
+              enter the write stage, and its link is buffered when the first
+              writes a link of the same kind.
+P + 2  1      The second's toggles and the links decided in P + 1 are
+              written. A buffered link is written in P + 3 unless the edit of
+              P + 2 writes a link of its kind.
 =====  =====  ===============================================================
 
 Whether the service of P is withheld depends on the link writes of the edit
@@ -1411,6 +1595,16 @@ release
 sch cache arrival copy,     second activation, notice  1       1
 second
 sch list link (x3)          pick, edit, appends        1       2
+sch list head (x3)          check, edit, first append  1       2
+sch list head, second (x3)  check, second append       1       1
+sch list tail (x3)          check, first append,       2       2
+                            edit
+sch list tail copy (x3)     second append, edit,       1       2
+                            first append
+sch list tail, second (x3)  check, first append,       2       1
+                            second append
+sch list tail, second       second append              1       1
+copy (x3)
 sch append toggles          pick, activation, appends  2       2
 sch append toggles,         notice filter, appends     1       2
 notice
@@ -1458,12 +1652,14 @@ cfg sub shadow              table command              1       1
 cfg group shadow            table command              1       1
 ==========================  =========================  ======  ======
 
-The list engine writes its RAMs in the cycles below, for the slot whose
-activations are served in phase 1 cycle P. The phase 1 columns are the
+The list engine uses its subscriber RAMs in the cycles below, for the slot
+whose activations are served in phase 1 cycle P. The phase 1 columns are the
 edit's cycle P, and the phase 0 columns are P + 1. The second append writes
 the append toggles from its write stage in P + 2, which is the phase 1 cycle
-of the next slot, and the buffered link write of section 8.5 takes a write
-cycle of its RAM that nothing else uses.
+of the next slot. The link writes are given in the cycle in which they are
+decided and are made one cycle later, and the buffered link write of section
+8.5 takes a write cycle of its RAM that nothing else uses. The head and tail
+RAMs are read and written in the cycles given in section 8.5.
 
 =========================  ======================  ====================  ======================  ==================================
 RAM                        Read, phase 0           Read, phase 1         Write, phase 0          Write, phase 1
