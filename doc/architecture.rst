@@ -1571,8 +1571,10 @@ of round-robin wait among chains.
 ===================
 
 Every RAM has one read port and one write port, two reads and two writes per
-slot. No RAM has a second write port or a second bank. The port use at line
-rate is given below as reads and writes per slot.
+slot. No RAM has a second write port. The list heads and tails are the only
+state split into two banks by writer, with a bank flop per word that names
+the bank holding it (section 8.5). The port use at line rate is given below
+as reads and writes per slot.
 
 ==========================  =========================  ======  ======
 RAM                         Clients                    Reads   Writes

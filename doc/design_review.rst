@@ -333,6 +333,26 @@ The shadow tables, the statistics unit and the extended memory protection were r
      - The lane keeps the fine slot of its drain and queued chains, and a fine detach waits while the cursor is on the slot of the drain chain. A coarse detach already waits until the migration chain is empty. The wheel conservation proof now proves that the drain chain's list is not detached again instead of assuming it (Electra-TM Architecture, section 7).
      - fv_whl_stall_sim (the cursor must wait at the held chain's slot), the wheel conservation proof of make formal
 
+The list heads and tails of the list engine were moved from flops into RAMs
+(Electra-TM Architecture, section 8.5), and the new structure was reviewed
+from the requirements and the architecture alone. The finding of that review
+that concerns the list engine is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-59
+     - The RAM port budget said that no RAM has a second bank, while the list storage splits the heads and tails into two banks by writer with a bank flop per word. Built from the budget alone, one head and one tail RAM per kind would take two writes in a phase 0 cycle in which both activations append to lists of one kind in two groups.
+     - Low
+     - The budget now says that the list heads and tails are the only state split into two banks by writer, and points to the bank flops. The design has the two banks.
+     - sch_list_two_groups (both activations append to one kind in two groups in one cycle, and the second bank is read back), sch_storm, sch_act_queues
+
 2. Changes to the plan
 ======================
 
