@@ -77,7 +77,15 @@ module etm_top_cov (
     input wire        tbl_clear,
     input wire        seq_done,
     input wire        seq_commit,
-    input wire        closed_valid
+    input wire        closed_valid,
+    // List storage forwarding paths
+    input wire        list_repeat,
+    input wire        list_repeat_edit,
+    input wire        list_head_appends,
+    input wire        list_successor,
+    input wire        list_two_appends,
+    input wire        list_two_groups,
+    input wire        list_second_bank
 );
 
   // Long dequeue stall and the cycles since reset
@@ -151,6 +159,14 @@ module etm_top_cov (
   `ETM_COVER(sch_decision_consecutive,    dec_valid ##2 dec_valid)
   `ETM_COVER(sch_table_busy_node,         tbl_sch && sch_busy)
   `ETM_COVER(sch_table_under_traffic,     tbl_sch && tbl_write && dec_valid)
+  // sch list storage: each forwarding path of the heads and tails
+  `ETM_COVER(sch_list_repeat_group,       list_repeat)
+  `ETM_COVER(sch_list_repeat_edit,        list_repeat_edit)
+  `ETM_COVER(sch_list_head_read_appends,  list_head_appends)
+  `ETM_COVER(sch_list_successor,          list_successor)
+  `ETM_COVER(sch_list_two_appends,        list_two_appends)
+  `ETM_COVER(sch_list_two_groups,         list_two_groups)
+  `ETM_COVER(sch_list_second_bank,        list_second_bank)
   // tok and whl: wake-ups per level and kind, stale results, backpressure
   `ETM_COVER(whl_wake_queue,              wake_valid[0] && wake_ready[0])
   `ETM_COVER(whl_wake_sub,                wake_valid[1] && wake_ready[1])
@@ -268,5 +284,21 @@ bind etm_top etm_top_cov u_cov (
     .tbl_clear   (cfg_tbl_clear),
     .seq_done    (u_cfg.seq_done),
     .seq_commit  (u_cfg.seq_commit),
-    .closed_valid(|cfg_closed_valid)
+    .closed_valid(|cfg_closed_valid),
+    .list_repeat (!u_sch.phase && u_sch.sel_valid && !u_sch.sel_skip && !u_sch.u_list.cand_alt &&
+                  u_sch.u_list.cand_held),
+    .list_repeat_edit(!u_sch.phase && u_sch.sel_valid && !u_sch.sel_skip && !u_sch.u_list.cand_alt &&
+                      u_sch.u_list.cand_held &&
+                      ((u_sch.u_list.cand_take_link | u_sch.u_list.cand_take_move) != 3'b000)),
+    .list_head_appends(!u_sch.phase && u_sch.sel_valid && !u_sch.sel_skip && u_sch.head_ne &&
+                       (u_sch.u_list.pick_join || u_sch.u_list.pick_join_second)),
+    .list_successor(u_sch.phase && u_sch.u_list.succ_fwd_q && u_sch.u_list.edit_now),
+    .list_two_appends(!u_sch.phase && ((u_sch.app_valid & u_sch.app_second_valid) != 3'b000) &&
+                      u_sch.u_list.app_same_group),
+    .list_two_groups(!u_sch.phase && ((u_sch.app_valid & u_sch.app_second_valid) != 3'b000) &&
+                     !u_sch.u_list.app_same_group),
+    .list_second_bank(!u_sch.phase && u_sch.sel_valid && !u_sch.sel_skip &&
+                      (u_sch.u_list.cand_alt || !u_sch.u_list.cand_held) &&
+                      (({u_sch.u_list.g_bank[2].u_bank.head_sel_q, u_sch.u_list.g_bank[1].u_bank.head_sel_q,
+                         u_sch.u_list.g_bank[0].u_bank.head_sel_q} & u_sch.u_list.cand_ne) != 3'b000))
 );
