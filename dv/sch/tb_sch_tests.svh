@@ -950,16 +950,19 @@
   task automatic test_act_queues();
     int nsubs;
     int rounds;
-    nsubs  = 96;
-    rounds = 8;
+    int ngroups;
+    nsubs   = 96;
+    rounds  = 8;
+    ngroups = 8;
     void'($value$plusargs("subs=%d", nsubs));
     void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("groups=%d", ngroups));
     for (int p = 0; p < 4; p++) setup_port(p, 20, 512);
-    for (int g = 1; g <= 8; g++) setup_group(g, (g - 1) % 4, 1 + g % 3);
+    for (int g = 1; g <= ngroups; g++) setup_group(g, (g - 1) % 4, 1 + g % 3);
     for (int i = 0; i < nsubs; i++) begin
       int s;
       s = 100 + i;
-      setup_sub(s, 1 + i % 8, i % 3 == 0, 0, 1 + i % 4);
+      setup_sub(s, 1 + i % ngroups, i % 3 == 0, 0, 1 + i % 4);
       if (i % 2 == 0) set_rates(1, s, 1.5, 512, 0.0, MAX_BURST);
       if (QPS > 1 && i % 4 == 1) set_rates(0, s * QPS + QPS - 1, 1.0, 512, 0.0, MAX_BURST);
       for (int c = 0; c < QPS; c++) keep_q.push_back(s * QPS + c);
@@ -994,6 +997,57 @@
     check(model_crowded > 0, "no service found three activation queues waiting");
     check(model_two_appends > 0, "no slot appended two subscribers");
     check(model_served_by_kind[ACT_FILL] > 0, "no fill activation served");
+  endtask
+
+  // ==========================================================================
+  // List storage forwarding
+  // ==========================================================================
+  // One group on one port is picked in nearly every slot, so each check takes
+  // its candidate from the held registers of the pick one slot ahead. A
+  // subscriber kept backlogged alone sees joiners of one packet appended to
+  // its list in the head read of its own pick, and three backlogged
+  // subscribers then rotate while their releases land between the picks.
+  task automatic test_list_repeat();
+    int joiners;
+    joiners = 40;
+    void'($value$plusargs("joiners=%d", joiners));
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    for (int s = 1; s <= 3 + joiners; s++) setup_sub(s, 1, 1'b0, 0, 1 + s % 3);
+    cfg_enable <= 1'b1;
+
+    len_mode      = 0;
+    len_fixed     = 64;
+    keep_depth    = 12;
+    rel_delay_max = 2;
+    tok_delay_max = 2;
+    keep_q.push_back(drr_queue(1));
+    fill_keep();
+    for (int s = 4; s <= 3 + joiners; s++) begin
+      enqueue(drr_queue(s), 64);
+      wait_cycles($urandom_range(40, 6));
+    end
+    keep_q.push_back(drr_queue(2));
+    keep_q.push_back(drr_queue(3));
+    wait_cycles(3000);
+    drain(20000);
+
+    check(u_sch.u_list_chk.repeat_hits > 0, "no candidate taken from the held registers");
+    check(u_sch.u_list_chk.repeat_edit_hits > 0, "no edit laid over the held registers");
+    check(u_sch.u_list_chk.head_append_hits > 0, "no append to the group of a head read in that cycle");
+    check(u_sch.u_list_chk.successor_hits > 0, "no successor taken from an append of the head read");
+  endtask
+
+  // Both activations of a slot append to lists of one kind, in two groups
+  // with the second read back from its bank, or in one group
+  task automatic test_list_appends(input bit one_group);
+    test_act_queues();
+    if (one_group) begin
+      check(u_sch.u_list_chk.two_append_hits > 0, "no slot appended two subscribers to one list");
+    end else begin
+      check(u_sch.u_list_chk.two_group_hits > 0, "no slot appended to one kind in two groups");
+      check(u_sch.u_list_chk.second_bank_hits > 0, "no head read from the second bank");
+    end
   endtask
 
   // ==========================================================================
@@ -1234,6 +1288,9 @@
       "storm":        test_storm();
       "act_queues":   test_act_queues();
       "link_hold":    test_link_hold();
+      "list_repeat":  test_list_repeat();
+      "list_two_groups": test_list_appends(1'b0);
+      "list_two_appends": test_list_appends(1'b1);
       "discipline":   test_discipline(1);
       "discipline_ports": test_discipline(4);
       default:        fail($sformatf("unknown test %s", name));
