@@ -1094,7 +1094,7 @@ Cycle  Phase  Work
 =====  =====  ===============================================================
 
 The port select starts from registers. The margin sign and the port of every
-group are held in flops beside the group state, and each round-robin pointer
+group are held in flops (section 8.10), and each round-robin pointer
 is held as the mask of the groups at or above it. The margin signs take the
 pick of cycle 1 as they are written. The sign after the debit decided in
 cycle 3 is held in one flop with a mask of its group and is laid over that
@@ -1102,15 +1102,14 @@ group's sign until the next cycle 3, so the end of the pick drives one flop
 rather than all 512. The candidate and its alternate are decoded as they are
 registered in cycle 0, so the check in cycle 1 only chooses between
 registers, and the list level keeps the heads of both groups until cycle 2
-chooses. The margin, count, credit and pointer moves that the check decides
+chooses. The count, credit and pointer moves that the check decides
 are written in cycle 2 with the other group updates of that phase 0, and the
 port select and a wake-up of cycle 2 see them through forwarding. For the
 pointers this forwarding is an overlay of the registered move on the pointer
 flops, selected by the group decodes of cycle 0, which hold through cycle 2.
-A release reads its group's margin and peak headroom in the cycle before it
-writes them, with a pick of that cycle on the same group taken in, so a
-release or a late debit written in cycle 2 takes precedence over the pick's
-own margin.
+A pick writes no group RAM. The cycles in which a late debit, a skip, a
+release and a wake-up read and write the group state are given in section
+8.10.
 
 The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
 the decision's port is multiplied by every nibble value, so each quantum in
@@ -1122,7 +1121,7 @@ without the pick's read pointer, and the pick selects one.
 The group-level effect of the debit (margin, deficit, DRR pointer, and the
 count of a spent decision) is decided in cycle 3 and written in cycle 4. The
 port select of cycle 4 takes the group's new margin sign and DRR pointer
-from the registers of that update, and the new deficit of a skip is written
+from the registers of that update, and the deficit sign after a skip is set
 in cycle 2, so every pick sees the same state as the discipline of section
 8.4 states. The subscriber's class pointers and the queue's deficit and read
 pointer are written in cycle 4 as well. The cache's own copy of the read
@@ -1176,6 +1175,177 @@ from a register of the outcome. The wake-up filters take the pick edit of
 their push cycle, so the releases and wake-ups pushed in a phase 1 cycle
 enter their queues in the next cycle from registers as well. The counts that
 the pushes and holds check take both as made.
+
+8.10 Group state
+----------------
+
+The port level holds in flops only the group bits that the port select and
+the group check read in every slot. The wide state of a group is kept in
+scheduler RAMs and read after the group has been chosen. The margin of
+section 8.1 is not stored. It is formed where it is needed as
+M = P_h - F - 16,765 n, where F is the sum of the debits of the group's
+decisions in flight whose debit is known, and n is the number of picks of the
+group whose debit is not yet known. The debit of a pick made in cycle 1 is applied in cycle 4, so n is
+at most two and follows from the check's own registers, and a pick writes no
+RAM. C_h is used only through its sign, which is kept as one flop per group.
+
+Every RAM below is a scheduler RAM (``etm_sch_ram``) with one read port and
+one write port. The two copies of the deficit are written with the same data
+in the same cycle.
+
+=============  =====  ====  ======  ==========================================
+RAM            Depth  Bits  Copies  Contents
+=============  =====  ====  ======  ==========================================
+group peak     512    26    1       P_h
+group flight   512    22    1       F, unsigned (at most 128 x 16,765 bytes)
+group deficit  512    26    2       D as stored, one copy read at the
+                                    candidate and one at the alternate
+=============  =====  ====  ======  ==========================================
+
+The flops kept for every group are listed below.
+
+================  ====  ========================================================
+Flop              Bits  Meaning
+================  ====  ========================================================
+margin sign       1     M below zero
+room              1     M at or above 16,765, so one more pick leaves the group
+                        peak-eligible
+committed sign    1     C_h below zero
+peak sign         1     P_h below zero (idle flag of the group table)
+deficit positive  1     Stored D above zero
+fresh             1     D reads as Q
+port member       4     One bit per port
+port              2     Port field of the group table
+weight            8     Weight field of the group table
+count             8     Decisions in flight
+================  ====  ========================================================
+
+The weight and the count stay in flops. The weight is read for the
+candidate, the alternate and the late debit in one slot, which would take
+three copies. The count is changed by a pick, a spent decision and a release
+of three groups in one cycle, and the peak wake-up tests the count of every
+group for zero.
+
+Access cycles
+~~~~~~~~~~~~~
+
+The table below gives the cycle of every access. A decision's cycles are
+counted as in section 8.9, with its group check in cycle 1 and its debit
+applied in cycle 4. A release is counted from the cycle T in which its
+headroom return is taken and a wake-up from the cycle W in which it is taken.
+
+=====================  ==================  ===============  ======  =====
+RAM                    Access              Address          Cycle   Phase
+=====================  ==================  ===============  ======  =====
+group peak             late read           picked group     2       0
+group peak             release write       released group   T + 2   0
+group peak             peak wake-up write  woken group      W + 1   1
+group flight           late read           picked group     2       0
+group flight           release read        released group   T + 1   1
+group flight           late write          picked group     4       0
+group flight           release write       released group   T + 3   1
+group deficit, cand.   check read          candidate        1       1
+group deficit, cand.   late read           picked group     2       0
+group deficit, alt.    check read          alternate        1       1
+group deficit (both)   skip write          skipped group    3       1
+group deficit (both)   late write          picked group     4       0
+=====================  ==================  ===============  ======  =====
+
+Late reads and late writes fall in phase 0 and check reads in phase 1, so no
+RAM takes two reads or two writes in one cycle. Every read address except
+the release's is a register. The release takes its group from the in-flight
+table read of T + 1. The initialization sweep of section 8.8 writes zero to
+every word of the peak and flight RAMs. The deficit RAMs are not cleared,
+because every group is fresh after reset and a fresh deficit is never read.
+
+Every update sets the flops of its group at the end of its own cycle, so the
+check of the next cycle and the port select of the next slot see it, as the
+Electra-TM Interface Specification, section 5.4.8, requires. The updates are
+as follows.
+
+1. Pick. The check of cycle 1 decides from flops alone: the margin sign and
+   the committed sign give the band, and the fresh flag and deficit positive
+   give the skip. A pick sets the group's margin sign to the inverse of its
+   room flag. Room is then out of date for that group until cycle 4, and the
+   only check in that time that can pick the group again is the one of
+   cycle 3, which uses the late read instead (repeat pick below). The
+   alternate is never the group picked one slot ahead, so its room flag is
+   always current.
+2. Late debit. The late read of cycle 2 fetches P_h, F and D of the picked
+   group. In cycle 3 the margin sign after the debit is formed for the debit
+   of every class and for both cases of a pick of the same group in cycle 3,
+   and the subscriber level's class selects one (section 8.9). The port
+   select of cycle 4 takes it from a register. In cycle 4 F is raised by the
+   debit of a moved decision, D of an excess pick is written, and the margin
+   sign, room and deficit positive of the group are set. n then counts the
+   pick of cycle 3 when it named the group. A spent decision leaves F as it
+   is.
+3. Skip. The check of cycle 1 reads both deficit copies, at the candidate
+   and at the alternate. In cycle 2 the raised deficit (D, or zero when
+   fresh, plus the quantum product registered in cycle 1) is formed from the
+   copy of the group checked, and deficit positive is set from it. The
+   raised deficit is written to both copies in cycle 3.
+4. Release. The flight sum of the group is read in T + 1. In T + 2 P_h is
+   written, and the margin sign, room, committed sign and peak sign are set
+   from the new P_h, F less the release's debit, and n of one when the check
+   of T + 1 picked the group. F less the debit is written in T + 3.
+5. Wake-up. A peak wake-up is applied only to a group with nothing in flight
+   (F and n are zero), so in W the margin sign, room and peak sign are set
+   from the new P_h alone, and P_h is written in W + 1. A committed wake-up
+   sets the committed sign in W and writes no RAM.
+
+The late debit's quantum product (the weight times the unit of the group's
+port) is formed in cycle 2 and registered, so the work of cycle 3 starts
+from registers and RAM data. The sign outcomes per class in cycle 3 are kept,
+because the port select of cycle 4 must see the new sign (Electra-TM
+Interface Specification, section 5.4.3), which leaves no cycle for a
+pipeline stage.
+
+Forwarding
+~~~~~~~~~~
+
+The scheduler RAM wrapper returns the data of a write made in the read
+cycle. This covers back-to-back picks of one group (late write of cycle 4
+and late read of the next decision's cycle 2), a release and a late read of
+one group in T + 2, two skips of one group in consecutive slots, and two
+releases of one group in consecutive slots. The short recurrences that
+cross a cycle are forwarded by the paths below.
+
+=====================  ============================  ===============================
+Path                   In flight                     Compare and select
+=====================  ============================  ===============================
+repeat pick            Pick of cycle 1 whose debit   In cycle 3, check group against
+                       is applied in cycle 4         picked group. The sign after
+                                                     the pick is taken from the
+                                                     late read as M less 16,765
+                                                     instead of from room.
+release to late        Flight write of a release     In cycle 3, release group of
+                       in T + 3, after the late      T + 3 against picked group.
+                       read of T + 2                 The release's write data
+                                                     replaces the F read.
+late to release        Late write of F in T + 2,     In T + 2, late group against
+                       after the release read of     released group. The late's
+                       T + 1                         write data replaces the F read.
+release on late group  Release and late debit of     In T + 2, as above. One M is
+                       one group in one cycle        formed by the late debit with
+                                                     the new P_h and the release's
+                                                     debit.
+skip under late debit  Skip raise of cycle 1 and a   In cycle 2, skipped group
+                       late debit of the same group  against late group. The late
+                       in cycle 2                    debit's deficit and flags are
+                                                     kept and the raise is dropped.
+=====================  ============================  ===============================
+
+In the repeat pick M is formed from the late read with the release to late
+path applied, and with n of one for the pick of cycle 1. The late write of
+cycle 4 holds F without a release of the same cycle, and the release's own
+write in T + 3 holds both, so every reader in between takes the release to
+late path. The skip under late debit is the rule of the Electra-TM Interface
+Specification, section 5.4.3, that the raise of a skip is lost when the
+group's deficit update lands in the next cycle. A peak wake-up and a release
+of one group in one cycle do not meet, because the wake-up is dropped, and a
+peak wake-up never meets a late read of its group, because a group with a
+pick in flight is not idle.
 
 9. Descriptor store
 ===================
@@ -1450,6 +1620,11 @@ sch queue flight copy       wake-up, release, pick     1       2
 sch queue headroom (x2)     pick, release, wake-up     2       2
 sch queue weight            pick, table                2       1
 sch flight entries          return, pick               1       1
+sch group peak              late debit, release,       1       2
+                            wake-up
+sch group flight            late debit, release        2       2
+sch group deficit           check, late debit, skip    2       2
+sch group deficit copy      check, late debit, skip    1       2
 sts counters (x4)           traffic, table command     1       1
 tok bucket state (x3)       lane operations            2       2
 tok configuration (x3)      lane operations, table     2       1
@@ -1484,6 +1659,9 @@ sch removal toggles        head read of the pick   first activation      none   
 sch sub deficit            head read of the pick   none                  none                    subscriber level of a normal
                                                                                                  decision
 =========================  ======================  ====================  ======================  ==================================
+
+The port level reads and writes its group RAMs in the cycles given in
+section 8.10.
 
 The notice filter reads in the cycle after the notice, in either phase, and
 at most once a slot, because notices arrive at most once a slot. The
