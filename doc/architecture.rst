@@ -1098,8 +1098,9 @@ group are held in flops (section 8.10), and each round-robin pointer
 is held as the mask of the groups at or above it. The margin signs take the
 pick of cycle 1 as they are written. The sign after the debit decided in
 cycle 3 is held in one flop with a mask of its group and is laid over that
-group's sign until the next cycle 3, so the end of the pick drives one flop
-rather than all 512. The candidate and its alternate are decoded as they are
+group's sign for the port select of cycle 4 only, so the end of the pick
+drives one flop rather than all 512. The check of cycle 5 reads the group's
+own flop. The candidate and its alternate are decoded as they are
 registered in cycle 0, so the check in cycle 1 only chooses between
 registers, and the list level keeps the heads of both groups until cycle 2
 chooses. The count, credit and pointer moves that the check decides
@@ -1211,7 +1212,7 @@ margin sign       1     M below zero
 room              1     M at or above 16,765, so one more pick leaves the group
                         peak-eligible
 committed sign    1     C_h below zero
-peak sign         1     P_h below zero (idle flag of the group table)
+peak sign         1     P_h below zero, for the idle test of a guarded field
 deficit positive  1     Stored D above zero
 fresh             1     D reads as Q
 port member       4     One bit per port
@@ -1252,11 +1253,18 @@ group deficit (both)   late write          picked group     4       0
 =====================  ==================  ===============  ======  =====
 
 Late reads and late writes fall in phase 0 and check reads in phase 1, so no
-RAM takes two reads or two writes in one cycle. Every read address except
-the release's is a register. The release takes its group from the in-flight
-table read of T + 1. The initialization sweep of section 8.8 writes zero to
-every word of the peak and flight RAMs. The deficit RAMs are not cleared,
-because every group is fresh after reset and a fresh deficit is never read.
+RAM takes two reads or two writes in one cycle. Group wake-ups, like the
+others, are taken only in phase 0, so W + 1 is a phase 1 cycle. Every read
+address except the release's is a register. The release takes its group
+from the in-flight table, which is read in T and gives the group in T + 1.
+
+After reset the port level clears the peak and flight RAMs itself, one word
+a cycle for 512 cycles, and the port select makes no candidate until the
+clear has ended. The sweep of section 8.8 is not used for them, because it
+covers only NUM_SUBSCRIBERS words. The block's initialization takes longer
+(Electra-TM Interface Specification, section 9), so the clear cannot be seen
+at the ports. The deficit RAMs are not cleared, because every group is fresh
+after reset and a fresh deficit is never read.
 
 Every update sets the flops of its group at the end of its own cycle, so the
 check of the next cycle and the port select of the next slot see it, as the
@@ -1275,7 +1283,8 @@ as follows.
    group. In cycle 3 the margin sign after the debit is formed for the debit
    of every class and for both cases of a pick of the same group in cycle 3,
    and the subscriber level's class selects one (section 8.9). The port
-   select of cycle 4 takes it from a register. In cycle 4 F is raised by the
+   select of cycle 4 takes it from a register laid over the group's flop. In
+   cycle 4 F is raised by the
    debit of a moved decision, D of an excess pick is written, and the margin
    sign, room and deficit positive of the group are set. n then counts the
    pick of cycle 3 when it named the group. A spent decision leaves F as it
@@ -1288,18 +1297,30 @@ as follows.
 4. Release. The flight sum of the group is read in T + 1. In T + 2 P_h is
    written, and the margin sign, room, committed sign and peak sign are set
    from the new P_h, F less the release's debit, and n of one when the check
-   of T + 1 picked the group. F less the debit is written in T + 3.
+   of T + 1 picked the group. The count falls in T + 2 as well. F less the
+   debit is written in T + 3.
 5. Wake-up. A peak wake-up is applied only to a group with nothing in flight
    (F and n are zero), so in W the margin sign, room and peak sign are set
    from the new P_h alone, and P_h is written in W + 1. A committed wake-up
-   sets the committed sign in W and writes no RAM.
+   sets the committed sign in W and writes no RAM. A group wake-up of either
+   kind taken in the cycle T + 2 of a release of its group is dropped, and
+   the flags take the release's values (Electra-TM Interface Specification,
+   section 5.4.8).
+6. Fresh flag. The flag is set in every phase 1 cycle in which both normal
+   lists of the group are empty and the check does not skip the group. It
+   is cleared by a skip in cycle 1 and by the late write of a moved excess
+   pick in cycle 4 (Electra-TM Interface Specification, section 5.4.3).
+   Deficit positive and the stored D are read only while the flag is clear.
+   When the edit of cycle 3 empties both lists, the late write of cycle 4
+   still writes D and clears the flag, and the flag is set again in cycle 5.
 
-The late debit's quantum product (the weight times the unit of the group's
-port) is formed in cycle 2 and registered, so the work of cycle 3 starts
-from registers and RAM data. The sign outcomes per class in cycle 3 are kept,
-because the port select of cycle 4 must see the new sign (Electra-TM
-Interface Specification, section 5.4.3), which leaves no cycle for a
-pipeline stage.
+The quantum of a skip is multiplied in cycle 2 from the weight and unit of
+the candidate and the alternate registered in cycle 1, after the check has
+chosen, so one product serves both where the check used to form two. The
+late debit keeps its product and the sign outcomes per class in cycle 3,
+because a fresh deficit reads as Q in the rotation test and the port select
+of cycle 4 must see the new sign (Electra-TM Interface Specification, section
+5.4.3), which leaves no cycle for a pipeline stage.
 
 Forwarding
 ~~~~~~~~~~
@@ -1323,17 +1344,17 @@ release to late        Flight write of a release     In cycle 3, release group o
                        in T + 3, after the late      T + 3 against picked group.
                        read of T + 2                 The release's write data
                                                      replaces the F read.
-late to release        Late write of F in T + 2,     In T + 2, late group against
+release on late group  Late write of F in T + 2,     In T + 2, late group against
                        after the release read of     released group. The late's
-                       T + 1                         write data replaces the F read.
-release on late group  Release and late debit of     In T + 2, as above. One M is
-                       one group in one cycle        formed by the late debit with
-                                                     the new P_h and the release's
-                                                     debit.
-skip under late debit  Skip raise of cycle 1 and a   In cycle 2, skipped group
-                       late debit of the same group  against late group. The late
-                       in cycle 2                    debit's deficit and flags are
-                                                     kept and the raise is dropped.
+                       T + 1                         write data replaces the F read
+                                                     for the release's own write,
+                                                     and one M is formed by the
+                                                     late debit with the new P_h
+                                                     and the release's debit.
+skip under late debit  Skip raise of cycle 1 and     In cycle 2, skipped group
+                       the late write of a moved     against late group. The late
+                       excess pick of the same       debit's deficit and flags are
+                       group in cycle 2              kept and the raise is dropped.
 =====================  ============================  ===============================
 
 In the repeat pick M is formed from the late read with the release to late

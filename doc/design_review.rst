@@ -333,6 +333,51 @@ The shadow tables, the statistics unit and the extended memory protection were r
      - The lane keeps the fine slot of its drain and queued chains, and a fine detach waits while the cursor is on the slot of the drain chain. A coarse detach already waits until the migration chain is empty. The wheel conservation proof now proves that the drain chain's list is not detached again instead of assuming it (Electra-TM Architecture, section 7).
      - fv_whl_stall_sim (the cursor must wait at the held chain's slot), the wheel conservation proof of make formal
 
+The group state of the port level was moved from flops into scheduler RAMs
+(Electra-TM Architecture, section 8.10), and the new structure was reviewed
+from the requirements and the architecture alone. The findings of that
+review that concern the port level are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-54
+     - At NUM_SUBSCRIBERS = 256 the scheduler's initialization sweep writes only words 0 to 255 of the group peak and flight RAMs. A group above 255 starts with the power-up contents as P_h and F, so its margin is wrong from its first pick on, and it can starve or take more than its one decision before its first release.
+     - High
+     - The port level clears the peak and flight RAMs itself, one word a cycle for 512 cycles after reset, and the port select makes no candidate until the clear has ended. A bound assertion checks that no group update arrives during the clear.
+     - sch_random_ram_init (every RAM of the scheduler starts from random contents at 256 subscribers), and the group margin shadow of the scheduler checker in every scheduler and top-level test
+   * - DR-55
+     - The update list of the group state named no rule for the group's fresh flag. A group whose lists empty in the edit of cycle 3 has its deficit written by the late debit of cycle 4, and a reader who does not set the flag again skips the group twice when it returns, which changes the decision.
+     - High
+     - The rule of the Electra-TM Interface Specification, section 5.4.3, is stated in the update list: set in every phase 1 cycle with both normal lists empty and no skip, cleared by a skip and by the late write of a moved excess pick. The design keeps it unchanged.
+     - sch_drr_skip, sch_discipline, sch_discipline_ports (every decision checked against the model)
+   * - DR-56
+     - The sign after a late debit was said to be laid over the group's flop until the next cycle 3. A release of the same group in cycle 4 then seemed hidden from the check of cycle 5, which would pick a group that is not peak-eligible.
+     - Low
+     - The overlay serves the port select of cycle 4 only, and the check reads the group's own flop, which holds the release. The text now says so. The design already worked this way.
+     - The margin sign assertion of the scheduler checker against its shadow margin, and the group headroom assertion at every pick, in every scheduler and top-level test
+   * - DR-57
+     - A group wake-up that meets a release was not tied to a cycle of the release, which spreads over T to T + 3, nor was the cycle in which the release lowers the count.
+     - Low
+     - The text names the cycle T + 2, in which the release applies its headroom and lowers the count, and the flags take the release's values. The rule is the specification's (Electra-TM Interface Specification, section 5.4.8) and is unchanged. The reason given for it in section 8.1 was not revisited.
+     - sch_park_many, top_dr14_committed_rewake (every decision checked against the model)
+   * - DR-58
+     - Read as a read in T + 1, the in-flight table would give the release its group only in T + 2, where the release read of the flight RAM meets the late read. A group wake-up taken in phase 1 would write P_h beside a release.
+     - Low
+     - The text says that the in-flight table is read in T, and that group wake-ups are taken only in phase 0. The design already worked this way.
+     - Lint and elaboration (each group RAM has one read and one write address), and the scheduler and top-level tests
+   * - DR-60
+     - The peak sign was called the idle flag of the group table. Read literally, a group after reset would never be idle and every port write would be refused.
+     - Low
+     - The peak sign is described as one input of the idle test of a guarded field (Electra-TM Interface Specification, section 7.1).
+     - sch_cfg_guard
+
 2. Changes to the plan
 ======================
 
