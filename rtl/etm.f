@@ -43,6 +43,7 @@ rtl/etm_sch_ram_buf.v
 rtl/etm_sch_memb.v
 rtl/etm_sch_port_select.v
 rtl/etm_sch_port_pointer.v
+rtl/etm_sch_port_ram.v
 rtl/etm_sch_port.v
 rtl/etm_sch_list.v
 rtl/etm_sch_cache_arrive.v

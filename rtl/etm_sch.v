@@ -232,11 +232,13 @@ module etm_sch (
   wire [14:0]       rel_r1_debit;
   wire [4*HR_W-1:0] rel_r1_hr;
   wire [8:0]        rel_r1_group;
-  wire [HR_W-1:0]   rel_r1_group_hr;
   wire              rel_r2;
   wire [8:0]        rel_r2_group;
   wire [2*HR_W-1:0] rel_r2_hr;
 
+  // The group's peak headroom before a release is not needed at the port
+  // level, which keeps the flight sum instead.
+  /* verilator lint_off PINCONNECTEMPTY */
   etm_sch_flight u_flight (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -255,11 +257,12 @@ module etm_sch (
       .rel1_debit   (rel_r1_debit),
       .rel1_hr      (rel_r1_hr),
       .rel1_group   (rel_r1_group),
-      .rel1_group_hr(rel_r1_group_hr),
+      .rel1_group_hr(),
       .rel2_valid   (rel_r2),
       .rel2_group   (rel_r2_group),
       .rel2_hr      (rel_r2_hr)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Port level
@@ -267,6 +270,7 @@ module etm_sch (
   wire [4*8-1:0]  port_overhead_q;
   wire [4*16-1:0] port_quantum_q;
   wire [8:0]      cfg_group_q;
+  wire            port_clearing;
 
   wire       s0_hold   = (tag_count < 8'd3) || chain_full || rel_backlog;
 
@@ -278,6 +282,7 @@ module etm_sch (
       .hold            (s0_hold),
       .cfg_mode_100g   (cfg_mode_100g),
       .cfg_port_quantum(port_quantum_q),
+      .clearing        (port_clearing),
       .list_ne_prio    (ne_prio),
       .list_ne_commit  (ne_commit),
       .list_ne_excess  (ne_excess),
@@ -303,7 +308,6 @@ module etm_sch (
       .late_class      (pick_class),
       .rel_pre_group   (rel_r1_group),
       .rel_pre_debit   (rel_r1_debit),
-      .rel_pre_hr_peak (rel_r1_group_hr),
       .rel_valid       (rel_r2),
       .rel_group       (rel_r2_group),
       .rel_hr_peak     (rel_r2_hr[0+:HR_W]),
@@ -663,6 +667,12 @@ module etm_sch (
   // ==========================================================================
   // Slot phase, stage registers and outputs
   // ==========================================================================
+  // The port level clears its group RAMs for NUM_GROUPS cycles, which can
+  // outlast the sweep, so the scheduler is done only when both are.
+  wire slot_init_done;
+
+  assign sch_init_done = slot_init_done && !port_clearing;
+
   etm_sch_slot u_slot (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -674,7 +684,7 @@ module etm_sch (
       .phase               (phase),
       .init_active         (init_active),
       .init_addr           (init_addr),
-      .sch_init_done       (sch_init_done),
+      .sch_init_done       (slot_init_done),
       .run                 (run),
       .port_overhead_q     (port_overhead_q),
       .port_quantum_q      (port_quantum_q),

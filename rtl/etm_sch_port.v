@@ -1,5 +1,5 @@
 // ============================================================================
-// etm_sch_port.v : port select and group state in flops
+// etm_sch_port.v : port select and group state
 // ============================================================================
 
 module etm_sch_port (
@@ -10,6 +10,7 @@ module etm_sch_port (
     input  wire                      hold,
     input  wire                      cfg_mode_100g,
     input  wire [4*16-1:0]           cfg_port_quantum,
+    output wire                      clearing,
 
     // List state of every group
     input  wire [511:0]              list_ne_prio,
@@ -43,7 +44,6 @@ module etm_sch_port (
     // Release headroom of a group, read in phase 1 and written in phase 0
     input  wire [8:0]                rel_pre_group,
     input  wire [14:0]               rel_pre_debit,
-    input  wire [25:0]               rel_pre_hr_peak,
     input  wire                      rel_valid,
     input  wire [8:0]                rel_group,
     input  wire [25:0]               rel_hr_peak,
@@ -84,30 +84,30 @@ module etm_sch_port (
   localparam integer MARGIN_W  = HR_W + 2;
   localparam integer MAX_DEBIT = MAX_LEN_LIMIT + 127 + 255;
   localparam integer GCOUNT_W  = 8;
+  localparam integer FLIGHT_W  = 22;
 
   // ==========================================================================
-  // Group state
+  // Group flops
   // ==========================================================================
-  reg        [1:0]           group_port      [0:NUM_GROUPS-1];
-  reg        [WEIGHT_W-1:0]  group_weight    [0:NUM_GROUPS-1];
-  reg signed [HR_W-1:0]      group_peak      [0:NUM_GROUPS-1];
-  reg signed [HR_W-1:0]      group_commit    [0:NUM_GROUPS-1];
-  reg signed [MARGIN_W-1:0]  group_margin    [0:NUM_GROUPS-1];
-  reg        [GCOUNT_W-1:0]  group_count     [0:NUM_GROUPS-1];
-  reg signed [DEFICIT_W-1:0] group_deficit   [0:NUM_GROUPS-1];
-  reg                        group_fresh     [0:NUM_GROUPS-1];
+  reg [1:0]          group_port  [0:NUM_GROUPS-1];
+  reg [WEIGHT_W-1:0] group_weight[0:NUM_GROUPS-1];
+  reg [GCOUNT_W-1:0] group_count [0:NUM_GROUPS-1];
+  reg                group_fresh [0:NUM_GROUPS-1];
 
   reg [NUM_PORTS*NUM_GROUPS-1:0] port_member;
   reg [NUM_GROUPS-1:0]           margin_neg;
+  reg [NUM_GROUPS-1:0]           room;
   reg [NUM_GROUPS-1:0]           commit_neg;
+  reg [NUM_GROUPS-1:0]           peak_neg;
+  reg [NUM_GROUPS-1:0]           deficit_pos;
 
   // ==========================================================================
   // Late debit, captured in phase 1 and applied in the next phase 0
   // ==========================================================================
   // The debit of a pick is known one slot after it. Its effect on the group
-  // is decided in phase 1 from the group state of that cycle, and written in
-  // the phase 0 that follows. The port select of that phase 0 takes the new
-  // margin sign and DRR pointer of the group from these registers.
+  // is decided in phase 1 from the late read, and written in the phase 0
+  // that follows. The port select of that phase 0 takes the new margin sign
+  // and DRR pointer of the group from these registers.
   reg                        late_q;
   reg [GROUP_IDX_W-1:0]      late_q_group;
   reg [1:0]                  late_q_port;
@@ -121,6 +121,8 @@ module etm_sch_port (
   reg [DEBIT_W-1:0]          late_q_debit;
   reg signed [DEFICIT_W-1:0] late_q_base;
   reg signed [DEFICIT_W-1:0] late_q_quantum;
+  reg signed [HR_W-1:0]      late_q_peak;
+  reg [FLIGHT_W-1:0]         late_q_flight;
 
   reg                        mode_q;
 
@@ -142,12 +144,6 @@ module etm_sch_port (
   // over its flop by the port select.
   reg                  late_neg_q;
   reg [NUM_GROUPS-1:0] late_mask_q;
-
-  always @(*) begin
-    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      commit_neg[g] = group_commit[g][HR_W-1];
-    end
-  end
 
   // ==========================================================================
   // Port select (phase 0)
@@ -219,11 +215,19 @@ module etm_sch_port (
       .alt_above     (alt_above)
   );
 
+  wire signed [HR_W-1:0]      peak_rd;
+  wire [FLIGHT_W-1:0]         flight_rd;
+  wire [FLIGHT_W-1:0]         late_flight;
+  wire signed [DEFICIT_W-1:0] deficit_cand_rd;
+  wire                        skip_q;
+  wire [GROUP_IDX_W-1:0]      skip_q_group;
+  wire signed [DEFICIT_W-1:0] skip_deficit;
+
   // ==========================================================================
   // Group pick and DRR check (phase 1)
   // ==========================================================================
   // A release lands between the two phases, so the candidate is checked again.
-  wire signed [MARGIN_W-1:0] cand_margin = group_margin[cand_group];
+  wire       cand_neg    = margin_neg[cand_group];
   // The pick edit of the slot before lands in this cycle, so its result is
   // taken for the candidate instead of the list bits.
   wire       cand_same   = (edit_group == cand_group);
@@ -232,7 +236,7 @@ module etm_sch_port (
   wire [2:0] ne_cleared  = ne_plain & ~(3'b001 << edit_list);
   wire [2:0] ne_opened   = ne_plain | (3'b001 << edit_move_list);
   wire [2:0] ne_both     = ne_cleared | (3'b001 << edit_move_list);
-  wire       cand_cneg   = group_commit[cand_group][HR_W-1];
+  wire       cand_cneg   = commit_neg[cand_group];
 
   function automatic still_for(input [2:0] ne, input [1:0] band, input cneg);
     begin
@@ -252,27 +256,25 @@ module etm_sch_port (
                                     (edit_set ? still_opened : still_plain);
   // The edit outcome flags are low without an edit, so the edited check
   // then equals the plain one.
-  wire cand_still    = !cand_margin[MARGIN_W-1] && (cand_same ? still_edited : still_plain);
+  wire cand_still    = !cand_neg && (cand_same ? still_edited : still_plain);
 
   // A fresh deficit is one quantum, which is above zero unless the unit is
   // zero, so the skip test needs no product.
   wire [QUANTUM_W-1:0] cand_unit   = cfg_port_quantum[cand_port*16 +: 16];
   wire                 cand_fresh  = group_fresh[cand_group];
-  wire signed [DEFICIT_W-1:0] cand_stored = group_deficit[cand_group];
-  wire                 cand_empty  = cand_fresh ? (cand_unit == 0) : (cand_stored <= 0);
+  wire                 cand_empty  = cand_fresh ? (cand_unit == 0) : !deficit_pos[cand_group];
 
   // Alternate check, on the plain list bits because it is never the edited
   // group
-  wire signed [MARGIN_W-1:0] alt_margin = group_margin[alt_cand_group];
+  wire       alt_neg   = margin_neg[alt_cand_group];
   wire [2:0] alt_ne    = {list_ne_excess[alt_cand_group], list_ne_commit[alt_cand_group],
                           list_ne_prio[alt_cand_group]};
-  wire       alt_cneg  = group_commit[alt_cand_group][HR_W-1];
-  wire       alt_still = !alt_margin[MARGIN_W-1] && still_for(alt_ne, alt_band, alt_cneg);
+  wire       alt_cneg  = commit_neg[alt_cand_group];
+  wire       alt_still = !alt_neg && still_for(alt_ne, alt_band, alt_cneg);
 
   wire [QUANTUM_W-1:0] alt_unit   = cfg_port_quantum[alt_cand_port*16 +: 16];
   wire                 alt_fresh  = group_fresh[alt_cand_group];
-  wire signed [DEFICIT_W-1:0] alt_stored = group_deficit[alt_cand_group];
-  wire                 alt_empty  = alt_fresh ? (alt_unit == 0) : (alt_stored <= 0);
+  wire                 alt_empty  = alt_fresh ? (alt_unit == 0) : !deficit_pos[alt_cand_group];
 
   // The candidate that is checked: the alternate when the candidate fails
   wire cand_pass  = cand_valid && cand_still;
@@ -340,50 +342,6 @@ module etm_sch_port (
   wire [NUM_GROUPS-1:0] pick_held = picked_mask & {NUM_GROUPS{!phase}};
 
   // ==========================================================================
-  // Quantum products
-  // ==========================================================================
-  // The skip of a candidate adds its quantum one cycle later, in phase 0,
-  // from these registers.
-  wire [WEIGHT_W-1:0]  cand_wraw    = group_weight[cand_group];
-  wire [WEIGHT_W-1:0]  cand_weight  = (cand_wraw == 0) ? 8'd1 : cand_wraw;
-  wire [23:0]          cand_product = cand_weight * cand_unit;
-  wire [WEIGHT_W-1:0]  alt_wraw     = group_weight[alt_cand_group];
-  wire [WEIGHT_W-1:0]  alt_weight   = (alt_wraw == 0) ? 8'd1 : alt_wraw;
-  wire [23:0]          alt_product  = alt_weight * alt_unit;
-
-  wire signed [DEFICIT_W-1:0] cand_raised = (cand_fresh ? 26'sd0 : cand_stored) +
-                                            $signed({2'b00, cand_product});
-  wire signed [DEFICIT_W-1:0] alt_raised  = (alt_fresh ? 26'sd0 : alt_stored) +
-                                            $signed({2'b00, alt_product});
-
-  // Both raised deficits are registered, and the choice of the check is
-  // applied in phase 0, to keep the adders off the end of the check.
-  reg                        skip_q;
-  reg [GROUP_IDX_W-1:0]      skip_q_group;
-  reg                        skip_q_alt;
-  reg signed [DEFICIT_W-1:0] skip_q_cand_deficit;
-  reg signed [DEFICIT_W-1:0] skip_q_alt_deficit;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skip_q              <= 1'b0;
-      skip_q_group        <= {GROUP_IDX_W{1'b0}};
-      skip_q_alt          <= 1'b0;
-      skip_q_cand_deficit <= {DEFICIT_W{1'b0}};
-      skip_q_alt_deficit  <= {DEFICIT_W{1'b0}};
-    end else begin
-      skip_q              <= skip_now;
-      skip_q_group        <= check_group;
-      skip_q_alt          <= use_alt;
-      skip_q_cand_deficit <= cand_raised;
-      skip_q_alt_deficit  <= alt_raised;
-    end
-  end
-
-  wire signed [DEFICIT_W-1:0] skip_q_deficit = skip_q_alt ? skip_q_alt_deficit :
-                                                            skip_q_cand_deficit;
-
-  // ==========================================================================
   // Late debit capture (phase 1)
   // ==========================================================================
   wire [1:0]           late_port    = mode_q ? 2'd0 : group_port[late_group];
@@ -393,17 +351,18 @@ module etm_sch_port (
   wire [23:0]          late_product = late_weight * late_unit;
   wire signed [DEFICIT_W-1:0] late_quantum = $signed({2'b00, late_product});
   wire signed [DEFICIT_W-1:0] late_base    = group_fresh[late_group] ? late_quantum :
-                                                                      group_deficit[late_group];
+                                                                      deficit_cand_rd;
   wire late_drr  = late_valid && late_moved && late_excess;
 
-  // Margin sign after this debit, with a pick of this cycle on the same group
-  wire signed [MARGIN_W-1:0] late_margin = group_margin[late_group];
-  wire signed [MARGIN_W:0]   late_kept   = $signed({late_margin[MARGIN_W-1], late_margin});
-  wire signed [MARGIN_W:0]   late_lifted = late_kept + $signed({1'b0, MAX_DEBIT[MARGIN_W-1:0]});
+  // Margin of the late group with its own pick still counted (kept) and
+  // without it (lifted)
+  wire signed [MARGIN_W:0] late_lifted = $signed({{3{peak_rd[HR_W-1]}}, peak_rd}) -
+                                         $signed({{(MARGIN_W + 1 - FLIGHT_W) {1'b0}}, late_flight});
+  wire signed [MARGIN_W:0] late_kept   = late_lifted - $signed({1'b0, MAX_DEBIT[MARGIN_W-1:0]});
 
   // Whether the check of this cycle picks the late group, formed for every
   // edit outcome from early terms, so the edit only selects at the end
-  wire cand_open       = cand_valid && !cand_margin[MARGIN_W-1];
+  wire cand_open       = cand_valid && !cand_neg;
   wire same_if_cand    = !((cand_band == BAND_EXCESS) && cand_empty) && (cand_group == late_group);
   wire same_if_alt     = alt_valid && alt_still && !((alt_band == BAND_EXCESS) && alt_empty) &&
                          (alt_cand_group == late_group);
@@ -450,10 +409,6 @@ module etm_sch_port (
   wire neg_lifted = late_moved ? class_neg_lifted[late_class] : late_lifted[MARGIN_W];
   wire late_neg   = late_same ? neg_kept : neg_lifted;
 
-  // Margin of the group after this debit, written in the next phase 0. Both
-  // starting margins are registered, and the pick of this cycle and the
-  // debit are applied there, so neither the end of the check nor the debit
-  // reaches a margin adder in this cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_q         <= 1'b0;
@@ -469,6 +424,8 @@ module etm_sch_port (
       late_q_debit   <= {DEBIT_W{1'b0}};
       late_q_base    <= {DEFICIT_W{1'b0}};
       late_q_quantum <= {DEFICIT_W{1'b0}};
+      late_q_peak    <= {HR_W{1'b0}};
+      late_q_flight  <= {FLIGHT_W{1'b0}};
     end else begin
       late_q         <= late_valid;
       late_q_group   <= late_group;
@@ -485,41 +442,42 @@ module etm_sch_port (
       late_q_debit   <= late_debit;
       late_q_base    <= late_base;
       late_q_quantum <= late_quantum;
+      late_q_peak    <= peak_rd;
+      late_q_flight  <= late_flight;
     end
   end
 
   // ==========================================================================
-  // Late debit, release and wake-up deltas (phase 0)
+  // Margin sign after a pick
   // ==========================================================================
-  wire signed [MARGIN_W-1:0] pick_delta = -MAX_DEBIT[MARGIN_W-1:0];
+  // Room is out of date for a group until the debit of its pick is applied.
+  // The only check in that time that can pick it again is this one, with
+  // the group as candidate, so its sign then comes from the late read.
+  wire cand_repeat     = late_valid && (cand_group == late_group);
+  wire repeat_neg      = below_debit(late_kept, MAX_DEBIT[DEBIT_W-1:0]);
+  wire margin_pick_neg = use_alt     ? !room[alt_cand_group] :
+                         cand_repeat ? repeat_neg : !room[cand_group];
+
+  // ==========================================================================
+  // Release read (phase 1)
+  // ==========================================================================
+  reg                 rel_q_same;
+  reg [DEBIT_W-1:0]   rel_q_debit;
+
+  always @(posedge clk) begin
+    if (phase) begin
+      rel_q_same  <= pick_now && (check_group == rel_pre_group);
+      rel_q_debit <= rel_pre_debit;
+    end
+  end
+
+  // ==========================================================================
+  // Late debit, release and wake-up (phase 0)
+  // ==========================================================================
   wire signed [DEFICIT_W-1:0] late_q_after = late_q_base - $signed({11'd0, late_q_debit});
   wire signed [DEFICIT_W-1:0] late_deficit = late_q_rotate ? late_q_after + late_q_quantum :
                                                              late_q_after;
   wire late_spent = late_q && !late_q_moved;
-
-  // The release reads its group in phase 1, a cycle before it writes. The
-  // peak headroom is written only in phase 0, and a pick of the same group
-  // in that phase 1 is taken into the margin read.
-  wire signed [MARGIN_W-1:0] rel_pre_delta  =
-      $signed({{2{rel_pre_hr_peak[HR_W-1]}}, rel_pre_hr_peak}) -
-      $signed({{2{group_peak[rel_pre_group][HR_W-1]}}, group_peak[rel_pre_group]}) +
-      $signed({13'd0, rel_pre_debit});
-  wire signed [MARGIN_W-1:0] rel_pre_margin = group_margin[rel_pre_group];
-  wire                       rel_pre_same   = pick_now && (check_group == rel_pre_group);
-
-  reg signed [MARGIN_W-1:0]  rel_delta;
-  reg signed [MARGIN_W-1:0]  rel_margin;
-  reg                        rel_same;
-
-  always @(posedge clk) begin
-    if (phase) begin
-      rel_delta  <= rel_pre_delta;
-      rel_margin <= rel_pre_margin;
-      rel_same   <= rel_pre_same;
-    end
-  end
-
-  wire signed [MARGIN_W-1:0] rel_base = rel_same ? rel_margin + pick_delta : rel_margin;
 
   wire                       rel_now    = !phase && rel_valid;
   wire                       wake_fire  = wake_valid && wake_ready;
@@ -544,40 +502,31 @@ module etm_sch_port (
 
   assign wake_ready = !phase;
 
-  // ==========================================================================
-  // Group state update
-  // ==========================================================================
-  // Phase 1 takes the pick and the skip of the candidate. Phase 0 takes the
-  // late debit, the deficit of the skip, a release and a wake-up. Each
-  // targets one group, so the new margins are formed once and written.
   wire                       rel_on_late  = rel_now && (rel_group == late_q_group);
   wire                       wake_margin  = wake_apply && (wake_kind == WAKE_PEAK) &&
                                             !(rel_now && (rel_group == wake_node));
   wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
 
-  // The margin and count of the check's pick are written in the next phase 0
-  // with the other group updates, so the end of the check drives registers
-  // only. The picked group is named by picked_mask in that phase 0.
-  reg signed [MARGIN_W-1:0]  cand_pick_margin;
-  reg signed [MARGIN_W-1:0]  alt_pick_margin;
+  // Flight sums. The late write holds the debit alone. A release of the
+  // same group in this cycle starts from it and writes its own result in
+  // the phase 1 after.
+  wire [FLIGHT_W-1:0] late_flight_new = late_q_flight +
+                                        (late_q_moved ? {{(FLIGHT_W - DEBIT_W) {1'b0}}, late_q_debit} :
+                                                        {FLIGHT_W{1'b0}});
+  wire [FLIGHT_W-1:0] rel_flight_base = rel_on_late ? late_flight_new : flight_rd;
+  wire [FLIGHT_W-1:0] rel_flight_new  = rel_flight_base -
+                                        {{(FLIGHT_W - DEBIT_W) {1'b0}}, rel_q_debit};
 
-  always @(posedge clk) begin
-    if (phase) begin
-      cand_pick_margin <= cand_margin + pick_delta;
-      alt_pick_margin  <= alt_margin + pick_delta;
-    end
-  end
+  // A peak wake-up meets no decision in flight, so the new headroom is the
+  // margin.
+  wire signed [MARGIN_W-1:0] margin_wake = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
 
-  wire signed [MARGIN_W-1:0] margin_held  = picked_alt_q ? alt_pick_margin : cand_pick_margin;
-  wire signed [MARGIN_W-1:0] margin_rel   = rel_base + rel_delta;
-  // The margin of a group is its peak headroom less the debits it holds for
-  // its decisions in flight, so with none in flight a peak wake-up sets the
-  // margin to the new headroom and needs no adder.
-  wire signed [MARGIN_W-1:0] margin_wake  = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
-
-  // Late margin: start, less the debit, plus a release delta of the group,
-  // in one carry-save row. The debit is taken as its complement with the
-  // missing one in the free low bit of the carry row.
+  // Late margin: start, less the debit, plus the peak change and debit of a
+  // release of the group, in one carry-save row. The debit is taken as its
+  // complement with the missing one in the free low bit of the carry row.
+  wire signed [MARGIN_W-1:0] rel_delta  = $signed({{2{rel_hr_peak[HR_W-1]}}, rel_hr_peak}) -
+                                          $signed({{2{late_q_peak[HR_W-1]}}, late_q_peak}) +
+                                          $signed({13'd0, rel_q_debit});
   wire [MARGIN_W-1:0] late_start = late_q_same ? late_q_kept : late_q_lifted;
   wire [MARGIN_W-1:0] late_less  = late_q_moved ? ~{{(MARGIN_W - DEBIT_W) {1'b0}}, late_q_debit} :
                                                   {MARGIN_W{1'b1}};
@@ -587,32 +536,87 @@ module etm_sch_port (
   wire [MARGIN_W-1:0] late_major = (late_start & late_less) | (late_start & late_rel) |
                                    (late_less & late_rel);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [MARGIN_W-1:0] margin_late  = wake_on_late ? margin_wake :
-                                            late_row + {late_major[MARGIN_W-2:0], 1'b1};
+  wire signed [MARGIN_W-1:0] margin_late = wake_on_late ? margin_wake :
+                                           late_row + {late_major[MARGIN_W-2:0], 1'b1};
+
+  // Release margin, for a group without a late debit in this cycle
+  wire signed [MARGIN_W-1:0] margin_rel = $signed({{2{rel_hr_peak[HR_W-1]}}, rel_hr_peak}) -
+                                          $signed({{(MARGIN_W - FLIGHT_W) {1'b0}}, rel_flight_new}) -
+                                          (rel_q_same ? $signed(MAX_DEBIT[MARGIN_W-1:0]) :
+                                                        $signed({MARGIN_W{1'b0}}));
+
+  function automatic room_of(input signed [MARGIN_W-1:0] margin);
+    begin
+      room_of = (margin >= $signed(MAX_DEBIT[MARGIN_W-1:0]));
+    end
+  endfunction
 
   reg [NUM_GROUPS-1:0] up_late;
   reg [NUM_GROUPS-1:0] up_rel;
   reg [NUM_GROUPS-1:0] up_wake;
+  reg [NUM_GROUPS-1:0] up_skip;
 
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
       up_late[g] = late_q && late_q_group == g[GROUP_IDX_W-1:0];
       up_rel[g]  = rel_now && rel_group == g[GROUP_IDX_W-1:0];
       up_wake[g] = wake_margin && wake_node == g[GROUP_IDX_W-1:0];
+      up_skip[g] = skip_q && skip_q_group == g[GROUP_IDX_W-1:0];
     end
   end
 
+  // ==========================================================================
+  // Group RAMs
+  // ==========================================================================
+  etm_sch_port_ram u_ram (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .phase             (phase),
+      .clearing          (clearing),
+      .late_group        (late_group),
+      .rel_pre_group     (rel_pre_group),
+      .cand_group        (cand_group),
+      .alt_group         (alt_cand_group),
+      .skip_now          (skip_now),
+      .check_group       (check_group),
+      .check_alt         (use_alt),
+      .cand_fresh        (cand_fresh),
+      .alt_fresh         (alt_fresh),
+      .cand_weight       (group_weight[cand_group]),
+      .alt_weight        (group_weight[alt_cand_group]),
+      .cand_unit         (cand_unit),
+      .alt_unit          (alt_unit),
+      .late_write        (late_q),
+      .late_write_group  (late_q_group),
+      .late_write_flight (late_flight_new),
+      .late_write_drr    (late_q_drr),
+      .late_write_deficit(late_deficit),
+      .rel_write         (rel_now),
+      .rel_write_group   (rel_group),
+      .rel_write_peak    (rel_hr_peak),
+      .rel_write_flight  (rel_flight_new),
+      .wake_write        (wake_margin),
+      .wake_write_group  (wake_node),
+      .wake_write_peak   (wake_hr),
+      .peak_rd           (peak_rd),
+      .flight_rd         (flight_rd),
+      .late_flight       (late_flight),
+      .deficit_cand_rd   (deficit_cand_rd),
+      .skip_q            (skip_q),
+      .skip_q_group      (skip_q_group),
+      .skip_deficit      (skip_deficit)
+  );
+
+  // ==========================================================================
+  // Group flops
+  // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        group_port[g]    <= 2'd0;
-        group_weight[g]  <= 8'd1;
-        group_peak[g]    <= {HR_W{1'b0}};
-        group_commit[g]  <= {HR_W{1'b1}};
-        group_margin[g]  <= {MARGIN_W{1'b0}};
-        group_count[g]   <= {GCOUNT_W{1'b0}};
-        group_deficit[g] <= {DEFICIT_W{1'b0}};
-        group_fresh[g]   <= 1'b1;
+        group_port[g]   <= 2'd0;
+        group_weight[g] <= 8'd1;
+        group_count[g]  <= {GCOUNT_W{1'b0}};
+        group_fresh[g]  <= 1'b1;
       end
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
@@ -623,34 +627,12 @@ module etm_sch_port (
             group_fresh[g] <= 1'b1;
           end
         end else begin
-          if (up_late[g]) begin
-            group_margin[g] <= margin_late;
-          end else if (up_rel[g]) begin
-            group_margin[g] <= margin_rel;
-          end else if (up_wake[g]) begin
-            group_margin[g] <= margin_wake;
-          end else if (pick_held[g]) begin
-            group_margin[g] <= margin_held;
-          end
           group_count[g] <= group_count[g] +
                             {{(GCOUNT_W - 1) {1'b0}}, pick_held[g]} -
                             {{(GCOUNT_W - 1) {1'b0}}, up_late[g] && late_spent} -
                             {{(GCOUNT_W - 1) {1'b0}}, up_rel[g]};
           if (up_late[g] && late_q_drr) begin
-            group_deficit[g] <= late_deficit;
-            group_fresh[g]   <= 1'b0;
-          end else if (skip_q && skip_q_group == g[GROUP_IDX_W-1:0]) begin
-            group_deficit[g] <= skip_q_deficit;
-          end
-          if (up_rel[g]) begin
-            group_peak[g]   <= rel_hr_peak;
-            group_commit[g] <= rel_hr_commit;
-          end else if (wake_apply && wake_node == g[GROUP_IDX_W-1:0]) begin
-            if (wake_kind == WAKE_PEAK) begin
-              group_peak[g] <= wake_hr;
-            end else begin
-              group_commit[g] <= wake_hr;
-            end
+            group_fresh[g] <= 1'b0;
           end
         end
         if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
@@ -661,34 +643,63 @@ module etm_sch_port (
     end
   end
 
-  // ==========================================================================
-  // Margin signs and port members for the port select
-  // ==========================================================================
-  // The port select reads the margin signs after the pick and the late
-  // debit of the phase 1 before it. Phase 0 writes reach them at the next
-  // phase 1, before any port select can read them.
-  wire signed [MARGIN_W-1:0] margin_pick     = use_alt ? alt_margin + pick_delta :
-                                                         cand_margin + pick_delta;
-  wire                       margin_pick_neg = margin_pick[MARGIN_W-1];
-
+  // Signs, room and deficit flags. Phase 1 takes the pick, phase 0 the late
+  // debit, a release, a wake-up and a skip raise.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       margin_neg  <= {NUM_GROUPS{1'b0}};
+      room        <= {NUM_GROUPS{1'b0}};
+      commit_neg  <= {NUM_GROUPS{1'b1}};
+      peak_neg    <= {NUM_GROUPS{1'b0}};
+      deficit_pos <= {NUM_GROUPS{1'b0}};
       late_neg_q  <= 1'b0;
       late_mask_q <= {NUM_GROUPS{1'b0}};
-      port_member <= {{((NUM_PORTS - 1) * NUM_GROUPS) {1'b0}}, {NUM_GROUPS{1'b1}}};
-    end else begin
-      if (phase) begin
-        late_neg_q <= late_neg;
-        for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-          late_mask_q[g] <= late_valid && late_group == g[GROUP_IDX_W-1:0];
-          if (pick_now && check_hit[g]) begin
-            margin_neg[g] <= margin_pick_neg;
-          end else begin
-            margin_neg[g] <= group_margin[g][MARGIN_W-1];
-          end
+    end else if (phase) begin
+      late_neg_q <= late_neg;
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        late_mask_q[g] <= late_valid && late_group == g[GROUP_IDX_W-1:0];
+        if (pick_now && check_hit[g]) begin
+          margin_neg[g] <= margin_pick_neg;
         end
       end
+    end else begin
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        if (up_late[g]) begin
+          margin_neg[g] <= margin_late[MARGIN_W-1];
+          room[g]       <= room_of(margin_late);
+        end else if (up_rel[g]) begin
+          margin_neg[g] <= margin_rel[MARGIN_W-1];
+          room[g]       <= room_of(margin_rel);
+        end else if (up_wake[g]) begin
+          margin_neg[g] <= margin_wake[MARGIN_W-1];
+          room[g]       <= room_of(margin_wake);
+        end
+        if (up_rel[g]) begin
+          peak_neg[g]   <= rel_hr_peak[HR_W-1];
+          commit_neg[g] <= rel_hr_commit[HR_W-1];
+        end else if (wake_apply && wake_node == g[GROUP_IDX_W-1:0]) begin
+          if (wake_kind == WAKE_PEAK) begin
+            peak_neg[g] <= wake_hr[HR_W-1];
+          end else begin
+            commit_neg[g] <= wake_hr[HR_W-1];
+          end
+        end
+        if (up_late[g] && late_q_drr) begin
+          deficit_pos[g] <= (late_deficit > 0);
+        end else if (up_skip[g]) begin
+          deficit_pos[g] <= (skip_deficit > 0);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Port members for the port select
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_member <= {{((NUM_PORTS - 1) * NUM_GROUPS) {1'b0}}, {NUM_GROUPS{1'b1}}};
+    end else begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         for (g = 0; g < NUM_GROUPS; g = g + 1) begin
           if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
@@ -752,6 +763,6 @@ module etm_sch_port (
 
   assign cfg_rd_idle   = !list_ne_prio[cfg_group] && !list_ne_commit[cfg_group] &&
                          !list_ne_excess[cfg_group] && (cfg_count == 0) &&
-                         !group_peak[cfg_group][HR_W-1];
+                         !peak_neg[cfg_group];
 
 endmodule

@@ -18,7 +18,7 @@ module etm_sch_chk (
     input wire signed [27:0]            sub_margin,
     input wire signed [27:0]            queue_margin,
     input wire                          group_pick,
-    input wire signed [27:0]            group_margin,
+    input wire [8:0]                    group_pick_group,
     input wire                          edit_valid,
     input wire                          edit_remove,
     input wire [8:0]                    edit_group,
@@ -37,11 +37,22 @@ module etm_sch_chk (
     input wire [511:0]                  ne_commit,
     input wire [511:0]                  ne_excess,
     input wire [8:0]                    notice_acts,
-    input wire signed [27:0]            group_margin_all[0:511],
-    input wire signed [25:0]            group_peak_all[0:511],
-    input wire [7:0]                    group_count_all[0:511],
     input wire                          late_pending,
-    input wire [8:0]                    late_group
+    input wire [8:0]                    late_group,
+    input wire                          late_moved,
+    input wire [14:0]                   late_debit,
+    input wire                          rel_apply,
+    input wire [8:0]                    rel_group,
+    input wire signed [25:0]            rel_peak,
+    input wire [14:0]                   rel_debit,
+    input wire                          wake_apply,
+    input wire [8:0]                    wake_group,
+    input wire signed [25:0]            wake_peak,
+    input wire [511:0]                  margin_neg_all,
+    input wire [511:0]                  room_all,
+    input wire [7:0]                    group_count_all[0:511],
+    input wire [3:0]                    group_forward,
+    input wire                          group_clearing
 );
 
 `include "etm_params.vh"
@@ -70,10 +81,6 @@ module etm_sch_chk (
   a_queue_headroom : assert property (@(posedge clk) disable iff (!rst_n)
       (phase && pick_moved) |-> !queue_margin[27])
     else $error("pick of a queue beyond its headroom");
-
-  a_group_headroom : assert property (@(posedge clk) disable iff (!rst_n)
-      group_pick |-> !group_margin[27])
-    else $error("pick of a group beyond its headroom");
 
   // ==========================================================================
   // Tags and credits
@@ -125,21 +132,92 @@ module etm_sch_chk (
   // ==========================================================================
   // Group margin
   // ==========================================================================
-  // A group's margin is its peak headroom less what it holds for decisions
-  // in flight, so with none in flight the two are equal. A peak wake-up
-  // relies on this.
+  // The margin of every group is followed here from the port-level events,
+  // as peak headroom less the largest debit for a pick whose debit is not
+  // known and less the debit of every decision in flight. The design keeps
+  // only its sign and room flags and rebuilds the rest from its RAMs.
+  localparam longint MAX_DEBIT = 16383 + 127 + 255;
+
+  longint shadow_margin[0:NUM_GROUPS-1];
+  longint shadow_peak  [0:NUM_GROUPS-1];
+  integer shadow_open  [0:NUM_GROUPS-1];
   integer gm;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (gm = 0; gm < NUM_GROUPS; gm = gm + 1) begin
+        shadow_margin[gm] = 0;
+        shadow_peak[gm]   = 0;
+        shadow_open[gm]   = 0;
+      end
+    end else if (phase) begin
+      if (group_pick) begin
+        assert (shadow_margin[group_pick_group] >= 0)
+        else $error("pick of group %0d beyond its headroom (margin %0d)", group_pick_group,
+                    shadow_margin[group_pick_group]);
+        shadow_margin[group_pick_group] -= MAX_DEBIT;
+        shadow_open[group_pick_group] += 1;
+      end
+    end else begin
+      if (late_pending) begin
+        shadow_margin[late_group] += MAX_DEBIT - (late_moved ? longint'(late_debit) : 0);
+        shadow_open[late_group] -= 1;
+      end
+      if (rel_apply) begin
+        shadow_margin[rel_group] += longint'(rel_peak) - shadow_peak[rel_group] +
+                                    longint'(rel_debit);
+        shadow_peak[rel_group] = rel_peak;
+      end
+      if (wake_apply) begin
+        shadow_margin[wake_group] = wake_peak;
+        shadow_peak[wake_group]   = wake_peak;
+      end
+    end
+  end
+
+  // Room is out of date while a pick of the group waits for its debit.
+  // With nothing in flight the margin is the peak headroom, which a peak
+  // wake-up relies on.
   always @(negedge clk) begin
     if (rst_n) begin
       for (gm = 0; gm < NUM_GROUPS; gm = gm + 1) begin
-        if (group_count_all[gm] == 0 && !(late_pending && late_group == gm)) begin
-          assert (group_margin_all[gm] == $signed({{2{group_peak_all[gm][25]}}, group_peak_all[gm]}))
-          else $error("group %0d has nothing in flight and margin %0d against headroom %0d", gm,
-                      group_margin_all[gm], $signed(group_peak_all[gm]));
+        assert (margin_neg_all[gm] == (shadow_margin[gm] < 0))
+        else $error("group %0d margin sign %0b against margin %0d", gm, margin_neg_all[gm],
+                    shadow_margin[gm]);
+        if (shadow_open[gm] == 0) begin
+          assert (room_all[gm] == (shadow_margin[gm] >= MAX_DEBIT))
+          else $error("group %0d room %0b against margin %0d", gm, room_all[gm],
+                      shadow_margin[gm]);
+          if (group_count_all[gm] == 0) begin
+            assert (shadow_margin[gm] == shadow_peak[gm])
+            else $error("group %0d has nothing in flight and margin %0d against headroom %0d",
+                        gm, shadow_margin[gm], shadow_peak[gm]);
+          end
         end
       end
     end
+  end
+
+  a_group_clear : assert property (@(posedge clk) disable iff (!rst_n)
+      group_clearing |-> !(late_pending || rel_apply || wake_apply))
+    else $error("group state update while the group RAMs are cleared");
+
+  // Forwarding paths of the group RAMs, counted for the tests
+  integer forward_hits[0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 4; i = i + 1) forward_hits[i] = 0;
+    end else begin
+      for (i = 0; i < 4; i = i + 1) begin
+        if (group_forward[i]) forward_hits[i] = forward_hits[i] + 1;
+      end
+    end
+  end
+
+  final begin
+    $display("FIGURE group_forwarding repeat_pick=%0d release_to_late=%0d release_on_late=%0d skip_lost=%0d",
+             forward_hits[0], forward_hits[1], forward_hits[2], forward_hits[3]);
   end
 
   // ==========================================================================
@@ -219,7 +297,7 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .sub_margin   (u_sub.u_pick.s_margin),
     .queue_margin (u_sub.u_pick.q_margin_chosen),
     .group_pick   (u_port.pick_now),
-    .group_margin (u_port.use_alt ? u_port.alt_margin : u_port.cand_margin),
+    .group_pick_group(u_port.check_group),
     .edit_valid   (edit_valid),
     .edit_remove  (edit_remove),
     .edit_group   (sel_group),
@@ -238,11 +316,26 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .ne_commit    (ne_commit),
     .ne_excess    (ne_excess),
     .notice_acts  (u_act.act_count_cache),
-    .group_margin_all(u_port.group_margin),
-    .group_peak_all  (u_port.group_peak),
-    .group_count_all (u_port.group_count),
     .late_pending    (u_port.late_q),
-    .late_group      (u_port.late_q_group)
+    .late_group      (u_port.late_q_group),
+    .late_moved      (u_port.late_q_moved),
+    .late_debit      (u_port.late_q_debit),
+    .rel_apply       (u_port.rel_now),
+    .rel_group       (u_port.rel_group),
+    .rel_peak        (u_port.rel_hr_peak),
+    .rel_debit       (u_port.rel_q_debit),
+    .wake_apply      (u_port.wake_margin),
+    .wake_group      (u_port.wake_node),
+    .wake_peak       (u_port.wake_hr),
+    .margin_neg_all  (u_port.margin_neg),
+    .room_all        (u_port.room),
+    .group_count_all (u_port.group_count),
+    .group_clearing  (u_port.clearing),
+    .group_forward   ({u_port.u_ram.skip_q && u_port.u_ram.skip_lost,
+                       u_port.rel_on_late,
+                       u_port.phase && u_port.late_valid && u_port.u_ram.rel_w_q &&
+                           u_port.u_ram.rel_w_group == u_port.late_group,
+                       u_port.pick_now && !u_port.use_alt && u_port.cand_repeat})
 );
 
 // ============================================================================
