@@ -1061,8 +1061,8 @@ later than for the other pointer errors: in the third cycle after the read.
 After reset the scheduler sweeps every subscriber and clears the append
 word, its copy and the read pointer of every class. The lengths need no
 clearing. The block accepts no enqueue until the sweep has ended, after
-NUM_SUBSCRIBERS cycles, and the chain tables of the scheduler and the store
-are reset.
+NUM_SUBSCRIBERS cycles (512 when that is fewer, section 8.10), and the chain
+tables of the scheduler and the store are reset.
 
 When every cached length of a queue but the cache-tail has been picked and
 uncached descriptors remain, the cache-tail entry is served only when its
@@ -1259,12 +1259,13 @@ address except the release's is a register. The release takes its group
 from the in-flight table, which is read in T and gives the group in T + 1.
 
 After reset the port level clears the peak and flight RAMs itself, one word
-a cycle for 512 cycles, and the port select makes no candidate until the
-clear has ended. The sweep of section 8.8 is not used for them, because it
-covers only NUM_SUBSCRIBERS words. The block's initialization takes longer
-(Electra-TM Interface Specification, section 9), so the clear cannot be seen
-at the ports. The deficit RAMs are not cleared, because every group is fresh
-after reset and a fresh deficit is never read.
+a cycle for 512 cycles. The sweep of section 8.8 is not used for them,
+because it covers only NUM_SUBSCRIBERS words. The scheduler reports its
+initialization done when both the sweep and the clear have ended. The
+block's initialization takes longer (Electra-TM Interface Specification,
+section 9), so the clear cannot be seen at the ports. The deficit RAMs are
+not cleared, because every group is fresh after reset and a fresh deficit
+is never read.
 
 Every update sets the flops of its group at the end of its own cycle, so the
 check of the next cycle and the port select of the next slot see it, as the

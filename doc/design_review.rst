@@ -350,7 +350,7 @@ review that concern the port level are listed below.
    * - DR-54
      - At NUM_SUBSCRIBERS = 256 the scheduler's initialization sweep writes only words 0 to 255 of the group peak and flight RAMs. A group above 255 starts with the power-up contents as P_h and F, so its margin is wrong from its first pick on, and it can starve or take more than its one decision before its first release.
      - High
-     - The port level clears the peak and flight RAMs itself, one word a cycle for 512 cycles after reset, and the port select makes no candidate until the clear has ended. A bound assertion checks that no group update arrives during the clear.
+     - The port level clears the peak and flight RAMs itself, one word a cycle for 512 cycles after reset, and the scheduler reports its initialization done only when the clear has ended as well. A bound assertion checks that no group update arrives during the clear.
      - sch_random_ram_init (every RAM of the scheduler starts from random contents at 256 subscribers), and the group margin shadow of the scheduler checker in every scheduler and top-level test
    * - DR-55
      - The update list of the group state named no rule for the group's fresh flag. A group whose lists empty in the edit of cycle 3 has its deficit written by the late debit of cycle 4, and a reader who does not set the flag again skips the group twice when it returns, which changes the decision.
