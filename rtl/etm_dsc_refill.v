@@ -81,31 +81,80 @@ module etm_dsc_refill (
   // The second read of every slot is left to the scrubber
   reg read_cycle_q;
 
-  reg issue;
-  reg [CHAIN_W-1:0] issue_chain;
-  reg [CHAIN_W-1:0] probe;
   reg [CHAIN_W-1:0] rr_q;
   integer i;
 
+  // Chain of the read in flight, whose link is its next position
+  reg rd_keep_q;
+  reg [CHAIN_W-1:0] rd_chain_q;
+
+  // ==========================================================================
+  // Chain choice
+  // ==========================================================================
+  // The chain is chosen one cycle ahead of its read, from the table as the
+  // read cycle will see it, so the round robin is off the RAM address and the
+  // chain counts. An uncorrectable link comes too late to be foreseen, so the
+  // read is dropped when the chosen chain is still unknown.
+  reg [CHAINS-1:0] known_next;
+  reg [CHAINS-1:0] table_ready;
+  reg table_any;
+  reg [CHAIN_W-1:0] table_chain;
+  reg [CHAIN_W-1:0] table_distance;
+  reg [CHAIN_W-1:0] request_distance;
+  reg [CHAINS-1:0] request_first;
+  reg [CHAIN_W-1:0] probe;
+  reg choice_q;
+  reg [CHAIN_W-1:0] choice_chain_q;
+
+  // Round robin without the request of this cycle
   always @(*) begin
-    issue       = 1'b0;
-    issue_chain = {CHAIN_W{1'b0}};
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      known_next[i]  = known_q[i] || (rd_keep_q && rd_chain_q == i[CHAIN_W-1:0]);
+      table_ready[i] = known_next[i] && count_q[i] != READS_ZERO;
+    end
+
+    table_any   = 1'b0;
+    table_chain = {CHAIN_W{1'b0}};
     for (i = CHAINS - 1; i >= 0; i = i - 1) begin
       probe = rr_q + i[CHAIN_W-1:0];
-      if (known_q[probe] && count_q[probe] != READS_ZERO) begin
-        issue       = read_cycle_q && !hold;
-        issue_chain = probe;
+      if (table_ready[probe]) begin
+        table_any   = 1'b1;
+        table_chain = probe;
       end
     end
+
+    table_distance = table_chain - rr_q;
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      request_distance = i[CHAIN_W-1:0] - rr_q;
+      request_first[i] = !table_any || (request_distance < table_distance);
+    end
   end
+
+  // The request only selects among outcomes formed from registers, because
+  // it arrives late from the scheduler.
+  wire req_ready = req_valid && (req_count != READS_ZERO) && (req_start || known_next[req_chain]);
+  wire req_first = req_ready && request_first[req_chain];
+  wire choice = table_any || req_ready;
+  wire [CHAIN_W-1:0] choice_chain = req_first ? req_chain : table_chain;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      choice_q       <= 1'b0;
+      choice_chain_q <= {CHAIN_W{1'b0}};
+    end else begin
+      choice_q       <= choice && !read_cycle_q;
+      choice_chain_q <= choice_chain;
+    end
+  end
+
+  wire               issue = choice_q && !hold && known_q[choice_chain_q];
+  wire [CHAIN_W-1:0] issue_chain = choice_chain_q;
 
   // ==========================================================================
   // Refill copy of the link RAM
   // ==========================================================================
   wire [ LINK_W-1:0] rd_data;
   reg                rd_valid_q;
-  reg                rd_keep_q;
-  reg  [CHAIN_W-1:0] rd_chain_q;
   reg  [QUEUE_W-1:0] rd_queue_q;
   reg  [ DESC_W-1:0] rd_desc_q;
 
