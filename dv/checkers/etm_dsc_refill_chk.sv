@@ -19,6 +19,12 @@ module etm_dsc_refill_chk #(
     input wire [15:0] req_desc,
     input wire [ 3:0] req_count,
     input wire        issue,
+    input wire        read_cycle,
+    input wire [ 2:0] rr,
+    input wire [ 7:0] known,
+    input wire [ 3:0] count       [CHAINS],
+    input wire        choice,
+    input wire [ 2:0] choice_chain,
     input wire        sent_valid,
     input wire [ 2:0] sent_chain,
     input wire        ans_valid,
@@ -52,7 +58,10 @@ module etm_dsc_refill_chk #(
     end else begin
       // Every sent read is answered unless its link was uncorrectable
       assert (ans_valid == (ans_due && !ans_lost))
-      else $error("refill answer %0d, sent read %0d, uncorrectable link %0d", ans_valid, ans_due, ans_lost);
+      else
+        $error(
+            "refill answer %0d, sent read %0d, uncorrectable link %0d", ans_valid, ans_due, ans_lost
+        );
 
       // The answer of a read leaves one cycle after its sent notice
       if (ans_valid) begin
@@ -114,6 +123,39 @@ module etm_dsc_refill_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) issue |=> !issue)
   else $error("two refill reads in one slot");
 
+  // Round robin over the chain table of the read cycle, as the choice made
+  // one cycle ahead must find it
+  logic       table_ready;
+  logic [2:0] table_chain;
+
+  always_comb begin
+    table_ready = 1'b0;
+    table_chain = 3'd0;
+    for (int k = CHAINS - 1; k >= 0; k--) begin
+      if (known[3'(rr+k)] && count[3'(rr+k)] != 4'd0) begin
+        table_ready = 1'b1;
+        table_chain = 3'(rr + k);
+      end
+    end
+  end
+
+  // Only an uncorrectable link in the cycle of the choice is not foreseen
+  a_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_cycle && !ans_lost |-> choice == table_ready && (!table_ready || choice_chain == table_chain))
+  else
+    $error(
+        "refill choice %0d of chain %0d, the chain table gives %0d of chain %0d",
+        choice,
+        choice_chain,
+        table_ready,
+        table_chain
+    );
+
+  a_choice_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) choice |-> read_cycle)
+  else $error("refill choice outside the read cycle");
+
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_count != 4'd0)
   else $error("refill request of no reads");
@@ -124,25 +166,31 @@ bind etm_dsc_refill etm_dsc_refill_chk #(
     .NUM_DESC(NUM_DESCRIPTORS),
     .CHAINS  (HCACHE_CHAINS)
 ) u_refill_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .link_valid(link_valid),
-    .link_desc (16'(link_desc)),
-    .link_next (link_data[DESC_W-1:0]),
-    .link_len  (link_data[DESC_W+:LEN_W]),
-    .req_valid (req_valid),
-    .req_chain (req_chain),
-    .req_start (req_start),
-    .req_queue (req_queue),
-    .req_desc  (req_desc),
-    .req_count (req_count),
-    .issue     (issue),
-    .sent_valid(sent_valid),
-    .sent_chain(sent_chain),
-    .ans_valid (ans_valid),
-    .ans_queue (ans_queue),
-    .ans_desc  (ans_desc),
-    .ans_next  (ans_next),
-    .ans_len   (ans_len),
-    .ans_uncorr(ans_uncorr)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .link_valid  (link_valid),
+    .link_desc   (16'(link_desc)),
+    .link_next   (link_data[DESC_W-1:0]),
+    .link_len    (link_data[DESC_W+:LEN_W]),
+    .req_valid   (req_valid),
+    .req_chain   (req_chain),
+    .req_start   (req_start),
+    .req_queue   (req_queue),
+    .req_desc    (req_desc),
+    .req_count   (req_count),
+    .issue       (issue),
+    .read_cycle  (read_cycle_q),
+    .rr          (rr_q),
+    .known       (known_q),
+    .count       (count_q),
+    .choice      (choice_q),
+    .choice_chain(choice_chain_q),
+    .sent_valid  (sent_valid),
+    .sent_chain  (sent_chain),
+    .ans_valid   (ans_valid),
+    .ans_queue   (ans_queue),
+    .ans_desc    (ans_desc),
+    .ans_next    (ans_next),
+    .ans_len     (ans_len),
+    .ans_uncorr  (ans_uncorr)
 );
