@@ -1244,6 +1244,15 @@ refill read per slot, in the refill cycle of its own slot phase, and picks
 the chain round robin among the ready ones. The other cycle of the slot is
 the scrubber's.
 
+The chain of a read is chosen in the cycle before its refill cycle and held
+in a register, so the round robin does not lead the RAM address, the
+stale-read flag of the protected RAM or the chain counts. The choice sees the
+chains as the refill cycle will: the request of that cycle and the link on
+the RAM output are counted in. Because the request arrives late, the round
+robin is formed over the chains without it, and the request only decides
+whether its own chain comes first. The choice is therefore the one a round
+robin in the refill cycle would make, and no read moves by a cycle.
+
 A read issued in cycle r leaves the link entry on the RAM output in cycle
 r + 1, where it becomes the chain's position, so the chain is ready again in
 cycle r + 2, the next slot. A chain therefore issues a read on every slot
@@ -1257,10 +1266,13 @@ r + 1, because a scrub read in that cycle replaces them. The position and the
 answer are therefore both taken in cycle r + 1. When the link is
 uncorrectable, the chain's position stays unknown, no answer leaves and the
 store raises its fatal flag, so the chain never follows the bad successor.
+The flag comes too late for the choice made in cycle r + 1, which may take
+that chain again. Its read in cycle r + 2 is then dropped, and no other
+chain is read in that slot.
 
-While ``sch_dsc_refill_hold`` is set, no read is issued. Chains keep their
-state through a hold, and a reset clears every chain, together with the
-scheduler's chain table.
+While ``sch_dsc_refill_hold`` is set, no read is issued, and the choice is
+made again for the next slot. Chains keep their state through a hold, and a
+reset clears every chain, together with the scheduler's chain table.
 
 10. Dequeue and port arbiter
 ============================
