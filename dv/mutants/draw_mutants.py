@@ -31,10 +31,12 @@ CONTROL_RE = re.compile(r"\b(if|case|valid|ready|state|done|busy|empty|full|gran
 SKIP_RE = re.compile(r"(rst_n|^\s*(//|`|input|output|wire\s*\[?[^=]*;|reg\b|localparam|parameter|module|endmodule|\.|\)|genvar|integer|end|begin|else\s*begin\s*$))")
 
 
-def candidates(path):
+def candidates(path, first=1, last=None):
     rows = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
+            if number < first or (last is not None and number > last):
+                continue
             line = text.rstrip("\n")
             code = line.split("//", 1)[0]
             if not code.strip() or SKIP_RE.search(code) or RESET_VALUE_RE.search(code):
@@ -65,6 +67,7 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="test that must catch the rows")
     parser.add_argument("--seed", default="electra")
+    parser.add_argument("--lines", help="draw only from lines FIRST-LAST of one file, such as a new block")
     opts = parser.parse_args()
 
     existing = []
@@ -74,9 +77,15 @@ def main():
     taken = {(r[2], r[3]) for r in existing}
     next_id = max([int(r[0][1:]) for r in existing] + [0]) + 1
 
+    first, last = 1, None
+    if opts.lines:
+        if len(opts.files) != 1:
+            sys.exit("--lines takes one file")
+        first, last = (int(x) for x in opts.lines.split("-"))
+
     pool = {"control": [], "data": []}
     for path in opts.files:
-        for number, old, new, kind in candidates(path):
+        for number, old, new, kind in candidates(path, first, last):
             if (path, str(number)) not in taken:
                 pool[kind].append((path, number, old, new, kind))
     half = opts.count // 2
