@@ -286,6 +286,11 @@ subscriber, so only enq_adm_directed_q1 kills it. One more row drawn there left 
 it does not build: its extra pass of the closed-list loop selects past the
 end of the list vectors, which slang rejects.
 
+M96 and M97 were drawn from the lines of the store's refill chain choice
+alone, with the line range of the draw script, when the choice moved one
+cycle ahead of its read. ``make mutants ROWS='^M9[67]$'`` kills both with
+dsc_refill_cases_q4, in 18 s and 46 s.
+
 In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
 spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a
@@ -901,8 +906,11 @@ ps. Every row is the design as it stands at the default build, with the RAMs
 folded onto 64-word register files (section 5.1). The eight other units
 were synthesized one after another by ``make synth SYNTH_TOPS='etm_adm
 etm_dsc etm_qtb etm_deq etm_tok etm_whl etm_cfg etm_sts'
-SYNTH_BUILDS=default`` (``make synth`` in the table), and etm_whl again
-after the cursor's stop at a held drain chain. etm_sch and etm_top
+SYNTH_BUILDS=default`` (``make synth`` in the table), etm_whl again
+after the cursor's stop at a held drain chain, and etm_dsc again by ``make
+synth SYNTH_TOPS=etm_dsc SYNTH_BUILDS=default`` after its refill chain
+choice moved one cycle ahead of the read. etm_top was synthesized before
+that change. etm_sch and etm_top
 were each synthesized alone by ``make synth-one SYNTH_ONE_TOP=<unit>
 SYNTH_ONE_BUILD=default`` (``make synth-one``), because they need the most
 memory (6.6 GB and 15.6 GB at their peak). Every unit and etm_top meet the
@@ -914,7 +922,7 @@ Unit        Worst estimated path                          Estimate  Ideal     Ce
 etm_adm     Queue occupancy RAM read row, through the     17.4      46.1      30,824     704        ``make synth``
             tile multiplexer, to the write data of a
             tile
-etm_dsc     Refill link RAM read to the fatal output      12.1      111.9     84,821     1,213      ``make synth``
+etm_dsc     Refill link RAM read to the fatal output      36.8      209.3     84,820     1,217      ``make synth``
 etm_qtb     Depth RAM read to the fetch link valid        24.1      -270.0    43,792     1,177      ``make synth``
             output
 etm_deq     Port rate input to the port budget            10.6      -332.5    43,077     11,684     ``make synth``
@@ -1236,14 +1244,16 @@ Closed-node list capacity           A ninth node closed at one level is counted 
                                     not listed, so admission keeps taking descriptors into
                                     its queues until a slot is free and it closes again.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
-                                    estimate at the default build meets 2.5 ns with 12 ps to
-                                    spare in etm_dsc (data RAM read and decoder to the fetch
-                                    data-error output) and 7 ps in etm_qtb (depth RAM read
-                                    to the head RAM write data, through the encoder). The
-                                    ideal timing of the mapped etm_dsc misses by 40 ps at
-                                    the refill chain counters and by 36 ps at the stale-read
-                                    flag of the refill link copy, both on paths from the
-                                    refill chain arbitration.
+                                    estimate at the default build meets 2.5 ns with 37 ps to
+                                    spare in etm_dsc (refill link RAM read and decoder to the
+                                    fatal output) and 7 ps in etm_qtb (depth RAM read to the
+                                    head RAM write data, through the encoder). The refill
+                                    chain counters and the stale-read flag of the refill
+                                    link copy, which missed in the ideal timing of the
+                                    mapped etm_dsc by 40 ps and 36 ps, no longer follow the
+                                    chain arbitration, which now ends in a register one
+                                    cycle ahead of the read (``make synth
+                                    SYNTH_TOPS=etm_dsc SYNTH_BUILDS=default``).
 Activation bandwidth                A table command to the scheduler takes the first of the
                                     two activations of a slot, and only while fewer than 16
                                     notice activations wait. Under a storm of notices such
