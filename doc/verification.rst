@@ -1036,8 +1036,9 @@ between facing pin edges.
 The results of ``make pnr`` at s256_q4_d4k are listed below, each unit
 laid out by ``make pnr-one PNR_TOP=<unit>``. etm_adm and etm_deq were laid
 out again after the admission unit's new check order and the dequeue unit's
-TDEST flops, and etm_whl after the cursor's stop at a held drain chain
-(design review DR-53). The other rows are from the earlier layouts. Of
+TDEST flops, etm_whl after the cursor's stop at a held drain chain
+(design review DR-53), and etm_dsc after its refill chain choice moved one
+cycle ahead of the read. The other rows are from the earlier layouts. Of
 those units only etm_cfg has changed since, in comments alone. Cells are the standard
 cells of the final layout with tap cells and without fillers. Slacks are in
 ps.
@@ -1046,7 +1047,7 @@ ps.
 Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 etm_adm     12,493   20      0    155          1,194        37          6           Equal
-etm_dsc     84,116   192     0    -71          913          59          19          Equal
+etm_dsc     83,028   192     0    15.5         919.9        55.5        20.0        Equal
 etm_qtb     14,809   24      0    237          1,011        37          5           Equal
 etm_deq     57,186   0       0    57           1,025        53          14          Equal
 etm_tok     102,224  98      0    108          940          28          4           Equal
@@ -1055,8 +1056,11 @@ etm_cfg     34,381   32      0    700          1,092        48          11      
 etm_sts     37,841   80      0    565          1,405        40          7           Equal
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 
-Every unit in the table but etm_dsc passes, and every signal net of each of
-them has wire.
+Every unit in the table passes, and every signal net of each of them has
+wire. The worst setup path of etm_dsc at WC runs from a data RAM read to the
+fetch data output. Before the refill chain choice was registered, its three
+layouts missed setup at WC by 71 ps at best, on paths from the refill chain
+inputs through the chain arbitration.
 
 The scheduler (etm_sch) was not laid out to the end, so it has no row and
 fails ``make pnr``. At s256_q4_d4k it synthesizes to 1,263,028 cells, 239,722
@@ -1181,17 +1185,16 @@ Check time                          ``.ci/run`` (``make check`` with 8 jobs) pas
                                     75,000 cycles instead of 95,000 and 127,000, each still
                                     past what its figure needs. The longest test,
                                     top_dr14_committed_rewake, took 176 CPU-seconds.
-Layout of etm_dsc                   ``make pnr``: at s256_q4_d4k etm_dsc routes clean and is
-                                    equal to its RTL, but misses setup at the slow corner by
-                                    71 ps (best of three layouts). After the clock tree its
-                                    192 register files are clocked about 400 ps before its
-                                    registers (medians of the second layout, tree skew 383
-                                    ps), over 9,000 hold buffers are inserted, and the worst
-                                    path runs from the refill chain input through 35 of them.
-                                    A core at 30% utilization gave -124 ps, and wider clock
-                                    sink clusters with tree buffers 100 um apart -117 ps, with
-                                    the same skew, so the layout settings were left as they
-                                    were.
+Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s256_q4_d4k
+                                    with 15.5 ps of setup slack at the slow corner, on the
+                                    path from a data RAM read to the fetch data output. The
+                                    clock tree still reaches the 192 register files about
+                                    400 ps before the registers (latency 329 to 731 ps), and
+                                    11,443 hold buffers are inserted, mostly in long chains
+                                    behind the inputs. A small change to the store's input
+                                    or output logic can bring back a negative slack. A core
+                                    at 30% utilization and wider clock sink clusters, tried
+                                    on the earlier design, did not reduce the skew.
 Layout of the scheduler             ``make pnr``: etm_sch at s256_q4_d4k is 1,263,028 cells,
                                     239,722 of them registers, because its 256-word subscriber
                                     RAMs hold fewer than 4,096 bits and are built from flops.
