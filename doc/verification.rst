@@ -286,6 +286,11 @@ subscriber, so only enq_adm_directed_q1 kills it. One more row drawn there left 
 it does not build: its extra pass of the closed-list loop selects past the
 end of the list vectors, which slang rejects.
 
+M96 and M97 were drawn from the lines of the store's refill chain choice
+alone, with the line range of the draw script, when the choice moved one
+cycle ahead of its read. ``make mutants ROWS='^M9[67]$'`` kills both with
+dsc_refill_cases_q4, in 18 s and 46 s.
+
 In sch_drr_mixed, P02 was not reported by the cycle model. It accepted 60,489
 spent records through the freedom for queues that hold more than four
 descriptors, and only the drain limit failed. sch_drr_skip reports it as a
@@ -901,8 +906,11 @@ ps. Every row is the design as it stands at the default build, with the RAMs
 folded onto 64-word register files (section 5.1). The eight other units
 were synthesized one after another by ``make synth SYNTH_TOPS='etm_adm
 etm_dsc etm_qtb etm_deq etm_tok etm_whl etm_cfg etm_sts'
-SYNTH_BUILDS=default`` (``make synth`` in the table), and etm_whl again
-after the cursor's stop at a held drain chain. etm_sch and etm_top
+SYNTH_BUILDS=default`` (``make synth`` in the table), etm_whl again
+after the cursor's stop at a held drain chain, and etm_dsc again by ``make
+synth SYNTH_TOPS=etm_dsc SYNTH_BUILDS=default`` after its refill chain
+choice moved one cycle ahead of the read. etm_top was synthesized before
+that change. etm_sch and etm_top
 were each synthesized alone by ``make synth-one SYNTH_ONE_TOP=<unit>
 SYNTH_ONE_BUILD=default`` (``make synth-one``), because they need the most
 memory (6.6 GB and 15.6 GB at their peak). Every unit and etm_top meet the
@@ -914,7 +922,7 @@ Unit        Worst estimated path                          Estimate  Ideal     Ce
 etm_adm     Queue occupancy RAM read row, through the     17.4      46.1      30,824     704        ``make synth``
             tile multiplexer, to the write data of a
             tile
-etm_dsc     Refill link RAM read to the fatal output      12.1      111.9     84,821     1,213      ``make synth``
+etm_dsc     Refill link RAM read to the fatal output      36.8      209.3     84,820     1,217      ``make synth``
 etm_qtb     Depth RAM read to the fetch link valid        24.1      -270.0    43,792     1,177      ``make synth``
             output
 etm_deq     Port rate input to the port budget            10.6      -332.5    43,077     11,684     ``make synth``
@@ -1028,8 +1036,9 @@ between facing pin edges.
 The results of ``make pnr`` at s256_q4_d4k are listed below, each unit
 laid out by ``make pnr-one PNR_TOP=<unit>``. etm_adm and etm_deq were laid
 out again after the admission unit's new check order and the dequeue unit's
-TDEST flops, and etm_whl after the cursor's stop at a held drain chain
-(design review DR-53). The other rows are from the earlier layouts. Of
+TDEST flops, etm_whl after the cursor's stop at a held drain chain
+(design review DR-53), and etm_dsc after its refill chain choice moved one
+cycle ahead of the read. The other rows are from the earlier layouts. Of
 those units only etm_cfg has changed since, in comments alone. Cells are the standard
 cells of the final layout with tap cells and without fillers. Slacks are in
 ps.
@@ -1038,7 +1047,7 @@ ps.
 Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 etm_adm     12,493   20      0    155          1,194        37          6           Equal
-etm_dsc     84,116   192     0    -71          913          59          19          Equal
+etm_dsc     83,028   192     0    15.5         919.9        55.5        20.0        Equal
 etm_qtb     14,809   24      0    237          1,011        37          5           Equal
 etm_deq     57,186   0       0    57           1,025        53          14          Equal
 etm_tok     102,224  98      0    108          940          28          4           Equal
@@ -1047,8 +1056,11 @@ etm_cfg     34,381   32      0    700          1,092        48          11      
 etm_sts     37,841   80      0    565          1,405        40          7           Equal
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 
-Every unit in the table but etm_dsc passes, and every signal net of each of
-them has wire.
+Every unit in the table passes, and every signal net of each of them has
+wire. The worst setup path of etm_dsc at WC runs from a data RAM read to the
+fetch data output. Before the refill chain choice was registered, its three
+layouts missed setup at WC by 71 ps at best, on paths from the refill chain
+inputs through the chain arbitration.
 
 The scheduler (etm_sch) was not laid out to the end, so it has no row and
 fails ``make pnr``. At s256_q4_d4k it synthesizes to 1,263,028 cells, 239,722
@@ -1173,17 +1185,16 @@ Check time                          ``.ci/run`` (``make check`` with 8 jobs) pas
                                     75,000 cycles instead of 95,000 and 127,000, each still
                                     past what its figure needs. The longest test,
                                     top_dr14_committed_rewake, took 176 CPU-seconds.
-Layout of etm_dsc                   ``make pnr``: at s256_q4_d4k etm_dsc routes clean and is
-                                    equal to its RTL, but misses setup at the slow corner by
-                                    71 ps (best of three layouts). After the clock tree its
-                                    192 register files are clocked about 400 ps before its
-                                    registers (medians of the second layout, tree skew 383
-                                    ps), over 9,000 hold buffers are inserted, and the worst
-                                    path runs from the refill chain input through 35 of them.
-                                    A core at 30% utilization gave -124 ps, and wider clock
-                                    sink clusters with tree buffers 100 um apart -117 ps, with
-                                    the same skew, so the layout settings were left as they
-                                    were.
+Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s256_q4_d4k
+                                    with 15.5 ps of setup slack at the slow corner, on the
+                                    path from a data RAM read to the fetch data output. The
+                                    clock tree still reaches the 192 register files about
+                                    400 ps before the registers (latency 329 to 731 ps), and
+                                    11,443 hold buffers are inserted, mostly in long chains
+                                    behind the inputs. A small change to the store's input
+                                    or output logic can bring back a negative slack. A core
+                                    at 30% utilization and wider clock sink clusters, tried
+                                    on the earlier design, did not reduce the skew.
 Layout of the scheduler             ``make pnr``: etm_sch at s256_q4_d4k is 1,263,028 cells,
                                     239,722 of them registers, because its 256-word subscriber
                                     RAMs hold fewer than 4,096 bits and are built from flops.
@@ -1236,14 +1247,16 @@ Closed-node list capacity           A ninth node closed at one level is counted 
                                     not listed, so admission keeps taking descriptors into
                                     its queues until a slot is free and it closes again.
 Timing with memory protection       With the SECDED decoder on the read data, the synthesis
-                                    estimate at the default build meets 2.5 ns with 12 ps to
-                                    spare in etm_dsc (data RAM read and decoder to the fetch
-                                    data-error output) and 7 ps in etm_qtb (depth RAM read
-                                    to the head RAM write data, through the encoder). The
-                                    ideal timing of the mapped etm_dsc misses by 40 ps at
-                                    the refill chain counters and by 36 ps at the stale-read
-                                    flag of the refill link copy, both on paths from the
-                                    refill chain arbitration.
+                                    estimate at the default build meets 2.5 ns with 37 ps to
+                                    spare in etm_dsc (refill link RAM read and decoder to the
+                                    fatal output) and 7 ps in etm_qtb (depth RAM read to the
+                                    head RAM write data, through the encoder). The refill
+                                    chain counters and the stale-read flag of the refill
+                                    link copy, which missed in the ideal timing of the
+                                    mapped etm_dsc by 40 ps and 36 ps, no longer follow the
+                                    chain arbitration, which now ends in a register one
+                                    cycle ahead of the read (``make synth
+                                    SYNTH_TOPS=etm_dsc SYNTH_BUILDS=default``).
 Activation bandwidth                A table command to the scheduler takes the first of the
                                     two activations of a slot, and only while fewer than 16
                                     notice activations wait. Under a storm of notices such
