@@ -97,18 +97,18 @@ module etm_sch_list (
   reg  [SUB_IDX_W-1:0] edit_head;
   reg  [SUB_IDX_W-1:0] held_head[0:NUM_LISTS-1];
   reg  [SUB_IDX_W-1:0] held_tail[0:NUM_LISTS-1];
-  reg                  succ_fwd_q;
-  reg  [SUB_IDX_W-1:0] succ_sub_q;
+  reg                  successor_joined_q;
+  reg  [SUB_IDX_W-1:0] joined_sub_q;
   wire [SUB_IDX_W-1:0] link_rd_data[0:LIST_SLOTS-1];
   wire [SUB_IDX_W-1:0] pick_sub;
 
-  wire [SUB_IDX_W-1:0] edit_tail = (edit_list == 2'd0) ? held_tail[0] :
-                                   (edit_list == 2'd1) ? held_tail[1] : held_tail[2];
-  wire                 edit_alone = (edit_head == edit_tail);
-  wire [SUB_IDX_W-1:0] edit_succ  = succ_fwd_q ? succ_sub_q : link_rd_data[edit_list];
-  wire                 edit_now   = phase && edit_valid && ne_q[edit_list][edit_group];
-  wire                 move_now   = phase && move_valid && ne_q[edit_list][edit_group] &&
-                                    (move_list != edit_list);
+  wire [SUB_IDX_W-1:0] edit_tail      = (edit_list == 2'd0) ? held_tail[0] :
+                                        (edit_list == 2'd1) ? held_tail[1] : held_tail[2];
+  wire                 edit_alone     = (edit_head == edit_tail);
+  wire [SUB_IDX_W-1:0] edit_successor = successor_joined_q ? joined_sub_q : link_rd_data[edit_list];
+  wire                 edit_now       = phase && edit_valid && ne_q[edit_list][edit_group];
+  wire                 move_now       = phase && move_valid && ne_q[edit_list][edit_group] &&
+                                        (move_list != edit_list);
 
   // ==========================================================================
   // Head and tail banks
@@ -136,7 +136,7 @@ module etm_sch_list (
         head_first_wr_en[b]    = (edit_now && edit_list == bl && !edit_alone) ||
                                  (move_now && move_list == bl && !ne_q[b][edit_group]);
         head_first_wr_group[b] = edit_group;
-        head_first_wr_data[b]  = (edit_list == bl) ? edit_succ : edit_head;
+        head_first_wr_data[b]  = (edit_list == bl) ? edit_successor : edit_head;
         tail_first_wr_en[b]    = (edit_now && edit_list == bl && !edit_remove && !edit_alone) ||
                                  (move_now && move_list == bl);
         tail_first_wr_group[b] = edit_group;
@@ -447,7 +447,7 @@ module etm_sch_list (
 
   always @(posedge clk) begin
     if (phase) begin
-      cand_link <= edit_succ;
+      cand_link <= edit_successor;
     end
   end
 
@@ -508,9 +508,9 @@ module etm_sch_list (
 
   always @(posedge clk) begin
     if (!phase) begin
-      edit_head  <= pick_sub;
-      succ_fwd_q <= pick_ne && (pick_tail == pick_sub) && (pick_join || pick_join_second);
-      succ_sub_q <= pick_join ? app_sub : app_second_sub;
+      edit_head          <= pick_sub;
+      successor_joined_q <= pick_ne && (pick_tail == pick_sub) && (pick_join || pick_join_second);
+      joined_sub_q       <= pick_join ? app_sub : app_second_sub;
       for (c = 0; c < NUM_LISTS; c = c + 1) begin
         held_tail[c] <= join_second[c] ? app_second_sub :
                         join_first[c] ? app_sub : cand_tail[c];

@@ -21,7 +21,7 @@ module etm_sch_list_chk (
     input wire       pick_ne,
     input wire       pick_join,
     input wire       pick_join_second,
-    input wire       succ_fwd_q,
+    input wire       successor_joined,
     input wire       edit_now,
     input wire [2:0] app_valid,
     input wire [2:0] app_second_valid,
@@ -81,7 +81,7 @@ module etm_sch_list_chk (
   c_head_read_appends : cover property (@(posedge clk) disable iff (!rst_n)
       head_read && pick_ne && (pick_join || pick_join_second)) head_append_hits++;
   c_successor : cover property (@(posedge clk) disable iff (!rst_n)
-      phase && succ_fwd_q && edit_now) successor_hits++;
+      phase && successor_joined && edit_now) successor_hits++;
   c_two_appends : cover property (@(posedge clk) disable iff (!rst_n)
       !phase && both_kind && app_same_group) two_append_hits++;
   c_two_groups : cover property (@(posedge clk) disable iff (!rst_n)
@@ -113,7 +113,7 @@ bind etm_sch etm_sch_list_chk u_list_chk (
     .pick_ne         (head_ne),
     .pick_join       (u_list.pick_join),
     .pick_join_second(u_list.pick_join_second),
-    .succ_fwd_q      (u_list.succ_fwd_q),
+    .successor_joined(u_list.successor_joined_q),
     .edit_now        (u_list.edit_now),
     .app_valid       (u_list.app_valid),
     .app_second_valid(u_list.app_second_valid),

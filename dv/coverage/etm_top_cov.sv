@@ -292,7 +292,7 @@ bind etm_top etm_top_cov u_cov (
                       ((u_sch.u_list.cand_take_link | u_sch.u_list.cand_take_move) != 3'b000)),
     .list_head_appends(!u_sch.phase && u_sch.sel_valid && !u_sch.sel_skip && u_sch.head_ne &&
                        (u_sch.u_list.pick_join || u_sch.u_list.pick_join_second)),
-    .list_successor(u_sch.phase && u_sch.u_list.succ_fwd_q && u_sch.u_list.edit_now),
+    .list_successor(u_sch.phase && u_sch.u_list.successor_joined_q && u_sch.u_list.edit_now),
     .list_two_appends(!u_sch.phase && ((u_sch.app_valid & u_sch.app_second_valid) != 3'b000) &&
                       u_sch.u_list.app_same_group),
     .list_two_groups(!u_sch.phase && ((u_sch.app_valid & u_sch.app_second_valid) != 3'b000) &&
