@@ -69,8 +69,10 @@ test. Each of its tests prints the number of records checked this way on a
 
 Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
-equal to chain length, one decision per slot, credits within range, results
-in order, no wheel entry lost or drained early, every refill answer the link
+equal to chain length, one decision per slot, credits within range, every
+group's margin sign and room flag equal to those of a margin that the
+scheduler checker follows from the port-level events, results in order, no
+wheel entry lost or drained early, every refill answer the link
 of the queue and descriptor it names, and no write-back of a protected word
 that the owner wrote in or after the cycle of the read that found its error.
 Every test runs with the
@@ -555,6 +557,11 @@ bound fails the test)
 Parked subscribers woken by the wheel during a      top_storm_parked_wake,
 storm of enqueues into empty queues, at their       top_storm_parked_wake_s256_q4
 shaped rate
+Every forwarding path of the group RAMs: a group    sch_discipline, sch_discipline_ports,
+picked again before its debit is applied, a         sch_mix_q4, top_discipline_s2k_q8,
+release's flight write taken into a late debit, a   top_dr14_committed_rewake (counted on
+release and a late debit of one group in one        the FIGURE line group_forwarding of
+cycle, and a skip raise lost under a late debit     every scheduler and top-level test)
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
                                                     top_dr09_wheel_parking_load,
@@ -595,7 +602,8 @@ behind other list members                           log, each count checked abov
                                                     during a pause of all ports)
 Reset in mid-traffic, access in the first cycle     enq_path_reset_q4, deq_random_reset_s12,
 after reset, random initial state                   cfg_reset, top_reset_mid_traffic,
-                                                    top_randinit, top_dr19_reset_refilling_queue,
+                                                    top_randinit, sch_random_ram_init,
+                                                    top_dr19_reset_refilling_queue,
                                                     sts_init_reset, top_cover_reset_offered,
                                                     top_cover_reset_offered_q1
 Queue or subscriber changing on every slot, one     top_slot_drr_2q, top_slot_drr_4q,
