@@ -976,7 +976,12 @@ module tb_sch;
   endtask
 
   task automatic drive_wake();
+    bit met;
     for (int level = 0; level < 3; level++) begin
+      if (level == 2) begin
+        meet_drive(met);
+        if (met) continue;
+      end
       // Handshake of the entry on the bus
       if (wake_valid[level] && wake_ready[level]) begin
         int node;
@@ -1024,6 +1029,7 @@ module tb_sch;
   endtask
 
   `include "tb_sch_model.svh"
+  `include "tb_sch_paths.svh"
 
   // ==========================================================================
   // Cycle loop
@@ -1040,6 +1046,7 @@ module tb_sch;
       observe_monitor();
       observe_table();
       observe_refill();
+      meet_observe();
       drive_wake();
       drive_refill();
       drive_release();
@@ -1227,6 +1234,7 @@ module tb_sch;
       chain_flight[k] = 0;
     end
     model_reset();
+    path_reset();
     rst_n = 1'b0;
     wait_cycles(5);
     rst_n <= 1'b1;
@@ -1313,6 +1321,7 @@ module tb_sch;
   // ==========================================================================
   // Tests
   // ==========================================================================
+  `include "tb_sch_fwd_tests.svh"
   `include "tb_sch_tests.svh"
 
   initial begin
@@ -1326,6 +1335,7 @@ module tb_sch;
     reset_dut();
     run_test(test_name);
     final_checks();
+    path_report();
     $display("FIGURE %s decisions=%0d spent=%0d notices=%0d refills=%0d chained=%0d cycles=%0d", test_name,
              dec_count, spent_count, notice_count, refill_count, refill_chained, cycle);
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);

@@ -575,6 +575,7 @@
     int     idx[3];
     bit     below;
     longint ch_before;
+    longint lift;
     if (!model_flight_valid[tag]) begin
       model_mismatch($sformatf("headroom for tag %0d, which the model has not in flight", tag));
       return;
@@ -584,6 +585,8 @@
     idx[2] = model_flight[tag].group;
     below     = model_margin(0, idx[0]) < 0 || model_margin(1, idx[1]) < 0;
     ch_before = model_ch[nid(1, idx[1])];
+    lift      = $signed(hr[4 * HR_W +: HR_W]) - model_ph[nid(2, idx[2])] + model_flight[tag].debit;
+    path_release(model_now, idx[2], model_margin(2, idx[2]), lift);
     for (int level = 0; level < 3; level++) begin
       int n;
       n = nid(level, idx[level]);
@@ -608,6 +611,7 @@
   task automatic model_wake(input int level, input int node, input int kind, input longint value);
     int n;
     n = nid(level, node);
+    if (level == 2) path_group_wake(model_now, node, kind, model_count[n]);
     if (level == 2 && model_released_group == node) return;
     if (kind == WAKE_COMMITTED) begin
       model_ch[n] = value;
@@ -777,6 +781,13 @@
     g = model_slots[i].group;
     n = nid(2, g);
     pass = model_slots[i].used && model_in_band(g, model_slots[i].gband);
+    if (!pass && model_slots[i].used) begin
+      int ahead;
+      ahead = model_find_slot(at + 1);
+      path_alternate(at, g, (ahead >= 0 && model_slots[ahead].picked) ? model_slots[ahead].group : -1,
+                     model_margin(2, g) >= 0, model_slots[i].alt_used &&
+                     model_in_band(model_slots[i].alt_group, model_slots[i].alt_gband));
+    end
     if (!pass && model_slots[i].alt_used && model_in_band(model_slots[i].alt_group, model_slots[i].alt_gband)) begin
       model_slots[i].port  = model_slots[i].alt_port;
       model_slots[i].prio  = model_slots[i].alt_prio;
@@ -834,6 +845,7 @@
       model_rd[p]          = (g + 1) % NUM_GROUPS;
       model_exact_spent++;
       checks++;
+      path_skip(at, g);
       return;
     end
 
@@ -855,6 +867,7 @@
       model_pn    = (p + 1) % 4;
       model_rd[p] = g;
     end
+    path_pick(at, g, model_margin(2, g));
     model_sum[n] += GROUP_HOLD;
     model_count[n]++;
   endtask
@@ -873,6 +886,7 @@
     if (model_tracing(at))
       $display("model %0d: outcome report %0d group %0d moved %0d debit %0d D %0d fresh %0d", at, at + 1, g,
                model_slots[i].moved, model_slots[i].debit, model_deficit[n], model_fresh[n]);
+    path_outcome(at, g, model_slots[i].moved, model_slots[i].gband == LIST_EXCESS);
     if (model_slots[i].moved) begin
       model_sum[n] -= GROUP_HOLD - model_slots[i].debit;
       if (model_slots[i].gband == LIST_EXCESS) begin
@@ -910,6 +924,7 @@
     else model_slots[i].list = LIST_EXCESS;
     if (model_list[g][model_slots[i].list].size() == 0) model_slots[i].list = LIST_NONE;
     else model_slots[i].sub = model_list[g][model_slots[i].list][0];
+    path_head_read(g, model_slots[i].list);
   endtask
 
   // ==========================================================================
@@ -1005,6 +1020,7 @@
   endtask
 
   task automatic model_remove_head(input int group, input int list, input int sub);
+    path_edit_made(model_now, group, list, EDIT_REMOVE, model_list[group][list].size());
     void'(model_list[group][list].pop_front());
     model_member[sub][list] = 1'b0;
   endtask
@@ -1024,11 +1040,13 @@
   // Pick edits that write a link of their list kind
   task automatic model_edit_rotate(input int group, input int list);
     if (model_list[group][list].size() > 1) model_edit_write[list] = 1'b1;
+    path_edit_made(model_now, group, list, EDIT_ROTATE, model_list[group][list].size());
     model_rotate_head(group, list);
   endtask
 
   task automatic model_edit_move(input int group, input int list, input int sub);
     if (model_list[group][list].size() > 0) model_edit_write[list] = 1'b1;
+    path_edit_made(model_now, group, list, EDIT_MOVE, model_list[group][list].size());
     model_join(group, list, sub);
   endtask
 
@@ -1565,6 +1583,8 @@
     int first_bits;
     first_group = -1;
     first_bits  = 0;
+    if (model_append_bits.exists(at) && model_second_bits.exists(at))
+      path_appends(at, model_append_sub[at], model_append_bits[at], model_second_sub[at], model_second_bits[at]);
     if (model_append_bits.exists(at)) begin
       s    = model_append_sub[at];
       bits = model_append_bits[at];
@@ -1597,6 +1617,7 @@
         end else if (which == 1) begin
           model_second_empty[b] = 1'b1;
         end
+        path_join(at, model_group[s], b, which);
         model_join(model_group[s], b, s);
         model_appends++;
       end

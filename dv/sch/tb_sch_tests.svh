@@ -1209,6 +1209,9 @@
   // Dispatch
   // ==========================================================================
   task automatic run_test(input string name);
+    bit found;
+    run_fwd_test(name, found);
+    if (found) return;
     case (name)
       "smoke":        test_smoke();
       "line_rate":    test_line_rate();
