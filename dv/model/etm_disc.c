@@ -116,6 +116,16 @@ typedef struct {
   int64_t skipped;
   int64_t skip_deficit;
   int     skip_fresh;
+  int64_t path_pick[2];     /* last two checks that picked the group */
+  int64_t path_skip;        /* last check that skipped it */
+  int64_t path_return;      /* last cycle a return was applied to it */
+  int64_t path_wake;        /* last cycle a wake-up of it was taken */
+  int64_t path_drop;        /* last return that took its margin below zero */
+  int64_t path_edit[3];     /* last edit of each kind (rotate, remove, move) */
+  int     path_emptied;     /* the last removal emptied its list */
+  int     head_bank[LIST_COUNT];      /* the second append wrote the head last */
+  int     tail_bank[LIST_COUNT];      /* the second append wrote the tail last */
+  int64_t first_join[LIST_COUNT];     /* last cycle of a first append */
 } group_t;
 
 typedef struct {
@@ -222,6 +232,7 @@ static struct {
   int       exact, window, wrong, spent, unused;
   int       reported;
   int       cover[DISC_COVER_COUNT];
+  int       path[PATH_COUNT];
 } d;
 
 /* ----------------------------------------------------------------------------
@@ -258,6 +269,148 @@ static void state_error(int64_t cycle, const char *format, int a, int b, int c) 
     printf("\n");
     fflush(stdout);
   }
+}
+
+/* ----------------------------------------------------------------------------
+ * Forwarding paths reached
+ * ------------------------------------------------------------------------- */
+enum { EDIT_ROTATE = 0, EDIT_REMOVE, EDIT_MOVE };
+
+static int64_t path_now;
+
+/* Checks are phase 1 cycles, and returns, wake-ups and appends phase 0. A
+ * tight return leaves the group's margin below zero by less than the hold
+ * of the pick it meets, so that hold decides the group's band. */
+static void path_pick(group_t *g, int64_t cycle, int64_t margin) {
+  if (g->path_pick[0] == cycle - 2) {
+    d.path[PATH_BACK_TO_BACK]++;
+    if (g->path_return == cycle - 1) {
+      d.path[PATH_BACK_TO_BACK_RELEASE]++;
+      if (margin < LARGEST_DEBIT) d.path[PATH_BACK_TO_BACK_TIGHT]++;
+    }
+  }
+  if (g->path_return == cycle - 1) d.path[PATH_RELEASE_THEN_CHECK]++;
+  if (g->path_skip == cycle - 2) d.path[PATH_SKIP_THEN_PICK]++;
+
+  /* The edit of the decision one slot ahead, made in this cycle */
+  if (g->path_edit[EDIT_ROTATE] == cycle) d.path[PATH_REPEAT_ROTATE]++;
+  if (g->path_edit[EDIT_REMOVE] == cycle) d.path[PATH_REPEAT_REMOVE]++;
+  if (g->path_edit[EDIT_REMOVE] == cycle && g->path_emptied) d.path[PATH_REPEAT_EMPTIED]++;
+  if (g->path_edit[EDIT_MOVE] == cycle) d.path[PATH_REPEAT_MOVE]++;
+  for (int l = 0; l < LIST_COUNT; l++)
+    if (g->size[l] > 0 && (g->head_bank[l] || g->tail_bank[l])) {
+      d.path[PATH_CHECK_SECOND_BANK]++;
+      break;
+    }
+  g->path_pick[1] = g->path_pick[0];
+  g->path_pick[0] = cycle;
+}
+
+static void path_skip(group_t *g, int64_t cycle) {
+  if (g->path_skip == cycle - 2) d.path[PATH_SKIP_THEN_SKIP]++;
+  if (g->path_pick[0] == cycle - 2) d.path[PATH_PICK_THEN_SKIP]++;
+  g->path_skip = cycle;
+}
+
+static void path_release(group_t *g, int64_t cycle, int64_t margin, int64_t lift) {
+  if (g->path_pick[0] == cycle - 1) {
+    d.path[PATH_RELEASE_PICK]++;
+    if (margin + lift < 0 && margin + lift + LARGEST_DEBIT >= 0) d.path[PATH_RELEASE_PICK_TIGHT]++;
+  }
+  if (margin >= 0 && margin + lift < 0) g->path_drop = cycle;
+  if (g->path_pick[0] == cycle - 3 || g->path_pick[1] == cycle - 3) {
+    const decision_t *x = &d.decisions[cycle % RING];
+    d.path[PATH_RELEASE_OUTCOME]++;
+    if (x->t == cycle && x->picked && x->moved && &d.group[x->group] == g) {
+      d.path[PATH_RELEASE_LATE_DEBIT]++;
+      if (g->path_drop == cycle) d.path[PATH_LATE_RELEASE_DROP]++;
+    }
+  }
+  if (g->path_return == cycle - 2) d.path[PATH_RELEASE_AFTER_RELEASE]++;
+  if (g->path_wake == cycle - 2) d.path[PATH_WAKE_BEFORE_RELEASE]++;
+  if (g->path_wake >= cycle - 8 && g->path_wake < cycle) d.path[PATH_WAKE_NEAR_RELEASE]++;
+  g->path_return = cycle;
+}
+
+/* Port-level outcome of a pick, applied after the check of its cycle */
+static void path_outcome(const group_t *g, int64_t cycle, int moved, int excess) {
+  if (moved && excess && g->skipped == cycle) d.path[PATH_SKIP_UNDER_LATE_DEBIT]++;
+}
+
+/* List edit of a subscriber level, with the list's size before it */
+static void path_edit_made(group_t *g, int list, int kind, int size) {
+  g->path_edit[kind] = path_now;
+  if (kind == EDIT_REMOVE) g->path_emptied = size == 1;
+  if (kind == EDIT_ROTATE && size > 1) g->head_bank[list] = g->tail_bank[list] = 0;
+  if (kind == EDIT_REMOVE && size > 1) g->head_bank[list] = 0;
+  if (kind == EDIT_MOVE) {
+    g->tail_bank[list] = 0;
+    if (size == 0) g->head_bank[list] = 0;
+  }
+}
+
+static void path_head_read(const group_t *g, int list) {
+  if (g->size[list] > 0 && g->head_bank[list]) d.path[PATH_HEAD_FROM_SECOND_BANK]++;
+}
+
+/* One append of the first (which 0) or second activation, before it joins */
+static void path_join(int group, int list, int which) {
+  group_t          *g = &d.group[group];
+  const decision_t *head = &d.decisions[(path_now + 2) % RING];
+  int               size = g->size[list];
+  if (size > 0 && g->tail_bank[list]) d.path[PATH_TAIL_FROM_SECOND_BANK]++;
+  if (head->t == path_now + 2 && head->live && head->picked && head->group == group) {
+    if (head->list == list) {
+      d.path[PATH_HEAD_READ_SAME_LIST]++;
+      if (size == 1) d.path[PATH_SUCCESSOR_APPEND]++;
+    } else {
+      d.path[PATH_HEAD_READ_OTHER_LIST]++;
+    }
+  }
+  if (which == 0) {
+    g->first_join[list] = path_now;
+    g->tail_bank[list] = 0;
+    if (size == 0) g->head_bank[list] = 0;
+  } else if (g->first_join[list] != path_now) {
+    g->tail_bank[list] = 1;
+    if (size == 0) g->head_bank[list] = 1;
+  }
+}
+
+static void path_wake(group_t *g, int64_t cycle, int committed) {
+  if (g->path_return == cycle) {
+    if (committed) d.path[PATH_WAKE_RELEASE_COMMITTED]++;
+    else {
+      d.path[PATH_WAKE_RELEASE_PEAK]++;
+      if (g->count == 0) d.path[PATH_WAKE_RELEASE_IDLE]++;
+    }
+  } else if (g->path_return == cycle - 2) {
+    d.path[PATH_WAKE_AFTER_RELEASE]++;
+  }
+  if (g->path_return >= cycle - 8 && g->path_return < cycle) d.path[PATH_WAKE_NEAR_RELEASE]++;
+  g->path_wake = cycle;
+}
+
+static void path_appends(int64_t cycle, const int *bits, const int *sub) {
+  const decision_t *head;
+  int group, shared;
+  if (!bits[0] || !bits[1] || sub[0] == sub[1]) return;
+  if (sub[0] < 0 || sub[0] >= d.subscribers || sub[1] < 0 || sub[1] >= d.subscribers) return;
+  group = d.sub[sub[0]].group;
+  if (d.sub[sub[1]].group != group) return;
+  shared = bits[0] & bits[1];
+  if (shared) {
+    d.path[PATH_APPENDS_SAME_LIST]++;
+    for (int l = 0; l < LIST_COUNT; l++)
+      if (((shared >> l) & 1) && d.group[group].size[l] == 0) {
+        d.path[PATH_APPENDS_SAME_EMPTY]++;
+        break;
+      }
+  }
+  if (bits[0] != bits[1]) d.path[PATH_APPENDS_OTHER_LIST]++;
+  head = &d.decisions[(cycle + 2) % RING];
+  if (head->t == cycle + 2 && head->live && head->picked && head->group == group)
+    d.path[PATH_APPENDS_HEAD_READ]++;
 }
 
 /* ----------------------------------------------------------------------------
@@ -408,14 +561,24 @@ static void list_rotate(int s, int list) {
 
 /* Pick edits that write a link of their list kind */
 static void edit_rotate(int s, int list) {
-  if (d.group[d.sub[s].group].size[list] > 1) d.edit_writes[list] = 1;
+  group_t *g = &d.group[d.sub[s].group];
+  if (g->size[list] > 1) d.edit_writes[list] = 1;
+  path_edit_made(g, list, EDIT_ROTATE, g->size[list]);
   list_rotate(s, list);
 }
 
 static void edit_move(int s, int list) {
+  group_t *g = &d.group[d.sub[s].group];
   if (d.sub[s].member[list]) return;
-  if (d.group[d.sub[s].group].size[list] > 0) d.edit_writes[list] = 1;
+  if (g->size[list] > 0) d.edit_writes[list] = 1;
+  path_edit_made(g, list, EDIT_MOVE, g->size[list]);
   list_append(s, list);
+}
+
+static void edit_remove(int s, int list) {
+  group_t *g = &d.group[d.sub[s].group];
+  if (d.sub[s].member[list]) path_edit_made(g, list, EDIT_REMOVE, g->size[list]);
+  list_remove(s, list);
 }
 
 /* ----------------------------------------------------------------------------
@@ -792,6 +955,8 @@ static void serve_activation(int64_t cycle) {
 static void apply_appends(int bits, int s, int which) {
   group_t *g = &d.group[d.sub[s].group];
   for (int l = 0; l < LIST_COUNT; l++)
+    if ((bits >> l) & 1) path_join(d.sub[s].group, l, which);
+  for (int l = 0; l < LIST_COUNT; l++)
     if (((bits >> l) & 1) && g->size[l] > 0) {
       d.cover[COVER_APPEND_BEHIND]++;
       d.append_writes[which][l] = 1;
@@ -833,6 +998,7 @@ static void check_appends(int64_t cycle, const int *bits, const int *sub) {
       if (d.act[which].count) printf("MODEL:   activation queue %d holds %d\n", which,
                                      d.act[which].count);
   }
+  path_appends(cycle, bits, sub);
   for (int i = 0; i < 2; i++)
     if (bits[i]) apply_appends(bits[i], sub[i], i);
   if (bits[0] && bits[1]) d.cover[COVER_TWO_APPENDS]++;
@@ -901,6 +1067,10 @@ void disc_reset(void) {
     n->returned = -1;
     n->updated = -1;
     n->skipped = -1;
+    n->path_pick[0] = n->path_pick[1] = n->path_skip = n->path_return = n->path_wake = -1000;
+    n->path_drop = -1000;
+    for (int k = 0; k < 3; k++) n->path_edit[k] = -1000;
+    for (int l = 0; l < LIST_COUNT; l++) n->first_join[l] = -1000;
     for (int l = 0; l < LIST_COUNT; l++) n->head[l] = n->tail[l] = -1;
   }
   for (int p = 0; p < NUM_PORTS; p++) {
@@ -970,6 +1140,7 @@ int disc_count(int what) {
         return d.wait_bound[what - DISC_WAIT_BOUND];
       if (what >= DISC_SLACK && what < DISC_SLACK + AQ_COUNT) return d.wait_slack[what - DISC_SLACK];
       if (what >= DISC_SERVED && what < DISC_SERVED + AQ_COUNT) return d.served[what - DISC_SERVED];
+      if (what >= DISC_PATH && what < DISC_PATH + PATH_COUNT) return d.path[what - DISC_PATH];
       return what >= DISC_COVER && what < DISC_COVER + DISC_COVER_COUNT ? d.cover[what - DISC_COVER]
                                                                        : 0;
   }
@@ -1151,6 +1322,7 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
   int64_t  queue_before = margin_queue(e->a), sub_before = margin_sub(e->b);
   int64_t  committed_before = s->committed;
 
+  path_release(g, cycle, margin_group(e->c), e->value[4] - g->peak + e->d);
   q->peak = e->value[0];
   q->committed = e->value[1];
   q->flight -= e->d;
@@ -1180,6 +1352,7 @@ static void apply_group_wake(const event_t *e, int64_t cycle) {
   if (d.verbose > 2)
     printf("MODEL @%lld: wake-up of group %d kind %d headroom %lld, count %d\n", (long long)cycle,
            e->b, e->c, (long long)e->value[0], g->count);
+  path_wake(g, cycle, e->c);
   if (g->returned == cycle) return;
   if (e->c) {
     check_wake(e, cycle);
@@ -1438,6 +1611,12 @@ static void group_check(decision_t *x, int64_t cycle) {
              x->group, 0);
     return;
   }
+  if (x->took_alt) {
+    const decision_t *ahead = &d.decisions[(x->t - 2) % RING];
+    if (ahead->t == x->t - 2 && ahead->picked && ahead->group == x->primary_group)
+      d.path[margin_group(x->primary_group) >= 0 ? PATH_ALTERNATE_EMPTIED : PATH_ALTERNATE_MARGIN]++;
+    if (d.group[x->primary_group].path_drop == cycle - 1) d.path[PATH_ALTERNATE_AFTER_DROP]++;
+  }
   x->committed_group = g->committed >= 0 && x->band != BAND_EXCESS;
   if (d.verbose > 1)
     printf("MODEL @%lld: group check of %d band %d: D %lld%s Q %lld margin %lld RD %d\n",
@@ -1453,11 +1632,13 @@ static void group_check(decision_t *x, int64_t cycle) {
     g->fresh = 0;
     g->updated = cycle;
     d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
+    path_skip(g, cycle);
     if (!r->spent || REC_SBAND(r) != 0)
       mismatch(x, "group %d is skipped by DRR, the record is not a group skip (%d)", x->group, 0);
     return;
   }
   x->picked = 1;
+  path_pick(g, cycle, margin_group(x->group));
   d.credit[x->port][x->prio]--;
   if (x->prio) {
     d.pp = (x->port + 1) % NUM_PORTS;
@@ -1476,6 +1657,7 @@ static void group_check(decision_t *x, int64_t cycle) {
 static void port_outcome(decision_t *x, int64_t cycle) {
   group_t *g = &d.group[x->group];
   if (!x->picked) return;
+  path_outcome(g, cycle, x->moved, x->band == BAND_EXCESS);
   if (!x->moved) {
     g->flight -= LARGEST_DEBIT;
     g->count--;
@@ -1522,6 +1704,7 @@ static void head_read(decision_t *x) {
   if (x->prio) x->list = LIST_PRIO;
   else x->list = g->size[LIST_COMMITTED] > 0 ? LIST_COMMITTED : LIST_EXCESS;
   x->sub = g->head[x->list];
+  path_head_read(g, x->list);
   if (x->sub < 0) {
     if (!r->spent || REC_SBAND(r) != 0)
       mismatch(x, "head read: list %d of the group is empty, the record has subscriber %d",
@@ -1688,7 +1871,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
   /* Edits */
   switch (o.outcome) {
     case 1:
-      list_remove(x->sub, LIST_COMMITTED);
+      edit_remove(x->sub, LIST_COMMITTED);
       if (margin_sub(x->sub) >= 0 && (o.found >= 0 || o.waits) && !s->member[LIST_EXCESS]) {
         edit_move(x->sub, LIST_EXCESS);
         s->fresh = 1;
@@ -1698,7 +1881,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
       if (x->list == LIST_COMMITTED) edit_rotate(x->sub, LIST_COMMITTED);
       break;
     case 3:
-      list_remove(x->sub, x->list);
+      edit_remove(x->sub, x->list);
       break;
     case 4: {
       int64_t q_sub = quantum(s->weight, x->port);
@@ -1764,12 +1947,12 @@ static void sub_level(decision_t *x, int64_t cycle) {
 
       if (x->list != LIST_EXCESS) {
         if (keep) edit_rotate(x->sub, x->list);
-        else list_remove(x->sub, x->list);
+        else edit_remove(x->sub, x->list);
       } else if (!keep) {
         int64_t q_sub = quantum(s->weight, x->port);
         s->deficit = read_deficit(s->deficit, s->fresh, q_sub);
         s->fresh = 0;
-        list_remove(x->sub, LIST_EXCESS);
+        edit_remove(x->sub, LIST_EXCESS);
       } else if (s->committed >= 0) {
         edit_move(x->sub, LIST_COMMITTED);
       } else {
@@ -1936,6 +2119,7 @@ static void link_buffers(int64_t cycle) {
 }
 
 static void step(int64_t cycle) {
+  path_now = cycle;
   read_pushes(cycle);
   take_fill(cycle);
   if ((cycle & 1) == 0) {

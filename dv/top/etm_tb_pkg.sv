@@ -136,6 +136,46 @@ package etm_tb_pkg;
   localparam int COVER_TWO_APPENDS = 12;
   localparam int COVER_COUNT = 13;
 
+  // Forwarding paths of the group state, read at DISC_PATH + path
+  localparam int DISC_PATH = 64;
+  localparam int PATH_BACK_TO_BACK = 0;
+  localparam int PATH_BACK_TO_BACK_RELEASE = 1;
+  localparam int PATH_BACK_TO_BACK_TIGHT = 2;
+  localparam int PATH_RELEASE_PICK = 3;
+  localparam int PATH_RELEASE_OUTCOME = 4;
+  localparam int PATH_RELEASE_THEN_CHECK = 5;
+  localparam int PATH_RELEASE_PICK_TIGHT = 6;
+  localparam int PATH_WAKE_RELEASE_PEAK = 7;
+  localparam int PATH_WAKE_RELEASE_IDLE = 8;
+  localparam int PATH_WAKE_RELEASE_COMMITTED = 9;
+  localparam int PATH_WAKE_AFTER_RELEASE = 10;
+  localparam int PATH_ALTERNATE_EMPTIED = 11;
+  localparam int PATH_ALTERNATE_MARGIN = 12;
+  localparam int PATH_SKIP_THEN_PICK = 13;
+  localparam int PATH_SKIP_THEN_SKIP = 14;
+  localparam int PATH_PICK_THEN_SKIP = 15;
+  localparam int PATH_APPENDS_SAME_LIST = 16;
+  localparam int PATH_APPENDS_SAME_EMPTY = 17;
+  localparam int PATH_APPENDS_OTHER_LIST = 18;
+  localparam int PATH_APPENDS_HEAD_READ = 19;
+  localparam int PATH_RELEASE_LATE_DEBIT = 20;
+  localparam int PATH_RELEASE_AFTER_RELEASE = 21;
+  localparam int PATH_SKIP_UNDER_LATE_DEBIT = 22;
+  localparam int PATH_WAKE_BEFORE_RELEASE = 23;
+  localparam int PATH_REPEAT_ROTATE = 24;
+  localparam int PATH_REPEAT_REMOVE = 25;
+  localparam int PATH_REPEAT_EMPTIED = 26;
+  localparam int PATH_REPEAT_MOVE = 27;
+  localparam int PATH_HEAD_READ_SAME_LIST = 28;
+  localparam int PATH_HEAD_READ_OTHER_LIST = 29;
+  localparam int PATH_SUCCESSOR_APPEND = 30;
+  localparam int PATH_TAIL_FROM_SECOND_BANK = 31;
+  localparam int PATH_HEAD_FROM_SECOND_BANK = 32;
+  localparam int PATH_CHECK_SECOND_BANK = 33;
+  localparam int PATH_WAKE_NEAR_RELEASE = 34;
+  localparam int PATH_LATE_RELEASE_DROP = 35;
+  localparam int PATH_ALTERNATE_AFTER_DROP = 36;
+
   // Rates in bytes per cycle at 400 MHz
   function automatic real gbps(real rate);
     return rate * 1.0e9 / 8.0 / 400.0e6;
