@@ -229,8 +229,13 @@ module tb_sch;
   // change, so picks made before that are not held to the new bucket.
   longint hr_known[NODES];
 
+  // A test can leave one node to the cycle model alone. The margin checks of
+  // this bench take a return when it is sent, which is early only for a
+  // return that lowers the margin.
+  int unchecked_node = -1;
+
   function automatic bit settled(input int n, input longint at);
-    return hr_known[n] != NEVER && at - hr_known[n] > LIST_DELAY;
+    return hr_known[n] != NEVER && at - hr_known[n] > LIST_DELAY && n != unchecked_node;
   endfunction
 
   task automatic set_rates(input int level, input int index, input real peak, input int peak_burst,

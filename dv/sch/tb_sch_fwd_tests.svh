@@ -510,6 +510,49 @@
   endtask
 
   // ==========================================================================
+  // A return that lowers the margin on the cycle of a pick's debit
+  // ==========================================================================
+  // The peak burst of group 1 is cut from 40,000 to 2,000 bytes and raised
+  // again every few hundred cycles. The first return after a cut brings a
+  // peak headroom far below the one the scheduler holds, so when it lands in
+  // the cycle of a debit of the same group (release on late group) the
+  // margin falls below zero, and the check of the next cycle must see it.
+  // Group 2 takes the slots that group 1 loses. Such a return lowers the
+  // margin, which the bench's own margin checks do not time, so group 1 is
+  // checked by the cycle model alone.
+  task automatic test_fwd_release_on_late_group();
+    unchecked_node = nid(2, 1);
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 4);
+    setup_group(2, 0, 1);
+    for (int s = 1; s <= 6; s++) begin
+      setup_sub(s, (s <= 4) ? 1 : 2, 1'b0, 0, 1);
+      keep_q.push_back(drr_queue(s));
+    end
+    set_rates(2, 1, 24.0, 40000, 0.0, MAX_BURST);
+    cfg_enable <= 1'b1;
+
+    len_mode      = 1;
+    len_min       = 64;
+    len_max       = 256;
+    keep_depth    = 8;
+    rel_delay_max = 8;
+    tok_delay_max = 6;
+    fill_keep();
+    for (int k = 0; k < 60; k++) begin
+      wait_cycles($urandom_range(400, 200));
+      set_rates(2, 1, 24.0, 2000, 0.0, MAX_BURST);
+      wait_cycles($urandom_range(400, 200));
+      set_rates(2, 1, 24.0, 40000, 0.0, MAX_BURST);
+    end
+    drain(40000);
+
+    path_need(PATH_RELEASE_LATE_DEBIT, 1000);
+    path_need(PATH_LATE_RELEASE_DROP, 5);
+    path_need(PATH_ALTERNATE_AFTER_DROP, 5);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run_fwd_test(input string name, output bit found);
@@ -525,6 +568,7 @@
       "fwd_head_read_appends":       test_fwd_head_read_appends(1'b0);
       "fwd_successor_append":        test_fwd_head_read_appends(1'b1);
       "fwd_group_banks":             test_fwd_group_banks();
+      "fwd_release_on_late_group":   test_fwd_release_on_late_group();
       "fwd_wake_release_same_group": test_fwd_wake_release_same_group();
       "fwd_alternate_after_empty":   test_fwd_alternate_after_empty();
       "fwd_skip_then_pick":          test_fwd_skip_then_pick();

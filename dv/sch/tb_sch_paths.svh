@@ -44,7 +44,9 @@
   localparam integer PATH_HEAD_FROM_SECOND_BANK  = 32;
   localparam integer PATH_CHECK_SECOND_BANK      = 33;
   localparam integer PATH_UNUSED_EMPTIED         = 34;
-  localparam integer PATH_COUNT                  = 35;
+  localparam integer PATH_LATE_RELEASE_DROP      = 35;
+  localparam integer PATH_ALTERNATE_AFTER_DROP   = 36;
+  localparam integer PATH_COUNT                  = 37;
 
   localparam string PATH_NAME[PATH_COUNT] = '{
       "back_to_back", "back_to_back_release", "back_to_back_tight", "release_pick", "release_outcome",
@@ -54,7 +56,8 @@
       "appends_other_list", "appends_head_read", "release_late_debit", "release_after_release",
       "skip_under_late_debit", "wake_before_release", "repeat_rotate", "repeat_remove", "repeat_emptied",
       "repeat_move", "head_read_same_list", "head_read_other_list", "successor_append",
-      "tail_from_second_bank", "head_from_second_bank", "check_second_bank", "unused_emptied"};
+      "tail_from_second_bank", "head_from_second_bank", "check_second_bank", "unused_emptied",
+      "late_release_drop", "alternate_after_drop"};
 
   localparam longint PATH_NEVER = -1000;
 
@@ -70,6 +73,7 @@
   longint path_skip_check [NUM_GROUPS];
   longint path_return     [NUM_GROUPS];
   longint path_wake       [NUM_GROUPS];
+  longint path_drop       [NUM_GROUPS];
   longint path_edit       [NUM_GROUPS][3];
   bit     path_emptied    [NUM_GROUPS];
 
@@ -90,6 +94,7 @@
       path_skip_check[g]    = PATH_NEVER;
       path_return[g]        = PATH_NEVER;
       path_wake[g]          = PATH_NEVER;
+      path_drop[g]          = PATH_NEVER;
       path_emptied[g]       = 1'b0;
       for (int k = 0; k < 3; k++) begin
         path_edit[g][k]       = PATH_NEVER;
@@ -139,10 +144,11 @@
     path_skip_check[group] = at;
   endtask
 
-  // Candidate that failed its check while the group picked one slot ahead
-  // was that candidate. Emptied means its band lost its lists, not its margin.
+  // Candidate that failed its check. Emptied means its band lost its lists,
+  // not its margin, and a drop is a return that took its margin below zero.
   task automatic path_alternate(input longint at, input int candidate, input int left_out, input bit emptied,
                                 input bit taken);
+    if (taken && path_drop[candidate] == at - 1) path_count[PATH_ALTERNATE_AFTER_DROP]++;
     if (candidate != left_out) return;
     if (!taken) begin
       if (emptied) path_count[PATH_UNUSED_EMPTIED]++;
@@ -161,12 +167,15 @@
       path_count[PATH_RELEASE_PICK]++;
       if (margin + lift < 0 && margin + lift + GROUP_HOLD >= 0) path_count[PATH_RELEASE_PICK_TIGHT]++;
     end
+    if (margin >= 0 && margin + lift < 0) path_drop[group] = at;
     if (path_pick_check[group][0] == at - 3 || path_pick_check[group][1] == at - 3) begin
       int i;
       path_count[PATH_RELEASE_OUTCOME]++;
       i = model_find_slot(at);
-      if (i >= 0 && model_slots[i].picked && model_slots[i].moved && model_slots[i].group == group)
+      if (i >= 0 && model_slots[i].picked && model_slots[i].moved && model_slots[i].group == group) begin
         path_count[PATH_RELEASE_LATE_DEBIT]++;
+        if (path_drop[group] == at) path_count[PATH_LATE_RELEASE_DROP]++;
+      end
     end
     if (path_return[group] == at - 2) path_count[PATH_RELEASE_AFTER_RELEASE]++;
     if (path_wake[group] == at - 2) path_count[PATH_WAKE_BEFORE_RELEASE]++;
