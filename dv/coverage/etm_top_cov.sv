@@ -55,7 +55,18 @@ module etm_top_cov (
     input wire [13:0] dec_len,
     input wire        mon_valid,
     input wire        mon_spent,
+    input wire [6:0]  mon_tag,
+    input wire [8:0]  mon_group,
+    input wire [1:0]  mon_gband,
+    input wire [1:0]  mon_sband,
     input wire        rel_valid,
+    input wire        hr_valid,
+    input wire [6:0]  hr_tag,
+    input wire [8:0]  wake_group,
+    input wire [2:0]  app_first,
+    input wire [13:0] app_first_sub,
+    input wire [2:0]  app_second,
+    input wire [13:0] app_second_sub,
     // Token engine and wheels, one bit per level: queue, subscriber, group
     input wire [2:0]  whl_ins,
     input wire [2:0]  whl_touch,
@@ -73,6 +84,9 @@ module etm_top_cov (
     input wire        tbl_write,
     input wire [3:0]  tbl_id,
     input wire        sch_busy,
+    input wire        sch_done,
+    input wire [15:0] tbl_index,
+    input wire [8:0]  tbl_sub_group,
     input wire        tbl_sts,
     input wire        tbl_clear,
     input wire        seq_done,
@@ -90,6 +104,108 @@ module etm_top_cov (
     since_reset  <= !core_rst_n ? 4'd0 : (since_reset == 4'hf ? 4'hf : since_reset + 4'd1);
     core_rst_q   <= core_rst_n;
     stored_q     <= stored;
+  end
+
+  // ==========================================================================
+  // Group state paths
+  // ==========================================================================
+  // Records come in phase 0 cycles, so the slot phase is taken from them.
+  reg        phase_known;
+  reg        next_phase0;
+  wire       phase0 = mon_valid || (phase_known && next_phase0);
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      phase_known <= 1'b0;
+      next_phase0 <= 1'b0;
+    end else begin
+      phase_known <= phase_known || mon_valid;
+      next_phase0 <= !phase0;
+    end
+  end
+
+  // Group of every tag in flight, and of every subscriber as last written
+  reg [8:0]  tag_group[0:127];
+  reg [8:0]  sub_group[0:16383];
+  always @(posedge clk) begin
+    if (mon_valid && !mon_spent) tag_group[mon_tag] <= mon_group;
+    if (sch_done && tbl_write && !sch_busy && tbl_id == 4'd1) sub_group[tbl_index[13:0]] <= tbl_sub_group;
+  end
+
+  // Headroom returns are taken one a slot, in the first phase 0 cycle from
+  // their valid in which no older one waits, and applied two cycles later
+  reg [8:0]  hr_fifo[0:7];
+  reg [2:0]  hr_head;
+  reg [3:0]  hr_count;
+  reg        hr_taken_q;
+  reg [8:0]  hr_taken_group_q;
+  reg        hr_apply;
+  reg [8:0]  hr_apply_group;
+  wire [8:0] hr_group   = tag_group[hr_tag];
+  wire       hr_take    = phase0 && (hr_count != 4'd0 || hr_valid);
+  wire [8:0] take_group = hr_count != 4'd0 ? hr_fifo[hr_head] : hr_group;
+  wire       hr_push    = hr_valid && !(hr_take && hr_count == 4'd0);
+  wire       hr_pop     = hr_take && hr_count != 4'd0;
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      hr_head    <= 3'd0;
+      hr_count   <= 4'd0;
+      hr_taken_q <= 1'b0;
+      hr_apply   <= 1'b0;
+    end else begin
+      if (hr_push) hr_fifo[hr_head + hr_count[2:0]] <= hr_group;
+      if (hr_pop) hr_head <= hr_head + 3'd1;
+      hr_count         <= hr_count + {3'd0, hr_push} - {3'd0, hr_pop};
+      hr_taken_q       <= hr_take;
+      hr_taken_group_q <= take_group;
+      hr_apply         <= hr_taken_q;
+      hr_apply_group   <= hr_taken_group_q;
+    end
+  end
+
+  // A record of a pick, against a group skip or an empty list (no subscriber)
+  wire       rec_pick = mon_valid && !(mon_spent && mon_sband == 2'd0);
+  wire       rec_skip = mon_valid && mon_spent && mon_sband == 2'd0 && mon_gband == 2'd3;
+
+  wire       rec_excess_move = mon_valid && !mon_spent && mon_gband == 2'd3;
+  wire       wake_group_hs   = wake_valid[2] && wake_ready[2];
+  wire [8:0] app_first_group  = sub_group[app_first_sub];
+  wire [8:0] app_second_group = sub_group[app_second_sub];
+  wire       appends_one_group = app_first != 3'd0 && app_second != 3'd0 && app_first_sub != app_second_sub &&
+                                 app_first_group == app_second_group;
+
+  // The last four cycles of records, applied returns, group wake-ups and appends
+  reg [4:1]  pick_d;
+  reg [4:1]  skip_d;
+  reg [4:1]  excess_move_d;
+  reg [4:1]  apply_d;
+  reg [4:1]  wake_d;
+  reg [4:1]  app_first_d;
+  reg [4:1]  app_second_d;
+  reg [8:0]  rec_group_d[1:4];
+  reg [8:0]  apply_group_d[1:4];
+  reg [8:0]  wake_group_d[1:4];
+  reg [8:0]  app_first_group_d[1:4];
+  reg [8:0]  app_second_group_d[1:4];
+  always @(posedge clk) begin
+    pick_d        <= {pick_d[3:1], rec_pick};
+    skip_d        <= {skip_d[3:1], rec_skip};
+    excess_move_d <= {excess_move_d[3:1], rec_excess_move};
+    apply_d       <= {apply_d[3:1], hr_apply};
+    wake_d        <= {wake_d[3:1], wake_group_hs};
+    app_first_d   <= {app_first_d[3:1], app_first != 3'd0};
+    app_second_d  <= {app_second_d[3:1], app_second != 3'd0};
+    rec_group_d[1]        <= mon_group;
+    apply_group_d[1]      <= hr_apply_group;
+    wake_group_d[1]       <= wake_group;
+    app_first_group_d[1]  <= app_first_group;
+    app_second_group_d[1] <= app_second_group;
+    for (int k = 2; k <= 4; k++) begin
+      rec_group_d[k]        <= rec_group_d[k-1];
+      apply_group_d[k]      <= apply_group_d[k-1];
+      wake_group_d[k]       <= wake_group_d[k-1];
+      app_first_group_d[k]  <= app_first_group_d[k-1];
+      app_second_group_d[k] <= app_second_group_d[k-1];
+    end
   end
 
   wire enq_hs  = enq_valid && enq_ready;
@@ -151,6 +267,27 @@ module etm_top_cov (
   `ETM_COVER(sch_decision_consecutive,    dec_valid ##2 dec_valid)
   `ETM_COVER(sch_table_busy_node,         tbl_sch && sch_busy)
   `ETM_COVER(sch_table_under_traffic,     tbl_sch && tbl_write && dec_valid)
+  // sch: group state paths. A pick reported in t has its group check in
+  // t - 3, and a return applied in t - 2 was read in that check's cycle.
+  `ETM_COVER(sch_fwd_release_pick,        rec_pick && apply_d[2] && apply_group_d[2] == mon_group)
+  `ETM_COVER(sch_fwd_release_outcome,     rec_pick && hr_apply && hr_apply_group == mon_group)
+  `ETM_COVER(sch_fwd_back_to_back_release, rec_pick && pick_d[2] && rec_group_d[2] == mon_group &&
+                                          apply_d[4] && apply_group_d[4] == mon_group)
+  `ETM_COVER(sch_fwd_skip_then_pick,      rec_pick && skip_d[2] && rec_group_d[2] == mon_group)
+  `ETM_COVER(sch_fwd_wake_release_peak,   wake_group_hs && !wake_kind[2] && hr_apply &&
+                                          hr_apply_group == wake_group)
+  `ETM_COVER(sch_fwd_wake_release_committed, wake_group_hs && wake_kind[2] && hr_apply &&
+                                          hr_apply_group == wake_group)
+  `ETM_COVER(sch_fwd_appends_same_list,   appends_one_group && (app_first & app_second) != 3'd0)
+  `ETM_COVER(sch_fwd_appends_other_list,  appends_one_group && app_first != app_second)
+  `ETM_COVER(sch_fwd_back_to_back,        rec_pick && pick_d[2] && rec_group_d[2] == mon_group)
+  `ETM_COVER(sch_fwd_late_to_release,     dec_valid && hr_apply && hr_apply_group == mon_group)
+  `ETM_COVER(sch_fwd_release_after_release, hr_apply && apply_d[2] && apply_group_d[2] == hr_apply_group)
+  `ETM_COVER(sch_fwd_skip_under_late_debit, rec_skip && excess_move_d[2] && rec_group_d[2] == mon_group)
+  `ETM_COVER(sch_fwd_wake_before_release, hr_apply && wake_d[2] && wake_group_d[2] == hr_apply_group)
+  `ETM_COVER(sch_fwd_wake_after_release,  wake_group_hs && apply_d[2] && apply_group_d[2] == wake_group)
+  `ETM_COVER(sch_fwd_head_read_appends,   rec_pick && ((app_first_d[2] && app_first_group_d[2] == mon_group) ||
+                                          (app_second_d[2] && app_second_group_d[2] == mon_group)))
   // tok and whl: wake-ups per level and kind, stale results, backpressure
   `ETM_COVER(whl_wake_queue,              wake_valid[0] && wake_ready[0])
   `ETM_COVER(whl_wake_sub,                wake_valid[1] && wake_ready[1])
@@ -248,7 +385,18 @@ bind etm_top etm_top_cov u_cov (
     .dec_len     (sch_dec_data[62:49]),
     .mon_valid   (sch_mon_valid),
     .mon_spent   (sch_mon_spent),
+    .mon_tag     (sch_mon_data[6:0]),
+    .mon_group   (sch_mon_data[18:10]),
+    .mon_gband   (sch_mon_data[82:81]),
+    .mon_sband   (sch_mon_data[84:83]),
     .rel_valid   (deq_rel_valid),
+    .hr_valid    (tok_sch_valid),
+    .hr_tag      (tok_sch_tag),
+    .wake_group  (whl_sch_wake_node[2][8:0]),
+    .app_first   (u_sch.app_valid),
+    .app_first_sub(u_sch.aux_sub),
+    .app_second  (u_sch.app_second_valid),
+    .app_second_sub(u_sch.app_second_sub),
     .whl_ins     ({|tok_whl_ins_valid[2], |tok_whl_ins_valid[1], |tok_whl_ins_valid[0]}),
     .whl_touch   ({tok_whl_touch_valid[2], tok_whl_touch_valid[1], tok_whl_touch_valid[0]}),
     .whl_eval    ({whl_tok_eval_valid[2], whl_tok_eval_valid[1], whl_tok_eval_valid[0]}),
@@ -264,6 +412,9 @@ bind etm_top etm_top_cov u_cov (
     .tbl_write   (cfg_tbl_write),
     .tbl_id      (cfg_tbl_id[3:0]),
     .sch_busy    (sch_tbl_busy),
+    .sch_done    (sch_tbl_done),
+    .tbl_index   (cfg_tbl_index),
+    .tbl_sub_group(cfg_tbl_wdata[8:0]),
     .tbl_sts     (cfg_tbl_sts_valid),
     .tbl_clear   (cfg_tbl_clear),
     .seq_done    (u_cfg.seq_done),
