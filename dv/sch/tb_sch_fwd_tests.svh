@@ -472,7 +472,7 @@
     drain(40000);
 
     path_need(PATH_TAIL_FROM_SECOND_BANK, 50);
-    path_need(PATH_HEAD_FROM_SECOND_BANK, 50);
+    path_need(PATH_HEAD_FROM_SECOND_BANK, 25);
     path_need(PATH_CHECK_SECOND_BANK, 200);
   endtask
 

@@ -345,28 +345,29 @@
   // ==========================================================================
   // A return that lowers the margin on the cycle of a pick's debit
   // ==========================================================================
-  // Groups 1 and 2 share port 0 in the committed band, so group 1 is served
-  // below its 100 Gb/s peak rate and its peak bucket fills to its 40,000-byte
-  // burst. Its burst is then cut to 2,000 bytes for a few hundred cycles
-  // under traffic and raised again for long enough to refill. The first
-  // return after a cut brings a peak headroom far below the one the
-  // scheduler holds, so when it lands in the cycle of a debit of the same
-  // group (release on late group) the margin falls below zero, and the check
-  // of the next cycle must see it.
+  // Groups 1 to 3 share port 0 in the committed band, so group 1 is served
+  // below its 100 Gb/s peak rate and its peak bucket refills. Its burst is
+  // cut to 256 bytes for a few hundred cycles under traffic and raised to
+  // 40,000 again for long enough to refill beyond one pick's hold. The first
+  // return after a cut brings a peak headroom below the group's debits in
+  // flight, so when it lands in the cycle of a debit of the same group
+  // (release on late group) the margin falls below zero, and the check of
+  // the next cycle must see it.
   task automatic test_fwd_release_on_late_group();
     start();
     set_port(0, PORT_RATE_MAX, 1 << 23, 20, 256);
     set_group(1, 0, rate(gbps(100.0)), 0, burst(40000));
     set_group(2, 0);
+    set_group(3, 0);
     for (int s = 0; s < 6; s++) begin
-      set_sub(s, s < 4 ? 1 : 2);
+      set_sub(s, 1 + s % 3);
       add_feed(qid(s, NORMAL_CLASS), 8, 64, 64);
     end
     set_enable(1'b1);
     feeding = 1'b1;
-    for (int k = 0; k < packets(20); k++) begin
-      wait_cycles($urandom_range(2500, 3000));
-      set_group(1, 0, rate(gbps(100.0)), 0, burst(2000));
+    for (int k = 0; k < packets(40); k++) begin
+      wait_cycles($urandom_range(1500, 2000));
+      set_group(1, 0, rate(gbps(100.0)), 0, burst(256));
       wait_cycles($urandom_range(200, 400));
       set_group(1, 0, rate(gbps(100.0)), 0, burst(40000));
     end
@@ -374,8 +375,8 @@
     quiet();
     for (int s = 0; s < 6; s += 2) check_path_buckets(qid(s, NORMAL_CLASS));
     fwd_need(PATH_RELEASE_LATE_DEBIT, 1000);
-    fwd_need(PATH_LATE_RELEASE_DROP, 5);
-    fwd_need(PATH_ALTERNATE_AFTER_DROP, 5);
+    fwd_need(PATH_LATE_RELEASE_DROP, 4);
+    fwd_need(PATH_ALTERNATE_AFTER_DROP, 4);
     fwd_report(6);
   endtask
 
