@@ -555,6 +555,40 @@ bound fails the test)
 Parked subscribers woken by the wheel during a      top_storm_parked_wake,
 storm of enqueues into empty queues, at their       top_storm_parked_wake_s256_q4
 shaped rate
+One group picked in consecutive slots with a        sch_fwd_back_to_back_release,
+return applied between the two checks, and with     sch_fwd_repeat_pick,
+the margin at the second check within one pick's    top_fwd_back_to_back_release
+hold of zero (repeat pick)
+A return applied in the cycle after the check that  sch_fwd_release_pick_same_group,
+picks its group (release to late) and in the cycle  sch_fwd_release_to_late,
+of that pick's debit (late to release, release on   sch_fwd_late_to_release,
+late group), one there that takes the margin below  sch_fwd_release_on_late_group,
+zero before the next check, returns of one group    top_fwd_release_pick_same_group,
+in consecutive slots                                top_fwd_release_on_late_group
+A group wake-up taken in the cycle in which a       sch_fwd_wake_release_same_group,
+return of the group is applied, peak with nothing   top_fwd_wake_release_same_group
+else in flight and committed, and one slot before
+and after such a return
+The alternate taken when the candidate is the       sch_fwd_alternate_after_empty,
+group picked one slot ahead and the edit of that    top_fwd_alternate_after_empty
+pick has emptied its band
+A DRR skip of a group followed by its pick in the   sch_fwd_skip_then_pick,
+next slot, and a skip in the cycle before the       sch_fwd_skip_under_late_debit,
+debit of an excess pick of the same group (skip     top_fwd_skip_then_pick,
+under late debit)                                   top_fwd_skip_under_late_debit
+Both activations of a slot appending to one         sch_fwd_two_appends_one_group,
+group, into one list kind and into two, into an     top_fwd_two_appends_one_group
+empty list, and in the group's head read
+A check that picks the group whose list edit is     sch_fwd_repeat_group,
+made in the same cycle, with a rotation, a          top_fwd_repeat_group
+removal, a removal that empties the list and a
+move (repeat group)
+Appends in the head read cycle of their group,      sch_fwd_head_read_appends,
+into the list read and into another list, and into  sch_fwd_successor_append,
+a list read with one member (successor)             top_fwd_head_read_appends
+List heads and tails written last by the second     sch_fwd_group_banks
+append of a slot, read by a check, a head read and
+an append
 Exhaustion, parking, wake-up, return                sch_exhaust, sch_park, sch_park_many,
                                                     top_dr03_list_edit_load,
                                                     top_dr09_wheel_parking_load,
@@ -815,6 +849,170 @@ whl_insert_consecutive, subscriber wheel insertions in consecutive cycles,
 was hit once, in top_ecc_tok_tables. Releases are at least two cycles apart,
 so the two requests left the token engine at different delays after their
 releases. Which case of the test did so was not traced.
+
+The 15 points named sch_fwd (section 4.2) were added after that run and have
+not been summed by ``make coverage``. Each is written on the decision
+monitor, the headroom returns, the group wake-ups and the list appends, and
+takes the group of a return from the tags of the decisions and the group of
+an appended subscriber from the table writes. In the top_fwd tests the hits
+of sch_fwd_release_pick, sch_fwd_release_outcome, sch_fwd_back_to_back,
+sch_fwd_back_to_back_release, sch_fwd_late_to_release,
+sch_fwd_release_after_release, sch_fwd_skip_under_late_debit and the two
+append points equal the discipline model's counts of the same situations.
+
+4.2 Group state paths
+---------------------
+
+The scheduler keeps the wide state of its groups in RAMs read after the group
+choice and forwards the short recurrences between their updates (Electra-TM
+Architecture, sections 8.5 and 8.10). The sch_fwd and top_fwd tests bring the
+updates of one group together at each distance that a forwarding path serves.
+Their models count every such situation in the cycle in which they apply the
+updates: the cycle model in the scheduler testbench and the discipline model
+at the top level. A test prints the count of every path it reaches
+(``FIGURE ... path`` in the scheduler testbench, ``FIGURE fwd_path`` at the
+top level) and fails when a path it names is reached fewer times than its
+minimum. Every such test also checks the exact discipline (every record in
+the scheduler testbench, wrong=0 at the top level), and the top-level tests
+print the peak bound figure and read back the buckets of the nodes they load.
+
+The paths are counted as follows. A pick is a group check that passes,
+whether its decision moves a descriptor or is spent below the group, and its
+cycles are those of the Electra-TM Architecture, section 8.9 (check in cycle 1,
+head read in cycle 2, list edit in cycle 3, debit in cycle 4). A return is
+counted in the cycle in which it is applied (T + 2).
+
+======================  =========================================================
+Path                    Situation counted
+======================  =========================================================
+back_to_back            Picks of one group in consecutive slots
+back_to_back_release    The same, with a return of the group applied between the
+                        two checks
+back_to_back_tight      The same, with the margin at the second check below
+                        16,765 bytes
+release_pick            A return applied in cycle 2 of a pick of its group
+release_pick_tight      The same, leaving the margin below zero by at most
+                        16,765 bytes
+release_then_check      A return applied in the cycle before a check that picks
+                        its group
+release_outcome         A return applied in cycle 4 of a pick of its group
+release_late_debit      The same, for a pick that moved a descriptor
+late_release_drop       The same, where the return takes the margin below zero
+alternate_after_drop    The alternate taken in the cycle after a return that
+                        took the candidate's margin below zero
+release_after_release   Returns of one group in consecutive slots
+wake_release_peak       A group peak wake-up taken in the cycle in which a return
+                        of the group is applied (idle: nothing else in flight)
+wake_release_committed  The same for a committed wake-up
+wake_before_release     A group wake-up one slot before a return of the group
+wake_after_release      A group wake-up one slot after a return of the group
+wake_near_release       A group wake-up within eight cycles of a return of the
+                        group
+alternate_emptied       The alternate taken when the candidate is the group
+                        picked one slot ahead and its margin is at or above zero
+skip_then_pick          A DRR skip of a group and its pick in the next slot
+skip_under_late_debit   A skip in the cycle after the check of an excess pick of
+                        the same group that moved a descriptor, which is the
+                        cycle of that pick's debit
+repeat_rotate           A pick whose check meets the list edit of the same group
+                        made in that cycle, a rotation (repeat_remove,
+                        repeat_emptied and repeat_move: a removal, a removal of
+                        the only member, a move to the other normal list)
+appends_same_list       Both activations of a slot appending to one list of one
+                        group (appends_other_list: to two lists of one group,
+                        appends_head_read: in the group's head read)
+head_read_same_list     An append in the head read cycle of its group to the
+                        list read (head_read_other_list: to another list)
+successor_append        The same, to a list read with one member
+tail_from_second_bank   An append to a list whose tail was last written by the
+                        second append of a slot (head_from_second_bank: a head
+                        read of such a head, check_second_bank: a pick of a
+                        group with such a list)
+======================  =========================================================
+
+The tests and their minimums are listed below with the counts reached in the
+last run of each (``make test ONLY='^(sch|top)_fwd_' JOBS=2``).
+
+===============================  ======================  =======  =======
+Test                             Path                    Minimum  Reached
+===============================  ======================  =======  =======
+sch_fwd_alternate_after_empty    alternate_emptied         1,000    7,508
+sch_fwd_back_to_back_release     back_to_back              4,000    6,827
+sch_fwd_back_to_back_release     back_to_back_release      1,000    4,519
+sch_fwd_back_to_back_release     back_to_back_tight           50      116
+sch_fwd_group_banks              tail_from_second_bank        50    1,264
+sch_fwd_group_banks              head_from_second_bank        25       54
+sch_fwd_group_banks              check_second_bank           200   14,988
+sch_fwd_head_read_appends        head_read_same_list         150      286
+sch_fwd_head_read_appends        head_read_other_list        200      376
+sch_fwd_late_to_release          release_outcome           1,000    5,002
+sch_fwd_late_to_release          release_late_debit        1,000    4,676
+sch_fwd_late_to_release          release_after_release       500    3,235
+sch_fwd_release_on_late_group    release_late_debit        1,000   10,194
+sch_fwd_release_on_late_group    late_release_drop             5       23
+sch_fwd_release_on_late_group    alternate_after_drop          5       26
+sch_fwd_release_pick_same_group  release_pick              1,000    5,578
+sch_fwd_release_pick_same_group  release_outcome           1,000    4,816
+sch_fwd_release_pick_same_group  release_then_check        1,000    5,047
+sch_fwd_release_pick_same_group  release_pick_tight          100      300
+sch_fwd_release_to_late          release_pick              1,000    5,459
+sch_fwd_release_to_late          release_pick_tight          100      305
+sch_fwd_repeat_group             back_to_back              3,000    3,990
+sch_fwd_repeat_group             repeat_rotate             1,000    2,701
+sch_fwd_repeat_group             repeat_remove               500      786
+sch_fwd_repeat_group             repeat_emptied               50      172
+sch_fwd_repeat_group             repeat_move                  12       25
+sch_fwd_repeat_pick              back_to_back              4,000    6,880
+sch_fwd_repeat_pick              back_to_back_tight           50      106
+sch_fwd_skip_then_pick           skip_then_pick              300      599
+sch_fwd_skip_under_late_debit    pick_then_skip              300    1,851
+sch_fwd_skip_under_late_debit    skip_under_late_debit       300    1,851
+sch_fwd_successor_append         successor_append            200      251
+sch_fwd_two_appends_one_group    appends_same_list            50       95
+sch_fwd_two_appends_one_group    appends_other_list          120      251
+sch_fwd_two_appends_one_group    appends_head_read           100      210
+sch_fwd_wake_release_same_group  wake_release_peak            50      442
+sch_fwd_wake_release_same_group  wake_release_idle            50      395
+sch_fwd_wake_release_same_group  wake_release_committed      300    1,095
+sch_fwd_wake_release_same_group  wake_after_release          150      492
+top_fwd_alternate_after_empty    alternate_emptied           300      881
+top_fwd_back_to_back_release     back_to_back              1,000    4,547
+top_fwd_back_to_back_release     back_to_back_release        300    3,238
+top_fwd_back_to_back_release     back_to_back_tight           20       87
+top_fwd_head_read_appends        head_read_same_list       2,000    6,192
+top_fwd_head_read_appends        head_read_other_list      1,000    3,573
+top_fwd_release_on_late_group    release_late_debit        1,000   24,381
+top_fwd_release_on_late_group    late_release_drop             4        8
+top_fwd_release_on_late_group    alternate_after_drop          4       30
+top_fwd_release_pick_same_group  release_pick                800    5,201
+top_fwd_release_pick_same_group  release_outcome             800    2,816
+top_fwd_release_pick_same_group  release_then_check          800    3,028
+top_fwd_release_pick_same_group  release_pick_tight           20      156
+top_fwd_release_pick_same_group  release_late_debit          800    2,638
+top_fwd_release_pick_same_group  release_after_release       300    2,378
+top_fwd_repeat_group             repeat_rotate               300    4,036
+top_fwd_repeat_group             repeat_remove               200    4,651
+top_fwd_repeat_group             repeat_move                  20       48
+top_fwd_skip_then_pick           skip_then_pick              200      624
+top_fwd_skip_under_late_debit    skip_under_late_debit       100    3,542
+top_fwd_successor_append         successor_append            100    3,741
+top_fwd_two_appends_one_group    appends_same_list            30      129
+top_fwd_two_appends_one_group    appends_other_list           30      427
+top_fwd_wake_release_same_group  wake_near_release           120      254
+===============================  ======================  =======  =======
+
+No group wake-up met a return of its group at the top level.
+top_fwd_wake_release_same_group took 1,649 group wake-ups, 32 of them
+committed, 254 within eight cycles of a return of the group and none within
+two. The wheel drops a wake-up computed before a release from the cycle in
+which that release reaches the token engine, nine cycles or more before its
+return is applied (Electra-TM Architecture, section 7.1), so the meeting is
+not expected from the wheel. sch_fwd_wake_release_same_group offers group
+wake-ups in the cycle of a return of the group and one slot after it, and
+each is checked against the drop rule of the Electra-TM Interface
+Specification, section 5.4.8. Appends of two activations into one list of an
+empty group's list (appends_same_empty) were reached 25 times at the top
+level and 4 times in the scheduler testbench, with no minimum set.
 
 5. Targets
 ==========
@@ -1114,6 +1312,17 @@ top_dr09_wheel_parking_load         No committed pick below zero is left, and ev
                                     4.9%, so a window this short cannot show the long-term
                                     rate, which top_dr09_parking_long_window measures (0.32%).
                                     The test prints these figures for its worst subscriber.
+top_fwd_group_entry_rewrite         The whole entry of group 1 is written every 200 to 400
+                                    cycles under traffic, with the peak burst switched
+                                    between 40,000 and 2,000 bytes and the committed rate
+                                    (1 Mb/s) and burst (256 bytes) unchanged. Seven headroom
+                                    returns of the group from cycle 54,392 carry a committed
+                                    headroom of -723 bytes where the model's bucket gives
+                                    -724, and the returns after the next write agree again
+                                    (``make test ONLY=^top_fwd_group_entry_rewrite``, seven
+                                    state errors, every decision exact). Whether the token
+                                    engine or the model rounds the refill at the write
+                                    differently has not been traced.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
