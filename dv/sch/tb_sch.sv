@@ -229,8 +229,13 @@ module tb_sch;
   // change, so picks made before that are not held to the new bucket.
   longint hr_known[NODES];
 
+  // A test can leave one node to the cycle model alone. The margin checks of
+  // this bench take a return when it is sent, which is early only for a
+  // return that lowers the margin.
+  int unchecked_node = -1;
+
   function automatic bit settled(input int n, input longint at);
-    return hr_known[n] != NEVER && at - hr_known[n] > LIST_DELAY;
+    return hr_known[n] != NEVER && at - hr_known[n] > LIST_DELAY && n != unchecked_node;
   endfunction
 
   task automatic set_rates(input int level, input int index, input real peak, input int peak_burst,
@@ -976,7 +981,12 @@ module tb_sch;
   endtask
 
   task automatic drive_wake();
+    bit met;
     for (int level = 0; level < 3; level++) begin
+      if (level == 2) begin
+        meet_drive(met);
+        if (met) continue;
+      end
       // Handshake of the entry on the bus
       if (wake_valid[level] && wake_ready[level]) begin
         int node;
@@ -1024,6 +1034,7 @@ module tb_sch;
   endtask
 
   `include "tb_sch_model.svh"
+  `include "tb_sch_paths.svh"
 
   // ==========================================================================
   // Cycle loop
@@ -1040,6 +1051,7 @@ module tb_sch;
       observe_monitor();
       observe_table();
       observe_refill();
+      meet_observe();
       drive_wake();
       drive_refill();
       drive_release();
@@ -1227,6 +1239,7 @@ module tb_sch;
       chain_flight[k] = 0;
     end
     model_reset();
+    path_reset();
     rst_n = 1'b0;
     wait_cycles(5);
     rst_n <= 1'b1;
@@ -1313,6 +1326,7 @@ module tb_sch;
   // ==========================================================================
   // Tests
   // ==========================================================================
+  `include "tb_sch_fwd_tests.svh"
   `include "tb_sch_tests.svh"
 
   initial begin
@@ -1326,6 +1340,7 @@ module tb_sch;
     reset_dut();
     run_test(test_name);
     final_checks();
+    path_report();
     $display("FIGURE %s decisions=%0d spent=%0d notices=%0d refills=%0d chained=%0d cycles=%0d", test_name,
              dec_count, spent_count, notice_count, refill_count, refill_chained, cycle);
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
