@@ -14,6 +14,8 @@ SYNTH_BUILDS   ?= default
 SYNTH_TOPS     ?= etm_adm etm_dsc etm_qtb etm_sch etm_deq etm_tok etm_whl etm_cfg etm_sts etm_top
 SYNTH_THREADS  ?= 4
 SYNTH_DIR      := build/synth
+# Levels of instances counted in instances.txt of each synthesis run
+SYNTH_REPORT_DEPTH ?= 2
 
 # Units laid out one at a time, each at the reduced build
 PNR_UNITS      ?= etm_adm etm_dsc etm_qtb etm_sch etm_deq etm_tok etm_whl etm_cfg etm_sts
@@ -49,7 +51,8 @@ SYNTH_LISTS     = rtl/build/$(1).f rtl/etm_asap7.f rtl/etm.f
 
 
 # ----------------------------------------------------------------------------
-# One synthesis run: $(1) top, $(2) build, $(3) output folder, $(4) stages
+# One synthesis run: $(1) top, $(2) build, $(3) output folder, $(4) stages,
+# $(5) depth of the instance report (none when empty)
 # ----------------------------------------------------------------------------
 define synth_run
 mkdir -p $(3) && \
@@ -64,6 +67,7 @@ SYNTH_THREADS='$(SYNTH_THREADS)' \
 SYNTH_TIE_LOW='TIELOx1_ASAP7_75t_R L' \
 SYNTH_TIE_HIGH='TIEHIx1_ASAP7_75t_R H' \
 SYNTH_STAGES='$(4)' \
+SYNTH_REPORT_DEPTH='$(5)' \
 $(SYNTH_CMD) tools/synth.tcl > $(3)/synth.log 2>&1
 endef
 
@@ -82,7 +86,7 @@ synth: $(SYNTH_RUNS)
 synth-run/%:
 	@echo "synth $(notdir $*) $(patsubst %/,%,$(dir $*))"
 	@rm -f $(SYNTH_DIR)/$*/summary.txt
-	@$(call synth_run,$(notdir $*),$(patsubst %/,%,$(dir $*)),$(SYNTH_DIR)/$*,) \
+	@$(call synth_run,$(notdir $*),$(patsubst %/,%,$(dir $*)),$(SYNTH_DIR)/$*,,$(SYNTH_REPORT_DEPTH)) \
 	  || { echo "synth $* failed, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }
 	@test -s $(SYNTH_DIR)/$*/summary.txt \
 	  || { echo "synth $* wrote no summary, see $(SYNTH_DIR)/$*/synth.log"; exit 1; }

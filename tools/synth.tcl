@@ -13,6 +13,7 @@ set sdc_file     $env(SYNTH_SDC)
 set threads      $env(SYNTH_THREADS)
 set tie_low      $env(SYNTH_TIE_LOW)
 set tie_high     $env(SYNTH_TIE_HIGH)
+set report_depth [expr {[info exists env(SYNTH_REPORT_DEPTH)] ? $env(SYNTH_REPORT_DEPTH) : ""}]
 set path_count   20
 
 # ----------------------------------------------------------------------------
@@ -84,6 +85,12 @@ foreach dir $include_dirs {
 foreach define $defines {
   lappend read_options -define $define
 }
+# Across the borders the modules only group the cells, so the netlist is
+# that of a flat run and each instance can still be counted. Layout runs
+# leave this off to keep their names for equivalence.
+if {$report_depth ne ""} {
+  set_keep_hierarchy -all -across
+}
 read_rtl {*}$read_options {*}$rtl_files
 read_sdc $sdc_file
 
@@ -100,7 +107,11 @@ if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
 # ----------------------------------------------------------------------------
 # Netlist and reports
 # ----------------------------------------------------------------------------
-write_netlist $out_dir/$top.v
+if {$report_depth ne ""} {
+  write_netlist -flat $out_dir/$top.v
+} else {
+  write_netlist $out_dir/$top.v
+}
 report_results                                 > $out_dir/results.txt
 report_cell_usage -flat                        > $out_dir/cells.txt
 report_checks -path_count $path_count          > $out_dir/paths.txt
@@ -152,6 +163,48 @@ foreach cell [get_cells *] {
 # all_registers also returns the macros
 set register_count [expr {[llength [all_registers -cells]] - $macro_count}]
 set ideal_slack    [worst_slack -max]
+
+# ----------------------------------------------------------------------------
+# Instance report
+# ----------------------------------------------------------------------------
+# Cells, registers and macros under each instance down to the report depth,
+# each count holding the instances below it
+if {$report_depth ne ""} {
+  array set is_register {}
+  foreach cell [all_registers -cells] {
+    set is_register([get_full_name $cell]) 1
+  }
+
+  array set instance_cells     {}
+  array set instance_registers {}
+  array set instance_macros    {}
+  foreach cell [get_cells *] {
+    set name  [get_full_name $cell]
+    set path  [lrange [split $name /] 0 end-1]
+    set macro [get_property $cell is_macro]
+    set flop  [expr {!$macro && [info exists is_register($name)]}]
+    set levels [expr {min([llength $path], $report_depth)}]
+    for {set level 0} {$level <= $levels} {incr level} {
+      set instance [join [concat [list $top] [lrange $path 0 [expr {$level - 1}]]] /]
+      if {![info exists instance_cells($instance)]} {
+        set instance_cells($instance)     0
+        set instance_registers($instance) 0
+        set instance_macros($instance)    0
+      }
+      incr instance_cells($instance)
+      incr instance_registers($instance) $flop
+      incr instance_macros($instance)    $macro
+    }
+  }
+
+  set channel [open $out_dir/instances.txt w]
+  puts $channel [format "%-56s %9s %9s %7s" instance cells registers macros]
+  foreach instance [lsort [array names instance_cells]] {
+    puts $channel [format "%-56s %9d %9d %7d" $instance \
+        $instance_cells($instance) $instance_registers($instance) $instance_macros($instance)]
+  }
+  close $channel
+}
 
 set channel [open $out_dir/summary.txt w]
 puts $channel [format "%-10s %8d %8d %6d %12.1f %10s %10.1f" \
