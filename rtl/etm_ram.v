@@ -17,9 +17,15 @@ module etm_ram #(
     input  wire [WIDTH-1:0]         wr_data
 );
 
-  // Arrays over 4,096 bits go to macros in a layout build
+  // Arrays over 4,096 bits go to macros in a layout build. A build point can
+  // lower the bound with ETM_RAM_MACRO_BITS.
 `ifdef ETM_ASAP7_MACROS
-  localparam integer USE_MACRO = (DEPTH * WIDTH > 4096) ? 1 : 0;
+`ifdef ETM_RAM_MACRO_BITS
+  localparam integer MACRO_BITS = `ETM_RAM_MACRO_BITS;
+`else
+  localparam integer MACRO_BITS = 4096;
+`endif
+  localparam integer USE_MACRO = (DEPTH * WIDTH > MACRO_BITS) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
 `endif
