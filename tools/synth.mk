@@ -17,10 +17,12 @@ SYNTH_DIR      := build/synth
 # Levels of instances counted in instances.txt of each synthesis run
 SYNTH_REPORT_DEPTH ?= 2
 
-# Units laid out one at a time, each at the reduced build
+# Units laid out one at a time, each at the reduced build. The scheduler's
+# subscriber RAMs are macros only at s256_q4_d4k_rf.
 PNR_UNITS      ?= etm_adm etm_dsc etm_qtb etm_sch etm_deq etm_tok etm_whl etm_cfg etm_sts
 PNR_TOP        ?= etm_deq
-PNR_BUILD      ?= s256_q4_d4k
+PNR_BUILD_etm_sch ?= s256_q4_d4k_rf
+PNR_BUILD      ?= $(or $(PNR_BUILD_$(PNR_TOP)),s256_q4_d4k)
 PNR_CORES      ?= 3
 PNR_ROOT       := build/pnr
 PNR_DIR        := $(PNR_ROOT)/$(PNR_TOP)
