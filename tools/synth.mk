@@ -14,8 +14,10 @@ SYNTH_BUILDS   ?= default
 SYNTH_TOPS     ?= etm_adm etm_dsc etm_qtb etm_sch etm_deq etm_tok etm_whl etm_cfg etm_sts etm_top
 SYNTH_THREADS  ?= 4
 SYNTH_DIR      := build/synth
-# Levels of instances counted in instances.txt of each synthesis run
-SYNTH_REPORT_DEPTH ?= 2
+# Levels of instances counted in instances.txt by synth and synth-one, when
+# set. Such a run keeps its modules, so its netlist and slack are not those
+# of the flat run.
+SYNTH_REPORT_DEPTH ?=
 
 # Units laid out one at a time, each at the reduced build. The scheduler's
 # subscriber RAMs are macros only at s256_q4_d4k_rf.

@@ -85,9 +85,9 @@ foreach dir $include_dirs {
 foreach define $defines {
   lappend read_options -define $define
 }
-# Across the borders the modules only group the cells, so the netlist is
-# that of a flat run and each instance can still be counted. Layout runs
-# leave this off to keep their names for equivalence.
+# Kept modules are optimized across their borders so that each instance can
+# be counted. Large designs may still have repeated modules built once, so
+# such a run is for the counts and is not used for timing or layout.
 if {$report_depth ne ""} {
   set_keep_hierarchy -all -across
 }
