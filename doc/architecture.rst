@@ -717,22 +717,187 @@ List storage
 ~~~~~~~~~~~~
 
 A list kind is one of the three lists (priority, committed, excess) of every
-group together. The head, the tail and the non-empty flag of each list of
-each group are flops, indexed by group, because port select and the group
-check read them in the cycle in which the group is chosen. Everything indexed
-by subscriber is a plain scheduler RAM (``etm_sch_ram``) with one read port
-and one write port, in the RAMs below.
+group together. The non-empty flag of each list of each group is a flop,
+because port select and the group check read the flags of every group in
+every slot. The heads and tails are kept in RAMs indexed by group and are
+read after the group check has named its group. Everything indexed by
+subscriber is in plain scheduler RAMs (``etm_sch_ram``). Every RAM has one
+read port and one write port. The RAMs of the list engine are listed below.
 
-=======================  =====  ================================================
-RAM                      Bits   Contents
-=======================  =====  ================================================
-link (one per kind)      14     Successor of the subscriber in its list
-append toggles           3      One bit per kind, inverted by every append
-removal toggles          3      One bit per kind, inverted by every removal
-                                and by every move into the kind
-subscriber deficit       17     D, a fresh flag and the excess append toggle
-                                under which D was written
-=======================  =====  ================================================
+=================  ===============  ====  ======  ==========================================
+RAM                Depth            Bits  Copies  Contents
+=================  ===============  ====  ======  ==========================================
+head, first bank   512              14    1       Head of the list, one RAM per kind
+head, second bank  512              14    1       Head of the list, one RAM per kind
+tail, first bank   512              14    2       Tail of the list, one RAM per kind and copy
+tail, second bank  512              14    2       Tail of the list, one RAM per kind and copy
+link               NUM_SUBSCRIBERS  14    1       Successor of the subscriber in its list,
+                                                  one RAM per kind
+append toggles     NUM_SUBSCRIBERS  3     4       One bit per kind, inverted by every append
+removal toggles    NUM_SUBSCRIBERS  3     4       One bit per kind, inverted by every removal
+                                                  and by every move into the kind
+subscriber         NUM_SUBSCRIBERS  17    1       D, a fresh flag and the excess append toggle
+deficit                                           under which D was written
+=================  ===============  ====  ======  ==========================================
+
+Group banks
+~~~~~~~~~~~
+
+Two activations can append to lists of one kind in two different groups in
+the same phase 0 cycle, and each append can write a head and a tail. The
+pick edit writes them in phase 1. The head and tail words are therefore
+split by writer into two banks. The pick edit and the first append write
+the first bank, and the second append writes the second bank. A bank flop
+for each head and each tail of every list (a live-value table of one bit)
+names the bank that holds the current word. A write to the first bank
+clears it and a write to the second bank sets it. When both appends join
+one list of one group, the first bank takes the head (first subscriber, when
+the list was empty) and the tail (second subscriber), and the second bank
+is not written. Every reader reads both banks at one address and selects
+with the bank flop as it stood at the start of its read cycle. The flops
+kept for every group are listed below.
+
+==========  ====  ========================================================
+Flop        Bits  Meaning
+==========  ====  ========================================================
+non-empty   3     One per kind, the list is not empty
+head bank   3     One per kind, the head is held in the second bank
+tail bank   3     One per kind, the tail is held in the second bank
+==========  ====  ========================================================
+
+The head and tail RAMs are read and written in the cycles below. A
+decision's cycles are counted as in section 8.9, with its group check in
+cycle 1, and activations served in cycle P append in P + 1.
+
+====================  ===========================  ==============================  =======  =====
+Access                RAMs                         Address                         Cycle    Phase
+====================  ===========================  ==============================  =======  =====
+check read            head banks, tail banks       alternate group                 1        1
+                      (first copy)
+first append read     tail banks (first copy)      group of the first activation   P + 1    0
+second append read    tail banks (second copy)     group of the second activation  P + 1    0
+edit write            first bank                   decision's group                3        1
+first append write    first bank                   group of the first activation   P + 1    0
+second append write   second bank                  group of the second activation  P + 1    0
+====================  ===========================  ==============================  =======  =====
+
+Appends fall in phase 0 and the check and the edit in phase 1, so no RAM
+takes two reads or two writes in one cycle. Both copies of a tail bank are
+written with the same data in the same cycle. The edit writes the head of
+the list that it edits when it rotates or removes the head of a list of more
+than one member, and the head of the list that it moves into when that list
+is empty. It writes the tail of the list that it rotates or moves into. An
+append writes the tail of the list that it joins, and the head when the list
+is empty. The head and tail RAMs use the plain RAM wrapper (``etm_ram``),
+which returns the old word when a word is read and written in one cycle,
+because an append reads the old tail of its list in the cycle in which it
+writes the new one. The head and tail words are not cleared after reset. A word is used
+only while its list is not empty, and the head that cycle 2 passes to the
+subscriber level for an empty list is forced to zero.
+
+The group check reads one group only, the alternate. The alternate is
+chosen with the group picked one slot ahead left out, so it differs from the
+candidate only when the candidate is that group, and in every other case
+the one read serves both. When the candidate differs from the alternate, its
+heads and tails are taken from the registers of the decision one slot ahead,
+whose group it is, through the repeat group path below. The edit of that
+decision writes in the cycle of the check read, at its own group, which a
+valid alternate never is. The edit is laid over the candidate's heads and
+tails whenever the candidate is the edited group, whichever source they come
+from, so the check read needs no forwarding of its own. The read data
+arrives in cycle 2. The bank select, the choice between
+candidate and alternate, the choice of list and the zero of an empty list
+follow the RAM output there, and the head chosen addresses the subscriber
+reads of cycle 2 in the same cycle. Every select on that path is a register
+of cycle 1 or a function of the non-empty flags registered in cycle 1.
+
+Group forwarding
+~~~~~~~~~~~~~~~~
+
+Every change of a head or tail that a reader must see before it reaches the
+RAM is forwarded by one of the paths below.
+
+==============  ===================================  ==========================================
+Path            In flight                            Compare and select
+==============  ===================================  ==========================================
+repeat group    Heads and tails of the group         In cycle 1, the candidate against the
+                checked one slot ahead, with the     alternate. When they differ the candidate
+                appends of its cycle 2, and its      takes the registers of the decision one
+                edit, made in this cycle 1           slot ahead instead of the RAM. When the
+                                                     candidate is the edited group, the edit
+                                                     is laid over it. The edit's outcome
+                                                     arrives late, so the new head (the
+                                                     successor of the edited head, or the
+                                                     edited head for an empty list that it
+                                                     moves into) and a list emptied are
+                                                     registered as flags, and cycle 2 selects.
+                                                     The tails take the edited head for the
+                                                     list rotated or moved into.
+head read       Appends of cycle 2 to the group of   In cycle 2, group and kind of each append
+appends         the decision                         against the decision's group. The tails
+                                                     kept for the edit take the appended
+                                                     subscriber, the second's when both join
+                                                     one list. The head of an empty list takes
+                                                     the first subscriber appended to it.
+successor       Link write of an append decided in   In cycle 2, when the list read has one
+                cycle 2, made in cycle 3 from the    member (its tail equals its head) and an
+                write stage                          append of that cycle joins it, the
+                                                     successor of the head is the appended
+                                                     subscriber, the first when both join, in
+                                                     place of the link read.
+two appends     First append of P + 1 to the list    In P + 1, group and kind of the second
+                that the second joins                against the first. The old tail of the
+                                                     second is the first subscriber, and the
+                                                     second's tail read is not used.
+==============  ===================================  ==========================================
+
+The registers of the repeat group path are those that hold the heads and
+tails of a decision from cycle 2 to its edit in cycle 3, so the path spans
+exactly one slot. A run of picks of one group passes them from decision to
+decision. The appends of P + 1 read their old tails after the edit of P has
+been written, which is the order that the Electra-TM Interface
+Specification, section 5.4.6, gives.
+
+The cases that meet on one group are worked below, with the decisions
+counted from their own group checks.
+
+* One group picked in back-to-back slots. The second decision's candidate
+  is the group picked one slot ahead, so its alternate is another group or
+  none, and the check reads the alternate. The candidate takes the repeat
+  group registers, in which the first decision's edit, made in the same
+  cycle, sets the new head from the successor read in that decision's
+  cycle 2, or empties the list. A rotation's link write, decided in that
+  cycle, is made in the second decision's cycle 2, which is the cycle of its
+  link read, and the wrapper returns it when the new head is the old tail.
+* A release and a pick of one group in one cycle. A release changes no head,
+  tail or non-empty flag. It reaches the lists only through the activation
+  that it pushes, which appends like any other in a later slot.
+* A wake-up and a release of one group in one cycle. The same holds, and
+  when their activations are served in one slot for one subscriber, only the
+  first appends.
+* The alternate taken when the candidate's group has just emptied. The edit
+  in the check cycle removes the only member of the candidate's list, the
+  candidate fails, and the check goes on with the alternate. Its heads and
+  tails are those read in that cycle. The alternate is not the edited group,
+  so no write of that cycle is missing from them.
+* A DRR skip of a group followed by its pick in the next slot. A skip makes
+  no edit, and the next port select leaves no group out, so the alternate
+  equals the candidate and the check reads the group from the RAM with the
+  appends made in between.
+* Both activations of a slot appending to one group's lists. In one kind,
+  the first bank takes the head (when the list was empty) and the second
+  subscriber as the tail. The first decides the link write of the old tail
+  and the second that of the first subscriber, buffered when the first
+  writes a link. In two kinds, each append writes its own bank. When the
+  group is in its head read in that cycle, the head read appends and the
+  successor paths give the edit of the next cycle both subscribers.
+
+No stage is added to a decision or to an activation, so the cycles of the
+Electra-TM Interface Specification, section 5.4, and the latencies of
+section 12 are unchanged.
+
+Subscriber storage
+~~~~~~~~~~~~~~~~~~
 
 A subscriber is a member of a list kind when its append and removal toggles
 of that kind differ. Appends write only the append toggles and the pick edit
@@ -764,15 +929,16 @@ write between them. A move to the excess list sets the fresh flag. A move
 from the excess list to the committed list inverts only the committed removal
 toggle, makes the committed link write of a move and writes no deficit. It
 writes less than a move that removes the head, and the write cycles below
-are unchanged. No word has a
-second bank, and no flop says where a word's value lives.
+are unchanged. No subscriber word has a second bank, and no flop says where
+a subscriber word's value lives.
 
 Write cycles
 ~~~~~~~~~~~~
 
 Each RAM has one write cycle in phase 1 and one in phase 0 of every slot.
 For the slot whose activations are served in phase 1 cycle P they are used
-as follows.
+as follows. The link writes are given in the cycle in which they are
+decided.
 
 ==========================  ==========================  ==========================
 RAM                         Phase 0 (P + 1)             Phase 1 (P + 2)
@@ -790,7 +956,17 @@ subscriber deficit          none                        Subscriber level of a
 The second append writes the append toggles one cycle after the first, from
 a write stage. A read of the staged word in the stage cycle returns the
 staged data, so every reader sees both appends in P + 1, the cycle in which
-the head, tail and non-empty flops take them.
+the non-empty flops and the head and tail banks take them.
+
+Every link write is made one cycle after the cycle in which it is decided,
+from a write stage. An append writes the link of the old tail of its list,
+which is read from the tail RAM in the append's own cycle, so the address is
+known only in the next cycle. The edit's link writes pass through the stage
+as well, so the link RAM and its buffer see the sequence of writes of the
+table, one cycle later. The read of the head read in cycle 2 sees the writes
+decided in cycle 1 through the wrapper, because they are made in its own
+cycle, and the appends decided in cycle 2 through the successor path. The
+rules below are given in the cycles in which the writes are decided.
 
 A pick edit writes a link when it rotates its head in a list of more than one
 member, or moves it to a non-empty list. An append writes a link when the
@@ -811,7 +987,11 @@ enters an occupied buffer, and that a write entering the buffer and a write
 through the port never name one word in the same cycle. Neither can happen
 in the list engine: the buffered word is the link of a subscriber that has
 just been followed by a second one, so it is not a tail, and only a tail's
-link is written.
+link is written. The withheld service below is decided from a flag per kind
+that follows the buffer in the cycles of the decided writes. It is set when
+both appends of a slot write a link of the kind and cleared at the end of
+the first later cycle in which no other link write of the kind is decided,
+so it equals the buffer's own flag one cycle later.
 
 Withheld service
 ~~~~~~~~~~~~~~~~
@@ -1061,8 +1241,8 @@ later than for the other pointer errors: in the third cycle after the read.
 After reset the scheduler sweeps every subscriber and clears the append
 word, its copy and the read pointer of every class. The lengths need no
 clearing. The block accepts no enqueue until the sweep has ended, after
-NUM_SUBSCRIBERS cycles, and the chain tables of the scheduler and the store
-are reset.
+NUM_SUBSCRIBERS cycles (512 when that is fewer, section 8.10), and the chain
+tables of the scheduler and the store are reset.
 
 When every cached length of a queue but the cache-tail has been picked and
 uncached descriptors remain, the cache-tail entry is served only when its
@@ -1085,8 +1265,10 @@ Cycle  Phase  Work
 1      1      Candidate check, or the alternate's when the candidate fails,
               and DRR skip. The port's pointer moves, the group's
               credit, count and margin (less the largest debit) are decided,
-              and the heads of the three lists of both groups are taken, the
-              candidate's with the edit of this cycle applied.
+              and the heads and tails of the alternate's lists are read. The
+              candidate's are taken from registers when it is the group of
+              the decision one slot ahead, with the edit of this cycle
+              applied.
 2      0      List chosen, subscriber, queue and cache state read.
 3      1      Subscriber and queue choice. Every class is worked out as if it
               were chosen and the class round robin selects one. State and
@@ -1094,23 +1276,23 @@ Cycle  Phase  Work
 =====  =====  ===============================================================
 
 The port select starts from registers. The margin sign and the port of every
-group are held in flops beside the group state, and each round-robin pointer
+group are held in flops (section 8.10), and each round-robin pointer
 is held as the mask of the groups at or above it. The margin signs take the
 pick of cycle 1 as they are written. The sign after the debit decided in
 cycle 3 is held in one flop with a mask of its group and is laid over that
-group's sign until the next cycle 3, so the end of the pick drives one flop
-rather than all 512. The candidate and its alternate are decoded as they are
+group's sign for the port select of cycle 4 only, so the end of the pick
+drives one flop rather than all 512. The check of cycle 5 reads the group's
+own flop. The candidate and its alternate are decoded as they are
 registered in cycle 0, so the check in cycle 1 only chooses between
 registers, and the list level keeps the heads of both groups until cycle 2
-chooses. The margin, count, credit and pointer moves that the check decides
+chooses. The count, credit and pointer moves that the check decides
 are written in cycle 2 with the other group updates of that phase 0, and the
 port select and a wake-up of cycle 2 see them through forwarding. For the
 pointers this forwarding is an overlay of the registered move on the pointer
 flops, selected by the group decodes of cycle 0, which hold through cycle 2.
-A release reads its group's margin and peak headroom in the cycle before it
-writes them, with a pick of that cycle on the same group taken in, so a
-release or a late debit written in cycle 2 takes precedence over the pick's
-own margin.
+A pick writes no group RAM. The cycles in which a late debit, a skip, a
+release and a wake-up read and write the group state are given in section
+8.10.
 
 The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
 the decision's port is multiplied by every nibble value, so each quantum in
@@ -1122,7 +1304,7 @@ without the pick's read pointer, and the pick selects one.
 The group-level effect of the debit (margin, deficit, DRR pointer, and the
 count of a spent decision) is decided in cycle 3 and written in cycle 4. The
 port select of cycle 4 takes the group's new margin sign and DRR pointer
-from the registers of that update, and the new deficit of a skip is written
+from the registers of that update, and the deficit sign after a skip is set
 in cycle 2, so every pick sees the same state as the discipline of section
 8.4 states. The subscriber's class pointers and the queue's deficit and read
 pointer are written in cycle 4 as well. The cache's own copy of the read
@@ -1161,12 +1343,14 @@ P      1      The queue heads are chosen, both activations read their
               edit of P writes. The service is withheld when a link buffer
               is not written in P.
 P + 1  0      The queues are popped for the activations served in P. Both
-              appends update the head, tail and non-empty flops and the
-              first append's toggles and link are written. The second's
-              toggles enter the write stage, and its link enters the buffer
-              when the first wrote a link of the same kind.
-P + 2  1      The second's toggles are written, and a buffered link is
-              written unless the edit of P + 2 writes a link of its kind.
+              appends read their old tails and write the head and tail
+              banks and the non-empty flops, and the first append's toggles
+              are written. The link writes are decided. The second's toggles
+              enter the write stage, and its link is buffered when the first
+              writes a link of the same kind.
+P + 2  1      The second's toggles and the links decided in P + 1 are
+              written. A buffered link is written in P + 3 unless the edit of
+              P + 2 writes a link of its kind.
 =====  =====  ===============================================================
 
 Whether the service of P is withheld depends on the link writes of the edit
@@ -1176,6 +1360,198 @@ from a register of the outcome. The wake-up filters take the pick edit of
 their push cycle, so the releases and wake-ups pushed in a phase 1 cycle
 enter their queues in the next cycle from registers as well. The counts that
 the pushes and holds check take both as made.
+
+8.10 Group state
+----------------
+
+The port level holds in flops only the group bits that the port select and
+the group check read in every slot. The wide state of a group is kept in
+scheduler RAMs and read after the group has been chosen. The margin of
+section 8.1 is not stored. It is formed where it is needed as
+M = P_h - F - 16,765 n, where F is the sum of the debits of the group's
+decisions in flight whose debit is known, and n is the number of picks of the
+group whose debit is not yet known. The debit of a pick made in cycle 1 is applied in cycle 4, so n is
+at most two and follows from the check's own registers, and a pick writes no
+RAM. C_h is used only through its sign, which is kept as one flop per group.
+
+Every RAM below is a scheduler RAM (``etm_sch_ram``) with one read port and
+one write port. The two copies of the deficit are written with the same data
+in the same cycle.
+
+=============  =====  ====  ======  ==========================================
+RAM            Depth  Bits  Copies  Contents
+=============  =====  ====  ======  ==========================================
+group peak     512    26    1       P_h
+group flight   512    22    1       F, unsigned (at most 128 x 16,765 bytes)
+group deficit  512    26    2       D as stored, one copy read at the
+                                    candidate and one at the alternate
+=============  =====  ====  ======  ==========================================
+
+The flops kept for every group are listed below.
+
+================  ====  ========================================================
+Flop              Bits  Meaning
+================  ====  ========================================================
+margin sign       1     M below zero
+room              1     M at or above 16,765, so one more pick leaves the group
+                        peak-eligible
+committed sign    1     C_h below zero
+peak sign         1     P_h below zero, for the idle test of a guarded field
+deficit positive  1     Stored D above zero
+fresh             1     D reads as Q
+port member       4     One bit per port
+port              2     Port field of the group table
+weight            8     Weight field of the group table
+count             8     Decisions in flight
+================  ====  ========================================================
+
+The weight and the count stay in flops. The weight is read for the
+candidate, the alternate and the late debit in one slot, which would take
+three copies. The count is changed by a pick, a spent decision and a release
+of three groups in one cycle, and the peak wake-up tests the count of every
+group for zero.
+
+Access cycles
+~~~~~~~~~~~~~
+
+The table below gives the cycle of every access. A decision's cycles are
+counted as in section 8.9, with its group check in cycle 1 and its debit
+applied in cycle 4. A release is counted from the cycle T in which its
+headroom return is taken and a wake-up from the cycle W in which it is taken.
+
+=====================  ==================  ===============  ======  =====
+RAM                    Access              Address          Cycle   Phase
+=====================  ==================  ===============  ======  =====
+group peak             late read           picked group     2       0
+group peak             release write       released group   T + 2   0
+group peak             peak wake-up write  woken group      W + 1   1
+group flight           late read           picked group     2       0
+group flight           release read        released group   T + 1   1
+group flight           late write          picked group     4       0
+group flight           release write       released group   T + 3   1
+group deficit, cand.   check read          candidate        1       1
+group deficit, cand.   late read           picked group     2       0
+group deficit, alt.    check read          alternate        1       1
+group deficit (both)   skip write          skipped group    3       1
+group deficit (both)   late write          picked group     4       0
+=====================  ==================  ===============  ======  =====
+
+Late reads and late writes fall in phase 0 and check reads in phase 1, so no
+RAM takes two reads or two writes in one cycle. Group wake-ups, like the
+others, are taken only in phase 0, so W + 1 is a phase 1 cycle. Every read
+address except the release's is a register. The release takes its group
+from the in-flight table, which is read in T and gives the group in T + 1.
+
+After reset the port level clears the peak and flight RAMs itself, one word
+a cycle for 512 cycles. The sweep of section 8.8 is not used for them,
+because it covers only NUM_SUBSCRIBERS words. The scheduler reports its
+initialization done when both the sweep and the clear have ended. The
+block's initialization takes longer (Electra-TM Interface Specification,
+section 9), so the clear cannot be seen at the ports. The deficit RAMs are
+not cleared, because every group is fresh after reset and a fresh deficit
+is never read.
+
+Every update sets the flops of its group at the end of its own cycle, so the
+check of the next cycle and the port select of the next slot see it, as the
+Electra-TM Interface Specification, section 5.4.8, requires. The updates are
+as follows.
+
+1. Pick. The check of cycle 1 decides from flops alone: the margin sign and
+   the committed sign give the band, and the fresh flag and deficit positive
+   give the skip. A pick sets the group's margin sign to the inverse of its
+   room flag. Room is then out of date for that group until cycle 4, and the
+   only check in that time that can pick the group again is the one of
+   cycle 3, which uses the late read instead (repeat pick below). The
+   alternate is never the group picked one slot ahead, so its room flag is
+   always current.
+2. Late debit. The late read of cycle 2 fetches P_h, F and D of the picked
+   group. In cycle 3 the margin sign after the debit is formed for the debit
+   of every class and for both cases of a pick of the same group in cycle 3,
+   and the subscriber level's class selects one (section 8.9). The port
+   select of cycle 4 takes it from a register laid over the group's flop. In
+   cycle 4 F is raised by the
+   debit of a moved decision, D of an excess pick is written, and the margin
+   sign, room and deficit positive of the group are set. n then counts the
+   pick of cycle 3 when it named the group. A spent decision leaves F as it
+   is.
+3. Skip. The check of cycle 1 reads both deficit copies, at the candidate
+   and at the alternate. In cycle 2 the raised deficit (D, or zero when
+   fresh, plus the quantum product registered in cycle 1) is formed from the
+   copy of the group checked, and deficit positive is set from it. The
+   raised deficit is written to both copies in cycle 3.
+4. Release. The flight sum of the group is read in T + 1. In T + 2 P_h is
+   written, and the margin sign, room, committed sign and peak sign are set
+   from the new P_h, F less the release's debit, and n of one when the check
+   of T + 1 picked the group. The count falls in T + 2 as well. F less the
+   debit is written in T + 3.
+5. Wake-up. A peak wake-up is applied only to a group with nothing in flight
+   (F and n are zero), so in W the margin sign, room and peak sign are set
+   from the new P_h alone, and P_h is written in W + 1. A committed wake-up
+   sets the committed sign in W and writes no RAM. A group wake-up of either
+   kind taken in the cycle T + 2 of a release of its group is dropped, and
+   the flags take the release's values (Electra-TM Interface Specification,
+   section 5.4.8).
+6. Fresh flag. The flag is set in every phase 1 cycle in which both normal
+   lists of the group are empty and the check does not skip the group. It
+   is cleared by a skip in cycle 1 and by the late write of a moved excess
+   pick in cycle 4 (Electra-TM Interface Specification, section 5.4.3).
+   Deficit positive and the stored D are read only while the flag is clear.
+   When the edit of cycle 3 empties both lists, the late write of cycle 4
+   still writes D and clears the flag, and the flag is set again in cycle 5.
+
+The quantum of a skip is multiplied in cycle 2 from the weight and unit of
+the candidate and the alternate registered in cycle 1, after the check has
+chosen, so one product serves both where the check used to form two. The
+late debit keeps its product and the sign outcomes per class in cycle 3,
+because a fresh deficit reads as Q in the rotation test and the port select
+of cycle 4 must see the new sign (Electra-TM Interface Specification, section
+5.4.3), which leaves no cycle for a pipeline stage.
+
+Forwarding
+~~~~~~~~~~
+
+The scheduler RAM wrapper returns the data of a write made in the read
+cycle. This covers back-to-back picks of one group (late write of cycle 4
+and late read of the next decision's cycle 2), a release and a late read of
+one group in T + 2, two skips of one group in consecutive slots, and two
+releases of one group in consecutive slots. The short recurrences that
+cross a cycle are forwarded by the paths below.
+
+=====================  ============================  ===============================
+Path                   In flight                     Compare and select
+=====================  ============================  ===============================
+repeat pick            Pick of cycle 1 whose debit   In cycle 3, check group against
+                       is applied in cycle 4         picked group. The sign after
+                                                     the pick is taken from the
+                                                     late read as M less 16,765
+                                                     instead of from room.
+release to late        Flight write of a release     In cycle 3, release group of
+                       in T + 3, after the late      T + 3 against picked group.
+                       read of T + 2                 The release's write data
+                                                     replaces the F read.
+release on late group  Late write of F in T + 2,     In T + 2, late group against
+                       after the release read of     released group. The late's
+                       T + 1                         write data replaces the F read
+                                                     for the release's own write,
+                                                     and one M is formed by the
+                                                     late debit with the new P_h
+                                                     and the release's debit.
+skip under late debit  Skip raise of cycle 1 and     In cycle 2, skipped group
+                       the late write of a moved     against late group. The late
+                       excess pick of the same       debit's deficit and flags are
+                       group in cycle 2              kept and the raise is dropped.
+=====================  ============================  ===============================
+
+In the repeat pick M is formed from the late read with the release to late
+path applied, and with n of one for the pick of cycle 1. The late write of
+cycle 4 holds F without a release of the same cycle, and the release's own
+write in T + 3 holds both, so every reader in between takes the release to
+late path. The skip under late debit is the rule of the Electra-TM Interface
+Specification, section 5.4.3, that the raise of a skip is lost when the
+group's deficit update lands in the next cycle. A peak wake-up and a release
+of one group in one cycle do not meet, because the wake-up is dropped, and a
+peak wake-up never meets a late read of its group, because a group with a
+pick in flight is not idle.
 
 9. Descriptor store
 ===================
@@ -1387,8 +1763,10 @@ of round-robin wait among chains.
 ===================
 
 Every RAM has one read port and one write port, two reads and two writes per
-slot. No RAM has a second write port or a second bank. The port use at line
-rate is given below as reads and writes per slot.
+slot. No RAM has a second write port. The list heads and tails are the only
+state split into two banks by writer, with a bank flop per word that names
+the bank holding it (section 8.5). The port use at line rate is given below
+as reads and writes per slot.
 
 ==========================  =========================  ======  ======
 RAM                         Clients                    Reads   Writes
@@ -1411,6 +1789,16 @@ release
 sch cache arrival copy,     second activation, notice  1       1
 second
 sch list link (x3)          pick, edit, appends        1       2
+sch list head (x3)          check, edit, first append  1       2
+sch list head, second (x3)  check, second append       1       1
+sch list tail (x3)          check, first append,       2       2
+                            edit
+sch list tail copy (x3)     second append, edit,       1       2
+                            first append
+sch list tail, second (x3)  check, first append,       2       1
+                            second append
+sch list tail, second       second append              1       1
+copy (x3)
 sch append toggles          pick, activation, appends  2       2
 sch append toggles,         notice filter, appends     1       2
 notice
@@ -1450,6 +1838,11 @@ sch queue flight copy       wake-up, release, pick     1       2
 sch queue headroom (x2)     pick, release, wake-up     2       2
 sch queue weight            pick, table                2       1
 sch flight entries          return, pick               1       1
+sch group peak              late debit, release,       1       2
+                            wake-up
+sch group flight            late debit, release        2       2
+sch group deficit           check, late debit, skip    2       2
+sch group deficit copy      check, late debit, skip    1       2
 sts counters (x4)           traffic, table command     1       1
 tok bucket state (x3)       lane operations            2       2
 tok configuration (x3)      lane operations, table     2       1
@@ -1458,12 +1851,14 @@ cfg sub shadow              table command              1       1
 cfg group shadow            table command              1       1
 ==========================  =========================  ======  ======
 
-The list engine writes its RAMs in the cycles below, for the slot whose
-activations are served in phase 1 cycle P. The phase 1 columns are the
+The list engine uses its subscriber RAMs in the cycles below, for the slot
+whose activations are served in phase 1 cycle P. The phase 1 columns are the
 edit's cycle P, and the phase 0 columns are P + 1. The second append writes
 the append toggles from its write stage in P + 2, which is the phase 1 cycle
-of the next slot, and the buffered link write of section 8.5 takes a write
-cycle of its RAM that nothing else uses.
+of the next slot. The link writes are given in the cycle in which they are
+decided and are made one cycle later, and the buffered link write of section
+8.5 takes a write cycle of its RAM that nothing else uses. The head and tail
+RAMs are read and written in the cycles given in section 8.5.
 
 =========================  ======================  ====================  ======================  ==================================
 RAM                        Read, phase 0           Read, phase 1         Write, phase 0          Write, phase 1
@@ -1484,6 +1879,9 @@ sch removal toggles        head read of the pick   first activation      none   
 sch sub deficit            head read of the pick   none                  none                    subscriber level of a normal
                                                                                                  decision
 =========================  ======================  ====================  ======================  ==================================
+
+The port level reads and writes its group RAMs in the cycles given in
+section 8.10.
 
 The notice filter reads in the cycle after the notice, in either phase, and
 at most once a slot, because notices arrive at most once a slot. The
