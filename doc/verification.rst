@@ -101,8 +101,9 @@ Target                 Check                                               State
 ``make formal``        SymbiYosys proofs at small sizes                    Run in CI
 ``make synth``         Synthesis of every unit and etm_top at the default  Release only
                        build at the slow corner; a failed run fails it
-``make pnr``           Layout of every unit at s256_q4_d4k, clean route,   Release only
-                       timing at both corners, equivalence (section 5.2)
+``make pnr``           Layout of every unit at s256_q4_d4k (the scheduler  Release only
+                       at s256_q4_d4k_rf), clean route, timing at both
+                       corners, equivalence (section 5.2)
 ``make gate``          Synthesized etm_top at the s256_q4_d4k build in     Release only
                        one top-level test and from an unknown state
 =====================  ==================================================  ==================
@@ -1040,8 +1041,9 @@ etm_top     33,363  7.810            not counted
 5.2 Layout
 ----------
 
-``make pnr`` lays out every unit alone at the s256_q4_d4k build, because the
-units at the default build are past 40,000 cells. It runs one unit at a
+``make pnr`` lays out every unit alone at the s256_q4_d4k build, and the
+scheduler at s256_q4_d4k_rf, because the units at the default build are past
+40,000 cells. It runs one unit at a
 time on three cores: synthesis, then the stock OpenROAD flow with the layout
 settings and constraints of syn/, then the equivalence of the routed
 netlist to the RTL. A unit passes when every signal net has wire, the router
@@ -1079,16 +1081,17 @@ etm_sts     37,841   80      0    565          1,405        40          7       
 Every unit in the table but etm_dsc passes, and every signal net of each of
 them has wire.
 
-The scheduler (etm_sch) was not laid out to the end, so it has no row and
-fails ``make pnr``. At s256_q4_d4k it synthesizes to 1,263,028 cells, 239,722
-of them registers, and 122 macros (``make synth-one SYNTH_ONE_TOP=etm_sch
-SYNTH_ONE_BUILD=s256_q4_d4k``). Its subscriber RAMs of 256 words (57 of
-them 14 bits wide) hold fewer than the 4,096 bits that the RAM wrapper maps
-to macros, so they are built from flops. At s2k_q8_d16k, where they are
-macros, it is still 949,485 cells with 2,150 macros (``make synth-one`` with
-SYNTH_ONE_BUILD=s2k_q8_d16k), and by the rough count of synthesis a third of
-its gates are in the port level. Two layouts were made of the netlist that
-``make pnr-one PNR_TOP=etm_sch`` synthesized:
+The scheduler (etm_sch) has not been laid out to the end, so it has no row
+and fails ``make pnr``. At s256_q4_d4k it synthesizes to 1,263,028 cells,
+239,722 of them registers, and 122 macros (``make synth-one
+SYNTH_ONE_TOP=etm_sch SYNTH_ONE_BUILD=s256_q4_d4k``). Its subscriber RAMs of
+256 words (57 of them 14 bits wide) hold fewer than the 4,096 bits that the
+RAM wrapper maps to macros, so they are built from flops. At s2k_q8_d16k,
+where most of them are macros, it is still 949,485 cells with 2,150 macros
+(``make synth-one`` with SYNTH_ONE_BUILD=s2k_q8_d16k), and by the rough count
+of synthesis a third of its gates are in the port level. Two layouts were
+made of the netlist that ``make pnr-one PNR_TOP=etm_sch`` synthesized at
+s256_q4_d4k:
 
 * The first, by the target, was stopped in global placement at 9.5 GB for
   lack of memory.
@@ -1108,6 +1111,41 @@ The worst path after placement runs from the selected port of the port
 level to the release push of the activation unit (u_act.rel_push_q), and
 about half of its 5.8 ns arrival is in the buffers of long wires. These
 figures are from unfinished layouts and are not the results of the target.
+
+The scheduler is therefore laid out at s256_q4_d4k_rf. That point is
+s256_q4_d4k with the RAM wrapper's macro bound lowered from 4,096 to 255 bits
+by the define ETM_RAM_MACRO_BITS of its file list. Every scheduler RAM of
+subscriber depth is then a macro, as at the default build, down to the
+256-word by 1-bit RAMs. The define acts only where RAMs are mapped to
+macros, that is in synthesis and in testbenches that read in the
+register-file model. A point with more subscribers would keep the layout
+larger. The 1-bit subscriber RAMs stay at or under 4,096 bits up to 4,096
+subscribers, so only a point of 8,192 subscribers or more would make them
+macros without the define, with 32 times the macro tiles of every subscriber
+RAM. sch_smoke_rf and sch_smoke_mixed_rf run the scheduler testbenches at the
+point with every RAM on the register-file model. In a copy of the model with
+its read data inverted, the scheduler testbench held 175 register files
+outside the in-flight table at the point, against 118 at s256_q4_d4k, and
+sch_smoke failed at both.
+top_smoke_rf runs the top-level testbench at the point with flop RAMs,
+because that testbench plants faults by path in the flop arrays of the RAMs.
+
+Before the rework of its group state, the scheduler at s256_q4_d4k_rf
+synthesizes to 737,508 cells, 98,367 of them registers, and 179 macros, and
+meets the clock by 42.7 ps by the estimate (ideal -1,413.8 ps) (``make
+synth-one SYNTH_ONE_TOP=etm_sch SYNTH_ONE_BUILD=s256_q4_d4k_rf``, 3.2 GB at
+its peak).
+
+The layout settings of syn/ are the same for every unit, the scheduler
+included, with the routability and timing passes of global placement on.
+They were turned off for the scheduler alone after the first layout above.
+At s256_q4_d4k_rf the scheduler has 58% of the cells it has at s256_q4_d4k.
+Scaled by that share, the 9.5 GB at which the first layout was stopped gives
+about 5.5 GB at the same point of global placement. That figure is a lower
+bound, because the first layout was still growing when it was stopped, and
+it was not measured on this netlist. It leaves a wide margin in 24 GB, so
+the scheduler is laid out with the settings of the other units, and the
+peak memory of its layout is given with its result.
 
 6. Known issues
 ===============

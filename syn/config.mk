@@ -41,19 +41,6 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
 # ----------------------------------------------------------------------------
-# Scheduler
-# ----------------------------------------------------------------------------
-# At s256_q4_d4k the scheduler is 1.35 million instances after floorplan,
-# because its 256-word subscriber RAMs stay under the macro size and become
-# flops. Its global placement went past 9.5 GB with the routability and
-# timing passes on, so both are off for this unit. Timing is repaired after
-# placement and after the clock tree as for every unit.
-ifeq ($(DESIGN_NAME),etm_sch)
-export GPL_ROUTABILITY_DRIVEN = 0
-export GPL_TIMING_DRIVEN      = 0
-endif
-
-# ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)final_checks.tcl)
