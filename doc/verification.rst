@@ -952,34 +952,45 @@ u_port.group_deficit   13,312     DRR deficit of each group (512 x 26 bits)
 u_port.group_peak      13,312     Peak headroom of each group (512 x 26 bits)
 =====================  =========  =============================================
 
-The cells, registers and macros of each submodule of etm_sch are listed
-below, all from one run of ``make synth-one SYNTH_ONE_TOP=etm_sch
-SYNTH_ONE_BUILD=default SYNTH_REPORT_DEPTH=2`` on the design before the
-group state of the list engine and the port level moved into RAMs. That run
-keeps every module, optimized across its borders, and counts the cells under
-each instance. Synthesis built the repeated modules of that run once for
-all their places, so its netlist is not the flat one. Its total differs from
-the flat run of the table above, and its slack (-133.6 ps by the estimate)
-is not used as the unit's. The pick holds no register and was merged into
-the subscriber and queue level, and the rest is the logic that was grouped under
-etm_sch itself. The pick alone as top is 15,023 cells and no register
-(``make synth-one SYNTH_ONE_TOP=etm_sch_pick SYNTH_ONE_BUILD=default``).
+After the rework none of these five groups is left in the netlist. The
+largest register groups are then u_port.group_weight and u_port.group_count
+(4,096 each, 512 x 8 bits), counted in the netlist of the run after the
+rework in the next table.
 
-=================================  ====================  =========  =========  ======
-Submodule                          Instance              Cells      Registers  Macros
-=================================  ====================  =========  =========  ======
-Port level, without the two below  u_port                294,958    55,114     0
-Port select                        u_port.u_select       147,742    2,070      0
-Port pointers                      u_port.u_pointer      15,729     6,293      0
-List engine                        u_list                286,532    45,189     224
-Activation queues and filters      u_act, u_act_copy     31,836     4,711      680
-Subscriber and queue level         u_sub                 87,541     1,919      4,264
-Head-length cache                  u_cache               62,960     2,855      5,184
-In-flight table                    u_flight              4,893      1,433      2
-Slot                               u_slot                412        228        0
-Rest                               etm_sch               175,607    0          0
-Total                                                    1,108,210  119,812    10,354
-=================================  ====================  =========  =========  ======
+The cells, registers and macros of each submodule of etm_sch are listed
+below, before and after the list heads and tails and the port level's group
+state moved into scheduler RAMs. Each column pair is from one run of ``make
+synth-one SYNTH_ONE_TOP=etm_sch SYNTH_ONE_BUILD=default
+SYNTH_REPORT_DEPTH=2``. That run keeps every module, optimized across its
+borders, and counts the cells under each instance. Synthesis built the
+repeated modules of that run once for all their places, so its netlist is
+not the flat one. Its total differs from a flat run, and its slack by the
+estimate (-133.6 ps before, -139.1 ps after) is not used as the unit's. The
+pick holds no register and was merged into the subscriber and queue level,
+and the rest is the logic that was grouped under etm_sch itself. The port
+level's own logic is u_port without the port select and the port pointers,
+which have rows of their own. The pick
+alone as top is 15,023 cells and no register (``make synth-one
+SYNTH_ONE_TOP=etm_sch_pick SYNTH_ONE_BUILD=default``). After the rework the
+port level includes its group RAMs (u_port.u_ram, 4,703 cells, 347
+registers and 16 macros).
+
+==============================  =================  =========  =========  ======  =========  =========  ======
+Submodule                       Instance           Cells,     Registers  Macros  Cells,     Registers  Macros
+                                                   before     before     before  after      after      after
+==============================  =================  =========  =========  ======  =========  =========  ======
+Port level, own logic           u_port             294,958    55,114     0       101,224    15,910     16
+Port select                     u_port.u_select    147,742    2,070      0       151,086    2,070      0
+Port pointers                   u_port.u_pointer   15,729     6,293      0       15,575     6,293      0
+List engine                     u_list             286,532    45,189     224     35,595     5,363      260
+Activation queues and filters   u_act, u_act_copy  31,836     4,711      680     30,784     4,711      680
+Subscriber and queue level      u_sub              87,541     1,919      4,264   86,668     1,882      4,264
+Head-length cache               u_cache            62,960     2,855      5,184   61,221     2,865      5,184
+In-flight table                 u_flight           4,893      1,433      2       5,029      1,433      2
+Slot                            u_slot             412        228        0       396        228        0
+Rest                            etm_sch            175,607    0          0       164,991    0          0
+Total                                              1,108,210  119,812    10,354  652,569    40,755     10,406
+==============================  =================  =========  =========  ======  =========  =========  ======
 
 The pick-to-pickable latency of the head-length cache is printed by
 top_refill_latency (8 cycles for one deep queue picked on every slot, with
