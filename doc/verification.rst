@@ -1145,7 +1145,10 @@ Before the rework of its group state, the scheduler at s256_q4_d4k_rf
 synthesizes to 737,508 cells, 98,367 of them registers, and 179 macros, and
 meets the clock by 42.7 ps by the estimate (ideal -1,413.8 ps) (``make
 synth-one SYNTH_ONE_TOP=etm_sch SYNTH_ONE_BUILD=s256_q4_d4k_rf``, 3.2 GB at
-its peak).
+its peak). After the rework it synthesizes there to 369,512 cells, 37,737 of
+them registers, and 213 macros, and meets the clock by 25.7 ps by the
+estimate (ideal -3,724.2 ps), in the synthesis step of ``make pnr-one
+PNR_TOP=etm_sch``.
 
 The layout settings of syn/ are the same for every unit, the scheduler
 included, with the routability and timing passes of global placement on.
