@@ -69,8 +69,10 @@ test. Each of its tests prints the number of records checked this way on a
 
 Checkers bound to the units assert the handshakes, FIFO bounds and the
 invariants of each unit: no descriptor both free and linked, queue depth
-equal to chain length, one decision per slot, credits within range, results
-in order, no wheel entry lost or drained early, every refill answer the link
+equal to chain length, one decision per slot, credits within range, list
+heads taken from the held registers only for the group picked one slot
+ahead, the link buffer one cycle behind the flag of its decided writes,
+results in order, no wheel entry lost or drained early, every refill answer the link
 of the queue and descriptor it names, and no write-back of a protected word
 that the owner wrote in or after the cycle of the read that found its error.
 Every test runs with the
@@ -191,8 +193,6 @@ M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold
                                port write
 M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold        55 s
                                address
-M86    etm_sch_list.v          Second append's link written for    sch_link_hold        40 s
-                               either condition
 M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold        52 s
                                conditions holds
 M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues       40 s
@@ -202,14 +202,32 @@ M90    etm_sch_act.v           Table access flag set in reset      sch_reset_tra
 M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent    90 s
                                widened
 M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues       44 s
-M93    etm_sch_list.v          Reset loop one pass past the lists  Waived
 M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim     2 s
                                chain's slot inverted
+M96    etm_sch_list.v          Removal toggle write enable         sch_list_repeat      68 s
+                               inverted
+M97    etm_sch_list.v          Second link buffered for either     sch_list_repeat      67 s
+                               append's link write
+M98    etm_sch_list_bank.v     First bank write sets the tail's    sch_list_repeat      70 s
+                               bank flop
+M99    etm_sch_list.v          Move into a kind leaves its         sch_committed_return 48 s
+                               removal toggle
 P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1         21 s
                                group just served
 P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip         6 s
-P03    etm_sch_list.v          Append at the head of a list        sch_credit_class     6 s
+P03    etm_sch_list.v          Append into a non-empty list        sch_smoke            567 s
+                               writes its head
 =====  ======================  ==================================  ===================  ========
+
+M86, M93 and P03 left the table when the list heads and tails moved from
+flops into RAMs, because their lines are gone. P03 was planted again on the
+first append's head write, where every append then replaces the head of its
+list, and M96 to M99 were drawn on the list engine after the move. These
+five rows were run with ``make mutants ROWS='^(M9[6-9]|P03)$' JOBS=3`` on a
+loaded machine. M99 survived its first tests, which make no move between
+the normal lists, and sch_committed_return, named first in its row since,
+kills it. sch_credit_class, the killer of the old P03, does not kill the new
+one.
 
 M36 (a cache add on an empty burst) left the table because its line is gone.
 The cache now chooses its add between two candidates formed early. P01 and P02 were planted again on the lines that now do the same work.
@@ -546,6 +564,15 @@ fill activations
 Two activations in one slot, of one subscriber,     sch_storm, sch_mix_q4, sch_mix_full,
 into one list of one group, and beside a table      sch_random_2, sch_random_q1,
 access (counted in the FIGURE lines)                top_discipline (cover two_appends)
+Each forwarding path of the list heads and tails:   sch_list_repeat, sch_list_two_groups,
+the candidate taken from the held registers of the  sch_list_two_appends, top_discipline and
+pick one slot ahead, with the edit laid over them,  top_storm_parked_wake (covers sch_list_*)
+appends to the group of a head read in its cycle,
+the successor of a one-member list taken from such
+an append, two appends to one list of one group,
+appends to one kind in two groups, and a head read
+from the second bank (FIGURE list_paths, and the
+test fails when its own path is not reached)
 Three or more activation queues waiting at one      sch_act_queues, sch_act_queues_q8,
 service, two link writes of one list kind in one    top_storm_parked_wake,
 slot, withheld services, and the wait of every      top_storm_parked_wake_s256_q4
@@ -810,6 +837,12 @@ qd_refill_back_to_back     Refill answers leave the store two cycles after
                            from the scheduler's answer FIFO, which the point
                            does not sample.
 =========================  ====================================================
+
+The seven sch_list points were added after that run, with the list heads
+and tails moved into RAMs. In the 31 top-level tests of ``make test`` that
+were run on that change, every one of them was hit, and top_discipline and
+top_storm_parked_wake together hit all seven. ``make coverage`` was not run
+on it.
 
 whl_insert_consecutive, subscriber wheel insertions in consecutive cycles,
 was hit once, in top_ecc_tok_tables. Releases are at least two cycles apart,
