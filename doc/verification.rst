@@ -178,46 +178,46 @@ time is the wall-clock time of the killing test, or of the proof, on a
 loaded machine. M52 left the table with the membership write it planted a
 fault in, when the list engine moved to single-write RAMs.
 
-=====  ======================  ==================================  ===================  ========
-Row    File                    Fault                               Killed by            Time
-=====  ======================  ==================================  ===================  ========
-M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mixed      9 s
+=====  ======================  ==================================  =====================  ========
+Row    File                    Fault                               Killed by              Time
+=====  ======================  ==================================  =====================  ========
+M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mixed        9 s
                                cleared
 M28    etm_sch_port_select.v   ``cand_valid`` set instead of       Waived
                                cleared
-M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_reset_traffic    2 s
-M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate        5 s
-M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class     2 s
-M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent    4 min
-M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold        53 s
+M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_reset_traffic      2 s
+M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate          5 s
+M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class       2 s
+M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent      4 min
+M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold          53 s
                                port write
-M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold        55 s
+M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold          55 s
                                address
-M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold        52 s
+M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold          52 s
                                conditions holds
-M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues       40 s
-M89    etm_sch_act.v           Second activation's margin sign     sch_link_hold        31 s
+M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues         40 s
+M89    etm_sch_act.v           Second activation's margin sign     sch_link_hold          31 s
                                inverted
-M90    etm_sch_act.v           Table access flag set in reset      sch_reset_traffic    6 s
-M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent    90 s
+M90    etm_sch_act.v           Table access flag set in reset      sch_reset_traffic      6 s
+M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent      90 s
                                widened
-M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues       44 s
-M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim     2 s
+M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues         44 s
+M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim       2 s
                                chain's slot inverted
-M96    etm_sch_list.v          Removal toggle write enable         sch_list_repeat      68 s
+M96    etm_sch_list.v          Removal toggle write enable         sch_list_repeat        68 s
                                inverted
-M97    etm_sch_list.v          Second link buffered for either     sch_list_repeat      67 s
+M97    etm_sch_list.v          Second link buffered for either     sch_list_repeat        67 s
                                append's link write
-M98    etm_sch_list_bank.v     First bank write sets the tail's    sch_list_repeat      70 s
+M98    etm_sch_list_bank.v     First bank write sets the tail's    sch_list_repeat        70 s
                                bank flop
-M99    etm_sch_list.v          Move into a kind leaves its         sch_committed_return 48 s
+M99    etm_sch_list.v          Move into a kind leaves its         sch_committed_return   48 s
                                removal toggle
-P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1         21 s
+P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1           21 s
                                group just served
-P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip         6 s
-P03    etm_sch_list.v          Append into a non-empty list        sch_smoke            567 s
+P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip           6 s
+P03    etm_sch_list.v          Append into a non-empty list        sch_smoke              567 s
                                writes its head
-=====  ======================  ==================================  ===================  ========
+=====  ======================  ==================================  =====================  ========
 
 M86, M93 and P03 left the table when the list heads and tails moved from
 flops into RAMs, because their lines are gone. P03 was planted again on the
