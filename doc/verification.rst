@@ -1153,8 +1153,11 @@ choice moved one cycle ahead of the read. etm_top was synthesized before
 that change. etm_sch and etm_top
 were each synthesized alone by ``make synth-one SYNTH_ONE_TOP=<unit>
 SYNTH_ONE_BUILD=default`` (``make synth-one``), because they need the most
-memory (6.6 GB and 15.6 GB at their peak). Every unit and etm_top meet the
-clock, etm_sch by 18.0 ps and etm_top by 16.1 ps.
+memory (6.6 GB and 15.6 GB at their peak). The etm_sch and etm_top rows
+are the design before the scheduler's group state moved into RAMs, when
+every unit and etm_top met the clock, etm_sch by 18.0 ps and etm_top by
+16.1 ps. They were not synthesized flat again after it (known issues,
+Scheduler timing).
 
 ==========  ============================================  ========  ========  =========  =========  =====================
 Unit        Worst estimated path                          Estimate  Ideal     Cells      Registers  Measured by
@@ -1481,14 +1484,23 @@ Second activation reach             The top-level tests reach a slot in which bo
                                     three or more waiting at 56 services, with 471 slots in
                                     which both activations append (``make test
                                     ONLY=^sch_act_queues``).
-Scheduler timing                    ``make synth-one`` at the default build meets the clock
-                                    with little margin: etm_sch by 18 ps, on the path from the
-                                    read address of the pick's copy of the append word through
-                                    the pick to the notice filter's removal toggles, and
-                                    etm_top by 16 ps (section 5). A small change to the
-                                    pick can bring back a negative slack. etm_top needs 15.6
-                                    GB in synthesis and was stopped by the memory limit when
-                                    run beside a layout.
+Scheduler timing                    After the scheduler's group state moved into RAMs, the
+                                    run of ``make synth-one SYNTH_ONE_TOP=etm_sch
+                                    SYNTH_ONE_BUILD=default SYNTH_REPORT_DEPTH=2``, which keeps
+                                    every module, misses the clock by 139.1 ps by the
+                                    estimate, on the write enable of the queue level's peak
+                                    headroom RAM and the read of the pick's copy of the queue
+                                    state, which the rework did not change (before the
+                                    rework the same kind of run gave -133.6 ps). The flat run
+                                    of etm_sch at the default build and the run of etm_top
+                                    were not made after the rework, so neither is known to
+                                    meet the clock. Before it they met the clock by 18 ps and
+                                    16 ps (section 5). etm_top needs 15.6 GB in synthesis and
+                                    was stopped by the memory limit when run beside a layout.
+                                    The outcomes that the port level works out for every
+                                    class in cycle 3, and the cache operation for each of the
+                                    16 read-pointer values, are kept, so no pipeline stage
+                                    replaces them.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
