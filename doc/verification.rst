@@ -1528,7 +1528,7 @@ Check time                          ``.ci/run`` (``make check`` with 8 jobs) pas
                                     75,000 cycles instead of 95,000 and 127,000, each still
                                     past what its figure needs. The longest test,
                                     top_dr14_committed_rewake, took 176 CPU-seconds.
-Shadow ECC register test           cfg_shadow_ecc_regs passes, but was seen to hang when
+Shadow ECC register test            cfg_shadow_ecc_regs passes, but was seen to hang when
                                     its testbench was given one more process, even one that
                                     does nothing, which shifts the random streams of the
                                     other processes. The cause was not traced, so a latent
