@@ -1415,6 +1415,20 @@ it was not measured on this netlist. It leaves a wide margin in 24 GB, so
 the scheduler is laid out with the settings of the other units, and the
 peak memory of its layout is given with its result.
 
+The reworked scheduler was laid out once at s256_q4_d4k_rf by ``make pnr-one
+PNR_TOP=etm_sch``, with the settings of every unit. It placed 369,512
+instances at 41% utilization, with 3.7 GB at the peak of global placement.
+After the clock tree and its repair the worst setup slack at WC was -193.5
+ps (total -387,788 ps), on paths into the port select's candidate decodes
+from the port pointers. Global routing routed every one of 574,200 nets and
+left 18,981 gcell edges over their adjusted capacity by 20,550 tracks, all
+with free tracks, and 2.1% of the die over capacity. The layout was stopped
+in the timing repair after global routing, before it ended, so detailed
+routing, the final checks and the equivalence did not run, and the
+scheduler has no row. Against the second layout of the design before
+the rework (-1,723 ps after the clock tree, 41,321 overflowing gcell edges,
+6.1% of the die) the worst slack is nine times smaller and the overflow half.
+
 6. Known issues
 ===============
 
@@ -1544,17 +1558,17 @@ Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s
                                     or output logic can bring back a negative slack. A core
                                     at 30% utilization and wider clock sink clusters, tried
                                     on the earlier design, did not reduce the skew.
-Layout of the scheduler             ``make pnr``: etm_sch at s256_q4_d4k is 1,263,028 cells,
-                                    239,722 of them registers, because its 256-word subscriber
-                                    RAMs hold fewer than 4,096 bits and are built from flops.
-                                    Two layouts stopped before detailed routing, the first in
-                                    global placement for lack of memory. The second reached
-                                    -1,723 ps setup at WC after the clock tree, with 169,512
-                                    failing endpoints, and its global routing left 41,321
-                                    overflowing gcell edges. Detailed routing, the final
-                                    checks and the equivalence did not run (section 5.2).
-                                    Mapping the small RAMs of a layout build to macros, or
-                                    laying out the scheduler in parts, is the likely way on.
+Layout of the scheduler             ``make pnr`` fails, because the scheduler has no routed
+                                    layout. Before the rework of its group state two layouts
+                                    at s256_q4_d4k stopped before detailed routing (1.26
+                                    million cells, -1,723 ps after the clock tree). After
+                                    it, one layout at s256_q4_d4k_rf reached -193.5 ps after
+                                    the clock tree and global routing with 2.1% of the die
+                                    over capacity, and was stopped in the repair after
+                                    global routing (section 5.2). Its setup paths run into
+                                    the port select's candidate decodes, which are the next
+                                    thing to pipeline, or the unit can be laid out in parts
+                                    at its submodule boundaries.
 Register-file area                  The 64-word register files take 1.67 times the area per
                                     bit of the 128-word ones, whose abstract cannot be routed
                                     clean (section 5.1). etm_sts and etm_tok carry the most
