@@ -1091,7 +1091,7 @@ Line rate with no free descriptor in   top_slot_pool_exhausted               1.0
 the store
 Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
 Priority latency, loaded port, 4x25G   top_prio_latency_loaded               837         1,215         Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                 224         328           Met
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                 281         328           Met
 Priority latency after a pause with    top_dr16_prio_behind_jumbos           72          328           Met
 seven jumbo frames queued
 Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
