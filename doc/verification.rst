@@ -1054,7 +1054,10 @@ committed, 254 within eight cycles of a return of the group and none within
 two. The wheel drops a wake-up computed before a release from the cycle in
 which that release reaches the token engine, nine cycles or more before its
 return is applied (Electra-TM Architecture, section 7.1), so the meeting is
-not expected from the wheel. sch_fwd_wake_release_same_group offers group
+not expected from the wheel, and the four cover points of the meeting
+(sch_fwd_wake_release_peak, sch_fwd_wake_release_committed,
+sch_fwd_wake_before_release and sch_fwd_wake_after_release) are not hit by
+the top-level tests. sch_fwd_wake_release_same_group offers group
 wake-ups in the cycle of a return of the group and one slot after it, and
 each is checked against the drop rule of the Electra-TM Interface
 Specification, section 5.4.8. Appends of two activations into one list of an
