@@ -1419,18 +1419,24 @@ the scheduler is laid out with the settings of the other units, and the
 peak memory of its layout is given with its result.
 
 The reworked scheduler was laid out once at s256_q4_d4k_rf by ``make pnr-one
-PNR_TOP=etm_sch``, with the settings of every unit. It placed 369,512
-instances at 41% utilization, with 3.7 GB at the peak of global placement.
-After the clock tree and its repair the worst setup slack at WC was -193.5
-ps (total -387,788 ps), on paths into the port select's candidate decodes
-from the port pointers. Global routing routed every one of 574,200 nets and
+PNR_TOP=etm_sch``, with the settings of every unit and a time limit of 175
+minutes (PNR_MINUTES=175) instead of 60. It placed 369,512 instances at 41%
+utilization, with 3.7 GB at the peak of global placement and 7.7 GB at the
+peak of detailed routing. After the clock tree and its repair the worst
+setup slack at WC was -193.5 ps. Global routing routed all 574,200 nets and
 left 18,981 gcell edges over their adjusted capacity by 20,550 tracks, all
-with free tracks, and 2.1% of the die over capacity. The layout was stopped
-in the timing repair after global routing, before it ended, so detailed
-routing, the final checks and the equivalence did not run, and the
-scheduler has no row. Against the second layout of the design before
-the rework (-1,723 ps after the clock tree, 41,321 overflowing gcell edges,
-6.1% of the die) the worst slack is nine times smaller and the overflow half.
+with free tracks, and 2.1% of the die over capacity. The final layout has
+617,477 cells and 213 macros, every net routed and no router DRC violation.
+Setup slack is -381.2 ps at WC on 3,526 endpoints and +918.2 ps at BC, and
+hold slack is +44.5 ps at WC and +13.7 ps at BC. The worst paths run into
+the port select's candidate decodes (for example from u_port.late_neg_q to
+u_port.u_select.alt_above[175]), and a reset recovery path from rst_n to the
+port pointers misses by 39.4 ps at WC. The equivalence of the routed netlist
+ended undecided at its 900 s budget, with 87,876 compare points open and
+5,396 registers unpaired. The scheduler therefore fails and has no row.
+Against the second layout of the design before the rework (-1,723 ps after
+the clock tree, 41,321 overflowing gcell edges, 6.1% of the die) it is the
+first layout of the scheduler to be routed to the end.
 
 6. Known issues
 ===============
@@ -1561,17 +1567,18 @@ Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s
                                     or output logic can bring back a negative slack. A core
                                     at 30% utilization and wider clock sink clusters, tried
                                     on the earlier design, did not reduce the skew.
-Layout of the scheduler             ``make pnr`` fails, because the scheduler has no routed
-                                    layout. Before the rework of its group state two layouts
-                                    at s256_q4_d4k stopped before detailed routing (1.26
-                                    million cells, -1,723 ps after the clock tree). After
-                                    it, one layout at s256_q4_d4k_rf reached -193.5 ps after
-                                    the clock tree and global routing with 2.1% of the die
-                                    over capacity, and was stopped in the repair after
-                                    global routing (section 5.2). Its setup paths run into
-                                    the port select's candidate decodes, which are the next
-                                    thing to pipeline, or the unit can be laid out in parts
-                                    at its submodule boundaries.
+Layout of the scheduler             ``make pnr`` fails for the scheduler. Before the rework
+                                    of its group state two layouts at s256_q4_d4k stopped
+                                    before detailed routing (1.26 million cells, -1,723 ps
+                                    after the clock tree). After it, one layout at
+                                    s256_q4_d4k_rf routes every net with no DRC violation
+                                    and meets hold, but misses setup at WC by 381.2 ps, and
+                                    its equivalence ended undecided at 900 s (section 5.2).
+                                    Its setup paths run into the port select's candidate
+                                    decodes, which are the next thing to pipeline, or the
+                                    unit can be laid out in parts at its submodule
+                                    boundaries. The equivalence needs a larger budget or a
+                                    check by submodule.
 Register-file area                  The 64-word register files take 1.67 times the area per
                                     bit of the 128-word ones, whose abstract cannot be routed
                                     clean (section 5.1). etm_sts and etm_tok carry the most
