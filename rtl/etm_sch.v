@@ -236,9 +236,6 @@ module etm_sch (
   wire [8:0]        rel_r2_group;
   wire [2*HR_W-1:0] rel_r2_hr;
 
-  // The group's peak headroom before a release is not needed at the port
-  // level, which keeps the flight sum instead.
-  /* verilator lint_off PINCONNECTEMPTY */
   etm_sch_flight u_flight (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -257,12 +254,10 @@ module etm_sch (
       .rel1_debit   (rel_r1_debit),
       .rel1_hr      (rel_r1_hr),
       .rel1_group   (rel_r1_group),
-      .rel1_group_hr(),
       .rel2_valid   (rel_r2),
       .rel2_group   (rel_r2_group),
       .rel2_hr      (rel_r2_hr)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Port level

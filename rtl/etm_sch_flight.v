@@ -26,7 +26,6 @@ module etm_sch_flight (
     output wire [14:0]       rel1_debit,
     output wire [4*26-1:0]   rel1_hr,
     output wire [8:0]        rel1_group,
-    output wire [25:0]       rel1_group_hr,
 
     // Release, second stage (phase 0): writes and group update
     output reg               rel2_valid,
@@ -152,6 +151,5 @@ module etm_sch_flight (
   assign rel1_debit = entry[EN_DEBIT_LSB+:DEBIT_W];
   assign rel1_hr    = hr_q[4*HR_W-1:0];
   assign rel1_group = entry[EN_GROUP_LSB+:GROUP_W];
-  assign rel1_group_hr = hr_q[4*HR_W+:HR_W];
 
 endmodule
