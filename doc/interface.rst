@@ -74,9 +74,9 @@ Bits     Name    Meaning
 
 A queue number is the subscriber number times the queues per subscriber
 plus the class. On the dequeue stream TDATA is the descriptor as it was
-enqueued, TDEST is the port of the queue's group and TUSER is 0. TUSER is 1
-when the stored handle, length and color of the descriptor had an
-uncorrectable error (section 11.4).
+enqueued and TUSER is 0. TDEST is the port that serves the queue's group
+(0 in 1x100G mode). TUSER is 1 when the stored handle, length and color of
+the descriptor had an uncorrectable error (section 11.4).
 
 3.2 Enqueue
 -----------
@@ -106,8 +106,9 @@ apart.
 ---------------
 
 Every dropped descriptor's handle leaves on the free-return stream, in drop
-order. Admitted descriptors never appear there: the packet fetch engine owns
-their buffers after the dequeue.
+order. A dropped handle is presented 4 cycles after its enqueue handshake,
+behind the handles not yet taken. Admitted descriptors never appear there:
+the packet fetch engine owns their buffers after the dequeue.
 
 4. Admission
 ============
@@ -199,13 +200,17 @@ where ``now`` is the release time. The refill ``rate x (now - ts)`` is
 truncated to 8 fraction bits. An unlimited rate refills to BURST and a zero
 rate adds nothing. P is always debited. C is debited only when the decision
 was served on committed tokens at that level (section 5.4), and otherwise
-only refilled. The debit is LENGTH plus the subscriber's encapsulation
-adjustment plus the port's wire overhead, and at least 0. Rate, burst and
-reciprocal codes are defined in the Electra-TM Architecture, Section 5.
+only refilled. A node whose committed rate is zero returns a committed
+headroom of -1 and is never served on committed tokens. The debit is LENGTH
+plus the subscriber's encapsulation adjustment plus the wire overhead of the
+port that serves the group (port 0 in 1x100G mode), and at least 0. Rate,
+burst and reciprocal codes are defined in the Electra-TM Architecture,
+Section 5.
 
 A configuration write of a node's rates or bursts refills both buckets to
-the cycle in which the token engine applies it, at the old rate, caps them at
-the new bursts, sets the timestamp to that cycle and then switches codes.
+the cycle in which the token engine applies it at the old rate and burst,
+then caps them at the new bursts, sets the timestamp to that cycle and
+switches codes.
 That cycle is within a few hundred cycles of the write's AXI4-Lite
 handshake and is not otherwise visible. A node waiting for a wake-up is then
 woken at the time its bucket, as the write left it, returns to zero at the
@@ -1057,6 +1062,7 @@ Address        Name            Access  Reset       Fields
 
 RO/WC registers are cleared by any write, which returns OKAY. In SHD_STATUS
 only REPEAT and ERROR are cleared, and SHD_ERROR is cleared with ERROR.
+TBL_CMD and SHD_COMMIT read back the last value written, refused or not.
 CTRL.ENABLE starts and stops scheduling decisions. Descriptors are admitted whether or
 not the block is enabled. A write that changes CTRL.MODE_100G while ENABLE
 is 1 (before or after the write) or while STATUS.DRAINED is 0 returns SLVERR
@@ -1107,6 +1113,9 @@ Result   Name                 Cause
 4        ECC_ERROR            Read of a shadow entry whose word has an
                               uncorrectable error
 =======  ===================  =======================================
+
+When a command names a bad table and an index beyond it, the result is
+BAD_TABLE.
 
 A refused command writes nothing. ECC_ERROR is answered with SLVERR like a
 refusal, and the entry is left in TBL_DATA0 to TBL_DATA3 as stored, which can
@@ -1179,6 +1188,9 @@ Bits      Field
 103:96    Committed bucket fraction (1/256 bytes)
 111:104   Peak bucket fraction
 ========  ==========================================
+
+The bucket is the whole bytes plus the fraction over 256, so -0.5 bytes
+reads as -1 and 128.
 
 7.3 Counters
 ------------
