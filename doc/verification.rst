@@ -1138,7 +1138,9 @@ Mb/s
 The loaded-port latency targets are one 9,216-byte packet time at the port
 rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
-Specification states.
+Specification states. The fairness error is the difference between a
+sibling's share of the excess bytes and its weight share, relative to the
+weight share, and the figure is the largest over the siblings.
 
 Synthesis at the slow corner gives the worst paths below against the 2.5 ns
 clock and the 100 ps setup uncertainty of the constraints. The estimate is
