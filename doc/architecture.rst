@@ -33,10 +33,14 @@ are asynchronous and pass through two-flop synchronizers.
 ===================
 
 The parameters below define a build. The default build is the one that ships.
-Every other point of the tested range builds, lints and passes its tests.
+It and three other sizes are built, linted and tested: 256 subscribers with
+4 queues each and 4,096 descriptors, 256 subscribers with 1 queue each and
+4,096 descriptors, and 2,048 subscribers with 8 queues each and 16,384
+descriptors. No size has 2 queues per subscriber, so that value is neither
+built nor run.
 
 =========================  =========  ==============================
-Parameter                  Default    Tested range
+Parameter                  Default    Range
 =========================  =========  ==============================
 NUM_SUBSCRIBERS            16,384     256 to 16,384, power of two
 QUEUES_PER_SUBSCRIBER      4          1, 2, 4, 8
