@@ -227,6 +227,44 @@
     for (int i = 0; i < count; i++) rd(REG_EVENT, value);
   endtask
 
+  // Free-return presentation cycle of each dropped handle
+  bit     free_timing_on = 1'b0;
+  int     free_timing_checked = 0;
+  longint free_handshake[int];
+  longint free_last_taken = -1;
+  bit     free_prev_valid = 1'b0;
+  bit     free_prev_taken = 1'b0;
+
+  always @(posedge clk) begin
+    longint t;
+    longint due;
+    int     handle;
+    t = now();
+    if (in_reset) begin
+      free_handshake.delete();
+      free_last_taken = -1;
+      free_prev_valid = 1'b0;
+      free_prev_taken = 1'b0;
+    end else begin
+      if (enq_tvalid && enq_tready) free_handshake[int'(enq_tdata[31:0])] = t;
+
+      handle = int'(free_tdata);
+      if (free_timing_on && free_tvalid && (!free_prev_valid || free_prev_taken) &&
+          free_handshake.exists(handle)) begin
+        due = free_handshake[handle] + 4;
+        if (free_last_taken + 1 > due) due = free_last_taken + 1;
+        expect_true(t == due, $sformatf("free-return handle %08x presented in cycle %0d, due in %0d",
+                                        handle, t, due));
+        free_timing_checked++;
+        free_handshake.delete(handle);
+      end
+
+      if (free_tvalid && free_tready) free_last_taken = t;
+      free_prev_valid = free_tvalid;
+      free_prev_taken = free_tvalid && free_tready;
+    end
+  end
+
   task automatic test_admission();
     int value;
     int resp;
@@ -234,6 +272,7 @@
     int q = qid(2, NORMAL_CLASS);
     start();
     free_ready_pct = 80;
+    free_timing_on = 1'b1;
 
     // Static checks
     enqueue(NUM_QUEUES, 64);
@@ -326,6 +365,8 @@
     check_path_buckets(qid(9, NORMAL_CLASS));
     for (int reason = 1; reason <= 10; reason++)
       $display("drops with reason %0d: %0d", reason, etm_model_drops(reason));
+    $display("free-return handles timed: %0d", free_timing_checked);
+    expect_true(free_timing_checked > 0, "no free-return handle was timed");
   endtask
 
   // ==========================================================================
