@@ -2055,11 +2055,10 @@ no owner write, because every depth write follows its read by one cycle, so
 a waiting correction is written by the next such cycle at the latest. The
 gap costs one handshake in 32,768 slots while an admitted enqueue and a
 decision fill every slot, which line rate reaches only with packets of 42
-bytes or less, and nothing at any lower load. A gap every 4,096 cycles was
-tried first. Under that load it left the wake-up activation of a parked
-subscriber unserved from one gap to the next in
-top_dr04_shaped_alone_in_group, which lost 31% of its shaped rate, so the
-gap is kept rare.
+bytes or less, and nothing at any lower load. The gap is kept rare for that
+cost alone. A gap after 4,090 busy cycles would cost one handshake in 2,048
+slots and shorten the depth table's pass under that load from 4,294,967,296
+to 268,435,456 cycles (10.7 s to 0.67 s at the default build).
 
 The token lanes have no spare read, since a lane issues an operation in every
 cycle. The refresh sweep reads the state and configuration of every node in

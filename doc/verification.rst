@@ -1611,13 +1611,13 @@ Memory protection, partial          The scheduler RAMs other than the append wor
                                     test has waited one stated pass, and a double flip in an
                                     append table only as a floor, since the scrubber finds it
                                     again on every pass.
-Depth scrub gap and wake-ups        At full load the enqueue gap made for the depth table's
-                                    scrubber can leave a parked subscriber's wake-up
-                                    activation unserved until the next gap. With a gap every
-                                    4,096 cycles top_dr04_shaped_alone_in_group lost 31% of
-                                    its shaped rate. The gap now comes once in 65,536 busy
-                                    cycles, which that test does not reach, so the depth
-                                    pass takes up to 10.7 s at the default build.
+Depth scrub pass                    While an admitted enqueue and a decision fill every slot,
+                                    which line rate reaches only with packets of 42 bytes or
+                                    less, the depth table's scrubber reads once in 65,536
+                                    cycles, so its pass takes up to 10.7 s at the default
+                                    build. The enqueue gap that makes this read costs one
+                                    handshake in 32,768 slots. A gap after 4,090 busy cycles
+                                    would cost one in 2,048 slots for a pass of 0.67 s.
 Closed-node list capacity           A ninth node closed at one level is counted in LOST and
                                     not listed, so admission keeps taking descriptors into
                                     its queues until a slot is free and it closes again.

@@ -311,7 +311,7 @@ module etm_qtb (
   // gap of four cycles, which leaves a phase 0 read free at most six cycles
   // later, so the scrubber reads at least once in 65,536 cycles and its
   // write-back finds the following cycle free. The gap is kept this rare
-  // because it can delay a parked node's wake-up activation under full load.
+  // because each one costs an enqueue handshake while every slot is full.
   reg  [DEPTH_BUSY_W-1:0] depth_busy_q;
   wire                    depth_read = enq_op || deq_op;
   wire                    depth_busy_last = (depth_busy_q == DEPTH_BUSY_LAST);
