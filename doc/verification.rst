@@ -464,8 +464,9 @@ before 256 more cycles. gate_reset_fault runs the same test on a copy of the
 netlist in which the flop of the dequeue unit's output valid has no reset and
 holds its value, and passes only when the test fails on the dequeue TVALID.
 
-The results of the last ``make gate`` run on the design as it stands are
-listed below. The netlist of that run has 1,443,916 cells, 280,700 of them
+The results of the last ``make gate`` run are listed below. It ran the
+netlist of the design before the scheduler's group state moved into RAMs,
+and ``make gate`` has not been run on the design since. That netlist has 1,443,916 cells, 280,700 of them
 flops, and 1,624 register-file macros of 64 words, and meets the clock in
 the synthesis estimate by 19.6 ps.
 
@@ -831,11 +832,10 @@ rtl/etm_ram_asap7.v      all    ASAP7 macro mapping of etm_ram, compiled only
                                 ``make test``
 =======================  =====  ==============================================
 
-Figures printed by ``make coverage`` in the last ``make check`` (8 jobs, on
-a machine shared with other jobs): 94.5% of lines and 92.6% of branches of
-the RTL over the eleven tests. The step took 286 s of wall time and 808
-CPU-seconds, builds from clean included, within its budget of about 15
-CPU-minutes.
+Figures printed by ``make coverage`` of the landing commit: FILL of lines
+and FILL of branches of the RTL over the eleven tests. The step took FILL s
+of wall time and FILL CPU-seconds, builds from clean included, against its
+budget of about 15 CPU-minutes.
 
 The cover points of the table above are cover properties in
 ``dv/coverage/etm_top_cov.sv``, which the top-level testbench's file list
@@ -1069,69 +1069,73 @@ level and 4 times in the scheduler testbench, with no minimum set.
 
 The targets of the requirements are measured at the top level by the tests
 named below, which print each figure on a ``FIGURE`` line. The figures are
-those of one ``make test`` run on the design as committed. A missed target is
+those of the ``make test`` run of the landing commit. A missed target is
 listed again in section 6.
 
 =====================================  ====================================  ==========  ============  ======
 Target                                 Test (``make test``)                  Figure      Requirement   State
 =====================================  ====================================  ==========  ============  ======
-Throughput, 16,384 backlogged          top_throughput (default build)        1.000       0.999 of      Met
-subscribers, 64-byte packets                                                 per slot    slots
-One deep queue on every slot           top_dr02_head_cache_refill            1.000       0.999         Met
-Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        1.000       0.999         Met
+Throughput, 16,384 backlogged          top_throughput (default build)        FILL        0.999 of      FILL
+subscribers, 64-byte packets                                                             slots
+One deep queue on every slot           top_dr02_head_cache_refill            FILL        0.999         FILL
+Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        FILL        0.999         FILL
 group, slot use
-Arrivals at one per slot on 64         top_dr18_class1_bank_budget           1.000       0.999         Met
+Arrivals at one per slot on 64         top_dr18_class1_bank_budget           FILL        0.999         FILL
 class-1 queues, slot use
-DRR among 2, 4 and 8 deep queues of    top_slot_drr_2q, top_slot_drr_4q,     1.000       0.999         Met
-one subscriber, one packet per turn    top_slot_drr_8q
-DRR among 16 deep subscribers of one   top_slot_16_subs                      1.000       0.999         Met
+DRR among 2, 4 and 8 deep queues of    top_slot_drr_2q, top_slot_drr_4q,     FILL,       0.999         FILL
+one subscriber, one packet per turn    top_slot_drr_8q                       FILL, FILL
+DRR among 16 deep subscribers of one   top_slot_16_subs                      FILL        0.999         FILL
 group, one packet per turn
-One deep queue on every slot after     top_slot_one_queue_after_burst        1.000       0.999         Met
+One deep queue on every slot after     top_slot_one_queue_after_burst        FILL        0.999         FILL
 its cached lengths are used up
-Enqueues at one per slot into empty    top_slot_enqueue_into_empty           1.000       0.999         Met
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty           FILL        0.999         FILL
 queues while 64 deep queues drain
-Line rate with no free descriptor in   top_slot_pool_exhausted               1.000       0.999         Met
+Line rate with no free descriptor in   top_slot_pool_exhausted               FILL        0.999         FILL
 the store
-Priority latency, idle port            top_prio_latency_idle                 22 cycles   32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded               837         1,215         Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                 281         328           Met
-Priority latency after a pause with    top_dr16_prio_behind_jumbos           72          328           Met
+Priority latency, idle port            top_prio_latency_idle                 FILL        32 cycles     FILL
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded               FILL        1,215         FILL
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                 FILL        328           FILL
+Priority latency after a pause with    top_dr16_prio_behind_jumbos           FILL        328           FILL
 seven jumbo frames queued
-Priority latency, port 3 with ports    top_dr12_prio_latency_port3           23          32            Met
-0 to 2 saturated
-Priority latency, idle port while      top_prio_latency_notice_storm         22 cycles   32 cycles     Met
+Priority latency, port 3 with ports 0  top_dr12_prio_latency_port3           FILL        32            FILL
+to 2 saturated
+Priority latency, idle port while      top_prio_latency_notice_storm         FILL        32            FILL
 another port takes enqueues into
 empty queues
-Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%      0.5%          Met
-Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.034%      0.5%          Met
-Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.024%      0.5%          Met
-Peak bound excess over rate x T +      top_peak_bound                        9,070       9,216 bytes   Met
+Rate accuracy at 10 Mb/s               top_rate_accuracy                     FILL        0.5%          FILL
+Rate accuracy at 1 Gb/s                top_rate_accuracy                     FILL        0.5%          FILL
+Rate accuracy at 25 Gb/s               top_rate_accuracy                     FILL        0.5%          FILL
+Committed share, committed 5 of 10     top_dr10_committed_split              FILL        2%            FILL
+Gb/s
+Peak bound excess over rate x T +      top_peak_bound                        FILL        9,216 bytes   FILL
 burst
-Fairness, 64-byte packets, 10,000      top_fairness                          0.10%       2%            Met
+Fairness, 64-byte packets, 10,000      top_fairness                          FILL        2%            FILL
 packets
-Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.02%       2%            Met
-Parking at every packet, rate error    top_dr03_list_edit_load               0.014%      0.5%          Met
-Parking at every packet with           top_dr09_wheel_parking_load           3.33%       0.5%          Missed
+Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       FILL        2%            FILL
+Parking at every packet, rate error    top_dr03_list_edit_load               FILL        0.5%          FILL
+Parking at every packet with           top_dr09_wheel_parking_load           FILL        0.5%          FILL
 committed rates, rate error
-The same over 200,000 cycles           top_dr09_parking_long_window          0.32%       0.5%          Met
-Rate of a group limited to 60 Gb/s     top_small_burst_limited_group         0.006%      0.5%          Met
+The same over 200,000 cycles           top_dr09_parking_long_window          FILL        0.5%          FILL
+Rate of parked subscribers during a    top_storm_parked_wake,                FILL, FILL  0.5%          FILL
+storm of enqueues into empty queues    top_storm_parked_wake_s256_q4
+Rate of a group limited to 60 Gb/s     top_small_burst_limited_group         FILL        0.5%          FILL
 with a 16,384-byte peak burst and
 64-byte packets
-The same at 80 Gb/s                    top_small_burst_limited_group         16.0%       0.5%          Missed
-Slot use with commits of peak rates,   top_shadow_full_traffic               1.000       0.999         Met
+The same at 80 Gb/s                    top_small_burst_limited_group         FILL        0.5%          FILL
+Slot use with commits of peak rates,   top_shadow_full_traffic               FILL        0.999         FILL
 bursts and weights, 256 subscribers
-Slot use with commits that also        top_shadow_full_traffic_committed     1.000       0.999         Met
+Slot use with commits that also        top_shadow_full_traffic_committed     FILL        0.999         FILL
 change committed rates
-Slot use with commits of the group     top_shadow_full_traffic_group         1.001       0.999         Met
-as well                                top_shadow_group_slot_loss (seed 70)  1.001                     Met
-Slot use with a 1,024-byte burst on    top_shadow_small_group_burst          1.000       0.999         Met
+Slot use with commits of the group as  top_shadow_full_traffic_group,        FILL, FILL  0.999         FILL
+well                                   top_shadow_group_slot_loss (seed 70)
+Slot use with a 1,024-byte burst on    top_shadow_small_group_burst          FILL        0.999         FILL
 the unlimited group
-Fairness after weights are committed   top_shadow_weights                    0.05%       2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic               41, 42      400 cycles    Met
-and longest                                                                  cycles
-Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%      0.5%          Met
+Fairness after weights are committed   top_shadow_weights                    FILL        2%            FILL
+Commit time under full traffic, mean   top_shadow_full_traffic               FILL, FILL  400 cycles    FILL
+and longest
+Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                FILL        0.5%          FILL
 Gb/s
-Rate after a commit, 1 Gb/s to 10      top_shadow_rate_change                0.006%      0.5%          Met
+Rate after a commit, 1 Gb/s to 10      top_shadow_rate_change                FILL        0.5%          FILL
 Mb/s
 =====================================  ====================================  ==========  ============  ======
 
@@ -1646,11 +1650,11 @@ Formal depth                        ``make formal`` proves the free list, queue 
                                     drain chain waits while the cursor detaches 3 more slots
                                     (section 2). Past the bound they are checked in simulation
                                     only.
-Coverage                            ``make coverage`` is in the check. Over eleven tests at
-                                    the default build it printed 94.5% of lines and 92.6% of
-                                    branches (section 4.1). 72 of the 74 cover points were
-                                    hit. The two refill points that were not hit cannot be
-                                    reached (section 4.1).
+Coverage                            ``make coverage`` is in the check, and its figures are
+                                    given in section 4.1. Two refill points cannot be
+                                    reached, and the four points of a group wake-up meeting a
+                                    return of its group are hit only in the scheduler
+                                    testbench (section 4.1).
 Scheduler cycle model freedoms      The scheduler testbench does not follow refill reads. For
                                     a queue that held more than four descriptors it accepts a
                                     servable or a waiting class (``ambiguous``), and it
