@@ -210,16 +210,15 @@ Section 5.
 A configuration write of a node's rates or bursts refills both buckets to
 the cycle in which the token engine applies it at the old rate and burst,
 then caps them at the new bursts, sets the timestamp to that cycle and
-switches codes.
-That cycle is within a few hundred cycles of the write's AXI4-Lite
-handshake and is not otherwise visible. A node waiting for a wake-up is then
-woken at the time its bucket, as the write left it, returns to zero at the
-new rate, so a raised rate takes effect at once and a lowered one never
-wakes the node early. A committed wake-up is dropped when the new committed
-rate is zero. A node whose buckets are full stays full, so a model predicts
-it exactly when rates are written before traffic or on idle full nodes.
-A commit of a shadow entry (section 7.4) is such a write, and its window
-is given by internal signals in section 5.6.
+switches codes. That cycle is between the write's AXI4-Lite handshake and
+its write response (section 7.1) and is not otherwise visible. A node
+waiting for a wake-up is then woken at the time its bucket, as the write
+left it, returns to zero at the new rate, so a raised rate takes effect at
+once and a lowered one never wakes the node early. A committed wake-up is
+dropped when the new committed rate is zero. A node whose buckets are full
+stays full, so a model predicts it exactly when rates are written before
+traffic or on idle full nodes. A commit of a shadow entry (section 7.4) is
+such a write, and its window is given by internal signals in section 5.6.
 
 5.3 Eligibility
 ---------------
@@ -1099,8 +1098,13 @@ is returned when the command has completed: OKAY, or SLVERR when it was
 refused. TBL_STATUS holds the result of the last command, and a read command
 leaves the entry in TBL_DATA0 to TBL_DATA3. A write writes every field of the
 entry. While initialization runs, commands wait. A command also waits until
-every commit accepted before it has been applied (section 7.4). Commands
-complete within a few hundred cycles under full traffic, plus that wait.
+every commit accepted before it has been applied (section 7.4). The write
+response of TBL_CMD is asserted within 57 cycles of the latest of the
+write's address handshake, its data handshake and the previous write
+response's handshake, plus that wait and two cycles for every slot in which
+the scheduler does not serve a waiting table access (section 5.4.6). The
+longest case is a configuration write, whose token engine access waits for
+the reciprocals of its rates and then up to 25 cycles for its lane.
 
 =======  ===================  =======================================
 Result   Name                 Cause

@@ -265,6 +265,59 @@
     end
   end
 
+  // TBL_CMD write response against its bound of 57 cycles, plus two cycles
+  // for each slot in which the scheduler does not serve its waiting access
+  bit     command_timing_on = 1'b0;
+  int     command_timing_checked = 0;
+  longint command_timing_most = 0;
+  longint command_aw = -1;
+  longint command_w = -1;
+  longint command_b_taken = -1;
+  int     command_held = 0;
+  bit     command_prev_bvalid = 1'b0;
+
+  always @(posedge clk) begin
+    longint t;
+    longint from;
+    longint cycles;
+    t = now();
+    if (in_reset) begin
+      command_aw = -1;
+      command_w = -1;
+      command_b_taken = -1;
+      command_held = 0;
+      command_prev_bvalid = 1'b0;
+    end else begin
+      if (awvalid && awready) command_aw = (awaddr == 16'(REG_TBL_CMD)) ? t : -1;
+      if (wvalid && wready) command_w = t;
+      if (dut.u_sch.u_act.phase && dut.u_sch.u_act.sch_init_done &&
+          dut.u_sch.u_act.cfg_tbl_valid && !dut.u_sch.u_act.cfg_active &&
+          !dut.u_sch.u_act.cfg_wait && !dut.u_sch.u_act.cfg_start)
+        command_held++;
+
+      if (bvalid && !command_prev_bvalid && command_aw >= 0) begin
+        from = command_aw;
+        if (command_w > from) from = command_w;
+        if (command_b_taken > from) from = command_b_taken;
+        cycles = t - from - 2 * command_held;
+        if (command_timing_on) begin
+          expect_true(cycles <= 57, $sformatf(
+                      "TBL_CMD answered %0d cycles after its handshake, %0d slots held",
+                      t - from, command_held));
+          command_timing_checked++;
+          if (cycles > command_timing_most) command_timing_most = cycles;
+        end
+        command_aw = -1;
+      end
+
+      if (bvalid && bready) begin
+        command_b_taken = t;
+        command_held = 0;
+      end
+      command_prev_bvalid = bvalid;
+    end
+  end
+
   task automatic test_admission();
     int value;
     int resp;
@@ -456,6 +509,7 @@
   task automatic test_config_under_traffic();
     int subs = 16;
     start();
+    command_timing_on = 1'b1;
     random_config(subs);
     set_enable(1'b1);
     deq_ready_pct = 90;
@@ -471,6 +525,9 @@
     join
     quiet();
     for (int s = 0; s < subs; s += 3) check_path_buckets(qid(s, s));
+    $display("FIGURE table_command_cycles %0d in %0d commands", command_timing_most,
+             command_timing_checked);
+    expect_true(command_timing_checked > 0, "no table command was timed");
   endtask
 
   task automatic test_randinit();
