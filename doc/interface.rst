@@ -201,7 +201,8 @@ truncated to 8 fraction bits. An unlimited rate refills to BURST and a zero
 rate adds nothing. P is always debited. C is debited only when the decision
 was served on committed tokens at that level (section 5.4), and otherwise
 only refilled. A node whose committed rate is zero returns a committed
-headroom of -1 and is never served on committed tokens. The debit is LENGTH
+headroom of -1 and is never served on committed tokens, from reset or from
+the first headroom return after the rate is set to zero. The debit is LENGTH
 plus the subscriber's encapsulation adjustment plus the wire overhead of the
 port that serves the group (port 0 in 1x100G mode), and at least 0. Rate,
 burst and reciprocal codes are defined in the Electra-TM Architecture,
