@@ -465,10 +465,10 @@ netlist in which the flop of the dequeue unit's output valid has no reset and
 holds its value, and passes only when the test fails on the dequeue TVALID.
 
 The results of the last ``make gate`` run are listed below. It ran the
-netlist of the design before the scheduler's group state moved into RAMs,
-and ``make gate`` has not been run on the design since. That netlist has 1,443,916 cells, 280,700 of them
-flops, and 1,624 register-file macros of 64 words, and meets the clock in
-the synthesis estimate by 19.6 ps.
+netlist of the design before the scheduler's group state moved into RAMs, and
+``make gate`` has not been run on the design since. That netlist has
+1,443,916 cells, 280,700 of them flops, and 1,624 register-file macros of 64
+words, and meets the clock in the synthesis estimate by 19.6 ps.
 
 ==================  ==================================================  ============
 Test                Result                                              State
