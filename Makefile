@@ -4,7 +4,7 @@
 
 include tools/tools.mk
 
-BUILDS     := default s256_q4_d4k s256_q1_d4k s2k_q8_d16k s256_q4_d4k_rf
+BUILDS     := default s256_q4_d4k s256_q2_d4k s256_q1_d4k s2k_q8_d16k s256_q4_d4k_rf
 TEST_LISTS ?= $(wildcard dv/*/tests.list)
 JOBS       ?= $(shell nproc)
 ONLY       ?=
