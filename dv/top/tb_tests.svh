@@ -3004,13 +3004,17 @@
     check_path_buckets(queue);
   endtask
 
-  // Enqueues at one per slot into empty queues while 64 deep queues drain.
-  // Every class of the other subscribers is fed one descriptor at a time, so
-  // each enqueue finds its queue empty. The window is counted in cycles so
-  // that a stalled scheduler cannot let the arrivals fill the pool.
+  // Enqueues at one per slot into empty queues while one subscriber in 32
+  // (64 at most) drains a deep queue, 2,560 descriptors in all. Every class
+  // of the other subscribers is fed one descriptor at a time, so each enqueue
+  // finds its queue empty. The window is counted in cycles so that a stalled
+  // scheduler cannot let the arrivals fill the pool.
+  // The deep subscribers scale with the build because 64 of 256 took 13% of
+  // the slots at 2 queues per subscriber (23% at one), which held the
+  // arrivals to 0.87 a slot.
   task automatic test_slot_enqueue_into_empty();
-    int     deep = 64;
-    int     depth = 40;
+    int     deep = (NUM_SUBSCRIBERS / 32 < 64) ? NUM_SUBSCRIBERS / 32 : 64;
+    int     depth = 2560 / deep;
     int     window = packets(3000);
     longint first_enqueue;
     longint first_release;
