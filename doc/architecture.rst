@@ -33,11 +33,10 @@ are asynchronous and pass through two-flop synchronizers.
 ===================
 
 The parameters below define a build. The default build is the one that ships.
-It and three other sizes are built, linted and tested: 256 subscribers with
-4 queues each and 4,096 descriptors, 256 subscribers with 1 queue each and
-4,096 descriptors, and 2,048 subscribers with 8 queues each and 16,384
-descriptors. No size has 2 queues per subscriber, so that value is neither
-built nor run.
+It and four other sizes are built, linted and tested: 256 subscribers with
+4, 2 or 1 queues each and 4,096 descriptors, and 2,048 subscribers with 8
+queues each and 16,384 descriptors. Each value of QUEUES_PER_SUBSCRIBER is
+built and run.
 
 =========================  =========  ==============================
 Parameter                  Default    Range

@@ -525,7 +525,7 @@ chain read, start or answer in the cycle its
 queue links a new tail
 Pick-to-pickable latency within the cache depth     top_refill_latency, sch_refill_latency
 A notice on a live chain, an answer that ends a     dsc_refill_cases_q4, dsc_refill_cases_q1,
-chain beside a pick of its queue, a chain           dsc_refill_reset_q4
+chain beside a pick of its queue, a chain           dsc_refill_cases_q2, dsc_refill_reset_q4
 restarted by a pick within three cycles of its
 end, reset in mid-traffic
 Allocation, fetch and refill on every slot with     enq_qd_linerate_q4, enq_qd_linerate_q1,
@@ -563,8 +563,8 @@ DRR with small and large quanta and skips           sch_drr_small, sch_drr_large
 Round robin and DRR with three siblings per level,  sch_discipline, sch_discipline_ports
 appends to non-empty lists, committed rates
 switched between none, unlimited and finite
-Random weights, priority, committed and excess      sch_mix_q1, sch_mix_q4, sch_mix_q8,
-traffic, parking and table writes under traffic     sch_mix_full
+Random weights, priority, committed and excess      sch_mix_q1, sch_mix_q2, sch_mix_q4,
+traffic, parking and table writes under traffic     sch_mix_q8, sch_mix_full
 on every build point
 Every activation queue, the express limits, queue   sch_storm, sch_storm_q8, sch_act_queues,
 and subscriber wake-ups in one cycle, release       sch_act_queues_q8
@@ -650,9 +650,9 @@ Counter carry from bit 31 to 32 and 64-bit wrap     sts_carry
 Counters against the ports, every drop reason,      top_statistics
 refused counter commands
 Every counter of every node touched against the     top_sts_drops, top_sts_drops_s256_q4,
-model after drops of every reason, queues at their  top_sts_drops_s256_q1,
-static and dynamic maxima, subscribers at their     top_sts_drops_s2k_q8
-static maximum, the pool at the priority reserve
+model after drops of every reason, queues at their  top_sts_drops_s256_q2,
+static and dynamic maxima, subscribers at their     top_sts_drops_s256_q1,
+static maximum, the pool at the priority reserve    top_sts_drops_s2k_q8
 and full, no free descriptor under normal and
 priority traffic, read-and-clear of the nodes
 being updated, on every build point (each reason
@@ -662,9 +662,10 @@ number is valid)
 AXI4-Lite timing, every register, every error       cfg_access, cfg_axi_timing, cfg_reset_values,
 response, table sequencer, reciprocal codes         cfg_table, cfg_recip_all, top_registers
 Port, group and class pointers with three or        top_discipline, top_discipline_s256_q4,
-more competitors, DRR skips of groups,              top_discipline_s256_q1,
-subscribers and queues, appends and rotations       top_discipline_s2k_q8 (counted in the
-behind other list members                           log, each count checked above zero),
+more competitors, DRR skips of groups,              top_discipline_s256_q2,
+subscribers and queues, appends and rotations       top_discipline_s256_q1,
+behind other list members                           top_discipline_s2k_q8 (counted in the
+                                                    log, each count checked above zero),
                                                     top_discipline_dense_full_pool (three
                                                     committed groups of every port filled
                                                     during a pause of all ports)
@@ -674,12 +675,14 @@ after reset, random initial state                   cfg_reset, top_reset_mid_tra
                                                     top_dr19_reset_refilling_queue,
                                                     sts_init_reset, top_cover_reset_offered,
                                                     top_cover_reset_offered_q1
-Queue or subscriber changing on every slot, one     top_slot_drr_2q, top_slot_drr_4q,
-queue after its cached lengths are used, notices    top_slot_drr_8q, top_slot_16_subs,
-between refill answers, enqueue into empty queues,  top_slot_one_queue_after_burst,
-no free descriptor at line rate                     top_dr20_refill_answers_back_to_back,
+Queue or subscriber changing on every slot, one     top_slot_drr_2q, top_slot_drr_2q_q2,
+queue after its cached lengths are used, notices    top_slot_drr_4q, top_slot_drr_8q,
+between refill answers, enqueue into empty queues,  top_slot_16_subs,
+no free descriptor at line rate                     top_slot_one_queue_after_burst,
+                                                    top_dr20_refill_answers_back_to_back,
                                                     top_dr21_notice_in_pick_cycle,
                                                     top_slot_enqueue_into_empty,
+                                                    top_slot_enqueue_into_empty_q2,
                                                     top_slot_pool_exhausted
 RAM wrapper on register-file macros: full 64-bit    wrappers_macro, wrappers_macro_bit,
 columns, a rest folded 2, 8 and 64 words to a row   wrappers_macro_fold2, wrappers_macro_wide
@@ -1083,13 +1086,15 @@ group, slot use
 Arrivals at one per slot on 64         top_dr18_class1_bank_budget           FILL        0.999         FILL
 class-1 queues, slot use
 DRR among 2, 4 and 8 deep queues of    top_slot_drr_2q, top_slot_drr_4q,     FILL,       0.999         FILL
-one subscriber, one packet per turn    top_slot_drr_8q                       FILL, FILL
+one subscriber, one packet per turn    top_slot_drr_8q, top_slot_drr_2q_q2   FILL,
+                                                                             FILL, FILL
 DRR among 16 deep subscribers of one   top_slot_16_subs                      FILL        0.999         FILL
 group, one packet per turn
 One deep queue on every slot after     top_slot_one_queue_after_burst        FILL        0.999         FILL
 its cached lengths are used up
-Enqueues at one per slot into empty    top_slot_enqueue_into_empty           FILL        0.999         FILL
-queues while 64 deep queues drain
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty,          FILL, FILL  0.999         FILL
+queues while one subscriber in 32 (64  top_slot_enqueue_into_empty_q2
+at most) drains a deep queue
 Line rate with no free descriptor in   top_slot_pool_exhausted               FILL        0.999         FILL
 the store
 Priority latency, idle port            top_prio_latency_idle                 FILL        32 cycles     FILL
