@@ -1054,6 +1054,120 @@ module tb_etm_cfg;
   endtask
 
   // ==========================================================================
+  // Test: a token engine read queued behind a write it never sees
+  // ==========================================================================
+  // A shadow write, a write past the last index and a refused guarded write
+  // start the reciprocals but end without a token engine request. A read
+  // taken while such a write waits for its response can reach the token
+  // engine before that division ends.
+  function automatic bit [15:0] divided_rate();
+    return {5'($urandom_range(24, 1)), 11'($urandom_range(2047, 1))};
+  endfunction
+
+  task automatic test_recip_hold();
+    bit   [3:0]   write_id;
+    bit   [3:0]   read_id;
+    bit   [15:0]  index;
+    bit   [127:0] data;
+    bit   [127:0] expected_rdata;
+    bit   [31:0]  command[2];
+    logic [1:0]   response[2];
+    logic [1:0]   expected_response;
+    logic [31:0]  value;
+    int           kind;
+    init_done = 1'b1;
+
+    repeat (60) begin
+      kind = $urandom_range(2, 0);
+      case (kind)
+        // Shadow write
+        0: begin
+          write_id = TBL_QUEUE_SHADOW + 4'($urandom_range(2, 0));
+          index    = $urandom_range(level_limit(write_id - TBL_QUEUE_SHADOW) - 1, 0);
+        end
+        // Index valid for the read's table only
+        1: begin
+          write_id = TBL_GROUP_CFG;
+          for (int t = 0; t < 3; t++) begin
+            if (table_limit(t) < table_limit(write_id)) write_id = t;
+          end
+        end
+        // Guarded write refused by the scheduler
+        default: begin
+          write_id = $urandom_range(1, 0) ? TBL_SUB_CFG : TBL_GROUP_CFG;
+          index    = $urandom_range(table_limit(write_id) - 1, 0);
+        end
+      endcase
+
+      do read_id = $urandom_range(5, 0);
+      while (kind == 1 && table_limit(read_id) <= table_limit(write_id));
+      if (kind == 1) index = table_limit(write_id) +
+                             $urandom_range(table_limit(read_id) - table_limit(write_id) - 1, 0);
+      else if (index >= table_limit(read_id)) index = $urandom_range(table_limit(read_id) - 1, 0);
+
+      data        = {$urandom, $urandom, $urandom, $urandom};
+      data[47:32] = divided_rate();
+      data[63:48] = divided_rate();
+      write_check(16'h0084, {16'($urandom), index}, 4'hF);
+      for (int w = 0; w < 4; w++) write_check(16'h0090 + 4 * w, data[32*w+:32], 4'hF);
+
+      clear_requests();
+      set_delays(0, 2);
+      u_tok.min_delay      = 4;
+      u_tok.max_delay      = 8;
+      u_sch.refuse_percent = (kind == 2) ? 100 : 0;
+      if (kind == 2) u_sch.max_delay = 0;
+      command[0] = {23'd0, 1'b1, 4'd0, write_id};
+      command[1] = {23'd0, 1'b0, 4'd0, read_id};
+
+      // The read is taken while the write waits for its response
+      bready = 1'b1;
+      for (int c = 0; c < 2; c++) begin
+        fork
+          send_aw(16'h0080);
+          send_w(command[c], 4'hF);
+        join
+      end
+      for (int c = 0; c < 2; c++) begin
+        while (!bvalid) @(negedge clk);
+        response[c] = bresp;
+        @(negedge clk);
+      end
+      bready = 1'b0;
+      model[16'h0080] = command[1] & 32'h30F;
+
+      expected_response = (kind == 0) ? OKAY : SLVERR;
+      check(response[0] == expected_response,
+            $sformatf("write of table %0d index %0d: response %0d, expected %0d", write_id, index,
+                      response[0], expected_response));
+      check(response[1] == OKAY, $sformatf("read of table %0d index %0d behind a write: response %0d",
+                                           read_id, index, response[1]));
+      check(u_tok.requests.size() == 1 && !u_tok.requests[0].write && u_tok.requests[0].id == read_id &&
+            u_tok.requests[0].index == index,
+            $sformatf("read of table %0d behind a write of table %0d: %0d token engine requests",
+                      read_id, write_id, u_tok.requests.size()));
+      if (kind == 0) shadow_store(write_id - TBL_QUEUE_SHADOW, index, data);
+
+      expected_rdata = '0;
+      foreach (u_adm.requests[r]) if (!u_adm.requests[r].write) expected_rdata |= u_adm.requests[r].rdata;
+      foreach (u_sch.requests[r]) if (!u_sch.requests[r].write) expected_rdata |= u_sch.requests[r].rdata;
+      foreach (u_tok.requests[r]) expected_rdata |= u_tok.requests[r].rdata;
+      for (int w = 0; w < 4; w++) model[16'h0090+4*w] = expected_rdata[32*w+:32];
+
+      read_value(16'h0088, value);
+      check(value == {28'd0, TBL_OK, 1'b0}, $sformatf("TBL_STATUS 0x%08h after the read", value));
+      for (int w = 0; w < 4; w++) read_check(16'h0090 + 4 * w);
+      read_check(16'h0080);
+
+      // A write that reaches the token engine carries its own reciprocals
+      data[47:32] = divided_rate();
+      data[63:48] = divided_rate();
+      clear_requests();
+      run_command(1'b1, 4'($urandom_range(2, 0)), index % table_limit(TBL_GROUP_CFG), 1'b1, data);
+    end
+  endtask
+
+  // ==========================================================================
   // Test: commands wait for initialization, registers still answer
   // ==========================================================================
   task automatic test_init_wait();
@@ -2431,6 +2545,7 @@ module tb_etm_cfg;
       test_outstanding();
     end
     if (name == "table" || name == "all") test_table();
+    if (name == "recip_hold") test_recip_hold();
     if (name == "events" || name == "all") begin
       apply_reset(2);
       event_queue.delete();

@@ -78,10 +78,12 @@ module etm_cfg_chk (
                     $stable({cfg_tbl_write, cfg_tbl_id, cfg_tbl_index, cfg_tbl_wdata}))
     else $error("table request changed while pending");
 
+  // The token engine takes the reciprocals only with a write. A read may
+  // follow a write that never reached it while that write's division runs.
   a_recip_stable : assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_tbl_tok_valid |=> !cfg_tbl_tok_valid ||
-                            $stable({cfg_tbl_recip_peak, cfg_tbl_recip_commit}))
-    else $error("reciprocal codes changed while the token engine request is pending");
+      cfg_tbl_tok_valid && cfg_tbl_write |=> !cfg_tbl_tok_valid ||
+                                             $stable({cfg_tbl_recip_peak, cfg_tbl_recip_commit}))
+    else $error("reciprocal codes changed while the token engine write is pending");
 
   a_known_table : assert property (@(posedge clk) disable iff (!rst_n)
       any_valid |-> (cfg_tbl_id <= TBL_SUB_DROPS) && !(cfg_tbl_write && cfg_tbl_id > TBL_GROUP_CFG))
