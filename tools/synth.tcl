@@ -164,6 +164,26 @@ foreach cell [get_cells *] {
 set register_count [expr {[llength [all_registers -cells]] - $macro_count}]
 set ideal_slack    [worst_slack -max]
 
+# Worst setup slack at each data port, one line a bus, against the port
+# budgets of the constraints
+array set port_slack {}
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+  set key   [list [get_property $port direction] $bus]
+  set slack [get_property $port slack_max]
+  if {![info exists port_slack($key)] || $slack < $port_slack($key)} {
+    set port_slack($key) $slack
+  }
+}
+set channel [open $out_dir/ports.txt w]
+puts $channel [format "%-9s %-40s %12s" direction port slack]
+foreach key [lsort [array names port_slack]] {
+  set slack $port_slack($key)
+  puts $channel [format "%-9s %-40s %12s" [lindex $key 0] [lindex $key 1] \
+      [expr {$slack >= 1e29 ? "untimed" : [format "%.1f" $slack]}]]
+}
+close $channel
+
 # ----------------------------------------------------------------------------
 # Instance report
 # ----------------------------------------------------------------------------
