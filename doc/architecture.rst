@@ -2206,3 +2206,79 @@ the store read links past a queue's tail.
 The scheduler RAMs other than the append word and its copy and the flop
 FIFOs are not protected. Table 15 of the register block covers the three
 shadow RAMs of the configuration unit (section 4.9).
+
+15. Unit timing budgets
+=======================
+
+Every unit is laid out alone, so the maximum delays at its ports come from
+its neighbours. For every connection between two units the driver's maximum
+output delay and the receiver's maximum input delay add up to 2,500 ps. With
+the 100 ps setup uncertainty of the 2.5 ns clock, that leaves 2,300 ps for
+the two units' own parts of the path and 100 ps for the wire between them.
+A path through a gate of the top level (the AND of the initialization flags,
+the gate of the refill request and the gate of the dequeue stream) gets
+another 100 ps for that gate. Ports of the chip keep 500 ps in and out. The
+constraints choose the budgets by the name of the unit being synthesized or
+laid out.
+
+For hold, every input assumes a minimum delay of 50 ps, so every output to
+another unit is held until 50 ps after the clock edge, a minimum output
+delay of -30 ps with the 20 ps hold uncertainty. Outputs of the chip keep
+a minimum output delay of 20 ps.
+
+The boundary groups are listed below with the driver's and the receiver's
+part of the path and the delays that the constraints give. Where a unit
+passes an input on to an output in the same cycle, the driver's part
+between that input and the output is given in parentheses. A port not named
+in the table is a registered output, or an input fed by one, the reset
+included.
+
+=============================================  ===========  ========  ======  ======
+Boundary group                                 Driver       Receiver  Output  Input
+                                                                      max     max
+=============================================  ===========  ========  ======  ======
+Registered outputs, every unit                 600          1,700     1,800   700
+Release record, deq to adm, dsc, sch, sts,     400          1,900     2,000   500
+tok
+Table request index, cfg to adm, sch, tok,     1,150        1,150     1,250   1,250
+sts
+Table request table number, write flag,        900          1,400     1,500   1,000
+data, token engine valid, ECC clears, cfg
+Used count, adm to cfg                         700          1,600     1,700   800
+Free descriptor, adm to dsc and qtb            (150)        1,450     1,550   950
+Fetch data, error flag and next pointer, dsc   1,500        800       900     1,600
+to qtb
+Fetch pointer error, dsc to qtb                1,400        900       1,000   1,500
+Link request valid and descriptor, qtb to dsc  1,700 (200)  600       700     1,800
+Fetch data, qtb to deq                         (150)        550       650     1,850
+Evaluation request node and kind, whl to tok   800          1,500     1,600   900
+Evaluation ready and result, tok to whl        1,000        1,300     1,400   1,100
+Release notice, tok to whl                     750 (250)    1,550     1,650   850
+Wake-up valid, node and kind, whl to sch       1,350 (500)  950       1,050   1,450
+Wake-up headroom, whl to sch                   1,900        400       500     2,000
+Wake-up ready, sch to whl                      900          1,400     1,500   1,000
+Initialization flags through the top AND       900          1,300     1,500   1,100
+Refill request valid through the top gate      600          1,600     1,800   800
+Fatal flags of dsc and sch to the top          1,900        400       500     none
+register
+Fatal flag of qtb to the top register          1,700 (200)  600       700     none
+Dequeue stream valid and ready through the     none         none      600     700
+top gate
+=============================================  ===========  ========  ======  ======
+
+A registered output takes 600 ps, because the synthesis estimate of the
+larger units put up to 540 ps between a register and an output, with
+the unit's clock tree. An output through logic gets about its synthesized
+delay, and its receivers get the rest. The store's fetch outputs cross its
+RAM and decoder and take 1,400 ps to 1,500 ps.
+
+Four paths cross more than two units in one cycle, and their splits follow
+from them. A fetch pointer error stops the queue table's link request and
+sets its fatal flag (dsc, qtb, dsc). The fetch data goes through the queue
+table into the dequeue unit's staging (dsc, qtb, deq). A free descriptor
+goes through admission to the store and the queue table (dsc, adm, dsc or
+qtb). A release becomes the token engine's notice, which withholds a
+waiting wake-up of the wheel in the same cycle, and the scheduler's group
+level takes the wake-up's node (deq, tok, whl, sch). That path gets 400,
+250, 500 and 950 ps with three wires, which is why the release record
+leaves the dequeue unit at 400 ps.

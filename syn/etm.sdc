@@ -38,6 +38,197 @@ set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
 set_load $port_load $data_outputs
 
 # ----------------------------------------------------------------------------
+# Unit boundary budgets
+# ----------------------------------------------------------------------------
+# A unit laid out alone takes the budgets of its name, from the synthesis top
+# or the layout's design name. For every connection between two units the
+# driver's maximum output delay and the receiver's maximum input delay add up
+# to 2,500 ps: 2,300 ps for the two units and 100 ps for the wire between
+# them. A connection through a gate of the top level adds 100 ps for it.
+# Ports of the chip keep the budgets above. An output to another unit is held
+# until the receiver's 50 ps minimum input delay, which is a minimum output
+# delay of the hold uncertainty less those 50 ps.
+set boundary_units         {etm_adm etm_cfg etm_deq etm_dsc etm_qtb etm_sch etm_sts etm_tok etm_whl}
+set boundary_output_max    1800
+set boundary_output_min    [expr {$hold_uncertainty - $input_delay_min}]
+set boundary_input_max     700
+
+set budget_unit ""
+foreach name {SYNTH_TOP DESIGN_NAME} {
+  if {$budget_unit eq "" && [info exists ::env($name)]} {
+    set budget_unit $::env($name)
+  }
+}
+
+set chip_ports {
+  etm_adm  {s_axis_enq_tvalid s_axis_enq_tready s_axis_enq_tdata
+            m_axis_free_tvalid m_axis_free_tready m_axis_free_tdata}
+  etm_cfg  {s_axil_* irq}
+  etm_deq  {m_axis_deq_tdata m_axis_deq_tdest m_axis_deq_tuser port_pause}
+}
+
+# Outputs through logic, and the ports of paths that cross three or four
+# units in one cycle. The release record leaves the dequeue unit early,
+# because it becomes the token engine's notice, which withholds the wheel's
+# wake-up that the scheduler's group level takes in the same cycle.
+# Unit     Output                     Max
+set output_budgets {
+  etm_adm  adm_dsc_wr_desc            1550
+  etm_adm  adm_qtb_desc               1550
+  etm_adm  adm_used_count             1700
+  etm_adm  adm_init_done              1500
+  etm_cfg  cfg_tbl_index              1250
+  etm_cfg  cfg_tbl_id                 1500
+  etm_cfg  cfg_tbl_write              1500
+  etm_cfg  cfg_tbl_wdata              1500
+  etm_cfg  cfg_tbl_tok_valid          1500
+  etm_cfg  cfg_ecc_clear              1500
+  etm_deq  m_axis_deq_tvalid           600
+  etm_deq  deq_rel_valid              2000
+  etm_deq  deq_rel_data               2000
+  etm_dsc  dsc_qtb_fetch_data          900
+  etm_dsc  dsc_qtb_fetch_err           900
+  etm_dsc  dsc_qtb_fetch_next          900
+  etm_dsc  dsc_qtb_fetch_next_err     1000
+  etm_dsc  dsc_fatal                   500
+  etm_dsc  dsc_init_done              1500
+  etm_qtb  qtb_dsc_link_valid          700
+  etm_qtb  qtb_dsc_link_desc           700
+  etm_qtb  qtb_deq_data                650
+  etm_qtb  qtb_fatal                   700
+  etm_qtb  qtb_init_done              1500
+  etm_sch  sch_whl_q_wake_ready       1500
+  etm_sch  sch_whl_s_wake_ready       1500
+  etm_sch  sch_whl_g_wake_ready       1500
+  etm_sch  sch_fatal                   500
+  etm_sch  sch_init_done              1500
+  etm_sts  sts_init_done              1500
+  etm_tok  q_eval_ready               1400
+  etm_tok  q_evres_kind               1400
+  etm_tok  q_evres_time               1400
+  etm_tok  q_evres_exact              1400
+  etm_tok  q_notice_valid             1650
+  etm_tok  q_notice_node              1650
+  etm_tok  s_eval_ready               1400
+  etm_tok  s_evres_kind               1400
+  etm_tok  s_evres_time               1400
+  etm_tok  s_evres_exact              1400
+  etm_tok  s_notice_valid             1650
+  etm_tok  s_notice_node              1650
+  etm_tok  g_eval_ready               1400
+  etm_tok  g_evres_kind               1400
+  etm_tok  g_evres_time               1400
+  etm_tok  g_evres_exact              1400
+  etm_tok  g_notice_valid             1650
+  etm_tok  g_notice_node              1650
+  etm_tok  tok_init_done              1500
+  etm_whl  eval_node                  1600
+  etm_whl  eval_kind                  1600
+  etm_whl  wake_valid                 1050
+  etm_whl  wake_node                  1050
+  etm_whl  wake_kind                  1050
+  etm_whl  wake_hr                     500
+  etm_whl  init_done                  1500
+}
+
+# Unit     Input                      Max
+set input_budgets {
+  etm_adm  cfg_tbl_index              1250
+  etm_adm  cfg_tbl_id                 1000
+  etm_adm  cfg_tbl_write              1000
+  etm_adm  cfg_tbl_wdata              1000
+  etm_adm  init_done                  1100
+  etm_adm  deq_rel_valid               500
+  etm_adm  deq_rel_data                500
+  etm_cfg  adm_used_count              800
+  etm_cfg  init_done                  1100
+  etm_deq  qtb_deq_data               1850
+  etm_dsc  adm_dsc_wr_desc             950
+  etm_dsc  qtb_dsc_link_valid         1800
+  etm_dsc  qtb_dsc_link_desc          1800
+  etm_dsc  sch_dsc_refill_valid        800
+  etm_dsc  cfg_dsc_ecc_clear          1000
+  etm_dsc  deq_rel_valid               500
+  etm_dsc  deq_rel_data                500
+  etm_qtb  adm_qtb_desc                950
+  etm_qtb  dsc_qtb_fetch_data         1600
+  etm_qtb  dsc_qtb_fetch_err          1600
+  etm_qtb  dsc_qtb_fetch_next         1600
+  etm_qtb  dsc_qtb_fetch_next_err     1500
+  etm_qtb  cfg_qtb_ecc_clear          1000
+  etm_sch  cfg_tbl_index              1250
+  etm_sch  cfg_tbl_id                 1000
+  etm_sch  cfg_tbl_write              1000
+  etm_sch  cfg_tbl_wdata              1000
+  etm_sch  sch_ecc_clear              1000
+  etm_sch  init_done                  1100
+  etm_sch  deq_rel_valid               500
+  etm_sch  deq_rel_data                500
+  etm_sch  whl_q_wake_valid           1450
+  etm_sch  whl_q_wake_node            1450
+  etm_sch  whl_q_wake_kind            1450
+  etm_sch  whl_q_wake_hr              2000
+  etm_sch  whl_s_wake_valid           1450
+  etm_sch  whl_s_wake_node            1450
+  etm_sch  whl_s_wake_kind            1450
+  etm_sch  whl_s_wake_hr              2000
+  etm_sch  whl_g_wake_valid           1450
+  etm_sch  whl_g_wake_node            1450
+  etm_sch  whl_g_wake_kind            1450
+  etm_sch  whl_g_wake_hr              2000
+  etm_sts  cfg_tbl_index              1250
+  etm_sts  cfg_tbl_id                 1000
+  etm_sts  deq_rel_valid               500
+  etm_sts  deq_rel_data                500
+  etm_tok  cfg_tbl_index              1250
+  etm_tok  cfg_tbl_id                 1000
+  etm_tok  cfg_tbl_write              1000
+  etm_tok  cfg_tbl_wdata              1000
+  etm_tok  cfg_tbl_valid              1000
+  etm_tok  tok_ecc_clear              1000
+  etm_tok  deq_rel_valid               500
+  etm_tok  deq_rel_data                500
+  etm_tok  q_eval_node                 900
+  etm_tok  q_eval_kind                 900
+  etm_tok  s_eval_node                 900
+  etm_tok  s_eval_kind                 900
+  etm_tok  g_eval_node                 900
+  etm_tok  g_eval_kind                 900
+  etm_whl  eval_ready                 1100
+  etm_whl  evres_kind                 1100
+  etm_whl  evres_time                 1100
+  etm_whl  evres_exact                1100
+  etm_whl  notice_valid                850
+  etm_whl  notice_node                 850
+  etm_whl  wake_ready                 1000
+}
+
+if {[lsearch -exact $boundary_units $budget_unit] >= 0} {
+  set boundary_inputs  $data_inputs
+  set boundary_outputs $data_outputs
+  foreach {unit patterns} $chip_ports {
+    if {$unit eq $budget_unit} {
+      set boundary_inputs  [delete_from_list $boundary_inputs [get_ports -quiet $patterns]]
+      set boundary_outputs [delete_from_list $boundary_outputs [get_ports -quiet $patterns]]
+    }
+  }
+  set_input_delay  -clock clk -max $boundary_input_max  $boundary_inputs
+  set_output_delay -clock clk -max $boundary_output_max $boundary_outputs
+  set_output_delay -clock clk -min $boundary_output_min $boundary_outputs
+
+  foreach {unit port delay} $output_budgets {
+    if {$unit eq $budget_unit} {
+      set_output_delay -clock clk -max $delay [get_ports $port]
+    }
+  }
+  foreach {unit port delay} $input_budgets {
+    if {$unit eq $budget_unit} {
+      set_input_delay -clock clk -max $delay [get_ports $port]
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
 # port_pause is a level from MAC flow control with no clock relation to clk.
