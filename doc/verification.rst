@@ -1507,23 +1507,44 @@ Second activation reach             The top-level tests reach a slot in which bo
                                     three or more waiting at 56 services, with 471 slots in
                                     which both activations append (``make test
                                     ONLY=^sch_act_queues``).
-Scheduler timing                    After the scheduler's group state moved into RAMs, the
-                                    run of ``make synth-one SYNTH_ONE_TOP=etm_sch
-                                    SYNTH_ONE_BUILD=default SYNTH_REPORT_DEPTH=2``, which keeps
-                                    every module, misses the clock by 139.1 ps by the
+Scheduler timing                    After the scheduler's group state moved into RAMs, the run
+                                    of ``make synth-one SYNTH_ONE_TOP=etm_sch
+                                    SYNTH_ONE_BUILD=default SYNTH_REPORT_DEPTH=2``, which
+                                    keeps every module, misses the clock by 139.1 ps by the
                                     estimate, on the write enable of the queue level's peak
                                     headroom RAM and the read of the pick's copy of the queue
-                                    state, which the rework did not change (before the
-                                    rework the same kind of run gave -133.6 ps). The flat run
-                                    of etm_sch at the default build and the run of etm_top
-                                    were not made after the rework, so neither is known to
-                                    meet the clock. Before it they met the clock by 18 ps and
-                                    16 ps (section 5). etm_top needs 15.6 GB in synthesis and
-                                    was stopped by the memory limit when run beside a layout.
-                                    The outcomes that the port level works out for every
-                                    class in cycle 3, and the cache operation for each of the
-                                    16 read-pointer values, are kept, so no pipeline stage
-                                    replaces them.
+                                    state, which the rework did not change (before the rework
+                                    the same kind of run gave -133.6 ps). The flat run of
+                                    etm_sch at the default build meets the clock by 18.6 ps
+                                    with 500 ps at every port and by 6.9 ps under the unit
+                                    budgets (649,737 cells, 40,506 registers), and etm_top
+                                    meets it by 32.1 ps (1,529,423 cells, 79,888 registers,
+                                    33,415 macros, 14.8 GB at its peak), each by ``make
+                                    synth-one``. The rows of section 5 are from before the
+                                    rework. The outcomes that the port level works out for
+                                    every class in cycle 3, and the cache operation for each
+                                    of the 16 read-pointer values, are kept, so no pipeline
+                                    stage replaces them.
+Assembled block timing              ``make pnr`` lays out each unit alone and does not time
+                                    the assembled etm_top, so a passing run does not show that
+                                    the block meets 2.5 ns in setup and hold. The port budgets
+                                    of the units now add up across every connection between
+                                    two units, with 100 ps for the wire between them
+                                    (Electra-TM Architecture, section 15). Every unit meets
+                                    them in synthesis at the default build by the estimate
+                                    (etm_adm 9.0 ps, etm_dsc 16.2, etm_qtb 45.2, etm_deq 0.1,
+                                    etm_tok 28.7, etm_whl 8.3, etm_cfg 0.7, etm_sts 9.9,
+                                    etm_sch 6.9), against 17.4, 36.8, 24.1, 10.6, 88.7, 31.7,
+                                    11.6, 5.8 and 18.6 ps with 500 ps at every port. No unit
+                                    has been laid out under the new budgets, and the layouts
+                                    of section 5.2 were made under the former ones, which did
+                                    not add up: etm_dsc met its 500 ps fetch data output by
+                                    15.5 ps, and qtb passes that data straight on to the
+                                    dequeue unit's staging. The store now keeps 1,400 ps to
+                                    1,500 ps for its fetch outputs instead of 1,900 ps, so its
+                                    layout needs a faster fetch path than the last one. Until
+                                    every unit passes ``make pnr`` under these budgets, the
+                                    assembled block's timing is not shown.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
