@@ -1535,16 +1535,19 @@ Assembled block timing              ``make pnr`` lays out each unit alone and do
                                     (etm_adm 9.0 ps, etm_dsc 16.2, etm_qtb 45.2, etm_deq 0.1,
                                     etm_tok 28.7, etm_whl 8.3, etm_cfg 0.7, etm_sts 9.9,
                                     etm_sch 6.9), against 17.4, 36.8, 24.1, 10.6, 88.7, 31.7,
-                                    11.6, 5.8 and 18.6 ps with 500 ps at every port. No unit
-                                    has been laid out under the new budgets, and the layouts
-                                    of section 5.2 were made under the former ones, which did
-                                    not add up: etm_dsc met its 500 ps fetch data output by
-                                    15.5 ps, and qtb passes that data straight on to the
-                                    dequeue unit's staging. The store now keeps 1,400 ps to
-                                    1,500 ps for its fetch outputs instead of 1,900 ps, so its
-                                    layout needs a faster fetch path than the last one. Until
-                                    every unit passes ``make pnr`` under these budgets, the
-                                    assembled block's timing is not shown.
+                                    11.6, 5.8 and 18.6 ps with 500 ps at every port. At the
+                                    layout points (s256_q4_d4k, and s256_q4_d4k_rf for the
+                                    scheduler) every unit meets them as well, the closest
+                                    etm_deq by 0.1 ps, etm_sts by 3.0 and etm_dsc by 3.5. No
+                                    unit has been laid out under the new budgets, and the
+                                    layouts of section 5.2 were made under the former ones,
+                                    which did not add up: etm_dsc met its 500 ps fetch data
+                                    output by 15.5 ps, and qtb passes that data straight on to
+                                    the dequeue unit's staging. The store now keeps 1,400 ps
+                                    to 1,500 ps for its fetch outputs instead of 1,900 ps, so
+                                    its layout needs a faster fetch path than the last one.
+                                    Until every unit passes ``make pnr`` under these budgets,
+                                    the assembled block's timing is not shown.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
