@@ -439,6 +439,14 @@ The table request holds the new reciprocals until it is done, so the lane
 takes them from the request rather than from the configuration RAM, whose
 read in the write's own cycle still returns the old codes.
 
+The write notice leaves the lane from stage 1, where the old codes are read,
+and is registered once in the token engine, so the scheduler sees it in
+K + 2. It carries the node, its level, the lower of the old and new peak
+burst codes and a flag for a new committed rate of zero. Burst codes order
+as their values, so the lower code is found by comparing codes. Table
+commands are serialized and a write's return is taken before the next
+write reaches a lane, so one notice at a time is pending at the scheduler.
+
 The capped buckets leave stage 6 as the write's configuration return, with
 -1 for a zero committed rate and 2^25 - 1 for an unlimited peak rate, both
 taken from the new codes. The write marks every evaluation of its node that
@@ -624,6 +632,17 @@ bucket. A wake-up taken in cycle w was computed after every release of its
 node that reached the token engine by w-2, apart from a release that left the
 bucket at or above zero (section 7.1). A decision is in flight from its pick
 until the headroom of its own release has been applied.
+
+A write notice is held in one pending register (level, node, B in bytes and
+the zero committed flag) from the cycle after it arrives until its
+configuration return is taken. At the queue and subscriber levels the head
+read compares the register with the head subscriber and its queues and
+registers one clamp flag per node. The subscriber level then forms each
+margin sign of B less the sum beside that of P_h less the sum, from the same
+carry-save rows, and takes the AND of the two, so one gate follows the
+adder. The clamp is not written to the RAMs, because the configuration
+return writes the exact values one slot later. The group level takes a
+clamp return instead (section 8.10).
 
 A node is peak-eligible when P_h minus its in-flight debits is at or above
 zero. Until a decision's debit is known at the port level, the group counts
@@ -1655,6 +1674,18 @@ as follows.
    flags win, because the return's F and n miss that pick. The flags of
    a configuration return are dropped when the release return taken in the
    same cycle T is of the same group, whose P_h write in T + 2 then follows.
+
+8. Clamp return. A pending notice of a group reads the group peak RAM in
+   the first phase 1 cycle at or after its arrival, on the port that the
+   late read leaves free in phase 1. In the next cycle T' the lower of that
+   P_h and B is taken as a configuration return of the group and goes the
+   way of item 7. A release written in T' takes the place of the read P_h,
+   and a peak wake-up written in the read cycle is returned by the RAM
+   wrapper. The committed sign of the return is the group's committed sign
+   in T', after a release of T', ORed with the zero committed flag. While
+   the notice is pending, the group part of every headroom return is
+   lowered to B in the release's first stage, and a group wake-up's
+   headroom at its input, so that neither raises P_h above the clamp.
 
 The quantum of a skip is multiplied in cycle 2 from the weight and unit of
 the candidate and the alternate registered in cycle 1, after the check has

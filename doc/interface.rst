@@ -218,7 +218,9 @@ included, whether its codes change or not. In K + 7 the token engine gives the
 scheduler a configuration return (section 5.4.8) with the node's peak and
 committed headroom as the write left the buckets, in whole bytes rounded
 down, -1 for a committed rate of zero and 2^25 - 1 for an unlimited peak
-rate. A node
+rate. Before that return, in K + 2, the token engine gives the scheduler a
+write notice with the node and the lower of its old and new bursts (section
+5.4.8). A node
 waiting for a wake-up is then woken at the time its bucket, as the write
 left it, returns to zero at the new rate, so a raised rate takes effect at
 once and a lowered one never wakes the node early. A committed wake-up is
@@ -272,13 +274,22 @@ Rates and bursts count debit bytes. The output of a node in any window of T
 cycles, counted in packet LENGTH bytes, is at most rate x T + burst + 9,216
 bytes when the overhead plus the adjustment is at or above zero, because
 every packet's debit is at least its length and the last packet picked can
-overshoot the bucket by at most its own debit. Let T be the cycle in which
-the scheduler takes a write's configuration return (section 5.4.8). A
-decision whose group check is in T + 1 or earlier is not checked against the
-new values of the written group, and one whose subscriber level is in T + 1
-or earlier is not checked against those of a written subscriber or queue.
-These are the decisions in flight at the write and those picked from K to
-T + 1, which use the headroom held before the return.
+overshoot the bucket by at most its own debit.
+
+A write of a node's rates or bursts in cycle K (section 5.2) exempts from
+the rule above only the decisions picked too early to see its write notice.
+At the subscriber and queue levels these are the decisions whose subscriber
+level is in K + 3 or earlier. At the group level they are the decisions
+whose group check is in G or earlier, where G is K + 6 when K is even and
+K + 7 when K is odd. Every later decision is
+held to the written node's bucket as the write left it, as follows. From
+the write notice on, until the configuration return replaces them, the
+scheduler reads the node's P_h as the lower of P_h and the peak burst of the
+notice, and C_h as -1 when the new committed rate is zero (section 5.4.8).
+Between returns P_h is at or below the node's bucket, except for the
+unlimited value 2^25 - 1, and the write caps the bucket at the new burst. An
+old unlimited rate leaves the bucket at the old burst, so the clamp takes
+the lower of the two.
 
 5.4 Discipline
 --------------
@@ -364,7 +375,10 @@ Queue          Head-length cache (section 5.4.7)                 empty
 =============  ================================================  ============
 
 P_h and C_h are the headrooms returned by the node's latest release,
-configuration return or applied wake-up (section 5.4.8). The margin of a
+configuration return, applied wake-up or clamp return (section 5.4.8). The
+block also holds one pending write notice, with its level, node, peak burst
+B in whole bytes and a flag for a new committed rate of zero, from the cycle
+after the notice until its configuration return is taken. The margin of a
 subscriber or queue is P_h minus the debit sum in flight. The margin of a
 group is P_h minus the debits of its decisions in flight, where a decision
 counts the largest debit, 16,765 bytes (16,383 + 127 + 255), from its group
@@ -878,6 +892,11 @@ Configuration return,        Group P_h, C_h and margin       T + 2      check: t
 taken in T                                                              port select: t >= T + 8
 Configuration return,        Activation                      T + 1      t >= T + 10
 taken in T
+Write notice, cycle N        Pending notice: queue and       N          t >= N + 3
+(``tok_sch_note_valid``)     subscriber clamp
+Write notice, cycle N        Group clamp return, taken in    T' + 2     check: t >= T' + 6,
+                             T' (the first phase 0 cycle                port select: t >= T' + 8
+                             at or after N + 2)
 Table write, done in D       Subscriber and queue fields     D - 1      t >= D + 1
 (``sch_tbl_done``)
 Table write, done in D       Group weight                    D - 1      check: t >= D + 3
@@ -912,6 +931,35 @@ wake-up of either kind is dropped when a headroom return or a configuration
 return of the same group is applied in W, because the return carries the newer
 bucket. An applied wake-up sets the headroom of its kind, and a peak wake-up
 sets the margin to the headroom.
+
+A write notice arrives in N = K + 2 for the write applied by the token
+engine in K (section 5.2). It names the level and node of the write, the
+lower of the old and new peak burst codes and whether the new committed rate
+is zero. B is the value of that burst code in whole bytes. The notice is
+pending from N + 1 until the end of the cycle T in which its configuration
+return is taken. Writes are serialized, so at most one notice is pending,
+and the next notice arrives after T. The notice itself edits no list, pushes
+no activation, spends no slot and changes no deficit.
+
+* Queue or subscriber. A decision whose head read is in a cycle in which the
+  notice is pending, and whose head subscriber is the node or holds the
+  queue, reads the margin of that node as the lower of P_h and B, less the
+  debit sum. The same holds for every margin after the debit, so a margin is
+  at or above zero when both P_h less the sum and B less the sum are. C_h of
+  the node reads as -1 when the new committed rate is zero. Activations and
+  their source filter read P_h and C_h as stored.
+* Group. In the first phase 1 cycle at or after N + 1 the scheduler reads P_h
+  of the group, and in the next cycle T' it takes a clamp return of the
+  group. A clamp return is a configuration return taken in T' in every
+  respect of this section, with P_h set to the lower of B and P_h of S(T' + 1), which holds a
+  headroom return applied in T', and with C_h below zero when C_h of that
+  state is below zero or the new committed rate is zero. No group wake-up is taken in T'.
+* Every group headroom return and group wake-up of the node taken from
+  N + 1 to T - 1 is applied with its peak headroom lowered to B when above
+  it, and a committed headroom of -1 when the new committed rate is zero.
+
+A configuration return of the node replaces the clamp with the exact values,
+and a headroom return or wake-up taken in T or later is not clamped.
 
 A wake-up does not change a deficit. A parked node is not in its parent's
 band and takes no turn, so it repays the deficit of its last packet after
@@ -1037,6 +1085,11 @@ sch_tok_room                        2       Room for a configuration return's ac
 tok_sch_wait                        2       A queue (bit 0) or subscriber (bit 1) write
                                             waits for that room
 tok_sch_tag                         7       Tag of the returned decision
+tok_sch_note_valid                  1       Write notice, in K + 2
+tok_sch_note_level                  2       Level of the notice
+tok_sch_note_node                   16      Node of the notice
+tok_sch_note_burst                  12      Lower of the old and new peak burst codes
+tok_sch_note_czero                  1       The new committed rate is zero
 tok_sch_hr                          156     Queue P, queue C, subscriber P, subscriber C,
                                             group P, group C headroom from bit 0, 26 bits
                                             each, signed whole bytes. A configuration
