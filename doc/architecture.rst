@@ -431,7 +431,8 @@ takes the lane in the cycle it arrives, so a write is applied in a cycle
 without a release.
 
 A configuration write refills both buckets to the write cycle at the old
-rates, caps them at the lower of the old and new bursts, stores the new
+rates, caps them at the lower of the old and new bursts (at the new burst
+when the old rate is unlimited), stores the new
 codes and stamps the write cycle. Its wake-up times are computed from the
 capped buckets and the new reciprocals, from the write cycle, in the same way
 as for a release. A bucket at or above zero gives the write cycle itself.
@@ -439,13 +440,9 @@ The table request holds the new reciprocals until it is done, so the lane
 takes them from the request rather than from the configuration RAM, whose
 read in the write's own cycle still returns the old codes.
 
-The write notice leaves the lane from stage 1, where the old codes are read,
-and is registered once in the token engine, so the scheduler sees it in
-K + 2. It carries the node, its level, the lower of the old and new peak
-burst codes and a flag for a new committed rate of zero. Burst codes order
-as their values, so the lower code is found by comparing codes. Table
-commands are serialized and a write's return is taken before the next
-write reaches a lane, so one notice at a time is pending at the scheduler.
+An unlimited old rate is capped at the new burst alone, so that the bucket
+after any write is at or below the new burst and the scheduler can clamp to
+it from the table request (section 8.1).
 
 The capped buckets leave stage 6 as the write's configuration return, with
 -1 for a zero committed rate and 2^25 - 1 for an unlimited peak rate, both
@@ -633,16 +630,19 @@ node that reached the token engine by w-2, apart from a release that left the
 bucket at or above zero (section 7.1). A decision is in flight from its pick
 until the headroom of its own release has been applied.
 
-A write notice is held in one pending register (level, node, B in bytes and
-the zero committed flag) from the cycle after it arrives until its
-configuration return is taken. At the queue and subscriber levels the head
-read compares the register with the head subscriber and its queues and
-registers one clamp flag per node. The subscriber level then forms each
-margin sign of B less the sum beside that of P_h less the sum, from the same
-carry-save rows, and takes the AND of the two, so one gate follows the
-adder. The clamp is not written to the RAMs, because the configuration
-return writes the exact values one slot later. The group level takes a
-clamp return instead (section 8.10).
+A write of a node's rates or bursts is held in one pending register
+(level, node, new peak burst B in bytes, a flag for a limited new peak rate
+and one for a zero new committed rate) from the cycle after the scheduler's
+table request first appears until the write's configuration return is taken
+or the scheduler refuses the write. Table commands are serialized, and the
+return of a write is taken before the next command starts, so one register
+is enough. At the queue and subscriber levels the head read compares the
+register with the head subscriber and its queues and registers one clamp
+flag per node. The subscriber level then forms each margin sign of B less
+the sum beside that of P_h less the sum, from the same carry-save rows, and
+takes the AND of the two, so one gate follows the adder. The clamp is not
+written to the RAMs, because the configuration return writes the exact
+values. The group level takes a clamp return instead (section 8.10).
 
 A node is peak-eligible when P_h minus its in-flight debits is at or above
 zero. Until a decision's debit is known at the port level, the group counts
@@ -1572,7 +1572,8 @@ Access cycles
 The table below gives the cycle of every access. A decision's cycles are
 counted as in section 8.9, with its group check in cycle 1 and its debit
 applied in cycle 4. A release is counted from the cycle T in which its
-headroom return is taken and a wake-up from the cycle W in which it is taken.
+headroom return is taken, a wake-up from the cycle W in which it is taken and
+a clamp return from the table access S of its write.
 
 =====================  ==================  ===============  ======  =====
 RAM                    Access              Address          Cycle   Phase
@@ -1582,11 +1583,14 @@ group peak             release write       released group   T + 2   0
 group peak             peak wake-up write  woken group      W + 1   1
 group peak             configuration       returned group   T + 1   1
                        write
+group peak             clamp read          requested group  S       1
+group peak             clamp write         requested group  S + 2   1
 group flight           late read           picked group     2       0
 group flight           release read        released group   T + 1   1
 group flight           late write          picked group     4       0
 group flight           release write       released group   T + 3   1
 group flight copy      configuration read  returned group   T + 1   1
+group flight copy      clamp read          requested group  S + 2   1
 group deficit, cand.   check read          candidate        1       1
 group deficit, cand.   late read           picked group     2       0
 group deficit, alt.    check read          alternate        1       1
@@ -1675,17 +1679,18 @@ as follows.
    a configuration return are dropped when the release return taken in the
    same cycle T is of the same group, whose P_h write in T + 2 then follows.
 
-8. Clamp return. A pending notice of a group reads the group peak RAM in
-   the first phase 1 cycle at or after its arrival, on the port that the
-   late read leaves free in phase 1. In the next cycle T' the lower of that
-   P_h and B is taken as a configuration return of the group and goes the
-   way of item 7. A release written in T' takes the place of the read P_h,
-   and a peak wake-up written in the read cycle is returned by the RAM
-   wrapper. The committed sign of the return is the group's committed sign
-   in T', after a release of T', ORed with the zero committed flag. While
-   the notice is pending, the group part of every headroom return is
-   lowered to B in the release's first stage, and a group wake-up's
-   headroom at its input, so that neither raises P_h above the clamp.
+8. Clamp return. In every phase 1 cycle the group peak RAM is read at the
+   group of the table request, on the port that the late read leaves free.
+   A GROUP_CFG write that is pending and not refused takes the lower of that
+   P_h and B as a configuration return of the group in the cycle after its
+   table access, and it goes the way of item 7. A release written in that
+   cycle takes the place of the read P_h, and a peak wake-up written in the
+   read cycle is returned by the RAM wrapper. The committed sign of the
+   return is the group's committed sign, after a release of that cycle,
+   ORed with the zero committed flag. While the write is pending, the group
+   part of every headroom return is lowered to B in the release's first
+   stage, and a group wake-up's headroom at its input, so that neither
+   raises P_h above the clamp.
 
 The quantum of a skip is multiplied in cycle 2 from the weight and unit of
 the candidate and the alternate registered in cycle 1, after the check has
@@ -2041,11 +2046,12 @@ sch queue headroom (x2)     pick, release, wake-up,    2       2
                             configuration
 sch queue weight            pick, table                2       1
 sch flight entries          return, pick               1       1
-sch group peak              late debit, release,       1       2
-                            wake-up, configuration
+sch group peak              late debit, clamp,         2       2
+                            release, wake-up,
+                            configuration
 sch group flight            late debit, release        2       2
-sch group flight copy       configuration, late        1       2
-                            debit, release
+sch group flight copy       configuration, clamp,      1       2
+                            late debit, release
 sch group deficit           check, late debit, skip    2       2
 sch group deficit copy      check, late debit, skip    1       2
 sts counters (x4)           traffic, table command     1       1

@@ -201,8 +201,8 @@ truncated to 8 fraction bits. An unlimited rate refills to BURST and a zero
 rate adds nothing. P is always debited. C is debited only when the decision
 was served on committed tokens at that level (section 5.4), and otherwise only
 refilled. A node whose committed rate is zero returns a committed headroom of
--1 and is never served on committed tokens, from reset or from the
-configuration return of the write that sets the rate to zero. The debit is
+-1 and is never served on committed tokens, from reset or from the write
+that sets the rate to zero (section 5.3). The debit is
 LENGTH plus the subscriber's encapsulation adjustment plus the wire overhead
 of the port that serves the group (port 0 in 1x100G mode), and at least 0.
 Rate, burst and reciprocal codes are defined in the Electra-TM Architecture,
@@ -211,17 +211,15 @@ Section 5.
 A configuration write of a node's rates or bursts refills both buckets to
 the cycle in which the token engine applies it at the old rate and burst,
 then caps them at the new bursts, sets the timestamp to that cycle and
-switches codes. That cycle K is between the write's AXI4-Lite handshake and
+switches codes. A bucket whose old rate is unlimited is set to the new burst,
+because its tokens were unbounded. That cycle K is between the write's AXI4-Lite handshake and
 its write response (section 7.1). Every write of a queue, subscriber or
 group configuration that reaches the token engine counts, a commit's write
 included, whether its codes change or not. In K + 7 the token engine gives the
 scheduler a configuration return (section 5.4.8) with the node's peak and
 committed headroom as the write left the buckets, in whole bytes rounded
 down, -1 for a committed rate of zero and 2^25 - 1 for an unlimited peak
-rate. Before that return, in K + 2, the token engine gives the scheduler a
-write notice with the node and the lower of its old and new bursts (section
-5.4.8). A node
-waiting for a wake-up is then woken at the time its bucket, as the write
+rate. A node waiting for a wake-up is then woken at the time its bucket, as the write
 left it, returns to zero at the new rate, so a raised rate takes effect at
 once and a lowered one never wakes the node early. A committed wake-up is
 dropped when the new committed rate is zero. A node whose buckets are full
@@ -234,8 +232,9 @@ such a write, and its window is given by internal signals in section 5.6.
 
 A node may be picked only while its peak headroom covers the debits of its
 decisions in flight at every level of its path. Headroom is the bucket value
-returned by the node's latest release, configuration return or wake-up (0
-after reset), so at every
+returned by the node's latest release, configuration return, clamp return or
+wake-up (0 after reset), lowered while a write of the node is pending as
+described below, so at every
 pick the node's peak bucket, less the debits of its decisions in flight, is
 at or above zero. A released packet therefore finds its peak buckets at or
 above zero before its own debit, except by the debits of priority releases
@@ -247,7 +246,8 @@ that time at every level, whatever its deficits. A node holds its rate
 within 0.5% when its peak burst is at least its rate times 40 cycles.
 
 A node whose peak rate is unlimited is not held by its peak bucket once a
-release or a configuration return has returned its headroom. Such a release returns a peak headroom of
+release or a configuration return has returned its headroom, except while a
+write of a limited peak rate is pending. Such a release returns a peak headroom of
 2^25 - 1 instead of the bucket value, because the bucket is at BURST at
 every release before its debit.
 A wake-up of such a node returns the bucket value as usual. A group with a
@@ -276,20 +276,16 @@ bytes when the overhead plus the adjustment is at or above zero, because
 every packet's debit is at least its length and the last packet picked can
 overshoot the bucket by at most its own debit.
 
-A write of a node's rates or bursts in cycle K (section 5.2) exempts from
-the rule above only the decisions picked too early to see its write notice.
-At the subscriber and queue levels these are the decisions whose subscriber
-level is in K + 3 or earlier. At the group level they are the decisions
-whose group check is in G or earlier, where G is K + 6 when K is even and
-K + 7 when K is odd. Every later decision is
-held to the written node's bucket as the write left it, as follows. From
-the write notice on, until the configuration return replaces them, the
-scheduler reads the node's P_h as the lower of P_h and the peak burst of the
-notice, and C_h as -1 when the new committed rate is zero (section 5.4.8).
-Between returns P_h is at or below the node's bucket, except for the
-unlimited value 2^25 - 1, and the write caps the bucket at the new burst. An
-old unlimited rate leaves the bucket at the old burst, so the clamp takes
-the lower of the two.
+A write of a node's rates or bursts in cycle K (section 5.2) exempts only
+the decisions in flight at K from the rule that every pick is covered by the
+peak bucket less the debits in flight, and so from the window bound above.
+The scheduler holds every later decision to the bucket as the write left it.
+From the cycle after its own table request of the write until the write's
+configuration return is taken, a decision reads the node's P_h as the lower
+of P_h and B, the new peak burst in bytes, when the new peak rate is limited,
+and C_h as -1 when the new committed rate is zero (section 5.4.8). A limited
+P_h is at or below the bucket refilled to K, and the write caps the bucket at
+B. An unlimited old rate leaves the bucket at B.
 
 5.4 Discipline
 --------------
@@ -376,9 +372,8 @@ Queue          Head-length cache (section 5.4.7)                 empty
 
 P_h and C_h are the headrooms returned by the node's latest release,
 configuration return, applied wake-up or clamp return (section 5.4.8). The
-block also holds one pending write notice, with its level, node, peak burst
-B in whole bytes and a flag for a new committed rate of zero, from the cycle
-after the notice until its configuration return is taken. The margin of a
+block also holds one pending write, with its level, node, new peak burst B
+in bytes and a flag for a new committed rate of zero (section 5.4.8). The margin of a
 subscriber or queue is P_h minus the debit sum in flight. The margin of a
 group is P_h minus the debits of its decisions in flight, where a decision
 counts the largest debit, 16,765 bytes (16,383 + 127 + 255), from its group
@@ -892,11 +887,10 @@ Configuration return,        Group P_h, C_h and margin       T + 2      check: t
 taken in T                                                              port select: t >= T + 8
 Configuration return,        Activation                      T + 1      t >= T + 10
 taken in T
-Write notice, cycle N        Pending notice: queue and       N          t >= N + 3
-(``tok_sch_note_valid``)     subscriber clamp
-Write notice, cycle N        Group clamp return, taken in    T' + 2     check: t >= T' + 6,
-                             T' (the first phase 0 cycle                port select: t >= T' + 8
-                             at or after N + 2)
+Write request, first cycle   Pending write                   A + 1      t >= A + 3
+A (``cfg_tbl_sch_valid``)
+Group write access, cycle S  Group clamp return, taken in    S + 3      check: t >= S + 7,
+                             S + 1                                      port select: t >= S + 9
 Table write, done in D       Subscriber and queue fields     D - 1      t >= D + 1
 (``sch_tbl_done``)
 Table write, done in D       Group weight                    D - 1      check: t >= D + 3
@@ -932,31 +926,36 @@ return of the same group is applied in W, because the return carries the newer
 bucket. An applied wake-up sets the headroom of its kind, and a peak wake-up
 sets the margin to the headroom.
 
-A write notice arrives in N = K + 2 for the write applied by the token
-engine in K (section 5.2). It names the level and node of the write, the
-lower of the old and new peak burst codes and whether the new committed rate
-is zero. B is the value of that burst code in whole bytes. The notice is
-pending from N + 1 until the end of the cycle T in which its configuration
-return is taken. Writes are serialized, so at most one notice is pending,
-and the next notice arrives after T. The notice itself edits no list, pushes
-no activation, spends no slot and changes no deficit.
+A write is pending from A + 1, where A is the first cycle of
+``cfg_tbl_sch_valid`` for a write of QUEUE_CFG, SUB_CFG or GROUP_CFG whose
+new peak rate is limited or whose new committed rate is zero. B is the new
+peak burst in bytes ((256 + F) x 2^E), and is not applied for an unlimited
+new peak rate. The write stays pending to the end of the cycle T in which
+its configuration return is taken, or of the cycle in which the scheduler
+refuses it (``sch_tbl_done`` with ``sch_tbl_busy``). Writes are serialized,
+so at most one is pending. A pending write edits no list, pushes no
+activation, spends no slot and changes no deficit.
 
 * Queue or subscriber. A decision whose head read is in a cycle in which the
-  notice is pending, and whose head subscriber is the node or holds the
+  write is pending, and whose head subscriber is the node or holds the
   queue, reads the margin of that node as the lower of P_h and B, less the
-  debit sum. The same holds for every margin after the debit, so a margin is
-  at or above zero when both P_h less the sum and B less the sum are. C_h of
-  the node reads as -1 when the new committed rate is zero. Activations and
+  debit sum. The same holds for every margin after the debit. C_h of the
+  node reads as -1 when the new committed rate is zero. Activations and
   their source filter read P_h and C_h as stored.
-* Group. In the first phase 1 cycle at or after N + 1 the scheduler reads P_h
-  of the group, and in the next cycle T' it takes a clamp return of the
-  group. A clamp return is a configuration return taken in T' in every
-  respect of this section, with P_h set to the lower of B and P_h of S(T' + 1), which holds a
-  headroom return applied in T', and with C_h below zero when C_h of that
-  state is below zero or the new committed rate is zero. No group wake-up is taken in T'.
-* Every group headroom return and group wake-up of the node taken from
-  N + 1 to T - 1 is applied with its peak headroom lowered to B when above
-  it, and a committed headroom of -1 when the new committed rate is zero.
+* Group. The scheduler's own access of a GROUP_CFG write is made in a phase
+  1 cycle S, and its ``sch_tbl_done`` follows in S + 2. When the write is
+  pending and not refused, the scheduler takes a clamp return of the group
+  in S + 1. A clamp return is a configuration return taken in S + 1 in every
+  respect of this section, with P_h set to the lower of B and P_h of
+  S(S + 2), which holds a headroom return applied in S + 1, and with C_h
+  below zero when C_h of that state is below zero or the new committed rate
+  is zero. No group wake-up is taken in S + 1, whether the write is refused
+  or not. The token engine is requested only after ``sch_tbl_done``, so
+  K >= S + 4.
+* Every group headroom return and group wake-up of the pending node taken
+  while the write is pending, before T, is applied with its peak
+  headroom lowered to B when above it, and with a committed headroom of -1
+  when the new committed rate is zero.
 
 A configuration return of the node replaces the clamp with the exact values,
 and a headroom return or wake-up taken in T or later is not clamped.
@@ -1085,11 +1084,6 @@ sch_tok_room                        2       Room for a configuration return's ac
 tok_sch_wait                        2       A queue (bit 0) or subscriber (bit 1) write
                                             waits for that room
 tok_sch_tag                         7       Tag of the returned decision
-tok_sch_note_valid                  1       Write notice, in K + 2
-tok_sch_note_level                  2       Level of the notice
-tok_sch_note_node                   16      Node of the notice
-tok_sch_note_burst                  12      Lower of the old and new peak burst codes
-tok_sch_note_czero                  1       The new committed rate is zero
 tok_sch_hr                          156     Queue P, queue C, subscriber P, subscriber C,
                                             group P, group C headroom from bit 0, 26 bits
                                             each, signed whole bytes. A configuration
@@ -1122,6 +1116,7 @@ cfg_tbl_id                          4       Table of the request (0 to 2 for a c
 cfg_tbl_index                       16      Node of the request
 cfg_tbl_wdata                       128     Entry written
 cfg_tbl_tok_valid                   1       Table request to the token engine
+cfg_tbl_sch_valid                   1       Table request to the scheduler
 u_cfg.seq_commit                    1       The table request belongs to a commit
 u_cfg.seq_done                      1       Table operation done at the configuration unit
 ==================================  ======  ================================================
