@@ -104,17 +104,23 @@ module etm_tok_lane_gain (
   // Burst caps
   // ==========================================================================
   // Decoded in stage 2. A configuration write caps at the lower of the old
-  // and new burst, because the old refill is capped by the old one.
+  // and new burst, because the old refill is capped by the old one. An old
+  // unlimited rate caps at the new burst alone, so that the scheduler can
+  // clamp a written node to its new burst before the write is applied.
   reg [BURST_CODE_W-1:0] s2_pburst_code;
   reg [BURST_CODE_W-1:0] s2_cburst_code;
   reg [BURST_CODE_W-1:0] s2_new_pburst;
   reg [BURST_CODE_W-1:0] s2_new_cburst;
+  reg                    s2_punlim;
+  reg                    s2_cunlim;
 
   always @(posedge clk) begin
     s2_pburst_code <= s1_pburst;
     s2_cburst_code <= s1_cburst;
     s2_new_pburst  <= s1_new_pburst;
     s2_new_cburst  <= s1_new_cburst;
+    s2_punlim      <= (s1_prate[CODE_FRAC_W+:CODE_EXP_W] == {CODE_EXP_W{1'b1}});
+    s2_cunlim      <= (s1_crate[CODE_FRAC_W+:CODE_EXP_W] == {CODE_EXP_W{1'b1}});
   end
 
   wire [TOKEN_W-1:0] s2_pburst     = burst_tokens(s2_pburst_code);
@@ -131,10 +137,10 @@ module etm_tok_lane_gain (
     s3_pburst <= s2_pburst;
     s3_cburst <= s2_cburst;
     if (s2_op == OP_WRITE) begin
-      if (s2_new_ptoken < s2_pburst) begin
+      if (s2_new_ptoken < s2_pburst || s2_punlim) begin
         s3_pburst <= s2_new_ptoken;
       end
-      if (s2_new_ctoken < s2_cburst) begin
+      if (s2_new_ctoken < s2_cburst || s2_cunlim) begin
         s3_cburst <= s2_new_ctoken;
       end
     end

@@ -784,7 +784,7 @@ module tb_tok;
   endtask
 
   // The model's write: refill to the write cycle at the old rates, cap at the
-  // lower burst, switch codes. The write moves the node's wake-ups to the
+  // lower burst (the new one after an unlimited rate), switch codes. The write moves the node's wake-ups to the
   // times of its new codes, and cancels the committed one when the committed
   // rate is now zero.
   task automatic model_write(int level, int node, bit [15:0] prate, bit [15:0] crate,
@@ -796,8 +796,10 @@ module tb_tok;
     for (int kind = 0; kind < 2; kind++) begin
       longint old_cap = burst_tokens(m_burst[level][kind][node]);
       longint new_cap = burst_tokens((kind != 0) ? cburst : pburst);
+      longint cap     = (old_cap < new_cap && !rate_unlimited(m_rate[level][kind][node])) ?
+                        old_cap : new_cap;
       m_tok[level][kind][node] = bucket_step(m_tok[level][kind][node], m_rate[level][kind][node],
-                                             elapsed, old_cap < new_cap ? old_cap : new_cap, 0);
+                                             elapsed, cap, 0);
     end
     m_ts[level][node]       = stamp;
     m_rate[level][0][node]  = prate;
@@ -1081,6 +1083,14 @@ module tb_tok;
       release_path(1, 200 + 10 * k, 3'(k));
       idle($urandom_range(0, 12));
     end
+
+    // An unlimited rate with a small burst, then a limited rate with a larger
+    // burst: the bucket starts at the new burst
+    write_config(0, 2, 16'hFFFF, 16'h0000, {4'd1, 8'd0}, {4'd1, 8'd0});
+    release_path(2, 300, 3'b000);
+    idle(10);
+    write_config(0, 2, {5'd18, 11'd0}, {5'd16, 11'd0}, {4'd6, 8'd0}, {4'd6, 8'd0});
+    check_bucket(0, 2);
 
     // Jumbo frame larger than its burst, then refill back to the cap
     release_path(1, 9216, 3'b111);
