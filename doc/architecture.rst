@@ -440,9 +440,8 @@ The table request holds the new reciprocals until it is done, so the lane
 takes them from the request rather than from the configuration RAM, whose
 read in the write's own cycle still returns the old codes.
 
-An unlimited old rate is capped at the new burst alone, so that the bucket
-after any write is at or below the new burst and the scheduler can clamp to
-it from the table request (section 8.1).
+The new burst alone bounds the bucket after any write, so the scheduler can
+clamp to it from the table request (section 8.1).
 
 The capped buckets leave stage 6 as the write's configuration return, with
 -1 for a zero committed rate and 2^25 - 1 for an unlimited peak rate, both
@@ -632,9 +631,12 @@ until the headroom of its own release has been applied.
 
 A write of a node's rates or bursts is held in one pending register
 (level, node, new peak burst B in bytes, a flag for a limited new peak rate
-and one for a zero new committed rate) from the cycle after the scheduler's
-table request first appears until the write's configuration return is taken
-or the scheduler refuses the write. Table commands are serialized, and the
+and one for a zero new committed rate) until the write's configuration
+return is taken. A queue write is taken from the first cycle of the
+scheduler's table request. A subscriber or group write is taken in the
+phase 0 cycle of the scheduler's own access, when the access accepts it, so
+a refused write leaves nothing behind. In its first cycle the register is
+bypassed by the request fields. Table commands are serialized, and the
 return of a write is taken before the next command starts, so one register
 is enough. At the queue and subscriber levels the head read compares the
 register with the head subscriber and its queues and registers one clamp
@@ -1681,9 +1683,11 @@ as follows.
 
 8. Clamp return. In every phase 1 cycle the group peak RAM is read at the
    group of the table request, on the port that the late read leaves free.
-   A GROUP_CFG write that is pending and not refused takes the lower of that
-   P_h and B as a configuration return of the group in the cycle after its
-   table access, and it goes the way of item 7. A release written in that
+   A GROUP_CFG write that the access accepts takes the lower of that P_h
+   and B as a configuration return of the group in the phase 0 cycle of
+   the access, and it goes the way of item 7. The wheel's group wake-up is
+   not taken in that cycle, whether the write is accepted or not, because
+   the refusal is known too late for the ready output. A release written in that
    cycle takes the place of the read P_h, and a peak wake-up written in the
    read cycle is returned by the RAM wrapper. The committed sign of the
    return is the group's committed sign, after a release of that cycle,

@@ -211,10 +211,11 @@ Section 5.
 A configuration write of a node's rates or bursts refills both buckets to
 the cycle in which the token engine applies it at the old rate and burst,
 then caps them at the new bursts, sets the timestamp to that cycle and
-switches codes. A bucket whose old rate is unlimited is set to the new burst,
-because its tokens were unbounded. That cycle K is between the write's AXI4-Lite handshake and
-its write response (section 7.1). Every write of a queue, subscriber or
-group configuration that reaches the token engine counts, a commit's write
+switches codes. That cycle K is between the write's AXI4-Lite handshake and
+its write response (section 7.1). A bucket whose old rate is unlimited, peak
+or committed, is set to the new burst, because its tokens were unbounded.
+Every write of a queue, subscriber or group configuration that reaches the
+token engine counts, a commit's write
 included, whether its codes change or not. In K + 7 the token engine gives the
 scheduler a configuration return (section 5.4.8) with the node's peak and
 committed headroom as the write left the buckets, in whole bytes rounded
@@ -277,13 +278,14 @@ every packet's debit is at least its length and the last packet picked can
 overshoot the bucket by at most its own debit.
 
 A write of a node's rates or bursts in cycle K (section 5.2) exempts only
-the decisions in flight at K from the rule that every pick is covered by the
-peak bucket less the debits in flight, and so from the window bound above.
-The scheduler holds every later decision to the bucket as the write left it.
-From the cycle after its own table request of the write until the write's
+the decisions in flight at K, whose subscriber level (group check) is at or
+before K, from the rule that every pick is covered by the peak bucket less
+the debits in flight, and so from the window bound above. The scheduler
+holds every later decision to the bucket as the write left it. From the
+start of the write at the scheduler, which is before K, until the write's
 configuration return is taken, a decision reads the node's P_h as the lower
-of P_h and B, the new peak burst in bytes, when the new peak rate is limited,
-and C_h as -1 when the new committed rate is zero (section 5.4.8). A limited
+of P_h and B, the new peak burst in bytes, when the new peak rate is
+limited, and C_h as -1 when the new committed rate is zero (section 5.4.8). A limited
 P_h is at or below the bucket refilled to K, and the write caps the bucket at
 B. An unlimited old rate leaves the bucket at B.
 
@@ -887,8 +889,11 @@ Configuration return,        Group P_h, C_h and margin       T + 2      check: t
 taken in T                                                              port select: t >= T + 8
 Configuration return,        Activation                      T + 1      t >= T + 10
 taken in T
-Write request, first cycle   Pending write                   A + 1      t >= A + 3
-A (``cfg_tbl_sch_valid``)
+Queue write request, first   Pending write                   A          t >= A + 2
+cycle A
+(``cfg_tbl_sch_valid``)
+Subscriber or group write    Pending write                   S + 1      t >= S + 3
+access, cycle S
 Group write access, cycle S  Group clamp return, taken in    S + 3      check: t >= S + 7,
                              S + 1                                      port select: t >= S + 9
 Table write, done in D       Subscriber and queue fields     D - 1      t >= D + 1
@@ -926,36 +931,38 @@ return of the same group is applied in W, because the return carries the newer
 bucket. An applied wake-up sets the headroom of its kind, and a peak wake-up
 sets the margin to the headroom.
 
-A write is pending from A + 1, where A is the first cycle of
-``cfg_tbl_sch_valid`` for a write of QUEUE_CFG, SUB_CFG or GROUP_CFG whose
-new peak rate is limited or whose new committed rate is zero. B is the new
-peak burst in bytes ((256 + F) x 2^E), and is not applied for an unlimited
-new peak rate. The write stays pending to the end of the cycle T in which
-its configuration return is taken, or of the cycle in which the scheduler
-refuses it (``sch_tbl_done`` with ``sch_tbl_busy``). Writes are serialized,
-so at most one is pending. A pending write edits no list, pushes no
-activation, spends no slot and changes no deficit.
+A write of QUEUE_CFG, SUB_CFG or GROUP_CFG whose new peak rate is limited or
+whose new committed rate is zero is pending from its start to the end of the
+cycle T in which its configuration return is taken. A QUEUE_CFG write starts
+in A, the first cycle of ``cfg_tbl_sch_valid`` for it. The scheduler's own
+access of a SUB_CFG or GROUP_CFG write is made in a phase 1 cycle S, and its
+``sch_tbl_done`` follows in S + 2. Such a write starts in S + 1 when the
+access does not refuse it, and a refused write is never pending. The token
+engine is requested after ``sch_tbl_done`` for these tables and no earlier
+than A for a queue, so K >= S + 4 and K >= A + 1, and every decision after K
+is held. Decisions between the start and K are held as well. Writes are
+serialized, so at most one is pending. B is the new peak burst in bytes
+((256 + F) x 2^E). A pending write edits no list, pushes no activation,
+spends no slot and changes no deficit.
 
 * Queue or subscriber. A decision whose head read is in a cycle in which the
   write is pending, and whose head subscriber is the node or holds the
-  queue, reads the margin of that node as the lower of P_h and B, less the
-  debit sum. The same holds for every margin after the debit. C_h of the
+  queue, reads the margin of that node as the lower of P_h and B (P_h for an
+  unlimited new peak rate), less the debit sum. The same holds for every margin after the debit. C_h of the
   node reads as -1 when the new committed rate is zero. Activations and
   their source filter read P_h and C_h as stored.
-* Group. The scheduler's own access of a GROUP_CFG write is made in a phase
-  1 cycle S, and its ``sch_tbl_done`` follows in S + 2. When the write is
-  pending and not refused, the scheduler takes a clamp return of the group
-  in S + 1. A clamp return is a configuration return taken in S + 1 in every
-  respect of this section, with P_h set to the lower of B and P_h of
-  S(S + 2), which holds a headroom return applied in S + 1, and with C_h
-  below zero when C_h of that state is below zero or the new committed rate
-  is zero. No group wake-up is taken in S + 1, whether the write is refused
-  or not. The token engine is requested only after ``sch_tbl_done``, so
-  K >= S + 4.
+* Group. A GROUP_CFG write that starts in S + 1 takes a clamp return of the
+  group in S + 1. A clamp return is a configuration return taken in S + 1
+  in every respect of this section. Its P_h is P_h of S(S + 2), which holds
+  a headroom return applied in S + 1, lowered to B when above it and kept
+  as it is for an unlimited new peak rate. Its C_h is below zero when C_h of
+  that state is below zero or the new committed rate is zero. No group
+  wake-up is taken in S + 1 of a GROUP_CFG write that meets the first
+  sentence of this section, whether the access refuses it or not.
 * Every group headroom return and group wake-up of the pending node taken
-  while the write is pending, before T, is applied with its peak
-  headroom lowered to B when above it, and with a committed headroom of -1
-  when the new committed rate is zero.
+  while the write is pending, before T, is applied with its peak headroom
+  lowered to B when above it (for a limited new peak rate), and with a
+  committed headroom of -1 when the new committed rate is zero.
 
 A configuration return of the node replaces the clamp with the exact values,
 and a headroom return or wake-up taken in T or later is not clamped.
