@@ -55,6 +55,7 @@ rtl/etm_sch_pick.v
 rtl/etm_sch_queue.v
 rtl/etm_sch_sub_ram.v
 rtl/etm_sch_sub.v
+rtl/etm_sch_clamp.v
 rtl/etm_sch_flight.v
 rtl/etm_sch_act_filter.v
 rtl/etm_sch_act_copy.v

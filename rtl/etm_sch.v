@@ -249,6 +249,59 @@ module etm_sch (
   wire [HR_W-1:0]   cfg_peak;
   wire [HR_W-1:0]   cfg_commit;
 
+  // ==========================================================================
+  // Pending rate write
+  // ==========================================================================
+  wire            cfg_access;
+  wire            req_clamp;
+  wire            req_limit;
+  wire [HR_W-1:0] req_bound;
+  wire            req_czero;
+  wire            pend_valid;
+  wire [1:0]      pend_level;
+  wire [15:0]     pend_node;
+  wire            pend_limit;
+  wire [HR_W-1:0] pend_bound;
+  wire            pend_czero;
+
+  wire guard_accept = cfg_access &&
+                      (((cfg_tbl_id == TBL_SUB_CFG) && scfg_wr_valid) || grp_wr_valid);
+
+  etm_sch_clamp u_clamp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_tbl_valid(cfg_tbl_valid),
+      .cfg_tbl_write(cfg_tbl_write),
+      .cfg_tbl_id   (cfg_tbl_id),
+      .cfg_tbl_index(cfg_tbl_index),
+      .cfg_tbl_wdata(cfg_tbl_wdata),
+      .guard_accept (guard_accept),
+      .cfg_take     (cfg_take),
+      .req_clamp    (req_clamp),
+      .req_limit    (req_limit),
+      .req_bound    (req_bound),
+      .req_czero    (req_czero),
+      .clamp_valid  (pend_valid),
+      .clamp_level  (pend_level),
+      .clamp_node   (pend_node),
+      .clamp_limit  (pend_limit),
+      .clamp_bound  (pend_bound),
+      .clamp_czero  (pend_czero)
+  );
+
+  wire pend_group = pend_valid && (pend_level == LEVEL_GROUP);
+
+  // A group wake-up while its write is pending is held to the new burst
+  wire              g_wake_pend = pend_group && (pend_node[8:0] == whl_g_wake_node[8:0]);
+  wire [HR_W-1:0]   g_wake_hr   = !g_wake_pend ? whl_g_wake_hr :
+                                  (whl_g_wake_kind != WAKE_PEAK) ?
+                                      (pend_czero ? {HR_W{1'b1}} : whl_g_wake_hr) :
+                                  (pend_limit && ($signed(whl_g_wake_hr) > $signed(pend_bound))) ?
+                                      pend_bound : whl_g_wake_hr;
+
+  // The clamp return of a group write rides on the scheduler's own access
+  wire clamp_slot = cfg_access && (cfg_tbl_id == TBL_GROUP_CFG) && req_clamp;
+
   // A configuration return takes the wake-up path of its level in its slot
   wire cfg_queue = cfg_take && (cfg_level == LEVEL_QUEUE);
   wire cfg_sub   = cfg_take && (cfg_level == LEVEL_SUB);
@@ -264,6 +317,11 @@ module etm_sch (
       .tok_sch_node (tok_sch_node),
       .tok_sch_tag  (tok_sch_tag),
       .tok_sch_hr   (tok_sch_hr),
+      .clamp_valid  (pend_group),
+      .clamp_group  (pend_node[8:0]),
+      .clamp_limit  (pend_limit),
+      .clamp_bound  (pend_bound),
+      .clamp_czero  (pend_czero),
       .cfg_take     (cfg_take),
       .cfg_level    (cfg_level),
       .cfg_node     (cfg_node),
@@ -337,11 +395,17 @@ module etm_sch (
       .wake_ready      (sch_whl_g_wake_ready),
       .wake_node       (whl_g_wake_node[8:0]),
       .wake_kind       (whl_g_wake_kind),
-      .wake_hr         (whl_g_wake_hr),
+      .wake_hr         (g_wake_hr),
       .ret_cfg         (cfg_group),
       .ret_cfg_group   (cfg_node[8:0]),
       .ret_cfg_peak    (cfg_peak),
       .ret_cfg_commit  (cfg_commit),
+      .clamp_group     (cfg_tbl_index[8:0]),
+      .clamp_slot      (clamp_slot),
+      .clamp_take      (clamp_slot && grp_wr_valid),
+      .clamp_limit     (req_limit),
+      .clamp_bound     (req_bound),
+      .clamp_czero     (req_czero),
       .cfg_write       (grp_wr_valid),
       .cfg_group       (cfg_group_q),
       .cfg_port        (cfg_tbl_wdata[TE_PORT_LSB+:2]),
@@ -558,6 +622,12 @@ module etm_sch (
       .qwt_wr_queue     (cfg_tbl_index),
       .qwt_wr_data      (cfg_tbl_wdata[TE_WEIGHT_LSB+:WEIGHT_W]),
       .sdef_toggle      (head_excess_toggle),
+      .clamp_valid      (pend_valid),
+      .clamp_level      (pend_level),
+      .clamp_node       (pend_node),
+      .clamp_limit      (pend_limit),
+      .clamp_bound      (pend_bound),
+      .clamp_czero      (pend_czero),
       .copy_ph_wr_en        (copy_ph_wr_en),
       .copy_ch_wr_en        (copy_ch_wr_en),
       .copy_hr_wr_addr      (copy_hr_wr_addr),
@@ -697,7 +767,8 @@ module etm_sch (
       .scfg_wr_valid   (scfg_wr_valid),
       .scfg_wr_data    (scfg_wr_data),
       .qwt_wr_valid    (qwt_wr_valid),
-      .grp_wr_valid    (grp_wr_valid)
+      .grp_wr_valid    (grp_wr_valid),
+      .cfg_access      (cfg_access)
   );
 
   // ==========================================================================

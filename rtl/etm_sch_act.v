@@ -93,7 +93,8 @@ module etm_sch_act (
     scfg_wr_valid,
     scfg_wr_data,
     qwt_wr_valid,
-    grp_wr_valid
+    grp_wr_valid,
+    cfg_access
 );
 
 `include "etm_params.vh"
@@ -211,6 +212,8 @@ module etm_sch_act (
   output reg  [25:0]               scfg_wr_data;
   output reg                       qwt_wr_valid;
   output reg                       grp_wr_valid;
+  // The phase 0 cycle of a table access
+  output wire                      cfg_access;
 
   wire [7:0] act_count[0:ACT_SRCS-1];
   reg        aux_act;
@@ -634,6 +637,8 @@ module etm_sch_act (
   end
 
   // Table access
+  assign cfg_access = !phase && aux_cfg;
+
   wire sub_guard = (cfg_tbl_wdata[TE_GROUP_LSB+:GROUP_W] != aux_scfg[17:9]) ||
                    (cfg_tbl_wdata[TE_PRIO_EN_BIT] != aux_scfg[8]);
   wire grp_guard = (cfg_tbl_wdata[TE_PORT_LSB+:2] != grp_rd_port);

@@ -15,6 +15,13 @@ module etm_sch_flight (
     input  wire [6:0]        tok_sch_tag,
     input  wire [6*26-1:0]   tok_sch_hr,
 
+    // Pending group write
+    input  wire              clamp_valid,
+    input  wire [8:0]        clamp_group,
+    input  wire              clamp_limit,
+    input  wire [25:0]       clamp_bound,
+    input  wire              clamp_czero,
+
     // Configuration return taken (phase 0)
     output wire              cfg_take,
     output reg  [1:0]        cfg_level,
@@ -174,6 +181,34 @@ module etm_sch_flight (
   // ==========================================================================
   // Release stages
   // ==========================================================================
+  // A release taken while a group write is pending, before its configuration
+  // return, has its group headroom lowered to the new burst in the first
+  // stage. The bound is formed at the take and the group compared after the
+  // entry read.
+  reg            clamp_q;
+  reg [HR_W-1:0] clamp_peak_q;
+  reg            clamp_czero_q;
+
+  wire [HR_W-1:0] take_peak = tok_head[4*HR_W+:HR_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clamp_q <= 1'b0;
+    end else if (tok_take) begin
+      clamp_q <= clamp_valid && !cfg_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tok_take) begin
+      clamp_peak_q  <= (clamp_limit && ($signed(take_peak) > $signed(clamp_bound))) ? clamp_bound :
+                                                                                     take_peak;
+      clamp_czero_q <= clamp_czero;
+    end
+  end
+
+  wire rel1_clamp = clamp_q && (entry[EN_GROUP_LSB+:GROUP_W] == clamp_group);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel1_valid <= 1'b0;
@@ -193,7 +228,8 @@ module etm_sch_flight (
       tag_q <= tok_head[TOK_W-1-:TAG_W];
     end
     if (phase) begin
-      rel2_hr    <= hr_q[4*HR_W+:2*HR_W];
+      rel2_hr    <= rel1_clamp ? {clamp_czero_q ? {HR_W{1'b1}} : hr_q[5*HR_W+:HR_W], clamp_peak_q} :
+                                 hr_q[4*HR_W+:2*HR_W];
       rel2_tag   <= tag_q;
       rel2_group <= entry[EN_GROUP_LSB+:GROUP_W];
     end

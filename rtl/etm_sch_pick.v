@@ -34,6 +34,11 @@ module etm_sch_pick (
     qph_rd,
     qch_rd,
     qwt_rd,
+    clamp_s_peak,
+    clamp_s_czero,
+    clamp_q_peak,
+    clamp_q_czero,
+    clamp_bound,
     pick_moved,
     pick_debit,
     pick_class_debit,
@@ -117,6 +122,13 @@ module etm_sch_pick (
   input  wire [QPS*HR_W-1:0]               qph_rd;
   input  wire [QPS*HR_W-1:0]               qch_rd;
   input  wire [QPS*WEIGHT_W-1:0]           qwt_rd;
+
+  // Pending rate write of the head subscriber or one of its queues
+  input  wire                              clamp_s_peak;
+  input  wire                              clamp_s_czero;
+  input  wire [7:0]                        clamp_q_peak;
+  input  wire [7:0]                        clamp_q_czero;
+  input  wire [HR_W-1:0]                   clamp_bound;
 
   // Outcome
   output reg                               pick_moved;
@@ -310,19 +322,24 @@ module etm_sch_pick (
   wire                        s_empty  = s_fresh ? unit_zero : (s_stored <= 0);
   wire signed [MARGIN_W-1:0]  s_hr     = $signed({{2{sph_rd[HR_W-1]}}, sph_rd});
   wire signed [MARGIN_W-1:0]  s_sum    = $signed({6'd0, sflight_rd[SUM_W-1:0]});
+  wire signed [MARGIN_W-1:0]  s_bound  = $signed({2'b00, clamp_bound});
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [MARGIN_W-1:0]  s_margin = s_hr - s_sum;
+  wire signed [MARGIN_W-1:0]  s_margin = ((clamp_s_peak && s_bound < s_hr) ? s_bound : s_hr) - s_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                        s_commit = !sch_rd[HR_W-1];
+  wire                        s_commit = !sch_rd[HR_W-1] && !clamp_s_czero;
 
   // Operands at the fast width
   wire [FAST_W-1:0] adj_x  = {{(FAST_W - ADJ_W) {s_adj[ADJ_W-1]}}, s_adj};
   wire [FAST_W-1:0] oh_x   = {{(FAST_W - OVERHEAD_W) {1'b0}}, overhead};
   wire [FAST_W-1:0] sph_x  = {{(FAST_W - HR_W) {sph_rd[HR_W-1]}}, sph_rd};
   wire [FAST_W-1:0] ssum_x = {{(FAST_W - SUM_W) {1'b0}}, sflight_rd[SUM_W-1:0]};
+  wire [FAST_W-1:0] bound_x = {{(FAST_W - HR_W) {1'b0}}, clamp_bound};
   wire [FAST_W-1:0] s_margin_x = sum8(sph_x, ~ssum_x, ONE, ZERO, ZERO, ZERO, ZERO, ZERO);
-  wire              s_neg      = s_margin_x[FAST_W-1];
+  wire [FAST_W-1:0] s_cmargin_x = sum8(bound_x, ~ssum_x, ONE, ZERO, ZERO, ZERO, ZERO, ZERO);
+  // A pending write reads P_h as the lower of P_h and the new burst, so the
+  // margin is negative when either difference is
+  wire              s_neg      = s_margin_x[FAST_W-1] || (clamp_s_peak && s_cmargin_x[FAST_W-1]);
 
   // The quantum is a weight times the port's unit. The unit's multiples by
   // a nibble come from registers, so a quantum is two table reads.
@@ -391,8 +408,11 @@ module etm_sch_pick (
   reg [HCACHE_APPEND_W-1:0]  q_app;
   reg [FAST_W-1:0]           debit_x;
   reg [FAST_W-1:0]           q_margin_x;
+  reg [FAST_W-1:0]           q_cmargin_x;
   reg [FAST_W-1:0]           q_after_x;
+  reg [FAST_W-1:0]           q_cafter_x;
   reg [FAST_W-1:0]           s_after_x;
+  reg [FAST_W-1:0]           s_cafter_x;
   reg [FAST_W-1:0]           q_def_x;
   reg [FAST_W-1:0]           q_skip_x;
   reg [FAST_W-1:0]           q_less_x;
@@ -476,12 +496,15 @@ module etm_sch_pick (
       q_backlog[k] = !q_none[k] || (q_unc != 0);
       q_ph        = qph_rd[k*HR_W+:HR_W];
       q_flight    = qflight_rd[k*FLIGHT_W+:FLIGHT_W];
-      q_margin[k] = $signed({{2{q_ph[HR_W-1]}}, q_ph}) - $signed({6'd0, q_flight[SUM_W-1:0]});
+      q_margin[k] = ((clamp_q_peak[k] && s_bound < $signed({{2{q_ph[HR_W-1]}}, q_ph})) ?
+                     s_bound : $signed({{2{q_ph[HR_W-1]}}, q_ph})) -
+                    $signed({6'd0, q_flight[SUM_W-1:0]});
       qph_x       = {{(FAST_W - HR_W) {q_ph[HR_W-1]}}, q_ph};
       qsum_x      = {{(FAST_W - SUM_W) {1'b0}}, q_flight[SUM_W-1:0]};
       q_margin_x  = sum8(qph_x, ~qsum_x, ONE, ZERO, ZERO, ZERO, ZERO, ZERO);
-      q_elig[k]   = !q_margin_x[FAST_W-1];
-      q_com[k]    = !qch_rd[k*HR_W+HR_W-1];
+      q_cmargin_x = sum8(bound_x, ~qsum_x, ONE, ZERO, ZERO, ZERO, ZERO, ZERO);
+      q_elig[k]   = !q_margin_x[FAST_W-1] && !(clamp_q_peak[k] && q_cmargin_x[FAST_W-1]);
+      q_com[k]    = !qch_rd[k*HR_W+HR_W-1] && !clamp_q_czero[k];
       q_norm[k]   = !(k == 0 && prio_en);
       q_wt        = (qwt_rd[k*WEIGHT_W+:WEIGHT_W] == 0) ? 8'd1 : qwt_rd[k*WEIGHT_W+:WEIGHT_W];
       q_quant_hi  = multiple(unit_multiples, q_wt[7:4], 4);
@@ -545,8 +568,12 @@ module etm_sch_pick (
       // Margins after the debit
       q_after_x      = add_late(rows7(qph_x, ~qsum_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO), ~len_x);
       s_after_x      = add_late(rows7(sph_x, ~ssum_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO), ~len_x);
-      q_after_neg[k] = q_sat[k] ? q_margin_x[FAST_W-1] : q_after_x[FAST_W-1];
-      s_after_neg[k] = q_sat[k] ? s_neg : s_after_x[FAST_W-1];
+      q_cafter_x     = add_late(rows7(bound_x, ~qsum_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO), ~len_x);
+      s_cafter_x     = add_late(rows7(bound_x, ~ssum_x, ~adj_x, ~oh_x, FOUR, ZERO, ZERO), ~len_x);
+      q_after_neg[k] = q_sat[k] ? !q_elig[k] :
+                       (q_after_x[FAST_W-1] || (clamp_q_peak[k] && q_cafter_x[FAST_W-1]));
+      s_after_neg[k] = q_sat[k] ? s_neg :
+                       (s_after_x[FAST_W-1] || (clamp_s_peak && s_cafter_x[FAST_W-1]));
     end
 
     // Whether the subscriber stays in its list after serving each class

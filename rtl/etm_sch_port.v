@@ -62,6 +62,14 @@ module etm_sch_port (
     input  wire [25:0]               ret_cfg_peak,
     input  wire [25:0]               ret_cfg_commit,
 
+    // Clamp return of a pending group write
+    input  wire [8:0]                clamp_group,
+    input  wire                      clamp_slot,
+    input  wire                      clamp_take,
+    input  wire                      clamp_limit,
+    input  wire [25:0]               clamp_bound,
+    input  wire                      clamp_czero,
+
     // Group table
     input  wire                      cfg_write,
     input  wire [8:0]                cfg_group,
@@ -518,6 +526,23 @@ module etm_sch_port (
   // Taken in T, it writes P_h in T + 1 on the peak wake-up's port, reads the
   // flight copy in T + 1 and sets the flags in T + 2 as a release without a
   // debit.
+  // A clamp return takes the same path. Its P_h is read in the phase 1
+  // before, and a release of the group written in its own cycle stands in
+  // for that read.
+  wire                    clamp_on_rel = rel_valid && (rel_group == clamp_group);
+  wire signed [HR_W-1:0]  clamp_source = clamp_on_rel ? rel_hr_peak : peak_rd;
+  wire                    clamp_lower  = clamp_limit && (clamp_source > $signed(clamp_bound));
+  wire [HR_W-1:0]         clamp_peak   = clamp_lower ? clamp_bound : clamp_source;
+  wire                    clamp_cneg   = clamp_czero ||
+                                         (clamp_on_rel ? rel_hr_commit[HR_W-1] :
+                                                         commit_neg[clamp_group]);
+
+  wire                    ret_any        = ret_cfg || clamp_take;
+  wire [GROUP_IDX_W-1:0]  ret_any_group  = clamp_take ? clamp_group[GROUP_IDX_W-1:0] :
+                                                        ret_cfg_group[GROUP_IDX_W-1:0];
+  wire [HR_W-1:0]         ret_any_peak   = clamp_take ? clamp_peak : ret_cfg_peak;
+  wire [HR_W-1:0]         ret_any_commit = clamp_take ? {HR_W{clamp_cneg}} : ret_cfg_commit;
+
   reg                   cfg1_q;
   reg                   cfg2_q;
   reg [GROUP_IDX_W-1:0] cfg_q_group;
@@ -530,16 +555,16 @@ module etm_sch_port (
       cfg1_q <= 1'b0;
       cfg2_q <= 1'b0;
     end else begin
-      cfg1_q <= !phase && ret_cfg;
+      cfg1_q <= !phase && ret_any;
       cfg2_q <= phase && cfg1_q;
     end
   end
 
   always @(posedge clk) begin
-    if (!phase && ret_cfg) begin
-      cfg_q_group  <= ret_cfg_group[GROUP_IDX_W-1:0];
-      cfg_q_peak   <= ret_cfg_peak;
-      cfg_q_commit <= ret_cfg_commit;
+    if (!phase && ret_any) begin
+      cfg_q_group  <= ret_any_group;
+      cfg_q_peak   <= ret_any_peak;
+      cfg_q_commit <= ret_any_commit;
     end
     if (phase) begin
       cfg_q_same <= pick_now && (check_group == cfg_q_group);
@@ -580,7 +605,9 @@ module etm_sch_port (
   wire                       wake_apply = wake_fire && ((wake_kind != WAKE_PEAK) ||
                                           (group_idle[wake_node] && !wake_met));
 
-  assign wake_ready = !phase && !ret_cfg;
+  // A refused write keeps the wake-up out of its slot as well, because the
+  // refusal is known too late for this output
+  assign wake_ready = !phase && !ret_cfg && !clamp_slot;
 
   wire                       rel_on_late  = rel_now && (rel_group == late_q_group);
   wire                       cfg_on_late  = cfg_now && (cfg_q_group == late_q_group);
@@ -686,10 +713,11 @@ module etm_sch_port (
       .rel_write_group   (rel_group),
       .rel_write_peak    (rel_hr_peak),
       .rel_write_flight  (rel_flight_new),
-      .wake_write        (wake_margin || (!phase && ret_cfg)),
-      .wake_write_group  (ret_cfg ? ret_cfg_group : wake_node),
-      .wake_write_peak   (ret_cfg ? ret_cfg_peak : wake_hr),
+      .wake_write        (wake_margin || (!phase && ret_any)),
+      .wake_write_group  (ret_any ? ret_any_group : wake_node),
+      .wake_write_peak   (ret_any ? ret_any_peak : wake_hr),
       .cfg_read_group    (cfg_q_group),
+      .clamp_group       (clamp_group),
       .peak_rd           (peak_rd),
       .flight_rd         (flight_rd),
       .flight_copy_rd    (flight_copy_rd),

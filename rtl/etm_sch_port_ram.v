@@ -41,6 +41,7 @@ module etm_sch_port_ram (
 
     // Configuration return, read in phase 1
     input  wire [8:0]            cfg_read_group,
+    input  wire [8:0]            clamp_group,
 
     // Read data
     output wire [25:0]           peak_rd,
@@ -180,16 +181,16 @@ module etm_sch_port_ram (
   // ==========================================================================
   // RAMs
   // ==========================================================================
-  // Phase 0 writes the release's peak, the late flight sum and the late
-  // deficit. Phase 1 writes a peak wake-up, the release's flight sum and a
+  // The peak RAM is read in phase 1 for a clamp return. Phase 0 writes
+  // the release's peak, the late flight sum and the late deficit. Phase 1 writes a peak wake-up, the release's flight sum and a
   // skip raise.
   etm_sch_ram #(
       .DEPTH(NUM_GROUPS),
       .WIDTH(HR_W)
   ) u_peak (
       .clk    (clk),
-      .rd_en  (!phase),
-      .rd_addr(late_group),
+      .rd_en  (1'b1),
+      .rd_addr(phase ? clamp_group : late_group),
       .rd_data(peak_rd),
       .wr_en  (clearing || rel_write || wake_w_q),
       .wr_addr(clearing ? clear_addr : (phase ? wake_w_group : rel_write_group)),

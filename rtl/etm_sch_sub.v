@@ -83,6 +83,12 @@ module etm_sch_sub (
     qwt_wr_queue,
     qwt_wr_data,
     sdef_toggle,
+    clamp_valid,
+    clamp_level,
+    clamp_node,
+    clamp_limit,
+    clamp_bound,
+    clamp_czero,
     copy_ph_wr_en,
     copy_ch_wr_en,
     copy_hr_wr_addr,
@@ -209,6 +215,14 @@ module etm_sch_sub (
   input  wire  [7:0]                      qwt_wr_data;
   input  wire                             sdef_toggle;
 
+  // Pending rate write
+  input  wire                             clamp_valid;
+  input  wire  [1:0]                      clamp_level;
+  input  wire  [15:0]                     clamp_node;
+  input  wire                             clamp_limit;
+  input  wire  [HR_W-1:0]                 clamp_bound;
+  input  wire                             clamp_czero;
+
   // Writes of the subscriber state that the second activation reads
   output wire                             copy_ph_wr_en;
   output wire                             copy_ch_wr_en;
@@ -292,6 +306,37 @@ module etm_sch_sub (
   reg                  wcs_q;
   reg  [HR_W-1:0]      wc_commit_q;
   reg  [SUB_IDX_W-1:0] head_q;
+
+  // ==========================================================================
+  // Clamp of the head subscriber and its queues (phase 0)
+  // ==========================================================================
+  reg        clamp_s_peak;
+  reg        clamp_s_czero;
+  reg  [7:0] clamp_q_peak;
+  reg  [7:0] clamp_q_czero;
+  reg  [7:0] clamp_q_hit;
+  integer    cls;
+
+  wire clamp_s_hit = clamp_valid && (clamp_level == LEVEL_SUB) &&
+                     (clamp_node[SUB_IDX_W-1:0] == head_sub);
+
+  always @(*) begin
+    clamp_q_hit = 8'd0;
+    for (cls = 0; cls < QPS; cls = cls + 1) begin
+      clamp_q_hit[cls] = clamp_valid && (clamp_level == LEVEL_QUEUE) &&
+                         (sub_of(clamp_node) == head_sub) &&
+                         (class_of(clamp_node) == cls[CLASS_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!phase) begin
+      clamp_s_peak  <= clamp_s_hit && clamp_limit;
+      clamp_s_czero <= clamp_s_hit && clamp_czero;
+      clamp_q_peak  <= clamp_q_hit & {8{clamp_limit}};
+      clamp_q_czero <= clamp_q_hit & {8{clamp_czero}};
+    end
+  end
 
   wire [SUB_IDX_W-1:0] wr_rel_sub = sub_of(rel_queue_q);
   wire [CLASS_W-1:0]   wr_rel_cls = class_of(rel_queue_q);
@@ -597,6 +642,11 @@ module etm_sch_sub (
       .qph_rd           (qph_all),
       .qch_rd           (qch_all),
       .qwt_rd           (qwt_all),
+      .clamp_s_peak     (clamp_s_peak),
+      .clamp_s_czero    (clamp_s_czero),
+      .clamp_q_peak     (clamp_q_peak),
+      .clamp_q_czero    (clamp_q_czero),
+      .clamp_bound      (clamp_bound),
       .pick_moved       (pick_moved),
       .pick_debit       (pick_debit),
       .pick_class_debit (pick_class_debit),

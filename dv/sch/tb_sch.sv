@@ -244,6 +244,17 @@ module tb_sch;
   // return that lowers the margin.
   int unchecked_node = -1;
 
+  // A write that the scheduler saw on its table request first holds every
+  // decision after the token engine's write cycle K to the new bucket.
+  // Decisions whose subscriber level (group check) is at or before K are
+  // exempt.
+  bit     write_held = 1'b0;
+  longint held_at[NODES];
+
+  function automatic bit held_exempt(input int level, input int n, input longint report);
+    return report <= held_at[n] + ((level == 2) ? 3 : 1);
+  endfunction
+
   function automatic bit settled(input int n, input longint at);
     return hr_known[n] != NEVER && at - hr_known[n] > LIST_DELAY && n != unchecked_node;
   endfunction
@@ -596,7 +607,9 @@ module tb_sch;
     flight[tag].prio  = prio;
     flight[tag].debit = debit;
     flight[tag].cflag = cflag;
-    flight[tag].settled = {settled(nid(2, group), cycle), settled(nid(1, sub), cycle), settled(nid(0, queue), cycle)};
+    flight[tag].settled = {settled(nid(2, group), cycle) && !held_exempt(2, nid(2, group), cycle),
+                           settled(nid(1, sub), cycle) && !held_exempt(1, nid(1, sub), cycle),
+                           settled(nid(0, queue), cycle) && !held_exempt(0, nid(0, queue), cycle)};
     flight[tag].when  = cycle;
     flight[tag].released = 1'b0;
     for (int level = 0; level < 3; level++) flight[tag].overtaken[level] = 0;
@@ -1008,8 +1021,9 @@ module tb_sch;
     new_cb = longint'(committed_burst) * 256;
     p = refill(tb_p[n], p_rate[n], p_burst[n], cycle - tb_ts[n]);
     c = (c_rate[n] == 0) ? tb_c[n] : refill(tb_c[n], c_rate[n], c_burst[n], cycle - tb_ts[n]);
-    if (p > new_pb) p = new_pb;
-    if (c > new_cb) c = new_cb;
+    // An unlimited rate had unbounded tokens, so its bucket starts at the new burst
+    if (p > new_pb || p_rate[n] < 0) p = new_pb;
+    if (c > new_cb || c_rate[n] < 0) c = new_cb;
     tb_p[n]    = p;
     tb_c[n]    = c;
     tb_ts[n]   = cycle;
@@ -1017,7 +1031,8 @@ module tb_sch;
     c_rate[n]  = (committed < 0.0) ? -1 : longint'(committed * 256.0);
     p_burst[n] = new_pb;
     c_burst[n] = new_cb;
-    hr_known[n] = NEVER;
+    if (write_held) held_at[n] = cycle;
+    else hr_known[n] = NEVER;
     // Decisions in flight at the write are not held to the new bucket
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (flight[t].valid && ((level == 0 && flight[t].queue == index) ||
@@ -1222,9 +1237,15 @@ module tb_sch;
     @(posedge clk);
   endtask
 
-  // Foreign fields are filled with noise so that read data shows only the scheduler's own
+  // Foreign fields are filled with noise so that read data shows only the scheduler's own.
+  // The token engine stand-in takes its rates apart from the table, so the rate
+  // codes of a table write are both unlimited, which holds no node.
   function automatic logic [TBL_DATA_W-1:0] noise();
-    return {$urandom, $urandom, $urandom, $urandom};
+    logic [TBL_DATA_W-1:0] v;
+    v = {$urandom, $urandom, $urandom, $urandom};
+    v[TE_PRATE_LSB +: 16] = 16'hFFFF;
+    v[TE_CRATE_LSB +: 16] = 16'hFFFF;
+    return v;
   endfunction
 
   function automatic logic [TBL_DATA_W-1:0] sub_fields(input int group, input bit prio, input int adj,
@@ -1326,6 +1347,7 @@ module tb_sch;
       m_infl[n]      = 0;
       m_cnt[n]       = 0;
       last_tok[n]    = -NEVER;
+      held_at[n]     = -NEVER;
       p_rate[n]      = -1;
       c_rate[n]      = 0;
       p_burst[n]     = longint'(MAX_BURST) * 256;

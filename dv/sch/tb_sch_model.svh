@@ -27,6 +27,9 @@
   localparam integer EVENT_CREDIT     = 3;
   localparam integer EVENT_TABLE      = 4;
   localparam integer EVENT_CONFIG     = 5;
+  localparam integer EVENT_CLAMP      = 6;
+  localparam integer EVENT_CLAMP_RET  = 7;
+  localparam integer EVENT_CLAMP_END  = 8;
 
   // Activation queues in the order of their table
   localparam integer ACT_EXPRESS      = 0;
@@ -257,6 +260,22 @@
   int     model_moved_node[2];
   int     model_released_group;
 
+  // Pending rate write, and the one the head read of this slot saw
+  typedef struct {
+    bit     valid;
+    int     level;
+    int     node;
+    bit     limit;
+    longint bound;
+    bit     czero;
+  } model_clamp_t;
+  model_clamp_t model_clamp;
+  model_clamp_t model_clamp_head;
+  bit           model_clamp_pick;
+  bit           model_request_seen = 1'b0;
+  longint       model_clamps       = 0;
+  longint       model_clamp_returns = 0;
+
   longint model_now        = 0;
   longint model_phase_base = -1;
   bit     model_lost       = 1'b0;
@@ -273,6 +292,9 @@
   // ==========================================================================
   task automatic model_reset();
     model_events.delete();
+    model_clamp.valid      = 1'b0;
+    model_clamp_head.valid = 1'b0;
+    model_clamp_pick       = 1'b0;
     model_records.delete();
     model_append_bits.delete();
     model_append_sub.delete();
@@ -396,6 +418,42 @@
     return model_ph[n] - model_sum[n];
   endfunction
 
+  // A pending write whose codes hold its node, from the table request
+  function automatic model_clamp_t model_clamp_of(input int id, input int index,
+                                                  input logic [TBL_DATA_W-1:0] data);
+    model_clamp_t c;
+    int           code;
+    c.level = (id == TBL_QUEUE_CFG) ? 0 : (id == TBL_SUB_CFG) ? 1 : 2;
+    c.node  = index;
+    c.limit = data[TE_PRATE_LSB + 11 +: 5] != 5'h1F;
+    c.czero = data[TE_CRATE_LSB + 11 +: 5] == 5'h00;
+    code    = data[TE_PBURST_LSB +: 12];
+    c.bound = longint'(256 + code % 256) << (code / 256);
+    c.valid = c.limit || c.czero;
+    return c;
+  endfunction
+
+  // Margin and committed headroom as the subscriber level reads them
+  function automatic bit model_clamped(input int level, input int index);
+    if (!model_clamp_pick || !model_clamp_head.valid) return 1'b0;
+    return model_clamp_head.level == level && model_clamp_head.node == index;
+  endfunction
+
+  function automatic longint model_pmargin(input int level, input int index);
+    int n;
+    longint peak;
+    n    = nid(level, index);
+    peak = model_ph[n];
+    if (model_clamped(level, index) && model_clamp_head.limit && model_clamp_head.bound < peak)
+      peak = model_clamp_head.bound;
+    return peak - model_sum[n];
+  endfunction
+
+  function automatic longint model_pch(input int level, input int index);
+    if (model_clamped(level, index) && model_clamp_head.czero) return -1;
+    return model_ch[nid(level, index)];
+  endfunction
+
   function automatic bit model_normal_lists(input int group);
     return model_list[group][LIST_COMMITTED].size() + model_list[group][LIST_EXCESS].size() > 0;
   endfunction
@@ -517,6 +575,34 @@
       e.second = deq_rel_data[DEC_PRIO_BIT];
       model_post(e);
     end
+    // A queue write is pending from the first cycle of its request, a
+    // subscriber or group write from its accepted access, the cycle before done
+    if (cfg_tbl_valid && !model_request_seen && cfg_tbl_write && cfg_tbl_id == TBL_QUEUE_CFG &&
+        model_clamp_of(cfg_tbl_id, cfg_tbl_index, cfg_tbl_wdata).valid) begin
+      e.kind   = EVENT_CLAMP;
+      e.at     = cycle - 1;
+      e.first  = cfg_tbl_id;
+      e.second = cfg_tbl_index;
+      e.data   = cfg_tbl_wdata;
+      model_post(e);
+    end
+    if (cfg_tbl_valid && cfg_tbl_write && sch_tbl_done && !sch_tbl_busy &&
+        (cfg_tbl_id == TBL_SUB_CFG || cfg_tbl_id == TBL_GROUP_CFG) &&
+        model_clamp_of(cfg_tbl_id, cfg_tbl_index, cfg_tbl_wdata).valid) begin
+      e.kind   = EVENT_CLAMP;
+      e.at     = cycle - 2;
+      e.first  = cfg_tbl_id;
+      e.second = cfg_tbl_index;
+      e.data   = cfg_tbl_wdata;
+      model_post(e);
+      if (cfg_tbl_id == TBL_GROUP_CFG) begin
+        e.kind = EVENT_CLAMP_RET;
+        e.at   = cycle - 1;
+        model_post(e);
+      end
+    end
+    model_request_seen = cfg_tbl_valid;
+    e.data = '0;
     if (cfg_tbl_valid && sch_tbl_done) model_table_slot[cycle - 2] = 1'b1;
     if (cfg_tbl_valid && cfg_tbl_write && sch_tbl_done && !sch_tbl_busy) begin
       e.kind   = EVENT_TABLE;
@@ -589,10 +675,20 @@
         else model_uncached[e.first]++;
       end
       EVENT_HEADROOM: model_headroom(e.first, e.hr);
-      EVENT_WAKE: model_wake(e.first, e.second, e.third, $signed(e.hr[HR_W-1:0]));
+      EVENT_WAKE: model_wake(e.first, e.second, e.third,
+                             (e.first != 2) ? longint'($signed(e.hr[HR_W-1:0])) :
+                             (e.third == WAKE_COMMITTED) ?
+                                 model_clamp_commit(e.second, $signed(e.hr[HR_W-1:0])) :
+                                 model_clamp_peak(e.second, $signed(e.hr[HR_W-1:0])));
       EVENT_CREDIT: model_credit[e.first][e.second]++;
       EVENT_TABLE: model_table(e.first, e.second, e.data);
       EVENT_CONFIG: model_config(e.first, e.second, e.hr);
+      EVENT_CLAMP: begin
+        model_clamp = model_clamp_of(e.first, e.second, e.data);
+        model_clamps++;
+      end
+      EVENT_CLAMP_RET: model_clamp_return(e.at, e.second);
+      EVENT_CLAMP_END: model_clamp.valid = 1'b0;
       default: ;
     endcase
   endtask
@@ -690,6 +786,44 @@
       end
     end
   endtask
+
+  // A group write's clamp return is a configuration return taken in its
+  // access's phase 0 cycle, from P_h as that cycle leaves it
+  task automatic model_clamp_return(input longint at, input int group);
+    model_event_t e;
+    longint       peak;
+    longint       commit;
+    int           n;
+    n      = nid(2, group);
+    peak   = model_ph[n];
+    commit = model_ch[n];
+    if (model_clamp.limit && model_clamp.bound < peak) peak = model_clamp.bound;
+    if (model_clamp.czero || commit < 0) commit = -1;
+    e.kind   = EVENT_CONFIG;
+    e.first  = 2;
+    e.second = group;
+    e.third  = 0;
+    e.at     = at + 2;
+    e.data   = '0;
+    e.hr     = '0;
+    e.hr[4 * HR_W +: HR_W] = HR_W'(peak);
+    e.hr[5 * HR_W +: HR_W] = HR_W'(commit);
+    model_post(e);
+    model_clamp_returns++;
+  endtask
+
+  // The group part of a return or wake-up of a pending group write
+  function automatic longint model_clamp_peak(input int group, input longint value);
+    if (model_clamp.valid && model_clamp.level == 2 && model_clamp.node == group &&
+        model_clamp.limit && model_clamp.bound < value) return model_clamp.bound;
+    return value;
+  endfunction
+
+  function automatic longint model_clamp_commit(input int group, input longint value);
+    if (model_clamp.valid && model_clamp.level == 2 && model_clamp.node == group && model_clamp.czero)
+      return -1;
+    return value;
+  endfunction
 
   task automatic model_table(input int id, input int index, input logic [TBL_DATA_W-1:0] data);
     case (id)
@@ -993,6 +1127,7 @@
     int g;
     i = model_find_slot(at + 2);
     if (i < 0 || !model_slots[i].picked) return;
+    model_clamp_head = model_clamp;
     g = model_slots[i].group;
     if (model_slots[i].prio) model_slots[i].list = LIST_PRIO;
     else if (model_list[g][LIST_COMMITTED].size() > 0) model_slots[i].list = LIST_COMMITTED;
@@ -1027,8 +1162,8 @@
       q            = sub * QPS + c;
       has          = model_backlog[q].size() > 0;
       normal[c]    = model_normal_class(q);
-      eligible[c]  = model_margin(0, q) >= 0;
-      committed[c] = model_ch[nid(0, q)] >= 0;
+      eligible[c]  = model_pmargin(0, q) >= 0;
+      committed[c] = model_pch(0, q) >= 0;
       servable[c]  = has && (!model_deep[q] || mask[c]);
       waiting[c]   = has && !servable[c];
     end
@@ -1070,9 +1205,9 @@
       end
     end
 
-    if (list == LIST_COMMITTED && model_ch[nid(1, sub)] < 0) o.rule = 1;
-    else if (model_margin(1, sub) >= 0 && o.found < 0 && o.waits) o.rule = 2;
-    else if (model_margin(1, sub) < 0 || o.found < 0) o.rule = 3;
+    if (list == LIST_COMMITTED && model_pch(1, sub) < 0) o.rule = 1;
+    else if (model_pmargin(1, sub) >= 0 && o.found < 0 && o.waits) o.rule = 2;
+    else if (model_pmargin(1, sub) < 0 || o.found < 0) o.rule = 3;
     else if (list == LIST_EXCESS && !o.sub_alone && model_read_deficit(1, sub, port) <= 0) o.rule = 4;
     else if (o.qband == LIST_EXCESS && !o.queue_alone &&
              model_read_deficit(0, sub * QPS + o.found, port) <= 0) o.rule = 5;
@@ -1090,8 +1225,8 @@
     int q;
     slot.want.spent   = o.rule != 6;
     slot.want.sub     = slot.sub;
-    slot.want.band[1] = slot.prio ? BAND_PRIO : (model_ch[nid(1, slot.sub)] >= 0) ? BAND_COMMITTED : BAND_EXCESS;
-    slot.want.cflag[1] = model_ch[nid(1, slot.sub)] >= 0;
+    slot.want.band[1] = slot.prio ? BAND_PRIO : (model_pch(1, slot.sub) >= 0) ? BAND_COMMITTED : BAND_EXCESS;
+    slot.want.cflag[1] = model_pch(1, slot.sub) >= 0;
     slot.fields = FIELDS_SUB;
     if (o.found >= 0 && (o.rule == 1 || o.rule >= 4)) begin
       q = slot.sub * QPS + o.found;
@@ -1100,7 +1235,7 @@
       slot.want.len      = model_backlog[q][0];
       slot.want.debit    = model_debit(slot.sub, slot.want.len, slot.port);
       slot.want.band[0]  = model_code(o.qband);
-      slot.want.cflag[0] = model_ch[nid(0, q)] >= 0;
+      slot.want.cflag[0] = model_pch(0, q) >= 0;
     end
   endtask
 
@@ -1159,7 +1294,15 @@
   endtask
 
   task automatic model_sub_level(input longint at);
-    int             i;
+    int i;
+    i = model_find_slot(at + 1);
+    if (i < 0 || !model_slots[i].picked) return;
+    model_clamp_pick = 1'b1;
+    model_sub_decide(at, i);
+    model_clamp_pick = 1'b0;
+  endtask
+
+  task automatic model_sub_decide(input longint at, input int i);
     model_record_t  r;
     model_outcome_t o;
     model_outcome_t first;
@@ -1172,8 +1315,6 @@
     bit             matched;
     bit             follows;
 
-    i = model_find_slot(at + 1);
-    if (i < 0 || !model_slots[i].picked) return;
     r    = model_records[at + 1];
     slot = model_slots[i];
     g    = slot.group;
@@ -1253,7 +1394,7 @@
     case (o.rule)
       1: begin
         model_remove_head(g, LIST_COMMITTED, s);
-        if (model_margin(1, s) >= 0 && (o.found >= 0 || o.waits)) begin
+        if (model_pmargin(1, s) >= 0 && (o.found >= 0 || o.waits)) begin
           if (!model_member[s][LIST_EXCESS]) model_edit_move(g, LIST_EXCESS, s);
         end else begin
           model_unlink(g, LIST_EXCESS, s);
@@ -1280,7 +1421,7 @@
         model_slots[i].debit = debit;
 
         // Queue and subscriber
-        keep = model_margin(1, s) - debit >= 0;
+        keep = model_pmargin(1, s) - debit >= 0;
         model_sum[nq] += debit;
         model_sum[ns] += debit;
         model_count[nq]++;
@@ -1317,7 +1458,7 @@
             k = s * QPS + c;
             if (list == LIST_PRIO && c != 0) continue;
             if (list != LIST_PRIO && !model_normal_class(k)) continue;
-            if (model_backlog[k].size() > 0 && model_margin(0, k) >= 0) work = 1'b1;
+            if (model_backlog[k].size() > 0 && model_pmargin(0, k) >= 0) work = 1'b1;
           end
           keep = work;
         end
@@ -1334,7 +1475,7 @@
           model_fresh[ns]   = 1'b0;
           model_remove_head(g, list, s);
           model_unlink(g, LIST_COMMITTED, s);
-        end else if (model_ch[ns] >= 0) begin
+        end else if (model_pch(1, s) >= 0) begin
           if (!model_member[s][LIST_COMMITTED]) model_edit_move(g, LIST_COMMITTED, s);
         end else if (o.sub_alone) begin
           model_fresh[ns] = 1'b1;
@@ -1786,6 +1927,7 @@
   task automatic model_cycle(input longint at);
     bit phase0;
     bit phase1;
+    bit cfg_taken;
     phase0 = model_phase0(at);
     phase1 = model_phase_base >= 0 && !phase0;
 
@@ -1835,8 +1977,18 @@
       model_port_select(at);
       // A configuration return waits a cycle and is then taken beside the
       // next headroom return
+      cfg_taken = 1'b0;
       if (model_hr_tag.size() > 0 && model_hr_cfg[0] && model_hr_arrival[0] < at) begin
         model_event_t e;
+        cfg_taken = 1'b1;
+        e.kind   = EVENT_CLAMP_END;
+        e.at     = at;
+        e.first  = 0;
+        e.second = 0;
+        e.third  = 0;
+        e.hr     = '0;
+        e.data   = '0;
+        model_post(e);
         e.kind   = EVENT_CONFIG;
         e.first  = model_hr_level[0];
         e.second = model_hr_node[0];
@@ -1856,6 +2008,12 @@
         e.at    = at + 2;
         e.first = model_hr_tag.pop_front();
         e.hr    = model_hr_value.pop_front();
+        if (!cfg_taken && model_flight_valid[e.first]) begin
+          int grp;
+          grp = model_flight[e.first].group;
+          e.hr[4 * HR_W +: HR_W] = HR_W'(model_clamp_peak(grp, $signed(e.hr[4 * HR_W +: HR_W])));
+          e.hr[5 * HR_W +: HR_W] = HR_W'(model_clamp_commit(grp, $signed(e.hr[5 * HR_W +: HR_W])));
+        end
         e.data  = '0;
         void'(model_hr_arrival.pop_front());
         void'(model_hr_cfg.pop_front());

@@ -467,6 +467,94 @@
   endtask
 
   // ==========================================================================
+  // Rate writes held from the scheduler's table request
+  // ==========================================================================
+  // Peak 8 bytes a cycle with a 2,048-byte burst, committed rate unlimited
+  localparam logic [15:0] HELD_PRATE  = {5'd21, 11'd0};
+  localparam logic [11:0] HELD_PBURST = {4'd3, 8'd0};
+  localparam logic [11:0] MAX_BCODE   = {4'd15, 8'd255};
+
+  // The table request reaches the scheduler first. The token engine applies a
+  // queue write in the cycle after the request appears, the earliest it can,
+  // and a subscriber or group write two cycles after the scheduler's done.
+  task automatic held_write(input int level, input int index, input bit limited);
+    logic [TBL_DATA_W-1:0] wdata;
+    logic [TBL_DATA_W-1:0] rdata;
+    bit                    busy;
+    int                    id;
+    id = (level == 0) ? TBL_QUEUE_CFG : (level == 1) ? TBL_SUB_CFG : TBL_GROUP_CFG;
+    case (level)
+      0: wdata = (noise() & ~queue_fields(-1)) | queue_fields(1);
+      1: wdata = (noise() & ~sub_mask()) | sub_fields(sub_group[index], sub_prio[index], sub_adj[index], 1);
+      default: wdata = (noise() & ~group_fields(-1, -1)) | group_fields(grp_port[index], 1);
+    endcase
+    wdata[TE_PRATE_LSB +: 16]  = limited ? HELD_PRATE : 16'hFFFF;
+    wdata[TE_CRATE_LSB +: 16]  = 16'hFFFF;
+    wdata[TE_PBURST_LSB +: 12] = limited ? HELD_PBURST : MAX_BCODE;
+    wdata[TE_CBURST_LSB +: 12] = MAX_BCODE;
+    write_held = 1'b1;
+    fork
+      tbl_access(1'b1, id, index, wdata, busy, rdata);
+      begin
+        if (level == 0) begin
+          do @(posedge clk); while (!cfg_tbl_valid);
+        end else begin
+          do @(posedge clk); while (!sch_tbl_done);
+          @(posedge clk);
+        end
+        @(posedge clk);
+        write_rates(level, index, limited ? 8.0 : -1.0, limited ? 2048 : MAX_BURST, -1.0, MAX_BURST);
+      end
+    join
+    write_held = 1'b0;
+    check(!busy, $sformatf("held write of level %0d node %0d refused", level, index));
+    wait_cycles(12);
+  endtask
+
+  task automatic test_clamp_write();
+    int qx;
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    for (int s = 1; s <= 3; s++) setup_sub(s, 1, 1'b0, 0, 1);
+    len_mode  = 0;
+    len_fixed = 1500;
+    qx        = drr_queue(1);
+
+    // Backlogged unlimited nodes lowered to a small burst one level at a
+    // time, each with its decisions flowing when the write arrives, in every
+    // slot phase. A written queue or subscriber is the only one backlogged,
+    // so that it would be picked in every slot. The decisions in flight at
+    // the write may overdraw the new bucket, so the rate is measured once
+    // they are repaid.
+    for (int level = 0; level < 3; level++) begin
+      for (int offset = 0; offset < 4; offset++) begin
+        keep_depth = 12;
+        keep_q.push_back(qx);
+        if (level == 2) for (int s = 2; s <= 3; s++) keep_q.push_back(drr_queue(s));
+        fill_keep();
+        wait_cycles(600 + offset);
+        held_write(level, (level == 0) ? qx : 1, 1'b1);
+        wait_cycles(4000);
+        if (offset == 0) begin
+          start_measure();
+          wait_cycles(6000);
+          stop_measure();
+          if (level == 0) check_rate("clamp_write_queue", meas_bytes[qx], 8.0, 2048, 1520);
+          if (level == 1) check_rate("clamp_write_sub", meas_bytes[qx], 8.0, 2048, 1520);
+          if (level == 2) check_rate("clamp_write_group", meas_bytes[drr_queue(1)] + meas_bytes[drr_queue(2)] +
+                                     meas_bytes[drr_queue(3)], 8.0, 2048, 1520);
+        end
+        held_write(level, (level == 0) ? qx : 1, 1'b0);
+        keep_q.delete();
+        drain(20000);
+      end
+    end
+    $display("FIGURE clamp_write clamps=%0d group_returns=%0d", model_clamps, model_clamp_returns);
+    check(model_clamps == 12 && model_clamp_returns == 4,
+          $sformatf("%0d clamps and %0d group clamp returns", model_clamps, model_clamp_returns));
+  endtask
+
+  // ==========================================================================
   // DRR shares at port, group and subscriber level
   // ==========================================================================
   task automatic test_drr(input int quantum, input int mode, input int window);
@@ -1632,6 +1720,7 @@
       "credit_class": test_credit_class();
       "committed_return": test_committed_return();
       "cfg_return":   test_cfg_return();
+      "clamp_write":  test_clamp_write();
       "drr_small":    test_drr(256, 0, 12000);
       "drr_mixed":    test_drr(256, 2, 20000);
       "drr_large":    test_drr(4096, 1, 16000);
