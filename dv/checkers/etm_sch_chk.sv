@@ -53,6 +53,11 @@ module etm_sch_chk (
     input wire                          cfg_apply,
     input wire [8:0]                    cfg_group,
     input wire signed [25:0]            cfg_peak,
+    input wire                          clamp_start,
+    input wire                          clamp_pending,
+    input wire                          clamp_take,
+    input wire                          clamp_limit,
+    input wire signed [25:0]            clamp_bound,
     input wire                          cfg_arrive,
     input wire                          cfg_waiting,
     input wire                          cfg_taken,
@@ -90,6 +95,19 @@ module etm_sch_chk (
   a_queue_headroom : assert property (@(posedge clk) disable iff (!rst_n)
       (phase && pick_moved) |-> !queue_margin[27])
     else $error("pick of a queue beyond its headroom");
+
+  // ==========================================================================
+  // Pending rate write
+  // ==========================================================================
+  // Table commands are serialized and a write's return is taken before the
+  // next command, so one register holds every pending write.
+  a_clamp_one : assert property (@(posedge clk) disable iff (!rst_n)
+      clamp_start |-> !clamp_pending)
+    else $error("rate write started while another is pending");
+
+  a_clamp_return : assert property (@(posedge clk) disable iff (!rst_n)
+      (!phase && clamp_take && clamp_limit) |=> (cfg_peak <= $past(clamp_bound)))
+    else $error("group clamp return above the new burst");
 
   // ==========================================================================
   // Tags and credits
@@ -374,6 +392,11 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .cfg_apply       (u_port.cfg_now),
     .cfg_group       (u_port.cfg_q_group),
     .cfg_peak        (u_port.cfg_q_peak),
+    .clamp_start     (u_clamp.start),
+    .clamp_pending   (u_clamp.pend_valid),
+    .clamp_take      (u_port.clamp_take),
+    .clamp_limit     (u_port.clamp_limit),
+    .clamp_bound     (u_port.clamp_bound),
     .cfg_arrive      (u_flight.cfg_in),
     .cfg_waiting     (u_flight.cfg_held),
     .cfg_taken       (u_flight.cfg_take),

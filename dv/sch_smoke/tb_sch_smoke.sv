@@ -483,12 +483,18 @@ module tb_sch_smoke;
                           input logic [127:0] data, output logic [127:0] rdata,
                           output bit busy);
     int waited;
+    logic [127:0] wdata;
+    // No token engine answers a write here, so the rate codes are both
+    // unlimited, which holds no node
+    wdata = data;
+    wdata[TE_PRATE_LSB +: 16] = 16'hFFFF;
+    wdata[TE_CRATE_LSB +: 16] = 16'hFFFF;
     @(posedge clk);
     cfg_tbl_valid <= 1'b1;
     cfg_tbl_write <= write;
     cfg_tbl_id    <= id;
     cfg_tbl_index <= index[15:0];
-    cfg_tbl_wdata <= data;
+    cfg_tbl_wdata <= wdata;
     waited = 0;
     do begin
       @(posedge clk);
