@@ -633,9 +633,9 @@ A write of a node's rates or bursts is held in one pending register
 (level, node, new peak burst B in bytes, a flag for a limited new peak rate
 and one for a zero new committed rate) until the write's configuration
 return is taken. A queue write is taken from the first cycle of the
-scheduler's table request. A subscriber or group write is taken in the
-phase 0 cycle of the scheduler's own access, when the access accepts it, so
-a refused write leaves nothing behind. In its first cycle the register is
+scheduler's table request. A subscriber or group write is taken in S + 1,
+the phase 0 cycle after the scheduler's own access S, when the access
+accepts it, so a refused write leaves nothing behind. In its first cycle the register is
 bypassed by the request fields. Table commands are serialized, and the
 return of a write is taken before the next command starts, so one register
 is enough. At the queue and subscriber levels the head read compares the
@@ -1684,8 +1684,8 @@ as follows.
 8. Clamp return. In every phase 1 cycle the group peak RAM is read at the
    group of the table request, on the port that the late read leaves free.
    A GROUP_CFG write that the access accepts takes the lower of that P_h
-   and B as a configuration return of the group in the phase 0 cycle of
-   the access, and it goes the way of item 7. The wheel's group wake-up is
+   and B as a configuration return of the group in S + 1, and it goes the
+   way of item 7. The wheel's group wake-up is
    not taken in that cycle, whether the write is accepted or not, because
    the refusal is known too late for the ready output. A release written in that
    cycle takes the place of the read P_h, and a peak wake-up written in the

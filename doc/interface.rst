@@ -937,7 +937,8 @@ cycle T in which its configuration return is taken. A QUEUE_CFG write starts
 in A, the first cycle of ``cfg_tbl_sch_valid`` for it. The scheduler's own
 access of a SUB_CFG or GROUP_CFG write is made in a phase 1 cycle S, and its
 ``sch_tbl_done`` follows in S + 2. Such a write starts in S + 1 when the
-access does not refuse it, and a refused write is never pending. The token
+access does not refuse it, and a refused write is never pending. The
+scheduler refuses no QUEUE_CFG write. The token
 engine is requested after ``sch_tbl_done`` for these tables and no earlier
 than A for a queue, so K >= S + 4 and K >= A + 1, and every decision after K
 is held. Decisions between the start and K are held as well. Writes are
