@@ -526,6 +526,7 @@ module etm_sch_port (
   // Taken in T, it writes P_h in T + 1 on the peak wake-up's port, reads the
   // flight copy in T + 1 and sets the flags in T + 2 as a release without a
   // debit.
+  //
   // A clamp return takes the same path. Its P_h is read in the phase 1
   // before, and a release of the group written in its own cycle stands in
   // for that read.
