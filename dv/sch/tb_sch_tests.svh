@@ -474,41 +474,65 @@
   localparam logic [11:0] HELD_PBURST = {4'd3, 8'd0};
   localparam logic [11:0] MAX_BCODE   = {4'd15, 8'd255};
 
+  // Refusal as the scheduler answers it, for the stand-in token engine
+  bit sch_tbl_busy_seen = 1'b0;
+  always @(posedge clk) if (sch_tbl_done) sch_tbl_busy_seen <= sch_tbl_busy;
+
   // The table request reaches the scheduler first. The token engine applies a
   // queue write in the cycle after the request appears, the earliest it can,
   // and a subscriber or group write two cycles after the scheduler's done.
-  task automatic held_write(input int level, input int index, input bit limited);
+  // A refused write reaches no token engine.
+  task automatic held_write_codes(input int level, input int index, input int group,
+                                  input logic [15:0] prate, input real peak, input int peak_burst,
+                                  input logic [15:0] crate, input real committed,
+                                  output bit busy);
     logic [TBL_DATA_W-1:0] wdata;
     logic [TBL_DATA_W-1:0] rdata;
-    bit                    busy;
     int                    id;
+    bit                    done;
     id = (level == 0) ? TBL_QUEUE_CFG : (level == 1) ? TBL_SUB_CFG : TBL_GROUP_CFG;
     case (level)
       0: wdata = (noise() & ~queue_fields(-1)) | queue_fields(1);
-      1: wdata = (noise() & ~sub_mask()) | sub_fields(sub_group[index], sub_prio[index], sub_adj[index], 1);
+      1: wdata = (noise() & ~sub_mask()) | sub_fields(group, sub_prio[index], sub_adj[index], 1);
       default: wdata = (noise() & ~group_fields(-1, -1)) | group_fields(grp_port[index], 1);
     endcase
-    wdata[TE_PRATE_LSB +: 16]  = limited ? HELD_PRATE : 16'hFFFF;
-    wdata[TE_CRATE_LSB +: 16]  = 16'hFFFF;
-    wdata[TE_PBURST_LSB +: 12] = limited ? HELD_PBURST : MAX_BCODE;
+    wdata[TE_PRATE_LSB +: 16]  = prate;
+    wdata[TE_CRATE_LSB +: 16]  = crate;
+    wdata[TE_PBURST_LSB +: 12] = (peak_burst == 2048) ? HELD_PBURST : MAX_BCODE;
     wdata[TE_CBURST_LSB +: 12] = MAX_BCODE;
     write_held = 1'b1;
+    done       = 1'b0;
     fork
-      tbl_access(1'b1, id, index, wdata, busy, rdata);
       begin
+        tbl_access(1'b1, id, index, wdata, busy, rdata);
+        done = 1'b1;
+      end
+      begin
+        // A zero committed rate reads as C_h -1 from the start of the write
         if (level == 0) begin
           do @(posedge clk); while (!cfg_tbl_valid);
+          if (crate[15:11] == 5'd0) set_ch(nid(level, index), -1);
+          @(posedge clk);
         end else begin
           do @(posedge clk); while (!sch_tbl_done);
+          if (crate[15:11] == 5'd0 && !sch_tbl_busy) set_ch(nid(level, index), -1);
+          @(posedge clk);
           @(posedge clk);
         end
-        @(posedge clk);
-        write_rates(level, index, limited ? 8.0 : -1.0, limited ? 2048 : MAX_BURST, -1.0, MAX_BURST);
+        if (level == 0 || !sch_tbl_busy_seen)
+          write_rates(level, index, peak, peak_burst, committed, MAX_BURST);
       end
     join
     write_held = 1'b0;
-    check(!busy, $sformatf("held write of level %0d node %0d refused", level, index));
     wait_cycles(12);
+  endtask
+
+  task automatic held_write(input int level, input int index, input bit limited);
+    bit busy;
+    held_write_codes(level, index, (level == 1) ? sub_group[index] : 0,
+                     limited ? HELD_PRATE : 16'hFFFF, limited ? 8.0 : -1.0,
+                     limited ? 2048 : MAX_BURST, 16'hFFFF, -1.0, busy);
+    check(!busy, $sformatf("held write of level %0d node %0d refused", level, index));
   endtask
 
   task automatic test_clamp_write();
@@ -549,8 +573,42 @@
         drain(20000);
       end
     end
+    // A guarded write refused at the scheduler's access holds nothing, here a
+    // subscriber moved to another group while it has backlog
+    begin
+      bit busy;
+      keep_depth = 12;
+      keep_q.push_back(qx);
+      fill_keep();
+      wait_cycles(600);
+      held_write_codes(1, 1, 2, HELD_PRATE, 8.0, 2048, 16'hFFFF, -1.0, busy);
+      check(busy, "subscriber write to another group while backlogged was not refused");
+      wait_cycles(2000);
+      keep_q.delete();
+      drain(20000);
+    end
+
+    // A committed rate set to zero: from the write on the subscriber is not
+    // served on committed tokens
+    begin
+      bit busy;
+      held_write_codes(1, 1, sub_group[1], 16'hFFFF, -1.0, MAX_BURST, {5'd20, 11'd0}, 4.0, busy);
+      keep_depth = 12;
+      keep_q.push_back(qx);
+      fill_keep();
+      for (int offset = 0; offset < 4; offset++) begin
+        wait_cycles(600 + offset);
+        held_write_codes(1, 1, sub_group[1], 16'hFFFF, -1.0, MAX_BURST, 16'h0000, 0.0, busy);
+        check(!busy, "committed rate write refused");
+        wait_cycles(300);
+        held_write_codes(1, 1, sub_group[1], 16'hFFFF, -1.0, MAX_BURST, {5'd20, 11'd0}, 4.0, busy);
+      end
+      keep_q.delete();
+      drain(20000);
+    end
+
     $display("FIGURE clamp_write clamps=%0d group_returns=%0d", model_clamps, model_clamp_returns);
-    check(model_clamps == 12 && model_clamp_returns == 4,
+    check(model_clamps == 16 && model_clamp_returns == 4,
           $sformatf("%0d clamps and %0d group clamp returns", model_clamps, model_clamp_returns));
   endtask
 
