@@ -635,8 +635,11 @@ and one for a zero new committed rate) until the write's configuration
 return is taken. A queue write is taken from the first cycle of the
 scheduler's table request. A subscriber or group write is taken in S + 1,
 the phase 0 cycle after the scheduler's own access S, when the access
-accepts it, so a refused write leaves nothing behind. In its first cycle the register is
-bypassed by the request fields. Table commands are serialized, and the
+accepts it, so a refused write leaves nothing behind. The head read compares the register
+alone, one cycle after the start, which still covers every subscriber level
+after K. Group release returns compare the register bypassed by the request
+in its first cycle, because a release taken in S + 1 is applied after the
+clamp return. Table commands are serialized, and the
 return of a write is taken before the next command starts, so one register
 is enough. At the queue and subscriber levels the head read compares the
 register with the head subscriber and its queues and registers one clamp
@@ -1693,8 +1696,9 @@ as follows.
    return is the group's committed sign, after a release of that cycle,
    ORed with the zero committed flag. While the write is pending, the group
    part of every headroom return is lowered to B in the release's first
-   stage, and a group wake-up's headroom at its input, so that neither
-   raises P_h above the clamp.
+   stage. A group wake-up keeps its signs, because B is above zero, and
+   only its room flag and its P_h write in W + 1 take B, which keeps the
+   compare off the late wake-up headroom input.
 
 The quantum of a skip is multiplied in cycle 2 from the weight and unit of
 the candidate and the alternate registered in cycle 1, after the check has

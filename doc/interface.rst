@@ -889,11 +889,11 @@ Configuration return,        Group P_h, C_h and margin       T + 2      check: t
 taken in T                                                              port select: t >= T + 8
 Configuration return,        Activation                      T + 1      t >= T + 10
 taken in T
-Queue write request, first   Pending write                   A          t >= A + 2
+Queue write request, first   Queue or subscriber clamp       A + 1      t >= A + 3
 cycle A
 (``cfg_tbl_sch_valid``)
-Subscriber or group write    Pending write                   S + 1      t >= S + 3
-access, cycle S
+Subscriber or group write    Subscriber clamp, group         S + 2      t >= S + 4
+access, cycle S              release clamp from S + 1
 Group write access, cycle S  Group clamp return, taken in    S + 3      check: t >= S + 7,
                              S + 1                                      port select: t >= S + 9
 Table write, done in D       Subscriber and queue fields     D - 1      t >= D + 1
@@ -946,9 +946,9 @@ serialized, so at most one is pending. B is the new peak burst in bytes
 ((256 + F) x 2^E). A pending write edits no list, pushes no activation,
 spends no slot and changes no deficit.
 
-* Queue or subscriber. A decision whose head read is in a cycle in which the
-  write is pending, and whose head subscriber is the node or holds the
-  queue, reads the margin of that node as the lower of P_h and B (P_h for an
+* Queue or subscriber. A decision whose head read is after the start of the
+  write and at or before T, and whose head subscriber is the node or holds
+  the queue, reads the margin of that node as the lower of P_h and B (P_h for an
   unlimited new peak rate), less the debit sum. The same holds for every margin after the debit. C_h of the
   node reads as -1 when the new committed rate is zero. Activations and
   their source filter read P_h and C_h as stored.

@@ -263,6 +263,15 @@ module etm_sch (
   wire            pend_limit;
   wire [HR_W-1:0] pend_bound;
   wire            pend_czero;
+  wire            clamp_valid;
+  wire [1:0]      clamp_level;
+  // Only the group level reads the first-cycle node
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0]     clamp_node;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire            clamp_limit;
+  wire [HR_W-1:0] clamp_bound;
+  wire            clamp_czero;
 
   wire guard_accept = cfg_access &&
                       (((cfg_tbl_id == TBL_SUB_CFG) && scfg_wr_valid) || grp_wr_valid);
@@ -281,23 +290,24 @@ module etm_sch (
       .req_limit    (req_limit),
       .req_bound    (req_bound),
       .req_czero    (req_czero),
-      .clamp_valid  (pend_valid),
-      .clamp_level  (pend_level),
-      .clamp_node   (pend_node),
-      .clamp_limit  (pend_limit),
-      .clamp_bound  (pend_bound),
-      .clamp_czero  (pend_czero)
+      .pend_valid   (pend_valid),
+      .pend_level   (pend_level),
+      .pend_node    (pend_node),
+      .pend_limit   (pend_limit),
+      .pend_bound   (pend_bound),
+      .pend_czero   (pend_czero),
+      .clamp_valid  (clamp_valid),
+      .clamp_level  (clamp_level),
+      .clamp_node   (clamp_node),
+      .clamp_limit  (clamp_limit),
+      .clamp_bound  (clamp_bound),
+      .clamp_czero  (clamp_czero)
   );
 
-  wire pend_group = pend_valid && (pend_level == LEVEL_GROUP);
-
-  // A group wake-up while its write is pending is held to the new burst
-  wire              g_wake_pend = pend_group && (pend_node[8:0] == whl_g_wake_node[8:0]);
-  wire [HR_W-1:0]   g_wake_hr   = !g_wake_pend ? whl_g_wake_hr :
-                                  (whl_g_wake_kind != WAKE_PEAK) ?
-                                      (pend_czero ? {HR_W{1'b1}} : whl_g_wake_hr) :
-                                  (pend_limit && ($signed(whl_g_wake_hr) > $signed(pend_bound))) ?
-                                      pend_bound : whl_g_wake_hr;
+  // A group wake-up is never taken in the cycle a group write starts, so
+  // the register alone tells whether its group is pending
+  wire g_wake_pend = pend_valid && (pend_level == LEVEL_GROUP) &&
+                     (pend_node[8:0] == whl_g_wake_node[8:0]);
 
   // The clamp return of a group write rides on the scheduler's own access
   wire clamp_slot = cfg_access && (cfg_tbl_id == TBL_GROUP_CFG) && req_clamp;
@@ -317,11 +327,11 @@ module etm_sch (
       .tok_sch_node (tok_sch_node),
       .tok_sch_tag  (tok_sch_tag),
       .tok_sch_hr   (tok_sch_hr),
-      .clamp_valid  (pend_group),
-      .clamp_group  (pend_node[8:0]),
-      .clamp_limit  (pend_limit),
-      .clamp_bound  (pend_bound),
-      .clamp_czero  (pend_czero),
+      .clamp_valid  (clamp_valid && (clamp_level == LEVEL_GROUP)),
+      .clamp_group  (clamp_node[8:0]),
+      .clamp_limit  (clamp_limit),
+      .clamp_bound  (clamp_bound),
+      .clamp_czero  (clamp_czero),
       .cfg_take     (cfg_take),
       .cfg_level    (cfg_level),
       .cfg_node     (cfg_node),
@@ -395,7 +405,10 @@ module etm_sch (
       .wake_ready      (sch_whl_g_wake_ready),
       .wake_node       (whl_g_wake_node[8:0]),
       .wake_kind       (whl_g_wake_kind),
-      .wake_hr         (g_wake_hr),
+      .wake_hr         (whl_g_wake_hr),
+      .wake_clamp      (g_wake_pend && pend_limit),
+      .wake_czero      (g_wake_pend && pend_czero),
+      .wake_bound      (pend_bound),
       .ret_cfg         (cfg_group),
       .ret_cfg_group   (cfg_node[8:0]),
       .ret_cfg_peak    (cfg_peak),

@@ -27,6 +27,14 @@ module etm_sch_clamp (
     output wire [25:0]  req_bound,
     output wire         req_czero,
 
+    // Pending write, registered from the cycle after its start
+    output reg          pend_valid,
+    output reg  [1:0]   pend_level,
+    output reg  [15:0]  pend_node,
+    output reg          pend_limit,
+    output reg  [25:0]  pend_bound,
+    output reg          pend_czero,
+
     // Pending write, from its first cycle
     output wire         clamp_valid,
     output wire [1:0]   clamp_level,
@@ -68,12 +76,6 @@ module etm_sch_clamp (
   // valid until after the configuration return. A subscriber or group write
   // starts at the scheduler's own access, once it is known not to be refused.
   reg        request_seen;
-  reg        pend_valid;
-  reg [1:0]  pend_level;
-  reg [15:0] pend_node;
-  reg        pend_limit;
-  reg [25:0] pend_bound;
-  reg        pend_czero;
 
   wire start_queue = cfg_tbl_valid && !request_seen && (cfg_tbl_id == TBL_QUEUE_CFG);
   wire start       = req_clamp && (start_queue || guard_accept);

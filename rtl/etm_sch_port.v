@@ -55,6 +55,10 @@ module etm_sch_port (
     input  wire [8:0]                wake_node,
     input  wire                      wake_kind,
     input  wire [25:0]               wake_hr,
+    // Wake-up of a group whose write is pending
+    input  wire                      wake_clamp,
+    input  wire                      wake_czero,
+    input  wire [25:0]               wake_bound,
 
     // Configuration return of a group, taken in phase 0
     input  wire                      ret_cfg,
@@ -629,6 +633,11 @@ module etm_sch_port (
   // margin.
   wire signed [MARGIN_W-1:0] margin_wake = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
 
+  // A wake-up of a pending group write reads as the lower of its headroom
+  // and the new burst. The burst is above zero, so only room changes, and
+  // the RAM takes the lower value in its write cycle.
+  wire wake_room_ok = !wake_clamp || ($signed(wake_bound) >= $signed(MAX_DEBIT[HR_W-1:0]));
+
   // Late margin: start, less the debit, plus the peak change and debit of a
   // release of the group, in one carry-save row. The debit is taken as its
   // complement with the missing one in the free low bit of the carry row.
@@ -717,6 +726,8 @@ module etm_sch_port (
       .wake_write        (wake_margin || (!phase && ret_any)),
       .wake_write_group  (ret_any ? ret_any_group : wake_node),
       .wake_write_peak   (ret_any ? ret_any_peak : wake_hr),
+      .wake_write_clamp  (!ret_any && wake_clamp),
+      .wake_write_bound  (wake_bound),
       .cfg_read_group    (cfg_q_group),
       .clamp_group       (clamp_group),
       .peak_rd           (peak_rd),
@@ -788,7 +799,7 @@ module etm_sch_port (
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (up_late[g]) begin
           margin_neg[g] <= margin_late[MARGIN_W-1];
-          room[g]       <= room_of(margin_late);
+          room[g]       <= room_of(margin_late) && (!wake_on_late || wake_room_ok);
         end else if (up_rel[g]) begin
           margin_neg[g] <= margin_rel[MARGIN_W-1];
           room[g]       <= room_of(margin_rel);
@@ -797,7 +808,7 @@ module etm_sch_port (
           room[g]       <= room_of(margin_cfg);
         end else if (up_wake[g]) begin
           margin_neg[g] <= margin_wake[MARGIN_W-1];
-          room[g]       <= room_of(margin_wake);
+          room[g]       <= room_of(margin_wake) && wake_room_ok;
         end
         if (up_rel[g]) begin
           peak_neg[g]   <= rel_hr_peak[HR_W-1];
@@ -809,7 +820,7 @@ module etm_sch_port (
           if (wake_kind == WAKE_PEAK) begin
             peak_neg[g] <= wake_hr[HR_W-1];
           end else begin
-            commit_neg[g] <= wake_hr[HR_W-1];
+            commit_neg[g] <= wake_hr[HR_W-1] || wake_czero;
           end
         end
         if (up_late[g] && late_q_drr) begin

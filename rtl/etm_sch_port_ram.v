@@ -38,6 +38,8 @@ module etm_sch_port_ram (
     input  wire                  wake_write,
     input  wire [8:0]            wake_write_group,
     input  wire [25:0]           wake_write_peak,
+    input  wire                  wake_write_clamp,
+    input  wire [25:0]           wake_write_bound,
 
     // Configuration return, read in phase 1
     input  wire [8:0]            cfg_read_group,
@@ -88,6 +90,8 @@ module etm_sch_port_ram (
   reg                   wake_w_q;
   reg [GROUP_IDX_W-1:0] wake_w_group;
   reg [HR_W-1:0]        wake_w_peak;
+  reg                   wake_w_clamp;
+  reg [HR_W-1:0]        wake_w_bound;
   reg                   rel_w_q;
   reg [GROUP_IDX_W-1:0] rel_w_group;
   reg [FLIGHT_W-1:0]    rel_w_flight;
@@ -97,6 +101,8 @@ module etm_sch_port_ram (
       wake_w_q     <= 1'b0;
       wake_w_group <= {GROUP_IDX_W{1'b0}};
       wake_w_peak  <= {HR_W{1'b0}};
+      wake_w_clamp <= 1'b0;
+      wake_w_bound <= {HR_W{1'b0}};
       rel_w_q      <= 1'b0;
       rel_w_group  <= {GROUP_IDX_W{1'b0}};
       rel_w_flight <= {FLIGHT_W{1'b0}};
@@ -104,11 +110,16 @@ module etm_sch_port_ram (
       wake_w_q     <= wake_write;
       wake_w_group <= wake_write_group;
       wake_w_peak  <= wake_write_peak;
+      wake_w_clamp <= wake_write_clamp;
+      wake_w_bound <= wake_write_bound;
       rel_w_q      <= rel_write;
       rel_w_group  <= rel_write_group;
       rel_w_flight <= rel_write_flight;
     end
   end
+
+  wire [HR_W-1:0] wake_w_data = (wake_w_clamp && ($signed(wake_w_peak) > $signed(wake_w_bound))) ?
+                                wake_w_bound : wake_w_peak;
 
   // ==========================================================================
   // Skip raise
@@ -194,7 +205,7 @@ module etm_sch_port_ram (
       .rd_data(peak_rd),
       .wr_en  (clearing || rel_write || wake_w_q),
       .wr_addr(clearing ? clear_addr : (phase ? wake_w_group : rel_write_group)),
-      .wr_data(clearing ? {HR_W{1'b0}} : (phase ? wake_w_peak : rel_write_peak))
+      .wr_data(clearing ? {HR_W{1'b0}} : (phase ? wake_w_data : rel_write_peak))
   );
 
   etm_sch_ram #(

@@ -388,7 +388,8 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .rel_debit       (u_port.rel_q_debit),
     .wake_apply      (u_port.wake_margin),
     .wake_group      (u_port.wake_node),
-    .wake_peak       (u_port.wake_hr),
+    .wake_peak       ((u_port.wake_clamp && $signed(u_port.wake_hr) > $signed(u_port.wake_bound)) ?
+                      u_port.wake_bound : u_port.wake_hr),
     .cfg_apply       (u_port.cfg_now),
     .cfg_group       (u_port.cfg_q_group),
     .cfg_peak        (u_port.cfg_q_peak),

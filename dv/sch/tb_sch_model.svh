@@ -575,12 +575,13 @@
       e.second = deq_rel_data[DEC_PRIO_BIT];
       model_post(e);
     end
-    // A queue write is pending from the first cycle of its request, a
-    // subscriber or group write from its accepted access, the cycle before done
+    // A queue or subscriber clamp holds the head reads after the start of its
+    // write: the first cycle of a queue write's request, or a subscriber
+    // write's accepted access, the cycle before done
     if (cfg_tbl_valid && !model_request_seen && cfg_tbl_write && cfg_tbl_id == TBL_QUEUE_CFG &&
         model_clamp_of(cfg_tbl_id, cfg_tbl_index, cfg_tbl_wdata).valid) begin
       e.kind   = EVENT_CLAMP;
-      e.at     = cycle - 1;
+      e.at     = cycle;
       e.first  = cfg_tbl_id;
       e.second = cfg_tbl_index;
       e.data   = cfg_tbl_wdata;
@@ -589,8 +590,9 @@
     if (cfg_tbl_valid && cfg_tbl_write && sch_tbl_done && !sch_tbl_busy &&
         (cfg_tbl_id == TBL_SUB_CFG || cfg_tbl_id == TBL_GROUP_CFG) &&
         model_clamp_of(cfg_tbl_id, cfg_tbl_index, cfg_tbl_wdata).valid) begin
+      // A group's release returns are held from the access's phase 0 cycle
       e.kind   = EVENT_CLAMP;
-      e.at     = cycle - 2;
+      e.at     = (cfg_tbl_id == TBL_GROUP_CFG) ? cycle - 2 : cycle - 1;
       e.first  = cfg_tbl_id;
       e.second = cfg_tbl_index;
       e.data   = cfg_tbl_wdata;

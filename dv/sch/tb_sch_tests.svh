@@ -519,6 +519,9 @@
           @(posedge clk);
           @(posedge clk);
         end
+        // The write takes the cycle count of this edge, which the cycle loop
+        // raises in the same time step
+        #0;
         if (level == 0 || !sch_tbl_busy_seen)
           write_rates(level, index, peak, peak_burst, committed, MAX_BURST);
       end
