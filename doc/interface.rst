@@ -201,32 +201,31 @@ truncated to 8 fraction bits. An unlimited rate refills to BURST and a zero
 rate adds nothing. P is always debited. C is debited only when the decision
 was served on committed tokens at that level (section 5.4), and otherwise only
 refilled. A node whose committed rate is zero returns a committed headroom of
--1 and is never served on committed tokens, from reset or from the write
-that sets the rate to zero (section 5.3). The debit is
-LENGTH plus the subscriber's encapsulation adjustment plus the wire overhead
-of the port that serves the group (port 0 in 1x100G mode), and at least 0.
-Rate, burst and reciprocal codes are defined in the Electra-TM Architecture,
-Section 5.
+-1 and is never served on committed tokens, from reset or from the write that
+sets the rate to zero (section 5.3). The debit is LENGTH plus the subscriber's
+encapsulation adjustment plus the wire overhead of the port that serves the
+group (port 0 in 1x100G mode), and at least 0. Rate, burst and reciprocal
+codes are defined in the Electra-TM Architecture, Section 5.
 
-A configuration write of a node's rates or bursts refills both buckets to
-the cycle in which the token engine applies it at the old rate and burst,
-then caps them at the new bursts, sets the timestamp to that cycle and
-switches codes. That cycle K is between the write's AXI4-Lite handshake and
-its write response (section 7.1). A bucket whose old rate is unlimited, peak
-or committed, is set to the new burst, because its tokens were unbounded.
-Every write of a queue, subscriber or group configuration that reaches the
-token engine counts, a commit's write
-included, whether its codes change or not. In K + 7 the token engine gives the
-scheduler a configuration return (section 5.4.8) with the node's peak and
-committed headroom as the write left the buckets, in whole bytes rounded
-down, -1 for a committed rate of zero and 2^25 - 1 for an unlimited peak
-rate. A node waiting for a wake-up is then woken at the time its bucket, as the write
-left it, returns to zero at the new rate, so a raised rate takes effect at
-once and a lowered one never wakes the node early. A committed wake-up is
-dropped when the new committed rate is zero. A node whose buckets are full
-stays full, so a model predicts it exactly when rates are written before
-traffic or on idle full nodes. A commit of a shadow entry (section 7.4) is
-such a write, and its window is given by internal signals in section 5.6.
+A configuration write of a node's rates or bursts refills both buckets to the
+cycle in which the token engine applies it at the old rate and burst, then
+caps them at the new bursts, sets the timestamp to that cycle and switches
+codes. That cycle K is between the write's AXI4-Lite handshake and its write
+response (section 7.1). A bucket whose old rate is unlimited, peak or
+committed, is set to the new burst, because its tokens were unbounded. Every
+write of a queue, subscriber or group configuration that reaches the token
+engine counts, a commit's write included, whether its codes change or not. In
+K + 7 the token engine gives the scheduler a configuration return
+(section 5.4.8) with the node's peak and committed headroom as the write left
+the buckets, in whole bytes rounded down, -1 for a committed rate of zero and
+2^25 - 1 for an unlimited peak rate. A node waiting for a wake-up is then
+woken at the time its bucket, as the write left it, returns to zero at the new
+rate, so a raised rate takes effect at once and a lowered one never wakes the
+node early. A committed wake-up is dropped when the new committed rate is
+zero. A node whose buckets are full stays full, so a model predicts it exactly
+when rates are written before traffic or on idle full nodes. A commit of a
+shadow entry (section 7.4) is such a write, and its window is given by
+internal signals in section 5.6.
 
 5.3 Eligibility
 ---------------
@@ -235,28 +234,26 @@ A node may be picked only while its peak headroom covers the debits of its
 decisions in flight at every level of its path. Headroom is the bucket value
 returned by the node's latest release, configuration return, clamp return or
 wake-up (0 after reset), lowered while a write of the node is pending as
-described below, so at every
-pick the node's peak bucket, less the debits of its decisions in flight, is
-at or above zero. A released packet therefore finds its peak buckets at or
-above zero before its own debit, except by the debits of priority releases
-of the same node that overtook it in the dequeue arbiter. A node whose peak
-bucket is negative after its last release waits until the bucket has
-refilled to zero, and is eligible again no earlier than that time.
-When nothing else waits, its next release follows at most 40 cycles after
-that time at every level, whatever its deficits. A node holds its rate
+described below, so at every pick the node's peak bucket, less the debits of
+its decisions in flight, is at or above zero. A released packet therefore
+finds its peak buckets at or above zero before its own debit, except by the
+debits of priority releases of the same node that overtook it in the dequeue
+arbiter. A node whose peak bucket is negative after its last release waits
+until the bucket has refilled to zero, and is eligible again no earlier than
+that time. When nothing else waits, its next release follows at most 40 cycles
+after that time at every level, whatever its deficits. A node holds its rate
 within 0.5% when its peak burst is at least its rate times 40 cycles.
 
 A node whose peak rate is unlimited is not held by its peak bucket once a
 release or a configuration return has returned its headroom, except while a
-write of a limited peak rate is pending. Such a release returns a peak headroom of
-2^25 - 1 instead of the bucket value, because the bucket is at BURST at
-every release before its debit.
-A wake-up of such a node returns the bucket value as usual. A group with a
-limited peak rate keeps the check. Because its margin counts 16,765 bytes
-for a pick until the pick's debit is known (section 5.4.2), it is picked in
-consecutive slots only while its peak headroom exceeds its debits in flight
-by at least 16,765 bytes. At full load of 64-byte packets this takes a peak
-burst of about 18,000 bytes.
+write of a limited peak rate is pending. Such a release returns a peak
+headroom of 2^25 - 1 instead of the bucket value, because the bucket is at
+BURST at every release before its debit. A wake-up of such a node returns the
+bucket value as usual. A group with a limited peak rate keeps the check.
+Because its margin counts 16,765 bytes for a pick until the pick's debit is
+known (section 5.4.2), it is picked in consecutive slots only while its peak
+headroom exceeds its debits in flight by at least 16,765 bytes. At full load
+of 64-byte packets this takes a peak burst of about 18,000 bytes.
 
 A wake-up restores a node's headroom from its bucket as it was when the
 wake-up was computed. A release's headroom is never replaced by a wake-up
@@ -277,17 +274,17 @@ bytes when the overhead plus the adjustment is at or above zero, because
 every packet's debit is at least its length and the last packet picked can
 overshoot the bucket by at most its own debit.
 
-A write of a node's rates or bursts in cycle K (section 5.2) exempts only
-the decisions in flight at K, whose subscriber level (group check) is at or
-before K, from the rule that every pick is covered by the peak bucket less
-the debits in flight, and so from the window bound above. The scheduler
-holds every later decision to the bucket as the write left it. From the
-start of the write at the scheduler, which is before K, until the write's
-configuration return is taken, a decision reads the node's P_h as the lower
-of P_h and B, the new peak burst in bytes, when the new peak rate is
-limited, and C_h as -1 when the new committed rate is zero (section 5.4.8). A limited
-P_h is at or below the bucket refilled to K, and the write caps the bucket at
-B. An unlimited old rate leaves the bucket at B.
+A write of a node's rates or bursts in cycle K (section 5.2) exempts only the
+decisions in flight at K, whose subscriber level (group check) is at or before
+K, from the rule that every pick is covered by the peak bucket less the debits
+in flight, and so from the window bound above. The scheduler holds every later
+decision to the bucket as the write left it. From the start of the write at
+the scheduler, which is before K, until the write's configuration return is
+taken, a decision reads the node's P_h as the lower of P_h and B, the new peak
+burst in bytes, when the new peak rate is limited, and C_h as -1 when the new
+committed rate is zero (section 5.4.8). A limited P_h is at or below the
+bucket refilled to K, and the write caps the bucket at B. An unlimited old
+rate leaves the bucket at B.
 
 5.4 Discipline
 --------------
@@ -374,9 +371,9 @@ Queue          Head-length cache (section 5.4.7)                 empty
 
 P_h and C_h are the headrooms returned by the node's latest release,
 configuration return, applied wake-up or clamp return (section 5.4.8). The
-block also holds one pending write, with its level, node, new peak burst B
-in bytes and a flag for a new committed rate of zero (section 5.4.8). The margin of a
-subscriber or queue is P_h minus the debit sum in flight. The margin of a
+block also holds one pending write, with its level, node, new peak burst B in
+bytes and a flag for a new committed rate of zero (section 5.4.8). The margin
+of a subscriber or queue is P_h minus the debit sum in flight. The margin of a
 group is P_h minus the debits of its decisions in flight, where a decision
 counts the largest debit, 16,765 bytes (16,383 + 127 + 255), from its group
 check until the cycle t of its record, and its own debit from t on. A spent
@@ -937,29 +934,29 @@ cycle T in which its configuration return is taken. A QUEUE_CFG write starts
 in A, the first cycle of ``cfg_tbl_sch_valid`` for it. The scheduler's own
 access of a SUB_CFG or GROUP_CFG write is made in a phase 1 cycle S, and its
 ``sch_tbl_done`` follows in S + 2. Such a write starts in S + 1 when the
-access does not refuse it, and a refused write is never pending. The
-scheduler refuses no QUEUE_CFG write. The token
-engine is requested after ``sch_tbl_done`` for these tables and no earlier
-than A for a queue, so K >= S + 4 and K >= A + 1, and every decision after K
-is held. Decisions between the start and K are held as well. Writes are
-serialized, so at most one is pending. B is the new peak burst in bytes
-((256 + F) x 2^E). A pending write edits no list, pushes no activation,
-spends no slot and changes no deficit.
+access does not refuse it, and a refused write is never pending. The scheduler
+refuses no QUEUE_CFG write. The token engine is requested after
+``sch_tbl_done`` for these tables and no earlier than A for a queue, so K >=
+S + 4 and K >= A + 1, and every decision after K is held. Decisions between
+the start and K are held as well. Writes are serialized, so at most one is
+pending. B is the new peak burst in bytes ((256 + F) x 2^E). A pending write
+edits no list, pushes no activation, spends no slot and changes no deficit.
 
 * Queue or subscriber. A decision whose head read is after the start of the
-  write and at or before T, and whose head subscriber is the node or holds
-  the queue, reads the margin of that node as the lower of P_h and B (P_h for an
-  unlimited new peak rate), less the debit sum. The same holds for every margin after the debit. C_h of the
-  node reads as -1 when the new committed rate is zero. Activations and
-  their source filter read P_h and C_h as stored.
+  write and at or before T, and whose head subscriber is the node or holds the
+  queue, reads the margin of that node as the lower of P_h and B (P_h for an
+  unlimited new peak rate), less the debit sum. The same holds for every
+  margin after the debit. C_h of the node reads as -1 when the new committed
+  rate is zero. Activations and their source filter read P_h and C_h as
+  stored.
 * Group. A GROUP_CFG write that starts in S + 1 takes a clamp return of the
-  group in S + 1. A clamp return is a configuration return taken in S + 1
-  in every respect of this section. Its P_h is P_h of S(S + 2), which holds
-  a headroom return applied in S + 1, lowered to B when above it and kept
-  as it is for an unlimited new peak rate. Its C_h is below zero when C_h of
-  that state is below zero or the new committed rate is zero. No group
-  wake-up is taken in S + 1 of a GROUP_CFG write that meets the first
-  sentence of this section, whether the access refuses it or not.
+  group in S + 1. A clamp return is a configuration return taken in S + 1 in
+  every respect of this section. Its P_h is P_h of S(S + 2), which holds a
+  headroom return applied in S + 1, lowered to B when above it and kept as it
+  is for an unlimited new peak rate. Its C_h is below zero when C_h of that
+  state is below zero or the new committed rate is zero. No group wake-up is
+  taken in S + 1 of a GROUP_CFG write that meets the first sentence of this
+  section, whether the access refuses it or not.
 * Every group headroom return and group wake-up of the pending node taken
   while the write is pending, before T, is applied with its peak headroom
   lowered to B when above it (for a limited new peak rate), and with a
