@@ -432,8 +432,8 @@ without a release.
 
 A configuration write refills both buckets to the write cycle at the old
 rates, caps them at the lower of the old and new bursts (at the new burst
-when the old rate is unlimited), stores the new
-codes and stamps the write cycle. Its wake-up times are computed from the
+when the old rate is unlimited), stores the new codes and stamps the write
+cycle. Its wake-up times are computed from the
 capped buckets and the new reciprocals, from the write cycle, in the same way
 as for a release. A bucket at or above zero gives the write cycle itself.
 The table request holds the new reciprocals until it is done, so the lane
@@ -629,25 +629,26 @@ node that reached the token engine by w-2, apart from a release that left the
 bucket at or above zero (section 7.1). A decision is in flight from its pick
 until the headroom of its own release has been applied.
 
-A write of a node's rates or bursts is held in one pending register
-(level, node, new peak burst B in bytes, a flag for a limited new peak rate
-and one for a zero new committed rate) until the write's configuration
-return is taken. A queue write is taken from the first cycle of the
-scheduler's table request. A subscriber or group write is taken in S + 1,
-the phase 0 cycle after the scheduler's own access S, when the access
-accepts it, so a refused write leaves nothing behind. The head read compares the register
-alone, one cycle after the start, which still covers every subscriber level
-after K. Group release returns compare the register bypassed by the request
+A write of a node's rates or bursts is held in one pending register (level,
+node, new peak burst B in bytes, a flag for a limited new peak rate and one
+for a zero new committed rate) until the write's configuration return is
+taken. A queue write is taken from the first cycle of the scheduler's table
+request. A subscriber or group write is taken in S + 1, the phase 0 cycle
+after the scheduler's own access S, when the access accepts it, so a refused
+write leaves nothing behind. Table commands are serialized, and the return of
+a write is taken before the next command starts, so one register is enough.
+
+At the queue and subscriber levels the head read compares the register with
+the head subscriber and its queues and registers one clamp flag per node. The
+register alone is compared, one cycle after the start, which still covers
+every subscriber level after K. The subscriber level then forms each margin
+sign of B less the sum beside that of P_h less the sum, from the same
+carry-save rows, and takes the AND of the two, so one gate follows the adder.
+The clamp is not written to the RAMs, because the configuration return writes
+the exact values. The group level takes a clamp return instead (section
+8.10), and its release returns compare the register bypassed by the request
 in its first cycle, because a release taken in S + 1 is applied after the
-clamp return. Table commands are serialized, and the
-return of a write is taken before the next command starts, so one register
-is enough. At the queue and subscriber levels the head read compares the
-register with the head subscriber and its queues and registers one clamp
-flag per node. The subscriber level then forms each margin sign of B less
-the sum beside that of P_h less the sum, from the same carry-save rows, and
-takes the AND of the two, so one gate follows the adder. The clamp is not
-written to the RAMs, because the configuration return writes the exact
-values. The group level takes a clamp return instead (section 8.10).
+clamp return.
 
 A node is peak-eligible when P_h minus its in-flight debits is at or above
 zero. Until a decision's debit is known at the port level, the group counts
@@ -1686,19 +1687,18 @@ as follows.
 
 8. Clamp return. In every phase 1 cycle the group peak RAM is read at the
    group of the table request, on the port that the late read leaves free.
-   A GROUP_CFG write that the access accepts takes the lower of that P_h
-   and B as a configuration return of the group in S + 1, and it goes the
-   way of item 7. The wheel's group wake-up is
-   not taken in that cycle, whether the write is accepted or not, because
-   the refusal is known too late for the ready output. A release written in that
-   cycle takes the place of the read P_h, and a peak wake-up written in the
-   read cycle is returned by the RAM wrapper. The committed sign of the
-   return is the group's committed sign, after a release of that cycle,
-   ORed with the zero committed flag. While the write is pending, the group
-   part of every headroom return is lowered to B in the release's first
-   stage. A group wake-up keeps its signs, because B is above zero, and
-   only its room flag and its P_h write in W + 1 take B, which keeps the
-   compare off the late wake-up headroom input.
+   A GROUP_CFG write that the access accepts takes the lower of that P_h and
+   B as a configuration return of the group in S + 1, and it goes the way of
+   item 7. The wheel's group wake-up is not taken in S + 1, whether the write
+   is accepted or not, because the refusal is known too late for the ready
+   output. A release written in S + 1 takes the place of the read P_h, and a
+   peak wake-up written in the read cycle is returned by the RAM wrapper. The
+   committed sign of the return is the group's committed sign, after a
+   release of S + 1, ORed with the zero committed flag. While the write is
+   pending, the group part of every headroom return is lowered to B in the
+   release's first stage. A group wake-up keeps its signs, because B is above
+   zero, and only its room flag and its P_h write in W + 1 take B, which
+   keeps the compare off the late wake-up headroom input.
 
 The quantum of a skip is multiplied in cycle 2 from the weight and unit of
 the candidate and the alternate registered in cycle 1, after the check has
