@@ -253,7 +253,7 @@ module etm_sch (
   // Pending rate write
   // ==========================================================================
   wire            cfg_access;
-  wire            req_clamp;
+  wire            req_group_q;
   wire            req_limit;
   wire [HR_W-1:0] req_bound;
   wire            req_czero;
@@ -286,7 +286,7 @@ module etm_sch (
       .cfg_tbl_wdata(cfg_tbl_wdata),
       .guard_accept (guard_accept),
       .cfg_take     (cfg_take),
-      .req_clamp    (req_clamp),
+      .req_group_q  (req_group_q),
       .req_limit    (req_limit),
       .req_bound    (req_bound),
       .req_czero    (req_czero),
@@ -310,7 +310,7 @@ module etm_sch (
                      (pend_node[8:0] == whl_g_wake_node[8:0]);
 
   // The clamp return of a group write rides on the scheduler's own access
-  wire clamp_slot = cfg_access && (cfg_tbl_id == TBL_GROUP_CFG) && req_clamp;
+  wire clamp_slot = cfg_access && req_group_q;
 
   // A configuration return takes the wake-up path of its level in its slot
   wire cfg_queue = cfg_take && (cfg_level == LEVEL_QUEUE);

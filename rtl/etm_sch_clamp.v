@@ -21,8 +21,9 @@ module etm_sch_clamp (
     // Configuration return taken
     input  wire         cfg_take,
 
-    // Clamp of the request (group clamp return)
-    output wire         req_clamp,
+    // Clamp of the request (group clamp return), and a group write's
+    // registered, for the wake-up ready output
+    output reg          req_group_q,
     output wire         req_limit,
     output wire [25:0]  req_bound,
     output wire         req_czero,
@@ -64,7 +65,18 @@ module etm_sch_clamp (
   wire [1:0] level = (cfg_tbl_id == TBL_QUEUE_CFG) ? LEVEL_QUEUE :
                      (cfg_tbl_id == TBL_SUB_CFG)   ? LEVEL_SUB : LEVEL_GROUP;
 
-  assign req_clamp = cfg_tbl_write && (new_limit || new_czero);
+  wire req_clamp = cfg_tbl_write && (new_limit || new_czero);
+
+  // The request is held from its first cycle to its done, and the access
+  // comes at least one cycle after the first, so a register of it is
+  // current at the access.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_group_q <= 1'b0;
+    end else begin
+      req_group_q <= req_clamp && (cfg_tbl_id == TBL_GROUP_CFG);
+    end
+  end
   assign req_limit = new_limit;
   assign req_bound = new_bound;
   assign req_czero = new_czero;
