@@ -43,6 +43,10 @@
 #define CONFIG_RETURN   7
 #define RECENT_DEPTH    24
 
+/* Picks of a written node kept until its configuration return gives K */
+#define CLAMP_LOG       64
+#define CLAMP_EARLY     16
+
 /* Port select runs this many cycles ahead of the decision monitor, so a
  * priority credit returned in that time was not yet free at the choice. */
 #define SELECT_LAG      6
@@ -164,6 +168,17 @@ typedef struct {
   int64_t  write_effect;  /* first record that picks on the headroom of the latest write */
   int64_t  write_margin;  /* lowest peak bucket less debits in flight at such a pick */
   int64_t  write_picks;
+  int      clamp_watch;   /* written since the write check was turned on */
+  int64_t  clamp_k;       /* K of the latest write, or -1 until its return */
+  int64_t  clamp_k_prev;
+  int      clamp_logged;
+  int64_t  clamp_time[CLAMP_LOG];     /* picks waiting for K */
+  int64_t  clamp_flight[CLAMP_LOG];
+  int      clamp_seen[CLAMP_LOG];
+  int64_t  clamp_margin;  /* lowest peak bucket less debits in flight, from the write on */
+  int64_t  clamp_picks;
+  int64_t  clamp_exempt;
+  int64_t  clamp_early;   /* checked picks within CLAMP_EARLY cycles of K */
   int64_t  bound;         /* peak bound bucket, 1/256 bytes */
   int      bound_valid;
   int64_t  recent_time[RECENT_DEPTH]; /* latest committed debits */
@@ -350,6 +365,7 @@ static struct {
   int64_t last_release_time;
   int64_t last_enqueue_time;
   int     band_check_lag;
+  int     clamp_lag[NUM_LEVELS];  /* write check off when negative */
   int     last_debit;
   int64_t last_step;
 
@@ -531,6 +547,14 @@ static void node_defaults(int level, node_t *n) {
   n->headroom_top = 0;
   n->write_effect = -1;
   n->write_margin = INT64_MAX;
+  n->clamp_watch = 0;
+  n->clamp_k = -1;
+  n->clamp_k_prev = -1;
+  n->clamp_logged = 0;
+  n->clamp_margin = INT64_MAX;
+  n->clamp_picks = 0;
+  n->clamp_exempt = 0;
+  n->clamp_early = 0;
   n->awaiting = -1;
   n->first_release = -1;
   n->cutover = -1;
@@ -677,6 +701,7 @@ int etm_model_init(int subscribers, int queues_per_sub, int descriptors) {
   memset(m.drops_priority, 0, sizeof(m.drops_priority));
   memset(m.admitted, 0, sizeof(m.admitted));
   m.admitted_reserve = 0;
+  for (int level = 0; level < NUM_LEVELS; level++) m.clamp_lag[level] = -1;
   disc_init(subscribers, queues_per_sub);
   etm_model_reset();
   return 0;
@@ -692,6 +717,12 @@ void etm_model_set_band_check(int lag) {
 }
 
 void etm_model_set_discipline(int on) { disc_set_check(on); }
+
+void etm_model_set_write_check(int group_lag, int lag) {
+  m.clamp_lag[ETM_LEVEL_GROUP] = group_lag;
+  m.clamp_lag[ETM_LEVEL_SUB] = lag;
+  m.clamp_lag[ETM_LEVEL_QUEUE] = lag;
+}
 
 int etm_model_discipline(int what) { return disc_count(what); }
 
@@ -1545,6 +1576,95 @@ static int starved_priority(int port, int64_t now) {
   return -1;
 }
 
+/* ----------------------------------------------------------------------------
+ * Peak check from a rate or burst write on
+ * ------------------------------------------------------------------------- */
+static cutover_t *closed_window(int slot);
+
+static const cutover_t *clamp_window(const node_t *n) {
+  if (n->cutover >= 0 && !cutovers[n->cutover].waiting) return &cutovers[n->cutover];
+  if (n->awaiting >= 0) return closed_window(n->awaiting);
+  return NULL;
+}
+
+/* Peak bucket at cycle t after a write at k, with the first seen releases
+ * of its window, the larger of the two scenarios */
+static int64_t clamp_bucket(const cutover_t *w, int64_t k, int seen, int64_t t) {
+  int64_t best = INT64_MIN;
+  for (int scenario = 0; scenario < 2; scenario++) {
+    node_t  codes;
+    int64_t p = w->peak[scenario], c = w->committed[scenario], ts = w->ts[scenario];
+    int     i = 0;
+    memcpy(codes.entry, w->old_entry, sizeof(codes.entry));
+    for (; i < seen && w->time[i] < k; i++) {
+      scenario_release(&codes, &p, &c, ts, w->debit[i], w->committed_flag[i], w->time[i]);
+      ts = w->time[i];
+    }
+    p = refill(p, peak_burst(&codes), peak_rate(&codes), k - ts);
+    memcpy(codes.entry, w->new_entry, sizeof(codes.entry));
+    if (p > peak_burst(&codes)) p = peak_burst(&codes);
+    ts = k;
+    for (; i < seen; i++) {
+      scenario_release(&codes, &p, &c, ts, w->debit[i], w->committed_flag[i], w->time[i]);
+      ts = w->time[i];
+    }
+    if (t > ts) p = refill(p, peak_burst(&codes), peak_rate(&codes), t - ts);
+    if (p > best) best = p;
+  }
+  return best;
+}
+
+static int clamp_judge(node_t *n, int level, int index, int64_t t, int64_t headroom) {
+  n->clamp_picks++;
+  if (t - n->clamp_k <= CLAMP_EARLY) n->clamp_early++;
+  if (headroom < n->clamp_margin) n->clamp_margin = headroom;
+  return check(t, headroom >= 0,
+               "pick of level %d node %d after its rate write at %lld: peak bucket less the "
+               "debits in flight is %lld/256 bytes",
+               level, index, (long long)n->clamp_k, (long long)headroom);
+}
+
+/* Every pick of a written node is held to its peak bucket less its debits
+ * in flight, except the decisions already in flight when the write takes
+ * effect. Until the configuration return gives K the pick is kept. */
+static int clamp_pick(node_t *n, int level, int index, int64_t now) {
+  const cutover_t *w = clamp_window(n);
+  if (n->clamp_k < 0) {
+    if (w == NULL || n->clamp_logged == CLAMP_LOG) return fail(now, "pick of level %d node %d "
+                                                           "not kept for its write check", level,
+                                                           index);
+    n->clamp_time[n->clamp_logged] = now;
+    n->clamp_flight[n->clamp_logged] = n->pending_debit << 8;
+    n->clamp_seen[n->clamp_logged] = w->count;
+    n->clamp_logged++;
+    return 0;
+  }
+  if (now <= n->clamp_k + m.clamp_lag[level]) {
+    n->clamp_exempt++;
+    return 0;
+  }
+  if (peak_unlimited(n)) return 0;
+  return clamp_judge(n, level, index, now, peak_now(n, now) - (n->pending_debit << 8));
+}
+
+/* The return gives K, so the kept picks are judged */
+static int clamp_return(node_t *n, int level, int index, const cutover_t *w, int64_t k) {
+  int errors = 0;
+  n->clamp_k = k;
+  for (int i = 0; i < n->clamp_logged; i++) {
+    int64_t t = n->clamp_time[i];
+    if (t <= k + m.clamp_lag[level]) {
+      n->clamp_exempt++;
+      continue;
+    }
+    if (((w->new_entry[1] >> 11) & 0x1F) == 31) continue;
+    errors += clamp_judge(n, level, index, t,
+                          clamp_bucket(w, k, n->clamp_seen[i], t) - n->clamp_flight[i]);
+  }
+  n->clamp_logged = 0;
+  return errors;
+}
+
 int etm_model_decision(int64_t low, int64_t high, int spent, int64_t now) {
   int      errors = 0;
   int      port = field(low, high, 7, 2);
@@ -1655,6 +1775,7 @@ int etm_model_decision(int64_t low, int64_t high, int spent, int64_t now) {
         if (headroom < n->write_margin) n->write_margin = headroom;
       }
     }
+    if (n->clamp_watch) errors += clamp_pick(n, level, ids[level], now);
     n->pending_debit += expect_debit;
     n->pending_count++;
     n->picks++;
@@ -1758,8 +1879,6 @@ static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int6
   *peak = p < TOKEN_FLOOR ? TOKEN_FLOOR : p;
   *comm = c < TOKEN_FLOOR ? TOKEN_FLOOR : c;
 }
-
-static cutover_t *closed_window(int slot);
 
 static void cutover_record(cutover_t *w, int debit, int committed, int64_t now) {
   if (w->count == CUTOVER_RELEASES) {
@@ -2190,6 +2309,8 @@ int etm_model_sched_config(int64_t now, int level, int index, int64_t peak, int6
                   "configuration return of level %d node %d: committed %lld, bucket gives %lld to "
                   "%lld", level, index, (long long)committed, (long long)low[1], (long long)high[1]);
 
+  if (n->clamp_watch) errors += clamp_return(n, level, index, w, k);
+
   /* K is now known, so the node's buckets follow the design exactly */
   if (w >= cutovers && w < cutovers + CUTOVERS) {
     w->known = k;
@@ -2243,6 +2364,12 @@ static void cutover_open(int level, int index, const uint32_t *new_entry, int ta
     return;
   }
   w = &cutovers[slot];
+  if (m.clamp_lag[level] >= 0) {
+    n->clamp_watch = 1;
+    n->clamp_k_prev = n->clamp_k;
+    n->clamp_k = -1;
+    n->clamp_logged = 0;
+  }
   w->used = 1;
   w->table = table;
   w->level = level;
@@ -2267,6 +2394,10 @@ static void cutover_close(node_t *n, int table, int64_t end, int applied) {
   n->cutover = -1;
   w->used = 0;
   if (!applied) {
+    if (n->clamp_k < 0) {
+      n->clamp_k = n->clamp_k_prev;
+      n->clamp_logged = 0;
+    }
     n->peak_exact = n->peak == n->peak_alt;
     n->committed_exact = n->committed == n->committed_alt;
   } else {
@@ -2982,6 +3113,11 @@ int64_t etm_model_stat(int level, int index, int what) {
     case ETM_STAT_DEBIT_AT_FIRST: return n->first_debit;
     case ETM_STAT_WRITE_MARGIN: return n->write_picks ? n->write_margin >> 8 : 0;
     case ETM_STAT_WRITE_PICKS: return n->write_picks;
+    case ETM_STAT_CLAMP_MARGIN: return n->clamp_picks ? n->clamp_margin >> 8 : 0;
+    case ETM_STAT_CLAMP_PICKS: return n->clamp_picks;
+    case ETM_STAT_CLAMP_EXEMPT: return n->clamp_exempt;
+    case ETM_STAT_CLAMP_EARLY: return n->clamp_early;
+    case ETM_STAT_CLAMP_K: return n->clamp_k;
     default: return 0;
   }
 }

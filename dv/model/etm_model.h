@@ -47,7 +47,12 @@ enum {
   ETM_STAT_PEAK_EXCESS,
   ETM_STAT_DEBIT_AT_FIRST,
   ETM_STAT_WRITE_MARGIN,
-  ETM_STAT_WRITE_PICKS
+  ETM_STAT_WRITE_PICKS,
+  ETM_STAT_CLAMP_MARGIN,
+  ETM_STAT_CLAMP_PICKS,
+  ETM_STAT_CLAMP_EXEMPT,
+  ETM_STAT_CLAMP_EARLY,
+  ETM_STAT_CLAMP_K
 };
 
 /* ----------------------------------------------------------------------------
@@ -128,6 +133,7 @@ int     etm_model_burst_code(int bytes);
 double  etm_model_rate_value(int code);
 void    etm_model_set_band_check(int lag);
 void    etm_model_set_discipline(int on);
+void    etm_model_set_write_check(int group_lag, int lag);
 int     etm_model_discipline(int what);
 
 #ifdef __cplusplus

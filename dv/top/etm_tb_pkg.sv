@@ -22,6 +22,7 @@ package etm_tb_pkg;
   import "DPI-C" function int etm_model_ecc_uncorr_floor(int table_number);
   import "DPI-C" function void etm_model_set_band_check(int lag);
   import "DPI-C" function void etm_model_set_discipline(int on);
+  import "DPI-C" function void etm_model_set_write_check(int group_lag, int lag);
 
   // --------------------------------------------------------------------------
   // Port events
@@ -112,6 +113,11 @@ package etm_tb_pkg;
   localparam int STAT_DEBIT_AT_FIRST = 7;
   localparam int STAT_WRITE_MARGIN = 8;
   localparam int STAT_WRITE_PICKS = 9;
+  localparam int STAT_CLAMP_MARGIN = 10;
+  localparam int STAT_CLAMP_PICKS = 11;
+  localparam int STAT_CLAMP_EXEMPT = 12;
+  localparam int STAT_CLAMP_EARLY = 13;
+  localparam int STAT_CLAMP_K = 14;
 
   // Admissions counted by etm_model_admitted
   localparam int ADM_NORMAL = 0;

@@ -222,6 +222,158 @@
     for (int s = 0; s < 3; s++) check_path_buckets(qid(s, NORMAL_CLASS));
   endtask
 
+  // ==========================================================================
+  // Peak bucket from a rate or burst write on
+  // ==========================================================================
+  // Each round gives the node its old shaping, lets it drain and refill,
+  // then lowers its peak rate and burst close to a burst of arrivals on the
+  // three subscribers of group 1. The arrivals start from 25 cycles before
+  // to 5 cycles after the write's cycle K as the previous round of its kind
+  // found it, so that the first picks fall around the cycles in which the
+  // scheduler learns the write. One round in four writes first and lets the
+  // arrivals follow a few hundred cycles later. The model holds every pick
+  // of the written node to its peak bucket less its debits in flight,
+  // except the decisions in flight when the write takes effect.
+  typedef struct {
+    int level;
+    int index;
+    int old_peak;
+    int old_burst;
+    int new_peak;
+    int new_burst;
+    bit shadow;
+  } clamp_step_t;
+
+  int clamp_lead[2] = '{40, 20};
+
+  // A written subscriber or queue gets its five first, so that it is picked
+  // in consecutive slots
+  task automatic clamp_arrivals(clamp_step_t step);
+    int written = -1;
+    if (step.level == LVL_SUB) written = qid(step.index, NORMAL_CLASS);
+    if (step.level == LVL_QUEUE) written = step.index;
+    if (written >= 0)
+      for (int k = 0; k < 5; k++) enqueue(written, $urandom_range(64, 1500));
+    for (int k = 0; k < 5; k++)
+      for (int s = 0; s < 3; s++)
+        if (qid(s, NORMAL_CLASS) != written) enqueue(qid(s, NORMAL_CLASS), $urandom_range(64, 1500));
+  endtask
+
+  task automatic clamp_settle(int limit);
+    int waited = 0;
+    while (etm_model_outstanding(now()) > 0 && waited < limit) begin
+      wait_cycles(16);
+      waited += 16;
+    end
+    expect_true(waited < limit, $sformatf("group 1 not drained within %0d cycles", limit));
+  endtask
+
+  // Direct write, or the commit of a shadow entry written beforehand
+  task automatic clamp_write(clamp_step_t step, output longint issued);
+    int applied;
+    issued = now();
+    if (step.shadow) begin
+      commit(step.level, step.index);
+      wait_commits(applied);
+    end else begin
+      lower_shaping(1'b0, step.level, step.index, step.new_peak, step.new_burst);
+    end
+  endtask
+
+  task automatic clamp_round(clamp_step_t step);
+    longint issued = 0;
+    longint applied;
+    int     offset = clamp_lead[step.shadow] + $urandom_range(0, 30) - 25;
+    lower_shaping(1'b0, step.level, step.index, step.old_peak, step.old_burst);
+    wait_cycles($urandom_range(1300, 1800));
+    if (step.shadow)
+      shadow_write(step.level, step.index, step.new_peak, 0, step.new_burst, 12'hFFF, 1);
+    if ($urandom_range(3) == 0) begin
+      clamp_write(step, issued);
+      wait_cycles($urandom_range(100, 400));
+      clamp_arrivals(step);
+    end else if (offset < 0) begin
+      clamp_arrivals(step);
+      wait_cycles(-offset);
+      clamp_write(step, issued);
+    end else begin
+      fork
+        clamp_write(step, issued);
+        begin
+          wait_cycles(offset);
+          clamp_arrivals(step);
+        end
+      join
+    end
+    clamp_settle(40000);
+
+    applied = etm_model_stat(step.level, step.index, STAT_CLAMP_K);
+    if (applied > issued) clamp_lead[step.shadow] = int'(applied - issued);
+  endtask
+
+  task automatic peak_clamp(string name, clamp_step_t steps[$], int rounds);
+    longint lowest = longint'(1) << 40;
+    longint checked = 0;
+    longint early = 0;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20, 20);
+    set_group(1, 0);
+    for (int s = 0; s < 3; s++) set_sub(s, 1);
+    set_enable(1'b1);
+    etm_model_set_write_check(3, 1);
+
+    for (int round = 0; round < rounds; round++) clamp_round(steps[round % steps.size()]);
+    lower_shaping(1'b0, LVL_GROUP, 1, 16'hFFFF, 12'hFFF);
+
+    foreach (steps[i]) begin
+      bit seen = 1'b0;
+      for (int j = 0; j < i; j++)
+        if (steps[j].level == steps[i].level && steps[j].index == steps[i].index) seen = 1'b1;
+      if (!seen) begin
+        longint margin = etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_MARGIN);
+        longint picks = etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_PICKS);
+        longint close = etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_EARLY);
+        $display("level %0d node %0d: %0d picks checked from its writes on (%0d within 16 cycles, %0d in flight and exempt), lowest margin %0d bytes",
+                 steps[i].level, steps[i].index, picks, close,
+                 etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_EXEMPT), margin);
+        checked += picks;
+        early += close;
+        if (picks > 0 && margin < lowest) lowest = margin;
+      end
+    end
+    expect_true(checked >= rounds, $sformatf("%0d picks checked in %0d rounds", checked, rounds));
+    expect_true(early > 0, "no pick checked within 16 cycles of a write");
+    figure(name, real'(lowest), "bytes", 0.0, 1'b1);
+    quiet();
+    for (int s = 0; s < 3; s++) check_path_buckets(qid(s, NORMAL_CLASS));
+  endtask
+
+  task automatic run_peak_clamp(string name);
+    int          unlimited = 16'hFFFF;
+    int          queue = qid(1, NORMAL_CLASS);
+    clamp_step_t steps[$];
+    case (name)
+      "peak_clamp_group_direct":
+        steps.push_back('{LVL_GROUP, 1, unlimited, 12'hFFF, rate(9.8), burst(722), 1'b0});
+      "peak_clamp_group_shadow":
+        steps.push_back('{LVL_GROUP, 1, unlimited, 12'hFFF, rate(9.8), burst(722), 1'b1});
+      "peak_clamp_sub_shadow":
+        steps.push_back('{LVL_SUB, 0, unlimited, 12'hFFF, rate(5.0), burst(600), 1'b1});
+      "peak_clamp_queue_direct":
+        steps.push_back('{LVL_QUEUE, queue, unlimited, 12'hFFF, rate(5.0), burst(512), 1'b0});
+      "peak_clamp_burst_lower": begin
+        steps.push_back('{LVL_GROUP, 1, rate(40.0), burst(49152), rate(9.8), burst(722), 1'b0});
+        steps.push_back('{LVL_SUB, 0, rate(20.0), burst(32768), rate(5.0), burst(600), 1'b1});
+        steps.push_back('{LVL_QUEUE, queue, rate(20.0), burst(32768), rate(5.0), burst(512), 1'b0});
+        steps.push_back('{LVL_GROUP, 1, rate(40.0), burst(49152), rate(9.8), burst(722), 1'b1});
+        steps.push_back('{LVL_SUB, 0, rate(20.0), burst(32768), rate(5.0), burst(600), 1'b0});
+        steps.push_back('{LVL_QUEUE, queue, rate(20.0), burst(32768), rate(5.0), burst(512), 1'b1});
+      end
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+    peak_clamp(name, steps, packets(36));
+  endtask
+
   task automatic run_commit_test(string name);
     case (name)
       "committed_starve_4subs": committed_starve(name, 4, 1'b0, 16'hFFFF);
@@ -231,6 +383,8 @@
       "committed_raise_shadow": committed_raise(1'b1);
       "peak_lower_direct": peak_lower(1'b0);
       "peak_lower_shadow": peak_lower(1'b1);
+      "peak_clamp_group_direct", "peak_clamp_group_shadow", "peak_clamp_sub_shadow",
+          "peak_clamp_queue_direct", "peak_clamp_burst_lower": run_peak_clamp(name);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

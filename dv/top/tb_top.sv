@@ -858,7 +858,8 @@ module tb_top;
     else if (test_name.substr(0, 5) == "cover_") run_cover_test(test_name);
     else if (test_name.substr(0, 3) == "fwd_") run_fwd_test(test_name);
     else if (test_name.substr(0, 4) == "turn_") run_turn_test(test_name);
-    else if (test_name.substr(0, 9) == "committed_" || test_name.substr(0, 10) == "peak_lower_")
+    else if (test_name.substr(0, 9) == "committed_" || test_name.substr(0, 10) == "peak_lower_" ||
+             test_name.substr(0, 10) == "peak_clamp_")
       run_commit_test(test_name);
     else run_test(test_name);
     finish_test();
