@@ -51,6 +51,9 @@ enum {
   EV_HANDSHAKE,
   EV_TABLE,
   EV_PORT_FIELD,
+  EV_PENDING,
+  EV_PENDING_END,
+  EV_CLAMP,
   EV_APPEND
 };
 
@@ -173,8 +176,22 @@ typedef struct {
   int      group_alone; /* the candidate is the only excess-band group of its port */
   int      moved, debit;
   int      committed_group;
+  int      clamp_sub, clamp_queue;   /* nodes of the pending write at the head read */
   record_t record;
 } decision_t;
+
+/* Write of a node's rates or bursts between its table request and its
+ * configuration return */
+typedef struct {
+  int     valid;
+  int     level, node;
+  int     limited;      /* new peak rate limited, so B applies */
+  int     zero;         /* new committed rate zero */
+  int64_t burst;        /* B, bytes */
+  int64_t start;        /* A + 1 */
+  int64_t read_end;     /* first cycle of a head read that is not clamped */
+  int64_t take_end;     /* first cycle of a taken return that is not clamped */
+} pending_t;
 
 typedef struct {
   int len;
@@ -191,6 +208,8 @@ static struct {
   int       rp[NUM_PORTS], rc[NUM_PORTS], rd[NUM_PORTS];
   int       pp, pn;
   tag_t     tag[NUM_TAGS];
+  pending_t pending;
+  int       clamp_sub, clamp_queue;    /* clamped nodes of the subscriber level */
 
   event_t **heap;
   int       heap_count, heap_size;
@@ -507,8 +526,27 @@ static int length_pop(queue_t *q) {
 /* ----------------------------------------------------------------------------
  * Nodes
  * ------------------------------------------------------------------------- */
-static int64_t margin_queue(int q) { return d.queue[q].peak - d.queue[q].flight; }
-static int64_t margin_sub(int s) { return d.sub[s].peak - d.sub[s].flight; }
+static int64_t clamp_peak(int64_t peak) {
+  return d.pending.limited && peak > d.pending.burst ? d.pending.burst : peak;
+}
+
+static int64_t margin_queue(int q) {
+  int64_t peak = q == d.clamp_queue ? clamp_peak(d.queue[q].peak) : d.queue[q].peak;
+  return peak - d.queue[q].flight;
+}
+
+static int64_t margin_sub(int s) {
+  int64_t peak = s == d.clamp_sub ? clamp_peak(d.sub[s].peak) : d.sub[s].peak;
+  return peak - d.sub[s].flight;
+}
+
+static int64_t committed_queue(int q) {
+  return q == d.clamp_queue && d.pending.zero ? -1 : d.queue[q].committed;
+}
+
+static int64_t committed_sub(int s) {
+  return s == d.clamp_sub && d.pending.zero ? -1 : d.sub[s].committed;
+}
 static int64_t margin_group(int g) { return d.group[g].peak - d.group[g].flight; }
 
 static int     backlog(int q) { return d.queue[q].cached + d.queue[q].uncached; }
@@ -1106,6 +1144,8 @@ void disc_reset(void) {
   }
   d.pp = d.pn = 0;
   memset(d.tag, 0, sizeof(d.tag));
+  memset(&d.pending, 0, sizeof(d.pending));
+  d.clamp_sub = d.clamp_queue = -1;
   d.fill_head = d.fill_count = 0;
   for (int i = 0; i < RING; i++) {
     d.notice_arrived[i] = -1;
@@ -1313,9 +1353,32 @@ static void check_wake(const event_t *e, int64_t cycle) {
            (long long)e->value[0], (long long)e->value[1]);
 }
 
+/* First cycle A of the scheduler's table request. A write whose new peak
+ * rate is limited or whose new committed rate is zero is pending from A + 1. */
+void disc_request(int64_t now, int table, int write, int index, const uint32_t entry[4]) {
+  int      peak_exponent = (entry[1] >> 11) & 0x1F;
+  int      committed_exponent = (entry[1] >> 27) & 0x1F;
+  uint32_t burst = entry[2] & 0xFFF;
+  event_t *event;
+  if (!write || table > 2 || (peak_exponent == 31 && committed_exponent != 0)) return;
+  event = schedule(now, EV_PENDING);
+  event->a = table;
+  event->b = index;
+  event->c = peak_exponent != 31;
+  event->d = committed_exponent == 0;
+  event->value[0] = (int64_t)(256 + (burst & 0xFF)) << ((burst >> 8) & 0xF);
+}
+
 void disc_table(int64_t now, int busy, int table, int write, int index, const uint32_t entry[4]) {
   event_t *event;
   d.table_done = now;
+  if (write && table <= 2) {
+    event = schedule(busy ? now : now - 1, busy ? EV_PENDING_END : EV_CLAMP);
+    event->a = table;
+    event->b = index;
+    event->value[0] = now + 1;
+    event->value[1] = now + 1;
+  }
   if (busy || !write || table > 2) return;
   event = schedule(now - 1, EV_TABLE);
   event->a = table;
@@ -1340,6 +1403,11 @@ int64_t disc_config(int64_t now, int level, int node, int64_t peak, int64_t comm
   event->b = node;
   event->value[0] = peak;
   event->value[1] = committed;
+  event = schedule(taken, EV_PENDING_END);
+  event->a = level;
+  event->b = node;
+  event->value[0] = taken + 1;
+  event->value[1] = taken;
   return taken;
 }
 
@@ -1361,14 +1429,67 @@ void disc_append(int64_t now, int bits, int sub, int second_bits, int second_sub
 /* ----------------------------------------------------------------------------
  * Updates of one cycle
  * ------------------------------------------------------------------------- */
+static int pending_node(int level, int node) {
+  return d.pending.valid && d.pending.level == level && d.pending.node == node;
+}
+
+/* A return or wake-up of the pending group taken in cycle taken */
+static int pending_take(int group, int64_t taken) {
+  return pending_node(2, group) && taken >= d.pending.start && taken < d.pending.take_end;
+}
+
+static void start_pending(const event_t *e, int64_t cycle) {
+  d.pending.valid = 1;
+  d.pending.level = e->a;
+  d.pending.node = e->b;
+  d.pending.limited = e->c;
+  d.pending.zero = e->d;
+  d.pending.burst = e->value[0];
+  d.pending.start = cycle + 1;
+  d.pending.read_end = INT64_MAX;
+  d.pending.take_end = INT64_MAX;
+  if (d.verbose > 2)
+    printf("MODEL @%lld: write of level %d node %d pending, B %lld%s\n", (long long)cycle, e->a,
+           e->b, (long long)(e->c ? e->value[0] : -1), e->d ? ", committed zero" : "");
+}
+
+static void end_pending(const event_t *e) {
+  if (!pending_node(e->a, e->b) || d.pending.read_end != INT64_MAX) return;
+  d.pending.read_end = e->value[0];
+  d.pending.take_end = e->value[1];
+}
+
+/* The clamp return of a pending group, taken in S + 1 from the state that
+ * the updates of S + 1 leave, and applied as a configuration return */
+static void take_clamp(const event_t *e, int64_t cycle) {
+  group_t *g = &d.group[e->b];
+  event_t *next;
+  if (e->a != 2 || !pending_node(2, e->b) || cycle < d.pending.start ||
+      cycle >= d.pending.read_end)
+    return;
+  next = schedule(cycle + 2, EV_GROUP_CONFIG);
+  next->b = e->b;
+  next->value[0] = clamp_peak(g->peak);
+  next->value[1] = d.pending.zero ? -1 : g->committed;
+  if (d.verbose > 2)
+    printf("MODEL @%lld: clamp return of group %d: %lld/%lld\n", (long long)cycle, e->b,
+           (long long)next->value[0], (long long)next->value[1]);
+}
+
 static void apply_headroom(const event_t *e, int64_t cycle) {
   queue_t *q = &d.queue[e->a];
   sub_t   *s = &d.sub[e->b];
   group_t *g = &d.group[e->c];
   int64_t  queue_before = margin_queue(e->a), sub_before = margin_sub(e->b);
   int64_t  committed_before = s->committed;
+  int64_t  group_peak = e->value[4], group_committed = e->value[5];
 
-  path_release(g, cycle, margin_group(e->c), e->value[4] - g->peak + e->d);
+  if (pending_take(e->c, cycle - 2)) {
+    group_peak = clamp_peak(group_peak);
+    if (d.pending.zero) group_committed = -1;
+  }
+
+  path_release(g, cycle, margin_group(e->c), group_peak - g->peak + e->d);
   q->peak = e->value[0];
   q->committed = e->value[1];
   q->flight -= e->d;
@@ -1377,8 +1498,8 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
   s->committed = e->value[3];
   s->flight -= e->d;
   s->count--;
-  g->peak = e->value[4];
-  g->committed = e->value[5];
+  g->peak = group_peak;
+  g->committed = group_committed;
   g->returned = cycle;
   if (d.verbose > 2)
     printf("MODEL @%lld: headroom of queue %d sub %d group %d: %lld/%lld %lld/%lld %lld/%lld\n",
@@ -1429,15 +1550,23 @@ static void take_config(const event_t *e, int64_t cycle) {
   next->value[1] = e->value[1];
 }
 
-static void apply_group_wake(const event_t *e, int64_t cycle) {
-  group_t *g = &d.group[e->b];
+static void apply_group_wake(const event_t *source, int64_t cycle) {
+  group_t *g = &d.group[source->b];
+  event_t  lowered = *source;
+  const event_t *e = &lowered;
+  int      zeroed = 0;
+  if (pending_take(source->b, cycle)) {
+    zeroed = source->c && d.pending.zero;
+    if (zeroed) lowered.value[0] = -1;
+    if (!source->c) lowered.value[0] = clamp_peak(source->value[0]);
+  }
   if (d.verbose > 2)
     printf("MODEL @%lld: wake-up of group %d kind %d headroom %lld, count %d\n", (long long)cycle,
            e->b, e->c, (long long)e->value[0], g->count);
   path_wake(g, cycle, e->c);
   if (g->returned == cycle) return;
   if (e->c) {
-    check_wake(e, cycle);
+    if (!zeroed) check_wake(e, cycle);
     g->committed = e->value[0];
   } else if (g->count == 0) {
     check_wake(e, cycle);
@@ -1612,6 +1741,9 @@ static void updates(int64_t cycle, int last_kind) {
       case EV_HANDSHAKE: d.handshake_debit[e->a] += e->c; break;
       case EV_TABLE: apply_table(e); break;
       case EV_PORT_FIELD: d.group[e->b].port = e->c; break;
+      case EV_PENDING: start_pending(e, cycle); break;
+      case EV_PENDING_END: end_pending(e); break;
+      case EV_CLAMP: take_clamp(e, cycle); break;
       case EV_APPEND: {
         int bits[2] = {e->a, e->c}, sub[2] = {e->b, e->d};
         check_appends(cycle, bits, sub);
@@ -1829,6 +1961,13 @@ static void head_read(decision_t *x) {
   else x->list = g->size[LIST_COMMITTED] > 0 ? LIST_COMMITTED : LIST_EXCESS;
   x->sub = g->head[x->list];
   path_head_read(g, x->list);
+  x->clamp_sub = -1;
+  x->clamp_queue = -1;
+  if (x->sub >= 0 && d.pending.valid && x->t - 2 >= d.pending.start &&
+      x->t - 2 < d.pending.read_end) {
+    if (d.pending.level == 1 && d.pending.node == x->sub) x->clamp_sub = x->sub;
+    if (d.pending.level == 0 && sub_of(d.pending.node) == x->sub) x->clamp_queue = d.pending.node;
+  }
   if (x->sub < 0) {
     if (!r->spent || REC_SBAND(r) != 0)
       mismatch(x, "head read: list %d of the group is empty, the record has subscriber %d",
@@ -1880,14 +2019,14 @@ static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o)
     for (int i = 0; i < qps && o->found < 0; i++) {
       int k = (s->cp + i) % qps, q = base + k;
       if (normal_class(x->sub, k) && servable[k] && margin_queue(q) >= 0 &&
-          d.queue[q].committed >= 0) {
+          committed_queue(q) >= 0) {
         o->found = k;
         o->band = BAND_COMMITTED;
       }
     }
     for (int i = 0; i < qps && o->found < 0; i++) {
       int k = (s->xp + i) % qps, q = base + k;
-      if (normal_class(x->sub, k) && margin_queue(q) >= 0 && d.queue[q].committed < 0 &&
+      if (normal_class(x->sub, k) && margin_queue(q) >= 0 && committed_queue(q) < 0 &&
           (servable[k] || backlog(q) > 0)) {
         if (servable[k]) {
           o->found = k;
@@ -1905,14 +2044,14 @@ static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o)
       for (int k = 0; k < qps; k++) {
         int q = base + k;
         if (k != o->found && normal_class(x->sub, k) && margin_queue(q) >= 0 &&
-            d.queue[q].committed < 0 && (servable[k] || backlog(q) > 0))
+            committed_queue(q) < 0 && (servable[k] || backlog(q) > 0))
           o->alone = 0;
       }
     }
   }
 
   q_sub = quantum(s->weight, x->port);
-  if (x->list == LIST_COMMITTED && s->committed < 0) o->outcome = 1;
+  if (x->list == LIST_COMMITTED && committed_sub(x->sub) < 0) o->outcome = 1;
   else if (margin_sub(x->sub) >= 0 && o->found < 0 && o->waits) o->outcome = 2;
   else if (margin_sub(x->sub) < 0 || o->found < 0) o->outcome = 3;
   else if (x->list == LIST_EXCESS && !x->alone && read_deficit(s->deficit, s->fresh, q_sub) <= 0)
@@ -1940,20 +2079,31 @@ static int g_list_size(const decision_t *x) { return d.group[x->group].size[x->l
 static int record_matches(const decision_t *x, const outcome_t *o) {
   const record_t *r = &x->record;
   sub_t *s = &d.sub[x->sub];
-  int    sband = x->prio ? BAND_PRIO : (s->committed >= 0 ? BAND_COMMITTED : BAND_EXCESS);
+  int    sband = x->prio ? BAND_PRIO : (committed_sub(x->sub) >= 0 ? BAND_COMMITTED : BAND_EXCESS);
   int    carries_class = o->outcome == 1 || o->outcome == 4 || o->outcome == 5 || o->outcome == 6;
   if (r->spent != (o->outcome != 6)) return 0;
   if (REC_SBAND(r) != sband) return 0;
-  if (((REC_CFLAG(r) >> 1) & 1) != (s->committed >= 0)) return 0;
+  if (((REC_CFLAG(r) >> 1) & 1) != (committed_sub(x->sub) >= 0)) return 0;
   if (carries_class && o->found >= 0) {
     int q = x->sub * d.queues_per_sub + o->found;
     if (REC_QUEUE(r) != q || REC_QBAND(r) != o->band) return 0;
-    if ((REC_CFLAG(r) & 1) != (d.queue[q].committed >= 0)) return 0;
+    if ((REC_CFLAG(r) & 1) != (committed_queue(q) >= 0)) return 0;
   }
   return 1;
 }
 
+static void sub_level_clamped(decision_t *x, int64_t cycle);
+
+/* The nodes of a write pending at the head read are read through its clamp */
 static void sub_level(decision_t *x, int64_t cycle) {
+  d.clamp_sub = x->clamp_sub;
+  d.clamp_queue = x->clamp_queue;
+  sub_level_clamped(x, cycle);
+  d.clamp_sub = -1;
+  d.clamp_queue = -1;
+}
+
+static void sub_level_clamped(decision_t *x, int64_t cycle) {
   sub_t   *s = &d.sub[x->sub];
   int      base = x->sub * d.queues_per_sub;
   int      qps = d.queues_per_sub;
@@ -1966,7 +2116,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
     int count[2] = {0, 0};
     for (int k = 0; k < qps; k++)
       if (normal_class(x->sub, k) && ready[k] && margin_queue(base + k) >= 0)
-        count[d.queue[base + k].committed >= 0]++;
+        count[committed_queue(base + k) >= 0]++;
     if (count[1] > 2) d.cover[COVER_COMMITTED_CLASS]++;
     if (count[0] > 2) d.cover[COVER_EXCESS_CLASS]++;
   }
@@ -1981,11 +2131,11 @@ static void sub_level(decision_t *x, int64_t cycle) {
       for (int k = 0; k < qps; k++) {
         queue_t *n = &d.queue[base + k];
         printf("MODEL:   class %d: margin %lld C_h %lld cached %d uncached %d sent %d D %lld%s\n",
-               k, (long long)margin_queue(base + k), (long long)n->committed, n->cached,
+               k, (long long)margin_queue(base + k), (long long)committed_queue(base + k), n->cached,
                n->uncached, n->sent, (long long)n->deficit, n->fresh ? " fresh" : "");
       }
       printf("MODEL:   subscriber %d: margin %lld C_h %lld D %lld%s CP %d XP %d list %d\n", x->sub,
-             (long long)margin_sub(x->sub), (long long)s->committed, (long long)s->deficit,
+             (long long)margin_sub(x->sub), (long long)committed_sub(x->sub), (long long)s->deficit,
              s->fresh ? " fresh" : "", s->cp, s->xp, x->list);
     }
   }
@@ -2101,7 +2251,7 @@ static void sub_level(decision_t *x, int64_t cycle) {
         s->fresh = 0;
         edit_remove(x->sub, LIST_EXCESS);
         edit_unlink(x->sub, LIST_COMMITTED);
-      } else if (s->committed >= 0) {
+      } else if (committed_sub(x->sub) >= 0) {
         edit_move(x->sub, LIST_COMMITTED);
       } else if (x->alone) {
         s->fresh = 1;
@@ -2166,6 +2316,8 @@ static void start_decision(int64_t cycle) {
   x->live = r->valid;
   x->group = -1;
   x->sub = -1;
+  x->clamp_sub = -1;
+  x->clamp_queue = -1;
   {
     decision_t *ahead = slot(cycle + 2);
     decision_t  alt;

@@ -44,6 +44,7 @@ void disc_budget(int64_t now, int port, int64_t ahead);
 void disc_headroom(int64_t now, int tag, const int64_t value[6]);
 void disc_wake(int64_t now, int level, int node, int kind, int64_t value);
 int64_t disc_config(int64_t now, int level, int node, int64_t peak, int64_t committed);
+void disc_request(int64_t now, int table, int write, int index, const uint32_t entry[4]);
 void disc_table(int64_t now, int busy, int table, int write, int index, const uint32_t entry[4]);
 void disc_append(int64_t now, int bits, int sub, int second_bits, int second_sub);
 int  disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high);

@@ -759,6 +759,12 @@ void etm_model_sched_wake(int64_t now, int level, int node, int kind, int64_t va
   disc_wake(now, level, node, kind, value);
 }
 
+void etm_model_sched_request(int64_t now, int table, int write, int index, int word0, int word1,
+                             int word2, int word3) {
+  uint32_t entry[4] = {(uint32_t)word0, (uint32_t)word1, (uint32_t)word2, (uint32_t)word3};
+  disc_request(now, table, write, index, entry);
+}
+
 void etm_model_sched_table(int64_t now, int busy, int table, int write, int index, int word0,
                            int word1, int word2, int word3) {
   uint32_t entry[4] = {(uint32_t)word0, (uint32_t)word1, (uint32_t)word2, (uint32_t)word3};
@@ -1326,6 +1332,15 @@ static int peak_maybe_unlimited(const node_t *n) {
 static void scenario_release(const node_t *n, int64_t *peak, int64_t *comm, int64_t ts,
                              int debit, int committed, int64_t now);
 
+/* The cap of a write at the new bursts. A bucket whose old rate is unlimited
+ * is set to the new burst, because its tokens were unbounded. */
+static void write_cap(const uint32_t *old_entry, const node_t *codes, int64_t *p, int64_t *c) {
+  int old_peak = (old_entry[1] >> 11) & 0x1F;
+  int old_committed = (old_entry[1] >> 27) & 0x1F;
+  if (old_peak == 31 || *p > peak_burst(codes)) *p = peak_burst(codes);
+  if (old_committed == 31 || *c > committed_burst(codes)) *c = committed_burst(codes);
+}
+
 /* Buckets at time until with the cut-over at a, or never when a < 0. Every
  * release of the window is taken, as the node's own buckets take every
  * release seen so far even when asked for an earlier cycle. */
@@ -1341,8 +1356,7 @@ static void cutover_path(const cutover_t *w, int scenario, int64_t a, int64_t un
       p = refill(p, peak_burst(&codes), peak_rate(&codes), a - ts);
       c = refill(c, committed_burst(&codes), committed_rate(&codes), a - ts);
       memcpy(codes.entry, w->new_entry, sizeof(codes.entry));
-      if (p > peak_burst(&codes)) p = peak_burst(&codes);
-      if (c > committed_burst(&codes)) c = committed_burst(&codes);
+      write_cap(w->old_entry, &codes, &p, &c);
       ts = a;
       switched = 1;
     }
@@ -1602,7 +1616,7 @@ static int64_t clamp_bucket(const cutover_t *w, int64_t k, int seen, int64_t t) 
     }
     p = refill(p, peak_burst(&codes), peak_rate(&codes), k - ts);
     memcpy(codes.entry, w->new_entry, sizeof(codes.entry));
-    if (p > peak_burst(&codes)) p = peak_burst(&codes);
+    write_cap(w->old_entry, &codes, &p, &c);
     ts = k;
     for (; i < seen; i++) {
       scenario_release(&codes, &p, &c, ts, w->debit[i], w->committed_flag[i], w->time[i]);
@@ -2203,8 +2217,9 @@ static void cutover_at(const cutover_t *w, int scenario, int64_t k, int64_t *pea
   p = refill(p, peak_burst(&codes), peak_rate(&codes), k - ts);
   c = refill(c, committed_burst(&codes), committed_rate(&codes), k - ts);
   memcpy(codes.entry, w->new_entry, sizeof(codes.entry));
-  *peak = p < peak_burst(&codes) ? p : peak_burst(&codes);
-  *committed = c < committed_burst(&codes) ? c : committed_burst(&codes);
+  write_cap(w->old_entry, &codes, &p, &c);
+  *peak = p;
+  *committed = c;
 }
 
 /* Buckets as stored after a write at k, with every release of the window
@@ -2222,8 +2237,7 @@ static void cutover_stored(const cutover_t *w, int scenario, int64_t k, int64_t 
   p = refill(p, peak_burst(&codes), peak_rate(&codes), k - ts);
   c = refill(c, committed_burst(&codes), committed_rate(&codes), k - ts);
   memcpy(codes.entry, w->new_entry, sizeof(codes.entry));
-  if (p > peak_burst(&codes)) p = peak_burst(&codes);
-  if (c > committed_burst(&codes)) c = committed_burst(&codes);
+  write_cap(w->old_entry, &codes, &p, &c);
   ts = k;
   for (; i < w->count && w->time[i] < before; i++) {
     scenario_release(&codes, &p, &c, ts, w->debit[i], w->committed_flag[i], w->time[i]);

@@ -94,6 +94,8 @@ void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t 
                               int64_t group_committed);
 void etm_model_sched_wake(int64_t now, int level, int node, int kind, int64_t value);
 int  etm_model_sched_config(int64_t now, int level, int index, int64_t peak, int64_t committed);
+void etm_model_sched_request(int64_t now, int table, int write, int index, int word0, int word1,
+                             int word2, int word3);
 void etm_model_sched_table(int64_t now, int busy, int table, int write, int index, int word0,
                            int word1, int word2, int word3);
 void etm_model_sched_append(int64_t now, int bits, int sub, int second_bits, int second_sub);

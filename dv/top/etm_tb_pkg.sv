@@ -55,6 +55,9 @@ package etm_tb_pkg;
                                                      longint peak, longint committed);
   import "DPI-C" function void etm_model_sched_wake(longint now, int level, int node, int kind,
                                                     longint value);
+  import "DPI-C" function void etm_model_sched_request(longint now, int table_id, int write,
+                                                       int index, int word0, int word1, int word2,
+                                                       int word3);
   import "DPI-C" function void etm_model_sched_table(longint now, int busy, int table_id,
                                                      int write, int index, int word0, int word1,
                                                      int word2, int word3);

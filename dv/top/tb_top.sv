@@ -193,6 +193,7 @@ module tb_top;
   logic [127:0] table_cmd_entry = '0;
   longint       commit_start = 0;
   bit           commit_tok_seen = 1'b0;
+  bit           sch_request_seen = 1'b0;
 
   function automatic longint headroom(int index);
     return longint'(signed'(dut.tok_sch_hr[26*index+:26]));
@@ -377,6 +378,12 @@ module tb_top;
           etm_model_sched_wake(t, l, int'(dut.whl_sch_wake_node[l]), int'(dut.whl_sch_wake_kind[l]),
                                longint'(signed'(dut.whl_sch_wake_hr[l])));
       // The request as held by the configuration unit, a commit's included
+      if (dut.cfg_tbl_sch_valid && !sch_request_seen)
+        etm_model_sched_request(t, int'(dut.cfg_tbl_id), int'(dut.cfg_tbl_write),
+                                int'(dut.cfg_tbl_index), dut.cfg_tbl_wdata[31:0],
+                                dut.cfg_tbl_wdata[63:32], dut.cfg_tbl_wdata[95:64],
+                                dut.cfg_tbl_wdata[127:96]);
+      sch_request_seen = dut.cfg_tbl_sch_valid;
       if (dut.sch_tbl_done)
         etm_model_sched_table(t, int'(dut.sch_tbl_busy), int'(dut.cfg_tbl_id),
                               int'(dut.cfg_tbl_write), int'(dut.cfg_tbl_index),
