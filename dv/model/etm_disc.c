@@ -1353,15 +1353,15 @@ static void check_wake(const event_t *e, int64_t cycle) {
            (long long)e->value[0], (long long)e->value[1]);
 }
 
-/* First cycle A of the scheduler's table request. A write whose new peak
- * rate is limited or whose new committed rate is zero is pending from A + 1. */
-void disc_request(int64_t now, int table, int write, int index, const uint32_t entry[4]) {
+/* A write whose new peak rate is limited or whose new committed rate is
+ * zero is pending from its start, set up by an event of the cycle before */
+static void schedule_pending(int64_t start, int table, int index, const uint32_t entry[4]) {
   int      peak_exponent = (entry[1] >> 11) & 0x1F;
   int      committed_exponent = (entry[1] >> 27) & 0x1F;
   uint32_t burst = entry[2] & 0xFFF;
   event_t *event;
-  if (!write || table > 2 || (peak_exponent == 31 && committed_exponent != 0)) return;
-  event = schedule(now, EV_PENDING);
+  if (peak_exponent == 31 && committed_exponent != 0) return;
+  event = schedule(start - 1, EV_PENDING);
   event->a = table;
   event->b = index;
   event->c = peak_exponent != 31;
@@ -1369,17 +1369,30 @@ void disc_request(int64_t now, int table, int write, int index, const uint32_t e
   event->value[0] = (int64_t)(256 + (burst & 0xFF)) << ((burst >> 8) & 0xF);
 }
 
+/* A queue write starts in A, the first cycle of the scheduler's request */
+void disc_request(int64_t now, int table, int write, int index, const uint32_t entry[4]) {
+  if (write && table == 0) schedule_pending(now, table, index, entry);
+}
+
+/* A subscriber or group write starts in S + 1 after an access S that does
+ * not refuse it, and a group takes its clamp return in that cycle */
 void disc_table(int64_t now, int busy, int table, int write, int index, const uint32_t entry[4]) {
   event_t *event;
   d.table_done = now;
-  if (write && table <= 2) {
-    event = schedule(busy ? now : now - 1, busy ? EV_PENDING_END : EV_CLAMP);
+  if (write && table == 0 && busy) {
+    event = schedule(now, EV_PENDING_END);
     event->a = table;
     event->b = index;
     event->value[0] = now + 1;
     event->value[1] = now + 1;
   }
   if (busy || !write || table > 2) return;
+  if (table > 0) schedule_pending(now - 1, table, index, entry);
+  if (table == 2) {
+    event = schedule(now - 1, EV_CLAMP);
+    event->a = table;
+    event->b = index;
+  }
   event = schedule(now - 1, EV_TABLE);
   event->a = table;
   event->b = index;
