@@ -72,6 +72,11 @@ top_committed_raise_direct         committed_raise_direct                2%
 top_committed_raise_shadow         committed_raise_shadow                2%
 top_peak_lower_direct              peak_lower_direct                     0 bytes
 top_peak_lower_shadow              peak_lower_shadow                     0 bytes
+top_peak_clamp_group_direct        peak_clamp_group_direct               0 bytes
+top_peak_clamp_group_shadow        peak_clamp_group_shadow               0 bytes
+top_peak_clamp_sub_shadow          peak_clamp_sub_shadow                 0 bytes
+top_peak_clamp_queue_direct        peak_clamp_queue_direct               0 bytes
+top_peak_clamp_burst_lower         peak_clamp_burst_lower                0 bytes
 """
 
 
