@@ -1379,13 +1379,6 @@ void disc_request(int64_t now, int table, int write, int index, const uint32_t e
 void disc_table(int64_t now, int busy, int table, int write, int index, const uint32_t entry[4]) {
   event_t *event;
   d.table_done = now;
-  if (write && table == 0 && busy) {
-    event = schedule(now, EV_PENDING_END);
-    event->a = table;
-    event->b = index;
-    event->value[0] = now + 1;
-    event->value[1] = now + 1;
-  }
   if (busy || !write || table > 2) return;
   if (table > 0) schedule_pending(now - 1, table, index, entry);
   if (table == 2) {
