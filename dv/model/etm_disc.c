@@ -2084,7 +2084,6 @@ static int g_list_size(const decision_t *x) { return d.group[x->group].size[x->l
 /* Whether the record is the outcome o: every field the record carries */
 static int record_matches(const decision_t *x, const outcome_t *o) {
   const record_t *r = &x->record;
-  sub_t *s = &d.sub[x->sub];
   int    sband = x->prio ? BAND_PRIO : (committed_sub(x->sub) >= 0 ? BAND_COMMITTED : BAND_EXCESS);
   int    carries_class = o->outcome == 1 || o->outcome == 4 || o->outcome == 5 || o->outcome == 6;
   if (r->spent != (o->outcome != 6)) return 0;
@@ -2137,8 +2136,8 @@ static void sub_level_clamped(decision_t *x, int64_t cycle) {
       for (int k = 0; k < qps; k++) {
         queue_t *n = &d.queue[base + k];
         printf("MODEL:   class %d: margin %lld C_h %lld cached %d uncached %d sent %d D %lld%s\n",
-               k, (long long)margin_queue(base + k), (long long)committed_queue(base + k), n->cached,
-               n->uncached, n->sent, (long long)n->deficit, n->fresh ? " fresh" : "");
+               k, (long long)margin_queue(base + k), (long long)committed_queue(base + k),
+               n->cached, n->uncached, n->sent, (long long)n->deficit, n->fresh ? " fresh" : "");
       }
       printf("MODEL:   subscriber %d: margin %lld C_h %lld D %lld%s CP %d XP %d list %d\n", x->sub,
              (long long)margin_sub(x->sub), (long long)committed_sub(x->sub), (long long)s->deficit,

@@ -1644,9 +1644,8 @@ static int clamp_judge(node_t *n, int level, int index, int64_t t, int64_t headr
 static int clamp_pick(node_t *n, int level, int index, int64_t now) {
   const cutover_t *w = clamp_window(n);
   if (n->clamp_k < 0) {
-    if (w == NULL || n->clamp_logged == CLAMP_LOG) return fail(now, "pick of level %d node %d "
-                                                           "not kept for its write check", level,
-                                                           index);
+    if (w == NULL || n->clamp_logged == CLAMP_LOG)
+      return fail(now, "pick of level %d node %d not kept for its write check", level, index);
     n->clamp_time[n->clamp_logged] = now;
     n->clamp_flight[n->clamp_logged] = n->pending_debit << 8;
     n->clamp_seen[n->clamp_logged] = w->count;

@@ -256,7 +256,8 @@
       for (int k = 0; k < 5; k++) enqueue(written, $urandom_range(64, 1500));
     for (int k = 0; k < 5; k++)
       for (int s = 0; s < 3; s++)
-        if (qid(s, NORMAL_CLASS) != written) enqueue(qid(s, NORMAL_CLASS), $urandom_range(64, 1500));
+        if (qid(s, NORMAL_CLASS) != written)
+          enqueue(qid(s, NORMAL_CLASS), $urandom_range(64, 1500));
   endtask
 
   task automatic clamp_settle(int limit);
@@ -333,9 +334,10 @@
         longint margin = etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_MARGIN);
         longint picks = etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_PICKS);
         longint close = etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_EARLY);
-        $display("level %0d node %0d: %0d picks checked from its writes on (%0d within 16 cycles, %0d in flight and exempt), lowest margin %0d bytes",
-                 steps[i].level, steps[i].index, picks, close,
-                 etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_EXEMPT), margin);
+        longint exempt = etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_EXEMPT);
+        $display("level %0d node %0d: %0d picks checked from its writes on (%0d within 16 cycles,",
+                 steps[i].level, steps[i].index, picks, close);
+        $display("  %0d in flight and exempt), lowest margin %0d bytes", exempt, margin);
         checked += picks;
         early += close;
         if (picks > 0 && margin < lowest) lowest = margin;
