@@ -1652,19 +1652,6 @@ top_group_fairness_parking          A parked node is not in its parent's band an
                                     gets 10.67% of the bytes over 20 of its packets against
                                     11.1% (3.94% off, 2% allowed). Every decision matches
                                     the model.
-Picks on the headroom before a      A node is picked on the headroom it held before a rate or
-write                               burst write from the write's cycle K until the
-                                    configuration return has reached its level. The return is
-                                    valid in K + 7 and taken in a phase 0 cycle T from K + 8
-                                    on, and decisions whose group check, or subscriber level,
-                                    is in T + 1 or earlier are not held to the new values
-                                    (Electra-TM Interface Specification, section 5.3). After a
-                                    lowered burst such decisions can take a node below its new
-                                    bucket by the debits of about five slots. The model
-                                    exempts exactly these decisions and holds every later pick
-                                    to the new bucket less the debits in flight.
-                                    top_peak_lower_direct and top_peak_lower_shadow find no
-                                    later pick below it (lowest margins 41 and 83 bytes).
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In

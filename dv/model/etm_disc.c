@@ -259,6 +259,7 @@ static struct {
   int       cover[DISC_COVER_COUNT];
   int       turns[DISC_UNLINK - DISC_REPEAT_PICK + 1];
   int       path[PATH_COUNT];
+  int       clamped[4];
 } d;
 
 /* ----------------------------------------------------------------------------
@@ -1081,6 +1082,7 @@ void disc_init(int subscribers, int queues_per_sub) {
   d.check = 1;
   d.exact = d.window = d.wrong = d.spent = d.unused = 0;
   memset(d.turns, 0, sizeof(d.turns));
+  memset(d.clamped, 0, sizeof(d.clamped));
   d.withheld = d.buffered = d.over_bound = 0;
   for (int i = 0; i < AQ_COUNT; i++) {
     d.wait_worst[i] = d.wait_bound[i] = d.served[i] = 0;
@@ -1212,6 +1214,8 @@ int disc_count(int what) {
       if (what >= DISC_SLACK && what < DISC_SLACK + AQ_COUNT) return d.wait_slack[what - DISC_SLACK];
       if (what >= DISC_SERVED && what < DISC_SERVED + AQ_COUNT) return d.served[what - DISC_SERVED];
       if (what >= DISC_PATH && what < DISC_PATH + PATH_COUNT) return d.path[what - DISC_PATH];
+      if (what >= DISC_CLAMP_RETURN && what <= DISC_CLAMP_READ)
+        return d.clamped[what - DISC_CLAMP_RETURN];
       return what >= DISC_COVER && what < DISC_COVER + DISC_COVER_COUNT ? d.cover[what - DISC_COVER]
                                                                        : 0;
   }
@@ -1477,6 +1481,7 @@ static void take_clamp(const event_t *e, int64_t cycle) {
   next->b = e->b;
   next->value[0] = clamp_peak(g->peak);
   next->value[1] = d.pending.zero ? -1 : g->committed;
+  if (next->value[0] != g->peak || next->value[1] != g->committed) d.clamped[0]++;
   if (d.verbose > 2)
     printf("MODEL @%lld: clamp return of group %d: %lld/%lld\n", (long long)cycle, e->b,
            (long long)next->value[0], (long long)next->value[1]);
@@ -1493,6 +1498,7 @@ static void apply_headroom(const event_t *e, int64_t cycle) {
   if (pending_take(e->c, cycle - 2)) {
     group_peak = clamp_peak(group_peak);
     if (d.pending.zero) group_committed = -1;
+    if (group_peak != e->value[4] || group_committed != e->value[5]) d.clamped[1]++;
   }
 
   path_release(g, cycle, margin_group(e->c), group_peak - g->peak + e->d);
@@ -1565,6 +1571,7 @@ static void apply_group_wake(const event_t *source, int64_t cycle) {
     zeroed = source->c && d.pending.zero;
     if (zeroed) lowered.value[0] = -1;
     if (!source->c) lowered.value[0] = clamp_peak(source->value[0]);
+    if (lowered.value[0] != source->value[0]) d.clamped[2]++;
   }
   if (d.verbose > 2)
     printf("MODEL @%lld: wake-up of group %d kind %d headroom %lld, count %d\n", (long long)cycle,
@@ -2103,6 +2110,10 @@ static void sub_level_clamped(decision_t *x, int64_t cycle);
 static void sub_level(decision_t *x, int64_t cycle) {
   d.clamp_sub = x->clamp_sub;
   d.clamp_queue = x->clamp_queue;
+  if ((x->clamp_sub >= 0 && d.sub[x->clamp_sub].peak != clamp_peak(d.sub[x->clamp_sub].peak)) ||
+      (x->clamp_queue >= 0 &&
+       d.queue[x->clamp_queue].peak != clamp_peak(d.queue[x->clamp_queue].peak)))
+    d.clamped[3]++;
   sub_level_clamped(x, cycle);
   d.clamp_sub = -1;
   d.clamp_queue = -1;

@@ -81,6 +81,10 @@ enum {
 /* Forwarding paths of the group state reached, read at DISC_PATH + path */
 enum { DISC_PATH = 64 };
 
+/* Clamps of a pending write that lowered a value: group clamp returns,
+ * group headroom returns, group wake-ups and subscriber-level reads */
+enum { DISC_CLAMP_RETURN = 112, DISC_CLAMP_HEADROOM, DISC_CLAMP_WAKE, DISC_CLAMP_READ };
+
 enum {
   PATH_BACK_TO_BACK = 0,
   PATH_BACK_TO_BACK_RELEASE,

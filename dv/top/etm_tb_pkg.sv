@@ -158,6 +158,12 @@ package etm_tb_pkg;
 
   // Forwarding paths of the group state, read at DISC_PATH + path
   localparam int DISC_PATH = 64;
+
+  // Clamps of a pending write that lowered a value
+  localparam int DISC_CLAMP_RETURN = 112;
+  localparam int DISC_CLAMP_HEADROOM = 113;
+  localparam int DISC_CLAMP_WAKE = 114;
+  localparam int DISC_CLAMP_READ = 115;
   localparam int PATH_BACK_TO_BACK = 0;
   localparam int PATH_BACK_TO_BACK_RELEASE = 1;
   localparam int PATH_BACK_TO_BACK_TIGHT = 2;

@@ -343,6 +343,14 @@
         if (picks > 0 && margin < lowest) lowest = margin;
       end
     end
+    $display("clamps that lowered a value: %0d group returns, %0d group headroom returns,",
+             etm_model_discipline(DISC_CLAMP_RETURN), etm_model_discipline(DISC_CLAMP_HEADROOM));
+    $display("  %0d group wake-ups, %0d subscriber-level reads",
+             etm_model_discipline(DISC_CLAMP_WAKE), etm_model_discipline(DISC_CLAMP_READ));
+    foreach (steps[i])
+      expect_true(etm_model_discipline(steps[i].level == LVL_GROUP ? DISC_CLAMP_RETURN :
+                                       DISC_CLAMP_READ) > 0,
+                  $sformatf("no clamp of level %0d lowered a value", steps[i].level));
     expect_true(checked >= rounds, $sformatf("%0d picks checked in %0d rounds", checked, rounds));
     expect_true(early > 0, "no pick checked within 16 cycles of a write");
     figure(name, real'(lowest), "bytes", 0.0, 1'b1);
