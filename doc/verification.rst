@@ -814,10 +814,12 @@ Peak rate and burst lowered many times, each       top_peak_clamp_group_direct,
 close to a burst of arrivals, with every pick of    top_peak_clamp_group_shadow,
 the written node from the write's cycle K on held   top_peak_clamp_sub_shadow,
 to its peak bucket less its debits in flight,       top_peak_clamp_queue_direct,
-except the decisions in flight at K: a group, a     top_peak_clamp_burst_lower
-subscriber and a queue from an unlimited rate, and
+except the decisions in flight at K: a group, a     top_peak_clamp_burst_lower,
+subscriber and a queue from an unlimited rate, and  top_peak_clamp_committed_zero
 all three from a larger finite burst, by table
-writes and by commits
+writes and by commits. A committed rate set to
+zero the same way, with no committed service at
+the node after K
 Commits under full traffic, during a pause, of      top_shadow_full_traffic,
 weights and of a rate from 10 Mb/s to 1 Gb/s and    top_shadow_full_traffic_committed,
 back, with every bucket predicted across them, and  top_shadow_long_pause, top_shadow_weights,

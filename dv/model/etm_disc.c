@@ -2110,9 +2110,12 @@ static void sub_level_clamped(decision_t *x, int64_t cycle);
 static void sub_level(decision_t *x, int64_t cycle) {
   d.clamp_sub = x->clamp_sub;
   d.clamp_queue = x->clamp_queue;
-  if ((x->clamp_sub >= 0 && d.sub[x->clamp_sub].peak != clamp_peak(d.sub[x->clamp_sub].peak)) ||
+  if ((x->clamp_sub >= 0 && (margin_sub(x->sub) != d.sub[x->sub].peak - d.sub[x->sub].flight ||
+                             committed_sub(x->sub) != d.sub[x->sub].committed)) ||
       (x->clamp_queue >= 0 &&
-       d.queue[x->clamp_queue].peak != clamp_peak(d.queue[x->clamp_queue].peak)))
+       (margin_queue(x->clamp_queue) !=
+            d.queue[x->clamp_queue].peak - d.queue[x->clamp_queue].flight ||
+        committed_queue(x->clamp_queue) != d.queue[x->clamp_queue].committed)))
     d.clamped[3]++;
   sub_level_clamped(x, cycle);
   d.clamp_sub = -1;

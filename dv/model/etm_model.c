@@ -175,10 +175,12 @@ typedef struct {
   int64_t  clamp_time[CLAMP_LOG];     /* picks waiting for K */
   int64_t  clamp_flight[CLAMP_LOG];
   int      clamp_seen[CLAMP_LOG];
+  int      clamp_committed[CLAMP_LOG];
   int64_t  clamp_margin;  /* lowest peak bucket less debits in flight, from the write on */
   int64_t  clamp_picks;
   int64_t  clamp_exempt;
   int64_t  clamp_early;   /* checked picks within CLAMP_EARLY cycles of K */
+  int64_t  clamp_zero;    /* picks checked for committed service at a zero committed rate */
   int64_t  bound;         /* peak bound bucket, 1/256 bytes */
   int      bound_valid;
   int64_t  recent_time[RECENT_DEPTH]; /* latest committed debits */
@@ -555,6 +557,7 @@ static void node_defaults(int level, node_t *n) {
   n->clamp_picks = 0;
   n->clamp_exempt = 0;
   n->clamp_early = 0;
+  n->clamp_zero = 0;
   n->awaiting = -1;
   n->first_release = -1;
   n->cutover = -1;
@@ -1628,6 +1631,17 @@ static int64_t clamp_bucket(const cutover_t *w, int64_t k, int seen, int64_t t) 
   return best;
 }
 
+/* A write that sets the committed rate to zero ends committed service */
+static int clamp_zero_judge(node_t *n, int level, int index, int64_t t, const uint32_t *entry,
+                            int committed) {
+  if (((entry[1] >> 27) & 0x1F) != 0) return 0;
+  n->clamp_zero++;
+  return check(t, !committed,
+               "pick of level %d node %d served on committed tokens after the write at %lld "
+               "that set its committed rate to zero",
+               level, index, (long long)n->clamp_k);
+}
+
 static int clamp_judge(node_t *n, int level, int index, int64_t t, int64_t headroom) {
   n->clamp_picks++;
   if (t - n->clamp_k <= CLAMP_EARLY) n->clamp_early++;
@@ -1641,14 +1655,16 @@ static int clamp_judge(node_t *n, int level, int index, int64_t t, int64_t headr
 /* Every pick of a written node is held to its peak bucket less its debits
  * in flight, except the decisions already in flight when the write takes
  * effect. Until the configuration return gives K the pick is kept. */
-static int clamp_pick(node_t *n, int level, int index, int64_t now) {
+static int clamp_pick(node_t *n, int level, int index, int64_t now, int committed) {
   const cutover_t *w = clamp_window(n);
+  int              errors;
   if (n->clamp_k < 0) {
     if (w == NULL || n->clamp_logged == CLAMP_LOG)
       return fail(now, "pick of level %d node %d not kept for its write check", level, index);
     n->clamp_time[n->clamp_logged] = now;
     n->clamp_flight[n->clamp_logged] = n->pending_debit << 8;
     n->clamp_seen[n->clamp_logged] = w->count;
+    n->clamp_committed[n->clamp_logged] = committed;
     n->clamp_logged++;
     return 0;
   }
@@ -1656,8 +1672,9 @@ static int clamp_pick(node_t *n, int level, int index, int64_t now) {
     n->clamp_exempt++;
     return 0;
   }
-  if (peak_unlimited(n)) return 0;
-  return clamp_judge(n, level, index, now, peak_now(n, now) - (n->pending_debit << 8));
+  errors = clamp_zero_judge(n, level, index, now, n->entry, committed);
+  if (peak_unlimited(n)) return errors;
+  return errors + clamp_judge(n, level, index, now, peak_now(n, now) - (n->pending_debit << 8));
 }
 
 /* The return gives K, so the kept picks are judged */
@@ -1670,6 +1687,7 @@ static int clamp_return(node_t *n, int level, int index, const cutover_t *w, int
       n->clamp_exempt++;
       continue;
     }
+    errors += clamp_zero_judge(n, level, index, t, w->new_entry, n->clamp_committed[i]);
     if (((w->new_entry[1] >> 11) & 0x1F) == 31) continue;
     errors += clamp_judge(n, level, index, t,
                           clamp_bucket(w, k, n->clamp_seen[i], t) - n->clamp_flight[i]);
@@ -1788,7 +1806,7 @@ int etm_model_decision(int64_t low, int64_t high, int spent, int64_t now) {
         if (headroom < n->write_margin) n->write_margin = headroom;
       }
     }
-    if (n->clamp_watch) errors += clamp_pick(n, level, ids[level], now);
+    if (n->clamp_watch) errors += clamp_pick(n, level, ids[level], now, (cflag >> level) & 1);
     n->pending_debit += expect_debit;
     n->pending_count++;
     n->picks++;
@@ -3131,6 +3149,7 @@ int64_t etm_model_stat(int level, int index, int what) {
     case ETM_STAT_CLAMP_EXEMPT: return n->clamp_exempt;
     case ETM_STAT_CLAMP_EARLY: return n->clamp_early;
     case ETM_STAT_CLAMP_K: return n->clamp_k;
+    case ETM_STAT_CLAMP_ZERO: return n->clamp_zero;
     default: return 0;
   }
 }

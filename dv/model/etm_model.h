@@ -52,7 +52,8 @@ enum {
   ETM_STAT_CLAMP_PICKS,
   ETM_STAT_CLAMP_EXEMPT,
   ETM_STAT_CLAMP_EARLY,
-  ETM_STAT_CLAMP_K
+  ETM_STAT_CLAMP_K,
+  ETM_STAT_CLAMP_ZERO
 };
 
 /* ----------------------------------------------------------------------------

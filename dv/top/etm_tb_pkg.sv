@@ -121,6 +121,7 @@ package etm_tb_pkg;
   localparam int STAT_CLAMP_EXEMPT = 12;
   localparam int STAT_CLAMP_EARLY = 13;
   localparam int STAT_CLAMP_K = 14;
+  localparam int STAT_CLAMP_ZERO = 15;
 
   // Admissions counted by etm_model_admitted
   localparam int ADM_NORMAL = 0;

@@ -233,7 +233,9 @@
   // scheduler learns the write. One round in four writes first and lets the
   // arrivals follow a few hundred cycles later. The model holds every pick
   // of the written node to its peak bucket less its debits in flight,
-  // except the decisions in flight when the write takes effect.
+  // except the decisions in flight when the write takes effect. Where the
+  // node held a committed rate, the write sets it to zero and no later pick
+  // may be served on committed tokens at that node.
   typedef struct {
     int level;
     int index;
@@ -242,6 +244,7 @@
     int new_peak;
     int new_burst;
     bit shadow;
+    int committed;
   } clamp_step_t;
 
   int clamp_lead[2] = '{40, 20};
@@ -269,6 +272,18 @@
     expect_true(waited < limit, $sformatf("group 1 not drained within %0d cycles", limit));
   endtask
 
+  // Old shaping with its committed rate, or the new one with none
+  task automatic clamp_shaping(clamp_step_t step, bit old);
+    int peak = old ? step.old_peak : step.new_peak;
+    int peak_burst = old ? step.old_burst : step.new_burst;
+    int committed = old ? step.committed : 0;
+    case (step.level)
+      LVL_QUEUE: set_queue(step.index, peak, committed, peak_burst);
+      LVL_SUB: set_sub(step.index, 1, .peak(peak), .committed(committed), .peak_burst(peak_burst));
+      default: set_group(step.index, 0, peak, committed, peak_burst);
+    endcase
+  endtask
+
   // Direct write, or the commit of a shadow entry written beforehand
   task automatic clamp_write(clamp_step_t step, output longint issued);
     int applied;
@@ -277,7 +292,7 @@
       commit(step.level, step.index);
       wait_commits(applied);
     end else begin
-      lower_shaping(1'b0, step.level, step.index, step.new_peak, step.new_burst);
+      clamp_shaping(step, 1'b0);
     end
   endtask
 
@@ -285,7 +300,7 @@
     longint issued = 0;
     longint applied;
     int     offset = clamp_lead[step.shadow] + $urandom_range(0, 30) - 25;
-    lower_shaping(1'b0, step.level, step.index, step.old_peak, step.old_burst);
+    clamp_shaping(step, 1'b1);
     wait_cycles($urandom_range(1300, 1800));
     if (step.shadow)
       shadow_write(step.level, step.index, step.new_peak, 0, step.new_burst, 12'hFFF, 1);
@@ -316,6 +331,7 @@
     longint lowest = longint'(1) << 40;
     longint checked = 0;
     longint early = 0;
+    longint zero = 0;
     start();
     set_port(0, PORT_RATE_MAX, 1 << 20, 20);
     set_group(1, 0);
@@ -340,6 +356,7 @@
         $display("  %0d in flight and exempt), lowest margin %0d bytes", exempt, margin);
         checked += picks;
         early += close;
+        zero += etm_model_stat(steps[i].level, steps[i].index, STAT_CLAMP_ZERO);
         if (picks > 0 && margin < lowest) lowest = margin;
       end
     end
@@ -351,9 +368,16 @@
       expect_true(etm_model_discipline(steps[i].level == LVL_GROUP ? DISC_CLAMP_RETURN :
                                        DISC_CLAMP_READ) > 0,
                   $sformatf("no clamp of level %0d lowered a value", steps[i].level));
-    expect_true(checked >= rounds, $sformatf("%0d picks checked in %0d rounds", checked, rounds));
-    expect_true(early > 0, "no pick checked within 16 cycles of a write");
-    figure(name, real'(lowest), "bytes", 0.0, 1'b1);
+
+    // A zero committed rate with an unlimited peak leaves only the committed check
+    if (steps[0].committed != 0) begin
+      $display("%0d picks checked for committed service after a zero committed rate", zero);
+      expect_true(zero >= rounds, $sformatf("%0d picks checked in %0d rounds", zero, rounds));
+    end else begin
+      expect_true(checked >= rounds, $sformatf("%0d picks checked in %0d rounds", checked, rounds));
+      expect_true(early > 0, "no pick checked within 16 cycles of a write");
+      figure(name, real'(lowest), "bytes", 0.0, 1'b1);
+    end
     quiet();
     for (int s = 0; s < 3; s++) check_path_buckets(qid(s, NORMAL_CLASS));
   endtask
@@ -364,20 +388,28 @@
     clamp_step_t steps[$];
     case (name)
       "peak_clamp_group_direct":
-        steps.push_back('{LVL_GROUP, 1, unlimited, 12'hFFF, rate(9.8), burst(722), 1'b0});
+        steps.push_back('{LVL_GROUP, 1, unlimited, 12'hFFF, rate(9.8), burst(722), 1'b0, 0});
       "peak_clamp_group_shadow":
-        steps.push_back('{LVL_GROUP, 1, unlimited, 12'hFFF, rate(9.8), burst(722), 1'b1});
+        steps.push_back('{LVL_GROUP, 1, unlimited, 12'hFFF, rate(9.8), burst(722), 1'b1, 0});
       "peak_clamp_sub_shadow":
-        steps.push_back('{LVL_SUB, 0, unlimited, 12'hFFF, rate(5.0), burst(600), 1'b1});
+        steps.push_back('{LVL_SUB, 0, unlimited, 12'hFFF, rate(5.0), burst(600), 1'b1, 0});
       "peak_clamp_queue_direct":
-        steps.push_back('{LVL_QUEUE, queue, unlimited, 12'hFFF, rate(5.0), burst(512), 1'b0});
+        steps.push_back('{LVL_QUEUE, queue, unlimited, 12'hFFF, rate(5.0), burst(512), 1'b0, 0});
       "peak_clamp_burst_lower": begin
-        steps.push_back('{LVL_GROUP, 1, rate(40.0), burst(49152), rate(9.8), burst(722), 1'b0});
-        steps.push_back('{LVL_SUB, 0, rate(20.0), burst(32768), rate(5.0), burst(600), 1'b1});
-        steps.push_back('{LVL_QUEUE, queue, rate(20.0), burst(32768), rate(5.0), burst(512), 1'b0});
-        steps.push_back('{LVL_GROUP, 1, rate(40.0), burst(49152), rate(9.8), burst(722), 1'b1});
-        steps.push_back('{LVL_SUB, 0, rate(20.0), burst(32768), rate(5.0), burst(600), 1'b0});
-        steps.push_back('{LVL_QUEUE, queue, rate(20.0), burst(32768), rate(5.0), burst(512), 1'b1});
+        steps.push_back('{LVL_GROUP, 1, rate(40.0), burst(49152), rate(9.8), burst(722), 1'b0, 0});
+        steps.push_back('{LVL_SUB, 0, rate(20.0), burst(32768), rate(5.0), burst(600), 1'b1, 0});
+        steps.push_back('{LVL_QUEUE, queue, rate(20.0), burst(32768), rate(5.0), burst(512), 1'b0, 0});
+        steps.push_back('{LVL_GROUP, 1, rate(40.0), burst(49152), rate(9.8), burst(722), 1'b1, 0});
+        steps.push_back('{LVL_SUB, 0, rate(20.0), burst(32768), rate(5.0), burst(600), 1'b0, 0});
+        steps.push_back('{LVL_QUEUE, queue, rate(20.0), burst(32768), rate(5.0), burst(512), 1'b1, 0});
+      end
+      "peak_clamp_committed_zero": begin
+        steps.push_back('{LVL_GROUP, 1, unlimited, 12'hFFF, unlimited, 12'hFFF, 1'b0, rate(30.0)});
+        steps.push_back('{LVL_SUB, 0, unlimited, 12'hFFF, unlimited, 12'hFFF, 1'b1, rate(30.0)});
+        steps.push_back('{LVL_QUEUE, queue, unlimited, 12'hFFF, unlimited, 12'hFFF, 1'b0, rate(30.0)});
+        steps.push_back('{LVL_GROUP, 1, unlimited, 12'hFFF, unlimited, 12'hFFF, 1'b1, rate(30.0)});
+        steps.push_back('{LVL_SUB, 0, unlimited, 12'hFFF, unlimited, 12'hFFF, 1'b0, rate(30.0)});
+        steps.push_back('{LVL_QUEUE, queue, unlimited, 12'hFFF, unlimited, 12'hFFF, 1'b1, rate(30.0)});
       end
       default: $fatal(1, "unknown test %s", name);
     endcase
@@ -394,7 +426,8 @@
       "peak_lower_direct": peak_lower(1'b0);
       "peak_lower_shadow": peak_lower(1'b1);
       "peak_clamp_group_direct", "peak_clamp_group_shadow", "peak_clamp_sub_shadow",
-          "peak_clamp_queue_direct", "peak_clamp_burst_lower": run_peak_clamp(name);
+          "peak_clamp_queue_direct", "peak_clamp_burst_lower", "peak_clamp_committed_zero":
+        run_peak_clamp(name);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
