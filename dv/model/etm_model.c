@@ -1657,6 +1657,7 @@ static int clamp_judge(node_t *n, int level, int index, int64_t t, int64_t headr
  * effect. Until the configuration return gives K the pick is kept. */
 static int clamp_pick(node_t *n, int level, int index, int64_t now, int committed) {
   const cutover_t *w = clamp_window(n);
+  const uint32_t  *entry = n->entry;
   int              errors;
   if (n->clamp_k < 0) {
     if (w == NULL || n->clamp_logged == CLAMP_LOG)
@@ -1672,8 +1673,11 @@ static int clamp_pick(node_t *n, int level, int index, int64_t now, int committe
     n->clamp_exempt++;
     return 0;
   }
-  errors = clamp_zero_judge(n, level, index, now, n->entry, committed);
-  if (peak_unlimited(n)) return errors;
+
+  /* A return that comes before the write's response leaves the window open */
+  if (n->cutover >= 0 && cutovers[n->cutover].known >= 0) entry = cutovers[n->cutover].new_entry;
+  errors = clamp_zero_judge(n, level, index, now, entry, committed);
+  if (((entry[1] >> 11) & 0x1F) == 31) return errors;
   return errors + clamp_judge(n, level, index, now, peak_now(n, now) - (n->pending_debit << 8));
 }
 
