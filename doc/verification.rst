@@ -810,6 +810,16 @@ Peak rate and burst of a group, a subscriber and    top_peak_lower_direct,
 a queue lowered under traffic from unlimited and    top_peak_lower_shadow
 from a larger finite burst, on a busy and on a
 drained node, by table writes and by commits
+Peak rate and burst lowered many times, each       top_peak_clamp_group_direct,
+close to a burst of arrivals, with every pick of    top_peak_clamp_group_shadow,
+the written node from the write's cycle K on held   top_peak_clamp_sub_shadow,
+to its peak bucket less its debits in flight,       top_peak_clamp_queue_direct,
+except the decisions in flight at K: a group, a     top_peak_clamp_burst_lower,
+subscriber and a queue from an unlimited rate, and  top_peak_clamp_committed_zero
+all three from a larger finite burst, by table
+writes and by commits. A committed rate set to
+zero the same way, with no committed service at
+the node after K
 Commits under full traffic, during a pause, of      top_shadow_full_traffic,
 weights and of a rate from 10 Mb/s to 1 Gb/s and    top_shadow_full_traffic_committed,
 back, with every bucket predicted across them, and  top_shadow_long_pause, top_shadow_weights,
@@ -1644,19 +1654,6 @@ top_group_fairness_parking          A parked node is not in its parent's band an
                                     gets 10.67% of the bytes over 20 of its packets against
                                     11.1% (3.94% off, 2% allowed). Every decision matches
                                     the model.
-Picks on the headroom before a      A node is picked on the headroom it held before a rate or
-write                               burst write from the write's cycle K until the
-                                    configuration return has reached its level. The return is
-                                    valid in K + 7 and taken in a phase 0 cycle T from K + 8
-                                    on, and decisions whose group check, or subscriber level,
-                                    is in T + 1 or earlier are not held to the new values
-                                    (Electra-TM Interface Specification, section 5.3). After a
-                                    lowered burst such decisions can take a node below its new
-                                    bucket by the debits of about five slots. The model
-                                    exempts exactly these decisions and holds every later pick
-                                    to the new bucket less the debits in flight.
-                                    top_peak_lower_direct and top_peak_lower_shadow find no
-                                    later pick below it (lowest margins 41 and 83 bytes).
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In

@@ -44,6 +44,7 @@ void disc_budget(int64_t now, int port, int64_t ahead);
 void disc_headroom(int64_t now, int tag, const int64_t value[6]);
 void disc_wake(int64_t now, int level, int node, int kind, int64_t value);
 int64_t disc_config(int64_t now, int level, int node, int64_t peak, int64_t committed);
+void disc_request(int64_t now, int table, int write, int index, const uint32_t entry[4]);
 void disc_table(int64_t now, int busy, int table, int write, int index, const uint32_t entry[4]);
 void disc_append(int64_t now, int bits, int sub, int second_bits, int second_sub);
 int  disc_tick(int64_t now, int valid, int spent, uint64_t low, uint64_t high);
@@ -79,6 +80,10 @@ enum {
 
 /* Forwarding paths of the group state reached, read at DISC_PATH + path */
 enum { DISC_PATH = 64 };
+
+/* Clamps of a pending write that lowered a value: group clamp returns,
+ * group headroom returns, group wake-ups and subscriber-level reads */
+enum { DISC_CLAMP_RETURN = 112, DISC_CLAMP_HEADROOM, DISC_CLAMP_WAKE, DISC_CLAMP_READ };
 
 enum {
   PATH_BACK_TO_BACK = 0,

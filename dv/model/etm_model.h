@@ -47,7 +47,13 @@ enum {
   ETM_STAT_PEAK_EXCESS,
   ETM_STAT_DEBIT_AT_FIRST,
   ETM_STAT_WRITE_MARGIN,
-  ETM_STAT_WRITE_PICKS
+  ETM_STAT_WRITE_PICKS,
+  ETM_STAT_CLAMP_MARGIN,
+  ETM_STAT_CLAMP_PICKS,
+  ETM_STAT_CLAMP_EXEMPT,
+  ETM_STAT_CLAMP_EARLY,
+  ETM_STAT_CLAMP_K,
+  ETM_STAT_CLAMP_ZERO
 };
 
 /* ----------------------------------------------------------------------------
@@ -89,6 +95,8 @@ void etm_model_sched_headroom(int64_t now, int tag, int64_t queue_peak, int64_t 
                               int64_t group_committed);
 void etm_model_sched_wake(int64_t now, int level, int node, int kind, int64_t value);
 int  etm_model_sched_config(int64_t now, int level, int index, int64_t peak, int64_t committed);
+void etm_model_sched_request(int64_t now, int table, int write, int index, int word0, int word1,
+                             int word2, int word3);
 void etm_model_sched_table(int64_t now, int busy, int table, int write, int index, int word0,
                            int word1, int word2, int word3);
 void etm_model_sched_append(int64_t now, int bits, int sub, int second_bits, int second_sub);
@@ -128,6 +136,7 @@ int     etm_model_burst_code(int bytes);
 double  etm_model_rate_value(int code);
 void    etm_model_set_band_check(int lag);
 void    etm_model_set_discipline(int on);
+void    etm_model_set_write_check(int group_lag, int lag);
 int     etm_model_discipline(int what);
 
 #ifdef __cplusplus

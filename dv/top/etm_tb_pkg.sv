@@ -22,6 +22,7 @@ package etm_tb_pkg;
   import "DPI-C" function int etm_model_ecc_uncorr_floor(int table_number);
   import "DPI-C" function void etm_model_set_band_check(int lag);
   import "DPI-C" function void etm_model_set_discipline(int on);
+  import "DPI-C" function void etm_model_set_write_check(int group_lag, int lag);
 
   // --------------------------------------------------------------------------
   // Port events
@@ -54,6 +55,9 @@ package etm_tb_pkg;
                                                      longint peak, longint committed);
   import "DPI-C" function void etm_model_sched_wake(longint now, int level, int node, int kind,
                                                     longint value);
+  import "DPI-C" function void etm_model_sched_request(longint now, int table_id, int write,
+                                                       int index, int word0, int word1, int word2,
+                                                       int word3);
   import "DPI-C" function void etm_model_sched_table(longint now, int busy, int table_id,
                                                      int write, int index, int word0, int word1,
                                                      int word2, int word3);
@@ -112,6 +116,12 @@ package etm_tb_pkg;
   localparam int STAT_DEBIT_AT_FIRST = 7;
   localparam int STAT_WRITE_MARGIN = 8;
   localparam int STAT_WRITE_PICKS = 9;
+  localparam int STAT_CLAMP_MARGIN = 10;
+  localparam int STAT_CLAMP_PICKS = 11;
+  localparam int STAT_CLAMP_EXEMPT = 12;
+  localparam int STAT_CLAMP_EARLY = 13;
+  localparam int STAT_CLAMP_K = 14;
+  localparam int STAT_CLAMP_ZERO = 15;
 
   // Admissions counted by etm_model_admitted
   localparam int ADM_NORMAL = 0;
@@ -149,6 +159,12 @@ package etm_tb_pkg;
 
   // Forwarding paths of the group state, read at DISC_PATH + path
   localparam int DISC_PATH = 64;
+
+  // Clamps of a pending write that lowered a value
+  localparam int DISC_CLAMP_RETURN = 112;
+  localparam int DISC_CLAMP_HEADROOM = 113;
+  localparam int DISC_CLAMP_WAKE = 114;
+  localparam int DISC_CLAMP_READ = 115;
   localparam int PATH_BACK_TO_BACK = 0;
   localparam int PATH_BACK_TO_BACK_RELEASE = 1;
   localparam int PATH_BACK_TO_BACK_TIGHT = 2;
