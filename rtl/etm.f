@@ -31,6 +31,7 @@ rtl/etm_tok_lane_track.v
 rtl/etm_tok_lane_gain.v
 rtl/etm_tok_lane.v
 rtl/etm_tok.v
+rtl/etm_whl_fifo.v
 rtl/etm_whl_queue.v
 rtl/etm_whl_tables.v
 rtl/etm_whl_chain.v

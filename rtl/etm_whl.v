@@ -98,9 +98,9 @@ module etm_whl (
   wire [1:0]        lane_wake_ready;
   wire [NODE_W-1:0] lane_wake_node[0:1];
   wire [HR_W-1:0]   lane_wake_hr[0:1];
-  wire [1:0]        lane_eval_valid;
   wire [1:0]        lane_eval_ready;
-  wire [NODE_W-1:0] lane_eval_node[0:1];
+  wire [1:0]        lane_eval_next_valid;
+  wire [NODE_W-1:0] lane_eval_next_node[0:1];
   wire [1:0]        lane_init_done;
 
   wire [TIME_W-1:0] lane_time[0:1];
@@ -121,31 +121,31 @@ module etm_whl (
       etm_whl_lane #(
           .NUM_NODES(NUM_NODES)
       ) u_lane (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .now_slot    (now[TIME_W-1:CYCLE_BITS]),
-          .ins_valid   (ins_valid[kind]),
-          .ins_node    (ins_node[NODE_W-1:0]),
-          .ins_time    (lane_time[kind]),
-          .ins_exact   (lane_exact[kind] && ins_valid[kind]),
-          .ins_cancel  (lane_exact[kind] && !ins_valid[kind]),
-          .ins_retime  (touch_valid),
-          .evres_valid (evres_valid && (evres_kind == kind)),
-          .evres_node  (evres_node[NODE_W-1:0]),
-          .evres_hr    (evres_hr),
-          .evres_time  (evres_time),
-          .evres_exact (evres_exact),
-          .evres_stale (evres_stale),
-          .notice_valid(notice_valid),
-          .notice_node (notice_node[NODE_W-1:0]),
-          .wake_valid  (lane_wake_valid[kind]),
-          .wake_ready  (lane_wake_ready[kind]),
-          .wake_node   (lane_wake_node[kind]),
-          .wake_hr     (lane_wake_hr[kind]),
-          .eval_valid  (lane_eval_valid[kind]),
-          .eval_ready  (lane_eval_ready[kind]),
-          .eval_node   (lane_eval_node[kind]),
-          .init_done   (lane_init_done[kind])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .now_slot       (now[TIME_W-1:CYCLE_BITS]),
+          .ins_valid      (ins_valid[kind]),
+          .ins_node       (ins_node[NODE_W-1:0]),
+          .ins_time       (lane_time[kind]),
+          .ins_exact      (lane_exact[kind] && ins_valid[kind]),
+          .ins_cancel     (lane_exact[kind] && !ins_valid[kind]),
+          .ins_retime     (touch_valid),
+          .evres_valid    (evres_valid && (evres_kind == kind)),
+          .evres_node     (evres_node[NODE_W-1:0]),
+          .evres_hr       (evres_hr),
+          .evres_time     (evres_time),
+          .evres_exact    (evres_exact),
+          .evres_stale    (evres_stale),
+          .notice_valid   (notice_valid),
+          .notice_node    (notice_node[NODE_W-1:0]),
+          .wake_valid     (lane_wake_valid[kind]),
+          .wake_ready     (lane_wake_ready[kind]),
+          .wake_node      (lane_wake_node[kind]),
+          .wake_hr        (lane_wake_hr[kind]),
+          .eval_ready     (lane_eval_ready[kind]),
+          .eval_next_valid(lane_eval_next_valid[kind]),
+          .eval_next_node (lane_eval_next_node[kind]),
+          .init_done      (lane_init_done[kind])
       );
     end
   endgenerate
@@ -192,29 +192,41 @@ module etm_whl (
   // ==========================================================================
   // Evaluation merge
   // ==========================================================================
-  reg  eval_turn_q;
-  reg  eval_hold_q;
-  reg  eval_held_q;
-  wire eval_pick = eval_hold_q ? eval_held_q :
-                   (&lane_eval_valid) ? eval_turn_q : lane_eval_valid[1];
+  // The request leaves from registers, because the wheel's clock tree takes
+  // most of the output budget. They are loaded with the lanes' heads and the
+  // pick of the next cycle, so the request keeps the timing of the lanes.
+  reg              eval_turn_q;
+  reg              eval_valid_q;
+  reg              eval_pick_q;
+  reg [NODE_W-1:0] eval_node_q;
+
+  wire eval_fire = eval_valid && eval_ready;
+  wire eval_hold = eval_valid && !eval_ready;
+
+  // A presented request is held until taken
+  wire eval_turn_next = eval_fire ? !eval_pick_q : eval_turn_q;
+  wire eval_pick_next = eval_hold ? eval_pick_q :
+                        (&lane_eval_next_valid) ? eval_turn_next : lane_eval_next_valid[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eval_turn_q <= 1'b0;
-      eval_hold_q <= 1'b0;
-      eval_held_q <= 1'b0;
+      eval_turn_q  <= 1'b0;
+      eval_valid_q <= 1'b0;
+      eval_pick_q  <= 1'b0;
     end else begin
-      eval_hold_q <= eval_valid && !eval_ready;
-      eval_held_q <= eval_pick;
-      if (eval_valid && eval_ready) begin
-        eval_turn_q <= !eval_pick;
-      end
+      eval_turn_q  <= eval_turn_next;
+      eval_valid_q <= |lane_eval_next_valid;
+      eval_pick_q  <= eval_pick_next;
     end
   end
 
-  assign eval_valid      = |lane_eval_valid;
-  assign eval_kind       = eval_pick;
-  assign eval_node       = widen(lane_eval_node[eval_pick]);
-  assign lane_eval_ready = {eval_ready && eval_pick, eval_ready && !eval_pick};
+  always @(posedge clk) begin
+    eval_node_q <= lane_eval_next_node[eval_pick_next];
+  end
+
+  assign eval_valid      = eval_valid_q;
+  assign eval_kind       = eval_pick_q;
+  assign eval_node       = widen(eval_node_q);
+  assign lane_eval_ready = {eval_ready && eval_pick_q, eval_ready && !eval_pick_q};
 
 endmodule

@@ -24,9 +24,9 @@ module etm_whl_lane (
     wake_ready,
     wake_node,
     wake_hr,
-    eval_valid,
     eval_ready,
-    eval_node,
+    eval_next_valid,
+    eval_next_node,
     init_done
 );
 
@@ -71,9 +71,9 @@ module etm_whl_lane (
   output wire [NODE_W-1:0] wake_node;
   output wire [HR_W-1:0] wake_hr;
 
-  output wire eval_valid;
   input wire eval_ready;
-  output wire [NODE_W-1:0] eval_node;
+  output wire eval_next_valid;
+  output wire [NODE_W-1:0] eval_next_node;
 
   output reg init_done;
 
@@ -118,6 +118,7 @@ module etm_whl_lane (
 
   wire                             unused_ins_full;
   wire                             unused_eval_full;
+  wire [NODE_W-1:0]                unused_eval_head;
   wire [$clog2(INS_DEPTH+1)-1:0]   unused_ins_count;
   wire [$clog2(EVAL_CREDITS+1)-1:0] unused_result_count;
 
@@ -202,26 +203,33 @@ module etm_whl_lane (
       .count       (wake_count)
   );
 
-  etm_fifo #(
+  // The wheel's port takes the request from the next head, registered
+  wire eval_valid;
+  wire eval_next_empty;
+
+  etm_whl_fifo #(
       .DEPTH(QUEUE_DEPTH),
       .WIDTH(NODE_W)
   ) u_eval_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (eval_push),
-      .push_data(exec_node),
-      .pop      (eval_valid && eval_ready),
-      .pop_data (eval_node),
-      .empty    (eval_empty),
-      .full     (unused_eval_full),
-      .count    (eval_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (eval_push),
+      .push_data (exec_node),
+      .pop       (eval_valid && eval_ready),
+      .pop_data  (unused_eval_head),
+      .empty     (eval_empty),
+      .full      (unused_eval_full),
+      .count     (eval_count),
+      .next_data (eval_next_node),
+      .next_empty(eval_next_empty)
   );
 
   // A notice withdraws the wake-up in its own cycle as well
   wire wake_noticed = notice_valid && (notice_node == wake_node);
 
   assign wake_valid = !wake_empty && !wake_mark && !wake_noticed;
-  assign eval_valid = !eval_empty;
+  assign eval_valid      = !eval_empty;
+  assign eval_next_valid = !eval_next_empty;
 
   // ==========================================================================
   // Tables

@@ -319,3 +319,47 @@ bind etm_whl_queue etm_whl_queue_chk #(
     .empty(empty),
     .count(count)
 );
+
+module etm_whl_fifo_chk #(
+    parameter int WIDTH = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             push,
+    input logic             pop,
+    input logic             empty,
+    input logic             full,
+    input logic [WIDTH-1:0] pop_data,
+    input logic [WIDTH-1:0] next_data,
+    input logic             next_empty
+);
+
+  a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n) !(push && full))
+    else $error("wheel FIFO push while full");
+
+  a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n) !(pop && empty))
+    else $error("wheel FIFO pop while empty");
+
+  // The next head is what the FIFO shows a cycle later
+  a_next_empty : assert property (@(posedge clk) disable iff (!rst_n) next_empty |=> empty)
+    else $error("wheel FIFO next empty flag wrong");
+
+  a_next_head : assert property (@(posedge clk) disable iff (!rst_n)
+                                 !next_empty |=> !empty && pop_data == $past(next_data))
+    else $error("wheel FIFO next head wrong");
+
+endmodule
+
+bind etm_whl_fifo etm_whl_fifo_chk #(
+    .WIDTH(WIDTH)
+) u_fifo_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (push),
+    .pop       (pop),
+    .empty     (empty),
+    .full      (full),
+    .pop_data  (pop_data),
+    .next_data (next_data),
+    .next_empty(next_empty)
+);

@@ -58,8 +58,18 @@ module etm_fv_whl_inv #(
               (etm_fv_whl.pend_tail_q == etm_fv_whl.pend_head_q + etm_fv_whl.pend_count_q[2:0]);
   end
 
-  // The evaluation merge holds a lane only while that lane offers
-  wire merge_ok = !u_dut.eval_hold_q || u_dut.lane_eval_valid[u_dut.eval_held_q];
+  // The registered request shows the head of the lane it picked
+  wire [1:0]        lane_offer = {!u_dut.g_lane[1].u_lane.u_eval_queue.empty,
+                                    !u_dut.g_lane[0].u_lane.u_eval_queue.empty};
+  wire [NODE_W-1:0] lane_head[0:1];
+
+  assign lane_head[0] = u_dut.g_lane[0].u_lane.u_eval_queue.pop_data;
+  assign lane_head[1] = u_dut.g_lane[1].u_lane.u_eval_queue.pop_data;
+
+  wire merge_ok = (u_dut.eval_valid_q == |lane_offer) &&
+                  (!u_dut.eval_valid_q ||
+                   (lane_offer[u_dut.eval_pick_q] &&
+                    (u_dut.eval_node_q == lane_head[u_dut.eval_pick_q])));
 
   // Both lanes leave their sweep together
   wire sweep_ok = (u_dut.g_lane[0].u_lane.init_done == u_dut.g_lane[1].u_lane.init_done) &&

@@ -154,8 +154,8 @@ FAULTS = [
      "        issue_slot = move_head_q[NODE_W+:SLOT_W] + 1'b1;",
      "fv_whl_sim", ["a_move_keeps_time"]),
     ("F32", "rtl/etm_whl.v",
-     "  assign eval_node       = widen(lane_eval_node[eval_pick]);",
-     "  assign eval_node       = widen(lane_eval_node[eval_pick] ^ 1'b1);",
+     "    eval_node_q <= lane_eval_next_node[eval_pick_next];",
+     "    eval_node_q <= lane_eval_next_node[eval_pick_next] ^ 1'b1;",
      "fv_whl_sim", ["a_result_expected"]),
     # Wheel invariants, at the proof's node count
     ("F33", "rtl/etm_whl_lane_write.v",
@@ -183,8 +183,8 @@ FAULTS = [
      "      tail_wr_data  = {2'b00, {NODE_W{1'b1}}};",
      "fv_whl_inv_sim", ["a_inv_sweep"]),
     ("F39", "rtl/etm_whl.v",
-     "      eval_hold_q <= eval_valid && !eval_ready;",
-     "      eval_hold_q <= !eval_ready;",
+     "  wire eval_hold = eval_valid && !eval_ready;",
+     "  wire eval_hold = !eval_ready;",
      "fv_whl_inv_sim", ["a_inv_harness"]),
 ]
 

@@ -14,7 +14,7 @@ smtbmc yices
 
 [script]
 read_slang -DFORMAL -DETM_FV_WHL_UNTIMED -I rtl/include -G NUM_NODES=2 --top etm_fv_whl \
-  rtl/etm_ram.v rtl/etm_fifo.v rtl/etm_whl_queue.v rtl/etm_whl_tables.v \
+  rtl/etm_ram.v rtl/etm_fifo.v rtl/etm_whl_fifo.v rtl/etm_whl_queue.v rtl/etm_whl_tables.v \
   rtl/etm_whl_chain.v rtl/etm_whl_lane_issue.v rtl/etm_whl_lane_write.v \
   rtl/etm_whl_lane.v rtl/etm_whl.v \
   dv/formal/etm_fv_whl.sv dv/formal/etm_fv_whl_chk.sv dv/formal/etm_fv_whl_inv.sv
@@ -28,6 +28,7 @@ rtl/include/etm_defs.vh     build/fv/include_whl/etm_defs.vh
 rtl/include/etm_whl_defs.vh rtl/include/etm_whl_defs.vh
 rtl/etm_ram.v               rtl/etm_ram.v
 rtl/etm_fifo.v              rtl/etm_fifo.v
+rtl/etm_whl_fifo.v          rtl/etm_whl_fifo.v
 rtl/etm_whl_queue.v         rtl/etm_whl_queue.v
 rtl/etm_whl_tables.v        rtl/etm_whl_tables.v
 rtl/etm_whl_chain.v         rtl/etm_whl_chain.v
