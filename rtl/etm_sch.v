@@ -243,16 +243,14 @@ module etm_sch (
   wire              rel_r2;
   wire [8:0]        rel_r2_group;
   wire [2*HR_W-1:0] rel_r2_hr;
-  wire              cfg_take;
-  wire [1:0]        cfg_level;
   wire [15:0]       cfg_node;
   wire [HR_W-1:0]   cfg_peak;
   wire [HR_W-1:0]   cfg_commit;
 
   // A configuration return takes the wake-up path of its level in its slot
-  wire cfg_queue = cfg_take && (cfg_level == LEVEL_QUEUE);
-  wire cfg_sub   = cfg_take && (cfg_level == LEVEL_SUB);
-  wire cfg_group = cfg_take && (cfg_level == LEVEL_GROUP);
+  wire cfg_queue;
+  wire cfg_sub;
+  wire cfg_group;
 
   etm_sch_flight u_flight (
       .clk          (clk),
@@ -264,8 +262,9 @@ module etm_sch (
       .tok_sch_node (tok_sch_node),
       .tok_sch_tag  (tok_sch_tag),
       .tok_sch_hr   (tok_sch_hr),
-      .cfg_take     (cfg_take),
-      .cfg_level    (cfg_level),
+      .cfg_take_queue(cfg_queue),
+      .cfg_take_sub  (cfg_sub),
+      .cfg_take_group(cfg_group),
       .cfg_node     (cfg_node),
       .cfg_peak     (cfg_peak),
       .cfg_commit   (cfg_commit),

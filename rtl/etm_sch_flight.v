@@ -15,9 +15,10 @@ module etm_sch_flight (
     input  wire [6:0]        tok_sch_tag,
     input  wire [6*26-1:0]   tok_sch_hr,
 
-    // Configuration return taken (phase 0)
-    output wire              cfg_take,
-    output reg  [1:0]        cfg_level,
+    // Configuration return taken (phase 0), by level
+    output reg               cfg_take_queue,
+    output reg               cfg_take_sub,
+    output reg               cfg_take_group,
     output reg  [15:0]       cfg_node,
     output reg  [25:0]       cfg_peak,
     output reg  [25:0]       cfg_commit,
@@ -139,11 +140,32 @@ module etm_sch_flight (
   // it, counted in cfg_ahead, and is then taken beside the next release
   // return, which is newer. Writes are eleven cycles apart and a return is
   // taken within two, so one register holds it.
+  reg        cfg_take;
+  reg  [1:0] cfg_level;
   reg        cfg_held;
   reg  [3:0] cfg_ahead;
   wire [3:0] cfg_older = tok_count - {3'd0, tok_pop};
 
-  assign cfg_take = !phase && cfg_held && (cfg_ahead == 4'd0);
+  // The take is registered in phase 1 from the state that phase 0 will see,
+  // because it holds the wake-up ready of its level at the port low. Nothing
+  // changes cfg_held or cfg_ahead in phase 1 except a new return.
+  wire       cfg_take_next  = phase && (cfg_in ? (tok_count == 4'd0) :
+                                                  (cfg_held && (cfg_ahead == 4'd0)));
+  wire [1:0] cfg_level_next = cfg_in ? tok_sch_level : cfg_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_take       <= 1'b0;
+      cfg_take_queue <= 1'b0;
+      cfg_take_sub   <= 1'b0;
+      cfg_take_group <= 1'b0;
+    end else begin
+      cfg_take       <= cfg_take_next;
+      cfg_take_queue <= cfg_take_next && (cfg_level_next == LEVEL_QUEUE);
+      cfg_take_sub   <= cfg_take_next && (cfg_level_next == LEVEL_SUB);
+      cfg_take_group <= cfg_take_next && (cfg_level_next == LEVEL_GROUP);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
