@@ -8,7 +8,8 @@ module etm_tok_wait (
     recip_code,
     start_time,
     wake_time,
-    wake_exact
+    wake_exact,
+    exact_next
 );
 
 `include "etm_params.vh"
@@ -26,6 +27,7 @@ module etm_tok_wait (
   input wire [TIME_W-1:0] start_time;
   output reg [TIME_W-1:0] wake_time;
   output reg wake_exact;
+  output wire exact_next;
 
   // ==========================================================================
   // Deficit magnitude
@@ -95,9 +97,11 @@ module etm_tok_wait (
                      (wait_c[SPAN_LOG2] && (|wait_c[SPAN_LOG2-1:0]));
   wire [TIME_W-1:0] span_wait = {{(TIME_W - SPAN_LOG2 - 1) {1'b0}}, 1'b1, {SPAN_LOG2{1'b0}}};
 
+  assign exact_next = !beyond_span;
+
   always @(posedge clk) begin
     wake_time  <= start_c + (beyond_span ? span_wait : wait_c[TIME_W-1:0]);
-    wake_exact <= !beyond_span;
+    wake_exact <= exact_next;
   end
 
 endmodule

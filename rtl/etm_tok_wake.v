@@ -98,6 +98,8 @@ module etm_tok_wake (
 
   wire wait_pexact;
   wire wait_cexact;
+  wire next_pexact;
+  wire next_cexact;
 
   etm_tok_wait u_wait_peak (
       .clk       (clk),
@@ -105,7 +107,8 @@ module etm_tok_wake (
       .recip_code(s6_precip),
       .start_time(s6_time),
       .wake_time (ins_ptime),
-      .wake_exact(wait_pexact)
+      .wake_exact(wait_pexact),
+      .exact_next(next_pexact)
   );
 
   etm_tok_wait u_wait_commit (
@@ -114,7 +117,8 @@ module etm_tok_wake (
       .recip_code(s6_commit_recip),
       .start_time(s6_time),
       .wake_time (ins_ctime),
-      .wake_exact(wait_cexact)
+      .wake_exact(wait_cexact),
+      .exact_next(next_cexact)
   );
 
   // ==========================================================================
@@ -124,12 +128,12 @@ module etm_tok_wake (
   reg [TOK_OP_W-1:0] sw_op[7:10];
   reg [ADDR_W-1:0]   sw_node[7:10];
   reg                sw_kind[7:10];
-  reg                sw_neg_peak[7:10];
-  reg                sw_neg_commit[7:10];
-  reg                sw_czero[7:10];
+  reg                sw_neg_peak[7:9];
+  reg                sw_neg_commit[7:9];
+  reg                sw_czero[7:9];
   reg [HR_W-1:0]     sw_eval_hr[7:10];
   reg                sw_marked[7:10];
-  reg                sw_replaced[7:10];
+  reg                sw_replaced[7:9];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,11 +164,13 @@ module etm_tok_wake (
       sw_op[i]         <= sw_op[i-1];
       sw_node[i]       <= sw_node[i-1];
       sw_kind[i]       <= sw_kind[i-1];
+      sw_eval_hr[i]    <= sw_eval_hr[i-1];
+      sw_marked[i]     <= sw_marked[i-1] || (mark_valid && (mark_node == sw_node[i-1]));
+    end
+    for (i = 8; i <= 9; i = i + 1) begin
       sw_neg_peak[i]   <= sw_neg_peak[i-1];
       sw_neg_commit[i] <= sw_neg_commit[i-1];
       sw_czero[i]      <= sw_czero[i-1];
-      sw_eval_hr[i]    <= sw_eval_hr[i-1];
-      sw_marked[i]     <= sw_marked[i-1] || (mark_valid && (mark_node == sw_node[i-1]));
       sw_replaced[i]   <= sw_replaced[i-1];
     end
   end
@@ -173,34 +179,56 @@ module etm_tok_wake (
   // Results
   // ==========================================================================
   wire [NODE_W-1:0] s10_node = {{(NODE_W - ADDR_W) {1'b0}}, sw_node[10]};
-  wire s10_release = sw_valid[10] && (sw_op[10] == OP_RELEASE);
-  wire s10_write   = sw_valid[10] && (sw_op[10] == OP_WRITE);
 
   // A table read or refresh that replaced a word retimes the node as a write
   // does. A pending entry computed from the lost word may be trusted, and it
   // would wake a node in debt with headroom 0. A release or an evaluation
   // sends its own request for the node.
-  wire s10_replaced = sw_valid[10] && sw_replaced[10] &&
-                      ((sw_op[10] == OP_READ_CFG) || (sw_op[10] == OP_READ_BUCKET) ||
-                       (sw_op[10] == OP_REFRESH));
-  wire s10_retime   = s10_write || s10_replaced;
+  wire s9_release  = sw_valid[9] && (sw_op[9] == OP_RELEASE);
+  wire s9_write    = sw_valid[9] && (sw_op[9] == OP_WRITE);
+  wire s9_replaced = sw_valid[9] && sw_replaced[9] &&
+                     ((sw_op[9] == OP_READ_CFG) || (sw_op[9] == OP_READ_BUCKET) ||
+                      (sw_op[9] == OP_REFRESH));
+  wire s9_retime   = s9_write || s9_replaced;
 
-  assign ins_valid   = {(s10_release && sw_neg_commit[10]) || (s10_retime && !sw_czero[10]),
-                        (s10_release && sw_neg_peak[10]) || s10_retime};
-  assign ins_node    = s10_node;
-
+  // Insertion requests
+  // The requests to the wheel are formed a stage early and leave from
+  // registers, because the unit's clock tree takes most of their budget.
+  //
   // A release that leaves a bucket at or above zero cancels that kind's
   // pending entry, because an older wake-up could otherwise land after the
   // scheduler has made committed picks on the newer headroom.
-  assign ins_pexact  = (s10_release && (sw_neg_peak[10] ? wait_pexact : 1'b1)) ||
-                       (s10_retime && wait_pexact);
-  assign ins_cexact  = (s10_release && (sw_neg_commit[10] ? wait_cexact : 1'b1)) ||
-                       (s10_retime && (sw_czero[10] || wait_cexact));
+  reg [1:0] ins_valid_q;
+  reg       ins_pexact_q;
+  reg       ins_cexact_q;
+  reg       touch_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ins_valid_q   <= 2'b00;
+      ins_pexact_q  <= 1'b0;
+      ins_cexact_q  <= 1'b0;
+      touch_valid_q <= 1'b0;
+    end else begin
+      ins_valid_q   <= {(s9_release && sw_neg_commit[9]) || (s9_retime && !sw_czero[9]),
+                        (s9_release && sw_neg_peak[9]) || s9_retime};
+      ins_pexact_q  <= (s9_release && (sw_neg_peak[9] ? next_pexact : 1'b1)) ||
+                       (s9_retime && next_pexact);
+      ins_cexact_q  <= (s9_release && (sw_neg_commit[9] ? next_cexact : 1'b1)) ||
+                       (s9_retime && (sw_czero[9] || next_cexact));
+      touch_valid_q <= s9_retime;
+    end
+  end
+
+  assign ins_valid   = ins_valid_q;
+  assign ins_node    = s10_node;
+  assign ins_pexact  = ins_pexact_q;
+  assign ins_cexact  = ins_cexact_q;
 
   // A rate write sends its request after those of every earlier release,
   // with touch_valid, so that the wheel moves the node's pending entries to
   // the new times.
-  assign touch_valid = s10_retime;
+  assign touch_valid = touch_valid_q;
   assign touch_node  = s10_node;
 
   // A marked result misses a release that the wheel may already have acted
