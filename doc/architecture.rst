@@ -2414,7 +2414,8 @@ to qtb
 Fetch pointer error, dsc to qtb                1,400        900       1,000   1,500
 Link request valid and descriptor, qtb to dsc  1,700 (200)  600       700     1,800
 Fetch data, qtb to deq                         (150)        550       650     1,850
-Evaluation request node and kind, whl to tok   800          1,500     1,600   900
+Evaluation request valid, node and kind, whl   800          1,500     1,600   900
+to tok
 Evaluation ready and result, tok to whl        1,000        1,300     1,400   1,100
 Release notice, tok to whl                     750 (250)    1,550     1,650   850
 Wake-up valid, node and kind, whl to sch       1,350 (500)  950       1,050   1,450
@@ -2434,6 +2435,13 @@ larger units put up to 540 ps between a register and an output, with
 the unit's clock tree. An output through logic gets about its synthesized
 delay, and its receivers get the rest. The store's fetch outputs cross its
 RAM and decoder and take 1,400 ps to 1,500 ps.
+
+The wheel's evaluation request (valid, node and kind) and the token
+engine's insertion requests leave from registers. The wheel's clock tree
+alone takes about 550 ps in layout, which leaves no room in 600 ps, so its
+request gets 800 ps. The token engine gives up those 200 ps at its
+``eval_valid`` inputs, because its synthesis estimate at s256_q4_d4k leaves
+at least 242.9 ps on every path from an input to a register.
 
 Four paths cross more than two units in one cycle, and their splits follow
 from them. A fetch pointer error stops the queue table's link request and
