@@ -2414,8 +2414,8 @@ to qtb
 Fetch pointer error, dsc to qtb                1,400        900       1,000   1,500
 Link request valid and descriptor, qtb to dsc  1,700 (200)  600       700     1,800
 Fetch data, qtb to deq                         (150)        550       650     1,850
-Evaluation request valid, node and kind, whl   800          1,500     1,600   900
-to tok
+Evaluation request node and kind, whl to tok   800          1,500     1,600   900
+Evaluation request valid, whl to tok           700          1,600     1,700   800
 Evaluation ready and result, tok to whl        1,000        1,300     1,400   1,100
 Release notice, tok to whl                     750 (250)    1,550     1,650   850
 Wake-up valid, node and kind, whl to sch       1,350 (500)  950       1,050   1,450
@@ -2436,12 +2436,13 @@ the unit's clock tree. An output through logic gets about its synthesized
 delay, and its receivers get the rest. The store's fetch outputs cross its
 RAM and decoder and take 1,400 ps to 1,500 ps.
 
-The wheel's evaluation request (valid, node and kind) and the token
-engine's insertion requests leave from registers. The wheel's clock tree
-alone takes about 550 ps in layout, which leaves no room in 600 ps, so its
-request gets 800 ps. The token engine gives up those 200 ps at its
-``eval_valid`` inputs, because its synthesis estimate at s256_q4_d4k leaves
-at least 242.9 ps on every path from an input to a register.
+The wheel's evaluation request and the token engine's insertion requests
+leave from registers. The wheel's clock tree took 370 ps to 570 ps in its
+layouts, which is too much for the 600 ps of a registered output, so its
+request valid gets 700 ps. In the token engine ``eval_valid`` selects the
+lane's operation and reaches the bypass compare of its configuration RAM,
+a longer path than those of the node and kind, so the receiver keeps
+1,600 ps of that connection.
 
 Four paths cross more than two units in one cycle, and their splits follow
 from them. A fetch pointer error stops the queue table's link request and

@@ -71,10 +71,10 @@ set chip_ports {
 # units in one cycle. The release record leaves the dequeue unit early,
 # because it becomes the token engine's notice, which withholds the wheel's
 # wake-up that the scheduler's group level takes in the same cycle.
-# The wheel's evaluation request is registered, valid included, but the
-# wheel's clock tree alone takes about 550 ps, so the whole request gets
-# 800 ps and the token engine takes 200 ps less at its eval_valid inputs,
-# where its estimate leaves more than 240 ps on every input path.
+# The wheel's evaluation request valid is registered, but the wheel's clock
+# tree took 370 to 570 ps in its layouts, so a registered output's 600 ps
+# is too little. It gets 700 ps, and the token engine's eval_valid inputs,
+# whose paths reach its configuration RAM bypass, keep 1,600 ps.
 # Unit     Output                     Max
 set output_budgets {
   etm_adm  adm_dsc_wr_desc            1550
@@ -126,7 +126,7 @@ set output_budgets {
   etm_tok  g_notice_valid             1650
   etm_tok  g_notice_node              1650
   etm_tok  tok_init_done              1500
-  etm_whl  eval_valid                 1600
+  etm_whl  eval_valid                 1700
   etm_whl  eval_node                  1600
   etm_whl  eval_kind                  1600
   etm_whl  wake_valid                 1050
@@ -193,13 +193,13 @@ set input_budgets {
   etm_tok  tok_ecc_clear              1000
   etm_tok  deq_rel_valid               500
   etm_tok  deq_rel_data                500
-  etm_tok  q_eval_valid                900
+  etm_tok  q_eval_valid                800
   etm_tok  q_eval_node                 900
   etm_tok  q_eval_kind                 900
-  etm_tok  s_eval_valid                900
+  etm_tok  s_eval_valid                800
   etm_tok  s_eval_node                 900
   etm_tok  s_eval_kind                 900
-  etm_tok  g_eval_valid                900
+  etm_tok  g_eval_valid                800
   etm_tok  g_eval_node                 900
   etm_tok  g_eval_kind                 900
   etm_whl  eval_ready                 1100
