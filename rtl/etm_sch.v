@@ -244,7 +244,6 @@ module etm_sch (
   wire [8:0]        rel_r2_group;
   wire [2*HR_W-1:0] rel_r2_hr;
   wire              cfg_take;
-  wire [1:0]        cfg_level;
   wire [15:0]       cfg_node;
   wire [HR_W-1:0]   cfg_peak;
   wire [HR_W-1:0]   cfg_commit;
@@ -313,9 +312,9 @@ module etm_sch (
   wire clamp_slot = cfg_access && req_group_q;
 
   // A configuration return takes the wake-up path of its level in its slot
-  wire cfg_queue = cfg_take && (cfg_level == LEVEL_QUEUE);
-  wire cfg_sub   = cfg_take && (cfg_level == LEVEL_SUB);
-  wire cfg_group = cfg_take && (cfg_level == LEVEL_GROUP);
+  wire cfg_queue;
+  wire cfg_sub;
+  wire cfg_group;
 
   etm_sch_flight u_flight (
       .clk          (clk),
@@ -333,7 +332,9 @@ module etm_sch (
       .clamp_bound  (clamp_bound),
       .clamp_czero  (clamp_czero),
       .cfg_take     (cfg_take),
-      .cfg_level    (cfg_level),
+      .cfg_take_queue(cfg_queue),
+      .cfg_take_sub  (cfg_sub),
+      .cfg_take_group(cfg_group),
       .cfg_node     (cfg_node),
       .cfg_peak     (cfg_peak),
       .cfg_commit   (cfg_commit),
