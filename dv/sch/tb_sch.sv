@@ -897,6 +897,15 @@ module tb_sch;
   longint wake_due[int];
   int     wake_key[3];
 
+  // A test can hold the group wheel's wake-ups of one group, and offer one
+  // peak wake-up of it with the bucket as its headroom
+  int     wake_hold_group  = -1;
+  bit     wake_force       = 1'b0;
+  longint wake_force_hr    = 0;
+  longint wake_force_ph    = 0;
+  bit     wake_forced      = 1'b0;
+  int     wake_taken_held  = 0;
+
   // Subscriber wake-ups met with subscriber configuration returns
   int     sub_meet_node    = -1;
   longint sub_meet_at      = NEVER;
@@ -1147,14 +1156,28 @@ module tb_sch;
           $display("trace %0d: wake kind %0d, %0d in flight", cycle, kind, m_cnt[n]);
         if (kind == WAKE_COMMITTED) set_ch(n, 0);
         else if (m_cnt[n] == 0) begin
-          m_ph[n] = 0;
+          m_ph[n] = (level == 2 && wake_forced) ? wake_force_ph : 0;
           if (level == 1 && has_backlog(node)) wake_seen[node] = cycle;
           if (level == wake_log_level && node == wake_log_node) wake_log.push_back(cycle);
         end
         wake_valid[level] <= 1'b0;
+        if (level == 2 && wake_forced) wake_taken_held++;
+        if (level == 2) wake_forced = 1'b0;
         continue;
       end
       if (wake_valid[level]) continue;
+
+      if (level == 2 && wake_force) begin
+        wake_force  = 1'b0;
+        wake_forced = 1'b1;
+        wake_due.delete(wkey(2, wake_hold_group, WAKE_PEAK));
+        wake_key[2]       = wkey(2, wake_hold_group, WAKE_PEAK);
+        wake_valid[2]     <= 1'b1;
+        wake_node[2]      <= 16'(wake_hold_group);
+        wake_kind[2]      <= WAKE_PEAK;
+        wake_hr[2]        <= HR_W'(clip_hr(wake_force_hr));
+        continue;
+      end
 
       // Earliest due entry of this level
       begin
@@ -1164,6 +1187,7 @@ module tb_sch;
         best_due = NEVER;
         foreach (wake_due[key]) begin
           // Hold an entry while the node's latest headroom may still be in the scheduler's pipeline
+          if (level == 2 && key % (1 << 17) / 2 == wake_hold_group) continue;
           if (key / (1 << 17) == level && wake_due[key] <= cycle && wake_due[key] < best_due &&
               cycle - last_tok[nid(level, key % (1 << 17) / 2)] > LIST_DELAY) begin
             // A wake-up of the met subscriber waits for the slot of a subscriber return

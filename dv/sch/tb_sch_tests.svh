@@ -518,6 +518,15 @@
           if (crate[15:11] == 5'd0 && !sch_tbl_busy) set_ch(nid(level, index), -1);
           @(posedge clk);
           @(posedge clk);
+          // A held group's wake-up, computed before the write and taken
+          // after the clamp return's flags, while the token engine waits
+          if (level == 2 && wake_hold_group == index) begin
+            int n;
+            n = nid(2, index);
+            wake_force_hr = refill(tb_p[n], p_rate[n], p_burst[n], cycle - tb_ts[n]) >>> 8;
+            wake_force    = 1'b1;
+            repeat (6) @(posedge clk);
+          end
         end
         // The write takes the cycle count of this edge, which the cycle loop
         // raises in the same time step
@@ -610,8 +619,37 @@
       drain(20000);
     end
 
+    // A parked group whose bucket has refilled far above a lower burst takes
+    // a wake-up computed before the write while the write is pending. It is
+    // held to the new burst, below one pick's margin, so it is picked one
+    // decision at a time.
+    begin
+      bit busy;
+      int n;
+      n = nid(2, 1);
+      keep_depth = 12;
+      for (int s = 1; s <= 3; s++) keep_q.push_back(drr_queue(s));
+      fill_keep();
+      wait_cycles(600);
+      held_write(2, 1, 1'b1);
+      wake_hold_group = 1;
+      wait_cycles(3000);
+      write_rates_spaced(2, 1, 8.0, 65536, -1.0, MAX_BURST);
+      wait_cycles(6000);
+      check(m_cnt[n] == 0 && refill(tb_p[n], p_rate[n], p_burst[n], cycle - tb_ts[n]) > 20000 * 256,
+            "group 1 not parked with a full bucket before the held wake-up");
+      wake_force_ph = 2048;
+      held_write(2, 1, 1'b1);
+      wake_hold_group = -1;
+      check(wake_taken_held > 0, "held group wake-up not taken under its write");
+      wait_cycles(2000);
+      held_write(2, 1, 1'b0);
+      keep_q.delete();
+      drain(20000);
+    end
+
     $display("FIGURE clamp_write clamps=%0d group_returns=%0d", model_clamps, model_clamp_returns);
-    check(model_clamps == 16 && model_clamp_returns == 4,
+    check(model_clamps == 18 && model_clamp_returns == 6,
           $sformatf("%0d clamps and %0d group clamp returns", model_clamps, model_clamp_returns));
   endtask
 
