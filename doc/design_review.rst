@@ -405,8 +405,8 @@ review are listed below.
    * - DR-62
      - A group with an unlimited peak rate is written to 9.8 bytes a cycle with a 722-byte burst under traffic of 9,216-byte packets. The configuration return is applied 10 to 11 cycles after the write, and the group checks in between pick on the old headroom, up to five picks past the new bucket.
      - Medium
-     - Not mended. The exemption is stated exactly: a decision whose group check, or subscriber level, is at or before the cycle after the return is taken is not checked against the new values (Electra-TM Interface Specification, section 5.3). It is listed in the known issues of the Electra-TM Verification Plan.
-     - top_peak_lower_direct, top_peak_lower_shadow (the peak check from the first record that sees the return)
+     - The scheduler clamps the written node's headroom to the new peak burst from its own table request until the configuration return, and a group takes a clamp return beside its table access, before the token engine applies the write. A write after an unlimited rate sets the bucket to the new burst, so the clamp is exact. Only decisions in flight at the write are exempt (Electra-TM Interface Specification, sections 5.3 and 5.4.8).
+     - sch_clamp_write, sch_clamp_write_q1, top_peak_clamp_group_direct, top_peak_clamp_group_shadow, top_peak_clamp_sub_shadow, top_peak_clamp_queue_direct, top_peak_clamp_burst_lower
    * - DR-63
      - A write hold that took a written group out of its band until its configuration return cost about five port selects per write, and a held head subscriber was removed from its lists. With a third of the commits at the group, slot use fell to 0.92 to 0.95.
      - High
