@@ -1387,9 +1387,11 @@ cycle in which the decision's port is selected.
 Cycle  Phase  Work
 =====  =====  ===============================================================
 0      0      Port select. The group picks of every port and band are made
-              beside the port round robin, from the band bits.
+              beside the port round robin, from the band bits, and the
+              numbers of the candidate and the alternate are registered.
 1      1      Candidate check, or the alternate's when the candidate fails,
-              and DRR skip. The port's pointer moves, the group's
+              and DRR skip. Both groups are decoded from their numbers. The
+              port's pointer moves, the group's
               credit, count and margin (less the largest debit) are decided,
               and the heads and tails of the alternate's lists are read. The
               candidate's are taken from registers when it is the group of
@@ -1401,24 +1403,46 @@ Cycle  Phase  Work
               list edit are written, and the decision record is registered.
 =====  =====  ===============================================================
 
-The port select starts from registers. The margin sign and the port of every
-group are held in flops (section 8.10), and each round-robin pointer
-is held as the mask of the groups at or above it. The margin signs take the
-pick of cycle 1 as they are written. The sign after the debit decided in
-cycle 3 is held in one flop with a mask of its group and is laid over that
-group's sign for the port select of cycle 4 only, so the end of the pick
-drives one flop rather than all 512. The check of cycle 5 reads the group's
-own flop. The candidate and its alternate are decoded as they are
-registered in cycle 0, so the check in cycle 1 only chooses between
-registers, and the list level keeps the heads of both groups until cycle 2
-chooses. The count, credit and pointer moves that the check decides
+The port select starts from registers. The margin sign and the port members
+of every group are held in flops (section 8.10), and each round-robin pointer
+is held as the mask of the groups at or above it. The port members are
+written with the 1x100G mode already applied, from the mode input and the
+port field as both are registered, so they always equal the members that the
+registered mode gives and the port select reads no mode flop. The margin
+signs take the pick of cycle 1 as they are written. The sign after the debit
+decided in cycle 3 is held in one flop with a mask of its group and is laid
+over that group's sign for the port select of cycle 4 only, so the end of the
+pick drives one flop rather than all 512. The check of cycle 5 reads the
+group's own flop. The port select registers only the numbers of the candidate and
+its alternate. The check of cycle 1 decodes both numbers (a bit per group,
+and the mask of the groups above it) early in its cycle, in parallel with
+the list and margin tests, and then chooses between the decodes. The list
+level keeps the heads of both groups until cycle 2 chooses. At the end of
+cycle 1 the two decodes of the group checked are registered, and so is the
+picked mask that leaves the group picked in cycle 1 out of the alternate of
+cycle 2. Each bit of that mask takes the term that enables the write of its
+group's margin sign, so the end of the check reaches these flops through
+the gates that it already drives for the signs. The count, credit and pointer moves that the check decides
 are written in cycle 2 with the other group updates of that phase 0, and the
 port select and a wake-up of cycle 2 see them through forwarding. For the
 pointers this forwarding is an overlay of the registered move on the pointer
-flops, selected by the group decodes of cycle 0, which hold through cycle 2.
+flops, selected by the held decodes of the group checked in cycle 1.
 A pick writes no group RAM. The cycles in which a late debit, a skip, a
 release and a wake-up read and write the group state are given in section
 8.10.
+
+The port select of cycle 0 therefore runs from flops through the pointer
+overlay, the find-first of each port and band (two levels, 32 blocks of 16
+groups), the port round robin and the multiplexer of the group numbers, and
+ends at the candidate and alternate registers. No 512-wide decode, no mode
+flop and no single flop of the pick fans out inside it. The move flags of
+each port and the late sign are the only flops that reach every group in
+that cycle, because both are decided at the end of a check or a late debit
+and would put that end onto 512 flops. Layout adds about 400 ps to these
+paths over the synthesis estimate, because their nets span the flops of all
+512 groups. The constraints therefore give the port select's registers of
+cycle 0 a maximum delay of 2,000 ps in synthesis alone, so that the netlist
+keeps those 400 ps for the wires, and layout times them at the clock.
 
 The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
 the decision's port is multiplied by every nibble value, so each quantum in
@@ -1535,7 +1559,11 @@ committed sign    1     C_h below zero
 peak sign         1     P_h below zero, for the idle test of a guarded field
 deficit positive  1     Stored D above zero
 fresh             1     D reads as Q
-port member       4     One bit per port
+port member       4     One bit per port, port 0 alone in 1x100G mode
+picked            1     Picked by the check of the last phase 1, left out of
+                        the alternate
+held decode       2     Checked in the last phase 1, and above the group
+                        checked, for the pointer moves
 port              2     Port field of the group table
 weight            8     Weight field of the group table
 count             8     Decisions in flight
