@@ -171,15 +171,15 @@ module etm_sch_port (
   wire [1:0]             cand_band;
   wire [GROUP_IDX_W-1:0] cand_group;
   wire [NUM_GROUPS-1:0]  cand_hit;
-  wire [NUM_GROUPS-1:0]  cand_above;
   wire                   alt_valid;
   wire [1:0]             alt_cand_port;
   wire                   alt_cand_prio;
   wire [1:0]             alt_band;
   wire [GROUP_IDX_W-1:0] alt_cand_group;
   wire [NUM_GROUPS-1:0]  alt_hit;
-  wire [NUM_GROUPS-1:0]  alt_above;
   wire [NUM_PORTS-1:0]   excess_alone;
+  wire [NUM_GROUPS-1:0]  held_hit;
+  wire [NUM_GROUPS-1:0]  held_above;
 
   assign next_group = cand_group;
   assign alt_group  = alt_cand_group;
@@ -190,7 +190,6 @@ module etm_sch_port (
       .phase         (phase),
       .run           (run),
       .hold          (hold),
-      .mode_100g     (mode_q),
       .list_ne_prio  (list_ne_prio),
       .list_ne_commit(list_ne_commit),
       .list_ne_excess(list_ne_excess),
@@ -200,6 +199,7 @@ module etm_sch_port (
       .commit_neg    (commit_neg),
       .picked_mask   (picked_mask),
       .port_members  (port_member),
+      .check_alt     (check_alt),
       .prio_left     (prio_left),
       .norm_left     (norm_left),
       .norm_open     (norm_open),
@@ -214,15 +214,15 @@ module etm_sch_port (
       .cand_band     (cand_band),
       .cand_group    (cand_group),
       .cand_hit      (cand_hit),
-      .cand_above    (cand_above),
       .alt_valid     (alt_valid),
       .alt_cand_port (alt_cand_port),
       .alt_cand_prio (alt_cand_prio),
       .alt_band      (alt_band),
       .alt_cand_group(alt_cand_group),
       .alt_hit       (alt_hit),
-      .alt_above     (alt_above),
-      .excess_alone  (excess_alone)
+      .excess_alone  (excess_alone),
+      .held_hit      (held_hit),
+      .held_above    (held_above)
   );
 
   wire signed [HR_W-1:0]      peak_rd;
@@ -348,23 +348,17 @@ module etm_sch_port (
     end
   end
 
-  // The picked group is named by the decodes of the check, which hold
-  // through the next phase 0, so the end of the check drives two flops only.
-  reg picked_q;
-  reg picked_alt_q;
-
+  // Each group's bit takes the term that enables its margin sign write, so
+  // the port select starts from these flops rather than from one flop of
+  // the pick spread over 512 gates.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      picked_q     <= 1'b0;
-      picked_alt_q <= 1'b0;
+      picked_mask <= {NUM_GROUPS{1'b0}};
     end else if (phase) begin
-      picked_q     <= pick_now;
-      picked_alt_q <= use_alt;
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        picked_mask[g] <= pick_now && check_hit[g];
+      end
     end
-  end
-
-  always @(*) begin
-    picked_mask = {NUM_GROUPS{picked_q}} & (picked_alt_q ? alt_hit : cand_hit);
   end
 
   wire [NUM_GROUPS-1:0] pick_held = picked_mask & {NUM_GROUPS{!phase}};
@@ -795,15 +789,24 @@ module etm_sch_port (
   // ==========================================================================
   // Port members for the port select
   // ==========================================================================
+  // The members are formed from the mode input and the port field as both
+  // are registered, so they equal the members under mode_q, and the port
+  // select reads no mode.
+  reg [1:0] member_port[0:NUM_GROUPS-1];
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      member_port[g] = (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) ? cfg_port : group_port[g];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_member <= {{((NUM_PORTS - 1) * NUM_GROUPS) {1'b0}}, {NUM_GROUPS{1'b1}}};
     end else begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-          if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
-            port_member[p*NUM_GROUPS+g] <= (cfg_port == p[1:0]);
-          end
+          port_member[p*NUM_GROUPS+g] <= cfg_mode_100g ? (p == 0) : (member_port[g] == p[1:0]);
         end
       end
     end
@@ -821,11 +824,8 @@ module etm_sch_port (
       .check_prio    (check_prio),
       .check_port    (check_port),
       .check_band    (check_band),
-      .check_alt     (use_alt),
-      .cand_hit      (cand_hit),
-      .cand_above    (cand_above),
-      .alt_hit       (alt_hit),
-      .alt_above     (alt_above),
+      .held_hit      (held_hit),
+      .held_above    (held_above),
       .late_q        (late_q),
       .late_q_rotate (late_q_rotate),
       .late_q_port   (late_q_port),

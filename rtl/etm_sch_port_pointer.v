@@ -13,13 +13,10 @@ module etm_sch_port_pointer (
     input  wire                            check_prio,
     input  wire [1:0]                      check_port,
     input  wire [1:0]                      check_band,
-    input  wire                            check_alt,
 
-    // Decodes of the candidate and alternate groups
-    input  wire [511:0]                    cand_hit,
-    input  wire [511:0]                    cand_above,
-    input  wire [511:0]                    alt_hit,
-    input  wire [511:0]                    alt_above,
+    // Decodes of the group checked, held through the next phase 0
+    input  wire [511:0]                    held_hit,
+    input  wire [511:0]                    held_above,
 
     // Rotation of the late debit, applied in phase 0
     input  wire                            late_q,
@@ -77,20 +74,18 @@ module etm_sch_port_pointer (
   // ==========================================================================
   // The check names its port and group late in phase 1, so it only sets
   // these flags. The move is laid over the pointer in the next phase 0 from
-  // the group decodes, which hold until the end of that phase 0, and written
-  // there with it. This keeps the end of the check off the pointer flops.
-  // The priority pointer moves with the spend flag of its port.
+  // the held decodes of the group checked, and written there with it. This
+  // keeps the end of the check off the pointer flops. The priority pointer
+  // moves with the spend flag of its port.
   reg [NUM_PORTS-1:0] move_commit_q;
   reg [NUM_PORTS-1:0] move_excess_q;
   reg                 move_skip_q;
-  reg                 move_alt_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_commit_q <= {NUM_PORTS{1'b0}};
       move_excess_q <= {NUM_PORTS{1'b0}};
       move_skip_q   <= 1'b0;
-      move_alt_q    <= 1'b0;
     end else begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         move_commit_q[p] <= pick_now && !check_prio && (check_band == BAND_COMMITTED) &&
@@ -99,12 +94,11 @@ module etm_sch_port_pointer (
                              skip_now) && check_port == p[1:0];
       end
       move_skip_q <= skip_now;
-      move_alt_q  <= check_alt;
     end
   end
 
-  wire [NUM_GROUPS-1:0] move_above = move_alt_q ? alt_above : cand_above;
-  wire [NUM_GROUPS-1:0] move_from  = move_alt_q ? (alt_above | alt_hit) : (cand_above | cand_hit);
+  wire [NUM_GROUPS-1:0] move_above = held_above;
+  wire [NUM_GROUPS-1:0] move_from  = held_above | held_hit;
   wire [NUM_GROUPS-1:0] move_drr   = move_skip_q ? move_above : move_from;
 
   // ==========================================================================

@@ -8,7 +8,6 @@ module etm_sch_port_select (
     input  wire                            phase,
     input  wire                            run,
     input  wire                            hold,
-    input  wire                            mode_100g,
 
     // Group state seen by the select
     input  wire [511:0]                    list_ne_prio,
@@ -20,6 +19,7 @@ module etm_sch_port_select (
     input  wire [511:0]                    commit_neg,
     input  wire [511:0]                    picked_mask,
     input  wire [4*512-1:0]                port_members,
+    input  wire                            check_alt,
 
     // Port credits and round-robin pointers
     input  wire [3:0]                      prio_left,
@@ -38,16 +38,18 @@ module etm_sch_port_select (
     output reg  [1:0]                      cand_band,
     output reg  [8:0]                      cand_group,
     output reg  [511:0]                    cand_hit,
-    output reg  [511:0]                    cand_above,
     output reg                             alt_valid,
     output reg  [1:0]                      alt_cand_port,
     output reg                             alt_cand_prio,
     output reg  [1:0]                      alt_band,
     output reg  [8:0]                      alt_cand_group,
     output reg  [511:0]                    alt_hit,
-    output reg  [511:0]                    alt_above,
     // Ports whose excess band holds exactly one group
-    output reg  [3:0]                      excess_alone
+    output reg  [3:0]                      excess_alone,
+
+    // Decodes of the group checked, held through the next phase 0
+    output reg  [511:0]                    held_hit,
+    output reg  [511:0]                    held_above
 );
 
 `include "etm_params.vh"
@@ -76,13 +78,11 @@ module etm_sch_port_select (
   // ==========================================================================
   // Bands
   // ==========================================================================
-  // In 1x100G mode every group belongs to port 0 whatever its port field.
-  // The margin signs and port members are flops, so the port select starts
-  // from registers.
+  // The margin signs and port members are flops, and the members already
+  // hold the 1x100G mode, so the port select starts from registers.
   reg [NUM_GROUPS-1:0] band_prio;
   reg [NUM_GROUPS-1:0] band_commit;
   reg [NUM_GROUPS-1:0] band_excess;
-  reg [NUM_GROUPS-1:0] on_port     [0:NUM_PORTS-1];
   reg [NUM_GROUPS-1:0] alt_prio_bits;
   reg [NUM_GROUPS-1:0] alt_commit_bits;
   reg [NUM_GROUPS-1:0] alt_excess_bits;
@@ -102,10 +102,6 @@ module etm_sch_port_select (
       alt_prio_bits[g]   = band_prio[g] && !picked_mask[g];
       alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
       alt_excess_bits[g] = band_excess[g] && !picked_mask[g];
-    end
-    on_port[0] = port_member[0] | {NUM_GROUPS{mode_100g}};
-    for (p = 1; p < NUM_PORTS; p = p + 1) begin
-      on_port[p] = port_member[p] & {NUM_GROUPS{!mode_100g}};
     end
   end
 
@@ -211,24 +207,18 @@ module etm_sch_port_select (
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      port_has_prio[p]     = |(band_prio & on_port[p]) && prio_left[p];
-      port_has_norm[p]     = |((band_commit | band_excess) & on_port[p]) &&
+      port_has_prio[p]     = |(band_prio & port_member[p]) && prio_left[p];
+      port_has_norm[p]     = |((band_commit | band_excess) & port_member[p]) &&
                              norm_left[p] && norm_open[p];
-      port_prio_group[p]   = rr_pick(band_prio & on_port[p], rr_prio[p]);
-      port_commit_group[p] = rr_pick(band_commit & on_port[p], rr_commit[p]);
-      port_excess_group[p] = rr_pick(band_excess & on_port[p], drr_ptr_now[p]);
-      alt_has_prio[p]      = |(alt_prio_bits & on_port[p]) && prio_left[p];
-      alt_has_norm[p]      = |((alt_commit_bits | alt_excess_bits) & on_port[p]) &&
+      port_prio_group[p]   = rr_pick(band_prio & port_member[p], rr_prio[p]);
+      port_commit_group[p] = rr_pick(band_commit & port_member[p], rr_commit[p]);
+      port_excess_group[p] = rr_pick(band_excess & port_member[p], drr_ptr_now[p]);
+      alt_has_prio[p]      = |(alt_prio_bits & port_member[p]) && prio_left[p];
+      alt_has_norm[p]      = |((alt_commit_bits | alt_excess_bits) & port_member[p]) &&
                              norm_left[p] && norm_open[p];
-      alt_prio_group[p]    = rr_pick(alt_prio_bits & on_port[p], rr_prio[p]);
-      alt_commit_group[p]  = rr_pick(alt_commit_bits & on_port[p], rr_commit[p]);
-      alt_excess_group[p]  = rr_pick(alt_excess_bits & on_port[p], drr_ptr_now[p]);
-    end
-    if (mode_100g) begin
-      port_has_prio[3:1] = 3'b000;
-      port_has_norm[3:1] = 3'b000;
-      alt_has_prio[3:1]  = 3'b000;
-      alt_has_norm[3:1]  = 3'b000;
+      alt_prio_group[p]    = rr_pick(alt_prio_bits & port_member[p], rr_prio[p]);
+      alt_commit_group[p]  = rr_pick(alt_commit_bits & port_member[p], rr_commit[p]);
+      alt_excess_group[p]  = rr_pick(alt_excess_bits & port_member[p], drr_ptr_now[p]);
     end
     port_prio_pick = rr_port(port_has_prio, port_rr_prio);
     port_norm_pick = rr_port(port_has_norm, port_rr_norm);
@@ -280,7 +270,7 @@ module etm_sch_port_select (
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      excess_count[p] = any_many(band_excess & on_port[p]);
+      excess_count[p] = any_many(band_excess & port_member[p]);
     end
   end
 
@@ -294,21 +284,33 @@ module etm_sch_port_select (
     end
   end
 
-  // Both groups are decoded as they are registered, so the late choice of
-  // the check in phase 1 only selects between registers.
+  // ==========================================================================
+  // Group decodes (phase 1)
+  // ==========================================================================
+  // Only the group numbers are registered at the end of the port select. The
+  // check decodes them from those registers early in its own cycle, and the
+  // decodes of the group it checks are held for the pointer moves and the
+  // picked mask of the next phase 0. This keeps the 512-wide decode and its
+  // wires out of the port select cycle.
+  reg [NUM_GROUPS-1:0] cand_above;
+  reg [NUM_GROUPS-1:0] alt_above;
+
+  always @(*) begin
+    cand_above = groups_above(cand_group);
+    alt_above  = groups_above(alt_cand_group);
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      cand_hit[g] = (cand_group == g[GROUP_IDX_W-1:0]);
+      alt_hit[g]  = (alt_cand_group == g[GROUP_IDX_W-1:0]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_hit   <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
-      cand_above <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
-      alt_hit    <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
-      alt_above  <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
-    end else if (!phase) begin
-      cand_above <= groups_above(cand_next_group);
-      alt_above  <= groups_above(alt_next_group);
-      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        cand_hit[g] <= (cand_next_group == g[GROUP_IDX_W-1:0]);
-        alt_hit[g]  <= (alt_next_group == g[GROUP_IDX_W-1:0]);
-      end
+      held_hit   <= {{(NUM_GROUPS - 1) {1'b0}}, 1'b1};
+      held_above <= {{(NUM_GROUPS - 1) {1'b1}}, 1'b0};
+    end else if (phase) begin
+      held_hit   <= check_alt ? alt_hit : cand_hit;
+      held_above <= check_alt ? alt_above : cand_above;
     end
   end
 
