@@ -1441,8 +1441,9 @@ that cycle, because both are decided at the end of a check or a late debit
 and would put that end onto 512 flops. Layout adds about 400 ps to these
 paths over the synthesis estimate, because their nets span the flops of all
 512 groups. The constraints therefore give the port select's registers of
-cycle 0 a maximum delay of 2,000 ps in synthesis alone, so that the netlist
-keeps those 400 ps for the wires, and layout times them at the clock.
+cycle 0 a maximum delay of 2,100 ps in synthesis alone, 400 ps under the
+clock period, so that the netlist keeps that time for the wires. Layout
+times them at the clock.
 
 The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
 the decision's port is multiplied by every nibble value, so each quantum in

@@ -238,3 +238,14 @@ set pause_ports [get_ports -quiet port_pause*]
 if {[llength $pause_ports] > 0} {
   set_false_path -from $pause_ports
 }
+
+# The scheduler's port select registers of its first cycle are built 400 ps
+# ahead of the clock in synthesis alone. Layout added about 400 ps over the
+# synthesis estimate on these paths, whose nets span the flops of all 512
+# groups, so the netlist keeps that time for the wires. Layout times them
+# at the clock.
+set select_registers [get_cells -quiet {*u_port.u_select.cand_* *u_port.u_select.alt_* \
+                                        *u_port.u_select.excess_alone*}]
+if {[info exists ::env(SYNTH_TOP)] && [llength $select_registers] > 0} {
+  set_max_delay 2100 -to $select_registers
+}
