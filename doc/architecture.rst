@@ -1667,10 +1667,15 @@ as follows.
    its group is dropped, and the flags take the return's values (Electra-TM
    Interface Specification, section 5.4.8).
 6. Fresh flag. The flag is set in every phase 1 cycle in which both normal
-   lists of the group are empty and the check does not skip the group, and
-   by the late write of an alone pick in cycle 4. It is cleared by a skip in
-   cycle 1 and by the late write of any other moved excess pick in cycle 4
-   (Electra-TM Interface Specification, section 5.4.3).
+   lists of the group are empty, and by the late write of an alone pick in
+   cycle 4. It is cleared by a skip of cycle 1 in cycle 2 and by the late
+   write of any other moved excess pick in cycle 4 (Electra-TM Interface
+   Specification, section 5.4.3). The clear of a skip is written in the
+   phase 0 after it, like deficit positive, so the end of the check drives
+   no flag of the 512 groups, and a late write of the group in that cycle
+   takes precedence (skip under late debit below). The flag is read only in
+   phase 1, so a set in the cycle of the skip is undone before any read,
+   and the flag behaves as if the skip had blocked that set.
    Deficit positive and the stored D are read only while the flag is clear.
    When the edit of cycle 3 empties both lists, the late write of cycle 4
    still writes D and clears the flag, and the flag is set again in cycle 5.

@@ -707,10 +707,12 @@ module etm_sch_port (
       end
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        // The clear of a skip is written in the phase 0 after it, below the
+        // late write, to keep the end of the check off 512 flops. Only
+        // phase 1 reads the flag, and the set of that phase 1 is then
+        // undone before it is read.
         if (phase) begin
-          if (skip_now && check_hit[g]) begin
-            group_fresh[g] <= 1'b0;
-          end else if (!list_ne_commit[g] && !list_ne_excess[g]) begin
+          if (!list_ne_commit[g] && !list_ne_excess[g]) begin
             group_fresh[g] <= 1'b1;
           end
         end else begin
@@ -720,6 +722,8 @@ module etm_sch_port (
                             {{(GCOUNT_W - 1) {1'b0}}, up_rel[g]};
           if (up_late[g] && late_q_drr) begin
             group_fresh[g] <= late_q_alone;
+          end else if (up_skip[g]) begin
+            group_fresh[g] <= 1'b0;
           end
         end
         if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
