@@ -1406,9 +1406,12 @@ Cycle  Phase  Work
 The port select starts from registers. The margin sign and the port members
 of every group are held in flops (section 8.10), and each round-robin pointer
 is held as the mask of the groups at or above it. The port members are
-written with the 1x100G mode already applied, from the mode input and the
-port field as both are registered, so they always equal the members that the
-registered mode gives and the port select reads no mode flop. The margin
+written in every cycle from the registered port field and mode, with the
+1x100G mode already applied, so the port select reads no mode flop. They
+follow a table write one cycle late, which no port select sees, because the
+port field is written only in phase 0 and first read by the port select of
+the next phase 0 (Electra-TM Interface Specification, section 5.4.8), and
+the mode changes only while scheduling is stopped and drained. The margin
 signs take the pick of cycle 1 as they are written. The sign after the debit
 decided in cycle 3 is held in one flop with a mask of its group and is laid
 over that group's sign for the port select of cycle 4 only, so the end of the

@@ -793,24 +793,18 @@ module etm_sch_port (
   // ==========================================================================
   // Port members for the port select
   // ==========================================================================
-  // The members are formed from the mode input and the port field as both
-  // are registered, so they equal the members under mode_q, and the port
-  // select reads no mode.
-  reg [1:0] member_port[0:NUM_GROUPS-1];
-
-  always @(*) begin
-    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      member_port[g] = (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) ? cfg_port : group_port[g];
-    end
-  end
-
+  // The members follow the port field and the mode one cycle late, from
+  // their registers alone. The port field is written only in phase 0 and
+  // read by the port select of the next phase 0, and the mode changes only
+  // while scheduling is stopped and drained, so no port select sees the
+  // difference.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_member <= {{((NUM_PORTS - 1) * NUM_GROUPS) {1'b0}}, {NUM_GROUPS{1'b1}}};
     end else begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-          port_member[p*NUM_GROUPS+g] <= cfg_mode_100g ? (p == 0) : (member_port[g] == p[1:0]);
+          port_member[p*NUM_GROUPS+g] <= mode_q ? (p == 0) : (group_port[g] == p[1:0]);
         end
       end
     end
