@@ -1425,7 +1425,8 @@ cycle 1 the two decodes of the group checked are registered, and so is the
 picked mask that leaves the group picked in cycle 1 out of the alternate of
 cycle 2. Each bit of that mask takes the term that enables the write of its
 group's margin sign, so the end of the check reaches these flops through
-the gates that it already drives for the signs. The count, credit and pointer moves that the check decides
+the gates that it already drives for the signs. The mask is written in
+every phase 1 cycle, so a check that picks nothing clears it. The count, credit and pointer moves that the check decides
 are written in cycle 2 with the other group updates of that phase 0, and the
 port select and a wake-up of cycle 2 see them through forwarding. For the
 pointers this forwarding is an overlay of the registered move on the pointer

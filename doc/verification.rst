@@ -1776,11 +1776,23 @@ Layout of the scheduler             ``make pnr`` fails for the scheduler. Before
                                     s256_q4_d4k_rf routes every net with no DRC violation
                                     and meets hold, but misses setup at WC by 381.2 ps, and
                                     its equivalence ended undecided at 900 s (section 5.2).
-                                    Its setup paths run into the port select's candidate
-                                    decodes, which are the next thing to pipeline, or the
-                                    unit can be laid out in parts at its submodule
-                                    boundaries. The equivalence needs a larger budget or a
-                                    check by submodule.
+                                    With the port select registering group numbers only
+                                    (Electra-TM Architecture, section 8.9) the layout at
+                                    s256_q4_d4k_rf has 560,468 cells, routes every net with
+                                    no DRC violation, meets hold (+47.7 ps at WC, +12.3 ps at
+                                    BC) and setup at BC (+128.2 ps), and misses setup at WC by
+                                    301.7 ps on 2,588 endpoints. Of these, 2,515 are the group
+                                    margin, room, peak and committed sign flops behind the
+                                    wake-up headroom and node inputs, whose hold buffers take
+                                    most of their time, 32 are registered outputs (to
+                                    -169.6 ps) and 41 are paths between registers: the port
+                                    select's candidate registers from the late sign and the
+                                    picked mask (to -90.1 ps, 8 endpoints) and the port
+                                    credits from the pick's cache read (to -52.4 ps). Behind
+                                    the input paths the room and margin signs also miss from
+                                    the late debit registers (to -122.7 ps). The equivalence
+                                    again ended undecided at 900 s. The equivalence needs a
+                                    larger budget or a check by submodule.
 Register-file area                  The 64-word register files take 1.67 times the area per
                                     bit of the 128-word ones, whose abstract cannot be routed
                                     clean (section 5.1). etm_sts and etm_tok carry the most
