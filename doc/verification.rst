@@ -1689,13 +1689,15 @@ Scheduler timing                    After the scheduler's group state moved into
                                     headroom RAM and the read of the pick's copy of the queue
                                     state, which the rework did not change (before the rework
                                     the same kind of run gave -133.6 ps). The flat run of
-                                    etm_sch at the default build under the unit budgets misses
-                                    the clock by 10.6 ps (685,379 cells, 47,177 registers), on
-                                    the wake-up ready output to the queue-level wheel, which a
-                                    configuration return holds low in its slot, and the
-                                    subscriber-level ready meets it by 0.8 ps. Before the
-                                    configuration returns, the DRR and the list changes it met
-                                    it by 6.9 ps. etm_tok meets it by 9.1 ps. etm_top met it
+                                    etm_sch at the default build under the unit budgets meets
+                                    the clock by 4.6 ps (677,585 cells, 46,669 registers), with
+                                    its port select registers held to the 2,100 ps of
+                                    synthesis (Electra-TM Architecture, section 8.9), on which
+                                    its three latest paths end. At s256_q4_d4k_rf that run
+                                    gives -36.2 ps against the same limit (373,018 cells),
+                                    363.8 ps inside the clock. Before the port select change
+                                    the default run missed by 10.6 ps (685,379 cells), on the
+                                    wake-up ready output to the queue-level wheel. etm_tok meets it by 9.1 ps. etm_top met it
                                     by 32.1 ps before those changes and was not run again. The
                                     outcomes that the port level works out for every class in
                                     cycle 3, and the cache operation for each of the 16
