@@ -1693,9 +1693,9 @@ Scheduler timing                    After the scheduler's group state moved into
                                     the clock by 4.6 ps (677,585 cells, 46,669 registers), with
                                     its port select registers held to the 2,100 ps of
                                     synthesis (Electra-TM Architecture, section 8.9), on which
-                                    its three latest paths end. At s256_q4_d4k_rf that run
-                                    gives -36.2 ps against the same limit (373,018 cells),
-                                    363.8 ps inside the clock. Before the port select change
+                                    its three latest paths end. The synthesis of the layout
+                                    at s256_q4_d4k_rf gives -36.2 ps against the same limit
+                                    (373,018 cells), 363.8 ps inside the clock. Before the port select change
                                     the default run missed by 10.6 ps (685,379 cells), on the
                                     wake-up ready output to the queue-level wheel. etm_tok meets it by 9.1 ps. etm_top met it
                                     by 32.1 ps before those changes and was not run again. The
