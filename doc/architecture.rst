@@ -1412,9 +1412,11 @@ cycle in which the decision's port is selected.
 Cycle  Phase  Work
 =====  =====  ===============================================================
 0      0      Port select. The group picks of every port and band are made
-              beside the port round robin, from the band bits.
+              beside the port round robin, from the band bits, and the
+              numbers of the candidate and the alternate are registered.
 1      1      Candidate check, or the alternate's when the candidate fails,
-              and DRR skip. The port's pointer moves, the group's
+              and DRR skip. Both groups are decoded from their numbers. The
+              port's pointer moves, the group's
               credit, count and margin (less the largest debit) are decided,
               and the heads and tails of the alternate's lists are read. The
               candidate's are taken from registers when it is the group of
@@ -1426,24 +1428,51 @@ Cycle  Phase  Work
               list edit are written, and the decision record is registered.
 =====  =====  ===============================================================
 
-The port select starts from registers. The margin sign and the port of every
-group are held in flops (section 8.10), and each round-robin pointer
-is held as the mask of the groups at or above it. The margin signs take the
-pick of cycle 1 as they are written. The sign after the debit decided in
-cycle 3 is held in one flop with a mask of its group and is laid over that
-group's sign for the port select of cycle 4 only, so the end of the pick
-drives one flop rather than all 512. The check of cycle 5 reads the group's
-own flop. The candidate and its alternate are decoded as they are
-registered in cycle 0, so the check in cycle 1 only chooses between
-registers, and the list level keeps the heads of both groups until cycle 2
-chooses. The count, credit and pointer moves that the check decides
+The port select starts from registers. The margin sign and the port members
+of every group are held in flops (section 8.10), and each round-robin pointer
+is held as the mask of the groups at or above it. The port members are
+written in every cycle from the registered port field and mode, with the
+1x100G mode already applied, so the port select reads no mode flop. They
+follow a table write one cycle late, which no port select sees, because the
+port field is written only in phase 0 and first read by the port select of
+the next phase 0 (Electra-TM Interface Specification, section 5.4.8), and
+the mode changes only while scheduling is stopped and drained. The margin
+signs take the pick of cycle 1 as they are written. The sign after the debit
+decided in cycle 3 is held in one flop with a mask of its group and is laid
+over that group's sign for the port select of cycle 4 only, so the end of the
+pick drives one flop rather than all 512. The check of cycle 5 reads the
+group's own flop. The port select registers only the numbers of the candidate and
+its alternate. The check of cycle 1 decodes both numbers (a bit per group,
+and the mask of the groups above it) early in its cycle, in parallel with
+the list and margin tests, and then chooses between the decodes. The list
+level keeps the heads of both groups until cycle 2 chooses. At the end of
+cycle 1 the two decodes of the group checked are registered, and so is the
+picked mask that leaves the group picked in cycle 1 out of the alternate of
+cycle 2. Each bit of that mask takes the term that enables the write of its
+group's margin sign, so the end of the check reaches these flops through
+the gates that it already drives for the signs. The mask is written in
+every phase 1 cycle, so a check that picks nothing clears it. The count, credit and pointer moves that the check decides
 are written in cycle 2 with the other group updates of that phase 0, and the
 port select and a wake-up of cycle 2 see them through forwarding. For the
 pointers this forwarding is an overlay of the registered move on the pointer
-flops, selected by the group decodes of cycle 0, which hold through cycle 2.
+flops, selected by the held decodes of the group checked in cycle 1.
 A pick writes no group RAM. The cycles in which a late debit, a skip, a
 release and a wake-up read and write the group state are given in section
 8.10.
+
+The port select of cycle 0 therefore runs from flops through the pointer
+overlay, the find-first of each port and band (two levels, 32 blocks of 16
+groups), the port round robin and the multiplexer of the group numbers, and
+ends at the candidate and alternate registers. No 512-wide decode, no mode
+flop and no single flop of the pick fans out inside it. The move flags of
+each port and the late sign are the only flops that reach every group in
+that cycle, because both are decided at the end of a check or a late debit
+and would put that end onto 512 flops. Layout adds about 400 ps to these
+paths over the synthesis estimate, because their nets span the flops of all
+512 groups. The constraints therefore give the port select's registers of
+cycle 0 a maximum delay of 2,100 ps in synthesis alone, 400 ps under the
+clock period, so that the netlist keeps that time for the wires. Layout
+times them at the clock.
 
 The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
 the decision's port is multiplied by every nibble value, so each quantum in
@@ -1560,7 +1589,11 @@ committed sign    1     C_h below zero
 peak sign         1     P_h below zero, for the idle test of a guarded field
 deficit positive  1     Stored D above zero
 fresh             1     D reads as Q
-port member       4     One bit per port
+port member       4     One bit per port, port 0 alone in 1x100G mode
+picked            1     Picked by the check of the last phase 1, left out of
+                        the alternate
+held decode       2     Checked in the last phase 1, and above the group
+                        checked, for the pointer moves
 port              2     Port field of the group table
 weight            8     Weight field of the group table
 count             8     Decisions in flight
@@ -1667,10 +1700,15 @@ as follows.
    its group is dropped, and the flags take the return's values (Electra-TM
    Interface Specification, section 5.4.8).
 6. Fresh flag. The flag is set in every phase 1 cycle in which both normal
-   lists of the group are empty and the check does not skip the group, and
-   by the late write of an alone pick in cycle 4. It is cleared by a skip in
-   cycle 1 and by the late write of any other moved excess pick in cycle 4
-   (Electra-TM Interface Specification, section 5.4.3).
+   lists of the group are empty, and by the late write of an alone pick in
+   cycle 4. It is cleared by a skip of cycle 1 in cycle 2 and by the late
+   write of any other moved excess pick in cycle 4 (Electra-TM Interface
+   Specification, section 5.4.3). The clear of a skip is written in the
+   phase 0 after it, like deficit positive, so the end of the check drives
+   no flag of the 512 groups, and a late write of the group in that cycle
+   takes precedence (skip under late debit below). The flag is read only in
+   phase 1, so a set in the cycle of the skip is undone before any read,
+   and the flag behaves as if the skip had blocked that set.
    Deficit positive and the stored D are read only while the flag is clear.
    When the edit of cycle 3 empties both lists, the late write of cycle 4
    still writes D and clears the flag, and the flag is set again in cycle 5.

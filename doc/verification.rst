@@ -1686,13 +1686,15 @@ Scheduler timing                    After the scheduler's group state moved into
                                     headroom RAM and the read of the pick's copy of the queue
                                     state, which the rework did not change (before the rework
                                     the same kind of run gave -133.6 ps). The flat run of
-                                    etm_sch at the default build under the unit budgets misses
-                                    the clock by 10.6 ps (685,379 cells, 47,177 registers), on
-                                    the wake-up ready output to the queue-level wheel, which a
-                                    configuration return holds low in its slot, and the
-                                    subscriber-level ready meets it by 0.8 ps. Before the
-                                    configuration returns, the DRR and the list changes it met
-                                    it by 6.9 ps. etm_tok meets it by 9.1 ps. etm_top met it
+                                    etm_sch at the default build under the unit budgets meets
+                                    the clock by 4.6 ps (677,585 cells, 46,669 registers), with
+                                    its port select registers held to the 2,100 ps of
+                                    synthesis (Electra-TM Architecture, section 8.9), on which
+                                    its three latest paths end. The synthesis of the layout
+                                    at s256_q4_d4k_rf gives -36.2 ps against the same limit
+                                    (373,018 cells), 363.8 ps inside the clock. Before the port select change
+                                    the default run missed by 10.6 ps (685,379 cells), on the
+                                    wake-up ready output to the queue-level wheel. etm_tok meets it by 9.1 ps. etm_top met it
                                     by 32.1 ps before those changes and was not run again. The
                                     outcomes that the port level works out for every class in
                                     cycle 3, and the cache operation for each of the 16
@@ -1773,11 +1775,23 @@ Layout of the scheduler             ``make pnr`` fails for the scheduler. Before
                                     s256_q4_d4k_rf routes every net with no DRC violation
                                     and meets hold, but misses setup at WC by 381.2 ps, and
                                     its equivalence ended undecided at 900 s (section 5.2).
-                                    Its setup paths run into the port select's candidate
-                                    decodes, which are the next thing to pipeline, or the
-                                    unit can be laid out in parts at its submodule
-                                    boundaries. The equivalence needs a larger budget or a
-                                    check by submodule.
+                                    With the port select registering group numbers only
+                                    (Electra-TM Architecture, section 8.9) the layout at
+                                    s256_q4_d4k_rf has 560,468 cells, routes every net with
+                                    no DRC violation, meets hold (+47.7 ps at WC, +12.3 ps at
+                                    BC) and setup at BC (+128.2 ps), and misses setup at WC by
+                                    301.7 ps on 2,588 endpoints. Of these, 2,515 are the group
+                                    margin, room, peak and committed sign flops behind the
+                                    wake-up headroom and node inputs, whose hold buffers take
+                                    most of their time, 32 are registered outputs (to
+                                    -169.6 ps) and 41 are paths between registers: the port
+                                    select's candidate registers from the late sign and the
+                                    picked mask (to -90.1 ps, 8 endpoints) and the port
+                                    credits from the pick's cache read (to -52.4 ps). Behind
+                                    the input paths the room and margin signs also miss from
+                                    the late debit registers (to -122.7 ps). The equivalence
+                                    again ended undecided at 900 s. The equivalence needs a
+                                    larger budget or a check by submodule.
 Register-file area                  The 64-word register files take 1.67 times the area per
                                     bit of the 128-word ones, whose abstract cannot be routed
                                     clean (section 5.1). etm_sts and etm_tok carry the most

@@ -183,15 +183,15 @@ module etm_sch_port (
   wire [1:0]             cand_band;
   wire [GROUP_IDX_W-1:0] cand_group;
   wire [NUM_GROUPS-1:0]  cand_hit;
-  wire [NUM_GROUPS-1:0]  cand_above;
   wire                   alt_valid;
   wire [1:0]             alt_cand_port;
   wire                   alt_cand_prio;
   wire [1:0]             alt_band;
   wire [GROUP_IDX_W-1:0] alt_cand_group;
   wire [NUM_GROUPS-1:0]  alt_hit;
-  wire [NUM_GROUPS-1:0]  alt_above;
   wire [NUM_PORTS-1:0]   excess_alone;
+  wire [NUM_GROUPS-1:0]  held_hit;
+  wire [NUM_GROUPS-1:0]  held_above;
 
   assign next_group = cand_group;
   assign alt_group  = alt_cand_group;
@@ -202,7 +202,6 @@ module etm_sch_port (
       .phase         (phase),
       .run           (run),
       .hold          (hold),
-      .mode_100g     (mode_q),
       .list_ne_prio  (list_ne_prio),
       .list_ne_commit(list_ne_commit),
       .list_ne_excess(list_ne_excess),
@@ -212,6 +211,7 @@ module etm_sch_port (
       .commit_neg    (commit_neg),
       .picked_mask   (picked_mask),
       .port_members  (port_member),
+      .check_alt     (check_alt),
       .prio_left     (prio_left),
       .norm_left     (norm_left),
       .norm_open     (norm_open),
@@ -226,15 +226,15 @@ module etm_sch_port (
       .cand_band     (cand_band),
       .cand_group    (cand_group),
       .cand_hit      (cand_hit),
-      .cand_above    (cand_above),
       .alt_valid     (alt_valid),
       .alt_cand_port (alt_cand_port),
       .alt_cand_prio (alt_cand_prio),
       .alt_band      (alt_band),
       .alt_cand_group(alt_cand_group),
       .alt_hit       (alt_hit),
-      .alt_above     (alt_above),
-      .excess_alone  (excess_alone)
+      .excess_alone  (excess_alone),
+      .held_hit      (held_hit),
+      .held_above    (held_above)
   );
 
   wire signed [HR_W-1:0]      peak_rd;
@@ -360,23 +360,17 @@ module etm_sch_port (
     end
   end
 
-  // The picked group is named by the decodes of the check, which hold
-  // through the next phase 0, so the end of the check drives two flops only.
-  reg picked_q;
-  reg picked_alt_q;
-
+  // Each group's bit takes the term that enables its margin sign write, so
+  // the port select starts from these flops rather than from one flop of
+  // the pick spread over 512 gates.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      picked_q     <= 1'b0;
-      picked_alt_q <= 1'b0;
+      picked_mask <= {NUM_GROUPS{1'b0}};
     end else if (phase) begin
-      picked_q     <= pick_now;
-      picked_alt_q <= use_alt;
+      for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        picked_mask[g] <= pick_now && check_hit[g];
+      end
     end
-  end
-
-  always @(*) begin
-    picked_mask = {NUM_GROUPS{picked_q}} & (picked_alt_q ? alt_hit : cand_hit);
   end
 
   wire [NUM_GROUPS-1:0] pick_held = picked_mask & {NUM_GROUPS{!phase}};
@@ -753,10 +747,12 @@ module etm_sch_port (
       end
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+        // The clear of a skip is written in the phase 0 after it, below the
+        // late write, to keep the end of the check off 512 flops. Only
+        // phase 1 reads the flag, and the set of that phase 1 is then
+        // undone before it is read.
         if (phase) begin
-          if (skip_now && check_hit[g]) begin
-            group_fresh[g] <= 1'b0;
-          end else if (!list_ne_commit[g] && !list_ne_excess[g]) begin
+          if (!list_ne_commit[g] && !list_ne_excess[g]) begin
             group_fresh[g] <= 1'b1;
           end
         end else begin
@@ -766,6 +762,8 @@ module etm_sch_port (
                             {{(GCOUNT_W - 1) {1'b0}}, up_rel[g]};
           if (up_late[g] && late_q_drr) begin
             group_fresh[g] <= late_q_alone;
+          end else if (up_skip[g]) begin
+            group_fresh[g] <= 1'b0;
           end
         end
         if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
@@ -835,15 +833,18 @@ module etm_sch_port (
   // ==========================================================================
   // Port members for the port select
   // ==========================================================================
+  // The members follow the port field and the mode one cycle late, from
+  // their registers alone. The port field is written only in phase 0 and
+  // read by the port select of the next phase 0, and the mode changes only
+  // while scheduling is stopped and drained, so no port select sees the
+  // difference.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_member <= {{((NUM_PORTS - 1) * NUM_GROUPS) {1'b0}}, {NUM_GROUPS{1'b1}}};
     end else begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-          if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
-            port_member[p*NUM_GROUPS+g] <= (cfg_port == p[1:0]);
-          end
+          port_member[p*NUM_GROUPS+g] <= mode_q ? (p == 0) : (group_port[g] == p[1:0]);
         end
       end
     end
@@ -861,11 +862,8 @@ module etm_sch_port (
       .check_prio    (check_prio),
       .check_port    (check_port),
       .check_band    (check_band),
-      .check_alt     (use_alt),
-      .cand_hit      (cand_hit),
-      .cand_above    (cand_above),
-      .alt_hit       (alt_hit),
-      .alt_above     (alt_above),
+      .held_hit      (held_hit),
+      .held_above    (held_above),
       .late_q        (late_q),
       .late_q_rotate (late_q_rotate),
       .late_q_port   (late_q_port),
