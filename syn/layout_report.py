@@ -35,15 +35,94 @@ def read_final_checks(path):
     return slacks, unrouted
 
 
+def read_status(path):
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        return handle.read().strip()
+
+
+def read_top_checks(path, slacks, wires):
+    # "CORNER setup|hold SLACK" in ps, "wires unit|top N"
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 3 and words[1] in ("setup", "hold"):
+                    slacks[(words[1], words[0])] = float(words[2])
+                elif len(words) == 3 and words[0] == "wires":
+                    wires[words[1]] = int(words[2])
+                else:
+                    sys.exit(f"{path}: unparsed line: {line.rstrip()}")
+
+
+def show(value):
+    return "-" if value is None else f"{value:.1f}"
+
+
+def top_report(opts):
+    faults = []
+
+    # Unit layouts and their ports
+    units = []
+    units_file = os.path.join(opts.assembly, "units.txt")
+    if read_status(os.path.join(opts.assembly, "status")) is None or not os.path.exists(units_file):
+        faults.append("assembly did not run")
+    else:
+        with open(units_file) as handle:
+            for line in handle.readlines()[1:]:
+                if line.startswith("FAULT "):
+                    faults.append(line[len("FAULT "):].strip())
+                else:
+                    units.append(line.split()[0])
+
+    # Timing of the assembled design at both corners
+    slacks = {}
+    wires = {}
+    for corner in CORNERS:
+        status = read_status(os.path.join(opts.reports, f"status_{corner}"))
+        if status != "0":
+            faults.append(f"timing at {corner} did not finish (exit {status or 'none'})")
+        read_top_checks(os.path.join(opts.reports, f"top_checks_{corner}.txt"), slacks, wires)
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            value = slacks.setdefault((check, corner), None)
+            if value is None:
+                faults.append(f"no {check} slack at {corner}")
+            elif value < 0:
+                faults.append(f"{check} slack {value:.1f} at {corner}")
+    if not wires.get("unit"):
+        faults.append("no wire between units found")
+
+    fields = [opts.top, opts.build, f"units={len(units)}",
+              f"wires={wires.get('unit', '-')}+{wires.get('top', '-')}"]
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            fields.append(f"{check}_{corner}={show(slacks[(check, corner)])}")
+    fields.append("clean" if not faults else "FAILED: " + "; ".join(faults))
+    fields.append(f"({opts.target})")
+    print(" ".join(fields))
+    return 0 if not faults else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", required=True)
+    parser.add_argument("--unit")
+    parser.add_argument("--top")
     parser.add_argument("--build", required=True)
-    parser.add_argument("--logs", required=True)
+    parser.add_argument("--logs")
     parser.add_argument("--reports", required=True)
-    parser.add_argument("--equiv-status", required=True)
+    parser.add_argument("--equiv-status")
+    parser.add_argument("--assembly")
     parser.add_argument("--target", required=True)
     opts = parser.parse_args()
+
+    if opts.top:
+        if not opts.assembly:
+            parser.error("--top needs --assembly")
+        return top_report(opts)
+    if not (opts.unit and opts.logs and opts.equiv_status):
+        parser.error("a unit needs --unit, --logs and --equiv-status")
 
     faults = []
     route = read_metrics(os.path.join(opts.logs, "5_2_route.json"))
@@ -90,9 +169,6 @@ def main():
     cells = final.get("finish__design__instance__count__stdcell",
                       final.get("finish__design__instance__count"))
     macros = final.get("finish__design__instance__count__macros")
-
-    def show(value):
-        return "-" if value is None else f"{value:.1f}"
 
     fields = [
         opts.unit, opts.build,

@@ -1,0 +1,191 @@
+#!/usr/bin/env python3
+# ============================================================================
+# top_assemble.py : unit layouts and glue netlist for etm_top timing
+# ============================================================================
+
+import argparse
+import os
+import re
+import sys
+
+INSTANCE = re.compile(r"^\s*(etm_\w+)\s*(#\((?:[^()]|\([^()]*\))*\))?\s*(\\\S+|\w+)\s*\(\s*$")
+CONNECTION = re.compile(r"^\s*\.(\w+)\((.*)\),?\s*$")
+PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+CONSTANT = re.compile(r"^(\d+)'[bhdo][0-9a-fA-FxXzZ_]+$")
+PARAMETER = re.compile(r"^\s*parameter\s+(?:integer\s+)?(\w+)\s*=\s*(\d+)\s*;")
+VALUE = re.compile(r"\.(\w+)\((\d+)'s?([bhdo])([0-9a-fA-F_]+)\)")
+
+
+def split_top(text):
+    # Bits of a connection: a net, a bit select, a constant or a list in braces
+    text = text.strip()
+    if not text:
+        return 0
+    if text.startswith("{") and text.endswith("}"):
+        return sum(split_top(part) for part in text[1:-1].split(","))
+    match = CONSTANT.match(text)
+    if match:
+        return int(match.group(1))
+    return 1
+
+
+def read_glue(path):
+    instances = []
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            match = INSTANCE.match(line)
+            if match:
+                current = {
+                    "module": match.group(1),
+                    "parameters": (match.group(2) or "")[2:-1],
+                    "name": match.group(3).lstrip("\\"),
+                    "pins": {},
+                }
+                instances.append(current)
+                continue
+            if current is None:
+                continue
+            match = CONNECTION.match(line)
+            if match:
+                current["pins"][match.group(1)] = split_top(match.group(2))
+            elif line.strip().startswith(");"):
+                current = None
+    return instances
+
+
+def read_ports(path):
+    ports = {}
+    with open(path) as handle:
+        for line in handle:
+            match = PORT.match(line)
+            if match:
+                msb, lsb = match.group(2), match.group(3)
+                width = 1 if msb is None else abs(int(msb) - int(lsb)) + 1
+                ports[match.group(4)] = (match.group(1), width)
+            elif line.startswith(" assign") or "ASAP7" in line:
+                break
+    return ports
+
+
+def read_defaults(path):
+    # Parameters of a module as written, with which its layout was made
+    defaults = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                match = PARAMETER.match(line)
+                if match:
+                    defaults[match.group(1)] = int(match.group(2))
+    return defaults
+
+
+def read_values(text):
+    bases = {"b": 2, "o": 8, "d": 10, "h": 16}
+    return {name: int(digits.replace("_", ""), bases[base])
+            for name, _, base, digits in VALUE.findall(text)}
+
+
+def read_result(path):
+    if not os.path.exists(path):
+        return None, "no result"
+    with open(path) as handle:
+        words = handle.read().split()
+    if len(words) < 2:
+        return None, "empty result"
+    verdict = "clean" if "clean" in words else "failed"
+    return words[1], verdict
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--glue", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--root", required=True,
+                        help="folder of the unit layouts, one subfolder a unit")
+    parser.add_argument("--unit-root", action="append", default=[],
+                        help="UNIT=FOLDER, a layout folder of one unit")
+    parser.add_argument("--build", action="append", default=[],
+                        help="UNIT=BUILD, the build point that a unit is laid out at")
+    parser.add_argument("--rtl", required=True, help="folder of the unit sources")
+    opts = parser.parse_args()
+
+    roots = dict(item.split("=", 1) for item in opts.unit_root)
+    builds = dict(item.split("=", 1) for item in opts.build)
+    os.makedirs(opts.out, exist_ok=True)
+
+    faults = []
+    netlists = []
+    parasitics = []
+    lines = []
+    layouts = {}
+
+    for instance in read_glue(opts.glue):
+        module = instance["module"]
+        unit_dir = roots.get(module, os.path.join(opts.root, module))
+        results = os.path.join(unit_dir, "flow", "results", "asap7", module, "base")
+        netlist = os.path.join(results, "6_final.v")
+        spef = os.path.join(results, "6_final.spef")
+        build, verdict = read_result(os.path.join(unit_dir, "result.txt"))
+        state = []
+
+        missing = [os.path.basename(path) for path in (netlist, spef) if not os.path.exists(path)]
+        if missing:
+            faults.append(f"{instance['name']}: no layout of {module} ({', '.join(missing)})")
+            state.append("missing")
+        else:
+            if module not in layouts:
+                layouts[module] = read_ports(netlist)
+                netlists.append(os.path.abspath(netlist))
+            ports = layouts[module]
+            for pin, width in sorted(instance["pins"].items()):
+                if pin not in ports:
+                    faults.append(f"{instance['name']}: {module} layout has no port {pin}")
+                elif ports[pin][1] != width:
+                    faults.append(f"{instance['name']}: {pin} is {width} bits, "
+                                  f"{ports[pin][1]} in the {module} layout")
+            for port, (direction, _) in sorted(ports.items()):
+                if direction != "output" and port not in instance["pins"]:
+                    faults.append(f"{instance['name']}: input {port} of {module} is not connected")
+            defaults = read_defaults(os.path.join(opts.rtl, module + ".v"))
+            for name, value in sorted(read_values(instance["parameters"]).items()):
+                if defaults.get(name) != value:
+                    faults.append(f"{instance['name']}: {name} is {value}, "
+                                  f"the {module} layout has {defaults.get(name)}")
+            expected = builds.get(module)
+            if expected and build != expected:
+                faults.append(f"{instance['name']}: {module} laid out at {build}, expected {expected}")
+            parasitics.append((instance["name"], os.path.abspath(spef)))
+            state.append(verdict)
+
+        lines.append(f"{instance['name']:16} {module:8} {build or '-':15} "
+                     f"{' '.join(state):8} {instance['parameters'] or '-'}")
+
+    # The timer reads no parameters, so they are taken off the boxes
+    with open(opts.glue) as source, open(os.path.join(opts.out, "glue.v"), "w") as target:
+        for line in source:
+            match = INSTANCE.match(line)
+            if match and match.group(2):
+                line = line.replace(match.group(2), "", 1)
+            target.write(line)
+
+    with open(os.path.join(opts.out, "netlists.txt"), "w") as handle:
+        handle.write("\n".join([os.path.abspath(os.path.join(opts.out, "glue.v"))] + netlists) + "\n")
+    with open(os.path.join(opts.out, "parasitics.txt"), "w") as handle:
+        for name, spef in parasitics:
+            escaped = re.sub(r"([\[\]])", r"\\\1", name)
+            handle.write(f"{{{escaped}}} {spef}\n")
+    with open(os.path.join(opts.out, "units.txt"), "w") as handle:
+        handle.write(f"{'instance':16} {'module':8} {'build':15} {'layout':8} parameters\n")
+        handle.write("\n".join(lines) + "\n")
+        for fault in faults:
+            handle.write(f"FAULT {fault}\n")
+
+    print("\n".join(lines))
+    for fault in faults:
+        print(f"FAULT {fault}")
+    return 1 if faults else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
