@@ -66,7 +66,8 @@ SYNTH_LISTS     = rtl/build/$(1).f rtl/etm_asap7.f rtl/etm.f
 
 # ----------------------------------------------------------------------------
 # One synthesis run: $(1) top, $(2) build, $(3) output folder, $(4) stages,
-# $(5) depth of the instance report (none when empty)
+# $(5) depth of the instance report (none when empty), $(6) modules kept as
+# black boxes
 # ----------------------------------------------------------------------------
 define synth_run
 mkdir -p $(3) && \
@@ -82,10 +83,11 @@ SYNTH_TIE_LOW='TIELOx1_ASAP7_75t_R L' \
 SYNTH_TIE_HIGH='TIEHIx1_ASAP7_75t_R H' \
 SYNTH_STAGES='$(4)' \
 SYNTH_REPORT_DEPTH='$(5)' \
+SYNTH_BLACKBOXES='$(6)' \
 $(SYNTH_CMD) tools/synth.tcl > $(3)/synth.log 2>&1
 endef
 
-.PHONY: synth synth-one synth-summary pnr pnr-one pnr-flow pnr-equiv
+.PHONY: synth synth-one synth-summary pnr pnr-one pnr-flow pnr-equiv pnr-top
 
 # ----------------------------------------------------------------------------
 # Synthesis of every unit and the top at each build
@@ -125,13 +127,16 @@ synth-summary:
 # ----------------------------------------------------------------------------
 # Layout of every unit, one at a time
 # ----------------------------------------------------------------------------
-# Every unit is laid out and reported, and the target fails if any one does
+# Every unit is laid out and reported, then the assembled top is timed, and
+# the target fails if any one does
 pnr:
 	@mkdir -p $(PNR_ROOT); rm -f $(PNR_ROOT)/summary.txt; failed=""; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$unit || failed="$$failed $$unit"; \
 	  cat $(PNR_ROOT)/$$unit/result.txt >> $(PNR_ROOT)/summary.txt; \
 	done; \
+	$(MAKE) --no-print-directory pnr-top || failed="$$failed etm_top"; \
+	cat $(TOP_DIR)/result.txt >> $(PNR_ROOT)/summary.txt; \
 	echo; cat $(PNR_ROOT)/summary.txt; \
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
@@ -195,3 +200,49 @@ pnr-equiv:
 	   echo "threads: $(PNR_CORES)"; } > $(PNR_EQUIV)/job.yaml
 	@cd $(PNR_EQUIV) && $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; \
 	  status=$$?; tail -n 5 equiv.out; exit $$status
+
+# ----------------------------------------------------------------------------
+# Timing of the top assembled from the unit layouts
+# ----------------------------------------------------------------------------
+# The top's own logic is synthesized with every unit a black box, then linked
+# with the routed netlist and parasitics of each unit's layout under its
+# instance. PNR_ROOT_<unit> names the layout folder of one unit for a trial.
+# A missing layout, a port or parameter that does not match, or a negative
+# slack fails the target, after what is there has been timed.
+TOP_DESIGN     := etm_top
+TOP_BUILD      ?= s256_q4_d4k
+TOP_DIR        := $(PNR_ROOT)/$(TOP_DESIGN)
+TOP_ASSEMBLY   := $(TOP_DIR)/assembly
+TOP_REPORTS    := $(TOP_DIR)/reports
+# Fast corner libraries, by their names beside the slow ones
+TOP_BC_LIBS     = $(subst _SS_,_FF_,$(SYNTH_LIBS))
+
+pnr-top:
+	@rm -rf $(TOP_DIR) && mkdir -p $(TOP_ASSEMBLY) $(TOP_REPORTS)
+	@echo "synth $(TOP_DESIGN) $(TOP_BUILD) with the units as black boxes"
+	@$(call synth_run,$(TOP_DESIGN),$(TOP_BUILD),$(TOP_DIR)/glue,,,$(PNR_UNITS)) \
+	  || { echo "synth $(TOP_DESIGN) failed, see $(TOP_DIR)/glue/synth.log"; exit 1; }
+	@python3 syn/top_assemble.py --glue $(TOP_DIR)/glue/$(TOP_DESIGN).v --out $(TOP_ASSEMBLY) \
+	  --root $(PNR_ROOT) --rtl rtl \
+	  $(foreach unit,$(PNR_UNITS),--build $(unit)=$(or $(PNR_BUILD_$(unit)),$(TOP_BUILD)) \
+	    $(if $(PNR_ROOT_$(unit)),--unit-root $(unit)=$(PNR_ROOT_$(unit)))) \
+	  > $(TOP_DIR)/assembly.log; echo $$? > $(TOP_ASSEMBLY)/status
+	@for corner in WC BC; do \
+	  echo "timing $(TOP_DESIGN) from the unit layouts at $$corner"; \
+	  ( cd $(TOP_DIR) && \
+	    TOP_DESIGN='$(TOP_DESIGN)' \
+	    TOP_CORNER=$$corner \
+	    TOP_LIBS="$$( [ $$corner = WC ] && echo '$(SYNTH_LIBS)' || echo '$(TOP_BC_LIBS)' )" \
+	    TOP_NETLISTS="$$(cat $(abspath $(TOP_ASSEMBLY))/netlists.txt)" \
+	    TOP_PARASITICS="$$(cat $(abspath $(TOP_ASSEMBLY))/parasitics.txt)" \
+	    TOP_SDC='$(CURDIR)/syn/etm.sdc' \
+	    TOP_REPORTS='$(abspath $(TOP_REPORTS))' \
+	    TOP_BOXES="$$(grep -l '^FAULT .*no layout' $(abspath $(TOP_ASSEMBLY))/units.txt)" \
+	    timeout $(PNR_MINUTES)m $(PNR_EXE) -exit $(CURDIR)/syn/top_timing.tcl \
+	      > timing_$$corner.log 2>&1; \
+	    echo $$? > $(abspath $(TOP_REPORTS))/status_$$corner ); \
+	done
+	@python3 syn/layout_report.py --top $(TOP_DESIGN) --build $(TOP_BUILD) \
+	  --assembly $(TOP_ASSEMBLY) --reports $(TOP_REPORTS) \
+	  --target 'make pnr-top' > $(TOP_DIR)/result.txt; \
+	status=$$?; cat $(TOP_DIR)/result.txt; exit $$status

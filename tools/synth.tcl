@@ -14,6 +14,7 @@ set threads      $env(SYNTH_THREADS)
 set tie_low      $env(SYNTH_TIE_LOW)
 set tie_high     $env(SYNTH_TIE_HIGH)
 set report_depth [expr {[info exists env(SYNTH_REPORT_DEPTH)] ? $env(SYNTH_REPORT_DEPTH) : ""}]
+set blackboxes   [expr {[info exists env(SYNTH_BLACKBOXES)] ? $env(SYNTH_BLACKBOXES) : ""}]
 set path_count   20
 
 # ----------------------------------------------------------------------------
@@ -84,6 +85,9 @@ foreach dir $include_dirs {
 }
 foreach define $defines {
   lappend read_options -define $define
+}
+foreach module $blackboxes {
+  lappend read_options -blackbox $module
 }
 # Kept modules are optimized across their borders so that each instance can
 # be counted. Large designs may still have repeated modules built once, so
