@@ -2445,3 +2445,59 @@ waiting wake-up of the wheel in the same cycle, and the scheduler's group
 level takes the wake-up's node (deq, tok, whl, sch). That path gets 400,
 250, 500 and 950 ps with three wires, which is why the release record
 leaves the dequeue unit at 400 ps.
+
+15.1 Assembled timing
+---------------------
+
+The budgets hold the block together only if the units meet them and the
+top level keeps to the assumptions below. ``make pnr`` therefore ends by
+timing etm_top assembled from the unit layouts (``make pnr-top``). The top's
+own logic is synthesized with every unit left as a black box: the AND of the
+initialization flags, the gate of the refill request, the gate of the
+dequeue stream, the fatal register and the reset synchronizer. That netlist
+is linked with the routed netlist of every unit, and each unit's extracted
+parasitics are read under its instance. The chip's constraints apply, the
+clock is propagated through every unit's own tree, and setup and hold are
+reported at the slow (WC) and fast (BC) corner.
+
+Each instance is paired with the layout of its module. The scheduler is
+laid out at s256_q4_d4k_rf and the other units at s256_q4_d4k, and the two
+points give the same ports, so the ports of every layout are checked by name
+and width against the connections of the top's netlist. The three wheels
+are one module with a node count per level (1,024, 256 and 512 at
+s256_q4_d4k), while the unit layout of etm_whl has 256 nodes. A wheel whose
+count differs from its layout's fails the step, and is still timed with
+that layout.
+
+The top level itself (unit placement, the wires between units and the top's
+clock tree) is not laid out. It is modelled by the allowances below.
+
+==================================  ==================================  ==============
+Item                                Setup                               Hold
+==================================  ==================================  ==============
+Clock at every unit's clock port    One time for every unit and for     Same
+and at the top's registers          the top's registers
+Wire between two units              Routed delay inside the units plus  Routed delay
+                                    100 ps, and a 2 fF load
+Wire between a unit and a cell of   Routed delay inside the unit plus   Routed delay
+the top level                       50 ps, and a 2 fF load
+Wire to or from a port of the chip  Routed delay inside the unit        Routed delay
+Cells of the top level              Their library delays                Same
+==================================  ==================================  ==============
+
+A path through a cell of the top level has 200 ps for its two wires and the
+cell, so each wire takes 50 ps and the cell its library delay. A unit at the
+chip's edge has the chip's 500 ps at its port, so a wire to a chip port gets
+no allowance. The 2 fF load is the load that every unit output was laid out
+against. The top's clock tree must reach every unit's clock port within the
+setup and hold uncertainty of the clock (100 ps and 20 ps), because that
+uncertainty is all that the unit layouts leave for its skew.
+
+Note that the units' own trees are not balanced against one another. A
+register of the wheel is clocked about 360 ps after the clock port at WC and
+one of the admission unit about 115 ps after it, and every unit input takes
+its 50 ps minimum delay against the edge at the port, so every input carries
+hold buffers for the length of its own tree. Balancing the units through the
+top's tree would need port delays against a clock that follows each unit's
+tree at each corner, and the layout flow gives such a clock one latency for
+both corners.

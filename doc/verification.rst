@@ -114,7 +114,8 @@ Target                 Check                                               State
                        build at the slow corner; a failed run fails it
 ``make pnr``           Layout of every unit at s256_q4_d4k (the scheduler  Release only
                        at s256_q4_d4k_rf), clean route, timing at both
-                       corners, equivalence (section 5.2)
+                       corners, equivalence, then timing of the assembled
+                       top (section 5.2)
 ``make gate``          Synthesized etm_top at the s256_q4_d4k build in     Release only
                        one top-level test and from an unknown state
 =====================  ==================================================  ==================
@@ -1463,6 +1464,17 @@ target fails. ``make pnr-one PNR_TOP=<unit>`` lays out one unit. The register
 files get a 6 um halo left and right, because their pins can only be
 reached along M4 from their edge, and a 2 um halo left too little room
 between facing pin edges.
+
+The last step of ``make pnr`` is ``make pnr-top``. It synthesizes the top's
+own logic with every unit a black box, links it with the routed netlist of
+every unit layout, reads each unit's extracted parasitics under its
+instance, and times the assembled etm_top under the chip's constraints with
+the clock propagated through every unit's tree. The allowances for the top
+level, which is not laid out, are those of the Electra-TM Architecture,
+section 15.1. It passes when every instance has a layout of its module at
+the expected build point with the ports and parameters of the instance,
+and the setup and hold slack is not negative at WC and at BC. Anything
+else, including a layout that is missing, fails it.
 
 The results of ``make pnr`` at s256_q4_d4k under the unit port budgets are
 listed below, each unit laid out by ``make pnr-one PNR_TOP=<unit>`` with the
