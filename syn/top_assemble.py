@@ -161,6 +161,10 @@ def main():
         lines.append(f"{instance['name']:16} {module:8} {build or '-':15} "
                      f"{' '.join(state):8} {instance['parameters'] or '-'}")
 
+    found = {line.split()[1] for line in lines}
+    for module in sorted(set(builds) - found):
+        faults.append(f"no instance of {module} in the top's netlist")
+
     # The timer reads no parameters, so they are taken off the boxes
     with open(opts.glue) as source, open(os.path.join(opts.out, "glue.v"), "w") as target:
         for line in source:

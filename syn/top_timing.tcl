@@ -171,7 +171,7 @@ foreach wire $wires {
   incr wire_count($kind)
 }
 foreach net $wired_nets {
-  set_load $wire_load $net
+  set_load -max $wire_load $net
 }
 
 # ----------------------------------------------------------------------------
