@@ -2493,10 +2493,10 @@ against. The top's clock tree must reach every unit's clock port within the
 setup and hold uncertainty of the clock (100 ps and 20 ps), because that
 uncertainty is all that the unit layouts leave for its skew.
 
-Note that the units' own trees are not balanced against one another. A
-register of the wheel is clocked about 360 ps after the clock port at WC and
-one of the admission unit about 115 ps after it, and every unit input takes
-its 50 ps minimum delay against the edge at the port, so every input carries
+Note that the units' own trees are not balanced against one another. At WC
+the first register of the scheduler is clocked 453 ps after the clock port
+and that of the admission unit 115 ps after it. Every unit input takes its
+50 ps minimum delay against the edge at the port, so every input carries
 hold buffers for the length of its own tree. Balancing the units through the
 top's tree would need port delays against a clock that follows each unit's
 tree at each corner, and the layout flow gives such a clock one latency for

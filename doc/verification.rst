@@ -1713,31 +1713,31 @@ Scheduler timing                    After the scheduler's group state moved into
                                     cycle 3, and the cache operation for each of the 16
                                     read-pointer values, are kept, so no pipeline stage
                                     replaces them.
-Assembled block timing              ``make pnr`` lays out each unit alone and does not time
-                                    the assembled etm_top, so a passing run does not show that
-                                    the block meets 2.5 ns in setup and hold. The port budgets
-                                    of the units add up across every connection between two
-                                    units, with 100 ps for the wire between them (Electra-TM
-                                    Architecture, section 15). Every unit meets them in
-                                    synthesis at the default build by the estimate (etm_adm
-                                    9.0 ps, etm_dsc 16.2, etm_qtb 45.2, etm_deq 0.1, etm_tok
-                                    28.7, etm_whl 8.3, etm_cfg 0.7, etm_sts 9.9, etm_sch 6.9),
-                                    against 17.4, 36.8, 24.1, 10.6, 88.7, 31.7, 11.6, 5.8 and
-                                    18.6 ps with 500 ps at every port. The etm_tok and etm_sch
-                                    figures are from before the last change of their RTL, and
-                                    every figure from before the RAM wrapper held the row of a
-                                    read one-hot. Under these budgets, with the layout flow of
-                                    section 5.2, etm_adm, etm_dsc, etm_qtb, etm_deq, etm_cfg
-                                    and etm_sts pass ``make pnr-one`` (etm_dsc by 2.1 ps and
-                                    etm_deq by 8.1 ps at WC). etm_whl misses setup at WC by
-                                    178.7 ps on its evaluation request outputs, and the token
-                                    engine, laid out before its last change, by 29.4 ps on its
-                                    insertion outputs, which the budget table does not name.
-                                    The budgets take the clock at a unit's port as ideal,
-                                    while the laid-out trees reach the registers 164 to 568 ps
-                                    later against 147 ps in the synthesis estimate, so the
-                                    unit results do not compose, and the assembled block's
-                                    timing is not shown.
+Assembled block timing              ``make pnr-top`` times etm_top assembled from the unit
+                                    layouts (section 5.2) and fails. On the layouts of this
+                                    release it misses setup at WC by 378.0 ps on the release
+                                    path from the dequeue unit through the token engine and
+                                    the group-level wheel into the scheduler's port level,
+                                    where the scheduler takes 1,842 ps of the 1,464 ps left
+                                    to it, 1,202 ps of them in 40 hold buffers. The refill
+                                    request from the scheduler to the store misses by 108.0
+                                    ps, the token engine's insertion outputs to the
+                                    queue-level wheel by 90.9 ps and a release into the
+                                    subscriber-level wheel by 66.9 ps. Setup at BC is met by
+                                    925.7 ps, and hold by 4.6 ps at WC and 5.9 ps at BC. Every
+                                    failing path runs through the scheduler, the token engine
+                                    or the wheel, whose own layouts miss setup at WC (495.4,
+                                    48.5 and 178.7 ps). The queue-level and group-level wheels
+                                    have 1,024 and 512 nodes and are timed with the 256-node
+                                    layout, which fails the step too. The top's clock tree is
+                                    taken to reach every unit's clock port at one time, while
+                                    the units' own trees reach their first register 115 to
+                                    453 ps later at WC. Every input therefore carries hold
+                                    buffers for its own tree. A port clock that follows each
+                                    unit's tree would let the top's tree balance the units,
+                                    but the layout flow gives such a clock one latency for
+                                    both corners, and etm_adm laid out that way missed hold
+                                    by 64.1 ps at BC, so the budgets were left as they are.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
