@@ -42,8 +42,8 @@ def read_status(path):
         return handle.read().strip()
 
 
-def read_top_checks(path, slacks, wires):
-    # "CORNER setup|hold SLACK" in ps, "wires unit|top N"
+def read_top_checks(path, slacks, counts):
+    # "CORNER setup|hold SLACK" in ps, "wires unit|top N", "unannotated N"
     if os.path.exists(path):
         with open(path) as handle:
             for line in handle:
@@ -51,7 +51,9 @@ def read_top_checks(path, slacks, wires):
                 if len(words) == 3 and words[1] in ("setup", "hold"):
                     slacks[(words[1], words[0])] = float(words[2])
                 elif len(words) == 3 and words[0] == "wires":
-                    wires[words[1]] = int(words[2])
+                    counts[words[1]] = int(words[2])
+                elif len(words) == 2 and words[0] == "unannotated":
+                    counts["unannotated"] = max(counts.get("unannotated", 0), int(words[1]))
                 else:
                     sys.exit(f"{path}: unparsed line: {line.rstrip()}")
 
@@ -78,12 +80,12 @@ def top_report(opts):
 
     # Timing of the assembled design at both corners
     slacks = {}
-    wires = {}
+    counts = {}
     for corner in CORNERS:
         status = read_status(os.path.join(opts.reports, f"status_{corner}"))
         if status != "0":
             faults.append(f"timing at {corner} did not finish (exit {status or 'none'})")
-        read_top_checks(os.path.join(opts.reports, f"top_checks_{corner}.txt"), slacks, wires)
+        read_top_checks(os.path.join(opts.reports, f"top_checks_{corner}.txt"), slacks, counts)
     for check in ("setup", "hold"):
         for corner in CORNERS:
             value = slacks.setdefault((check, corner), None)
@@ -91,11 +93,14 @@ def top_report(opts):
                 faults.append(f"no {check} slack at {corner}")
             elif value < 0:
                 faults.append(f"{check} slack {value:.1f} at {corner}")
-    if not wires.get("unit"):
+    if not counts.get("unit"):
         faults.append("no wire between units found")
+    if counts.get("unannotated", 1) != 0:
+        faults.append(f"{counts.get('unannotated', 'no count of')} unit drivers with loads "
+                      "have no parasitics")
 
     fields = [opts.top, opts.build, f"units={len(units)}",
-              f"wires={wires.get('unit', '-')}+{wires.get('top', '-')}"]
+              f"wires={counts.get('unit', '-')}+{counts.get('top', '-')}"]
     for check in ("setup", "hold"):
         for corner in CORNERS:
             fields.append(f"{check}_{corner}={show(slacks[(check, corner)])}")

@@ -89,6 +89,32 @@ proc net_pins {net} {
   return [list $driver $loads]
 }
 
+# Drivers inside a unit that reach a load and have no parasitics, from the
+# list above. Unread macro outputs and unused sum outputs are listed too.
+proc count_unannotated {path} {
+  set channel [open $path r]
+  set count 0
+  foreach line [split [read $channel] "\n"] {
+    set name [string trim $line]
+    if {$name eq "" || [string match "Found *" $name]} {
+      if {[string match "*partially*" $name]} {
+        break
+      }
+      continue
+    }
+    set pin [get_pins -quiet $name]
+    if {$pin eq "" || [pin_place $pin] in {top port}} {
+      continue
+    }
+    set net [get_nets -quiet -of_objects $pin]
+    if {$net ne "" && [llength [lindex [net_pins $net] 1]] > 0} {
+      incr count
+    }
+  }
+  close $channel
+  return $count
+}
+
 proc edge_delay {edge} {
   set delay 0.0
   foreach property {delay_max_rise delay_max_fall} {
@@ -102,6 +128,7 @@ proc edge_delay {edge} {
 
 # Every routed delay is read before any is set, because the first reading
 # after a setting times the whole design again
+set unannotated [count_unannotated $report_dir/unannotated_$corner.txt]
 set clock_net   [get_full_name [get_nets -of_objects [get_ports clk]]]
 set wires       {}
 set wired_nets  {}
@@ -229,4 +256,5 @@ puts $channel [format "%s setup %.1f" $corner [worst_slack -max]]
 puts $channel [format "%s hold %.1f" $corner [worst_slack -min]]
 puts $channel "wires unit $wire_count(unit)"
 puts $channel "wires top $wire_count(top)"
+puts $channel "unannotated $unannotated"
 close $channel
