@@ -86,6 +86,16 @@ def read_values(text):
             for name, _, base, digits in VALUE.findall(text)}
 
 
+def rename_module(source_path, target_path, module, name):
+    with open(source_path) as source, open(target_path, "w") as target:
+        renamed = False
+        for line in source:
+            if not renamed and line.startswith(f"module {module} "):
+                line = line.replace(f"module {module} ", f"module {name} ", 1)
+                renamed = True
+            target.write(line)
+
+
 def read_result(path):
     if not os.path.exists(path):
         return None, "no result"
@@ -120,9 +130,20 @@ def main():
     lines = []
     layouts = {}
 
-    for instance in read_glue(opts.glue):
+    instances = read_glue(opts.glue)
+    for instance in instances:
         module = instance["module"]
-        unit_dir = roots.get(module, os.path.join(opts.root, module))
+
+        # Other parameter values than the module's own have a layout of their
+        # own, named by the values, whose module is renamed to match
+        defaults = read_defaults(os.path.join(opts.rtl, module + ".v"))
+        values = read_values(instance["parameters"])
+        changed = [(name, value) for name, value in sorted(values.items())
+                   if defaults.get(name) != value]
+        layout = module + "".join(f"__{name}_{value}" for name, value in changed)
+        instance["layout"] = layout
+
+        unit_dir = roots.get(layout, os.path.join(opts.root, layout))
         results = os.path.join(unit_dir, "flow", "results", "asap7", module, "base")
         netlist = os.path.join(results, "6_final.v")
         spef = os.path.join(results, "6_final.spef")
@@ -131,46 +152,52 @@ def main():
 
         missing = [os.path.basename(path) for path in (netlist, spef) if not os.path.exists(path)]
         if missing:
-            faults.append(f"{instance['name']}: no layout of {module} ({', '.join(missing)})")
+            faults.append(f"{instance['name']}: no layout of {layout} ({', '.join(missing)})")
             state.append("missing")
         else:
-            if module not in layouts:
-                layouts[module] = read_ports(netlist)
-                netlists.append(os.path.abspath(netlist))
-            ports = layouts[module]
+            if layout not in layouts:
+                layouts[layout] = read_ports(netlist)
+                if changed:
+                    renamed = os.path.join(opts.out, layout + ".v")
+                    rename_module(netlist, renamed, module, layout)
+                    netlists.append(os.path.abspath(renamed))
+                else:
+                    netlists.append(os.path.abspath(netlist))
+            ports = layouts[layout]
             for pin, width in sorted(instance["pins"].items()):
                 if pin not in ports:
-                    faults.append(f"{instance['name']}: {module} layout has no port {pin}")
+                    faults.append(f"{instance['name']}: {layout} layout has no port {pin}")
                 elif ports[pin][1] != width:
                     faults.append(f"{instance['name']}: {pin} is {width} bits, "
-                                  f"{ports[pin][1]} in the {module} layout")
+                                  f"{ports[pin][1]} in the {layout} layout")
             for port, (direction, _) in sorted(ports.items()):
                 if direction != "output" and port not in instance["pins"]:
-                    faults.append(f"{instance['name']}: input {port} of {module} is not connected")
-            defaults = read_defaults(os.path.join(opts.rtl, module + ".v"))
-            for name, value in sorted(read_values(instance["parameters"]).items()):
-                if defaults.get(name) != value:
-                    faults.append(f"{instance['name']}: {name} is {value}, "
-                                  f"the {module} layout has {defaults.get(name)}")
+                    faults.append(f"{instance['name']}: input {port} of {layout} is not connected")
             expected = builds.get(module)
             if expected and build != expected:
-                faults.append(f"{instance['name']}: {module} laid out at {build}, expected {expected}")
+                faults.append(f"{instance['name']}: {layout} laid out at {build}, expected {expected}")
             parasitics.append((instance["name"], os.path.abspath(spef)))
             state.append(verdict)
 
-        lines.append(f"{instance['name']:16} {module:8} {build or '-':15} "
-                     f"{' '.join(state):8} {instance['parameters'] or '-'}")
+        lines.append(f"{instance['name']:16} {module:8} {layout:24} {build or '-':15} "
+                     f"{' '.join(state):8}")
 
     found = {line.split()[1] for line in lines}
     for module in sorted(set(builds) - found):
         faults.append(f"no instance of {module} in the top's netlist")
 
-    # The timer reads no parameters, so they are taken off the boxes
+    # The timer reads no parameters, so they are taken off the boxes, and a
+    # box with a layout of its own values takes that layout's module
+    layouts_by_name = {instance["name"]: instance["layout"] for instance in instances}
     with open(opts.glue) as source, open(os.path.join(opts.out, "glue.v"), "w") as target:
         for line in source:
             match = INSTANCE.match(line)
-            if match and match.group(2):
-                line = line.replace(match.group(2), "", 1)
+            if match:
+                name = match.group(3).lstrip("\\")
+                line = line.replace(match.group(0), match.group(0).replace(
+                    match.group(1) + " ", layouts_by_name[name] + " ", 1), 1)
+                if match.group(2):
+                    line = line.replace(match.group(2), "", 1)
             target.write(line)
 
     with open(os.path.join(opts.out, "netlists.txt"), "w") as handle:
@@ -180,7 +207,7 @@ def main():
             escaped = re.sub(r"([\[\]])", r"\\\1", name)
             handle.write(f"{{{escaped}}} {spef}\n")
     with open(os.path.join(opts.out, "units.txt"), "w") as handle:
-        handle.write(f"{'instance':16} {'module':8} {'build':15} {'layout':8} parameters\n")
+        handle.write(f"{'instance':16} {'module':8} {'layout':24} {'build':15} state\n")
         handle.write("\n".join(lines) + "\n")
         for fault in faults:
             handle.write(f"FAULT {fault}\n")
