@@ -27,7 +27,18 @@ PNR_BUILD_etm_sch ?= s256_q4_d4k_rf
 PNR_BUILD      ?= $(or $(PNR_BUILD_$(PNR_TOP)),s256_q4_d4k)
 PNR_CORES      ?= 3
 PNR_ROOT       := build/pnr
-PNR_DIR        := $(PNR_ROOT)/$(PNR_TOP)
+
+# A unit instantiated with other parameter values than its own is laid out
+# once for each set, in a folder named by the values (etm_whl__NUM_NODES_1024).
+# At s256_q4_d4k the queue-level and group-level wheels have 1,024 and 512
+# nodes, and etm_whl itself has 256.
+PNR_VARIANTS   ?= etm_whl:NUM_NODES=1024 etm_whl:NUM_NODES=512
+PNR_PARAMETERS ?=
+PNR_NAME        = $(PNR_TOP)$(foreach parameter,$(PNR_PARAMETERS),__$(subst =,_,$(parameter)))
+PNR_DIR         = $(PNR_ROOT)/$(PNR_NAME)
+PNR_VARIANT_NAMES = $(foreach variant,$(PNR_VARIANTS),$(firstword $(subst :, ,$(variant)))$(foreach \
+                    parameter,$(subst $(comma), ,$(word 2,$(subst :, ,$(variant)))),__$(subst =,_,$(parameter))))
+comma          := ,
 PNR_MINUTES    ?= 60
 
 # Clock tree skew bound in ps. Left to itself the tree builder put the
@@ -67,7 +78,7 @@ SYNTH_LISTS     = rtl/build/$(1).f rtl/etm_asap7.f rtl/etm.f
 # ----------------------------------------------------------------------------
 # One synthesis run: $(1) top, $(2) build, $(3) output folder, $(4) stages,
 # $(5) depth of the instance report (none when empty), $(6) modules kept as
-# black boxes
+# black boxes, $(7) parameters of the top (NAME=VALUE)
 # ----------------------------------------------------------------------------
 define synth_run
 mkdir -p $(3) && \
@@ -84,6 +95,7 @@ SYNTH_TIE_HIGH='TIEHIx1_ASAP7_75t_R H' \
 SYNTH_STAGES='$(4)' \
 SYNTH_REPORT_DEPTH='$(5)' \
 SYNTH_BLACKBOXES='$(6)' \
+SYNTH_PARAMETERS='$(7)' \
 $(SYNTH_CMD) tools/synth.tcl > $(3)/synth.log 2>&1
 endef
 
@@ -135,6 +147,13 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$unit || failed="$$failed $$unit"; \
 	  cat $(PNR_ROOT)/$$unit/result.txt >> $(PNR_ROOT)/summary.txt; \
 	done; \
+	for variant in $(PNR_VARIANTS); do \
+	  unit=$${variant%%:*}; parameters=$$(echo $${variant#*:} | tr , ' '); \
+	  $(MAKE) --no-print-directory pnr-one PNR_TOP=$$unit PNR_PARAMETERS="$$parameters" \
+	    || failed="$$failed $$variant"; \
+	  cat $(PNR_ROOT)/$$unit$$(for p in $$parameters; do printf '__%s' "$$(echo $$p | tr = _)"; done)/result.txt \
+	    >> $(PNR_ROOT)/summary.txt; \
+	done; \
 	$(MAKE) --no-print-directory pnr-top || failed="$$failed etm_top"; \
 	cat $(TOP_DIR)/result.txt >> $(PNR_ROOT)/summary.txt; \
 	echo; cat $(PNR_ROOT)/summary.txt; \
@@ -145,20 +164,21 @@ pnr-one:
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR); \
 	$(MAKE) --no-print-directory pnr-flow && \
 	  { $(MAKE) --no-print-directory pnr-equiv; echo $$? > $(PNR_DIR)/equiv.status; }; \
-	python3 syn/layout_report.py --unit $(PNR_TOP) --build $(PNR_BUILD) \
+	python3 syn/layout_report.py --unit $(PNR_NAME) --build $(PNR_BUILD) \
 	  --logs $(PNR_LOGS) --reports $(PNR_REPORTS) --equiv-status $(PNR_DIR)/equiv.status \
-	  --target 'make pnr-one PNR_TOP=$(PNR_TOP)' > $(PNR_DIR)/result.txt; \
+	  --target 'make pnr-one PNR_TOP=$(PNR_TOP)$(if $(PNR_PARAMETERS), PNR_PARAMETERS=$(PNR_PARAMETERS))' \
+	  > $(PNR_DIR)/result.txt; \
 	status=$$?; cat $(PNR_DIR)/result.txt; exit $$status
 
-PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
-PNR_WORK    := $(abspath $(PNR_DIR)/flow)
-PNR_RESULTS := $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
-PNR_LOGS    := $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
-PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base
+PNR_NETLIST  = $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_WORK     = $(abspath $(PNR_DIR)/flow)
+PNR_RESULTS  = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
+PNR_LOGS     = $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
+PNR_REPORTS  = $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base
 
 pnr-flow:
 	@echo "synth $(PNR_TOP) $(PNR_BUILD) for layout"
-	@$(call synth_run,$(PNR_TOP),$(PNR_BUILD),$(PNR_DIR)/synth,1)
+	@$(call synth_run,$(PNR_TOP),$(PNR_BUILD),$(PNR_DIR)/synth,1,,,$(PNR_PARAMETERS))
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
 	@echo "layout $(PNR_TOP) $(PNR_BUILD) on $(PNR_CORES) cores"
 	@timeout $(PNR_MINUTES)m $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
@@ -173,13 +193,13 @@ pnr-flow:
 	  > $(PNR_DIR)/flow.log 2>&1
 
 # The checker wants its inputs one folder below where it runs
-PNR_EQUIV := $(PNR_DIR)/equiv
+PNR_EQUIV  = $(PNR_DIR)/equiv
 
 pnr-equiv:
 	@rm -rf $(PNR_EQUIV) && mkdir -p $(PNR_EQUIV)/in
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV)/in/routed.v
 	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQUIV)/in/stages
-	@$(SYNTH_CMD) ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	@$(SYNTH_CMD) ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix -G ,$(PNR_PARAMETERS)) \
 	  --findings $(PNR_EQUIV)/in/ref.findings -o $(PNR_EQUIV)/in/ref.v \
 	  $(addprefix -f ,$(call SYNTH_LISTS,$(PNR_BUILD))) $(SYNTH_EXTRA) \
 	  > $(PNR_EQUIV)/ref.log 2>&1
@@ -206,7 +226,8 @@ pnr-equiv:
 # ----------------------------------------------------------------------------
 # The top's own logic is synthesized with every unit a black box, then linked
 # with the routed netlist and parasitics of each unit's layout under its
-# instance. PNR_ROOT_<unit> names the layout folder of one unit for a trial.
+# instance. PNR_ROOT_<unit> names the layout folder of one unit for a trial
+# (PNR_ROOT_etm_whl__NUM_NODES_1024 for a variant).
 # A missing layout, a port or parameter that does not match, or a negative
 # slack fails the target, after what is there has been timed.
 TOP_DESIGN     := etm_top
@@ -224,8 +245,9 @@ pnr-top:
 	  || { echo "synth $(TOP_DESIGN) failed, see $(TOP_DIR)/glue/synth.log"; exit 1; }
 	@python3 syn/top_assemble.py --glue $(TOP_DIR)/glue/$(TOP_DESIGN).v --out $(TOP_ASSEMBLY) \
 	  --root $(PNR_ROOT) --rtl rtl \
-	  $(foreach unit,$(PNR_UNITS),--build $(unit)=$(or $(PNR_BUILD_$(unit)),$(TOP_BUILD)) \
-	    $(if $(PNR_ROOT_$(unit)),--unit-root $(unit)=$(PNR_ROOT_$(unit)))) \
+	  $(foreach unit,$(PNR_UNITS),--build $(unit)=$(or $(PNR_BUILD_$(unit)),$(TOP_BUILD))) \
+	  $(foreach layout,$(PNR_UNITS) $(PNR_VARIANT_NAMES), \
+	    $(if $(PNR_ROOT_$(layout)),--unit-root $(layout)=$(PNR_ROOT_$(layout)))) \
 	  > $(TOP_DIR)/assembly.log; echo $$? > $(TOP_ASSEMBLY)/status
 	@for corner in WC BC; do \
 	  echo "timing $(TOP_DESIGN) from the unit layouts at $$corner"; \

@@ -15,6 +15,7 @@ set tie_low      $env(SYNTH_TIE_LOW)
 set tie_high     $env(SYNTH_TIE_HIGH)
 set report_depth [expr {[info exists env(SYNTH_REPORT_DEPTH)] ? $env(SYNTH_REPORT_DEPTH) : ""}]
 set blackboxes   [expr {[info exists env(SYNTH_BLACKBOXES)] ? $env(SYNTH_BLACKBOXES) : ""}]
+set parameters   [expr {[info exists env(SYNTH_PARAMETERS)] ? $env(SYNTH_PARAMETERS) : ""}]
 set path_count   20
 
 # ----------------------------------------------------------------------------
@@ -88,6 +89,9 @@ foreach define $defines {
 }
 foreach module $blackboxes {
   lappend read_options -blackbox $module
+}
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
 }
 # Kept modules are optimized across their borders so that each instance can
 # be counted. Large designs may still have repeated modules built once, so
