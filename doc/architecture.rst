@@ -2465,9 +2465,9 @@ laid out at s256_q4_d4k_rf and the other units at s256_q4_d4k, and the two
 points give the same ports, so the ports of every layout are checked by name
 and width against the connections of the top's netlist. The three wheels
 are one module with a node count per level (1,024, 256 and 512 at
-s256_q4_d4k), while the unit layout of etm_whl has 256 nodes. A wheel whose
-count differs from its layout's fails the step, and is still timed with
-that layout.
+s256_q4_d4k). etm_whl is laid out at its own 256 nodes and again at 1,024
+and 512, and each wheel is timed with the layout of its count. An instance
+with no layout of its module and parameter values fails the step.
 
 The top level itself (unit placement, the wires between units and the top's
 clock tree) is not laid out. It is modelled by the allowances below.

@@ -1474,7 +1474,9 @@ level, which is not laid out, are those of the Electra-TM Architecture,
 section 15.1. It passes when every instance has a layout of its module at
 the expected build point with the ports and parameters of the instance,
 and the setup and hold slack is not negative at WC and at BC. Anything
-else, including a layout that is missing, fails it.
+else, including a layout that is missing, fails it. For the queue-level and
+group-level wheels ``make pnr`` also lays out etm_whl at 1,024 and 512
+nodes (``make pnr-one PNR_TOP=etm_whl PNR_PARAMETERS=NUM_NODES=1024``).
 
 The results of ``make pnr`` at s256_q4_d4k under the unit port budgets are
 listed below, each unit laid out by ``make pnr-one PNR_TOP=<unit>`` with the
@@ -1715,23 +1717,21 @@ Scheduler timing                    After the scheduler's group state moved into
                                     replaces them.
 Assembled block timing              ``make pnr-top`` times etm_top assembled from the unit
                                     layouts (section 5.2) and fails. On the layouts of this
-                                    release it misses setup at WC by 378.0 ps on the release
-                                    path from the dequeue unit through the token engine and
-                                    the group-level wheel into the scheduler's port level,
-                                    where the scheduler takes 1,842 ps of the 1,464 ps left
-                                    to it, 1,202 ps of them in 40 hold buffers. The refill
-                                    request from the scheduler to the store misses by 108.0
-                                    ps, the token engine's insertion outputs to the
-                                    queue-level wheel by 90.9 ps and a release into the
-                                    subscriber-level wheel by 66.9 ps. Setup at BC is met by
-                                    925.7 ps, and hold by 4.6 ps at WC and 5.9 ps at BC. Every
-                                    failing path runs through the scheduler, the token engine
-                                    or the wheel, whose own layouts miss setup at WC (495.4,
-                                    48.5 and 178.7 ps). The queue-level and group-level wheels
-                                    have 1,024 and 512 nodes and are timed with the 256-node
-                                    layout, which fails the step too. The top's clock tree is
-                                    taken to reach every unit's clock port at one time, while
-                                    the units' own trees reach their first register 115 to
+                                    release it misses setup at WC by 428.2 ps, from the
+                                    dequeue unit's release through the token engine's notice
+                                    and the group-level wheel's wake-up headroom into the
+                                    scheduler's port level. The scheduler takes 1,420 ps of
+                                    the 991 ps left to it there, 1,084 ps of them in 29 hold
+                                    buffers, and the token engine 255 ps of its 250 ps. The
+                                    refill request from the scheduler to the store misses by
+                                    108.0 ps. Setup at BC is met by 925.7 ps, and hold by
+                                    4.6 ps at WC and 5.9 ps at BC. Every failing path runs
+                                    through the scheduler, the token engine or a wheel, whose
+                                    own layouts miss setup at WC (scheduler 495.4 ps, token
+                                    engine 48.5 ps, wheels 178.7, 75.0 and 97.1 ps at 256,
+                                    1,024 and 512 nodes). The top's clock tree is taken to
+                                    reach every unit's clock port at one time, while the
+                                    units' own trees reach their first register 115 to
                                     453 ps later at WC. Every input therefore carries hold
                                     buffers for its own tree. A port clock that follows each
                                     unit's tree would let the top's tree balance the units,
