@@ -139,8 +139,8 @@ synth-summary:
 # ----------------------------------------------------------------------------
 # Layout of every unit, one at a time
 # ----------------------------------------------------------------------------
-# Every unit is laid out and reported, then the assembled top is timed, and
-# the target fails if any one does
+# Every unit and variant is laid out and reported, then the assembled top is
+# timed, and the target fails if any one does
 pnr:
 	@mkdir -p $(PNR_ROOT); rm -f $(PNR_ROOT)/summary.txt; failed=""; \
 	for unit in $(PNR_UNITS); do \
