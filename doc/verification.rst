@@ -114,7 +114,8 @@ Target                 Check                                               State
                        build at the slow corner; a failed run fails it
 ``make pnr``           Layout of every unit at s256_q4_d4k (the scheduler  Release only
                        at s256_q4_d4k_rf), clean route, timing at both
-                       corners, equivalence (section 5.2)
+                       corners, equivalence, then timing of the assembled
+                       top (section 5.2)
 ``make gate``          Synthesized etm_top at the s256_q4_d4k build in     Release only
                        one top-level test and from an unknown state
 =====================  ==================================================  ==================
@@ -1474,6 +1475,19 @@ files get a 6 um halo left and right, because their pins can only be
 reached along M4 from their edge, and a 2 um halo left too little room
 between facing pin edges.
 
+The last step of ``make pnr`` is ``make pnr-top``. It synthesizes the top's
+own logic with every unit a black box, links it with the routed netlist of
+every unit layout, reads each unit's extracted parasitics under its
+instance, and times the assembled etm_top under the chip's constraints with
+the clock propagated through every unit's tree. The allowances for the top
+level, which is not laid out, are those of the Electra-TM Architecture,
+section 15.1. It passes when every instance has a layout of its module at
+the expected build point with the ports and parameters of the instance,
+and the setup and hold slack is not negative at WC and at BC. Anything
+else, including a layout that is missing, fails it. For the queue-level and
+group-level wheels ``make pnr`` also lays out etm_whl at 1,024 and 512
+nodes (``make pnr-one PNR_TOP=etm_whl PNR_PARAMETERS=NUM_NODES=1024``).
+
 The results of ``make pnr`` at s256_q4_d4k under the unit port budgets are
 listed below, each unit laid out by ``make pnr-one PNR_TOP=<unit>`` with the
 RAM wrapper's one-hot read row. The flow bounds the clock tree's skew to
@@ -1700,31 +1714,29 @@ Scheduler timing                    After the scheduler's group state moved into
                                     cycle 3, and the cache operation for each of the 16
                                     read-pointer values, are kept, so no pipeline stage
                                     replaces them.
-Assembled block timing              ``make pnr`` lays out each unit alone and does not time
-                                    the assembled etm_top, so a passing run does not show that
-                                    the block meets 2.5 ns in setup and hold. The port budgets
-                                    of the units add up across every connection between two
-                                    units, with 100 ps for the wire between them (Electra-TM
-                                    Architecture, section 15). Every unit meets them in
-                                    synthesis at the default build by the estimate (etm_adm
-                                    9.0 ps, etm_dsc 16.2, etm_qtb 45.2, etm_deq 0.1, etm_tok
-                                    28.7, etm_whl 8.3, etm_cfg 0.7, etm_sts 9.9, etm_sch 6.9),
-                                    against 17.4, 36.8, 24.1, 10.6, 88.7, 31.7, 11.6, 5.8 and
-                                    18.6 ps with 500 ps at every port. The etm_tok and etm_sch
-                                    figures are from before the last change of their RTL, and
-                                    every figure from before the RAM wrapper held the row of a
-                                    read one-hot. Under these budgets, with the layout flow of
-                                    section 5.2, etm_adm, etm_dsc, etm_qtb, etm_deq, etm_cfg
-                                    and etm_sts pass ``make pnr-one`` (etm_dsc by 2.1 ps and
-                                    etm_deq by 8.1 ps at WC). etm_whl misses setup at WC by
-                                    178.7 ps on its evaluation request outputs, and the token
-                                    engine, laid out before its last change, by 29.4 ps on its
-                                    insertion outputs, which the budget table does not name.
-                                    The budgets take the clock at a unit's port as ideal,
-                                    while the laid-out trees reach the registers 164 to 568 ps
-                                    later against 147 ps in the synthesis estimate, so the
-                                    unit results do not compose, and the assembled block's
-                                    timing is not shown.
+Assembled block timing              ``make pnr-top`` times etm_top assembled from the unit
+                                    layouts (section 5.2) and fails. On the layouts of this
+                                    release it misses setup at WC by 428.2 ps, from the
+                                    dequeue unit's release through the token engine's notice
+                                    and the group-level wheel's wake-up headroom into the
+                                    scheduler's port level. The scheduler takes 1,420 ps of
+                                    the 991 ps left to it there, 1,084 ps of them in 29 hold
+                                    buffers, and the token engine 255 ps of its 250 ps. The
+                                    refill request from the scheduler to the store misses by
+                                    108.0 ps. Setup at BC is met by 925.7 ps, and hold by
+                                    4.6 ps at WC and 5.9 ps at BC. Every failing path runs
+                                    through the scheduler, the token engine or a wheel, whose
+                                    own layouts miss setup at WC (scheduler 495.4 ps, token
+                                    engine 48.5 ps, wheels 178.7, 75.0 and 97.1 ps at 256,
+                                    1,024 and 512 nodes). The top's clock tree is taken to
+                                    reach every unit's clock port at one time, while the
+                                    units' own trees reach their first register 115 to
+                                    453 ps later at WC. Every input therefore carries hold
+                                    buffers for its own tree. A port clock that follows each
+                                    unit's tree would let the top's tree balance the units,
+                                    but the layout flow gives such a clock one latency for
+                                    both corners, and etm_adm laid out that way missed hold
+                                    by 64.1 ps at BC, so the budgets were left as they are.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port

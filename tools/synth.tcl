@@ -14,6 +14,8 @@ set threads      $env(SYNTH_THREADS)
 set tie_low      $env(SYNTH_TIE_LOW)
 set tie_high     $env(SYNTH_TIE_HIGH)
 set report_depth [expr {[info exists env(SYNTH_REPORT_DEPTH)] ? $env(SYNTH_REPORT_DEPTH) : ""}]
+set blackboxes   [expr {[info exists env(SYNTH_BLACKBOXES)] ? $env(SYNTH_BLACKBOXES) : ""}]
+set parameters   [expr {[info exists env(SYNTH_PARAMETERS)] ? $env(SYNTH_PARAMETERS) : ""}]
 set path_count   20
 
 # ----------------------------------------------------------------------------
@@ -84,6 +86,12 @@ foreach dir $include_dirs {
 }
 foreach define $defines {
   lappend read_options -define $define
+}
+foreach module $blackboxes {
+  lappend read_options -blackbox $module
+}
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
 }
 # Kept modules are optimized across their borders so that each instance can
 # be counted. Large designs may still have repeated modules built once, so
