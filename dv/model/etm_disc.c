@@ -1976,7 +1976,7 @@ static void head_read(decision_t *x) {
   path_head_read(g, x->list);
   x->clamp_sub = -1;
   x->clamp_queue = -1;
-  if (x->sub >= 0 && d.pending.valid && x->t - 2 >= d.pending.start &&
+  if (x->sub >= 0 && d.pending.valid && x->t - 2 > d.pending.start &&
       x->t - 2 < d.pending.read_end) {
     if (d.pending.level == 1 && d.pending.node == x->sub) x->clamp_sub = x->sub;
     if (d.pending.level == 0 && sub_of(d.pending.node) == x->sub) x->clamp_queue = d.pending.node;
