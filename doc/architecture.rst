@@ -1453,7 +1453,7 @@ group's margin sign, so the end of the check reaches these flops through
 the gates that it already drives for the signs. The mask is written in
 every phase 1 cycle, so a check that picks nothing clears it. The count, credit and pointer moves that the check decides
 are written in cycle 2 with the other group updates of that phase 0, and the
-port select and a wake-up of cycle 2 see them through forwarding. For the
+port select of cycle 2 sees them through forwarding. For the
 pointers this forwarding is an overlay of the registered move on the pointer
 flops, selected by the held decodes of the group checked in cycle 1.
 A pick writes no group RAM. The cycles in which a late debit, a skip, a
@@ -1653,10 +1653,11 @@ section 9), so the clear cannot be seen at the ports. The deficit RAMs are
 not cleared, because every group is fresh after reset and a fresh deficit
 is never read.
 
-Every update sets the flops of its group at the end of its own cycle, so the
-check of the next cycle and the port select of the next slot see it, as the
-Electra-TM Interface Specification, section 5.4.8, requires. The updates are
-as follows.
+Every update except the wake-up sets the flops of its group at the end of
+its own cycle, so the check of the next cycle and the port select of the
+next slot see it, as the Electra-TM Interface Specification, section 5.4.8,
+requires. The wake-up sets them one cycle later and is forwarded to the
+check of that cycle. The updates are as follows.
 
 1. Pick. The check of cycle 1 decides from flops alone: the margin sign and
    the committed sign give the band, and the fresh flag and deficit positive
@@ -1692,13 +1693,23 @@ as follows.
    from the new P_h, F less the release's debit, and n of one when the check
    of T + 1 picked the group. The count falls in T + 2 as well. F less the
    debit is written in T + 3.
-5. Wake-up. A peak wake-up is applied only to a group with nothing in flight
-   (F and n are zero), so in W the margin sign, room and peak sign are set
-   from the new P_h alone, and P_h is written in W + 1. A committed wake-up
-   sets the committed sign in W and writes no RAM. A group wake-up of either
-   kind taken in the cycle T + 2 of a release or a configuration return of
-   its group is dropped, and the flags take the return's values (Electra-TM
-   Interface Specification, section 5.4.8).
+5. Wake-up. The node, kind and headroom of a group wake-up taken in W are
+   registered at the end of W, together with whether a group write is
+   pending and the group of a release or configuration return applied in W.
+   The wake-up is applied in W + 1 from these registers, so the wake-up
+   inputs end at flops. A peak wake-up is applied only to a group with
+   nothing in flight (F and n are zero). The count flops of W + 1 already
+   hold the picks, spent decisions and releases of W, so the test is a count
+   of zero at the registered node. In W + 1 the margin sign, room and peak
+   sign are set from the new P_h alone, and P_h is written. A committed
+   wake-up sets the committed sign in W + 1 and writes no RAM. A group
+   wake-up of either kind is dropped when a release or a configuration
+   return of its group was applied in W, and the flags keep the return's
+   values (Electra-TM Interface Specification, section 5.4.8). The check of
+   W + 1 sees the wake-up through the wake-up to check path (Forwarding
+   below). A pick of the woken group in W + 1 writes its margin sign over
+   the wake-up's. A late debit of the group in W can only be a spent
+   decision, and its flags are overwritten by the wake-up's in W + 1.
 6. Fresh flag. The flag is set in every phase 1 cycle in which both normal
    lists of the group are empty, and by the late write of an alone pick in
    cycle 4. It is cleared by a skip of cycle 1 in cycle 2 and by the late
@@ -1735,8 +1746,9 @@ as follows.
    release of S + 1, ORed with the zero committed flag. While the write is
    pending, the group part of every headroom return is lowered to B in the
    release's first stage. A group wake-up keeps its signs, because B is above
-   zero, and only its room flag and its P_h write in W + 1 take B, which
-   keeps the compare off the late wake-up headroom input.
+   zero, and only its room flag and its P_h write in W + 1 take B. Whether
+   the pending write is of the woken group is decided in W + 1 from the
+   registered node and the pending flag registered in W.
 
 The quantum of a skip is multiplied in cycle 2 from the weight and unit of
 the candidate and the alternate registered in cycle 1, after the check has
@@ -1779,6 +1791,12 @@ skip under late debit  Skip raise of cycle 1 and     In cycle 2, skipped group
                        the late write of a moved     against late group. The late
                        excess pick of the same       debit's deficit and flags are
                        group in cycle 2              kept and the raise is dropped.
+wake-up to check       Flags of a group wake-up      In W + 1, candidate and
+                       taken in W, written at the    alternate against the
+                       end of W + 1                  registered node. The
+                                                     wake-up's margin sign, room
+                                                     and committed sign replace
+                                                     the flops of that group.
 =====================  ============================  ===============================
 
 In the repeat pick M is formed from the late read with the release to late
