@@ -303,11 +303,6 @@ module etm_sch (
       .clamp_czero  (clamp_czero)
   );
 
-  // A group wake-up is never taken in the cycle a group write starts, so
-  // the register alone tells whether its group is pending
-  wire g_wake_pend = pend_valid && (pend_level == LEVEL_GROUP) &&
-                     (pend_node[8:0] == whl_g_wake_node[8:0]);
-
   // The clamp return of a group write rides on the scheduler's own access
   wire clamp_slot = cfg_access && req_group_q;
 
@@ -407,9 +402,11 @@ module etm_sch (
       .wake_node       (whl_g_wake_node[8:0]),
       .wake_kind       (whl_g_wake_kind),
       .wake_hr         (whl_g_wake_hr),
-      .wake_clamp      (g_wake_pend && pend_limit),
-      .wake_czero      (g_wake_pend && pend_czero),
-      .wake_bound      (pend_bound),
+      .wake_pend       (pend_valid && (pend_level == LEVEL_GROUP)),
+      .wake_pend_group (pend_node[8:0]),
+      .wake_pend_limit (pend_limit),
+      .wake_pend_czero (pend_czero),
+      .wake_pend_bound (pend_bound),
       .ret_cfg         (cfg_group),
       .ret_cfg_group   (cfg_node[8:0]),
       .ret_cfg_peak    (cfg_peak),

@@ -55,10 +55,12 @@ module etm_sch_port (
     input  wire [8:0]                wake_node,
     input  wire                      wake_kind,
     input  wire [25:0]               wake_hr,
-    // Wake-up of a group whose write is pending
-    input  wire                      wake_clamp,
-    input  wire                      wake_czero,
-    input  wire [25:0]               wake_bound,
+    // Pending group write
+    input  wire                      wake_pend,
+    input  wire [8:0]                wake_pend_group,
+    input  wire                      wake_pend_limit,
+    input  wire                      wake_pend_czero,
+    input  wire [25:0]               wake_pend_bound,
 
     // Configuration return of a group, taken in phase 0
     input  wire                      ret_cfg,
@@ -247,10 +249,59 @@ module etm_sch_port (
   wire signed [DEFICIT_W-1:0] skip_deficit;
 
   // ==========================================================================
+  // Group wake-up, taken in phase 0 and applied in the phase 1 after
+  // ==========================================================================
+  // The inputs end at these flops. Whatever the wake-up is tested against is
+  // registered with them, so W + 1 sees the state of W.
+  reg                   wake_q;
+  reg [GROUP_IDX_W-1:0] wake_q_node;
+  reg                   wake_q_kind;
+  reg [HR_W-1:0]        wake_q_hr;
+  reg                   wake_q_pend;
+  reg [GROUP_IDX_W-1:0] wake_q_pend_group;
+  reg                   wake_q_limit;
+  reg                   wake_q_czero;
+  reg [HR_W-1:0]        wake_q_bound;
+  reg                   met_rel_q;
+  reg [GROUP_IDX_W-1:0] met_rel_group;
+  reg                   met_cfg_q;
+  reg [GROUP_IDX_W-1:0] met_cfg_group;
+
+  // The counts of W + 1 hold the picks, spent decisions and releases of W
+  reg [NUM_GROUPS-1:0] count_zero;
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      count_zero[g] = (group_count[g] == 0);
+    end
+  end
+
+  wire wake_met    = (met_rel_q && (met_rel_group == wake_q_node)) ||
+                     (met_cfg_q && (met_cfg_group == wake_q_node));
+  wire wake_take   = wake_q && !wake_met;
+  wire wake_peak   = wake_take && (wake_q_kind == WAKE_PEAK) && count_zero[wake_q_node];
+  wire wake_commit = wake_take && (wake_q_kind != WAKE_PEAK);
+  wire wake_clamp  = wake_q_pend && (wake_q_pend_group == wake_q_node);
+
+  // A peak wake-up meets no decision in flight, so its margin is the new
+  // headroom.
+  wire wake_neg    = wake_q_hr[HR_W-1];
+  wire wake_cneg   = wake_q_hr[HR_W-1] || (wake_clamp && wake_q_czero);
+
+  // A wake-up of a pending group write reads as the lower of its headroom
+  // and the new burst. The burst is above zero, so only room changes, and
+  // the RAM takes the lower value in its write cycle.
+  wire wake_room   = ($signed(wake_q_hr) >= $signed(MAX_DEBIT[HR_W-1:0])) &&
+                     (!(wake_clamp && wake_q_limit) ||
+                      ($signed(wake_q_bound) >= $signed(MAX_DEBIT[HR_W-1:0])));
+
+  // ==========================================================================
   // Group pick and DRR check (phase 1)
   // ==========================================================================
   // A release lands between the two phases, so the candidate is checked again.
-  wire       cand_neg    = margin_neg[cand_group];
+  wire       cand_woken  = wake_peak && (cand_group == wake_q_node);
+  wire       cand_waked  = wake_commit && (cand_group == wake_q_node);
+  wire       cand_neg    = cand_woken ? wake_neg : margin_neg[cand_group];
   // The pick edit of the slot before lands in this cycle, so its result is
   // taken for the candidate instead of the list bits.
   wire       cand_same   = (edit_group == cand_group);
@@ -262,7 +313,7 @@ module etm_sch_port (
                            ~((edit_list != 2'd0) ? (3'b001 << edit_move_list) : 3'b000);
   wire [2:0] ne_opened   = ne_plain | (3'b001 << edit_move_list);
   wire [2:0] ne_both     = ne_cleared | (3'b001 << edit_move_list);
-  wire       cand_cneg   = commit_neg[cand_group];
+  wire       cand_cneg   = cand_waked ? wake_cneg : commit_neg[cand_group];
 
   function automatic still_for(input [2:0] ne, input [1:0] band, input cneg);
     begin
@@ -293,10 +344,12 @@ module etm_sch_port (
 
   // Alternate check, on the plain list bits because it is never the edited
   // group
-  wire       alt_neg   = margin_neg[alt_cand_group];
+  wire       alt_woken = wake_peak && (alt_cand_group == wake_q_node);
+  wire       alt_waked = wake_commit && (alt_cand_group == wake_q_node);
+  wire       alt_neg   = alt_woken ? wake_neg : margin_neg[alt_cand_group];
   wire [2:0] alt_ne    = {list_ne_excess[alt_cand_group], list_ne_commit[alt_cand_group],
                           list_ne_prio[alt_cand_group]};
-  wire       alt_cneg  = commit_neg[alt_cand_group];
+  wire       alt_cneg  = alt_waked ? wake_cneg : commit_neg[alt_cand_group];
   wire       alt_still = !alt_neg && still_for(alt_ne, alt_band, alt_cneg);
 
   wire [QUANTUM_W-1:0] alt_unit   = cfg_port_quantum[alt_cand_port*16 +: 16];
@@ -502,8 +555,10 @@ module etm_sch_port (
   // the group as candidate, so its sign then comes from the late read.
   wire cand_repeat     = late_valid && (cand_group == late_group);
   wire repeat_neg      = below_debit(late_kept, MAX_DEBIT[DEBIT_W-1:0]);
-  wire margin_pick_neg = use_alt     ? !room[alt_cand_group] :
-                         cand_repeat ? repeat_neg : !room[cand_group];
+  wire alt_room        = alt_woken ? wake_room : room[alt_cand_group];
+  wire cand_room       = cand_woken ? wake_room : room[cand_group];
+  wire margin_pick_neg = use_alt     ? !alt_room :
+                         cand_repeat ? repeat_neg : !cand_room;
 
   // ==========================================================================
   // Release read (phase 1)
@@ -579,39 +634,41 @@ module etm_sch_port (
   wire late_spent = late_q && !late_q_moved;
 
   wire                       rel_now    = !phase && rel_valid;
-  wire                       wake_fire  = wake_valid && wake_ready;
 
   // The release taken beside a configuration return of its group is newer
   wire                       cfg_now    = !phase && cfg2_q &&
                                           !(rel_now && (rel_group == cfg_q_group));
-  // A peak wake-up is applied only to a group with nothing in flight. The
-  // late debit of a spent pick has already taken that pick off the count.
-  // Every group's test is formed from registers, so the wake-up node only
-  // selects one bit.
-  reg [NUM_GROUPS-1:0] group_idle;
-  reg                  idle_spent;
-
-  always @(*) begin
-    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      idle_spent    = late_spent && late_q_group == g[GROUP_IDX_W-1:0];
-      group_idle[g] = ((group_count[g] == 0) && (pick_held[g] == idle_spent)) ||
-                      ((group_count[g] == 1) && !pick_held[g] && idle_spent);
-    end
-  end
-
-  wire                       wake_met   = (rel_now && (rel_group == wake_node)) ||
-                                          (cfg_now && (cfg_q_group == wake_node));
-  wire                       wake_apply = wake_fire && ((wake_kind != WAKE_PEAK) ||
-                                          (group_idle[wake_node] && !wake_met));
-
   // A refused write keeps the wake-up out of its slot as well, because the
   // refusal is known too late for this output
   assign wake_ready = !phase && !ret_cfg && !clamp_slot;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_q    <= 1'b0;
+      met_rel_q <= 1'b0;
+      met_cfg_q <= 1'b0;
+    end else begin
+      wake_q    <= wake_valid && wake_ready;
+      met_rel_q <= rel_now;
+      met_cfg_q <= cfg_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    wake_q_node       <= wake_node;
+    wake_q_kind       <= wake_kind;
+    wake_q_hr         <= wake_hr;
+    wake_q_pend       <= wake_pend;
+    wake_q_pend_group <= wake_pend_group;
+    wake_q_limit      <= wake_pend_limit;
+    wake_q_czero      <= wake_pend_czero;
+    wake_q_bound      <= wake_pend_bound;
+    met_rel_group     <= rel_group;
+    met_cfg_group     <= cfg_q_group;
+  end
+
   wire                       rel_on_late  = rel_now && (rel_group == late_q_group);
   wire                       cfg_on_late  = cfg_now && (cfg_q_group == late_q_group);
-  wire                       wake_margin  = wake_apply && (wake_kind == WAKE_PEAK) && !wake_met;
-  wire                       wake_on_late = wake_margin && (wake_node == late_q_group);
 
   // Flight sums. The late write holds the debit alone. A release of the
   // same group in this cycle starts from it and writes its own result in
@@ -622,15 +679,6 @@ module etm_sch_port (
   wire [FLIGHT_W-1:0] rel_flight_base = rel_on_late ? late_flight_new : flight_rd;
   wire [FLIGHT_W-1:0] rel_flight_new  = rel_flight_base -
                                         {{(FLIGHT_W - DEBIT_W) {1'b0}}, rel_q_debit};
-
-  // A peak wake-up meets no decision in flight, so the new headroom is the
-  // margin.
-  wire signed [MARGIN_W-1:0] margin_wake = $signed({{2{wake_hr[HR_W-1]}}, wake_hr});
-
-  // A wake-up of a pending group write reads as the lower of its headroom
-  // and the new burst. The burst is above zero, so only room changes, and
-  // the RAM takes the lower value in its write cycle.
-  wire wake_room_ok = !wake_clamp || ($signed(wake_bound) >= $signed(MAX_DEBIT[HR_W-1:0]));
 
   // Late margin: start, less the debit, plus the peak change and debit of a
   // release of the group, in one carry-save row. The debit is taken as its
@@ -650,8 +698,7 @@ module etm_sch_port (
   wire [MARGIN_W-1:0] late_major = (late_start & late_less) | (late_start & late_rel) |
                                    (late_less & late_rel);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [MARGIN_W-1:0] margin_late = wake_on_late ? margin_wake :
-                                           late_row + {late_major[MARGIN_W-2:0], 1'b1};
+  wire signed [MARGIN_W-1:0] margin_late = late_row + {late_major[MARGIN_W-2:0], 1'b1};
 
   // Release margin, for a group without a late debit in this cycle
   wire signed [MARGIN_W-1:0] margin_rel = $signed({{2{rel_hr_peak[HR_W-1]}}, rel_hr_peak}) -
@@ -682,7 +729,7 @@ module etm_sch_port (
       up_late[g] = late_q && late_q_group == g[GROUP_IDX_W-1:0];
       up_rel[g]  = rel_now && rel_group == g[GROUP_IDX_W-1:0];
       up_cfg[g]  = cfg_now && cfg_q_group == g[GROUP_IDX_W-1:0];
-      up_wake[g] = wake_margin && wake_node == g[GROUP_IDX_W-1:0];
+      up_wake[g] = wake_q_node == g[GROUP_IDX_W-1:0];
       up_skip[g] = skip_q && skip_q_group == g[GROUP_IDX_W-1:0];
     end
   end
@@ -717,11 +764,11 @@ module etm_sch_port (
       .rel_write_group   (rel_group),
       .rel_write_peak    (rel_hr_peak),
       .rel_write_flight  (rel_flight_new),
-      .wake_write        (wake_margin || (!phase && ret_any)),
-      .wake_write_group  (ret_any ? ret_any_group : wake_node),
-      .wake_write_peak   (ret_any ? ret_any_peak : wake_hr),
-      .wake_write_clamp  (!ret_any && wake_clamp),
-      .wake_write_bound  (wake_bound),
+      .wake_write        (cfg1_q || wake_peak),
+      .wake_write_group  (cfg1_q ? cfg_q_group : wake_q_node),
+      .wake_write_peak   (cfg1_q ? cfg_q_peak : wake_q_hr),
+      .wake_write_clamp  (!cfg1_q && wake_clamp && wake_q_limit),
+      .wake_write_bound  (wake_q_bound),
       .cfg_read_group    (cfg_q_group),
       .clamp_group       (clamp_group),
       .peak_rd           (peak_rd),
@@ -774,8 +821,8 @@ module etm_sch_port (
     end
   end
 
-  // Signs, room and deficit flags. Phase 1 takes the pick, phase 0 the late
-  // debit, a release, a wake-up and a skip raise.
+  // Signs, room and deficit flags. Phase 1 takes the pick and a wake-up,
+  // phase 0 the late debit, a release and a skip raise.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       margin_neg  <= {NUM_GROUPS{1'b0}};
@@ -791,22 +838,28 @@ module etm_sch_port (
         late_mask_q[g] <= late_valid && late_group == g[GROUP_IDX_W-1:0];
         if (pick_now && check_hit[g]) begin
           margin_neg[g] <= margin_pick_neg;
+        end else if (wake_peak && up_wake[g]) begin
+          margin_neg[g] <= wake_neg;
+        end
+        if (wake_peak && up_wake[g]) begin
+          room[g]     <= wake_room;
+          peak_neg[g] <= wake_neg;
+        end
+        if (wake_commit && up_wake[g]) begin
+          commit_neg[g] <= wake_cneg;
         end
       end
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (up_late[g]) begin
           margin_neg[g] <= margin_late[MARGIN_W-1];
-          room[g]       <= room_of(margin_late) && (!wake_on_late || wake_room_ok);
+          room[g]       <= room_of(margin_late);
         end else if (up_rel[g]) begin
           margin_neg[g] <= margin_rel[MARGIN_W-1];
           room[g]       <= room_of(margin_rel);
         end else if (up_cfg[g]) begin
           margin_neg[g] <= margin_cfg[MARGIN_W-1];
           room[g]       <= room_of(margin_cfg);
-        end else if (up_wake[g]) begin
-          margin_neg[g] <= margin_wake[MARGIN_W-1];
-          room[g]       <= room_of(margin_wake) && wake_room_ok;
         end
         if (up_rel[g]) begin
           peak_neg[g]   <= rel_hr_peak[HR_W-1];
@@ -814,12 +867,6 @@ module etm_sch_port (
         end else if (up_cfg[g]) begin
           peak_neg[g]   <= cfg_q_peak[HR_W-1];
           commit_neg[g] <= cfg_q_commit[HR_W-1];
-        end else if (wake_apply && wake_node == g[GROUP_IDX_W-1:0]) begin
-          if (wake_kind == WAKE_PEAK) begin
-            peak_neg[g] <= wake_hr[HR_W-1];
-          end else begin
-            commit_neg[g] <= wake_hr[HR_W-1] || wake_czero;
-          end
         end
         if (up_late[g] && late_q_drr) begin
           deficit_pos[g] <= (late_deficit > 0);

@@ -25,7 +25,7 @@ module etm_sch_port_ram (
     input  wire [15:0]           cand_unit,
     input  wire [15:0]           alt_unit,
 
-    // Late debit, release and wake-up writes (phase 0)
+    // Late debit and release writes (phase 0)
     input  wire                  late_write,
     input  wire [8:0]            late_write_group,
     input  wire [21:0]           late_write_flight,
@@ -35,6 +35,8 @@ module etm_sch_port_ram (
     input  wire [8:0]            rel_write_group,
     input  wire [25:0]           rel_write_peak,
     input  wire [21:0]           rel_write_flight,
+
+    // Peak wake-up and configuration return write (phase 1)
     input  wire                  wake_write,
     input  wire [8:0]            wake_write_group,
     input  wire [25:0]           wake_write_peak,
@@ -85,41 +87,27 @@ module etm_sch_port_ram (
   // ==========================================================================
   // Write stages
   // ==========================================================================
-  // A peak wake-up and the release's flight sum are written in the phase 1
-  // after their phase 0, where the RAMs have a free write cycle.
-  reg                   wake_w_q;
-  reg [GROUP_IDX_W-1:0] wake_w_group;
-  reg [HR_W-1:0]        wake_w_peak;
-  reg                   wake_w_clamp;
-  reg [HR_W-1:0]        wake_w_bound;
+  // The release's flight sum is written in the phase 1 after its phase 0,
+  // where the RAMs have a free write cycle.
   reg                   rel_w_q;
   reg [GROUP_IDX_W-1:0] rel_w_group;
   reg [FLIGHT_W-1:0]    rel_w_flight;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wake_w_q     <= 1'b0;
-      wake_w_group <= {GROUP_IDX_W{1'b0}};
-      wake_w_peak  <= {HR_W{1'b0}};
-      wake_w_clamp <= 1'b0;
-      wake_w_bound <= {HR_W{1'b0}};
       rel_w_q      <= 1'b0;
       rel_w_group  <= {GROUP_IDX_W{1'b0}};
       rel_w_flight <= {FLIGHT_W{1'b0}};
     end else begin
-      wake_w_q     <= wake_write;
-      wake_w_group <= wake_write_group;
-      wake_w_peak  <= wake_write_peak;
-      wake_w_clamp <= wake_write_clamp;
-      wake_w_bound <= wake_write_bound;
       rel_w_q      <= rel_write;
       rel_w_group  <= rel_write_group;
       rel_w_flight <= rel_write_flight;
     end
   end
 
-  wire [HR_W-1:0] wake_w_data = (wake_w_clamp && ($signed(wake_w_peak) > $signed(wake_w_bound))) ?
-                                wake_w_bound : wake_w_peak;
+  wire [HR_W-1:0] wake_w_data = (wake_write_clamp &&
+                                 ($signed(wake_write_peak) > $signed(wake_write_bound))) ?
+                                wake_write_bound : wake_write_peak;
 
   // ==========================================================================
   // Skip raise
@@ -203,8 +191,8 @@ module etm_sch_port_ram (
       .rd_en  (1'b1),
       .rd_addr(phase ? clamp_group : late_group),
       .rd_data(peak_rd),
-      .wr_en  (clearing || rel_write || wake_w_q),
-      .wr_addr(clearing ? clear_addr : (phase ? wake_w_group : rel_write_group)),
+      .wr_en  (clearing || rel_write || wake_write),
+      .wr_addr(clearing ? clear_addr : (phase ? wake_write_group : rel_write_group)),
       .wr_data(clearing ? {HR_W{1'b0}} : (phase ? wake_w_data : rel_write_peak))
   );
 

@@ -178,6 +178,11 @@ module etm_sch_chk (
         shadow_open[gm]   = 0;
       end
     end else if (phase) begin
+      // A wake-up taken in the phase 0 before lands ahead of the pick
+      if (wake_apply) begin
+        shadow_margin[wake_group] = wake_peak;
+        shadow_peak[wake_group]   = wake_peak;
+      end
       if (group_pick) begin
         assert (shadow_margin[group_pick_group] >= 0)
         else $error("pick of group %0d beyond its headroom (margin %0d)", group_pick_group,
@@ -198,10 +203,6 @@ module etm_sch_chk (
       if (cfg_apply) begin
         shadow_margin[cfg_group] += longint'(cfg_peak) - shadow_peak[cfg_group];
         shadow_peak[cfg_group] = cfg_peak;
-      end
-      if (wake_apply) begin
-        shadow_margin[wake_group] = wake_peak;
-        shadow_peak[wake_group]   = wake_peak;
       end
     end
   end
@@ -386,10 +387,11 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .rel_group       (u_port.rel_group),
     .rel_peak        (u_port.rel_hr_peak),
     .rel_debit       (u_port.rel_q_debit),
-    .wake_apply      (u_port.wake_margin),
-    .wake_group      (u_port.wake_node),
-    .wake_peak       ((u_port.wake_clamp && $signed(u_port.wake_hr) > $signed(u_port.wake_bound)) ?
-                      u_port.wake_bound : u_port.wake_hr),
+    .wake_apply      (u_port.wake_peak),
+    .wake_group      (u_port.wake_q_node),
+    .wake_peak       ((u_port.wake_clamp && u_port.wake_q_limit &&
+                       $signed(u_port.wake_q_hr) > $signed(u_port.wake_q_bound)) ?
+                      u_port.wake_q_bound : u_port.wake_q_hr),
     .cfg_apply       (u_port.cfg_now),
     .cfg_group       (u_port.cfg_q_group),
     .cfg_peak        (u_port.cfg_q_peak),
