@@ -1708,8 +1708,9 @@ check of that cycle. The updates are as follows.
    values (Electra-TM Interface Specification, section 5.4.8). The check of
    W + 1 sees the wake-up through the wake-up to check path (Forwarding
    below). A pick of the woken group in W + 1 writes its margin sign over
-   the wake-up's. A late debit of the group in W can only be a spent
-   decision, and its flags are overwritten by the wake-up's in W + 1.
+   the wake-up's. Beside an applied peak wake-up, a late debit of the group
+   in W can only be of a spent decision, and its flags are overwritten by
+   the wake-up's in W + 1.
 6. Fresh flag. The flag is set in every phase 1 cycle in which both normal
    lists of the group are empty, and by the late write of an alone pick in
    cycle 4. It is cleared by a skip of cycle 1 in cycle 2 and by the late
@@ -1793,10 +1794,13 @@ skip under late debit  Skip raise of cycle 1 and     In cycle 2, skipped group
                        group in cycle 2              kept and the raise is dropped.
 wake-up to check       Flags of a group wake-up      In W + 1, candidate and
                        taken in W, written at the    alternate against the
-                       end of W + 1                  registered node. The
-                                                     wake-up's margin sign, room
-                                                     and committed sign replace
-                                                     the flops of that group.
+                       end of W + 1                  registered node. The flags
+                                                     of an applied wake-up
+                                                     replace the flops of its
+                                                     group, margin sign and room
+                                                     for a peak wake-up and the
+                                                     committed sign for a
+                                                     committed one.
 =====================  ============================  ===============================
 
 In the repeat pick M is formed from the late read with the release to late
