@@ -233,6 +233,53 @@
   endtask
 
   // ==========================================================================
+  // A group wake-up followed by the check of its group
+  // ==========================================================================
+  // Both groups have an unlimited peak rate and no committed rate, and each
+  // takes a wake-up with zero headroom a few cycles after its returns. A peak
+  // wake-up of group 1 takes away its room, so a pick in the next cycle must
+  // hold it until the pick's debit. A committed wake-up of group 2 moves it
+  // to the committed band, so a check of it as an excess candidate in the
+  // next cycle must fail. The bench counts a pick only from its record, so it
+  // can apply a peak wake-up that the scheduler drops, and group 1 is checked
+  // by the cycle model alone.
+  task automatic test_fwd_wake_then_check();
+    unchecked_node = nid(2, 1);
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_group(2, 0, 1);
+    for (int s = 1; s <= 4; s++) begin
+      setup_sub(s, (s <= 2) ? 1 : 2, 1'b0, 0, 1);
+      keep_q.push_back(drr_queue(s));
+    end
+    set_rates(2, 1, -1.0, MAX_BURST, 0.0, MAX_BURST);
+    set_rates(2, 2, -1.0, MAX_BURST, 0.0, MAX_BURST);
+    cfg_enable <= 1'b1;
+
+    len_mode      = 1;
+    len_min       = 64;
+    len_max       = 600;
+    keep_depth    = 1;
+    rel_delay_max = 8;
+    tok_delay_max = 6;
+    fill_keep();
+
+    meet_group[0]   = 1;
+    meet_kind[0]    = WAKE_PEAK;
+    meet_offsets[0] = '{2, 4, 6, 8, 10, 12};
+    meet_group[1]   = 2;
+    meet_kind[1]    = WAKE_COMMITTED;
+    meet_offsets[1] = '{2, 4, 6, 8, 10, 12};
+    wait_cycles(30000);
+    meet_group = '{-1, -1};
+    drain(40000);
+
+    $display("FIGURE %s met_wakes offered=%0d taken=%0d", test_name, meet_offered, meet_taken);
+    path_need(PATH_WAKE_THEN_PICK, 1000);
+    path_need(PATH_WAKE_THEN_FAIL, 1000);
+  endtask
+
+  // ==========================================================================
   // The alternate taken when the candidate's group has just emptied
   // ==========================================================================
   // Every listed subscriber holds one descriptor, so each pick empties its
@@ -571,6 +618,7 @@
       "fwd_group_banks":             test_fwd_group_banks();
       "fwd_release_on_late_group":   test_fwd_release_on_late_group();
       "fwd_wake_release_same_group": test_fwd_wake_release_same_group();
+      "fwd_wake_then_check":         test_fwd_wake_then_check();
       "fwd_alternate_after_empty":   test_fwd_alternate_after_empty();
       "fwd_skip_then_pick":          test_fwd_skip_then_pick();
       "fwd_two_appends_one_group":   test_fwd_two_appends_one_group();

@@ -56,7 +56,9 @@
   localparam integer PATH_UNLINK_REPEAT_LIST     = 44;
   localparam integer PATH_UNLINK_HELD            = 45;
   localparam integer PATH_UNLINK_JOINED_BEHIND   = 46;
-  localparam integer PATH_COUNT                  = 47;
+  localparam integer PATH_WAKE_THEN_PICK         = 47;
+  localparam integer PATH_WAKE_THEN_FAIL         = 48;
+  localparam integer PATH_COUNT                  = 49;
 
   localparam string PATH_NAME[PATH_COUNT] = '{
       "back_to_back", "back_to_back_release", "back_to_back_tight", "release_pick", "release_outcome",
@@ -69,7 +71,7 @@
       "tail_from_second_bank", "head_from_second_bank", "check_second_bank", "unused_emptied",
       "late_release_drop", "alternate_after_drop", "unlink_head", "unlink_tail", "unlink_middle",
       "unlink_alone", "unlink_just_joined", "unlink_before_join", "unlink_repeat", "unlink_repeat_list",
-      "unlink_held", "unlink_joined_behind"};
+      "unlink_held", "unlink_joined_behind", "wake_then_pick", "wake_then_fail"};
 
   localparam longint PATH_NEVER = -1000;
 
@@ -138,6 +140,7 @@
       end
     end
     if (path_return[group] == at - 1) path_count[PATH_RELEASE_THEN_CHECK]++;
+    if (path_wake[group] == at - 1) path_count[PATH_WAKE_THEN_PICK]++;
     if (path_skip_check[group] == at - 2) path_count[PATH_SKIP_THEN_PICK]++;
 
     // The edit of the decision one slot ahead, made in this cycle
@@ -165,6 +168,7 @@
   task automatic path_alternate(input longint at, input int candidate, input int left_out, input bit emptied,
                                 input bit taken);
     if (taken && path_drop[candidate] == at - 1) path_count[PATH_ALTERNATE_AFTER_DROP]++;
+    if (path_wake[candidate] == at - 1) path_count[PATH_WAKE_THEN_FAIL]++;
     if (candidate != left_out) return;
     if (!taken) begin
       if (emptied) path_count[PATH_UNUSED_EMPTIED]++;
