@@ -253,7 +253,15 @@ M137   etm_sch_port.v          Late debit beside a group return    sch_cfg_retur
                                misses the return's P_h
 M138   etm_sch_slot.v          Subscriber wake-up taken in a       sch_cfg_return         13 s
                                return's slot
-M139   etm_sch_port.v          Group return writes no P_h          sch_cfg_return         45 s
+M139   etm_sch_port.v          Group return writes no P_h          sch_cfg_return         62 s
+M150   etm_sch_port.v          Committed wake-up not forwarded to  sch_fwd_wake_then_     20 s
+                               the check of W + 1                  check
+M151   etm_sch_port.v          Peak wake-up's room not forwarded   sch_fwd_wake_then_     19 s
+                               to the pick of W + 1                check
+M152   etm_sch_port.v          Peak wake-up applied with           sch_fwd_wake_then_     18 s
+                               decisions in flight                 check
+M153   etm_sch_port.v          Group wake-up kept beside a return  sch_fwd_wake_then_     17 s
+                               of its group in W                   check
 =====  ======================  ==================================  =====================  ========
 
 M86, M93 and P03 left the table when the list heads and tails moved from
@@ -268,6 +276,15 @@ one.
 
 M131 to M139 plant faults in the configuration returns and were run with
 ``make mutants ROWS='^M13[1-9]$' JOBS=2``.
+
+M150 to M153 plant faults in the group wake-up, which is registered in W and
+applied in W + 1, and were run with ``make mutants ROWS='^M15[0-3]$'
+JOBS=2``. M139 and M144 moved to the lines that took their work and are
+still killed by sch_cfg_return and sch_clamp_write. No row removes the
+forwarding of a peak wake-up's margin sign. That sign can differ from the
+flop only for a negative wake-up headroom, which the wheel never sends. Such
+a row survived the five tests it was run with (sch_park, sch_park_many,
+sch_drr_wake_group, sch_fwd_wake_release_same_group and sch_random_1).
 
 M36 (a cache add on an empty burst) left the table because its line is gone.
 The cache now chooses its add between two candidates formed early. P01 and P02 were planted again on the lines that now do the same work.
@@ -691,6 +708,10 @@ A group wake-up taken in the cycle in which a       sch_fwd_wake_release_same_gr
 return of the group is applied, peak with nothing   top_fwd_wake_release_same_group
 else in flight and committed, and one slot before
 and after such a return
+A group wake-up followed in the next cycle by the   sch_fwd_wake_then_check
+check of its group, picked after a peak wake-up
+that leaves it no room and failed as an excess
+candidate after a committed one
 The alternate taken when the candidate is the       sch_fwd_alternate_after_empty,
 group picked one slot ahead and the edit of that    top_fwd_alternate_after_empty
 pick has emptied its band
@@ -1122,6 +1143,8 @@ sch_fwd_wake_release_same_group  wake_release_peak            50      442
 sch_fwd_wake_release_same_group  wake_release_idle            50      395
 sch_fwd_wake_release_same_group  wake_release_committed      300    1,095
 sch_fwd_wake_release_same_group  wake_after_release          150      492
+sch_fwd_wake_then_check          wake_then_pick            1,000    1,585
+sch_fwd_wake_then_check          wake_then_fail            1,000    1,770
 top_fwd_alternate_after_empty    alternate_emptied           300      881
 top_fwd_back_to_back_release     back_to_back              1,000    4,547
 top_fwd_back_to_back_release     back_to_back_release        300    3,238
