@@ -298,10 +298,12 @@ module etm_sch_port (
   // ==========================================================================
   // Group pick and DRR check (phase 1)
   // ==========================================================================
+  // Wake-up of the phase 0 before, not yet in the flops
+  wire       cand_wake_peak   = wake_peak && (cand_group == wake_q_node);
+  wire       cand_wake_commit = wake_commit && (cand_group == wake_q_node);
+
   // A release lands between the two phases, so the candidate is checked again.
-  wire       cand_woken  = wake_peak && (cand_group == wake_q_node);
-  wire       cand_waked  = wake_commit && (cand_group == wake_q_node);
-  wire       cand_neg    = cand_woken ? wake_neg : margin_neg[cand_group];
+  wire       cand_neg    = cand_wake_peak ? wake_neg : margin_neg[cand_group];
   // The pick edit of the slot before lands in this cycle, so its result is
   // taken for the candidate instead of the list bits.
   wire       cand_same   = (edit_group == cand_group);
@@ -313,7 +315,7 @@ module etm_sch_port (
                            ~((edit_list != 2'd0) ? (3'b001 << edit_move_list) : 3'b000);
   wire [2:0] ne_opened   = ne_plain | (3'b001 << edit_move_list);
   wire [2:0] ne_both     = ne_cleared | (3'b001 << edit_move_list);
-  wire       cand_cneg   = cand_waked ? wake_cneg : commit_neg[cand_group];
+  wire       cand_cneg   = cand_wake_commit ? wake_cneg : commit_neg[cand_group];
 
   function automatic still_for(input [2:0] ne, input [1:0] band, input cneg);
     begin
@@ -344,12 +346,12 @@ module etm_sch_port (
 
   // Alternate check, on the plain list bits because it is never the edited
   // group
-  wire       alt_woken = wake_peak && (alt_cand_group == wake_q_node);
-  wire       alt_waked = wake_commit && (alt_cand_group == wake_q_node);
-  wire       alt_neg   = alt_woken ? wake_neg : margin_neg[alt_cand_group];
+  wire       alt_wake_peak   = wake_peak && (alt_cand_group == wake_q_node);
+  wire       alt_wake_commit = wake_commit && (alt_cand_group == wake_q_node);
+  wire       alt_neg   = alt_wake_peak ? wake_neg : margin_neg[alt_cand_group];
   wire [2:0] alt_ne    = {list_ne_excess[alt_cand_group], list_ne_commit[alt_cand_group],
                           list_ne_prio[alt_cand_group]};
-  wire       alt_cneg  = alt_waked ? wake_cneg : commit_neg[alt_cand_group];
+  wire       alt_cneg  = alt_wake_commit ? wake_cneg : commit_neg[alt_cand_group];
   wire       alt_still = !alt_neg && still_for(alt_ne, alt_band, alt_cneg);
 
   wire [QUANTUM_W-1:0] alt_unit   = cfg_port_quantum[alt_cand_port*16 +: 16];
@@ -555,8 +557,8 @@ module etm_sch_port (
   // the group as candidate, so its sign then comes from the late read.
   wire cand_repeat     = late_valid && (cand_group == late_group);
   wire repeat_neg      = below_debit(late_kept, MAX_DEBIT[DEBIT_W-1:0]);
-  wire alt_room        = alt_woken ? wake_room : room[alt_cand_group];
-  wire cand_room       = cand_woken ? wake_room : room[cand_group];
+  wire alt_room        = alt_wake_peak ? wake_room : room[alt_cand_group];
+  wire cand_room       = cand_wake_peak ? wake_room : room[cand_group];
   wire margin_pick_neg = use_alt     ? !alt_room :
                          cand_repeat ? repeat_neg : !cand_room;
 
