@@ -437,6 +437,56 @@ review are listed below.
      - Low
      - The list engine bench makes such a write in a directed sequence.
      - sch_list_bench
+   * - DR-69
+     - A group with an unlimited peak rate and three subscribers backlogged with 9,216-byte packets takes a commit to 9.8 bytes a cycle with a 722-byte burst. A write notice that reaches the scheduler two cycles after the token engine applies the write leaves the group checks of the next five cycles on the old headroom, so three picks follow past the new bucket. A subscriber level one cycle after the write picks on the old headroom in the same way.
+     - High
+     - The scheduler clamps the written node's headroom from its own table request of the write, which comes before the token engine applies it, until the configuration return. A group takes a clamp return beside its table access, and a queue or subscriber margin is read as the lower of P_h and the new burst. Only decisions in flight at the write are exempt (Electra-TM Interface Specification, sections 5.3 and 5.4.8).
+     - sch_clamp_write, sch_clamp_write_q1, top_peak_clamp_group_direct, top_peak_clamp_group_shadow, top_peak_clamp_sub_shadow, top_peak_clamp_queue_direct
+   * - DR-70
+     - A clamp from the table request needs the old burst of a node whose old rate is unlimited, and the scheduler does not hold it. Reading the unlimited headroom as 0 until the token engine names the lower burst holds the written node for about 20 cycles per write. With one unlimited group over 256 backlogged subscribers and a third of the commits at that group, about 15% of the slots would go unused.
+     - High
+     - A write after an unlimited rate, peak or committed, sets the bucket to the new burst, so the new burst bounds the bucket after every write and the clamp needs only the request. No peak clamp is made for an unlimited new peak rate, and C_h is clamped only for a zero new committed rate (Electra-TM Interface Specification, sections 5.2 and 5.4.8, and Electra-TM Architecture, section 6).
+     - tok_directed, top_peak_clamp_burst_lower, top_peak_clamp_committed_zero, top_shadow_full_traffic_group
+   * - DR-71
+     - The clamp of a queue write starts in the first cycle of the scheduler's table request, which no signal given to a model showed, so a model could not place the first decision that is held.
+     - Medium
+     - ``cfg_tbl_sch_valid`` is one of the internal signals for verification (Electra-TM Interface Specification, section 5.6).
+     - top_peak_clamp_queue_direct
+   * - DR-72
+     - A subscriber write that moves a backlogged subscriber to another group, with a 1,024-byte burst, is refused by the scheduler, but only at its own access, which can wait any number of slots. A clamp started at the request removes the subscriber at its head, and after the refusal no return, release or notice appends it again, so its 48 stored descriptors never leave.
+     - High
+     - A subscriber or group write is pending only from the cycle after the scheduler's access accepts it. The token engine is asked only after that access, so every decision after the write is still held, and a refused write is never pending (Electra-TM Interface Specification, section 5.4.8).
+     - sch_clamp_write, sch_clamp_write_q1
+   * - DR-73
+     - The clamp of a group wake-up under a pending write put a 26-bit compare on the wake-up headroom input. Its path into the group margin signs had 2 ps of estimated slack and missed by 495 ps in the scheduler's layout.
+     - Medium
+     - A peak wake-up is applied only to a group with nothing in flight, and the new burst is above zero, so the signs come from the raw headroom. The room flag also needs a burst of 16,765 bytes or more, which a register gives, and the lower P_h is formed in the write stage of the peak RAM (Electra-TM Architecture, section 8.10).
+     - sch_clamp_write, synthesis of etm_sch
+   * - DR-74
+     - The mutant that removes the group wake-up clamp survived, because the scheduler bench's wheel returned a headroom of zero, and its row was taken out of the mutant table.
+     - Medium
+     - The row is kept. The bench offers a group wake-up with the bucket as its headroom while a write with a 2,048-byte burst is pending, and with the mutant the group is picked on 40 KB.
+     - sch_clamp_write (M144)
+   * - DR-75
+     - The scheduler laid out at s256_q4_d4k_rf missed setup by 495 ps at the slow corner on 5,333 endpoints. Apart from the port select's candidate decodes, the group wake-up node and headroom inputs into the group signs (up to 495 ps), the registered outputs (up to 233 ps), the table data into the port members (144 ps) and the fresh flags (140 ps) missed.
+     - High
+     - The port select registers group numbers only and the check decodes them, the picked mask is a flop per group, the port members are written from the registered port field and mode, and a skip clears the fresh flag in the next phase 0, with no decision changed (Electra-TM Architecture, sections 8.9 and 8.10). The port select registers get a maximum delay 400 ps under the clock in synthesis alone. The layout then missed by 302 ps on 2,588 endpoints, nearly all on the wake-up inputs, which stand in the known issues with the registered outputs.
+     - Layout of etm_sch at s256_q4_d4k_rf, scheduler tests
+   * - DR-76
+     - The text said that each picked flop takes the pick of its group, but not when. Read as set on a pick only, the group of an older pick would stay out of the alternate after a check that picks nothing.
+     - Low
+     - The picked mask is written in every phase 1 cycle, so a check that picks nothing clears it (Electra-TM Architecture, section 8.9).
+     - Scheduler tests (sch_*)
+   * - DR-77
+     - Mutant rows named the text and lines that the port select change rewrote or moved, so M53 no longer matched its line.
+     - Low
+     - The rows of the port files follow their new text and lines.
+     - make mutants for M26, M28, M53, M111 to M113, M118, M137 and M139
+   * - DR-78
+     - A group wake-up registered in W and applied in W + 1 is seen by the check of W + 1 through a compare with the registered node. Forwarding every flag of the wake-up would let a committed wake-up with a headroom of 500 bytes lift the margin sign of a group with two picks in flight and a margin of -2,000 bytes, and the check would pick it past its peak bucket.
+     - Medium
+     - The check of W + 1 takes only the flags of an applied wake-up's kind, the margin sign and room of a peak wake-up or the committed sign of a committed one (Electra-TM Architecture, section 8.10).
+     - Scheduler tests (sch_park, sch_drr_wake_group), the margin sign assertion of the scheduler checker
 
 2. Changes to the plan
 ======================
