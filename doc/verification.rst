@@ -189,80 +189,80 @@ time is the wall-clock time of the killing test, or of the proof, on a
 loaded machine. M52 left the table with the membership write it planted a
 fault in, when the list engine moved to single-write RAMs.
 
-=====  ======================  ==================================  =====================  ========
-Row    File                    Fault                               Killed by              Time
-=====  ======================  ==================================  =====================  ========
-M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mixed        9 s
+=====  ======================  ==================================  =======================  ========
+Row    File                    Fault                               Killed by                Time
+=====  ======================  ==================================  =======================  ========
+M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mixed          9 s
                                cleared
 M28    etm_sch_port_select.v   ``cand_valid`` set instead of       Waived
                                cleared
-M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn      3 s
-M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate          5 s
-M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class       2 s
-M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent      4 min
-M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold          53 s
+M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn        3 s
+M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate            5 s
+M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class         2 s
+M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent        4 min
+M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold            53 s
                                port write
-M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold          55 s
+M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold            55 s
                                address
-M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold          52 s
+M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold            52 s
                                conditions holds
-M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues         40 s
-M89    etm_sch_act.v           Second activation's margin sign     sch_link_hold          31 s
+M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues           40 s
+M89    etm_sch_act.v           Second activation's margin sign     sch_link_hold            31 s
                                inverted
-M90    etm_sch_act.v           Table access flag set in reset      sch_reset_traffic      6 s
-M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent      90 s
+M90    etm_sch_act.v           Table access flag set in reset      sch_reset_traffic        6 s
+M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent        90 s
                                widened
-M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues         44 s
-M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim       2 s
+M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues           44 s
+M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim         2 s
                                chain's slot inverted
-M98    etm_sch_list.v          Removal toggle write enable         sch_list_repeat        68 s
+M98    etm_sch_list.v          Removal toggle write enable         sch_list_repeat          68 s
                                inverted
-M99    etm_sch_list.v          Second link buffered for either     sch_list_repeat        67 s
+M99    etm_sch_list.v          Second link buffered for either     sch_list_repeat          67 s
                                append's link write
-M100   etm_sch_list_bank.v     First bank write sets the tail's    sch_list_repeat        70 s
+M100   etm_sch_list_bank.v     First bank write sets the tail's    sch_list_repeat          70 s
                                bank flop
-M101   etm_sch_list.v          Move into a kind leaves its         sch_committed_return   48 s
+M101   etm_sch_list.v          Move into a kind leaves its         sch_committed_return     48 s
                                removal toggle
-M111   etm_sch_port.v          Repeat pick rotates again           sch_drr_group_share    18 s
-M112   etm_sch_port.v          Repeat flag set for a pick of any   sch_discipline_ports   20 s
+M111   etm_sch_port.v          Repeat pick rotates again           sch_drr_group_share      18 s
+M112   etm_sch_port.v          Repeat flag set for a pick of any   sch_discipline_ports     20 s
                                group
-M113   etm_sch_port.v          Pick of a lone group not marked     sch_drr_alone          4 s
-M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline         27 s
-M115   etm_sch_pick.v          Lone excess class not left fresh    sch_drr_alone          5 s
-M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone          2 s
-M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone          3 s
-M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group_share    16 s
+M113   etm_sch_port.v          Pick of a lone group not marked     sch_drr_alone            4 s
+M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline           27 s
+M115   etm_sch_pick.v          Lone excess class not left fresh    sch_drr_alone            5 s
+M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone            2 s
+M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone            3 s
+M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group_share      16 s
                                taken as alone
-M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group     13 s
-P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1           21 s
+M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group       13 s
+P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1             21 s
                                group just served
-P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip           6 s
-P03    etm_sch_list.v          Append into a non-empty list        sch_smoke              567 s
+P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip             6 s
+P03    etm_sch_list.v          Append into a non-empty list        sch_smoke                567 s
                                writes its head
-M131   etm_tok_lane.v          Stale window after a write of 8     tok_directed           1 s
+M131   etm_tok_lane.v          Stale window after a write of 8     tok_directed             1 s
                                cycles
-M132   etm_tok_lane.v          A write marks no evaluation ahead   tok_directed           2 s
+M132   etm_tok_lane.v          A write marks no evaluation ahead   tok_directed             2 s
                                of it
-M133   etm_tok_lane.v          Write notice lost behind a release  tok_directed           2 s
-M134   etm_tok.v               Configuration return sent as a      tok_directed           1 s
+M133   etm_tok_lane.v          Write notice lost behind a release  tok_directed             2 s
+M134   etm_tok.v               Configuration return sent as a      tok_directed             1 s
                                headroom return
-M135   etm_sch_sub_ram.v       Subscriber return writes no C_h     sch_cfg_return         26 s
-M136   etm_sch_sub.v           Subscriber return appends to the    sch_cfg_return         28 s
+M135   etm_sch_sub_ram.v       Subscriber return writes no C_h     sch_cfg_return           26 s
+M136   etm_sch_sub.v           Subscriber return appends to the    sch_cfg_return           28 s
                                excess list
-M137   etm_sch_port.v          Late debit beside a group return    sch_cfg_return         26 s
+M137   etm_sch_port.v          Late debit beside a group return    sch_cfg_return           26 s
                                misses the return's P_h
-M138   etm_sch_slot.v          Subscriber wake-up taken in a       sch_cfg_return         13 s
+M138   etm_sch_slot.v          Subscriber wake-up taken in a       sch_cfg_return           13 s
                                return's slot
-M139   etm_sch_port.v          Group return writes no P_h          sch_cfg_return         62 s
-M150   etm_sch_port.v          Committed wake-up not forwarded to  sch_fwd_wake_then_     20 s
-                               the check of W + 1                  check
-M151   etm_sch_port.v          Peak wake-up's room not forwarded   sch_fwd_wake_then_     19 s
-                               to the pick of W + 1                check
-M152   etm_sch_port.v          Peak wake-up applied with           sch_fwd_wake_then_     18 s
-                               decisions in flight                 check
-M153   etm_sch_port.v          Group wake-up kept beside a return  sch_fwd_wake_then_     17 s
-                               of its group in W                   check
-=====  ======================  ==================================  =====================  ========
+M139   etm_sch_port.v          Group return writes no P_h          sch_cfg_return           62 s
+M150   etm_sch_port.v          Committed wake-up not forwarded to  sch_fwd_wake_then_check  20 s
+                               the check of W + 1
+M151   etm_sch_port.v          Peak wake-up's room not forwarded   sch_fwd_wake_then_check  19 s
+                               to the pick of W + 1
+M152   etm_sch_port.v          Peak wake-up applied with           sch_fwd_wake_then_check  18 s
+                               decisions in flight
+M153   etm_sch_port.v          Group wake-up kept beside a return  sch_fwd_wake_then_check  17 s
+                               of its group in W
+=====  ======================  ==================================  =======================  ========
 
 M86, M93 and P03 left the table when the list heads and tails moved from
 flops into RAMs, because their lines are gone. P03 was planted again on the
@@ -832,7 +832,7 @@ Peak rate and burst of a group, a subscriber and    top_peak_lower_direct,
 a queue lowered under traffic from unlimited and    top_peak_lower_shadow
 from a larger finite burst, on a busy and on a
 drained node, by table writes and by commits
-Peak rate and burst lowered many times, each       top_peak_clamp_group_direct,
+Peak rate and burst lowered many times, each        top_peak_clamp_group_direct,
 close to a burst of arrivals, with every pick of    top_peak_clamp_group_shadow,
 the written node from the write's cycle K on held   top_peak_clamp_sub_shadow,
 to its peak bucket less its debits in flight,       top_peak_clamp_queue_direct,
@@ -1201,7 +1201,7 @@ level and 4 times in the scheduler testbench, with no minimum set.
 
 The targets of the requirements are measured at the top level by the tests
 named below, which print each figure on a ``FIGURE`` line. The figures are
-those that the tests printed in one run of ``make test`` on commit b9a8c8a,
+those that the tests printed in one run of ``make test`` on commit ea751b1,
 whose RTL and top-level testbench are those of this release. ``python3
 dv/figures.py`` lists them from the logs of the run, and fails when a figure is missing or cannot be parsed. A missed target
 is listed again in section 6.
@@ -1300,8 +1300,20 @@ The same, 5 Gb/s by a commit           top_committed_raise_shadow            0.0
 Lowest peak bucket less the debits in  top_peak_lower_direct                 71 bytes          0 bytes or    Met
 flight at a pick after a lowered peak                                                          more
 rate or burst, table writes
-The same, commits                      top_peak_lower_shadow                 76 bytes          0 bytes or    Met
+The same, commits                      top_peak_lower_shadow                 81 bytes          0 bytes or    Met
                                                                                                more
+Lowest peak bucket less the debits in  top_peak_clamp_group_direct           11 bytes          0 bytes or    Met
+flight at every pick after a rate                                                              more
+write, group from unlimited, table
+writes
+The same, group, commits               top_peak_clamp_group_shadow           2 bytes           0 bytes or    Met
+                                                                                               more
+The same, subscriber, commits          top_peak_clamp_sub_shadow             4 bytes           0 bytes or    Met
+                                                                                               more
+The same, queue, table writes          top_peak_clamp_queue_direct           21 bytes          0 bytes or    Met
+                                                                                               more
+The same, a finite burst lowered at    top_peak_clamp_burst_lower            77 bytes          0 bytes or    Met
+every level                                                                                    more
 =====================================  ====================================  ================  ============  ======
 
 The loaded-port latency targets are one 9,216-byte packet time at the port
@@ -1727,7 +1739,7 @@ Scheduler timing                    After the scheduler's group state moved into
                                     the clock by 4.6 ps (677,585 cells, 46,669 registers), with
                                     its port select registers held to the 2,100 ps of
                                     synthesis (Electra-TM Architecture, section 8.9), on which
-                                    its three latest paths end. The synthesis of the layout
+                                    its three latest paths end. These figures were measured before the rate write clamp and the registered group wake-up. The synthesis of the layout
                                     at s256_q4_d4k_rf gives -36.2 ps against the same limit
                                     (373,018 cells), 363.8 ps inside the clock. Before the port select change
                                     the default run missed by 10.6 ps (685,379 cells), on the
@@ -1739,27 +1751,24 @@ Scheduler timing                    After the scheduler's group state moved into
                                     replaces them.
 Assembled block timing              ``make pnr-top`` times etm_top assembled from the unit
                                     layouts (section 5.2) and fails. On the layouts of this
-                                    release it misses setup at WC by 428.2 ps, from the
-                                    dequeue unit's release through the token engine's notice
-                                    and the group-level wheel's wake-up headroom into the
-                                    scheduler's port level. The scheduler takes 1,420 ps of
-                                    the 991 ps left to it there, 1,084 ps of them in 29 hold
-                                    buffers, and the token engine 255 ps of its 250 ps. The
-                                    refill request from the scheduler to the store misses by
-                                    108.0 ps. Setup at BC is met by 925.7 ps, and hold by
-                                    4.6 ps at WC and 5.9 ps at BC. Every failing path runs
-                                    through the scheduler, the token engine or a wheel, whose
-                                    own layouts miss setup at WC (scheduler 495.4 ps, token
-                                    engine 48.5 ps, wheels 178.7, 75.0 and 97.1 ps at 256,
-                                    1,024 and 512 nodes). The top's clock tree is taken to
-                                    reach every unit's clock port at one time, while the
-                                    units' own trees reach their first register 115 to
-                                    453 ps later at WC. Every input therefore carries hold
-                                    buffers for its own tree. A port clock that follows each
-                                    unit's tree would let the top's tree balance the units,
-                                    but the layout flow gives such a clock one latency for
-                                    both corners, and etm_adm laid out that way missed hold
-                                    by 64.1 ps at BC, so the budgets were left as they are.
+                                    release it misses setup at WC by 97.9 ps, inside the
+                                    scheduler on the port select's candidate registers.
+                                    Between units the worst path runs from the dequeue unit's
+                                    release through the token engine's notice and the
+                                    subscriber-level wheel into the scheduler's subscriber RAM
+                                    (-87.8 ps), and the refill request from the scheduler to
+                                    the store misses by 42.4 ps. Setup at BC is met by 1,063.5
+                                    ps, and hold by 4.6 ps at WC and 5.9 ps at BC. The top's
+                                    clock tree is taken to reach every unit's clock port at
+                                    one time, while the units' own trees reach their registers
+                                    several hundred ps later at WC and are not balanced
+                                    against one another, so every input carries hold buffers
+                                    for its own tree. A port clock that follows each unit's
+                                    tree would let the top's tree balance the units, but the
+                                    layout flow gives such a clock one latency for both
+                                    corners, and etm_adm laid out that way missed hold by 64.1
+                                    ps at BC, so the budgets were left as they are. The top
+                                    level is not laid out.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
@@ -1803,30 +1812,35 @@ Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s
                                     or output logic can bring back a negative slack. A core
                                     at 30% utilization and wider clock sink clusters, tried
                                     on the earlier design, did not reduce the skew.
-Layout of the scheduler             ``make pnr`` fails for the scheduler. Before the rework
-                                    of its group state two layouts at s256_q4_d4k stopped
-                                    before detailed routing (1.26 million cells, -1,723 ps
-                                    after the clock tree). After it, one layout at
-                                    s256_q4_d4k_rf routes every net with no DRC violation
-                                    and meets hold, but misses setup at WC by 381.2 ps, and
-                                    its equivalence ended undecided at 900 s (section 5.2).
-                                    With the port select registering group numbers only
-                                    (Electra-TM Architecture, section 8.9) the layout at
-                                    s256_q4_d4k_rf has 560,468 cells, routes every net with
-                                    no DRC violation, meets hold (+47.7 ps at WC, +12.3 ps at
-                                    BC) and setup at BC (+128.2 ps), and misses setup at WC by
-                                    301.7 ps on 2,588 endpoints. Of these, 2,515 are the group
-                                    margin, room, peak and committed sign flops behind the
-                                    wake-up headroom and node inputs, whose hold buffers take
-                                    most of their time, 32 are registered outputs (to
-                                    -169.6 ps) and 41 are paths between registers: the port
-                                    select's candidate registers from the late sign and the
-                                    picked mask (to -90.1 ps, 8 endpoints) and the port
-                                    credits from the pick's cache read (to -52.4 ps). Behind
-                                    the input paths the room and margin signs also miss from
-                                    the late debit registers (to -122.7 ps). The equivalence
-                                    again ended undecided at 900 s. The equivalence needs a
-                                    larger budget or a check by submodule.
+Layout of the scheduler             ``make pnr`` fails for the scheduler. At s256_q4_d4k_rf it
+                                    has 553,058 cells and 219 macros, routes every net with no
+                                    DRC violation, meets hold (+46.6 ps at WC, +9.0 ps at BC)
+                                    and setup at BC (+150.6 ps), and misses setup at WC by
+                                    152.7 ps on 530 endpoints. Laid out on the design before
+                                    this release's changes it missed by 495.4 ps on 5,333
+                                    endpoints, most of them the group margin, room and sign
+                                    flops behind the wake-up headroom and node inputs, whose
+                                    hold buffers took most of their time. The port select that
+                                    registers group numbers only (Electra-TM Architecture,
+                                    section 8.9) brought that to 301.7 ps on 2,588 endpoints,
+                                    and the group wake-up registered in W and applied in W + 1
+                                    (section 8.10) to the figure above. The worst endpoints
+                                    left are registered outputs (sch_mon_data, -152.7 ps: the
+                                    flops are clocked 509 ps after the port against the 600 ps
+                                    that a registered output has) and the port select's
+                                    candidate registers from the late deficit sign (-97.9 ps).
+                                    The equivalence check ends undecided at its 900 s budget,
+                                    in its present mode and with the reset named, and a
+                                    register-by-register check of the routed against the
+                                    synthesized netlist left 2,021 port select points open
+                                    after 900 s. It needs a check by submodule.
+Layout of the 1,024-node wheel      ``make pnr-one PNR_TOP=etm_whl
+                                    PNR_PARAMETERS=NUM_NODES=1024`` misses setup at WC by 26.7
+                                    ps on the path from a release notice input to the wake-up
+                                    node output, which the budget table gives 500 ps. The
+                                    256-node and 512-node wheels meet it by 4.0 ps and 4.7 ps.
+                                    The same path is timed in the assembled block, where it
+                                    meets.
 Register-file area                  The 64-word register files take 1.67 times the area per
                                     bit of the 128-word ones, whose abstract cannot be routed
                                     clean (section 5.1). etm_sts and etm_tok carry the most
