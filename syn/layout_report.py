@@ -58,6 +58,16 @@ def read_top_checks(path, slacks, counts):
                     sys.exit(f"{path}: unparsed line: {line.rstrip()}")
 
 
+def judge_slacks(slacks, faults):
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            value = slacks.setdefault((check, corner), None)
+            if value is None:
+                faults.append(f"no {check} slack at {corner}")
+            elif value < 0:
+                faults.append(f"{check} slack {value:.1f} at {corner}")
+
+
 def show(value):
     return "-" if value is None else f"{value:.1f}"
 
@@ -86,13 +96,7 @@ def top_report(opts):
         if status != "0":
             faults.append(f"timing at {corner} did not finish (exit {status or 'none'})")
         read_top_checks(os.path.join(opts.reports, f"top_checks_{corner}.txt"), slacks, counts)
-    for check in ("setup", "hold"):
-        for corner in CORNERS:
-            value = slacks.setdefault((check, corner), None)
-            if value is None:
-                faults.append(f"no {check} slack at {corner}")
-            elif value < 0:
-                faults.append(f"{check} slack {value:.1f} at {corner}")
+    judge_slacks(slacks, faults)
     if not counts.get("unit"):
         faults.append("no wire between units found")
     if counts.get("unannotated", 1) != 0:
@@ -153,13 +157,7 @@ def main():
         faults.append("no count of unrouted nets")
     elif unrouted != 0:
         faults.append(f"{unrouted} unrouted nets")
-    for check in ("setup", "hold"):
-        for corner in CORNERS:
-            value = slacks.setdefault((check, corner), None)
-            if value is None:
-                faults.append(f"no {check} slack at {corner}")
-            elif value < 0:
-                faults.append(f"{check} slack {value:.1f} at {corner}")
+    judge_slacks(slacks, faults)
 
     # Equivalence of the routed netlist
     if os.path.exists(opts.equiv_status):
