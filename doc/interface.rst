@@ -241,8 +241,9 @@ debits of priority releases of the same node that overtook it in the dequeue
 arbiter. A node whose peak bucket is negative after its last release waits
 until the bucket has refilled to zero, and is eligible again no earlier than
 that time. When nothing else waits, its next release follows at most 40 cycles
-after that time at every level, whatever its deficits. A node holds its rate
-within 0.5% when its peak burst is at least its rate times 40 cycles.
+plus 1/2,048 of its wait after that time at every level, whatever its
+deficits. A node holds its rate within 0.5% when its peak burst is at least
+its rate times 40 cycles.
 
 A node whose peak rate is unlimited is not held by its peak bucket once a
 release or a configuration return has returned its headroom, except while a

@@ -1321,9 +1321,9 @@ rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states. The fairness error is the difference between a
 sibling's share of the excess bytes and its weight share, relative to the
-weight share, and the figure is the largest over the siblings.
-Specification states. A committed-turn figure is the largest deviation of a
-node's releases from 1,000/n over the last 1,000 releases. Every queue holds
+weight share, and the figure is the largest over the siblings. A
+committed-turn figure is the largest deviation of a node's releases from
+1,000/n over the last 1,000 releases. Every queue holds
 one packet length, so one packet a turn gives each node 1,000/n within one
 release, and the 10% leaves room for a turn lost where a node joins its list
 again. The raised committed rate is measured from the node's eighth release
