@@ -683,7 +683,9 @@ one of its queues has backlog in the head-length cache and is peak-eligible.
 A subscriber enters a list only when it is peak-eligible, and a listed
 subscriber that has lost its eligible backlog is removed when it next reaches
 the head. A subscriber removed from one normal list in this way leaves the
-other normal list at the same time.
+other normal list at the same time, unless it is in debt in the excess list
+and still has normal backlog. That subscriber stays in the excess list until
+its debt is repaid or lapses (section 8.4).
 
 8.3 Decision
 ------------
@@ -738,15 +740,32 @@ decision the head h is examined. When D(h) is above zero, h is served and
 D(h) is lowered by the debit. When D(h) is then at or below zero, h moves to
 the tail and D(h) is raised by Q. When D(h) is at or below zero at the
 decision, h moves to the tail with D(h) raised by Q and the decision is
-spent. A subscriber starts with D = Q each time it is appended to an excess
-list. A queue starts with D = Q after a pick has taken its last known
-descriptor, and a group after both its normal lists have been empty. A node
-without a sibling at its level is served whatever its deficit and starts
-with D = Q after the service: a group alone in the excess band of its port,
-a subscriber alone in its excess list, and an excess queue that is the only
-normal eligible excess class of its subscriber. An owed turn costs a slot
-only while a sibling can take it. A parked node keeps its deficit and repays
-it after its wake-up.
+spent. A subscriber starts with D = Q after it has left its excess list
+without normal backlog, and otherwise keeps its deficit when it leaves the
+list and when it is appended again. A queue starts with D = Q after a pick
+has taken its last known descriptor, and a group after both its normal
+lists have been empty. A node without a sibling at its level is served
+whatever its deficit and starts with D = Q after the service: a group alone
+in the excess band of its port, a subscriber alone in its excess list, and
+an excess queue whose excess siblings are all in debt. An owed turn costs a
+slot only while a sibling can take it. A parked node keeps its deficit and
+repays it after its wake-up.
+
+A subscriber or queue in debt, that is with D at or below zero, keeps its
+turns while it is parked or exhausted. The subscriber stays in its excess
+list and is skipped at each turn, and the queue stays among the excess
+candidates of its subscriber while an eligible sibling is out of debt. The
+rounds that its siblings take while it waits therefore repay its debt, so a
+node that parks after every packet is held to its weight share when that
+share is below its peak rate, and gets its peak rate otherwise. Each such
+skip spends a slot, as every DRR skip does. When every member of an excess
+list is in debt, the skips would take the slots of other groups without
+serving anyone, so each group keeps an excess pass: a marker set to the
+first subscriber skipped since a descriptor last left the list, and an
+epoch bit E. A skip that comes back to the marker with no descriptor moved
+in between closes the pass and inverts E, and a subscriber deficit stored
+under the other value of E reads as Q. The debts of that list then lapse together,
+after one skip of each member.
 
 At the port level the debit of a decision is known one slot after the pick.
 It is applied to the group's deficit then, so the pick in the next slot sees
@@ -829,8 +848,10 @@ predecessor        NUM_SUBSCRIBERS  14    1       Predecessor of the subscriber 
 append toggles     NUM_SUBSCRIBERS  3     4       One bit per kind, inverted by every append
 removal toggles    NUM_SUBSCRIBERS  3     4       One bit per kind, inverted by every removal
                                                   and by every move into the kind
-subscriber         NUM_SUBSCRIBERS  17    1       D, a fresh flag and the excess append toggle
-deficit                                           under which D was written
+subscriber         NUM_SUBSCRIBERS  28    1       D, a fresh flag and the epoch bit under
+deficit                                           which D was written
+excess pass        512              16    1       Epoch bit E, pass flag and marker of the
+                                                  group's excess list
 =================  ===============  ====  ======  ==========================================
 
 Group banks
@@ -1025,19 +1046,18 @@ source        wake-up filter                         release filter
 second        none                                   second activation
 ============  =====================================  ===============================
 
-The deficit is fresh when its fresh flag is set or when its stored append
-toggle differs from the subscriber's excess append toggle, read with it at
-the head read. An excess append inverts that toggle, so every deficit written
-before it reads as fresh, and the append writes no deficit. The deficit RAM is
+The deficit is fresh when its fresh flag is set or when its stored epoch
+bit differs from E of the decision's group. The excess pass RAM is read at
+the group of the decision in the head read cycle, beside the subscriber
+RAMs, and written by the subscriber level in the next cycle, so the head read
+of the next slot sees the write without forwarding. The deficit RAM is
 written only by the subscriber level of a normal decision, which stores the
-toggle it read. Every decision that removes its head from an excess list
-writes it, so two excess appends never meet the same stored toggle without a
-write between them. A move to the excess list sets the fresh flag. A move
-from the excess list to the committed list inverts only the committed removal
-toggle, makes the committed link write of a move and writes no deficit. It
-writes less than a move that removes the head, and the write cycles below
-are unchanged. No subscriber word has a second bank, and no flop says where
-a subscriber word's value lives.
+E it read. Every removal from an excess list writes it, so a deficit left
+behind is never a debt stored under an older E. Appends write no deficit, so a subscriber
+keeps its deficit from the removal to its next turn. A move from the excess list to the committed
+list inverts only the committed removal toggle, makes the committed link
+write of a move and writes no deficit. No subscriber word has a second bank,
+and no flop says where a subscriber word's value lives.
 
 Unlink
 ~~~~~~
@@ -1066,8 +1086,8 @@ buffer is never occupied while the link buffer flag of the kind is clear. A
 head's predecessor is never read and a tail's link is never followed, so an
 unlink of the head or the tail writes neither RAM. The removal toggles of
 both normal kinds are inverted by one write of the word, and an unlink from
-an excess list writes the deficit word with its toggle like every other
-removal from an excess list.
+an excess list writes the deficit word like every other removal from an
+excess list.
 
 A subscriber's entries in both normal lists are in the list of its own
 group. A change of a subscriber's group is accepted only while nothing is
@@ -1094,6 +1114,8 @@ link (per kind)             First append, or the        Pick edit (rotation, mov
                             writes no link of the kind  write
 predecessor (normal kinds)  As the link                 As the link
 subscriber deficit          none                        Subscriber level of a
+                                                        normal decision
+excess pass                 none                        Subscriber level of a
                                                         normal decision
 ==========================  ==========================  ==========================
 
@@ -1494,11 +1516,15 @@ them in that cycle through the write forwarding of the scheduler RAM
 wrapper.
 
 The alone test of an excess head compares the held head with the held tail
-of the excess list (section 8.5), both registers. The alone test of an
-excess class is formed from the class vector of the excess round robin,
-beside the round robin. Both only gate the skips and select the deficit
-written, and neither enters the deficit sums. The alone test of a group is
-an at-most-one tree over each port's excess-band bits in cycle 0, beside
+of the excess list (section 8.5), both registers. The debt test of an
+excess class is the sign of its deficit as read. It adds the owing classes
+to the requests of the excess round robin, and the hold of a class is an OR
+over the other open classes that are out of debt, beside the round robin.
+None of these enters the deficit sums. The excess pass is read at the decision's group
+from the register that addresses the head RAMs, its epoch bit is compared
+with the stored one beside the fresh flag, and the marker compare only
+selects the pass word written. The alone test of a group is an at-most-one
+tree over each port's excess-band bits in cycle 0, beside
 the find-first of the candidates, and is registered per port, so the check
 of cycle 1 only gates its skip with a register.
 
@@ -2096,6 +2122,7 @@ sch sub headroom (x2)       pick, release, wake-up,    2       2
 sch sub headroom copy (x2)  activation, wake-up,       2       2
                             release
 sch sub deficit             pick                       1       1
+sch excess pass             pick                       1       1
 sch sub pointers            pick                       1       1
 sch sub departures          pick, activation           2       1
 sch sub departures copy     release filter, pick       1       1
@@ -2158,6 +2185,8 @@ sch removal toggles        head read of the pick   first activation      none   
                                                                                                  unlink)
 (and its three copies)     (copies as above)       (copies as above)
 sch sub deficit            head read of the pick   none                  none                    subscriber level of a normal
+                                                                                                 decision
+sch excess pass            head read of the pick   none                  none                    subscriber level of a normal
                                                                                                  decision
 =========================  ======================  ====================  ======================  ==================================
 

@@ -357,9 +357,11 @@ Group          Margin and count of decisions in flight           0 and 0
 Group          Deficit D and a fresh flag                        fresh
 Group          Priority, committed and excess list of            empty
                subscribers, each in order
+Group          Excess pass: epoch bit E, pass flag and marker    0, 0, 0
+               subscriber (section 5.4.5)
 Subscriber     P_h, C_h, debit sum and count in flight           0, -1, 0, 0
 Subscriber     Membership bit per list                           0
-Subscriber     Deficit D and a fresh flag                        fresh
+Subscriber     Deficit D, a fresh flag and an epoch bit          fresh, 0
 Subscriber     Committed class pointer CP and excess class       0 and 0
                pointer XP
 Subscriber     Arrivals and departures, for class 0 and for      0
@@ -510,9 +512,14 @@ committed and the excess list of its group at the same time.
 
 A normal decision that removes its head s from its list also unlinks s from
 the other normal list of the group when s is a member of it, wherever s
-stands there. The one exception is case 1 of section 5.4.5 when the margin
-of s is at or above zero and a class was found or waits, in which s is moved
-to the excess list or stays in it. The unlink takes s out of the list and
+stands there. There are two exceptions, in which s stays in the excess
+list or is moved to it. The first is case 1 of section 5.4.5 when the margin
+of s is at or above zero and a class was found or waits. The second is a
+removal from the committed list while s is in debt and has normal backlog,
+or normal backlog left after a move, because s then repays its debt in the
+excess list (case 3 of section 5.4.5). An unlink from the excess list makes
+the deficit of s fresh when s has no normal backlog left, and otherwise
+writes it as read (Q when fresh). The unlink takes s out of the list and
 joins its predecessor to its successor, and it empties the list when s was
 its only member. It is part of the list edit of the decision, so it is made
 in the same cycle and is seen by every reader that sees the edit.
@@ -535,39 +542,50 @@ Servable    The queue's cache can give a length now (section 5.4.7)
 Waiting     The queue has backlog and is not servable
 ==========  ===============================================================
 
+A subscriber or queue is in debt when its D (Q when fresh) is at or below
+zero. The deficit of s also reads as Q when the epoch bit stored with it
+differs from E of the group of the decision (excess pass, below). s has
+normal backlog when one of its normal classes is servable or waiting.
+
 A priority decision finds class 0 when the subscriber has priority enable
 and class 0 is servable and eligible, and it waits when class 0 is waiting
 and eligible instead. A normal decision looks for a committed queue first:
 the first class at or after CP that is normal, servable, eligible and
-committed. Failing that it takes the first class at or after XP that is
-normal, eligible, not committed, and servable or waiting. It finds that
-class when it is servable. A normal decision waits when any normal eligible
-class is waiting.
+committed. Failing that it takes an excess candidate. A class is open when
+it is normal, eligible, not committed, and servable or waiting. A class owes
+when it is normal, not eligible, not committed, servable or waiting, and in
+debt. The excess candidates are the open classes, and also the owing classes
+when at least one open class is not in debt. The decision takes the first
+candidate at or after XP, and it finds that class when the class owes or is
+servable. A normal decision waits when any normal eligible class is waiting.
 
 A head s of the excess list is alone when it is the only member of that list
-as the head read sees it, with the appends of t-2. A class found as an excess
-queue is alone when no other class of s is normal, eligible, not committed,
-and servable or waiting. The deficit of an alone subscriber or queue is not
-checked, so it never spends a decision on its deficit.
+as the head read sees it, with the appends of t-2. The deficit of an alone
+subscriber is not checked. An excess queue is held by its deficit only when
+another excess candidate is not in debt. A node therefore spends no decision
+on its deficit unless a sibling can take the turn.
 
 The outcome is the first of the cases below that applies.
 
 1. The list is the committed list and C_h of s is below zero. The head is
    removed and the decision is spent. When the margin of s is at or above
-   zero and a class was found or waits, s is moved to the excess list, and
-   its deficit becomes fresh.
+   zero and a class was found or waits, s is moved to the excess list.
 2. The margin of s is at or above zero, no class was found and one waits.
    The decision is spent. The head rotates in the committed list and stays
    in place in the priority and excess lists.
-3. The margin of s is below zero, or no class was found. The head is
-   removed and the decision is spent.
-4. The list is the excess list, s is not alone and D of s (Q when fresh) is
-   at or below zero. The head rotates, D is raised by Q of s and the
-   decision is spent.
-5. The class was found as an excess queue that is not alone and its D (Q
-   when fresh) is at or below zero. D of the queue is raised by its Q, XP is
-   set to the class plus one and the decision is spent. The head stays in
-   place.
+3. The list is the excess list, s is not alone, s is in debt and s has
+   normal backlog. The head rotates, D is raised by Q of s and the decision
+   is spent. This case holds whatever the margin of s, so a parked or
+   exhausted subscriber in debt stays in the list and repays its debt, one
+   quantum for each turn of its siblings.
+4. The margin of s is below zero, or no class was found. The head is
+   removed and the decision is spent. A removal from the excess list makes
+   the deficit of s fresh when s is alone or has no normal backlog, and
+   otherwise writes it as read (Q when fresh).
+5. The class chosen is an excess queue in debt that is held by its deficit.
+   D of the queue is raised by its Q, XP is set to the class plus one and
+   the decision is spent. The head stays in place. A chosen class that owes
+   always meets this case when no earlier case applies.
 6. Otherwise the head descriptor of the class moves.
 
 The debit of a moved descriptor is its length plus the subscriber's
@@ -577,26 +595,29 @@ move makes the updates below.
 * Queue and subscriber. The debit is added to the sums in flight and the
   counts are raised by one. The departures of the class are raised by one.
 * Committed queue. CP is set to the class plus one.
-* Excess queue, alone. XP is set to the class plus one.
+* Excess queue that was in debt or was the only excess candidate. XP is set
+  to the class plus one.
 * Excess queue otherwise. D of the queue (Q when fresh) is lowered by the
   debit. When it is then at or below zero it is raised by Q and XP is set to
   the class plus one, otherwise XP is set to the class.
 * Queue fresh flag. Set when the moved descriptor was the queue's whole
-  backlog as read in t-2 or the class is an alone excess queue, cleared
-  otherwise. A committed or priority move stores the deficit as read, so a
-  fresh deficit is stored as Q.
+  backlog as read in t-2, or the class is an excess queue that was in debt
+  or was the only excess candidate, and cleared otherwise. A committed or
+  priority move stores the deficit as read, so a fresh deficit is stored
+  as Q.
 
 After a move the subscriber keeps its place when its margin less the debit is
 at or above zero and work of the list's kind remains. For the priority list
 that is class 0 servable or waiting and eligible. For the normal lists it is
 any normal class servable or waiting and eligible. The moved class counts as
 servable only when its backlog read in t-2 was two or more, and as eligible
-only when its margin less the debit is at or above zero. The list edit is then as follows.
+only when its margin less the debit is at or above zero. In the same way s
+has normal backlog left after the move when a normal class other than the
+moved one is servable or waiting, or the moved class had a backlog of two or
+more. The list edit is then as follows.
 
 * Priority and committed list. The head rotates when it keeps its place and
   is removed otherwise. D of s does not change.
-* Excess list, when s does not keep its place. The head is removed and D of
-  s is stored as read (Q when fresh).
 * Excess list, when s keeps its place and C_h of s is at or above zero. The
   head stays in place, D of s does not change, and s is moved to the
   committed list. The head is kept because s then resumes its excess turn
@@ -604,9 +625,35 @@ only when its margin less the debit is at or above zero. The list edit is then a
   that put it in the committed list came too late for this decision.
 * Excess list, when s keeps its place, C_h of s is below zero and s is
   alone. The head stays in place and the deficit of s becomes fresh.
-* Excess list otherwise. D of s (Q when fresh) is lowered by the debit. When it is then at
-  or below zero the head rotates and D is raised by Q, otherwise the head
-  stays in place.
+* Excess list, when s does not keep its place and is alone or has no
+  normal backlog left. The head is removed and the deficit of s becomes
+  fresh.
+* Excess list otherwise. D of s (Q when fresh) is lowered by the debit, and
+  when it is then at or below zero it is raised by Q and the turn of s
+  ends. When s keeps its place, the head rotates at the end of a turn and
+  stays in place otherwise. When s does not keep its place, the head
+  rotates when D is still at or below zero, so that s repays its debt by
+  case 3, and is removed otherwise.
+
+Each group keeps an excess pass, so that the debts in its excess list lapse
+when no member is left to take the turns they wait for. It is read with the
+head in t-2 and written by the subscriber level in t-1, and every deficit
+write stores E as read. A decision of the excess list whose head is the
+marker while the pass flag is set closes the pass, whatever its outcome. It
+clears the flag and inverts E after its own deficit write, so every deficit
+stored with the old value of E, that decision's own included, reads as Q
+until it is written again. In any other decision of the excess list, a skip of case 3 sets the
+flag, and sets the marker to s when the flag was clear, and a move of a
+descriptor clears the flag. The pass thus closes when every member of the
+list has been skipped or removed once since the marker's skip and no
+descriptor has left the list. An unlink of the marker from the excess list
+(section 5.4.4) clears the flag.
+
+A subscriber or queue in debt spends one decision for each turn of its
+siblings until it is out of debt, whether it is eligible or not, and a pass
+that closes spends one decision for each member. Neither happens while Q of
+every subscriber and queue with a sibling is at least the largest debit
+(section 5.4.3).
 
 5.4.6 Activations
 ~~~~~~~~~~~~~~~~~
@@ -736,7 +783,7 @@ cycle P + 1 as follows, when the margin of s is at or above zero:
   (the other classes, or class 0 without priority enable) and s is not a
   member.
 * Excess list, when C_h of s is below zero, s has normal backlog and s is
-  not a member. The deficit of s becomes fresh.
+  not a member. The deficit of s is kept.
 
 Neither activation of a slot sees the appends of the other. When both name
 the same subscriber, only the first appends. Otherwise both append in cycle
