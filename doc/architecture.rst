@@ -760,10 +760,10 @@ node that parks after every packet is held to its weight share when that
 share is below its peak rate, and gets its peak rate otherwise. Each such
 skip spends a slot, as every DRR skip does. When every member of an excess
 list is in debt, the skips would take the slots of other groups without
-serving anyone, so each group keeps an excess pass: a marker set to the
+serving anyone, so each group keeps a skip run: a marker set to the
 first subscriber skipped since a descriptor last left the list, and an
 epoch bit E. A skip that comes back to the marker with no descriptor moved
-in between closes the pass and inverts E, and a subscriber deficit stored
+in between closes the run and inverts E, and a subscriber deficit stored
 under the other value of E reads as Q. The debts of that list then lapse together,
 after one skip of each member.
 
@@ -850,7 +850,7 @@ removal toggles    NUM_SUBSCRIBERS  3     4       One bit per kind, inverted by 
                                                   and by every move into the kind
 subscriber         NUM_SUBSCRIBERS  28    1       D, a fresh flag and the epoch bit under
 deficit                                           which D was written
-excess pass        512              16    1       Epoch bit E, pass flag and marker of the
+skip run           512              16    1       Epoch bit E, run flag and marker of the
                                                   group's excess list
 =================  ===============  ====  ======  ==========================================
 
@@ -1047,7 +1047,7 @@ second        none                                   second activation
 ============  =====================================  ===============================
 
 The deficit is fresh when its fresh flag is set or when its stored epoch
-bit differs from E of the decision's group. The excess pass RAM is read at
+bit differs from E of the decision's group. The skip run RAM is read at
 the group of the decision in the head read cycle, beside the subscriber
 RAMs, and written by the subscriber level in the next cycle, so the head read
 of the next slot sees the write without forwarding. The deficit RAM is
@@ -1115,7 +1115,7 @@ link (per kind)             First append, or the        Pick edit (rotation, mov
 predecessor (normal kinds)  As the link                 As the link
 subscriber deficit          none                        Subscriber level of a
                                                         normal decision
-excess pass                 none                        Subscriber level of a
+skip run                    none                        Subscriber level of a
                                                         normal decision
 ==========================  ==========================  ==========================
 
@@ -1520,12 +1520,12 @@ of the excess list (section 8.5), both registers. The debt test of an
 excess class is the sign of its deficit as read. It adds the owing classes
 to the requests of the excess round robin, and the hold of a class is an OR
 over the other open classes that are out of debt, beside the round robin.
-None of these enters the deficit sums. The excess pass is read at the decision's group
-from the register that addresses the head RAMs, its epoch bit is compared
-with the stored one beside the fresh flag, and the marker compare only
-selects the pass word written. The alone test of a group is an at-most-one
-tree over each port's excess-band bits in cycle 0, beside
-the find-first of the candidates, and is registered per port, so the check
+None of these enters the deficit sums. The skip run is read at the
+decision's group from the register that addresses the head RAMs, its epoch
+bit is compared with the stored one beside the fresh flag, and the marker
+compare only selects the run word written. The alone test of a group is an
+at-most-one tree over each port's excess-band bits in cycle 0, beside the
+find-first of the candidates, and is registered per port, so the check
 of cycle 1 only gates its skip with a register.
 
 Activations run beside the decisions. The cycles of each source, counted
@@ -2122,7 +2122,7 @@ sch sub headroom (x2)       pick, release, wake-up,    2       2
 sch sub headroom copy (x2)  activation, wake-up,       2       2
                             release
 sch sub deficit             pick                       1       1
-sch excess pass             pick                       1       1
+sch skip run                pick                       1       1
 sch sub pointers            pick                       1       1
 sch sub departures          pick, activation           2       1
 sch sub departures copy     release filter, pick       1       1
@@ -2186,7 +2186,7 @@ sch removal toggles        head read of the pick   first activation      none   
 (and its three copies)     (copies as above)       (copies as above)
 sch sub deficit            head read of the pick   none                  none                    subscriber level of a normal
                                                                                                  decision
-sch excess pass            head read of the pick   none                  none                    subscriber level of a normal
+sch skip run               head read of the pick   none                  none                    subscriber level of a normal
                                                                                                  decision
 =========================  ======================  ====================  ======================  ==================================
 

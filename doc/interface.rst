@@ -357,7 +357,7 @@ Group          Margin and count of decisions in flight           0 and 0
 Group          Deficit D and a fresh flag                        fresh
 Group          Priority, committed and excess list of            empty
                subscribers, each in order
-Group          Excess pass: epoch bit E, pass flag and marker    0, 0, 0
+Group          Skip run: epoch bit E, run flag and marker       0, 0, 0
                subscriber (section 5.4.5)
 Subscriber     P_h, C_h, debit sum and count in flight           0, -1, 0, 0
 Subscriber     Membership bit per list                           0
@@ -544,7 +544,7 @@ Waiting     The queue has backlog and is not servable
 
 A subscriber or queue is in debt when its D (Q when fresh) is at or below
 zero. The deficit of s also reads as Q when the epoch bit stored with it
-differs from E of the group of the decision (excess pass, below). s has
+differs from E of the group of the decision (skip run, below). s has
 normal backlog when one of its normal classes is servable or waiting.
 
 A priority decision finds class 0 when the subscriber has priority enable
@@ -635,25 +635,19 @@ more. The list edit is then as follows.
   rotates when D is still at or below zero, so that s repays its debt by
   case 3, and is removed otherwise.
 
-Each group keeps an excess pass, so that the debts in its excess list lapse
+Each group keeps a skip run, so that the debts in its excess list lapse
 when no member is left to take the turns they wait for. It is read with the
 head in t-2 and written by the subscriber level in t-1, and every deficit
 write stores E as read. A decision of the excess list whose head is the
-marker while the pass flag is set closes the pass, whatever its outcome. It
+marker while the run flag is set closes the run, whatever its outcome. It
 clears the flag and inverts E after its own deficit write, so every deficit
 stored with the old value of E, that decision's own included, reads as Q
 until it is written again. In any other decision of the excess list, a skip of case 3 sets the
 flag, and sets the marker to s when the flag was clear, and a move of a
-descriptor clears the flag. The pass thus closes when every member of the
+descriptor clears the flag. The run thus closes when every member of the
 list has been skipped or removed once since the marker's skip and no
 descriptor has left the list. An unlink of the marker from the excess list
 (section 5.4.4) clears the flag.
-
-A subscriber or queue in debt spends one decision for each turn of its
-siblings until it is out of debt, whether it is eligible or not, and a pass
-that closes spends one decision for each member. Neither happens while Q of
-every subscriber and queue with a sibling is at least the largest debit
-(section 5.4.3).
 
 5.4.6 Activations
 ~~~~~~~~~~~~~~~~~
