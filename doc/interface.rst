@@ -642,9 +642,9 @@ write stores E as read. A decision of the excess list whose head is the
 marker while the run flag is set closes the run, whatever its outcome. It
 clears the flag and inverts E after its own deficit write, so every deficit
 stored with the old value of E, that decision's own included, reads as Q
-until it is written again. In any other decision of the excess list, a skip of case 3 sets the
-flag, and sets the marker to s when the flag was clear, and a move of a
-descriptor clears the flag. The run thus closes when every member of the
+until it is written again. In any other decision of the excess list, a
+skip of case 3 sets the flag, and sets the marker to s when the flag was
+clear, and a move of a descriptor clears the flag. The run thus closes when every member of the
 list has been skipped or removed once since the marker's skip and no
 descriptor has left the list. An unlink of the marker from the excess list
 (section 5.4.4) clears the flag.
