@@ -553,8 +553,7 @@ and eligible instead. A normal decision looks for a committed queue first:
 the first class at or after CP that is normal, servable, eligible and
 committed. Failing that it takes an excess candidate. A class is open when
 it is normal, eligible, not committed, and servable or waiting. A class owes
-when it is normal, not eligible, not committed, servable or waiting, and in
-debt. The excess candidates are the open classes, and also the owing classes
+when it is normal, not eligible, not committed, servable and in debt. The excess candidates are the open classes, and also the owing classes
 when at least one open class is not in debt. The decision takes the first
 candidate at or after XP, and it finds that class when the class owes or is
 servable. A normal decision waits when any normal eligible class is waiting.
@@ -1097,7 +1096,7 @@ debits the committed buckets of exactly these levels (section 5.2).
 A spent record holds the fields that its decision reached. A group skip
 holds PORT, PRIO, GROUP and GBAND. A decision that found its list empty holds
 the same. A decision spent at the subscriber level adds SUB, SBAND and bit 79,
-and when a class was found (cases 1, 4 and 5 of section 5.4.5) QUEUE, LEN,
+and when a class was found (cases 1, 3 and 5 of section 5.4.5) QUEUE, LEN,
 DEBIT, QBAND and bit 78 as well. TAG has no meaning in a spent record.
 
 Of the events that change the scheduler's state (section 5.4.8), only the
