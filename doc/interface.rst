@@ -512,12 +512,13 @@ committed and the excess list of its group at the same time.
 
 A normal decision that removes its head s from its list also unlinks s from
 the other normal list of the group when s is a member of it, wherever s
-stands there. There are two exceptions, in which s stays in the excess
-list or is moved to it. The first is case 1 of section 5.4.5 when the margin
-of s is at or above zero and a class was found or waits. The second is a
-removal from the committed list while s is in debt and has normal backlog,
-or normal backlog left after a move, because s then repays its debt in the
-excess list (case 3 of section 5.4.5). An unlink from the excess list makes
+stands there. There are two exceptions. The first is case 1 of section 5.4.5
+when the margin of s is at or above zero and a class was found or waits, in
+which s is moved to the excess list or stays in it. The second is a removal
+from the committed list, in any case, while s is in debt and has normal
+backlog, or normal backlog left after a move. s then stays in the excess
+list when it is a member, because it repays its debt there (case 3 of
+section 5.4.5), and is not moved to it otherwise. An unlink from the excess list makes
 the deficit of s fresh when s has no normal backlog left, and otherwise
 writes it as read (Q when fresh). The unlink takes s out of the list and
 joins its predecessor to its successor, and it empties the list when s was
@@ -568,7 +569,8 @@ The outcome is the first of the cases below that applies.
 
 1. The list is the committed list and C_h of s is below zero. The head is
    removed and the decision is spent. When the margin of s is at or above
-   zero and a class was found or waits, s is moved to the excess list.
+   zero and a class was found or waits, s is moved to the excess list, and
+   its deficit is written as read (Q when fresh).
 2. The margin of s is at or above zero, no class was found and one waits.
    The decision is spent. The head rotates in the committed list and stays
    in place in the priority and excess lists.
@@ -637,7 +639,9 @@ more. The list edit is then as follows.
 Each group keeps a skip run, so that the debts in its excess list lapse
 when no member is left to take the turns they wait for. It is read with the
 head in t-2 and written by the subscriber level in t-1, and every deficit
-write stores E as read. A decision of the excess list whose head is the
+write, one that makes the deficit fresh included, stores E as read. Only
+decisions of the excess list change the skip run, apart from the unlink
+below. A decision of the excess list whose head is the
 marker while the run flag is set closes the run, whatever its outcome. It
 clears the flag and inverts E after its own deficit write, so every deficit
 stored with the old value of E, that decision's own included, reads as Q
