@@ -187,7 +187,6 @@ module etm_sch (
   wire          qwt_wr_valid;
   wire          grp_wr_valid;
   wire [2:0]    app_valid;
-  wire          head_excess_toggle;
   wire [2:0]    second_app_word;
   wire          tog_app_wr_en;
   wire [2:0]    tog_app_wr_data;
@@ -473,7 +472,6 @@ module etm_sch (
       .memb_rd_en    (1'b1),
       .memb_rd_node  (phase ? act_sub_sel : head_sub),
       .memb_rd_data  (memb_data),
-      .head_excess_toggle(head_excess_toggle),
       .second_app_word   (second_app_word),
       .tog_app_wr_en     (tog_app_wr_en),
       .tog_app_wr_data   (tog_app_wr_data),
@@ -632,7 +630,6 @@ module etm_sch (
       .qwt_wr_valid     (qwt_wr_valid),
       .qwt_wr_queue     (cfg_tbl_index),
       .qwt_wr_data      (cfg_tbl_wdata[TE_WEIGHT_LSB+:WEIGHT_W]),
-      .sdef_toggle      (head_excess_toggle),
       .clamp_valid      (pend_valid),
       .clamp_level      (pend_level),
       .clamp_node       (pend_node),

@@ -51,7 +51,6 @@ module etm_sch_list (
     input  wire                  memb_rd_en,
     input  wire [13:0]           memb_rd_node,
     output wire [2:0]            memb_rd_data,
-    output wire                  head_excess_toggle,
 
     // Toggle writes for every membership copy
     input  wire [2:0]            second_app_word,
@@ -440,7 +439,6 @@ module etm_sch_list (
   );
 
   assign memb_rd_data       = app_word ^ rem_word;
-  assign head_excess_toggle = app_word[2];
 
   // Every write inverts the bits of the kinds it changes in the word that
   // its writer read: the activations in phase 1, the head read in phase 0.

@@ -39,6 +39,7 @@ module etm_sch_pick (
     clamp_q_peak,
     clamp_q_czero,
     clamp_bound,
+    run_rd,
     pick_moved,
     pick_debit,
     pick_class_debit,
@@ -63,7 +64,9 @@ module etm_sch_pick (
     qflight_new,
     cpick_wr,
     cpick_cls,
-    cpick_new
+    cpick_new,
+    run_wr,
+    run_new
 );
 
 `include "etm_params.vh"
@@ -83,6 +86,7 @@ module etm_sch_pick (
   localparam [1:0]   LIST_COMMIT = 2'd1;
   localparam [1:0]   LIST_EXCESS = 2'd2;
   localparam [2:0]   CLASS_MASK  = QPS[2:0] - 3'd1;
+  localparam integer RUN_W       = SUB_W + 2;
 
   input  wire                              phase;
   input  wire [NUM_PORTS*OVERHEAD_W-1:0]   cfg_port_overhead;
@@ -130,6 +134,9 @@ module etm_sch_pick (
   input  wire [7:0]                        clamp_q_czero;
   input  wire [HR_W-1:0]                   clamp_bound;
 
+  // Skip run of the group's excess list: epoch, flag and marker
+  input  wire [RUN_W-1:0]                  run_rd;
+
   // Outcome
   output reg                               pick_moved;
   output reg  [DEBIT_W-1:0]                pick_debit;
@@ -158,6 +165,8 @@ module etm_sch_pick (
   output reg                               cpick_wr;
   output reg  [CLASS_W-1:0]                cpick_cls;
   output reg  [CPICK_W-1:0]                cpick_new;
+  output reg                               run_wr;
+  output reg  [RUN_W-1:0]                  run_new;
 
   // ==========================================================================
   // Class round robin
@@ -394,6 +403,8 @@ module etm_sch_pick (
   reg [7:0]                  q_rotate;
   reg [7:0]                  q_sat;
   reg [7:0]                  s_rotate;
+  reg [7:0]                  s_still;
+  reg [7:0]                  q_nb;
   reg [7:0]                  q_keep;
   reg [7:0]                  q_after_neg;
   reg [7:0]                  s_after_neg;
@@ -421,6 +432,7 @@ module etm_sch_pick (
   reg [FAST_W-1:0]           q_below_x;
   reg [FAST_W-1:0]           s_below_x;
   reg [FAST_W-1:0]           s_rot_x;
+  reg [FAST_W-1:0]           s_still_x;
   reg [FAST_W-1:0]           q_sum_x;
   reg [FAST_W-1:0]           s_sum_x;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -467,6 +479,8 @@ module etm_sch_pick (
       q_sat[k]       = 1'b0;
       q_rotate[k]    = 1'b0;
       s_rotate[k]    = 1'b0;
+      s_still[k]     = 1'b0;
+      q_nb[k]        = 1'b0;
       q_after_neg[k] = 1'b0;
       s_after_neg[k] = 1'b0;
       q_def_next[k]  = {DEFICIT_W{1'b0}};
@@ -540,6 +554,8 @@ module etm_sch_pick (
       s_less_x    = add_late(rows7(s_def_a, s_def_b, ~adj_x, ~oh_x, THREE, ZERO, ZERO), ~len_x);
       s_rot_x     = add_late(rows7(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~adj_x, ~oh_x, THREE),
                              ~len_x);
+      s_still_x   = add_late(rows7(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~adj_x, ~oh_x, TWO),
+                             ~len_x);
 
       // A deficit at or below zero is one whose value less one is negative.
       // The sign of a second sum gives it without a zero test behind the
@@ -554,6 +570,8 @@ module etm_sch_pick (
       s_def_rot   = q_sat[k] ? s_def_raise : s_rot_x[DEFICIT_W-1:0];
       q_rotate[k] = q_sat[k] ? (q_def[k] <= 0) : q_below_x[DEFICIT_W-1];
       s_rotate[k] = q_sat[k] ? (s_def <= 0) : s_below_x[DEFICIT_W-1];
+      // Still in debt after the raise of a turn's end
+      s_still[k]  = s_rotate[k] && (q_sat[k] ? (s_def_raise <= 0) : s_still_x[DEFICIT_W-1]);
       q_def_next[k] = q_rotate[k] ? q_def_rot : q_def_after;
       s_def_next[k] = s_rotate[k] ? s_def_rot : s_def_after;
 
@@ -589,6 +607,7 @@ module etm_sch_pick (
       remain = (pick_list == LIST_PRIO) ? (prio_en && serv_after[0] && elig_after[0]) :
                                           |(q_norm & serv_after & elig_after);
       q_keep[k] = !s_after_neg[k] && remain;
+      q_nb[k]   = |(q_norm & serv_after);
     end
   end
 
@@ -601,7 +620,20 @@ module etm_sch_pick (
   reg [7:0]                  chosen_hot;
   reg [3:0]                  exc_pick;
   reg [7:0]                  exc_open;
+  reg [7:0]                  exc_owing;
+  reg [7:0]                  exc_free;
+  reg [7:0]                  exc_cand;
   reg                        q_alone;
+  reg                        q_debt;
+  reg                        q_held;
+  reg                        s_backlog;
+  reg                        nb_after;
+  reg                        still;
+  reg                        sub_skipped;
+  reg                        run_epoch;
+  reg                        run_flag;
+  reg [SUB_W-1:0]            run_marker;
+  reg [SUB_W-1:0]            sub_ext;
   reg                        s_alone;
   reg                        found;
   reg [2:0]                  chosen;
@@ -622,11 +654,20 @@ module etm_sch_pick (
     com_hot  = rr_class_hot(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
     // A queue whose next length is being refilled keeps its DRR turn
     exc_open = q_norm & q_backlog & q_elig & ~q_com;
-    exc_pick = rr_class(exc_open, sptr_rd[5:3]);
-    exc_hot  = rr_class_hot(exc_open, sptr_rd[5:3]);
-    // A node without a sibling at its level is not held by its deficit
-    q_alone  = ((exc_open & (exc_open - 8'd1)) == 8'd0);
+    // A parked queue in debt keeps its turns while an open sibling is out of
+    // debt, so the rounds taken while it is parked repay it
+    exc_owing = q_norm & q_serv & ~q_elig & ~q_com & q_empty;
+    exc_free  = exc_open & ~q_empty;
+    exc_cand  = exc_open | (exc_owing & {8{|exc_free}});
+    exc_pick = rr_class(exc_cand, sptr_rd[5:3]);
+    exc_hot  = rr_class_hot(exc_cand, sptr_rd[5:3]);
+    // A node is held by its deficit only while a sibling out of debt can
+    // take the turn
+    q_alone  = ((exc_cand & (exc_cand - 8'd1)) == 8'd0);
+    q_debt   = |(exc_hot & q_empty);
+    q_held   = |(exc_free & ~exc_hot);
     s_alone  = (pick_list == LIST_EXCESS) && pick_alone;
+    s_backlog = |(q_norm & q_backlog);
     // The cache takes the new read pointer late in its own cycle, so the
     // pointer is selected by the one-hot choice rather than the class number
     chosen_hot = (!pick_prio && com_pick[3]) ? com_hot :
@@ -646,15 +687,17 @@ module etm_sch_pick (
       found  = |(exc_hot & q_serv);
       chosen = exc_pick[2:0];
       qband  = BAND_EXCESS;
-      q_skip = |(exc_hot & q_empty) && !q_alone;
+      q_skip = q_debt && q_held;
     end
-    s_skip  = !pick_prio && (pick_list == LIST_EXCESS) && s_empty && !s_alone;
+    s_skip  = !pick_prio && (pick_list == LIST_EXCESS) && s_empty && !s_alone && s_backlog;
     waiting = pick_prio ? (prio_en && q_wait[0] && q_elig[0]) : |(q_norm & q_wait & q_elig);
 
     // The list edit takes the chosen class's flags by the one-hot choice,
     // which settles ahead of the class number
     keep    = |(chosen_hot & q_keep);
     rotate  = |(chosen_hot & s_rotate);
+    still   = |(chosen_hot & s_still);
+    nb_after = |(chosen_hot & q_nb);
     q_margin_chosen = q_margin[chosen];
 
     // Outcome and list edit
@@ -664,6 +707,7 @@ module etm_sch_pick (
     move_valid  = 1'b0;
     move_list   = (pick_list == LIST_COMMIT) ? LIST_EXCESS : LIST_COMMIT;
     unlink_valid = 1'b0;
+    sub_skipped = 1'b0;
     s_wr        = 1'b0;
     sdef_wr     = 1'b0;
     sdef_new    = {1'b0, s_def};
@@ -676,29 +720,33 @@ module etm_sch_pick (
     end else if (pick_list == LIST_COMMIT && !s_commit) begin
       // An excess subscriber at the head of the committed list is not served
       // while committed siblings may wait. It moves to the excess list and
-      // the decision is spent.
+      // the decision is spent. A subscriber in debt with backlog stays in
+      // the excess list to repay it there.
       edit_valid   = 1'b1;
       edit_remove  = 1'b1;
       move_valid   = !s_neg && (found || waiting) && !pick_memb[LIST_EXCESS];
-      unlink_valid = (s_neg || !(found || waiting)) && pick_memb[LIST_EXCESS];
+      unlink_valid = (s_neg || !(found || waiting)) && pick_memb[LIST_EXCESS] &&
+                     !(s_empty && s_backlog);
       sdef_wr      = move_valid || unlink_valid;
-      sdef_new     = {1'b1, s_def};
+      sdef_new     = {unlink_valid && !s_backlog, s_def};
     end else if (!s_neg && !found && waiting) begin
       // The next length of the head is still being refilled. A priority or
       // excess head waits in place so that it keeps its turn and its deficit,
       // and a committed head passes its turn on.
       edit_valid = (pick_list == LIST_COMMIT);
+    end else if (s_skip) begin
+      // Parked or not, a subscriber in debt takes its turn
+      edit_valid  = 1'b1;
+      sdef_wr     = 1'b1;
+      sdef_new    = {1'b0, s_def_raise};
+      sub_skipped = 1'b1;
     end else if (s_neg || !found) begin
-      // A removal from an excess list rewrites the deficit under the
-      // current append toggle, so the next excess append makes it fresh.
       edit_valid   = 1'b1;
       edit_remove  = 1'b1;
-      unlink_valid = (pick_list != LIST_PRIO) && pick_memb[move_list];
+      unlink_valid = (pick_list != LIST_PRIO) && pick_memb[move_list] &&
+                     !(pick_list == LIST_COMMIT && s_empty && s_backlog);
       sdef_wr      = (pick_list == LIST_EXCESS) || unlink_valid;
-    end else if (s_skip) begin
-      edit_valid = 1'b1;
-      sdef_wr    = 1'b1;
-      sdef_new   = {1'b0, s_def_raise};
+      sdef_new     = {(pick_list == LIST_EXCESS) ? (s_alone || !s_backlog) : !s_backlog, s_def};
     end else if (q_skip) begin
       cpick_wr  = 1'b1;
       cpick_new = {q_rptr[chosen], 1'b0, q_def_skip[chosen]};
@@ -711,7 +759,7 @@ module etm_sch_pick (
       cpick_new  = {q_rptr_next[chosen], !q_more[chosen], q_def[chosen]};
       if (qband == BAND_COMMITTED) begin
         sptr_new[2:0] = (chosen + 3'd1) & CLASS_MASK;
-      end else if (qband == BAND_EXCESS && q_alone) begin
+      end else if (qband == BAND_EXCESS && (q_alone || q_debt)) begin
         cpick_new[DEFICIT_W] = 1'b1;
         sptr_new[5:3] = (chosen + 3'd1) & CLASS_MASK;
       end else if (qband == BAND_EXCESS) begin
@@ -724,13 +772,23 @@ module etm_sch_pick (
       end else if (pick_list == LIST_COMMIT) begin
         edit_valid   = 1'b1;
         edit_remove  = !keep;
-        unlink_valid = !keep && pick_memb[LIST_EXCESS];
+        unlink_valid = !keep && pick_memb[LIST_EXCESS] && !(s_empty && nb_after);
         sdef_wr      = unlink_valid;
-      end else if (!keep) begin
+        sdef_new     = {!nb_after, s_def};
+      end else if (!keep && (s_alone || !nb_after)) begin
         edit_valid   = 1'b1;
         edit_remove  = 1'b1;
         unlink_valid = pick_memb[LIST_COMMIT];
         sdef_wr      = 1'b1;
+        sdef_new     = {1'b1, s_def};
+      end else if (!keep) begin
+        // A subscriber left in debt rotates and repays it by its skips,
+        // parked or not
+        edit_valid   = 1'b1;
+        edit_remove  = !still;
+        unlink_valid = !still && pick_memb[LIST_COMMIT];
+        sdef_wr      = 1'b1;
+        sdef_new     = {1'b0, s_def_next[chosen]};
       end else if (s_commit) begin
         // The head stays in place with its deficit, so the subscriber keeps
         // its excess turn when its committed append lands after this read.
@@ -743,6 +801,31 @@ module etm_sch_pick (
         sdef_wr    = 1'b1;
         sdef_new   = {1'b0, s_def_next[chosen]};
       end
+    end
+
+    // Skip run of the excess list
+    run_epoch  = run_rd[RUN_W-1];
+    run_flag   = run_rd[RUN_W-2];
+    run_marker = run_rd[SUB_W-1:0];
+    sub_ext    = {{(SUB_W - SUB_IDX_W) {1'b0}}, pick_sub};
+    run_wr     = 1'b0;
+    run_new    = run_rd;
+    if (pick_valid && phase && pick_ne && pick_list == LIST_EXCESS) begin
+      if (run_flag && run_marker == sub_ext) begin
+        // Back at the marker with nothing moved: the list's debts lapse
+        run_wr  = 1'b1;
+        run_new = {!run_epoch, 1'b0, run_marker};
+      end else if (sub_skipped) begin
+        run_wr  = 1'b1;
+        run_new = {run_epoch, 1'b1, run_flag ? run_marker : sub_ext};
+      end else if (pick_moved) begin
+        run_wr  = run_flag;
+        run_new = {run_epoch, 1'b0, run_marker};
+      end
+    end else if (pick_valid && phase && pick_ne && pick_list == LIST_COMMIT && unlink_valid &&
+                 run_flag && run_marker == sub_ext) begin
+      run_wr  = 1'b1;
+      run_new = {run_epoch, 1'b0, run_marker};
     end
 
     // Flight sums and departures

@@ -82,7 +82,6 @@ module etm_sch_sub (
     qwt_wr_valid,
     qwt_wr_queue,
     qwt_wr_data,
-    sdef_toggle,
     clamp_valid,
     clamp_level,
     clamp_node,
@@ -111,6 +110,7 @@ module etm_sch_sub (
   localparam integer DEF_W    = DEFICIT_W + 1;
   localparam integer CPICK_W  = DEFICIT_W + 1 + HCACHE_PTR_W;
   localparam integer MARGIN_W = HR_W + 2;
+  localparam integer RUN_W    = SUB_W + 2;
 
   input  wire                             clk;
   input  wire                             rst_n;
@@ -213,7 +213,6 @@ module etm_sch_sub (
   input  wire                             qwt_wr_valid;
   input  wire  [15:0]                     qwt_wr_queue;
   input  wire  [7:0]                      qwt_wr_data;
-  input  wire                             sdef_toggle;
 
   // Pending rate write
   input  wire                             clamp_valid;
@@ -371,6 +370,21 @@ module etm_sch_sub (
   reg                 wq_wr;
   wire                spen_rd;
   wire                spen_q_rd;
+  wire [RUN_W-1:0]    run_rd;
+  wire                run_wr;
+  wire [RUN_W-1:0]    run_new;
+
+  // Skip run of each group's excess list, read at the decision's group
+  // beside the head subscriber
+  etm_sch_ram #(.DEPTH(NUM_GROUPS), .WIDTH(RUN_W)) u_run (
+      .clk    (clk),
+      .rd_en  (pick_rd),
+      .rd_addr(pick_group),
+      .rd_data(run_rd),
+      .wr_en  (init_active || (phase && run_wr)),
+      .wr_addr(init_active ? init_addr[8:0] : pick_group),
+      .wr_data(init_active ? {RUN_W{1'b0}} : run_new)
+  );
 
   etm_sch_sub_ram u_sub_ram (
       .clk                  (clk),
@@ -393,7 +407,7 @@ module etm_sch_sub (
       .scfg_wr_valid        (scfg_wr_valid),
       .scfg_wr_sub          (scfg_wr_sub[SUB_IDX_W-1:0]),
       .scfg_wr_data         (scfg_wr_data),
-      .sdef_toggle          (sdef_toggle),
+      .sdef_epoch           (run_rd[RUN_W-1]),
       .pick_moved           (pick_moved),
       .sflight_new          (sflight_new),
       .sdef_wr              (sdef_wr),
@@ -647,6 +661,7 @@ module etm_sch_sub (
       .clamp_q_peak     (clamp_q_peak),
       .clamp_q_czero    (clamp_q_czero),
       .clamp_bound      (clamp_bound),
+      .run_rd           (run_rd),
       .pick_moved       (pick_moved),
       .pick_debit       (pick_debit),
       .pick_class_debit (pick_class_debit),
@@ -671,7 +686,9 @@ module etm_sch_sub (
       .qflight_new      (qflight_new),
       .cpick_wr         (cpick_wr),
       .cpick_cls        (cpick_cls),
-      .cpick_new        (cpick_new)
+      .cpick_new        (cpick_new),
+      .run_wr           (run_wr),
+      .run_new          (run_new)
   );
 
   // ==========================================================================

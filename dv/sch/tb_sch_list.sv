@@ -43,7 +43,6 @@ module tb_sch_list;
   reg  [13:0] app_second_node = '0;
   reg  [13:0] act_node = '0;
   wire [2:0]  memb_rd_data;
-  wire        head_excess_toggle;
   reg  [2:0]  second_app_word = '0;
   wire        tog_app_wr_en;
   wire [2:0]  tog_app_wr_data;
@@ -88,7 +87,6 @@ module tb_sch_list;
       .memb_rd_en        (1'b1),
       .memb_rd_node      (phase ? act_node : pick_head),
       .memb_rd_data      (memb_rd_data),
-      .head_excess_toggle(head_excess_toggle),
       .second_app_word   (second_app_word),
       .tog_app_wr_en     (tog_app_wr_en),
       .tog_app_wr_data   (tog_app_wr_data),

@@ -117,6 +117,9 @@
     bit  waits;
     bit  sub_alone;
     bit  queue_alone;
+    bit  queue_debt;
+    bit  queue_held;
+    bit  backlog;
   } model_outcome_t;
 
   typedef struct {
@@ -242,6 +245,10 @@
   bit     model_deep    [NUM_QUEUES];
 
   int     model_group   [NUM_SUBSCRIBERS];
+  bit     model_epoch   [NUM_SUBSCRIBERS];
+  bit     model_run_epoch [NUM_GROUPS];
+  bit     model_run_flag  [NUM_GROUPS];
+  int     model_run_marker[NUM_GROUPS];
   bit     model_prio_en [NUM_SUBSCRIBERS];
   int     model_adjust  [NUM_SUBSCRIBERS];
   int     model_port    [NUM_GROUPS];
@@ -364,12 +371,16 @@
       model_cp[s]      = 0;
       model_xp[s]      = 0;
       model_group[s]   = 0;
+      model_epoch[s]   = 1'b0;
       model_prio_en[s] = 1'b0;
       model_adjust[s]  = 0;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int b = 0; b < 3; b++) model_list[g][b].delete();
       model_port[g] = 0;
+      model_run_epoch[g]  = 1'b0;
+      model_run_flag[g]   = 1'b0;
+      model_run_marker[g] = 0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       model_backlog[q].delete();
@@ -406,11 +417,22 @@
     return longint'(weight) * longint'(cfg_port_quantum[port*QUANTUM_W +: QUANTUM_W]);
   endfunction
 
+  // A subscriber deficit stored under the other epoch of its group's skip
+  // run reads as fresh
   function automatic longint model_read_deficit(input int level, input int index, input int port);
     int n;
+    bit stale;
     n = nid(level, index);
-    return model_fresh[n] ? model_quantum(level, index, port) : model_deficit[n];
+    stale = level == 1 && model_epoch[index] != model_run_epoch[model_group[index]];
+    return (model_fresh[n] || stale) ? model_quantum(level, index, port) : model_deficit[n];
   endfunction
+
+  // Subscriber deficit write, under the epoch the decision read
+  task automatic model_write_sub_deficit(input int sub, input longint value, input bit fresh);
+    model_deficit[nid(1, sub)] = value;
+    model_fresh[nid(1, sub)]   = fresh;
+    model_epoch[sub]           = model_run_epoch[model_group[sub]];
+  endtask
 
   function automatic longint model_margin(input int level, input int index);
     int n;
@@ -1158,6 +1180,9 @@
     o.waits = 1'b0;
     o.sub_alone   = list == LIST_EXCESS && model_list[group][LIST_EXCESS].size() == 1;
     o.queue_alone = 1'b0;
+    o.queue_debt  = 1'b0;
+    o.queue_held  = 1'b0;
+    o.backlog     = 1'b0;
     for (int c = 0; c < QPS; c++) begin
       int q;
       bit has;
@@ -1185,10 +1210,28 @@
         end
       end
       if (o.found < 0) begin
+        bit open[8];
+        bit owing[8];
+        bit any_free;
+        int free_others;
+        int candidates;
+        any_free = 1'b0;
+        for (int c = 0; c < QPS; c++) begin
+          bit debt;
+          debt     = model_read_deficit(0, sub * QPS + c, port) <= 0;
+          open[c]  = normal[c] && eligible[c] && !committed[c] && (servable[c] || waiting[c]);
+          owing[c] = normal[c] && !eligible[c] && !committed[c] && servable[c] && debt;
+          if (open[c] && !debt) any_free = 1'b1;
+        end
+        candidates = 0;
+        for (int c = 0; c < QPS; c++) begin
+          if (!any_free) owing[c] = 1'b0;
+          if (open[c] || owing[c]) candidates++;
+        end
         for (int k = 0; k < QPS; k++) begin
           int c;
           c = (model_xp[sub] + k) % QPS;
-          if (normal[c] && eligible[c] && !committed[c] && (servable[c] || waiting[c])) begin
+          if (open[c] || owing[c]) begin
             if (servable[c]) begin
               o.found = c;
               o.qband = LIST_EXCESS;
@@ -1196,23 +1239,26 @@
             break;
           end
         end
+        if (o.qband == LIST_EXCESS) begin
+          free_others = 0;
+          for (int c = 0; c < QPS; c++)
+            if (c != o.found && open[c] && model_read_deficit(0, sub * QPS + c, port) > 0) free_others++;
+          o.queue_alone = candidates == 1;
+          o.queue_debt  = model_read_deficit(0, sub * QPS + o.found, port) <= 0;
+          // Held by its deficit only while a sibling out of debt can take the turn
+          o.queue_held  = free_others > 0;
+        end
       end
       for (int c = 0; c < QPS; c++) if (normal[c] && eligible[c] && waiting[c]) o.waits = 1'b1;
-      if (o.qband == LIST_EXCESS) begin
-        int open;
-        open = 0;
-        for (int c = 0; c < QPS; c++)
-          if (normal[c] && eligible[c] && !committed[c] && (servable[c] || waiting[c])) open++;
-        o.queue_alone = open == 1;
-      end
     end
+    for (int c = 0; c < QPS; c++) if (normal[c] && (servable[c] || waiting[c])) o.backlog = 1'b1;
 
     if (list == LIST_COMMITTED && model_pch(1, sub) < 0) o.rule = 1;
     else if (model_pmargin(1, sub) >= 0 && o.found < 0 && o.waits) o.rule = 2;
-    else if (model_pmargin(1, sub) < 0 || o.found < 0) o.rule = 3;
-    else if (list == LIST_EXCESS && !o.sub_alone && model_read_deficit(1, sub, port) <= 0) o.rule = 4;
-    else if (o.qband == LIST_EXCESS && !o.queue_alone &&
-             model_read_deficit(0, sub * QPS + o.found, port) <= 0) o.rule = 5;
+    else if (list == LIST_EXCESS && !o.sub_alone && o.backlog && model_read_deficit(1, sub, port) <= 0)
+      o.rule = 3;
+    else if (model_pmargin(1, sub) < 0 || o.found < 0) o.rule = 4;
+    else if (o.qband == LIST_EXCESS && o.queue_held && o.queue_debt) o.rule = 5;
     return o;
   endfunction
 
@@ -1230,7 +1276,7 @@
     slot.want.band[1] = slot.prio ? BAND_PRIO : (model_pch(1, slot.sub) >= 0) ? BAND_COMMITTED : BAND_EXCESS;
     slot.want.cflag[1] = model_pch(1, slot.sub) >= 0;
     slot.fields = FIELDS_SUB;
-    if (o.found >= 0 && (o.rule == 1 || o.rule >= 4)) begin
+    if (o.found >= 0 && (o.rule == 1 || o.rule == 3 || o.rule >= 5)) begin
       q = slot.sub * QPS + o.found;
       slot.fields        = (o.rule == 6) ? FIELDS_ALL : FIELDS_QUEUE;
       slot.want.queue    = q;
@@ -1261,7 +1307,6 @@
     model_list[group][list].push_back(sub);
     model_member[sub][list] = 1'b1;
     model_joined[sub][list] = model_now;
-    if (list == LIST_EXCESS) model_fresh[nid(1, sub)] = 1'b1;
   endtask
 
   // A removed normal head leaves the other normal list too, wherever it
@@ -1384,6 +1429,9 @@
     int     nq;
     int     debit;
     bit     keep;
+    bit     left;
+    bit     run_marker_hit;
+    bit     run_skipped;
     longint quantum;
     s    = model_slots[i].sub;
     ns   = nid(1, s);
@@ -1393,24 +1441,39 @@
     q    = (o.found >= 0) ? s * QPS + o.found : 0;
     nq   = nid(0, q);
 
+    run_marker_hit = model_run_flag[g] && model_run_marker[g] == s;
+    run_skipped    = 1'b0;
     case (o.rule)
       1: begin
         model_remove_head(g, LIST_COMMITTED, s);
         if (model_pmargin(1, s) >= 0 && (o.found >= 0 || o.waits)) begin
-          if (!model_member[s][LIST_EXCESS]) model_edit_move(g, LIST_EXCESS, s);
-        end else begin
+          if (!model_member[s][LIST_EXCESS]) begin
+            model_write_sub_deficit(s, model_read_deficit(1, s, p), 1'b0);
+            model_edit_move(g, LIST_EXCESS, s);
+          end
+        end else if (model_member[s][LIST_EXCESS] && !(model_read_deficit(1, s, p) <= 0 && o.backlog)) begin
+          model_write_sub_deficit(s, model_read_deficit(1, s, p), !o.backlog);
           model_unlink(g, LIST_EXCESS, s);
+          if (run_marker_hit) model_run_flag[g] = 1'b0;
         end
       end
       2: if (list == LIST_COMMITTED) model_edit_rotate(g, list);
       3: begin
-        model_remove_head(g, list, s);
-        if (list != LIST_PRIO) model_unlink(g, model_other(list), s);
+        model_write_sub_deficit(s, model_read_deficit(1, s, p) + model_quantum(1, s, p), 1'b0);
+        model_edit_rotate(g, list);
+        run_skipped = 1'b1;
       end
       4: begin
-        model_deficit[ns] = model_read_deficit(1, s, p) + model_quantum(1, s, p);
-        model_fresh[ns]   = 1'b0;
-        model_edit_rotate(g, list);
+        model_remove_head(g, list, s);
+        if (list == LIST_EXCESS) begin
+          model_write_sub_deficit(s, model_read_deficit(1, s, p), o.sub_alone || !o.backlog);
+          model_unlink(g, LIST_COMMITTED, s);
+        end else if (list == LIST_COMMITTED && model_member[s][LIST_EXCESS] &&
+                     !(model_read_deficit(1, s, p) <= 0 && o.backlog)) begin
+          model_write_sub_deficit(s, model_read_deficit(1, s, p), !o.backlog);
+          model_unlink(g, LIST_EXCESS, s);
+          if (run_marker_hit) model_run_flag[g] = 1'b0;
+        end
       end
       5: begin
         model_deficit[nq] = model_read_deficit(0, q, p) + model_quantum(0, q, p);
@@ -1437,7 +1500,7 @@
 
         // Class pointers and queue deficit
         quantum = model_quantum(0, q, p);
-        if (o.qband == LIST_EXCESS && o.queue_alone) begin
+        if (o.qband == LIST_EXCESS && (o.queue_alone || o.queue_debt)) begin
           model_xp[s] = (o.found + 1) % QPS;
         end else if (o.qband == LIST_EXCESS) begin
           model_deficit[nq] = model_read_deficit(0, q, p) - debit;
@@ -1449,9 +1512,16 @@
           model_deficit[nq] = model_read_deficit(0, q, p);
           if (o.qband == LIST_COMMITTED) model_cp[s] = (o.found + 1) % QPS;
         end
-        model_fresh[nq] = model_backlog[q].size() == 0 || (o.qband == LIST_EXCESS && o.queue_alone);
+        model_fresh[nq] = model_backlog[q].size() == 0 ||
+                          (o.qband == LIST_EXCESS && (o.queue_alone || o.queue_debt));
 
-        // Work of the list's kind left behind the move
+        // Work of the list's kind, and normal backlog, left behind the move
+        left = 1'b0;
+        for (int c = 0; c < QPS; c++) begin
+          int k;
+          k = s * QPS + c;
+          if (model_normal_class(k) && model_backlog[k].size() > 0) left = 1'b1;
+        end
         if (keep) begin
           bit work;
           work = 1'b0;
@@ -1470,24 +1540,40 @@
           if (keep) model_edit_rotate(g, list);
           else begin
             model_remove_head(g, list, s);
-            if (list == LIST_COMMITTED) model_unlink(g, LIST_EXCESS, s);
+            if (list == LIST_COMMITTED && model_member[s][LIST_EXCESS] &&
+                !(model_read_deficit(1, s, p) <= 0 && left)) begin
+              model_write_sub_deficit(s, model_read_deficit(1, s, p), !left);
+              model_unlink(g, LIST_EXCESS, s);
+              if (run_marker_hit) model_run_flag[g] = 1'b0;
+            end
           end
-        end else if (!keep) begin
-          model_deficit[ns] = model_read_deficit(1, s, p);
-          model_fresh[ns]   = 1'b0;
+        end else if (!keep && (o.sub_alone || !left)) begin
+          model_write_sub_deficit(s, model_read_deficit(1, s, p), 1'b1);
           model_remove_head(g, list, s);
           model_unlink(g, LIST_COMMITTED, s);
+        end else if (!keep) begin
+          // A subscriber left in debt stays in the list and repays it
+          longint d;
+          d = model_read_deficit(1, s, p) - debit;
+          if (d <= 0) d += model_quantum(1, s, p);
+          model_write_sub_deficit(s, d, 1'b0);
+          if (d <= 0) model_edit_rotate(g, list);
+          else begin
+            model_remove_head(g, list, s);
+            model_unlink(g, LIST_COMMITTED, s);
+          end
         end else if (model_pch(1, s) >= 0) begin
           if (!model_member[s][LIST_COMMITTED]) model_edit_move(g, LIST_COMMITTED, s);
         end else if (o.sub_alone) begin
-          model_fresh[ns] = 1'b1;
+          model_write_sub_deficit(s, model_read_deficit(1, s, p), 1'b1);
         end else begin
-          model_deficit[ns] = model_read_deficit(1, s, p) - debit;
-          model_fresh[ns]   = 1'b0;
-          if (model_deficit[ns] <= 0) begin
-            model_deficit[ns] += model_quantum(1, s, p);
+          longint d;
+          d = model_read_deficit(1, s, p) - debit;
+          if (d <= 0) begin
+            d += model_quantum(1, s, p);
+            model_write_sub_deficit(s, d, 1'b0);
             model_edit_rotate(g, list);
-          end
+          end else model_write_sub_deficit(s, d, 1'b0);
         end
 
         // In flight under the record's tag
@@ -1500,6 +1586,19 @@
         model_flight[model_records[model_slots[i].report].tag].debit = debit;
       end
     endcase
+
+    // Skip run of the excess list, after the deficit writes of the decision
+    if (list == LIST_EXCESS) begin
+      if (run_marker_hit) begin
+        model_run_epoch[g] = !model_run_epoch[g];
+        model_run_flag[g]  = 1'b0;
+      end else if (run_skipped) begin
+        if (!model_run_flag[g]) model_run_marker[g] = s;
+        model_run_flag[g] = 1'b1;
+      end else if (o.rule == 6) begin
+        model_run_flag[g] = 1'b0;
+      end
+    end
   endtask
 
   // ==========================================================================
