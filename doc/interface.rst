@@ -518,10 +518,10 @@ which s is moved to the excess list or stays in it. The second is a removal
 from the committed list, in any case, while s is in debt and has normal
 backlog, or normal backlog left after a move. s then stays in the excess
 list when it is a member, because it repays its debt there (case 3 of
-section 5.4.5), and is not moved to it otherwise. An unlink from the excess list makes
-the deficit of s fresh when s has no normal backlog left, and otherwise
-writes it as read (Q when fresh). The unlink takes s out of the list and
-joins its predecessor to its successor, and it empties the list when s was
+section 5.4.5), and is not moved to it otherwise. An unlink from the excess
+list makes the deficit of s fresh when s has no normal backlog left, and
+otherwise writes it as read (Q when fresh). The unlink takes s out of the
+list and joins its predecessor to its successor, and it empties the list when s was
 its only member. It is part of the list edit of the decision, so it is made
 in the same cycle and is seen by every reader that sees the edit.
 
