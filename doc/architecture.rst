@@ -745,27 +745,24 @@ without normal backlog, and otherwise keeps its deficit when it leaves the
 list and when it is appended again. A queue starts with D = Q after a pick
 has taken its last known descriptor, and a group after both its normal
 lists have been empty. A node without a sibling at its level is served
-whatever its deficit and starts with D = Q after the service: a group alone
-in the excess band of its port, a subscriber alone in its excess list, and
-an excess queue whose excess siblings are all in debt. An owed turn costs a
-slot only while a sibling can take it. A parked node keeps its deficit and
-repays it after its wake-up.
+whatever its deficit: a group alone in the excess band of its port and a
+subscriber alone in its excess list start with D = Q after the service, and
+an excess queue that is the only excess candidate of its subscriber has its
+deficit after the debit raised by whole quanta into (0, Q], so it keeps its
+place in the round when a sibling returns. An owed turn costs a slot only
+while a sibling can take it. A parked group keeps its deficit.
 
 A subscriber or queue in debt, that is with D at or below zero, keeps its
 turns while it is parked or exhausted. The subscriber stays in its excess
 list and is skipped at each turn, and the queue stays among the excess
-candidates of its subscriber while an eligible sibling is out of debt. The
-rounds that its siblings take while it waits therefore repay its debt, so a
-node that parks after every packet is held to its weight share when that
-share is below its peak rate, and gets its peak rate otherwise. Each such
-skip spends a slot, as every DRR skip does. When every member of an excess
-list is in debt, the skips would take the slots of other groups without
-serving anyone, so each group keeps a skip run: a marker set to the
-first subscriber skipped since a descriptor last left the list, and an
-epoch bit E. A skip that comes back to the marker with no descriptor moved
-in between closes the run and inverts E, and a subscriber deficit stored
-under the other value of E reads as Q. The debts of that list then lapse together,
-after one skip of each member.
+candidates of its subscriber while a class of it is open. The rounds that
+its siblings take while it waits therefore repay its debt, so a node that
+parks after every packet is held to its weight share when that share is
+below its peak rate, and gets its peak rate otherwise. Each such skip spends
+a slot, as every DRR skip does: a packet of debit L costs its node up to
+floor(L / Q) skips, one at each turn of its siblings. A group whose excess
+list holds only members in debt keeps its port's DRR pointer while they are
+skipped, because a spent decision neither debits nor rotates the group.
 
 At the port level the debit of a decision is known one slot after the pick.
 It is applied to the group's deficit then, so the pick in the next slot sees
@@ -848,10 +845,8 @@ predecessor        NUM_SUBSCRIBERS  14    1       Predecessor of the subscriber 
 append toggles     NUM_SUBSCRIBERS  3     4       One bit per kind, inverted by every append
 removal toggles    NUM_SUBSCRIBERS  3     4       One bit per kind, inverted by every removal
                                                   and by every move into the kind
-subscriber         NUM_SUBSCRIBERS  28    1       D, a fresh flag and the epoch bit under
-deficit                                           which D was written
-skip run           512              16    1       Epoch bit E, run flag and marker of the
-                                                  group's excess list
+subscriber         NUM_SUBSCRIBERS  27    1       D and a fresh flag
+deficit
 =================  ===============  ====  ======  ==========================================
 
 Group banks
@@ -1046,15 +1041,10 @@ source        wake-up filter                         release filter
 second        none                                   second activation
 ============  =====================================  ===============================
 
-The deficit is fresh when its fresh flag is set or when its stored epoch
-bit differs from E of the decision's group. The skip run RAM is read at
-the group of the decision in the head read cycle, beside the subscriber
-RAMs, and written by the subscriber level in the next cycle, so the head read
-of the next slot sees the write without forwarding. The deficit RAM is
-written only by the subscriber level of a normal decision, which stores the
-E it read. Every removal from an excess list writes it, so a deficit left
-behind is never a debt stored under an older E. Appends write no deficit, so a subscriber
-keeps its deficit from the removal to its next turn. A move from the excess list to the committed
+The deficit RAM is written only by the subscriber level of a normal
+decision. Appends write no deficit, so a subscriber keeps its deficit from
+its removal to its next turn, and a removal writes it only to make it
+fresh. A move from the excess list to the committed
 list inverts only the committed removal toggle, makes the committed link
 write of a move and writes no deficit. No subscriber word has a second bank,
 and no flop says where a subscriber word's value lives.
@@ -1086,8 +1076,7 @@ buffer is never occupied while the link buffer flag of the kind is clear. A
 head's predecessor is never read and a tail's link is never followed, so an
 unlink of the head or the tail writes neither RAM. The removal toggles of
 both normal kinds are inverted by one write of the word, and an unlink from
-an excess list writes the deficit word like every other removal from an
-excess list.
+an excess list writes the deficit word only when it makes it fresh.
 
 A subscriber's entries in both normal lists are in the list of its own
 group. A change of a subscriber's group is accepted only while nothing is
@@ -1114,8 +1103,6 @@ link (per kind)             First append, or the        Pick edit (rotation, mov
                             writes no link of the kind  write
 predecessor (normal kinds)  As the link                 As the link
 subscriber deficit          none                        Subscriber level of a
-                                                        normal decision
-skip run                    none                        Subscriber level of a
                                                         normal decision
 ==========================  ==========================  ==========================
 
@@ -1518,15 +1505,16 @@ wrapper.
 The alone test of an excess head compares the held head with the held tail
 of the excess list (section 8.5), both registers. The debt test of an
 excess class is the sign of its deficit as read. It adds the owing classes
-to the requests of the excess round robin, and the hold of a class is an OR
-over the other open classes that are out of debt, beside the round robin.
-None of these enters the deficit sums. The skip run is read at the
-decision's group from the register that addresses the head RAMs, its epoch
-bit is compared with the stored one beside the fresh flag, and the marker
-compare only selects the run word written. The alone test of a group is an
-at-most-one tree over each port's excess-band bits in cycle 0, beside the
-find-first of the candidates, and is registered per port, so the check
-of cycle 1 only gates its skip with a register.
+to the requests of the excess round robin while a class is open, and the
+alone test of a class is formed from the request vector beside the round
+robin. Neither enters the deficit sums. The deficit of an excess class
+served as the only candidate is registered after the debit, and its raise by
+whole quanta is made in the cycle of the late queue write, by a restoring
+remainder of eight steps of 17 bits, because the next pick of the
+subscriber reads the word there through the RAM wrapper's forwarding. The
+alone test of a group is an at-most-one tree over each port's excess-band
+bits in cycle 0, beside the find-first of the candidates, and is registered
+per port, so the check of cycle 1 only gates its skip with a register.
 
 Activations run beside the decisions. The cycles of each source, counted
 from its event in cycle 0, are listed below. The filter column gives the
@@ -2122,7 +2110,6 @@ sch sub headroom (x2)       pick, release, wake-up,    2       2
 sch sub headroom copy (x2)  activation, wake-up,       2       2
                             release
 sch sub deficit             pick                       1       1
-sch skip run                pick                       1       1
 sch sub pointers            pick                       1       1
 sch sub departures          pick, activation           2       1
 sch sub departures copy     release filter, pick       1       1
@@ -2185,8 +2172,6 @@ sch removal toggles        head read of the pick   first activation      none   
                                                                                                  unlink)
 (and its three copies)     (copies as above)       (copies as above)
 sch sub deficit            head read of the pick   none                  none                    subscriber level of a normal
-                                                                                                 decision
-sch skip run               head read of the pick   none                  none                    subscriber level of a normal
                                                                                                  decision
 =========================  ======================  ====================  ======================  ==================================
 

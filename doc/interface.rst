@@ -357,11 +357,9 @@ Group          Margin and count of decisions in flight           0 and 0
 Group          Deficit D and a fresh flag                        fresh
 Group          Priority, committed and excess list of            empty
                subscribers, each in order
-Group          Skip run: epoch bit E, run flag and marker       0, 0, 0
-               subscriber (section 5.4.5)
 Subscriber     P_h, C_h, debit sum and count in flight           0, -1, 0, 0
 Subscriber     Membership bit per list                           0
-Subscriber     Deficit D, a fresh flag and an epoch bit          fresh, 0
+Subscriber     Deficit D and a fresh flag                        fresh
 Subscriber     Committed class pointer CP and excess class       0 and 0
                pointer XP
 Subscriber     Arrivals and departures, for class 0 and for      0
@@ -520,7 +518,7 @@ backlog, or normal backlog left after a move. s then stays in the excess
 list when it is a member, because it repays its debt there (case 3 of
 section 5.4.5), and is not moved to it otherwise. An unlink from the excess
 list makes the deficit of s fresh when s has no normal backlog left, and
-otherwise writes it as read (Q when fresh). The unlink takes s out of the
+leaves it otherwise. The unlink takes s out of the
 list and joins its predecessor to its successor, and it empties the list when s was
 its only member. It is part of the list edit of the decision, so it is made
 in the same cycle and is seen by every reader that sees the edit.
@@ -544,9 +542,8 @@ Waiting     The queue has backlog and is not servable
 ==========  ===============================================================
 
 A subscriber or queue is in debt when its D (Q when fresh) is at or below
-zero. The deficit of s also reads as Q when the epoch bit stored with it
-differs from E of the group of the decision (skip run, below). s has
-normal backlog when one of its normal classes is servable or waiting.
+zero. s has normal backlog when one of its normal classes is servable or
+waiting.
 
 A priority decision finds class 0 when the subscriber has priority enable
 and class 0 is servable and eligible, and it waits when class 0 is waiting
@@ -555,22 +552,20 @@ the first class at or after CP that is normal, servable, eligible and
 committed. Failing that it takes an excess candidate. A class is open when
 it is normal, eligible, not committed, and servable or waiting. A class owes
 when it is normal, not eligible, not committed, servable and in debt. The excess candidates are the open classes, and also the owing classes
-when at least one open class is not in debt. The decision takes the first
+when a class is open. The decision takes the first
 candidate at or after XP, and it finds that class when the class owes or is
 servable. A normal decision waits when any normal eligible class is waiting.
 
 A head s of the excess list is alone when it is the only member of that list
-as the head read sees it, with the appends of t-2. The deficit of an alone
-subscriber is not checked. An excess queue is held by its deficit only when
-another excess candidate is not in debt. A node therefore spends no decision
-on its deficit unless a sibling can take the turn.
+as the head read sees it, with the appends of t-2. An excess queue is alone
+when it is the only excess candidate. The deficit of an alone subscriber or
+queue is not checked.
 
 The outcome is the first of the cases below that applies.
 
 1. The list is the committed list and C_h of s is below zero. The head is
    removed and the decision is spent. When the margin of s is at or above
-   zero and a class was found or waits, s is moved to the excess list, and
-   its deficit is written as read (Q when fresh).
+   zero and a class was found or waits, s is moved to the excess list.
 2. The margin of s is at or above zero, no class was found and one waits.
    The decision is spent. The head rotates in the committed list and stays
    in place in the priority and excess lists.
@@ -582,10 +577,10 @@ The outcome is the first of the cases below that applies.
 4. The margin of s is below zero, or no class was found. The head is
    removed and the decision is spent. A removal from the excess list makes
    the deficit of s fresh when s is alone or has no normal backlog, and
-   otherwise writes it as read (Q when fresh).
-5. The class chosen is an excess queue in debt that is held by its deficit.
-   D of the queue is raised by its Q, XP is set to the class plus one and
-   the decision is spent. The head stays in place. A chosen class that owes
+   leaves it otherwise.
+5. The class chosen is an excess queue in debt that is not alone. D of the
+   queue is raised by its Q, XP is set to the class plus one and the
+   decision is spent. The head stays in place. A chosen class that owes
    always meets this case when no earlier case applies.
 6. Otherwise the head descriptor of the class moves.
 
@@ -596,14 +591,14 @@ move makes the updates below.
 * Queue and subscriber. The debit is added to the sums in flight and the
   counts are raised by one. The departures of the class are raised by one.
 * Committed queue. CP is set to the class plus one.
-* Excess queue that was in debt or was the only excess candidate. XP is set
-  to the class plus one.
+* Excess queue, alone. D of the queue (Q when fresh) is lowered by the
+  debit and, when it is then at or below zero, raised by the smallest
+  multiple of Q that brings it above zero. XP is set to the class plus one.
 * Excess queue otherwise. D of the queue (Q when fresh) is lowered by the
   debit. When it is then at or below zero it is raised by Q and XP is set to
   the class plus one, otherwise XP is set to the class.
 * Queue fresh flag. Set when the moved descriptor was the queue's whole
-  backlog as read in t-2, or the class is an excess queue that was in debt
-  or was the only excess candidate, and cleared otherwise. A committed or
+  backlog as read in t-2, and cleared otherwise. A committed or
   priority move stores the deficit as read, so a fresh deficit is stored
   as Q.
 
@@ -635,22 +630,6 @@ more. The list edit is then as follows.
   stays in place otherwise. When s does not keep its place, the head
   rotates when D is still at or below zero, so that s repays its debt by
   case 3, and is removed otherwise.
-
-Each group keeps a skip run, so that the debts in its excess list lapse
-when no member is left to take the turns they wait for. It is read with the
-head in t-2 and written by the subscriber level in t-1, and every deficit
-write, one that makes the deficit fresh included, stores E as read. Only
-decisions of the excess list change the skip run, apart from the unlink
-below. A decision of the excess list whose head is the
-marker while the run flag is set closes the run, whatever its outcome. It
-clears the flag and inverts E after its own deficit write, so every deficit
-stored with the old value of E, that decision's own included, reads as Q
-until it is written again. In any other decision of the excess list, a
-skip of case 3 sets the flag, and sets the marker to s when the flag was
-clear, and a move of a descriptor clears the flag. The run thus closes when every member of the
-list has been skipped or removed once since the marker's skip and no
-descriptor has left the list. An unlink of the marker from the excess list
-(section 5.4.4) clears the flag.
 
 5.4.6 Activations
 ~~~~~~~~~~~~~~~~~
