@@ -39,7 +39,6 @@ module etm_sch_pick (
     clamp_q_peak,
     clamp_q_czero,
     clamp_bound,
-    run_rd,
     pick_moved,
     pick_debit,
     pick_class_debit,
@@ -65,8 +64,8 @@ module etm_sch_pick (
     cpick_wr,
     cpick_cls,
     cpick_new,
-    run_wr,
-    run_new
+    cpick_wrap,
+    cpick_quantum
 );
 
 `include "etm_params.vh"
@@ -86,7 +85,7 @@ module etm_sch_pick (
   localparam [1:0]   LIST_COMMIT = 2'd1;
   localparam [1:0]   LIST_EXCESS = 2'd2;
   localparam [2:0]   CLASS_MASK  = QPS[2:0] - 3'd1;
-  localparam integer RUN_W       = SUB_W + 2;
+  localparam integer QUANT_W     = WEIGHT_W + QUANTUM_W;
 
   input  wire                              phase;
   input  wire [NUM_PORTS*OVERHEAD_W-1:0]   cfg_port_overhead;
@@ -134,9 +133,6 @@ module etm_sch_pick (
   input  wire [7:0]                        clamp_q_czero;
   input  wire [HR_W-1:0]                   clamp_bound;
 
-  // Skip run of the group's excess list: epoch, flag and marker
-  input  wire [RUN_W-1:0]                  run_rd;
-
   // Outcome
   output reg                               pick_moved;
   output reg  [DEBIT_W-1:0]                pick_debit;
@@ -165,8 +161,8 @@ module etm_sch_pick (
   output reg                               cpick_wr;
   output reg  [CLASS_W-1:0]                cpick_cls;
   output reg  [CPICK_W-1:0]                cpick_new;
-  output reg                               run_wr;
-  output reg  [RUN_W-1:0]                  run_new;
+  output reg                               cpick_wrap;
+  output reg  [QUANT_W-1:0]                cpick_quantum;
 
   // ==========================================================================
   // Class round robin
@@ -399,6 +395,8 @@ module etm_sch_pick (
   reg [FLIGHT_W-1:0]         s_flight_new[0:7];
   reg signed [DEFICIT_W-1:0] q_def_next[0:7];
   reg signed [DEFICIT_W-1:0] q_def_skip[0:7];
+  reg signed [DEFICIT_W-1:0] q_def_less[0:7];
+  reg [FAST_W-1:0]           q_quantum[0:7];
   reg signed [DEFICIT_W-1:0] s_def_next[0:7];
   reg [7:0]                  q_rotate;
   reg [7:0]                  q_sat;
@@ -485,6 +483,8 @@ module etm_sch_pick (
       s_after_neg[k] = 1'b0;
       q_def_next[k]  = {DEFICIT_W{1'b0}};
       q_def_skip[k]  = {DEFICIT_W{1'b0}};
+      q_def_less[k]  = {DEFICIT_W{1'b0}};
+      q_quantum[k]   = ZERO;
       s_def_next[k]  = {DEFICIT_W{1'b0}};
       q_flight_new[k] = {FLIGHT_W{1'b0}};
       s_flight_new[k] = {FLIGHT_W{1'b0}};
@@ -573,6 +573,8 @@ module etm_sch_pick (
       // Still in debt after the raise of a turn's end
       s_still[k]  = s_rotate[k] && (q_sat[k] ? (s_def_raise <= 0) : s_still_x[DEFICIT_W-1]);
       q_def_next[k] = q_rotate[k] ? q_def_rot : q_def_after;
+      q_def_less[k] = q_def_after;
+      q_quantum[k]  = prefix_add(q_quant_hi, q_quant_lo);
       s_def_next[k] = s_rotate[k] ? s_def_rot : s_def_after;
 
       // Flight sums
@@ -621,19 +623,11 @@ module etm_sch_pick (
   reg [3:0]                  exc_pick;
   reg [7:0]                  exc_open;
   reg [7:0]                  exc_owing;
-  reg [7:0]                  exc_free;
   reg [7:0]                  exc_cand;
   reg                        q_alone;
-  reg                        q_debt;
-  reg                        q_held;
   reg                        s_backlog;
   reg                        nb_after;
   reg                        still;
-  reg                        sub_skipped;
-  reg                        run_epoch;
-  reg                        run_flag;
-  reg [SUB_W-1:0]            run_marker;
-  reg [SUB_W-1:0]            sub_ext;
   reg                        s_alone;
   reg                        found;
   reg [2:0]                  chosen;
@@ -654,18 +648,14 @@ module etm_sch_pick (
     com_hot  = rr_class_hot(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
     // A queue whose next length is being refilled keeps its DRR turn
     exc_open = q_norm & q_backlog & q_elig & ~q_com;
-    // A parked queue in debt keeps its turns while an open sibling is out of
-    // debt, so the rounds taken while it is parked repay it
+    // A parked queue in debt keeps its turns while an open sibling takes
+    // them, so the rounds taken while it is parked repay it
     exc_owing = q_norm & q_serv & ~q_elig & ~q_com & q_empty;
-    exc_free  = exc_open & ~q_empty;
-    exc_cand  = exc_open | (exc_owing & {8{|exc_free}});
+    exc_cand  = exc_open | (exc_owing & {8{|exc_open}});
     exc_pick = rr_class(exc_cand, sptr_rd[5:3]);
     exc_hot  = rr_class_hot(exc_cand, sptr_rd[5:3]);
-    // A node is held by its deficit only while a sibling out of debt can
-    // take the turn
+    // A node without a sibling at its level is not held by its deficit
     q_alone  = ((exc_cand & (exc_cand - 8'd1)) == 8'd0);
-    q_debt   = |(exc_hot & q_empty);
-    q_held   = |(exc_free & ~exc_hot);
     s_alone  = (pick_list == LIST_EXCESS) && pick_alone;
     s_backlog = |(q_norm & q_backlog);
     // The cache takes the new read pointer late in its own cycle, so the
@@ -687,7 +677,7 @@ module etm_sch_pick (
       found  = |(exc_hot & q_serv);
       chosen = exc_pick[2:0];
       qband  = BAND_EXCESS;
-      q_skip = q_debt && q_held;
+      q_skip = |(exc_hot & q_empty) && !q_alone;
     end
     s_skip  = !pick_prio && (pick_list == LIST_EXCESS) && s_empty && !s_alone && s_backlog;
     waiting = pick_prio ? (prio_en && q_wait[0] && q_elig[0]) : |(q_norm & q_wait & q_elig);
@@ -707,13 +697,14 @@ module etm_sch_pick (
     move_valid  = 1'b0;
     move_list   = (pick_list == LIST_COMMIT) ? LIST_EXCESS : LIST_COMMIT;
     unlink_valid = 1'b0;
-    sub_skipped = 1'b0;
     s_wr        = 1'b0;
     sdef_wr     = 1'b0;
     sdef_new    = {1'b0, s_def};
     cpick_wr    = 1'b0;
     cpick_cls   = chosen[CLASS_W-1:0];
     cpick_new   = {q_rptr[chosen], 1'b0, q_def[chosen]};
+    cpick_wrap  = 1'b0;
+    cpick_quantum = q_quantum[chosen][QUANT_W-1:0];
     sptr_new    = sptr_rd;
     if (!pick_valid || !phase || !pick_ne) begin
       edit_valid = 1'b0;
@@ -727,8 +718,8 @@ module etm_sch_pick (
       move_valid   = !s_neg && (found || waiting) && !pick_memb[LIST_EXCESS];
       unlink_valid = (s_neg || !(found || waiting)) && pick_memb[LIST_EXCESS] &&
                      !(s_empty && s_backlog);
-      sdef_wr      = move_valid || unlink_valid;
-      sdef_new     = {unlink_valid && !s_backlog, s_def};
+      sdef_wr      = unlink_valid && !s_backlog;
+      sdef_new     = {1'b1, s_def};
     end else if (!s_neg && !found && waiting) begin
       // The next length of the head is still being refilled. A priority or
       // excess head waits in place so that it keeps its turn and its deficit,
@@ -739,14 +730,13 @@ module etm_sch_pick (
       edit_valid  = 1'b1;
       sdef_wr     = 1'b1;
       sdef_new    = {1'b0, s_def_raise};
-      sub_skipped = 1'b1;
     end else if (s_neg || !found) begin
       edit_valid   = 1'b1;
       edit_remove  = 1'b1;
       unlink_valid = (pick_list != LIST_PRIO) && pick_memb[move_list] &&
                      !(pick_list == LIST_COMMIT && s_empty && s_backlog);
-      sdef_wr      = (pick_list == LIST_EXCESS) || unlink_valid;
-      sdef_new     = {(pick_list == LIST_EXCESS) ? (s_alone || !s_backlog) : !s_backlog, s_def};
+      sdef_wr      = (pick_list == LIST_EXCESS) ? (s_alone || !s_backlog) : (unlink_valid && !s_backlog);
+      sdef_new     = {1'b1, s_def};
     end else if (q_skip) begin
       cpick_wr  = 1'b1;
       cpick_new = {q_rptr[chosen], 1'b0, q_def_skip[chosen]};
@@ -759,8 +749,10 @@ module etm_sch_pick (
       cpick_new  = {q_rptr_next[chosen], !q_more[chosen], q_def[chosen]};
       if (qband == BAND_COMMITTED) begin
         sptr_new[2:0] = (chosen + 3'd1) & CLASS_MASK;
-      end else if (qband == BAND_EXCESS && (q_alone || q_debt)) begin
-        cpick_new[DEFICIT_W] = 1'b1;
+      end else if (qband == BAND_EXCESS && q_alone) begin
+        // Whole quanta are added one cycle later
+        cpick_new[DEFICIT_W-1:0] = q_def_less[chosen];
+        cpick_wrap    = 1'b1;
         sptr_new[5:3] = (chosen + 3'd1) & CLASS_MASK;
       end else if (qband == BAND_EXCESS) begin
         cpick_new[DEFICIT_W-1:0] = q_def_next[chosen];
@@ -773,8 +765,8 @@ module etm_sch_pick (
         edit_valid   = 1'b1;
         edit_remove  = !keep;
         unlink_valid = !keep && pick_memb[LIST_EXCESS] && !(s_empty && nb_after);
-        sdef_wr      = unlink_valid;
-        sdef_new     = {!nb_after, s_def};
+        sdef_wr      = unlink_valid && !nb_after;
+        sdef_new     = {1'b1, s_def};
       end else if (!keep && (s_alone || !nb_after)) begin
         edit_valid   = 1'b1;
         edit_remove  = 1'b1;
@@ -801,31 +793,6 @@ module etm_sch_pick (
         sdef_wr    = 1'b1;
         sdef_new   = {1'b0, s_def_next[chosen]};
       end
-    end
-
-    // Skip run of the excess list
-    run_epoch  = run_rd[RUN_W-1];
-    run_flag   = run_rd[RUN_W-2];
-    run_marker = run_rd[SUB_W-1:0];
-    sub_ext    = {{(SUB_W - SUB_IDX_W) {1'b0}}, pick_sub};
-    run_wr     = 1'b0;
-    run_new    = run_rd;
-    if (pick_valid && phase && pick_ne && pick_list == LIST_EXCESS) begin
-      if (run_flag && run_marker == sub_ext) begin
-        // Back at the marker with nothing moved: the list's debts lapse
-        run_wr  = 1'b1;
-        run_new = {!run_epoch, 1'b0, run_marker};
-      end else if (sub_skipped) begin
-        run_wr  = 1'b1;
-        run_new = {run_epoch, 1'b1, run_flag ? run_marker : sub_ext};
-      end else if (pick_moved) begin
-        run_wr  = run_flag;
-        run_new = {run_epoch, 1'b0, run_marker};
-      end
-    end else if (pick_valid && phase && pick_ne && pick_list == LIST_COMMIT && unlink_valid &&
-                 run_flag && run_marker == sub_ext) begin
-      run_wr  = 1'b1;
-      run_new = {run_epoch, 1'b0, run_marker};
     end
 
     // Flight sums and departures

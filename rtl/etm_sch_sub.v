@@ -110,7 +110,7 @@ module etm_sch_sub (
   localparam integer DEF_W    = DEFICIT_W + 1;
   localparam integer CPICK_W  = DEFICIT_W + 1 + HCACHE_PTR_W;
   localparam integer MARGIN_W = HR_W + 2;
-  localparam integer RUN_W    = SUB_W + 2;
+  localparam integer QUANT_W  = WEIGHT_W + QUANTUM_W;
 
   input  wire                             clk;
   input  wire                             rst_n;
@@ -370,21 +370,6 @@ module etm_sch_sub (
   reg                 wq_wr;
   wire                spen_rd;
   wire                spen_q_rd;
-  wire [RUN_W-1:0]    run_rd;
-  wire                run_wr;
-  wire [RUN_W-1:0]    run_new;
-
-  // Skip run of each group's excess list, read at the decision's group
-  // beside the head subscriber
-  etm_sch_ram #(.DEPTH(NUM_GROUPS), .WIDTH(RUN_W)) u_run (
-      .clk    (clk),
-      .rd_en  (pick_rd),
-      .rd_addr(pick_group),
-      .rd_data(run_rd),
-      .wr_en  (init_active || (phase && run_wr)),
-      .wr_addr(init_active ? init_addr[8:0] : pick_group),
-      .wr_data(init_active ? {RUN_W{1'b0}} : run_new)
-  );
 
   etm_sch_sub_ram u_sub_ram (
       .clk                  (clk),
@@ -407,7 +392,6 @@ module etm_sch_sub (
       .scfg_wr_valid        (scfg_wr_valid),
       .scfg_wr_sub          (scfg_wr_sub[SUB_IDX_W-1:0]),
       .scfg_wr_data         (scfg_wr_data),
-      .sdef_epoch           (run_rd[RUN_W-1]),
       .pick_moved           (pick_moved),
       .sflight_new          (sflight_new),
       .sdef_wr              (sdef_wr),
@@ -479,6 +463,11 @@ module etm_sch_sub (
   reg                 cpick_wr_q;
   reg  [CLASS_W-1:0]  cpick_cls_q;
   reg  [CPICK_W-1:0]  cpick_new_q;
+  wire                cpick_wrap;
+  wire [QUANT_W-1:0]  cpick_quantum;
+  reg                 cpick_wrap_q;
+  reg  [QUANT_W-1:0]  cpick_quantum_q;
+  wire [CPICK_W-1:0]  cpick_data;
   wire [FLIGHT_W-1:0] qflight_new;
 
   wire [QPS*CPICK_W-1:0]  cpick_all;
@@ -506,7 +495,7 @@ module etm_sch_sub (
           .fl_wr_addr (init_active ? init_sub : (phase ? head_q : wr_rel_sub)),
           .fl_wr_data (init_active ? {FLIGHT_W{1'b0}} : (phase ? qflight_new : rel_qflight_new)),
           .cpick_wr   (cpick_wr_q && cpick_cls_q == c),
-          .cpick_new  (cpick_new_q),
+          .cpick_new  (cpick_data),
           .ph_wr_en   (init_active || (phase ? (wq_here && (wq_kind_q == WAKE_PEAK || wcq_q)) :
                                                    rel_here)),
           .ch_wr_en   (init_active || (phase ? (wq_here && (wq_kind_q != WAKE_PEAK || wcq_q)) :
@@ -661,7 +650,6 @@ module etm_sch_sub (
       .clamp_q_peak     (clamp_q_peak),
       .clamp_q_czero    (clamp_q_czero),
       .clamp_bound      (clamp_bound),
-      .run_rd           (run_rd),
       .pick_moved       (pick_moved),
       .pick_debit       (pick_debit),
       .pick_class_debit (pick_class_debit),
@@ -687,8 +675,8 @@ module etm_sch_sub (
       .cpick_wr         (cpick_wr),
       .cpick_cls        (cpick_cls),
       .cpick_new        (cpick_new),
-      .run_wr           (run_wr),
-      .run_new          (run_new)
+      .cpick_wrap       (cpick_wrap),
+      .cpick_quantum    (cpick_quantum)
   );
 
   // ==========================================================================
@@ -711,7 +699,42 @@ module etm_sch_sub (
     sptr_new_q  <= sptr_new;
     cpick_cls_q <= cpick_cls;
     cpick_new_q <= cpick_new;
+    cpick_wrap_q    <= cpick_wrap;
+    cpick_quantum_q <= cpick_quantum;
   end
+
+  // Raise by whole quanta
+  // A class served as the only excess candidate owes no turn, so its
+  // deficit after the debit is brought into (0, Q] here, one cycle after the
+  // pick, by a restoring remainder of at most 129 quanta. A lowered deficit
+  // is above -2^16, because a turn leaves it above Q less one debit.
+  function automatic [DEFICIT_W-1:0] raise_whole(input [DEFICIT_W-1:0] after,
+                                                  input [QUANT_W-1:0] quantum);
+    integer          step;
+    reg [16:0]       rest;
+    reg [QUANT_W+7:0] part;
+    reg [QUANT_W-1:0] left;
+    begin
+      if (!after[DEFICIT_W-1] && after != 0) begin
+        raise_whole = after;
+      end else begin
+        rest = 17'd0 - after[16:0];
+        for (step = 7; step >= 0; step = step - 1) begin
+          part = {8'd0, quantum} << step;
+          if ({{(QUANT_W - 9) {1'b0}}, rest} >= part) begin
+            rest = rest - part[16:0];
+          end
+        end
+        left        = quantum - {{(QUANT_W - 17) {1'b0}}, rest};
+        raise_whole = {{(DEFICIT_W - QUANT_W) {1'b0}}, left};
+      end
+    end
+  endfunction
+
+  assign cpick_data = cpick_wrap_q ?
+                      {cpick_new_q[CPICK_W-1-:HCACHE_PTR_W], cpick_new_q[DEFICIT_W],
+                       raise_whole(cpick_new_q[DEFICIT_W-1:0], cpick_quantum_q)} :
+                      cpick_new_q;
 
   // ==========================================================================
   // Release compute (phase 0)

@@ -23,7 +23,6 @@ module etm_sch_sub_ram (
     scfg_wr_valid,
     scfg_wr_sub,
     scfg_wr_data,
-    sdef_epoch,
     pick_moved,
     sflight_new,
     sdef_wr,
@@ -98,7 +97,6 @@ module etm_sch_sub_ram (
   input  wire                 scfg_wr_valid;
   input  wire [SUB_IDX_W-1:0] scfg_wr_sub;
   input  wire [25:0]          scfg_wr_data;
-  input  wire                 sdef_epoch;
 
   // Pick writes
   input  wire                 pick_moved;
@@ -239,23 +237,15 @@ module etm_sch_sub_ram (
       .wr_data(sch_wr_data)
   );
 
-  // The deficit keeps the epoch of its group's skip run under which it was
-  // written. A run that closes inverts the epoch, so every deficit of the
-  // list reads as fresh without a write of its own.
-  wire [DEF_W:0] sdef_raw;
-
-  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(DEF_W + 1)) u_sdef (
+  etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(DEF_W)) u_sdef (
       .clk    (clk),
       .rd_en  (pick_rd),
       .rd_addr(head_sub),
-      .rd_data(sdef_raw),
+      .rd_data(sdef_rd),
       .wr_en  (init_active || (phase && sdef_wr)),
       .wr_addr(init_active ? init_sub : head_q),
-      .wr_data(init_active ? {2'b01, {DEFICIT_W{1'b0}}} : {sdef_epoch, sdef_new})
+      .wr_data(init_active ? {1'b1, {DEFICIT_W{1'b0}}} : sdef_new)
   );
-
-  assign sdef_rd = {sdef_raw[DEFICIT_W] || (sdef_raw[DEF_W] != sdef_epoch),
-                    sdef_raw[DEFICIT_W-1:0]};
 
   etm_sch_ram #(.DEPTH(NUM_SUBSCRIBERS), .WIDTH(6)) u_sptr (
       .clk    (clk),

@@ -228,81 +228,82 @@
   // ==========================================================================
   // A node that parks after every packet is held to its weight
   // ==========================================================================
-  // Node A (weight 1, peak rate 18.75 bytes a cycle, 1,024-byte peak burst,
-  // 9,216-byte packets) and node B (weight 8, unlimited, 64-byte packets)
-  // are two subscribers of one group, or two classes of one subscriber. The
-  // quantum unit is 256 bytes and there is no wire overhead, so A's debt
-  // after each packet is some 36 turns of B, far longer than its park. Over
-  // whole turns of A, A must take 1/9 of the bytes within 2%.
-  task automatic test_drr_park_share(input int level);
+  // Node A (9,216-byte packets, parking after each when its peak rate is
+  // given) and node B are two subscribers of one group, or two classes of
+  // one subscriber, with a 256-byte quantum unit and no wire overhead. A's
+  // debt after each packet is many turns of B, longer than its park. Over
+  // whole turns of A, A must take its weight share of the bytes within 2%.
+  task automatic test_drr_park_share(input int level, input int weight_a, input real peak_a,
+                                     input int weight_b, input int len_b, input int frames);
     int     qa;
     int     qb;
     int     base;
     longint start;
     real    share;
+    real    expected;
 
     setup_port(0, 0, 256);
     setup_group(1, 0, 1);
     if (level == 1) begin
-      setup_sub(1, 1, 1'b0, 0, 1);
-      setup_sub(2, 1, 1'b0, 0, 8);
+      setup_sub(1, 1, 1'b0, 0, weight_a);
+      setup_sub(2, 1, 1'b0, 0, weight_b);
       qa = drr_queue(1);
       qb = drr_queue(2);
-      set_rates(1, 1, 18.75, 1024, 0.0, MAX_BURST);
     end else begin
       setup_sub(1, 1, 1'b0, 0, 1);
       qa = 1 * QPS + 1;
       qb = 1 * QPS + 2;
-      write_queue(qa, 1);
-      write_queue(qb, 8);
-      set_rates(0, qa, 18.75, 1024, 0.0, MAX_BURST);
+      write_queue(qa, weight_a);
+      write_queue(qb, weight_b);
     end
+    if (peak_a > 0.0) set_rates(level, (level == 1) ? 1 : qa, peak_a, 1024, 0.0, MAX_BURST);
     cfg_enable <= 1'b1;
     prime(qa);
 
     len_of[qa]     = 9216;
-    len_of[qb]     = 64;
+    len_of[qb]     = len_b;
     keep_depth     = 8;
-    notice_gap_max = 2;
     keep_q.push_back(qa);
     keep_q.push_back(qb);
     fill_keep();
     pick_log_queue = qa;
     pick_log.delete();
 
-    // Whole turns of A, from the pick after its second to the twelfth after
+    // Whole turns of A, after the run of picks that an unshaped A makes
+    // alone before B's first notices reach the scheduler
     start = cycle;
-    while (pick_log.size() < 2 && cycle - start < 200000) @(posedge clk);
+    while (pick_log.size() < ((peak_a > 0.0) ? 2 : 12) && cycle - start < 200000) @(posedge clk);
     start_measure();
     base = pick_log.size();
-    while (pick_log.size() < base + 12 && cycle - start < 400000) @(posedge clk);
+    while (pick_log.size() < base + frames && cycle - start < 1000000) @(posedge clk);
     stop_measure();
 
-    share = ratio(meas_bytes[qa], meas_bytes[qa] + meas_bytes[qb]);
+    expected = real'(weight_a) / real'(weight_a + weight_b);
+    share    = ratio(meas_bytes[qa], meas_bytes[qa] + meas_bytes[qb]);
     $display("FIGURE drr_park_share level %0d frames=%0d packets=%0d spent=%0d share=%0.4f expected=%0.4f error=%0.2f%%",
-             level, pick_log.size() - base, meas_decisions, meas_spent, share, 1.0 / 9.0,
-             100.0 * (share * 9.0 - 1.0));
-    check(pick_log.size() == base + 12, $sformatf("%0d turns of the parking node", pick_log.size() - base));
-    check(meas_decisions >= 10000, $sformatf("share over %0d packets, 10,000 needed", meas_decisions));
-    check(share >= 0.98 / 9.0 && share <= 1.02 / 9.0,
-          $sformatf("parking node of weight 1 beside weight 8: share %0.4f, expected %0.4f within 2%%", share,
-                    1.0 / 9.0));
+             level, pick_log.size() - base, meas_decisions, meas_spent, share, expected,
+             100.0 * (share / expected - 1.0));
+    check(pick_log.size() == base + frames, $sformatf("%0d turns of node A", pick_log.size() - base));
+    check(meas_decisions >= 10000 || len_b == 9216,
+          $sformatf("share over %0d packets, 10,000 needed", meas_decisions));
+    check(share >= 0.98 * expected && share <= 1.02 * expected,
+          $sformatf("node A of weight %0d beside weight %0d: share %0.4f, expected %0.4f within 2%%", weight_a,
+                    weight_b, share, expected));
     pick_log_queue = -1;
     keep_q.delete();
     drain(80000);
   endtask
 
   // ==========================================================================
-  // Debts lapse when no member is out of debt
+  // Two subscribers in debt in a parked group
   // ==========================================================================
   // Two subscribers of weight 1 share a group shaped to 2 bytes a cycle with
   // a 1,024-byte peak burst, with 9,216-byte packets and a 256-byte quantum
-  // unit. The group parks after every packet and the subscribers stay
-  // eligible, so both are soon in debt in the excess list with no member
-  // out of debt to take the turns they owe. The debts must lapse after one
-  // skip of each, not one skip per quantum, and the group must keep its
-  // rate.
-  task automatic test_drr_lapse();
+  // unit. The group parks after every packet and both subscribers are soon
+  // in debt in the excess list, so each repays one quantum at each of its
+  // turns, a spent decision, at most 36 for each packet (9,236 / 256). The
+  // subscribers must share evenly and the group must keep its rate.
+  task automatic test_drr_debt_group();
     int     qa;
     int     qb;
     int     base;
@@ -338,14 +339,14 @@
     stop_measure();
 
     rate = real'(meas_bytes[qa] + meas_bytes[qb]) / real'(pick_log[pick_log.size() - 1] - first);
-    $display("FIGURE drr_lapse packets=%0d spent=%0d spent_per_packet=%0.2f rate=%0.4f setting=2.0000 error=%0.2f%%",
+    $display("FIGURE drr_debt_group packets=%0d spent=%0d spent_per_packet=%0.2f rate=%0.4f setting=2.0000 error=%0.2f%%",
              meas_decisions, meas_spent, real'(meas_spent) / real'(meas_decisions), rate,
              100.0 * (rate / 2.0 - 1.0));
     check(pick_log.size() == base + 16, $sformatf("%0d packets of A", pick_log.size() - base));
     check(meas_bytes[qb] == meas_bytes[qa], $sformatf("%0d bytes of B against %0d of A, equal weights",
                                                       meas_bytes[qb], meas_bytes[qa]));
-    check(meas_spent <= 2 * meas_decisions,
-          $sformatf("%0d decisions spent for %0d packets, at most 2 each expected", meas_spent, meas_decisions));
+    check(meas_spent <= 36 * meas_decisions,
+          $sformatf("%0d decisions spent for %0d packets, at most 36 each", meas_spent, meas_decisions));
     check(rate >= 0.995 * 2.0 && rate <= 1.005 * 2.0,
           $sformatf("group rate %0.4f bytes a cycle, 2.0 within 0.5%%", rate));
     pick_log_queue = -1;
@@ -364,9 +365,11 @@
       "drr_wake_queue":   test_drr_wake(0, 12);
       "drr_alone":        test_drr_alone();
       "drr_skip_turn":    test_drr_skip_turn();
-      "drr_park_share_sub":   test_drr_park_share(1);
-      "drr_park_share_queue": test_drr_park_share(0);
-      "drr_lapse":        test_drr_lapse();
+      "drr_park_share_sub":   test_drr_park_share(1, 1, 18.75, 8, 64, 12);
+      "drr_park_share_queue": test_drr_park_share(0, 1, 18.75, 8, 64, 12);
+      "drr_queue_weights":    test_drr_park_share(0, 1, 0.0, 8, 9216, 60);
+      "drr_queue_park_beside": test_drr_park_share(0, 1, 600.0, 1, 1500, 1400);
+      "drr_debt_group":   test_drr_debt_group();
       default:            found = 1'b0;
     endcase
   endtask

@@ -245,10 +245,6 @@
   bit     model_deep    [NUM_QUEUES];
 
   int     model_group   [NUM_SUBSCRIBERS];
-  bit     model_epoch   [NUM_SUBSCRIBERS];
-  bit     model_run_epoch [NUM_GROUPS];
-  bit     model_run_flag  [NUM_GROUPS];
-  int     model_run_marker[NUM_GROUPS];
   bit     model_prio_en [NUM_SUBSCRIBERS];
   int     model_adjust  [NUM_SUBSCRIBERS];
   int     model_port    [NUM_GROUPS];
@@ -371,16 +367,12 @@
       model_cp[s]      = 0;
       model_xp[s]      = 0;
       model_group[s]   = 0;
-      model_epoch[s]   = 1'b0;
       model_prio_en[s] = 1'b0;
       model_adjust[s]  = 0;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int b = 0; b < 3; b++) model_list[g][b].delete();
       model_port[g] = 0;
-      model_run_epoch[g]  = 1'b0;
-      model_run_flag[g]   = 1'b0;
-      model_run_marker[g] = 0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       model_backlog[q].delete();
@@ -417,21 +409,15 @@
     return longint'(weight) * longint'(cfg_port_quantum[port*QUANTUM_W +: QUANTUM_W]);
   endfunction
 
-  // A subscriber deficit stored under the other epoch of its group's skip
-  // run reads as fresh
   function automatic longint model_read_deficit(input int level, input int index, input int port);
     int n;
-    bit stale;
     n = nid(level, index);
-    stale = level == 1 && model_epoch[index] != model_run_epoch[model_group[index]];
-    return (model_fresh[n] || stale) ? model_quantum(level, index, port) : model_deficit[n];
+    return model_fresh[n] ? model_quantum(level, index, port) : model_deficit[n];
   endfunction
 
-  // Subscriber deficit write, under the epoch the decision read
   task automatic model_write_sub_deficit(input int sub, input longint value, input bit fresh);
     model_deficit[nid(1, sub)] = value;
     model_fresh[nid(1, sub)]   = fresh;
-    model_epoch[sub]           = model_run_epoch[model_group[sub]];
   endtask
 
   function automatic longint model_margin(input int level, input int index);
@@ -1212,20 +1198,19 @@
       if (o.found < 0) begin
         bit open[8];
         bit owing[8];
-        bit any_free;
-        int free_others;
+        bit any_open;
         int candidates;
-        any_free = 1'b0;
+        any_open = 1'b0;
         for (int c = 0; c < QPS; c++) begin
           bit debt;
           debt     = model_read_deficit(0, sub * QPS + c, port) <= 0;
           open[c]  = normal[c] && eligible[c] && !committed[c] && (servable[c] || waiting[c]);
           owing[c] = normal[c] && !eligible[c] && !committed[c] && servable[c] && debt;
-          if (open[c] && !debt) any_free = 1'b1;
+          if (open[c]) any_open = 1'b1;
         end
         candidates = 0;
         for (int c = 0; c < QPS; c++) begin
-          if (!any_free) owing[c] = 1'b0;
+          if (!any_open) owing[c] = 1'b0;
           if (open[c] || owing[c]) candidates++;
         end
         for (int k = 0; k < QPS; k++) begin
@@ -1240,13 +1225,9 @@
           end
         end
         if (o.qband == LIST_EXCESS) begin
-          free_others = 0;
-          for (int c = 0; c < QPS; c++)
-            if (c != o.found && open[c] && model_read_deficit(0, sub * QPS + c, port) > 0) free_others++;
           o.queue_alone = candidates == 1;
           o.queue_debt  = model_read_deficit(0, sub * QPS + o.found, port) <= 0;
-          // Held by its deficit only while a sibling out of debt can take the turn
-          o.queue_held  = free_others > 0;
+          o.queue_held  = !o.queue_alone;
         end
       end
       for (int c = 0; c < QPS; c++) if (normal[c] && eligible[c] && waiting[c]) o.waits = 1'b1;
@@ -1430,8 +1411,6 @@
     int     debit;
     bit     keep;
     bit     left;
-    bit     run_marker_hit;
-    bit     run_skipped;
     longint quantum;
     s    = model_slots[i].sub;
     ns   = nid(1, s);
@@ -1441,38 +1420,30 @@
     q    = (o.found >= 0) ? s * QPS + o.found : 0;
     nq   = nid(0, q);
 
-    run_marker_hit = model_run_flag[g] && model_run_marker[g] == s;
-    run_skipped    = 1'b0;
     case (o.rule)
       1: begin
         model_remove_head(g, LIST_COMMITTED, s);
         if (model_pmargin(1, s) >= 0 && (o.found >= 0 || o.waits)) begin
-          if (!model_member[s][LIST_EXCESS]) begin
-            model_write_sub_deficit(s, model_read_deficit(1, s, p), 1'b0);
-            model_edit_move(g, LIST_EXCESS, s);
-          end
+          if (!model_member[s][LIST_EXCESS]) model_edit_move(g, LIST_EXCESS, s);
         end else if (model_member[s][LIST_EXCESS] && !(model_read_deficit(1, s, p) <= 0 && o.backlog)) begin
-          model_write_sub_deficit(s, model_read_deficit(1, s, p), !o.backlog);
+          if (!o.backlog) model_write_sub_deficit(s, 0, 1'b1);
           model_unlink(g, LIST_EXCESS, s);
-          if (run_marker_hit) model_run_flag[g] = 1'b0;
         end
       end
       2: if (list == LIST_COMMITTED) model_edit_rotate(g, list);
       3: begin
         model_write_sub_deficit(s, model_read_deficit(1, s, p) + model_quantum(1, s, p), 1'b0);
         model_edit_rotate(g, list);
-        run_skipped = 1'b1;
       end
       4: begin
         model_remove_head(g, list, s);
         if (list == LIST_EXCESS) begin
-          model_write_sub_deficit(s, model_read_deficit(1, s, p), o.sub_alone || !o.backlog);
+          if (o.sub_alone || !o.backlog) model_write_sub_deficit(s, 0, 1'b1);
           model_unlink(g, LIST_COMMITTED, s);
         end else if (list == LIST_COMMITTED && model_member[s][LIST_EXCESS] &&
                      !(model_read_deficit(1, s, p) <= 0 && o.backlog)) begin
-          model_write_sub_deficit(s, model_read_deficit(1, s, p), !o.backlog);
+          if (!o.backlog) model_write_sub_deficit(s, 0, 1'b1);
           model_unlink(g, LIST_EXCESS, s);
-          if (run_marker_hit) model_run_flag[g] = 1'b0;
         end
       end
       5: begin
@@ -1500,7 +1471,10 @@
 
         // Class pointers and queue deficit
         quantum = model_quantum(0, q, p);
-        if (o.qband == LIST_EXCESS && (o.queue_alone || o.queue_debt)) begin
+        if (o.qband == LIST_EXCESS && o.queue_alone) begin
+          // The only candidate owes no turn: whole quanta bring it above zero
+          model_deficit[nq] = model_read_deficit(0, q, p) - debit;
+          while (model_deficit[nq] <= 0) model_deficit[nq] += quantum;
           model_xp[s] = (o.found + 1) % QPS;
         end else if (o.qband == LIST_EXCESS) begin
           model_deficit[nq] = model_read_deficit(0, q, p) - debit;
@@ -1512,8 +1486,7 @@
           model_deficit[nq] = model_read_deficit(0, q, p);
           if (o.qband == LIST_COMMITTED) model_cp[s] = (o.found + 1) % QPS;
         end
-        model_fresh[nq] = model_backlog[q].size() == 0 ||
-                          (o.qband == LIST_EXCESS && (o.queue_alone || o.queue_debt));
+        model_fresh[nq] = model_backlog[q].size() == 0;
 
         // Work of the list's kind, and normal backlog, left behind the move
         left = 1'b0;
@@ -1542,10 +1515,9 @@
             model_remove_head(g, list, s);
             if (list == LIST_COMMITTED && model_member[s][LIST_EXCESS] &&
                 !(model_read_deficit(1, s, p) <= 0 && left)) begin
-              model_write_sub_deficit(s, model_read_deficit(1, s, p), !left);
+              if (!left) model_write_sub_deficit(s, 0, 1'b1);
               model_unlink(g, LIST_EXCESS, s);
-              if (run_marker_hit) model_run_flag[g] = 1'b0;
-            end
+                end
           end
         end else if (!keep && (o.sub_alone || !left)) begin
           model_write_sub_deficit(s, model_read_deficit(1, s, p), 1'b1);
@@ -1587,18 +1559,6 @@
       end
     endcase
 
-    // Skip run of the excess list, after the deficit writes of the decision
-    if (list == LIST_EXCESS) begin
-      if (run_marker_hit) begin
-        model_run_epoch[g] = !model_run_epoch[g];
-        model_run_flag[g]  = 1'b0;
-      end else if (run_skipped) begin
-        if (!model_run_flag[g]) model_run_marker[g] = s;
-        model_run_flag[g] = 1'b1;
-      end else if (o.rule == 6) begin
-        model_run_flag[g] = 1'b0;
-      end
-    end
   endtask
 
   // ==========================================================================
