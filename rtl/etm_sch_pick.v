@@ -400,6 +400,7 @@ module etm_sch_pick (
   reg signed [DEFICIT_W-1:0] s_def_next[0:7];
   reg [7:0]                  q_rotate;
   reg [7:0]                  q_sat;
+  reg [7:0]                  q_zero;
   reg [7:0]                  s_rotate;
   reg [7:0]                  s_still;
   reg [7:0]                  q_nb;
@@ -431,6 +432,11 @@ module etm_sch_pick (
   reg [FAST_W-1:0]           s_below_x;
   reg [FAST_W-1:0]           s_rot_x;
   reg [FAST_W-1:0]           s_still_x;
+  reg [FAST_W-1:0]           zero_x;
+  reg [FAST_W-1:0]           q_one_x;
+  reg [FAST_W-1:0]           q_one_rot_x;
+  reg [FAST_W-1:0]           s_one_x;
+  reg [FAST_W-1:0]           s_one_rot_x;
   reg [FAST_W-1:0]           q_sum_x;
   reg [FAST_W-1:0]           s_sum_x;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -475,6 +481,7 @@ module etm_sch_pick (
       q_len[k]       = {LEN_W{1'b0}};
       q_debit[k]     = {DEBIT_W{1'b0}};
       q_sat[k]       = 1'b0;
+      q_zero[k]      = 1'b0;
       q_rotate[k]    = 1'b0;
       s_rotate[k]    = 1'b0;
       s_still[k]     = 1'b0;
@@ -543,6 +550,9 @@ module etm_sch_pick (
       len_x       = {{(FAST_W - LEN_W) {1'b0}}, q_len[k]};
       debit_x     = add_late(rows7(adj_x, oh_x, ZERO, ZERO, ZERO, ZERO, ZERO), len_x);
       q_sat[k]    = debit_x[FAST_W-1];
+      // A debit of zero lowers a deficit by one, so that a turn still ends
+      zero_x      = add_late(rows7(adj_x, oh_x, ~ZERO, ZERO, ZERO, ZERO, ZERO), len_x);
+      q_zero[k]   = zero_x[FAST_W-1];
       q_debit[k]  = q_sat[k] ? {DEBIT_W{1'b0}} : debit_x[DEBIT_W-1:0];
 
       // State after serving this class. Every sum takes the length and the
@@ -563,15 +573,20 @@ module etm_sch_pick (
       // debit, so the sum never wraps.
       q_below_x   = add_late(rows7(q_def_a, q_def_b, ~adj_x, ~oh_x, TWO, ZERO, ZERO), ~len_x);
       s_below_x   = add_late(rows7(s_def_a, s_def_b, ~adj_x, ~oh_x, TWO, ZERO, ZERO), ~len_x);
+      q_one_x     = sum8(q_def_a, q_def_b, ~ZERO, ZERO, ZERO, ZERO, ZERO, ZERO);
+      q_one_rot_x = sum8(q_def_a, q_def_b, q_quant_hi, q_quant_lo, ~ZERO, ZERO, ZERO, ZERO);
+      s_one_x     = sum8(s_def_a, s_def_b, ~ZERO, ZERO, ZERO, ZERO, ZERO, ZERO);
+      s_one_rot_x = sum8(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~ZERO, ZERO, ZERO, ZERO);
       q_def_skip[k] = q_skip_x[DEFICIT_W-1:0];
-      q_def_after = q_sat[k] ? q_def[k] : q_less_x[DEFICIT_W-1:0];
-      q_def_rot   = q_sat[k] ? q_skip_x[DEFICIT_W-1:0] : q_rot_x[DEFICIT_W-1:0];
-      s_def_after = q_sat[k] ? s_def : s_less_x[DEFICIT_W-1:0];
-      s_def_rot   = q_sat[k] ? s_def_raise : s_rot_x[DEFICIT_W-1:0];
-      q_rotate[k] = q_sat[k] ? (q_def[k] <= 0) : q_below_x[DEFICIT_W-1];
-      s_rotate[k] = q_sat[k] ? (s_def <= 0) : s_below_x[DEFICIT_W-1];
+      q_def_after = q_zero[k] ? q_one_x[DEFICIT_W-1:0] : q_less_x[DEFICIT_W-1:0];
+      q_def_rot   = q_zero[k] ? q_one_rot_x[DEFICIT_W-1:0] : q_rot_x[DEFICIT_W-1:0];
+      s_def_after = q_zero[k] ? s_one_x[DEFICIT_W-1:0] : s_less_x[DEFICIT_W-1:0];
+      s_def_rot   = q_zero[k] ? s_one_rot_x[DEFICIT_W-1:0] : s_rot_x[DEFICIT_W-1:0];
+      q_rotate[k] = q_zero[k] ? (q_def[k] <= 1) : q_below_x[DEFICIT_W-1];
+      s_rotate[k] = q_zero[k] ? (s_def <= 1) : s_below_x[DEFICIT_W-1];
       // Still in debt after the raise of a turn's end
-      s_still[k]  = s_rotate[k] && (q_sat[k] ? (s_def_raise <= 0) : s_still_x[DEFICIT_W-1]);
+      s_still[k]  = s_rotate[k] && (q_zero[k] ? s_one_rot_x[DEFICIT_W-1] || (s_one_rot_x == ZERO) :
+                                                s_still_x[DEFICIT_W-1]);
       q_def_next[k] = q_rotate[k] ? q_def_rot : q_def_after;
       q_def_less[k] = q_def_after;
       q_quantum[k]  = prefix_add(q_quant_hi, q_quant_lo);

@@ -295,6 +295,51 @@
   endtask
 
   // ==========================================================================
+  // A class served alone keeps its place in the round
+  // ==========================================================================
+  // Class 1 (weight 8, 1,500-byte packets) stays backlogged beside class 2
+  // (weight 40, 9,216-byte packets, 600 bytes a cycle with a 20,000-byte
+  // peak burst), with a 256-byte quantum unit. Class 2 never ends a turn in
+  // debt and parks when its burst is spent, so class 1 is the only candidate
+  // while it is parked, and the deficit that class 1 carries into its turns
+  // beside class 2 is its deficit after the debit raised by whole quanta.
+  // Every decision is checked against the model, and both classes must
+  // move.
+  task automatic test_drr_queue_remainder();
+    int q1;
+    int q2;
+
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    q1 = 1 * QPS + 1;
+    q2 = 1 * QPS + 2;
+    write_queue(q1, 8);
+    write_queue(q2, 40);
+    set_rates(0, q2, 600.0, 20000, 0.0, MAX_BURST);
+    cfg_enable <= 1'b1;
+    prime(q2);
+
+    len_of[q1] = 1500;
+    len_of[q2] = 9216;
+    keep_depth = 8;
+    keep_q.push_back(q1);
+    keep_q.push_back(q2);
+    fill_keep();
+    start_measure();
+    wait_cycles(20000);
+    stop_measure();
+
+    $display("FIGURE drr_queue_remainder packets=%0d spent=%0d bytes_1=%0d bytes_2=%0d", meas_decisions,
+             meas_spent, meas_bytes[q1], meas_bytes[q2]);
+    check(meas_bytes[q1] >= 100 * 1520 && meas_bytes[q2] >= 100 * 9236,
+          $sformatf("%0d and %0d bytes of the two classes, 100 packets each expected", meas_bytes[q1],
+                    meas_bytes[q2]));
+    keep_q.delete();
+    drain(80000);
+  endtask
+
+  // ==========================================================================
   // Two subscribers in debt in a parked group
   // ==========================================================================
   // Two subscribers of weight 1 share a group shaped to 2 bytes a cycle with
@@ -370,6 +415,7 @@
       "drr_queue_weights":    test_drr_park_share(0, 1, 0.0, 8, 9216, 60);
       "drr_queue_park_beside": test_drr_park_share(0, 1, 600.0, 1, 1500, 1400);
       "drr_debt_group":   test_drr_debt_group();
+      "drr_queue_remainder":  test_drr_queue_remainder();
       default:            found = 1'b0;
     endcase
   endtask

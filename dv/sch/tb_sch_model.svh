@@ -1409,6 +1409,7 @@
     int     q;
     int     nq;
     int     debit;
+    int     charge;
     bit     keep;
     bit     left;
     longint quantum;
@@ -1453,6 +1454,8 @@
       end
       default: begin
         debit = model_slots[i].want.debit;
+        // A debit of zero lowers a deficit by one
+        charge = (debit == 0) ? 1 : debit;
         model_slots[i].moved = 1'b1;
         model_slots[i].debit = debit;
 
@@ -1473,11 +1476,11 @@
         quantum = model_quantum(0, q, p);
         if (o.qband == LIST_EXCESS && o.queue_alone) begin
           // The only candidate owes no turn: whole quanta bring it above zero
-          model_deficit[nq] = model_read_deficit(0, q, p) - debit;
+          model_deficit[nq] = model_read_deficit(0, q, p) - charge;
           while (model_deficit[nq] <= 0) model_deficit[nq] += quantum;
           model_xp[s] = (o.found + 1) % QPS;
         end else if (o.qband == LIST_EXCESS) begin
-          model_deficit[nq] = model_read_deficit(0, q, p) - debit;
+          model_deficit[nq] = model_read_deficit(0, q, p) - charge;
           if (model_deficit[nq] <= 0) begin
             model_deficit[nq] += quantum;
             model_xp[s] = (o.found + 1) % QPS;
@@ -1526,7 +1529,7 @@
         end else if (!keep) begin
           // A subscriber left in debt stays in the list and repays it
           longint d;
-          d = model_read_deficit(1, s, p) - debit;
+          d = model_read_deficit(1, s, p) - charge;
           if (d <= 0) d += model_quantum(1, s, p);
           model_write_sub_deficit(s, d, 1'b0);
           if (d <= 0) model_edit_rotate(g, list);
@@ -1540,7 +1543,7 @@
           model_write_sub_deficit(s, model_read_deficit(1, s, p), 1'b1);
         end else begin
           longint d;
-          d = model_read_deficit(1, s, p) - debit;
+          d = model_read_deficit(1, s, p) - charge;
           if (d <= 0) begin
             d += model_quantum(1, s, p);
             model_write_sub_deficit(s, d, 1'b0);
