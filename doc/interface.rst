@@ -585,8 +585,9 @@ The outcome is the first of the cases below that applies.
 6. Otherwise the head descriptor of the class moves.
 
 The debit of a moved descriptor is its length plus the subscriber's
-adjustment plus the port's wire overhead, and 0 when that is negative. The
-move makes the updates below.
+adjustment plus the port's wire overhead, and 0 when that is negative. A
+deficit lowered by the debit below is lowered by 1 when the debit is 0, so
+that a turn ends even when every debit is 0. The move makes the updates below.
 
 * Queue and subscriber. The debit is added to the sums in flight and the
   counts are raised by one. The departures of the class are raised by one.
