@@ -487,6 +487,36 @@ review are listed below.
      - Medium
      - The check of W + 1 takes only the flags of an applied wake-up's kind, the margin sign and room of a peak wake-up or the committed sign of a committed one (Electra-TM Architecture, section 8.10).
      - Scheduler tests (sch_park, sch_drr_wake_group), the margin sign assertion of the scheduler checker
+   * - DR-85
+     - A subscriber that parks after every packet left its excess list with the debt of that packet, and the append of its wake-up made its deficit fresh. With 9,216-byte packets, a 256-byte quantum unit and weight 1 beside a sibling of weight 8, it took 0.543 of the bytes at its peak rate against a weight share of 1/9.
+     - High
+     - The deficit is kept across a removal and an append. A subscriber in debt with normal backlog stays in the excess list whatever its margin and is skipped at each turn, so the turns its siblings take while it is parked repay its debt (Electra-TM Interface Specification, section 5.4.5).
+     - sch_drr_park_share_sub (share 0.1111 against 1/9)
+   * - DR-86
+     - A queue that parks after every packet kept its debt but was no excess candidate while parked, so it repaid after its wake-up the rounds that its siblings had already taken, and got less than its weight share.
+     - Medium
+     - A parked class in debt with a servable head is an excess candidate while a class of its subscriber is open, and a class in debt is held unless it is the only candidate (Electra-TM Interface Specification, section 5.4.5).
+     - sch_drr_park_share_queue (share 0.1111 against 1/9), sch_drr_queue_weights (0.1111 against 1/9)
+   * - DR-87
+     - A lapse of every debt of an excess list after one skip of each member, meant to save slots when no member was out of debt, also forgave members that were eligible and only in debt. Whenever every packet exceeded its quantum, weights and packet sizes stopped mattering (two subscribers of weights 1 and 8 with 9,216-byte packets took half each). The queue level forgave in the same way by serving a class in debt, and making it fresh, when no other candidate was out of debt.
+     - High
+     - There is no lapse. Debts are repaid one quantum at each turn at both levels. An excess class that is the only candidate is served whatever its deficit and has its deficit after the debit raised by whole quanta into (0, Q], so it keeps its place in the round when a sibling returns (Electra-TM Interface Specification, section 5.4.5).
+     - sch_drr_queue_weights, sch_drr_queue_park_beside (share 0.5000 against 0.5), sch_drr_queue_remainder, sch_drr_debt_group (equal bytes, group rate 2.0000 against 2.0)
+   * - DR-88
+     - A subscriber or queue in debt spends one decision for each turn of its siblings, eligible or parked, when Q is below the largest debit, up to floor(L / Q) for a packet of debit L. Its group keeps its port's DRR pointer while they are made, because a spent decision neither debits nor rotates the group. The list is read one head a decision and the class choice writes one queue deficit a decision, so an owed turn cannot be passed over without a visit at these levels.
+     - Low
+     - Open, stated in the Electra-TM Interface Specification, section 5.4.3, and in the known issues of the Verification Plan. No spent DRR decision is made while Q of every subscriber and queue with a sibling is at least the largest debit, which covers the requirements' slot-use case of 64-byte packets.
+     - sch_drr_debt_group (35.06 spent decisions a packet against the bound of 36)
+   * - DR-89
+     - Mutant rows named the lines of the subscriber level that the change rewrote or moved (P02, M115, M116, M121, M122 and M123 changed text).
+     - Low
+     - The rows follow the new text and lines, and M170 to M173 plant faults in the owing classes, the rotation of a subscriber left in debt and the raise by whole quanta. All of them are killed.
+     - make mutants for P02, M29, M114 to M117, M121 to M123 and M170 to M173
+   * - DR-90
+     - A move whose debit is 0 (a negative adjustment larger than the length and overhead) left a subscriber or queue deficit unchanged, so a node whose packets all debit 0 never ended its turn and held its siblings off.
+     - Medium
+     - Such a move lowers the deficit by 1, as at the group level (Electra-TM Interface Specification, section 5.4.5).
+     - By reasoning. No unit test makes a zero debit at these levels.
 
 2. Changes to the plan
 ======================

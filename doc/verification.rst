@@ -187,7 +187,9 @@ to P04, chosen by hand) and the row on the wheel's held drain chain are
 listed below, from the mutant step of a ``make check`` with 8 jobs. Each
 time is the wall-clock time of the killing test, or of the proof, on a
 loaded machine. M52 left the table with the membership write it planted a
-fault in, when the list engine moved to single-write RAMs.
+fault in, when the list engine moved to single-write RAMs. The rows of
+etm_sch_pick.v and etm_sch_sub.v (M29, M114 to M117, P02 and M170 to M173)
+were timed by ``make mutants`` with 2 jobs instead.
 
 =====  ======================  ==================================  =======================  ========
 Row    File                    Fault                               Killed by                Time
@@ -196,7 +198,7 @@ M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mix
                                cleared
 M28    etm_sch_port_select.v   ``cand_valid`` set instead of       Waived
                                cleared
-M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn        3 s
+M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn        21 s
 M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate            5 s
 M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class         2 s
 M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent        4 min
@@ -227,16 +229,25 @@ M111   etm_sch_port.v          Repeat pick rotates again           sch_drr_group
 M112   etm_sch_port.v          Repeat flag set for a pick of any   sch_discipline_ports     20 s
                                group
 M113   etm_sch_port.v          Pick of a lone group not marked     sch_drr_alone            4 s
-M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline           27 s
-M115   etm_sch_pick.v          Lone excess class not left fresh    sch_drr_alone            5 s
-M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone            2 s
-M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone            3 s
+M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline           34 s
+M115   etm_sch_pick.v          Debit of a lone excess class not    sch_drr_queue_remainder  32 s
+                               charged
+M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone            3 s
+M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone            2 s
 M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group_share      16 s
                                taken as alone
 M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group       13 s
 P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1             21 s
                                group just served
-P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip             6 s
+P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip             11 s
+M170   etm_sch_pick.v          Parked class in debt left out of    sch_drr_park_share_queue 28 s
+                               the excess candidates
+M171   etm_sch_pick.v          Subscriber left in debt removed     sch_drr_park_share_sub   35 s
+                               instead of rotated
+M172   etm_sch_sub.v           Lone excess class made fresh        sch_drr_queue_remainder  35 s
+                               instead of raised by whole quanta
+M173   etm_sch_pick.v          Lone excess class not raised after  sch_drr_queue_remainder  29 s
+                               its debit
 P03    etm_sch_list.v          Append into a non-empty list        sch_smoke                567 s
                                writes its head
 M131   etm_tok_lane.v          Stale window after a write of 8     tok_directed             1 s
@@ -640,6 +651,21 @@ level served without DRR skips
 A class turn kept across a DRR skip of its group    sch_drr_skip_turn
 with the same subscriber at the head, two classes
 within 5% of an even share
+A node that parks after every packet, of weight 1   sch_drr_park_share_sub,
+beside one of weight 8, held to 1/9 of the bytes    sch_drr_park_share_queue,
+within 2% at the subscriber and at the queue level, sch_drr_queue_weights,
+two unshaped classes of weights 1 and 8 with        sch_drr_queue_park_beside
+9,216-byte packets, and a parking class beside one
+of 1,500-byte packets at equal weights (FIGURE
+drr_park_share)
+Two subscribers in debt in a parked group: equal    sch_drr_debt_group
+bytes, at most floor(L / Q) spent decisions a
+packet, the group's rate within 0.5% (FIGURE
+drr_debt_group)
+An excess class served as the only candidate        sch_drr_queue_remainder
+while a class of large weight is parked, its
+deficit raised by whole quanta and carried into
+its later turns
 Round robin and DRR with three siblings per level,  sch_discipline, sch_discipline_ports
 appends to non-empty lists, committed rates
 switched between none, unlimited and finite
@@ -1956,8 +1982,18 @@ Mutant M28                          Waived (section 2). It changes the reset val
                                     any read. Its sequential proof was not decided: the base
                                     case and the induction were still solving after 35
                                     minutes, too long for the check.
-File size                           etm_sch has 621 and etm_sch_pick 615 lines of logic, just
-                                    above the house limit of about 600. What is left in
+File size                           etm_sch has 621 and etm_sch_pick about 685 lines of
+                                    logic (615 before its debt rules added about 70 non-blank
+                                    lines), above the house limit of about 600. What is left in
                                     etm_sch is mostly the wiring of the instances that the
                                     checkers reach by path. Neither is split further.
+Owed turns of subscribers and       A subscriber or queue in debt spends one decision for
+queues                              each turn of its siblings, eligible or parked, while its
+                                    Q is below the largest debit, up to floor(L / Q) for a
+                                    packet of debit L, because a list is read one head a
+                                    decision and a class choice writes one queue deficit. Its
+                                    group keeps its port's DRR pointer while these decisions
+                                    are made. sch_drr_debt_group counts 35.06 a packet against
+                                    the bound of 36. No test measures the slot use of such a
+                                    load beside other groups (DR-88).
 ==================================  ==========================================================
