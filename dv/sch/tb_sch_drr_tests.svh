@@ -340,6 +340,49 @@
   endtask
 
   // ==========================================================================
+  // Zero debits end a turn
+  // ==========================================================================
+  // Subscriber 1 has an adjustment of -128 bytes and no wire overhead, so its
+  // 128-byte packets of class 1 debit 0, beside its class 2 of 1,500-byte
+  // packets and subscriber 2 of 64-byte packets, with a 256-byte quantum
+  // unit and weights 1. A zero debit lowers a deficit by one, so class 1 and
+  // subscriber 1 end their turns after 256 such packets and every node
+  // moves. Every decision is checked against the model.
+  task automatic test_drr_zero_debit();
+    int q1;
+    int q2;
+    int q3;
+
+    setup_port(0, 0, 256);
+    setup_group(1, 0, 1);
+    setup_sub(1, 1, 1'b0, -128, 1);
+    setup_sub(2, 1, 1'b0, 0, 1);
+    q1 = 1 * QPS + 1;
+    q2 = 1 * QPS + 2;
+    q3 = drr_queue(2);
+    cfg_enable <= 1'b1;
+
+    len_of[q1] = 128;
+    len_of[q2] = 1500;
+    len_of[q3] = 64;
+    keep_depth = 8;
+    keep_q.push_back(q1);
+    keep_q.push_back(q2);
+    keep_q.push_back(q3);
+    fill_keep();
+    start_measure();
+    wait_cycles(30000);
+    stop_measure();
+
+    $display("FIGURE drr_zero_debit packets=%0d spent=%0d bytes_2=%0d bytes_3=%0d", meas_decisions, meas_spent,
+             meas_bytes[q2], meas_bytes[q3]);
+    check(meas_bytes[q2] >= 5 * 1372, $sformatf("%0d bytes of class 2 beside zero debits", meas_bytes[q2]));
+    check(meas_bytes[q3] >= 5 * 64, $sformatf("%0d bytes of subscriber 2 beside zero debits", meas_bytes[q3]));
+    keep_q.delete();
+    drain(80000);
+  endtask
+
+  // ==========================================================================
   // Two subscribers in debt in a parked group
   // ==========================================================================
   // Two subscribers of weight 1 share a group shaped to 2 bytes a cycle with
@@ -416,6 +459,7 @@
       "drr_queue_park_beside": test_drr_park_share(0, 1, 600.0, 1, 1500, 1400);
       "drr_debt_group":   test_drr_debt_group();
       "drr_queue_remainder":  test_drr_queue_remainder();
+      "drr_zero_debit":   test_drr_zero_debit();
       default:            found = 1'b0;
     endcase
   endtask
