@@ -511,12 +511,12 @@ review are listed below.
      - Mutant rows named the lines of the subscriber level that the change rewrote or moved (P02, M115, M116, M121, M122 and M123 changed text).
      - Low
      - The rows follow the new text and lines, and M170 to M173 plant faults in the owing classes, the rotation of a subscriber left in debt and the raise by whole quanta. All of them are killed.
-     - make mutants for P02, M29, M114 to M117, M121 to M123 and M170 to M173
+     - make mutants for P02, M29, M114 to M117, M121 to M123 and M170 to M174
    * - DR-90
      - A move whose debit is 0 (a negative adjustment larger than the length and overhead) left a subscriber or queue deficit unchanged, so a node whose packets all debit 0 never ended its turn and held its siblings off.
      - Medium
      - Such a move lowers the deficit by 1, as at the group level (Electra-TM Interface Specification, section 5.4.5).
-     - By reasoning. No unit test makes a zero debit at these levels.
+     - sch_drr_zero_debit (class 1 of 128-byte packets at an adjustment of -128 beside two other nodes, all moving), mutant M174
 
 2. Changes to the plan
 ======================

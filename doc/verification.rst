@@ -188,7 +188,7 @@ listed below, from the mutant step of a ``make check`` with 8 jobs. Each
 time is the wall-clock time of the killing test, or of the proof, on a
 loaded machine. M52 left the table with the membership write it planted a
 fault in, when the list engine moved to single-write RAMs. The rows of
-etm_sch_pick.v and etm_sch_sub.v (M29, M114 to M117, P02 and M170 to M173)
+etm_sch_pick.v and etm_sch_sub.v (M29, M114 to M117, P02 and M170 to M174)
 were timed by ``make mutants`` with 2 jobs instead.
 
 =====  ======================  ==================================  =======================  ========
@@ -248,6 +248,7 @@ M172   etm_sch_sub.v           Lone excess class made fresh        sch_drr_queue
                                instead of raised by whole quanta
 M173   etm_sch_pick.v          Lone excess class not raised after  sch_drr_queue_remainder  29 s
                                its debit
+M174   etm_sch_pick.v          Zero debit taken as no charge       sch_drr_zero_debit       25 s
 P03    etm_sch_list.v          Append into a non-empty list        sch_smoke                567 s
                                writes its head
 M131   etm_tok_lane.v          Stale window after a write of 8     tok_directed             1 s
@@ -666,6 +667,9 @@ An excess class served as the only candidate        sch_drr_queue_remainder
 while a class of large weight is parked, its
 deficit raised by whole quanta and carried into
 its later turns
+Zero debits (128-byte packets at an adjustment of   sch_drr_zero_debit
+-128) ending the turns of a class and its
+subscriber, so that every sibling moves
 Round robin and DRR with three siblings per level,  sch_discipline, sch_discipline_ports
 appends to non-empty lists, committed rates
 switched between none, unlimited and finite
