@@ -303,9 +303,9 @@ Stage               Cycle  Phase  Work
 ==================  =====  =====  ==============================================
 Port select         t-4    0      Chooses the port, the class and a candidate
                                   group (section 5.4.3)
-Group check         t-3    1      Checks the candidate again, makes the group
-                                  DRR skip or the pick, spends the credit and
-                                  moves the port-level pointers
+Group check         t-3    1      Checks the candidate again, makes the pick,
+                                  spends the credit and moves the port-level
+                                  pointers
 Head read           t-2    0      Chooses the group's list and reads the head
                                   subscriber with its own, its queues' and
                                   their caches' state
@@ -355,6 +355,7 @@ Block          Port pointers PP (priority) and PN (normal)       0
 Group          Peak and committed headroom P_h and C_h           0 and -1
 Group          Margin and count of decisions in flight           0 and 0
 Group          Deficit D and a fresh flag                        fresh
+Group          Owed count O (rounds, 0 to 131)                   0
 Group          Priority, committed and excess list of            empty
                subscribers, each in order
 Subscriber     P_h, C_h, debit sum and count in flight           0, -1, 0, 0
@@ -402,8 +403,8 @@ Band       Condition
 Priority   Margin at or above 0, priority list not empty
 Committed  Margin at or above 0, C_h at or above 0, committed or excess
            list not empty
-Excess     Margin at or above 0, C_h below 0, committed or excess list
-           not empty
+Excess     Margin at or above 0, C_h below 0, O of 0, committed or
+           excess list not empty
 =========  ============================================================
 
 A group is on port p when its port field is p. In 1x100G mode every group is
@@ -436,13 +437,8 @@ applied. The candidate passes when its margin is at or above zero and it is
 still in its band. A candidate that fails is replaced by the alternate, with
 its own port and class, when the alternate passes the same test, and the
 check goes on with the alternate. When neither passes the slot is unused.
-A group in the excess band is alone when it is the only excess-band group of
-its port in S(t-4), as the port select reads it. A candidate in the excess
-band that is not alone and whose deficit (Q when fresh) is at or below zero
-is skipped: D is raised by Q, RD[p] is set to the group plus one, PN is set
-to p + 1, no credit is spent, and the slot gives a spent record that holds
-PORT, PRIO, GROUP and GBAND. Any other candidate is picked with the updates
-below.
+The checked group is picked with the updates below. No group is skipped,
+because the deficit of a group in the excess band is above zero.
 
 * The credit of the class on port p is decremented.
 * Priority class. PP is set to p + 1 and RP[p] to the group plus one.
@@ -450,45 +446,71 @@ below.
 * Excess band. PN is set to p + 1 and RD[p] to the group itself.
 * The group's margin is lowered by 16,765 and its count raised by one.
 
+A group in the excess band is alone when, in S(t-4) as the port select reads
+it, it is the only excess-band group of its port and no group of its port
+has an owed count above zero.
+
+The owed count O of a group is the number of rounds of its port that must
+pass it before it is in the excess band again. Rounds pass a group in two
+ways, whatever its band, its lists and its margin, so they pass while it is
+parked.
+
+* Pick pass. An excess pick of group h on port p by the group check in
+  cycle c passes every group of port p from RD[p], as the port select in
+  c-1 read it, up to h cyclically, without h. When RD[p] is h no group is
+  passed.
+* Idle pass. A port select in a phase 0 cycle c that finds no excess-band
+  group on port p, as it reads the bands, passes every group of port p. This
+  holds whatever the credits, the budget and the holds of the port.
+
+A pass lowers O by one when O is above zero. It is applied in c + 1, and
+S(c + 2) holds it. When an update of the group below is applied in the same
+cycle, the pass is applied first.
+
 The outcome of a pick is applied at the port level in the cycle t of its
 record, after the group check of the next slot (t-1) has read the state. The
 port select in t sees it. A pick that moved a descriptor raises the margin by
 16,765 less its debit. A spent pick raises it by 16,765 and lowers the count
 by one, and its credit is refunded one cycle earlier, in t-1. A moved pick in
 the excess band lowers D by its debit (D read as Q when fresh, as at t-1).
-When D is then at or below zero, the update rotates: it raises D by Q and
-sets RD[p] to the group plus one. The update of a pick of an alone group
-always rotates and leaves D fresh instead. The rotation is written after the
-pick or skip of the group check in t-1, so when that check picks or skips on
-the same port, RD[p] ends with the rotation's value.
+When D is then at or below zero, the group's turn ends and the update
+rotates. D is raised by n times Q, where n is the smallest whole number that
+brings D above zero, so D ends between 1 and Q. O is raised by n - 1, and
+RD[p] is set to the group plus one. The update of a pick of an alone group
+always rotates, leaves D fresh and leaves O as it is. The rotation is written
+after the pick of the group check in t-1, so when that check picks on the
+same port, RD[p] ends with the rotation's value.
 
-The group check in t-1 sees neither the deficit nor RD after the update, so
-it can pick the same group once more. When the update in t rotated and that
-pick is a moved excess pick of a group that is not alone, reported in t + 2,
-it is a repeat pick. The update of a repeat pick in t + 2 lowers D by its
-debit and does not rotate, whatever D is then, so its debit counts against
-the group's next turn and D is raised by Q once for every turn of RD[p] over
-the group. When the group check in t-1 skips the same group, the deficit is
-set by the update above from its value before the skip, and the skip's raise
-by Q is lost. The raise of a skip is otherwise written in the cycle after the
-skip, in time for every later check.
+The group check in t-1 sees neither the deficit, O nor RD after the update,
+so it can pick the same group once more. When the update in t rotated and
+that pick is a moved excess pick of a group that is not alone, reported in
+t + 2, it is a repeat pick. The update of a repeat pick in t + 2 lowers D by
+its debit and does not rotate. When D is then at or below zero, D is raised
+by n times Q as above and O is raised by n. The repeat pick has used the
+group's next turn, and the pointer has already left the group, so that turn
+is owed as well. Each update raises O by at most 66 (16,765 bytes against a
+Q of 256), and no third pick of the group follows before the port select
+sees the first raise, so O never exceeds 131.
 
-A group's fresh flag is set in every phase 1 cycle c in which both its normal
-lists are empty in S(c) and the group is not skipped in c. The deficit update
-of a moved excess pick clears it, or sets it for an alone group, and a skip
-clears it. A credit comes back in the cycle of ``deq_rel_valid`` for the
-decision.
+A group's fresh flag is set in every phase 1 cycle c in which both its
+normal lists are empty in S(c). The deficit update of a moved excess pick
+clears it, or sets it for an alone group. Neither changes O. A credit comes
+back in the cycle of ``deq_rel_valid`` for the decision.
 
-Each skip of a group, and each spent decision of cases 4 and 5 of section
-5.4.5, takes a slot. A group that is not alone takes one quantum per turn,
-and the repeat pick of a turn is charged to the next one, so after a turn
-its deficit is above Q less two debits. A subscriber or queue that is not
-alone ends a turn with its deficit above Q less one debit. No skip and no
-spent DRR decision is then made while Q of every group with a sibling on
-its port is at least twice the largest debit, and Q of every subscriber and
-queue with a sibling is at least the largest debit. Below that a node can
-need more turns than it is served in, each a spent slot, and slot use can
-fall below 0.999.
+A group that owes rounds takes no slot for them. Its rounds pass with the
+turns of its siblings, or one in every slot while no group of its port is in
+the excess band. Owed rounds therefore keep a port from excess decisions
+only while every group with normal backlog on it owes rounds, and for at
+most the smallest O among them in slots. A group that is not alone takes one
+quantum per turn, and the repeat pick of a turn is charged to the next one,
+so after a turn its deficit is above Q less two debits, and it owes no round
+while its Q is at least twice the largest debit. Each spent decision of
+cases 4 and 5 of section 5.4.5 takes a slot. A subscriber or queue that is
+not alone ends a turn with its deficit above Q less one debit, so no spent
+DRR decision is made while Q of every subscriber and queue with a sibling is
+at least the largest debit. Below that a subscriber or queue can need more
+turns than it is served in, each a spent slot, and slot use can fall below
+0.999.
 
 5.4.4 Group level
 ~~~~~~~~~~~~~~~~~
@@ -965,9 +987,10 @@ edits no list, pushes no activation, spends no slot and changes no deficit.
 A configuration return of the node replaces the clamp with the exact values,
 and a headroom return or wake-up taken in T or later is not clamped.
 
-A wake-up does not change a deficit. A parked node is not in its parent's
-band and takes no turn, so it repays the deficit of its last packet after
-its wake-up, beside the siblings that used the turns while it was parked.
+A wake-up changes no deficit and no owed count. The rounds of a parent pass
+a parked node, so a node that parks after each packet repays the deficit of
+its last packet during the park. After its wake-up it waits only for the
+rounds that its siblings have not taken yet (sections 5.4.3 and 5.4.5).
 
 A headroom return sets P_h and C_h of the queue, subscriber and group of its
 tag and lowers their sums in flight by the decision's debit and their counts
@@ -1053,9 +1076,8 @@ and GBAND is not excess. Bit 79 is set when C_h of the subscriber was at or
 above zero, and bit 78 when C_h of the chosen queue was. The token engine
 debits the committed buckets of exactly these levels (section 5.2).
 
-A spent record holds the fields that its decision reached. A group skip
-holds PORT, PRIO, GROUP and GBAND. A decision that found its list empty holds
-the same. A decision spent at the subscriber level adds SUB, SBAND and bit 79,
+A spent record holds the fields that its decision reached. A decision that
+found its list empty holds PORT, PRIO, GROUP and GBAND. A decision spent at the subscriber level adds SUB, SBAND and bit 79,
 and when a class was found (cases 1, 4 and 5 of section 5.4.5) QUEUE, LEN,
 DEBIT, QBAND and bit 78 as well. TAG has no meaning in a spent record.
 
