@@ -461,7 +461,11 @@ parked.
   passed.
 * Idle pass. A port select in a phase 0 cycle c that finds no excess-band
   group on port p, as it reads the bands, passes every group of port p. This
-  holds whatever the credits, the budget and the holds of the port.
+  holds in every phase 0 cycle, whatever CTRL.ENABLE, the credits, the
+  budget and the holds of the port.
+
+The groups of port p are those whose port field is p in S(c), where c is
+the cycle of the check or port select that makes the pass.
 
 A pass lowers O by one when O is above zero. It is applied in c + 1, and
 S(c + 2) holds it. When an update of the group below is applied in the same
@@ -505,12 +509,14 @@ most the smallest O among them in slots. A group that is not alone takes one
 quantum per turn, and the repeat pick of a turn is charged to the next one,
 so after a turn its deficit is above Q less two debits, and it owes no round
 while its Q is at least twice the largest debit. Each spent decision of
-cases 4 and 5 of section 5.4.5 takes a slot. A subscriber or queue that is
-not alone ends a turn with its deficit above Q less one debit, so no spent
-DRR decision is made while Q of every subscriber and queue with a sibling is
-at least the largest debit. Below that a subscriber or queue can need more
-turns than it is served in, each a spent slot, and slot use can fall below
-0.999.
+cases 3 and 5 of section 5.4.5 takes a slot. A subscriber or queue that is
+not alone ends a turn with its deficit above Q less one debit, so none is in
+debt and no spent DRR decision is made while Q of every subscriber and queue
+with a sibling is at least the largest debit. Below that a subscriber or
+queue in debt spends one decision for each turn of its siblings until its
+debt is repaid, parked or not, and the debts of an excess list whose members
+are all in debt lapse after one spent decision for each member (section
+5.4.5), so slot use can fall below 0.999.
 
 5.4.4 Group level
 ~~~~~~~~~~~~~~~~~
@@ -1078,7 +1084,7 @@ debits the committed buckets of exactly these levels (section 5.2).
 
 A spent record holds the fields that its decision reached. A decision that
 found its list empty holds PORT, PRIO, GROUP and GBAND. A decision spent at the subscriber level adds SUB, SBAND and bit 79,
-and when a class was found (cases 1, 4 and 5 of section 5.4.5) QUEUE, LEN,
+and when a class was found (cases 1, 3 and 5 of section 5.4.5) QUEUE, LEN,
 DEBIT, QBAND and bit 78 as well. TAG has no meaning in a spent record.
 
 Of the events that change the scheduler's state (section 5.4.8), only the
