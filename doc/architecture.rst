@@ -748,20 +748,29 @@ normal eligible excess class of its subscriber. An owed turn costs a slot
 only while a sibling can take it. A parked node keeps its deficit and repays
 it after its wake-up.
 
+A group is never skipped. When its turn ends with D at or below zero, D is
+raised at once by the n quanta that bring it above zero, and the group owes
+n - 1 rounds of its port. A group that owes rounds is out of the excess band,
+so the port select does not see it and no slot is spent on it. A round
+passes the group each time the port's DRR pointer passes over it on the way
+to an excess pick, and once in every slot in which the port has no group in
+the excess band. Rounds therefore pass while the group is parked. A group
+that parks after each packet is held after its wake-up only by the rounds
+that its siblings have not taken yet, and one whose debt is paid during the
+park is released as soon as its bucket is back at zero. A group is alone only
+while no group of its port owes rounds, because the turns of a sibling that
+repays rounds must be counted in quanta.
+
 At the port level the debit of a decision is known one slot after the pick.
 It is applied to the group's deficit then, so the pick in the next slot sees
 the deficit without it. The DRR pointer of the port moves past the group at
-the same time, and that move takes precedence over a pick or skip on the
-same port in that cycle. When that update moves the pointer and the next
-slot has picked the same group again, the debit of the second pick lowers
-the deficit without a second raise by Q, so it is charged to the group's
-next turn and every group gets one quantum per turn of the pointer. Each
-skip takes a slot, so a group with siblings takes none only while its
-quantum is at least twice the largest debit, and a subscriber or queue only
-while its quantum is at least the largest debit (Electra-TM Interface
-Specification, section 5.4.3). A group
-skip moves the normal port round robin on like a pick, so the turns that a
-group owes do not take consecutive slots from the other ports.
+the same time, and that move takes precedence over a pick on the same port
+in that cycle. When that update moves the pointer and the next slot has
+picked the same group again, the debit of the second pick is charged to the
+group's next turn, and when it takes D to zero or below, that turn is owed as
+well. Every group therefore gets one quantum per turn of the pointer, and one
+with siblings owes no round while its quantum is at least twice the largest
+debit (Electra-TM Interface Specification, section 5.4.3).
 
 8.5 List edits
 --------------
@@ -987,10 +996,6 @@ counted from their own group checks.
   candidate fails, and the check goes on with the alternate. Its heads and
   tails are those read in that cycle. The alternate is not the edited group,
   so no write of that cycle is missing from them.
-* A DRR skip of a group followed by its pick in the next slot. A skip makes
-  no edit, and the next port select leaves no group out, so the alternate
-  equals the candidate and the check reads the group from the RAM with the
-  appends made in between.
 * Both activations of a slot appending to one group's lists. In one kind,
   the first bank takes the head (when the list was empty) and the second
   subscriber as the tail. The first decides the link write of the old tail
@@ -1286,8 +1291,7 @@ C_h was at or above zero.
 
 Every port has 4 priority and 16 normal decision credits. A decision spends
 one of its class at the group check and the release returns it. A decision
-that turns out to be spent returns its credit one slot later, and a DRR skip
-at the group check spends none. The in-flight table has 128 tags. Each entry
+that turns out to be spent returns its credit one slot later. The in-flight table has 128 tags. Each entry
 holds the queue, group and debit of one decision that moves a descriptor,
 from its subscriber level until its headroom has been applied. The
 subscriber follows from the queue, and the committed flags travel in the
@@ -1414,8 +1418,8 @@ Cycle  Phase  Work
 0      0      Port select. The group picks of every port and band are made
               beside the port round robin, from the band bits, and the
               numbers of the candidate and the alternate are registered.
-1      1      Candidate check, or the alternate's when the candidate fails,
-              and DRR skip. Both groups are decoded from their numbers. The
+1      1      Candidate check, or the alternate's when the candidate fails.
+              Both groups are decoded from their numbers. The
               port's pointer moves, the group's
               credit, count and margin (less the largest debit) are decided,
               and the heads and tails of the alternate's lists are read. The
@@ -1456,9 +1460,8 @@ are written in cycle 2 with the other group updates of that phase 0, and the
 port select of cycle 2 sees them through forwarding. For the
 pointers this forwarding is an overlay of the registered move on the pointer
 flops, selected by the held decodes of the group checked in cycle 1.
-A pick writes no group RAM. The cycles in which a late debit, a skip, a
-release and a wake-up read and write the group state are given in section
-8.10.
+A pick writes no group RAM. The cycles in which a late debit, a release and
+a wake-up read and write the group state are given in section 8.10.
 
 The port select of cycle 0 therefore runs from flops through the pointer
 overlay, the find-first of each port and band (two levels, 32 blocks of 16
@@ -1484,9 +1487,9 @@ without the pick's read pointer, and the pick selects one.
 The group-level effect of the debit (margin, deficit, DRR pointer, and the
 count of a spent decision) is decided in cycle 3 and written in cycle 4. The
 port select of cycle 4 takes the group's new margin sign and DRR pointer
-from the registers of that update, and the deficit sign after a skip is set
-in cycle 2, so every pick sees the same state as the discipline of section
-8.4 states. The subscriber's class pointers and the queue's deficit and read
+from the registers of that update, and its owed flag from the flop that the
+end of cycle 3 sets, so every pick sees the same state as the discipline of
+section 8.4 states. The subscriber's class pointers and the queue's deficit and read
 pointer are written in cycle 4 as well. The cache's own copy of the read
 pointer is written in cycle 3, so the notice or answer written beside the pick
 takes it. A pick of the same subscriber reads
@@ -1498,9 +1501,18 @@ of the excess list (section 8.5), both registers. The alone test of an
 excess class is formed from the class vector of the excess round robin,
 beside the round robin. Both only gate the skips and select the deficit
 written, and neither enters the deficit sums. The alone test of a group is
-an at-most-one tree over each port's excess-band bits in cycle 0, beside
-the find-first of the candidates, and is registered per port, so the check
-of cycle 1 only gates its skip with a register.
+an at-most-one tree over each port's excess-band bits in cycle 0, beside the
+find-first of the candidates, gated by an OR tree of the port's owed flags,
+and is registered per port for the late debit. The same tree gives the
+port's idle pass, registered in cycle 0 and applied in cycle 1.
+
+The owed flag of every group is one more flop in the excess-band term of the
+port select, and nothing else of the owed rounds enters cycle 0. The find-
+first of each port also registers whether it wrapped past the last group.
+The pick pass of a check is applied in the next phase 0 to the groups from
+the pointer flops, which still hold the pointer that the port select read,
+up to the held decode of the group picked. The count of every group is a
+down counter in flops beside its flag.
 
 Activations run beside the decisions. The cycles of each source, counted
 from its event in cycle 0, are listed below. The filter column gives the
@@ -1564,8 +1576,7 @@ at most two and follows from the check's own registers, and a pick writes no
 RAM. C_h is used only through its sign, which is kept as one flop per group.
 
 Every RAM below is a scheduler RAM (``etm_sch_ram``) with one read port and
-one write port. The two copies of the deficit are written with the same data
-in the same cycle.
+one write port.
 
 =============  =====  ====  ======  ==========================================
 RAM            Depth  Bits  Copies  Contents
@@ -1573,8 +1584,7 @@ RAM            Depth  Bits  Copies  Contents
 group peak     512    26    1       P_h
 group flight   512    22    2       F, unsigned (at most 128 x 16,765 bytes),
                                     one copy read by configuration returns
-group deficit  512    26    2       D as stored, one copy read at the
-                                    candidate and one at the alternate
+group deficit  512    26    1       D as stored
 =============  =====  ====  ======  ==========================================
 
 The flops kept for every group are listed below.
@@ -1587,8 +1597,9 @@ room              1     M at or above 16,765, so one more pick leaves the group
                         peak-eligible
 committed sign    1     C_h below zero
 peak sign         1     P_h below zero, for the idle test of a guarded field
-deficit positive  1     Stored D above zero
 fresh             1     D reads as Q
+owed              1     O above zero, the group owes rounds
+owed count        8     O, rounds owed (at most 131)
 port member       4     One bit per port, port 0 alone in 1x100G mode
 picked            1     Picked by the check of the last phase 1, left out of
                         the alternate
@@ -1630,11 +1641,8 @@ group flight           late write          picked group     4       0
 group flight           release write       released group   T + 3   1
 group flight copy      configuration read  returned group   T + 1   1
 group flight copy      clamp read          requested group  S + 2   1
-group deficit, cand.   check read          candidate        1       1
-group deficit, cand.   late read           picked group     2       0
-group deficit, alt.    check read          alternate        1       1
-group deficit (both)   skip write          skipped group    3       1
-group deficit (both)   late write          picked group     4       0
+group deficit          late read           picked group     2       0
+group deficit          late write          picked group     4       0
 =====================  ==================  ===============  ======  =====
 
 The flight copy takes the same writes as the flight RAM. Late reads and late
@@ -1660,8 +1668,7 @@ requires. The wake-up sets them one cycle later and is forwarded to the
 check of that cycle. The updates are as follows.
 
 1. Pick. The check of cycle 1 decides from flops alone: the margin sign and
-   the committed sign give the band, and the fresh flag and deficit positive
-   give the skip. A pick sets the group's margin sign to the inverse of its
+   the committed sign give the band. A pick sets the group's margin sign to the inverse of its
    room flag. Room is then out of date for that group until cycle 4, and the
    only check in that time that can pick the group again is the one of
    cycle 3, which uses the late read instead (repeat pick below). The
@@ -1674,20 +1681,26 @@ check of that cycle. The updates are as follows.
    select of cycle 4 takes it from a register laid over the group's flop. In
    cycle 4 F is raised by the
    debit of a moved decision, D of an excess pick is written, and the margin
-   sign, room and deficit positive of the group are set. n then counts the
+   sign and room of the group are set. n then counts the
    pick of cycle 3 when it named the group. A spent decision leaves F as it
    is. The check of cycle 3 that picks the same group again is known in
    cycle 3 (late same), and when the debit rotates, one flop set in cycle 4
    holds that the next late debit is a repeat pick. The rotation test of
-   that pick, in its own cycle 3, is gated by the flop, so it lowers D
-   without a raise and leaves the DRR pointer. A pick of an alone group
+   that pick, in its own cycle 3, is gated by the flop, so it leaves the DRR
+   pointer. A pick of an alone group
    (below) carries a flop from cycle 1 to cycle 3, which forces the
    rotation and makes the late write of cycle 4 set the fresh flag.
-3. Skip. The check of cycle 1 reads both deficit copies, at the candidate
-   and at the alternate. In cycle 2 the raised deficit (D, or zero when
-   fresh, plus the quantum product registered in cycle 1) is formed from the
-   copy of the group checked, and deficit positive is set from it. The
-   raised deficit is written to both copies in cycle 3.
+3. Owed rounds. In cycle 3 a second test per class gives whether the debit
+   leaves D at or below -Q, so that the turn owes rounds (for a repeat pick,
+   at or below zero). The subscriber level's class selects it, and it sets
+   the group's owed flag at the end of cycle 3, so the port select of cycle 4
+   leaves the group out. The group's count is read in cycle 3 as well. In
+   cycle 4 a restoring division of the remaining debt by Q gives the quanta
+   owed, seven quotient bits, and its remainder plus Q is the D written. The
+   count is written with the pick pass of cycle 4 applied first and the
+   quanta owed added. Passes lower the counts of every group they reach, a
+   pick pass in phase 0 and an idle pass in phase 1, and clear the flag of a
+   count that reaches zero.
 4. Release. The flight sum of the group is read in T + 1. In T + 2 P_h is
    written, and the margin sign, room, committed sign and peak sign are set
    from the new P_h, F less the release's debit, and n of one when the check
@@ -1713,17 +1726,11 @@ check of that cycle. The updates are as follows.
    the wake-up's in W + 1.
 6. Fresh flag. The flag is set in every phase 1 cycle in which both normal
    lists of the group are empty, and by the late write of an alone pick in
-   cycle 4. It is cleared by a skip of cycle 1 in cycle 2 and by the late
-   write of any other moved excess pick in cycle 4 (Electra-TM Interface
-   Specification, section 5.4.3). The clear of a skip is written in the
-   phase 0 after it, like deficit positive, so the end of the check drives
-   no flag of the 512 groups, and a late write of the group in that cycle
-   takes precedence (skip under late debit below). The flag is read only in
-   phase 1, so a set in the cycle of the skip is undone before any read,
-   and the flag behaves as if the skip had blocked that set.
-   Deficit positive and the stored D are read only while the flag is clear.
-   When the edit of cycle 3 empties both lists, the late write of cycle 4
-   still writes D and clears the flag, and the flag is set again in cycle 5.
+   cycle 4. It is cleared by the late write of any other moved excess pick
+   in cycle 4 (Electra-TM Interface Specification, section 5.4.3). The
+   stored D is read only while the flag is clear. When the edit of cycle 3
+   empties both lists, the late write of cycle 4 still writes D and clears
+   the flag, and the flag is set again in cycle 5.
 7. Configuration return. P_h is written in T + 1 on the write port of the
    peak wake-up, which is free because the wheel's group wake-up is not
    taken in T. The flight copy is read in T + 1. In T + 2 the margin sign,
@@ -1751,13 +1758,10 @@ check of that cycle. The updates are as follows.
    the pending write is of the woken group is decided in W + 1 from the
    registered node and the pending flag registered in W.
 
-The quantum of a skip is multiplied in cycle 2 from the weight and unit of
-the candidate and the alternate registered in cycle 1, after the check has
-chosen, so one product serves both where the check used to form two. The
-late debit keeps its product and the sign outcomes per class in cycle 3,
+The late debit keeps its product and the sign outcomes per class in cycle 3,
 because a fresh deficit reads as Q in the rotation test and the port select
-of cycle 4 must see the new sign (Electra-TM Interface Specification, section
-5.4.3), which leaves no cycle for a pipeline stage.
+of cycle 4 must see the new sign and owed flag (Electra-TM Interface
+Specification, section 5.4.3), which leaves no cycle for a pipeline stage.
 
 Forwarding
 ~~~~~~~~~~
@@ -1765,8 +1769,7 @@ Forwarding
 The scheduler RAM wrapper returns the data of a write made in the read
 cycle. This covers back-to-back picks of one group (late write of cycle 4
 and late read of the next decision's cycle 2), a release and a late read of
-one group in T + 2, two skips of one group in consecutive slots, and two
-releases of one group in consecutive slots. The short recurrences that
+one group in T + 2, and two releases of one group in consecutive slots. The short recurrences that
 cross a cycle are forwarded by the paths below.
 
 =====================  ============================  ===============================
@@ -1788,10 +1791,10 @@ release on late group  Late write of F in T + 2,     In T + 2, late group agains
                                                      and one M is formed by the
                                                      late debit with the new P_h
                                                      and the release's debit.
-skip under late debit  Skip raise of cycle 1 and     In cycle 2, skipped group
-                       the late write of a moved     against late group. The late
-                       excess pick of the same       debit's deficit and flags are
-                       group in cycle 2              kept and the raise is dropped.
+pass on raise          Pick pass of a check and the  In cycle 4, the passed mask at
+                       late write of the owed count  the late group. The count read
+                       of the same group in the      in cycle 3 is lowered before
+                       next phase 0                  the quanta owed are added.
 wake-up to check       Flags of a group wake-up      In W + 1, candidate and
                        taken in W, written at the    alternate against the
                        end of W + 1                  registered node. The flags
@@ -1807,9 +1810,9 @@ In the repeat pick M is formed from the late read with the release to late
 path applied, and with n of one for the pick of cycle 1. The late write of
 cycle 4 holds F without a release of the same cycle, and the release's own
 write in T + 3 holds both, so every reader in between takes the release to
-late path. The skip under late debit is the rule of the Electra-TM Interface
-Specification, section 5.4.3, that the raise of a skip is lost when the
-group's deficit update lands in the next cycle. A peak wake-up and a release
+late path. The pass on raise is the rule of the Electra-TM Interface
+Specification, section 5.4.3, that a pass is applied before an update of
+the same cycle. A peak wake-up and a release
 of one group in one cycle do not meet, because the wake-up is dropped, and a
 peak wake-up never meets a late read of its group, because a group with a
 pick in flight is not idle.
@@ -2120,8 +2123,7 @@ sch group peak              late debit, clamp,         2       2
 sch group flight            late debit, release        2       2
 sch group flight copy       configuration, clamp,      1       2
                             late debit, release
-sch group deficit           check, late debit, skip    2       2
-sch group deficit copy      check, late debit, skip    1       2
+sch group deficit           late debit                 1       1
 sts counters (x4)           traffic, table command     1       1
 tok bucket state (x3)       lane operations            2       2
 tok configuration (x3)      lane operations, table     2       1

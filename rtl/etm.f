@@ -45,6 +45,7 @@ rtl/etm_sch_memb.v
 rtl/etm_sch_port_select.v
 rtl/etm_sch_port_pointer.v
 rtl/etm_sch_port_ram.v
+rtl/etm_sch_port_owed.v
 rtl/etm_sch_port.v
 rtl/etm_sch_list_bank.v
 rtl/etm_sch_list.v

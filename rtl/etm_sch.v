@@ -112,7 +112,6 @@ module etm_sch (
   wire          edit_clear;
   wire          edit_set;
   wire          sel_valid;
-  wire          sel_skip;
   wire [1:0]    sel_port;
   wire          sel_prio;
   wire [8:0]    sel_group;
@@ -228,7 +227,7 @@ module etm_sch (
   wire          wake_room;
   wire          act_room_fill;
 
-  wire          pick_go = sel_valid && !sel_skip;
+  wire          pick_go = sel_valid;
 
   // ==========================================================================
   // In-flight table and tags
@@ -425,7 +424,6 @@ module etm_sch (
       .cfg_rd_weight   (grp_rd_weight),
       .cfg_rd_idle     (grp_rd_idle),
       .sel_valid       (sel_valid),
-      .sel_skip        (sel_skip),
       .sel_port        (sel_port),
       .sel_prio        (sel_prio),
       .sel_group       (sel_group),

@@ -87,7 +87,6 @@ module etm_sch_port (
 
     // Selection for the group level
     output reg                       sel_valid,
-    output reg                       sel_skip,
     output reg  [1:0]                sel_port,
     output reg                       sel_prio,
     output reg  [8:0]                sel_group,
@@ -119,7 +118,7 @@ module etm_sch_port (
   reg [NUM_GROUPS-1:0]           room;
   reg [NUM_GROUPS-1:0]           commit_neg;
   reg [NUM_GROUPS-1:0]           peak_neg;
-  reg [NUM_GROUPS-1:0]           deficit_pos;
+  wire [NUM_GROUPS-1:0]          owed;
 
   // ==========================================================================
   // Late debit, captured in phase 1 and applied in the next phase 0
@@ -136,12 +135,14 @@ module etm_sch_port (
   reg                        late_q_rotate;
   reg                        repeat_rotated;
   reg                        late_q_alone;
+  reg                        late_q_raise;
+  reg                        late_q_repeat;
+  reg signed [DEFICIT_W-1:0] late_q_after;
   reg signed [MARGIN_W-1:0]  late_q_kept;
   reg signed [MARGIN_W-1:0]  late_q_lifted;
   reg                        late_q_same;
   reg [NUM_GROUPS-1:0]       late_q_above;
   reg [DEBIT_W-1:0]          late_q_debit;
-  reg signed [DEFICIT_W-1:0] late_q_base;
   reg signed [DEFICIT_W-1:0] late_q_quantum;
   reg signed [HR_W-1:0]      late_q_peak;
   reg [FLIGHT_W-1:0]         late_q_flight;
@@ -192,6 +193,9 @@ module etm_sch_port (
   wire [GROUP_IDX_W-1:0] alt_cand_group;
   wire [NUM_GROUPS-1:0]  alt_hit;
   wire [NUM_PORTS-1:0]   excess_alone;
+  wire [NUM_PORTS-1:0]   excess_idle;
+  wire                   cand_wrap;
+  wire                   alt_wrap;
   wire [NUM_GROUPS-1:0]  held_hit;
   wire [NUM_GROUPS-1:0]  held_above;
 
@@ -211,6 +215,7 @@ module etm_sch_port (
       .late_mask     (late_mask_q),
       .late_neg      (late_neg_q),
       .commit_neg    (commit_neg),
+      .owed          (owed),
       .picked_mask   (picked_mask),
       .port_members  (port_member),
       .check_alt     (check_alt),
@@ -235,6 +240,9 @@ module etm_sch_port (
       .alt_cand_group(alt_cand_group),
       .alt_hit       (alt_hit),
       .excess_alone  (excess_alone),
+      .excess_idle   (excess_idle),
+      .cand_wrap     (cand_wrap),
+      .alt_wrap      (alt_wrap),
       .held_hit      (held_hit),
       .held_above    (held_above)
   );
@@ -243,10 +251,7 @@ module etm_sch_port (
   wire [FLIGHT_W-1:0]         flight_rd;
   wire [FLIGHT_W-1:0]         flight_copy_rd;
   wire [FLIGHT_W-1:0]         late_flight;
-  wire signed [DEFICIT_W-1:0] deficit_cand_rd;
-  wire                        skip_q;
-  wire [GROUP_IDX_W-1:0]      skip_q_group;
-  wire signed [DEFICIT_W-1:0] skip_deficit;
+  wire signed [DEFICIT_W-1:0] deficit_rd;
 
   // ==========================================================================
   // Group wake-up, taken in phase 0 and applied in the phase 1 after
@@ -296,7 +301,7 @@ module etm_sch_port (
                       ($signed(wake_q_bound) >= $signed(MAX_DEBIT[HR_W-1:0])));
 
   // ==========================================================================
-  // Group pick and DRR check (phase 1)
+  // Group check and pick (phase 1)
   // ==========================================================================
   // Wake-up of the phase 0 before, not yet in the flops
   wire       cand_wake_peak   = wake_peak && (cand_group == wake_q_node);
@@ -337,13 +342,6 @@ module etm_sch_port (
   // then equals the plain one.
   wire cand_still    = !cand_neg && (cand_same ? still_edited : still_plain);
 
-  // A fresh deficit is one quantum, which is above zero unless the unit is
-  // zero, so the skip test needs no product.
-  wire [QUANTUM_W-1:0] cand_unit   = cfg_port_quantum[cand_port*16 +: 16];
-  wire                 cand_fresh  = group_fresh[cand_group];
-  wire                 cand_empty  = (cand_fresh ? (cand_unit == 0) : !deficit_pos[cand_group]) &&
-                                     !excess_alone[cand_port];
-
   // Alternate check, on the plain list bits because it is never the edited
   // group
   wire       alt_wake_peak   = wake_peak && (alt_cand_group == wake_q_node);
@@ -353,11 +351,6 @@ module etm_sch_port (
                           list_ne_prio[alt_cand_group]};
   wire       alt_cneg  = alt_wake_commit ? wake_cneg : commit_neg[alt_cand_group];
   wire       alt_still = !alt_neg && still_for(alt_ne, alt_band, alt_cneg);
-
-  wire [QUANTUM_W-1:0] alt_unit   = cfg_port_quantum[alt_cand_port*16 +: 16];
-  wire                 alt_fresh  = group_fresh[alt_cand_group];
-  wire                 alt_empty  = (alt_fresh ? (alt_unit == 0) : !deficit_pos[alt_cand_group]) &&
-                                    !excess_alone[alt_cand_port];
 
   // The candidate that is checked: the alternate when the candidate fails
   wire cand_pass  = cand_valid && cand_still;
@@ -378,23 +371,18 @@ module etm_sch_port (
     check_hit = use_alt ? alt_hit : cand_hit;
   end
 
-  wire cand_go   = phase && (cand_pass || use_alt);
-  wire cand_skip = (check_band == BAND_EXCESS) && (use_alt ? alt_empty : cand_empty);
-  wire pick_now  = cand_go && !cand_skip;
-  wire skip_now  = cand_go && cand_skip;
+  wire pick_now = phase && (cand_pass || use_alt);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid <= 1'b0;
-      sel_skip  <= 1'b0;
       sel_port  <= 2'd0;
       sel_prio  <= 1'b0;
       sel_group <= 9'd0;
       sel_band  <= BAND_NONE;
       sel_cflag <= 1'b0;
     end else if (phase) begin
-      sel_valid <= cand_go;
-      sel_skip  <= cand_skip;
+      sel_valid <= pick_now;
       sel_port  <= check_port;
       sel_prio  <= check_prio;
       sel_group <= check_group;
@@ -440,7 +428,9 @@ module etm_sch_port (
   wire [23:0]          late_product = late_weight * late_unit;
   wire signed [DEFICIT_W-1:0] late_quantum = $signed({2'b00, late_product});
   wire signed [DEFICIT_W-1:0] late_base    = group_fresh[late_group] ? late_quantum :
-                                                                      deficit_cand_rd;
+                                                                      deficit_rd;
+  wire signed [DEFICIT_W:0]   late_lift    = {late_base[DEFICIT_W-1], late_base} +
+                                             {late_quantum[DEFICIT_W-1], late_quantum};
   wire late_drr  = late_valid && late_moved && late_excess;
 
   // Margin of the late group with its own pick still counted (kept) and
@@ -452,9 +442,8 @@ module etm_sch_port (
   // Whether the check of this cycle picks the late group, formed for every
   // edit outcome from early terms, so the edit only selects at the end
   wire cand_open       = cand_valid && !cand_neg;
-  wire same_if_cand    = !((cand_band == BAND_EXCESS) && cand_empty) && (cand_group == late_group);
-  wire same_if_alt     = alt_valid && alt_still && !((alt_band == BAND_EXCESS) && alt_empty) &&
-                         (alt_cand_group == late_group);
+  wire same_if_cand    = (cand_group == late_group);
+  wire same_if_alt     = alt_valid && alt_still && (alt_cand_group == late_group);
   wire same_plain      = (cand_open && still_plain) ? same_if_cand : same_if_alt;
   wire same_cleared    = (cand_open && still_cleared) ? same_if_cand : same_if_alt;
   wire same_opened     = (cand_open && still_opened) ? same_if_cand : same_if_alt;
@@ -475,8 +464,11 @@ module etm_sch_port (
 
   // The outcomes are worked out for the debit of every class and both
   // starting margins, and the pick selects one, to keep the carry chains off
-  // the class choice.
+  // the class choice. A turn owes rounds when the debit takes the deficit to
+  // one quantum below zero or lower.
   reg [7:0]                  class_rotate;
+  reg [7:0]                  class_owes;
+  reg signed [DEFICIT_W-1:0] class_left[0:7];
   reg [7:0]                  class_neg_kept;
   reg [7:0]                  class_neg_lifted;
   reg [DEBIT_W-1:0]          class_debit;
@@ -489,6 +481,8 @@ module etm_sch_port (
       class_after         = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1], late_base} -
                             $signed({13'd0, class_debit});
       class_rotate[cls]     = (class_after <= 0);
+      class_left[cls]       = class_after[DEFICIT_W-1:0];
+      class_owes[cls]       = ($signed(late_lift) <= $signed({12'd0, class_debit}));
       class_neg_kept[cls]   = below_debit(late_kept, class_debit);
       class_neg_lifted[cls] = below_debit(late_lifted, class_debit);
     end
@@ -497,6 +491,11 @@ module etm_sch_port (
   wire neg_kept   = late_moved ? class_neg_kept[late_class] : late_kept[MARGIN_W];
   wire neg_lifted = late_moved ? class_neg_lifted[late_class] : late_lifted[MARGIN_W];
   wire late_neg   = late_same ? neg_kept : neg_lifted;
+
+  // A repeat pick that takes the deficit to zero or below owes the turn it
+  // began as well, and any other pick owes once its rotation leaves a debt.
+  wire late_debt  = late_drr && !pick_alone_q;
+  wire late_owes  = late_debt && (repeat_rotated ? class_rotate[late_class] : class_owes[late_class]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,12 +506,14 @@ module etm_sch_port (
       late_q_drr     <= 1'b0;
       late_q_rotate  <= 1'b0;
       late_q_alone   <= 1'b0;
+      late_q_raise   <= 1'b0;
+      late_q_repeat  <= 1'b0;
+      late_q_after   <= {DEFICIT_W{1'b0}};
       late_q_kept    <= {MARGIN_W{1'b0}};
       late_q_lifted  <= {MARGIN_W{1'b0}};
       late_q_same    <= 1'b0;
       late_q_above   <= {NUM_GROUPS{1'b0}};
       late_q_debit   <= {DEBIT_W{1'b0}};
-      late_q_base    <= {DEFICIT_W{1'b0}};
       late_q_quantum <= {DEFICIT_W{1'b0}};
       late_q_peak    <= {HR_W{1'b0}};
       late_q_flight  <= {FLIGHT_W{1'b0}};
@@ -524,6 +525,9 @@ module etm_sch_port (
       late_q_drr     <= late_drr;
       late_q_rotate  <= late_drr && (pick_alone_q || (class_rotate[late_class] && !repeat_rotated));
       late_q_alone   <= late_drr && pick_alone_q;
+      late_q_raise   <= late_debt && class_rotate[late_class];
+      late_q_repeat  <= repeat_rotated;
+      late_q_after   <= class_left[late_class];
       late_q_kept    <= late_kept[MARGIN_W-1:0];
       late_q_lifted  <= late_lifted[MARGIN_W-1:0];
       late_q_same    <= late_same;
@@ -531,7 +535,6 @@ module etm_sch_port (
         late_q_above[g] <= (g > late_group);
       end
       late_q_debit   <= late_debit;
-      late_q_base    <= late_base;
       late_q_quantum <= late_quantum;
       late_q_peak    <= peak_rd;
       late_q_flight  <= late_flight;
@@ -630,9 +633,34 @@ module etm_sch_port (
   // ==========================================================================
   // Late debit, release and wake-up (phase 0)
   // ==========================================================================
-  wire signed [DEFICIT_W-1:0] late_q_after = late_q_base - $signed({11'd0, late_q_debit});
-  wire signed [DEFICIT_W-1:0] late_deficit = late_q_rotate ? late_q_after + late_q_quantum :
-                                                             late_q_after;
+  // Rounds owed by a turn that ends at or below zero. The deficit left is
+  // above -16,765 and the quantum at least 256, so seven quotient bits of a
+  // restoring division count the quanta that still leave it at or below zero.
+  // A quantum of 2^15 or more leaves none.
+  localparam integer DIV_W = 23;
+
+  wire                       div_fits  = (late_q_quantum[DEFICIT_W-1:15] == 0);
+  reg signed [DIV_W-1:0]     div_rest;
+  reg signed [DIV_W-1:0]     div_try;
+  reg [6:0]                  div_quot;
+  integer                    bit_index;
+
+  always @(*) begin
+    div_rest = late_q_after[DIV_W-1:0];
+    div_quot = 7'd0;
+    for (bit_index = 6; bit_index >= 0; bit_index = bit_index - 1) begin
+      div_try = div_rest + $signed({1'b0, late_q_quantum[14:0], 7'd0} >> (7 - bit_index));
+      if (div_fits && (div_try <= 0)) begin
+        div_rest            = div_try;
+        div_quot[bit_index] = 1'b1;
+      end
+    end
+  end
+
+  wire signed [DEFICIT_W-1:0] div_left    = {{(DEFICIT_W - DIV_W) {div_rest[DIV_W-1]}}, div_rest};
+  wire signed [DEFICIT_W-1:0] late_deficit = late_q_raise ? div_left + late_q_quantum : late_q_after;
+  wire [7:0]                  late_add     = !late_q_raise ? 8'd0 :
+                                             late_q_repeat ? {1'b0, div_quot} + 8'd1 : {1'b0, div_quot};
   wire late_spent = late_q && !late_q_moved;
 
   wire                       rel_now    = !phase && rel_valid;
@@ -723,7 +751,6 @@ module etm_sch_port (
   reg [NUM_GROUPS-1:0] up_late;
   reg [NUM_GROUPS-1:0] up_rel;
   reg [NUM_GROUPS-1:0] up_wake;
-  reg [NUM_GROUPS-1:0] up_skip;
   reg [NUM_GROUPS-1:0] up_cfg;
 
   always @(*) begin
@@ -732,7 +759,6 @@ module etm_sch_port (
       up_rel[g]  = rel_now && rel_group == g[GROUP_IDX_W-1:0];
       up_cfg[g]  = cfg_now && cfg_q_group == g[GROUP_IDX_W-1:0];
       up_wake[g] = wake_q_node == g[GROUP_IDX_W-1:0];
-      up_skip[g] = skip_q && skip_q_group == g[GROUP_IDX_W-1:0];
     end
   end
 
@@ -746,17 +772,6 @@ module etm_sch_port (
       .clearing          (clearing),
       .late_group        (late_group),
       .rel_pre_group     (rel_pre_group),
-      .cand_group        (cand_group),
-      .alt_group         (alt_cand_group),
-      .skip_now          (skip_now),
-      .check_group       (check_group),
-      .check_alt         (use_alt),
-      .cand_fresh        (cand_fresh),
-      .alt_fresh         (alt_fresh),
-      .cand_weight       (group_weight[cand_group]),
-      .alt_weight        (group_weight[alt_cand_group]),
-      .cand_unit         (cand_unit),
-      .alt_unit          (alt_unit),
       .late_write        (late_q),
       .late_write_group  (late_q_group),
       .late_write_flight (late_flight_new),
@@ -777,10 +792,40 @@ module etm_sch_port (
       .flight_rd         (flight_rd),
       .flight_copy_rd    (flight_copy_rd),
       .late_flight       (late_flight),
-      .deficit_cand_rd   (deficit_cand_rd),
-      .skip_q            (skip_q),
-      .skip_q_group      (skip_q_group),
-      .skip_deficit      (skip_deficit)
+      .deficit_rd        (deficit_rd)
+  );
+
+  // ==========================================================================
+  // Owed rounds
+  // ==========================================================================
+  reg [NUM_GROUPS-1:0] late_hit;
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      late_hit[g] = (late_group == g[GROUP_IDX_W-1:0]);
+    end
+  end
+
+  wire [NUM_PORTS-1:0]            excess_moved;
+  wire [NUM_PORTS*NUM_GROUPS-1:0] excess_held;
+
+  etm_sch_port_owed u_owed (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phase           (phase),
+      .port_members    (port_member),
+      .check_wrap      (use_alt ? alt_wrap : cand_wrap),
+      .pass_port       (excess_moved),
+      .pass_pointer    (excess_held),
+      .held_hit        (held_hit),
+      .held_above      (held_above),
+      .idle_port       (excess_idle),
+      .raise_read_group(late_group),
+      .raise_read_hit  (late_hit),
+      .raise_flag      (phase && late_owes),
+      .raise_hit       (up_late & {NUM_GROUPS{late_q_drr}}),
+      .raise_add       (late_add),
+      .owed            (owed)
   );
 
   // ==========================================================================
@@ -796,10 +841,6 @@ module etm_sch_port (
       end
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        // The clear of a skip is written in the phase 0 after it, below the
-        // late write, to keep the end of the check off 512 flops. Only
-        // phase 1 reads the flag, and the set of that phase 1 is then
-        // undone before it is read.
         if (phase) begin
           if (!list_ne_commit[g] && !list_ne_excess[g]) begin
             group_fresh[g] <= 1'b1;
@@ -811,8 +852,6 @@ module etm_sch_port (
                             {{(GCOUNT_W - 1) {1'b0}}, up_rel[g]};
           if (up_late[g] && late_q_drr) begin
             group_fresh[g] <= late_q_alone;
-          end else if (up_skip[g]) begin
-            group_fresh[g] <= 1'b0;
           end
         end
         if (cfg_write && cfg_group == g[GROUP_IDX_W-1:0]) begin
@@ -823,21 +862,20 @@ module etm_sch_port (
     end
   end
 
-  // Signs, room and deficit flags. Phase 1 takes the pick and a wake-up,
-  // phase 0 the late debit, a release and a skip raise.
+  // Signs and room. Phase 1 takes the pick and a wake-up, phase 0 the late
+  // debit and a release.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       margin_neg  <= {NUM_GROUPS{1'b0}};
       room        <= {NUM_GROUPS{1'b0}};
       commit_neg  <= {NUM_GROUPS{1'b1}};
       peak_neg    <= {NUM_GROUPS{1'b0}};
-      deficit_pos <= {NUM_GROUPS{1'b0}};
       late_neg_q  <= 1'b0;
       late_mask_q <= {NUM_GROUPS{1'b0}};
     end else if (phase) begin
       late_neg_q <= late_neg;
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-        late_mask_q[g] <= late_valid && late_group == g[GROUP_IDX_W-1:0];
+        late_mask_q[g] <= late_valid && late_hit[g];
         if (pick_now && check_hit[g]) begin
           margin_neg[g] <= margin_pick_neg;
         end else if (wake_peak && up_wake[g]) begin
@@ -869,11 +907,6 @@ module etm_sch_port (
         end else if (up_cfg[g]) begin
           peak_neg[g]   <= cfg_q_peak[HR_W-1];
           commit_neg[g] <= cfg_q_commit[HR_W-1];
-        end
-        if (up_late[g] && late_q_drr) begin
-          deficit_pos[g] <= (late_deficit > 0);
-        end else if (up_skip[g]) begin
-          deficit_pos[g] <= (skip_deficit > 0);
         end
       end
     end
@@ -907,7 +940,6 @@ module etm_sch_port (
       .rst_n         (rst_n),
       .phase         (phase),
       .pick_now      (pick_now),
-      .skip_now      (skip_now),
       .check_prio    (check_prio),
       .check_port    (check_port),
       .check_band    (check_band),
@@ -935,7 +967,9 @@ module etm_sch_port (
       .port_rr_norm  (port_rr_norm),
       .prio_pointer  (prio_pointer),
       .commit_pointer(commit_pointer),
-      .excess_pointer(excess_pointer)
+      .excess_pointer(excess_pointer),
+      .excess_moved  (excess_moved),
+      .excess_held   (excess_held)
   );
 
   // ==========================================================================

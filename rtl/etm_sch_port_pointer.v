@@ -9,7 +9,6 @@ module etm_sch_port_pointer (
 
     // Outcome of the check
     input  wire                            pick_now,
-    input  wire                            skip_now,
     input  wire                            check_prio,
     input  wire [1:0]                      check_port,
     input  wire [1:0]                      check_band,
@@ -47,7 +46,11 @@ module etm_sch_port_pointer (
     output reg  [1:0]                      port_rr_norm,
     output reg  [4*512-1:0]                prio_pointer,
     output reg  [4*512-1:0]                commit_pointer,
-    output reg  [4*512-1:0]                excess_pointer
+    output reg  [4*512-1:0]                excess_pointer,
+
+    // Excess pick of the last check, and the pointers it was chosen from
+    output wire [3:0]                      excess_moved,
+    output wire [4*512-1:0]                excess_held
 );
 
 `include "etm_params.vh"
@@ -79,27 +82,23 @@ module etm_sch_port_pointer (
   // moves with the spend flag of its port.
   reg [NUM_PORTS-1:0] move_commit_q;
   reg [NUM_PORTS-1:0] move_excess_q;
-  reg                 move_skip_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_commit_q <= {NUM_PORTS{1'b0}};
       move_excess_q <= {NUM_PORTS{1'b0}};
-      move_skip_q   <= 1'b0;
     end else begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         move_commit_q[p] <= pick_now && !check_prio && (check_band == BAND_COMMITTED) &&
                             check_port == p[1:0];
-        move_excess_q[p] <= ((pick_now && !check_prio && (check_band != BAND_COMMITTED)) ||
-                             skip_now) && check_port == p[1:0];
+        move_excess_q[p] <= pick_now && !check_prio && (check_band != BAND_COMMITTED) &&
+                            check_port == p[1:0];
       end
-      move_skip_q <= skip_now;
     end
   end
 
   wire [NUM_GROUPS-1:0] move_above = held_above;
   wire [NUM_GROUPS-1:0] move_from  = held_above | held_hit;
-  wire [NUM_GROUPS-1:0] move_drr   = move_skip_q ? move_above : move_from;
 
   // ==========================================================================
   // Credits and pointers seen by the port select
@@ -113,9 +112,19 @@ module etm_sch_port_pointer (
       commit_pointer[p*NUM_GROUPS+:NUM_GROUPS] = move_commit_q[p] ? move_above : rr_commit[p];
       excess_pointer[p*NUM_GROUPS+:NUM_GROUPS] =
           (late_q && late_q_rotate && late_q_port == p[1:0]) ? late_q_above :
-          move_excess_q[p] ? move_drr : drr_ptr[p];
+          move_excess_q[p] ? move_from : drr_ptr[p];
     end
   end
+
+  assign excess_moved = move_excess_q;
+
+  genvar q;
+
+  generate
+    for (q = 0; q < NUM_PORTS; q = q + 1) begin : g_held
+      assign excess_held[q*NUM_GROUPS+:NUM_GROUPS] = drr_ptr[q];
+    end
+  endgenerate
 
   // ==========================================================================
   // Pointer and credit update
@@ -148,7 +157,7 @@ module etm_sch_port_pointer (
         drr_ptr[p]     <= {NUM_GROUPS{1'b1}};
       end
     end else begin
-      if (pick_now || skip_now) begin
+      if (pick_now) begin
         if (check_prio) begin
           port_rr_prio <= check_port + 2'd1;
         end else begin

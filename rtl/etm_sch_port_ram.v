@@ -11,19 +11,6 @@ module etm_sch_port_ram (
     // Read addresses
     input  wire [8:0]            late_group,
     input  wire [8:0]            rel_pre_group,
-    input  wire [8:0]            cand_group,
-    input  wire [8:0]            alt_group,
-
-    // Skip of the check (phase 1)
-    input  wire                  skip_now,
-    input  wire [8:0]            check_group,
-    input  wire                  check_alt,
-    input  wire                  cand_fresh,
-    input  wire                  alt_fresh,
-    input  wire [7:0]            cand_weight,
-    input  wire [7:0]            alt_weight,
-    input  wire [15:0]           cand_unit,
-    input  wire [15:0]           alt_unit,
 
     // Late debit and release writes (phase 0)
     input  wire                  late_write,
@@ -52,12 +39,7 @@ module etm_sch_port_ram (
     output wire [21:0]           flight_rd,
     output wire [21:0]           flight_copy_rd,
     output wire [21:0]           late_flight,
-    output wire [25:0]           deficit_cand_rd,
-
-    // Skip raise (phase 0)
-    output reg                   skip_q,
-    output reg  [8:0]            skip_q_group,
-    output wire [25:0]           skip_deficit
+    output wire [25:0]           deficit_rd
 );
 
 `include "etm_params.vh"
@@ -110,79 +92,11 @@ module etm_sch_port_ram (
                                 wake_write_bound : wake_write_peak;
 
   // ==========================================================================
-  // Skip raise
-  // ==========================================================================
-  // The check reads both deficit copies. The raise of the group it skipped
-  // is formed in phase 0 from the copy of that group, with one product, and
-  // written in the phase 1 after.
-  reg                 skip_q_alt;
-  reg                 skip_q_cand_fresh;
-  reg                 skip_q_alt_fresh;
-  reg [WEIGHT_W-1:0]  skip_q_cand_weight;
-  reg [WEIGHT_W-1:0]  skip_q_alt_weight;
-  reg [QUANTUM_W-1:0] skip_q_cand_unit;
-  reg [QUANTUM_W-1:0] skip_q_alt_unit;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skip_q             <= 1'b0;
-      skip_q_group       <= {GROUP_IDX_W{1'b0}};
-      skip_q_alt         <= 1'b0;
-      skip_q_cand_fresh  <= 1'b0;
-      skip_q_alt_fresh   <= 1'b0;
-      skip_q_cand_weight <= {WEIGHT_W{1'b0}};
-      skip_q_alt_weight  <= {WEIGHT_W{1'b0}};
-      skip_q_cand_unit   <= {QUANTUM_W{1'b0}};
-      skip_q_alt_unit    <= {QUANTUM_W{1'b0}};
-    end else begin
-      skip_q             <= skip_now;
-      skip_q_group       <= check_group;
-      skip_q_alt         <= check_alt;
-      skip_q_cand_fresh  <= cand_fresh;
-      skip_q_alt_fresh   <= alt_fresh;
-      skip_q_cand_weight <= (cand_weight == 0) ? 8'd1 : cand_weight;
-      skip_q_alt_weight  <= (alt_weight == 0) ? 8'd1 : alt_weight;
-      skip_q_cand_unit   <= cand_unit;
-      skip_q_alt_unit    <= alt_unit;
-    end
-  end
-
-  wire [DEFICIT_W-1:0] deficit_alt_rd;
-
-  wire [WEIGHT_W-1:0]         skip_weight  = skip_q_alt ? skip_q_alt_weight : skip_q_cand_weight;
-  wire [QUANTUM_W-1:0]        skip_unit    = skip_q_alt ? skip_q_alt_unit : skip_q_cand_unit;
-  wire                        skip_fresh   = skip_q_alt ? skip_q_alt_fresh : skip_q_cand_fresh;
-  wire signed [DEFICIT_W-1:0] skip_stored  = skip_q_alt ? deficit_alt_rd : deficit_cand_rd;
-  wire [23:0]                 skip_product = skip_weight * skip_unit;
-
-  assign skip_deficit = (skip_fresh ? 26'sd0 : skip_stored) + $signed({2'b00, skip_product});
-
-  // A deficit update of the same group in this cycle comes from a pick
-  // before the skip and takes precedence, so the raise is dropped.
-  wire skip_lost = late_write && late_write_drr && (late_write_group == skip_q_group);
-
-  reg                 skip_w_q;
-  reg [GROUP_IDX_W-1:0] skip_w_group;
-  reg [DEFICIT_W-1:0] skip_w_deficit;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skip_w_q       <= 1'b0;
-      skip_w_group   <= {GROUP_IDX_W{1'b0}};
-      skip_w_deficit <= {DEFICIT_W{1'b0}};
-    end else begin
-      skip_w_q       <= skip_q && !skip_lost;
-      skip_w_group   <= skip_q_group;
-      skip_w_deficit <= skip_deficit;
-    end
-  end
-
-  // ==========================================================================
   // RAMs
   // ==========================================================================
   // The peak RAM is read in phase 1 for a clamp return. Phase 0 writes
-  // the release's peak, the late flight sum and the late deficit. Phase 1 writes a peak wake-up, the release's flight sum and a
-  // skip raise.
+  // the release's peak, the late flight sum and the late deficit. Phase 1
+  // writes a peak wake-up and the release's flight sum.
   etm_sch_ram #(
       .DEPTH(NUM_GROUPS),
       .WIDTH(HR_W)
@@ -226,27 +140,14 @@ module etm_sch_port_ram (
   etm_sch_ram #(
       .DEPTH(NUM_GROUPS),
       .WIDTH(DEFICIT_W)
-  ) u_deficit_cand (
+  ) u_deficit (
       .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(phase ? cand_group : late_group),
-      .rd_data(deficit_cand_rd),
-      .wr_en  ((late_write && late_write_drr) || skip_w_q),
-      .wr_addr(phase ? skip_w_group : late_write_group),
-      .wr_data(phase ? skip_w_deficit : late_write_deficit)
-  );
-
-  etm_sch_ram #(
-      .DEPTH(NUM_GROUPS),
-      .WIDTH(DEFICIT_W)
-  ) u_deficit_alt (
-      .clk    (clk),
-      .rd_en  (phase),
-      .rd_addr(alt_group),
-      .rd_data(deficit_alt_rd),
-      .wr_en  ((late_write && late_write_drr) || skip_w_q),
-      .wr_addr(phase ? skip_w_group : late_write_group),
-      .wr_data(phase ? skip_w_deficit : late_write_deficit)
+      .rd_en  (!phase),
+      .rd_addr(late_group),
+      .rd_data(deficit_rd),
+      .wr_en  (late_write && late_write_drr),
+      .wr_addr(late_write_group),
+      .wr_data(late_write_deficit)
   );
 
   // ==========================================================================

@@ -17,6 +17,7 @@ module etm_sch_port_select (
     input  wire [511:0]                    late_mask,
     input  wire                            late_neg,
     input  wire [511:0]                    commit_neg,
+    input  wire [511:0]                    owed,
     input  wire [511:0]                    picked_mask,
     input  wire [4*512-1:0]                port_members,
     input  wire                            check_alt,
@@ -44,8 +45,13 @@ module etm_sch_port_select (
     output reg  [1:0]                      alt_band,
     output reg  [8:0]                      alt_cand_group,
     output reg  [511:0]                    alt_hit,
-    // Ports whose excess band holds exactly one group
+    // Ports whose excess band holds exactly one group and that owe no
+    // rounds, and ports whose excess band is empty
     output reg  [3:0]                      excess_alone,
+    output reg  [3:0]                      excess_idle,
+    // The excess candidate and alternate were found past the pointer's wrap
+    output reg                             cand_wrap,
+    output reg                             alt_wrap,
 
     // Decodes of the group checked, held through the next phase 0
     output reg  [511:0]                    held_hit,
@@ -97,7 +103,7 @@ module etm_sch_port_select (
       band_prio[g]   = !margin_neg_now[g] && list_ne_prio[g];
       band_commit[g] = !margin_neg_now[g] && !commit_neg[g] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
-      band_excess[g] = !margin_neg_now[g] && commit_neg[g] &&
+      band_excess[g] = !margin_neg_now[g] && commit_neg[g] && !owed[g] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
       alt_prio_bits[g]   = band_prio[g] && !picked_mask[g];
       alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
@@ -204,6 +210,8 @@ module etm_sch_port_select (
   reg [GROUP_IDX_W:0]   alt_excess_group[0:NUM_PORTS-1];
   /* verilator lint_on UNUSEDSIGNAL */
   reg [GROUP_IDX_W:0]   alt_commit_group[0:NUM_PORTS-1];
+  reg [NUM_PORTS-1:0]   port_excess_wrap;
+  reg [NUM_PORTS-1:0]   alt_excess_wrap;
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
@@ -219,6 +227,8 @@ module etm_sch_port_select (
       alt_prio_group[p]    = rr_pick(alt_prio_bits & port_member[p], rr_prio[p]);
       alt_commit_group[p]  = rr_pick(alt_commit_bits & port_member[p], rr_commit[p]);
       alt_excess_group[p]  = rr_pick(alt_excess_bits & port_member[p], drr_ptr_now[p]);
+      port_excess_wrap[p]  = !(|(band_excess & port_member[p] & drr_ptr_now[p]));
+      alt_excess_wrap[p]   = !(|(alt_excess_bits & port_member[p] & drr_ptr_now[p]));
     end
     port_prio_pick = rr_port(port_has_prio, port_rr_prio);
     port_norm_pick = rr_port(port_has_norm, port_rr_norm);
@@ -247,10 +257,12 @@ module etm_sch_port_select (
                                                   port_excess_group[pick_port][GROUP_IDX_W-1:0];
 
   // ==========================================================================
-  // Lone excess group of each port
+  // Lone excess group and idle excess band of each port
   // ==========================================================================
   // An at-most-one tree over each port's excess band, beside the find-first,
-  // registered for the check, which only gates its skip with the bit.
+  // registered for the pick's late update. A group that owes rounds on the
+  // port keeps the others from being alone, and an empty band passes the
+  // owed groups of its port in the next phase 1.
   function automatic [1:0] any_many(input [NUM_GROUPS-1:0] req);
     reg [1:0] level[0:2*NUM_GROUPS-1];
     integer   i;
@@ -266,20 +278,24 @@ module etm_sch_port_select (
     end
   endfunction
 
-  reg [1:0] excess_count[0:NUM_PORTS-1];
+  reg [1:0]           excess_count[0:NUM_PORTS-1];
+  reg [NUM_PORTS-1:0] port_owes;
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       excess_count[p] = any_many(band_excess & port_member[p]);
+      port_owes[p]    = |(owed & port_member[p]);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       excess_alone <= 4'b0000;
+      excess_idle  <= 4'b0000;
     end else if (!phase) begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        excess_alone[p] <= (excess_count[p] == 2'b01);
+        excess_alone[p] <= (excess_count[p] == 2'b01) && !port_owes[p];
+        excess_idle[p]  <= (excess_count[p] == 2'b00);
       end
     end
   end
@@ -317,12 +333,14 @@ module etm_sch_port_select (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alt_valid      <= 1'b0;
+      alt_wrap       <= 1'b0;
       alt_cand_port  <= 2'd0;
       alt_cand_prio  <= 1'b0;
       alt_band       <= BAND_NONE;
       alt_cand_group <= {GROUP_IDX_W{1'b0}};
     end else if (!phase) begin
       alt_valid     <= run && !hold && alt_any;
+      alt_wrap      <= alt_excess_wrap[alt_port];
       alt_cand_port <= alt_port;
       alt_cand_prio <= alt_prio;
       alt_cand_group <= alt_next_group;
@@ -339,12 +357,14 @@ module etm_sch_port_select (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid <= 1'b0;
+      cand_wrap  <= 1'b0;
       cand_port  <= 2'd0;
       cand_prio  <= 1'b0;
       cand_band  <= BAND_NONE;
       cand_group <= {GROUP_IDX_W{1'b0}};
     end else if (!phase) begin
       cand_valid <= run && !hold && pick_any;
+      cand_wrap  <= port_excess_wrap[pick_port];
       cand_port  <= pick_port;
       cand_prio  <= pick_prio;
       cand_group <= cand_next_group;

@@ -268,7 +268,7 @@ module etm_sch_chk (
   end
 
   final begin
-    $display("FIGURE group_forwarding repeat_pick=%0d release_to_late=%0d release_on_late=%0d skip_lost=%0d",
+    $display("FIGURE group_forwarding repeat_pick=%0d release_to_late=%0d release_on_late=%0d pass_on_raise=%0d",
              forward_hits[0], forward_hits[1], forward_hits[2], forward_hits[3]);
     $display("FIGURE config_returns taken=%0d paired=%0d group_dropped=%0d on_late=%0d waited=%0d picked_beside=%0d wake_held=%0d",
              cfg_hits[0], cfg_hits[1], cfg_hits[2], cfg_hits[3], cfg_hits[4], cfg_hits[5], cfg_hits[6]);
@@ -415,7 +415,7 @@ bind etm_sch etm_sch_chk u_sch_chk (
     .room_all        (u_port.room),
     .group_count_all (u_port.group_count),
     .group_clearing  (u_port.clearing),
-    .group_forward   ({u_port.u_ram.skip_q && u_port.u_ram.skip_lost,
+    .group_forward   ({!u_port.phase && u_port.u_owed.raise_passed,
                        u_port.rel_on_late,
                        u_port.phase && u_port.late_valid && u_port.u_ram.rel_w_q &&
                            u_port.u_ram.rel_w_group == u_port.late_group,

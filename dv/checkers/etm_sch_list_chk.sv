@@ -8,7 +8,6 @@ module etm_sch_list_chk (
     input wire       phase,
     // Group check and its outcome
     input wire       sel_valid,
-    input wire       sel_skip,
     input wire [8:0] sel_group,
     input wire       check_alt,
     input wire [8:0] alt_group,
@@ -34,13 +33,13 @@ module etm_sch_list_chk (
   // ==========================================================================
   // Group reads
   // ==========================================================================
-  wire head_read = !phase && sel_valid && !sel_skip;
+  wire head_read = !phase && sel_valid;
   wire from_ram  = cand_alt || !cand_held;
 
   // The alternate differs from the candidate only when the candidate is the
   // group picked one slot ahead, so the held registers name that group.
   a_held_group : assert property (@(posedge clk) disable iff (!rst_n)
-      (head_read && !from_ram) |-> ($past(sel_valid && !sel_skip, 2) && sel_group == $past(sel_group, 2)))
+      (head_read && !from_ram) |-> ($past(sel_valid, 2) && sel_group == $past(sel_group, 2)))
     else $error("candidate taken from the held registers of group %0d for group %0d", $past(sel_group, 2),
                 sel_group);
 
@@ -105,7 +104,6 @@ bind etm_sch etm_sch_list_chk u_list_chk (
     .rst_n           (rst_n),
     .phase           (phase),
     .sel_valid       (sel_valid),
-    .sel_skip        (sel_skip),
     .sel_group       (sel_group),
     .check_alt       (check_alt),
     .alt_group       (alt_group),

@@ -386,6 +386,7 @@ module tb_sch;
   int  len_fixed = 64;
   int  len_min = 64;
   int  len_max = 1500;
+  int  queue_len[int];
   int  notice_gap_max = 2;
   int  rel_delay_min = 0;
   int  rel_delay_max = 8;
@@ -693,7 +694,7 @@ module tb_sch;
       end
       if (best >= 0) begin
         e.queue   = best;
-        e.len     = next_len();
+        e.len     = queue_len.exists(best) ? queue_len[best] : next_len();
         have      = 1'b1;
         keep_next = (keep_next + 1) % keep_q.size();
       end

@@ -178,15 +178,14 @@
   endtask
 
   // ==========================================================================
-  // Class turn across a group skip
+  // Class turn across owed group rounds
   // ==========================================================================
   // Groups 1 and 2 of weight 1 share port 0, each with one subscriber whose
   // classes 1 and 2 are backlogged with 1,500-byte packets under a 256-byte
   // quantum unit. Every pick leaves both the group and the queue deficit
-  // below zero, so the class pointer moves at every pick and the next slot
-  // of the group is a DRR skip with the same subscriber at the head. The skip
-  // reads no subscriber RAM, and a pointer write-back in that slot would put
-  // back the value read before the pick. The classes must share evenly.
+  // below zero, so the class pointer moves at every pick and each group owes
+  // rounds after its turn while the other takes the slots. The classes must
+  // share evenly.
   task automatic test_drr_skip_turn();
     int     queues[$];
     longint total;
@@ -210,7 +209,7 @@
     stop_measure();
 
     // Even class shares within each subscriber
-    check(meas_spent > 0, "no DRR skips of the groups");
+    check(model_owed_raises > 0, "no owed rounds of the groups");
     for (int g = 0; g < 2; g++) begin
       total = meas_bytes[queues[2 * g]] + meas_bytes[queues[2 * g + 1]];
       for (int c = 0; c < 2; c++) begin
@@ -226,6 +225,142 @@
   endtask
 
   // ==========================================================================
+  // A parking group beside a sibling
+  // ==========================================================================
+  // Group 1 of weight 1 sends 9,216-byte packets through a peak bucket with a
+  // small burst, so it parks after every packet, and group 2 beside it sends
+  // 64-byte packets under a 256-byte quantum unit. Group 1 owes some 35
+  // rounds after each packet, and the rounds of group 2 must pass them while
+  // group 1 is parked. With a peak rate below its weight share group 1 must
+  // hold its rate, and above it, its weight share.
+  task automatic test_drr_owed(input bit rate_held, input real rate, input int burst, input int weight);
+    int     lone;
+    int     other;
+    real    interval;
+    real    share;
+    real    expected;
+
+    lone  = drr_queue(1);
+    other = drr_queue(2);
+    setup_port(0, 20, 256);
+    setup_group(1, 0, 1);
+    setup_group(2, 0, weight);
+    setup_sub(1, 1, 1'b0, 0, 1);
+    setup_sub(2, 2, 1'b0, 0, 1);
+    set_rates(2, 1, rate, burst, 0.0, MAX_BURST);
+    queue_len[lone]  = 9216;
+    queue_len[other] = 64;
+    keep_depth       = 4;
+    pick_log_queue   = lone;
+    keep_q.push_back(lone);
+    keep_q.push_back(other);
+    fill_keep();
+    wait_cycles(LIST_DELAY);
+    cfg_enable <= 1'b1;
+
+    wait_cycles(4000);
+    pick_log.delete();
+    start_measure();
+    wait_cycles(rate_held ? 36000 : 24000);
+    stop_measure();
+
+    interval = real'(pick_log[pick_log.size() - 1] - pick_log[0]) / real'(pick_log.size() - 1);
+    share    = ratio(meas_bytes[lone], meas_bytes[lone] + meas_bytes[other]);
+    expected = 1.0 / real'(1 + weight);
+    $display("FIGURE drr_owed weight %0d picks=%0d interval=%0.1f rate=%0.4f share=%0.4f expected_share=%0.4f decisions=%0d spent=%0d",
+             weight, pick_log.size(), interval, 9236.0 / interval, share, expected, meas_decisions, meas_spent);
+    check(pick_log.size() >= 20, $sformatf("%0d picks of the parking group", pick_log.size()));
+    check(model_owed_raises > 0, "no owed rounds of the groups");
+    if (rate_held) begin
+      check(9236.0 / interval >= 0.995 * rate && 9236.0 / interval <= 1.005 * rate,
+            $sformatf("parking group at %0.4f bytes a cycle, %0.4f within 0.5%% expected", 9236.0 / interval,
+                      rate));
+    end else begin
+      check(share >= 0.98 * expected && share <= 1.02 * expected,
+            $sformatf("parking group: share %0.4f, expected %0.4f within 2%%", share, expected));
+    end
+    pick_log_queue = -1;
+    queue_len.delete();
+    drain(40000);
+    if (rate_held) path_need(PATH_FREE_WHILE_PARKED, 10);
+  endtask
+
+  // ==========================================================================
+  // Every group of the port owes rounds
+  // ==========================================================================
+  // Groups 1 and 2 of weights 1 and 2 send 9,216-byte packets under a
+  // 256-byte quantum unit, so after their turns both owe rounds and the
+  // port's excess band is empty. Idle passes must then free them in the order
+  // of their debts, and the weight shares must hold.
+  task automatic test_drr_owed_idle();
+    int  queues[2];
+    real share;
+    real expected;
+
+    queues = '{drr_queue(1), drr_queue(2)};
+    setup_port(0, 20, 256);
+    for (int g = 0; g < 2; g++) begin
+      setup_group(1 + g, 0, 1 + g);
+      setup_sub(1 + g, 1 + g, 1'b0, 0, 1);
+      keep_q.push_back(queues[g]);
+    end
+    len_mode   = 0;
+    len_fixed  = 9216;
+    keep_depth = 4;
+    fill_keep();
+    wait_cycles(LIST_DELAY);
+    cfg_enable <= 1'b1;
+
+    wait_cycles(2000);
+    start_measure();
+    wait_cycles(40000);
+    stop_measure();
+
+    for (int g = 0; g < 2; g++) begin
+      share    = ratio(meas_bytes[queues[g]], meas_bytes[queues[0]] + meas_bytes[queues[1]]);
+      expected = real'(1 + g) / 3.0;
+      $display("FIGURE drr_owed_idle weight %0d share=%0.4f expected=%0.4f decisions=%0d", 1 + g, share, expected,
+               meas_decisions);
+      check(share >= 0.98 * expected && share <= 1.02 * expected,
+            $sformatf("group of weight %0d: share %0.4f, expected %0.4f within 2%%", 1 + g, share, expected));
+    end
+    check(meas_spent == 0, $sformatf("%0d decisions spent on owed rounds", meas_spent));
+    drain(40000);
+    path_need(PATH_IDLE_FREE, 100);
+  endtask
+
+  // ==========================================================================
+  // Owed rounds under repeat picks and passes
+  // ==========================================================================
+  // Three groups on port 0 with mixed lengths up to 9,216 bytes and a 256-byte
+  // quantum unit, one of them shaped with a small burst, so that repeat picks
+  // raise the owed count, pick passes meet the late update of their group,
+  // and debts are paid while a group is parked.
+  task automatic test_drr_owed_mixed();
+    setup_port(0, 20, 256);
+    for (int g = 1; g <= 3; g++) begin
+      setup_group(g, 0, g);
+      setup_sub(g, g, 1'b0, 0, 1);
+      setup_sub(3 + g, g, 1'b0, 0, 2);
+      keep_q.push_back(drr_queue(g));
+      keep_q.push_back(drr_queue(3 + g));
+    end
+    set_rates(2, 2, 12.0, 2000, 0.0, MAX_BURST);
+    len_mode      = 1;
+    len_min       = 64;
+    len_max       = 9216;
+    keep_depth    = 6;
+    rel_delay_max = 8;
+    tok_delay_max = 6;
+    cfg_enable <= 1'b1;
+    wait_cycles(40000);
+    drain(60000);
+    path_need(PATH_REPEAT_RAISE, 20);
+    path_need(PATH_PASS_BESIDE_UPDATE, 10);
+    path_need(PATH_FREE_WHILE_PARKED, 20);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run_drr_test(input string name, output bit found);
@@ -236,6 +371,10 @@
       "drr_wake_queue":   test_drr_wake(0, 12);
       "drr_alone":        test_drr_alone();
       "drr_skip_turn":    test_drr_skip_turn();
+      "drr_owed_rate":    test_drr_owed(1'b1, 7.8125, 640, 2);
+      "drr_owed_share":   test_drr_owed(1'b0, 18.75, 1024, 3);
+      "drr_owed_idle":    test_drr_owed_idle();
+      "drr_owed_mixed":   test_drr_owed_mixed();
       default:            found = 1'b0;
     endcase
   endtask

@@ -97,6 +97,7 @@
     int            link_read;
     bit            alone[4];
     bit            alone_pick;
+    int            rd_seen[4];
   } model_slot_t;
 
   // Fields a record holds: group level, subscriber, queue, everything
@@ -232,6 +233,10 @@
   bit     model_fresh   [NODES];
   int     model_rotated_group = -1;
   longint model_rotated_at    = -10;
+  int     model_owed    [NUM_GROUPS];
+  bit     model_pick_pass[NUM_GROUPS];
+  bit     model_idle_pass[4];
+  longint model_owed_raises = 0;
   int     model_weight  [NODES];
   bit     model_member  [NUM_SUBSCRIBERS][3];
   longint model_joined  [NUM_SUBSCRIBERS][3];
@@ -256,7 +261,6 @@
   // Per-cycle marks
   bit     model_group_empty[NUM_GROUPS];
   bit     model_deficit_set[NUM_GROUPS];
-  longint model_skip_before[NUM_GROUPS];
   int     model_moved_node[2];
   int     model_released_group;
 
@@ -369,8 +373,11 @@
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int b = 0; b < 3; b++) model_list[g][b].delete();
-      model_port[g] = 0;
+      model_port[g]      = 0;
+      model_owed[g]      = 0;
+      model_pick_pass[g] = 1'b0;
     end
+    for (int p = 0; p < 4; p++) model_idle_pass[p] = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       model_backlog[q].delete();
       model_deep[q]     = 1'b0;
@@ -466,7 +473,37 @@
     if (band == LIST_PRIO) return model_list[group][LIST_PRIO].size() > 0;
     if (!model_normal_lists(group)) return 1'b0;
     if (band == LIST_COMMITTED) return model_ch[n] >= 0;
-    return model_ch[n] < 0;
+    return model_ch[n] < 0 && model_owed[group] == 0;
+  endfunction
+
+  // ==========================================================================
+  // Owed rounds of the groups
+  // ==========================================================================
+  // A pick pass is applied in the phase 0 after its check, and an idle pass
+  // in the phase 1 after its port select. The port select of that phase 0
+  // sees the raise of the update in its cycle but not the pass.
+  task automatic model_pass(input longint at, input int group, input bit idle);
+    if (model_owed[group] == 0) return;
+    model_owed[group]--;
+    if (model_owed[group] == 0) path_owed_free(at, group, idle, model_margin(2, group) < 0);
+  endtask
+
+  task automatic model_apply_pick_passes(input longint at);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (model_pick_pass[g]) model_pass(at, g, 1'b0);
+      model_pick_pass[g] = 1'b0;
+    end
+  endtask
+
+  task automatic model_apply_idle_passes(input longint at);
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (model_owed[g] > 0 && model_idle_pass[model_port_of(g)]) model_pass(at, g, 1'b1);
+    for (int p = 0; p < 4; p++) model_idle_pass[p] = 1'b0;
+  endtask
+
+  // Quanta that a deficit at or below zero needs to rise above zero
+  function automatic int model_quanta(input longint deficit, input longint quantum);
+    return int'((-deficit) / quantum) + 1;
   endfunction
 
   function automatic bit model_normal_class(input int queue);
@@ -939,13 +976,21 @@
     slot.want   = '{default: 0};
     slot.link_read = LINK_PLAIN;
     slot.alone_pick = 1'b0;
-    // Ports with exactly one group in the excess band
+    // Ports with exactly one group in the excess band and none owing, and
+    // ports whose excess band is empty
     for (int p = 0; p < 4; p++) begin
       int count;
+      bit owes;
       count = 0;
+      owes  = 1'b0;
       for (int g = 0; g < NUM_GROUPS; g++)
-        if (model_port_of(g) == p && model_in_band(g, LIST_EXCESS)) count++;
-      slot.alone[p] = count == 1;
+        if (model_port_of(g) == p) begin
+          if (model_in_band(g, LIST_EXCESS)) count++;
+          if (model_owed[g] > 0) owes = 1'b1;
+        end
+      slot.alone[p]      = count == 1 && !owes;
+      slot.rd_seen[p]    = model_rd[p];
+      model_idle_pass[p] = count == 0;
     end
 
     // The group picked one slot ahead is left out of the alternate
@@ -967,7 +1012,6 @@
     int          p;
     int          g;
     int          n;
-    longint      quantum;
     model_record_t r;
 
     i = model_find_slot(at + 3);
@@ -1022,30 +1066,10 @@
     model_slots[i].want.group   = g;
     model_slots[i].want.band[2] = model_code(model_slots[i].gband);
     model_slots[i].want.cflag[2] = model_ch[n] >= 0 && model_slots[i].gband != LIST_EXCESS;
-    quantum = model_quantum(2, g, p);
     if (model_tracing(at))
       $display("model %0d: check report %0d port %0d class %0d group %0d band %0d D %0d fresh %0d margin %0d, seen %s",
                at, at + 3, p, model_slots[i].prio, g, model_slots[i].gband, model_deficit[n], model_fresh[n],
                model_margin(2, g), model_text(r));
-
-    // DRR skip of the group
-    if (model_slots[i].gband == LIST_EXCESS && model_read_deficit(2, g, p) <= 0 && !model_slots[i].alone[p]) begin
-      model_slots[i].want.spent = 1'b1;
-      if (!model_same(model_slots[i].want, r, FIELDS_GROUP)) begin
-        model_mismatch($sformatf("group skip expected %s, seen %s", model_text(model_slots[i].want), model_text(r)));
-        return;
-      end
-      model_skip_before[g] = model_deficit[n];
-      model_deficit[n]     = model_read_deficit(2, g, p) + quantum;
-      model_fresh[n]       = 1'b0;
-      model_deficit_set[g] = 1'b1;
-      model_rd[p]          = (g + 1) % NUM_GROUPS;
-      model_pn             = (p + 1) % 4;
-      model_exact_spent++;
-      checks++;
-      path_skip(at, g);
-      return;
-    end
 
     // Pick
     if (r.port != p || r.prio != model_slots[i].prio || r.group != g || r.band[2] != model_slots[i].want.band[2]) begin
@@ -1065,6 +1089,12 @@
       model_pn    = (p + 1) % 4;
       model_rd[p] = g;
       model_slots[i].alone_pick = model_slots[i].alone[p];
+      // Groups of the port that the pointer passed on its way to the pick
+      for (int k = 0; k < NUM_GROUPS; k++)
+        if (k != g && model_port_of(k) == p &&
+            (k - model_slots[i].rd_seen[p] + NUM_GROUPS) % NUM_GROUPS <
+            (g - model_slots[i].rd_seen[p] + NUM_GROUPS) % NUM_GROUPS)
+          model_pick_pass[k] = 1'b1;
     end
     path_pick(at, g, model_margin(2, g));
     model_sum[n] += GROUP_HOLD;
@@ -1085,19 +1115,20 @@
     if (model_tracing(at))
       $display("model %0d: outcome report %0d group %0d moved %0d debit %0d D %0d fresh %0d", at, at + 1, g,
                model_slots[i].moved, model_slots[i].debit, model_deficit[n], model_fresh[n]);
-    path_outcome(at, g, model_slots[i].moved, model_slots[i].gband == LIST_EXCESS);
     if (model_slots[i].moved) begin
       model_sum[n] -= GROUP_HOLD - model_slots[i].debit;
       if (model_slots[i].gband == LIST_EXCESS) begin
-        bit again;
-        bit skipped;
-        // A skip of the same group in this cycle loses its raise
-        skipped = model_deficit_set[g];
+        bit     again;
+        bit     passed;
+        longint quantum;
+        int     raise;
         again   = model_rotated_group == g && model_rotated_at == at - 1;
-        if (skipped) begin
-          model_deficit[n] = model_skip_before[g];
-          model_fresh[n]   = 1'b0;
-        end
+        passed  = model_pick_pass[g];
+        quantum = model_quantum(2, g, p);
+        raise   = 0;
+        // A pick pass of this cycle comes first, and one that finds nothing
+        // owed is gone
+        if (model_pick_pass[g] && model_owed[g] == 0) model_pick_pass[g] = 1'b0;
         model_deficit[n]     = model_read_deficit(2, g, p) - model_slots[i].debit;
         model_fresh[n]       = 1'b0;
         model_deficit_set[g] = 1'b1;
@@ -1107,12 +1138,23 @@
           model_rd[p]         = (g + 1) % NUM_GROUPS;
           model_rotated_group = g;
           model_rotated_at    = at + 1;
-        end else if (model_deficit[n] <= 0 && !again) begin
-          model_deficit[n]   += model_quantum(2, g, p);
-          model_rd[p]         = (g + 1) % NUM_GROUPS;
-          model_rotated_group = g;
-          model_rotated_at    = at + 1;
+        end else if (model_deficit[n] <= 0) begin
+          int quanta;
+          quanta            = model_quanta(model_deficit[n], quantum);
+          model_deficit[n] += quanta * quantum;
+          // A repeat pick used the next turn as well
+          raise = again ? quanta : quanta - 1;
+          if (!again) begin
+            model_rd[p]         = (g + 1) % NUM_GROUPS;
+            model_rotated_group = g;
+            model_rotated_at    = at + 1;
+          end
         end
+        if (raise > 0) model_owed_raises++;
+        path_owed_update(at, g, passed, again, raise);
+        model_owed[g] += raise;
+        if (model_owed[g] > 131)
+          model_mismatch($sformatf("group %0d owes %0d rounds, at most 131", g, model_owed[g]));
       end
     end else begin
       model_sum[n] -= GROUP_HOLD;
@@ -2024,6 +2066,7 @@
         model_post(e);
       end
     end
+    if (phase1) model_apply_idle_passes(at);
     if (phase1) model_sub_level(at);
     if (phase1 && !model_lost) begin
       model_group_check(at);
@@ -2034,6 +2077,7 @@
     end
 
     // Updates of this cycle
+    if (phase0) model_apply_pick_passes(at);
     model_append(at);
     if (phase0) begin
       model_held_read(at);

@@ -22,16 +22,16 @@
   localparam integer PATH_WAKE_AFTER_RELEASE     = 10;
   localparam integer PATH_ALTERNATE_EMPTIED      = 11;
   localparam integer PATH_ALTERNATE_MARGIN       = 12;
-  localparam integer PATH_SKIP_THEN_PICK         = 13;
-  localparam integer PATH_SKIP_THEN_SKIP         = 14;
-  localparam integer PATH_PICK_THEN_SKIP         = 15;
+  localparam integer PATH_PASS_BESIDE_UPDATE     = 13;
+  localparam integer PATH_REPEAT_RAISE           = 14;
+  localparam integer PATH_IDLE_FREE              = 15;
   localparam integer PATH_APPENDS_SAME_LIST      = 16;
   localparam integer PATH_APPENDS_SAME_EMPTY     = 17;
   localparam integer PATH_APPENDS_OTHER_LIST     = 18;
   localparam integer PATH_APPENDS_HEAD_READ      = 19;
   localparam integer PATH_RELEASE_LATE_DEBIT     = 20;
   localparam integer PATH_RELEASE_AFTER_RELEASE  = 21;
-  localparam integer PATH_SKIP_UNDER_LATE_DEBIT  = 22;
+  localparam integer PATH_FREE_WHILE_PARKED     = 22;
   localparam integer PATH_WAKE_BEFORE_RELEASE    = 23;
   localparam integer PATH_REPEAT_ROTATE          = 24;
   localparam integer PATH_REPEAT_REMOVE          = 25;
@@ -64,9 +64,9 @@
       "back_to_back", "back_to_back_release", "back_to_back_tight", "release_pick", "release_outcome",
       "release_then_check", "release_pick_tight", "wake_release_peak", "wake_release_idle",
       "wake_release_committed", "wake_after_release", "alternate_emptied", "alternate_margin",
-      "skip_then_pick", "skip_then_skip", "pick_then_skip", "appends_same_list", "appends_same_empty",
+      "pass_beside_update", "repeat_raise", "idle_free", "appends_same_list", "appends_same_empty",
       "appends_other_list", "appends_head_read", "release_late_debit", "release_after_release",
-      "skip_under_late_debit", "wake_before_release", "repeat_rotate", "repeat_remove", "repeat_emptied",
+      "free_while_parked", "wake_before_release", "repeat_rotate", "repeat_remove", "repeat_emptied",
       "repeat_move", "head_read_same_list", "head_read_other_list", "successor_append",
       "tail_from_second_bank", "head_from_second_bank", "check_second_bank", "unused_emptied",
       "late_release_drop", "alternate_after_drop", "unlink_head", "unlink_tail", "unlink_middle",
@@ -84,7 +84,6 @@
 
   // Last group checks, returns, wake-ups and list edits of every group
   longint path_pick_check [NUM_GROUPS][2];
-  longint path_skip_check [NUM_GROUPS];
   longint path_return     [NUM_GROUPS];
   longint path_wake       [NUM_GROUPS];
   longint path_drop       [NUM_GROUPS];
@@ -107,7 +106,6 @@
     for (int g = 0; g < NUM_GROUPS; g++) begin
       path_pick_check[g][0] = PATH_NEVER;
       path_pick_check[g][1] = PATH_NEVER;
-      path_skip_check[g]    = PATH_NEVER;
       path_return[g]        = PATH_NEVER;
       path_wake[g]          = PATH_NEVER;
       path_drop[g]          = PATH_NEVER;
@@ -141,7 +139,6 @@
     end
     if (path_return[group] == at - 1) path_count[PATH_RELEASE_THEN_CHECK]++;
     if (path_wake[group] == at - 1) path_count[PATH_WAKE_THEN_PICK]++;
-    if (path_skip_check[group] == at - 2) path_count[PATH_SKIP_THEN_PICK]++;
 
     // The edit of the decision one slot ahead, made in this cycle
     if (path_edit[group][EDIT_ROTATE] == at) path_count[PATH_REPEAT_ROTATE]++;
@@ -157,10 +154,18 @@
     path_pick_check[group][0] = at;
   endtask
 
-  task automatic path_skip(input longint at, input int group);
-    if (path_skip_check[group] == at - 2) path_count[PATH_SKIP_THEN_SKIP]++;
-    if (path_pick_check[group][0] == at - 2) path_count[PATH_PICK_THEN_SKIP]++;
-    path_skip_check[group] = at;
+  // Deficit update of a moved excess pick that raises the owed count by
+  // raise, and whether a pick pass of the group fell in its cycle
+  task automatic path_owed_update(input longint at, input int group, input bit passed, input bit repeat_pick,
+                                  input int raise);
+    if (passed && raise > 0) path_count[PATH_PASS_BESIDE_UPDATE]++;
+    if (repeat_pick && raise > 0) path_count[PATH_REPEAT_RAISE]++;
+  endtask
+
+  // Pass that leaves the group owing nothing
+  task automatic path_owed_free(input longint at, input int group, input bit idle, input bit parked);
+    if (idle) path_count[PATH_IDLE_FREE]++;
+    if (parked) path_count[PATH_FREE_WHILE_PARKED]++;
   endtask
 
   // Candidate that failed its check. Emptied means its band lost its lists,
@@ -200,11 +205,6 @@
     if (path_return[group] == at - 2) path_count[PATH_RELEASE_AFTER_RELEASE]++;
     if (path_wake[group] == at - 2) path_count[PATH_WAKE_BEFORE_RELEASE]++;
     path_return[group] = at;
-  endtask
-
-  // Port-level outcome of a pick, applied after the check of its cycle
-  task automatic path_outcome(input longint at, input int group, input bit moved, input bit excess);
-    if (moved && excess && path_skip_check[group] == at) path_count[PATH_SKIP_UNDER_LATE_DEBIT]++;
   endtask
 
   task automatic path_group_wake(input longint at, input int group, input int kind, input int count);
