@@ -633,34 +633,34 @@ module etm_sch_port (
   // ==========================================================================
   // Late debit, release and wake-up (phase 0)
   // ==========================================================================
-  // Rounds owed by a turn that ends at or below zero. The deficit left is
-  // above -16,765 and the quantum at least 256, so seven quotient bits of a
-  // restoring division count the quanta that still leave it at or below zero.
-  // A quantum of 2^15 or more leaves none.
-  localparam integer DIV_W = 23;
-
-  wire                       div_fits  = (late_q_quantum[DEFICIT_W-1:15] == 0);
-  reg signed [DIV_W-1:0]     div_rest;
-  reg signed [DIV_W-1:0]     div_try;
-  reg [6:0]                  div_quot;
-  integer                    bit_index;
+  // Rounds owed by a turn that ends at or below zero. The debt is below
+  // 16,765 bytes and the quantum at least 256, so a restoring division of
+  // seven quotient bits on 15 bits counts the whole quanta in the debt. A
+  // quantum of 2^15 or more leaves none.
+  wire [14:0] debt          = ~late_q_after[14:0] + 15'd1;
+  wire        quantum_small = (late_q_quantum[DEFICIT_W-1:15] == 0);
+  reg  [14:0] debt_left;
+  reg  [15:0] debt_try;
+  reg  [6:0]  owed_quanta;
+  integer     bit_index;
 
   always @(*) begin
-    div_rest = late_q_after[DIV_W-1:0];
-    div_quot = 7'd0;
+    debt_left   = debt;
+    owed_quanta = 7'd0;
     for (bit_index = 6; bit_index >= 0; bit_index = bit_index - 1) begin
-      div_try = div_rest + $signed({1'b0, late_q_quantum[14:0], 7'd0} >> (7 - bit_index));
-      if (div_fits && (div_try <= 0)) begin
-        div_rest            = div_try;
-        div_quot[bit_index] = 1'b1;
+      debt_try = {1'b0, debt_left} - ({1'b0, late_q_quantum[14:0]} << bit_index);
+      if (quantum_small && (late_q_quantum[14:0] >> (15 - bit_index)) == 0 && !debt_try[15]) begin
+        debt_left              = debt_try[14:0];
+        owed_quanta[bit_index] = 1'b1;
       end
     end
   end
 
-  wire signed [DEFICIT_W-1:0] div_left    = {{(DEFICIT_W - DIV_W) {div_rest[DIV_W-1]}}, div_rest};
-  wire signed [DEFICIT_W-1:0] late_deficit = late_q_raise ? div_left + late_q_quantum : late_q_after;
+  // The deficit ends between 1 and Q: one quantum more than the debt takes
+  wire signed [DEFICIT_W-1:0] late_deficit = late_q_raise ?
+                                             late_q_quantum - $signed({11'd0, debt_left}) : late_q_after;
   wire [7:0]                  late_add     = !late_q_raise ? 8'd0 :
-                                             late_q_repeat ? {1'b0, div_quot} + 8'd1 : {1'b0, div_quot};
+                                             late_q_repeat ? {1'b0, owed_quanta} + 8'd1 : {1'b0, owed_quanta};
   wire late_spent = late_q && !late_q_moved;
 
   wire                       rel_now    = !phase && rel_valid;
