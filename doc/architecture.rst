@@ -1695,8 +1695,9 @@ check of that cycle. The updates are as follows.
    at or below zero). The subscriber level's class selects it, and it sets
    the group's owed flag at the end of cycle 3, so the port select of cycle 4
    leaves the group out. The group's count is read in cycle 3 as well. In
-   cycle 4 a restoring division of the remaining debt by Q gives the quanta
-   owed, seven quotient bits, and its remainder plus Q is the D written. The
+   cycle 4 a restoring division of the debt by Q, 15 bits wide with seven
+   quotient bits, gives the quanta owed, and Q less the remainder is the D
+   written. The
    count is written with the pick pass of cycle 4 applied first and the
    quanta owed added. Passes lower the counts of every group they reach, a
    pick pass in phase 0 and an idle pass in phase 1, and clear the flag of a

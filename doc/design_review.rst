@@ -487,6 +487,21 @@ review are listed below.
      - Medium
      - The check of W + 1 takes only the flags of an applied wake-up's kind, the margin sign and room of a peak wake-up or the committed sign of a committed one (Electra-TM Architecture, section 8.10).
      - Scheduler tests (sch_park, sch_drr_wake_group), the margin sign assertion of the scheduler checker
+   * - DR-79
+     - Group A of weight 1, limited to 7.8125 bytes a cycle with a 640-byte peak burst, sends 9,216-byte packets beside group B of weight 2 with 64-byte packets, PORT_QUANTUM 256. A parks after each packet with its deficit near -9,000 bytes and took no turn while parked, so after each wake-up it was skipped once per turn of B, some 36 skips, and its release came hundreds of cycles after its bucket was back at zero. A carried 5.44 bytes a cycle (-30.4%).
+     - High
+     - A turn that ends at or below zero raises D above zero at once and counts the rounds owed. A group that owes rounds is out of the excess band, and its rounds pass with the turns of its siblings and in every slot without an excess-band group, parked or not (Electra-TM Interface Specification, section 5.4.3).
+     - sch_drr_owed_rate, top_park_group_rate_w1_w2 and the other top_park_group_rate tests
+   * - DR-80
+     - As DR-79 with A at 18.75 bytes a cycle and a 1,024-byte burst beside B of weight 8. The turns that B took while A was parked were not counted against A's debt, so A repaid it in full after each wake-up and took 0.1085 to 0.1091 of the bytes against 1/9.
+     - High
+     - The rounds of DR-79 pass while A is parked, so A is charged only for the rounds that B has not taken by its wake-up.
+     - sch_drr_owed_share, top_group_fairness_parking, top_park_group_share tests
+   * - DR-81
+     - A group of one subscriber of 1,500-byte packets beside a group of 200 subscribers of 64-byte packets, PORT_QUANTUM 256, every port at 0xFFFF. After each packet the group owed five turns, each a group skip that took a slot, so 0.778 of the slots carried a release against 0.999.
+     - High
+     - Group skips are gone. Owed rounds take no slot, and a port loses excess slots to owed rounds only while every group with backlog on it owes rounds, for at most the smallest count (Electra-TM Interface Specification, section 5.4.3).
+     - sch_drr_owed_idle, top_wake_turns_slot_use_unshaped
 
 2. Changes to the plan
 ======================

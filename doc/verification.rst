@@ -637,9 +637,19 @@ four groups of weights 1, 8, 6 and 3 within 2%
 A parked node picked within a fixed delay of its    sch_drr_wake_group, sch_drr_wake_queue,
 wake-up at its rate, and nodes alone at their       sch_drr_alone
 level served without DRR skips
-A class turn kept across a DRR skip of its group    sch_drr_skip_turn
-with the same subscriber at the head, two classes
-within 5% of an even share
+A class turn kept across owed rounds of its group,  sch_drr_skip_turn
+two classes within 5% of an even share
+A group of 9,216-byte packets that parks after      sch_drr_owed_rate, sch_drr_owed_share
+every packet beside a group of 64-byte packets
+under a 256-byte quantum unit: its peak rate
+within 0.5% below its weight share, its weight
+share within 2% above it, debts paid while parked
+Both groups of a port owing rounds after every      sch_drr_owed_idle
+9,216-byte packet, freed by idle passes, weights
+1 and 2 within 2% and no spent decision
+Repeat picks that raise the owed count, pick        sch_drr_owed_mixed
+passes in the cycle of their group's update and
+debts paid while parked (FIGURE path lines)
 Round robin and DRR with three siblings per level,  sch_discipline, sch_discipline_ports
 appends to non-empty lists, committed rates
 switched between none, unlimited and finite
