@@ -184,9 +184,9 @@ subscribers.
 
 The scheduler's drawn rows, the three planted faults of its discipline (P02
 to P04, chosen by hand) and the row on the wheel's held drain chain are
-listed below, from the mutant step of a ``make check`` with 8 jobs. Each
-time is the wall-clock time of the killing test, or of the proof, on a
-loaded machine. M52 left the table with the membership write it planted a
+listed below, from the mutant step of a ``make check`` with 8 jobs, and for
+M154 to M157 from ``make mutants`` with 2 jobs. Each time is the wall-clock
+time of the killing test, or of the proof, on a loaded machine. M52 left the table with the membership write it planted a
 fault in, when the list engine moved to single-write RAMs.
 
 =====  ======================  ==================================  =======================  ========
@@ -234,6 +234,13 @@ M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone
 M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group_share      16 s
                                taken as alone
 M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group       13 s
+M154   etm_sch_port_owed.v     Idle pass taken by a group that     sch_drr_owed_mixed       38 s
+                               owes or is on an idle port
+M155   etm_sch_port_owed.v     Idle pass lowers no count           sch_drr_owed_mixed       26 s
+M156   etm_sch_port.v          Division step taken whenever the    sch_drr_owed_mixed       22 s
+                               quantum fits
+M157   etm_sch_port.v          Deficit written as the quantum      sch_drr_owed_mixed       21 s
+                               plus the remainder
 P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1             21 s
                                group just served
 P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip             6 s
