@@ -241,7 +241,10 @@ debits of priority releases of the same node that overtook it in the dequeue
 arbiter. A node whose peak bucket is negative after its last release waits
 until the bucket has refilled to zero, and is eligible again no earlier than
 that time. When nothing else waits, its next release follows at most 40 cycles
-after that time at every level, whatever its deficits. A node holds its rate
+after that time at every level, whatever its deficits. The one exception is
+a group that was not alone at its last pick and still owes O rounds at that
+time. Its release then follows at most 40 + 2 x O cycles after that time,
+with O at most 131 (section 5.4.3). A node holds its rate
 within 0.5% when its peak burst is at least its rate times 40 cycles.
 
 A node whose peak rate is unlimited is not held by its peak bucket once a
@@ -459,10 +462,12 @@ parked.
   cycle c passes every group of port p from RD[p], as the port select in
   c-1 read it, up to h cyclically, without h. When RD[p] is h no group is
   passed.
-* Idle pass. A port select in a phase 0 cycle c that finds no excess-band
-  group on port p, as it reads the bands, passes every group of port p. This
-  holds in every phase 0 cycle, whatever CTRL.ENABLE, the credits, the
-  budget and the holds of the port.
+* Idle pass. A port select in a phase 0 cycle c that finds no group of port
+  p in the committed or the excess band, as it reads the bands, passes every
+  group of port p, unless the group check in c-1 picked a group on port p.
+  This holds in every phase 0 cycle, whatever CTRL.ENABLE, the credits, the
+  budget and the holds of the port. The exception is made because a pick's
+  16,765 bytes can take its group out of its band for that one port select.
 
 The groups of port p are those whose port field is p in S(c), where c is
 the cycle of the check or port select that makes the pass.
@@ -476,20 +481,24 @@ record, after the group check of the next slot (t-1) has read the state. The
 port select in t sees it. A pick that moved a descriptor raises the margin by
 16,765 less its debit. A spent pick raises it by 16,765 and lowers the count
 by one, and its credit is refunded one cycle earlier, in t-1. A moved pick in
-the excess band lowers D by its debit (D read as Q when fresh, as at t-1).
-When D is then at or below zero, the group's turn ends and the update
-rotates. D is raised by n times Q, where n is the smallest whole number that
-brings D above zero, so D ends between 1 and Q. O is raised by n - 1, and
-RD[p] is set to the group plus one. The update of a pick of an alone group
+the excess band lowers D by its debit, or by 1 when the debit is 0 (D read
+as Q when fresh, as at t-1). Q is formed from the weight in S(t-1) and from
+PORT_QUANTUM as its register held it in t-2. When D is then at or below
+zero, the group's turn ends and the update rotates. D is raised by n times
+Q, where n is the smallest whole number that brings D above zero, so D ends
+between 1 and Q. O is raised by n - 1, and RD[p] is set to the group plus
+one. The update of a pick of an alone group
 always rotates, leaves D fresh and leaves O as it is. The rotation is written
-after the pick of the group check in t-1, so when that check picks on the
-same port, RD[p] ends with the rotation's value.
+after the pick of the group check in t-1. When that check made an excess
+pick of another group on the same port, RD[p] keeps the value of that pick,
+which has begun the next turn. Otherwise RD[p] ends with the rotation's
+value.
 
 The group check in t-1 sees neither the deficit, O nor RD after the update,
 so it can pick the same group once more. When the update in t rotated and
 that pick is a moved excess pick of a group that is not alone, reported in
-t + 2, it is a repeat pick. The update of a repeat pick in t + 2 lowers D by
-its debit and does not rotate. When D is then at or below zero, D is raised
+t + 2, it is a repeat pick. The update of a repeat pick in t + 2 lowers D in
+the same way and does not rotate. When D is then at or below zero, D is raised
 by n times Q as above and O is raised by n. The repeat pick has used the
 group's next turn, and the pointer has already left the group, so that turn
 is owed as well. Each update raises O by at most 66 (16,765 bytes against a
@@ -502,10 +511,10 @@ clears it, or sets it for an alone group. Neither changes O. A credit comes
 back in the cycle of ``deq_rel_valid`` for the decision.
 
 A group that owes rounds takes no slot for them. Its rounds pass with the
-turns of its siblings, or one in every slot while no group of its port is in
-the excess band. Owed rounds therefore keep a port from excess decisions
-only while every group with normal backlog on it owes rounds, and for at
-most the smallest O among them in slots. A group that is not alone takes one
+turns of its siblings, or one in every slot while its port has no group in
+a normal band and makes no pick. Owed rounds therefore keep a port from
+normal decisions only while every group with normal backlog on it owes
+rounds, and for at most the smallest O among them in slots. A group that is not alone takes one
 quantum per turn, and the repeat pick of a turn is charged to the next one,
 so after a turn its deficit is above Q less two debits, and it owes no round
 while its Q is at least twice the largest debit. Each spent decision of
@@ -923,7 +932,7 @@ Group write access, cycle S  Group clamp return, taken in    S + 3      check: t
                              S + 1                                      port select: t >= S + 9
 Table write, done in D       Subscriber and queue fields     D - 1      t >= D + 1
 (``sch_tbl_done``)
-Table write, done in D       Group weight                    D - 1      check: t >= D + 3
+Table write, done in D       Group weight                    D - 1      group update: t >= D + 1
 Table write, done in D       Group port                      D - 1      port select: t >= D + 5
 Normal pick reported in t    Normal debits in flight of its  t          port select: t' >= t + 6
                              port (section 5.5)
@@ -1577,7 +1586,9 @@ The outcomes below hold where requests meet on one address or resource.
   (section 7.4).
 * A PORT_OVERHEAD or PORT_QUANTUM write against decisions on the port.
   The scheduler uses the register value of the cycle before each pick, and
-  the debit of a decision in flight keeps the overhead it was made with.
+  the debit of a decision in flight keeps the overhead it was made with. The
+  group update of a decision reported in t uses the PORT_QUANTUM value of
+  t-2 (section 5.4.3).
 * Mapping and priority-enable changes. Refused with SLVERR unless the node
   is idle (section 7.1), so no descriptor is reordered or stranded.
 * Drop events against a full event FIFO. The event is lost and counted in
