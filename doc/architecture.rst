@@ -742,11 +742,11 @@ spent. A subscriber starts with D = Q each time it is appended to an excess
 list. A queue starts with D = Q after a pick has taken its last known
 descriptor, and a group after both its normal lists have been empty. A node
 without a sibling at its level is served whatever its deficit and starts
-with D = Q after the service: a group alone in the excess band of its port,
-a subscriber alone in its excess list, and an excess queue that is the only
+with D = Q after the service: a group alone in the excess band of its port
+while no group of the port owes rounds, a subscriber alone in its excess list, and an excess queue that is the only
 normal eligible excess class of its subscriber. An owed turn costs a slot
-only while a sibling can take it. A parked node keeps its deficit and repays
-it after its wake-up.
+only while a sibling can take it. A parked node keeps its deficit, and the
+turns of its siblings count against its debt while it is parked.
 
 A group is never skipped. When its turn ends with D at or below zero, D is
 raised at once by the n quanta that bring it above zero, and the group owes
@@ -754,7 +754,8 @@ n - 1 rounds of its port. A group that owes rounds is out of the excess band,
 so the port select does not see it and no slot is spent on it. A round
 passes the group each time the port's DRR pointer passes over it on the way
 to an excess pick, and once in every slot in which the port has no group in
-the excess band. Rounds therefore pass while the group is parked. A group
+a normal band and no pick was made on it in the slot before. Rounds therefore
+pass while the group is parked. A group
 that parks after each packet is held after its wake-up only by the rounds
 that its siblings have not taken yet, and one whose debt is paid during the
 park is released as soon as its bucket is back at zero. A group is alone only
@@ -764,8 +765,9 @@ repays rounds must be counted in quanta.
 At the port level the debit of a decision is known one slot after the pick.
 It is applied to the group's deficit then, so the pick in the next slot sees
 the deficit without it. The DRR pointer of the port moves past the group at
-the same time, and that move takes precedence over a pick on the same port
-in that cycle. When that update moves the pointer and the next slot has
+the same time, and that move takes precedence over a pick of the same group in
+that cycle. An excess pick of another group on the port in that cycle keeps
+its own pointer, because it has begun the next turn. When that update moves the pointer and the next slot has
 picked the same group again, the debit of the second pick is charged to the
 group's next turn, and when it takes D to zero or below, that turn is owed as
 well. Every group therefore gets one quantum per turn of the pointer, and one
@@ -1487,9 +1489,9 @@ without the pick's read pointer, and the pick selects one.
 The group-level effect of the debit (margin, deficit, DRR pointer, and the
 count of a spent decision) is decided in cycle 3 and written in cycle 4. The
 port select of cycle 4 takes the group's new margin sign and DRR pointer
-from the registers of that update, and its owed flag from the flop that the
-end of cycle 3 sets, so every pick sees the same state as the discipline of
-section 8.4 states. The subscriber's class pointers and the queue's deficit and read
+from the registers of that update, and whether it owes rounds from one more
+flop laid over its excess-band term with the same mask, so every pick sees
+the same state as the discipline of section 8.4 states. The subscriber's class pointers and the queue's deficit and read
 pointer are written in cycle 4 as well. The cache's own copy of the read
 pointer is written in cycle 3, so the notice or answer written beside the pick
 takes it. A pick of the same subscriber reads
@@ -1503,8 +1505,9 @@ beside the round robin. Both only gate the skips and select the deficit
 written, and neither enters the deficit sums. The alone test of a group is
 an at-most-one tree over each port's excess-band bits in cycle 0, beside the
 find-first of the candidates, gated by an OR tree of the port's owed flags,
-and is registered per port for the late debit. The same tree gives the
-port's idle pass, registered in cycle 0 and applied in cycle 1.
+and is registered per port for the late debit. The same tree, with the
+committed band's, gives the port's idle pass, registered in cycle 0 and
+applied in cycle 1.
 
 The owed flag of every group is one more flop in the excess-band term of the
 port select, and nothing else of the owed rounds enters cycle 0. The find-
@@ -1692,16 +1695,20 @@ check of that cycle. The updates are as follows.
    rotation and makes the late write of cycle 4 set the fresh flag.
 3. Owed rounds. In cycle 3 a second test per class gives whether the debit
    leaves D at or below -Q, so that the turn owes rounds (for a repeat pick,
-   at or below zero). The subscriber level's class selects it, and it sets
-   the group's owed flag at the end of cycle 3, so the port select of cycle 4
-   leaves the group out. The group's count is read in cycle 3 as well. In
+   at or below zero). A debit of zero is charged as one byte in these tests.
+   The subscriber level's class selects the test into one flop, which the
+   port select of cycle 4 lays over the group's excess-band term and its
+   port's alone test with the late sign's mask, so the end of cycle 3 drives
+   no flag of the 512 groups. The group's count is read in cycle 3 as well. In
    cycle 4 a restoring division of the debt by Q, 15 bits wide with seven
    quotient bits, gives the quanta owed, and Q less the remainder is the D
    written. The
    count is written with the pick pass of cycle 4 applied first and the
-   quanta owed added. Passes lower the counts of every group they reach, a
-   pick pass in phase 0 and an idle pass in phase 1, and clear the flag of a
-   count that reaches zero.
+   quanta owed added, and the group's owed flag is written with it. Passes
+   lower the counts of every group they reach, a pick pass in phase 0 and an
+   idle pass in phase 1, and clear the flag of a count that reaches zero. The
+   idle pass of a port is registered in cycle 0 from the normal-band trees
+   and from the pick flags of the check before.
 4. Release. The flight sum of the group is read in T + 1. In T + 2 P_h is
    written, and the margin sign, room, committed sign and peak sign are set
    from the new P_h, F less the release's debit, and n of one when the check

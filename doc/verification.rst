@@ -236,7 +236,7 @@ M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group
 M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group       13 s
 M154   etm_sch_port_owed.v     Idle pass taken by a group that     sch_drr_owed_mixed       38 s
                                owes or is on an idle port
-M155   etm_sch_port_owed.v     Idle pass lowers no count           sch_drr_owed_mixed       26 s
+M155   etm_sch_port_owed.v     Pick pass lowers no count           sch_drr_owed_mixed       26 s
 M156   etm_sch_port.v          Division step taken whenever the    sch_drr_owed_mixed       22 s
                                quantum fits
 M157   etm_sch_port.v          Deficit written as the quantum      sch_drr_owed_mixed       21 s

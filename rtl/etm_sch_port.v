@@ -166,6 +166,7 @@ module etm_sch_port (
   // The sign of the late group is held in one flop for the slot and laid
   // over its flop by the port select.
   reg                  late_neg_q;
+  reg                  late_owes_q;
   reg [NUM_GROUPS-1:0] late_mask_q;
 
   // ==========================================================================
@@ -194,6 +195,8 @@ module etm_sch_port (
   wire [NUM_GROUPS-1:0]  alt_hit;
   wire [NUM_PORTS-1:0]   excess_alone;
   wire [NUM_PORTS-1:0]   excess_idle;
+  wire [NUM_PORTS-1:0]   excess_moved;
+  wire [NUM_PORTS-1:0]   port_picked;
   wire                   cand_wrap;
   wire                   alt_wrap;
   wire [NUM_GROUPS-1:0]  held_hit;
@@ -214,11 +217,13 @@ module etm_sch_port (
       .margin_neg    (margin_neg),
       .late_mask     (late_mask_q),
       .late_neg      (late_neg_q),
+      .late_owes     (late_owes_q),
       .commit_neg    (commit_neg),
       .owed          (owed),
       .picked_mask   (picked_mask),
       .port_members  (port_member),
       .check_alt     (check_alt),
+      .port_picked   (port_picked),
       .prio_left     (prio_left),
       .norm_left     (norm_left),
       .norm_open     (norm_open),
@@ -472,17 +477,20 @@ module etm_sch_port (
   reg [7:0]                  class_neg_kept;
   reg [7:0]                  class_neg_lifted;
   reg [DEBIT_W-1:0]          class_debit;
+  reg [DEBIT_W-1:0]          class_charge;
   reg signed [DEFICIT_W+1:0] class_after;
   integer                    cls;
 
   always @(*) begin
     for (cls = 0; cls < 8; cls = cls + 1) begin
+      // A debit of zero is charged as one byte, so that every turn ends
       class_debit         = late_class_debit[cls*DEBIT_W+:DEBIT_W];
+      class_charge        = (class_debit == 0) ? {{(DEBIT_W - 1) {1'b0}}, 1'b1} : class_debit;
       class_after         = {late_base[DEFICIT_W-1], late_base[DEFICIT_W-1], late_base} -
-                            $signed({13'd0, class_debit});
+                            $signed({13'd0, class_charge});
       class_rotate[cls]     = (class_after <= 0);
       class_left[cls]       = class_after[DEFICIT_W-1:0];
-      class_owes[cls]       = ($signed(late_lift) <= $signed({12'd0, class_debit}));
+      class_owes[cls]       = ($signed(late_lift) <= $signed({12'd0, class_charge}));
       class_neg_kept[cls]   = below_debit(late_kept, class_debit);
       class_neg_lifted[cls] = below_debit(late_lifted, class_debit);
     end
@@ -806,7 +814,6 @@ module etm_sch_port (
     end
   end
 
-  wire [NUM_PORTS-1:0]            excess_moved;
   wire [NUM_PORTS*NUM_GROUPS-1:0] excess_held;
 
   etm_sch_port_owed u_owed (
@@ -822,7 +829,6 @@ module etm_sch_port (
       .idle_port       (excess_idle),
       .raise_read_group(late_group),
       .raise_read_hit  (late_hit),
-      .raise_flag      (phase && late_owes),
       .raise_hit       (up_late & {NUM_GROUPS{late_q_drr}}),
       .raise_add       (late_add),
       .owed            (owed)
@@ -871,9 +877,11 @@ module etm_sch_port (
       commit_neg  <= {NUM_GROUPS{1'b1}};
       peak_neg    <= {NUM_GROUPS{1'b0}};
       late_neg_q  <= 1'b0;
+      late_owes_q <= 1'b0;
       late_mask_q <= {NUM_GROUPS{1'b0}};
     end else if (phase) begin
-      late_neg_q <= late_neg;
+      late_neg_q  <= late_neg;
+      late_owes_q <= late_owes;
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         late_mask_q[g] <= late_valid && late_hit[g];
         if (pick_now && check_hit[g]) begin
@@ -947,6 +955,7 @@ module etm_sch_port (
       .held_above    (held_above),
       .late_q        (late_q),
       .late_q_rotate (late_q_rotate),
+      .late_q_same   (late_q_same),
       .late_q_port   (late_q_port),
       .late_q_above  (late_q_above),
       .ret_valid     (ret_valid),
@@ -969,6 +978,7 @@ module etm_sch_port (
       .commit_pointer(commit_pointer),
       .excess_pointer(excess_pointer),
       .excess_moved  (excess_moved),
+      .port_picked   (port_picked),
       .excess_held   (excess_held)
   );
 

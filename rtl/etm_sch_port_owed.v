@@ -18,10 +18,9 @@ module etm_sch_port_owed (
     // Idle pass of the last port select, applied in phase 1
     input  wire [3:0]         idle_port,
 
-    // Raise of a late update: flag set in phase 1, count written in phase 0
+    // Raise of a late update: count read in phase 1, written in phase 0
     input  wire [8:0]         raise_read_group,
     input  wire [511:0]       raise_read_hit,
-    input  wire               raise_flag,
     input  wire [511:0]       raise_hit,
     input  wire [7:0]         raise_add,
 
@@ -115,9 +114,7 @@ module etm_sch_port_owed (
         if (phase) begin
           if (idle_pass[g] && owed[g]) begin
             owed_count[g] <= owed_count[g] - 1'b1;
-            owed[g]       <= (owed_count[g] != 1) || (raise_flag && raise_read_hit[g]);
-          end else begin
-            owed[g]       <= owed[g] || (raise_flag && raise_read_hit[g]);
+            owed[g]       <= (owed_count[g] != 1);
           end
         end else if (raise_hit[g]) begin
           owed_count[g] <= raise_count;

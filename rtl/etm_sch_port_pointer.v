@@ -20,6 +20,7 @@ module etm_sch_port_pointer (
     // Rotation of the late debit, applied in phase 0
     input  wire                            late_q,
     input  wire                            late_q_rotate,
+    input  wire                            late_q_same,
     input  wire [1:0]                      late_q_port,
     input  wire [511:0]                    late_q_above,
 
@@ -50,6 +51,7 @@ module etm_sch_port_pointer (
 
     // Excess pick of the last check, and the pointers it was chosen from
     output wire [3:0]                      excess_moved,
+    output wire [3:0]                      port_picked,
     output wire [4*512-1:0]                excess_held
 );
 
@@ -103,7 +105,9 @@ module etm_sch_port_pointer (
   // ==========================================================================
   // Credits and pointers seen by the port select
   // ==========================================================================
-  // A late rotation of phase 0 comes after the check, so it is laid last
+  // A late rotation of phase 0 comes after the check, so it is laid last,
+  // except over an excess pick of another group on its port, which already
+  // starts the next turn.
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       prio_left[p] = (prio_credit[p] != {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]});
@@ -111,7 +115,8 @@ module etm_sch_port_pointer (
       prio_pointer[p*NUM_GROUPS+:NUM_GROUPS]   = prio_spend[p] ? move_above : rr_prio[p];
       commit_pointer[p*NUM_GROUPS+:NUM_GROUPS] = move_commit_q[p] ? move_above : rr_commit[p];
       excess_pointer[p*NUM_GROUPS+:NUM_GROUPS] =
-          (late_q && late_q_rotate && late_q_port == p[1:0]) ? late_q_above :
+          (late_q && late_q_rotate && late_q_port == p[1:0] && !(move_excess_q[p] && !late_q_same)) ?
+              late_q_above :
           move_excess_q[p] ? move_from : drr_ptr[p];
     end
   end
@@ -123,6 +128,7 @@ module etm_sch_port_pointer (
   generate
     for (q = 0; q < NUM_PORTS; q = q + 1) begin : g_held
       assign excess_held[q*NUM_GROUPS+:NUM_GROUPS] = drr_ptr[q];
+      assign port_picked[q]                         = prio_spend[q] || norm_spend[q];
     end
   endgenerate
 

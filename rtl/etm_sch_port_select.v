@@ -16,11 +16,13 @@ module etm_sch_port_select (
     input  wire [511:0]                    margin_neg,
     input  wire [511:0]                    late_mask,
     input  wire                            late_neg,
+    input  wire                            late_owes,
     input  wire [511:0]                    commit_neg,
     input  wire [511:0]                    owed,
     input  wire [511:0]                    picked_mask,
     input  wire [4*512-1:0]                port_members,
     input  wire                            check_alt,
+    input  wire [3:0]                      port_picked,
 
     // Port credits and round-robin pointers
     input  wire [3:0]                      prio_left,
@@ -98,12 +100,18 @@ module etm_sch_port_select (
   wire [NUM_GROUPS-1:0] margin_neg_now = (margin_neg & ~late_mask) |
                                          (late_mask & {NUM_GROUPS{late_neg}});
 
+  // The rounds owed by the late group's update come through the same mask,
+  // into the excess band alone.
+  wire [NUM_GROUPS-1:0] excess_neg_now = (margin_neg & ~late_mask) |
+                                         (late_mask & {NUM_GROUPS{late_neg || late_owes}});
+  wire [NUM_GROUPS-1:0] owed_now       = owed | (late_mask & {NUM_GROUPS{late_owes}});
+
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
       band_prio[g]   = !margin_neg_now[g] && list_ne_prio[g];
       band_commit[g] = !margin_neg_now[g] && !commit_neg[g] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
-      band_excess[g] = !margin_neg_now[g] && commit_neg[g] && !owed[g] &&
+      band_excess[g] = !excess_neg_now[g] && commit_neg[g] && !owed[g] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
       alt_prio_bits[g]   = band_prio[g] && !picked_mask[g];
       alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
@@ -261,8 +269,10 @@ module etm_sch_port_select (
   // ==========================================================================
   // An at-most-one tree over each port's excess band, beside the find-first,
   // registered for the pick's late update. A group that owes rounds on the
-  // port keeps the others from being alone, and an empty band passes the
-  // owed groups of its port in the next phase 1.
+  // port keeps the others from being alone. A port with neither band in use
+  // passes its owed groups in the next phase 1, unless the check before
+  // picked on it, because that pick's hold of the largest debit can take its
+  // group out of the bands for this one slot.
   function automatic [1:0] any_many(input [NUM_GROUPS-1:0] req);
     reg [1:0] level[0:2*NUM_GROUPS-1];
     integer   i;
@@ -280,11 +290,13 @@ module etm_sch_port_select (
 
   reg [1:0]           excess_count[0:NUM_PORTS-1];
   reg [NUM_PORTS-1:0] port_owes;
+  reg [NUM_PORTS-1:0] port_normal;
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       excess_count[p] = any_many(band_excess & port_member[p]);
-      port_owes[p]    = |(owed & port_member[p]);
+      port_owes[p]    = |(owed_now & port_member[p]);
+      port_normal[p]  = |(band_commit & port_member[p]) || (excess_count[p] != 2'b00);
     end
   end
 
@@ -295,7 +307,7 @@ module etm_sch_port_select (
     end else if (!phase) begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         excess_alone[p] <= (excess_count[p] == 2'b01) && !port_owes[p];
-        excess_idle[p]  <= (excess_count[p] == 2'b00);
+        excess_idle[p]  <= !port_normal[p] && !port_picked[p];
       end
     end
   end

@@ -333,7 +333,7 @@
   // Owed rounds under repeat picks and passes
   // ==========================================================================
   // Three groups on port 0 with mixed lengths up to 9,216 bytes and a 256-byte
-  // quantum unit, one of them shaped with a small burst, so that repeat picks
+  // quantum unit, two of them shaped with small bursts, so that repeat picks
   // raise the owed count, pick passes meet the late update of their group,
   // and debts are paid while a group is parked.
   task automatic test_drr_owed_mixed();
@@ -346,6 +346,7 @@
       keep_q.push_back(drr_queue(3 + g));
     end
     set_rates(2, 2, 12.0, 2000, 0.0, MAX_BURST);
+    set_rates(2, 3, 16.0, 4000, 0.0, MAX_BURST);
     len_mode      = 1;
     len_min       = 64;
     len_max       = 9216;
@@ -355,9 +356,11 @@
     cfg_enable <= 1'b1;
     wait_cycles(40000);
     drain(60000);
-    path_need(PATH_REPEAT_RAISE, 20);
+    path_need(PATH_REPEAT_RAISE, 10);
     path_need(PATH_PASS_BESIDE_UPDATE, 10);
     path_need(PATH_FREE_WHILE_PARKED, 20);
+    path_need(PATH_ROTATE_UNDER_PICK, 10);
+    path_need(PATH_IDLE_AFTER_PICK, 10);
   endtask
 
   // ==========================================================================

@@ -977,20 +977,27 @@
     slot.link_read = LINK_PLAIN;
     slot.alone_pick = 1'b0;
     // Ports with exactly one group in the excess band and none owing, and
-    // ports whose excess band is empty
+    // ports with neither normal band in use and no pick in the check before
     for (int p = 0; p < 4; p++) begin
       int count;
       bit owes;
-      count = 0;
-      owes  = 1'b0;
+      bit committed;
+      bit picked;
+      count     = 0;
+      owes      = 1'b0;
+      committed = 1'b0;
       for (int g = 0; g < NUM_GROUPS; g++)
         if (model_port_of(g) == p) begin
           if (model_in_band(g, LIST_EXCESS)) count++;
+          if (model_in_band(g, LIST_COMMITTED)) committed = 1'b1;
           if (model_owed[g] > 0) owes = 1'b1;
         end
+      picked = model_slots.size() > 0 && model_slots[$].report == at + 2 && model_slots[$].picked &&
+               model_slots[$].port == p;
       slot.alone[p]      = count == 1 && !owes;
       slot.rd_seen[p]    = model_rd[p];
-      model_idle_pass[p] = count == 0;
+      model_idle_pass[p] = count == 0 && !committed && !picked;
+      if (count == 0 && !committed && picked && owes) path_count[PATH_IDLE_AFTER_PICK]++;
     end
 
     // The group picked one slot ahead is left out of the alternate
@@ -1120,22 +1127,32 @@
       if (model_slots[i].gband == LIST_EXCESS) begin
         bit     again;
         bit     passed;
+        bit     moved_on;
         longint quantum;
         int     raise;
+        int     ahead;
         again   = model_rotated_group == g && model_rotated_at == at - 1;
+        // An excess pick of another group on the port by the check of this
+        // cycle keeps its pointer over a rotation
+        ahead    = model_find_slot(at + 3);
+        moved_on = ahead >= 0 && model_slots[ahead].picked && model_slots[ahead].gband == LIST_EXCESS &&
+                   model_slots[ahead].port == p && model_slots[ahead].group != g;
         passed  = model_pick_pass[g];
         quantum = model_quantum(2, g, p);
         raise   = 0;
         // A pick pass of this cycle comes first, and one that finds nothing
         // owed is gone
         if (model_pick_pass[g] && model_owed[g] == 0) model_pick_pass[g] = 1'b0;
-        model_deficit[n]     = model_read_deficit(2, g, p) - model_slots[i].debit;
+        // A debit of zero is charged as one byte
+        model_deficit[n]     = model_read_deficit(2, g, p) -
+                               ((model_slots[i].debit > 0) ? model_slots[i].debit : 1);
         model_fresh[n]       = 1'b0;
         model_deficit_set[g] = 1'b1;
         if (model_slots[i].alone_pick) begin
           // A group alone in the band leaves no debt
           model_fresh[n]      = 1'b1;
-          model_rd[p]         = (g + 1) % NUM_GROUPS;
+          if (!moved_on) model_rd[p] = (g + 1) % NUM_GROUPS;
+          else path_count[PATH_ROTATE_UNDER_PICK]++;
           model_rotated_group = g;
           model_rotated_at    = at + 1;
         end else if (model_deficit[n] <= 0) begin
@@ -1145,7 +1162,8 @@
           // A repeat pick used the next turn as well
           raise = again ? quanta : quanta - 1;
           if (!again) begin
-            model_rd[p]         = (g + 1) % NUM_GROUPS;
+            if (!moved_on) model_rd[p] = (g + 1) % NUM_GROUPS;
+            else path_count[PATH_ROTATE_UNDER_PICK]++;
             model_rotated_group = g;
             model_rotated_at    = at + 1;
           end

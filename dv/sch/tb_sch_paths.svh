@@ -58,7 +58,9 @@
   localparam integer PATH_UNLINK_JOINED_BEHIND   = 46;
   localparam integer PATH_WAKE_THEN_PICK         = 47;
   localparam integer PATH_WAKE_THEN_FAIL         = 48;
-  localparam integer PATH_COUNT                  = 49;
+  localparam integer PATH_ROTATE_UNDER_PICK      = 49;
+  localparam integer PATH_IDLE_AFTER_PICK        = 50;
+  localparam integer PATH_COUNT                  = 51;
 
   localparam string PATH_NAME[PATH_COUNT] = '{
       "back_to_back", "back_to_back_release", "back_to_back_tight", "release_pick", "release_outcome",
@@ -71,7 +73,8 @@
       "tail_from_second_bank", "head_from_second_bank", "check_second_bank", "unused_emptied",
       "late_release_drop", "alternate_after_drop", "unlink_head", "unlink_tail", "unlink_middle",
       "unlink_alone", "unlink_just_joined", "unlink_before_join", "unlink_repeat", "unlink_repeat_list",
-      "unlink_held", "unlink_joined_behind", "wake_then_pick", "wake_then_fail"};
+      "unlink_held", "unlink_joined_behind", "wake_then_pick", "wake_then_fail",
+      "rotate_under_pick", "idle_after_pick"};
 
   localparam longint PATH_NEVER = -1000;
 
