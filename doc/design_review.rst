@@ -500,8 +500,23 @@ review are listed below.
    * - DR-81
      - A group of one subscriber of 1,500-byte packets beside a group of 200 subscribers of 64-byte packets, PORT_QUANTUM 256, every port at 0xFFFF. After each packet the group owed five turns, each a group skip that took a slot, so 0.778 of the slots carried a release against 0.999.
      - High
-     - Group skips are gone. Owed rounds take no slot, and a port loses excess slots to owed rounds only while every group with backlog on it owes rounds, for at most the smallest count (Electra-TM Interface Specification, section 5.4.3).
+     - Group skips are gone. Owed rounds take no slot. A port whose groups with backlog all owe rounds still makes no normal decision for up to the smallest count in slots, one round a slot, so two unshaped groups of 9,216-byte frames at weight 1 carry about 0.973 of a 0xFFFF port. That case and the wake-up delay it gives a group are stated in the Electra-TM Interface Specification, sections 5.3 and 5.4.3, and listed as a known issue.
      - sch_drr_owed_idle, top_wake_turns_slot_use_unshaped
+   * - DR-82
+     - The check one slot after a group's last pick picks another group h of the same port, which passes the groups from the pointer up to h, and the group's rotation in the same cycle then set the pointer back to the group plus one. The next pick of h passed those groups a second time. Groups with 1,500-byte and 9,216-byte packets behind a 2,000-byte peak burst beside an unshaped group of 64-byte packets, weights 1, PORT_QUANTUM 256, took 0.316, 0.368 and 0.316 of the bytes against a third each.
+     - High
+     - A rotation keeps the pointer of an excess pick of another group on its port made by the check of its cycle, because that pick has begun the next turn (Electra-TM Interface Specification, section 5.4.3).
+     - sch_drr_owed_mixed (path rotate_under_pick)
+   * - DR-83
+     - An idle pass was made in every slot without an excess-band group. Slots of committed service counted as rounds, so with B at a committed rate of 0.3125 bytes a cycle the parking group A of DR-80 took 0.1345 of the excess. The slot after each pick counted too, because a pick holds the largest debit in its group's margin for one port select, so with B's peak limited to 31.25 bytes a cycle, an 8,192-byte burst and 1,500-byte packets A took 0.2217.
+     - High
+     - An idle pass needs a port with no group in the committed or the excess band and no pick in the check before (Electra-TM Interface Specification, section 5.4.3).
+     - sch_drr_owed_mixed (path idle_after_pick), sch_drr_owed_share
+   * - DR-84
+     - A group whose packets all debit zero bytes (LENGTH up to 128, adjustment -128, overhead 0) never ends its turn, so the pointer stays on it and no group of its port is passed.
+     - Low
+     - A zero debit lowers a group's deficit by one byte (Electra-TM Interface Specification, section 5.4.3). Margins and buckets keep the debit.
+     - Reasoning. No test drives a zero debit at the group level.
 
 2. Changes to the plan
 ======================
