@@ -745,7 +745,7 @@ without a sibling at its level is served whatever its deficit and starts
 with D = Q after the service: a group alone in the excess band of its port
 while no group of the port owes rounds, a subscriber alone in its excess list, and an excess queue that is the only
 normal eligible excess class of its subscriber. An owed turn costs a slot
-only while a sibling can take it. A parked node keeps its deficit, and the
+only while a sibling can take it. A parked group keeps its deficit, and the
 turns of its siblings count against its debt while it is parked.
 
 A group is never skipped. When its turn ends with D at or below zero, D is

@@ -519,13 +519,14 @@ quantum per turn, and the repeat pick of a turn is charged to the next one,
 so after a turn its deficit is above Q less two debits, and it owes no round
 while its Q is at least twice the largest debit. Each spent decision of
 cases 3 and 5 of section 5.4.5 takes a slot. A subscriber or queue that is
-not alone ends a turn with its deficit above Q less one debit, so none is in
-debt and no spent DRR decision is made while Q of every subscriber and queue
-with a sibling is at least the largest debit. Below that a subscriber or
-queue in debt spends one decision for each turn of its siblings until its
-debt is repaid, parked or not, and the debts of an excess list whose members
-are all in debt lapse after one spent decision for each member (section
-5.4.5), so slot use can fall below 0.999.
+not alone ends a turn with its deficit above Q less one debit, so no spent
+DRR decision is made while Q of every subscriber and queue with a sibling is
+at least the largest debit. Below that, a packet of debit L that leaves a
+subscriber or queue in debt costs it up to floor(L / Q) spent decisions, one
+at each turn of its siblings, whether it is eligible or parked (five for a
+1,520-byte debit at Q = 256), and its group keeps RD[p] while they are made,
+because a spent decision neither debits nor rotates the group. Slot use can
+then fall below 0.999.
 
 5.4.4 Group level
 ~~~~~~~~~~~~~~~~~
