@@ -516,7 +516,7 @@ review are listed below.
      - A group whose packets all debit zero bytes (LENGTH up to 128, adjustment -128, overhead 0) never ends its turn, so the pointer stays on it and no group of its port is passed.
      - Low
      - A zero debit lowers a group's deficit by one byte (Electra-TM Interface Specification, section 5.4.3). Margins and buckets keep the debit.
-     - Reasoning. No test drives a zero debit at the group level.
+     - sch_drr_zero_debit
 
 2. Changes to the plan
 ======================

@@ -655,8 +655,13 @@ Both groups of a port owing rounds after every      sch_drr_owed_idle
 9,216-byte packet, freed by idle passes, weights
 1 and 2 within 2% and no spent decision
 Repeat picks that raise the owed count, pick        sch_drr_owed_mixed
-passes in the cycle of their group's update and
-debts paid while parked (FIGURE path lines)
+passes in the cycle of their group's update, debts
+paid while parked, a rotation under another
+group's pick and the idle pass held after a pick
+(FIGURE path lines)
+Zero debits charged as one byte: a group of         sch_drr_zero_debit
+zero-debit packets beside an owing group of
+1,500-byte packets, which is still served
 Round robin and DRR with three siblings per level,  sch_discipline, sch_discipline_ports
 appends to non-empty lists, committed rates
 switched between none, unlimited and finite

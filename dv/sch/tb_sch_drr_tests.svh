@@ -364,6 +364,47 @@
   endtask
 
   // ==========================================================================
+  // Packets that debit nothing
+  // ==========================================================================
+  // Group 1 sends packets of 64 to 128 bytes through a subscriber with an
+  // adjustment of -128 on a port without overhead, so every debit is zero,
+  // beside group 2 with 1,500-byte packets under a 256-byte quantum unit,
+  // which owes rounds after each of its turns. A zero debit is charged as one
+  // byte, so the turns of group 1 end and group 2 is served.
+  task automatic test_drr_zero_debit();
+    int zero;
+    int other;
+
+    zero  = drr_queue(1);
+    other = drr_queue(2);
+    setup_port(0, 0, 256);
+    setup_group(1, 0, 1);
+    setup_group(2, 0, 1);
+    setup_sub(1, 1, 1'b0, -128, 1);
+    setup_sub(2, 2, 1'b0, 0, 1);
+    queue_len[other] = 1500;
+    len_mode         = 1;
+    len_min          = 64;
+    len_max          = 128;
+    keep_depth       = 6;
+    keep_q.push_back(zero);
+    keep_q.push_back(other);
+    cfg_enable <= 1'b1;
+
+    wait_cycles(2000);
+    start_measure();
+    wait_cycles(30000);
+    stop_measure();
+    $display("FIGURE drr_zero_debit other_bytes=%0d decisions=%0d owed_raises=%0d", meas_bytes[other],
+             meas_decisions, model_owed_raises);
+    check(meas_bytes[other] >= 5 * 1500, $sformatf("group 2 carried %0d bytes beside zero debits",
+                                                    meas_bytes[other]));
+    check(model_owed_raises > 0, "no owed rounds of the groups");
+    queue_len.delete();
+    drain(40000);
+  endtask
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
   task automatic run_drr_test(input string name, output bit found);
@@ -378,6 +419,7 @@
       "drr_owed_share":   test_drr_owed(1'b0, 18.75, 1024, 3);
       "drr_owed_idle":    test_drr_owed_idle();
       "drr_owed_mixed":   test_drr_owed_mixed();
+      "drr_zero_debit":   test_drr_zero_debit();
       default:            found = 1'b0;
     endcase
   endtask
