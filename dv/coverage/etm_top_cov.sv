@@ -436,19 +436,19 @@ bind etm_top etm_top_cov u_cov (
     .seq_done    (u_cfg.seq_done),
     .seq_commit  (u_cfg.seq_commit),
     .closed_valid(|cfg_closed_valid),
-    .list_repeat (!u_sch.phase && u_sch.sel_valid && !u_sch.sel_skip && !u_sch.u_list.cand_alt &&
+    .list_repeat (!u_sch.phase && u_sch.sel_valid && !u_sch.u_list.cand_alt &&
                   u_sch.u_list.cand_held),
-    .list_repeat_edit(!u_sch.phase && u_sch.sel_valid && !u_sch.sel_skip && !u_sch.u_list.cand_alt &&
+    .list_repeat_edit(!u_sch.phase && u_sch.sel_valid && !u_sch.u_list.cand_alt &&
                       u_sch.u_list.cand_held &&
                       ((u_sch.u_list.cand_take_link | u_sch.u_list.cand_take_move) != 3'b000)),
-    .list_head_appends(!u_sch.phase && u_sch.sel_valid && !u_sch.sel_skip && u_sch.head_ne &&
+    .list_head_appends(!u_sch.phase && u_sch.sel_valid && u_sch.head_ne &&
                        (u_sch.u_list.pick_join || u_sch.u_list.pick_join_second)),
     .list_successor(u_sch.phase && u_sch.u_list.successor_joined_q && u_sch.u_list.edit_now),
     .list_two_appends(!u_sch.phase && ((u_sch.app_valid & u_sch.app_second_valid) != 3'b000) &&
                       u_sch.u_list.app_same_group),
     .list_two_groups(!u_sch.phase && ((u_sch.app_valid & u_sch.app_second_valid) != 3'b000) &&
                      !u_sch.u_list.app_same_group),
-    .list_second_bank(!u_sch.phase && u_sch.sel_valid && !u_sch.sel_skip &&
+    .list_second_bank(!u_sch.phase && u_sch.sel_valid &&
                       (u_sch.u_list.cand_alt || !u_sch.u_list.cand_held) &&
                       (({u_sch.u_list.g_bank[2].u_bank.head_sel_q, u_sch.u_list.g_bank[1].u_bank.head_sel_q,
                          u_sch.u_list.g_bank[0].u_bank.head_sel_q} & u_sch.u_list.cand_ne) != 3'b000))
