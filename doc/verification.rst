@@ -1226,7 +1226,10 @@ named below, which print each figure on a ``FIGURE`` line. The figures are
 those that the tests printed in one run of ``make test`` on commit ea751b1,
 whose RTL and top-level testbench are those of this release. ``python3
 dv/figures.py`` lists them from the logs of the run, and fails when a figure is missing or cannot be parsed. A missed target
-is listed again in section 6.
+is listed again in section 6. The rows of top_wake_turns_slot_use_unshaped,
+top_group_fairness_parking and top_group_fairness_q256 are from a later run of
+``make test ONLY='top_(group_fairness|wake_turns|park_group)' JOBS=2``, after
+owed group rounds replaced the group skips.
 
 =====================================  ====================================  ================  ============  ======
 Target                                 Test (``make test``)                  Figure            Requirement   State
@@ -1252,7 +1255,7 @@ the store
 Slot use beside a subscriber of        top_wake_turns_slot_use               1.0000            0.999         Met
 1,500-byte packets alone in its
 group, shaped to 5 Gb/s
-The same, unshaped                     top_wake_turns_slot_use_unshaped      0.7783            0.999         Missed
+The same, unshaped                     top_wake_turns_slot_use_unshaped      1.0000            0.999         Met
 Priority latency, idle port            top_prio_latency_idle                 22 cycles         32 cycles     Met
 Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,123 cycles      1,215 cycles  Met
 Priority latency, loaded port, 1x100G  top_prio_latency_100g                 316 cycles        328 cycles    Met
@@ -1279,8 +1282,8 @@ Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.0
 Fairness among five groups (weights    top_group_fairness_q1500              0.431%            2%            Met
 1, 8, 6, 3, 1), one packet in ten of
 9,216 bytes, PORT_QUANTUM 1,500
-The same with PORT_QUANTUM 256         top_group_fairness_q256               0.100%            2%            Met
-Share of a parking weight-1 group of   top_group_fairness_parking            3.94%             2%            Missed
+The same with PORT_QUANTUM 256         top_group_fairness_q256               2.016%            2%            Missed
+Share of a parking weight-1 group of   top_group_fairness_parking            0.776%            2%            Met
 9,216-byte packets beside a weight-8
 group of 64-byte packets
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%            0.5%          Met
@@ -1699,32 +1702,18 @@ top_dr09_wheel_parking_load         No committed pick below zero is left, and ev
                                     4.9%, so a window this short cannot show the long-term
                                     rate, which top_dr09_parking_long_window measures (0.32%).
                                     The test prints these figures for its worst subscriber.
-top_wake_turns_slot_use_unshaped    Every group skip and every spent decision of cases 4 and
-                                    5 of the discipline takes a slot, and a node with
-                                    siblings needs one turn for every quantum of its debit.
-                                    A subscriber of 1,500-byte packets alone in group 1,
-                                    beside a group of 200 subscribers of 64-byte packets on
-                                    one port with PORT_QUANTUM 256 and weights 1, leaves
-                                    group 1 owing about five turns after each packet, each
-                                    a skip, so 0.778 of the slots carry a release (0.563
-                                    before nodes alone at their level were exempt from their
-                                    deficits). Shaped to 5 Gb/s, the subscriber parks
-                                    between packets, its group's lists empty and its deficit
-                                    starts fresh, and the same load meets 0.999
-                                    (top_wake_turns_slot_use). The Interface Specification
-                                    states the condition, section 5.4.3. Every decision
-                                    matches the model.
-top_group_fairness_parking          A parked node is not in its parent's band and takes no
-                                    DRR turn while parked, so a shaped node whose packets
-                                    exceed its peak burst repays the deficit of each packet
-                                    after its wake-up, beside siblings that used the turns
-                                    while it was parked, and gets less than its weight
-                                    share. A weight-1 group of 9,216-byte packets at 6 Gb/s
-                                    with a 512-byte peak burst, beside a weight-8 group of
-                                    64-byte packets on a 10 Gb/s port with PORT_QUANTUM 256,
-                                    gets 10.67% of the bytes over 20 of its packets against
-                                    11.1% (3.94% off, 2% allowed). Every decision matches
-                                    the model.
+top_group_fairness_q256             The weight-1 group 0 of five groups (weights 1, 8, 6, 3
+                                    and 1, one packet in ten of 9,216 bytes, PORT_QUANTUM
+                                    256) takes 2.016% more than its weight share over the
+                                    10,000 packets of the window, against 2%. Every
+                                    decision matches the model. A slot-level sketch of the
+                                    group rules with repeat picks, outside the suite, gives
+                                    long-run shares within 0.6% and windows of 10,000
+                                    packets up to 2.7% off for this traffic, and the
+                                    scheduler test of the same load over 25,000 packets
+                                    gives 0.20% (sch_drr_group_share_q256). Before owed
+                                    group rounds replaced the group skips the test gave
+                                    0.100%.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In

@@ -9,14 +9,19 @@
   // and one queue, a quantum unit of 1,536 bytes and packets of 64 to 1,500
   // bytes with one in ten of 9,216. Every excess pick of a group is followed
   // by a pick of the same group one slot later, which must be charged to
-  // the group's next turn.
-  task automatic test_drr_group_share();
-    int     weights[4] = '{1, 8, 6, 3};
+  // the group's next turn. With a fifth group of weight 1 and a unit of 256
+  // bytes every group owes rounds after most turns, and all of them often
+  // owe at once, so the idle passes must free them in the pointer's order.
+  task automatic test_drr_group_share(input int unit, input int count);
+    int     weights[5] = '{1, 8, 6, 3, 1};
+    int     weight_sum;
     longint total;
     longint packets;
 
-    setup_port(0, 20, 1536);
-    for (int g = 0; g < 4; g++) begin
+    weight_sum = 0;
+    setup_port(0, 20, unit);
+    for (int g = 0; g < count; g++) begin
+      weight_sum += weights[g];
       setup_group(1 + g, 0, weights[g]);
       setup_sub(1 + g, 1 + g, 1'b0, 0, 1);
       keep_q.push_back(drr_queue(1 + g));
@@ -35,13 +40,13 @@
 
     total   = 0;
     packets = meas_decisions;
-    for (int g = 0; g < 4; g++) total += meas_bytes[drr_queue(1 + g)];
+    for (int g = 0; g < count; g++) total += meas_bytes[drr_queue(1 + g)];
     check(packets >= 10000, $sformatf("group shares over %0d packets, 10,000 needed", packets));
-    for (int g = 0; g < 4; g++) begin
+    for (int g = 0; g < count; g++) begin
       real share;
       real expected;
       share    = ratio(meas_bytes[drr_queue(1 + g)], total);
-      expected = real'(weights[g]) / 18.0;
+      expected = real'(weights[g]) / real'(weight_sum);
       $display("FIGURE drr_group_share weight %0d share=%0.4f expected=%0.4f error=%0.2f%%", weights[g], share,
                expected, 100.0 * (share / expected - 1.0));
       check(share >= 0.98 * expected && share <= 1.02 * expected,
@@ -410,7 +415,8 @@
   task automatic run_drr_test(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "drr_group_share":  test_drr_group_share();
+      "drr_group_share":  test_drr_group_share(1536, 4);
+      "drr_group_share_q256": test_drr_group_share(256, 5);
       "drr_wake_group":   test_drr_wake(2, 8);
       "drr_wake_queue":   test_drr_wake(0, 12);
       "drr_alone":        test_drr_alone();
