@@ -387,6 +387,7 @@ module tb_sch;
   int  len_min = 64;
   int  len_max = 1500;
   int  len_of[NUM_QUEUES];
+  int  queue_len[int];
   int  notice_gap_max = 2;
   int  rel_delay_min = 0;
   int  rel_delay_max = 8;
@@ -694,7 +695,8 @@ module tb_sch;
       end
       if (best >= 0) begin
         e.queue   = best;
-        e.len     = (len_of[best] > 0) ? len_of[best] : next_len();
+        e.len     = queue_len.exists(best) ? queue_len[best] :
+                    (len_of[best] > 0) ? len_of[best] : next_len();
         have      = 1'b1;
         keep_next = (keep_next + 1) % keep_q.size();
       end
