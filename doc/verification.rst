@@ -1706,14 +1706,16 @@ top_group_fairness_q256             The weight-1 group 0 of five groups (weights
                                     and 1, one packet in ten of 9,216 bytes, PORT_QUANTUM
                                     256) takes 2.016% more than its weight share over the
                                     10,000 packets of the window, against 2%. Every
-                                    decision matches the model. A slot-level sketch of the
-                                    group rules with repeat picks, outside the suite, gives
-                                    long-run shares within 0.6% and windows of 10,000
-                                    packets up to 2.7% off for this traffic, and the
-                                    scheduler test of the same load over 25,000 packets
-                                    gives 0.20% (sch_drr_group_share_q256). Before owed
-                                    group rounds replaced the group skips the test gave
-                                    0.100%.
+                                    decision matches the model. The owed rounds are not
+                                    exact where repeat picks meet them. A slot-level sketch
+                                    of the group rules with repeat picks, outside the
+                                    suite, gives long-run shares up to 0.6% off and windows
+                                    of 10,000 packets up to 2.7% off for this traffic,
+                                    against 0.02% and 1.99% for the former skip rules in
+                                    the same sketch. The scheduler test of the same load
+                                    over 25,000 packets gives 0.20%
+                                    (sch_drr_group_share_q256). Before owed group rounds
+                                    replaced the group skips the test gave 0.100%.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
