@@ -184,10 +184,12 @@ subscribers.
 
 The scheduler's drawn rows, the three planted faults of its discipline (P02
 to P04, chosen by hand) and the row on the wheel's held drain chain are
-listed below, from the mutant step of a ``make check`` with 8 jobs. Each
-time is the wall-clock time of the killing test, or of the proof, on a
-loaded machine. M52 left the table with the membership write it planted a
-fault in, when the list engine moved to single-write RAMs.
+listed below, from the mutant step of a ``make check`` with 8 jobs, and for
+M154 to M157 and the rows of etm_sch_pick.v and etm_sch_sub.v (M29, M114 to
+M117, P02 and M170 to M174) from ``make mutants`` with 2 jobs. Each time is
+the wall-clock time of the killing test, or of the proof, on a loaded
+machine. M52 left the table with the membership write it planted a fault in,
+when the list engine moved to single-write RAMs.
 
 =====  ======================  ==================================  =======================  ========
 Row    File                    Fault                               Killed by                Time
@@ -196,7 +198,7 @@ M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mix
                                cleared
 M28    etm_sch_port_select.v   ``cand_valid`` set instead of       Waived
                                cleared
-M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn        3 s
+M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn        21 s
 M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate            5 s
 M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class         2 s
 M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent        4 min
@@ -227,16 +229,33 @@ M111   etm_sch_port.v          Repeat pick rotates again           sch_drr_group
 M112   etm_sch_port.v          Repeat flag set for a pick of any   sch_discipline_ports     20 s
                                group
 M113   etm_sch_port.v          Pick of a lone group not marked     sch_drr_alone            4 s
-M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline           27 s
-M115   etm_sch_pick.v          Lone excess class not left fresh    sch_drr_alone            5 s
-M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone            2 s
-M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone            3 s
+M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline           34 s
+M115   etm_sch_pick.v          Debit of a lone excess class not    sch_drr_queue_remainder  32 s
+                               charged
+M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone            3 s
+M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone            2 s
 M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group_share      16 s
                                taken as alone
 M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group       13 s
+M154   etm_sch_port_owed.v     Idle pass taken by a group that     sch_drr_owed_mixed       38 s
+                               owes or is on an idle port
+M155   etm_sch_port_owed.v     Pick pass lowers no count           sch_drr_owed_mixed       26 s
+M156   etm_sch_port.v          Division step taken whenever the    sch_drr_owed_mixed       22 s
+                               quantum fits
+M157   etm_sch_port.v          Deficit written as the quantum      sch_drr_owed_mixed       21 s
+                               plus the remainder
 P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1             21 s
                                group just served
-P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip             6 s
+P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip             11 s
+M170   etm_sch_pick.v          Parked class in debt left out of    sch_drr_park_share_queue 28 s
+                               the excess candidates
+M171   etm_sch_pick.v          Subscriber left in debt removed     sch_drr_park_share_sub   35 s
+                               instead of rotated
+M172   etm_sch_sub.v           Lone excess class made fresh        sch_drr_queue_remainder  35 s
+                               instead of raised by whole quanta
+M173   etm_sch_pick.v          Lone excess class not raised after  sch_drr_queue_remainder  29 s
+                               its debit
+M174   etm_sch_pick.v          Zero debit taken as no charge       sch_drr_sub_zero_debit   25 s
 P03    etm_sch_list.v          Append into a non-empty list        sch_smoke                567 s
                                writes its head
 M131   etm_tok_lane.v          Stale window after a write of 8     tok_directed             1 s
@@ -637,9 +656,42 @@ four groups of weights 1, 8, 6 and 3 within 2%
 A parked node picked within a fixed delay of its    sch_drr_wake_group, sch_drr_wake_queue,
 wake-up at its rate, and nodes alone at their       sch_drr_alone
 level served without DRR skips
-A class turn kept across a DRR skip of its group    sch_drr_skip_turn
-with the same subscriber at the head, two classes
-within 5% of an even share
+A class turn kept across owed rounds of its group,  sch_drr_skip_turn
+two classes within 5% of an even share
+A group of 9,216-byte packets that parks after      sch_drr_owed_rate, sch_drr_owed_share
+every packet beside a group of 64-byte packets
+under a 256-byte quantum unit: its peak rate
+within 0.5% below its weight share, its weight
+share within 2% above it, debts paid while parked
+Both groups of a port owing rounds after every      sch_drr_owed_idle
+9,216-byte packet, freed by idle passes, weights
+1 and 2 within 2% and no spent decision
+Repeat picks that raise the owed count, pick        sch_drr_owed_mixed
+passes in the cycle of their group's update, debts
+paid while parked, a rotation under another
+group's pick and the idle pass held after a pick
+(FIGURE path lines)
+Zero debits charged as one byte: a group of         sch_drr_zero_debit
+zero-debit packets beside an owing group of
+1,500-byte packets, which is still served
+A node that parks after every packet, of weight 1   sch_drr_park_share_sub,
+beside one of weight 8, held to 1/9 of the bytes    sch_drr_park_share_queue,
+within 2% at the subscriber and at the queue level, sch_drr_queue_weights,
+two unshaped classes of weights 1 and 8 with        sch_drr_queue_park_beside
+9,216-byte packets, and a parking class beside one
+of 1,500-byte packets at equal weights (FIGURE
+drr_park_share)
+Two subscribers in debt in a parked group: equal    sch_drr_debt_group
+bytes, at most floor(L / Q) spent decisions a
+packet, the group's rate within 0.5% (FIGURE
+drr_debt_group)
+An excess class served as the only candidate        sch_drr_queue_remainder
+while a class of large weight is parked, its
+deficit raised by whole quanta and carried into
+its later turns
+Zero debits (128-byte packets at an adjustment of   sch_drr_sub_zero_debit
+-128) ending the turns of a class and its
+subscriber, so that every sibling moves
 Round robin and DRR with three siblings per level,  sch_discipline, sch_discipline_ports
 appends to non-empty lists, committed rates
 switched between none, unlimited and finite
@@ -1204,7 +1256,10 @@ named below, which print each figure on a ``FIGURE`` line. The figures are
 those that the tests printed in one run of ``make test`` on commit ea751b1,
 whose RTL and top-level testbench are those of this release. ``python3
 dv/figures.py`` lists them from the logs of the run, and fails when a figure is missing or cannot be parsed. A missed target
-is listed again in section 6.
+is listed again in section 6. The rows of top_wake_turns_slot_use_unshaped,
+top_group_fairness_parking and top_group_fairness_q256 are from a later run of
+``make test ONLY='top_(group_fairness|wake_turns|park_group)' JOBS=2``, after
+owed group rounds replaced the group skips.
 
 =====================================  ====================================  ================  ============  ======
 Target                                 Test (``make test``)                  Figure            Requirement   State
@@ -1230,7 +1285,7 @@ the store
 Slot use beside a subscriber of        top_wake_turns_slot_use               1.0000            0.999         Met
 1,500-byte packets alone in its
 group, shaped to 5 Gb/s
-The same, unshaped                     top_wake_turns_slot_use_unshaped      0.7783            0.999         Missed
+The same, unshaped                     top_wake_turns_slot_use_unshaped      1.0000            0.999         Met
 Priority latency, idle port            top_prio_latency_idle                 22 cycles         32 cycles     Met
 Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,123 cycles      1,215 cycles  Met
 Priority latency, loaded port, 1x100G  top_prio_latency_100g                 316 cycles        328 cycles    Met
@@ -1257,8 +1312,8 @@ Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.0
 Fairness among five groups (weights    top_group_fairness_q1500              0.431%            2%            Met
 1, 8, 6, 3, 1), one packet in ten of
 9,216 bytes, PORT_QUANTUM 1,500
-The same with PORT_QUANTUM 256         top_group_fairness_q256               0.100%            2%            Met
-Share of a parking weight-1 group of   top_group_fairness_parking            3.94%             2%            Missed
+The same with PORT_QUANTUM 256         top_group_fairness_q256               2.016%            2%            Missed
+Share of a parking weight-1 group of   top_group_fairness_parking            0.776%            2%            Met
 9,216-byte packets beside a weight-8
 group of 64-byte packets
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%            0.5%          Met
@@ -1677,32 +1732,20 @@ top_dr09_wheel_parking_load         No committed pick below zero is left, and ev
                                     4.9%, so a window this short cannot show the long-term
                                     rate, which top_dr09_parking_long_window measures (0.32%).
                                     The test prints these figures for its worst subscriber.
-top_wake_turns_slot_use_unshaped    Every group skip and every spent decision of cases 4 and
-                                    5 of the discipline takes a slot, and a node with
-                                    siblings needs one turn for every quantum of its debit.
-                                    A subscriber of 1,500-byte packets alone in group 1,
-                                    beside a group of 200 subscribers of 64-byte packets on
-                                    one port with PORT_QUANTUM 256 and weights 1, leaves
-                                    group 1 owing about five turns after each packet, each
-                                    a skip, so 0.778 of the slots carry a release (0.563
-                                    before nodes alone at their level were exempt from their
-                                    deficits). Shaped to 5 Gb/s, the subscriber parks
-                                    between packets, its group's lists empty and its deficit
-                                    starts fresh, and the same load meets 0.999
-                                    (top_wake_turns_slot_use). The Interface Specification
-                                    states the condition, section 5.4.3. Every decision
-                                    matches the model.
-top_group_fairness_parking          A parked node is not in its parent's band and takes no
-                                    DRR turn while parked, so a shaped node whose packets
-                                    exceed its peak burst repays the deficit of each packet
-                                    after its wake-up, beside siblings that used the turns
-                                    while it was parked, and gets less than its weight
-                                    share. A weight-1 group of 9,216-byte packets at 6 Gb/s
-                                    with a 512-byte peak burst, beside a weight-8 group of
-                                    64-byte packets on a 10 Gb/s port with PORT_QUANTUM 256,
-                                    gets 10.67% of the bytes over 20 of its packets against
-                                    11.1% (3.94% off, 2% allowed). Every decision matches
-                                    the model.
+top_group_fairness_q256             The weight-1 group 0 of five groups (weights 1, 8, 6, 3
+                                    and 1, one packet in ten of 9,216 bytes, PORT_QUANTUM
+                                    256) takes 2.016% more than its weight share over the
+                                    10,000 packets of the window, against 2%. Every
+                                    decision matches the model. The owed rounds are not
+                                    exact where repeat picks meet them. A slot-level sketch
+                                    of the group rules with repeat picks, outside the
+                                    suite, gives long-run shares up to 0.6% off and windows
+                                    of 10,000 packets up to 2.7% off for this traffic,
+                                    against 0.02% and 1.99% for the former skip rules in
+                                    the same sketch. The scheduler test of the same load
+                                    over 25,000 packets gives 0.20%
+                                    (sch_drr_group_share_q256). Before owed group rounds
+                                    replaced the group skips the test gave 0.100%.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
@@ -1956,8 +1999,18 @@ Mutant M28                          Waived (section 2). It changes the reset val
                                     any read. Its sequential proof was not decided: the base
                                     case and the induction were still solving after 35
                                     minutes, too long for the check.
-File size                           etm_sch has 621 and etm_sch_pick 615 lines of logic, just
-                                    above the house limit of about 600. What is left in
+File size                           etm_sch has 621 and etm_sch_pick about 685 lines of
+                                    logic (615 before its debt rules added about 70 non-blank
+                                    lines), above the house limit of about 600. What is left in
                                     etm_sch is mostly the wiring of the instances that the
                                     checkers reach by path. Neither is split further.
+Owed turns of subscribers and       A subscriber or queue in debt spends one decision for
+queues                              each turn of its siblings, eligible or parked, while its
+                                    Q is below the largest debit, up to floor(L / Q) for a
+                                    packet of debit L, because a list is read one head a
+                                    decision and a class choice writes one queue deficit. Its
+                                    group keeps its port's DRR pointer while these decisions
+                                    are made. sch_drr_debt_group counts 35.06 a packet against
+                                    the bound of 36. No test measures the slot use of such a
+                                    load beside other groups (DR-88).
 ==================================  ==========================================================

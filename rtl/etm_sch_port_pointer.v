@@ -9,7 +9,6 @@ module etm_sch_port_pointer (
 
     // Outcome of the check
     input  wire                            pick_now,
-    input  wire                            skip_now,
     input  wire                            check_prio,
     input  wire [1:0]                      check_port,
     input  wire [1:0]                      check_band,
@@ -21,6 +20,7 @@ module etm_sch_port_pointer (
     // Rotation of the late debit, applied in phase 0
     input  wire                            late_q,
     input  wire                            late_q_rotate,
+    input  wire                            late_q_same,
     input  wire [1:0]                      late_q_port,
     input  wire [511:0]                    late_q_above,
 
@@ -47,7 +47,12 @@ module etm_sch_port_pointer (
     output reg  [1:0]                      port_rr_norm,
     output reg  [4*512-1:0]                prio_pointer,
     output reg  [4*512-1:0]                commit_pointer,
-    output reg  [4*512-1:0]                excess_pointer
+    output reg  [4*512-1:0]                excess_pointer,
+
+    // Excess pick of the last check, and the pointers it was chosen from
+    output wire [3:0]                      excess_moved,
+    output wire [3:0]                      port_picked,
+    output wire [4*512-1:0]                excess_held
 );
 
 `include "etm_params.vh"
@@ -79,32 +84,30 @@ module etm_sch_port_pointer (
   // moves with the spend flag of its port.
   reg [NUM_PORTS-1:0] move_commit_q;
   reg [NUM_PORTS-1:0] move_excess_q;
-  reg                 move_skip_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_commit_q <= {NUM_PORTS{1'b0}};
       move_excess_q <= {NUM_PORTS{1'b0}};
-      move_skip_q   <= 1'b0;
     end else begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
         move_commit_q[p] <= pick_now && !check_prio && (check_band == BAND_COMMITTED) &&
                             check_port == p[1:0];
-        move_excess_q[p] <= ((pick_now && !check_prio && (check_band != BAND_COMMITTED)) ||
-                             skip_now) && check_port == p[1:0];
+        move_excess_q[p] <= pick_now && !check_prio && (check_band != BAND_COMMITTED) &&
+                            check_port == p[1:0];
       end
-      move_skip_q <= skip_now;
     end
   end
 
   wire [NUM_GROUPS-1:0] move_above = held_above;
   wire [NUM_GROUPS-1:0] move_from  = held_above | held_hit;
-  wire [NUM_GROUPS-1:0] move_drr   = move_skip_q ? move_above : move_from;
 
   // ==========================================================================
   // Credits and pointers seen by the port select
   // ==========================================================================
-  // A late rotation of phase 0 comes after the check, so it is laid last
+  // A late rotation of phase 0 comes after the check, so it is laid last,
+  // except over an excess pick of another group on its port, which already
+  // starts the next turn.
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       prio_left[p] = (prio_credit[p] != {{(CREDIT_W - 1) {1'b0}}, prio_spend[p]});
@@ -112,10 +115,22 @@ module etm_sch_port_pointer (
       prio_pointer[p*NUM_GROUPS+:NUM_GROUPS]   = prio_spend[p] ? move_above : rr_prio[p];
       commit_pointer[p*NUM_GROUPS+:NUM_GROUPS] = move_commit_q[p] ? move_above : rr_commit[p];
       excess_pointer[p*NUM_GROUPS+:NUM_GROUPS] =
-          (late_q && late_q_rotate && late_q_port == p[1:0]) ? late_q_above :
-          move_excess_q[p] ? move_drr : drr_ptr[p];
+          (late_q && late_q_rotate && late_q_port == p[1:0] && !(move_excess_q[p] && !late_q_same)) ?
+              late_q_above :
+          move_excess_q[p] ? move_from : drr_ptr[p];
     end
   end
+
+  assign excess_moved = move_excess_q;
+
+  genvar q;
+
+  generate
+    for (q = 0; q < NUM_PORTS; q = q + 1) begin : g_held
+      assign excess_held[q*NUM_GROUPS+:NUM_GROUPS] = drr_ptr[q];
+      assign port_picked[q]                         = prio_spend[q] || norm_spend[q];
+    end
+  endgenerate
 
   // ==========================================================================
   // Pointer and credit update
@@ -148,7 +163,7 @@ module etm_sch_port_pointer (
         drr_ptr[p]     <= {NUM_GROUPS{1'b1}};
       end
     end else begin
-      if (pick_now || skip_now) begin
+      if (pick_now) begin
         if (check_prio) begin
           port_rr_prio <= check_port + 2'd1;
         end else begin

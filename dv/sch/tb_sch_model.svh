@@ -97,6 +97,7 @@
     int            link_read;
     bit            alone[4];
     bit            alone_pick;
+    int            rd_seen[4];
   } model_slot_t;
 
   // Fields a record holds: group level, subscriber, queue, everything
@@ -117,6 +118,9 @@
     bit  waits;
     bit  sub_alone;
     bit  queue_alone;
+    bit  queue_debt;
+    bit  queue_held;
+    bit  backlog;
   } model_outcome_t;
 
   typedef struct {
@@ -232,6 +236,10 @@
   bit     model_fresh   [NODES];
   int     model_rotated_group = -1;
   longint model_rotated_at    = -10;
+  int     model_owed    [NUM_GROUPS];
+  bit     model_pick_pass[NUM_GROUPS];
+  bit     model_idle_pass[4];
+  longint model_owed_raises = 0;
   int     model_weight  [NODES];
   bit     model_member  [NUM_SUBSCRIBERS][3];
   longint model_joined  [NUM_SUBSCRIBERS][3];
@@ -256,7 +264,6 @@
   // Per-cycle marks
   bit     model_group_empty[NUM_GROUPS];
   bit     model_deficit_set[NUM_GROUPS];
-  longint model_skip_before[NUM_GROUPS];
   int     model_moved_node[2];
   int     model_released_group;
 
@@ -369,8 +376,11 @@
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int b = 0; b < 3; b++) model_list[g][b].delete();
-      model_port[g] = 0;
+      model_port[g]      = 0;
+      model_owed[g]      = 0;
+      model_pick_pass[g] = 1'b0;
     end
+    for (int p = 0; p < 4; p++) model_idle_pass[p] = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       model_backlog[q].delete();
       model_deep[q]     = 1'b0;
@@ -411,6 +421,11 @@
     n = nid(level, index);
     return model_fresh[n] ? model_quantum(level, index, port) : model_deficit[n];
   endfunction
+
+  task automatic model_write_sub_deficit(input int sub, input longint value, input bit fresh);
+    model_deficit[nid(1, sub)] = value;
+    model_fresh[nid(1, sub)]   = fresh;
+  endtask
 
   function automatic longint model_margin(input int level, input int index);
     int n;
@@ -466,7 +481,37 @@
     if (band == LIST_PRIO) return model_list[group][LIST_PRIO].size() > 0;
     if (!model_normal_lists(group)) return 1'b0;
     if (band == LIST_COMMITTED) return model_ch[n] >= 0;
-    return model_ch[n] < 0;
+    return model_ch[n] < 0 && model_owed[group] == 0;
+  endfunction
+
+  // ==========================================================================
+  // Owed rounds of the groups
+  // ==========================================================================
+  // A pick pass is applied in the phase 0 after its check, and an idle pass
+  // in the phase 1 after its port select. The port select of that phase 0
+  // sees the raise of the update in its cycle but not the pass.
+  task automatic model_pass(input longint at, input int group, input bit idle);
+    if (model_owed[group] == 0) return;
+    model_owed[group]--;
+    if (model_owed[group] == 0) path_owed_free(at, group, idle, model_margin(2, group) < 0);
+  endtask
+
+  task automatic model_apply_pick_passes(input longint at);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (model_pick_pass[g]) model_pass(at, g, 1'b0);
+      model_pick_pass[g] = 1'b0;
+    end
+  endtask
+
+  task automatic model_apply_idle_passes(input longint at);
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (model_owed[g] > 0 && model_idle_pass[model_port_of(g)]) model_pass(at, g, 1'b1);
+    for (int p = 0; p < 4; p++) model_idle_pass[p] = 1'b0;
+  endtask
+
+  // Quanta that a deficit at or below zero needs to rise above zero
+  function automatic int model_quanta(input longint deficit, input longint quantum);
+    return int'((-deficit) / quantum) + 1;
   endfunction
 
   function automatic bit model_normal_class(input int queue);
@@ -939,13 +984,28 @@
     slot.want   = '{default: 0};
     slot.link_read = LINK_PLAIN;
     slot.alone_pick = 1'b0;
-    // Ports with exactly one group in the excess band
+    // Ports with exactly one group in the excess band and none owing, and
+    // ports with neither normal band in use and no pick in the check before
     for (int p = 0; p < 4; p++) begin
       int count;
-      count = 0;
+      bit owes;
+      bit committed;
+      bit picked;
+      count     = 0;
+      owes      = 1'b0;
+      committed = 1'b0;
       for (int g = 0; g < NUM_GROUPS; g++)
-        if (model_port_of(g) == p && model_in_band(g, LIST_EXCESS)) count++;
-      slot.alone[p] = count == 1;
+        if (model_port_of(g) == p) begin
+          if (model_in_band(g, LIST_EXCESS)) count++;
+          if (model_in_band(g, LIST_COMMITTED)) committed = 1'b1;
+          if (model_owed[g] > 0) owes = 1'b1;
+        end
+      picked = model_slots.size() > 0 && model_slots[$].report == at + 2 && model_slots[$].picked &&
+               model_slots[$].port == p;
+      slot.alone[p]      = count == 1 && !owes;
+      slot.rd_seen[p]    = model_rd[p];
+      model_idle_pass[p] = count == 0 && !committed && !picked;
+      if (count == 0 && !committed && picked && owes) path_count[PATH_IDLE_AFTER_PICK]++;
     end
 
     // The group picked one slot ahead is left out of the alternate
@@ -967,7 +1027,6 @@
     int          p;
     int          g;
     int          n;
-    longint      quantum;
     model_record_t r;
 
     i = model_find_slot(at + 3);
@@ -1022,30 +1081,10 @@
     model_slots[i].want.group   = g;
     model_slots[i].want.band[2] = model_code(model_slots[i].gband);
     model_slots[i].want.cflag[2] = model_ch[n] >= 0 && model_slots[i].gband != LIST_EXCESS;
-    quantum = model_quantum(2, g, p);
     if (model_tracing(at))
       $display("model %0d: check report %0d port %0d class %0d group %0d band %0d D %0d fresh %0d margin %0d, seen %s",
                at, at + 3, p, model_slots[i].prio, g, model_slots[i].gband, model_deficit[n], model_fresh[n],
                model_margin(2, g), model_text(r));
-
-    // DRR skip of the group
-    if (model_slots[i].gband == LIST_EXCESS && model_read_deficit(2, g, p) <= 0 && !model_slots[i].alone[p]) begin
-      model_slots[i].want.spent = 1'b1;
-      if (!model_same(model_slots[i].want, r, FIELDS_GROUP)) begin
-        model_mismatch($sformatf("group skip expected %s, seen %s", model_text(model_slots[i].want), model_text(r)));
-        return;
-      end
-      model_skip_before[g] = model_deficit[n];
-      model_deficit[n]     = model_read_deficit(2, g, p) + quantum;
-      model_fresh[n]       = 1'b0;
-      model_deficit_set[g] = 1'b1;
-      model_rd[p]          = (g + 1) % NUM_GROUPS;
-      model_pn             = (p + 1) % 4;
-      model_exact_spent++;
-      checks++;
-      path_skip(at, g);
-      return;
-    end
 
     // Pick
     if (r.port != p || r.prio != model_slots[i].prio || r.group != g || r.band[2] != model_slots[i].want.band[2]) begin
@@ -1065,6 +1104,12 @@
       model_pn    = (p + 1) % 4;
       model_rd[p] = g;
       model_slots[i].alone_pick = model_slots[i].alone[p];
+      // Groups of the port that the pointer passed on its way to the pick
+      for (int k = 0; k < NUM_GROUPS; k++)
+        if (k != g && model_port_of(k) == p &&
+            (k - model_slots[i].rd_seen[p] + NUM_GROUPS) % NUM_GROUPS <
+            (g - model_slots[i].rd_seen[p] + NUM_GROUPS) % NUM_GROUPS)
+          model_pick_pass[k] = 1'b1;
     end
     path_pick(at, g, model_margin(2, g));
     model_sum[n] += GROUP_HOLD;
@@ -1085,34 +1130,57 @@
     if (model_tracing(at))
       $display("model %0d: outcome report %0d group %0d moved %0d debit %0d D %0d fresh %0d", at, at + 1, g,
                model_slots[i].moved, model_slots[i].debit, model_deficit[n], model_fresh[n]);
-    path_outcome(at, g, model_slots[i].moved, model_slots[i].gband == LIST_EXCESS);
     if (model_slots[i].moved) begin
       model_sum[n] -= GROUP_HOLD - model_slots[i].debit;
       if (model_slots[i].gband == LIST_EXCESS) begin
-        bit again;
-        bit skipped;
-        // A skip of the same group in this cycle loses its raise
-        skipped = model_deficit_set[g];
+        bit     again;
+        bit     passed;
+        bit     moved_on;
+        longint quantum;
+        int     raise;
+        int     ahead;
         again   = model_rotated_group == g && model_rotated_at == at - 1;
-        if (skipped) begin
-          model_deficit[n] = model_skip_before[g];
-          model_fresh[n]   = 1'b0;
-        end
-        model_deficit[n]     = model_read_deficit(2, g, p) - model_slots[i].debit;
+        // An excess pick of another group on the port by the check of this
+        // cycle keeps its pointer over a rotation
+        ahead    = model_find_slot(at + 3);
+        moved_on = ahead >= 0 && model_slots[ahead].picked && model_slots[ahead].gband == LIST_EXCESS &&
+                   model_slots[ahead].port == p && model_slots[ahead].group != g;
+        passed  = model_pick_pass[g];
+        quantum = model_quantum(2, g, p);
+        raise   = 0;
+        // A pick pass of this cycle comes first, and one that finds nothing
+        // owed is gone
+        if (model_pick_pass[g] && model_owed[g] == 0) model_pick_pass[g] = 1'b0;
+        // A debit of zero is charged as one byte
+        model_deficit[n]     = model_read_deficit(2, g, p) -
+                               ((model_slots[i].debit > 0) ? model_slots[i].debit : 1);
         model_fresh[n]       = 1'b0;
         model_deficit_set[g] = 1'b1;
         if (model_slots[i].alone_pick) begin
           // A group alone in the band leaves no debt
           model_fresh[n]      = 1'b1;
-          model_rd[p]         = (g + 1) % NUM_GROUPS;
+          if (!moved_on) model_rd[p] = (g + 1) % NUM_GROUPS;
+          else path_count[PATH_ROTATE_UNDER_PICK]++;
           model_rotated_group = g;
           model_rotated_at    = at + 1;
-        end else if (model_deficit[n] <= 0 && !again) begin
-          model_deficit[n]   += model_quantum(2, g, p);
-          model_rd[p]         = (g + 1) % NUM_GROUPS;
-          model_rotated_group = g;
-          model_rotated_at    = at + 1;
+        end else if (model_deficit[n] <= 0) begin
+          int quanta;
+          quanta            = model_quanta(model_deficit[n], quantum);
+          model_deficit[n] += quanta * quantum;
+          // A repeat pick used the next turn as well
+          raise = again ? quanta : quanta - 1;
+          if (!again) begin
+            if (!moved_on) model_rd[p] = (g + 1) % NUM_GROUPS;
+            else path_count[PATH_ROTATE_UNDER_PICK]++;
+            model_rotated_group = g;
+            model_rotated_at    = at + 1;
+          end
         end
+        if (raise > 0) model_owed_raises++;
+        path_owed_update(at, g, passed, again, raise);
+        model_owed[g] += raise;
+        if (model_owed[g] > 131)
+          model_mismatch($sformatf("group %0d owes %0d rounds, at most 131", g, model_owed[g]));
       end
     end else begin
       model_sum[n] -= GROUP_HOLD;
@@ -1158,6 +1226,9 @@
     o.waits = 1'b0;
     o.sub_alone   = list == LIST_EXCESS && model_list[group][LIST_EXCESS].size() == 1;
     o.queue_alone = 1'b0;
+    o.queue_debt  = 1'b0;
+    o.queue_held  = 1'b0;
+    o.backlog     = 1'b0;
     for (int c = 0; c < QPS; c++) begin
       int q;
       bit has;
@@ -1185,10 +1256,27 @@
         end
       end
       if (o.found < 0) begin
+        bit open[8];
+        bit owing[8];
+        bit any_open;
+        int candidates;
+        any_open = 1'b0;
+        for (int c = 0; c < QPS; c++) begin
+          bit debt;
+          debt     = model_read_deficit(0, sub * QPS + c, port) <= 0;
+          open[c]  = normal[c] && eligible[c] && !committed[c] && (servable[c] || waiting[c]);
+          owing[c] = normal[c] && !eligible[c] && !committed[c] && servable[c] && debt;
+          if (open[c]) any_open = 1'b1;
+        end
+        candidates = 0;
+        for (int c = 0; c < QPS; c++) begin
+          if (!any_open) owing[c] = 1'b0;
+          if (open[c] || owing[c]) candidates++;
+        end
         for (int k = 0; k < QPS; k++) begin
           int c;
           c = (model_xp[sub] + k) % QPS;
-          if (normal[c] && eligible[c] && !committed[c] && (servable[c] || waiting[c])) begin
+          if (open[c] || owing[c]) begin
             if (servable[c]) begin
               o.found = c;
               o.qband = LIST_EXCESS;
@@ -1196,23 +1284,22 @@
             break;
           end
         end
+        if (o.qband == LIST_EXCESS) begin
+          o.queue_alone = candidates == 1;
+          o.queue_debt  = model_read_deficit(0, sub * QPS + o.found, port) <= 0;
+          o.queue_held  = !o.queue_alone;
+        end
       end
       for (int c = 0; c < QPS; c++) if (normal[c] && eligible[c] && waiting[c]) o.waits = 1'b1;
-      if (o.qband == LIST_EXCESS) begin
-        int open;
-        open = 0;
-        for (int c = 0; c < QPS; c++)
-          if (normal[c] && eligible[c] && !committed[c] && (servable[c] || waiting[c])) open++;
-        o.queue_alone = open == 1;
-      end
     end
+    for (int c = 0; c < QPS; c++) if (normal[c] && (servable[c] || waiting[c])) o.backlog = 1'b1;
 
     if (list == LIST_COMMITTED && model_pch(1, sub) < 0) o.rule = 1;
     else if (model_pmargin(1, sub) >= 0 && o.found < 0 && o.waits) o.rule = 2;
-    else if (model_pmargin(1, sub) < 0 || o.found < 0) o.rule = 3;
-    else if (list == LIST_EXCESS && !o.sub_alone && model_read_deficit(1, sub, port) <= 0) o.rule = 4;
-    else if (o.qband == LIST_EXCESS && !o.queue_alone &&
-             model_read_deficit(0, sub * QPS + o.found, port) <= 0) o.rule = 5;
+    else if (list == LIST_EXCESS && !o.sub_alone && o.backlog && model_read_deficit(1, sub, port) <= 0)
+      o.rule = 3;
+    else if (model_pmargin(1, sub) < 0 || o.found < 0) o.rule = 4;
+    else if (o.qband == LIST_EXCESS && o.queue_held && o.queue_debt) o.rule = 5;
     return o;
   endfunction
 
@@ -1230,7 +1317,7 @@
     slot.want.band[1] = slot.prio ? BAND_PRIO : (model_pch(1, slot.sub) >= 0) ? BAND_COMMITTED : BAND_EXCESS;
     slot.want.cflag[1] = model_pch(1, slot.sub) >= 0;
     slot.fields = FIELDS_SUB;
-    if (o.found >= 0 && (o.rule == 1 || o.rule >= 4)) begin
+    if (o.found >= 0 && (o.rule == 1 || o.rule == 3 || o.rule >= 5)) begin
       q = slot.sub * QPS + o.found;
       slot.fields        = (o.rule == 6) ? FIELDS_ALL : FIELDS_QUEUE;
       slot.want.queue    = q;
@@ -1261,7 +1348,6 @@
     model_list[group][list].push_back(sub);
     model_member[sub][list] = 1'b1;
     model_joined[sub][list] = model_now;
-    if (list == LIST_EXCESS) model_fresh[nid(1, sub)] = 1'b1;
   endtask
 
   // A removed normal head leaves the other normal list too, wherever it
@@ -1383,7 +1469,9 @@
     int     q;
     int     nq;
     int     debit;
+    int     charge;
     bit     keep;
+    bit     left;
     longint quantum;
     s    = model_slots[i].sub;
     ns   = nid(1, s);
@@ -1398,19 +1486,26 @@
         model_remove_head(g, LIST_COMMITTED, s);
         if (model_pmargin(1, s) >= 0 && (o.found >= 0 || o.waits)) begin
           if (!model_member[s][LIST_EXCESS]) model_edit_move(g, LIST_EXCESS, s);
-        end else begin
+        end else if (model_member[s][LIST_EXCESS] && !(model_read_deficit(1, s, p) <= 0 && o.backlog)) begin
+          if (!o.backlog) model_write_sub_deficit(s, 0, 1'b1);
           model_unlink(g, LIST_EXCESS, s);
         end
       end
       2: if (list == LIST_COMMITTED) model_edit_rotate(g, list);
       3: begin
-        model_remove_head(g, list, s);
-        if (list != LIST_PRIO) model_unlink(g, model_other(list), s);
+        model_write_sub_deficit(s, model_read_deficit(1, s, p) + model_quantum(1, s, p), 1'b0);
+        model_edit_rotate(g, list);
       end
       4: begin
-        model_deficit[ns] = model_read_deficit(1, s, p) + model_quantum(1, s, p);
-        model_fresh[ns]   = 1'b0;
-        model_edit_rotate(g, list);
+        model_remove_head(g, list, s);
+        if (list == LIST_EXCESS) begin
+          if (o.sub_alone || !o.backlog) model_write_sub_deficit(s, 0, 1'b1);
+          model_unlink(g, LIST_COMMITTED, s);
+        end else if (list == LIST_COMMITTED && model_member[s][LIST_EXCESS] &&
+                     !(model_read_deficit(1, s, p) <= 0 && o.backlog)) begin
+          if (!o.backlog) model_write_sub_deficit(s, 0, 1'b1);
+          model_unlink(g, LIST_EXCESS, s);
+        end
       end
       5: begin
         model_deficit[nq] = model_read_deficit(0, q, p) + model_quantum(0, q, p);
@@ -1419,6 +1514,8 @@
       end
       default: begin
         debit = model_slots[i].want.debit;
+        // A debit of zero lowers a deficit by one
+        charge = (debit == 0) ? 1 : debit;
         model_slots[i].moved = 1'b1;
         model_slots[i].debit = debit;
 
@@ -1438,9 +1535,12 @@
         // Class pointers and queue deficit
         quantum = model_quantum(0, q, p);
         if (o.qband == LIST_EXCESS && o.queue_alone) begin
+          // The only candidate owes no turn: whole quanta bring it above zero
+          model_deficit[nq] = model_read_deficit(0, q, p) - charge;
+          while (model_deficit[nq] <= 0) model_deficit[nq] += quantum;
           model_xp[s] = (o.found + 1) % QPS;
         end else if (o.qband == LIST_EXCESS) begin
-          model_deficit[nq] = model_read_deficit(0, q, p) - debit;
+          model_deficit[nq] = model_read_deficit(0, q, p) - charge;
           if (model_deficit[nq] <= 0) begin
             model_deficit[nq] += quantum;
             model_xp[s] = (o.found + 1) % QPS;
@@ -1449,9 +1549,15 @@
           model_deficit[nq] = model_read_deficit(0, q, p);
           if (o.qband == LIST_COMMITTED) model_cp[s] = (o.found + 1) % QPS;
         end
-        model_fresh[nq] = model_backlog[q].size() == 0 || (o.qband == LIST_EXCESS && o.queue_alone);
+        model_fresh[nq] = model_backlog[q].size() == 0;
 
-        // Work of the list's kind left behind the move
+        // Work of the list's kind, and normal backlog, left behind the move
+        left = 1'b0;
+        for (int c = 0; c < QPS; c++) begin
+          int k;
+          k = s * QPS + c;
+          if (model_normal_class(k) && model_backlog[k].size() > 0) left = 1'b1;
+        end
         if (keep) begin
           bit work;
           work = 1'b0;
@@ -1470,24 +1576,39 @@
           if (keep) model_edit_rotate(g, list);
           else begin
             model_remove_head(g, list, s);
-            if (list == LIST_COMMITTED) model_unlink(g, LIST_EXCESS, s);
+            if (list == LIST_COMMITTED && model_member[s][LIST_EXCESS] &&
+                !(model_read_deficit(1, s, p) <= 0 && left)) begin
+              if (!left) model_write_sub_deficit(s, 0, 1'b1);
+              model_unlink(g, LIST_EXCESS, s);
+                end
           end
-        end else if (!keep) begin
-          model_deficit[ns] = model_read_deficit(1, s, p);
-          model_fresh[ns]   = 1'b0;
+        end else if (!keep && (o.sub_alone || !left)) begin
+          model_write_sub_deficit(s, model_read_deficit(1, s, p), 1'b1);
           model_remove_head(g, list, s);
           model_unlink(g, LIST_COMMITTED, s);
+        end else if (!keep) begin
+          // A subscriber left in debt stays in the list and repays it
+          longint d;
+          d = model_read_deficit(1, s, p) - charge;
+          if (d <= 0) d += model_quantum(1, s, p);
+          model_write_sub_deficit(s, d, 1'b0);
+          if (d <= 0) model_edit_rotate(g, list);
+          else begin
+            model_remove_head(g, list, s);
+            model_unlink(g, LIST_COMMITTED, s);
+          end
         end else if (model_pch(1, s) >= 0) begin
           if (!model_member[s][LIST_COMMITTED]) model_edit_move(g, LIST_COMMITTED, s);
         end else if (o.sub_alone) begin
-          model_fresh[ns] = 1'b1;
+          model_write_sub_deficit(s, model_read_deficit(1, s, p), 1'b1);
         end else begin
-          model_deficit[ns] = model_read_deficit(1, s, p) - debit;
-          model_fresh[ns]   = 1'b0;
-          if (model_deficit[ns] <= 0) begin
-            model_deficit[ns] += model_quantum(1, s, p);
+          longint d;
+          d = model_read_deficit(1, s, p) - charge;
+          if (d <= 0) begin
+            d += model_quantum(1, s, p);
+            model_write_sub_deficit(s, d, 1'b0);
             model_edit_rotate(g, list);
-          end
+          end else model_write_sub_deficit(s, d, 1'b0);
         end
 
         // In flight under the record's tag
@@ -1500,6 +1621,7 @@
         model_flight[model_records[model_slots[i].report].tag].debit = debit;
       end
     endcase
+
   endtask
 
   // ==========================================================================
@@ -2024,6 +2146,7 @@
         model_post(e);
       end
     end
+    if (phase1) model_apply_idle_passes(at);
     if (phase1) model_sub_level(at);
     if (phase1 && !model_lost) begin
       model_group_check(at);
@@ -2034,6 +2157,7 @@
     end
 
     // Updates of this cycle
+    if (phase0) model_apply_pick_passes(at);
     model_append(at);
     if (phase0) begin
       model_held_read(at);
