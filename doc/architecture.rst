@@ -760,7 +760,9 @@ that parks after each packet is held after its wake-up only by the rounds
 that its siblings have not taken yet, and one whose debt is paid during the
 park is released as soon as its bucket is back at zero. A group is alone only
 while no group of its port owes rounds, because the turns of a sibling that
-repays rounds must be counted in quanta.
+repays rounds must be counted in quanta. For the same reason a group is not
+alone in the slot after an excess pick of another group of its port, whose
+update can still raise that group's owed count.
 
 At the port level the debit of a decision is known one slot after the pick.
 It is applied to the group's deficit then, so the pick in the next slot sees
@@ -1504,8 +1506,10 @@ excess class is formed from the class vector of the excess round robin,
 beside the round robin. Both only gate the skips and select the deficit
 written, and neither enters the deficit sums. The alone test of a group is
 an at-most-one tree over each port's excess-band bits in cycle 0, beside the
-find-first of the candidates, gated by an OR tree of the port's owed flags,
-and is registered per port for the late debit. The same tree, with the
+find-first of the candidates, gated by an OR tree of the port's owed flags
+and by the excess pick of another group in the check before (an OR tree of
+the port's excess-band bits under the picked mask), and is registered per
+port for the late debit. The same tree, with the
 committed band's, gives the port's idle pass, registered in cycle 0 and
 applied in cycle 1.
 

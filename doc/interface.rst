@@ -450,8 +450,10 @@ because the deficit of a group in the excess band is above zero.
 * The group's margin is lowered by 16,765 and its count raised by one.
 
 A group in the excess band is alone when, in S(t-4) as the port select reads
-it, it is the only excess-band group of its port and no group of its port
-has an owed count above zero.
+it, it is the only excess-band group of its port, no group of its port has
+an owed count above zero, and the group check in t-5 made no excess pick of
+another group on its port. The update of that pick, which can raise the
+other group's owed count, is applied only after this port select.
 
 The owed count O of a group is the number of rounds of its port that must
 pass it before it is in the excess band again. Rounds pass a group in two

@@ -224,6 +224,7 @@ module etm_sch_port (
       .port_members  (port_member),
       .check_alt     (check_alt),
       .port_picked   (port_picked),
+      .excess_moved  (excess_moved),
       .prio_left     (prio_left),
       .norm_left     (norm_left),
       .norm_open     (norm_open),

@@ -23,6 +23,7 @@ module etm_sch_port_select (
     input  wire [4*512-1:0]                port_members,
     input  wire                            check_alt,
     input  wire [3:0]                      port_picked,
+    input  wire [3:0]                      excess_moved,
 
     // Port credits and round-robin pointers
     input  wire [3:0]                      prio_left,
@@ -291,12 +292,17 @@ module etm_sch_port_select (
   reg [1:0]           excess_count[0:NUM_PORTS-1];
   reg [NUM_PORTS-1:0] port_owes;
   reg [NUM_PORTS-1:0] port_normal;
+  reg [NUM_PORTS-1:0] picked_other;
 
+  // An excess pick of another group in the check before keeps the lone
+  // group from being alone, because that pick's update can still raise the
+  // other group's owed count after this port select.
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       excess_count[p] = any_many(band_excess & port_member[p]);
       port_owes[p]    = |(owed_now & port_member[p]);
       port_normal[p]  = |(band_commit & port_member[p]) || (excess_count[p] != 2'b00);
+      picked_other[p] = excess_moved[p] && !(|(band_excess & port_member[p] & picked_mask));
     end
   end
 
@@ -306,7 +312,7 @@ module etm_sch_port_select (
       excess_idle  <= 4'b0000;
     end else if (!phase) begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        excess_alone[p] <= (excess_count[p] == 2'b01) && !port_owes[p];
+        excess_alone[p] <= (excess_count[p] == 2'b01) && !port_owes[p] && !picked_other[p];
         excess_idle[p]  <= !port_normal[p] && !port_picked[p];
       end
     end

@@ -980,21 +980,31 @@
     // ports with neither normal band in use and no pick in the check before
     for (int p = 0; p < 4; p++) begin
       int count;
+      int lone;
       bit owes;
       bit committed;
       bit picked;
+      bit picked_other;
       count     = 0;
+      lone      = -1;
       owes      = 1'b0;
       committed = 1'b0;
       for (int g = 0; g < NUM_GROUPS; g++)
         if (model_port_of(g) == p) begin
-          if (model_in_band(g, LIST_EXCESS)) count++;
+          if (model_in_band(g, LIST_EXCESS)) begin
+            count++;
+            lone = g;
+          end
           if (model_in_band(g, LIST_COMMITTED)) committed = 1'b1;
           if (model_owed[g] > 0) owes = 1'b1;
         end
       picked = model_slots.size() > 0 && model_slots[$].report == at + 2 && model_slots[$].picked &&
                model_slots[$].port == p;
-      slot.alone[p]      = count == 1 && !owes;
+      // An excess pick of another group in the check before can still raise
+      // that group's owed count
+      picked_other = picked && !model_slots[$].prio && model_slots[$].gband == LIST_EXCESS &&
+                     model_slots[$].group != lone;
+      slot.alone[p]      = count == 1 && !owes && !picked_other;
       slot.rd_seen[p]    = model_rd[p];
       model_idle_pass[p] = count == 0 && !committed && !picked;
       if (count == 0 && !committed && picked && owes) path_count[PATH_IDLE_AFTER_PICK]++;
