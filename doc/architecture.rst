@@ -766,7 +766,9 @@ that parks after each packet is held after its wake-up only by the rounds
 that its siblings have not taken yet, and one whose debt is paid during the
 park is released as soon as its bucket is back at zero. A group is alone only
 while no group of its port owes rounds, because the turns of a sibling that
-repays rounds must be counted in quanta.
+repays rounds must be counted in quanta. For the same reason a group is not
+alone in the slot after an excess pick of another group of its port, whose
+update can still raise that group's owed count.
 
 A subscriber or queue in debt, that is with D at or below zero, keeps its
 turns while it is parked or exhausted. The subscriber stays in its excess
@@ -1521,9 +1523,11 @@ remainder of eight steps of 17 bits, because the next pick of the
 subscriber reads the word there through the RAM wrapper's forwarding. The
 alone test of a group is an at-most-one tree over each port's excess-band
 bits in cycle 0, beside the find-first of the candidates, gated by an OR
-tree of the port's owed flags, and is registered per port for the late
-debit. The same tree, with the committed band's, gives the port's idle
-pass, registered in cycle 0 and applied in cycle 1.
+tree of the port's owed flags and by the excess pick of another group in the
+check before (an OR tree of the port's excess-band bits under the picked
+mask), and is registered per port for the late debit. The same tree, with
+the committed band's, gives the port's idle pass, registered in cycle 0 and
+applied in cycle 1.
 
 The owed flag of every group is one more flop in the excess-band term of the
 port select, and nothing else of the owed rounds enters cycle 0. The find-
