@@ -1465,9 +1465,11 @@ overlay, the find-first of each port and band (two levels, 32 blocks of 16
 groups), the port round robin and the multiplexer of the group numbers, and
 ends at the candidate and alternate registers. No 512-wide decode, no mode
 flop and no single flop of the pick fans out inside it. The move flags of
-each port and the late sign are the only flops that reach every group in
-that cycle, because both are decided at the end of a check or a late debit
-and would put that end onto 512 flops. Layout adds about 400 ps to these
+each port are the only flops that reach every group in that cycle, because
+they are decided at the end of a check and would put that end onto 512
+flops. The late sign, decided at the end of a late debit, is held in one
+flop for each block of 16 groups and set only in the block of the late
+group, so each copy reaches 16 groups. Layout adds about 400 ps to these
 paths over the synthesis estimate, because their nets span the flops of all
 512 groups. The constraints therefore give the port select's registers of
 cycle 0 a maximum delay of 2,100 ps in synthesis alone, 400 ps under the

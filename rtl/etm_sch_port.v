@@ -162,10 +162,14 @@ module etm_sch_port (
   integer g;
   integer p;
 
-  // The sign of the late group is held in one flop for the slot and laid
-  // over its flop by the port select.
-  reg                  late_neg_q;
-  reg [NUM_GROUPS-1:0] late_mask_q;
+  // The sign of the late group is held for the slot in one flop per block
+  // of 16 groups, set only in the block of that group, and laid over its
+  // flop by the port select. One flop for all 512 groups needed a buffer
+  // tree across the select, which made it the latest start of the slot.
+  localparam integer LATE_BLOCKS = NUM_GROUPS / 16;
+
+  reg [LATE_BLOCKS-1:0] late_neg_q;
+  reg [NUM_GROUPS-1:0]  late_mask_q;
 
   // ==========================================================================
   // Port select (phase 0)
@@ -823,6 +827,16 @@ module etm_sch_port (
     end
   end
 
+  // The late sign is read only through its mask, which is reset, so it
+  // takes a flop without reset and its faster output.
+  always @(posedge clk) begin
+    if (phase) begin
+      for (g = 0; g < LATE_BLOCKS; g = g + 1) begin
+        late_neg_q[g] <= late_neg && late_group[GROUP_IDX_W-1:4] == g[GROUP_IDX_W-5:0];
+      end
+    end
+  end
+
   // Signs, room and deficit flags. Phase 1 takes the pick and a wake-up,
   // phase 0 the late debit, a release and a skip raise.
   always @(posedge clk or negedge rst_n) begin
@@ -832,10 +846,8 @@ module etm_sch_port (
       commit_neg  <= {NUM_GROUPS{1'b1}};
       peak_neg    <= {NUM_GROUPS{1'b0}};
       deficit_pos <= {NUM_GROUPS{1'b0}};
-      late_neg_q  <= 1'b0;
       late_mask_q <= {NUM_GROUPS{1'b0}};
     end else if (phase) begin
-      late_neg_q <= late_neg;
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         late_mask_q[g] <= late_valid && late_group == g[GROUP_IDX_W-1:0];
         if (pick_now && check_hit[g]) begin

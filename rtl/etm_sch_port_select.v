@@ -15,7 +15,7 @@ module etm_sch_port_select (
     input  wire [511:0]                    list_ne_excess,
     input  wire [511:0]                    margin_neg,
     input  wire [511:0]                    late_mask,
-    input  wire                            late_neg,
+    input  wire [31:0]                     late_neg,
     input  wire [511:0]                    commit_neg,
     input  wire [511:0]                    picked_mask,
     input  wire [4*512-1:0]                port_members,
@@ -87,10 +87,16 @@ module etm_sch_port_select (
   reg [NUM_GROUPS-1:0] alt_commit_bits;
   reg [NUM_GROUPS-1:0] alt_excess_bits;
 
-  // The sign of the late group is held in one flop for the slot and laid
-  // over its flop here, to keep the end of the pick off the 512 sign flops.
-  wire [NUM_GROUPS-1:0] margin_neg_now = (margin_neg & ~late_mask) |
-                                         (late_mask & {NUM_GROUPS{late_neg}});
+  // The sign of the late group is held in one flop per block of 16 groups
+  // and laid over its flop here, to keep the end of the pick off the 512
+  // sign flops.
+  reg [NUM_GROUPS-1:0] margin_neg_now;
+
+  always @(*) begin
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      margin_neg_now[g] = late_mask[g] ? late_neg[g/16] : margin_neg[g];
+    end
+  end
 
   always @(*) begin
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
