@@ -96,7 +96,8 @@ SYNTH_STAGES='$(4)' \
 SYNTH_REPORT_DEPTH='$(5)' \
 SYNTH_BLACKBOXES='$(6)' \
 SYNTH_PARAMETERS='$(7)' \
-$(SYNTH_CMD) tools/synth.tcl > $(3)/synth.log 2>&1
+$(SYNTH_CMD) tools/synth.tcl > $(3)/synth.log 2>&1 && \
+{ ! grep -n 'SDC-002' $(3)/synth.log || { echo "constraints that did not run, see $(3)/synth.log"; false; }; }
 endef
 
 .PHONY: synth synth-one synth-summary pnr pnr-one pnr-flow pnr-equiv pnr-top
