@@ -1474,7 +1474,8 @@ paths over the synthesis estimate, because their nets span the flops of all
 512 groups. The constraints therefore give the port select's registers of
 cycle 0 a maximum delay of 2,100 ps in synthesis alone, 400 ps under the
 clock period, so that the netlist keeps that time for the wires. Layout
-times them at the clock.
+times them at the clock. Synthesis of a design that holds the scheduler
+fails when the constraint finds none of these registers.
 
 The subscriber level of cycle 3 does not multiply. In cycle 2 the unit of
 the decision's port is multiplied by every nibble value, so each quantum in
@@ -2533,9 +2534,14 @@ Refill request valid through the top gate      600          1,600     1,800   80
 Fatal flags of dsc and sch to the top          1,900        400       500     none
 register
 Fatal flag of qtb to the top register          1,700 (200)  600       700     none
+Decision monitor of sch, read only by the      1,900        none      500     none
+testbench
 Dequeue stream valid and ready through the     none         none      600     700
 top gate
 =============================================  ===========  ========  ======  ======
+
+The decision monitor (Interface Specification, section 5.6) has no receiver
+in etm_top, so it takes the budget of a chip output.
 
 A registered output takes 600 ps, because the synthesis estimate of the
 larger units put up to 540 ps between a register and an output, with

@@ -71,6 +71,8 @@ set chip_ports {
 # units in one cycle. The release record leaves the dequeue unit early,
 # because it becomes the token engine's notice, which withholds the wheel's
 # wake-up that the scheduler's group level takes in the same cycle.
+# The scheduler's decision monitor has no receiver in etm_top, where only
+# the testbench's checkers read it, so it takes the 500 ps of a chip output.
 # The wheel's evaluation request valid is registered, but the wheel's clock
 # tree took 370 to 570 ps in its layouts, so a registered output's 600 ps
 # is too little. It gets 700 ps, and the token engine's eval_valid inputs,
@@ -105,6 +107,9 @@ set output_budgets {
   etm_sch  sch_whl_s_wake_ready       1500
   etm_sch  sch_whl_g_wake_ready       1500
   etm_sch  sch_fatal                   500
+  etm_sch  sch_mon_valid               500
+  etm_sch  sch_mon_spent               500
+  etm_sch  sch_mon_data                500
   etm_sch  sch_init_done              1500
   etm_sts  sts_init_done              1500
   etm_tok  q_eval_ready               1400
@@ -252,8 +257,18 @@ if {[llength $pause_ports] > 0} {
 # synthesis estimate on these paths, whose nets span the flops of all 512
 # groups, so the netlist keeps that time for the wires. Layout times them
 # at the clock.
+# A design that holds the scheduler must find these registers, because a
+# renamed register would otherwise lose the margin without a message.
 set select_registers [get_cells -quiet {*u_port.u_select.cand_* *u_port.u_select.alt_* \
                                         *u_port.u_select.excess_alone*}]
-if {[info exists ::env(SYNTH_TOP)] && [llength $select_registers] > 0} {
-  set_max_delay 2100 -to $select_registers
+if {[info exists ::env(SYNTH_TOP)]} {
+  set boxes [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : ""}]
+  set holds_scheduler [expr {$::env(SYNTH_TOP) eq "etm_sch" ||
+                             ($::env(SYNTH_TOP) eq "etm_top" && [lsearch -exact $boxes etm_sch] < 0)}]
+  if {$holds_scheduler && [llength $select_registers] == 0} {
+    error "no port select registers of the scheduler match the synthesis margin"
+  }
+  if {[llength $select_registers] > 0} {
+    set_max_delay 2100 -to $select_registers
+  }
 }
