@@ -260,7 +260,8 @@ if {[llength $pause_ports] > 0} {
 # A design that holds the scheduler must find these registers, because a
 # renamed register would otherwise lose the margin without a message.
 set select_registers [get_cells -quiet {*u_port.u_select.cand_* *u_port.u_select.alt_* \
-                                        *u_port.u_select.excess_alone*}]
+                                        *u_port.u_select.excess_alone* \
+                                        *u_port.u_select.excess_idle*}]
 if {[info exists ::env(SYNTH_TOP)]} {
   set boxes [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : ""}]
   set holds_scheduler [expr {$::env(SYNTH_TOP) eq "etm_sch" ||
