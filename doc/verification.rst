@@ -1834,6 +1834,15 @@ Layout of the scheduler             ``make pnr`` fails for the scheduler. At s25
                                     register-by-register check of the routed against the
                                     synthesized netlist left 2,021 port select points open
                                     after 900 s. It needs a check by submodule.
+Late sign copies                    The scheduler tests check the block copies of the late
+                                    sign (Electra-TM Architecture, section 8.9) only for
+                                    groups below 16. With every group reading the copy of
+                                    block 0, applied to a copy of the RTL,
+                                    sch_fwd_repeat_pick, sch_fwd_release_on_late_group,
+                                    sch_park_many, sch_random_1 and sch_mix_full still pass.
+                                    With the groups of block 0 reading the copy of block 31
+                                    (mutant M154, ``make mutants ROWS='^M154$'``),
+                                    sch_fwd_repeat_pick fails.
 Layout of the 1,024-node wheel      ``make pnr-one PNR_TOP=etm_whl
                                     PNR_PARAMETERS=NUM_NODES=1024`` misses setup at WC by 26.7
                                     ps on the path from a release notice input to the wake-up
