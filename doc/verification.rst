@@ -1825,15 +1825,23 @@ Layout of the scheduler             ``make pnr`` fails for the scheduler. At s25
                                     section 8.9) brought that to 301.7 ps on 2,588 endpoints,
                                     and the group wake-up registered in W and applied in W + 1
                                     (section 8.10) to the figure above. The worst endpoints
-                                    left are registered outputs (sch_mon_data, -152.7 ps: the
-                                    flops are clocked 509 ps after the port against the 600 ps
-                                    that a registered output has) and the port select's
-                                    candidate registers from the late deficit sign (-97.9 ps).
-                                    The equivalence check ends undecided at its 900 s budget,
-                                    in its present mode and with the reset named, and a
-                                    register-by-register check of the routed against the
-                                    synthesized netlist left 2,021 port select points open
-                                    after 900 s. It needs a check by submodule.
+                                    are registered outputs (sch_mon_data, -152.7 ps: the flops
+                                    are clocked 509 ps after the port against the 600 ps that
+                                    a registered output has), and the worst path between its
+                                    own registers runs from the late sign to the port select's
+                                    alternate group register (-97.9 ps). A timing report of
+                                    the routed layout shows that nearly all other failing
+                                    endpoints are registered outputs or registers behind
+                                    inputs, where hold buffers for the length of the clock
+                                    tree take most of the time. The late sign held in one flop
+                                    per block of 16 groups (section 8.9) and the chip output
+                                    budget of the decision monitor came after this layout and
+                                    have not been laid out. The equivalence check ends
+                                    undecided at its 900 s budget, in its present mode and
+                                    with the reset named, and a register-by-register check of
+                                    the routed against the synthesized netlist left 2,021 port
+                                    select points open after 900 s. It needs a check by
+                                    submodule.
 Late sign copies                    The scheduler tests check the block copies of the late
                                     sign (Electra-TM Architecture, section 8.9) only for
                                     groups below 16. With every group reading the copy of
