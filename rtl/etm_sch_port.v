@@ -163,11 +163,16 @@ module etm_sch_port (
   integer g;
   integer p;
 
-  // The sign of the late group is held in one flop for the slot and laid
-  // over its flop by the port select.
-  reg                  late_neg_q;
-  reg                  late_owes_q;
-  reg [NUM_GROUPS-1:0] late_mask_q;
+  // The sign of the late group, and whether its update leaves it owing
+  // rounds, are held for the slot in one flop per block of 16 groups, set
+  // only in the block of that group, and laid over its flop by the port
+  // select. One flop for all 512 groups needed a buffer tree across the
+  // select, which made it the latest start of the slot.
+  localparam integer LATE_BLOCKS = NUM_GROUPS / 16;
+
+  reg [LATE_BLOCKS-1:0] late_neg_q;
+  reg [LATE_BLOCKS-1:0] late_owes_q;
+  reg [NUM_GROUPS-1:0]  late_mask_q;
 
   // ==========================================================================
   // Port select (phase 0)
@@ -869,6 +874,17 @@ module etm_sch_port (
     end
   end
 
+  // The late sign and owed flags are read only through their mask, which is
+  // reset, so they take flops without reset and their faster outputs.
+  always @(posedge clk) begin
+    if (phase) begin
+      for (g = 0; g < LATE_BLOCKS; g = g + 1) begin
+        late_neg_q[g]  <= late_neg && late_group[GROUP_IDX_W-1:4] == g[GROUP_IDX_W-5:0];
+        late_owes_q[g] <= late_owes && late_group[GROUP_IDX_W-1:4] == g[GROUP_IDX_W-5:0];
+      end
+    end
+  end
+
   // Signs and room. Phase 1 takes the pick and a wake-up, phase 0 the late
   // debit and a release.
   always @(posedge clk or negedge rst_n) begin
@@ -877,12 +893,8 @@ module etm_sch_port (
       room        <= {NUM_GROUPS{1'b0}};
       commit_neg  <= {NUM_GROUPS{1'b1}};
       peak_neg    <= {NUM_GROUPS{1'b0}};
-      late_neg_q  <= 1'b0;
-      late_owes_q <= 1'b0;
       late_mask_q <= {NUM_GROUPS{1'b0}};
     end else if (phase) begin
-      late_neg_q  <= late_neg;
-      late_owes_q <= late_owes;
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         late_mask_q[g] <= late_valid && late_hit[g];
         if (pick_now && check_hit[g]) begin
