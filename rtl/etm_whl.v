@@ -94,6 +94,7 @@ module etm_whl (
   // ==========================================================================
   // Peak and committed lanes
   // ==========================================================================
+  wire [1:0]        lane_wake_present;
   wire [1:0]        lane_wake_valid;
   wire [1:0]        lane_wake_ready;
   wire [NODE_W-1:0] lane_wake_node[0:1];
@@ -138,6 +139,7 @@ module etm_whl (
           .evres_stale    (evres_stale),
           .notice_valid   (notice_valid),
           .notice_node    (notice_node[NODE_W-1:0]),
+          .wake_present   (lane_wake_present[kind]),
           .wake_valid     (lane_wake_valid[kind]),
           .wake_ready     (lane_wake_ready[kind]),
           .wake_node      (lane_wake_node[kind]),
@@ -162,12 +164,25 @@ module etm_whl (
   // ==========================================================================
   // Round robin between the lanes. A presented wake-up is held until taken,
   // unless a release withdraws it, and then the other lane may go.
+  //
+  // The lead lane is picked from registers alone. The notice comes late,
+  // from the dequeue unit's release register through the token engine, so
+  // it is compared only with the lead head, and a match hands the outputs
+  // to the other lane. The pick is the same as with both heads compared.
   reg  wake_turn_q;
   reg  wake_hold_q;
   reg  wake_held_q;
-  wire wake_keep = wake_hold_q && lane_wake_valid[wake_held_q];
-  wire wake_pick = wake_keep ? wake_held_q :
-                   (&lane_wake_valid) ? wake_turn_q : lane_wake_valid[1];
+
+  wire wake_lead = (wake_hold_q && lane_wake_present[wake_held_q]) ? wake_held_q :
+                   (&lane_wake_present) ? wake_turn_q : lane_wake_present[1];
+
+  wire [NODE_W-1:0] lead_node  = lane_wake_node[wake_lead];
+  wire [NODE_W-1:0] other_node = lane_wake_node[!wake_lead];
+  wire [HR_W-1:0]   lead_hr    = lane_wake_hr[wake_lead];
+  wire [HR_W-1:0]   other_hr   = lane_wake_hr[!wake_lead];
+
+  wire lead_noticed = notice_valid && (notice_node[NODE_W-1:0] == lead_node);
+  wire wake_pick    = wake_lead ^ lead_noticed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,8 +200,8 @@ module etm_whl (
 
   assign wake_valid      = |lane_wake_valid;
   assign wake_kind       = wake_pick;
-  assign wake_node       = widen(lane_wake_node[wake_pick]);
-  assign wake_hr         = lane_wake_hr[wake_pick];
+  assign wake_node       = widen(lead_noticed ? other_node : lead_node);
+  assign wake_hr         = lead_noticed ? other_hr : lead_hr;
   assign lane_wake_ready = {wake_ready && wake_pick, wake_ready && !wake_pick};
 
   // ==========================================================================

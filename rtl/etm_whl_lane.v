@@ -20,6 +20,7 @@ module etm_whl_lane (
     evres_stale,
     notice_valid,
     notice_node,
+    wake_present,
     wake_valid,
     wake_ready,
     wake_node,
@@ -66,6 +67,7 @@ module etm_whl_lane (
   input wire notice_valid;
   input wire [NODE_W-1:0] notice_node;
 
+  output wire wake_present;
   output wire wake_valid;
   input wire wake_ready;
   output wire [NODE_W-1:0] wake_node;
@@ -227,7 +229,8 @@ module etm_whl_lane (
   // A notice withdraws the wake-up in its own cycle as well
   wire wake_noticed = notice_valid && (notice_node == wake_node);
 
-  assign wake_valid = !wake_empty && !wake_mark && !wake_noticed;
+  assign wake_present = !wake_empty && !wake_mark;
+  assign wake_valid   = wake_present && !wake_noticed;
   assign eval_valid      = !eval_empty;
   assign eval_next_valid = !eval_next_empty;
 
