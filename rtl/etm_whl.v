@@ -95,6 +95,7 @@ module etm_whl (
   // Peak and committed lanes
   // ==========================================================================
   wire [1:0]        lane_wake_present;
+  wire [1:0]        lane_wake_valid;
   wire [1:0]        lane_wake_ready;
   wire [NODE_W-1:0] lane_wake_node[0:1];
   wire [HR_W-1:0]   lane_wake_hr[0:1];
@@ -139,6 +140,7 @@ module etm_whl (
           .notice_valid   (notice_valid),
           .notice_node    (notice_node[NODE_W-1:0]),
           .wake_present   (lane_wake_present[kind]),
+          .wake_valid     (lane_wake_valid[kind]),
           .wake_ready     (lane_wake_ready[kind]),
           .wake_node      (lane_wake_node[kind]),
           .wake_hr        (lane_wake_hr[kind]),
@@ -179,11 +181,8 @@ module etm_whl (
   wire [HR_W-1:0]   lead_hr    = lane_wake_hr[wake_lead];
   wire [HR_W-1:0]   other_hr   = lane_wake_hr[!wake_lead];
 
-  wire lead_present  = lane_wake_present[wake_lead];
-  wire other_present = lane_wake_present[!wake_lead];
-  wire lead_noticed  = notice_valid && (notice_node[NODE_W-1:0] == lead_node);
-  wire other_noticed = notice_valid && (notice_node[NODE_W-1:0] == other_node);
-  wire wake_pick     = wake_lead ^ lead_noticed;
+  wire lead_noticed = notice_valid && (notice_node[NODE_W-1:0] == lead_node);
+  wire wake_pick    = wake_lead ^ lead_noticed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,7 +198,7 @@ module etm_whl (
     end
   end
 
-  assign wake_valid      = (lead_present && !lead_noticed) || (other_present && !other_noticed);
+  assign wake_valid      = |lane_wake_valid;
   assign wake_kind       = wake_pick;
   assign wake_node       = widen(lead_noticed ? other_node : lead_node);
   assign wake_hr         = lead_noticed ? other_hr : lead_hr;

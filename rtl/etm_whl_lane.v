@@ -21,6 +21,7 @@ module etm_whl_lane (
     notice_valid,
     notice_node,
     wake_present,
+    wake_valid,
     wake_ready,
     wake_node,
     wake_hr,
@@ -67,6 +68,7 @@ module etm_whl_lane (
   input wire [NODE_W-1:0] notice_node;
 
   output wire wake_present;
+  output wire wake_valid;
   input wire wake_ready;
   output wire [NODE_W-1:0] wake_node;
   output wire [HR_W-1:0] wake_hr;
@@ -171,7 +173,6 @@ module etm_whl_lane (
   // ==========================================================================
   // Output queues
   // ==========================================================================
-  wire                             wake_valid;
   wire                             wake_push;
   wire [HR_W-1:0]                  wake_push_hr;
   wire                             wake_empty;
