@@ -632,6 +632,11 @@ many quanta, unlinks from the other normal list     top_wake_turns_slot_use,
 while commits move subscribers between the lists    top_commit_lists_slot_use (each rule
                                                     counted on a FIGURE turn_rule line and
                                                     checked above zero)
+A group or subscriber that parks after every        top_park_group_rate_*,
+packet beside a backlogged sibling, all queues      top_park_group_share,
+full before the enable: rate of a peak-limited      top_park_group_share_2subs,
+group, shares of a group and of a subscriber        top_park_group_share_3subs,
+                                                    top_park_sub_share
 One quantum per turn with repeat group picks,       sch_drr_group_share
 four groups of weights 1, 8, 6 and 3 within 2%
 A parked node picked within a fixed delay of its    sch_drr_wake_group, sch_drr_wake_queue,
@@ -1202,7 +1207,9 @@ level and 4 times in the scheduler testbench, with no minimum set.
 The targets of the requirements are measured at the top level by the tests
 named below, which print each figure on a ``FIGURE`` line. The figures are
 those that the tests printed in one run of ``make test`` on commit ea751b1,
-whose RTL and top-level testbench are those of this release. ``python3
+whose RTL and top-level testbench are those of this release, apart from the
+top_park tests, whose figures were printed by a run of the same RTL with the
+testbench that added them. ``python3
 dv/figures.py`` lists them from the logs of the run, and fails when a figure is missing or cannot be parsed. A missed target
 is listed again in section 6.
 
@@ -1261,6 +1268,21 @@ The same with PORT_QUANTUM 256         top_group_fairness_q256               0.1
 Share of a parking weight-1 group of   top_group_fairness_parking            3.94%             2%            Missed
 9,216-byte packets beside a weight-8
 group of 64-byte packets
+Rate of a parking group at 25 Gb/s     top_park_group_rate_w1_w2             30.4%             0.5%          Missed
+with a 640-byte peak burst, weight 1
+beside a weight-2 group on a 100 Gb/s
+port, PORT_QUANTUM 256
+The same, weights 2 and 3              top_park_group_rate_w2_w3             23.7%             0.5%          Missed
+The same, weights 1 and 1              top_park_group_rate_w1_w1             16.9%             0.5%          Missed
+The same, weights 2 and 2              top_park_group_rate_w2_w2             16.1%             0.5%          Missed
+Share of a parking weight-1 group at   top_park_group_share                  1.96%             2%            Met
+18.75 bytes a cycle beside a weight-8
+group of one subscriber
+The same, two subscribers              top_park_group_share_2subs            2.12%             2%            Missed
+The same, three subscribers            top_park_group_share_3subs            2.18%             2%            Missed
+Share of a parking weight-1            top_park_sub_share                    389%              2%            Missed
+subscriber beside a weight-8
+subscriber of its group
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%            0.5%          Met
 Parking at every packet with           top_dr09_wheel_parking_load           3.43%             0.5%          Missed
 committed rates, rate error
@@ -1703,6 +1725,31 @@ top_group_fairness_parking          A parked node is not in its parent's band an
                                     gets 10.67% of the bytes over 20 of its packets against
                                     11.1% (3.94% off, 2% allowed). Every decision matches
                                     the model.
+top_park_group_rate_w1_w2,          A group that parks after every packet keeps the deficit of
+top_park_group_rate_w2_w3,          its last packet and repays it one skip per round after its
+top_park_group_rate_w1_w1,          wake-up. A group at 25 Gb/s with a 640-byte peak burst and
+top_park_group_rate_w2_w2           9,216-byte packets, beside a backlogged group of 64-byte
+                                    packets on a port at 31.25 bytes a cycle with
+                                    PORT_QUANTUM 256, is therefore released long after its
+                                    peak bucket is back at zero, and the tokens beyond its
+                                    burst are lost. Its rate falls short by 30.4% with
+                                    weights 1 and 2, 23.7% with 2 and 3, 16.9% with 1 and 1
+                                    and 16.1% with 2 and 2. Every decision matches the model.
+top_park_group_share_2subs,         The same group at 18.75 bytes a cycle with a 1,024-byte
+top_park_group_share_3subs          peak burst, weight 1 beside a weight-8 group, is not given
+                                    back the rounds that its sibling took while it was
+                                    parked. Its share is 2.12% below 1/9 with two
+                                    subscribers in the sibling group and 2.18% with three
+                                    (1.96% with one, top_park_group_share). Every decision
+                                    matches the model.
+top_park_sub_share                  A subscriber that parks after every packet is removed
+                                    from the excess list below zero and appended again with
+                                    a fresh deficit at its wake-up, so its debits are never
+                                    charged. A weight-1 subscriber at 18.75 bytes a cycle
+                                    with a 1,024-byte peak burst and 9,216-byte packets,
+                                    beside a weight-8 subscriber of its group, takes 54.3% of
+                                    the bytes against 11.1%, with no spent decision. Every
+                                    decision matches the model.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In

@@ -48,6 +48,14 @@ top_dr11_small_quantum_fairness    fairness_mixed                        2%
 top_group_fairness_q1500           group_fairness_q1500                  2%
 top_group_fairness_q256            group_fairness_q256                   2%
 top_group_fairness_parking         group_fairness_parking                2%
+top_park_group_rate_w1_w2          park_group_rate                       0.5%
+top_park_group_rate_w2_w3          park_group_rate                       0.5%
+top_park_group_rate_w1_w1          park_group_rate                       0.5%
+top_park_group_rate_w2_w2          park_group_rate                       0.5%
+top_park_group_share               park_group_share                      2%
+top_park_group_share_2subs         park_group_share                      2%
+top_park_group_share_3subs         park_group_share                      2%
+top_park_sub_share                 park_sub_share                        2%
 top_dr03_list_edit_load            parking_rate_error                    0.5%
 top_dr09_wheel_parking_load        parking_rate_error_committed          0.5%
 top_dr09_parking_long_window       parking_rate_error_committed          0.5%

@@ -266,6 +266,165 @@
   endtask
 
   // ==========================================================================
+  // DRR turns across a park
+  // ==========================================================================
+  // Node A holds one queue of 9,216-byte packets kept at 4 descriptors and
+  // parks after every packet. Its sibling B holds one queue of 64-byte
+  // packets per subscriber, each kept at 32. Port 0 runs at 31.25 bytes a
+  // cycle with PORT_QUANTUM 256 and no committed rate. Every queue is full
+  // before the enable, so A is never alone at its level. The window runs
+  // from A's second release to its last, so that it cuts no frame of A.
+  localparam int PARK_PORT_RATE   = 16'h1F40;
+  localparam int PARK_JUMBO_DEPTH = 4;
+  localparam int PARK_SMALL_DEPTH = 32;
+  localparam int PARK_JUMBO_DEBIT = 9236;
+
+  int park_siblings[$];
+  int park_held[int];
+  int park_least = 0;
+  bit park_sampling = 1'b0;
+
+  // Descriptors of B's queues between enqueue and release, fewest per slot
+  always @(posedge clk) begin
+    if (!in_reset && model_live) begin
+      if (enq_tvalid && enq_tready && park_held.exists(int'(enq_tdata[47:32])))
+        park_held[int'(enq_tdata[47:32])]++;
+      if (deq_tvalid && deq_tready && park_held.exists(int'(deq_tdata[47:32])))
+        park_held[int'(deq_tdata[47:32])]--;
+      if (park_sampling && now() % 2 == 0)
+        foreach (park_siblings[i])
+          if (park_held[park_siblings[i]] < park_least) park_least = park_held[park_siblings[i]];
+    end
+  end
+
+  function automatic int park_option(string name, int fallback);
+    int value;
+    return $value$plusargs({name, "=%d"}, value) ? value : fallback;
+  endfunction
+
+  // Fills every queue, enables and runs until release last of A
+  task automatic park_run(int jumbo, int queues[$], int last);
+    longint first_spent;
+    set_port(0, PARK_PORT_RATE, 16384, 20, 256);
+    park_held.delete();
+    foreach (queues[i]) park_held[queues[i]] = 0;
+    for (int i = 0; i < PARK_JUMBO_DEPTH; i++) enqueue(jumbo, 9216);
+    foreach (queues[i]) for (int k = 0; k < PARK_SMALL_DEPTH; k++) enqueue(queues[i], 64);
+    wait_enqueued();
+    add_feed(jumbo, PARK_JUMBO_DEPTH, 9216, 9216);
+    foreach (queues[i]) add_feed(queues[i], PARK_SMALL_DEPTH, 64, 64);
+    park_siblings = queues;
+    park_least = PARK_SMALL_DEPTH;
+    warmup_queue[jumbo] = 2;
+    turn_watch = jumbo;
+    turn_watch_count = 0;
+    turn_watch_first = 2;
+    turn_watch_last = last;
+    turn_other_bytes = 0;
+    set_enable(1'b1);
+    feeding = 1'b1;
+    while (turn_watch_count < 2) @(posedge clk);
+    park_sampling = 1'b1;
+    first_spent = spent_decisions;
+    while (turn_watch_count < last) begin
+      @(posedge clk);
+      if (now() > 2500000) begin
+        expect_true(0, $sformatf("only %0d releases of A", turn_watch_count));
+        break;
+      end
+    end
+    @(posedge clk);
+    park_sampling = 1'b0;
+    $display("A: releases %0d to %0d, %0.4f bytes a cycle; B: %0d bytes; %0d spent decisions",
+             turn_watch_first, last, measured_rate(jumbo), turn_other_end - turn_other_start,
+             spent_decisions - first_spent);
+    $display("fewest descriptors of a queue of B in the window: %0d", park_least);
+    expect_true(park_least > 0, "a queue of B ran empty in the window");
+  endtask
+
+  task automatic park_finish(int jumbo, int queues[$]);
+    turn_watch = -1;
+    feeding = 1'b0;
+    quiet();
+    check_path_buckets(jumbo);
+    check_path_buckets(queues[queues.size() - 1]);
+  endtask
+
+  // Share of A's bytes over the frames of the window
+  function automatic real park_share(int frames);
+    real own = real'(frames) * real'(PARK_JUMBO_DEBIT);
+    return own / (own + real'(turn_other_end - turn_other_start));
+  endfunction
+
+  // Group A of weight WEIGHT_A, limited to 25 Gb/s with a 640-byte peak
+  // burst, beside group B of weight WEIGHT_B with SIBLINGS subscribers. A's
+  // weight share is above its peak rate, so its peak bucket alone holds it.
+  task automatic test_park_group_rate();
+    int  weight_a = park_option("WEIGHT_A", 1);
+    int  weight_b = park_option("WEIGHT_B", 2);
+    int  siblings = park_option("SIBLINGS", 1);
+    int  jumbo = qid(1, NORMAL_CLASS);
+    int  queues[$];
+    real target = 7.8125;
+    real measured;
+    start();
+    set_group(1, 0, rate(target), 0, burst(640), 12'hFFF, weight_a);
+    set_group(2, 0, 16'hFFFF, 0, 12'hFFF, 12'hFFF, weight_b);
+    set_sub(1, 1);
+    for (int s = 2; s < 2 + siblings; s++) begin
+      set_sub(s, 2);
+      queues.push_back(qid(s, NORMAL_CLASS));
+    end
+    park_run(jumbo, queues, 40);
+    measured = measured_rate(jumbo);
+    $display("A weight %0d, B weight %0d with %0d subscribers: rate %0.4f against %0.4f (%+0.2f %%)",
+             weight_a, weight_b, siblings, measured, target, (measured - target) / target * 100.0);
+    figure("park_group_rate", error_percent(measured, target), "%", 0.5, 1'b0);
+    park_finish(jumbo, queues);
+  endtask
+
+  // Group A of weight 1, limited to 18.75 bytes a cycle with a 1,024-byte
+  // peak burst, beside group B of weight 8 with SIBLINGS subscribers. Its
+  // peak rate is above its weight share, so it must get 1/9 of the bytes.
+  task automatic test_park_group_share();
+    int  siblings = park_option("SIBLINGS", 1);
+    int  jumbo = qid(1, NORMAL_CLASS);
+    int  queues[$];
+    real share;
+    start();
+    set_group(1, 0, rate(18.75), 0, burst(1024), 12'hFFF, 1);
+    set_group(2, 0, 16'hFFFF, 0, 12'hFFF, 12'hFFF, 8);
+    set_sub(1, 1);
+    for (int s = 2; s < 2 + siblings; s++) begin
+      set_sub(s, 2);
+      queues.push_back(qid(s, NORMAL_CLASS));
+    end
+    park_run(jumbo, queues, 24);
+    share = park_share(turn_watch_last - turn_watch_first);
+    $display("A: share %0.4f against %0.4f with %0d subscribers in B", share, 1.0 / 9.0, siblings);
+    figure("park_group_share", error_percent(share, 1.0 / 9.0), "%", 2.0, 1'b0);
+    park_finish(jumbo, queues);
+  endtask
+
+  // Subscribers A (weight 1, limited to 18.75 bytes a cycle with a
+  // 1,024-byte peak burst) and B (weight 8) in one unlimited group
+  task automatic test_park_sub_share();
+    int  jumbo = qid(1, NORMAL_CLASS);
+    int  queues[$];
+    real share;
+    start();
+    set_group(1, 0);
+    set_sub(1, 1, .peak(rate(18.75)), .peak_burst(burst(1024)), .weight(1));
+    set_sub(2, 1, .weight(8));
+    queues.push_back(qid(2, NORMAL_CLASS));
+    park_run(jumbo, queues, 24);
+    share = park_share(turn_watch_last - turn_watch_first);
+    $display("A: share %0.4f against %0.4f", share, 1.0 / 9.0);
+    figure("park_sub_share", error_percent(share, 1.0 / 9.0), "%", 2.0, 1'b0);
+    park_finish(jumbo, queues);
+  endtask
+
+  // ==========================================================================
   // Commits of committed rates under full load
   // ==========================================================================
   // Every subscriber of group 0 holds two 64-byte descriptors at the enable,
@@ -333,6 +492,9 @@
       "turn_wake_slot_use_unshaped": test_turn_wake_slot_use(1'b0);
       "turn_group_fairness_parking": test_turn_group_fairness_parking();
       "turn_commit_lists": test_turn_commit_lists();
+      "turn_park_group_rate": test_park_group_rate();
+      "turn_park_group_share": test_park_group_share();
+      "turn_park_sub_share": test_park_sub_share();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
