@@ -23,7 +23,8 @@ Architecture, section 8.5, and was written beside the RTL.
 The model predicts decisions by mirroring the scheduler state of section 5.4
 of the Electra-TM Interface Specification: credits and port pointers, the
 port budget ahead with the normal debits in flight, the group lists, the
-subscriber class pointers, deficits with their fresh flags, headrooms and
+subscriber class pointers, deficits with their fresh flags, the owed rounds
+of each group and the skip run of each excess list, headrooms and
 in-flight sums, the head-length cache counts with the sent refill reads of
 each queue, and the activation queues. It takes the internal event
 interfaces named there (length notices, refill requests, sent reads and

@@ -100,6 +100,7 @@ typedef struct {
   int     count;
   int64_t deficit;
   int     fresh;
+  int     epoch;            /* E of the group at the last deficit write */
   int     weight, group, prio, adjust;
   int     member[LIST_COUNT];
   int     next[LIST_COUNT];
@@ -116,14 +117,14 @@ typedef struct {
   int     fresh;
   int     weight, port;
   int     head[LIST_COUNT], tail[LIST_COUNT], size[LIST_COUNT];
+  int     owed;             /* rounds owed, O */
+  int     epoch, run, marker;   /* skip run of the excess list */
+  int     owed_raise;       /* raise of O by the update applied in owed_cycle */
+  int64_t owed_cycle;
   int64_t returned;
   int64_t updated;
-  int64_t skipped;
-  int64_t skip_deficit;
-  int     skip_fresh;
   int64_t rotated;          /* record of the last update that rotated */
   int64_t path_pick[2];     /* last two checks that picked the group */
-  int64_t path_skip;        /* last check that skipped it */
   int64_t path_return;      /* last cycle a return was applied to it */
   int64_t path_wake;        /* last cycle a wake-up of it was taken */
   int64_t path_drop;        /* last return that took its margin below zero */
@@ -169,10 +170,10 @@ typedef struct {
   int      took_alt;    /* the record holds the alternate candidate */
   int      primary_group, primary_band;
   int      picked;      /* passed the group check and took a credit */
-  int      skipped;
   int      list, sub;
   int      alone;       /* the head is the only member of the excess list */
-  int      alone_port[NUM_PORTS];   /* one excess-band group on the port */
+  int      alone_port[NUM_PORTS];   /* one excess-band group and none owing on the port */
+  int      rd_seen[NUM_PORTS];      /* RD as the port select read it */
   int      group_alone; /* the candidate is the only excess-band group of its port */
   int      moved, debit;
   int      committed_group;
@@ -207,6 +208,8 @@ static struct {
   int       credit[NUM_PORTS][2];
   int       rp[NUM_PORTS], rc[NUM_PORTS], rd[NUM_PORTS];
   int       pp, pn;
+  int       pick_pass, pick_pass_port, pick_pass_from, pick_pass_to;   /* applied next cycle */
+  int       idle_pass[NUM_PORTS];                                       /* applied next cycle */
   tag_t     tag[NUM_TAGS];
   pending_t pending;
   int       clamp_sub, clamp_queue;    /* clamped nodes of the subscriber level */
@@ -317,7 +320,6 @@ static void path_pick(group_t *g, int64_t cycle, int64_t margin) {
     }
   }
   if (g->path_return == cycle - 1) d.path[PATH_RELEASE_THEN_CHECK]++;
-  if (g->path_skip == cycle - 2) d.path[PATH_SKIP_THEN_PICK]++;
 
   /* The edit of the decision one slot ahead, made in this cycle */
   if (g->path_edit[EDIT_ROTATE] == cycle) d.path[PATH_REPEAT_ROTATE]++;
@@ -331,12 +333,6 @@ static void path_pick(group_t *g, int64_t cycle, int64_t margin) {
     }
   g->path_pick[1] = g->path_pick[0];
   g->path_pick[0] = cycle;
-}
-
-static void path_skip(group_t *g, int64_t cycle) {
-  if (g->path_skip == cycle - 2) d.path[PATH_SKIP_THEN_SKIP]++;
-  if (g->path_pick[0] == cycle - 2) d.path[PATH_PICK_THEN_SKIP]++;
-  g->path_skip = cycle;
 }
 
 static void path_release(group_t *g, int64_t cycle, int64_t margin, int64_t lift) {
@@ -357,11 +353,6 @@ static void path_release(group_t *g, int64_t cycle, int64_t margin, int64_t lift
   if (g->path_wake == cycle - 2) d.path[PATH_WAKE_BEFORE_RELEASE]++;
   if (g->path_wake >= cycle - 8 && g->path_wake < cycle) d.path[PATH_WAKE_NEAR_RELEASE]++;
   g->path_return = cycle;
-}
-
-/* Port-level outcome of a pick, applied after the check of its cycle */
-static void path_outcome(const group_t *g, int64_t cycle, int moved, int excess) {
-  if (moved && excess && g->skipped == cycle) d.path[PATH_SKIP_UNDER_LATE_DEBIT]++;
 }
 
 /* List edit of a subscriber level, with the list's size before it */
@@ -629,14 +620,14 @@ static void edit_remove(int s, int list) {
 
 /* A removed normal head leaves the other normal list too, wherever it stands */
 static void edit_unlink(int s, int list) {
-  sub_t *n = &d.sub[s];
+  sub_t   *n = &d.sub[s];
+  group_t *g = &d.group[n->group];
   if (!n->member[list]) return;
+  if (list == LIST_EXCESS && g->run && g->marker == s) g->run = 0;
   if (n->prev[list] >= 0 && n->next[list] >= 0) d.edit_writes[list] = 1;
   d.turns[DISC_UNLINK - DISC_REPEAT_PICK]++;
   list_remove(s, list);
 }
-
-static int other_normal(int list) { return list == LIST_COMMITTED ? LIST_EXCESS : LIST_COMMITTED; }
 
 /* ----------------------------------------------------------------------------
  * Activations
@@ -1026,10 +1017,7 @@ static void apply_appends(int bits, int s, int which) {
     }
   if (bits & 1) list_append(s, LIST_PRIO);
   if (bits & 2) list_append(s, LIST_COMMITTED);
-  if (bits & 4) {
-    list_append(s, LIST_EXCESS);
-    d.sub[s].fresh = 1;
-  }
+  if (bits & 4) list_append(s, LIST_EXCESS);
 }
 
 static void show_sub(int s) {
@@ -1131,9 +1119,9 @@ void disc_reset(void) {
     n->weight = 1;
     n->returned = -1;
     n->updated = -1;
-    n->skipped = -1;
+    n->owed_cycle = -1;
     n->rotated = -1000;
-    n->path_pick[0] = n->path_pick[1] = n->path_skip = n->path_return = n->path_wake = -1000;
+    n->path_pick[0] = n->path_pick[1] = n->path_return = n->path_wake = -1000;
     n->path_drop = -1000;
     for (int k = 0; k < 3; k++) n->path_edit[k] = -1000;
     for (int l = 0; l < LIST_COUNT; l++) n->first_join[l] = -1000;
@@ -1145,6 +1133,8 @@ void disc_reset(void) {
     d.rp[p] = d.rc[p] = d.rd[p] = 0;
   }
   d.pp = d.pn = 0;
+  d.pick_pass = 0;
+  memset(d.idle_pass, 0, sizeof(d.idle_pass));
   memset(d.tag, 0, sizeof(d.tag));
   memset(&d.pending, 0, sizeof(d.pending));
   d.clamp_sub = d.clamp_queue = -1;
@@ -1779,8 +1769,53 @@ static int group_band_ok(int g, int band) {
   switch (band) {
     case BAND_PRIO: return n->size[LIST_PRIO] > 0;
     case BAND_COMMITTED: return n->committed >= 0 && normal;
-    default: return n->committed < 0 && normal;
+    default: return n->committed < 0 && normal && n->owed == 0;
   }
+}
+
+static int groups_owing(int port) {
+  for (int g = 0; g < NUM_GROUPS; g++)
+    if (on_port(g, port) && d.group[g].owed > 0) return 1;
+  return 0;
+}
+
+/* A round passes a group. An update of O applied in the same cycle comes
+ * after the pass, so the pass sees O without that update's raise. */
+static void pass_group(int g, int64_t cycle) {
+  group_t *n = &d.group[g];
+  int      before = n->owed - (n->owed_cycle == cycle ? n->owed_raise : 0);
+  if (before > 0) n->owed--;
+}
+
+/* Pick pass of the check one cycle earlier: from RD as its port select read
+ * it, up to the picked group, without it */
+static void apply_pick_pass(int64_t cycle) {
+  if (!d.pick_pass) return;
+  d.pick_pass = 0;
+  for (int g = d.pick_pass_from; g != d.pick_pass_to; g = (g + 1) % NUM_GROUPS)
+    if (on_port(g, d.pick_pass_port)) pass_group(g, cycle);
+}
+
+/* Idle passes of the port select one cycle earlier */
+static void apply_idle_passes(int64_t cycle) {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (!d.idle_pass[p]) continue;
+    d.idle_pass[p] = 0;
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (on_port(g, p)) pass_group(g, cycle);
+  }
+}
+
+/* A normal decision on a port where a group is out of the excess band only
+ * because it owes rounds */
+static int owing_held(int port) {
+  for (int g = 0; g < NUM_GROUPS; g++) {
+    group_t *n = &d.group[g];
+    if (on_port(g, port) && n->owed > 0 && margin_group(g) >= 0 && n->committed < 0 &&
+        (n->size[LIST_COMMITTED] > 0 || n->size[LIST_EXCESS] > 0))
+      return 1;
+  }
+  return 0;
 }
 
 /* Group left out of the port select, for the alternate candidate */
@@ -1842,6 +1877,7 @@ static void port_select(decision_t *x, int64_t cycle) {
   }
   if (x->live && groups_in_band(x->port, x->band) > 2)
     d.cover[COVER_PRIO_GROUP + x->band - BAND_PRIO]++;
+  if (x->live && !x->prio && owing_held(x->port)) d.cover[COVER_GROUP_OWED]++;
 }
 
 /* ----------------------------------------------------------------------------
@@ -1852,7 +1888,6 @@ static int64_t read_deficit(int64_t deficit, int fresh, int64_t q) { return fres
 /* Takes the second reading of a port as the state */
 static void group_check(decision_t *x, int64_t cycle) {
   group_t *g = &d.group[x->group];
-  const record_t *r = &x->record;
   int64_t  q = quantum(g->weight, x->port);
   if (x->took_alt && group_band_ok(x->primary_group, x->primary_band)) {
     mismatch(x, "group check: candidate %d passes, but the alternate %d was taken",
@@ -1873,24 +1908,14 @@ static void group_check(decision_t *x, int64_t cycle) {
   x->committed_group = g->committed >= 0 && x->band != BAND_EXCESS;
   x->group_alone = x->band == BAND_EXCESS && x->alone_port[x->port];
   if (d.verbose > 1)
-    printf("MODEL @%lld: group check of %d band %d: D %lld%s Q %lld margin %lld RD %d\n",
+    printf("MODEL @%lld: group check of %d band %d: D %lld%s O %d Q %lld margin %lld RD %d\n",
            (long long)cycle, x->group, x->band, (long long)g->deficit, g->fresh ? " fresh" : "",
-           (long long)q, (long long)margin_group(x->group), d.rd[x->port]);
-  if (x->band == BAND_EXCESS && !x->group_alone && read_deficit(g->deficit, g->fresh, q) <= 0) {
-    x->skipped = 1;
-    d.cover[COVER_GROUP_SKIP]++;
-    g->skipped = cycle;
-    g->skip_deficit = g->deficit;
-    g->skip_fresh = g->fresh;
-    g->deficit = read_deficit(g->deficit, g->fresh, q) + q;
-    g->fresh = 0;
-    g->updated = cycle;
-    d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
-    d.pn = (x->port + 1) % NUM_PORTS;
-    path_skip(g, cycle);
-    if (!r->spent || REC_SBAND(r) != 0)
-      mismatch(x, "group %d is skipped by DRR, the record is not a group skip (%d)", x->group, 0);
-    return;
+           g->owed, (long long)q, (long long)margin_group(x->group), d.rd[x->port]);
+  if (x->band == BAND_EXCESS) {
+    d.pick_pass = 1;
+    d.pick_pass_port = x->port;
+    d.pick_pass_from = x->rd_seen[x->port];
+    d.pick_pass_to = x->group;
   }
   x->picked = 1;
   path_pick(g, cycle, margin_group(x->group));
@@ -1912,7 +1937,6 @@ static void group_check(decision_t *x, int64_t cycle) {
 static void port_outcome(decision_t *x, int64_t cycle) {
   group_t *g = &d.group[x->group];
   if (!x->picked) return;
-  path_outcome(g, cycle, x->moved, x->band == BAND_EXCESS);
   if (!x->moved) {
     g->flight -= LARGEST_DEBIT;
     g->count--;
@@ -1926,16 +1950,13 @@ static void port_outcome(decision_t *x, int64_t cycle) {
   if (x->band == BAND_EXCESS) {
     int64_t q = quantum(g->weight, x->port);
 
-    /* A skip of the same group in this cycle loses its raise */
-    if (g->skipped == cycle) {
-      g->deficit = g->skip_deficit;
-      g->fresh = g->skip_fresh;
-    }
     g->updated = cycle;
 
-    /* An alone group rotates and starts its next turn fresh. A pick
-     * checked before the rotation of the record two cycles earlier is
-     * charged to the group's next turn. */
+    /* An alone group rotates and starts its next turn fresh. A turn that
+     * ends at or below zero is raised into (0, Q] at once and owes the
+     * rounds of the quanta beyond the first. A repeat pick, checked before
+     * the rotation of the record two cycles earlier, has used the next turn
+     * already, so it owes every quantum it raises. */
     if (x->group_alone) {
       d.turns[DISC_ALONE_GROUP - DISC_REPEAT_PICK]++;
       g->fresh = 1;
@@ -1945,11 +1966,18 @@ static void port_outcome(decision_t *x, int64_t cycle) {
       int repeat = g->rotated == x->t - 2;
       g->deficit = read_deficit(g->deficit, g->fresh, q) - x->debit;
       g->fresh = 0;
-      if (g->deficit <= 0 && repeat) d.turns[0]++;
-      if (g->deficit <= 0 && !repeat) {
-        g->deficit += q;
-        g->rotated = x->t;
-        d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
+      if (g->deficit <= 0) {
+        int n = (int)(-g->deficit / q) + 1;
+        g->deficit += n * q;
+        g->owed_raise = repeat ? n : n - 1;
+        g->owed_cycle = x->t;
+        g->owed += g->owed_raise;
+        if (repeat) {
+          d.turns[0]++;
+        } else {
+          g->rotated = x->t;
+          d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
+        }
       }
     }
   }
@@ -2000,9 +2028,32 @@ typedef struct {
   int found;       /* class, or -1 */
   int band;        /* band the class was taken in */
   int waits;
-  int alone;       /* no other normal eligible excess class with work */
+  int only;        /* the found excess class is the only excess candidate */
+  int debt;        /* the found excess class is in debt */
+  int held;        /* ... and another excess candidate is not */
+  int sub_debt;    /* the subscriber is in debt */
+  int backlog;     /* the subscriber has normal backlog */
   int outcome;     /* case 1 to 6 */
 } outcome_t;
+
+/* The deficit of a subscriber reads as Q when fresh or stored in another
+ * epoch of its group's skip run */
+static int64_t sub_deficit(const decision_t *x, int64_t q) {
+  const sub_t *s = &d.sub[x->sub];
+  return s->fresh || s->epoch != d.group[x->group].epoch ? q : s->deficit;
+}
+
+static void write_sub_deficit(const decision_t *x, int64_t value, int fresh) {
+  sub_t *s = &d.sub[x->sub];
+  s->deficit = value;
+  s->fresh = fresh;
+  s->epoch = d.group[x->group].epoch;
+}
+
+static int64_t queue_deficit(int q, int port) {
+  const queue_t *n = &d.queue[q];
+  return n->fresh ? quantum(n->weight, port) : n->deficit;
+}
 
 /* The cache-tail is served only once the read of its link has been sent */
 static int servable(int q) {
@@ -2018,7 +2069,8 @@ static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o)
   o->found = -1;
   o->band = BAND_NONE;
   o->waits = 0;
-  o->alone = 0;
+  o->only = o->debt = o->held = 0;
+  o->sub_debt = o->backlog = 0;
   if (x->prio) {
     if (s->prio && margin_queue(base) >= 0) {
       if (servable[0]) {
@@ -2037,42 +2089,52 @@ static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o)
         o->band = BAND_COMMITTED;
       }
     }
-    for (int i = 0; i < qps && o->found < 0; i++) {
-      int k = (s->xp + i) % qps, q = base + k;
-      if (normal_class(x->sub, k) && margin_queue(q) >= 0 && committed_queue(q) < 0 &&
-          (servable[k] || backlog(q) > 0)) {
-        if (servable[k]) {
+    if (o->found < 0) {
+      int open[8] = {0}, owes[8] = {0}, debt[8] = {0}, candidate[8] = {0};
+      int clear = 0;
+      for (int k = 0; k < qps; k++) {
+        int q = base + k;
+        if (!normal_class(x->sub, k) || committed_queue(q) >= 0) continue;
+        debt[k] = queue_deficit(q, x->port) <= 0;
+        open[k] = margin_queue(q) >= 0 && (servable[k] || backlog(q) > 0);
+        owes[k] = margin_queue(q) < 0 && servable[k] && debt[k];
+        if (open[k] && !debt[k]) clear = 1;
+      }
+      for (int k = 0; k < qps; k++) candidate[k] = open[k] || (owes[k] && clear);
+      for (int i = 0; i < qps; i++) {
+        int k = (s->xp + i) % qps;
+        if (!candidate[k]) continue;
+        if (owes[k] || servable[k]) {
           o->found = k;
           o->band = BAND_EXCESS;
         }
         break;
+      }
+      if (o->found >= 0) {
+        o->only = 1;
+        o->debt = debt[o->found];
+        for (int k = 0; k < qps; k++)
+          if (k != o->found && candidate[k]) {
+            o->only = 0;
+            if (!debt[k]) o->held = o->debt;
+          }
       }
     }
     for (int k = 0; k < qps; k++)
       if (normal_class(x->sub, k) && margin_queue(base + k) >= 0 && !servable[k] &&
           backlog(base + k) > 0)
         o->waits = 1;
-    if (o->band == BAND_EXCESS) {
-      o->alone = 1;
-      for (int k = 0; k < qps; k++) {
-        int q = base + k;
-        if (k != o->found && normal_class(x->sub, k) && margin_queue(q) >= 0 &&
-            committed_queue(q) < 0 && (servable[k] || backlog(q) > 0))
-          o->alone = 0;
-      }
-    }
   }
 
+  for (int k = 0; k < qps; k++)
+    if (normal_class(x->sub, k) && backlog(base + k) > 0) o->backlog = 1;
   q_sub = quantum(s->weight, x->port);
+  o->sub_debt = sub_deficit(x, q_sub) <= 0;
   if (x->list == LIST_COMMITTED && committed_sub(x->sub) < 0) o->outcome = 1;
   else if (margin_sub(x->sub) >= 0 && o->found < 0 && o->waits) o->outcome = 2;
-  else if (margin_sub(x->sub) < 0 || o->found < 0) o->outcome = 3;
-  else if (x->list == LIST_EXCESS && !x->alone && read_deficit(s->deficit, s->fresh, q_sub) <= 0)
-    o->outcome = 4;
-  else if (o->band == BAND_EXCESS && !o->alone &&
-           read_deficit(d.queue[base + o->found].deficit, d.queue[base + o->found].fresh,
-                        quantum(d.queue[base + o->found].weight, x->port)) <= 0)
-    o->outcome = 5;
+  else if (x->list == LIST_EXCESS && !x->alone && o->sub_debt && o->backlog) o->outcome = 3;
+  else if (margin_sub(x->sub) < 0 || o->found < 0) o->outcome = 4;
+  else if (o->band == BAND_EXCESS && o->held) o->outcome = 5;
   else o->outcome = 6;
 }
 
@@ -2092,7 +2154,7 @@ static int g_list_size(const decision_t *x) { return d.group[x->group].size[x->l
 static int record_matches(const decision_t *x, const outcome_t *o) {
   const record_t *r = &x->record;
   int    sband = x->prio ? BAND_PRIO : (committed_sub(x->sub) >= 0 ? BAND_COMMITTED : BAND_EXCESS);
-  int    carries_class = o->outcome == 1 || o->outcome == 4 || o->outcome == 5 || o->outcome == 6;
+  int    carries_class = o->outcome == 1 || o->outcome == 3 || o->outcome == 5 || o->outcome == 6;
   if (r->spent != (o->outcome != 6)) return 0;
   if (REC_SBAND(r) != sband) return 0;
   if (((REC_CFLAG(r) >> 1) & 1) != (committed_sub(x->sub) >= 0)) return 0;
@@ -2105,6 +2167,7 @@ static int record_matches(const decision_t *x, const outcome_t *o) {
 }
 
 static void sub_level_clamped(decision_t *x, int64_t cycle);
+static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t cycle);
 
 /* The nodes of a write pending at the head read are read through its clamp */
 static void sub_level(decision_t *x, int64_t cycle) {
@@ -2160,7 +2223,7 @@ static void sub_level_clamped(decision_t *x, int64_t cycle) {
   }
 
   /* Length and debit of a class that was found */
-  if (o.found >= 0 && (o.outcome == 1 || o.outcome >= 4)) {
+  if (o.found >= 0 && (o.outcome == 1 || o.outcome == 3 || o.outcome >= 5)) {
     int q = base + o.found;
     int len = head_length(q);
     int debit = debit_of(x->sub, len, x->port);
@@ -2173,52 +2236,90 @@ static void sub_level_clamped(decision_t *x, int64_t cycle) {
   }
 
   /* Edits */
-  switch (o.outcome) {
+  {
+    group_t *g = &d.group[x->group];
+    int      closes = x->list == LIST_EXCESS && g->run && g->marker == x->sub;
+    int64_t  q_sub = quantum(s->weight, x->port);
+
+    sub_edit(x, &o, q_sub, cycle);
+
+    /* Skip run of the excess list, after the decision's own deficit write */
+    if (x->list == LIST_EXCESS) {
+      if (closes) {
+        g->run = 0;
+        g->epoch ^= 1;
+      } else if (o.outcome == 3) {
+        if (!g->run) g->marker = x->sub;
+        g->run = 1;
+      } else if (o.outcome == 6) {
+        g->run = 0;
+      }
+    }
+  }
+}
+
+/* An unlink from the excess list writes the deficit of s */
+static void unlink_excess(const decision_t *x, int backlog_left, int64_t q_sub) {
+  if (!d.sub[x->sub].member[LIST_EXCESS]) return;
+  edit_unlink(x->sub, LIST_EXCESS);
+  if (backlog_left) write_sub_deficit(x, sub_deficit(x, q_sub), 0);
+  else write_sub_deficit(x, d.sub[x->sub].deficit, 1);
+}
+
+static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t cycle) {
+  sub_t *s = &d.sub[x->sub];
+  int    base = x->sub * d.queues_per_sub;
+  int    qps = d.queues_per_sub;
+
+  switch (o->outcome) {
     case 1:
       edit_remove(x->sub, LIST_COMMITTED);
-      if (margin_sub(x->sub) < 0 || (o.found < 0 && !o.waits)) {
-        edit_unlink(x->sub, LIST_EXCESS);
-      } else if (!s->member[LIST_EXCESS]) {
-        edit_move(x->sub, LIST_EXCESS);
-        s->fresh = 1;
+      if (margin_sub(x->sub) >= 0 && (o->found >= 0 || o->waits)) {
+        if (!s->member[LIST_EXCESS]) edit_move(x->sub, LIST_EXCESS);
+      } else if (!(o->sub_debt && o->backlog)) {
+        unlink_excess(x, o->backlog, q_sub);
       }
       break;
     case 2:
       if (x->list == LIST_COMMITTED) edit_rotate(x->sub, LIST_COMMITTED);
       break;
     case 3:
-      edit_remove(x->sub, x->list);
-      if (x->list != LIST_PRIO) edit_unlink(x->sub, other_normal(x->list));
-      break;
-    case 4: {
-      int64_t q_sub = quantum(s->weight, x->port);
       d.cover[COVER_SUB_SKIP]++;
       edit_rotate(x->sub, LIST_EXCESS);
-      s->deficit = read_deficit(s->deficit, s->fresh, q_sub) + q_sub;
-      s->fresh = 0;
+      write_sub_deficit(x, sub_deficit(x, q_sub) + q_sub, 0);
       break;
-    }
+    case 4:
+      edit_remove(x->sub, x->list);
+      if (x->list == LIST_EXCESS) {
+        if (x->alone || !o->backlog) write_sub_deficit(x, s->deficit, 1);
+        else write_sub_deficit(x, sub_deficit(x, q_sub), 0);
+        edit_unlink(x->sub, LIST_COMMITTED);
+      } else if (x->list == LIST_COMMITTED && !(o->sub_debt && o->backlog)) {
+        unlink_excess(x, o->backlog, q_sub);
+      }
+      break;
     case 5: {
-      queue_t *q = &d.queue[base + o.found];
+      queue_t *q = &d.queue[base + o->found];
       d.cover[COVER_QUEUE_SKIP]++;
       int64_t  q_queue = quantum(q->weight, x->port);
       q->deficit = read_deficit(q->deficit, q->fresh, q_queue) + q_queue;
       q->fresh = 0;
-      s->xp = (o.found + 1) % qps;
+      s->xp = (o->found + 1) % qps;
       break;
     }
     default: {
-      int      k = o.found, index = base + k;
+      int      k = o->found, index = base + k;
       queue_t *q = &d.queue[index];
       int64_t  q_queue = quantum(q->weight, x->port);
       int64_t  read = read_deficit(q->deficit, q->fresh, q_queue);
-      int      keep, work = 0;
+      int      keep, work = 0, left = 0;
+      int      restart = o->band == BAND_EXCESS && (o->debt || o->only);
       int64_t  sub_margin = margin_sub(x->sub) - x->debit;
       int64_t  queue_margin = margin_queue(index) - x->debit;
 
       x->moved = 1;
       if (x->list == LIST_EXCESS && x->alone) d.turns[DISC_ALONE_SUB - DISC_REPEAT_PICK]++;
-      if (o.band == BAND_EXCESS && o.alone) d.turns[DISC_ALONE_QUEUE - DISC_REPEAT_PICK]++;
+      if (o->band == BAND_EXCESS && o->only) d.turns[DISC_ALONE_QUEUE - DISC_REPEAT_PICK]++;
       q->flight += x->debit;
       q->count++;
       s->flight += x->debit;
@@ -2228,13 +2329,13 @@ static void sub_level_clamped(decision_t *x, int64_t cycle) {
       s->moved = cycle;
       if (q->cached > 0) q->cached--;
       length_pop(q);
-      if (o.band == BAND_COMMITTED) {
+      if (o->band == BAND_COMMITTED) {
         s->cp = (k + 1) % qps;
         q->deficit = read;
-      } else if (o.band == BAND_EXCESS && o.alone) {
+      } else if (restart) {
         s->xp = (k + 1) % qps;
         q->deficit = read;
-      } else if (o.band == BAND_EXCESS) {
+      } else if (o->band == BAND_EXCESS) {
         q->deficit = read - x->debit;
         if (q->deficit <= 0) {
           q->deficit += q_queue;
@@ -2245,13 +2346,14 @@ static void sub_level_clamped(decision_t *x, int64_t cycle) {
       } else {
         q->deficit = read;
       }
-      q->fresh = backlog(index) == 0 || (o.band == BAND_EXCESS && o.alone);
+      q->fresh = backlog(index) == 0 || restart;
 
-      /* Work of the list's kind after the move */
+      /* Work of the list's kind and normal backlog after the move */
       for (int j = 0; j < qps; j++) {
         int qj = base + j;
         int has = backlog(qj) > 0;
         int eligible = j == k ? queue_margin >= 0 : margin_queue(qj) >= 0;
+        if (normal_class(x->sub, j) && has) left = 1;
         if (x->list == LIST_PRIO ? j != 0 || !s->prio : !normal_class(x->sub, j)) continue;
         if (has && eligible) work = 1;
       }
@@ -2262,26 +2364,31 @@ static void sub_level_clamped(decision_t *x, int64_t cycle) {
           edit_rotate(x->sub, x->list);
         } else {
           edit_remove(x->sub, x->list);
-          if (x->list == LIST_COMMITTED) edit_unlink(x->sub, LIST_EXCESS);
+          if (x->list == LIST_COMMITTED && !(o->sub_debt && left)) unlink_excess(x, left, q_sub);
         }
-      } else if (!keep) {
-        int64_t q_sub = quantum(s->weight, x->port);
-        s->deficit = read_deficit(s->deficit, s->fresh, q_sub);
-        s->fresh = 0;
+      } else if (keep && committed_sub(x->sub) >= 0) {
+        edit_move(x->sub, LIST_COMMITTED);
+      } else if (keep && x->alone) {
+        write_sub_deficit(x, s->deficit, 1);
+      } else if (!keep && (x->alone || !left)) {
+        write_sub_deficit(x, s->deficit, 1);
         edit_remove(x->sub, LIST_EXCESS);
         edit_unlink(x->sub, LIST_COMMITTED);
-      } else if (committed_sub(x->sub) >= 0) {
-        edit_move(x->sub, LIST_COMMITTED);
-      } else if (x->alone) {
-        s->fresh = 1;
       } else {
-        int64_t q_sub = quantum(s->weight, x->port);
-        s->deficit = read_deficit(s->deficit, s->fresh, q_sub) - x->debit;
-        s->fresh = 0;
-        if (s->deficit <= 0) {
-          if (g_list_size(x) > 1) d.cover[COVER_ROTATE_BEHIND]++;
+        int64_t deficit = sub_deficit(x, q_sub) - x->debit;
+        int     end = deficit <= 0;
+        if (end) deficit += q_sub;
+        write_sub_deficit(x, deficit, 0);
+        if (keep) {
+          if (end) {
+            if (g_list_size(x) > 1) d.cover[COVER_ROTATE_BEHIND]++;
+            edit_rotate(x->sub, LIST_EXCESS);
+          }
+        } else if (deficit <= 0) {
           edit_rotate(x->sub, LIST_EXCESS);
-          s->deficit += q_sub;
+        } else {
+          edit_remove(x->sub, LIST_EXCESS);
+          edit_unlink(x->sub, LIST_COMMITTED);
         }
       }
 
@@ -2350,7 +2457,12 @@ static void start_decision(int64_t cycle) {
     x->alt_band  = alt.band;
   }
   port_select(x, cycle);
-  for (int p = 0; p < NUM_PORTS; p++) x->alone_port[p] = groups_in_band(p, BAND_EXCESS) == 1;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    int excess = groups_in_band(p, BAND_EXCESS);
+    x->alone_port[p] = excess == 1 && !groups_owing(p);
+    x->rd_seen[p] = d.rd[p];
+    d.idle_pass[p] = excess == 0;
+  }
 
   if (!x->live) {
     if (x->port >= 0 && etm_cfg_enabled()) {
@@ -2447,6 +2559,7 @@ static void step(int64_t cycle) {
   if ((cycle & 1) == 0) {
     decision_t *x;
     start_decision(cycle);
+    apply_pick_pass(cycle);
     x = slot(cycle + 2);
     if (x->t == cycle + 2 && x->live) {
       if (x->picked) {
@@ -2477,6 +2590,7 @@ static void step(int64_t cycle) {
     }
     if (check->t == cycle + 3 && check->live) group_check(check, cycle);
     if (check->t == cycle + 3 && check->predicted && check_passes(check)) d.window++;
+    apply_idle_passes(cycle);
     if (sub_stage->t == cycle + 1 && sub_stage->live) {
       port_outcome(sub_stage, cycle);
       if (sub_stage->picked) {

@@ -142,7 +142,7 @@ package etm_tb_pkg;
   localparam int COVER_EXCESS_GROUP = 4;
   localparam int COVER_COMMITTED_CLASS = 5;
   localparam int COVER_EXCESS_CLASS = 6;
-  localparam int COVER_GROUP_SKIP = 7;
+  localparam int COVER_GROUP_OWED = 7;
   localparam int COVER_SUB_SKIP = 8;
   localparam int COVER_QUEUE_SKIP = 9;
   localparam int COVER_APPEND_BEHIND = 10;

@@ -2721,10 +2721,10 @@
     int subs = NUM_SUBSCRIBERS < 96 ? NUM_SUBSCRIBERS : 96;
     int count = packets(2000);
     int checked[$] = '{COVER_NORMAL_PORT, COVER_COMMITTED_GROUP, COVER_EXCESS_GROUP,
-                       COVER_GROUP_SKIP, COVER_SUB_SKIP, COVER_APPEND_BEHIND, COVER_ROTATE_BEHIND};
+                       COVER_GROUP_OWED, COVER_SUB_SKIP, COVER_APPEND_BEHIND, COVER_ROTATE_BEHIND};
     string names[COVER_COUNT] = '{"prio_port", "normal_port", "prio_group", "committed_group",
                                   "excess_group", "committed_class", "excess_class",
-                                  "group_skip", "sub_skip", "queue_skip", "append_behind",
+                                  "group_owed", "sub_skip", "queue_skip", "append_behind",
                                   "rotate_behind", "two_appends"};
     bit full_pool = $test$plusargs("FULL_POOL");
     disc_dry = $test$plusargs("DRY");
