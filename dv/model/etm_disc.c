@@ -209,7 +209,8 @@ static struct {
   int       rp[NUM_PORTS], rc[NUM_PORTS], rd[NUM_PORTS];
   int       pp, pn;
   int       pick_pass, pick_pass_port, pick_pass_from, pick_pass_to;   /* applied next cycle */
-  int       idle_pass[NUM_PORTS];                                       /* applied next cycle */
+  int       idle_pass;                                                  /* applied next cycle */
+  int       idle_group[NUM_GROUPS];     /* on a port of the idle pass as its port select read it */
   tag_t     tag[NUM_TAGS];
   pending_t pending;
   int       clamp_sub, clamp_queue;    /* clamped nodes of the subscriber level */
@@ -1134,7 +1135,7 @@ void disc_reset(void) {
   }
   d.pp = d.pn = 0;
   d.pick_pass = 0;
-  memset(d.idle_pass, 0, sizeof(d.idle_pass));
+  d.idle_pass = 0;
   memset(d.tag, 0, sizeof(d.tag));
   memset(&d.pending, 0, sizeof(d.pending));
   d.clamp_sub = d.clamp_queue = -1;
@@ -1796,14 +1797,13 @@ static void apply_pick_pass(int64_t cycle) {
     if (on_port(g, d.pick_pass_port)) pass_group(g, cycle);
 }
 
-/* Idle passes of the port select one cycle earlier */
+/* Idle passes of the port select one cycle earlier, to the groups of the
+ * port fields that it read */
 static void apply_idle_passes(int64_t cycle) {
-  for (int p = 0; p < NUM_PORTS; p++) {
-    if (!d.idle_pass[p]) continue;
-    d.idle_pass[p] = 0;
-    for (int g = 0; g < NUM_GROUPS; g++)
-      if (on_port(g, p)) pass_group(g, cycle);
-  }
+  if (!d.idle_pass) return;
+  d.idle_pass = 0;
+  for (int g = 0; g < NUM_GROUPS; g++)
+    if (d.idle_group[g]) pass_group(g, cycle);
 }
 
 /* A normal decision on a port where a group is out of the excess band only
@@ -2276,6 +2276,7 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
       edit_remove(x->sub, LIST_COMMITTED);
       if (margin_sub(x->sub) >= 0 && (o->found >= 0 || o->waits)) {
         if (!s->member[LIST_EXCESS]) edit_move(x->sub, LIST_EXCESS);
+        write_sub_deficit(x, sub_deficit(x, q_sub), 0);
       } else if (!(o->sub_debt && o->backlog)) {
         unlink_excess(x, o->backlog, q_sub);
       }
@@ -2457,11 +2458,21 @@ static void start_decision(int64_t cycle) {
     x->alt_band  = alt.band;
   }
   port_select(x, cycle);
-  for (int p = 0; p < NUM_PORTS; p++) {
-    int excess = groups_in_band(p, BAND_EXCESS);
-    x->alone_port[p] = excess == 1 && !groups_owing(p);
-    x->rd_seen[p] = d.rd[p];
-    d.idle_pass[p] = excess == 0;
+  {
+    int idle[NUM_PORTS];
+    for (int p = 0; p < NUM_PORTS; p++) {
+      int excess = groups_in_band(p, BAND_EXCESS);
+      x->alone_port[p] = excess == 1 && !groups_owing(p);
+      x->rd_seen[p] = d.rd[p];
+      idle[p] = excess == 0;
+      if (idle[p]) d.idle_pass = 1;
+    }
+    if (d.idle_pass)
+      for (int g = 0; g < NUM_GROUPS; g++) {
+        d.idle_group[g] = 0;
+        for (int p = 0; p < NUM_PORTS; p++)
+          if (idle[p] && on_port(g, p)) d.idle_group[g] = 1;
+      }
   }
 
   if (!x->live) {
