@@ -100,7 +100,6 @@ typedef struct {
   int     count;
   int64_t deficit;
   int     fresh;
-  int     epoch;            /* E of the group at the last deficit write */
   int     weight, group, prio, adjust;
   int     member[LIST_COUNT];
   int     next[LIST_COUNT];
@@ -118,7 +117,6 @@ typedef struct {
   int     weight, port;
   int     head[LIST_COUNT], tail[LIST_COUNT], size[LIST_COUNT];
   int     owed;             /* rounds owed, O */
-  int     epoch, run, marker;   /* skip run of the excess list */
   int     owed_raise;       /* raise of O by the update applied in owed_cycle */
   int64_t owed_cycle;
   int64_t returned;
@@ -209,6 +207,8 @@ static struct {
   int       rp[NUM_PORTS], rc[NUM_PORTS], rd[NUM_PORTS];
   int       pp, pn;
   int       pick_pass, pick_pass_port, pick_pass_from, pick_pass_to;   /* applied next cycle */
+  int64_t   check_cycle;                /* last check that picked, its port, group and band */
+  int       check_port, check_group, check_band;
   int       idle_pass;                                                  /* applied next cycle */
   int       idle_group[NUM_GROUPS];     /* on a port of the idle pass as its port select read it */
   tag_t     tag[NUM_TAGS];
@@ -621,10 +621,8 @@ static void edit_remove(int s, int list) {
 
 /* A removed normal head leaves the other normal list too, wherever it stands */
 static void edit_unlink(int s, int list) {
-  sub_t   *n = &d.sub[s];
-  group_t *g = &d.group[n->group];
+  sub_t *n = &d.sub[s];
   if (!n->member[list]) return;
-  if (list == LIST_EXCESS && g->run && g->marker == s) g->run = 0;
   if (n->prev[list] >= 0 && n->next[list] >= 0) d.edit_writes[list] = 1;
   d.turns[DISC_UNLINK - DISC_REPEAT_PICK]++;
   list_remove(s, list);
@@ -1136,6 +1134,7 @@ void disc_reset(void) {
   d.pp = d.pn = 0;
   d.pick_pass = 0;
   d.idle_pass = 0;
+  d.check_cycle = -1;
   memset(d.tag, 0, sizeof(d.tag));
   memset(&d.pending, 0, sizeof(d.pending));
   d.clamp_sub = d.clamp_queue = -1;
@@ -1918,6 +1917,10 @@ static void group_check(decision_t *x, int64_t cycle) {
     d.pick_pass_to = x->group;
   }
   x->picked = 1;
+  d.check_cycle = cycle;
+  d.check_port = x->port;
+  d.check_group = x->group;
+  d.check_band = x->band;
   path_pick(g, cycle, margin_group(x->group));
   d.credit[x->port][x->prio]--;
   if (x->prio) {
@@ -1949,6 +1952,9 @@ static void port_outcome(decision_t *x, int64_t cycle) {
            x->debit, (long long)g->deficit, g->fresh ? " fresh" : "");
   if (x->band == BAND_EXCESS) {
     int64_t q = quantum(g->weight, x->port);
+    int64_t charge = x->debit > 0 ? x->debit : 1;
+    int     behind = d.check_cycle == cycle && d.check_port == x->port &&
+                 d.check_band == BAND_EXCESS && d.check_group != x->group;
 
     g->updated = cycle;
 
@@ -1956,15 +1962,16 @@ static void port_outcome(decision_t *x, int64_t cycle) {
      * ends at or below zero is raised into (0, Q] at once and owes the
      * rounds of the quanta beyond the first. A repeat pick, checked before
      * the rotation of the record two cycles earlier, has used the next turn
-     * already, so it owes every quantum it raises. */
+     * already, so it owes every quantum it raises. An excess pick of another
+     * group on the port by the check of this cycle keeps its pointer. */
     if (x->group_alone) {
       d.turns[DISC_ALONE_GROUP - DISC_REPEAT_PICK]++;
       g->fresh = 1;
       g->rotated = x->t;
-      d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
+      if (!behind) d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
     } else {
       int repeat = g->rotated == x->t - 2;
-      g->deficit = read_deficit(g->deficit, g->fresh, q) - x->debit;
+      g->deficit = read_deficit(g->deficit, g->fresh, q) - charge;
       g->fresh = 0;
       if (g->deficit <= 0) {
         int n = (int)(-g->deficit / q) + 1;
@@ -1976,7 +1983,7 @@ static void port_outcome(decision_t *x, int64_t cycle) {
           d.turns[0]++;
         } else {
           g->rotated = x->t;
-          d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
+          if (!behind) d.rd[x->port] = (x->group + 1) % NUM_GROUPS;
         }
       }
     }
@@ -2028,26 +2035,22 @@ typedef struct {
   int found;       /* class, or -1 */
   int band;        /* band the class was taken in */
   int waits;
-  int only;        /* the found excess class is the only excess candidate */
+  int only;        /* the found excess class is alone, the only excess candidate */
   int debt;        /* the found excess class is in debt */
-  int held;        /* ... and another excess candidate is not */
   int sub_debt;    /* the subscriber is in debt */
   int backlog;     /* the subscriber has normal backlog */
   int outcome;     /* case 1 to 6 */
 } outcome_t;
 
-/* The deficit of a subscriber reads as Q when fresh or stored in another
- * epoch of its group's skip run */
 static int64_t sub_deficit(const decision_t *x, int64_t q) {
   const sub_t *s = &d.sub[x->sub];
-  return s->fresh || s->epoch != d.group[x->group].epoch ? q : s->deficit;
+  return s->fresh ? q : s->deficit;
 }
 
 static void write_sub_deficit(const decision_t *x, int64_t value, int fresh) {
   sub_t *s = &d.sub[x->sub];
   s->deficit = value;
   s->fresh = fresh;
-  s->epoch = d.group[x->group].epoch;
 }
 
 static int64_t queue_deficit(int q, int port) {
@@ -2069,7 +2072,7 @@ static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o)
   o->found = -1;
   o->band = BAND_NONE;
   o->waits = 0;
-  o->only = o->debt = o->held = 0;
+  o->only = o->debt = 0;
   o->sub_debt = o->backlog = 0;
   if (x->prio) {
     if (s->prio && margin_queue(base) >= 0) {
@@ -2091,16 +2094,16 @@ static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o)
     }
     if (o->found < 0) {
       int open[8] = {0}, owes[8] = {0}, debt[8] = {0}, candidate[8] = {0};
-      int clear = 0;
+      int any_open = 0;
       for (int k = 0; k < qps; k++) {
         int q = base + k;
         if (!normal_class(x->sub, k) || committed_queue(q) >= 0) continue;
         debt[k] = queue_deficit(q, x->port) <= 0;
         open[k] = margin_queue(q) >= 0 && (servable[k] || backlog(q) > 0);
         owes[k] = margin_queue(q) < 0 && servable[k] && debt[k];
-        if (open[k] && !debt[k]) clear = 1;
+        if (open[k]) any_open = 1;
       }
-      for (int k = 0; k < qps; k++) candidate[k] = open[k] || (owes[k] && clear);
+      for (int k = 0; k < qps; k++) candidate[k] = open[k] || (owes[k] && any_open);
       for (int i = 0; i < qps; i++) {
         int k = (s->xp + i) % qps;
         if (!candidate[k]) continue;
@@ -2114,10 +2117,7 @@ static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o)
         o->only = 1;
         o->debt = debt[o->found];
         for (int k = 0; k < qps; k++)
-          if (k != o->found && candidate[k]) {
-            o->only = 0;
-            if (!debt[k]) o->held = o->debt;
-          }
+          if (k != o->found && candidate[k]) o->only = 0;
       }
     }
     for (int k = 0; k < qps; k++)
@@ -2134,7 +2134,7 @@ static void evaluate_sub(const decision_t *x, const int *servable, outcome_t *o)
   else if (margin_sub(x->sub) >= 0 && o->found < 0 && o->waits) o->outcome = 2;
   else if (x->list == LIST_EXCESS && !x->alone && o->sub_debt && o->backlog) o->outcome = 3;
   else if (margin_sub(x->sub) < 0 || o->found < 0) o->outcome = 4;
-  else if (o->band == BAND_EXCESS && o->held) o->outcome = 5;
+  else if (o->band == BAND_EXCESS && o->debt && !o->only) o->outcome = 5;
   else o->outcome = 6;
 }
 
@@ -2235,35 +2235,15 @@ static void sub_level_clamped(decision_t *x, int64_t cycle) {
     x->debit = debit;
   }
 
-  /* Edits */
-  {
-    group_t *g = &d.group[x->group];
-    int      closes = x->list == LIST_EXCESS && g->run && g->marker == x->sub;
-    int64_t  q_sub = quantum(s->weight, x->port);
-
-    sub_edit(x, &o, q_sub, cycle);
-
-    /* Skip run of the excess list, after the decision's own deficit write */
-    if (x->list == LIST_EXCESS) {
-      if (closes) {
-        g->run = 0;
-        g->epoch ^= 1;
-      } else if (o.outcome == 3) {
-        if (!g->run) g->marker = x->sub;
-        g->run = 1;
-      } else if (o.outcome == 6) {
-        g->run = 0;
-      }
-    }
-  }
+  sub_edit(x, &o, quantum(s->weight, x->port), cycle);
 }
 
-/* An unlink from the excess list writes the deficit of s */
-static void unlink_excess(const decision_t *x, int backlog_left, int64_t q_sub) {
+/* An unlink from the excess list leaves a subscriber without normal backlog
+ * fresh */
+static void unlink_excess(const decision_t *x, int backlog_left) {
   if (!d.sub[x->sub].member[LIST_EXCESS]) return;
   edit_unlink(x->sub, LIST_EXCESS);
-  if (backlog_left) write_sub_deficit(x, sub_deficit(x, q_sub), 0);
-  else write_sub_deficit(x, d.sub[x->sub].deficit, 1);
+  if (!backlog_left) d.sub[x->sub].fresh = 1;
 }
 
 static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t cycle) {
@@ -2276,9 +2256,8 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
       edit_remove(x->sub, LIST_COMMITTED);
       if (margin_sub(x->sub) >= 0 && (o->found >= 0 || o->waits)) {
         if (!s->member[LIST_EXCESS]) edit_move(x->sub, LIST_EXCESS);
-        write_sub_deficit(x, sub_deficit(x, q_sub), 0);
       } else if (!(o->sub_debt && o->backlog)) {
-        unlink_excess(x, o->backlog, q_sub);
+        unlink_excess(x, o->backlog);
       }
       break;
     case 2:
@@ -2292,11 +2271,10 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
     case 4:
       edit_remove(x->sub, x->list);
       if (x->list == LIST_EXCESS) {
-        if (x->alone || !o->backlog) write_sub_deficit(x, s->deficit, 1);
-        else write_sub_deficit(x, sub_deficit(x, q_sub), 0);
+        if (x->alone || !o->backlog) s->fresh = 1;
         edit_unlink(x->sub, LIST_COMMITTED);
       } else if (x->list == LIST_COMMITTED && !(o->sub_debt && o->backlog)) {
-        unlink_excess(x, o->backlog, q_sub);
+        unlink_excess(x, o->backlog);
       }
       break;
     case 5: {
@@ -2314,7 +2292,6 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
       int64_t  q_queue = quantum(q->weight, x->port);
       int64_t  read = read_deficit(q->deficit, q->fresh, q_queue);
       int      keep, work = 0, left = 0;
-      int      restart = o->band == BAND_EXCESS && (o->debt || o->only);
       int64_t  sub_margin = margin_sub(x->sub) - x->debit;
       int64_t  queue_margin = margin_queue(index) - x->debit;
 
@@ -2333,9 +2310,10 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
       if (o->band == BAND_COMMITTED) {
         s->cp = (k + 1) % qps;
         q->deficit = read;
-      } else if (restart) {
+      } else if (o->band == BAND_EXCESS && o->only) {
+        q->deficit = read - x->debit;
+        if (q->deficit <= 0) q->deficit += ((-q->deficit) / q_queue + 1) * q_queue;
         s->xp = (k + 1) % qps;
-        q->deficit = read;
       } else if (o->band == BAND_EXCESS) {
         q->deficit = read - x->debit;
         if (q->deficit <= 0) {
@@ -2347,7 +2325,7 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
       } else {
         q->deficit = read;
       }
-      q->fresh = backlog(index) == 0 || restart;
+      q->fresh = backlog(index) == 0;
 
       /* Work of the list's kind and normal backlog after the move */
       for (int j = 0; j < qps; j++) {
@@ -2365,14 +2343,14 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
           edit_rotate(x->sub, x->list);
         } else {
           edit_remove(x->sub, x->list);
-          if (x->list == LIST_COMMITTED && !(o->sub_debt && left)) unlink_excess(x, left, q_sub);
+          if (x->list == LIST_COMMITTED && !(o->sub_debt && left)) unlink_excess(x, left);
         }
       } else if (keep && committed_sub(x->sub) >= 0) {
         edit_move(x->sub, LIST_COMMITTED);
       } else if (keep && x->alone) {
-        write_sub_deficit(x, s->deficit, 1);
+        s->fresh = 1;
       } else if (!keep && (x->alone || !left)) {
-        write_sub_deficit(x, s->deficit, 1);
+        s->fresh = 1;
         edit_remove(x->sub, LIST_EXCESS);
         edit_unlink(x->sub, LIST_COMMITTED);
       } else {
@@ -2464,7 +2442,8 @@ static void start_decision(int64_t cycle) {
       int excess = groups_in_band(p, BAND_EXCESS);
       x->alone_port[p] = excess == 1 && !groups_owing(p);
       x->rd_seen[p] = d.rd[p];
-      idle[p] = excess == 0;
+      idle[p] = excess == 0 && groups_in_band(p, BAND_COMMITTED) == 0 &&
+                !(d.check_cycle == cycle - 1 && d.check_port == p);
       if (idle[p]) d.idle_pass = 1;
     }
     if (d.idle_pass)

@@ -188,14 +188,13 @@
   endtask
 
   // ==========================================================================
-  // A DRR skip of a group followed by its pick in the next slot
+  // Owed group rounds beside a group that joins in bursts
   // ==========================================================================
-  // Packets far above the 256-byte quantum leave the deficit of group 1 low,
-  // and group 2 joins in bursts. A group alone in its band is not skipped,
-  // and a skip moves the DRR pointer past its group, so a skip is followed
-  // by a pick of the same group only when the other group leaves the band in
-  // between. The path is rare, and the test keeps the mixed traffic under
-  // the model.
+  // Packets far above the 256-byte quantum leave group 1 owing rounds after
+  // most turns, and group 2 joins in bursts, so the rounds pass both by the
+  // picks of group 2 and by the slots in which no group of the port is in
+  // the excess band. No group is skipped, so the skip paths of the mirror
+  // are not reached, and the test keeps the mixed traffic under the model.
   task automatic test_fwd_skip_then_pick();
     start();
     set_port(0, PORT_RATE_MAX, 1 << 23, 20, 256);
@@ -259,8 +258,7 @@
   // members rotate, members of one descriptor are removed, and members with
   // a small committed burst move between the committed and the excess list.
   // Dequeue TREADY at 90% keeps releases below the enqueues, so that the deep
-  // members keep their backlog now that no slot is spent on a skip of the
-  // lone group.
+  // members keep their backlog while the lone group is picked in every slot.
   task automatic test_fwd_repeat_group();
     start();
     set_port(0, PORT_RATE_MAX, 1 << 23, 20, 256);
@@ -322,13 +320,12 @@
   endtask
 
   // ==========================================================================
-  // A skip under the late debit of a pick of the same group
+  // Repeat picks of a lone group under the late debit of its pick
   // ==========================================================================
   // Group 1 is alone in the excess band of port 0 with a 256-byte quantum
   // and packets of up to 1,500 bytes, so two picks in a row see its deficit
-  // before either debit. A lone group is not skipped, and the check after a
-  // rotation sees the DRR pointer past the group, so the skip under a late
-  // debit no longer occurs. The test keeps the repeat picks of a lone group
+  // before either debit. No group is skipped, so the skip under a late debit
+  // does not occur, and the test keeps the repeat picks of a lone group
   // under the model. Subscribers and queues get large quanta, so that few
   // picks are spent below the group.
   task automatic test_fwd_skip_under_late_debit();
