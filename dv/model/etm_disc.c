@@ -2291,6 +2291,7 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
       queue_t *q = &d.queue[index];
       int64_t  q_queue = quantum(q->weight, x->port);
       int64_t  read = read_deficit(q->deficit, q->fresh, q_queue);
+      int64_t  charge = x->debit > 0 ? x->debit : 1;
       int      keep, work = 0, left = 0;
       int64_t  sub_margin = margin_sub(x->sub) - x->debit;
       int64_t  queue_margin = margin_queue(index) - x->debit;
@@ -2311,11 +2312,11 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
         s->cp = (k + 1) % qps;
         q->deficit = read;
       } else if (o->band == BAND_EXCESS && o->only) {
-        q->deficit = read - x->debit;
+        q->deficit = read - charge;
         if (q->deficit <= 0) q->deficit += ((-q->deficit) / q_queue + 1) * q_queue;
         s->xp = (k + 1) % qps;
       } else if (o->band == BAND_EXCESS) {
-        q->deficit = read - x->debit;
+        q->deficit = read - charge;
         if (q->deficit <= 0) {
           q->deficit += q_queue;
           s->xp = (k + 1) % qps;
@@ -2354,7 +2355,7 @@ static void sub_edit(decision_t *x, const outcome_t *o, int64_t q_sub, int64_t c
         edit_remove(x->sub, LIST_EXCESS);
         edit_unlink(x->sub, LIST_COMMITTED);
       } else {
-        int64_t deficit = sub_deficit(x, q_sub) - x->debit;
+        int64_t deficit = sub_deficit(x, q_sub) - charge;
         int     end = deficit <= 0;
         if (end) deficit += q_sub;
         write_sub_deficit(x, deficit, 0);
