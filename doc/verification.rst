@@ -721,10 +721,10 @@ candidate after a committed one
 The alternate taken when the candidate is the       sch_fwd_alternate_after_empty,
 group picked one slot ahead and the edit of that    top_fwd_alternate_after_empty
 pick has emptied its band
-A DRR skip of a group followed by its pick in the   sch_fwd_skip_then_pick,
-next slot, and a skip in the cycle before the       sch_fwd_skip_under_late_debit,
-debit of an excess pick of the same group (skip     top_fwd_skip_then_pick,
-under late debit)                                   top_fwd_skip_under_late_debit
+Owed rounds of a group beside a group that joins    sch_fwd_skip_then_pick,
+in bursts, and repeat picks of a lone group under   sch_fwd_skip_under_late_debit,
+the late debit of its pick                          top_fwd_skip_then_pick,
+                                                    top_fwd_skip_under_late_debit
 Both activations of a slot appending to one         sch_fwd_two_appends_one_group,
 group, into one list kind and into two, into an     top_fwd_two_appends_one_group
 empty list, and in the group's head read
@@ -1028,14 +1028,13 @@ section 5. Releases are at least two cycles apart, so the two requests left
 the token engine at different delays after their releases. Which case of
 the test did so was not traced.
 
-Each of the 15 points named sch_fwd (section 4.2) is written on the decision
+Each of the 13 points named sch_fwd (section 4.2) is written on the decision
 monitor, the headroom returns, the group wake-ups and the list appends, and
 takes the group of a return from the tags of the decisions and the group of
 an appended subscriber from the table writes. In the top_fwd tests the hits
 of sch_fwd_release_pick, sch_fwd_release_outcome, sch_fwd_back_to_back,
 sch_fwd_back_to_back_release, sch_fwd_late_to_release,
-sch_fwd_release_after_release, sch_fwd_skip_under_late_debit and the two
-append points equal the discipline model's counts of the same situations.
+sch_fwd_release_after_release and the two append points equal the discipline model's counts of the same situations.
 
 4.2 Group state paths
 ---------------------
@@ -1087,10 +1086,10 @@ wake_near_release       A group wake-up within eight cycles of a return of the
                         group
 alternate_emptied       The alternate taken when the candidate is the group
                         picked one slot ahead and its margin is at or above zero
-skip_then_pick          A DRR skip of a group and its pick in the next slot
+skip_then_pick          A DRR skip of a group and its pick in the next slot (not
+                        reached, because no group is skipped)
 skip_under_late_debit   A skip in the cycle after the check of an excess pick of
-                        the same group that moved a descriptor, which is the
-                        cycle of that pick's debit
+                        the same group that moved a descriptor (not reached)
 repeat_rotate           A pick whose check meets the list edit of the same group
                         made in that cycle, a rotation (repeat_remove,
                         repeat_emptied and repeat_move: a removal, a removal of
@@ -1169,22 +1168,18 @@ top_fwd_release_pick_same_group  release_after_release       300    2,378
 top_fwd_repeat_group             repeat_rotate               300    4,036
 top_fwd_repeat_group             repeat_remove               200    4,651
 top_fwd_repeat_group             repeat_move                  20       48
-top_fwd_skip_then_pick           skip_then_pick              200      624
-top_fwd_skip_under_late_debit    skip_under_late_debit       100    3,542
 top_fwd_successor_append         successor_append            100    3,741
 top_fwd_two_appends_one_group    appends_same_list            30      129
 top_fwd_two_appends_one_group    appends_other_list           30      427
 top_fwd_wake_release_same_group  wake_near_release           120      254
 ===============================  ======================  =======  =======
 
-A group alone in the excess band of its port is not skipped, and a skip
-moves the DRR pointer past its group, so a group can be skipped in the slot
-after its own pick or be picked in the slot after its own skip only when
-another group leaves the band in between. sch_fwd_skip_then_pick and
-sch_fwd_skip_under_late_debit therefore no longer require skip_then_pick,
-pick_then_skip and skip_under_late_debit, and keep their traffic under the
-cycle model. The sch counts above are from ``make test ONLY='^sch' JOBS=2``
-after that change.
+No group is skipped (Electra-TM Interface Specification, section 5.4.3), so
+skip_then_pick, pick_then_skip and skip_under_late_debit are not reached.
+sch_fwd_skip_then_pick, sch_fwd_skip_under_late_debit, top_fwd_skip_then_pick
+and top_fwd_skip_under_late_debit require none of them and keep their
+traffic under the cycle model. The sch counts above are from ``make test
+ONLY='^sch' JOBS=2``.
 
 No group wake-up met a return of its group at the top level.
 top_fwd_wake_release_same_group took 1,649 group wake-ups, 32 of them

@@ -170,11 +170,9 @@ module etm_top_cov (
     end
   end
 
-  // A record of a pick, against a group skip or an empty list (no subscriber)
+  // A record of a pick, against an empty list (no subscriber)
   wire       rec_pick = mon_valid && !(mon_spent && mon_sband == 2'd0);
-  wire       rec_skip = mon_valid && mon_spent && mon_sband == 2'd0 && mon_gband == 2'd3;
 
-  wire       rec_excess_move = mon_valid && !mon_spent && mon_gband == 2'd3;
   wire       wake_group_hs   = wake_valid[2] && wake_ready[2];
   wire [8:0] app_first_group  = sub_group[app_first_sub];
   wire [8:0] app_second_group = sub_group[app_second_sub];
@@ -183,8 +181,6 @@ module etm_top_cov (
 
   // The last four cycles of records, applied returns, group wake-ups and appends
   reg [4:1]  pick_d;
-  reg [4:1]  skip_d;
-  reg [4:1]  excess_move_d;
   reg [4:1]  apply_d;
   reg [4:1]  wake_d;
   reg [4:1]  app_first_d;
@@ -196,8 +192,6 @@ module etm_top_cov (
   reg [8:0]  app_second_group_d[1:4];
   always @(posedge clk) begin
     pick_d        <= {pick_d[3:1], rec_pick};
-    skip_d        <= {skip_d[3:1], rec_skip};
-    excess_move_d <= {excess_move_d[3:1], rec_excess_move};
     apply_d       <= {apply_d[3:1], hr_apply};
     wake_d        <= {wake_d[3:1], wake_group_hs};
     app_first_d   <= {app_first_d[3:1], app_first != 3'd0};
@@ -289,7 +283,6 @@ module etm_top_cov (
   `ETM_COVER(sch_fwd_release_outcome,     rec_pick && hr_apply && hr_apply_group == mon_group)
   `ETM_COVER(sch_fwd_back_to_back_release, rec_pick && pick_d[2] && rec_group_d[2] == mon_group &&
                                           apply_d[4] && apply_group_d[4] == mon_group)
-  `ETM_COVER(sch_fwd_skip_then_pick,      rec_pick && skip_d[2] && rec_group_d[2] == mon_group)
   `ETM_COVER(sch_fwd_wake_release_peak,   wake_group_hs && !wake_kind[2] && hr_apply &&
                                           hr_apply_group == wake_group)
   `ETM_COVER(sch_fwd_wake_release_committed, wake_group_hs && wake_kind[2] && hr_apply &&
@@ -299,7 +292,6 @@ module etm_top_cov (
   `ETM_COVER(sch_fwd_back_to_back,        rec_pick && pick_d[2] && rec_group_d[2] == mon_group)
   `ETM_COVER(sch_fwd_late_to_release,     dec_valid && hr_apply && hr_apply_group == mon_group)
   `ETM_COVER(sch_fwd_release_after_release, hr_apply && apply_d[2] && apply_group_d[2] == hr_apply_group)
-  `ETM_COVER(sch_fwd_skip_under_late_debit, rec_skip && excess_move_d[2] && rec_group_d[2] == mon_group)
   `ETM_COVER(sch_fwd_wake_before_release, hr_apply && wake_d[2] && wake_group_d[2] == hr_apply_group)
   `ETM_COVER(sch_fwd_wake_after_release,  wake_group_hs && apply_d[2] && apply_group_d[2] == wake_group)
   `ETM_COVER(sch_fwd_head_read_appends,   rec_pick && ((app_first_d[2] && app_first_group_d[2] == mon_group) ||
