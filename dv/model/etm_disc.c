@@ -2441,7 +2441,9 @@ static void start_decision(int64_t cycle) {
     int idle[NUM_PORTS];
     for (int p = 0; p < NUM_PORTS; p++) {
       int excess = groups_in_band(p, BAND_EXCESS);
-      x->alone_port[p] = excess == 1 && !groups_owing(p);
+      int behind = d.check_cycle == cycle - 1 && d.check_port == p &&
+                   d.check_band == BAND_EXCESS && d.check_group != first_group(p, BAND_EXCESS, 0);
+      x->alone_port[p] = excess == 1 && !groups_owing(p) && !behind;
       x->rd_seen[p] = d.rd[p];
       idle[p] = excess == 0 && groups_in_band(p, BAND_COMMITTED) == 0 &&
                 !(d.check_cycle == cycle - 1 && d.check_port == p);
