@@ -23,7 +23,8 @@ Architecture, section 8.5, and was written beside the RTL.
 The model predicts decisions by mirroring the scheduler state of section 5.4
 of the Electra-TM Interface Specification: credits and port pointers, the
 port budget ahead with the normal debits in flight, the group lists, the
-subscriber class pointers, deficits with their fresh flags, headrooms and
+subscriber class pointers, deficits with their fresh flags, the owed rounds
+of each group and the skip run of each excess list, headrooms and
 in-flight sums, the head-length cache counts with the sent refill reads of
 each queue, and the activation queues. It takes the internal event
 interfaces named there (length notices, refill requests, sent reads and
@@ -651,6 +652,11 @@ many quanta, unlinks from the other normal list     top_wake_turns_slot_use,
 while commits move subscribers between the lists    top_commit_lists_slot_use (each rule
                                                     counted on a FIGURE turn_rule line and
                                                     checked above zero)
+A group or subscriber that parks after every        top_park_group_rate_*,
+packet beside a backlogged sibling, all queues      top_park_group_share,
+full before the enable: rate of a peak-limited      top_park_group_share_2subs,
+group, shares of a group and of a subscriber        top_park_group_share_3subs,
+                                                    top_park_sub_share
 One quantum per turn with repeat group picks,       sch_drr_group_share
 four groups of weights 1, 8, 6 and 3 within 2%
 A parked node picked within a fixed delay of its    sch_drr_wake_group, sch_drr_wake_queue,
@@ -767,10 +773,10 @@ candidate after a committed one
 The alternate taken when the candidate is the       sch_fwd_alternate_after_empty,
 group picked one slot ahead and the edit of that    top_fwd_alternate_after_empty
 pick has emptied its band
-A DRR skip of a group followed by its pick in the   sch_fwd_skip_then_pick,
-next slot, and a skip in the cycle before the       sch_fwd_skip_under_late_debit,
-debit of an excess pick of the same group (skip     top_fwd_skip_then_pick,
-under late debit)                                   top_fwd_skip_under_late_debit
+Owed rounds of a group beside a group that joins    sch_fwd_skip_then_pick,
+in bursts, and repeat picks of a lone group under   sch_fwd_skip_under_late_debit,
+the late debit of its pick                          top_fwd_skip_then_pick,
+                                                    top_fwd_skip_under_late_debit
 Both activations of a slot appending to one         sch_fwd_two_appends_one_group,
 group, into one list kind and into two, into an     top_fwd_two_appends_one_group
 empty list, and in the group's head read
@@ -1074,14 +1080,13 @@ section 5. Releases are at least two cycles apart, so the two requests left
 the token engine at different delays after their releases. Which case of
 the test did so was not traced.
 
-Each of the 15 points named sch_fwd (section 4.2) is written on the decision
+Each of the 13 points named sch_fwd (section 4.2) is written on the decision
 monitor, the headroom returns, the group wake-ups and the list appends, and
 takes the group of a return from the tags of the decisions and the group of
 an appended subscriber from the table writes. In the top_fwd tests the hits
 of sch_fwd_release_pick, sch_fwd_release_outcome, sch_fwd_back_to_back,
 sch_fwd_back_to_back_release, sch_fwd_late_to_release,
-sch_fwd_release_after_release, sch_fwd_skip_under_late_debit and the two
-append points equal the discipline model's counts of the same situations.
+sch_fwd_release_after_release and the two append points equal the discipline model's counts of the same situations.
 
 4.2 Group state paths
 ---------------------
@@ -1133,10 +1138,10 @@ wake_near_release       A group wake-up within eight cycles of a return of the
                         group
 alternate_emptied       The alternate taken when the candidate is the group
                         picked one slot ahead and its margin is at or above zero
-skip_then_pick          A DRR skip of a group and its pick in the next slot
+skip_then_pick          A DRR skip of a group and its pick in the next slot (not
+                        reached, because no group is skipped)
 skip_under_late_debit   A skip in the cycle after the check of an excess pick of
-                        the same group that moved a descriptor, which is the
-                        cycle of that pick's debit
+                        the same group that moved a descriptor (not reached)
 repeat_rotate           A pick whose check meets the list edit of the same group
                         made in that cycle, a rotation (repeat_remove,
                         repeat_emptied and repeat_move: a removal, a removal of
@@ -1215,22 +1220,18 @@ top_fwd_release_pick_same_group  release_after_release       300    2,378
 top_fwd_repeat_group             repeat_rotate               300    4,036
 top_fwd_repeat_group             repeat_remove               200    4,651
 top_fwd_repeat_group             repeat_move                  20       48
-top_fwd_skip_then_pick           skip_then_pick              200      624
-top_fwd_skip_under_late_debit    skip_under_late_debit       100    3,542
 top_fwd_successor_append         successor_append            100    3,741
 top_fwd_two_appends_one_group    appends_same_list            30      129
 top_fwd_two_appends_one_group    appends_other_list           30      427
 top_fwd_wake_release_same_group  wake_near_release           120      254
 ===============================  ======================  =======  =======
 
-A group alone in the excess band of its port is not skipped, and a skip
-moves the DRR pointer past its group, so a group can be skipped in the slot
-after its own pick or be picked in the slot after its own skip only when
-another group leaves the band in between. sch_fwd_skip_then_pick and
-sch_fwd_skip_under_late_debit therefore no longer require skip_then_pick,
-pick_then_skip and skip_under_late_debit, and keep their traffic under the
-cycle model. The sch counts above are from ``make test ONLY='^sch' JOBS=2``
-after that change.
+No group is skipped (Electra-TM Interface Specification, section 5.4.3), so
+skip_then_pick, pick_then_skip and skip_under_late_debit are not reached.
+sch_fwd_skip_then_pick, sch_fwd_skip_under_late_debit, top_fwd_skip_then_pick
+and top_fwd_skip_under_late_debit require none of them and keep their
+traffic under the cycle model. The sch counts above are from ``make test
+ONLY='^sch' JOBS=2``.
 
 No group wake-up met a return of its group at the top level.
 top_fwd_wake_release_same_group took 1,649 group wake-ups, 32 of them
@@ -1254,7 +1255,9 @@ level and 4 times in the scheduler testbench, with no minimum set.
 The targets of the requirements are measured at the top level by the tests
 named below, which print each figure on a ``FIGURE`` line. The figures are
 those that the tests printed in one run of ``make test`` on commit ea751b1,
-whose RTL and top-level testbench are those of this release. ``python3
+whose RTL and top-level testbench are those of this release, apart from the
+top_park tests, whose figures were printed by a run of the same RTL with the
+testbench that added them. ``python3
 dv/figures.py`` lists them from the logs of the run, and fails when a figure is missing or cannot be parsed. A missed target
 is listed again in section 6. The rows of top_wake_turns_slot_use_unshaped,
 top_group_fairness_parking and top_group_fairness_q256 are from a later run of
@@ -1316,6 +1319,21 @@ The same with PORT_QUANTUM 256         top_group_fairness_q256               2.0
 Share of a parking weight-1 group of   top_group_fairness_parking            0.776%            2%            Met
 9,216-byte packets beside a weight-8
 group of 64-byte packets
+Rate of a parking group at 25 Gb/s     top_park_group_rate_w1_w2             30.4%             0.5%          Missed
+with a 640-byte peak burst, weight 1
+beside a weight-2 group on a 100 Gb/s
+port, PORT_QUANTUM 256
+The same, weights 2 and 3              top_park_group_rate_w2_w3             23.7%             0.5%          Missed
+The same, weights 1 and 1              top_park_group_rate_w1_w1             16.9%             0.5%          Missed
+The same, weights 2 and 2              top_park_group_rate_w2_w2             16.1%             0.5%          Missed
+Share of a parking weight-1 group at   top_park_group_share                  1.96%             2%            Met
+18.75 bytes a cycle beside a weight-8
+group of one subscriber
+The same, two subscribers              top_park_group_share_2subs            2.12%             2%            Missed
+The same, three subscribers            top_park_group_share_3subs            2.18%             2%            Missed
+Share of a parking weight-1            top_park_sub_share                    389%              2%            Missed
+subscriber beside a weight-8
+subscriber of its group
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%            0.5%          Met
 Parking at every packet with           top_dr09_wheel_parking_load           3.43%             0.5%          Missed
 committed rates, rate error
@@ -1746,6 +1764,57 @@ top_group_fairness_q256             The weight-1 group 0 of five groups (weights
                                     over 25,000 packets gives 0.20%
                                     (sch_drr_group_share_q256). Before owed group rounds
                                     replaced the group skips the test gave 0.100%.
+top_wake_turns_slot_use_unshaped    Every group skip and every spent decision of cases 4 and
+                                    5 of the discipline takes a slot, and a node with
+                                    siblings needs one turn for every quantum of its debit.
+                                    A subscriber of 1,500-byte packets alone in group 1,
+                                    beside a group of 200 subscribers of 64-byte packets on
+                                    one port with PORT_QUANTUM 256 and weights 1, leaves
+                                    group 1 owing about five turns after each packet, each
+                                    a skip, so 0.778 of the slots carry a release (0.563
+                                    before nodes alone at their level were exempt from their
+                                    deficits). Shaped to 5 Gb/s, the subscriber parks
+                                    between packets, its group's lists empty and its deficit
+                                    starts fresh, and the same load meets 0.999
+                                    (top_wake_turns_slot_use). The Interface Specification
+                                    states the condition, section 5.4.3. Every decision
+                                    matches the model.
+top_group_fairness_parking          A parked node is not in its parent's band and takes no
+                                    DRR turn while parked, so a shaped node whose packets
+                                    exceed its peak burst repays the deficit of each packet
+                                    after its wake-up, beside siblings that used the turns
+                                    while it was parked, and gets less than its weight
+                                    share. A weight-1 group of 9,216-byte packets at 6 Gb/s
+                                    with a 512-byte peak burst, beside a weight-8 group of
+                                    64-byte packets on a 10 Gb/s port with PORT_QUANTUM 256,
+                                    gets 10.67% of the bytes over 20 of its packets against
+                                    11.1% (3.94% off, 2% allowed). Every decision matches
+                                    the model.
+top_park_group_rate_w1_w2,          A group that parks after every packet keeps the deficit of
+top_park_group_rate_w2_w3,          its last packet and repays it one skip per round after its
+top_park_group_rate_w1_w1,          wake-up. A group at 25 Gb/s with a 640-byte peak burst and
+top_park_group_rate_w2_w2           9,216-byte packets, beside a backlogged group of 64-byte
+                                    packets on a port at 31.25 bytes a cycle with
+                                    PORT_QUANTUM 256, is therefore released long after its
+                                    peak bucket is back at zero, and the tokens beyond its
+                                    burst are lost. Its rate falls short by 30.4% with
+                                    weights 1 and 2, 23.7% with 2 and 3, 16.9% with 1 and 1
+                                    and 16.1% with 2 and 2. Every decision matches the model.
+top_park_group_share_2subs,         The same group at 18.75 bytes a cycle with a 1,024-byte
+top_park_group_share_3subs          peak burst, weight 1 beside a weight-8 group, is not given
+                                    back the rounds that its sibling took while it was
+                                    parked. Its share is 2.12% below 1/9 with two
+                                    subscribers in the sibling group and 2.18% with three
+                                    (1.96% with one, top_park_group_share). Every decision
+                                    matches the model.
+top_park_sub_share                  A subscriber that parks after every packet is removed
+                                    from the excess list below zero and appended again with
+                                    a fresh deficit at its wake-up, so its debits are never
+                                    charged. A weight-1 subscriber at 18.75 bytes a cycle
+                                    with a 1,024-byte peak burst and 9,216-byte packets,
+                                    beside a weight-8 subscriber of its group, takes 54.3% of
+                                    the bytes against 11.1%, with no spent decision. Every
+                                    decision matches the model.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
