@@ -192,23 +192,35 @@ pnr-flow:
 	  POST_DETAIL_ROUTE_TCL=$(PNR_ROUTE_HOOK) \
 	  > $(PNR_DIR)/flow.log 2>&1
 
-# The checker wants its inputs one folder below where it runs
-PNR_EQUIV  = $(PNR_DIR)/equiv
+# Equivalence in two steps, both of which must pass. The RTL is proved equal
+# to the synthesized netlist with the synthesis stages as hints. The
+# synthesized netlist is then proved equal to the routed one in one job for
+# each instance PNR_EQUIV_DEPTH levels deep, with the registers paired by name
+# and every register outside the instance a free input. The scheduler's routed
+# netlist, checked whole against the RTL, ended undecided.
+# The checker wants its inputs one folder below where it runs.
+PNR_EQUIV          = $(PNR_DIR)/equiv
+PNR_EQUIV_BUDGET  ?= 1800
+PNR_EQUIV_DEPTH   ?= 2
+PNR_PART_BUDGET   ?= 900
+PNR_PART_TOTAL    ?= 3600
+PNR_PART_PARALLEL ?= $(PNR_CORES)
+EQUIV_LIBRARIES    = [$(shell printf "'%s', " $(SYNTH_LIBS) | sed 's/, $$//')]
 
 pnr-equiv:
-	@rm -rf $(PNR_EQUIV) && mkdir -p $(PNR_EQUIV)/in
-	@cp $(PNR_RESULTS)/6_final.v $(PNR_EQUIV)/in/routed.v
-	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQUIV)/in/stages
+	@rm -rf $(PNR_EQUIV) && mkdir -p $(PNR_EQUIV)/synth/in
+	@cp $(PNR_NETLIST) $(PNR_EQUIV)/synth/in/synth.v
+	@cp -r $(PNR_DIR)/synth/stages $(PNR_EQUIV)/synth/in/stages
 	@$(SYNTH_CMD) ref --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix -G ,$(PNR_PARAMETERS)) \
-	  --findings $(PNR_EQUIV)/in/ref.findings -o $(PNR_EQUIV)/in/ref.v \
+	  --findings $(PNR_EQUIV)/synth/in/ref.findings -o $(PNR_EQUIV)/synth/in/ref.v \
 	  $(addprefix -f ,$(call SYNTH_LISTS,$(PNR_BUILD))) $(SYNTH_EXTRA) \
-	  > $(PNR_EQUIV)/ref.log 2>&1
+	  > $(PNR_EQUIV)/synth/ref.log 2>&1
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	   echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/synth.v', 'in/ref.v.boxes']"; \
 	   echo "verilog_design1_top: '$(PNR_TOP)'"; \
 	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
-	   echo "liberty_files: [$$(printf "'%s', " $(SYNTH_LIBS) | sed 's/, $$//')]"; \
+	   echo "liberty_files: $(EQUIV_LIBRARIES)"; \
 	   echo "mode: replace"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
@@ -216,10 +228,18 @@ pnr-equiv:
 	   echo "hints: ['in/stages']"; \
 	   echo "report_json: 'equiv.json'"; \
 	   echo "log_file: 'equiv.log'"; \
-	   echo "budget_wall_s: 900"; \
-	   echo "threads: $(PNR_CORES)"; } > $(PNR_EQUIV)/job.yaml
-	@cd $(PNR_EQUIV) && $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; \
-	  status=$$?; tail -n 5 equiv.out; exit $$status
+	   echo "budget_wall_s: $(PNR_EQUIV_BUDGET)"; \
+	   echo "threads: $(PNR_CORES)"; } > $(PNR_EQUIV)/synth/job.yaml
+	@echo "equivalence of $(PNR_TOP): RTL to synthesized netlist"
+	@cd $(PNR_EQUIV)/synth && $(EQUIV_CMD) --config job.yaml > equiv.out 2>&1; \
+	  echo $$? > $(abspath $(PNR_EQUIV))/synth.status; tail -n 1 equiv.out
+	@echo "equivalence of $(PNR_TOP): synthesized to routed netlist by parts"
+	@python3 tools/equiv_parts.py --golden $(PNR_NETLIST) --candidate $(PNR_RESULTS)/6_final.v \
+	  $(addprefix --lib ,$(SYNTH_LIBS)) --depth $(PNR_EQUIV_DEPTH) --out $(PNR_EQUIV)/parts \
+	  --run $(EQUIV_CMD) --parallel $(PNR_PART_PARALLEL) --budget $(PNR_PART_BUDGET) \
+	  --total $(PNR_PART_TOTAL) > $(PNR_EQUIV)/parts.log 2>&1; \
+	  echo $$? > $(PNR_EQUIV)/parts.status; grep -E '^(FAULT|all )' $(PNR_EQUIV)/parts.log
+	@test "$$(cat $(PNR_EQUIV)/synth.status)" = 0 && test "$$(cat $(PNR_EQUIV)/parts.status)" = 0
 
 # ----------------------------------------------------------------------------
 # Timing of the top assembled from the unit layouts
