@@ -1500,7 +1500,14 @@ scheduler at s256_q4_d4k_rf, because the units at the default build are past
 40,000 cells. It runs one unit at a
 time on three cores: synthesis, then the stock OpenROAD flow with the layout
 settings and constraints of syn/, then the equivalence of the routed
-netlist to the RTL. A unit passes when every signal net has wire, the router
+netlist to the RTL. The equivalence is proved in two steps. The RTL is
+proved equal to the synthesized netlist. The synthesized netlist is then
+proved equal to the routed one instance by instance, two levels of
+instances deep, with the registers paired one to one by name and every
+register or macro outside the instance taken as a free input. The unit's own
+registers and its output ports are checked as two more parts. A register or
+macro that is missing from either netlist, or a part that is not proved, is
+a failure. A unit passes when every signal net has wire, the router
 leaves no DRC violation, the setup and hold slack is not negative at the
 slow (WC) and fast (BC) corner at 2.5 ns, with minimum and maximum delays on
 every port but the clock, and the routed netlist is proved equal. A unit
@@ -1829,11 +1836,15 @@ Layout of the scheduler             ``make pnr`` fails for the scheduler. At s25
                                     flops are clocked 509 ps after the port against the 600 ps
                                     that a registered output has) and the port select's
                                     candidate registers from the late deficit sign (-97.9 ps).
-                                    The equivalence check ends undecided at its 900 s budget,
-                                    in its present mode and with the reset named, and a
-                                    register-by-register check of the routed against the
-                                    synthesized netlist left 2,021 port select points open
-                                    after 900 s. It needs a check by submodule.
+                                    The equivalence of its routed netlist is not proved. The
+                                    two steps of ``make pnr-one PNR_TOP=etm_sch`` were run on
+                                    this layout with 1,200 s for the first. The RTL against
+                                    the synthesized netlist ended undecided with 87,955 points
+                                    open and 5,599 RTL registers without a partner. Of the 49
+                                    parts of the synthesized against the routed netlist, 48
+                                    were proved and u_port.u_select ended undecided at 900 s
+                                    with its 8 group candidate registers (cand_group and
+                                    alt_cand_group) open.
 Layout of the 1,024-node wheel      ``make pnr-one PNR_TOP=etm_whl
                                     PNR_PARAMETERS=NUM_NODES=1024`` misses setup at WC by 26.7
                                     ps on the path from a release notice input to the wake-up
