@@ -245,8 +245,14 @@ plus 1/2,048 of its wait after that time at every level, whatever its
 deficits. The one exception is a group that was not alone at its last pick
 and still owes O rounds at that time. Its release then follows at most
 40 + 2 x O cycles plus 1/2,048 of its wait after that time, with O at most
-131 (section 5.4.3). A node holds its rate within 0.5% when its peak burst is
-at least its rate times 40 cycles.
+131 (section 5.4.3). When nothing else waits, a node holds its rate within
+0.5% when its peak burst is at least its rate times 40 cycles. Beside
+backlogged siblings its release also waits for the turns of the siblings
+served ahead of it, so the peak burst must also cover its rate times the time
+the port takes to send each such sibling's quantum plus that sibling's largest
+debit. For one sibling of quantum 2,048 bytes and 84-byte debits on a port of
+31.25 bytes a cycle, a node at 7.8125 bytes a cycle needs 7.8125 x (40 +
+2,132 / 31.25) = 846 bytes.
 
 A node whose peak rate is unlimited is not held by its peak bucket once a
 release or a configuration return has returned its headroom, except while a

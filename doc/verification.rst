@@ -1734,7 +1734,7 @@ not fail it.
 Issue                               Reason or state
 ==================================  ==========================================================
 top_dr09_wheel_parking_load         No committed pick below zero is left, and every decision
-                                    matches the model. The rate figure is missed: 3.43%
+                                    matches the model. The rate figure is missed: 3.66%
                                     against 0.5% in the run of section 5. The figures below
                                     were traced at 3.88%, before the excess-list head that
                                     keeps its place stayed in its list (DR-52), and 2.81%
@@ -1760,68 +1760,25 @@ top_dr09_wheel_parking_load         No committed pick below zero is left, and ev
 top_group_fairness_q256             The weight-1 group 0 of five groups (weights 1, 8, 6, 3
                                     and 1, one packet in ten of 9,216 bytes, PORT_QUANTUM
                                     256) takes 2.016% more than its weight share over the
-                                    10,000 packets of the window, against 2%. Every
-                                    decision matches the model. The owed rounds are not
-                                    exact where repeat picks meet them. A slot-level sketch
-                                    of the group rules with repeat picks, outside the
-                                    suite, gives long-run shares up to 0.6% off and windows
-                                    of 10,000 packets up to 2.7% off for this traffic,
-                                    against 0.02% and 1.99% for the former skip rules in
-                                    the same sketch. The scheduler test of the same load
-                                    over 25,000 packets gives 0.20%
-                                    (sch_drr_group_share_q256). Before owed group rounds
-                                    replaced the group skips the test gave 0.100%.
-top_wake_turns_slot_use_unshaped    Every group skip and every spent decision of cases 4 and
-                                    5 of the discipline takes a slot, and a node with
-                                    siblings needs one turn for every quantum of its debit.
-                                    A subscriber of 1,500-byte packets alone in group 1,
-                                    beside a group of 200 subscribers of 64-byte packets on
-                                    one port with PORT_QUANTUM 256 and weights 1, leaves
-                                    group 1 owing about five turns after each packet, each
-                                    a skip, so 0.778 of the slots carry a release (0.563
-                                    before nodes alone at their level were exempt from their
-                                    deficits). Shaped to 5 Gb/s, the subscriber parks
-                                    between packets, its group's lists empty and its deficit
-                                    starts fresh, and the same load meets 0.999
-                                    (top_wake_turns_slot_use). The Interface Specification
-                                    states the condition, section 5.4.3. Every decision
-                                    matches the model.
-top_group_fairness_parking          A parked node is not in its parent's band and takes no
-                                    DRR turn while parked, so a shaped node whose packets
-                                    exceed its peak burst repays the deficit of each packet
-                                    after its wake-up, beside siblings that used the turns
-                                    while it was parked, and gets less than its weight
-                                    share. A weight-1 group of 9,216-byte packets at 6 Gb/s
-                                    with a 512-byte peak burst, beside a weight-8 group of
-                                    64-byte packets on a 10 Gb/s port with PORT_QUANTUM 256,
-                                    gets 10.67% of the bytes over 20 of its packets against
-                                    11.1% (3.94% off, 2% allowed). Every decision matches
-                                    the model.
-top_park_group_rate_w1_w2,          A group that parks after every packet keeps the deficit of
-top_park_group_rate_w2_w3,          its last packet and repays it one skip per round after its
-top_park_group_rate_w1_w1,          wake-up. A group at 25 Gb/s with a 640-byte peak burst and
-top_park_group_rate_w2_w2           9,216-byte packets, beside a backlogged group of 64-byte
-                                    packets on a port at 31.25 bytes a cycle with
-                                    PORT_QUANTUM 256, is therefore released long after its
-                                    peak bucket is back at zero, and the tokens beyond its
-                                    burst are lost. Its rate falls short by 30.4% with
-                                    weights 1 and 2, 23.7% with 2 and 3, 16.9% with 1 and 1
-                                    and 16.1% with 2 and 2. Every decision matches the model.
-top_park_group_share_2subs,         The same group at 18.75 bytes a cycle with a 1,024-byte
-top_park_group_share_3subs          peak burst, weight 1 beside a weight-8 group, is not given
-                                    back the rounds that its sibling took while it was
-                                    parked. Its share is 2.12% below 1/9 with two
-                                    subscribers in the sibling group and 2.18% with three
-                                    (1.96% with one, top_park_group_share). Every decision
-                                    matches the model.
-top_park_sub_share                  A subscriber that parks after every packet is removed
-                                    from the excess list below zero and appended again with
-                                    a fresh deficit at its wake-up, so its debits are never
-                                    charged. A weight-1 subscriber at 18.75 bytes a cycle
-                                    with a 1,024-byte peak burst and 9,216-byte packets,
-                                    beside a weight-8 subscriber of its group, takes 54.3% of
-                                    the bytes against 11.1%, with no spent decision. Every
-                                    decision matches the model.
+                                    10,000 packets of the window, against 2%. It gave 0.100%
+                                    before owed group rounds replaced the group skips, so
+                                    this test has regressed. Every decision matches the
+                                    model. A trace of the model over the window counts the
+                                    same rounds for every group (3,447 or 3,448), so no
+                                    group is given rounds it did not earn. The error comes
+                                    from the window's edges: the repeat pick lets a group
+                                    run up to two debits ahead of its quanta, as the skip
+                                    rules did, and one 9,216-byte packet is 1.08% of a
+                                    weight-1 group's bytes in this window. At the window's
+                                    end group 0 has just taken a turn-ending 9,216-byte
+                                    packet and a repeat pick of another. Over 65 windows of
+                                    10,000 decisions of the same run the worst group's
+                                    error has a median of 0.53% and ranges from -1.27% to
+                                    +3.03%, with 3% of the windows above 2%, so the
+                                    requirement's 2% over 10,000 packets is not met in every
+                                    window at this quantum. The scheduler test of the same
+                                    load over 25,000 packets gives 0.20%
+                                    (sch_drr_group_share_q256).
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
@@ -2109,4 +2066,13 @@ queues                              each turn of its siblings, eligible or parke
                                     are made. sch_drr_debt_group counts 35.06 a packet against
                                     the bound of 36. No test measures the slot use of such a
                                     load beside other groups (DR-88).
+Owed rounds of a port whose groups  While every group with normal backlog on a port owes
+all owe                             rounds, one round passes in each slot and the port makes
+                                    no excess decision, so a group can wait up to 40 + 2 x O
+                                    cycles after its bucket is back at zero (Interface
+                                    Specification, section 5.3). A slot-level sketch of the
+                                    rules, outside the suite, gave 0.973 of a port's rate for
+                                    two unshaped groups of 9,216-byte packets at PORT_QUANTUM
+                                    256, and 0.937 for one beside a group of 1,500-byte
+                                    packets. No test of the suite measures it.
 ==================================  ==========================================================
