@@ -655,8 +655,13 @@ while commits move subscribers between the lists    top_commit_lists_slot_use (e
 A group or subscriber that parks after every        top_park_group_rate_*,
 packet beside a backlogged sibling, all queues      top_park_group_share,
 full before the enable: rate of a peak-limited      top_park_group_share_2subs,
-group, shares of a group and of a subscriber        top_park_group_share_3subs,
-                                                    top_park_sub_share
+group, shares of a group and of a subscriber,       top_park_group_share_3subs,
+rate of a peak-limited subscriber whose peak        top_park_sub_share,
+burst covers its rate over 40 cycles plus the       top_park_sub_burst_sibling,
+time the port takes to send its sibling's           top_park_sub_burst_sibling_512
+quantum and largest debit (846 bytes), and of
+the same with a 512-byte burst (figure printed
+only)
 One quantum per turn with repeat group picks,       sch_drr_group_share
 four groups of weights 1, 8, 6 and 3 within 2%
 A parked node picked within a fixed delay of its    sch_drr_wake_group, sch_drr_wake_queue,
@@ -1256,13 +1261,15 @@ The targets of the requirements are measured at the top level by the tests
 named below, which print each figure on a ``FIGURE`` line. The figures are
 those that the tests printed in one run of ``make test`` on commit ea751b1,
 whose RTL and top-level testbench are those of this release, apart from the
-top_park tests, whose figures were printed by a run of the same RTL with the
+top_park_group and top_park_sub_share tests, whose figures were printed by a run of the same RTL with the
 testbench that added them. ``python3
 dv/figures.py`` lists them from the logs of the run, and fails when a figure is missing or cannot be parsed. A missed target
 is listed again in section 6. The rows of top_wake_turns_slot_use_unshaped,
 top_group_fairness_parking and top_group_fairness_q256 are from a later run of
 ``make test ONLY='top_(group_fairness|wake_turns|park_group)' JOBS=2``, after
-owed group rounds replaced the group skips.
+owed group rounds replaced the group skips. The row of
+top_park_sub_burst_sibling is from a run of ``make test
+ONLY='top_park_sub_burst' JOBS=2`` on the RTL of commit 1222e89.
 
 =====================================  ====================================  ================  ============  ======
 Target                                 Test (``make test``)                  Figure            Requirement   State
@@ -1334,6 +1341,10 @@ The same, three subscribers            top_park_group_share_3subs            2.1
 Share of a parking weight-1            top_park_sub_share                    389%              2%            Missed
 subscriber beside a weight-8
 subscriber of its group
+Rate of a parking weight-4             top_park_sub_burst_sibling            0.049%            0.5%          Met
+subscriber at 25 Gb/s with an
+846-byte peak burst beside a
+weight-8 subscriber of its group
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%            0.5%          Met
 Parking at every packet with           top_dr09_wheel_parking_load           3.43%             0.5%          Missed
 committed rates, rate error

@@ -56,6 +56,7 @@ top_park_group_share               park_group_share                      2%
 top_park_group_share_2subs         park_group_share                      2%
 top_park_group_share_3subs         park_group_share                      2%
 top_park_sub_share                 park_sub_share                        2%
+top_park_sub_burst_sibling         park_sub_burst_sibling                0.5%
 top_dr03_list_edit_load            parking_rate_error                    0.5%
 top_dr09_wheel_parking_load        parking_rate_error_committed          0.5%
 top_dr09_parking_long_window       parking_rate_error_committed          0.5%

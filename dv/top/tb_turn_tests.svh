@@ -424,6 +424,43 @@
     park_finish(jumbo, queues);
   endtask
 
+  // Subscriber A (weight 4, limited to 25 Gb/s) beside subscriber B (weight
+  // 8) in one unlimited group, with a peak burst of BURST bytes. A's weight
+  // share is above its peak rate. The 0.5% rate limit applies from a burst
+  // of A's rate times 40 cycles plus the time the port takes to send B's
+  // quantum and largest debit, so a smaller burst prints the figure
+  // without checking it.
+  task automatic test_park_sub_burst();
+    int  peak_burst = park_option("BURST", 846);
+    int  jumbo = qid(1, NORMAL_CLASS);
+    int  queues[$];
+    int  code;
+    int  held_bytes;
+    real target = 7.8125;
+    real sibling_time = real'(8 * 256 + 84) / 31.25;
+    real least = target * (40.0 + sibling_time);
+    real measured;
+    start();
+    code = burst(peak_burst);
+    held_bytes = (256 + (code & 8'hFF)) << (code >> 8);
+    set_group(1, 0);
+    set_sub(1, 1, .peak(rate(target)), .peak_burst(code), .weight(4));
+    set_sub(2, 1, .weight(8));
+    queues.push_back(qid(2, NORMAL_CLASS));
+    park_run(jumbo, queues, 40);
+    measured = measured_rate(jumbo);
+    $display("A: peak burst %0d bytes (code %03h), least burst %0.1f bytes", held_bytes, code, least);
+    $display("A: rate %0.4f against %0.4f (%+0.2f %%)", measured, target,
+             (measured - target) / target * 100.0);
+    if (real'(held_bytes) >= least) begin
+      figure("park_sub_burst_sibling", error_percent(measured, target), "%", 0.5, 1'b0);
+    end else begin
+      $display("FIGURE park_sub_burst_sibling_%0d %0.4f %% not checked, burst below %0.1f bytes",
+               held_bytes, error_percent(measured, target), least);
+    end
+    park_finish(jumbo, queues);
+  endtask
+
   // ==========================================================================
   // Commits of committed rates under full load
   // ==========================================================================
@@ -495,6 +532,7 @@
       "turn_park_group_rate": test_park_group_rate();
       "turn_park_group_share": test_park_group_share();
       "turn_park_sub_share": test_park_sub_share();
+      "turn_park_sub_burst": test_park_sub_burst();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
