@@ -688,10 +688,10 @@ zero-debit packets beside an owing group of
 A node that parks after every packet, of weight 1   sch_drr_park_share_sub,
 beside one of weight 8, held to 1/9 of the bytes    sch_drr_park_share_queue,
 within 2% at the subscriber and at the queue        sch_drr_queue_weights,
-level, two unshaped classes of weights 1 and 8     sch_drr_queue_park_beside
-with 9,216-byte packets, and a parking class beside
-one of 1,500-byte packets at equal weights
-(FIGURE drr_park_share)
+level, two unshaped classes of weights 1 and 8      sch_drr_queue_park_beside
+with 9,216-byte packets, and a parking class
+beside one of 1,500-byte packets at equal
+weights (FIGURE drr_park_share)
 Two subscribers in debt in a parked group: equal    sch_drr_debt_group
 bytes, at most floor(L / Q) spent decisions a
 packet, the group's rate within 0.5% (FIGURE
