@@ -1529,9 +1529,9 @@ RAM wrapper's one-hot read row. The flow bounds the clock tree's skew to
 50 ps, repairs timing again on the extracted routed layout, and buffers the
 input ports only. Left to itself the tree put the registers up to 400 ps
 behind the register files, and etm_dsc missed setup at WC by 396.6 ps. The
-token engine and the scheduler change in this release and were not laid out
-again. Cells are the standard cells of the final layout with tap cells and
-without fillers. Slacks are in ps.
+scheduler changes in this release and was not laid out again. Cells are
+the standard cells of the final layout with tap cells and without fillers.
+Slacks are in ps.
 
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
@@ -1542,17 +1542,15 @@ etm_qtb     14,185   24      0    81.8         119.8        37.1        6.4     
 etm_deq     58,585   0       0    8.1          214.2        46.5        9.8         Equal
 etm_cfg     33,531   32      0    119.3        162.2        38.9        9.5         Equal
 etm_sts     37,823   80      0    169.5        371.9        40.0        7.4         Equal
-etm_whl     164,268  332     0    -178.7       146.6        53.8        13.5        Equal
+etm_tok     92,261   98      0    6.2          136.9        32.7        6.5         Equal
+etm_whl     159,442  332     0    28.0         265.9        53.0        14.1        Equal
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 
-Every signal net of each unit has wire. etm_whl fails on its evaluation
-request outputs, which leave 800 ps of the period from the edge while its
-clock tree takes about 550 ps. The worst setup path of etm_dsc at WC runs
-from the link request inputs to the link RAM write pins, and every input of
-the store carries 370 to 440 ps of hold buffers, because inputs may change
-50 ps after the ideal edge while the registers are clocked about 400 ps
-later. The token engine as it was before this release's change missed setup
-at WC by 29.4 ps under the same flow, on insertion outputs to the wheel.
+Every signal net of each unit has wire. The worst setup path of etm_dsc at
+WC runs from the link request inputs to the link RAM write pins, and every
+input of the store carries 370 to 440 ps of hold buffers, because inputs
+may change 50 ps after the ideal edge while the registers are clocked about
+400 ps later.
 
 The scheduler (etm_sch) has not been laid out to the end, so it has no row
 and fails ``make pnr``. At s256_q4_d4k it synthesizes to 1,263,028 cells,
@@ -1751,8 +1749,10 @@ Scheduler timing                    After the scheduler's group state moved into
                                     replaces them.
 Assembled block timing              ``make pnr-top`` times etm_top assembled from the unit
                                     layouts (section 5.2) and fails. On the layouts of this
-                                    release it misses setup at WC by 97.9 ps, inside the
-                                    scheduler on the port select's candidate registers.
+                                    release, with wheel layouts that predate the wheel's
+                                    current wake-up select, it misses setup at WC by 97.9
+                                    ps, inside the scheduler on the port select's candidate
+                                    registers.
                                     Between units the worst path runs from the dequeue unit's
                                     release through the token engine's notice and the
                                     subscriber-level wheel into the scheduler's subscriber RAM
@@ -1834,13 +1834,6 @@ Layout of the scheduler             ``make pnr`` fails for the scheduler. At s25
                                     register-by-register check of the routed against the
                                     synthesized netlist left 2,021 port select points open
                                     after 900 s. It needs a check by submodule.
-Layout of the 1,024-node wheel      ``make pnr-one PNR_TOP=etm_whl
-                                    PNR_PARAMETERS=NUM_NODES=1024`` misses setup at WC by 26.7
-                                    ps on the path from a release notice input to the wake-up
-                                    node output, which the budget table gives 500 ps. The
-                                    256-node and 512-node wheels meet it by 4.0 ps and 4.7 ps.
-                                    The same path is timed in the assembled block, where it
-                                    meets.
 Register-file area                  The 64-word register files take 1.67 times the area per
                                     bit of the 128-word ones, whose abstract cannot be routed
                                     clean (section 5.1). etm_sts and etm_tok carry the most
