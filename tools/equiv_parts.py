@@ -571,6 +571,8 @@ def main():
     parser.add_argument("--parallel", type=int, default=1, help="parts checked at once")
     parser.add_argument("--threads", type=int, default=1, help="threads of each check")
     parser.add_argument("--budget", type=int, default=600, help="seconds for each part")
+    parser.add_argument("--solo-gates", type=int, default=0,
+                        help="routed gates above which a part is checked alone on all threads")
     parser.add_argument("--total", type=int, default=3600, help="seconds for all parts")
     opts = parser.parse_args()
     started = time.time()
@@ -670,15 +672,22 @@ def main():
         print(f"part {folder_name}: {registers} registers, {len(cones['golden'][1])} and "
               f"{len(cones['candidate'][1])} gates, {len(inputs)} inputs", flush=True)
 
+    # Parts past the solo limit are checked one at a time on all threads,
+    # then the rest side by side on one thread each. On etm_sch the port
+    # select ended undecided at 900 s on one thread and took 733 s on four.
     results = {}
     if opts.run and not faults:
-        folders = []
+        solo = []
+        shared = []
         for row in sorted(table, key=lambda row: -row[4]):
             folder = os.path.abspath(os.path.join(opts.out, row[0]))
-            write_job(folder, golden.netlist.top, opts.lib, opts.clock or ["clk"],
-                      opts.budget, opts.threads)
-            folders.append(folder)
-        results = run_jobs(folders, opts.run, opts.parallel, started + opts.total)
+            alone = opts.solo_gates and row[4] > opts.solo_gates
+            write_job(folder, golden.netlist.top, opts.lib, opts.clock or ["clk"], opts.budget,
+                      opts.parallel * opts.threads if alone else opts.threads)
+            (solo if alone else shared).append(folder)
+        deadline = started + opts.total
+        results = run_jobs(solo, opts.run, 1, deadline)
+        results.update(run_jobs(shared, opts.run, opts.parallel, deadline))
 
     with open(os.path.join(opts.out, "parts.txt"), "w") as handle:
         handle.write(f"{'folder':<40} {'registers':>9} {'golden':>8} {'routed':>8} {'inputs':>7} "

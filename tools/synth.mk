@@ -202,9 +202,10 @@ pnr-flow:
 PNR_EQUIV          = $(PNR_DIR)/equiv
 PNR_EQUIV_BUDGET  ?= 1800
 PNR_EQUIV_DEPTH   ?= 2
-PNR_PART_BUDGET   ?= 900
+PNR_PART_BUDGET   ?= 1200
 PNR_PART_TOTAL    ?= 3600
 PNR_PART_PARALLEL ?= $(PNR_CORES)
+PNR_PART_SOLO     ?= 150000
 EQUIV_LIBRARIES    = [$(shell printf "'%s', " $(SYNTH_LIBS) | sed 's/, $$//')]
 
 pnr-equiv:
@@ -237,7 +238,7 @@ pnr-equiv:
 	@python3 tools/equiv_parts.py --golden $(PNR_NETLIST) --candidate $(PNR_RESULTS)/6_final.v \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) --depth $(PNR_EQUIV_DEPTH) --out $(PNR_EQUIV)/parts \
 	  --run $(EQUIV_CMD) --parallel $(PNR_PART_PARALLEL) --budget $(PNR_PART_BUDGET) \
-	  --total $(PNR_PART_TOTAL) > $(PNR_EQUIV)/parts.log 2>&1; \
+	  --solo-gates $(PNR_PART_SOLO) --total $(PNR_PART_TOTAL) > $(PNR_EQUIV)/parts.log 2>&1; \
 	  echo $$? > $(PNR_EQUIV)/parts.status; grep -E '^(FAULT|all )' $(PNR_EQUIV)/parts.log
 	@test "$$(cat $(PNR_EQUIV)/synth.status)" = 0 && test "$$(cat $(PNR_EQUIV)/parts.status)" = 0
 
