@@ -1840,11 +1840,11 @@ Layout of the scheduler             ``make pnr`` fails for the scheduler. At s25
                                     two steps of ``make pnr-one PNR_TOP=etm_sch`` were run on
                                     this layout with 1,200 s for the first. The RTL against
                                     the synthesized netlist ended undecided with 87,955 points
-                                    open and 5,599 RTL registers without a partner. Of the 49
-                                    parts of the synthesized against the routed netlist, 48
-                                    were proved and u_port.u_select ended undecided at 900 s
-                                    with its 8 group candidate registers (cand_group and
-                                    alt_cand_group) open.
+                                    open and 5,599 RTL registers without a partner. All 49
+                                    parts of the synthesized against the routed netlist were
+                                    proved, u_port.u_select in 733 s on four threads. On one
+                                    thread beside three other jobs it had ended undecided at
+                                    900 s with its 8 group candidate registers open.
 Layout of the 1,024-node wheel      ``make pnr-one PNR_TOP=etm_whl
                                     PNR_PARAMETERS=NUM_NODES=1024`` misses setup at WC by 26.7
                                     ps on the path from a release notice input to the wake-up
