@@ -1259,17 +1259,12 @@ level and 4 times in the scheduler testbench, with no minimum set.
 
 The targets of the requirements are measured at the top level by the tests
 named below, which print each figure on a ``FIGURE`` line. The figures are
-those that the tests printed in one run of ``make test`` on commit ea751b1,
-whose RTL and top-level testbench are those of this release, apart from the
-top_park_group and top_park_sub_share tests, whose figures were printed by a run of the same RTL with the
-testbench that added them. ``python3
-dv/figures.py`` lists them from the logs of the run, and fails when a figure is missing or cannot be parsed. A missed target
-is listed again in section 6. The rows of top_wake_turns_slot_use_unshaped,
-top_group_fairness_parking and top_group_fairness_q256 are from a later run of
-``make test ONLY='top_(group_fairness|wake_turns|park_group)' JOBS=2``, after
-owed group rounds replaced the group skips. The row of
-top_park_sub_burst_sibling is from a run of ``make test
-ONLY='top_park_sub_burst' JOBS=2`` on the RTL of commit 1222e89.
+those that the tests printed in one run of ``make test`` on commit 1222e89,
+whose RTL is that of this release. The row of top_park_sub_burst_sibling,
+a test added after that run, is from ``make test ONLY='top_park_sub_burst'
+JOBS=2`` on the same RTL. ``python3 dv/figures.py`` lists the figures from
+the logs of a run, and fails when a figure is missing or cannot be parsed. A
+missed target is listed again in section 6.
 
 =====================================  ====================================  ================  ============  ======
 Target                                 Test (``make test``)                  Figure            Requirement   State
@@ -1297,8 +1292,8 @@ Slot use beside a subscriber of        top_wake_turns_slot_use               1.0
 group, shaped to 5 Gb/s
 The same, unshaped                     top_wake_turns_slot_use_unshaped      1.0000            0.999         Met
 Priority latency, idle port            top_prio_latency_idle                 22 cycles         32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,123 cycles      1,215 cycles  Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                 316 cycles        328 cycles    Met
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,070 cycles      1,215 cycles  Met
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                 279 cycles        328 cycles    Met
 Priority latency after a pause with    top_dr16_prio_behind_jumbos           72 cycles         328 cycles    Met
 seven jumbo frames queued
 Priority latency, port 3 with ports 0  top_dr12_prio_latency_port3           23 cycles         32 cycles     Met
@@ -1306,39 +1301,39 @@ to 2 saturated
 Priority latency, idle port while      top_prio_latency_notice_storm         22 cycles         32 cycles     Met
 another port takes enqueues into
 empty queues
-Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%            0.5%          Met
-Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.046%            0.5%          Met
-Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.041%            0.5%          Met
+Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.010%            0.5%          Met
+Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.034%            0.5%          Met
+Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.035%            0.5%          Met
 Rate of a group at 25 Gb/s with a      top_wake_turns_group_rate             0.001%            0.5%          Met
 512-byte burst, 9,216-byte packets
 The same with the queue shaped         top_wake_turns_queue_rate             0.001%            0.5%          Met
 Committed share, committed 5 of 10     top_dr10_committed_split              0.000%            2%            Met
 Gb/s
-Peak bound excess over rate x T +      top_peak_bound                        9,061 bytes       9,216 bytes   Met
+Peak bound excess over rate x T +      top_peak_bound                        9,162 bytes       9,216 bytes   Met
 burst
-Fairness, 64-byte packets, 10,000      top_fairness                          0.100%            2%            Met
+Fairness, 64-byte packets, 10,000      top_fairness                          0.033%            2%            Met
 packets
-Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.086%            2%            Met
-Fairness among five groups (weights    top_group_fairness_q1500              0.431%            2%            Met
+Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.082%            2%            Met
+Fairness among five groups (weights    top_group_fairness_q1500              0.341%            2%            Met
 1, 8, 6, 3, 1), one packet in ten of
 9,216 bytes, PORT_QUANTUM 1,500
 The same with PORT_QUANTUM 256         top_group_fairness_q256               2.016%            2%            Missed
-Share of a parking weight-1 group of   top_group_fairness_parking            0.776%            2%            Met
+Share of a parking weight-1 group of   top_group_fairness_parking            0.073%            2%            Met
 9,216-byte packets beside a weight-8
 group of 64-byte packets
-Rate of a parking group at 25 Gb/s     top_park_group_rate_w1_w2             30.4%             0.5%          Missed
+Rate of a parking group at 25 Gb/s     top_park_group_rate_w1_w2             0.009%            0.5%          Met
 with a 640-byte peak burst, weight 1
 beside a weight-2 group on a 100 Gb/s
 port, PORT_QUANTUM 256
-The same, weights 2 and 3              top_park_group_rate_w2_w3             23.7%             0.5%          Missed
-The same, weights 1 and 1              top_park_group_rate_w1_w1             16.9%             0.5%          Missed
-The same, weights 2 and 2              top_park_group_rate_w2_w2             16.1%             0.5%          Missed
-Share of a parking weight-1 group at   top_park_group_share                  1.96%             2%            Met
+The same, weights 2 and 3              top_park_group_rate_w2_w3             0.002%            0.5%          Met
+The same, weights 1 and 1              top_park_group_rate_w1_w1             0.009%            0.5%          Met
+The same, weights 2 and 2              top_park_group_rate_w2_w2             0.002%            0.5%          Met
+Share of a parking weight-1 group at   top_park_group_share                  0.081%            2%            Met
 18.75 bytes a cycle beside a weight-8
 group of one subscriber
-The same, two subscribers              top_park_group_share_2subs            2.12%             2%            Missed
-The same, three subscribers            top_park_group_share_3subs            2.18%             2%            Missed
-Share of a parking weight-1            top_park_sub_share                    389%              2%            Missed
+The same, two subscribers              top_park_group_share_2subs            0.086%            2%            Met
+The same, three subscribers            top_park_group_share_3subs            0.086%            2%            Met
+Share of a parking weight-1            top_park_sub_share                    0.081%            2%            Met
 subscriber beside a weight-8
 subscriber of its group
 Rate of a parking weight-4             top_park_sub_burst_sibling            0.049%            0.5%          Met
@@ -1346,28 +1341,28 @@ subscriber at 25 Gb/s with an
 846-byte peak burst beside a
 weight-8 subscriber of its group
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%            0.5%          Met
-Parking at every packet with           top_dr09_wheel_parking_load           3.43%             0.5%          Missed
+Parking at every packet with           top_dr09_wheel_parking_load           3.658%            0.5%          Missed
 committed rates, rate error
-The same over 200,000 cycles           top_dr09_parking_long_window          0.339%            0.5%          Met
-Rate of parked subscribers during a    top_storm_parked_wake,                0.010%, 0.024%    0.5%          Met
+The same over 200,000 cycles           top_dr09_parking_long_window          0.323%            0.5%          Met
+Rate of parked subscribers during a    top_storm_parked_wake,                0.010%, 0.012%    0.5%          Met
 storm of enqueues into empty queues    top_storm_parked_wake_s256_q4
 Rate of a group limited to 60 Gb/s     top_small_burst_limited_group         0.038%            0.5%          Met
 with a 16,384-byte peak burst and
 64-byte packets
 The same at 80 Gb/s                    top_small_burst_limited_group         16.0%             0.5%          Missed
-Slot use with commits of peak rates,   top_shadow_full_traffic               1.0003            0.999         Met
+Slot use with commits of peak rates,   top_shadow_full_traffic               1.0001            0.999         Met
 bursts and weights, 256 subscribers
-Slot use with commits that also        top_shadow_full_traffic_committed     1.0006            0.999         Met
+Slot use with commits that also        top_shadow_full_traffic_committed     1.0013            0.999         Met
 change committed rates
-Slot use with commits of committed     top_commit_lists_slot_use             1.0000            0.999         Met
+Slot use with commits of committed     top_commit_lists_slot_use             0.9998            0.999         Met
 rates every 50 cycles under one
 enqueue per slot, s256_q1_d4k
-Slot use with commits of the group as  top_shadow_full_traffic_group,        1.0003, 1.0003    0.999         Met
+Slot use with commits of the group as  top_shadow_full_traffic_group,        1.0011, 1.0004    0.999         Met
 well                                   top_shadow_group_slot_loss (seed 70)
 Slot use with a 1,024-byte burst on    top_shadow_small_group_burst          1.0000            0.999         Met
 the unlimited group
 Fairness after weights are committed   top_shadow_weights                    0.050%            2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic               40.6, 41 cycles   400 cycles    Met
+Commit time under full traffic, mean   top_shadow_full_traffic               41.4, 42 cycles   400 cycles    Met
 and longest
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%            0.5%          Met
 Gb/s
@@ -1378,25 +1373,25 @@ subscribers of one group, deviation    top_committed_starve_7subs               
 from 1,000/n over 1,000 releases
 Committed turns of 5 groups on one     top_committed_starve_groups           0.000%            10% of        Met
 port                                                                                           1,000/n
-Committed rate raised from zero under  top_committed_raise_direct            0.017%            2%            Met
+Committed rate raised from zero under  top_committed_raise_direct            0.165%            2%            Met
 load, 2.5 Gb/s by a table write
-The same, 5 Gb/s by a commit           top_committed_raise_shadow            0.088%            2%            Met
-Lowest peak bucket less the debits in  top_peak_lower_direct                 71 bytes          0 bytes or    Met
+The same, 5 Gb/s by a commit           top_committed_raise_shadow            0.199%            2%            Met
+Lowest peak bucket less the debits in  top_peak_lower_direct                 8 bytes           0 bytes or    Met
 flight at a pick after a lowered peak                                                          more
 rate or burst, table writes
-The same, commits                      top_peak_lower_shadow                 81 bytes          0 bytes or    Met
+The same, commits                      top_peak_lower_shadow                 49 bytes          0 bytes or    Met
                                                                                                more
-Lowest peak bucket less the debits in  top_peak_clamp_group_direct           11 bytes          0 bytes or    Met
+Lowest peak bucket less the debits in  top_peak_clamp_group_direct           15 bytes          0 bytes or    Met
 flight at every pick after a rate                                                              more
 write, group from unlimited, table
 writes
-The same, group, commits               top_peak_clamp_group_shadow           2 bytes           0 bytes or    Met
+The same, group, commits               top_peak_clamp_group_shadow           17 bytes          0 bytes or    Met
                                                                                                more
-The same, subscriber, commits          top_peak_clamp_sub_shadow             4 bytes           0 bytes or    Met
+The same, subscriber, commits          top_peak_clamp_sub_shadow             38 bytes          0 bytes or    Met
                                                                                                more
-The same, queue, table writes          top_peak_clamp_queue_direct           21 bytes          0 bytes or    Met
+The same, queue, table writes          top_peak_clamp_queue_direct           22 bytes          0 bytes or    Met
                                                                                                more
-The same, a finite burst lowered at    top_peak_clamp_burst_lower            77 bytes          0 bytes or    Met
+The same, a finite burst lowered at    top_peak_clamp_burst_lower            89 bytes          0 bytes or    Met
 every level                                                                                    more
 =====================================  ====================================  ================  ============  ======
 
