@@ -547,6 +547,11 @@ review are listed below.
      - Medium
      - Such a move lowers the deficit by 1, as at the group level (Electra-TM Interface Specification, section 5.4.5).
      - sch_drr_sub_zero_debit (class 1 of 128-byte packets at an adjustment of -128 beside two other nodes, all moving), mutant M174
+   * - DR-91
+     - A group was taken as alone in the slot after an excess pick of another group of its port, before that pick's update could raise the other group's owed count. The lone group's update then rotated with a fresh deficit, and its next pick passed the owing group for a turn of one packet, so a group that parks after each packet waited one round fewer than its debt. A weight-1 parking group beside a weight-8 group of two subscribers took 2.35% more than 1/9.
+     - High
+     - A group is alone only when the check of the slot before made no excess pick of another group of its port (Electra-TM Interface Specification, section 5.4.3).
+     - top_park_group_share_2subs (0.086%), top_park_group_share_3subs, mutant M176
 
 2. Changes to the plan
 ======================
