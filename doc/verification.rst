@@ -192,97 +192,101 @@ the wall-clock time of the killing test, or of the proof, on a loaded
 machine. M52 left the table with the membership write it planted a fault in,
 when the list engine moved to single-write RAMs.
 
-=====  ======================  ==================================  ========================  ========
-Row    File                    Fault                               Killed by                 Time
-=====  ======================  ==================================  ========================  ========
-M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mixed           9 s
+=====  ======================  ==================================  ==========================  ========
+Row    File                    Fault                               Killed by                   Time
+=====  ======================  ==================================  ==========================  ========
+M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mixed             9 s
                                cleared
 M28    etm_sch_port_select.v   ``cand_valid`` set instead of       Waived
                                cleared
-M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn         21 s
-M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate             5 s
-M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class          2 s
-M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent         4 min
-M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold             53 s
+M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn           21 s
+M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate               5 s
+M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class            2 s
+M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent           4 min
+M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold               53 s
                                port write
-M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold             55 s
+M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold               55 s
                                address
-M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold             52 s
+M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold               52 s
                                conditions holds
-M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues            40 s
-M89    etm_sch_act.v           Second activation's margin sign     sch_link_hold             31 s
+M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues              40 s
+M89    etm_sch_act.v           Second activation's margin sign     sch_link_hold               31 s
                                inverted
-M90    etm_sch_act.v           Table access flag set in reset      sch_reset_traffic         6 s
-M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent         90 s
+M90    etm_sch_act.v           Table access flag set in reset      sch_reset_traffic           6 s
+M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent           90 s
                                widened
-M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues            44 s
-M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim          2 s
+M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues              44 s
+M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim            2 s
                                chain's slot inverted
-M98    etm_sch_list.v          Removal toggle write enable         sch_list_repeat           68 s
+M98    etm_sch_list.v          Removal toggle write enable         sch_list_repeat             68 s
                                inverted
-M99    etm_sch_list.v          Second link buffered for either     sch_list_repeat           67 s
+M99    etm_sch_list.v          Second link buffered for either     sch_list_repeat             67 s
                                append's link write
-M100   etm_sch_list_bank.v     First bank write sets the tail's    sch_list_repeat           70 s
+M100   etm_sch_list_bank.v     First bank write sets the tail's    sch_list_repeat             70 s
                                bank flop
-M101   etm_sch_list.v          Move into a kind leaves its         sch_committed_return      48 s
+M101   etm_sch_list.v          Move into a kind leaves its         sch_committed_return        48 s
                                removal toggle
-M111   etm_sch_port.v          Repeat pick rotates again           sch_drr_group_share       18 s
-M112   etm_sch_port.v          Repeat flag set for a pick of any   sch_discipline_ports      20 s
+M111   etm_sch_port.v          Repeat pick rotates again           sch_drr_group_share         18 s
+M112   etm_sch_port.v          Repeat flag set for a pick of any   sch_discipline_ports        20 s
                                group
-M113   etm_sch_port.v          Pick of a lone group not marked     sch_drr_alone             4 s
-M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline            34 s
-M115   etm_sch_pick.v          Debit of a lone excess class not    sch_drr_queue_remainder   32 s
+M113   etm_sch_port.v          Pick of a lone group not marked     sch_drr_alone               4 s
+M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline              34 s
+M115   etm_sch_pick.v          Debit of a lone excess class not    sch_drr_queue_remainder     32 s
                                charged
-M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone             3 s
-M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone             2 s
-M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group_share       16 s
+M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone               3 s
+M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone               2 s
+M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group_share         16 s
                                taken as alone
-M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group        13 s
-M154   etm_sch_port_owed.v     Idle pass taken by a group that     sch_drr_owed_mixed        38 s
+M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group          13 s
+M154   etm_sch_port_owed.v     Idle pass taken by a group that     sch_drr_owed_mixed          38 s
                                owes or is on an idle port
-M155   etm_sch_port_owed.v     Pick pass lowers no count           sch_drr_owed_mixed        26 s
-M156   etm_sch_port.v          Division step taken whenever the    sch_drr_owed_mixed        22 s
+M155   etm_sch_port_owed.v     Pick pass lowers no count           sch_drr_owed_mixed          26 s
+M156   etm_sch_port.v          Division step taken whenever the    sch_drr_owed_mixed          22 s
                                quantum fits
-M157   etm_sch_port.v          Deficit written as the quantum      sch_drr_owed_mixed        21 s
+M157   etm_sch_port.v          Deficit written as the quantum      sch_drr_owed_mixed          21 s
                                plus the remainder
-P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1              21 s
+P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1                21 s
                                group just served
-P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip              11 s
-M170   etm_sch_pick.v          Parked class in debt left out of    sch_drr_park_share_queue  28 s
+P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip                11 s
+M170   etm_sch_pick.v          Parked class in debt left out of    sch_drr_park_share_queue    28 s
                                the excess candidates
-M171   etm_sch_pick.v          Subscriber left in debt removed     sch_drr_park_share_sub    35 s
+M171   etm_sch_pick.v          Subscriber left in debt removed     sch_drr_park_share_sub      35 s
                                instead of rotated
-M172   etm_sch_sub.v           Lone excess class made fresh        sch_drr_queue_remainder   35 s
+M172   etm_sch_sub.v           Lone excess class made fresh        sch_drr_queue_remainder     35 s
                                instead of raised by whole quanta
-M173   etm_sch_pick.v          Lone excess class not raised after  sch_drr_queue_remainder   29 s
+M173   etm_sch_pick.v          Lone excess class not raised after  sch_drr_queue_remainder     29 s
                                its debit
-M174   etm_sch_pick.v          Zero debit taken as no charge       sch_drr_sub_zero_debit    25 s
-P03    etm_sch_list.v          Append into a non-empty list        sch_smoke                 567 s
+M174   etm_sch_pick.v          Zero debit taken as no charge       sch_drr_sub_zero_debit      25 s
+M175   etm_sch_port_select.v   Late sign of block 0 read from the  sch_fwd_repeat_pick
+                               copy of block 31
+M176   etm_sch_port_select.v   Group taken as alone after another  top_park_group_share_2subs  33 s
+                               group's excess pick
+P03    etm_sch_list.v          Append into a non-empty list        sch_smoke                   567 s
                                writes its head
-M131   etm_tok_lane.v          Stale window after a write of 8     tok_directed              1 s
+M131   etm_tok_lane.v          Stale window after a write of 8     tok_directed                1 s
                                cycles
-M132   etm_tok_lane.v          A write marks no evaluation ahead   tok_directed              2 s
+M132   etm_tok_lane.v          A write marks no evaluation ahead   tok_directed                2 s
                                of it
-M133   etm_tok_lane.v          Write notice lost behind a release  tok_directed              2 s
-M134   etm_tok.v               Configuration return sent as a      tok_directed              1 s
+M133   etm_tok_lane.v          Write notice lost behind a release  tok_directed                2 s
+M134   etm_tok.v               Configuration return sent as a      tok_directed                1 s
                                headroom return
-M135   etm_sch_sub_ram.v       Subscriber return writes no C_h     sch_cfg_return            26 s
-M136   etm_sch_sub.v           Subscriber return appends to the    sch_cfg_return            28 s
+M135   etm_sch_sub_ram.v       Subscriber return writes no C_h     sch_cfg_return              26 s
+M136   etm_sch_sub.v           Subscriber return appends to the    sch_cfg_return              28 s
                                excess list
-M137   etm_sch_port.v          Late debit beside a group return    sch_cfg_return            26 s
+M137   etm_sch_port.v          Late debit beside a group return    sch_cfg_return              26 s
                                misses the return's P_h
-M138   etm_sch_slot.v          Subscriber wake-up taken in a       sch_cfg_return            13 s
+M138   etm_sch_slot.v          Subscriber wake-up taken in a       sch_cfg_return              13 s
                                return's slot
-M139   etm_sch_port.v          Group return writes no P_h          sch_cfg_return            62 s
-M150   etm_sch_port.v          Committed wake-up not forwarded to  sch_fwd_wake_then_check   20 s
+M139   etm_sch_port.v          Group return writes no P_h          sch_cfg_return              62 s
+M150   etm_sch_port.v          Committed wake-up not forwarded to  sch_fwd_wake_then_check     20 s
                                the check of W + 1
-M151   etm_sch_port.v          Peak wake-up's room not forwarded   sch_fwd_wake_then_check   19 s
+M151   etm_sch_port.v          Peak wake-up's room not forwarded   sch_fwd_wake_then_check     19 s
                                to the pick of W + 1
-M152   etm_sch_port.v          Peak wake-up applied with           sch_fwd_wake_then_check   18 s
+M152   etm_sch_port.v          Peak wake-up applied with           sch_fwd_wake_then_check     18 s
                                decisions in flight
-M153   etm_sch_port.v          Group wake-up kept beside a return  sch_fwd_wake_then_check   17 s
+M153   etm_sch_port.v          Group wake-up kept beside a return  sch_fwd_wake_then_check     17 s
                                of its group in W
-=====  ======================  ==================================  ========================  ========
+=====  ======================  ==================================  ==========================  ========
 
 M86, M93 and P03 left the table when the list heads and tails moved from
 flops into RAMs, because their lines are gone. P03 was planted again on the
