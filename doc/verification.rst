@@ -1899,39 +1899,35 @@ Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s
                                     at 30% utilization and wider clock sink clusters, tried
                                     on the earlier design, did not reduce the skew.
 Layout of the scheduler             ``make pnr`` fails for the scheduler. At s256_q4_d4k_rf it
-                                    has 553,058 cells and 219 macros, routes every net with no
-                                    DRC violation, meets hold (+46.6 ps at WC, +9.0 ps at BC)
-                                    and setup at BC (+150.6 ps), and misses setup at WC by
-                                    152.7 ps on 530 endpoints. Laid out on the design before
-                                    this release's changes it missed by 495.4 ps on 5,333
-                                    endpoints, most of them the group margin, room and sign
-                                    flops behind the wake-up headroom and node inputs, whose
-                                    hold buffers took most of their time. The port select that
-                                    registers group numbers only (Electra-TM Architecture,
-                                    section 8.9) brought that to 301.7 ps on 2,588 endpoints,
-                                    and the group wake-up registered in W and applied in W + 1
-                                    (section 8.10) to the figure above. The worst endpoints
-                                    are registered outputs (sch_mon_data, -152.7 ps: the flops
-                                    are clocked 509 ps after the port against the 600 ps that
-                                    a registered output has), and the worst path between its
-                                    own registers runs from the late sign to the port select's
-                                    alternate group register (-97.9 ps). A timing report of
-                                    the routed layout shows that nearly all other failing
-                                    endpoints are registered outputs or registers behind
-                                    inputs, where hold buffers for the length of the clock
-                                    tree take most of the time. The late sign held in one flop
-                                    per block of 16 groups (section 8.9) and the chip output
-                                    budget of the decision monitor came after this layout and
-                                    have not been laid out. The equivalence of its routed
-                                    netlist is not proved. The two steps of ``make pnr-one
-                                    PNR_TOP=etm_sch`` were run on this layout with 1,200 s for
-                                    the first. The RTL against the synthesized netlist ended
-                                    undecided with 87,955 points open and 5,599 RTL registers
-                                    without a partner. All 49 parts of the synthesized against
-                                    the routed netlist were proved, u_port.u_select in 733 s on
-                                    four threads. On one thread beside three other jobs it had
-                                    ended undecided at 900 s with its 8 group candidate
-                                    registers open.
+                                    has 611,023 cells and 215 macros, routes every net with no
+                                    DRC violation, meets hold (+52.1 ps at WC, +9.9 ps at BC)
+                                    and setup at BC (+99.9 ps), and misses setup at WC by
+                                    278.6 ps (total negative slack 407 ns). The worst path
+                                    runs from the activation queues to the queue wake-up ready
+                                    output, which has 900 ps of the clock. The worst path
+                                    between its own registers runs from a block copy of the
+                                    late sign to the port select's alternate group register
+                                    (-273.5 ps), which the owed group flags over the excess
+                                    band lengthen, and the synthesis step estimated -286.8 ps
+                                    on the raise of a lone excess class's deficit by whole
+                                    quanta in the late queue write. The layout of the RTL
+                                    before the owed rounds, the late sign copies and the
+                                    decision monitor's chip output budget missed by 152.7 ps
+                                    on 530 endpoints, nearly all of them registered outputs
+                                    (sch_mon_data, -152.7 ps: the flops are clocked 509 ps
+                                    after the port against the 600 ps that a registered output
+                                    has) or registers behind inputs, where hold buffers for
+                                    the length of the clock tree take most of the time. Laid
+                                    out before the port select registered group numbers only
+                                    and the group wake-up was registered, it had missed by
+                                    495.4 ps and then 301.7 ps. The equivalence of its routed
+                                    netlist is not proved. On the layout before the owed
+                                    rounds the two steps of ``make pnr-one PNR_TOP=etm_sch``
+                                    were run with 1,200 s for the first. The RTL against the
+                                    synthesized netlist ended undecided with 87,955 points
+                                    open and 5,599 RTL registers without a partner. All 49
+                                    parts of the synthesized against the routed netlist were
+                                    proved, u_port.u_select in 733 s on four threads.
 Late sign copies                    The scheduler tests check the block copies of the late
                                     sign (Electra-TM Architecture, section 8.9) only for
                                     groups below 16. With every group reading the copy of
