@@ -1834,11 +1834,11 @@ Scheduler timing                    After the scheduler's group state moved into
                                     read-pointer values, are kept, so no pipeline stage
                                     replaces them.
 Assembled block timing              ``make pnr-top`` times etm_top assembled from the unit
-                                    layouts (section 5.2) and fails. On the layouts of this
-                                    release, with wheel layouts that predate the wheel's
-                                    current wake-up select, it misses setup at WC by 97.9
-                                    ps, inside the scheduler on the port select's candidate
-                                    registers.
+                                    layouts (section 5.2). It was not run on the layouts of
+                                    this release. On the layouts of the RTL before the owed
+                                    rounds, the late sign copies and the wheel's current
+                                    wake-up select, it missed setup at WC by 97.9 ps, inside
+                                    the scheduler on the port select's candidate registers.
                                     Between units the worst path runs from the dequeue unit's
                                     release through the token engine's notice and the
                                     subscriber-level wheel into the scheduler's subscriber RAM
