@@ -319,10 +319,11 @@ above the one served, and P04 leaves it at the mask from that group on. P02
 writes the deficit of a skipped subscriber back without its quantum.
 
 M54 is proved equivalent at one queue per subscriber. The extra pass only
-sets the keep flag of the class at the class count, and the class choice can
-never select it, because it requests only classes below the count. The proof
-leaves the loop's temporaries and the keep flags unmatched and amends the
-class choice into the partitions that read it. Without this, a cut point can
+sets the keep and normal backlog flags of the class at the class count, and
+the class choice can never select it, because it requests only classes below
+the count. The proof leaves the loop's temporaries and these flags unmatched
+and amends the class choice, its open, owing and candidate classes included,
+into the partitions that read it. Without this, a cut point can
 offer a class index or class pointer equal to the class count, and eqy
 reports those partitions unequal.
 

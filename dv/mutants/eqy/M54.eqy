@@ -1,6 +1,6 @@
 # M54 against the unmutated pick at one queue per subscriber, the smallest build with the loop
-# The loop's temporaries and keep flags are left unmatched, because their final
-# values differ by one pass. The class choice is amended into every partition
+# The loop's temporaries, keep flags and normal backlog flags are left
+# unmatched, because their final values differ by one pass. The class choice is amended into every partition
 # that reads it, the one-hot choice included, so that a cut cannot offer a
 # class at the class count.
 [gold]
@@ -18,6 +18,7 @@ gold-nomatch remain
 gold-nomatch k
 gold-nomatch j
 gold-nomatch q_keep
+gold-nomatch q_nb
 
 [partition *]
 amend chosen
@@ -30,6 +31,8 @@ amend pick_class
 amend com_pick
 amend exc_pick
 amend exc_open
+amend exc_owing
+amend exc_cand
 
 [strategy simple]
 use sat
