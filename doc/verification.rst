@@ -199,7 +199,7 @@ M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mix
                                cleared
 M28    etm_sch_port_select.v   ``cand_valid`` set instead of       Waived
                                cleared
-M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn           21 s
+M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_random_3                2 min
 M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate               5 s
 M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class            2 s
 M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent           4 min
@@ -273,7 +273,7 @@ M134   etm_tok.v               Configuration return sent as a      tok_directed 
 M135   etm_sch_sub_ram.v       Subscriber return writes no C_h     sch_cfg_return              26 s
 M136   etm_sch_sub.v           Subscriber return appends to the    sch_cfg_return              28 s
                                excess list
-M137   etm_sch_port.v          Late debit beside a group return    sch_cfg_return              26 s
+M137   etm_sch_port.v          Late debit beside a group return    sch_cfg_return_q1           2 min
                                misses the return's P_h
 M138   etm_sch_slot.v          Subscriber wake-up taken in a       sch_cfg_return              13 s
                                return's slot
