@@ -1965,7 +1965,7 @@ top_dr14_committed_rewake           The test measures the time from a subscriber
                                     cycles (Electra-TM Interface Specification, section 5.5).
                                     The committed wake-up appends the subscriber 53 cycles
                                     after the zero, and its first pick waits for the next
-                                    burst: 491 cycles against 400. The figure depends on where
+                                    burst: 486 cycles against 400. The figure depends on where
                                     the zero falls in that period (101 to 491 cycles as the
                                     sibling's feed start moves), and the set-up needs one small
                                     packet before the committed pair since the configuration
