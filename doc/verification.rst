@@ -1922,13 +1922,16 @@ Layout of the scheduler             ``make pnr`` fails for the scheduler. At s25
                                     out before the port select registered group numbers only
                                     and the group wake-up was registered, it had missed by
                                     495.4 ps and then 301.7 ps. The equivalence of its routed
-                                    netlist is not proved. On the layout before the owed
-                                    rounds the two steps of ``make pnr-one PNR_TOP=etm_sch``
-                                    were run with 1,200 s for the first. The RTL against the
-                                    synthesized netlist ended undecided with 87,955 points
-                                    open and 5,599 RTL registers without a partner. All 49
-                                    parts of the synthesized against the routed netlist were
-                                    proved, u_port.u_select in 733 s on four threads.
+                                    netlist is not proved. On this layout the step from the
+                                    RTL to the synthesized netlist ended undecided at its
+                                    1,800 s budget, and the second step was stopped before its
+                                    end. On the layout before the owed rounds the two steps of
+                                    ``make pnr-one PNR_TOP=etm_sch`` were run with 1,200 s for
+                                    the first. The RTL against the synthesized netlist ended
+                                    undecided with 87,955 points open and 5,599 RTL registers
+                                    without a partner. All 49 parts of the synthesized against
+                                    the routed netlist were proved, u_port.u_select in 733 s
+                                    on four threads.
 Late sign copies                    The scheduler tests check the block copies of the late
                                     sign (Electra-TM Architecture, section 8.9) only for
                                     groups below 16. With every group reading the copy of
