@@ -377,7 +377,7 @@
     end
     park_run(jumbo, queues, 40);
     measured = measured_rate(jumbo);
-    $display("A weight %0d, B weight %0d with %0d subscribers: rate %0.4f against %0.4f (%+0.2f %%)",
+    $display("A weight %0d, B weight %0d with %0d subscribers: rate %0.4f against %0.4f (%0.2f %%)",
              weight_a, weight_b, siblings, measured, target, (measured - target) / target * 100.0);
     figure("park_group_rate", error_percent(measured, target), "%", 0.5, 1'b0);
     park_finish(jumbo, queues);
@@ -450,7 +450,7 @@
     park_run(jumbo, queues, 40);
     measured = measured_rate(jumbo);
     $display("A: peak burst %0d bytes (code %03h), least burst %0.1f bytes", held_bytes, code, least);
-    $display("A: rate %0.4f against %0.4f (%+0.2f %%)", measured, target,
+    $display("A: rate %0.4f against %0.4f (%0.2f %%)", measured, target,
              (measured - target) / target * 100.0);
     if (real'(held_bytes) >= least) begin
       figure("park_sub_burst_sibling", error_percent(measured, target), "%", 0.5, 1'b0);
