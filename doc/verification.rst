@@ -1027,11 +1027,12 @@ rtl/etm_ram_asap7.v      all    ASAP7 macro mapping of etm_ram, compiled only
                                 ``make test``
 =======================  =====  ==============================================
 
-Figures printed by ``make coverage`` on the logs of the ``make test`` run of
-section 5: 93.8% of lines and 91.4% of branches of the RTL over the eleven
-tests, and 89 of the 96 cover points hit. With 6 jobs on a machine shared
-with other jobs, the step took 385 s of wall time and 812 CPU-seconds,
-builds from clean included, within its budget of about 15 CPU-minutes.
+Figures printed by ``make coverage JOBS=8`` on commit f7b613c, on the logs of
+the ``make test`` run of ``make check`` on commit 366aea1, whose RTL is the
+same: 94.1% of lines and 91.8% of branches of the RTL over the eleven tests,
+and 94 of the 100 cover points hit. On a machine shared with other jobs the
+step took 457 s of wall time and 935 CPU-seconds, builds from clean
+included, within its budget of about 15 CPU-minutes.
 
 The cover points of the table above are cover properties in
 ``dv/coverage/etm_top_cov.sv``, which the top-level testbench's file list
