@@ -487,6 +487,71 @@ review are listed below.
      - Medium
      - The check of W + 1 takes only the flags of an applied wake-up's kind, the margin sign and room of a peak wake-up or the committed sign of a committed one (Electra-TM Architecture, section 8.10).
      - Scheduler tests (sch_park, sch_drr_wake_group), the margin sign assertion of the scheduler checker
+   * - DR-79
+     - Group A of weight 1, limited to 7.8125 bytes a cycle with a 640-byte peak burst, sends 9,216-byte packets beside group B of weight 2 with 64-byte packets, PORT_QUANTUM 256. A parks after each packet with its deficit near -9,000 bytes and took no turn while parked, so after each wake-up it was skipped once per turn of B, some 36 skips, and its release came hundreds of cycles after its bucket was back at zero. A carried 5.44 bytes a cycle (-30.4%).
+     - High
+     - A turn that ends at or below zero raises D above zero at once and counts the rounds owed. A group that owes rounds is out of the excess band, and its rounds pass with the turns of its siblings and in every slot without an excess-band group, parked or not (Electra-TM Interface Specification, section 5.4.3).
+     - sch_drr_owed_rate, top_park_group_rate_w1_w2 and the other top_park_group_rate tests
+   * - DR-80
+     - As DR-79 with A at 18.75 bytes a cycle and a 1,024-byte burst beside B of weight 8. The turns that B took while A was parked were not counted against A's debt, so A repaid it in full after each wake-up and took 0.1085 to 0.1091 of the bytes against 1/9.
+     - High
+     - The rounds of DR-79 pass while A is parked, so A is charged only for the rounds that B has not taken by its wake-up.
+     - sch_drr_owed_share, top_group_fairness_parking, top_park_group_share tests
+   * - DR-81
+     - A group of one subscriber of 1,500-byte packets beside a group of 200 subscribers of 64-byte packets, PORT_QUANTUM 256, every port at 0xFFFF. After each packet the group owed five turns, each a group skip that took a slot, so 0.778 of the slots carried a release against 0.999.
+     - High
+     - Group skips are gone. Owed rounds take no slot. A port whose groups with backlog all owe rounds still makes no normal decision for up to the smallest count in slots, one round a slot, so two unshaped groups of 9,216-byte frames at weight 1 carry about 0.973 of a 0xFFFF port. That case and the wake-up delay it gives a group are stated in the Electra-TM Interface Specification, sections 5.3 and 5.4.3, and listed as a known issue.
+     - sch_drr_owed_idle, top_wake_turns_slot_use_unshaped
+   * - DR-82
+     - The check one slot after a group's last pick picks another group h of the same port, which passes the groups from the pointer up to h, and the group's rotation in the same cycle then set the pointer back to the group plus one. The next pick of h passed those groups a second time. Groups with 1,500-byte and 9,216-byte packets behind a 2,000-byte peak burst beside an unshaped group of 64-byte packets, weights 1, PORT_QUANTUM 256, took 0.316, 0.368 and 0.316 of the bytes against a third each.
+     - High
+     - A rotation keeps the pointer of an excess pick of another group on its port made by the check of its cycle, because that pick has begun the next turn (Electra-TM Interface Specification, section 5.4.3).
+     - sch_drr_owed_mixed (path rotate_under_pick)
+   * - DR-83
+     - An idle pass was made in every slot without an excess-band group. Slots of committed service counted as rounds, so with B at a committed rate of 0.3125 bytes a cycle the parking group A of DR-80 took 0.1345 of the excess. The slot after each pick counted too, because a pick holds the largest debit in its group's margin for one port select, so with B's peak limited to 31.25 bytes a cycle, an 8,192-byte burst and 1,500-byte packets A took 0.2217.
+     - High
+     - An idle pass needs a port with no group in the committed or the excess band and no pick in the check before (Electra-TM Interface Specification, section 5.4.3).
+     - sch_drr_owed_mixed (path idle_after_pick), sch_drr_owed_share
+   * - DR-84
+     - A group whose packets all debit zero bytes (LENGTH up to 128, adjustment -128, overhead 0) never ends its turn, so the pointer stays on it and no group of its port is passed.
+     - Low
+     - A zero debit lowers a group's deficit by one byte (Electra-TM Interface Specification, section 5.4.3). Margins and buckets keep the debit.
+     - sch_drr_zero_debit
+   * - DR-85
+     - A subscriber that parks after every packet left its excess list with the debt of that packet, and the append of its wake-up made its deficit fresh. With 9,216-byte packets, a 256-byte quantum unit and weight 1 beside a sibling of weight 8, it took 0.543 of the bytes at its peak rate against a weight share of 1/9.
+     - High
+     - The deficit is kept across a removal and an append. A subscriber in debt with normal backlog stays in the excess list whatever its margin and is skipped at each turn, so the turns its siblings take while it is parked repay its debt (Electra-TM Interface Specification, section 5.4.5).
+     - sch_drr_park_share_sub (share 0.1111 against 1/9)
+   * - DR-86
+     - A queue that parks after every packet kept its debt but was no excess candidate while parked, so it repaid after its wake-up the rounds that its siblings had already taken, and got less than its weight share.
+     - Medium
+     - A parked class in debt with a servable head is an excess candidate while a class of its subscriber is open, and a class in debt is held unless it is the only candidate (Electra-TM Interface Specification, section 5.4.5).
+     - sch_drr_park_share_queue (share 0.1111 against 1/9), sch_drr_queue_weights (0.1111 against 1/9)
+   * - DR-87
+     - A lapse of every debt of an excess list after one skip of each member, meant to save slots when no member was out of debt, also forgave members that were eligible and only in debt. Whenever every packet exceeded its quantum, weights and packet sizes stopped mattering (two subscribers of weights 1 and 8 with 9,216-byte packets took half each). The queue level forgave in the same way by serving a class in debt, and making it fresh, when no other candidate was out of debt.
+     - High
+     - There is no lapse. Debts are repaid one quantum at each turn at both levels. An excess class that is the only candidate is served whatever its deficit and has its deficit after the debit raised by whole quanta into (0, Q], so it keeps its place in the round when a sibling returns (Electra-TM Interface Specification, section 5.4.5).
+     - sch_drr_queue_weights, sch_drr_queue_park_beside (share 0.5000 against 0.5), sch_drr_queue_remainder, sch_drr_debt_group (equal bytes, group rate 2.0000 against 2.0)
+   * - DR-88
+     - A subscriber or queue in debt spends one decision for each turn of its siblings, eligible or parked, when Q is below the largest debit, up to floor(L / Q) for a packet of debit L. Its group keeps its port's DRR pointer while they are made, because a spent decision neither debits nor rotates the group. The list is read one head a decision and the class choice writes one queue deficit a decision, so an owed turn cannot be passed over without a visit at these levels.
+     - Low
+     - Open, stated in the Electra-TM Interface Specification, section 5.4.3, and in the known issues of the Verification Plan. No spent DRR decision is made while Q of every subscriber and queue with a sibling is at least the largest debit, which covers the requirements' slot-use case of 64-byte packets.
+     - sch_drr_debt_group (35.06 spent decisions a packet against the bound of 36)
+   * - DR-89
+     - Mutant rows named the lines of the subscriber level that the change rewrote or moved (P02, M115, M116, M121, M122 and M123 changed text).
+     - Low
+     - The rows follow the new text and lines, and M170 to M173 plant faults in the owing classes, the rotation of a subscriber left in debt and the raise by whole quanta. All of them are killed.
+     - make mutants for P02, M29, M114 to M117, M121 to M123 and M170 to M174
+   * - DR-90
+     - A move whose debit is 0 (a negative adjustment larger than the length and overhead) left a subscriber or queue deficit unchanged, so a node whose packets all debit 0 never ended its turn and held its siblings off.
+     - Medium
+     - Such a move lowers the deficit by 1, as at the group level (Electra-TM Interface Specification, section 5.4.5).
+     - sch_drr_sub_zero_debit (class 1 of 128-byte packets at an adjustment of -128 beside two other nodes, all moving), mutant M174
+   * - DR-91
+     - A group was taken as alone in the slot after an excess pick of another group of its port, before that pick's update could raise the other group's owed count. The lone group's update then rotated with a fresh deficit, and its next pick passed the owing group for a turn of one packet, so a group that parks after each packet waited one round fewer than its debt. A weight-1 parking group beside a weight-8 group of two subscribers took 2.35% more than 1/9.
+     - High
+     - A group is alone only when the check of the slot before made no excess pick of another group of its port (Electra-TM Interface Specification, section 5.4.3).
+     - top_park_group_share_2subs (0.086%), top_park_group_share_3subs, mutant M176
 
 2. Changes to the plan
 ======================

@@ -241,8 +241,18 @@ debits of priority releases of the same node that overtook it in the dequeue
 arbiter. A node whose peak bucket is negative after its last release waits
 until the bucket has refilled to zero, and is eligible again no earlier than
 that time. When nothing else waits, its next release follows at most 40 cycles
-after that time at every level, whatever its deficits. A node holds its rate
-within 0.5% when its peak burst is at least its rate times 40 cycles.
+plus 1/2,048 of its wait after that time at every level, whatever its
+deficits. The one exception is a group that was not alone at its last pick
+and still owes O rounds at that time. Its release then follows at most
+40 + 2 x O cycles plus 1/2,048 of its wait after that time, with O at most
+131 (section 5.4.3). When nothing else waits, a node holds its rate within
+0.5% when its peak burst is at least its rate times 40 cycles. Beside
+backlogged siblings its release also waits for the turns of the siblings
+served ahead of it, so the peak burst must also cover its rate times the time
+the port takes to send each such sibling's quantum plus that sibling's largest
+debit. For one sibling of quantum 2,048 bytes and 84-byte debits on a port of
+31.25 bytes a cycle, a node at 7.8125 bytes a cycle needs 7.8125 x (40 +
+2,132 / 31.25) = 846 bytes.
 
 A node whose peak rate is unlimited is not held by its peak bucket once a
 release or a configuration return has returned its headroom, except while a
@@ -303,9 +313,9 @@ Stage               Cycle  Phase  Work
 ==================  =====  =====  ==============================================
 Port select         t-4    0      Chooses the port, the class and a candidate
                                   group (section 5.4.3)
-Group check         t-3    1      Checks the candidate again, makes the group
-                                  DRR skip or the pick, spends the credit and
-                                  moves the port-level pointers
+Group check         t-3    1      Checks the candidate again, makes the pick,
+                                  spends the credit and moves the port-level
+                                  pointers
 Head read           t-2    0      Chooses the group's list and reads the head
                                   subscriber with its own, its queues' and
                                   their caches' state
@@ -355,6 +365,7 @@ Block          Port pointers PP (priority) and PN (normal)       0
 Group          Peak and committed headroom P_h and C_h           0 and -1
 Group          Margin and count of decisions in flight           0 and 0
 Group          Deficit D and a fresh flag                        fresh
+Group          Owed count O (rounds, 0 to 131)                   0
 Group          Priority, committed and excess list of            empty
                subscribers, each in order
 Subscriber     P_h, C_h, debit sum and count in flight           0, -1, 0, 0
@@ -402,8 +413,8 @@ Band       Condition
 Priority   Margin at or above 0, priority list not empty
 Committed  Margin at or above 0, C_h at or above 0, committed or excess
            list not empty
-Excess     Margin at or above 0, C_h below 0, committed or excess list
-           not empty
+Excess     Margin at or above 0, C_h below 0, O of 0, committed or
+           excess list not empty
 =========  ============================================================
 
 A group is on port p when its port field is p. In 1x100G mode every group is
@@ -436,13 +447,8 @@ applied. The candidate passes when its margin is at or above zero and it is
 still in its band. A candidate that fails is replaced by the alternate, with
 its own port and class, when the alternate passes the same test, and the
 check goes on with the alternate. When neither passes the slot is unused.
-A group in the excess band is alone when it is the only excess-band group of
-its port in S(t-4), as the port select reads it. A candidate in the excess
-band that is not alone and whose deficit (Q when fresh) is at or below zero
-is skipped: D is raised by Q, RD[p] is set to the group plus one, PN is set
-to p + 1, no credit is spent, and the slot gives a spent record that holds
-PORT, PRIO, GROUP and GBAND. Any other candidate is picked with the updates
-below.
+The checked group is picked with the updates below. No group is skipped,
+because the deficit of a group in the excess band is above zero.
 
 * The credit of the class on port p is decremented.
 * Priority class. PP is set to p + 1 and RP[p] to the group plus one.
@@ -450,45 +456,86 @@ below.
 * Excess band. PN is set to p + 1 and RD[p] to the group itself.
 * The group's margin is lowered by 16,765 and its count raised by one.
 
+A group in the excess band is alone when, in S(t-4) as the port select reads
+it, it is the only excess-band group of its port, no group of its port has
+an owed count above zero, and the group check in t-5 made no excess pick of
+another group on its port. The update of that pick, which can raise the
+other group's owed count, is applied only after this port select.
+
+The owed count O of a group is the number of rounds of its port that must
+pass it before it is in the excess band again. Rounds pass a group in two
+ways, whatever its band, its lists and its margin, so they pass while it is
+parked.
+
+* Pick pass. An excess pick of group h on port p by the group check in
+  cycle c passes every group of port p from RD[p], as the port select in
+  c-1 read it, up to h cyclically, without h. When RD[p] is h no group is
+  passed.
+* Idle pass. A port select in a phase 0 cycle c that finds no group of port
+  p in the committed or the excess band, as it reads the bands, passes every
+  group of port p, unless the group check in c-1 picked a group on port p.
+  This holds in every phase 0 cycle, whatever CTRL.ENABLE, the credits, the
+  budget and the holds of the port. The exception is made because a pick's
+  16,765 bytes can take its group out of its band for that one port select.
+
+The groups of port p are those whose port field is p in S(c), where c is
+the cycle of the check or port select that makes the pass.
+
+A pass lowers O by one when O is above zero. It is applied in c + 1, and
+S(c + 2) holds it. When an update of the group below is applied in the same
+cycle, the pass is applied first.
+
 The outcome of a pick is applied at the port level in the cycle t of its
 record, after the group check of the next slot (t-1) has read the state. The
 port select in t sees it. A pick that moved a descriptor raises the margin by
 16,765 less its debit. A spent pick raises it by 16,765 and lowers the count
 by one, and its credit is refunded one cycle earlier, in t-1. A moved pick in
-the excess band lowers D by its debit (D read as Q when fresh, as at t-1).
-When D is then at or below zero, the update rotates: it raises D by Q and
-sets RD[p] to the group plus one. The update of a pick of an alone group
-always rotates and leaves D fresh instead. The rotation is written after the
-pick or skip of the group check in t-1, so when that check picks or skips on
-the same port, RD[p] ends with the rotation's value.
+the excess band lowers D by its debit, or by 1 when the debit is 0 (D read
+as Q when fresh, as at t-1). Q is formed from the weight in S(t-1) and from
+PORT_QUANTUM as its register held it in t-2. When D is then at or below
+zero, the group's turn ends and the update rotates. D is raised by n times
+Q, where n is the smallest whole number that brings D above zero, so D ends
+between 1 and Q. O is raised by n - 1, and RD[p] is set to the group plus
+one. The update of a pick of an alone group
+always rotates, leaves D fresh and leaves O as it is. The rotation is written
+after the pick of the group check in t-1. When that check made an excess
+pick of another group on the same port, RD[p] keeps the value of that pick,
+which has begun the next turn. Otherwise RD[p] ends with the rotation's
+value.
 
-The group check in t-1 sees neither the deficit nor RD after the update, so
-it can pick the same group once more. When the update in t rotated and that
-pick is a moved excess pick of a group that is not alone, reported in t + 2,
-it is a repeat pick. The update of a repeat pick in t + 2 lowers D by its
-debit and does not rotate, whatever D is then, so its debit counts against
-the group's next turn and D is raised by Q once for every turn of RD[p] over
-the group. When the group check in t-1 skips the same group, the deficit is
-set by the update above from its value before the skip, and the skip's raise
-by Q is lost. The raise of a skip is otherwise written in the cycle after the
-skip, in time for every later check.
+The group check in t-1 sees neither the deficit, O nor RD after the update,
+so it can pick the same group once more. When the update in t rotated and
+that pick is a moved excess pick of a group that is not alone, reported in
+t + 2, it is a repeat pick. The update of a repeat pick in t + 2 lowers D in
+the same way and does not rotate. When D is then at or below zero, D is raised
+by n times Q as above and O is raised by n. The repeat pick has used the
+group's next turn, and the pointer has already left the group, so that turn
+is owed as well. Each update raises O by at most 66 (16,765 bytes against a
+Q of 256), and no third pick of the group follows before the port select
+sees the first raise, so O never exceeds 131.
 
-A group's fresh flag is set in every phase 1 cycle c in which both its normal
-lists are empty in S(c) and the group is not skipped in c. The deficit update
-of a moved excess pick clears it, or sets it for an alone group, and a skip
-clears it. A credit comes back in the cycle of ``deq_rel_valid`` for the
-decision.
+A group's fresh flag is set in every phase 1 cycle c in which both its
+normal lists are empty in S(c). The deficit update of a moved excess pick
+clears it, or sets it for an alone group. Neither changes O. A credit comes
+back in the cycle of ``deq_rel_valid`` for the decision.
 
-Each skip of a group, and each spent decision of cases 4 and 5 of section
-5.4.5, takes a slot. A group that is not alone takes one quantum per turn,
-and the repeat pick of a turn is charged to the next one, so after a turn
-its deficit is above Q less two debits. A subscriber or queue that is not
-alone ends a turn with its deficit above Q less one debit. No skip and no
-spent DRR decision is then made while Q of every group with a sibling on
-its port is at least twice the largest debit, and Q of every subscriber and
-queue with a sibling is at least the largest debit. Below that a node can
-need more turns than it is served in, each a spent slot, and slot use can
-fall below 0.999.
+A group that owes rounds takes no slot for them. Its rounds pass with the
+turns of its siblings, or one in every slot while its port has no group in
+a normal band and makes no pick. Owed rounds therefore keep a port from
+normal decisions only while every group with normal backlog on it owes
+rounds, and for at most the smallest O among them in slots. A group that is not alone takes one
+quantum per turn, and the repeat pick of a turn is charged to the next one,
+so after a turn its deficit is above Q less two debits, and it owes no round
+while its Q is at least twice the largest debit. Each spent decision of
+cases 3 and 5 of section 5.4.5 takes a slot. A subscriber or queue that is
+not alone ends a turn with its deficit above Q less one debit, so no spent
+DRR decision is made while Q of every subscriber and queue with a sibling is
+at least the largest debit. Below that, a packet of debit L that leaves a
+subscriber or queue in debt costs it up to floor(L / Q) spent decisions, one
+at each turn of its siblings, whether it is eligible or parked (five for a
+1,520-byte debit at Q = 256), and its group keeps RD[p] while they are made,
+because a spent decision neither debits nor rotates the group. Slot use can
+then fall below 0.999.
 
 5.4.4 Group level
 ~~~~~~~~~~~~~~~~~
@@ -510,10 +557,16 @@ committed and the excess list of its group at the same time.
 
 A normal decision that removes its head s from its list also unlinks s from
 the other normal list of the group when s is a member of it, wherever s
-stands there. The one exception is case 1 of section 5.4.5 when the margin
-of s is at or above zero and a class was found or waits, in which s is moved
-to the excess list or stays in it. The unlink takes s out of the list and
-joins its predecessor to its successor, and it empties the list when s was
+stands there. There are two exceptions. The first is case 1 of section 5.4.5
+when the margin of s is at or above zero and a class was found or waits, in
+which s is moved to the excess list or stays in it. The second is a removal
+from the committed list, in any case, while s is in debt and has normal
+backlog, or normal backlog left after a move. s then stays in the excess
+list when it is a member, because it repays its debt there (case 3 of
+section 5.4.5), and is not moved to it otherwise. An unlink from the excess
+list makes the deficit of s fresh when s has no normal backlog left, and
+leaves it otherwise. The unlink takes s out of the
+list and joins its predecessor to its successor, and it empties the list when s was
 its only member. It is part of the list edit of the decision, so it is made
 in the same cycle and is seen by every reader that sees the edit.
 
@@ -535,68 +588,80 @@ Servable    The queue's cache can give a length now (section 5.4.7)
 Waiting     The queue has backlog and is not servable
 ==========  ===============================================================
 
+A subscriber or queue is in debt when its D (Q when fresh) is at or below
+zero. s has normal backlog when one of its normal classes is servable or
+waiting.
+
 A priority decision finds class 0 when the subscriber has priority enable
 and class 0 is servable and eligible, and it waits when class 0 is waiting
 and eligible instead. A normal decision looks for a committed queue first:
 the first class at or after CP that is normal, servable, eligible and
-committed. Failing that it takes the first class at or after XP that is
-normal, eligible, not committed, and servable or waiting. It finds that
-class when it is servable. A normal decision waits when any normal eligible
-class is waiting.
+committed. Failing that it takes an excess candidate. A class is open when
+it is normal, eligible, not committed, and servable or waiting. A class owes
+when it is normal, not eligible, not committed, servable and in debt. The excess candidates are the open classes, and also the owing classes
+when a class is open. The decision takes the first
+candidate at or after XP, and it finds that class when the class owes or is
+servable. A normal decision waits when any normal eligible class is waiting.
 
 A head s of the excess list is alone when it is the only member of that list
-as the head read sees it, with the appends of t-2. A class found as an excess
-queue is alone when no other class of s is normal, eligible, not committed,
-and servable or waiting. The deficit of an alone subscriber or queue is not
-checked, so it never spends a decision on its deficit.
+as the head read sees it, with the appends of t-2. An excess queue is alone
+when it is the only excess candidate. The deficit of an alone subscriber or
+queue is not checked.
 
 The outcome is the first of the cases below that applies.
 
 1. The list is the committed list and C_h of s is below zero. The head is
    removed and the decision is spent. When the margin of s is at or above
-   zero and a class was found or waits, s is moved to the excess list, and
-   its deficit becomes fresh.
+   zero and a class was found or waits, s is moved to the excess list.
 2. The margin of s is at or above zero, no class was found and one waits.
    The decision is spent. The head rotates in the committed list and stays
    in place in the priority and excess lists.
-3. The margin of s is below zero, or no class was found. The head is
-   removed and the decision is spent.
-4. The list is the excess list, s is not alone and D of s (Q when fresh) is
-   at or below zero. The head rotates, D is raised by Q of s and the
-   decision is spent.
-5. The class was found as an excess queue that is not alone and its D (Q
-   when fresh) is at or below zero. D of the queue is raised by its Q, XP is
-   set to the class plus one and the decision is spent. The head stays in
-   place.
+3. The list is the excess list, s is not alone, s is in debt and s has
+   normal backlog. The head rotates, D is raised by Q of s and the decision
+   is spent. This case holds whatever the margin of s, so a parked or
+   exhausted subscriber in debt stays in the list and repays its debt, one
+   quantum for each turn of its siblings.
+4. The margin of s is below zero, or no class was found. The head is
+   removed and the decision is spent. A removal from the excess list makes
+   the deficit of s fresh when s is alone or has no normal backlog, and
+   leaves it otherwise.
+5. The class chosen is an excess queue in debt that is not alone. D of the
+   queue is raised by its Q, XP is set to the class plus one and the
+   decision is spent. The head stays in place. A chosen class that owes
+   always meets this case when no earlier case applies.
 6. Otherwise the head descriptor of the class moves.
 
 The debit of a moved descriptor is its length plus the subscriber's
-adjustment plus the port's wire overhead, and 0 when that is negative. The
-move makes the updates below.
+adjustment plus the port's wire overhead, and 0 when that is negative. A
+deficit lowered by the debit below is lowered by 1 when the debit is 0, so
+that a turn ends even when every debit is 0. The move makes the updates below.
 
 * Queue and subscriber. The debit is added to the sums in flight and the
   counts are raised by one. The departures of the class are raised by one.
 * Committed queue. CP is set to the class plus one.
-* Excess queue, alone. XP is set to the class plus one.
+* Excess queue, alone. D of the queue (Q when fresh) is lowered by the
+  debit and, when it is then at or below zero, raised by the smallest
+  multiple of Q that brings it above zero. XP is set to the class plus one.
 * Excess queue otherwise. D of the queue (Q when fresh) is lowered by the
   debit. When it is then at or below zero it is raised by Q and XP is set to
   the class plus one, otherwise XP is set to the class.
 * Queue fresh flag. Set when the moved descriptor was the queue's whole
-  backlog as read in t-2 or the class is an alone excess queue, cleared
-  otherwise. A committed or priority move stores the deficit as read, so a
-  fresh deficit is stored as Q.
+  backlog as read in t-2, and cleared otherwise. A committed or
+  priority move stores the deficit as read, so a fresh deficit is stored
+  as Q.
 
 After a move the subscriber keeps its place when its margin less the debit is
 at or above zero and work of the list's kind remains. For the priority list
 that is class 0 servable or waiting and eligible. For the normal lists it is
 any normal class servable or waiting and eligible. The moved class counts as
 servable only when its backlog read in t-2 was two or more, and as eligible
-only when its margin less the debit is at or above zero. The list edit is then as follows.
+only when its margin less the debit is at or above zero. In the same way s
+has normal backlog left after the move when a normal class other than the
+moved one is servable or waiting, or the moved class had a backlog of two or
+more. The list edit is then as follows.
 
 * Priority and committed list. The head rotates when it keeps its place and
   is removed otherwise. D of s does not change.
-* Excess list, when s does not keep its place. The head is removed and D of
-  s is stored as read (Q when fresh).
 * Excess list, when s keeps its place and C_h of s is at or above zero. The
   head stays in place, D of s does not change, and s is moved to the
   committed list. The head is kept because s then resumes its excess turn
@@ -604,9 +669,15 @@ only when its margin less the debit is at or above zero. The list edit is then a
   that put it in the committed list came too late for this decision.
 * Excess list, when s keeps its place, C_h of s is below zero and s is
   alone. The head stays in place and the deficit of s becomes fresh.
-* Excess list otherwise. D of s (Q when fresh) is lowered by the debit. When it is then at
-  or below zero the head rotates and D is raised by Q, otherwise the head
-  stays in place.
+* Excess list, when s does not keep its place and is alone or has no
+  normal backlog left. The head is removed and the deficit of s becomes
+  fresh.
+* Excess list otherwise. D of s (Q when fresh) is lowered by the debit, and
+  when it is then at or below zero it is raised by Q and the turn of s
+  ends. When s keeps its place, the head rotates at the end of a turn and
+  stays in place otherwise. When s does not keep its place, the head
+  rotates when D is still at or below zero, so that s repays its debt by
+  case 3, and is removed otherwise.
 
 5.4.6 Activations
 ~~~~~~~~~~~~~~~~~
@@ -736,7 +807,7 @@ cycle P + 1 as follows, when the margin of s is at or above zero:
   (the other classes, or class 0 without priority enable) and s is not a
   member.
 * Excess list, when C_h of s is below zero, s has normal backlog and s is
-  not a member. The deficit of s becomes fresh.
+  not a member. The deficit of s is kept.
 
 Neither activation of a slot sees the appends of the other. When both name
 the same subscriber, only the first appends. Otherwise both append in cycle
@@ -895,7 +966,7 @@ Group write access, cycle S  Group clamp return, taken in    S + 3      check: t
                              S + 1                                      port select: t >= S + 9
 Table write, done in D       Subscriber and queue fields     D - 1      t >= D + 1
 (``sch_tbl_done``)
-Table write, done in D       Group weight                    D - 1      check: t >= D + 3
+Table write, done in D       Group weight                    D - 1      group update: t >= D + 1
 Table write, done in D       Group port                      D - 1      port select: t >= D + 5
 Normal pick reported in t    Normal debits in flight of its  t          port select: t' >= t + 6
                              port (section 5.5)
@@ -965,9 +1036,10 @@ edits no list, pushes no activation, spends no slot and changes no deficit.
 A configuration return of the node replaces the clamp with the exact values,
 and a headroom return or wake-up taken in T or later is not clamped.
 
-A wake-up does not change a deficit. A parked node is not in its parent's
-band and takes no turn, so it repays the deficit of its last packet after
-its wake-up, beside the siblings that used the turns while it was parked.
+A wake-up changes no deficit and no owed count. The rounds of a parent pass
+a parked node, so a node that parks after each packet repays the deficit of
+its last packet during the park. After its wake-up it waits only for the
+rounds that its siblings have not taken yet (sections 5.4.3 and 5.4.5).
 
 A headroom return sets P_h and C_h of the queue, subscriber and group of its
 tag and lowers their sums in flight by the decision's debit and their counts
@@ -1053,10 +1125,10 @@ and GBAND is not excess. Bit 79 is set when C_h of the subscriber was at or
 above zero, and bit 78 when C_h of the chosen queue was. The token engine
 debits the committed buckets of exactly these levels (section 5.2).
 
-A spent record holds the fields that its decision reached. A group skip
-holds PORT, PRIO, GROUP and GBAND. A decision that found its list empty holds
-the same. A decision spent at the subscriber level adds SUB, SBAND and bit 79,
-and when a class was found (cases 1, 4 and 5 of section 5.4.5) QUEUE, LEN,
+A spent record holds the fields that its decision reached. A decision that
+found its list empty holds PORT, PRIO, GROUP and GBAND. A decision spent at
+the subscriber level adds SUB, SBAND and bit 79, and when a class was found
+(cases 1, 3 and 5 of section 5.4.5) QUEUE, LEN,
 DEBIT, QBAND and bit 78 as well. TAG has no meaning in a spent record.
 
 Of the events that change the scheduler's state (section 5.4.8), only the
@@ -1549,7 +1621,9 @@ The outcomes below hold where requests meet on one address or resource.
   (section 7.4).
 * A PORT_OVERHEAD or PORT_QUANTUM write against decisions on the port.
   The scheduler uses the register value of the cycle before each pick, and
-  the debit of a decision in flight keeps the overhead it was made with.
+  the debit of a decision in flight keeps the overhead it was made with. The
+  group update of a decision reported in t uses the PORT_QUANTUM value of
+  t-2 (section 5.4.3).
 * Mapping and priority-enable changes. Refused with SLVERR unless the node
   is idle (section 7.1), so no descriptor is reordered or stranded.
 * Drop events against a full event FIFO. The event is lost and counted in

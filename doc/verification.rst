@@ -23,7 +23,8 @@ Architecture, section 8.5, and was written beside the RTL.
 The model predicts decisions by mirroring the scheduler state of section 5.4
 of the Electra-TM Interface Specification: credits and port pointers, the
 port budget ahead with the normal debits in flight, the group lists, the
-subscriber class pointers, deficits with their fresh flags, headrooms and
+subscriber class pointers, deficits with their fresh flags, the owed rounds
+of each group and the skip run of each excess list, headrooms and
 in-flight sums, the head-length cache counts with the sent refill reads of
 each queue, and the activation queues. It takes the internal event
 interfaces named there (length notices, refill requests, sent reads and
@@ -184,85 +185,108 @@ subscribers.
 
 The scheduler's drawn rows, the three planted faults of its discipline (P02
 to P04, chosen by hand) and the row on the wheel's held drain chain are
-listed below, from the mutant step of a ``make check`` with 8 jobs. Each
-time is the wall-clock time of the killing test, or of the proof, on a
-loaded machine. M52 left the table with the membership write it planted a
-fault in, when the list engine moved to single-write RAMs.
+listed below, from the mutant step of a ``make check`` with 8 jobs, and for
+M154 to M157 and the rows of etm_sch_pick.v and etm_sch_sub.v (M29, M114 to
+M117, P02 and M170 to M174) from ``make mutants`` with 2 jobs. Each time is
+the wall-clock time of the killing test, or of the proof, on a loaded
+machine. M52 left the table with the membership write it planted a fault in,
+when the list engine moved to single-write RAMs.
 
-=====  ======================  ==================================  =======================  ========
-Row    File                    Fault                               Killed by                Time
-=====  ======================  ==================================  =======================  ========
-M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mixed          9 s
+=====  ======================  ==================================  ==========================  ========
+Row    File                    Fault                               Killed by                   Time
+=====  ======================  ==================================  ==========================  ========
+M26    etm_sch_port.v          ``sel_valid`` set instead of        sch_smoke_mixed             9 s
                                cleared
 M28    etm_sch_port_select.v   ``cand_valid`` set instead of       Waived
                                cleared
-M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_drr_skip_turn        3 s
-M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate            5 s
-M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class         2 s
-M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent        4 min
-M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold            53 s
+M29    etm_sch_pick.v          ``s_wr`` set instead of cleared     sch_random_3                2 min
+M37    etm_sch_cache.v         Cache entry left busy               sch_line_rate               5 s
+M53    etm_sch_port_select.v   Committed mask ORed with the port   sch_credit_class            2 s
+M54    etm_sch_pick.v          Class loop one pass too long        Proved equivalent           4 min
+M84    etm_sch_ram_buf.v       Buffered link write only with a     sch_link_hold               53 s
                                port write
-M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold            55 s
+M85    etm_sch_ram_buf.v       Held link forwarded at every other  sch_link_hold               55 s
                                address
-M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold            52 s
+M87    etm_sch_act_filter.v    Wake-up pushed when any of its      sch_link_hold               52 s
                                conditions holds
-M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues           40 s
-M89    etm_sch_act.v           Second activation's margin sign     sch_link_hold            31 s
+M88    etm_sch_act_filter.v    Removal toggle of the wrong list    sch_act_queues              40 s
+M89    etm_sch_act.v           Second activation's margin sign     sch_link_hold               31 s
                                inverted
-M90    etm_sch_act.v           Table access flag set in reset      sch_reset_traffic        6 s
-M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent        90 s
+M90    etm_sch_act.v           Table access flag set in reset      sch_reset_traffic           6 s
+M91    etm_sch_act.v           Padding of the subscriber index     Proved equivalent           90 s
                                widened
-M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues           44 s
-M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim         2 s
+M92    etm_sch_act_filter.v    Class 0 backlog compare inverted    sch_act_queues              44 s
+M95    etm_whl_chain.v         Cursor stop at the held drain       fv_whl_stall_sim            2 s
                                chain's slot inverted
-M98    etm_sch_list.v          Removal toggle write enable         sch_list_repeat          68 s
+M98    etm_sch_list.v          Removal toggle write enable         sch_list_repeat             68 s
                                inverted
-M99    etm_sch_list.v          Second link buffered for either     sch_list_repeat          67 s
+M99    etm_sch_list.v          Second link buffered for either     sch_list_repeat             67 s
                                append's link write
-M100   etm_sch_list_bank.v     First bank write sets the tail's    sch_list_repeat          70 s
+M100   etm_sch_list_bank.v     First bank write sets the tail's    sch_list_repeat             70 s
                                bank flop
-M101   etm_sch_list.v          Move into a kind leaves its         sch_committed_return     48 s
+M101   etm_sch_list.v          Move into a kind leaves its         sch_committed_return        48 s
                                removal toggle
-M111   etm_sch_port.v          Repeat pick rotates again           sch_drr_group_share      18 s
-M112   etm_sch_port.v          Repeat flag set for a pick of any   sch_discipline_ports     20 s
+M111   etm_sch_port.v          Repeat pick rotates again           sch_drr_group_share         18 s
+M112   etm_sch_port.v          Repeat flag set for a pick of any   sch_discipline_ports        20 s
                                group
-M113   etm_sch_port.v          Pick of a lone group not marked     sch_drr_alone            4 s
-M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline           27 s
-M115   etm_sch_pick.v          Lone excess class not left fresh    sch_drr_alone            5 s
-M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone            2 s
-M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone            3 s
-M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group_share      16 s
+M113   etm_sch_port.v          Pick of a lone group not marked     sch_drr_alone               4 s
+M114   etm_sch_pick.v          Lone excess class skipped           sch_discipline              34 s
+M115   etm_sch_pick.v          Debit of a lone excess class not    sch_drr_queue_remainder     32 s
+                               charged
+M116   etm_sch_pick.v          Lone excess head skipped            sch_drr_alone               3 s
+M117   etm_sch_pick.v          Lone excess head not left fresh     sch_drr_alone               2 s
+M118   etm_sch_port_select.v   Every port with an excess group     sch_drr_group_share         16 s
                                taken as alone
-M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group       13 s
-P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1             21 s
+M119   etm_sch_list.v          Alone test on the committed tail    sch_drr_wake_group          13 s
+M154   etm_sch_port_owed.v     Idle pass taken by a group that     sch_drr_owed_mixed          38 s
+                               owes or is on an idle port
+M155   etm_sch_port_owed.v     Pick pass lowers no count           sch_drr_owed_mixed          26 s
+M156   etm_sch_port.v          Division step taken whenever the    sch_drr_owed_mixed          22 s
+                               quantum fits
+M157   etm_sch_port.v          Deficit written as the quantum      sch_drr_owed_mixed          21 s
+                               plus the remainder
+P04    etm_sch_port_pointer.v  Round-robin mask kept at the        sch_random_1                21 s
                                group just served
-P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip             6 s
-P03    etm_sch_list.v          Append into a non-empty list        sch_smoke                567 s
+P02    etm_sch_pick.v          Deficit not replenished on a skip   sch_drr_skip                11 s
+M170   etm_sch_pick.v          Parked class in debt left out of    sch_drr_park_share_queue    28 s
+                               the excess candidates
+M171   etm_sch_pick.v          Subscriber left in debt removed     sch_drr_park_share_sub      35 s
+                               instead of rotated
+M172   etm_sch_sub.v           Lone excess class made fresh        sch_drr_queue_remainder     35 s
+                               instead of raised by whole quanta
+M173   etm_sch_pick.v          Lone excess class not raised after  sch_drr_queue_remainder     29 s
+                               its debit
+M174   etm_sch_pick.v          Zero debit taken as no charge       sch_drr_sub_zero_debit      25 s
+M175   etm_sch_port_select.v   Late sign of block 0 read from the  sch_fwd_repeat_pick
+                               copy of block 31
+M176   etm_sch_port_select.v   Group taken as alone after another  top_park_group_share_2subs  33 s
+                               group's excess pick
+P03    etm_sch_list.v          Append into a non-empty list        sch_smoke                   567 s
                                writes its head
-M131   etm_tok_lane.v          Stale window after a write of 8     tok_directed             1 s
+M131   etm_tok_lane.v          Stale window after a write of 8     tok_directed                1 s
                                cycles
-M132   etm_tok_lane.v          A write marks no evaluation ahead   tok_directed             2 s
+M132   etm_tok_lane.v          A write marks no evaluation ahead   tok_directed                2 s
                                of it
-M133   etm_tok_lane.v          Write notice lost behind a release  tok_directed             2 s
-M134   etm_tok.v               Configuration return sent as a      tok_directed             1 s
+M133   etm_tok_lane.v          Write notice lost behind a release  tok_directed                2 s
+M134   etm_tok.v               Configuration return sent as a      tok_directed                1 s
                                headroom return
-M135   etm_sch_sub_ram.v       Subscriber return writes no C_h     sch_cfg_return           26 s
-M136   etm_sch_sub.v           Subscriber return appends to the    sch_cfg_return           28 s
+M135   etm_sch_sub_ram.v       Subscriber return writes no C_h     sch_cfg_return              26 s
+M136   etm_sch_sub.v           Subscriber return appends to the    sch_cfg_return              28 s
                                excess list
-M137   etm_sch_port.v          Late debit beside a group return    sch_cfg_return           26 s
+M137   etm_sch_port.v          Late debit beside a group return    sch_cfg_return_q1           2 min
                                misses the return's P_h
-M138   etm_sch_slot.v          Subscriber wake-up taken in a       sch_cfg_return           13 s
+M138   etm_sch_slot.v          Subscriber wake-up taken in a       sch_cfg_return              13 s
                                return's slot
-M139   etm_sch_port.v          Group return writes no P_h          sch_cfg_return           62 s
-M150   etm_sch_port.v          Committed wake-up not forwarded to  sch_fwd_wake_then_check  20 s
+M139   etm_sch_port.v          Group return writes no P_h          sch_cfg_return              62 s
+M150   etm_sch_port.v          Committed wake-up not forwarded to  sch_fwd_wake_then_check     20 s
                                the check of W + 1
-M151   etm_sch_port.v          Peak wake-up's room not forwarded   sch_fwd_wake_then_check  19 s
+M151   etm_sch_port.v          Peak wake-up's room not forwarded   sch_fwd_wake_then_check     19 s
                                to the pick of W + 1
-M152   etm_sch_port.v          Peak wake-up applied with           sch_fwd_wake_then_check  18 s
+M152   etm_sch_port.v          Peak wake-up applied with           sch_fwd_wake_then_check     18 s
                                decisions in flight
-M153   etm_sch_port.v          Group wake-up kept beside a return  sch_fwd_wake_then_check  17 s
+M153   etm_sch_port.v          Group wake-up kept beside a return  sch_fwd_wake_then_check     17 s
                                of its group in W
-=====  ======================  ==================================  =======================  ========
+=====  ======================  ==================================  ==========================  ========
 
 M86, M93 and P03 left the table when the list heads and tails moved from
 flops into RAMs, because their lines are gone. P03 was planted again on the
@@ -295,10 +319,11 @@ above the one served, and P04 leaves it at the mask from that group on. P02
 writes the deficit of a skipped subscriber back without its quantum.
 
 M54 is proved equivalent at one queue per subscriber. The extra pass only
-sets the keep flag of the class at the class count, and the class choice can
-never select it, because it requests only classes below the count. The proof
-leaves the loop's temporaries and the keep flags unmatched and amends the
-class choice into the partitions that read it. Without this, a cut point can
+sets the keep and normal backlog flags of the class at the class count, and
+the class choice can never select it, because it requests only classes below
+the count. The proof leaves the loop's temporaries and these flags unmatched
+and amends the class choice, its open, owing and candidate classes included,
+into the partitions that read it. Without this, a cut point can
 offer a class index or class pointer equal to the class count, and eqy
 reports those partitions unequal.
 
@@ -632,14 +657,57 @@ many quanta, unlinks from the other normal list     top_wake_turns_slot_use,
 while commits move subscribers between the lists    top_commit_lists_slot_use (each rule
                                                     counted on a FIGURE turn_rule line and
                                                     checked above zero)
+A group or subscriber that parks after every        top_park_group_rate_*,
+packet beside a backlogged sibling, all queues      top_park_group_share,
+full before the enable: rate of a peak-limited      top_park_group_share_2subs,
+group, shares of a group and of a subscriber,       top_park_group_share_3subs,
+rate of a peak-limited subscriber whose peak        top_park_sub_share,
+burst covers its rate over 40 cycles plus the       top_park_sub_burst_sibling,
+time the port takes to send its sibling's           top_park_sub_burst_sibling_512
+quantum and largest debit (846 bytes), and of
+the same with a 512-byte burst (figure printed
+only)
 One quantum per turn with repeat group picks,       sch_drr_group_share
 four groups of weights 1, 8, 6 and 3 within 2%
 A parked node picked within a fixed delay of its    sch_drr_wake_group, sch_drr_wake_queue,
 wake-up at its rate, and nodes alone at their       sch_drr_alone
 level served without DRR skips
-A class turn kept across a DRR skip of its group    sch_drr_skip_turn
-with the same subscriber at the head, two classes
-within 5% of an even share
+A class turn kept across owed rounds of its group,  sch_drr_skip_turn
+two classes within 5% of an even share
+A group of 9,216-byte packets that parks after      sch_drr_owed_rate, sch_drr_owed_share
+every packet beside a group of 64-byte packets
+under a 256-byte quantum unit: its peak rate
+within 0.5% below its weight share, its weight
+share within 2% above it, debts paid while parked
+Both groups of a port owing rounds after every      sch_drr_owed_idle
+9,216-byte packet, freed by idle passes, weights
+1 and 2 within 2% and no spent decision
+Repeat picks that raise the owed count, pick        sch_drr_owed_mixed
+passes in the cycle of their group's update, debts
+paid while parked, a rotation under another
+group's pick and the idle pass held after a pick
+(FIGURE path lines)
+Zero debits charged as one byte: a group of         sch_drr_zero_debit
+zero-debit packets beside an owing group of
+1,500-byte packets, which is still served
+A node that parks after every packet, of weight 1   sch_drr_park_share_sub,
+beside one of weight 8, held to 1/9 of the bytes    sch_drr_park_share_queue,
+within 2% at the subscriber and at the queue        sch_drr_queue_weights,
+level, two unshaped classes of weights 1 and 8      sch_drr_queue_park_beside
+with 9,216-byte packets, and a parking class
+beside one of 1,500-byte packets at equal
+weights (FIGURE drr_park_share)
+Two subscribers in debt in a parked group: equal    sch_drr_debt_group
+bytes, at most floor(L / Q) spent decisions a
+packet, the group's rate within 0.5% (FIGURE
+drr_debt_group)
+An excess class served as the only candidate        sch_drr_queue_remainder
+while a class of large weight is parked, its
+deficit raised by whole quanta and carried into
+its later turns
+Zero debits (128-byte packets at an adjustment of   sch_drr_sub_zero_debit
+-128) ending the turns of a class and its
+subscriber, so that every sibling moves
 Round robin and DRR with three siblings per level,  sch_discipline, sch_discipline_ports
 appends to non-empty lists, committed rates
 switched between none, unlimited and finite
@@ -715,10 +783,10 @@ candidate after a committed one
 The alternate taken when the candidate is the       sch_fwd_alternate_after_empty,
 group picked one slot ahead and the edit of that    top_fwd_alternate_after_empty
 pick has emptied its band
-A DRR skip of a group followed by its pick in the   sch_fwd_skip_then_pick,
-next slot, and a skip in the cycle before the       sch_fwd_skip_under_late_debit,
-debit of an excess pick of the same group (skip     top_fwd_skip_then_pick,
-under late debit)                                   top_fwd_skip_under_late_debit
+Owed rounds of a group beside a group that joins    sch_fwd_skip_then_pick,
+in bursts, and repeat picks of a lone group under   sch_fwd_skip_under_late_debit,
+the late debit of its pick                          top_fwd_skip_then_pick,
+                                                    top_fwd_skip_under_late_debit
 Both activations of a slot appending to one         sch_fwd_two_appends_one_group,
 group, into one list kind and into two, into an     top_fwd_two_appends_one_group
 empty list, and in the group's head read
@@ -959,11 +1027,12 @@ rtl/etm_ram_asap7.v      all    ASAP7 macro mapping of etm_ram, compiled only
                                 ``make test``
 =======================  =====  ==============================================
 
-Figures printed by ``make coverage`` on the logs of the ``make test`` run of
-section 5: 93.8% of lines and 91.4% of branches of the RTL over the eleven
-tests, and 89 of the 96 cover points hit. With 6 jobs on a machine shared
-with other jobs, the step took 385 s of wall time and 812 CPU-seconds,
-builds from clean included, within its budget of about 15 CPU-minutes.
+Figures printed by ``make coverage JOBS=8`` on commit f7b613c, on the logs of
+the ``make test`` run of ``make check`` on commit 366aea1, whose RTL is the
+same: 94.1% of lines and 91.8% of branches of the RTL over the eleven tests,
+and 94 of the 100 cover points hit. On a machine shared with other jobs the
+step took 457 s of wall time and 935 CPU-seconds, builds from clean
+included, within its budget of about 15 CPU-minutes.
 
 The cover points of the table above are cover properties in
 ``dv/coverage/etm_top_cov.sv``, which the top-level testbench's file list
@@ -1022,14 +1091,13 @@ section 5. Releases are at least two cycles apart, so the two requests left
 the token engine at different delays after their releases. Which case of
 the test did so was not traced.
 
-Each of the 15 points named sch_fwd (section 4.2) is written on the decision
+Each of the 13 points named sch_fwd (section 4.2) is written on the decision
 monitor, the headroom returns, the group wake-ups and the list appends, and
 takes the group of a return from the tags of the decisions and the group of
 an appended subscriber from the table writes. In the top_fwd tests the hits
 of sch_fwd_release_pick, sch_fwd_release_outcome, sch_fwd_back_to_back,
 sch_fwd_back_to_back_release, sch_fwd_late_to_release,
-sch_fwd_release_after_release, sch_fwd_skip_under_late_debit and the two
-append points equal the discipline model's counts of the same situations.
+sch_fwd_release_after_release and the two append points equal the discipline model's counts of the same situations.
 
 4.2 Group state paths
 ---------------------
@@ -1081,10 +1149,10 @@ wake_near_release       A group wake-up within eight cycles of a return of the
                         group
 alternate_emptied       The alternate taken when the candidate is the group
                         picked one slot ahead and its margin is at or above zero
-skip_then_pick          A DRR skip of a group and its pick in the next slot
+skip_then_pick          A DRR skip of a group and its pick in the next slot (not
+                        reached, because no group is skipped)
 skip_under_late_debit   A skip in the cycle after the check of an excess pick of
-                        the same group that moved a descriptor, which is the
-                        cycle of that pick's debit
+                        the same group that moved a descriptor (not reached)
 repeat_rotate           A pick whose check meets the list edit of the same group
                         made in that cycle, a rotation (repeat_remove,
                         repeat_emptied and repeat_move: a removal, a removal of
@@ -1163,22 +1231,18 @@ top_fwd_release_pick_same_group  release_after_release       300    2,378
 top_fwd_repeat_group             repeat_rotate               300    4,036
 top_fwd_repeat_group             repeat_remove               200    4,651
 top_fwd_repeat_group             repeat_move                  20       48
-top_fwd_skip_then_pick           skip_then_pick              200      624
-top_fwd_skip_under_late_debit    skip_under_late_debit       100    3,542
 top_fwd_successor_append         successor_append            100    3,741
 top_fwd_two_appends_one_group    appends_same_list            30      129
 top_fwd_two_appends_one_group    appends_other_list           30      427
 top_fwd_wake_release_same_group  wake_near_release           120      254
 ===============================  ======================  =======  =======
 
-A group alone in the excess band of its port is not skipped, and a skip
-moves the DRR pointer past its group, so a group can be skipped in the slot
-after its own pick or be picked in the slot after its own skip only when
-another group leaves the band in between. sch_fwd_skip_then_pick and
-sch_fwd_skip_under_late_debit therefore no longer require skip_then_pick,
-pick_then_skip and skip_under_late_debit, and keep their traffic under the
-cycle model. The sch counts above are from ``make test ONLY='^sch' JOBS=2``
-after that change.
+No group is skipped (Electra-TM Interface Specification, section 5.4.3), so
+skip_then_pick, pick_then_skip and skip_under_late_debit are not reached.
+sch_fwd_skip_then_pick, sch_fwd_skip_under_late_debit, top_fwd_skip_then_pick
+and top_fwd_skip_under_late_debit require none of them and keep their
+traffic under the cycle model. The sch counts above are from ``make test
+ONLY='^sch' JOBS=2``.
 
 No group wake-up met a return of its group at the top level.
 top_fwd_wake_release_same_group took 1,649 group wake-ups, 32 of them
@@ -1201,10 +1265,12 @@ level and 4 times in the scheduler testbench, with no minimum set.
 
 The targets of the requirements are measured at the top level by the tests
 named below, which print each figure on a ``FIGURE`` line. The figures are
-those that the tests printed in one run of ``make test`` on commit ea751b1,
-whose RTL and top-level testbench are those of this release. ``python3
-dv/figures.py`` lists them from the logs of the run, and fails when a figure is missing or cannot be parsed. A missed target
-is listed again in section 6.
+those that the tests printed in one run of ``make test`` on commit 1222e89,
+whose RTL is that of this release. The row of top_park_sub_burst_sibling,
+a test added after that run, is from ``make test ONLY='top_park_sub_burst'
+JOBS=2`` on the same RTL. ``python3 dv/figures.py`` lists the figures from
+the logs of a run, and fails when a figure is missing or cannot be parsed. A
+missed target is listed again in section 6.
 
 =====================================  ====================================  ================  ============  ======
 Target                                 Test (``make test``)                  Figure            Requirement   State
@@ -1230,10 +1296,10 @@ the store
 Slot use beside a subscriber of        top_wake_turns_slot_use               1.0000            0.999         Met
 1,500-byte packets alone in its
 group, shaped to 5 Gb/s
-The same, unshaped                     top_wake_turns_slot_use_unshaped      0.7783            0.999         Missed
+The same, unshaped                     top_wake_turns_slot_use_unshaped      1.0000            0.999         Met
 Priority latency, idle port            top_prio_latency_idle                 22 cycles         32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,123 cycles      1,215 cycles  Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                 316 cycles        328 cycles    Met
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,070 cycles      1,215 cycles  Met
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                 279 cycles        328 cycles    Met
 Priority latency after a pause with    top_dr16_prio_behind_jumbos           72 cycles         328 cycles    Met
 seven jumbo frames queued
 Priority latency, port 3 with ports 0  top_dr12_prio_latency_port3           23 cycles         32 cycles     Met
@@ -1241,49 +1307,68 @@ to 2 saturated
 Priority latency, idle port while      top_prio_latency_notice_storm         22 cycles         32 cycles     Met
 another port takes enqueues into
 empty queues
-Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.000%            0.5%          Met
-Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.046%            0.5%          Met
-Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.041%            0.5%          Met
+Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.010%            0.5%          Met
+Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.034%            0.5%          Met
+Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.035%            0.5%          Met
 Rate of a group at 25 Gb/s with a      top_wake_turns_group_rate             0.001%            0.5%          Met
 512-byte burst, 9,216-byte packets
 The same with the queue shaped         top_wake_turns_queue_rate             0.001%            0.5%          Met
 Committed share, committed 5 of 10     top_dr10_committed_split              0.000%            2%            Met
 Gb/s
-Peak bound excess over rate x T +      top_peak_bound                        9,061 bytes       9,216 bytes   Met
+Peak bound excess over rate x T +      top_peak_bound                        9,162 bytes       9,216 bytes   Met
 burst
-Fairness, 64-byte packets, 10,000      top_fairness                          0.100%            2%            Met
+Fairness, 64-byte packets, 10,000      top_fairness                          0.033%            2%            Met
 packets
-Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.086%            2%            Met
-Fairness among five groups (weights    top_group_fairness_q1500              0.431%            2%            Met
+Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.082%            2%            Met
+Fairness among five groups (weights    top_group_fairness_q1500              0.341%            2%            Met
 1, 8, 6, 3, 1), one packet in ten of
 9,216 bytes, PORT_QUANTUM 1,500
-The same with PORT_QUANTUM 256         top_group_fairness_q256               0.100%            2%            Met
-Share of a parking weight-1 group of   top_group_fairness_parking            3.94%             2%            Missed
+The same with PORT_QUANTUM 256         top_group_fairness_q256               2.016%            2%            Missed
+Share of a parking weight-1 group of   top_group_fairness_parking            0.073%            2%            Met
 9,216-byte packets beside a weight-8
 group of 64-byte packets
+Rate of a parking group at 25 Gb/s     top_park_group_rate_w1_w2             0.009%            0.5%          Met
+with a 640-byte peak burst, weight 1
+beside a weight-2 group on a 100 Gb/s
+port, PORT_QUANTUM 256
+The same, weights 2 and 3              top_park_group_rate_w2_w3             0.002%            0.5%          Met
+The same, weights 1 and 1              top_park_group_rate_w1_w1             0.009%            0.5%          Met
+The same, weights 2 and 2              top_park_group_rate_w2_w2             0.002%            0.5%          Met
+Share of a parking weight-1 group at   top_park_group_share                  0.081%            2%            Met
+18.75 bytes a cycle beside a weight-8
+group of one subscriber
+The same, two subscribers              top_park_group_share_2subs            0.086%            2%            Met
+The same, three subscribers            top_park_group_share_3subs            0.086%            2%            Met
+Share of a parking weight-1            top_park_sub_share                    0.081%            2%            Met
+subscriber beside a weight-8
+subscriber of its group
+Rate of a parking weight-4             top_park_sub_burst_sibling            0.049%            0.5%          Met
+subscriber at 25 Gb/s with an
+846-byte peak burst beside a
+weight-8 subscriber of its group
 Parking at every packet, rate error    top_dr03_list_edit_load               0.014%            0.5%          Met
-Parking at every packet with           top_dr09_wheel_parking_load           3.43%             0.5%          Missed
+Parking at every packet with           top_dr09_wheel_parking_load           3.658%            0.5%          Missed
 committed rates, rate error
-The same over 200,000 cycles           top_dr09_parking_long_window          0.339%            0.5%          Met
-Rate of parked subscribers during a    top_storm_parked_wake,                0.010%, 0.024%    0.5%          Met
+The same over 200,000 cycles           top_dr09_parking_long_window          0.323%            0.5%          Met
+Rate of parked subscribers during a    top_storm_parked_wake,                0.010%, 0.012%    0.5%          Met
 storm of enqueues into empty queues    top_storm_parked_wake_s256_q4
 Rate of a group limited to 60 Gb/s     top_small_burst_limited_group         0.038%            0.5%          Met
 with a 16,384-byte peak burst and
 64-byte packets
 The same at 80 Gb/s                    top_small_burst_limited_group         16.0%             0.5%          Missed
-Slot use with commits of peak rates,   top_shadow_full_traffic               1.0003            0.999         Met
+Slot use with commits of peak rates,   top_shadow_full_traffic               1.0001            0.999         Met
 bursts and weights, 256 subscribers
-Slot use with commits that also        top_shadow_full_traffic_committed     1.0006            0.999         Met
+Slot use with commits that also        top_shadow_full_traffic_committed     1.0013            0.999         Met
 change committed rates
-Slot use with commits of committed     top_commit_lists_slot_use             1.0000            0.999         Met
+Slot use with commits of committed     top_commit_lists_slot_use             0.9998            0.999         Met
 rates every 50 cycles under one
 enqueue per slot, s256_q1_d4k
-Slot use with commits of the group as  top_shadow_full_traffic_group,        1.0003, 1.0003    0.999         Met
+Slot use with commits of the group as  top_shadow_full_traffic_group,        1.0011, 1.0004    0.999         Met
 well                                   top_shadow_group_slot_loss (seed 70)
 Slot use with a 1,024-byte burst on    top_shadow_small_group_burst          1.0000            0.999         Met
 the unlimited group
 Fairness after weights are committed   top_shadow_weights                    0.050%            2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic               40.6, 41 cycles   400 cycles    Met
+Commit time under full traffic, mean   top_shadow_full_traffic               41.4, 42 cycles   400 cycles    Met
 and longest
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%            0.5%          Met
 Gb/s
@@ -1294,25 +1379,25 @@ subscribers of one group, deviation    top_committed_starve_7subs               
 from 1,000/n over 1,000 releases
 Committed turns of 5 groups on one     top_committed_starve_groups           0.000%            10% of        Met
 port                                                                                           1,000/n
-Committed rate raised from zero under  top_committed_raise_direct            0.017%            2%            Met
+Committed rate raised from zero under  top_committed_raise_direct            0.165%            2%            Met
 load, 2.5 Gb/s by a table write
-The same, 5 Gb/s by a commit           top_committed_raise_shadow            0.088%            2%            Met
-Lowest peak bucket less the debits in  top_peak_lower_direct                 71 bytes          0 bytes or    Met
+The same, 5 Gb/s by a commit           top_committed_raise_shadow            0.199%            2%            Met
+Lowest peak bucket less the debits in  top_peak_lower_direct                 8 bytes           0 bytes or    Met
 flight at a pick after a lowered peak                                                          more
 rate or burst, table writes
-The same, commits                      top_peak_lower_shadow                 81 bytes          0 bytes or    Met
+The same, commits                      top_peak_lower_shadow                 49 bytes          0 bytes or    Met
                                                                                                more
-Lowest peak bucket less the debits in  top_peak_clamp_group_direct           11 bytes          0 bytes or    Met
+Lowest peak bucket less the debits in  top_peak_clamp_group_direct           15 bytes          0 bytes or    Met
 flight at every pick after a rate                                                              more
 write, group from unlimited, table
 writes
-The same, group, commits               top_peak_clamp_group_shadow           2 bytes           0 bytes or    Met
+The same, group, commits               top_peak_clamp_group_shadow           17 bytes          0 bytes or    Met
                                                                                                more
-The same, subscriber, commits          top_peak_clamp_sub_shadow             4 bytes           0 bytes or    Met
+The same, subscriber, commits          top_peak_clamp_sub_shadow             38 bytes          0 bytes or    Met
                                                                                                more
-The same, queue, table writes          top_peak_clamp_queue_direct           21 bytes          0 bytes or    Met
+The same, queue, table writes          top_peak_clamp_queue_direct           22 bytes          0 bytes or    Met
                                                                                                more
-The same, a finite burst lowered at    top_peak_clamp_burst_lower            77 bytes          0 bytes or    Met
+The same, a finite burst lowered at    top_peak_clamp_burst_lower            89 bytes          0 bytes or    Met
 every level                                                                                    more
 =====================================  ====================================  ================  ============  ======
 
@@ -1321,9 +1406,9 @@ rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
 counted in packet length bytes, as section 5.3 of the Electra-TM Interface
 Specification states. The fairness error is the difference between a
 sibling's share of the excess bytes and its weight share, relative to the
-weight share, and the figure is the largest over the siblings.
-Specification states. A committed-turn figure is the largest deviation of a
-node's releases from 1,000/n over the last 1,000 releases. Every queue holds
+weight share, and the figure is the largest over the siblings. A
+committed-turn figure is the largest deviation of a node's releases from
+1,000/n over the last 1,000 releases. Every queue holds
 one packet length, so one packet a turn gives each node 1,000/n within one
 release, and the 10% leaves room for a turn lost where a node joins its list
 again. The raised committed rate is measured from the node's eighth release
@@ -1500,7 +1585,14 @@ scheduler at s256_q4_d4k_rf, because the units at the default build are past
 40,000 cells. It runs one unit at a
 time on three cores: synthesis, then the stock OpenROAD flow with the layout
 settings and constraints of syn/, then the equivalence of the routed
-netlist to the RTL. A unit passes when every signal net has wire, the router
+netlist to the RTL. The equivalence is proved in two steps. The RTL is
+proved equal to the synthesized netlist. The synthesized netlist is then
+proved equal to the routed one instance by instance, two levels of
+instances deep, with the registers paired one to one by name and every
+register or macro outside the instance taken as a free input. The unit's own
+registers and its output ports are checked as two more parts. A register or
+macro that is missing from either netlist, or a part that is not proved, is
+a failure. A unit passes when every signal net has wire, the router
 leaves no DRC violation, the setup and hold slack is not negative at the
 slow (WC) and fast (BC) corner at 2.5 ns, with minimum and maximum delays on
 every port but the clock, and the routed netlist is proved equal. A unit
@@ -1529,9 +1621,9 @@ RAM wrapper's one-hot read row. The flow bounds the clock tree's skew to
 50 ps, repairs timing again on the extracted routed layout, and buffers the
 input ports only. Left to itself the tree put the registers up to 400 ps
 behind the register files, and etm_dsc missed setup at WC by 396.6 ps. The
-token engine and the scheduler change in this release and were not laid out
-again. Cells are the standard cells of the final layout with tap cells and
-without fillers. Slacks are in ps.
+scheduler changes in this release and was not laid out again. Cells are
+the standard cells of the final layout with tap cells and without fillers.
+Slacks are in ps.
 
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
@@ -1542,17 +1634,15 @@ etm_qtb     14,185   24      0    81.8         119.8        37.1        6.4     
 etm_deq     58,585   0       0    8.1          214.2        46.5        9.8         Equal
 etm_cfg     33,531   32      0    119.3        162.2        38.9        9.5         Equal
 etm_sts     37,823   80      0    169.5        371.9        40.0        7.4         Equal
-etm_whl     164,268  332     0    -178.7       146.6        53.8        13.5        Equal
+etm_tok     92,261   98      0    6.2          136.9        32.7        6.5         Equal
+etm_whl     159,442  332     0    28.0         265.9        53.0        14.1        Equal
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 
-Every signal net of each unit has wire. etm_whl fails on its evaluation
-request outputs, which leave 800 ps of the period from the edge while its
-clock tree takes about 550 ps. The worst setup path of etm_dsc at WC runs
-from the link request inputs to the link RAM write pins, and every input of
-the store carries 370 to 440 ps of hold buffers, because inputs may change
-50 ps after the ideal edge while the registers are clocked about 400 ps
-later. The token engine as it was before this release's change missed setup
-at WC by 29.4 ps under the same flow, on insertion outputs to the wheel.
+Every signal net of each unit has wire. The worst setup path of etm_dsc at
+WC runs from the link request inputs to the link RAM write pins, and every
+input of the store carries 370 to 440 ps of hold buffers, because inputs
+may change 50 ps after the ideal edge while the registers are clocked about
+400 ps later.
 
 The scheduler (etm_sch) has not been laid out to the end, so it has no row
 and fails ``make pnr``. At s256_q4_d4k it synthesizes to 1,263,028 cells,
@@ -1654,7 +1744,7 @@ not fail it.
 Issue                               Reason or state
 ==================================  ==========================================================
 top_dr09_wheel_parking_load         No committed pick below zero is left, and every decision
-                                    matches the model. The rate figure is missed: 3.43%
+                                    matches the model. The rate figure is missed: 3.66%
                                     against 0.5% in the run of section 5. The figures below
                                     were traced at 3.88%, before the excess-list head that
                                     keeps its place stayed in its list (DR-52), and 2.81%
@@ -1677,32 +1767,28 @@ top_dr09_wheel_parking_load         No committed pick below zero is left, and ev
                                     4.9%, so a window this short cannot show the long-term
                                     rate, which top_dr09_parking_long_window measures (0.32%).
                                     The test prints these figures for its worst subscriber.
-top_wake_turns_slot_use_unshaped    Every group skip and every spent decision of cases 4 and
-                                    5 of the discipline takes a slot, and a node with
-                                    siblings needs one turn for every quantum of its debit.
-                                    A subscriber of 1,500-byte packets alone in group 1,
-                                    beside a group of 200 subscribers of 64-byte packets on
-                                    one port with PORT_QUANTUM 256 and weights 1, leaves
-                                    group 1 owing about five turns after each packet, each
-                                    a skip, so 0.778 of the slots carry a release (0.563
-                                    before nodes alone at their level were exempt from their
-                                    deficits). Shaped to 5 Gb/s, the subscriber parks
-                                    between packets, its group's lists empty and its deficit
-                                    starts fresh, and the same load meets 0.999
-                                    (top_wake_turns_slot_use). The Interface Specification
-                                    states the condition, section 5.4.3. Every decision
-                                    matches the model.
-top_group_fairness_parking          A parked node is not in its parent's band and takes no
-                                    DRR turn while parked, so a shaped node whose packets
-                                    exceed its peak burst repays the deficit of each packet
-                                    after its wake-up, beside siblings that used the turns
-                                    while it was parked, and gets less than its weight
-                                    share. A weight-1 group of 9,216-byte packets at 6 Gb/s
-                                    with a 512-byte peak burst, beside a weight-8 group of
-                                    64-byte packets on a 10 Gb/s port with PORT_QUANTUM 256,
-                                    gets 10.67% of the bytes over 20 of its packets against
-                                    11.1% (3.94% off, 2% allowed). Every decision matches
-                                    the model.
+top_group_fairness_q256             The weight-1 group 0 of five groups (weights 1, 8, 6, 3
+                                    and 1, one packet in ten of 9,216 bytes, PORT_QUANTUM
+                                    256) takes 2.016% more than its weight share over the
+                                    10,000 packets of the window, against 2%. It gave 0.100%
+                                    before owed group rounds replaced the group skips, so
+                                    this test has regressed. Every decision matches the
+                                    model. A trace of the model over the window counts the
+                                    same rounds for every group (3,447 or 3,448), so no
+                                    group is given rounds it did not earn. The error comes
+                                    from the window's edges: the repeat pick lets a group
+                                    run up to two debits ahead of its quanta, as the skip
+                                    rules did, and one 9,216-byte packet is 1.08% of a
+                                    weight-1 group's bytes in this window. At the window's
+                                    end group 0 has just taken a turn-ending 9,216-byte
+                                    packet and a repeat pick of another. Over 65 windows of
+                                    10,000 decisions of the same run the worst group's
+                                    error has a median of 0.53% and ranges from -1.27% to
+                                    +3.03%, with 3% of the windows above 2%, so the
+                                    requirement's 2% over 10,000 packets is not met in every
+                                    window at this quantum. The scheduler test of the same
+                                    load over 25,000 packets gives 0.20%
+                                    (sch_drr_group_share_q256).
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
@@ -1750,9 +1836,11 @@ Scheduler timing                    After the scheduler's group state moved into
                                     read-pointer values, are kept, so no pipeline stage
                                     replaces them.
 Assembled block timing              ``make pnr-top`` times etm_top assembled from the unit
-                                    layouts (section 5.2) and fails. On the layouts of this
-                                    release it misses setup at WC by 97.9 ps, inside the
-                                    scheduler on the port select's candidate registers.
+                                    layouts (section 5.2). It was not run on the layouts of
+                                    this release. On the layouts of the RTL before the owed
+                                    rounds, the late sign copies and the wheel's current
+                                    wake-up select, it missed setup at WC by 97.9 ps, inside
+                                    the scheduler on the port select's candidate registers.
                                     Between units the worst path runs from the dequeue unit's
                                     release through the token engine's notice and the
                                     subscriber-level wheel into the scheduler's subscriber RAM
@@ -1813,34 +1901,47 @@ Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s
                                     at 30% utilization and wider clock sink clusters, tried
                                     on the earlier design, did not reduce the skew.
 Layout of the scheduler             ``make pnr`` fails for the scheduler. At s256_q4_d4k_rf it
-                                    has 553,058 cells and 219 macros, routes every net with no
-                                    DRC violation, meets hold (+46.6 ps at WC, +9.0 ps at BC)
-                                    and setup at BC (+150.6 ps), and misses setup at WC by
-                                    152.7 ps on 530 endpoints. Laid out on the design before
-                                    this release's changes it missed by 495.4 ps on 5,333
-                                    endpoints, most of them the group margin, room and sign
-                                    flops behind the wake-up headroom and node inputs, whose
-                                    hold buffers took most of their time. The port select that
-                                    registers group numbers only (Electra-TM Architecture,
-                                    section 8.9) brought that to 301.7 ps on 2,588 endpoints,
-                                    and the group wake-up registered in W and applied in W + 1
-                                    (section 8.10) to the figure above. The worst endpoints
-                                    left are registered outputs (sch_mon_data, -152.7 ps: the
-                                    flops are clocked 509 ps after the port against the 600 ps
-                                    that a registered output has) and the port select's
-                                    candidate registers from the late deficit sign (-97.9 ps).
-                                    The equivalence check ends undecided at its 900 s budget,
-                                    in its present mode and with the reset named, and a
-                                    register-by-register check of the routed against the
-                                    synthesized netlist left 2,021 port select points open
-                                    after 900 s. It needs a check by submodule.
-Layout of the 1,024-node wheel      ``make pnr-one PNR_TOP=etm_whl
-                                    PNR_PARAMETERS=NUM_NODES=1024`` misses setup at WC by 26.7
-                                    ps on the path from a release notice input to the wake-up
-                                    node output, which the budget table gives 500 ps. The
-                                    256-node and 512-node wheels meet it by 4.0 ps and 4.7 ps.
-                                    The same path is timed in the assembled block, where it
-                                    meets.
+                                    has 611,023 cells and 215 macros, routes every net with no
+                                    DRC violation, meets hold (+52.1 ps at WC, +9.9 ps at BC)
+                                    and setup at BC (+99.9 ps), and misses setup at WC by
+                                    278.6 ps (total negative slack 407 ns). The worst path
+                                    runs from the activation queues to the queue wake-up ready
+                                    output, which has 900 ps of the clock. The worst path
+                                    between its own registers runs from a block copy of the
+                                    late sign to the port select's alternate group register
+                                    (-273.5 ps), which the owed group flags over the excess
+                                    band lengthen, and the synthesis step estimated -286.8 ps
+                                    on the raise of a lone excess class's deficit by whole
+                                    quanta in the late queue write. The layout of the RTL
+                                    before the owed rounds, the late sign copies and the
+                                    decision monitor's chip output budget missed by 152.7 ps
+                                    on 530 endpoints, nearly all of them registered outputs
+                                    (sch_mon_data, -152.7 ps: the flops are clocked 509 ps
+                                    after the port against the 600 ps that a registered output
+                                    has) or registers behind inputs, where hold buffers for
+                                    the length of the clock tree take most of the time. Laid
+                                    out before the port select registered group numbers only
+                                    and the group wake-up was registered, it had missed by
+                                    495.4 ps and then 301.7 ps. The equivalence of its routed
+                                    netlist is not proved. On this layout the step from the
+                                    RTL to the synthesized netlist ended undecided at its
+                                    1,800 s budget, and the second step was stopped before its
+                                    end. On the layout before the owed rounds the two steps of
+                                    ``make pnr-one PNR_TOP=etm_sch`` were run with 1,200 s for
+                                    the first. The RTL against the synthesized netlist ended
+                                    undecided with 87,955 points open and 5,599 RTL registers
+                                    without a partner. All 49 parts of the synthesized against
+                                    the routed netlist were proved, u_port.u_select in 733 s
+                                    on four threads.
+Late sign copies                    The scheduler tests check the block copies of the late
+                                    sign (Electra-TM Architecture, section 8.9) only for
+                                    groups below 16. With every group reading the copy of
+                                    block 0, applied to a copy of the RTL,
+                                    sch_fwd_repeat_pick, sch_fwd_release_on_late_group,
+                                    sch_park_many, sch_random_1 and sch_mix_full still pass.
+                                    With the groups of block 0 reading the copy of block 31
+                                    (mutant M175, ``make mutants ROWS='^M175$'``),
+                                    sch_fwd_repeat_pick fails.
 Register-file area                  The 64-word register files take 1.67 times the area per
                                     bit of the 128-word ones, whose abstract cannot be routed
                                     clean (section 5.1). etm_sts and etm_tok carry the most
@@ -1868,7 +1969,7 @@ top_dr14_committed_rewake           The test measures the time from a subscriber
                                     cycles (Electra-TM Interface Specification, section 5.5).
                                     The committed wake-up appends the subscriber 53 cycles
                                     after the zero, and its first pick waits for the next
-                                    burst: 491 cycles against 400. The figure depends on where
+                                    burst: 486 cycles against 400. The figure depends on where
                                     the zero falls in that period (101 to 491 cycles as the
                                     sibling's feed start moves), and the set-up needs one small
                                     packet before the committed pair since the configuration
@@ -1956,8 +2057,27 @@ Mutant M28                          Waived (section 2). It changes the reset val
                                     any read. Its sequential proof was not decided: the base
                                     case and the induction were still solving after 35
                                     minutes, too long for the check.
-File size                           etm_sch has 621 and etm_sch_pick 615 lines of logic, just
-                                    above the house limit of about 600. What is left in
+File size                           etm_sch has 621 and etm_sch_pick about 685 lines of
+                                    logic (615 before its debt rules added about 70 non-blank
+                                    lines), above the house limit of about 600. What is left in
                                     etm_sch is mostly the wiring of the instances that the
                                     checkers reach by path. Neither is split further.
+Owed turns of subscribers and       A subscriber or queue in debt spends one decision for
+queues                              each turn of its siblings, eligible or parked, while its
+                                    Q is below the largest debit, up to floor(L / Q) for a
+                                    packet of debit L, because a list is read one head a
+                                    decision and a class choice writes one queue deficit. Its
+                                    group keeps its port's DRR pointer while these decisions
+                                    are made. sch_drr_debt_group counts 35.06 a packet against
+                                    the bound of 36. No test measures the slot use of such a
+                                    load beside other groups (DR-88).
+Owed rounds of a port whose groups  While every group with normal backlog on a port owes
+all owe                             rounds, one round passes in each slot and the port makes
+                                    no excess decision, so a group can wait up to 40 + 2 x O
+                                    cycles after its bucket is back at zero (Interface
+                                    Specification, section 5.3). A slot-level sketch of the
+                                    rules, outside the suite, gave 0.973 of a port's rate for
+                                    two unshaped groups of 9,216-byte packets at PORT_QUANTUM
+                                    256, and 0.937 for one beside a group of 1,500-byte
+                                    packets. No test of the suite measures it.
 ==================================  ==========================================================

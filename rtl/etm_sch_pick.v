@@ -63,7 +63,9 @@ module etm_sch_pick (
     qflight_new,
     cpick_wr,
     cpick_cls,
-    cpick_new
+    cpick_new,
+    cpick_wrap,
+    cpick_quantum
 );
 
 `include "etm_params.vh"
@@ -83,6 +85,7 @@ module etm_sch_pick (
   localparam [1:0]   LIST_COMMIT = 2'd1;
   localparam [1:0]   LIST_EXCESS = 2'd2;
   localparam [2:0]   CLASS_MASK  = QPS[2:0] - 3'd1;
+  localparam integer QUANT_W     = WEIGHT_W + QUANTUM_W;
 
   input  wire                              phase;
   input  wire [NUM_PORTS*OVERHEAD_W-1:0]   cfg_port_overhead;
@@ -158,6 +161,8 @@ module etm_sch_pick (
   output reg                               cpick_wr;
   output reg  [CLASS_W-1:0]                cpick_cls;
   output reg  [CPICK_W-1:0]                cpick_new;
+  output reg                               cpick_wrap;
+  output reg  [QUANT_W-1:0]                cpick_quantum;
 
   // ==========================================================================
   // Class round robin
@@ -390,10 +395,15 @@ module etm_sch_pick (
   reg [FLIGHT_W-1:0]         s_flight_new[0:7];
   reg signed [DEFICIT_W-1:0] q_def_next[0:7];
   reg signed [DEFICIT_W-1:0] q_def_skip[0:7];
+  reg signed [DEFICIT_W-1:0] q_def_less[0:7];
+  reg [FAST_W-1:0]           q_quantum[0:7];
   reg signed [DEFICIT_W-1:0] s_def_next[0:7];
   reg [7:0]                  q_rotate;
   reg [7:0]                  q_sat;
+  reg [7:0]                  q_zero;
   reg [7:0]                  s_rotate;
+  reg [7:0]                  s_still;
+  reg [7:0]                  q_nb;
   reg [7:0]                  q_keep;
   reg [7:0]                  q_after_neg;
   reg [7:0]                  s_after_neg;
@@ -421,6 +431,12 @@ module etm_sch_pick (
   reg [FAST_W-1:0]           q_below_x;
   reg [FAST_W-1:0]           s_below_x;
   reg [FAST_W-1:0]           s_rot_x;
+  reg [FAST_W-1:0]           s_still_x;
+  reg [FAST_W-1:0]           zero_x;
+  reg [FAST_W-1:0]           q_one_x;
+  reg [FAST_W-1:0]           q_one_rot_x;
+  reg [FAST_W-1:0]           s_one_x;
+  reg [FAST_W-1:0]           s_one_rot_x;
   reg [FAST_W-1:0]           q_sum_x;
   reg [FAST_W-1:0]           s_sum_x;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -465,12 +481,17 @@ module etm_sch_pick (
       q_len[k]       = {LEN_W{1'b0}};
       q_debit[k]     = {DEBIT_W{1'b0}};
       q_sat[k]       = 1'b0;
+      q_zero[k]      = 1'b0;
       q_rotate[k]    = 1'b0;
       s_rotate[k]    = 1'b0;
+      s_still[k]     = 1'b0;
+      q_nb[k]        = 1'b0;
       q_after_neg[k] = 1'b0;
       s_after_neg[k] = 1'b0;
       q_def_next[k]  = {DEFICIT_W{1'b0}};
       q_def_skip[k]  = {DEFICIT_W{1'b0}};
+      q_def_less[k]  = {DEFICIT_W{1'b0}};
+      q_quantum[k]   = ZERO;
       s_def_next[k]  = {DEFICIT_W{1'b0}};
       q_flight_new[k] = {FLIGHT_W{1'b0}};
       s_flight_new[k] = {FLIGHT_W{1'b0}};
@@ -529,6 +550,9 @@ module etm_sch_pick (
       len_x       = {{(FAST_W - LEN_W) {1'b0}}, q_len[k]};
       debit_x     = add_late(rows7(adj_x, oh_x, ZERO, ZERO, ZERO, ZERO, ZERO), len_x);
       q_sat[k]    = debit_x[FAST_W-1];
+      // A debit of zero lowers a deficit by one, so that a turn still ends
+      zero_x      = add_late(rows7(adj_x, oh_x, ~ZERO, ZERO, ZERO, ZERO, ZERO), len_x);
+      q_zero[k]   = zero_x[FAST_W-1];
       q_debit[k]  = q_sat[k] ? {DEBIT_W{1'b0}} : debit_x[DEBIT_W-1:0];
 
       // State after serving this class. Every sum takes the length and the
@@ -540,6 +564,8 @@ module etm_sch_pick (
       s_less_x    = add_late(rows7(s_def_a, s_def_b, ~adj_x, ~oh_x, THREE, ZERO, ZERO), ~len_x);
       s_rot_x     = add_late(rows7(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~adj_x, ~oh_x, THREE),
                              ~len_x);
+      s_still_x   = add_late(rows7(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~adj_x, ~oh_x, TWO),
+                             ~len_x);
 
       // A deficit at or below zero is one whose value less one is negative.
       // The sign of a second sum gives it without a zero test behind the
@@ -547,14 +573,23 @@ module etm_sch_pick (
       // debit, so the sum never wraps.
       q_below_x   = add_late(rows7(q_def_a, q_def_b, ~adj_x, ~oh_x, TWO, ZERO, ZERO), ~len_x);
       s_below_x   = add_late(rows7(s_def_a, s_def_b, ~adj_x, ~oh_x, TWO, ZERO, ZERO), ~len_x);
+      q_one_x     = sum8(q_def_a, q_def_b, ~ZERO, ZERO, ZERO, ZERO, ZERO, ZERO);
+      q_one_rot_x = sum8(q_def_a, q_def_b, q_quant_hi, q_quant_lo, ~ZERO, ZERO, ZERO, ZERO);
+      s_one_x     = sum8(s_def_a, s_def_b, ~ZERO, ZERO, ZERO, ZERO, ZERO, ZERO);
+      s_one_rot_x = sum8(s_def_a, s_def_b, s_quant_hi, s_quant_lo, ~ZERO, ZERO, ZERO, ZERO);
       q_def_skip[k] = q_skip_x[DEFICIT_W-1:0];
-      q_def_after = q_sat[k] ? q_def[k] : q_less_x[DEFICIT_W-1:0];
-      q_def_rot   = q_sat[k] ? q_skip_x[DEFICIT_W-1:0] : q_rot_x[DEFICIT_W-1:0];
-      s_def_after = q_sat[k] ? s_def : s_less_x[DEFICIT_W-1:0];
-      s_def_rot   = q_sat[k] ? s_def_raise : s_rot_x[DEFICIT_W-1:0];
-      q_rotate[k] = q_sat[k] ? (q_def[k] <= 0) : q_below_x[DEFICIT_W-1];
-      s_rotate[k] = q_sat[k] ? (s_def <= 0) : s_below_x[DEFICIT_W-1];
+      q_def_after = q_zero[k] ? q_one_x[DEFICIT_W-1:0] : q_less_x[DEFICIT_W-1:0];
+      q_def_rot   = q_zero[k] ? q_one_rot_x[DEFICIT_W-1:0] : q_rot_x[DEFICIT_W-1:0];
+      s_def_after = q_zero[k] ? s_one_x[DEFICIT_W-1:0] : s_less_x[DEFICIT_W-1:0];
+      s_def_rot   = q_zero[k] ? s_one_rot_x[DEFICIT_W-1:0] : s_rot_x[DEFICIT_W-1:0];
+      q_rotate[k] = q_zero[k] ? (q_def[k] <= 1) : q_below_x[DEFICIT_W-1];
+      s_rotate[k] = q_zero[k] ? (s_def <= 1) : s_below_x[DEFICIT_W-1];
+      // Still in debt after the raise of a turn's end
+      s_still[k]  = s_rotate[k] && (q_zero[k] ? s_one_rot_x[DEFICIT_W-1] || (s_one_rot_x == ZERO) :
+                                                s_still_x[DEFICIT_W-1]);
       q_def_next[k] = q_rotate[k] ? q_def_rot : q_def_after;
+      q_def_less[k] = q_def_after;
+      q_quantum[k]  = prefix_add(q_quant_hi, q_quant_lo);
       s_def_next[k] = s_rotate[k] ? s_def_rot : s_def_after;
 
       // Flight sums
@@ -589,6 +624,7 @@ module etm_sch_pick (
       remain = (pick_list == LIST_PRIO) ? (prio_en && serv_after[0] && elig_after[0]) :
                                           |(q_norm & serv_after & elig_after);
       q_keep[k] = !s_after_neg[k] && remain;
+      q_nb[k]   = |(q_norm & serv_after);
     end
   end
 
@@ -601,7 +637,12 @@ module etm_sch_pick (
   reg [7:0]                  chosen_hot;
   reg [3:0]                  exc_pick;
   reg [7:0]                  exc_open;
+  reg [7:0]                  exc_owing;
+  reg [7:0]                  exc_cand;
   reg                        q_alone;
+  reg                        s_backlog;
+  reg                        nb_after;
+  reg                        still;
   reg                        s_alone;
   reg                        found;
   reg [2:0]                  chosen;
@@ -622,11 +663,16 @@ module etm_sch_pick (
     com_hot  = rr_class_hot(q_norm & q_serv & q_elig & q_com, sptr_rd[2:0]);
     // A queue whose next length is being refilled keeps its DRR turn
     exc_open = q_norm & q_backlog & q_elig & ~q_com;
-    exc_pick = rr_class(exc_open, sptr_rd[5:3]);
-    exc_hot  = rr_class_hot(exc_open, sptr_rd[5:3]);
+    // A parked queue in debt keeps its turns while an open sibling takes
+    // them, so the rounds taken while it is parked repay it
+    exc_owing = q_norm & q_serv & ~q_elig & ~q_com & q_empty;
+    exc_cand  = exc_open | (exc_owing & {8{|exc_open}});
+    exc_pick = rr_class(exc_cand, sptr_rd[5:3]);
+    exc_hot  = rr_class_hot(exc_cand, sptr_rd[5:3]);
     // A node without a sibling at its level is not held by its deficit
-    q_alone  = ((exc_open & (exc_open - 8'd1)) == 8'd0);
+    q_alone  = ((exc_cand & (exc_cand - 8'd1)) == 8'd0);
     s_alone  = (pick_list == LIST_EXCESS) && pick_alone;
+    s_backlog = |(q_norm & q_backlog);
     // The cache takes the new read pointer late in its own cycle, so the
     // pointer is selected by the one-hot choice rather than the class number
     chosen_hot = (!pick_prio && com_pick[3]) ? com_hot :
@@ -648,13 +694,15 @@ module etm_sch_pick (
       qband  = BAND_EXCESS;
       q_skip = |(exc_hot & q_empty) && !q_alone;
     end
-    s_skip  = !pick_prio && (pick_list == LIST_EXCESS) && s_empty && !s_alone;
+    s_skip  = !pick_prio && (pick_list == LIST_EXCESS) && s_empty && !s_alone && s_backlog;
     waiting = pick_prio ? (prio_en && q_wait[0] && q_elig[0]) : |(q_norm & q_wait & q_elig);
 
     // The list edit takes the chosen class's flags by the one-hot choice,
     // which settles ahead of the class number
     keep    = |(chosen_hot & q_keep);
     rotate  = |(chosen_hot & s_rotate);
+    still   = |(chosen_hot & s_still);
+    nb_after = |(chosen_hot & q_nb);
     q_margin_chosen = q_margin[chosen];
 
     // Outcome and list edit
@@ -670,35 +718,40 @@ module etm_sch_pick (
     cpick_wr    = 1'b0;
     cpick_cls   = chosen[CLASS_W-1:0];
     cpick_new   = {q_rptr[chosen], 1'b0, q_def[chosen]};
+    cpick_wrap  = 1'b0;
+    cpick_quantum = q_quantum[chosen][QUANT_W-1:0];
     sptr_new    = sptr_rd;
     if (!pick_valid || !phase || !pick_ne) begin
       edit_valid = 1'b0;
     end else if (pick_list == LIST_COMMIT && !s_commit) begin
       // An excess subscriber at the head of the committed list is not served
       // while committed siblings may wait. It moves to the excess list and
-      // the decision is spent.
+      // the decision is spent. A subscriber in debt with backlog stays in
+      // the excess list to repay it there.
       edit_valid   = 1'b1;
       edit_remove  = 1'b1;
       move_valid   = !s_neg && (found || waiting) && !pick_memb[LIST_EXCESS];
-      unlink_valid = (s_neg || !(found || waiting)) && pick_memb[LIST_EXCESS];
-      sdef_wr      = move_valid || unlink_valid;
+      unlink_valid = (s_neg || !(found || waiting)) && pick_memb[LIST_EXCESS] &&
+                     !(s_empty && s_backlog);
+      sdef_wr      = unlink_valid && !s_backlog;
       sdef_new     = {1'b1, s_def};
     end else if (!s_neg && !found && waiting) begin
       // The next length of the head is still being refilled. A priority or
       // excess head waits in place so that it keeps its turn and its deficit,
       // and a committed head passes its turn on.
       edit_valid = (pick_list == LIST_COMMIT);
+    end else if (s_skip) begin
+      // Parked or not, a subscriber in debt takes its turn
+      edit_valid  = 1'b1;
+      sdef_wr     = 1'b1;
+      sdef_new    = {1'b0, s_def_raise};
     end else if (s_neg || !found) begin
-      // A removal from an excess list rewrites the deficit under the
-      // current append toggle, so the next excess append makes it fresh.
       edit_valid   = 1'b1;
       edit_remove  = 1'b1;
-      unlink_valid = (pick_list != LIST_PRIO) && pick_memb[move_list];
-      sdef_wr      = (pick_list == LIST_EXCESS) || unlink_valid;
-    end else if (s_skip) begin
-      edit_valid = 1'b1;
-      sdef_wr    = 1'b1;
-      sdef_new   = {1'b0, s_def_raise};
+      unlink_valid = (pick_list != LIST_PRIO) && pick_memb[move_list] &&
+                     !(pick_list == LIST_COMMIT && s_empty && s_backlog);
+      sdef_wr      = (pick_list == LIST_EXCESS) ? (s_alone || !s_backlog) : (unlink_valid && !s_backlog);
+      sdef_new     = {1'b1, s_def};
     end else if (q_skip) begin
       cpick_wr  = 1'b1;
       cpick_new = {q_rptr[chosen], 1'b0, q_def_skip[chosen]};
@@ -712,7 +765,9 @@ module etm_sch_pick (
       if (qband == BAND_COMMITTED) begin
         sptr_new[2:0] = (chosen + 3'd1) & CLASS_MASK;
       end else if (qband == BAND_EXCESS && q_alone) begin
-        cpick_new[DEFICIT_W] = 1'b1;
+        // Whole quanta are added one cycle later
+        cpick_new[DEFICIT_W-1:0] = q_def_less[chosen];
+        cpick_wrap    = 1'b1;
         sptr_new[5:3] = (chosen + 3'd1) & CLASS_MASK;
       end else if (qband == BAND_EXCESS) begin
         cpick_new[DEFICIT_W-1:0] = q_def_next[chosen];
@@ -724,13 +779,23 @@ module etm_sch_pick (
       end else if (pick_list == LIST_COMMIT) begin
         edit_valid   = 1'b1;
         edit_remove  = !keep;
-        unlink_valid = !keep && pick_memb[LIST_EXCESS];
-        sdef_wr      = unlink_valid;
-      end else if (!keep) begin
+        unlink_valid = !keep && pick_memb[LIST_EXCESS] && !(s_empty && nb_after);
+        sdef_wr      = unlink_valid && !nb_after;
+        sdef_new     = {1'b1, s_def};
+      end else if (!keep && (s_alone || !nb_after)) begin
         edit_valid   = 1'b1;
         edit_remove  = 1'b1;
         unlink_valid = pick_memb[LIST_COMMIT];
         sdef_wr      = 1'b1;
+        sdef_new     = {1'b1, s_def};
+      end else if (!keep) begin
+        // A subscriber left in debt rotates and repays it by its skips,
+        // parked or not
+        edit_valid   = 1'b1;
+        edit_remove  = !still;
+        unlink_valid = !still && pick_memb[LIST_COMMIT];
+        sdef_wr      = 1'b1;
+        sdef_new     = {1'b0, s_def_next[chosen]};
       end else if (s_commit) begin
         // The head stays in place with its deficit, so the subscriber keeps
         // its excess turn when its committed append lands after this read.
