@@ -619,7 +619,12 @@ engine therefore starts a queue or subscriber write only while the scheduler's
 registered room flag of that level is set, so each wake-up activation queue
 holds at most one entry above the mark. While such a write waits, the token
 engine says so in a register and the wheel's wake-ups of its level stop one
-entry lower, so the next service of the queue gives the write its room. A peak
+entry lower, so the next service of the queue gives the write its room. The
+wake-up ready outputs of the queue and subscriber levels leave from one room
+register. It is set in the phase 1 cycle before the phase 0 cycle that it
+serves, from the counts of both wake-up activation queues with the pushes and
+pops of that phase 1 cycle, and each output gates it only with the
+configuration return of its level. A peak
 wake-up is applied only to a node with no decision in flight, and sets P_h. A
 committed wake-up is applied whatever is in flight and sets C_h. A group
 wake-up of either kind that meets a release or a configuration return of the

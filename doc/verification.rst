@@ -81,7 +81,8 @@ equal to chain length, one decision per slot, credits within range, every
 group's margin sign and room flag equal to those of a margin that the
 scheduler checker follows from the port-level events, list heads taken from
 the held registers only for the group picked one slot ahead, the link buffer
-one cycle behind the flag of its decided writes, results in order, no wheel
+one cycle behind the flag of its decided writes, the registered wake-up room
+equal to the mark rule on the wake-up activation queues, results in order, no wheel
 entry lost or drained early, every refill answer the link
 of the queue and descriptor it names, and no write-back of a protected word
 that the owner wrote in or after the cycle of the read that found its error.

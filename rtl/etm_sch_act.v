@@ -228,21 +228,6 @@ module etm_sch_act (
   wire       act_room_cfg    = (act_count_cache < 9'd16);
 
   assign fill_room    = (act_count[ACT_FILL] < 8'd12);
-  // While a write waits for room, wake-ups of its level stop one entry
-  // lower, so the queue falls below the mark at its next service. The flag
-  // is registered again, which keeps the token engine off the ready path.
-  reg [1:0] tok_wait_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tok_wait_q <= 2'b00;
-    end else begin
-      tok_wait_q <= tok_wait;
-    end
-  end
-
-  assign wake_room    = (act_count[ACT_WQ] < (tok_wait_q[0] ? 8'd27 : 8'd28)) &&
-                        (act_count[ACT_WS] < (tok_wait_q[1] ? 8'd27 : 8'd28)) && !init_active;
   // A configuration return pushes its wake-up activation without room, so
   // the token engine starts a write of a queue or a subscriber only below
   // the same mark, registered, and the queue holds one entry above it.
@@ -392,6 +377,7 @@ module etm_sch_act (
   // cycle. The counts take both as made.
   reg  [ACT_SRCS-1:0] pop_q;
   wire [ACT_SRCS-1:0] push_q;
+  wire [ACT_SRCS-1:0] push_kept;
 
   // Release activations get room for every tag, because a release cannot be
   // held. Notice activations are bounded by their place in the service
@@ -453,7 +439,8 @@ module etm_sch_act (
         late_sub_q <= act_push_sub[a];
       end
 
-      assign push_q[a] = late_push_q;
+      assign push_q[a]    = late_push_q;
+      assign push_kept[a] = push;
 
       etm_fifo #(
           .DEPTH(ACT_DEPTH),
@@ -588,6 +575,50 @@ module etm_sch_act (
       app_second_sub <= second_sub_sel;
     end
   end
+
+  // ==========================================================================
+  // Wake-up room
+  // ==========================================================================
+  // The wake-up ready outputs leave from this register, so the room of a
+  // phase 0 cycle is worked out in the phase 1 cycle before it, from the
+  // counts that this cycle leaves. The push and the pop of the cycle are
+  // known late, so each compare is made for every outcome beforehand. While
+  // a write waits for room, wake-ups of its level stop one entry lower, so
+  // the queue falls below the mark at its next service.
+  localparam [13:0] INIT_LAST = NUM_SUBSCRIBERS[13:0] - 14'd1;
+
+  wire [ACT_SRCS-1:0] act_pop   = first_served | second_served;
+  wire                init_next = init_active && (init_addr != INIT_LAST);
+  reg  [1:0]          level_room;
+  reg                 wake_room_q;
+  reg  [7:0]          room_count;
+  reg  [7:0]          room_mark;
+  reg  [1:0]          room_step;
+  integer             l;
+
+  always @(*) begin
+    for (l = 0; l < 2; l = l + 1) begin
+      room_count = (l == 0) ? act_count[ACT_WQ] : act_count[ACT_WS];
+      room_mark  = tok_wait[l] ? 8'd27 : 8'd28;
+      room_step  = (l == 0) ? {push_kept[ACT_WQ], act_pop[ACT_WQ]} :
+                              {push_kept[ACT_WS], act_pop[ACT_WS]};
+      case (room_step)
+        2'b10:   level_room[l] = (room_count + 8'd1) < room_mark;
+        2'b01:   level_room[l] = room_count < (room_mark + 8'd1);
+        default: level_room[l] = room_count < room_mark;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_room_q <= 1'b0;
+    end else begin
+      wake_room_q <= phase && (level_room == 2'b11) && !init_next;
+    end
+  end
+
+  assign wake_room = wake_room_q;
 
   // Activation: append to the lists whose backlog exists and that the
   // subscriber is not a member of yet

@@ -198,9 +198,10 @@ module etm_sch_slot (
   // ==========================================================================
   // Wake-up acceptance
   // ==========================================================================
-  // A configuration return of the level takes the wake-up path in its slot
-  assign sch_whl_q_wake_ready = !phase && wake_room && !cfg_queue;
-  assign sch_whl_s_wake_ready = !phase && wake_room && !cfg_sub;
+  // The room flag is registered and set only for phase 0 cycles. A
+  // configuration return of the level takes the wake-up path in its slot.
+  assign sch_whl_q_wake_ready = wake_room && !cfg_queue;
+  assign sch_whl_s_wake_ready = wake_room && !cfg_sub;
 
   always @(*) begin
     wq_take = whl_q_wake_valid && sch_whl_q_wake_ready;

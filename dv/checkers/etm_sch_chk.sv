@@ -461,3 +461,51 @@ bind etm_sch_ram_buf etm_sch_ram_buf_chk #(
     .buf_wr_addr(buf_wr_addr),
     .buf_valid  (buf_valid)
 );
+
+// ============================================================================
+// Wake-up room of the activation queues
+// ============================================================================
+module etm_sch_act_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       phase,
+    input wire       init_active,
+    input wire [1:0] tok_wait,
+    input wire [7:0] wq_count,
+    input wire [7:0] ws_count,
+    input wire       wake_room
+);
+
+  // The room flag is registered a cycle ahead. In every phase 0 cycle it
+  // must equal the mark rule taken on the queues as the cycle starts, with
+  // the pushes and pops decided in the cycle before counted.
+  reg [1:0] tok_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_wait_q <= 2'b00;
+    end else begin
+      tok_wait_q <= tok_wait;
+    end
+  end
+
+  wire room_rule = (wq_count < (tok_wait_q[0] ? 8'd27 : 8'd28)) &&
+                   (ws_count < (tok_wait_q[1] ? 8'd27 : 8'd28)) && !init_active;
+
+  a_wake_room : assert property (@(posedge clk) disable iff (!rst_n)
+      wake_room == (!phase && room_rule))
+    else $error("wake-up room %0b against queue counts %0d and %0d", wake_room, wq_count,
+                ws_count);
+
+endmodule
+
+bind etm_sch_act etm_sch_act_chk u_act_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .phase      (phase),
+    .init_active(init_active),
+    .tok_wait   (tok_wait),
+    .wq_count   (act_count[4]),
+    .ws_count   (act_count[5]),
+    .wake_room  (wake_room)
+);
