@@ -65,7 +65,8 @@ module etm_sch_pick (
     cpick_cls,
     cpick_new,
     cpick_wrap,
-    cpick_quantum
+    cpick_quantum_hi,
+    cpick_quantum_lo
 );
 
 `include "etm_params.vh"
@@ -162,7 +163,8 @@ module etm_sch_pick (
   output reg  [CLASS_W-1:0]                cpick_cls;
   output reg  [CPICK_W-1:0]                cpick_new;
   output reg                               cpick_wrap;
-  output reg  [QUANT_W-1:0]                cpick_quantum;
+  output reg  [QUANT_W-1:0]                cpick_quantum_hi;
+  output reg  [QUANT_W-1:0]                cpick_quantum_lo;
 
   // ==========================================================================
   // Class round robin
@@ -396,7 +398,8 @@ module etm_sch_pick (
   reg signed [DEFICIT_W-1:0] q_def_next[0:7];
   reg signed [DEFICIT_W-1:0] q_def_skip[0:7];
   reg signed [DEFICIT_W-1:0] q_def_less[0:7];
-  reg [FAST_W-1:0]           q_quantum[0:7];
+  reg [FAST_W-1:0]           q_quantum_hi[0:7];
+  reg [FAST_W-1:0]           q_quantum_lo[0:7];
   reg signed [DEFICIT_W-1:0] s_def_next[0:7];
   reg [7:0]                  q_rotate;
   reg [7:0]                  q_sat;
@@ -491,7 +494,8 @@ module etm_sch_pick (
       q_def_next[k]  = {DEFICIT_W{1'b0}};
       q_def_skip[k]  = {DEFICIT_W{1'b0}};
       q_def_less[k]  = {DEFICIT_W{1'b0}};
-      q_quantum[k]   = ZERO;
+      q_quantum_hi[k] = ZERO;
+      q_quantum_lo[k] = ZERO;
       s_def_next[k]  = {DEFICIT_W{1'b0}};
       q_flight_new[k] = {FLIGHT_W{1'b0}};
       s_flight_new[k] = {FLIGHT_W{1'b0}};
@@ -589,7 +593,8 @@ module etm_sch_pick (
                                                 s_still_x[DEFICIT_W-1]);
       q_def_next[k] = q_rotate[k] ? q_def_rot : q_def_after;
       q_def_less[k] = q_def_after;
-      q_quantum[k]  = prefix_add(q_quant_hi, q_quant_lo);
+      q_quantum_hi[k] = q_quant_hi;
+      q_quantum_lo[k] = q_quant_lo;
       s_def_next[k] = s_rotate[k] ? s_def_rot : s_def_after;
 
       // Flight sums
@@ -719,7 +724,9 @@ module etm_sch_pick (
     cpick_cls   = chosen[CLASS_W-1:0];
     cpick_new   = {q_rptr[chosen], 1'b0, q_def[chosen]};
     cpick_wrap  = 1'b0;
-    cpick_quantum = q_quantum[chosen][QUANT_W-1:0];
+    // The two halves of the chosen quantum are added in the late write
+    cpick_quantum_hi = q_quantum_hi[chosen][QUANT_W-1:0];
+    cpick_quantum_lo = q_quantum_lo[chosen][QUANT_W-1:0];
     sptr_new    = sptr_rd;
     if (!pick_valid || !phase || !pick_ne) begin
       edit_valid = 1'b0;

@@ -464,9 +464,11 @@ module etm_sch_sub (
   reg  [CLASS_W-1:0]  cpick_cls_q;
   reg  [CPICK_W-1:0]  cpick_new_q;
   wire                cpick_wrap;
-  wire [QUANT_W-1:0]  cpick_quantum;
+  wire [QUANT_W-1:0]  cpick_quantum_hi;
+  wire [QUANT_W-1:0]  cpick_quantum_lo;
   reg                 cpick_wrap_q;
-  reg  [QUANT_W-1:0]  cpick_quantum_q;
+  reg  [QUANT_W-1:0]  cpick_quantum_hi_q;
+  reg  [QUANT_W-1:0]  cpick_quantum_lo_q;
   wire [CPICK_W-1:0]  cpick_data;
   wire [FLIGHT_W-1:0] qflight_new;
 
@@ -676,7 +678,8 @@ module etm_sch_sub (
       .cpick_cls        (cpick_cls),
       .cpick_new        (cpick_new),
       .cpick_wrap       (cpick_wrap),
-      .cpick_quantum    (cpick_quantum)
+      .cpick_quantum_hi (cpick_quantum_hi),
+      .cpick_quantum_lo (cpick_quantum_lo)
   );
 
   // ==========================================================================
@@ -699,41 +702,60 @@ module etm_sch_sub (
     sptr_new_q  <= sptr_new;
     cpick_cls_q <= cpick_cls;
     cpick_new_q <= cpick_new;
-    cpick_wrap_q    <= cpick_wrap;
-    cpick_quantum_q <= cpick_quantum;
+    cpick_wrap_q       <= cpick_wrap;
+    cpick_quantum_hi_q <= cpick_quantum_hi;
+    cpick_quantum_lo_q <= cpick_quantum_lo;
   end
 
   // Raise by whole quanta
   // A class served as the only excess candidate owes no turn, so its
   // deficit after the debit is brought into (0, Q] here, one cycle after the
-  // pick, by a restoring remainder of at most 129 quanta. A lowered deficit
-  // is above -2^16, because a turn leaves it above Q less one debit.
-  function automatic [DEFICIT_W-1:0] raise_whole(input [DEFICIT_W-1:0] after,
-                                                  input [QUANT_W-1:0] quantum);
-    integer          step;
-    reg [16:0]       rest;
-    reg [QUANT_W+7:0] part;
-    reg [QUANT_W-1:0] left;
+  // pick. The remainder of the debt by Q is restored two quotient bits at a
+  // time, each step trying Q, 2Q and 3Q at its weight at once, so four steps
+  // cover up to 255 quanta. A lowered deficit is above -2^16, because a turn
+  // leaves it above Q less one debit. Q and 3Q are added from the halves of
+  // the quantum beside the negation of the deficit.
+  wire [QUANT_W-1:0] raise_quantum  = cpick_quantum_hi_q + cpick_quantum_lo_q;
+  wire [QUANT_W+1:0] raise_quantum3 = {2'b00, cpick_quantum_hi_q} + {2'b00, cpick_quantum_lo_q} +
+                                      {1'b0, cpick_quantum_hi_q, 1'b0} +
+                                      {1'b0, cpick_quantum_lo_q, 1'b0};
+  wire [16:0]        raise_debt     = 17'd0 - cpick_new_q[16:0];
+
+  function automatic [QUANT_W-1:0] raise_left(input [16:0] debt, input [QUANT_W-1:0] quantum,
+                                              input [QUANT_W+1:0] quantum3);
+    integer           step;
+    reg [16:0]        rest;
+    reg [QUANT_W+7:0] rest_x;
+    reg [QUANT_W+7:0] part1;
+    reg [QUANT_W+7:0] part2;
+    reg [QUANT_W+7:0] part3;
     begin
-      if (!after[DEFICIT_W-1] && after != 0) begin
-        raise_whole = after;
-      end else begin
-        rest = 17'd0 - after[16:0];
-        for (step = 7; step >= 0; step = step - 1) begin
-          part = {8'd0, quantum} << step;
-          if ({{(QUANT_W - 9) {1'b0}}, rest} >= part) begin
-            rest = rest - part[16:0];
-          end
+      rest = debt;
+      for (step = 3; step >= 0; step = step - 1) begin
+        rest_x = {{(QUANT_W - 9) {1'b0}}, rest};
+        part1  = {8'd0, quantum} << (2 * step);
+        part2  = {8'd0, quantum} << (2 * step + 1);
+        part3  = {6'd0, quantum3} << (2 * step);
+        if (rest_x >= part3) begin
+          rest = rest - part3[16:0];
+        end else if (rest_x >= part2) begin
+          rest = rest - part2[16:0];
+        end else if (rest_x >= part1) begin
+          rest = rest - part1[16:0];
         end
-        left        = quantum - {{(QUANT_W - 17) {1'b0}}, rest};
-        raise_whole = {{(DEFICIT_W - QUANT_W) {1'b0}}, left};
       end
+      raise_left = quantum - {{(QUANT_W - 17) {1'b0}}, rest};
     end
   endfunction
 
+  wire [DEFICIT_W-1:0] cpick_after  = cpick_new_q[DEFICIT_W-1:0];
+  wire                 cpick_above  = !cpick_after[DEFICIT_W-1] && (cpick_after != 0);
+  wire [DEFICIT_W-1:0] cpick_raised = cpick_above ? cpick_after :
+                                      {{(DEFICIT_W - QUANT_W) {1'b0}},
+                                       raise_left(raise_debt, raise_quantum, raise_quantum3)};
+
   assign cpick_data = cpick_wrap_q ?
-                      {cpick_new_q[CPICK_W-1-:HCACHE_PTR_W], cpick_new_q[DEFICIT_W],
-                       raise_whole(cpick_new_q[DEFICIT_W-1:0], cpick_quantum_q)} :
+                      {cpick_new_q[CPICK_W-1-:HCACHE_PTR_W], cpick_new_q[DEFICIT_W], cpick_raised} :
                       cpick_new_q;
 
   // ==========================================================================
