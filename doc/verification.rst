@@ -749,6 +749,13 @@ buffered link word (directed) and to a buffered
 predecessor word, and a walk of every list at the
 end (FIGURE list_bench, failing when a place or
 path is not reached)
+The wake-up room of the activation queues alone:    sch_act_room
+both wake-up queues held around the mark by random
+pushes and withheld services, and the room of
+every cycle against a count model, with the mark
+lowered while a write waits (FIGURE act_room,
+failing when a count at, below or above the mark
+is not met with a push, a pop and neither)
 Three or more activation queues waiting at one      sch_act_queues, sch_act_queues_q8,
 service, two link writes of one list kind in one    top_storm_parked_wake,
 slot, withheld services, and the wait of every      top_storm_parked_wake_s256_q4
