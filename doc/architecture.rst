@@ -1525,13 +1525,14 @@ excess class is the sign of its deficit as read. It adds the owing classes
 to the requests of the excess round robin while a class is open, and the
 alone test of a class is formed from the request vector beside the round
 robin. Neither enters the deficit sums. The deficit of an excess class
-served as the only candidate is registered after the debit, together with the
-two halves of its quantum, and its raise by whole quanta is made in the cycle
-of the late queue write, because the next pick of the subscriber reads the
-word there through the RAM wrapper's forwarding. The remainder of the debt by
-Q is restored two quotient bits at a time, in four steps of 17 bits that each
-try Q, 2Q and 3Q at once. Q and 3Q are added from the halves in parallel with
-the negation of the deficit. The
+served as the only candidate is registered after the debit, together with its
+quantum, which the pick adds from its two halves once, after the class
+choice. Its raise by whole quanta is made in the cycle of the late queue
+write, because the next pick of the subscriber reads the word there through
+the RAM wrapper's forwarding. The remainder of the debt by Q is restored two
+quotient bits at a time, in four steps of 17 bits that each try Q, 2Q and 3Q
+at once, and 3Q is added from Q in parallel with the negation of the
+deficit. The
 alone test of a group is an at-most-one tree over each port's excess-band
 bits in cycle 0, beside the find-first of the candidates, gated by an OR
 tree of the port's owed flags and by the excess pick of another group in the

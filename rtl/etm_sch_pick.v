@@ -65,8 +65,7 @@ module etm_sch_pick (
     cpick_cls,
     cpick_new,
     cpick_wrap,
-    cpick_quantum_hi,
-    cpick_quantum_lo
+    cpick_quantum
 );
 
 `include "etm_params.vh"
@@ -163,8 +162,7 @@ module etm_sch_pick (
   output reg  [CLASS_W-1:0]                cpick_cls;
   output reg  [CPICK_W-1:0]                cpick_new;
   output reg                               cpick_wrap;
-  output reg  [QUANT_W-1:0]                cpick_quantum_hi;
-  output reg  [QUANT_W-1:0]                cpick_quantum_lo;
+  output reg  [QUANT_W-1:0]                cpick_quantum;
 
   // ==========================================================================
   // Class round robin
@@ -400,6 +398,8 @@ module etm_sch_pick (
   reg signed [DEFICIT_W-1:0] q_def_less[0:7];
   reg [FAST_W-1:0]           q_quantum_hi[0:7];
   reg [FAST_W-1:0]           q_quantum_lo[0:7];
+  reg [FAST_W-1:0]           chosen_hi;
+  reg [FAST_W-1:0]           chosen_lo;
   reg signed [DEFICIT_W-1:0] s_def_next[0:7];
   reg [7:0]                  q_rotate;
   reg [7:0]                  q_sat;
@@ -724,9 +724,14 @@ module etm_sch_pick (
     cpick_cls   = chosen[CLASS_W-1:0];
     cpick_new   = {q_rptr[chosen], 1'b0, q_def[chosen]};
     cpick_wrap  = 1'b0;
-    // The two halves of the chosen quantum are added in the late write
-    cpick_quantum_hi = q_quantum_hi[chosen][QUANT_W-1:0];
-    cpick_quantum_lo = q_quantum_lo[chosen][QUANT_W-1:0];
+    // The halves of the chosen quantum are added once, after the choice
+    chosen_hi = ZERO;
+    chosen_lo = ZERO;
+    for (k = 0; k < 8; k = k + 1) begin
+      chosen_hi = chosen_hi | (q_quantum_hi[k] & {FAST_W{chosen_hot[k]}});
+      chosen_lo = chosen_lo | (q_quantum_lo[k] & {FAST_W{chosen_hot[k]}});
+    end
+    cpick_quantum = chosen_hi[QUANT_W-1:0] + chosen_lo[QUANT_W-1:0];
     sptr_new    = sptr_rd;
     if (!pick_valid || !phase || !pick_ne) begin
       edit_valid = 1'b0;

@@ -464,11 +464,9 @@ module etm_sch_sub (
   reg  [CLASS_W-1:0]  cpick_cls_q;
   reg  [CPICK_W-1:0]  cpick_new_q;
   wire                cpick_wrap;
-  wire [QUANT_W-1:0]  cpick_quantum_hi;
-  wire [QUANT_W-1:0]  cpick_quantum_lo;
+  wire [QUANT_W-1:0]  cpick_quantum;
   reg                 cpick_wrap_q;
-  reg  [QUANT_W-1:0]  cpick_quantum_hi_q;
-  reg  [QUANT_W-1:0]  cpick_quantum_lo_q;
+  reg  [QUANT_W-1:0]  cpick_quantum_q;
   wire [CPICK_W-1:0]  cpick_data;
   wire [FLIGHT_W-1:0] qflight_new;
 
@@ -678,8 +676,7 @@ module etm_sch_sub (
       .cpick_cls        (cpick_cls),
       .cpick_new        (cpick_new),
       .cpick_wrap       (cpick_wrap),
-      .cpick_quantum_hi (cpick_quantum_hi),
-      .cpick_quantum_lo (cpick_quantum_lo)
+      .cpick_quantum    (cpick_quantum)
   );
 
   // ==========================================================================
@@ -703,8 +700,7 @@ module etm_sch_sub (
     cpick_cls_q <= cpick_cls;
     cpick_new_q <= cpick_new;
     cpick_wrap_q       <= cpick_wrap;
-    cpick_quantum_hi_q <= cpick_quantum_hi;
-    cpick_quantum_lo_q <= cpick_quantum_lo;
+    cpick_quantum_q    <= cpick_quantum;
   end
 
   // Raise by whole quanta
@@ -713,12 +709,10 @@ module etm_sch_sub (
   // pick. The remainder of the debt by Q is restored two quotient bits at a
   // time, each step trying Q, 2Q and 3Q at its weight at once, so four steps
   // cover up to 255 quanta. A lowered deficit is above -2^16, because a turn
-  // leaves it above Q less one debit. Q and 3Q are added from the halves of
-  // the quantum beside the negation of the deficit.
-  wire [QUANT_W-1:0] raise_quantum  = cpick_quantum_hi_q + cpick_quantum_lo_q;
-  wire [QUANT_W+1:0] raise_quantum3 = {2'b00, cpick_quantum_hi_q} + {2'b00, cpick_quantum_lo_q} +
-                                      {1'b0, cpick_quantum_hi_q, 1'b0} +
-                                      {1'b0, cpick_quantum_lo_q, 1'b0};
+  // leaves it above Q less one debit. 3Q is added from Q beside the
+  // negation of the deficit.
+  wire [QUANT_W-1:0] raise_quantum  = cpick_quantum_q;
+  wire [QUANT_W+1:0] raise_quantum3 = {2'b00, cpick_quantum_q} + {1'b0, cpick_quantum_q, 1'b0};
   wire [16:0]        raise_debt     = 17'd0 - cpick_new_q[16:0];
 
   function automatic [QUANT_W-1:0] raise_left(input [16:0] debt, input [QUANT_W-1:0] quantum,
