@@ -848,6 +848,7 @@ module tb_top;
 `include "tb_cover_tests.svh"
 `include "tb_fwd_tests.svh"
 `include "tb_turn_tests.svh"
+`include "tb_group_tests.svh"
 `include "tb_commit_tests.svh"
 
   // ==========================================================================
@@ -865,6 +866,7 @@ module tb_top;
     else if (test_name.substr(0, 5) == "cover_") run_cover_test(test_name);
     else if (test_name.substr(0, 3) == "fwd_") run_fwd_test(test_name);
     else if (test_name.substr(0, 4) == "turn_") run_turn_test(test_name);
+    else if (test_name.substr(0, 5) == "group_") run_group_test(test_name);
     else if (test_name.substr(0, 9) == "committed_" || test_name.substr(0, 10) == "peak_lower_" ||
              test_name.substr(0, 10) == "peak_clamp_")
       run_commit_test(test_name);
