@@ -61,12 +61,12 @@
     return total;
   endfunction
 
-  // A round of a port starts at an excess pick of a group numbered below the
-  // excess pick before it on that port, because the DRR pointer only moves
-  // up and wraps. Over whole rounds every group that stays in the excess band
-  // takes one turn a round, so the shares of such groups are taken from the
-  // start of a round to the start of the first round after at least count
-  // excess packets of the port.
+  // Between two turns of one group that stays in the excess band, every other
+  // group that stays there takes one turn, whatever the order of the turns.
+  // The shares are therefore taken from the start of a turn of the first
+  // measured group to the start of its first turn after at least count
+  // excess packets of the port. A turn starts at an excess pick of the group
+  // whose excess pick before it on the port was of another group.
   function automatic void group_round_window(int port, int groups[$], longint from_cycle,
                                              int count, ref longint bytes[int],
                                              output int packets_seen, output int rounds,
@@ -85,7 +85,8 @@
     foreach (group_picks[i]) begin
       group_pick_t pick = group_picks[i];
       if (pick.port != port || pick.band != BAND_EXCESS_CODE) continue;
-      if (last >= 0 && pick.group < last && pick.cycle >= from_cycle) begin
+      if (pick.group == groups[0] && last >= 0 && last != groups[0] &&
+          pick.cycle >= from_cycle) begin
         if (!open) begin
           open = 1'b1;
           first_cycle = pick.cycle;
@@ -131,9 +132,8 @@
         real share = real'(bytes[groups[i]]) / real'(total);
         real error = error_percent(share, real'(weights[i]) / real'(weight_sum));
         if (error > worst) worst = error;
-        if (error > 1.0)
-          $display("%s: group %0d weight %0d share %0.5f error %0.2f %%", name, groups[i],
-                   weights[i], share, error);
+        $display("%s: group %0d weight %0d bytes %0d share %0.5f error %0.3f %%", name,
+                 groups[i], weights[i], bytes[groups[i]], share, error);
       end
       $display("%s: port %0d, %0d rounds from cycle %0d to %0d, %0d packets of %0d groups", name,
                port, rounds, first_cycle, last_cycle, packets_seen, groups.size());
@@ -306,6 +306,9 @@
     int     weights[$];
     longint from_cycle;
     start();
+
+    // The port mode is set while the block holds no descriptor
+    set_enable(1'b0, mode_100g);
     if (mode_100g) set_port(0, 16'h1F40, 16384, 20, 256);
     else set_port(0, PORT_RATE_MAX, 1 << 20, 20, 256);
     for (int i = 0; i < MANY_GROUPS; i++) begin
@@ -443,6 +446,7 @@
     longint from_cycle;
     real    worst = 0.0;
     start();
+    set_enable(1'b0, 1'b1);
     set_port(0, 16'h1F40, 16384, 20, 256);
 
     // Time the port takes for the quantum and largest debit of every group
@@ -504,12 +508,13 @@
   // ==========================================================================
   // Port field and weight written on idle groups
   // ==========================================================================
-  // Two sets of sixteen groups, spread over the group numbers, take turns:
-  // while one set is backlogged on the four ports, every group of the other
+  // Two sets of sixteen groups, spread over the group numbers, take turns.
+  // While one set is backlogged on the four ports, every group of the other
   // set has drained and is idle, and gets a new port and weight, which must
   // be accepted. The weights of the busy set are written as well. Both sets
   // then run together for 15,000 cycles, and every rewritten group must be
-  // served in them.
+  // served in them. Only normal classes are fed, because a backlogged
+  // priority queue may hold a port's normal work back for good.
   localparam int IDLE_SET = 16;
   localparam int IDLE_PHASES = 6;
 
@@ -520,7 +525,8 @@
   task automatic idle_feed(int set);
     feeds.delete();
     for (int i = 0; i < IDLE_SET; i++)
-      add_feed(qid(set * IDLE_SET + i, $urandom_range(QUEUES_PER_SUBSCRIBER - 1)), 6, 64, 1500);
+      add_feed(qid(set * IDLE_SET + i, NORMAL_CLASS + $urandom_range(QUEUES_PER_SUBSCRIBER - 1 -
+                                                                     NORMAL_CLASS)), 6, 64, 1500);
   endtask
 
   task automatic test_group_idle_rewrite();
