@@ -1789,6 +1789,17 @@ top_group_fairness_q256             The weight-1 group 0 of five groups (weights
                                     window at this quantum. The scheduler test of the same
                                     load over 25,000 packets gives 0.20%
                                     (sch_drr_group_share_q256).
+top_group_fairness_many             Thirty-two groups of one port, each with one 64-byte
+                                    queue filled 32 deep before the enable, on an unlimited
+                                    port 0. Near cycle 34,780 the design reports a spent
+                                    wait for subscriber 27, whose class 1 holds one cached
+                                    and 23 uncached descriptors with a refill read sent,
+                                    which section 5.4.7 of the Interface Specification makes
+                                    servable, so its head descriptor must move. The later
+                                    records differ from the model. The slot use (0.9999)
+                                    and the group shares (0.000% over 10,240 packets) meet
+                                    their targets. The same groups at 100 Gb/s pass
+                                    (top_group_fairness_many_100g).
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
