@@ -701,6 +701,13 @@ Two subscribers in debt in a parked group: equal    sch_drr_debt_group
 bytes, at most floor(L / Q) spent decisions a
 packet, the group's rate within 0.5% (FIGURE
 drr_debt_group)
+Many groups at the top level: eight in every block  top_group_blocks,
+of 16 on four ports, the ports interleaved over     top_group_ports_interleaved,
+the group numbers, 32 groups of one port at full    top_group_fairness_many,
+slot rate and at 100 Gb/s, committed and excess     top_group_fairness_many_100g,
+groups on every port, parking groups beside         top_group_bands, top_group_park_wake,
+backlogged ones, and port fields and weights        top_group_idle_rewrite (FIGURE lines
+written on idle groups under traffic                group_*)
 An excess class served as the only candidate        sch_drr_queue_remainder
 while a class of large weight is parked, its
 deficit raised by whole quanta and carried into
