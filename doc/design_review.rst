@@ -552,6 +552,11 @@ review are listed below.
      - High
      - A group is alone only when the check of the slot before made no excess pick of another group of its port (Electra-TM Interface Specification, section 5.4.3).
      - top_park_group_share_2subs (0.086%), top_park_group_share_3subs, mutant M176
+   * - DR-113
+     - At line rate the notices and fills of one class read its append word in every cycle, and after 4,096 such cycles the append scrubber holds the fills until it gets a read. The rule of fill taking left this hold out, so a model took the held fill one slot ahead of the design. With 32 groups of one port at full slot rate it expected the cache-tail of subscriber 27 to move where the design, still without the fill, reported a spent wait.
+     - Low
+     - The rule of fill taking includes the scrub hold (Electra-TM Interface Specification, section 5.4.7), and the model follows it. The design is unchanged.
+     - top_group_fairness_many, top_cache_scrub_hold
 
 2. Changes to the plan
 ======================

@@ -888,10 +888,20 @@ applied in the cycle after its ``qtb_sch_len_valid``, after the pick whose
 subscriber level runs in that cycle.
 
 Fills are applied in the order of their ``dsc_sch_refill_valid``. A fill is
-taken in the first cycle in which no notice arrives and fewer than 12 fill
-activations wait, at the earliest in the cycle of its
-``dsc_sch_refill_valid`` and after the cycle that took the fill before it. It
-is applied in the cycle after it is taken. Up to four fills wait in this way.
+taken in the first cycle in which no notice arrives, fewer than 12 fill
+activations wait and no append scrub is due, at the earliest in the cycle of
+its ``dsc_sch_refill_valid`` and after the cycle that took the fill before
+it. It is applied in the cycle after it is taken. Up to four fills wait in
+this way.
+
+The append word of class k is read in every cycle in which a notice of a
+class k queue arrives or a fill of a class k queue is taken. An append scrub
+is due in a cycle when the append word of some class has been read in each
+of the 4,096 cycles before it, because its scrubber (section 11.2) then
+needs a cycle without a read. While it is due no fill of any class is taken,
+and it stops being due after the first cycle in which that class has no
+read. A notice is never held, so a scrub delays the next fill by one or two
+cycles.
 
 The uncached descriptors are read from the store through eight refill chains,
 each owned by one queue while it has reads owed (Electra-TM Architecture,
@@ -1738,8 +1748,8 @@ slot while the ports dequeue at line rate, which takes 512,100 cycles
 The token tables are scrubbed by the refresh sweep of their lane, which
 reads the bucket state and configuration of one node at least once in 20
 cycles at any load. The append word of a class can be read in every cycle
-by notices and refill answers, so its scrubber holds the answers for up to
-three cycles after 4,096 cycles without a free read. Its copy is read by
+by notices and refill answers, so its scrubber holds the refill answers
+after 4,096 cycles without a free read (section 5.4.7). Its copy is read by
 the scheduler in one cycle of each slot and scrubbed in the other.
 
 ===============  ==============  ==========
