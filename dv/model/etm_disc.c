@@ -20,6 +20,7 @@
 #define CACHE_DEPTH    8
 #define NUM_CHAINS     8
 #define FILL_WAITING   12
+#define SCRUB_WAIT     4096
 #define BUDGET_AHEAD   16
 #define RING           16
 
@@ -226,6 +227,9 @@ static struct {
   int64_t  *fill_ready;
   int       fill_head, fill_count, fill_size;
   int64_t   notice_arrived[RING];
+  int       notice_class[RING];
+  int       append_reads[8];            /* cycles in a row with a read, per class */
+  int64_t   scrub_held;
   int       chain_queue[NUM_CHAINS];
 
   int64_t   budget[NUM_PORTS];          /* bytes with 8 fraction bits */
@@ -1145,6 +1149,8 @@ void disc_reset(void) {
     for (int p = 0; p < NUM_PORTS; p++) d.ahead[i][p] = 0;
   }
   for (int c = 0; c < NUM_CHAINS; c++) d.chain_queue[c] = -1;
+  memset(d.append_reads, 0, sizeof(d.append_reads));
+  d.scrub_held = 0;
   for (int p = 0; p < NUM_PORTS; p++) {
     d.budget[p] = 0;
     d.normal_flight[p] = 0;
@@ -1189,6 +1195,7 @@ int disc_count(int what) {
     case DISC_WRONG: return d.wrong + state_errors;
     case DISC_SPENT: return d.spent;
     case DISC_UNUSED: return d.unused;
+    case DISC_SCRUB_HOLD: return d.scrub_held;
     case DISC_WITHHELD: return d.withheld;
     case DISC_BUFFERED: return d.buffered;
     case DISC_OVER_BOUND: return d.over_bound;
@@ -1234,6 +1241,7 @@ void disc_notice(int64_t now, int queue, int length) {
   event->a = queue;
   event->b = length;
   d.notice_arrived[now % RING] = now;
+  d.notice_class[now % RING] = class_of(queue);
 }
 
 /* A chain belongs to the queue of its latest start request */
@@ -1681,13 +1689,30 @@ static void apply_notice(const event_t *e, int64_t cycle) {
  * notice arrives, and only while fewer than 12 fill activations wait */
 static void take_fill(int64_t cycle) {
   event_t *event;
-  if (d.fill_count == 0 || d.fill_ready[d.fill_head] > cycle) return;
-  if (d.notice_arrived[cycle % RING] == cycle) return;
-  if (d.act[AQ_FILL].count >= FILL_WAITING) return;
-  event = schedule(cycle + 1, EV_FILL);
-  event->a = d.fill_queue[d.fill_head];
-  d.fill_head = (d.fill_head + 1) % d.fill_size;
-  d.fill_count--;
+  int      read = -1, scrub = 0, ready;
+
+  /* Append scrub due: a class read in each of the last 4,096 cycles */
+  for (int k = 0; k < d.queues_per_sub; k++)
+    if (d.append_reads[k] >= SCRUB_WAIT) scrub = 1;
+
+  ready = d.fill_count > 0 && d.fill_ready[d.fill_head] <= cycle &&
+          d.act[AQ_FILL].count < FILL_WAITING;
+  if (d.notice_arrived[cycle % RING] == cycle) {
+    read = d.notice_class[cycle % RING];
+  } else if (ready && scrub) {
+    d.scrub_held++;
+  } else if (ready) {
+    event = schedule(cycle + 1, EV_FILL);
+    event->a = d.fill_queue[d.fill_head];
+    d.fill_head = (d.fill_head + 1) % d.fill_size;
+    d.fill_count--;
+    if (event->a >= 0) read = class_of(event->a);
+  }
+
+  for (int k = 0; k < d.queues_per_sub; k++) {
+    if (k != read) d.append_reads[k] = 0;
+    else if (d.append_reads[k] < SCRUB_WAIT) d.append_reads[k]++;
+  }
 }
 
 static void apply_fill(const event_t *e, int64_t cycle) {

@@ -85,6 +85,9 @@ enum { DISC_PATH = 64 };
  * group headroom returns, group wake-ups and subscriber-level reads */
 enum { DISC_CLAMP_RETURN = 112, DISC_CLAMP_HEADROOM, DISC_CLAMP_WAKE, DISC_CLAMP_READ };
 
+/* Cycles in which the append scrub held a fill that could be taken */
+enum { DISC_SCRUB_HOLD = 120 };
+
 enum {
   PATH_BACK_TO_BACK = 0,
   PATH_BACK_TO_BACK_RELEASE,
