@@ -157,6 +157,9 @@ package etm_tb_pkg;
   localparam int DISC_ALONE_GROUP = 27;
   localparam int DISC_UNLINK = 28;
 
+  // Fills held by the append scrub
+  localparam int DISC_SCRUB_HOLD = 120;
+
   // Forwarding paths of the group state, read at DISC_PATH + path
   localparam int DISC_PATH = 64;
 

@@ -958,6 +958,40 @@
     figure("single_queue_slot_use", slot_use(100, 1100), "releases/slot", 0.999, 1'b1);
   endtask
 
+  // ==========================================================================
+  // Append scrub beside line-rate refills
+  // ==========================================================================
+  // One class 1 queue of 64-byte packets on the unlimited port 0, kept 32
+  // deep by one enqueue a slot and picked in every slot. Its notices and
+  // fills read the class 1 append word in every cycle, so the scrubber holds
+  // the fills about once in 4,098 cycles. The picks drain the cache to its
+  // tail, so a fill taken a slot early makes the queue servable one decision
+  // too soon.
+  localparam int SCRUB_HOLDS = 6;
+
+  task automatic test_cache_scrub_hold();
+    int queue = qid(0, NORMAL_CLASS);
+    int held;
+    int exact;
+    start();
+    set_port(0, PORT_RATE_MAX, 1 << 20);
+    for (int k = 0; k < 32; k++) enqueue(queue, 64);
+    wait_enqueued();
+    add_feed(queue, 32, 64, 64);
+    feeding = 1'b1;
+    set_enable(1'b1);
+    wait_cycles(SCRUB_HOLDS * 4100);
+    feeding = 1'b0;
+    quiet();
+
+    held = etm_model_discipline(DISC_SCRUB_HOLD);
+    exact = etm_model_discipline(DISC_EXACT);
+    $display("FIGURE cache_scrub_hold held=%0d exact=%0d", held, exact);
+    expect_true(held >= SCRUB_HOLDS - 1, $sformatf("fills held by the scrub in %0d cycles", held));
+    expect_true(exact >= SCRUB_HOLDS * 2000, $sformatf("only %0d decisions checked exactly", exact));
+    check_path_buckets(queue);
+  endtask
+
   // Subscribers that park after every packet, all ports at once
   task automatic parking_load(bit with_committed, int window);
     int  subs = NUM_SUBSCRIBERS < 256 ? NUM_SUBSCRIBERS : 256;
@@ -2854,6 +2888,7 @@
       "fairness": test_fairness();
       "dr01": test_dr01();
       "dr02": test_dr02();
+      "cache_scrub_hold": test_cache_scrub_hold();
       "dr03": test_dr03();
       "dr04": test_dr04();
       "dr05": test_dr05();
