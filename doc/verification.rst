@@ -26,7 +26,8 @@ port budget ahead with the normal debits in flight, the group lists, the
 subscriber class pointers, deficits with their fresh flags, the owed rounds
 of each group and the skip run of each excess list, headrooms and
 in-flight sums, the head-length cache counts with the sent refill reads of
-each queue, and the activation queues. It takes the internal event
+each queue, the append reads of each class that time the scrub hold, and the
+activation queues. It takes the internal event
 interfaces named there (length notices, refill requests, sent reads and
 fills, releases, headroom returns, wake-ups, table command completions and
 list appends) in the cycle in which they occur. The port budget is formed
@@ -603,6 +604,9 @@ Refill chains of eight queues live at once, a       enq_qd_chains_q4, enq_qd_cha
 chain read, start or answer in the cycle its
 queue links a new tail
 Pick-to-pickable latency within the cache depth     top_refill_latency, sch_refill_latency
+Fills held by the append scrubber of a class read   top_cache_scrub_hold
+in every cycle, beside a queue picked in every
+slot whose cache drains to its tail
 A notice on a live chain, an answer that ends a     dsc_refill_cases_q4, dsc_refill_cases_q1,
 chain beside a pick of its queue, a chain           dsc_refill_cases_q2, dsc_refill_reset_q4
 restarted by a pick within three cycles of its
@@ -1796,17 +1800,6 @@ top_group_fairness_q256             The weight-1 group 0 of five groups (weights
                                     window at this quantum. The scheduler test of the same
                                     load over 25,000 packets gives 0.20%
                                     (sch_drr_group_share_q256).
-top_group_fairness_many             Thirty-two groups of one port, each with one 64-byte
-                                    queue filled 32 deep before the enable, on an unlimited
-                                    port 0. Near cycle 34,780 the design reports a spent
-                                    wait for subscriber 27, whose class 1 holds one cached
-                                    and 23 uncached descriptors with a refill read sent,
-                                    which section 5.4.7 of the Interface Specification makes
-                                    servable, so its head descriptor must move. The later
-                                    records differ from the model. The slot use (0.9999)
-                                    and the group shares (0.000% over 10,240 packets) meet
-                                    their targets. The same groups at 100 Gb/s pass
-                                    (top_group_fairness_many_100g).
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
