@@ -26,7 +26,8 @@ port budget ahead with the normal debits in flight, the group lists, the
 subscriber class pointers, deficits with their fresh flags, the owed rounds
 of each group and the skip run of each excess list, headrooms and
 in-flight sums, the head-length cache counts with the sent refill reads of
-each queue, and the activation queues. It takes the internal event
+each queue, the append reads of each class that time the scrub hold, and the
+activation queues. It takes the internal event
 interfaces named there (length notices, refill requests, sent reads and
 fills, releases, headroom returns, wake-ups, table command completions and
 list appends) in the cycle in which they occur. The port budget is formed
@@ -604,6 +605,9 @@ Refill chains of eight queues live at once, a       enq_qd_chains_q4, enq_qd_cha
 chain read, start or answer in the cycle its
 queue links a new tail
 Pick-to-pickable latency within the cache depth     top_refill_latency, sch_refill_latency
+Fills held by the append scrubber of a class read   top_cache_scrub_hold
+in every cycle, beside a queue picked in every
+slot whose cache drains to its tail
 A notice on a live chain, an answer that ends a     dsc_refill_cases_q4, dsc_refill_cases_q1,
 chain beside a pick of its queue, a chain           dsc_refill_cases_q2, dsc_refill_reset_q4
 restarted by a pick within three cycles of its
@@ -702,6 +706,13 @@ Two subscribers in debt in a parked group: equal    sch_drr_debt_group
 bytes, at most floor(L / Q) spent decisions a
 packet, the group's rate within 0.5% (FIGURE
 drr_debt_group)
+Many groups at the top level: eight in every block  top_group_blocks,
+of 16 on four ports, the ports interleaved over     top_group_ports_interleaved,
+the group numbers, 32 groups of one port at full    top_group_fairness_many,
+slot rate and at 100 Gb/s, committed and excess     top_group_fairness_many_100g,
+groups on every port, parking groups beside         top_group_bands, top_group_park_wake,
+backlogged ones, and port fields and weights        top_group_idle_rewrite (FIGURE lines
+written on idle groups under traffic                group_*)
 An excess class served as the only candidate        sch_drr_queue_remainder
 while a class of large weight is parked, its
 deficit raised by whole quanta and carried into
