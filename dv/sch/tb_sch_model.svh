@@ -45,6 +45,7 @@
   localparam integer EXPRESS_WAITING  = 4;
   localparam integer TABLE_NOTICES    = 16;
   localparam integer FILL_WAITING     = 12;
+  localparam integer SCRUB_WAIT       = 4096;
 
   // ==========================================================================
   // Types
@@ -182,6 +183,8 @@
   int     model_fill_taken[longint];
   int     model_fill_sub[longint];
   bit     model_notice_at[longint];
+  int     model_notice_class[longint];
+  int     model_append_reads[QPS];
 
   // Second pointer, express flag and the link buffers of the list kinds
   int     model_ra;
@@ -328,6 +331,8 @@
     model_fill_taken.delete();
     model_fill_sub.delete();
     model_notice_at.delete();
+    model_notice_class.delete();
+    for (int c = 0; c < QPS; c++) model_append_reads[c] = 0;
     model_ra            = ACT_CLASS0;
     model_ex            = 1'b0;
     model_withheld_last = 1'b0;
@@ -585,6 +590,7 @@
     end
     if (qtb_sch_len_valid) begin
       model_notice_at[cycle] = 1'b1;
+      model_notice_class[cycle] = qtb_sch_len_queue % QPS;
       e.kind   = EVENT_NOTICE;
       e.at     = cycle + 1;
       e.first  = qtb_sch_len_queue;
@@ -1911,11 +1917,26 @@
   // Fills are taken one per cycle in arrival order, not in a cycle in which a
   // notice arrives, and only while fewer than 12 fill activations wait. A
   // fill applied to a queue with no cached descriptor pushes an activation.
+  // A class whose append word was read in each of the last 4,096 cycles
+  // holds every fill until a cycle without a read of that class.
   task automatic model_take_fill(input longint at);
-    if (model_fill_wait.size() == 0 || model_fill_ready[0] > at) return;
-    if (model_notice_at.exists(at) || model_act_sub[ACT_FILL].size() >= FILL_WAITING) return;
-    model_fill_taken[at + 1] = model_fill_wait.pop_front();
-    void'(model_fill_ready.pop_front());
+    int read = -1;
+    bit scrub = 1'b0;
+    for (int c = 0; c < QPS; c++) if (model_append_reads[c] >= SCRUB_WAIT) scrub = 1'b1;
+
+    if (model_notice_at.exists(at)) begin
+      read = model_notice_class[at];
+    end else if (!scrub && model_fill_wait.size() > 0 && model_fill_ready[0] <= at &&
+                 model_act_sub[ACT_FILL].size() < FILL_WAITING) begin
+      read = model_fill_wait[0] % QPS;
+      model_fill_taken[at + 1] = model_fill_wait.pop_front();
+      void'(model_fill_ready.pop_front());
+    end
+
+    for (int c = 0; c < QPS; c++) begin
+      if (c != read) model_append_reads[c] = 0;
+      else if (model_append_reads[c] < SCRUB_WAIT) model_append_reads[c]++;
+    end
   endtask
 
   task automatic model_apply_fill(input longint at);
@@ -2186,6 +2207,7 @@
     while (model_slots.size() > 0 && model_slots[0].report <= at) void'(model_slots.pop_front());
     if (model_records.exists(at - 8)) model_records.delete(at - 8);
     if (model_notice_at.exists(at)) model_notice_at.delete(at);
+    if (model_notice_class.exists(at)) model_notice_class.delete(at);
   endtask
 
   task automatic model_step();
