@@ -1919,19 +1919,29 @@ Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s
                                     or output logic can bring back a negative slack. A core
                                     at 30% utilization and wider clock sink clusters, tried
                                     on the earlier design, did not reduce the skew.
-Layout of the scheduler             ``make pnr`` fails for the scheduler. At s256_q4_d4k_rf it
-                                    has 611,023 cells and 215 macros, routes every net with no
-                                    DRC violation, meets hold (+52.1 ps at WC, +9.9 ps at BC)
-                                    and setup at BC (+99.9 ps), and misses setup at WC by
-                                    278.6 ps (total negative slack 407 ns). The worst path
-                                    runs from the activation queues to the queue wake-up ready
-                                    output, which has 900 ps of the clock. The worst path
-                                    between its own registers runs from a block copy of the
-                                    late sign to the port select's alternate group register
-                                    (-273.5 ps), which the owed group flags over the excess
-                                    band lengthen, and the synthesis step estimated -286.8 ps
-                                    on the raise of a lone excess class's deficit by whole
-                                    quanta in the late queue write. The layout of the RTL
+Layout of the scheduler             ``make pnr`` fails for the scheduler. Its last layout
+                                    is of the RTL before the registered wake-up room and
+                                    the raise by whole quanta in four steps, and the
+                                    scheduler was not laid out again. At s256_q4_d4k_rf it
+                                    has 611,023 cells and 215 macros, routes every net with
+                                    no DRC violation, meets hold (+52.1 ps at WC, +9.9 ps
+                                    at BC) and setup at BC (+99.9 ps), and misses setup at
+                                    WC by 278.6 ps (total negative slack 407 ns). The worst
+                                    path runs from the activation queues to the queue
+                                    wake-up ready output, which has 900 ps of the clock and now
+                                    leaves from a register. The worst path between its own
+                                    registers runs from a block copy of the late sign to
+                                    the port select's alternate group register (-273.5 ps),
+                                    which the owed group flags over the excess band
+                                    lengthen, and the synthesis step estimated -286.8 ps on
+                                    the raise of a lone excess class's deficit by whole
+                                    quanta in the late queue write. The flat synthesis of
+                                    the RTL of this release at s256_q4_d4k_rf (``make
+                                    synth-one SYNTH_ONE_TOP=etm_sch
+                                    SYNTH_ONE_BUILD=s256_q4_d4k_rf``) meets the clock by
+                                    60.1 ps (414,666 cells), with its latest paths in the
+                                    port select and the raise not among its four latest
+                                    paths. The layout of the RTL
                                     before the owed rounds, the late sign copies and the
                                     decision monitor's chip output budget missed by 152.7 ps
                                     on 530 endpoints, nearly all of them registered outputs
