@@ -151,14 +151,61 @@ module etm_dsc (
   assign dsc_qtb_fetch_data = data_rd_data;
 
   // ==========================================================================
+  // Link write stage
+  // ==========================================================================
+  // The link request is registered at the port and written a cycle later.
+  // It arrives late, behind the queue table's check of the fetched
+  // successor, and the store's inputs carry hold buffers for the length of
+  // its clock tree. A fetch of the staged descriptor takes the staged
+  // successor, so a link is seen by every fetch from the cycle after its
+  // request, as before.
+  reg               link_valid_q;
+  reg  [DESC_IDX_W-1:0] link_desc_q;
+  reg  [    LINK_W-1:0] link_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+    end else begin
+      link_valid_q <= qtb_dsc_link_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (qtb_dsc_link_valid) begin
+      link_desc_q <= qtb_dsc_link_desc[DESC_IDX_W-1:0];
+      link_data_q <= {qtb_dsc_link_len, qtb_dsc_link_next};
+    end
+  end
+
+  reg              fetch_forward_q;
+  reg [DESC_W-1:0] fetch_forward_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_forward_q <= 1'b0;
+    end else begin
+      fetch_forward_q <= qtb_dsc_fetch_valid && link_valid_q &&
+                         qtb_dsc_fetch_desc[DESC_IDX_W-1:0] == link_desc_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (qtb_dsc_fetch_valid) begin
+      fetch_forward_next_q <= link_data_q[DESC_W-1:0];
+    end
+  end
+
+  // ==========================================================================
   // Link RAM, fetch copy
   // ==========================================================================
   // Both link copies take every link write, so the fetch and the refill each
   // have a read port of their own. The fetch never uses the successor
   // length, so its copy holds the successor only.
   // An uncorrectable successor is reported to the queue table, which alone
-  // knows whether the successor is used.
-  wire [LINK_W-1:0] link_wr_data = {qtb_dsc_link_len, qtb_dsc_link_next};
+  // knows whether the successor is used. A forwarded read meets the staged
+  // write in the RAM and reports no error.
+  wire [DESC_W-1:0] fetch_link_rd_data;
   wire              fetch_link_rd_corr;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -172,10 +219,10 @@ module etm_dsc (
       .rst_n       (rst_n),
       .rd_en       (qtb_dsc_fetch_valid),
       .rd_addr     (qtb_dsc_fetch_desc[DESC_IDX_W-1:0]),
-      .rd_data     (dsc_qtb_fetch_next),
-      .wr_en       (qtb_dsc_link_valid),
-      .wr_addr     (qtb_dsc_link_desc[DESC_IDX_W-1:0]),
-      .wr_data     (qtb_dsc_link_next),
+      .rd_data     (fetch_link_rd_data),
+      .wr_en       (link_valid_q),
+      .wr_addr     (link_desc_q),
+      .wr_data     (link_data_q[DESC_W-1:0]),
       .rd_corr     (fetch_link_rd_corr),
       .rd_uncorr   (dsc_qtb_fetch_next_err),
       .repair_data ({DESC_W{1'b0}}),
@@ -189,6 +236,8 @@ module etm_dsc (
       .init_done   (fetch_link_init_done)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign dsc_qtb_fetch_next = fetch_forward_q ? fetch_forward_next_q : fetch_link_rd_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,9 +256,9 @@ module etm_dsc (
   etm_dsc_refill u_refill (
       .clk       (clk),
       .rst_n     (rst_n),
-      .link_valid(qtb_dsc_link_valid),
-      .link_desc (qtb_dsc_link_desc[DESC_IDX_W-1:0]),
-      .link_data (link_wr_data),
+      .link_valid(link_valid_q),
+      .link_desc (link_desc_q),
+      .link_data (link_data_q),
       .req_valid (sch_dsc_refill_valid),
       .req_chain (sch_dsc_refill_chain),
       .req_start (sch_dsc_refill_start),

@@ -68,6 +68,44 @@ module etm_dsc_refill (
   output wire init_done;
 
   // ==========================================================================
+  // Request register
+  // ==========================================================================
+  // The request is registered at the port before any decode, because it
+  // arrives late from the scheduler through the top's gate and the store's
+  // inputs carry hold buffers for the length of its clock tree. It joins the
+  // chain table one cycle later, so every reader of the table in that cycle
+  // takes the table view below, which has the request applied.
+  reg                req_valid_q;
+  reg  [CHAIN_W-1:0] req_chain_q;
+  reg                req_start_q;
+  reg  [QUEUE_W-1:0] req_queue_q;
+  reg  [ DESC_W-1:0] req_desc_q;
+  reg  [READS_W-1:0] req_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      req_chain_q <= {CHAIN_W{1'b0}};
+      req_start_q <= 1'b0;
+      req_count_q <= READS_ZERO;
+    end else begin
+      req_valid_q <= req_valid;
+      if (req_valid) begin
+        req_chain_q <= req_chain;
+        req_start_q <= req_start;
+        req_count_q <= req_count;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_valid) begin
+      req_queue_q <= req_queue;
+      req_desc_q  <= req_desc;
+    end
+  end
+
+  // ==========================================================================
   // Chain table
   // ==========================================================================
   // A chain's position is the descriptor whose link it reads next. After a
@@ -88,37 +126,65 @@ module etm_dsc_refill (
   reg rd_keep_q;
   reg [CHAIN_W-1:0] rd_chain_q;
 
+  // Table view with the registered request
+  reg [CHAINS-1:0] started;
+  reg [CHAINS-1:0] known_view;
+  reg [QUEUE_W-1:0] queue_view[0:CHAINS-1];
+  reg [DESC_W-1:0] pos_view[0:CHAINS-1];
+  reg [READS_W-1:0] count_view[0:CHAINS-1];
+
+  always @(*) begin
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      started[i]    = req_valid_q && req_start_q && req_chain_q == i[CHAIN_W-1:0];
+      known_view[i] = known_q[i] || started[i];
+      queue_view[i] = started[i] ? req_queue_q : queue_q[i];
+      pos_view[i]   = started[i] ? req_desc_q : pos_q[i];
+      if (started[i]) begin
+        count_view[i] = req_count_q;
+      end else if (req_valid_q && req_chain_q == i[CHAIN_W-1:0]) begin
+        count_view[i] = count_q[i] + req_count_q;
+      end else begin
+        count_view[i] = count_q[i];
+      end
+    end
+  end
+
+  // A start in the cycle after a read of the same chain wins, and the link
+  // of that read is not taken as the new position.
+  wire link_keep = rd_keep_q && !started[rd_chain_q];
+
   // ==========================================================================
   // Chain choice
   // ==========================================================================
   // The chain is chosen one cycle ahead of its read, from the table as the
   // read cycle will see it, so the round robin is off the RAM address and the
-  // chain counts. An uncorrectable link comes too late to be foreseen, so the
-  // read is dropped when the chosen chain is still unknown.
+  // chain counts. The request of the choice cycle is still in its port
+  // register, so the choice keeps for every chain whether that chain's
+  // request would come ahead of the round robin, and the request picks its
+  // entry in the read cycle. An uncorrectable link comes too late to be
+  // foreseen, so the read is dropped when the chosen chain is still unknown.
   reg [CHAINS-1:0] known_next;
   reg [CHAINS-1:0] table_ready;
-  reg table_any;
+  reg table_pick;
   reg [CHAIN_W-1:0] table_chain;
   reg [CHAIN_W-1:0] table_distance;
   reg [CHAIN_W-1:0] request_distance;
   reg [CHAINS-1:0] request_first;
   reg [CHAIN_W-1:0] probe;
-  reg choice_q;
-  reg [CHAIN_W-1:0] choice_chain_q;
 
   // Round robin without the request of this cycle
   always @(*) begin
     for (i = 0; i < CHAINS; i = i + 1) begin
-      known_next[i]  = known_q[i] || (rd_keep_q && rd_chain_q == i[CHAIN_W-1:0]);
-      table_ready[i] = known_next[i] && count_q[i] != READS_ZERO;
+      known_next[i]  = known_view[i] || (link_keep && rd_chain_q == i[CHAIN_W-1:0]);
+      table_ready[i] = known_next[i] && count_view[i] != READS_ZERO;
     end
 
-    table_any   = 1'b0;
+    table_pick  = 1'b0;
     table_chain = {CHAIN_W{1'b0}};
     for (i = CHAINS - 1; i >= 0; i = i - 1) begin
       probe = rr_q + i[CHAIN_W-1:0];
       if (table_ready[probe]) begin
-        table_any   = 1'b1;
+        table_pick  = 1'b1;
         table_chain = probe;
       end
     end
@@ -126,29 +192,38 @@ module etm_dsc_refill (
     table_distance = table_chain - rr_q;
     for (i = 0; i < CHAINS; i = i + 1) begin
       request_distance = i[CHAIN_W-1:0] - rr_q;
-      request_first[i] = !table_any || (request_distance < table_distance);
+      request_first[i] = !table_pick || (request_distance < table_distance);
     end
   end
 
-  // The request only selects among outcomes formed from registers, because
-  // it arrives late from the scheduler.
-  wire req_ready = req_valid && (req_count != READS_ZERO) && (req_start || known_next[req_chain]);
-  wire req_first = req_ready && request_first[req_chain];
-  wire choice = table_any || req_ready;
-  wire [CHAIN_W-1:0] choice_chain = req_first ? req_chain : table_chain;
+  reg               table_any;
+  reg [CHAIN_W-1:0] table_chain_q;
+  reg [ CHAINS-1:0] request_first_q;
+  reg [ CHAINS-1:0] known_next_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      choice_q       <= 1'b0;
-      choice_chain_q <= {CHAIN_W{1'b0}};
+      table_any       <= 1'b0;
+      table_chain_q   <= {CHAIN_W{1'b0}};
+      request_first_q <= {CHAINS{1'b0}};
+      known_next_q    <= {CHAINS{1'b0}};
     end else begin
-      choice_q       <= choice && !read_cycle_q;
-      choice_chain_q <= choice_chain;
+      table_any       <= table_pick && !read_cycle_q;
+      table_chain_q   <= table_chain;
+      request_first_q <= request_first;
+      known_next_q    <= known_next;
     end
   end
 
-  wire               issue = choice_q && !hold && known_q[choice_chain_q];
-  wire [CHAIN_W-1:0] issue_chain = choice_chain_q;
+  // The request of the choice cycle, now registered, takes its place
+  wire req_ready = read_cycle_q && req_valid_q && (req_count_q != READS_ZERO) &&
+                   (req_start_q || known_next_q[req_chain_q]);
+  wire req_first = req_ready && request_first_q[req_chain_q];
+  wire choice = table_any || req_ready;
+  wire [CHAIN_W-1:0] choice_chain = req_first ? req_chain_q : table_chain_q;
+
+  wire               issue = choice && !hold && known_view[choice_chain];
+  wire [CHAIN_W-1:0] issue_chain = choice_chain;
 
   // ==========================================================================
   // Refill copy of the link RAM
@@ -174,7 +249,7 @@ module etm_dsc_refill (
       .clk         (clk),
       .rst_n       (rst_n),
       .rd_en       (issue),
-      .rd_addr     (pos_q[issue_chain][DESC_IDX_W-1:0]),
+      .rd_addr     (pos_view[issue_chain][DESC_IDX_W-1:0]),
       .rd_data     (rd_data),
       .wr_en       (link_valid),
       .wr_addr     (link_desc),
@@ -217,35 +292,30 @@ module etm_dsc_refill (
     end else begin
       read_cycle_q <= !read_cycle_q;
       rd_valid_q   <= issue;
-      rd_keep_q    <= issue && !(req_valid && req_start && req_chain == issue_chain);
+      rd_keep_q    <= issue;
       if (issue) begin
         rr_q       <= issue_chain + 1'b1;
         rd_chain_q <= issue_chain;
       end
 
       for (i = 0; i < CHAINS; i = i + 1) begin
-        // A start in the cycle of a read of the same chain wins, and the
-        // link of that read is not taken as the new position.
-        if (req_valid && req_chain == i[CHAIN_W-1:0] && req_start) begin
-          queue_q[i] <= req_queue;
-          pos_q[i]   <= req_desc;
+        queue_q[i] <= queue_view[i];
+        count_q[i] <= count_view[i] - ((issue && issue_chain == i[CHAIN_W-1:0]) ? READS_ONE : READS_ZERO);
+        if (issue && issue_chain == i[CHAIN_W-1:0]) begin
+          known_q[i] <= 1'b0;
+        end else if (link_keep && !rd_uncorr && rd_chain_q == i[CHAIN_W-1:0]) begin
           known_q[i] <= 1'b1;
-          count_q[i] <= req_count;
         end else begin
-          count_q[i] <= count_q[i] - ((issue && issue_chain == i[CHAIN_W-1:0]) ? READS_ONE : READS_ZERO) +
-                        ((req_valid && req_chain == i[CHAIN_W-1:0]) ? req_count : READS_ZERO);
-          if (issue && issue_chain == i[CHAIN_W-1:0]) begin
-            known_q[i] <= 1'b0;
-          end else if (rd_keep_q && !rd_uncorr && rd_chain_q == i[CHAIN_W-1:0]) begin
-            known_q[i] <= 1'b1;
-          end
+          known_q[i] <= known_view[i];
+        end
 
-          // A chain that was read last cycle cannot be read again in this
-          // one, so the position load leaves out the issue and the late
-          // error flag. A bad position is never used while known is low.
-          if (rd_keep_q && rd_chain_q == i[CHAIN_W-1:0]) begin
-            pos_q[i] <= rd_next;
-          end
+        // A chain that was read last cycle cannot be read again in this
+        // one, so the position load leaves out the issue and the late
+        // error flag. A bad position is never used while known is low.
+        if (link_keep && rd_chain_q == i[CHAIN_W-1:0]) begin
+          pos_q[i] <= rd_next;
+        end else begin
+          pos_q[i] <= pos_view[i];
         end
       end
     end
@@ -253,8 +323,8 @@ module etm_dsc_refill (
 
   always @(posedge clk) begin
     if (issue) begin
-      rd_queue_q <= queue_q[issue_chain];
-      rd_desc_q  <= pos_q[issue_chain];
+      rd_queue_q <= queue_view[issue_chain];
+      rd_desc_q  <= pos_view[issue_chain];
     end
   end
 
