@@ -87,7 +87,7 @@ bind etm_dsc etm_dsc_chk #(
     .fetch_valid  (qtb_dsc_fetch_valid),
     .fetch_desc   (qtb_dsc_fetch_desc),
     .refill_issue (u_refill.issue),
-    .refill_addr  (16'(u_refill.pos_q[u_refill.issue_chain])),
+    .refill_addr  (16'(u_refill.pos_view[u_refill.issue_chain])),
     .rel_valid    (deq_rel_valid),
     .rel_desc     (deq_rel_data[FET_DESC_LSB+:DESC_W]),
     .free_push    (free_push),
