@@ -134,8 +134,14 @@ module etm_fv_qtb_inv (
     rank = u_dut.u_fv_chk.rank_q[d];
   endfunction
 
+  // A link request is written to the RAM one cycle later, from the store's
+  // link stage
   function automatic [DESC_W-1:0] link_of(input [DI-1:0] d);
-    link_of = link_words[d*DESC_CODE_W+:DESC_W];
+    if (u_dsc.link_valid_q && u_dsc.link_desc_q[DI-1:0] == d) begin
+      link_of = u_dsc.link_data_q[DESC_W-1:0];
+    end else begin
+      link_of = link_words[d*DESC_CODE_W+:DESC_W];
+    end
   endfunction
 
   // A descriptor number names an index: its upper bits are zero
