@@ -1867,7 +1867,13 @@ The scrubber, which comes with the memory protection, reads only words
 written since reset: the data RAM and both link copies below the fresh
 counter, and the free-list FIFO between its pointers. At allocation a null
 link is written into both link copies, so the link of a queue tail holds
-valid check bits. That is the second write of the slot on the link copies,
+valid check bits. A link request is registered at the store's port, because it
+follows the queue table's check of the fetched successor, and is written to
+both copies one cycle later. A fetch of the staged descriptor takes the
+staged successor, so a fetch sees a link from the cycle after its request.
+The refill copy needs no such path, because a chain reads a link no earlier
+than the fourth cycle after its request (the length notice follows the link
+by one cycle and the refill request follows the notice). That is the second write of the slot on the link copies,
 so a scrub write-back waits for a slot without an allocation.
 
 =====================  ============================  =============================
@@ -1915,13 +1921,20 @@ refill read per slot, in the refill cycle of its own slot phase, and picks
 the chain round robin among the ready ones. The other cycle of the slot is
 the scrubber's.
 
-The chain of a read is chosen in the cycle before its refill cycle and held
-in a register, so the round robin does not lead the RAM address, the
-stale-read flag of the protected RAM or the chain counts. The choice sees the
-chains as the refill cycle will: the request of that cycle and the link on
-the RAM output are counted in. Because the request arrives late, the round
-robin is formed over the chains without it, and the request only decides
-whether its own chain comes first. The choice is therefore the one a round
+The request is registered at the store's port before any decode, because it
+arrives late through the top's gate and every store input carries hold
+buffers for the length of the store's clock tree. The chain table takes a
+request one cycle after it arrives, and every reader of the table in that
+cycle uses the table with the registered request applied.
+
+The chain of a read is chosen in the cycle before its refill cycle, so the
+round robin does not lead the RAM address, the stale-read flag of the
+protected RAM or the chain counts. The choice sees the chains as the refill
+cycle will: the link on the RAM output is counted in. The request of the
+choice cycle is still in its port register, so the round robin is formed
+over the chains without it, and the choice keeps for every chain whether a
+request of that chain would come first. In the refill cycle the registered
+request only selects its own entry. The choice is therefore the one a round
 robin in the refill cycle would make, and no read moves by a cycle.
 
 A read issued in cycle r leaves the link entry on the RAM output in cycle
