@@ -1648,7 +1648,7 @@ Slacks are in ps.
 Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 etm_adm     12,077   20      0    133.1        142.6        12.6        5.9         Equal
-etm_dsc     85,806   192     0    2.1          283.2        70.6        20.9        Equal
+etm_dsc     78,267   192     0    32.3         271.7        54.7        14.3        Equal
 etm_qtb     14,185   24      0    81.8         119.8        37.1        6.4         Equal
 etm_deq     58,585   0       0    8.1          214.2        46.5        9.8         Equal
 etm_cfg     33,531   32      0    119.3        162.2        38.9        9.5         Equal
@@ -1910,15 +1910,21 @@ Shadow ECC register test            cfg_shadow_ecc_regs passes, but was seen to 
                                     fault of the test or of the shadow tables' error path is
                                     possible.
 Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s256_q4_d4k
-                                    with 15.5 ps of setup slack at the slow corner, on the
-                                    path from a data RAM read to the fetch data output. The
-                                    clock tree still reaches the 192 register files about
-                                    400 ps before the registers (latency 329 to 731 ps), and
-                                    11,443 hold buffers are inserted, mostly in long chains
-                                    behind the inputs. A small change to the store's input
-                                    or output logic can bring back a negative slack. A core
-                                    at 30% utilization and wider clock sink clusters, tried
-                                    on the earlier design, did not reduce the skew.
+                                    with 32.3 ps of setup slack at the slow corner, on the
+                                    path to the fetch valid output, after the refill and
+                                    link requests are taken into registers at the store's
+                                    port (281 ps of margin from the refill inputs and 104
+                                    ps from the link inputs in that layout). The clock tree
+                                    still reaches the 192 register files about 400 ps
+                                    before the registers, so every input carries hold
+                                    buffers. When a fetch and a link request meet on one
+                                    descriptor in one cycle, the fetch now checks the
+                                    successor word that the link replaces, so an
+                                    uncorrectable error in that word can raise the fetch
+                                    link error where it was not reported before. No
+                                    assertion checks that a refill chain reads a link at
+                                    least two cycles after its link request, on which the
+                                    refill copy of the link RAM relies.
 Layout of the scheduler             ``make pnr`` fails for the scheduler. Its last layout
                                     is of the RTL before the registered wake-up room and
                                     the raise by whole quanta in four steps, and the
