@@ -619,7 +619,12 @@ engine therefore starts a queue or subscriber write only while the scheduler's
 registered room flag of that level is set, so each wake-up activation queue
 holds at most one entry above the mark. While such a write waits, the token
 engine says so in a register and the wheel's wake-ups of its level stop one
-entry lower, so the next service of the queue gives the write its room. A peak
+entry lower, so the next service of the queue gives the write its room. The
+wake-up ready outputs of the queue and subscriber levels leave from one room
+register. It is set in the phase 1 cycle before the phase 0 cycle that it
+serves, from the counts of both wake-up activation queues with the pushes and
+pops of that phase 1 cycle, and each output gates it only with the
+configuration return of its level. A peak
 wake-up is applied only to a node with no decision in flight, and sets P_h. A
 committed wake-up is applied whatever is in flight and sets C_h. A group
 wake-up of either kind that meets a release or a configuration return of the
@@ -1520,10 +1525,14 @@ excess class is the sign of its deficit as read. It adds the owing classes
 to the requests of the excess round robin while a class is open, and the
 alone test of a class is formed from the request vector beside the round
 robin. Neither enters the deficit sums. The deficit of an excess class
-served as the only candidate is registered after the debit, and its raise by
-whole quanta is made in the cycle of the late queue write, by a restoring
-remainder of eight steps of 17 bits, because the next pick of the
-subscriber reads the word there through the RAM wrapper's forwarding. The
+served as the only candidate is registered after the debit, together with its
+quantum, which the pick adds from its two halves once, after the class
+choice. Its raise by whole quanta is made in the cycle of the late queue
+write, because the next pick of the subscriber reads the word there through
+the RAM wrapper's forwarding. The remainder of the debt by Q is restored two
+quotient bits at a time, in four steps of 17 bits that each try Q, 2Q and 3Q
+at once, and 3Q is added from Q in parallel with the negation of the
+deficit. The
 alone test of a group is an at-most-one tree over each port's excess-band
 bits in cycle 0, beside the find-first of the candidates, gated by an OR
 tree of the port's owed flags and by the excess pick of another group in the
@@ -1867,7 +1876,13 @@ The scrubber, which comes with the memory protection, reads only words
 written since reset: the data RAM and both link copies below the fresh
 counter, and the free-list FIFO between its pointers. At allocation a null
 link is written into both link copies, so the link of a queue tail holds
-valid check bits. That is the second write of the slot on the link copies,
+valid check bits. A link request is registered at the store's port, because it
+follows the queue table's check of the fetched successor, and is written to
+both copies one cycle later. A fetch of the staged descriptor takes the
+staged successor, so a fetch sees a link from the cycle after its request.
+The refill copy needs no such path, because a chain reads a link no earlier
+than the fourth cycle after its request (the length notice follows the link
+by one cycle and the refill request follows the notice). That is the second write of the slot on the link copies,
 so a scrub write-back waits for a slot without an allocation.
 
 =====================  ============================  =============================
@@ -1915,13 +1930,20 @@ refill read per slot, in the refill cycle of its own slot phase, and picks
 the chain round robin among the ready ones. The other cycle of the slot is
 the scrubber's.
 
-The chain of a read is chosen in the cycle before its refill cycle and held
-in a register, so the round robin does not lead the RAM address, the
-stale-read flag of the protected RAM or the chain counts. The choice sees the
-chains as the refill cycle will: the request of that cycle and the link on
-the RAM output are counted in. Because the request arrives late, the round
-robin is formed over the chains without it, and the request only decides
-whether its own chain comes first. The choice is therefore the one a round
+The request is registered at the store's port before any decode, because it
+arrives late through the top's gate and every store input carries hold
+buffers for the length of the store's clock tree. The chain table takes a
+request one cycle after it arrives, and every reader of the table in that
+cycle uses the table with the registered request applied.
+
+The chain of a read is chosen in the cycle before its refill cycle, so the
+round robin does not lead the RAM address, the stale-read flag of the
+protected RAM or the chain counts. The choice sees the chains as the refill
+cycle will: the link on the RAM output is counted in. The request of the
+choice cycle is still in its port register, so the round robin is formed
+over the chains without it, and the choice keeps for every chain whether a
+request of that chain would come first. In the refill cycle the registered
+request only selects its own entry. The choice is therefore the one a round
 robin in the refill cycle would make, and no read moves by a cycle.
 
 A read issued in cycle r leaves the link entry on the RAM output in cycle

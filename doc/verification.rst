@@ -26,7 +26,8 @@ port budget ahead with the normal debits in flight, the group lists, the
 subscriber class pointers, deficits with their fresh flags, the owed rounds
 of each group and the skip run of each excess list, headrooms and
 in-flight sums, the head-length cache counts with the sent refill reads of
-each queue, and the activation queues. It takes the internal event
+each queue, the append reads of each class that time the scrub hold, and the
+activation queues. It takes the internal event
 interfaces named there (length notices, refill requests, sent reads and
 fills, releases, headroom returns, wake-ups, table command completions and
 list appends) in the cycle in which they occur. The port budget is formed
@@ -81,7 +82,8 @@ equal to chain length, one decision per slot, credits within range, every
 group's margin sign and room flag equal to those of a margin that the
 scheduler checker follows from the port-level events, list heads taken from
 the held registers only for the group picked one slot ahead, the link buffer
-one cycle behind the flag of its decided writes, results in order, no wheel
+one cycle behind the flag of its decided writes, the registered wake-up room
+equal to the mark rule on the wake-up activation queues, results in order, no wheel
 entry lost or drained early, every refill answer the link
 of the queue and descriptor it names, and no write-back of a protected word
 that the owner wrote in or after the cycle of the read that found its error.
@@ -603,6 +605,9 @@ Refill chains of eight queues live at once, a       enq_qd_chains_q4, enq_qd_cha
 chain read, start or answer in the cycle its
 queue links a new tail
 Pick-to-pickable latency within the cache depth     top_refill_latency, sch_refill_latency
+Fills held by the append scrubber of a class read   top_cache_scrub_hold
+in every cycle, beside a queue picked in every
+slot whose cache drains to its tail
 A notice on a live chain, an answer that ends a     dsc_refill_cases_q4, dsc_refill_cases_q1,
 chain beside a pick of its queue, a chain           dsc_refill_cases_q2, dsc_refill_reset_q4
 restarted by a pick within three cycles of its
@@ -701,6 +706,13 @@ Two subscribers in debt in a parked group: equal    sch_drr_debt_group
 bytes, at most floor(L / Q) spent decisions a
 packet, the group's rate within 0.5% (FIGURE
 drr_debt_group)
+Many groups at the top level: eight in every block  top_group_blocks,
+of 16 on four ports, the ports interleaved over     top_group_ports_interleaved,
+the group numbers, 32 groups of one port at full    top_group_fairness_many,
+slot rate and at 100 Gb/s, committed and excess     top_group_fairness_many_100g,
+groups on every port, parking groups beside         top_group_bands, top_group_park_wake,
+backlogged ones, and port fields and weights        top_group_idle_rewrite (FIGURE lines
+written on idle groups under traffic                group_*)
 An excess class served as the only candidate        sch_drr_queue_remainder
 while a class of large weight is parked, its
 deficit raised by whole quanta and carried into
@@ -748,6 +760,13 @@ buffered link word (directed) and to a buffered
 predecessor word, and a walk of every list at the
 end (FIGURE list_bench, failing when a place or
 path is not reached)
+The wake-up room of the activation queues alone:    sch_act_room
+both wake-up queues held around the mark by random
+pushes and withheld services, and the room of
+every cycle against a count model, with the mark
+lowered while a write waits (FIGURE act_room,
+failing when a count at, below or above the mark
+is not met with a push, a pop and neither)
 Three or more activation queues waiting at one      sch_act_queues, sch_act_queues_q8,
 service, two link writes of one list kind in one    top_storm_parked_wake,
 slot, withheld services, and the wait of every      top_storm_parked_wake_s256_q4
@@ -1629,7 +1648,7 @@ Slacks are in ps.
 Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 etm_adm     12,077   20      0    133.1        142.6        12.6        5.9         Equal
-etm_dsc     85,806   192     0    2.1          283.2        70.6        20.9        Equal
+etm_dsc     78,267   192     0    32.3         271.7        54.7        14.3        Equal
 etm_qtb     14,185   24      0    81.8         119.8        37.1        6.4         Equal
 etm_deq     58,585   0       0    8.1          214.2        46.5        9.8         Equal
 etm_cfg     33,531   32      0    119.3        162.2        38.9        9.5         Equal
@@ -1891,28 +1910,44 @@ Shadow ECC register test            cfg_shadow_ecc_regs passes, but was seen to 
                                     fault of the test or of the shadow tables' error path is
                                     possible.
 Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s256_q4_d4k
-                                    with 15.5 ps of setup slack at the slow corner, on the
-                                    path from a data RAM read to the fetch data output. The
-                                    clock tree still reaches the 192 register files about
-                                    400 ps before the registers (latency 329 to 731 ps), and
-                                    11,443 hold buffers are inserted, mostly in long chains
-                                    behind the inputs. A small change to the store's input
-                                    or output logic can bring back a negative slack. A core
-                                    at 30% utilization and wider clock sink clusters, tried
-                                    on the earlier design, did not reduce the skew.
-Layout of the scheduler             ``make pnr`` fails for the scheduler. At s256_q4_d4k_rf it
-                                    has 611,023 cells and 215 macros, routes every net with no
-                                    DRC violation, meets hold (+52.1 ps at WC, +9.9 ps at BC)
-                                    and setup at BC (+99.9 ps), and misses setup at WC by
-                                    278.6 ps (total negative slack 407 ns). The worst path
-                                    runs from the activation queues to the queue wake-up ready
-                                    output, which has 900 ps of the clock. The worst path
-                                    between its own registers runs from a block copy of the
-                                    late sign to the port select's alternate group register
-                                    (-273.5 ps), which the owed group flags over the excess
-                                    band lengthen, and the synthesis step estimated -286.8 ps
-                                    on the raise of a lone excess class's deficit by whole
-                                    quanta in the late queue write. The layout of the RTL
+                                    with 32.3 ps of setup slack at the slow corner, on the
+                                    path to the fetch valid output, after the refill and
+                                    link requests are taken into registers at the store's
+                                    port (281 ps of margin from the refill inputs and 104
+                                    ps from the link inputs in that layout). The clock tree
+                                    still reaches the 192 register files about 400 ps
+                                    before the registers, so every input carries hold
+                                    buffers. When a fetch and a link request meet on one
+                                    descriptor in one cycle, the fetch now checks the
+                                    successor word that the link replaces, so an
+                                    uncorrectable error in that word can raise the fetch
+                                    link error where it was not reported before. No
+                                    assertion checks that a refill chain reads a link at
+                                    least two cycles after its link request, on which the
+                                    refill copy of the link RAM relies.
+Layout of the scheduler             ``make pnr`` fails for the scheduler. Its last layout
+                                    is of the RTL before the registered wake-up room and
+                                    the raise by whole quanta in four steps, and the
+                                    scheduler was not laid out again. At s256_q4_d4k_rf it
+                                    has 611,023 cells and 215 macros, routes every net with
+                                    no DRC violation, meets hold (+52.1 ps at WC, +9.9 ps
+                                    at BC) and setup at BC (+99.9 ps), and misses setup at
+                                    WC by 278.6 ps (total negative slack 407 ns). The worst
+                                    path runs from the activation queues to the queue
+                                    wake-up ready output, which has 900 ps of the clock and now
+                                    leaves from a register. The worst path between its own
+                                    registers runs from a block copy of the late sign to
+                                    the port select's alternate group register (-273.5 ps),
+                                    which the owed group flags over the excess band
+                                    lengthen, and the synthesis step estimated -286.8 ps on
+                                    the raise of a lone excess class's deficit by whole
+                                    quanta in the late queue write. The flat synthesis of
+                                    the RTL of this release at s256_q4_d4k_rf (``make
+                                    synth-one SYNTH_ONE_TOP=etm_sch
+                                    SYNTH_ONE_BUILD=s256_q4_d4k_rf``) meets the clock by
+                                    60.1 ps (414,666 cells), with its latest paths in the
+                                    port select and the raise not among its four latest
+                                    paths. The layout of the RTL
                                     before the owed rounds, the late sign copies and the
                                     decision monitor's chip output budget missed by 152.7 ps
                                     on 530 endpoints, nearly all of them registered outputs
