@@ -48,13 +48,6 @@
   // ==========================================================================
   // Common pieces
   // ==========================================================================
-  task automatic group_write(int group, int port, int peak, int committed, int peak_burst,
-                             int committed_burst, int weight, output int resp);
-    logic [127:0] entry = shaping(peak, committed, peak_burst, committed_burst, weight);
-    entry[TE_PORT_LSB+:2] = port[1:0];
-    table_write(TBL_GROUP_CFG, group, entry, resp);
-  endtask
-
   function automatic int group_backlog(int queues[$]);
     int total = 0;
     foreach (queues[i]) if (backlog.exists(queues[i])) total += backlog[queues[i]];

@@ -730,13 +730,18 @@ module tb_top;
     table_write(TBL_SUB_CFG, sub, entry, resp);
   endtask
 
+  task automatic group_write(int group, int port, int peak, int committed, int peak_burst,
+                             int committed_burst, int weight, output int resp);
+    logic [127:0] entry = shaping(peak, committed, peak_burst, committed_burst, weight);
+    entry[TE_PORT_LSB+:2] = port[1:0];
+    table_write(TBL_GROUP_CFG, group, entry, resp);
+  endtask
+
   task automatic set_group(int group, int port = 0, int peak = 16'hFFFF, int committed = 0,
                            int peak_burst = 12'hFFF, int committed_burst = 12'hFFF,
                            int weight = 1);
-    logic [127:0] entry = shaping(peak, committed, peak_burst, committed_burst, weight);
-    int           resp;
-    entry[TE_PORT_LSB+:2] = port[1:0];
-    table_write(TBL_GROUP_CFG, group, entry, resp);
+    int resp;
+    group_write(group, port, peak, committed, peak_burst, committed_burst, weight, resp);
   endtask
 
   task automatic set_port(int port, int rate = 16'h07D0, int burst = 16384, int overhead = 20,
