@@ -5,6 +5,7 @@
 module etm_whl_chain (
     clk,
     rst_n,
+    init_done,
     now_slot,
     issue_detach_fine,
     issue_detach_coarse,
@@ -51,6 +52,7 @@ module etm_whl_chain (
 
   input wire clk;
   input wire rst_n;
+  input wire init_done;
   input wire [SLOT_W-1:0] now_slot;
 
   input wire issue_detach_fine;
@@ -88,9 +90,10 @@ module etm_whl_chain (
   // ==========================================================================
   // Cursor and chains
   // ==========================================================================
-  // cursor_q is the next fine slot to detach. A detached fine list becomes
-  // the drain chain, or waits behind it as the next chain. A detached coarse
-  // list becomes the migration chain.
+  // cursor_q is the next fine slot to detach. It follows now_slot while the
+  // tables are swept, so the first slot detached is the one due. A detached
+  // fine list becomes the drain chain, or waits behind it as the next chain.
+  // A detached coarse list becomes the migration chain.
   //
   // A coarse slot is migrated twice: half a turn ahead, when only its first
   // half fits the fine wheel and the rest goes back to it, and again when it
@@ -165,6 +168,10 @@ module etm_whl_chain (
       // A slot is due once now has reached its first cycle
       due_q <= !due_margin[SLOT_W-1];
 
+      // The detach is the cursor's last select, because it arrives late
+      if (!init_done) begin
+        cursor_q <= now_slot;
+      end
       if (issue_detach_fine) begin
         cursor_q <= cursor_next;
         if (cursor_next[FINE_W-1:0] == {FINE_W{1'b0}}) begin

@@ -360,6 +360,7 @@ module etm_whl_lane (
   ) u_chain (
       .clk                (clk),
       .rst_n              (rst_n),
+      .init_done          (init_done),
       .now_slot           (now_slot),
       .issue_detach_fine  (issue_detach == DETACH_FINE),
       .issue_detach_coarse(issue_detach == DETACH_COARSE),

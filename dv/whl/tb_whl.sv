@@ -141,6 +141,7 @@ module tb_whl_bench #(
   longint watchdog;
   int     notice_pct;
   int     notices = 0;
+  longint start_time;
   longint noticed_at[NODES];
 
   function automatic void fail(string text);
@@ -928,15 +929,44 @@ module tb_whl_bench #(
   int     next_node = 0;
   bit     stimulus_done = 0;
   longint far_count = 0;
-  longint start_at = -1;
   longint batch_at = 0;
   int     batch_offset;
   int     batch_kinds;
+
+  // Waits of the requests made right after initialization, per kind: in
+  // the first fine turn, at its half and its end, beyond it, and already due
+  localparam int INIT_REQUESTS = 12;
+  localparam longint INIT_WAIT[KINDS][INIT_REQUESTS] = '{
+    '{1911, 3000, 9300, -40, 64, 1064, 32768, 65436, 68536, 98304, 131572, 6429},
+    '{2500, 5985, 12000, 0, 16, 4490, 40000, 61000, 70000, 100000, 140000, 3736}
+  };
 
   task automatic stimulus();
     int node;
     bit [1:0] kinds;
     case (mode)
+      "init": begin
+        // Both kinds of one node every few cycles from the first cycle of
+        // INIT_DONE, each woken in time with nothing else pending
+        if (issued < INIT_REQUESTS) begin
+          if (cycle % every == 0) begin
+            node = (issued * 5417 + 3) % NODES;
+            for (int k = 0; k < KINDS; k++) begin
+              model_request(entry_of(node, k), abs_now + INIT_WAIT[k][issued], 1'b1,
+                            abs_now + INIT_WAIT[k][issued]);
+            end
+            ins_valid  <= 2'b11;
+            ins_node   <= 16'(node);
+            ins_ptime  <= 32'(abs_now + INIT_WAIT[0][issued]);
+            ins_ctime  <= 32'(abs_now + INIT_WAIT[1][issued]);
+            ins_pexact <= 1'b1;
+            ins_cexact <= 1'b1;
+            issued++;
+          end
+        end else begin
+          stimulus_done = 1;
+        end
+      end
       "sameslot": begin
         // Every node, both kinds, due in one fine slot; once all have woken,
         // a second batch due in one slot beyond the fine span
@@ -1027,6 +1057,7 @@ module tb_whl_bench #(
     if (!$value$plusargs("offset=%d", batch_offset)) batch_offset = 1000;
     if (!$value$plusargs("hold=%d", hold)) hold = 3000;
     if (!$value$plusargs("every=%d", every)) every = 2;
+    if (!$value$plusargs("start=%d", start_time)) start_time = 0;
     if (!$value$plusargs("jitter=%d", jitter)) jitter = 0;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
     if (!$value$plusargs("notices=%d", notice_pct)) notice_pct = 0;
@@ -1058,8 +1089,8 @@ module tb_whl_bench #(
       m_cancel[e]  = 0;
     end
 
-    abs_now     = 0;
-    now         = 0;
+    abs_now     = start_time;
+    now         = 32'(start_time);
     ins_valid   = '0;
     ins_node    = '0;
     ins_ptime   = '0;
@@ -1085,8 +1116,6 @@ module tb_whl_bench #(
 
     if (mode == "notice" || mode == "cancel" || mode == "retime") begin
       while (!init_done) tick();
-      // The cursor first catches up with the time spent in initialization
-      repeat (int'(abs_now) / 4 + 64) tick();
       if (mode == "notice") notice_cases();
       else if (mode == "cancel") cancel_cases();
       else retime_cases();
@@ -1126,13 +1155,8 @@ module tb_whl_bench #(
         model_eval(int'(eval_node), int'(eval_kind), $urandom_range(40, 1));
       end
 
-      // The cursor first catches up with the time spent in initialization
-      if (init_done && start_at < 0) begin
-        start_at = cycle + cycle / 4 + 64;
-      end
-
       // Requests before results: the wheel applies them in that order
-      if (init_done && cycle >= start_at && !stimulus_done) begin
+      if (init_done && !stimulus_done) begin
         stimulus();
       end
 
@@ -1200,6 +1224,10 @@ module tb_whl_bench #(
     end
     if (mode == "sustained") begin
       check(wakes == 2 * issued, $sformatf("%0d wakes for %0d requests", wakes, 2 * issued));
+    end
+    if (mode == "init") begin
+      check(issued == INIT_REQUESTS && wakes == 2 * issued,
+            $sformatf("%0d wakes for %0d requests", wakes, 2 * issued));
     end
 
     $display("whl %s: %0d cycles, %0d inserts, %0d stale marks, %0d wakes, %0d evaluations",
