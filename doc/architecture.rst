@@ -462,6 +462,12 @@ per slot, and accept up to two insertions per slot. A wake-up is never
 earlier than its time and, for an exact trusted entry, no later than its
 time plus one fine slot plus the drain backlog.
 
+The cursor of a lane is the next fine slot to be detached. It detaches at
+most one slot every two cycles, and only once the slot is due. While the
+lane sweeps its tables after reset, the cursor follows the time, so the
+first slot detached is the one due when the sweep ends, whatever the
+length of the sweep.
+
 Each kind has its own lane of node-indexed tables and slot lists. A node has
 at most one entry per kind. The slot lists are doubly linked through two node
 tables, next (successor and its slot) and previous, with a head and a tail
