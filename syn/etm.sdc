@@ -259,9 +259,15 @@ if {[llength $pause_ports] > 0} {
 # at the clock.
 # A design that holds the scheduler must find these registers, because a
 # renamed register would otherwise lose the margin without a message.
-set select_registers [get_cells -quiet {*u_port.u_select.cand_* *u_port.u_select.alt_* \
-                                        *u_port.u_select.excess_alone* \
-                                        *u_port.u_select.excess_idle*}]
+# Where synthesis keeps the port select as its own module, its cells are
+# named through a slash (u_port.u_select/cand_valid).
+set select_patterns {}
+foreach separator {. /} {
+  foreach register {cand_* alt_* excess_alone* excess_idle*} {
+    lappend select_patterns *u_port.u_select$separator$register
+  }
+}
+set select_registers [get_cells -quiet $select_patterns]
 if {[info exists ::env(SYNTH_TOP)]} {
   set boxes [expr {[info exists ::env(SYNTH_BLACKBOXES)] ? $::env(SYNTH_BLACKBOXES) : ""}]
   set holds_scheduler [expr {$::env(SYNTH_TOP) eq "etm_sch" ||
