@@ -18,6 +18,11 @@ SYNTH_DIR      := build/synth
 # set. Such a run keeps its modules, so its netlist and slack are not those
 # of the flat run.
 SYNTH_REPORT_DEPTH ?=
+# Modules that synthesis of a top keeps as their own, with the ports of their
+# text and no logic across them. Merged with the pointers around it, the
+# scheduler's port select left its candidate group registers undecided in
+# the equivalence of the RTL to the synthesized netlist.
+SYNTH_KEEP_etm_sch ?= etm_sch_port_select
 
 # Units laid out one at a time, each at the reduced build. The scheduler's
 # subscriber RAMs are macros only at s256_q4_d4k_rf.
@@ -96,6 +101,7 @@ SYNTH_STAGES='$(4)' \
 SYNTH_REPORT_DEPTH='$(5)' \
 SYNTH_BLACKBOXES='$(6)' \
 SYNTH_PARAMETERS='$(7)' \
+SYNTH_KEEP='$(SYNTH_KEEP_$(1))' \
 $(SYNTH_CMD) tools/synth.tcl > $(3)/synth.log 2>&1 && \
 { ! grep -n 'SDC-002' $(3)/synth.log || { echo "constraints that did not run, see $(3)/synth.log"; false; }; }
 endef

@@ -16,6 +16,7 @@ set tie_high     $env(SYNTH_TIE_HIGH)
 set report_depth [expr {[info exists env(SYNTH_REPORT_DEPTH)] ? $env(SYNTH_REPORT_DEPTH) : ""}]
 set blackboxes   [expr {[info exists env(SYNTH_BLACKBOXES)] ? $env(SYNTH_BLACKBOXES) : ""}]
 set parameters   [expr {[info exists env(SYNTH_PARAMETERS)] ? $env(SYNTH_PARAMETERS) : ""}]
+set kept_modules [expr {[info exists env(SYNTH_KEEP)] ? $env(SYNTH_KEEP) : ""}]
 set path_count   20
 
 # ----------------------------------------------------------------------------
@@ -99,6 +100,11 @@ foreach parameter $parameters {
 if {$report_depth ne ""} {
   set_keep_hierarchy -all -across
 }
+# Kept modules are built in place with the ports of their text. No logic
+# crosses their borders, which equivalence then finds in the RTL as well.
+if {$kept_modules ne ""} {
+  set_keep_hierarchy -in_place {*}$kept_modules
+}
 read_rtl {*}$read_options {*}$rtl_files
 read_sdc $sdc_file
 
@@ -115,7 +121,8 @@ if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
 # ----------------------------------------------------------------------------
 # Netlist and reports
 # ----------------------------------------------------------------------------
-if {$report_depth ne ""} {
+# Layout and the part-by-part equivalence take a flat netlist
+if {$report_depth ne "" || $kept_modules ne ""} {
   write_netlist -flat $out_dir/$top.v
 } else {
   write_netlist $out_dir/$top.v
