@@ -1484,9 +1484,17 @@ A pick writes no group RAM. The cycles in which a late debit, a release and
 a wake-up read and write the group state are given in section 8.10.
 
 The port select of cycle 0 therefore runs from flops through the pointer
-overlay, the find-first of each port and band (two levels, 32 blocks of 16
-groups), the port round robin and the multiplexer of the group numbers, and
-ends at the candidate and alternate registers. No 512-wide decode, no mode
+overlay, one search of each port and band, the port round robin and the
+multiplexer of the group numbers, and ends at the candidate and alternate
+registers. A search works on 32 blocks of 16 groups. Each block gives
+whether it holds a request and the number of its first request, and the
+pointer mask enters only as one bit a block (the block lies wholly at or
+above the pointer) and as the requests of the one block in which the
+pointer starts. The alternate comes from the same search, because leaving
+out a group that is not the candidate changes no first request. When the
+candidate is the group of the last pick, the alternate is the next request
+after that group, wrapping, which the search finds from its block bits and
+the picked group's own block. No 512-wide decode, no mode
 flop and no single flop of the pick fans out inside it. The move flags of
 each port are the only flops that reach every group in that cycle, because
 they are decided at the end of a check and would put that end onto 512

@@ -42,6 +42,7 @@ rtl/etm_whl.v
 rtl/etm_sch_ram.v
 rtl/etm_sch_ram_buf.v
 rtl/etm_sch_memb.v
+rtl/etm_sch_port_find.v
 rtl/etm_sch_port_select.v
 rtl/etm_sch_port_pointer.v
 rtl/etm_sch_port_ram.v

@@ -92,9 +92,6 @@ module etm_sch_port_select (
   reg [NUM_GROUPS-1:0] band_prio;
   reg [NUM_GROUPS-1:0] band_commit;
   reg [NUM_GROUPS-1:0] band_excess;
-  reg [NUM_GROUPS-1:0] alt_prio_bits;
-  reg [NUM_GROUPS-1:0] alt_commit_bits;
-  reg [NUM_GROUPS-1:0] alt_excess_bits;
 
   // The sign of the late group is held in one flop per block of 16 groups
   // and laid over its flop here, to keep the end of the pick off the 512
@@ -126,68 +123,12 @@ module etm_sch_port_select (
                        (list_ne_commit[g] || list_ne_excess[g]);
       band_excess[g] = !excess_neg_now[g] && commit_neg[g] && !owed[g] &&
                        (list_ne_commit[g] || list_ne_excess[g]);
-      alt_prio_bits[g]   = band_prio[g] && !picked_mask[g];
-      alt_commit_bits[g] = band_commit[g] && !picked_mask[g];
-      alt_excess_bits[g] = band_excess[g] && !picked_mask[g];
     end
   end
 
   // ==========================================================================
   // Round-robin helpers
   // ==========================================================================
-  localparam integer BLOCK_W    = 16;
-  localparam integer NUM_BLOCKS = NUM_GROUPS / BLOCK_W;
-
-  // Lowest set bit of 512 in two levels of 16 and 32
-  function automatic [GROUP_IDX_W:0] first_set(input [NUM_GROUPS-1:0] req);
-    integer b;
-    integer i;
-    reg [NUM_BLOCKS-1:0] block_any;
-    reg [3:0]            block_first[0:NUM_BLOCKS-1];
-    reg [4:0]            block;
-    begin
-      for (b = 0; b < NUM_BLOCKS; b = b + 1) begin
-        block_any[b]   = |req[b*BLOCK_W+:BLOCK_W];
-        block_first[b] = 4'd0;
-        for (i = BLOCK_W - 1; i >= 0; i = i - 1) begin
-          if (req[b*BLOCK_W+i]) begin
-            block_first[b] = i[3:0];
-          end
-        end
-      end
-      block = 5'd0;
-      for (b = NUM_BLOCKS - 1; b >= 0; b = b - 1) begin
-        if (block_any[b]) begin
-          block = b[4:0];
-        end
-      end
-      first_set = {|block_any, block, block_first[block]};
-    end
-  endfunction
-
-  // First request in the pointer mask, else the first request
-  function automatic [GROUP_IDX_W:0] rr_pick(input [NUM_GROUPS-1:0] req,
-                                             input [NUM_GROUPS-1:0] mask);
-    reg [GROUP_IDX_W:0] hi;
-    reg [GROUP_IDX_W:0] lo;
-    begin
-      hi      = first_set(req & mask);
-      lo      = first_set(req);
-      rr_pick = hi[GROUP_IDX_W] ? hi : lo;
-    end
-  endfunction
-
-  // Pointer mask of the groups above a group. A pointer past the last group
-  // wraps to 0, whose mask is full, and an empty mask picks the same group.
-  function automatic [NUM_GROUPS-1:0] groups_above(input [GROUP_IDX_W-1:0] group);
-    integer i;
-    begin
-      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
-        groups_above[i] = (i > group);
-      end
-    end
-  endfunction
-
   function automatic [2:0] rr_port(input [3:0] req, input [1:0] ptr);
     integer i;
     reg [1:0] k;
@@ -205,51 +146,163 @@ module etm_sch_port_select (
     end
   endfunction
 
-  // ==========================================================================
-  // Port select (phase 0)
-  // ==========================================================================
-  // Every port's group picks are made beside the port select, which then
-  // only chooses among them.
-  reg [3:0]             port_has_prio;
-  reg [3:0]             port_has_norm;
-  reg [2:0]             port_prio_pick;
-  reg [2:0]             port_norm_pick;
-  // The found bit of the priority and excess picks is implied by the port
-  // select, which saw the same band bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [GROUP_IDX_W:0]   port_prio_group  [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W:0]   port_excess_group[0:NUM_PORTS-1];
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [GROUP_IDX_W:0]   port_commit_group[0:NUM_PORTS-1];
+  // Pointer mask of the groups above a group. A pointer past the last group
+  // wraps to 0, whose mask is full, and an empty mask picks the same group.
+  function automatic [NUM_GROUPS-1:0] groups_above(input [GROUP_IDX_W-1:0] group);
+    integer i;
+    begin
+      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
+        groups_above[i] = (i > group);
+      end
+    end
+  endfunction
 
-  reg [3:0]             alt_has_prio;
-  reg [3:0]             alt_has_norm;
-  reg [2:0]             alt_prio_pick;
-  reg [2:0]             alt_norm_pick;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [GROUP_IDX_W:0]   alt_prio_group  [0:NUM_PORTS-1];
-  reg [GROUP_IDX_W:0]   alt_excess_group[0:NUM_PORTS-1];
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [GROUP_IDX_W:0]   alt_commit_group[0:NUM_PORTS-1];
-  reg [NUM_PORTS-1:0]   port_excess_wrap;
-  reg [NUM_PORTS-1:0]   alt_excess_wrap;
+  // ==========================================================================
+  // Group of the last pick
+  // ==========================================================================
+  localparam integer BLOCK_W    = 16;
+  localparam integer NUM_BLOCKS = NUM_GROUPS / BLOCK_W;
+
+  // The picked mask holds at most one group, so its block and its bits in
+  // that block are plain ORs, and the searches take them from here.
+  reg [NUM_BLOCKS-1:0] picked_block;
+  reg [NUM_BLOCKS-1:0] picked_later;
+  reg [BLOCK_W-1:0]    picked_slice;
+  reg [BLOCK_W-1:0]    picked_above;
+
+  always @(*) begin
+    picked_slice = {BLOCK_W{1'b0}};
+    for (g = 0; g < NUM_BLOCKS; g = g + 1) begin
+      picked_block[g] = |picked_mask[g*BLOCK_W+:BLOCK_W];
+      picked_slice    = picked_slice | picked_mask[g*BLOCK_W+:BLOCK_W];
+    end
+    picked_later = picked_block << 1;
+    picked_later = picked_later | (picked_later << 1);
+    picked_later = picked_later | (picked_later << 2);
+    picked_later = picked_later | (picked_later << 4);
+    picked_later = picked_later | (picked_later << 8);
+    picked_later = picked_later | (picked_later << 16);
+    picked_above = picked_slice << 1;
+    picked_above = picked_above | (picked_above << 1);
+    picked_above = picked_above | (picked_above << 2);
+    picked_above = picked_above | (picked_above << 4);
+    picked_above = picked_above | (picked_above << 8);
+  end
+
+  // ==========================================================================
+  // Group searches of every port and band
+  // ==========================================================================
+  reg [NUM_GROUPS-1:0] prio_request  [0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0] commit_request[0:NUM_PORTS-1];
+  reg [NUM_GROUPS-1:0] excess_request[0:NUM_PORTS-1];
 
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      port_has_prio[p]     = |(band_prio & port_member[p]) && prio_left[p];
-      port_has_norm[p]     = |((band_commit | band_excess) & port_member[p]) &&
-                             norm_left[p] && norm_open[p];
-      port_prio_group[p]   = rr_pick(band_prio & port_member[p], rr_prio[p]);
-      port_commit_group[p] = rr_pick(band_commit & port_member[p], rr_commit[p]);
-      port_excess_group[p] = rr_pick(band_excess & port_member[p], drr_ptr_now[p]);
-      alt_has_prio[p]      = |(alt_prio_bits & port_member[p]) && prio_left[p];
-      alt_has_norm[p]      = |((alt_commit_bits | alt_excess_bits) & port_member[p]) &&
-                             norm_left[p] && norm_open[p];
-      alt_prio_group[p]    = rr_pick(alt_prio_bits & port_member[p], rr_prio[p]);
-      alt_commit_group[p]  = rr_pick(alt_commit_bits & port_member[p], rr_commit[p]);
-      alt_excess_group[p]  = rr_pick(alt_excess_bits & port_member[p], drr_ptr_now[p]);
-      port_excess_wrap[p]  = !(|(band_excess & port_member[p] & drr_ptr_now[p]));
-      alt_excess_wrap[p]   = !(|(alt_excess_bits & port_member[p] & drr_ptr_now[p]));
+      prio_request[p]   = band_prio & port_member[p];
+      commit_request[p] = band_commit & port_member[p];
+      excess_request[p] = band_excess & port_member[p];
+    end
+  end
+
+  wire [NUM_PORTS-1:0]   prio_found;
+  wire [NUM_PORTS-1:0]   commit_found;
+  wire [NUM_PORTS-1:0]   excess_found;
+  wire [NUM_PORTS-1:0]   alt_prio_found;
+  wire [NUM_PORTS-1:0]   alt_commit_found;
+  wire [NUM_PORTS-1:0]   alt_excess_found;
+  wire [GROUP_IDX_W-1:0] prio_group      [0:NUM_PORTS-1];
+  wire [GROUP_IDX_W-1:0] commit_group    [0:NUM_PORTS-1];
+  wire [GROUP_IDX_W-1:0] excess_group    [0:NUM_PORTS-1];
+  wire [GROUP_IDX_W-1:0] alt_prio_group  [0:NUM_PORTS-1];
+  wire [GROUP_IDX_W-1:0] alt_commit_group[0:NUM_PORTS-1];
+  wire [GROUP_IDX_W-1:0] alt_excess_group[0:NUM_PORTS-1];
+  wire [NUM_PORTS-1:0]   port_excess_wrap;
+  wire [NUM_PORTS-1:0]   alt_excess_wrap;
+  wire [BLOCK_W-1:0]     excess_picked  [0:NUM_PORTS-1];
+
+  // The wrap flags of the priority and committed searches are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PORTS-1:0]   prio_wrap;
+  wire [NUM_PORTS-1:0]   commit_wrap;
+  wire [NUM_PORTS-1:0]   alt_prio_wrap;
+  wire [NUM_PORTS-1:0]   alt_commit_wrap;
+  wire [BLOCK_W-1:0]     prio_picked    [0:NUM_PORTS-1];
+  wire [BLOCK_W-1:0]     commit_picked  [0:NUM_PORTS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar q;
+
+  generate
+    for (q = 0; q < NUM_PORTS; q = q + 1) begin : g_find
+      etm_sch_port_find u_prio (
+          .request       (prio_request[q]),
+          .pointer       (rr_prio[q]),
+          .picked_block  (picked_block),
+          .picked_later  (picked_later),
+          .picked_slice  (picked_slice),
+          .picked_above  (picked_above),
+          .found         (prio_found[q]),
+          .group         (prio_group[q]),
+          .wrap          (prio_wrap[q]),
+          .alt_found     (alt_prio_found[q]),
+          .alt_group     (alt_prio_group[q]),
+          .alt_wrap      (alt_prio_wrap[q]),
+          .picked_request(prio_picked[q])
+      );
+
+      etm_sch_port_find u_commit (
+          .request       (commit_request[q]),
+          .pointer       (rr_commit[q]),
+          .picked_block  (picked_block),
+          .picked_later  (picked_later),
+          .picked_slice  (picked_slice),
+          .picked_above  (picked_above),
+          .found         (commit_found[q]),
+          .group         (commit_group[q]),
+          .wrap          (commit_wrap[q]),
+          .alt_found     (alt_commit_found[q]),
+          .alt_group     (alt_commit_group[q]),
+          .alt_wrap      (alt_commit_wrap[q]),
+          .picked_request(commit_picked[q])
+      );
+
+      etm_sch_port_find u_excess (
+          .request       (excess_request[q]),
+          .pointer       (drr_ptr_now[q]),
+          .picked_block  (picked_block),
+          .picked_later  (picked_later),
+          .picked_slice  (picked_slice),
+          .picked_above  (picked_above),
+          .found         (excess_found[q]),
+          .group         (excess_group[q]),
+          .wrap          (port_excess_wrap[q]),
+          .alt_found     (alt_excess_found[q]),
+          .alt_group     (alt_excess_group[q]),
+          .alt_wrap      (alt_excess_wrap[q]),
+          .picked_request(excess_picked[q])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Port select (phase 0)
+  // ==========================================================================
+  reg [3:0] port_has_prio;
+  reg [3:0] port_has_norm;
+  reg [3:0] alt_has_prio;
+  reg [3:0] alt_has_norm;
+  reg [2:0] port_prio_pick;
+  reg [2:0] port_norm_pick;
+  reg [2:0] alt_prio_pick;
+  reg [2:0] alt_norm_pick;
+
+  always @(*) begin
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      port_has_prio[p] = prio_found[p] && prio_left[p];
+      port_has_norm[p] = (commit_found[p] || excess_found[p]) && norm_left[p] && norm_open[p];
+      alt_has_prio[p]  = alt_prio_found[p] && prio_left[p];
+      alt_has_norm[p]  = (alt_commit_found[p] || alt_excess_found[p]) &&
+                         norm_left[p] && norm_open[p];
     end
     port_prio_pick = rr_port(port_has_prio, port_rr_prio);
     port_norm_pick = rr_port(port_has_norm, port_rr_norm);
@@ -269,18 +322,16 @@ module etm_sch_port_select (
   // last pick left out. It differs from the candidate only when the candidate
   // is that group, whose list edit may empty it during the check.
   wire [GROUP_IDX_W-1:0] alt_next_group =
-      alt_prio ? alt_prio_group[alt_port][GROUP_IDX_W-1:0] :
-      alt_commit_group[alt_port][GROUP_IDX_W] ? alt_commit_group[alt_port][GROUP_IDX_W-1:0] :
-                                                alt_excess_group[alt_port][GROUP_IDX_W-1:0];
+      alt_prio ? alt_prio_group[alt_port] :
+      alt_commit_found[alt_port] ? alt_commit_group[alt_port] : alt_excess_group[alt_port];
   wire [GROUP_IDX_W-1:0] cand_next_group =
-      pick_prio ? port_prio_group[pick_port][GROUP_IDX_W-1:0] :
-      port_commit_group[pick_port][GROUP_IDX_W] ? port_commit_group[pick_port][GROUP_IDX_W-1:0] :
-                                                  port_excess_group[pick_port][GROUP_IDX_W-1:0];
+      pick_prio ? prio_group[pick_port] :
+      commit_found[pick_port] ? commit_group[pick_port] : excess_group[pick_port];
 
   // ==========================================================================
   // Lone excess group and idle excess band of each port
   // ==========================================================================
-  // An at-most-one tree over each port's excess band, beside the find-first,
+  // An at-most-one tree over each port's excess band, beside the search,
   // registered for the pick's late update. A group that owes rounds on the
   // port keeps the others from being alone. A port with neither band in use
   // passes its owed groups in the next phase 1, unless the check before
@@ -311,10 +362,10 @@ module etm_sch_port_select (
   // other group's owed count after this port select.
   always @(*) begin
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      excess_count[p] = any_many(band_excess & port_member[p]);
+      excess_count[p] = any_many(excess_request[p]);
       port_owes[p]    = |(owed_now & port_member[p]);
-      port_normal[p]  = |(band_commit & port_member[p]) || (excess_count[p] != 2'b00);
-      picked_other[p] = excess_moved[p] && !(|(band_excess & port_member[p] & picked_mask));
+      port_normal[p]  = commit_found[p] || (excess_count[p] != 2'b00);
+      picked_other[p] = excess_moved[p] && !(|(excess_picked[p] & picked_slice));
     end
   end
 
@@ -376,7 +427,7 @@ module etm_sch_port_select (
       alt_cand_group <= alt_next_group;
       if (alt_prio) begin
         alt_band <= BAND_PRIO;
-      end else if (alt_commit_group[alt_port][GROUP_IDX_W]) begin
+      end else if (alt_commit_found[alt_port]) begin
         alt_band <= BAND_COMMITTED;
       end else begin
         alt_band <= BAND_EXCESS;
@@ -400,7 +451,7 @@ module etm_sch_port_select (
       cand_group <= cand_next_group;
       if (pick_prio) begin
         cand_band <= BAND_PRIO;
-      end else if (port_commit_group[pick_port][GROUP_IDX_W]) begin
+      end else if (commit_found[pick_port]) begin
         cand_band <= BAND_COMMITTED;
       end else begin
         cand_band <= BAND_EXCESS;
