@@ -9,6 +9,7 @@ dv/checkers/etm_ecc_ram_chk.sv
 dv/checkers/etm_qtb_chk.sv
 dv/checkers/etm_deq_chk.sv
 dv/checkers/etm_sch_chk.sv
+dv/checkers/etm_sch_port_select_chk.sv
 dv/checkers/etm_sch_list_chk.sv
 dv/checkers/etm_sch_cache_chk.sv
 dv/checkers/etm_tok_chk.sv
