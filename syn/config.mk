@@ -40,6 +40,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
+# The scheduler's clock and reset pins sit at the die centre, where the
+# clock tree is shallowest. From a pin on the top edge its latency was 483
+# to 527 ps, most of the 600 ps that a registered output has.
+ifeq ($(DESIGN_NAME),etm_sch)
+export IO_CONSTRAINTS    = $(abspath $(SYN_DIR)centre_pins.tcl)
+endif
+
 # Only inputs get a port buffer. The output budgets end at the port, and a
 # buffer there cost about 40 ps on the store's fetch outputs.
 export BUFFER_PORTS_ARGS = -inputs
