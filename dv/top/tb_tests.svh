@@ -648,6 +648,123 @@
     check_path_buckets(queue);
   endtask
 
+  // ==========================================================================
+  // Wake-ups soon after initialization
+  // ==========================================================================
+  // Right after INIT_DONE one queue, one subscriber and one group, each on a
+  // port of its own, are shaped to rate code 0xA166 (about 4.70 bytes a
+  // cycle) with a 256-byte peak burst, and each path is sent a 9,216-byte
+  // and a 64-byte packet. The first packet parks the shaped node for about
+  // 1,900 cycles, so its wake-up falls due within a few thousand cycles of
+  // the end of initialization, before a wheel that started at slot 0 would
+  // have caught up with the time base on a 65,536-queue build.
+  localparam int WAKE_INIT_RATE = 16'hA166;
+
+  // Cycles from a release that left the peak bucket at value (1/256 bytes)
+  // to the first cycle in which the truncated refill brings it back to zero
+  function automatic longint zero_wait(longint value, int code);
+    int     exponent = (code >> 11) & 5'h1F;
+    longint mantissa = 2048 + (code & 11'h7FF);
+    longint low = 0;
+    longint high = 1;
+    if (value >= 0) return 0;
+    while (refill_units(mantissa, exponent, high) < -value) high *= 2;
+    while (high - low > 1) begin
+      longint middle = (low + high) / 2;
+      if (refill_units(mantissa, exponent, middle) >= -value) high = middle;
+      else low = middle;
+    end
+    return high;
+  endfunction
+
+  function automatic longint refill_units(longint mantissa, int exponent, longint cycles);
+    int shift = exponent - 21;
+    return shift >= 0 ? (mantissa * cycles) <<< shift : (mantissa * cycles) >>> -shift;
+  endfunction
+
+  task automatic test_wake_after_init();
+    string  names[3] = '{"queue", "subscriber", "group"};
+    int     levels[3] = '{LVL_QUEUE, LVL_SUB, LVL_GROUP};
+    int     subs[3] = '{15429 % NUM_SUBSCRIBERS, 4454 % NUM_SUBSCRIBERS, 6619 % NUM_SUBSCRIBERS};
+    int     groups[3] = '{49, 366, 391};
+    int     queues[3];
+    int     nodes[3];
+    longint zero[3];
+    longint wait_time[3];
+    bit     parked[3] = '{0, 0, 0};
+    longint init_time;
+    longint limit;
+    start();
+    init_time = now();
+
+    // One shaped node per level, the rest of each path unlimited
+    for (int i = 0; i < 3; i++) begin
+      queues[i] = qid(subs[i], 0);
+      nodes[i] = i == 0 ? queues[i] : i == 1 ? subs[i] : groups[i];
+      if (i == 2) set_group(groups[i], i, WAKE_INIT_RATE, 0, 0);
+      else set_group(groups[i], i);
+      if (i == 1) set_sub(subs[i], groups[i], .peak(WAKE_INIT_RATE), .peak_burst(0));
+      else set_sub(subs[i], groups[i]);
+      if (i == 0) set_queue(queues[i], WAKE_INIT_RATE, 0, 0);
+    end
+    for (int p = 0; p < 4; p++) wr(REG_PORT_BASE + 16 * p + REG_PORT_RATE, PORT_RATE_MAX);
+    set_enable(1'b1);
+    for (int i = 0; i < 3; i++) begin
+      enqueue(queues[i], 9216);
+      enqueue(queues[i], 64);
+    end
+    $display("INIT_DONE seen at %0d, traffic offered from %0d", init_time, now());
+
+    // Zero time of each peak bucket after its 9,216-byte release
+    limit = now() + 20000;
+    while (!(parked[0] && parked[1] && parked[2]) && now() < limit) begin
+      @(posedge clk);
+      for (int i = 0; i < 3; i++) begin
+        if (!parked[i] && release_count.exists(queues[i])) begin
+          longint bucket = etm_model_bucket(levels[i], nodes[i], 0);
+          parked[i] = 1'b1;
+          expect_true(bucket == (256 - 9236) * 256, $sformatf(
+                      "%s %0d: peak bucket %0d/256 bytes after its first release, expected %0d",
+                      names[i], nodes[i], bucket, 256 - 9236));
+          wait_time[i] = zero_wait(bucket, WAKE_INIT_RATE);
+          zero[i] = release_first[queues[i]] + wait_time[i];
+          $display("%s %0d: released at %0d, peak bucket back at zero at %0d", names[i],
+                   nodes[i], release_first[queues[i]], zero[i]);
+        end
+      end
+    end
+    foreach (parked[i])
+      expect_true(parked[i], $sformatf("%s %0d: first packet not released", names[i], nodes[i]));
+
+    // The 64-byte packet leaves within 40 cycles plus 1/2,048 of the wait
+    limit = now() + 40000;
+    while (now() < limit) begin
+      bit done = 1'b1;
+      foreach (queues[i]) if (!release_count.exists(queues[i]) || release_count[queues[i]] < 2)
+        done = 1'b0;
+      if (done) break;
+      wait_cycles(16);
+    end
+    for (int i = 0; i < 3; i++) begin
+      real allowed = 40.0 + real'(wait_time[i]) / 2048.0;
+      if (!parked[i]) continue;
+      if (!release_count.exists(queues[i]) || release_count[queues[i]] < 2) begin
+        expect_true(0, $sformatf("%s %0d: 64-byte packet not released by %0d", names[i],
+                                 nodes[i], now()));
+        continue;
+      end
+      $display("%s %0d: 64-byte packet released at %0d, %0d cycles after the zero time",
+               names[i], nodes[i], release_last[queues[i]], release_last[queues[i]] - zero[i]);
+      expect_true(release_last[queues[i]] >= zero[i], $sformatf(
+                  "%s %0d: released at %0d, before its peak bucket is back at zero (%0d)",
+                  names[i], nodes[i], release_last[queues[i]], zero[i]));
+      figure($sformatf("wake_after_init_%s", names[i]), real'(release_last[queues[i]] - zero[i]),
+             "cycles", allowed, 1'b0);
+    end
+    quiet();
+    foreach (queues[i]) check_path_buckets(queues[i]);
+  endtask
+
   // Jumbo frames larger than the burst
   task automatic test_jumbo_over_burst();
     int queue = qid(2, NORMAL_CLASS);
@@ -2876,6 +2993,7 @@
       "reset": test_reset();
       "consecutive_slots": test_consecutive_slots();
       "wake_beyond_fine": test_wake_beyond_fine();
+      "wake_after_init": test_wake_after_init();
       "jumbo_over_burst": test_jumbo_over_burst();
       "free_exhaustion": test_free_exhaustion();
       "long_pause": test_long_pause();
