@@ -123,6 +123,108 @@
   endtask
 
   // ==========================================================================
+  // Group DRR over every window of 10,000 releases
+  // ==========================================================================
+  // The five groups of the test above, each queue filled to 24 descriptors
+  // before the enable, committed rates zero with a 256-byte committed burst.
+  // The debit bytes of each group are summed from the releases themselves
+  // and taken at every 500th release. Every window of 10,000 consecutive
+  // releases that starts at a multiple of 500 from the 500th to the 10,500th
+  // must give every group its weight share of the bytes within 2%.
+  localparam int WINDOW_STEP       = 500;
+  localparam int WINDOW_LENGTH     = 10000;
+  localparam int WINDOW_FIRST      = 500;
+  localparam int WINDOW_LAST_START = 10500;
+  localparam int WINDOW_OVERHEAD   = 20;
+
+  bit     windows_counting = 1'b0;
+  longint windows_releases = 0;
+  longint windows_bytes[TURN_GROUPS];
+  longint windows_marks[$][TURN_GROUPS];
+
+  always @(posedge clk) begin
+    if (!in_reset && model_live && windows_counting && deq_tvalid && deq_tready) begin
+      for (int g = 0; g < TURN_GROUPS; g++)
+        if (int'(deq_tdata[47:32]) == qid(g, NORMAL_CLASS))
+          windows_bytes[g] += longint'(deq_tdata[61:48]) + WINDOW_OVERHEAD;
+      windows_releases++;
+      if (windows_releases % WINDOW_STEP == 0) windows_marks.push_back(windows_bytes);
+    end
+  end
+
+  task automatic test_turn_group_windows(int unit);
+    int  weights[TURN_GROUPS] = '{1, 8, 6, 3, 1};
+    int  port_rate = 16'hFFFF;
+    int  weight_sum = 0;
+    int  last = WINDOW_LAST_START + WINDOW_LENGTH;
+    int  missed = 0;
+    real worst = 0.0;
+    int  worst_start = 0;
+    int  worst_group = 0;
+    void'($value$plusargs("PORT_RATE=%d", port_rate));
+    start();
+    set_port(0, port_rate, 1 << 20, WINDOW_OVERHEAD, unit);
+    for (int g = 0; g < TURN_GROUPS; g++) begin
+      set_group(g, 0, 16'hFFFF, 0, 12'hFFF, 0, weights[g]);
+      set_sub(g, g);
+      turn_queues.push_back(qid(g, NORMAL_CLASS));
+      weight_sum += weights[g];
+    end
+    turn_depth = 24;
+    turn_jumbo = 1'b1;
+    foreach (turn_queues[i]) for (int k = 0; k < turn_depth; k++) enqueue(turn_queues[i], turn_length());
+    wait_enqueued();
+    windows_bytes = '{default: 0};
+    windows_releases = 0;
+    windows_marks.delete();
+    windows_counting = 1'b1;
+    turn_feeding = 1'b1;
+    set_enable(1'b1);
+    wait_releases(last, 4000000);
+    windows_counting = 1'b0;
+    expect_true(windows_marks.size() >= last / WINDOW_STEP,
+                $sformatf("%0d releases counted of %0d", windows_releases, last));
+
+    // Shares of every window
+    for (int start_release = WINDOW_FIRST; start_release <= WINDOW_LAST_START &&
+         (start_release + WINDOW_LENGTH) / WINDOW_STEP <= windows_marks.size();
+         start_release += WINDOW_STEP) begin
+      int     first = start_release / WINDOW_STEP - 1;
+      int     final_mark = (start_release + WINDOW_LENGTH) / WINDOW_STEP - 1;
+      longint total = 0;
+      real    window_worst = 0.0;
+      int     window_group = 0;
+      string  line = "";
+      for (int g = 0; g < TURN_GROUPS; g++)
+        total += windows_marks[final_mark][g] - windows_marks[first][g];
+      for (int g = 0; g < TURN_GROUPS; g++) begin
+        real share = real'(windows_marks[final_mark][g] - windows_marks[first][g]) / real'(total);
+        real signed_error = (share / (real'(weights[g]) / real'(weight_sum)) - 1.0) * 100.0;
+        real error = signed_error < 0.0 ? -signed_error : signed_error;
+        line = {line, $sformatf(" %+0.3f", signed_error)};
+        if (error > window_worst) begin
+          window_worst = error;
+          window_group = g;
+        end
+      end
+      if (window_worst > 2.0) missed++;
+      $display("window %0d to %0d: errors %%%s, worst group %0d", start_release,
+               start_release + WINDOW_LENGTH, line, window_group);
+      if (window_worst > worst) begin
+        worst = window_worst;
+        worst_start = start_release;
+        worst_group = window_group;
+      end
+    end
+    $display("worst window %0d to %0d, group %0d; %0d window(s) above 2%%", worst_start,
+             worst_start + WINDOW_LENGTH, worst_group, missed);
+    figure($sformatf("group_fairness_windows_q%0d", unit), worst, "%", 2.0, 1'b0);
+    turn_stop();
+    quiet();
+    for (int g = 0; g < TURN_GROUPS; g++) check_path_buckets(qid(g, NORMAL_CLASS));
+  endtask
+
+  // ==========================================================================
   // Rate of a jumbo-frame node after its wake-ups
   // ==========================================================================
   // One group, subscriber and queue on port 0, with the group or the queue
@@ -523,6 +625,8 @@
     case (name)
       "turn_group_fairness_q1500": test_turn_group_fairness(1500);
       "turn_group_fairness_q256": test_turn_group_fairness(256);
+      "turn_group_windows_q256": test_turn_group_windows(256);
+      "turn_group_windows_q1500": test_turn_group_windows(1500);
       "turn_wake_group_rate": test_turn_wake_rate(1'b1);
       "turn_wake_queue_rate": test_turn_wake_rate(1'b0);
       "turn_wake_slot_use": test_turn_wake_slot_use(1'b1);
