@@ -626,6 +626,11 @@ Committed debit only on committed service           tok_directed, top_dr10_commi
 Wake-ups in the fine span, beyond it, beyond the    whl_fine_*, whl_coarse_*,
 coarse span, stale entries, backpressure            whl_stale_*, whl_backpressure,
                                                     top_wake_beyond_fine
+Wake-ups due within 3,000 cycles of INIT_DONE at    top_wake_after_init (FIGURE
+the default build, one node shaped at each level    wake_after_init_queue, _subscriber and
+right after initialization, each 64-byte packet     _group)
+released within 40 cycles plus 1/2,048 of its
+wait after its peak bucket is back at zero
 Two insertions and two drains per slot sustained    whl_sustained_4k, whl_sustained_coarse
 A release and a wake-up or evaluation of one node   tok_directed, whl_notice_256,
 in the same cycle and one cycle apart, both orders  top_dr09_wheel_parking_load
@@ -1287,9 +1292,12 @@ named below, which print each figure on a ``FIGURE`` line. The figures are
 those that the tests printed in one run of ``make test`` on commit 1222e89,
 whose RTL is that of this release. The row of top_park_sub_burst_sibling,
 a test added after that run, is from ``make test ONLY='top_park_sub_burst'
-JOBS=2`` on the same RTL. ``python3 dv/figures.py`` lists the figures from
-the logs of a run, and fails when a figure is missing or cannot be parsed. A
-missed target is listed again in section 6.
+JOBS=2`` on the same RTL. The rows of top_group_fairness_windows_q256 and
+top_group_fairness_windows_q1500 are from ``make test
+ONLY='top_group_fairness_windows' JOBS=3`` on the RTL of commit cecf6e5.
+``python3 dv/figures.py`` lists the figures from the logs of a run, and
+fails when a figure is missing or cannot be parsed. A missed target is
+listed again in section 6.
 
 =====================================  ====================================  ================  ============  ======
 Target                                 Test (``make test``)                  Figure            Requirement   State
@@ -1343,6 +1351,11 @@ Fairness among five groups (weights    top_group_fairness_q1500              0.3
 1, 8, 6, 3, 1), one packet in ten of
 9,216 bytes, PORT_QUANTUM 1,500
 The same with PORT_QUANTUM 256         top_group_fairness_q256               2.016%            2%            Missed
+The same with PORT_QUANTUM 256 on a    top_group_fairness_windows_q256       2.039%            2%            Missed
+port of 245.5 bytes a cycle, every
+window of 10,000 releases from the
+500th to the 20,500th in steps of 500
+The same with PORT_QUANTUM 1,500       top_group_fairness_windows_q1500      1.423%            2%            Met
 Share of a parking weight-1 group of   top_group_fairness_parking            0.073%            2%            Met
 9,216-byte packets beside a weight-8
 group of 64-byte packets
@@ -1808,6 +1821,21 @@ top_group_fairness_q256             The weight-1 group 0 of five groups (weights
                                     window at this quantum. The scheduler test of the same
                                     load over 25,000 packets gives 0.20%
                                     (sch_drr_group_share_q256).
+top_group_fairness_windows_q256     The same load on a port of 245.5 bytes a cycle, measured
+                                    over all 21 windows of 10,000 releases that start at the
+                                    500th to the 10,500th release. Group 0 takes 2.039% less
+                                    than its weight share over releases 4,500 to 14,500, and
+                                    the other windows stay within 0.98%. Six other seeds stay
+                                    within 0.92% to 1.81%. Every decision matches the model.
+top_wake_after_init                 At the default build the 64-byte packet of the shaped
+                                    queue is released 6,067 cycles after its peak bucket is
+                                    back at zero, against 40.9 cycles (40 plus 1/2,048 of its
+                                    1,911-cycle wait). The queue wheel starts to detach at
+                                    INIT_DONE with its cursor at slot 0, far behind the time
+                                    base, and a wake-up that falls due before the cursor has
+                                    caught up waits for it. The subscriber and group levels
+                                    meet the bound (23 and 31 cycles). Every decision matches
+                                    the model.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
