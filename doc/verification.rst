@@ -628,7 +628,7 @@ coarse span, stale entries, backpressure            whl_stale_*, whl_backpressur
                                                     top_wake_beyond_fine
 Wake-ups due within 3,000 cycles of INIT_DONE at    top_wake_after_init (FIGURE
 the default build, one node shaped at each level    wake_after_init_queue, _subscriber and
-right after initialization, each 64-byte packet     _group)
+right after initialization, each 64-byte packet     _group), top_wake_after_init_s2k_q8
 released within 40 cycles plus 1/2,048 of its
 wait after its peak bucket is back at zero
 Two insertions and two drains per slot sustained    whl_sustained_4k, whl_sustained_coarse
@@ -1827,15 +1827,6 @@ top_group_fairness_windows_q256     The same load on a port of 245.5 bytes a cyc
                                     than its weight share over releases 4,500 to 14,500, and
                                     the other windows stay within 0.98%. Six other seeds stay
                                     within 0.92% to 1.81%. Every decision matches the model.
-top_wake_after_init                 At the default build the 64-byte packet of the shaped
-                                    queue is released 6,067 cycles after its peak bucket is
-                                    back at zero, against 40.9 cycles (40 plus 1/2,048 of its
-                                    1,911-cycle wait). The queue wheel starts to detach at
-                                    INIT_DONE with its cursor at slot 0, far behind the time
-                                    base, and a wake-up that falls due before the cursor has
-                                    caught up waits for it. The subscriber and group levels
-                                    meet the bound (23 and 31 cycles). Every decision matches
-                                    the model.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
