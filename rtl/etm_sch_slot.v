@@ -248,8 +248,12 @@ module etm_sch_slot (
       sch_dec_valid <= phase && pick_moved;
       sch_mon_valid <= phase && sel_valid;
       sch_mon_spent <= !pick_moved;
-      if (phase) begin
+      // Each record loads only with its own valid, so synthesis keeps two
+      // registers and each can be placed beside its own port
+      if (phase && pick_moved) begin
         sch_dec_data <= pick_dec;
+      end
+      if (phase && sel_valid) begin
         sch_mon_data <= pick_dec;
       end
     end
