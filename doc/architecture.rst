@@ -726,8 +726,10 @@ spent. It occupies its slot and no descriptor leaves. Port select reads the
 group state one cycle before the group check, so the check is made again on
 the candidate. Port select also keeps an alternate, chosen with the group of
 the last pick left out, because that pick's list edit lands during the check
-and can empty the group. A candidate that no longer passes is replaced by
-the alternate, and the slot is left unused, without a decision, only when
+and can empty the group, and because that pick's debit can end the group's
+DRR turn. A candidate that no longer passes is replaced by the alternate, and
+so is a candidate whose turn that debit ends, when the alternate passes (a
+turn hand-over). The slot is left unused, without a decision, only when
 both fail. The exact rules, and the cycle in which every input
 reaches each step, are given in the Electra-TM Interface Specification,
 Section 5.4.
@@ -792,8 +794,12 @@ It is applied to the group's deficit then, so the pick in the next slot sees
 the deficit without it. The DRR pointer of the port moves past the group at
 the same time, and that move takes precedence over a pick of the same group in
 that cycle. An excess pick of another group on the port in that cycle keeps
-its own pointer, because it has begun the next turn. When that update moves the pointer and the next slot has
-picked the same group again, the debit of the second pick is charged to the
+its own pointer, because it has begun the next turn. The group check of the
+next slot already has the debit, late in its cycle, so when it ends the
+group's turn and the group is that check's candidate, the check takes the
+alternate instead, the next excess group of the port in the round (a turn
+hand-over). Only when the alternate does not pass does the next slot pick
+the same group again. The debit of that second pick is charged to the
 group's next turn, and when it takes D to zero or below, that turn is owed as
 well. Every group therefore gets one quantum per turn of the pointer, and one
 with siblings owes no round while its quantum is at least twice the largest
@@ -1006,7 +1012,9 @@ counted from their own group checks.
 
 * One group picked in back-to-back slots. The second decision's candidate
   is the group picked one slot ahead, so its alternate is another group or
-  none, and the check reads the alternate. The candidate takes the repeat
+  none, and the check reads the alternate. When the first pick's debit ends
+  the group's turn, the second decision hands over to a passing alternate
+  and the case below for the alternate applies. The candidate takes the repeat
   group registers, in which the first decision's edit, made in the same
   cycle, sets the new head from the successor read in that decision's
   cycle 2, or empties the list. A rotation's link write, decided in that
@@ -1438,7 +1446,8 @@ Cycle  Phase  Work
 0      0      Port select. The group picks of every port and band are made
               beside the port round robin, from the band bits, and the
               numbers of the candidate and the alternate are registered.
-1      1      Candidate check, or the alternate's when the candidate fails.
+1      1      Candidate check, or the alternate's when the candidate fails
+              or at a turn hand-over.
               Both groups are decoded from their numbers. The
               port's pointer moves, the group's
               credit, count and margin (less the largest debit) are decided,
@@ -1509,6 +1518,9 @@ without the pick's read pointer, and the pick selects one.
 
 The group-level effect of the debit (margin, deficit, DRR pointer, and the
 count of a spent decision) is decided in cycle 3 and written in cycle 4. The
+group's weight, port and fresh flag are registered at the end of cycle 2,
+so the quantum and whether the debit ends the turn settle early in cycle 3,
+where the check of the next decision takes them for its turn hand-over. The
 port select of cycle 4 takes the group's new margin sign and DRR pointer
 from the registers of that update, and whether it owes rounds from one more
 flop laid over its excess-band term with the same mask, so every pick sees

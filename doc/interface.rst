@@ -440,13 +440,32 @@ The port select also takes an alternate candidate by the same rules, with the
 group picked by the group check of the decision one slot ahead left out of
 every band. The alternate differs from the candidate only when the candidate
 is that group, whose list edit lands in the group check cycle and can take
-it out of its band.
+it out of its band, and whose turn can end with the debit of that pick.
 
 The group check reads S(t-3) with the list edit of the decision one slot ahead
 applied. The candidate passes when its margin is at or above zero and it is
 still in its band. A candidate that fails is replaced by the alternate, with
 its own port and class, when the alternate passes the same test, and the
 check goes on with the alternate. When neither passes the slot is unused.
+
+A candidate that passes is also replaced by an alternate that passes, in a
+turn hand-over, when both of the following hold:
+
+* The candidate is in the excess band and is the group h picked by the group
+  check in t-5.
+* The update of that pick in t-2 rotates (see below).
+
+The alternate is then an excess-band group on the same port, because the
+candidate's port was chosen while no other port had normal work. The check
+decides the rotation exactly as the update in t-2 will, from the same
+inputs, all fixed in t-3: the moved flag and the debit that the subscriber
+level of h's pick finds in t-3, D and the fresh flag as at t-3, Q from the
+weight in S(t-3) and PORT_QUANTUM as its register held it in t-4, whether h
+was alone at its pick, and whether that pick is a repeat pick. A spent pick,
+a committed or priority pick and a repeat pick never hand over. The pick of
+an alone group always rotates, so it hands over to a group that has joined
+the band since.
+
 The checked group is picked with the updates below. No group is skipped,
 because the deficit of a group in the excess band is above zero.
 
@@ -503,11 +522,13 @@ pick of another group on the same port, RD[p] keeps the value of that pick,
 which has begun the next turn. Otherwise RD[p] ends with the rotation's
 value.
 
-The group check in t-1 sees neither the deficit, O nor RD after the update,
-so it can pick the same group once more. When the update in t rotated and
-that pick is a moved excess pick of a group that is not alone, reported in
-t + 2, it is a repeat pick. The update of a repeat pick in t + 2 lowers D in
-the same way and does not rotate. When D is then at or below zero, D is raised
+The port select in t-2 sees neither the deficit, O nor RD after the update,
+so the group check in t-1 can have the same group as its candidate. When the
+update in t rotates, that check hands the slot over to the alternate as
+stated above. When the alternate does not pass, the check picks the same
+group once more, and when that pick is a moved excess pick of a group that
+is not alone, reported in t + 2, it is a repeat pick. The update of a repeat
+pick in t + 2 lowers D in the same way and does not rotate. When D is then at or below zero, D is raised
 by n times Q as above and O is raised by n. The repeat pick has used the
 group's next turn, and the pointer has already left the group, so that turn
 is owed as well. Each update raises O by at most 66 (16,765 bytes against a
@@ -524,9 +545,11 @@ turns of its siblings, or one in every slot while its port has no group in
 a normal band and makes no pick. Owed rounds therefore keep a port from
 normal decisions only while every group with normal backlog on it owes
 rounds, and for at most the smallest O among them in slots. A group that is not alone takes one
-quantum per turn, and the repeat pick of a turn is charged to the next one,
-so after a turn its deficit is above Q less two debits, and it owes no round
-while its Q is at least twice the largest debit. Each spent decision of
+quantum per turn. It is picked in the slot after the end of its turn only as
+a repeat pick, while the group that follows it in the round does not pass
+the check, and the repeat pick is charged to its next turn. After a turn its
+deficit is therefore above Q less two debits, and it owes no round while its
+Q is at least twice the largest debit. Each spent decision of
 cases 3 and 5 of section 5.4.5 takes a slot. A subscriber or queue that is
 not alone ends a turn with its deficit above Q less one debit, so no spent
 DRR decision is made while Q of every subscriber and queue with a sibling is
