@@ -363,9 +363,18 @@ module etm_sch_port (
   wire       alt_cneg  = alt_wake_commit ? wake_cneg : commit_neg[alt_cand_group];
   wire       alt_still = !alt_neg && still_for(alt_ne, alt_band, alt_cneg);
 
-  // The candidate that is checked: the alternate when the candidate fails
-  wire cand_pass  = cand_valid && cand_still;
-  wire use_alt    = !cand_pass && alt_valid && alt_still;
+  // The candidate that is checked: the alternate when the candidate fails,
+  // or when the pick one slot ahead ends the turn of the candidate's group.
+  // The alternate is then the next excess group of the port. The turn's end
+  // comes from registers and the late debit, and settles ahead of the
+  // edited check.
+  wire late_rotate;
+  wire cand_pass = cand_valid && cand_still;
+  wire alt_pass  = alt_valid && alt_still;
+  wire hand_turn = late_valid && (cand_group == late_group) && (cand_band == BAND_EXCESS) &&
+                   late_rotate;
+  wire hand_over = alt_pass && hand_turn;
+  wire use_alt   = alt_pass && (!cand_pass || hand_turn);
 
   assign check_alt = use_alt;
 
@@ -432,13 +441,34 @@ module etm_sch_port (
   // ==========================================================================
   // Late debit capture (phase 1)
   // ==========================================================================
-  wire [1:0]           late_port    = mode_q ? 2'd0 : group_port[late_group];
+  // The weight, port and fresh flag of the late group are taken at the end
+  // of its head read, with a write of that cycle, so that the quantum and
+  // the turn's end settle early enough for the hand-over in the check.
+  reg [WEIGHT_W-1:0] late_weight_q;
+  reg [1:0]          late_port_q;
+  reg                late_fresh_q;
+
+  wire late_written = cfg_write && (cfg_group == late_group);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_weight_q <= 8'd1;
+      late_port_q   <= 2'd0;
+      late_fresh_q  <= 1'b1;
+    end else if (!phase) begin
+      late_weight_q <= late_written ? cfg_weight : group_weight[late_group];
+      late_port_q   <= mode_q ? 2'd0 : (late_written ? cfg_port : group_port[late_group]);
+      late_fresh_q  <= (late_q && late_q_drr && (late_q_group == late_group)) ? late_q_alone :
+                                                                                 group_fresh[late_group];
+    end
+  end
+
+  wire [1:0]           late_port    = late_port_q;
   wire [QUANTUM_W-1:0] late_unit    = cfg_port_quantum[late_port*16 +: 16];
-  wire [WEIGHT_W-1:0]  late_wraw    = group_weight[late_group];
-  wire [WEIGHT_W-1:0]  late_weight  = (late_wraw == 0) ? 8'd1 : late_wraw;
+  wire [WEIGHT_W-1:0]  late_weight  = (late_weight_q == 0) ? 8'd1 : late_weight_q;
   wire [23:0]          late_product = late_weight * late_unit;
   wire signed [DEFICIT_W-1:0] late_quantum = $signed({2'b00, late_product});
-  wire signed [DEFICIT_W-1:0] late_base    = group_fresh[late_group] ? late_quantum :
+  wire signed [DEFICIT_W-1:0] late_base    = late_fresh_q ? late_quantum :
                                                                       deficit_rd;
   wire signed [DEFICIT_W:0]   late_lift    = {late_base[DEFICIT_W-1], late_base} +
                                              {late_quantum[DEFICIT_W-1], late_quantum};
@@ -461,7 +491,7 @@ module etm_sch_port (
   wire same_both       = (cand_open && still_both) ? same_if_cand : same_if_alt;
   wire same_edited     = edit_clear ? (edit_set ? same_both : same_cleared) :
                                       (edit_set ? same_opened : same_plain);
-  wire late_same       = phase && (cand_same ? same_edited : same_plain);
+  wire late_same       = phase && !hand_over && (cand_same ? same_edited : same_plain);
 
   // A margin goes below a debit of DEBIT_W bits only from under 2^DEBIT_W,
   // so the sign takes a short compare instead of the full subtract.
@@ -509,6 +539,7 @@ module etm_sch_port (
   // A repeat pick that takes the deficit to zero or below owes the turn it
   // began as well, and any other pick owes once its rotation leaves a debt.
   wire late_debt  = late_drr && !pick_alone_q;
+  assign late_rotate = late_drr && (pick_alone_q || (class_rotate[late_class] && !repeat_rotated));
   wire late_owes  = late_debt && (repeat_rotated ? class_rotate[late_class] : class_owes[late_class]);
 
   always @(posedge clk or negedge rst_n) begin
@@ -537,7 +568,7 @@ module etm_sch_port (
       late_q_port    <= late_port;
       late_q_moved   <= late_moved;
       late_q_drr     <= late_drr;
-      late_q_rotate  <= late_drr && (pick_alone_q || (class_rotate[late_class] && !repeat_rotated));
+      late_q_rotate  <= late_rotate;
       late_q_alone   <= late_drr && pick_alone_q;
       late_q_raise   <= late_debt && class_rotate[late_class];
       late_q_repeat  <= repeat_rotated;

@@ -555,9 +555,10 @@
   // Owed rounds under repeat picks and passes
   // ==========================================================================
   // Three groups on port 0 with mixed lengths up to 9,216 bytes and a 256-byte
-  // quantum unit, two of them shaped with small bursts, so that repeat picks
-  // raise the owed count, pick passes meet the late update of their group,
-  // and debts are paid while a group is parked.
+  // quantum unit, two of them shaped with small bursts, so that turns end
+  // with a hand-over to the next group, or with a repeat pick that raises the
+  // owed count while the other groups owe, pick passes meet the
+  // late update of their group, and debts are paid while a group is parked.
   task automatic test_drr_owed_mixed();
     setup_port(0, 20, 256);
     for (int g = 1; g <= 3; g++) begin
@@ -576,8 +577,9 @@
     rel_delay_max = 8;
     tok_delay_max = 6;
     cfg_enable <= 1'b1;
-    wait_cycles(40000);
+    wait_cycles(100000);
     drain(60000);
+    path_need(PATH_HAND_OVER, 100);
     path_need(PATH_REPEAT_RAISE, 10);
     path_need(PATH_PASS_BESIDE_UPDATE, 10);
     path_need(PATH_FREE_WHILE_PARKED, 20);

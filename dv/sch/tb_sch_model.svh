@@ -1036,10 +1036,26 @@
   // ==========================================================================
   // Group check, phase 1
   // ==========================================================================
+  // Whether the outcome of the pick reported in at + 1, applied in this
+  // cycle after the check, rotates its group g
+  function automatic bit model_turn_ends(input longint at, input int g);
+    int     ahead;
+    longint left;
+    ahead = model_find_slot(at + 1);
+    if (ahead < 0 || !model_slots[ahead].picked || !model_slots[ahead].moved ||
+        model_slots[ahead].group != g || model_slots[ahead].gband != LIST_EXCESS) return 1'b0;
+    if (model_slots[ahead].alone_pick) return 1'b1;
+    if (model_rotated_group == g && model_rotated_at == at - 1) return 1'b0;
+    left = model_read_deficit(2, g, model_slots[ahead].port) -
+           ((model_slots[ahead].debit > 0) ? model_slots[ahead].debit : 1);
+    return left <= 0;
+  endfunction
+
   task automatic model_group_check(input longint at);
     int          i;
     bit          seen;
     bit          pass;
+    bit          hand;
     int          p;
     int          g;
     int          n;
@@ -1053,6 +1069,22 @@
     g = model_slots[i].group;
     n = nid(2, g);
     pass = model_slots[i].used && model_in_band(g, model_slots[i].gband);
+    // Turn hand-over: the pick one slot ahead ends the turn of the candidate,
+    // so the alternate, the next excess group of the port, takes the slot
+    hand = pass && model_slots[i].gband == LIST_EXCESS && model_slots[i].alt_used &&
+           model_in_band(model_slots[i].alt_group, model_slots[i].alt_gband) && model_turn_ends(at, g);
+    // A turn's end whose alternate no longer passes leaves a repeat pick
+    if (pass && model_slots[i].gband == LIST_EXCESS && model_slots[i].alt_used && model_slots[i].alt_group != g &&
+        !model_in_band(model_slots[i].alt_group, model_slots[i].alt_gband) && model_turn_ends(at, g))
+      path_count[PATH_REPEAT_ALT_FAILED]++;
+    if (hand) begin
+      path_count[PATH_HAND_OVER]++;
+      if (model_slots[i].alt_prio || model_slots[i].alt_gband != LIST_EXCESS || model_slots[i].alt_port != p ||
+          model_slots[i].alt_group == g)
+        model_mismatch($sformatf("hand-over of group %0d to port %0d class %0d group %0d band %0d", g,
+                                 model_slots[i].alt_port, model_slots[i].alt_prio, model_slots[i].alt_group,
+                                 model_slots[i].alt_gband));
+    end
     if (!pass && model_slots[i].used) begin
       int ahead;
       ahead = model_find_slot(at + 1);
@@ -1060,7 +1092,8 @@
                      model_margin(2, g) >= 0, model_slots[i].alt_used &&
                      model_in_band(model_slots[i].alt_group, model_slots[i].alt_gband));
     end
-    if (!pass && model_slots[i].alt_used && model_in_band(model_slots[i].alt_group, model_slots[i].alt_gband)) begin
+    if ((!pass || hand) && model_slots[i].alt_used &&
+        model_in_band(model_slots[i].alt_group, model_slots[i].alt_gband)) begin
       model_slots[i].port  = model_slots[i].alt_port;
       model_slots[i].prio  = model_slots[i].alt_prio;
       model_slots[i].group = model_slots[i].alt_group;

@@ -60,7 +60,9 @@
   localparam integer PATH_WAKE_THEN_FAIL         = 48;
   localparam integer PATH_ROTATE_UNDER_PICK      = 49;
   localparam integer PATH_IDLE_AFTER_PICK        = 50;
-  localparam integer PATH_COUNT                  = 51;
+  localparam integer PATH_HAND_OVER              = 51;
+  localparam integer PATH_REPEAT_ALT_FAILED      = 52;
+  localparam integer PATH_COUNT                  = 53;
 
   localparam string PATH_NAME[PATH_COUNT] = '{
       "back_to_back", "back_to_back_release", "back_to_back_tight", "release_pick", "release_outcome",
@@ -74,7 +76,8 @@
       "late_release_drop", "alternate_after_drop", "unlink_head", "unlink_tail", "unlink_middle",
       "unlink_alone", "unlink_just_joined", "unlink_before_join", "unlink_repeat", "unlink_repeat_list",
       "unlink_held", "unlink_joined_behind", "wake_then_pick", "wake_then_fail",
-      "rotate_under_pick", "idle_after_pick"};
+      "rotate_under_pick", "idle_after_pick", "hand_over",
+      "repeat_alt_failed"};
 
   localparam longint PATH_NEVER = -1000;
 
