@@ -1909,13 +1909,43 @@ static void port_select(decision_t *x, int64_t cycle) {
  * ------------------------------------------------------------------------- */
 static int64_t read_deficit(int64_t deficit, int fresh, int64_t q) { return fresh ? q : deficit; }
 
+/* Whether the update of pick x, decided in this cycle, ends the turn of its
+ * group. The pick of an alone group always does, a repeat pick never, and
+ * any other moved excess pick does when its debit takes D to zero or below. */
+static int turn_ends(const decision_t *x) {
+  const group_t *g = &d.group[x->group];
+  int64_t        charge = x->debit > 0 ? x->debit : 1;
+  if (!x->picked || !x->moved || x->band != BAND_EXCESS) return 0;
+  if (x->group_alone) return 1;
+  if (g->rotated == x->t - 2) return 0;
+  return read_deficit(g->deficit, g->fresh, quantum(g->weight, x->port)) - charge <= 0;
+}
+
+/* Turn hand-over: a passing excess candidate that is the group picked one
+ * slot ahead gives the slot to a passing alternate when that pick ends the
+ * group's turn */
+static int hands_over(const decision_t *x, int group, int band) {
+  const decision_t *ahead = &d.decisions[(x->t - 2) % RING];
+  if (band != BAND_EXCESS || !group_band_ok(group, band)) return 0;
+  if (x->alt_port < 0 || x->alt_group == group || !group_band_ok(x->alt_group, x->alt_band)) return 0;
+  if (ahead->t != x->t - 2 || ahead->group != group) return 0;
+  return turn_ends(ahead);
+}
+
 /* Takes the second reading of a port as the state */
 static void group_check(decision_t *x, int64_t cycle) {
   group_t *g = &d.group[x->group];
   int64_t  q = quantum(g->weight, x->port);
-  if (x->took_alt && group_band_ok(x->primary_group, x->primary_band)) {
+  int      hand = x->took_alt ? hands_over(x, x->primary_group, x->primary_band)
+                              : hands_over(x, x->group, x->band);
+  if (x->took_alt && group_band_ok(x->primary_group, x->primary_band) && !hand) {
     mismatch(x, "group check: candidate %d passes, but the alternate %d was taken",
              x->primary_group, x->group);
+    return;
+  }
+  if (!x->took_alt && hand) {
+    mismatch(x, "group check: the pick one slot ahead ends the turn of candidate %d, but the "
+             "alternate %d was not taken", x->group, x->alt_group);
     return;
   }
   if (!group_band_ok(x->group, x->band)) {
