@@ -391,7 +391,8 @@ module etm_sch_port (
     check_hit = use_alt ? alt_hit : cand_hit;
   end
 
-  wire pick_now = phase && (cand_pass || use_alt);
+  // A pick is made when either passes, so the turn end stays off its valid
+  wire pick_now = phase && (cand_pass || alt_pass);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
