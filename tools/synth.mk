@@ -44,7 +44,12 @@ PNR_DIR         = $(PNR_ROOT)/$(PNR_NAME)
 PNR_VARIANT_NAMES = $(foreach variant,$(PNR_VARIANTS),$(firstword $(subst :, ,$(variant)))$(foreach \
                     parameter,$(subst $(comma), ,$(word 2,$(subst :, ,$(variant)))),__$(subst =,_,$(parameter))))
 comma          := ,
+# Wall-clock limit of one layout. The scheduler's layout steps of about
+# 310,000 cells took 57 minutes on four cores beside other jobs, and the
+# 60-minute limit stopped one such layout in its last step, so on the three
+# cores of make pnr it gets three hours.
 PNR_MINUTES    ?= 60
+PNR_MINUTES_etm_sch ?= 180
 
 # Clock tree skew bound in ps. Left to itself the tree builder put the
 # registers of etm_dsc and etm_whl up to 400 ps behind their register files
@@ -188,7 +193,7 @@ pnr-flow:
 	@$(call synth_run,$(PNR_TOP),$(PNR_BUILD),$(PNR_DIR)/synth,1,,,$(PNR_PARAMETERS))
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
 	@echo "layout $(PNR_TOP) $(PNR_BUILD) on $(PNR_CORES) cores"
-	@timeout $(PNR_MINUTES)m $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	@timeout $(or $(PNR_MINUTES_$(PNR_TOP)),$(PNR_MINUTES))m $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  DESIGN_NAME=$(PNR_TOP) \
 	  WORK_HOME=$(PNR_WORK) \
