@@ -49,6 +49,7 @@ top_group_fairness_q1500           group_fairness_q1500                  2%
 top_group_fairness_q256            group_fairness_q256                   2%
 top_group_fairness_windows_q256    group_fairness_windows_q256           2%
 top_group_fairness_windows_q1500   group_fairness_windows_q1500          2%
+top_group_fairness_windows_jumbo_q256 group_fairness_windows_jumbo_q256  2%
 top_group_fairness_parking         group_fairness_parking                2%
 top_park_group_rate_w1_w2          park_group_rate                       0.5%
 top_park_group_rate_w2_w3          park_group_rate                       0.5%

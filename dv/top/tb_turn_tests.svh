@@ -24,14 +24,25 @@
     return $urandom_range(9) == 0 ? 9216 : $urandom_range(1500, 64);
   endfunction
 
+  // With turn_jumbo_queue set, that queue takes only 9,216-byte packets and
+  // the others one in twenty
+  int turn_jumbo_queue = -1;
+
+  function automatic int turn_length_of(int queue);
+    if (turn_jumbo_queue < 0) return turn_length();
+    if (queue == turn_jumbo_queue) return 9216;
+    return $urandom_range(19) == 0 ? 9216 : $urandom_range(1500, 64);
+  endfunction
+
   always @(posedge clk) begin
+    if (!in_reset && model_live) windows_count();
     if (!in_reset && model_live && turn_feeding && enq_fifo.size() < turn_fifo_limit && turn_queues.size() > 0) begin
       for (int i = 0; i < turn_queues.size(); i++) begin
         automatic int queue = turn_queues[turn_next];
         turn_next = (turn_next + 1) % turn_queues.size();
         if (!backlog.exists(queue)) backlog[queue] = 0;
         if (turn_round_robin || backlog[queue] < turn_depth) begin
-          void'(push_descriptor(queue, turn_length()));
+          void'(push_descriptor(queue, turn_length_of(queue)));
           break;
         end
       end
@@ -40,6 +51,7 @@
 
   task automatic turn_stop();
     turn_feeding = 1'b0;
+    turn_jumbo_queue = -1;
     turn_queues.delete();
     turn_next = 0;
     turn_fifo_limit = 2;
@@ -126,7 +138,8 @@
   // Group DRR over every window of 10,000 releases
   // ==========================================================================
   // The five groups of the test above, each queue filled to 24 descriptors
-  // before the enable, committed rates zero with a 256-byte committed burst.
+  // before the enable, committed rates zero with a 256-byte committed burst,
+  // and the port's burst and overhead at their reset values (16,384 and 20).
   // The debit bytes of each group are summed from the releases themselves
   // and taken at every 500th release. Every window of 10,000 consecutive
   // releases that starts at a multiple of 500 from the 500th to the 10,500th
@@ -142,17 +155,18 @@
   longint windows_bytes[TURN_GROUPS];
   longint windows_marks[$][TURN_GROUPS];
 
-  always @(posedge clk) begin
-    if (!in_reset && model_live && windows_counting && deq_tvalid && deq_tready) begin
-      for (int g = 0; g < TURN_GROUPS; g++)
-        if (int'(deq_tdata[47:32]) == qid(g, NORMAL_CLASS))
-          windows_bytes[g] += longint'(deq_tdata[61:48]) + WINDOW_OVERHEAD;
-      windows_releases++;
-      if (windows_releases % WINDOW_STEP == 0) windows_marks.push_back(windows_bytes);
-    end
-  end
+  // Counted in the feeder's process, because a process of its own would move
+  // the random streams of every other test
+  function automatic void windows_count();
+    if (!windows_counting || !deq_tvalid || !deq_tready) return;
+    for (int g = 0; g < TURN_GROUPS; g++)
+      if (int'(deq_tdata[47:32]) == qid(g, NORMAL_CLASS))
+        windows_bytes[g] += longint'(deq_tdata[61:48]) + WINDOW_OVERHEAD;
+    windows_releases++;
+    if (windows_releases % WINDOW_STEP == 0) windows_marks.push_back(windows_bytes);
+  endfunction
 
-  task automatic test_turn_group_windows(int unit);
+  task automatic test_turn_group_windows(int unit, bit jumbo_group = 1'b0);
     int  weights[TURN_GROUPS] = '{1, 8, 6, 3, 1};
     int  port_rate = 16'hFFFF;
     int  weight_sum = 0;
@@ -163,7 +177,12 @@
     int  worst_group = 0;
     void'($value$plusargs("PORT_RATE=%d", port_rate));
     start();
-    set_port(0, port_rate, 1 << 20, WINDOW_OVERHEAD, unit);
+
+    // PORT_BURST stays at its reset value, where the budget already stands,
+    // so the port budget does not depend on the cycle in which the rate
+    // write takes effect within its response window
+    wr(REG_PORT_BASE + REG_PORT_RATE, port_rate);
+    wr(REG_PORT_BASE + REG_PORT_QUANTUM, unit);
     for (int g = 0; g < TURN_GROUPS; g++) begin
       set_group(g, 0, 16'hFFFF, 0, 12'hFFF, 0, weights[g]);
       set_sub(g, g);
@@ -172,7 +191,9 @@
     end
     turn_depth = 24;
     turn_jumbo = 1'b1;
-    foreach (turn_queues[i]) for (int k = 0; k < turn_depth; k++) enqueue(turn_queues[i], turn_length());
+    if (jumbo_group) turn_jumbo_queue = qid(0, NORMAL_CLASS);
+    foreach (turn_queues[i])
+      for (int k = 0; k < turn_depth; k++) enqueue(turn_queues[i], turn_length_of(turn_queues[i]));
     wait_enqueued();
     windows_bytes = '{default: 0};
     windows_releases = 0;
@@ -218,7 +239,8 @@
     end
     $display("worst window %0d to %0d, group %0d; %0d window(s) above 2%%", worst_start,
              worst_start + WINDOW_LENGTH, worst_group, missed);
-    figure($sformatf("group_fairness_windows_q%0d", unit), worst, "%", 2.0, 1'b0);
+    figure($sformatf("group_fairness_windows%s_q%0d", jumbo_group ? "_jumbo" : "", unit), worst, "%",
+           2.0, 1'b0);
     turn_stop();
     quiet();
     for (int g = 0; g < TURN_GROUPS; g++) check_path_buckets(qid(g, NORMAL_CLASS));
@@ -627,6 +649,7 @@
       "turn_group_fairness_q256": test_turn_group_fairness(256);
       "turn_group_windows_q256": test_turn_group_windows(256);
       "turn_group_windows_q1500": test_turn_group_windows(1500);
+      "turn_group_windows_jumbo_q256": test_turn_group_windows(256, 1'b1);
       "turn_wake_group_rate": test_turn_wake_rate(1'b1);
       "turn_wake_queue_rate": test_turn_wake_rate(1'b0);
       "turn_wake_slot_use": test_turn_wake_slot_use(1'b1);
