@@ -1292,146 +1292,149 @@ named below, which print each figure on a ``FIGURE`` line. The figures are
 those that the tests printed in one run of ``make test`` on commit 1222e89,
 whose RTL is that of this release. The row of top_park_sub_burst_sibling,
 a test added after that run, is from ``make test ONLY='top_park_sub_burst'
-JOBS=2`` on the same RTL. The rows of top_group_fairness_windows_q256 and
-top_group_fairness_windows_q1500 are from ``make test
-ONLY='top_group_fairness_windows' JOBS=3`` on the RTL of commit cecf6e5.
+JOBS=2`` on the same RTL. The rows of the three windowed group DRR tests
+(top_group_fairness_windows_*) are from ``make test ONLY='top_group|top_wake_after'
+JOBS=3`` on the RTL of commit c0bd813.
 ``python3 dv/figures.py`` lists the figures from the logs of a run, and
 fails when a figure is missing or cannot be parsed. A missed target is
 listed again in section 6.
 
-=====================================  ====================================  ================  ============  ======
-Target                                 Test (``make test``)                  Figure            Requirement   State
-=====================================  ====================================  ================  ============  ======
-Throughput, 16,384 backlogged          top_throughput (default build)        1.0000            0.999 of      Met
-subscribers, 64-byte packets                                                                   slots
-One deep queue on every slot           top_dr02_head_cache_refill            1.0000            0.999         Met
-Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group        1.0000            0.999         Met
+=====================================  =====================================  ================  ============  ======
+Target                                 Test (``make test``)                   Figure            Requirement   State
+=====================================  =====================================  ================  ============  ======
+Throughput, 16,384 backlogged          top_throughput (default build)         1.0000            0.999 of      Met
+subscribers, 64-byte packets                                                                    slots
+One deep queue on every slot           top_dr02_head_cache_refill             1.0000            0.999         Met
+Shaped subscriber beside an unshaped   top_dr04_shaped_alone_in_group         1.0000            0.999         Met
 group, slot use
-Arrivals at one per slot on 64         top_dr18_class1_bank_budget           1.0000            0.999         Met
+Arrivals at one per slot on 64         top_dr18_class1_bank_budget            1.0000            0.999         Met
 class-1 queues, slot use
-DRR among 2, 4 and 8 deep queues of    top_slot_drr_2q, top_slot_drr_4q,     1.0000, 1.0000,   0.999         Met
-one subscriber, one packet per turn    top_slot_drr_8q, top_slot_drr_2q_q2   1.0000, 1.0000
-DRR among 16 deep subscribers of one   top_slot_16_subs                      1.0000            0.999         Met
+DRR among 2, 4 and 8 deep queues of    top_slot_drr_2q, top_slot_drr_4q,      1.0000, 1.0000,   0.999         Met
+one subscriber, one packet per turn    top_slot_drr_8q, top_slot_drr_2q_q2    1.0000, 1.0000
+DRR among 16 deep subscribers of one   top_slot_16_subs                       1.0000            0.999         Met
 group, one packet per turn
-One deep queue on every slot after     top_slot_one_queue_after_burst        1.0000            0.999         Met
+One deep queue on every slot after     top_slot_one_queue_after_burst         1.0000            0.999         Met
 its cached lengths are used up
-Enqueues at one per slot into empty    top_slot_enqueue_into_empty,          1.0000, 1.0000    0.999         Met
+Enqueues at one per slot into empty    top_slot_enqueue_into_empty,           1.0000, 1.0000    0.999         Met
 queues while one subscriber in 32 (64  top_slot_enqueue_into_empty_q2
 at most) drains a deep queue
-Line rate with no free descriptor in   top_slot_pool_exhausted               0.9997            0.999         Met
+Line rate with no free descriptor in   top_slot_pool_exhausted                0.9997            0.999         Met
 the store
-Slot use beside a subscriber of        top_wake_turns_slot_use               1.0000            0.999         Met
+Slot use beside a subscriber of        top_wake_turns_slot_use                1.0000            0.999         Met
 1,500-byte packets alone in its
 group, shaped to 5 Gb/s
-The same, unshaped                     top_wake_turns_slot_use_unshaped      1.0000            0.999         Met
-Priority latency, idle port            top_prio_latency_idle                 22 cycles         32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded               1,070 cycles      1,215 cycles  Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                 279 cycles        328 cycles    Met
-Priority latency after a pause with    top_dr16_prio_behind_jumbos           72 cycles         328 cycles    Met
+The same, unshaped                     top_wake_turns_slot_use_unshaped       1.0000            0.999         Met
+Priority latency, idle port            top_prio_latency_idle                  22 cycles         32 cycles     Met
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded                1,070 cycles      1,215 cycles  Met
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                  279 cycles        328 cycles    Met
+Priority latency after a pause with    top_dr16_prio_behind_jumbos            72 cycles         328 cycles    Met
 seven jumbo frames queued
-Priority latency, port 3 with ports 0  top_dr12_prio_latency_port3           23 cycles         32 cycles     Met
+Priority latency, port 3 with ports 0  top_dr12_prio_latency_port3            23 cycles         32 cycles     Met
 to 2 saturated
-Priority latency, idle port while      top_prio_latency_notice_storm         22 cycles         32 cycles     Met
+Priority latency, idle port while      top_prio_latency_notice_storm          22 cycles         32 cycles     Met
 another port takes enqueues into
 empty queues
-Rate accuracy at 10 Mb/s               top_rate_accuracy                     0.010%            0.5%          Met
-Rate accuracy at 1 Gb/s                top_rate_accuracy                     0.034%            0.5%          Met
-Rate accuracy at 25 Gb/s               top_rate_accuracy                     0.035%            0.5%          Met
-Rate of a group at 25 Gb/s with a      top_wake_turns_group_rate             0.001%            0.5%          Met
+Rate accuracy at 10 Mb/s               top_rate_accuracy                      0.010%            0.5%          Met
+Rate accuracy at 1 Gb/s                top_rate_accuracy                      0.034%            0.5%          Met
+Rate accuracy at 25 Gb/s               top_rate_accuracy                      0.035%            0.5%          Met
+Rate of a group at 25 Gb/s with a      top_wake_turns_group_rate              0.001%            0.5%          Met
 512-byte burst, 9,216-byte packets
-The same with the queue shaped         top_wake_turns_queue_rate             0.001%            0.5%          Met
-Committed share, committed 5 of 10     top_dr10_committed_split              0.000%            2%            Met
+The same with the queue shaped         top_wake_turns_queue_rate              0.001%            0.5%          Met
+Committed share, committed 5 of 10     top_dr10_committed_split               0.000%            2%            Met
 Gb/s
-Peak bound excess over rate x T +      top_peak_bound                        9,162 bytes       9,216 bytes   Met
+Peak bound excess over rate x T +      top_peak_bound                         9,162 bytes       9,216 bytes   Met
 burst
-Fairness, 64-byte packets, 10,000      top_fairness                          0.033%            2%            Met
+Fairness, 64-byte packets, 10,000      top_fairness                           0.033%            2%            Met
 packets
-Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness       0.082%            2%            Met
-Fairness among five groups (weights    top_group_fairness_q1500              0.341%            2%            Met
+Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness        0.082%            2%            Met
+Fairness among five groups (weights    top_group_fairness_q1500               0.341%            2%            Met
 1, 8, 6, 3, 1), one packet in ten of
 9,216 bytes, PORT_QUANTUM 1,500
-The same with PORT_QUANTUM 256         top_group_fairness_q256               2.016%            2%            Missed
-The same with PORT_QUANTUM 256 on a    top_group_fairness_windows_q256       2.039%            2%            Missed
+The same with PORT_QUANTUM 256         top_group_fairness_q256                2.016%            2%            Missed
+The same with PORT_QUANTUM 256 on a    top_group_fairness_windows_q256        1.447%            2%            Met
 port of 245.5 bytes a cycle, every
 window of 10,000 releases from the
 500th to the 20,500th in steps of 500
-The same with PORT_QUANTUM 1,500       top_group_fairness_windows_q1500      1.423%            2%            Met
-Share of a parking weight-1 group of   top_group_fairness_parking            0.073%            2%            Met
+The same with PORT_QUANTUM 1,500       top_group_fairness_windows_q1500       2.058%            2%            Missed
+The same at PORT_QUANTUM 256 with      top_group_fairness_windows_jumbo_q256  2.194%            2%            Missed
+9,216-byte packets alone in group 0
+and one in twenty in the others
+Share of a parking weight-1 group of   top_group_fairness_parking             0.073%            2%            Met
 9,216-byte packets beside a weight-8
 group of 64-byte packets
-Rate of a parking group at 25 Gb/s     top_park_group_rate_w1_w2             0.009%            0.5%          Met
+Rate of a parking group at 25 Gb/s     top_park_group_rate_w1_w2              0.009%            0.5%          Met
 with a 640-byte peak burst, weight 1
 beside a weight-2 group on a 100 Gb/s
 port, PORT_QUANTUM 256
-The same, weights 2 and 3              top_park_group_rate_w2_w3             0.002%            0.5%          Met
-The same, weights 1 and 1              top_park_group_rate_w1_w1             0.009%            0.5%          Met
-The same, weights 2 and 2              top_park_group_rate_w2_w2             0.002%            0.5%          Met
-Share of a parking weight-1 group at   top_park_group_share                  0.081%            2%            Met
+The same, weights 2 and 3              top_park_group_rate_w2_w3              0.002%            0.5%          Met
+The same, weights 1 and 1              top_park_group_rate_w1_w1              0.009%            0.5%          Met
+The same, weights 2 and 2              top_park_group_rate_w2_w2              0.002%            0.5%          Met
+Share of a parking weight-1 group at   top_park_group_share                   0.081%            2%            Met
 18.75 bytes a cycle beside a weight-8
 group of one subscriber
-The same, two subscribers              top_park_group_share_2subs            0.086%            2%            Met
-The same, three subscribers            top_park_group_share_3subs            0.086%            2%            Met
-Share of a parking weight-1            top_park_sub_share                    0.081%            2%            Met
+The same, two subscribers              top_park_group_share_2subs             0.086%            2%            Met
+The same, three subscribers            top_park_group_share_3subs             0.086%            2%            Met
+Share of a parking weight-1            top_park_sub_share                     0.081%            2%            Met
 subscriber beside a weight-8
 subscriber of its group
-Rate of a parking weight-4             top_park_sub_burst_sibling            0.049%            0.5%          Met
+Rate of a parking weight-4             top_park_sub_burst_sibling             0.049%            0.5%          Met
 subscriber at 25 Gb/s with an
 846-byte peak burst beside a
 weight-8 subscriber of its group
-Parking at every packet, rate error    top_dr03_list_edit_load               0.014%            0.5%          Met
-Parking at every packet with           top_dr09_wheel_parking_load           3.658%            0.5%          Missed
+Parking at every packet, rate error    top_dr03_list_edit_load                0.014%            0.5%          Met
+Parking at every packet with           top_dr09_wheel_parking_load            3.658%            0.5%          Missed
 committed rates, rate error
-The same over 200,000 cycles           top_dr09_parking_long_window          0.323%            0.5%          Met
-Rate of parked subscribers during a    top_storm_parked_wake,                0.010%, 0.012%    0.5%          Met
+The same over 200,000 cycles           top_dr09_parking_long_window           0.323%            0.5%          Met
+Rate of parked subscribers during a    top_storm_parked_wake,                 0.010%, 0.012%    0.5%          Met
 storm of enqueues into empty queues    top_storm_parked_wake_s256_q4
-Rate of a group limited to 60 Gb/s     top_small_burst_limited_group         0.038%            0.5%          Met
+Rate of a group limited to 60 Gb/s     top_small_burst_limited_group          0.038%            0.5%          Met
 with a 16,384-byte peak burst and
 64-byte packets
-The same at 80 Gb/s                    top_small_burst_limited_group         16.0%             0.5%          Missed
-Slot use with commits of peak rates,   top_shadow_full_traffic               1.0001            0.999         Met
+The same at 80 Gb/s                    top_small_burst_limited_group          16.0%             0.5%          Missed
+Slot use with commits of peak rates,   top_shadow_full_traffic                1.0001            0.999         Met
 bursts and weights, 256 subscribers
-Slot use with commits that also        top_shadow_full_traffic_committed     1.0013            0.999         Met
+Slot use with commits that also        top_shadow_full_traffic_committed      1.0013            0.999         Met
 change committed rates
-Slot use with commits of committed     top_commit_lists_slot_use             0.9998            0.999         Met
+Slot use with commits of committed     top_commit_lists_slot_use              0.9998            0.999         Met
 rates every 50 cycles under one
 enqueue per slot, s256_q1_d4k
-Slot use with commits of the group as  top_shadow_full_traffic_group,        1.0011, 1.0004    0.999         Met
+Slot use with commits of the group as  top_shadow_full_traffic_group,         1.0011, 1.0004    0.999         Met
 well                                   top_shadow_group_slot_loss (seed 70)
-Slot use with a 1,024-byte burst on    top_shadow_small_group_burst          1.0000            0.999         Met
+Slot use with a 1,024-byte burst on    top_shadow_small_group_burst           1.0000            0.999         Met
 the unlimited group
-Fairness after weights are committed   top_shadow_weights                    0.050%            2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic               41.4, 42 cycles   400 cycles    Met
+Fairness after weights are committed   top_shadow_weights                     0.050%            2%            Met
+Commit time under full traffic, mean   top_shadow_full_traffic                41.4, 42 cycles   400 cycles    Met
 and longest
-Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                0.006%            0.5%          Met
+Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                 0.006%            0.5%          Met
 Gb/s
-Rate after a commit, 1 Gb/s to 10      top_shadow_rate_change                0.000%            0.5%          Met
+Rate after a commit, 1 Gb/s to 10      top_shadow_rate_change                 0.000%            0.5%          Met
 Mb/s
-Committed turns of 4 and 7             top_committed_starve_4subs,           0.000%, 0.600%    10% of        Met
-subscribers of one group, deviation    top_committed_starve_7subs                              1,000/n
+Committed turns of 4 and 7             top_committed_starve_4subs,            0.000%, 0.600%    10% of        Met
+subscribers of one group, deviation    top_committed_starve_7subs                               1,000/n
 from 1,000/n over 1,000 releases
-Committed turns of 5 groups on one     top_committed_starve_groups           0.000%            10% of        Met
-port                                                                                           1,000/n
-Committed rate raised from zero under  top_committed_raise_direct            0.165%            2%            Met
+Committed turns of 5 groups on one     top_committed_starve_groups            0.000%            10% of        Met
+port                                                                                            1,000/n
+Committed rate raised from zero under  top_committed_raise_direct             0.165%            2%            Met
 load, 2.5 Gb/s by a table write
-The same, 5 Gb/s by a commit           top_committed_raise_shadow            0.199%            2%            Met
-Lowest peak bucket less the debits in  top_peak_lower_direct                 8 bytes           0 bytes or    Met
-flight at a pick after a lowered peak                                                          more
+The same, 5 Gb/s by a commit           top_committed_raise_shadow             0.199%            2%            Met
+Lowest peak bucket less the debits in  top_peak_lower_direct                  8 bytes           0 bytes or    Met
+flight at a pick after a lowered peak                                                           more
 rate or burst, table writes
-The same, commits                      top_peak_lower_shadow                 49 bytes          0 bytes or    Met
-                                                                                               more
-Lowest peak bucket less the debits in  top_peak_clamp_group_direct           15 bytes          0 bytes or    Met
-flight at every pick after a rate                                                              more
+The same, commits                      top_peak_lower_shadow                  49 bytes          0 bytes or    Met
+                                                                                                more
+Lowest peak bucket less the debits in  top_peak_clamp_group_direct            15 bytes          0 bytes or    Met
+flight at every pick after a rate                                                               more
 write, group from unlimited, table
 writes
-The same, group, commits               top_peak_clamp_group_shadow           17 bytes          0 bytes or    Met
-                                                                                               more
-The same, subscriber, commits          top_peak_clamp_sub_shadow             38 bytes          0 bytes or    Met
-                                                                                               more
-The same, queue, table writes          top_peak_clamp_queue_direct           22 bytes          0 bytes or    Met
-                                                                                               more
-The same, a finite burst lowered at    top_peak_clamp_burst_lower            89 bytes          0 bytes or    Met
-every level                                                                                    more
-=====================================  ====================================  ================  ============  ======
+The same, group, commits               top_peak_clamp_group_shadow            17 bytes          0 bytes or    Met
+                                                                                                more
+The same, subscriber, commits          top_peak_clamp_sub_shadow              38 bytes          0 bytes or    Met
+                                                                                                more
+The same, queue, table writes          top_peak_clamp_queue_direct            22 bytes          0 bytes or    Met
+                                                                                                more
+The same, a finite burst lowered at    top_peak_clamp_burst_lower             89 bytes          0 bytes or    Met
+every level                                                                                     more
+=====================================  =====================================  ================  ============  ======
 
 The loaded-port latency targets are one 9,216-byte packet time at the port
 rate (including the 20-byte wire overhead) plus 32 cycles. The peak bound is
@@ -1821,12 +1824,22 @@ top_group_fairness_q256             The weight-1 group 0 of five groups (weights
                                     window at this quantum. The scheduler test of the same
                                     load over 25,000 packets gives 0.20%
                                     (sch_drr_group_share_q256).
-top_group_fairness_windows_q256     The same load on a port of 245.5 bytes a cycle, measured
-                                    over all 21 windows of 10,000 releases that start at the
-                                    500th to the 10,500th release. Group 0 takes 2.039% less
-                                    than its weight share over releases 4,500 to 14,500, and
-                                    the other windows stay within 0.98%. Six other seeds stay
-                                    within 0.92% to 1.81%. Every decision matches the model.
+top_group_fairness_windows_q1500    The same load on a port of 245.5 bytes a cycle at
+                                    PORT_QUANTUM 1,500, measured over all 21 windows of
+                                    10,000 releases that start at the 500th to the 10,500th
+                                    release. Group 4 takes 2.058% more than its weight share
+                                    over releases 1,500 to 11,500, and the other windows stay
+                                    within 1.29%. The same at PORT_QUANTUM 256 meets the
+                                    target (1.447%). Every decision matches the model.
+Windowed share of a jumbo group     top_group_fairness_windows_jumbo_q256 runs the same
+                                    windows at PORT_QUANTUM 256 with every packet of the
+                                    weight-1 group 0 of 9,216 bytes, which is about 1.4%
+                                    of its bytes in a window. A DRR that holds the group
+                                    within one debit of its quanta stays near 1.5%, and the
+                                    repeat pick lets it run two debits ahead at a window's
+                                    edge. Group 0 takes 2.194% less than its weight share over
+                                    releases 8,000 to 18,000, and the other windows stay
+                                    within 1.98%. Every decision matches the model.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
