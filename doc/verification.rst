@@ -1293,8 +1293,8 @@ those that the tests printed in one run of ``make test`` on commit 1222e89,
 whose RTL is that of this release. The row of top_park_sub_burst_sibling,
 a test added after that run, is from ``make test ONLY='top_park_sub_burst'
 JOBS=2`` on the same RTL. The rows of the three windowed group DRR tests
-(top_group_fairness_windows_*) are from ``make test ONLY='top_group|top_wake_after'
-JOBS=3`` on the RTL of commit c0bd813.
+(top_group_fairness_windows_*) are from ``make test
+ONLY='top_group_fairness_windows' JOBS=3`` on the RTL of commit c0bd813.
 ``python3 dv/figures.py`` lists the figures from the logs of a run, and
 fails when a figure is missing or cannot be parsed. A missed target is
 listed again in section 6.
@@ -1351,11 +1351,11 @@ Fairness among five groups (weights    top_group_fairness_q1500               0.
 1, 8, 6, 3, 1), one packet in ten of
 9,216 bytes, PORT_QUANTUM 1,500
 The same with PORT_QUANTUM 256         top_group_fairness_q256                2.016%            2%            Missed
-The same with PORT_QUANTUM 256 on a    top_group_fairness_windows_q256        1.447%            2%            Met
+The same with PORT_QUANTUM 256 on a    top_group_fairness_windows_q256        1.266%            2%            Met
 port of 245.5 bytes a cycle, every
 window of 10,000 releases from the
 500th to the 20,500th in steps of 500
-The same with PORT_QUANTUM 1,500       top_group_fairness_windows_q1500       2.058%            2%            Missed
+The same with PORT_QUANTUM 1,500       top_group_fairness_windows_q1500       1.079%            2%            Met
 The same at PORT_QUANTUM 256 with      top_group_fairness_windows_jumbo_q256  2.194%            2%            Missed
 9,216-byte packets alone in group 0
 and one in twenty in the others
@@ -1824,13 +1824,6 @@ top_group_fairness_q256             The weight-1 group 0 of five groups (weights
                                     window at this quantum. The scheduler test of the same
                                     load over 25,000 packets gives 0.20%
                                     (sch_drr_group_share_q256).
-top_group_fairness_windows_q1500    The same load on a port of 245.5 bytes a cycle at
-                                    PORT_QUANTUM 1,500, measured over all 21 windows of
-                                    10,000 releases that start at the 500th to the 10,500th
-                                    release. Group 4 takes 2.058% more than its weight share
-                                    over releases 1,500 to 11,500, and the other windows stay
-                                    within 1.29%. The same at PORT_QUANTUM 256 meets the
-                                    target (1.447%). Every decision matches the model.
 Windowed share of a jumbo group     top_group_fairness_windows_jumbo_q256 runs the same
                                     windows at PORT_QUANTUM 256 with every packet of the
                                     weight-1 group 0 of 9,216 bytes, which is about 1.4%

@@ -138,8 +138,7 @@
   // Group DRR over every window of 10,000 releases
   // ==========================================================================
   // The five groups of the test above, each queue filled to 24 descriptors
-  // before the enable, committed rates zero with a 256-byte committed burst,
-  // and the port's burst and overhead at their reset values (16,384 and 20).
+  // before the enable, committed rates zero with a 256-byte committed burst.
   // The debit bytes of each group are summed from the releases themselves
   // and taken at every 500th release. Every window of 10,000 consecutive
   // releases that starts at a multiple of 500 from the 500th to the 10,500th
@@ -178,11 +177,14 @@
     void'($value$plusargs("PORT_RATE=%d", port_rate));
     start();
 
-    // PORT_BURST stays at its reset value, where the budget already stands,
-    // so the port budget does not depend on the cycle in which the rate
-    // write takes effect within its response window
-    wr(REG_PORT_BASE + REG_PORT_RATE, port_rate);
-    wr(REG_PORT_BASE + REG_PORT_QUANTUM, unit);
+    // The jumbo variant leaves PORT_BURST at its reset value, where the budget
+    // already stands, so its budget does not depend on the cycle in which the
+    // rate write takes effect within its response window
+    if (jumbo_group) begin
+      wr(REG_PORT_BASE + REG_PORT_RATE, port_rate);
+      wr(REG_PORT_BASE + REG_PORT_QUANTUM, unit);
+    end
+    else set_port(0, port_rate, 1 << 20, WINDOW_OVERHEAD, unit);
     for (int g = 0; g < TURN_GROUPS; g++) begin
       set_group(g, 0, 16'hFFFF, 0, 12'hFFF, 0, weights[g]);
       set_sub(g, g);
