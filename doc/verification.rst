@@ -31,7 +31,11 @@ activation queues. It takes the internal event
 interfaces named there (length notices, refill requests, sent reads and
 fills, releases, headroom returns, wake-ups, table command completions and
 list appends) in the cycle in which they occur. The port budget is formed
-from the releases and the port registers, not from the arbiter's figure. The
+from the releases and the port registers, not from the arbiter's figure. A
+PORT_RATE or PORT_BURST write can take effect in any cycle from its handshake
+to its response (Interface Specification, section 10), so the model carries
+the budget of each of those cycles and drops each one that a presentation
+rules out. A presentation is wrong when no such budget allows it. The
 model steps the four decision stages four cycles behind the design, so that
 the record of every decision it predicts is already known. Every field of
 every record is compared with the prediction, including spent records.
@@ -1292,9 +1296,9 @@ named below, which print each figure on a ``FIGURE`` line. The figures are
 those that the tests printed in one run of ``make test`` on commit 1222e89,
 whose RTL is that of this release. The row of top_park_sub_burst_sibling,
 a test added after that run, is from ``make test ONLY='top_park_sub_burst'
-JOBS=2`` on the same RTL. The rows of the three windowed group DRR tests
-(top_group_fairness_windows_*) are from ``make test
-ONLY='top_group_fairness_windows' JOBS=3`` on the RTL of commit c0bd813.
+JOBS=2`` on the same RTL. The rows of top_group_fairness_q256 and of the
+three windowed group DRR tests (top_group_fairness_windows_*) are from
+``make test ONLY='^top_' JOBS=3`` on the RTL of commit c0bd813.
 ``python3 dv/figures.py`` lists the figures from the logs of a run, and
 fails when a figure is missing or cannot be parsed. A missed target is
 listed again in section 6.
@@ -1350,7 +1354,7 @@ Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness        0.
 Fairness among five groups (weights    top_group_fairness_q1500               0.341%            2%            Met
 1, 8, 6, 3, 1), one packet in ten of
 9,216 bytes, PORT_QUANTUM 1,500
-The same with PORT_QUANTUM 256         top_group_fairness_q256                2.016%            2%            Missed
+The same with PORT_QUANTUM 256         top_group_fairness_q256                0.099%            2%            Met
 The same with PORT_QUANTUM 256 on a    top_group_fairness_windows_q256        1.266%            2%            Met
 port of 245.5 bytes a cycle, every
 window of 10,000 releases from the
@@ -1802,30 +1806,9 @@ top_dr09_wheel_parking_load         No committed pick below zero is left, and ev
                                     4.9%, so a window this short cannot show the long-term
                                     rate, which top_dr09_parking_long_window measures (0.32%).
                                     The test prints these figures for its worst subscriber.
-top_group_fairness_q256             The weight-1 group 0 of five groups (weights 1, 8, 6, 3
-                                    and 1, one packet in ten of 9,216 bytes, PORT_QUANTUM
-                                    256) takes 2.016% more than its weight share over the
-                                    10,000 packets of the window, against 2%. It gave 0.100%
-                                    before owed group rounds replaced the group skips, so
-                                    this test has regressed. Every decision matches the
-                                    model. A trace of the model over the window counts the
-                                    same rounds for every group (3,447 or 3,448), so no
-                                    group is given rounds it did not earn. The error comes
-                                    from the window's edges: the repeat pick lets a group
-                                    run up to two debits ahead of its quanta, as the skip
-                                    rules did, and one 9,216-byte packet is 1.08% of a
-                                    weight-1 group's bytes in this window. At the window's
-                                    end group 0 has just taken a turn-ending 9,216-byte
-                                    packet and a repeat pick of another. Over 65 windows of
-                                    10,000 decisions of the same run the worst group's
-                                    error has a median of 0.53% and ranges from -1.27% to
-                                    +3.03%, with 3% of the windows above 2%, so the
-                                    requirement's 2% over 10,000 packets is not met in every
-                                    window at this quantum. The scheduler test of the same
-                                    load over 25,000 packets gives 0.20%
-                                    (sch_drr_group_share_q256).
-Windowed share of a jumbo group     top_group_fairness_windows_jumbo_q256 runs the same
-                                    windows at PORT_QUANTUM 256 with every packet of the
+Windowed share of a jumbo group     top_group_fairness_windows_jumbo_q256 measures the
+                                    windows of top_group_fairness_windows_q256 with
+                                    PORT_BURST at its reset value and every packet of the
                                     weight-1 group 0 of 9,216 bytes, which is about 1.4%
                                     of its bytes in a window. A DRR that holds the group
                                     within one debit of its quanta stays near 1.5%, and the

@@ -270,6 +270,32 @@ typedef struct {
   int      done;
 } counter_read_t;
 
+/* A port budget for one cycle of each rate or burst write still open */
+#define BUDGET_CASES  256
+#define BUDGET_WRITES 4
+
+typedef struct {
+  int64_t  value;
+  int64_t  time;
+  uint32_t rate;
+  uint32_t burst;
+  int      applied;
+} budget_case_t;
+
+typedef struct {
+  int      burst;
+  uint32_t value;
+  int64_t  start;
+} budget_write_t;
+
+typedef struct {
+  budget_case_t  cases[BUDGET_CASES];
+  int            count;
+  budget_write_t writes[BUDGET_WRITES];
+  int            write_count;
+  int64_t        next_cycle;
+} port_budget_t;
+
 static struct {
   int subscribers;
   int queues_per_sub;
@@ -361,8 +387,7 @@ static struct {
   int64_t credit_full_time[NUM_PORTS];
   int64_t prio_release_time[NUM_PORTS][PRIO_CREDIT];
   int     prio_release_pos[NUM_PORTS];
-  int64_t budget[NUM_PORTS];
-  int64_t budget_time[NUM_PORTS];
+  port_budget_t budget[NUM_PORTS];
   int64_t pause_since[NUM_PORTS];
   int64_t last_release_time;
   int64_t last_enqueue_time;
@@ -664,8 +689,10 @@ void etm_model_reset(void) {
     m.credit_full_time[p] = -1000000;
     for (int i = 0; i < PRIO_CREDIT; i++) m.prio_release_time[p][i] = -1000000;
     m.prio_release_pos[p] = 0;
-    m.budget[p] = 0;
-    m.budget_time[p] = 0;
+    memset(&m.budget[p], 0, sizeof m.budget[p]);
+    m.budget[p].count = 1;
+    m.budget[p].cases[0].rate = m.port_rate[p];
+    m.budget[p].cases[0].burst = m.port_burst[p];
     m.pause_since[p] = -1;
   }
   m.init_done = 0;
@@ -1875,14 +1902,100 @@ int etm_model_decision(int64_t low, int64_t high, int spent, int64_t now) {
 /* ----------------------------------------------------------------------------
  * Dequeue stream
  * ------------------------------------------------------------------------- */
-static void budget_to(int port, int64_t now) {
-  int64_t burst = (int64_t)m.port_burst[port] << 8;
-  int64_t dt = now - m.budget_time[port];
+static void case_refill(budget_case_t *c, int64_t now) {
+  int64_t burst = (int64_t)c->burst << 8;
+  int64_t dt = now - c->time;
   if (dt > 0) {
-    int64_t value = m.budget[port] + (int64_t)m.port_rate[port] * dt;
-    if (m.budget[port] < burst) m.budget[port] = value < burst ? value : burst;
-    m.budget_time[port] = now;
+    int64_t value = c->value + (int64_t)c->rate * dt;
+    if (c->value < burst) c->value = value < burst ? value : burst;
+    c->time = now;
   }
+}
+
+static int same_case(const budget_case_t *a, const budget_case_t *b) {
+  return a->value == b->value && a->time == b->time && a->rate == b->rate &&
+         a->burst == b->burst && a->applied == b->applied;
+}
+
+static void budget_merge(port_budget_t *b) {
+  int kept = 0;
+  for (int i = 0; i < b->count; i++) {
+    int j = 0;
+    while (j < kept && !same_case(&b->cases[j], &b->cases[i])) j++;
+    if (j == kept) b->cases[kept++] = b->cases[i];
+  }
+  b->count = kept;
+}
+
+/* A rate or burst write takes effect in one cycle from its handshake to its
+ * response, and the block does not tell which. Each cycle of that window
+ * gives a case of its own, and a presentation drops the cases it rules out. */
+static void budget_to(int port, int64_t now) {
+  port_budget_t *b = &m.budget[port];
+
+  /* Cases of the oldest open write */
+  if (b->write_count > 0) {
+    const budget_write_t *w = &b->writes[0];
+    for (int64_t k = b->next_cycle; k <= now; k++) {
+      int count = b->count;
+      for (int i = 0; i < count; i++) {
+        budget_case_t *c = &b->cases[i];
+        case_refill(c, k);
+        if (c->applied) continue;
+        if (b->count == BUDGET_CASES) {
+          fail(now, "port %d budget has more than %d cases", port, BUDGET_CASES);
+          break;
+        }
+        b->cases[b->count] = *c;
+        if (w->burst) b->cases[b->count].burst = w->value;
+        else b->cases[b->count].rate = w->value;
+        b->cases[b->count].applied = 1;
+        b->count++;
+      }
+      budget_merge(b);
+    }
+    if (b->next_cycle <= now) b->next_cycle = now + 1;
+  }
+
+  for (int i = 0; i < b->count; i++) case_refill(&b->cases[i], now);
+  budget_merge(b);
+}
+
+static void budget_open(int port, int burst, uint32_t value, int64_t start) {
+  port_budget_t *b = &m.budget[port];
+  if (b->write_count == BUDGET_WRITES) {
+    fail(start, "port %d has more than %d rate and burst writes open", port, BUDGET_WRITES);
+    return;
+  }
+  b->writes[b->write_count].burst = burst;
+  b->writes[b->write_count].value = value;
+  b->writes[b->write_count].start = start;
+  if (b->write_count++ == 0) b->next_cycle = start;
+}
+
+/* The response closes the oldest open write. The next write is applied only
+ * after that response. */
+static void budget_close(int port, int burst, uint32_t value, int64_t start, int64_t end) {
+  port_budget_t *b = &m.budget[port];
+  int kept = 0;
+  if (b->write_count == 0) budget_open(port, burst, value, start);
+  budget_to(port, end);
+  for (int i = 0; i < b->count; i++)
+    if (b->cases[i].applied) {
+      b->cases[kept] = b->cases[i];
+      b->cases[kept++].applied = 0;
+    }
+  b->count = kept;
+  b->write_count--;
+  memmove(&b->writes[0], &b->writes[1], sizeof b->writes[0] * (size_t)b->write_count);
+  if (b->write_count > 0) b->next_cycle = b->writes[0].start > end ? b->writes[0].start : end + 1;
+  budget_merge(b);
+}
+
+static void budget_debit(int port, int debit, int64_t now) {
+  port_budget_t *b = &m.budget[port];
+  budget_to(port, now);
+  for (int i = 0; i < b->count; i++) b->cases[i].value -= (int64_t)debit << 8;
 }
 
 int etm_model_pause(int port, int level, int64_t now) {
@@ -1892,13 +2005,17 @@ int etm_model_pause(int port, int level, int64_t now) {
 }
 
 int etm_model_present(int64_t low, int port, int64_t now) {
-  int errors = 0;
-  int slack = (int)m.port_rate[port] + 256;
+  port_budget_t *b = &m.budget[port];
+  int           errors = 0, kept = 0, best = 0;
   (void)low;
   budget_to(port, now);
-  errors += check(now, m.budget[port] + slack >= 0,
-                  "port %d presents a descriptor with byte budget %lld/256", port,
-                  (long long)m.budget[port]);
+  for (int i = 0; i < b->count; i++) {
+    if (b->cases[i].value > b->cases[best].value) best = i;
+    if (b->cases[i].value + (int64_t)b->cases[i].rate + 256 >= 0) b->cases[kept++] = b->cases[i];
+  }
+  errors += check(now, kept > 0, "port %d presents a descriptor with byte budget %lld/256", port,
+                  (long long)b->cases[best].value);
+  if (kept > 0) b->count = kept;
   if (m.pause_since[port] >= 0)
     errors += check(now, now - m.pause_since[port] <= 4,
                     "port %d presents a descriptor %lld cycles into a pause", port,
@@ -2129,8 +2246,7 @@ int etm_model_release(int64_t low, int port, int user, int64_t now, int64_t *enq
   }
 
   /* Port byte budget */
-  budget_to(port, now);
-  m.budget[port] -= (int64_t)d->dec_debit << 8;
+  budget_debit(port, d->dec_debit, now);
   return errors;
 }
 
@@ -2838,6 +2954,14 @@ static int ecc_followed(void) {
  * and its response, so from the handshake on a decision is accepted under
  * the ENABLE it sets. The write is settled when its response is seen. */
 void etm_model_reg_accept(int addr, int data, int strb, int64_t now) {
+  if (addr >= REG_PORT_BASE && addr < REG_PORT_BASE + 16 * NUM_PORTS && (addr & 0xB) == 0) {
+    int port = (addr - REG_PORT_BASE) >> 4;
+    if (addr & 4)
+      budget_open(port, 1, merge(m.port_burst[port], (uint32_t)data, strb) & 0xFFFFFF, now);
+    else
+      budget_open(port, 0, merge(m.port_rate[port], (uint32_t)data, strb) & 0xFFFF, now);
+    return;
+  }
   if (addr == REG_SHD_COMMIT) {
     commit_accept(merge(m.shd_commit, (uint32_t)data, strb) & 0x3FFFF, now);
     return;
@@ -2931,12 +3055,12 @@ int etm_model_reg_write(int addr, int data, int strb, int resp, int64_t start, i
       if (addr >= REG_PORT_BASE && addr < REG_PORT_BASE + 16 * NUM_PORTS && (addr & 3) == 0) {
         switch (addr & 0xF) {
           case 0x0:
-            budget_to(port, end);
             m.port_rate[port] = merge(m.port_rate[port], value, strb) & 0xFFFF;
+            budget_close(port, 0, m.port_rate[port], start, end);
             break;
           case 0x4:
-            budget_to(port, end);
             m.port_burst[port] = merge(m.port_burst[port], value, strb) & 0xFFFFFF;
+            budget_close(port, 1, m.port_burst[port], start, end);
             break;
           case 0x8: m.port_overhead[port] = merge(m.port_overhead[port], value, strb) & 0xFF; break;
           default: {

@@ -178,9 +178,51 @@ module tb_model;
                 "pick of a parked subscriber");
   endtask
 
+  // ==========================================================================
+  // Port budget across a burst write
+  // ==========================================================================
+  // PORT_BURST goes from 16,384 to 1 MiB at a full budget, with the write
+  // accepted in cycle 2510 and answered in 2516, and two 9,216-byte packets
+  // are released after it. The budget allows the presentation only for a
+  // write cycle of 2513 or earlier in the first case, and of 2509 in the
+  // second, which is before the handshake.
+  task automatic check_port_budget();
+    for (int during = 0; during < 2; during++) begin
+      int first = during ? 2511 : 2517;
+      void'(etm_model_init(256, 4, 4096));
+      etm_model_init_done(0);
+      for (int i = 0; i < 3; i++) void'(etm_model_enqueue(32'h41 + i, 5, 9216, 0, 10 + 2 * i));
+      void'(etm_model_step(60));
+      void'(write(16'h0008, 1, 20));
+      etm_model_reg_accept(16'h0100, 16'hFFFF, 15, 2500);
+      expect_true(etm_model_reg_write(16'h0100, 16'hFFFF, 15, 0, 2500, 2503) == 0, "rate write");
+      expect_true(etm_model_present(0, 0, 2505) == 0, "presentation at a full budget");
+      etm_model_reg_accept(16'h0104, 1 << 20, 15, 2510);
+      if (!during)
+        expect_true(etm_model_reg_write(16'h0104, 1 << 20, 15, 0, 2510, 2516) == 0, "burst write");
+      for (int i = 0; i < 2; i++) begin
+        expect_true(decide(record(5, 1, 0, 0, 9216, 9236, 0, 0, 3), first + 2 * i) == 0,
+                    "pick of a 9,216-byte packet");
+        expect_true(release_of(descriptor(32'h41 + i, 5, 9216), 0, first + 2 * i + 1) == 0,
+                    "release of a 9,216-byte packet");
+      end
+      if (during) begin
+        expect_true(etm_model_reg_write(16'h0104, 1 << 20, 15, 0, 2510, 2516) == 0, "burst write");
+        expect_true(etm_model_present(0, 0, 2517) == 1, "presentation before any write cycle allows");
+        continue;
+      end
+      expect_true(etm_model_present(0, 0, 2521) == 0, "presentation with an early write cycle");
+      expect_true(etm_model_errors() == 0, "no errors across the burst write");
+      expect_true(decide(record(5, 1, 0, 0, 9216, 9236, 0, 0, 3), 2522) == 0, "third pick");
+      expect_true(release_of(descriptor(32'h43, 5, 9216), 0, 2523) == 0, "third release");
+      expect_true(etm_model_present(0, 0, 2524) == 1, "presentation below every write cycle");
+    end
+  endtask
+
   initial begin
     check_codes();
     check_flow();
+    check_port_budget();
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
     $finish;
