@@ -1806,16 +1806,6 @@ top_dr09_wheel_parking_load         No committed pick below zero is left, and ev
                                     4.9%, so a window this short cannot show the long-term
                                     rate, which top_dr09_parking_long_window measures (0.32%).
                                     The test prints these figures for its worst subscriber.
-Windowed share of a jumbo group     top_group_fairness_windows_jumbo_q256 measures the
-                                    windows of top_group_fairness_windows_q256 with
-                                    PORT_BURST at its reset value and every packet of the
-                                    weight-1 group 0 of 9,216 bytes, which is about 1.4%
-                                    of its bytes in a window. A DRR that holds the group
-                                    within one debit of its quanta stays near 1.5%, and the
-                                    repeat pick lets it run two debits ahead at a window's
-                                    edge. Group 0 takes 2.194% less than its weight share over
-                                    releases 8,000 to 18,000, and the other windows stay
-                                    within 1.98%. Every decision matches the model.
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
