@@ -1912,17 +1912,21 @@ static void case_refill(budget_case_t *c, int64_t now) {
   }
 }
 
-static int same_case(const budget_case_t *a, const budget_case_t *b) {
-  return a->value == b->value && a->time == b->time && a->rate == b->rate &&
-         a->burst == b->burst && a->applied == b->applied;
+/* Cases of one rate, burst and state keep their order under every refill,
+ * debit and write, and a presentation keeps a case whenever it keeps a lower
+ * one, so only the highest of them is kept. */
+static int same_kind(const budget_case_t *a, const budget_case_t *b) {
+  return a->time == b->time && a->rate == b->rate && a->burst == b->burst &&
+         a->applied == b->applied;
 }
 
 static void budget_merge(port_budget_t *b) {
   int kept = 0;
   for (int i = 0; i < b->count; i++) {
     int j = 0;
-    while (j < kept && !same_case(&b->cases[j], &b->cases[i])) j++;
+    while (j < kept && !same_kind(&b->cases[j], &b->cases[i])) j++;
     if (j == kept) b->cases[kept++] = b->cases[i];
+    else if (b->cases[i].value > b->cases[j].value) b->cases[j].value = b->cases[i].value;
   }
   b->count = kept;
 }
