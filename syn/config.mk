@@ -42,9 +42,12 @@ export PLACE_DENSITY    ?= 0.60
 
 # The scheduler's clock and reset pins sit at the die centre, where the
 # clock tree is shallowest. From a pin on the top edge its latency was 483
-# to 527 ps, most of the 600 ps that a registered output has.
+# to 527 ps, most of the 600 ps that a registered output has. Its global
+# placement times the outputs with that latency, or their registers were
+# left up to 164 um from their pins.
 ifeq ($(DESIGN_NAME),etm_sch)
-export IO_CONSTRAINTS    = $(abspath $(SYN_DIR)centre_pins.tcl)
+export IO_CONSTRAINTS       = $(abspath $(SYN_DIR)centre_pins.tcl)
+export PRE_GLOBAL_PLACE_TCL = $(abspath $(SYN_DIR)place_outputs.tcl)
 endif
 
 # Only inputs get a port buffer. The output budgets end at the port, and a

@@ -21,6 +21,13 @@ set input_delay_max    500
 set input_delay_min    50
 set output_delay_max   500
 set output_delay_min   20
+
+# Before the clock tree is built the clock is ideal, so a registered output
+# looks a whole tree latency earlier than it will be, and placement leaves
+# its register far inside a large unit. Global placement sources this file
+# again with PLACE_OUTPUT_LATENCY set, which adds that latency to every
+# maximum output delay. No later step sees it.
+set output_latency [expr {[info exists ::env(PLACE_OUTPUT_LATENCY)] ? $::env(PLACE_OUTPUT_LATENCY) : 0}]
 set port_driver        BUFx2_ASAP7_75t_R
 set port_load          2
 
@@ -31,7 +38,7 @@ set data_outputs   [all_outputs]
 
 set_input_delay  -clock clk -max $input_delay_max  $data_inputs
 set_input_delay  -clock clk -min $input_delay_min  $data_inputs
-set_output_delay -clock clk -max $output_delay_max $data_outputs
+set_output_delay -clock clk -max [expr {$output_delay_max + $output_latency}] $data_outputs
 set_output_delay -clock clk -min $output_delay_min $data_outputs
 
 set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
@@ -226,18 +233,25 @@ if {[lsearch -exact $boundary_units $budget_unit] >= 0} {
     }
   }
   set_input_delay  -clock clk -max $boundary_input_max  $boundary_inputs
-  set_output_delay -clock clk -max $boundary_output_max $boundary_outputs
+  set_output_delay -clock clk -max [expr {$boundary_output_max + $output_latency}] $boundary_outputs
   set_output_delay -clock clk -min $boundary_output_min $boundary_outputs
 
   foreach {unit port delay} $output_budgets {
     if {$unit eq $budget_unit} {
-      set_output_delay -clock clk -max $delay [get_ports $port]
+      set_output_delay -clock clk -max [expr {$delay + $output_latency}] [get_ports $port]
     }
   }
   foreach {unit port delay} $input_budgets {
     if {$unit eq $budget_unit} {
       set_input_delay -clock clk -max $delay [get_ports $port]
     }
+  }
+
+  # The release record reaches five units, and the assembled timing gives
+  # each of their wires the port load, so the record is laid out against
+  # five. Against one, its driver was sized for a single wire.
+  if {$budget_unit eq "etm_deq"} {
+    set_load [expr {5 * $port_load}] [get_ports -quiet deq_rel_*]
   }
 }
 
