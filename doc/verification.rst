@@ -1329,8 +1329,8 @@ Slot use beside a subscriber of        top_wake_turns_slot_use                1.
 group, shaped to 5 Gb/s
 The same, unshaped                     top_wake_turns_slot_use_unshaped       1.0000            0.999         Met
 Priority latency, idle port            top_prio_latency_idle                  22 cycles         32 cycles     Met
-Priority latency, loaded port, 4x25G   top_prio_latency_loaded                1,070 cycles      1,215 cycles  Met
-Priority latency, loaded port, 1x100G  top_prio_latency_100g                  279 cycles        328 cycles    Met
+Priority latency, loaded port, 4x25G   top_prio_latency_loaded                1,176 cycles      1,215 cycles  Met
+Priority latency, loaded port, 1x100G  top_prio_latency_100g                  317 cycles        328 cycles    Met
 Priority latency after a pause with    top_dr16_prio_behind_jumbos            72 cycles         328 cycles    Met
 seven jumbo frames queued
 Priority latency, port 3 with ports 0  top_dr12_prio_latency_port3            23 cycles         32 cycles     Met
@@ -1339,45 +1339,45 @@ Priority latency, idle port while      top_prio_latency_notice_storm          22
 another port takes enqueues into
 empty queues
 Rate accuracy at 10 Mb/s               top_rate_accuracy                      0.010%            0.5%          Met
-Rate accuracy at 1 Gb/s                top_rate_accuracy                      0.034%            0.5%          Met
-Rate accuracy at 25 Gb/s               top_rate_accuracy                      0.035%            0.5%          Met
+Rate accuracy at 1 Gb/s                top_rate_accuracy                      0.000%            0.5%          Met
+Rate accuracy at 25 Gb/s               top_rate_accuracy                      0.036%            0.5%          Met
 Rate of a group at 25 Gb/s with a      top_wake_turns_group_rate              0.001%            0.5%          Met
 512-byte burst, 9,216-byte packets
 The same with the queue shaped         top_wake_turns_queue_rate              0.001%            0.5%          Met
 Committed share, committed 5 of 10     top_dr10_committed_split               0.000%            2%            Met
 Gb/s
-Peak bound excess over rate x T +      top_peak_bound                         9,162 bytes       9,216 bytes   Met
+Peak bound excess over rate x T +      top_peak_bound                         8,938 bytes       9,216 bytes   Met
 burst
 Fairness, 64-byte packets, 10,000      top_fairness                           0.033%            2%            Met
 packets
-Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness        0.082%            2%            Met
-Fairness among five groups (weights    top_group_fairness_q1500               0.341%            2%            Met
+Fairness, mixed sizes, small quanta    top_dr11_small_quantum_fairness        0.061%            2%            Met
+Fairness among five groups (weights    top_group_fairness_q1500               0.708%            2%            Met
 1, 8, 6, 3, 1), one packet in ten of
 9,216 bytes, PORT_QUANTUM 1,500
-The same with PORT_QUANTUM 256         top_group_fairness_q256                0.099%            2%            Met
-The same with PORT_QUANTUM 256 on a    top_group_fairness_windows_q256        1.266%            2%            Met
+The same with PORT_QUANTUM 256         top_group_fairness_q256                0.663%            2%            Met
+The same with PORT_QUANTUM 256 on a    top_group_fairness_windows_q256        0.961%            2%            Met
 port of 245.5 bytes a cycle, every
 window of 10,000 releases from the
 500th to the 20,500th in steps of 500
-The same with PORT_QUANTUM 1,500       top_group_fairness_windows_q1500       1.079%            2%            Met
-The same at PORT_QUANTUM 256 with      top_group_fairness_windows_jumbo_q256  2.194%            2%            Missed
+The same with PORT_QUANTUM 1,500       top_group_fairness_windows_q1500       1.003%            2%            Met
+The same at PORT_QUANTUM 256 with      top_group_fairness_windows_jumbo_q256  1.652%            2%            Met
 9,216-byte packets alone in group 0
 and one in twenty in the others
-Share of a parking weight-1 group of   top_group_fairness_parking             0.073%            2%            Met
+Share of a parking weight-1 group of   top_group_fairness_parking             0.068%            2%            Met
 9,216-byte packets beside a weight-8
 group of 64-byte packets
-Rate of a parking group at 25 Gb/s     top_park_group_rate_w1_w2              0.009%            0.5%          Met
+Rate of a parking group at 25 Gb/s     top_park_group_rate_w1_w2              0.002%            0.5%          Met
 with a 640-byte peak burst, weight 1
 beside a weight-2 group on a 100 Gb/s
 port, PORT_QUANTUM 256
 The same, weights 2 and 3              top_park_group_rate_w2_w3              0.002%            0.5%          Met
-The same, weights 1 and 1              top_park_group_rate_w1_w1              0.009%            0.5%          Met
+The same, weights 1 and 1              top_park_group_rate_w1_w1              0.016%            0.5%          Met
 The same, weights 2 and 2              top_park_group_rate_w2_w2              0.002%            0.5%          Met
 Share of a parking weight-1 group at   top_park_group_share                   0.081%            2%            Met
 18.75 bytes a cycle beside a weight-8
 group of one subscriber
-The same, two subscribers              top_park_group_share_2subs             0.086%            2%            Met
-The same, three subscribers            top_park_group_share_3subs             0.086%            2%            Met
+The same, two subscribers              top_park_group_share_2subs             0.081%            2%            Met
+The same, three subscribers            top_park_group_share_3subs             0.081%            2%            Met
 Share of a parking weight-1            top_park_sub_share                     0.081%            2%            Met
 subscriber beside a weight-8
 subscriber of its group
@@ -1386,28 +1386,28 @@ subscriber at 25 Gb/s with an
 846-byte peak burst beside a
 weight-8 subscriber of its group
 Parking at every packet, rate error    top_dr03_list_edit_load                0.014%            0.5%          Met
-Parking at every packet with           top_dr09_wheel_parking_load            3.658%            0.5%          Missed
+Parking at every packet with           top_dr09_wheel_parking_load            3.434%            0.5%          Missed
 committed rates, rate error
-The same over 200,000 cycles           top_dr09_parking_long_window           0.323%            0.5%          Met
-Rate of parked subscribers during a    top_storm_parked_wake,                 0.010%, 0.012%    0.5%          Met
+The same over 200,000 cycles           top_dr09_parking_long_window           0.339%            0.5%          Met
+Rate of parked subscribers during a    top_storm_parked_wake,                 0.012%, 0.010%    0.5%          Met
 storm of enqueues into empty queues    top_storm_parked_wake_s256_q4
 Rate of a group limited to 60 Gb/s     top_small_burst_limited_group          0.038%            0.5%          Met
 with a 16,384-byte peak burst and
 64-byte packets
 The same at 80 Gb/s                    top_small_burst_limited_group          16.0%             0.5%          Missed
-Slot use with commits of peak rates,   top_shadow_full_traffic                1.0001            0.999         Met
+Slot use with commits of peak rates,   top_shadow_full_traffic                1.0012            0.999         Met
 bursts and weights, 256 subscribers
-Slot use with commits that also        top_shadow_full_traffic_committed      1.0013            0.999         Met
+Slot use with commits that also        top_shadow_full_traffic_committed      1.0006            0.999         Met
 change committed rates
-Slot use with commits of committed     top_commit_lists_slot_use              0.9998            0.999         Met
+Slot use with commits of committed     top_commit_lists_slot_use              1.0000            0.999         Met
 rates every 50 cycles under one
 enqueue per slot, s256_q1_d4k
-Slot use with commits of the group as  top_shadow_full_traffic_group,         1.0011, 1.0004    0.999         Met
+Slot use with commits of the group as  top_shadow_full_traffic_group,         1.0003, 1.0014    0.999         Met
 well                                   top_shadow_group_slot_loss (seed 70)
 Slot use with a 1,024-byte burst on    top_shadow_small_group_burst           1.0000            0.999         Met
 the unlimited group
 Fairness after weights are committed   top_shadow_weights                     0.050%            2%            Met
-Commit time under full traffic, mean   top_shadow_full_traffic                41.4, 42 cycles   400 cycles    Met
+Commit time under full traffic, mean   top_shadow_full_traffic                40.6, 41 cycles   400 cycles    Met
 and longest
 Rate after a commit, 10 Mb/s to 1      top_shadow_rate_change                 0.006%            0.5%          Met
 Gb/s
@@ -1418,23 +1418,23 @@ subscribers of one group, deviation    top_committed_starve_7subs               
 from 1,000/n over 1,000 releases
 Committed turns of 5 groups on one     top_committed_starve_groups            0.000%            10% of        Met
 port                                                                                            1,000/n
-Committed rate raised from zero under  top_committed_raise_direct             0.165%            2%            Met
+Committed rate raised from zero under  top_committed_raise_direct             0.077%            2%            Met
 load, 2.5 Gb/s by a table write
-The same, 5 Gb/s by a commit           top_committed_raise_shadow             0.199%            2%            Met
-Lowest peak bucket less the debits in  top_peak_lower_direct                  8 bytes           0 bytes or    Met
+The same, 5 Gb/s by a commit           top_committed_raise_shadow             0.017%            2%            Met
+Lowest peak bucket less the debits in  top_peak_lower_direct                  79 bytes          0 bytes or    Met
 flight at a pick after a lowered peak                                                           more
 rate or burst, table writes
-The same, commits                      top_peak_lower_shadow                  49 bytes          0 bytes or    Met
+The same, commits                      top_peak_lower_shadow                  22 bytes          0 bytes or    Met
                                                                                                 more
-Lowest peak bucket less the debits in  top_peak_clamp_group_direct            15 bytes          0 bytes or    Met
+Lowest peak bucket less the debits in  top_peak_clamp_group_direct            37 bytes          0 bytes or    Met
 flight at every pick after a rate                                                               more
 write, group from unlimited, table
 writes
-The same, group, commits               top_peak_clamp_group_shadow            17 bytes          0 bytes or    Met
+The same, group, commits               top_peak_clamp_group_shadow            46 bytes          0 bytes or    Met
                                                                                                 more
-The same, subscriber, commits          top_peak_clamp_sub_shadow              38 bytes          0 bytes or    Met
+The same, subscriber, commits          top_peak_clamp_sub_shadow              5 bytes           0 bytes or    Met
                                                                                                 more
-The same, queue, table writes          top_peak_clamp_queue_direct            22 bytes          0 bytes or    Met
+The same, queue, table writes          top_peak_clamp_queue_direct            52 bytes          0 bytes or    Met
                                                                                                 more
 The same, a finite burst lowered at    top_peak_clamp_burst_lower             89 bytes          0 bytes or    Met
 every level                                                                                     more
@@ -1783,9 +1783,12 @@ not fail it.
 Issue                               Reason or state
 ==================================  ==========================================================
 top_dr09_wheel_parking_load         No committed pick below zero is left, and every decision
-                                    matches the model. The rate figure is missed: 3.66%
-                                    against 0.5% in the run of section 5. The figures below
-                                    were traced at 3.88%, before the excess-list head that
+                                    matches the model. The rate figure is missed: 3.43%
+                                    against 0.5% in the run of section 5, in which the worst
+                                    subscriber was woken 838 and 224 cycles late and picked 12
+                                    and 8 cycles later, and peak wake-ups fell up to 930
+                                    cycles behind their wheel slot. The figures below are from
+                                    earlier traces at 3.88%, before the excess-list head that
                                     keeps its place stayed in its list (DR-52), and 2.81%
                                     before the list engine moved to single-write RAMs with
                                     bounded activation waits. The window holds 30 or 31
@@ -1804,8 +1807,8 @@ top_dr09_wheel_parking_load         No committed pick below zero is left, and ev
                                     standard deviation of 1.0%. With the wake-up delay taken
                                     out of the trace the list waits alone still give up to
                                     4.9%, so a window this short cannot show the long-term
-                                    rate, which top_dr09_parking_long_window measures (0.32%).
-                                    The test prints these figures for its worst subscriber.
+                                    rate, which top_dr09_parking_long_window measures (0.34%
+                                    in the run of section 5).
 Subscriber wake-up backlog          The scheduler takes one subscriber wake-up per slot from
                                     the wheel, while a release that leaves both buckets below
                                     zero asks for a peak and a committed wake-up. In
@@ -1989,26 +1992,28 @@ top_small_burst_limited_group       A group with a limited peak rate is picked i
                                     18,000 bytes it takes at most every other slot. With
                                     64-byte packets its rate then falls short of a setting
                                     above about 67 Gb/s. The test measures a group with a
-                                    16,384-byte peak burst and 16 backlogged subscribers
-                                    over 10,000 cycles: at 60 Gb/s it meets the rate
-                                    (0.006%), at 80 Gb/s it carries exactly every other slot,
-                                    21.0 bytes a cycle against 25.0 (16.0%). Every decision
-                                    matches the model.
+                                    16,384-byte peak burst and 16 backlogged subscribers over
+                                    10,000 cycles: at 60 Gb/s it meets the rate (0.038%), at
+                                    80 Gb/s it carries exactly every other slot, 21.0 bytes a
+                                    cycle against 25.0 (16.0%). Every decision matches the
+                                    model.
 top_dr14_committed_rewake           The test measures the time from a subscriber's committed
                                     bucket returning to zero to its first committed pick,
                                     while a sibling of 1,520-byte packets keeps the committed
                                     list busy. The sibling keeps port 0 at its 25 Gb/s budget,
                                     which admits normal decisions in bursts of three every 584
                                     cycles (Electra-TM Interface Specification, section 5.5).
-                                    The committed wake-up appends the subscriber 53 cycles
-                                    after the zero, and its first pick waits for the next
-                                    burst: 486 cycles against 400. The figure depends on where
-                                    the zero falls in that period (101 to 491 cycles as the
-                                    sibling's feed start moves), and the set-up needs one small
-                                    packet before the committed pair since the configuration
-                                    return gives the committed headroom at the write. Every
-                                    decision matches the model. The test checks the committed
-                                    wake-up path only where the port budget does not bind.
+                                    The committed wake-up appends the subscriber soon after
+                                    the zero (53 cycles in an earlier trace), and its first
+                                    pick waits for the next burst: 485 cycles against 400 in
+                                    the run of section 5. The figure depends on where the zero
+                                    falls in that period (101 to 491 cycles in earlier traces
+                                    as the sibling's feed start moved), and the set-up needs
+                                    one small packet before the committed pair since the
+                                    configuration return gives the committed headroom at the
+                                    write. Every decision matches the model. The test checks
+                                    the committed wake-up path only where the port budget does
+                                    not bind.
 Store bench load                    The random, reset and chains tests of the store bench queue
                                     their decisions in order, so a chain started near a queue's
                                     head can slow every decision behind it. Nothing in them
