@@ -224,7 +224,7 @@
         real share = real'(windows_marks[final_mark][g] - windows_marks[first][g]) / real'(total);
         real signed_error = (share / (real'(weights[g]) / real'(weight_sum)) - 1.0) * 100.0;
         real error = signed_error < 0.0 ? -signed_error : signed_error;
-        line = {line, $sformatf(" %+0.3f", signed_error)};
+        line = {line, $sformatf(" %s%0.3f", signed_error < 0.0 ? "" : "+", signed_error)};
         if (error > window_worst) begin
           window_worst = error;
           window_group = g;
