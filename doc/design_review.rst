@@ -470,7 +470,7 @@ review are listed below.
    * - DR-75
      - The scheduler laid out at s256_q4_d4k_rf missed setup by 495 ps at the slow corner on 5,333 endpoints. Apart from the port select's candidate decodes, the group wake-up node and headroom inputs into the group signs (up to 495 ps), the registered outputs (up to 233 ps), the table data into the port members (144 ps) and the fresh flags (140 ps) missed.
      - High
-     - The port select registers group numbers only and the check decodes them, the picked mask is a flop per group, the port members are written from the registered port field and mode, and a skip clears the fresh flag in the next phase 0, with no decision changed (Electra-TM Architecture, sections 8.9 and 8.10). The port select registers get a maximum delay 400 ps under the clock in synthesis alone. The layout then missed by 302 ps on 2,588 endpoints, nearly all on the wake-up inputs, which stand in the known issues with the registered outputs.
+     - The port select registers group numbers only and the check decodes them, the picked mask is a flop per group, the port members are written from the registered port field and mode, and a skip clears the fresh flag in the next phase 0, with no decision changed (Electra-TM Architecture, sections 8.9 and 8.10). The port select registers get a maximum delay 400 ps under the clock in synthesis alone, its selection logic is built as a search over blocks of groups, and its global placement times the registered outputs with the tree latency. The layout of this release meets setup by 1.9 ps at the slow corner (Electra-TM Verification Plan, section 5.2).
      - Layout of etm_sch at s256_q4_d4k_rf, scheduler tests
    * - DR-76
      - The text said that each picked flop takes the pick of its group, but not when. Read as set on a pick only, the group of an older pick would stay out of the alternate after a check that picks nothing.

@@ -1055,12 +1055,12 @@ rtl/etm_ram_asap7.v      all    ASAP7 macro mapping of etm_ram, compiled only
                                 ``make test``
 =======================  =====  ==============================================
 
-Figures printed by ``make coverage JOBS=8`` on commit f7b613c, on the logs of
-the ``make test`` run of ``make check`` on commit 366aea1, whose RTL is the
-same: 94.1% of lines and 91.8% of branches of the RTL over the eleven tests,
-and 94 of the 100 cover points hit. On a machine shared with other jobs the
-step took 457 s of wall time and 935 CPU-seconds, builds from clean
-included, within its budget of about 15 CPU-minutes.
+Figures printed by ``make coverage JOBS=6`` on commit 78485b4, on the logs
+of the ``make test`` run of ``.ci/run`` on commit 6a8553e, whose RTL is the
+same: 94.2% of lines and 91.9% of branches of the RTL over the eleven
+tests, and 94 of the 100 cover points hit. On a machine shared with other
+jobs the step took 811 s of wall time and 1,518 CPU-seconds, builds from
+clean included.
 
 The cover points of the table above are cover properties in
 ``dv/coverage/etm_top_cov.sv``, which the top-level testbench's file list
@@ -1293,12 +1293,10 @@ level and 4 times in the scheduler testbench, with no minimum set.
 
 The targets of the requirements are measured at the top level by the tests
 named below, which print each figure on a ``FIGURE`` line. The figures are
-those that the tests printed in one run of ``make test`` on commit 1222e89,
-whose RTL is that of this release. The row of top_park_sub_burst_sibling,
-a test added after that run, is from ``make test ONLY='top_park_sub_burst'
-JOBS=2`` on the same RTL. The rows of top_group_fairness_q256 and of the
-three windowed group DRR tests (top_group_fairness_windows_*) are from
-``make test ONLY='^top_' JOBS=3`` on the RTL of commit c0bd813.
+those that the tests printed in the run of ``make test`` within
+``.ci/run`` on commit 6a8553e, whose RTL, testbenches and reference model
+are those of this release but for the format of one line that the
+windowed group DRR tests print.
 ``python3 dv/figures.py`` lists the figures from the logs of a run, and
 fails when a figure is missing or cannot be parsed. A missed target is
 listed again in section 6.
@@ -1655,14 +1653,15 @@ group-level wheels ``make pnr`` also lays out etm_whl at 1,024 and 512
 nodes (``make pnr-one PNR_TOP=etm_whl PNR_PARAMETERS=NUM_NODES=1024``).
 
 The results of ``make pnr`` at s256_q4_d4k under the unit port budgets are
-listed below, each unit laid out by ``make pnr-one PNR_TOP=<unit>`` with the
-RAM wrapper's one-hot read row. The flow bounds the clock tree's skew to
-50 ps, repairs timing again on the extracted routed layout, and buffers the
-input ports only. Left to itself the tree put the registers up to 400 ps
-behind the register files, and etm_dsc missed setup at WC by 396.6 ps. The
-scheduler changes in this release and was not laid out again. Cells are
-the standard cells of the final layout with tap cells and without fillers.
-Slacks are in ps.
+listed below, each unit laid out by ``make pnr-one PNR_TOP=<unit>``. The
+flow bounds the clock tree's skew to 50 ps, repairs timing again on the
+extracted routed layout, and buffers the input ports only. Cells are the
+standard cells of the final layout with tap cells and without fillers.
+Slacks are in ps. Every layout was made with the RTL and the layout
+settings of this release: etm_sch on the RTL of commit e8e95bc, etm_deq on
+that of commit c7a286e with the settings of commit 08d381f, and the other
+units on commit c7a286e, whose RTL of those units and whose settings for
+them are unchanged since.
 
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC    Equivalence
@@ -1670,49 +1669,51 @@ Unit        Cells    Macros  DRC  Setup, WC    Setup, BC    Hold, WC    Hold, BC
 etm_adm     12,077   20      0    133.1        142.6        12.6        5.9         Equal
 etm_dsc     78,267   192     0    32.3         271.7        54.7        14.3        Equal
 etm_qtb     14,185   24      0    81.8         119.8        37.1        6.4         Equal
-etm_deq     58,585   0       0    8.1          214.2        46.5        9.8         Equal
+etm_deq     59,044   0       0    3.5          204.9        48.2        12.0        Equal
 etm_cfg     33,531   32      0    119.3        162.2        38.9        9.5         Equal
 etm_sts     37,823   80      0    169.5        371.9        40.0        7.4         Equal
 etm_tok     92,261   98      0    6.2          136.9        32.7        6.5         Equal
-etm_whl     159,442  332     0    28.0         265.9        53.0        14.1        Equal
+etm_whl     152,922  332     0    28.1         273.3        49.5        13.5        Equal
+etm_sch     445,530  215     0    1.9          274.3        53.6        13.3        Equal
 ==========  =======  ======  ===  ===========  ===========  ==========  ==========  ===========
 
-Every signal net of each unit has wire. The worst setup path of etm_dsc at
-WC runs from the link request inputs to the link RAM write pins, and every
+The wheel laid out at 512 and 1,024 nodes meets setup at WC by 2.7 ps and
+5.2 ps (``make pnr-one PNR_TOP=etm_whl PNR_PARAMETERS=NUM_NODES=512``, and
+1,024), with 140,090 and 152,206 cells, and both are proved equal. Every
+signal net of each unit has wire. The worst setup path of etm_dsc at WC
+runs from the link request inputs to the link RAM write pins, and every
 input of the store carries 370 to 440 ps of hold buffers, because inputs
 may change 50 ps after the ideal edge while the registers are clocked about
 400 ps later.
 
-The scheduler (etm_sch) has not been laid out to the end, so it has no row
-and fails ``make pnr``. At s256_q4_d4k it synthesizes to 1,263,028 cells,
-239,722 of them registers, and 122 macros (``make synth-one
-SYNTH_ONE_TOP=etm_sch SYNTH_ONE_BUILD=s256_q4_d4k``). Its subscriber RAMs of
-256 words (57 of them 14 bits wide) hold fewer than the 4,096 bits that the
-RAM wrapper maps to macros, so they are built from flops. At s2k_q8_d16k,
-where most of them are macros, it is still 949,485 cells with 2,150 macros
-(``make synth-one`` with SYNTH_ONE_BUILD=s2k_q8_d16k), and by the rough count
-of synthesis a third of its gates are in the port level. Two layouts were
-made of the netlist that ``make pnr-one PNR_TOP=etm_sch`` synthesized at
-s256_q4_d4k:
+The scheduler's synthesis for its layout gives 313,046 cells, 41,927
+registers and 215 macros, and meets the clock by 80.9 ps by the estimate
+(ideal -1,541.6 ps). Its flow steps took 19 minutes on five cores beside
+other jobs, with 6.3 GB at the peak of detailed routing. The worst setup
+path at WC runs from the port quantum inputs into the subscriber level's unit multiples, through 25
+hold buffers for the length of the clock tree, which reaches the registers
+410 to 500 ps after the clock pin. A registered output has 600 ps for that,
+the register and its wire to the pin. Before the tree is built the clock is
+ideal, so global placement of the scheduler sees every maximum output
+delay raised by 450 ps (syn/place_outputs.tcl, sourced before global
+placement), and every later step loads the constraints of the floorplan.
+Laid out without that raise on the same RTL, 41 registered outputs (the
+table read data, the decision record, the refill request, the wake-up room
+and the error status) missed setup at WC by up to 67.4 ps, with their
+registers up to 164 um inside the die, and a setup margin of 40 ps in the
+repairs of the clock tree and global routing brought that to -22.6 ps. The
+equivalence of the routed netlist is proved in two steps: the RTL against
+the synthesized netlist in 14 minutes on eight threads beside the check,
+and the 49 parts of the synthesized against the routed netlist. The first
+step had ended undecided at its 1,800 s budget on five threads while two
+other layouts and the check ran, so a loaded machine can fail it.
 
-* The first, by the target, was stopped in global placement at 9.5 GB for
-  lack of memory.
-* The second ran the layout flow of the target again with the routability and
-  timing passes of global placement off. It placed 1.35 million instances in
-  a core of 722 um by 722 um at 41% utilization. After detailed placement the
-  worst setup slack at WC was -3,416 ps, with 200,392 failing
-  endpoints. After the clock tree and its repair (1.71 million instances,
-  228,238 of them hold buffers, setup skew 509 ps) it was -1,723 ps, with
-  169,512 failing endpoints, and the worst hold slack was 0.6 ps at BC.
-  Global routing left 41,321 overflowing gcell edges, with 6.1% of the die
-  over capacity, and a setup slack of -1,908 ps before its repair. The layout
-  was stopped in that repair, so detailed routing, the final checks and the
-  equivalence did not run.
-
-The worst path after placement runs from the selected port of the port
-level to the release push of the activation unit (u_act.rel_push_q), and
-about half of its 5.8 ns arrival is in the buffers of long wires. These
-figures are from unfinished layouts and are not the results of the target.
+At s256_q4_d4k the scheduler's subscriber RAMs of 256 words hold fewer
+than the 4,096 bits that the RAM wrapper maps to macros, so they are built
+from flops. On an earlier RTL it synthesized there to 1,263,028 cells,
+239,722 of them registers (``make synth-one SYNTH_ONE_TOP=etm_sch
+SYNTH_ONE_BUILD=s256_q4_d4k``), and a layout of that netlist was stopped in
+global placement at 9.5 GB.
 
 The scheduler is therefore laid out at s256_q4_d4k_rf. That point is
 s256_q4_d4k with the RAM wrapper's macro bound lowered from 4,096 to 255 bits
@@ -1731,46 +1732,6 @@ outside the in-flight table at the point, against 118 at s256_q4_d4k, and
 sch_smoke failed at both.
 top_smoke_rf runs the top-level testbench at the point with flop RAMs,
 because that testbench plants faults by path in the flop arrays of the RAMs.
-
-Before the rework of its group state, the scheduler at s256_q4_d4k_rf
-synthesizes to 737,508 cells, 98,367 of them registers, and 179 macros, and
-meets the clock by 42.7 ps by the estimate (ideal -1,413.8 ps) (``make
-synth-one SYNTH_ONE_TOP=etm_sch SYNTH_ONE_BUILD=s256_q4_d4k_rf``, 3.2 GB at
-its peak). After the rework it synthesizes there to 369,512 cells, 37,737 of
-them registers, and 213 macros, and meets the clock by 25.7 ps by the
-estimate (ideal -3,724.2 ps), in the synthesis step of ``make pnr-one
-PNR_TOP=etm_sch``.
-
-The layout settings of syn/ are the same for every unit, the scheduler
-included, with the routability and timing passes of global placement on.
-They were turned off for the scheduler alone after the first layout above.
-At s256_q4_d4k_rf the scheduler has 58% of the cells it has at s256_q4_d4k.
-Scaled by that share, the 9.5 GB at which the first layout was stopped gives
-about 5.5 GB at the same point of global placement. That figure is a lower
-bound, because the first layout was still growing when it was stopped, and
-it was not measured on this netlist. It leaves a wide margin in 24 GB, so
-the scheduler is laid out with the settings of the other units, and the
-peak memory of its layout is given with its result.
-
-The reworked scheduler was laid out once at s256_q4_d4k_rf by ``make pnr-one
-PNR_TOP=etm_sch``, with the settings of every unit and a time limit of 175
-minutes (PNR_MINUTES=175) instead of 60. It placed 369,512 instances at 41%
-utilization, with 3.7 GB at the peak of global placement and 7.7 GB at the
-peak of detailed routing. After the clock tree and its repair the worst
-setup slack at WC was -193.5 ps. Global routing routed all 574,200 nets and
-left 18,981 gcell edges over their adjusted capacity by 20,550 tracks, all
-with free tracks, and 2.1% of the die over capacity. The final layout has
-617,477 cells and 213 macros, every net routed and no router DRC violation.
-Setup slack is -381.2 ps at WC on 3,526 endpoints and +918.2 ps at BC, and
-hold slack is +44.5 ps at WC and +13.7 ps at BC. The worst paths run into
-the port select's candidate decodes (for example from u_port.late_neg_q to
-u_port.u_select.alt_above[175]), and a reset recovery path from rst_n to the
-port pointers misses by 39.4 ps at WC. The equivalence of the routed netlist
-ended undecided at its 900 s budget, with 87,876 compare points open and
-5,396 registers unpaired. The scheduler therefore fails and has no row.
-Against the second layout of the design before the rework (-1,723 ps after
-the clock tree, 41,321 overflowing gcell edges, 6.1% of the die) it is the
-first layout of the scheduler to be routed to the end.
 
 6. Known issues
 ===============
@@ -1814,8 +1775,9 @@ Subscriber wake-up backlog          The scheduler takes one subscriber wake-up p
                                     zero asks for a peak and a committed wake-up. In
                                     top_dr09_wheel_parking_load (256 subscribers at 90% of the
                                     slots) a wake-up is taken in every slot for runs of 4,000
-                                    to 8,000 cycles, peak wake-ups fall 286 cycles behind
-                                    their wheel slot on average and 636 at worst, and releases
+                                    to 8,000 cycles, peak wake-ups fall 320 cycles behind
+                                    their wheel slot on average and 930 at worst in the run
+                                    of section 5, and in an earlier trace releases
                                     drop to 376 per 1,000 cycles while woken subscribers hold
                                     tokens. No node is lost or woken early. A node loses
                                     tokens once its delay exceeds its burst plus a packet over
@@ -1833,50 +1795,31 @@ Second activation reach             The top-level tests reach a slot in which bo
                                     three or more waiting at 56 services, with 471 slots in
                                     which both activations append (``make test
                                     ONLY=^sch_act_queues``).
-Scheduler timing                    After the scheduler's group state moved into RAMs, the run
-                                    of ``make synth-one SYNTH_ONE_TOP=etm_sch
-                                    SYNTH_ONE_BUILD=default SYNTH_REPORT_DEPTH=2``, which
-                                    keeps every module, misses the clock by 139.1 ps by the
-                                    estimate, on the write enable of the queue level's peak
-                                    headroom RAM and the read of the pick's copy of the queue
-                                    state, which the rework did not change (before the rework
-                                    the same kind of run gave -133.6 ps). The flat run of
-                                    etm_sch at the default build under the unit budgets meets
-                                    the clock by 4.6 ps (677,585 cells, 46,669 registers), with
-                                    its port select registers held to the 2,100 ps of
-                                    synthesis (Electra-TM Architecture, section 8.9), on which
-                                    its three latest paths end. These figures were measured before the rate write clamp and the registered group wake-up. The synthesis of the layout
-                                    at s256_q4_d4k_rf gives -36.2 ps against the same limit
-                                    (373,018 cells), 363.8 ps inside the clock. Before the port select change
-                                    the default run missed by 10.6 ps (685,379 cells), on the
-                                    wake-up ready output to the queue-level wheel. etm_tok meets it by 9.1 ps. etm_top met it
-                                    by 32.1 ps before those changes and was not run again. The
-                                    outcomes that the port level works out for every class in
+Scheduler timing                    At the default build the synthesis estimate of etm_sch
+                                    misses the clock by 44.9 ps (612,194 cells, 51,049
+                                    registers, ``make synth``), with its port select
+                                    registers held to the 2,100 ps of synthesis (Electra-TM
+                                    Architecture, section 8.9). Its layout at
+                                    s256_q4_d4k_rf meets it (section 5.2). The outcomes
+                                    that the port level works out for every class in
                                     cycle 3, and the cache operation for each of the 16
                                     read-pointer values, are kept, so no pipeline stage
                                     replaces them.
 Assembled block timing              ``make pnr-top`` times etm_top assembled from the unit
-                                    layouts (section 5.2). It was not run on the layouts of
-                                    this release. On the layouts of the RTL before the owed
-                                    rounds, the late sign copies and the wheel's current
-                                    wake-up select, it missed setup at WC by 97.9 ps, inside
-                                    the scheduler on the port select's candidate registers.
-                                    Between units the worst path runs from the dequeue unit's
-                                    release through the token engine's notice and the
-                                    subscriber-level wheel into the scheduler's subscriber RAM
-                                    (-87.8 ps), and the refill request from the scheduler to
-                                    the store misses by 42.4 ps. Setup at BC is met by 1,063.5
-                                    ps, and hold by 4.6 ps at WC and 5.9 ps at BC. The top's
+                                    layouts (section 5.2). On the layouts of this release it
+                                    meets setup by 73.2 ps at WC and 1,117.3 ps at BC, and
+                                    hold by 4.6 ps at WC and 5.9 ps at BC. The top's
                                     clock tree is taken to reach every unit's clock port at
-                                    one time, while the units' own trees reach their registers
-                                    several hundred ps later at WC and are not balanced
-                                    against one another, so every input carries hold buffers
-                                    for its own tree. A port clock that follows each unit's
-                                    tree would let the top's tree balance the units, but the
-                                    layout flow gives such a clock one latency for both
-                                    corners, and etm_adm laid out that way missed hold by 64.1
-                                    ps at BC, so the budgets were left as they are. The top
-                                    level is not laid out.
+                                    one time, while the units' own trees reach their
+                                    registers several hundred ps later at WC and are not
+                                    balanced against one another, so every input carries
+                                    hold buffers for its own tree. A port clock that
+                                    follows each unit's tree would let the top's tree
+                                    balance the units, but the layout flow gives such a
+                                    clock one latency for both corners, and etm_adm laid
+                                    out that way missed hold by 64.1 ps at BC, so the
+                                    budgets were left as they are. The top level is not
+                                    laid out.
 Priority latency margin             With the alternate port-level candidate the loaded 1x100G
                                     port is used in slots that were left empty before, and
                                     the worst priority latency seen in top_dr12 on that port
@@ -1926,49 +1869,14 @@ Layout margin of etm_dsc            ``make pnr-one PNR_TOP=etm_dsc`` passes at s
                                     assertion checks that a refill chain reads a link at
                                     least two cycles after its link request, on which the
                                     refill copy of the link RAM relies.
-Layout of the scheduler             ``make pnr`` fails for the scheduler. Its last layout
-                                    is of the RTL before the registered wake-up room and
-                                    the raise by whole quanta in four steps, and the
-                                    scheduler was not laid out again. At s256_q4_d4k_rf it
-                                    has 611,023 cells and 215 macros, routes every net with
-                                    no DRC violation, meets hold (+52.1 ps at WC, +9.9 ps
-                                    at BC) and setup at BC (+99.9 ps), and misses setup at
-                                    WC by 278.6 ps (total negative slack 407 ns). The worst
-                                    path runs from the activation queues to the queue
-                                    wake-up ready output, which has 900 ps of the clock and now
-                                    leaves from a register. The worst path between its own
-                                    registers runs from a block copy of the late sign to
-                                    the port select's alternate group register (-273.5 ps),
-                                    which the owed group flags over the excess band
-                                    lengthen, and the synthesis step estimated -286.8 ps on
-                                    the raise of a lone excess class's deficit by whole
-                                    quanta in the late queue write. The flat synthesis of
-                                    the RTL of this release at s256_q4_d4k_rf (``make
-                                    synth-one SYNTH_ONE_TOP=etm_sch
-                                    SYNTH_ONE_BUILD=s256_q4_d4k_rf``) meets the clock by
-                                    60.1 ps (414,666 cells), with its latest paths in the
-                                    port select and the raise not among its four latest
-                                    paths. The layout of the RTL
-                                    before the owed rounds, the late sign copies and the
-                                    decision monitor's chip output budget missed by 152.7 ps
-                                    on 530 endpoints, nearly all of them registered outputs
-                                    (sch_mon_data, -152.7 ps: the flops are clocked 509 ps
-                                    after the port against the 600 ps that a registered output
-                                    has) or registers behind inputs, where hold buffers for
-                                    the length of the clock tree take most of the time. Laid
-                                    out before the port select registered group numbers only
-                                    and the group wake-up was registered, it had missed by
-                                    495.4 ps and then 301.7 ps. The equivalence of its routed
-                                    netlist is not proved. On this layout the step from the
-                                    RTL to the synthesized netlist ended undecided at its
-                                    1,800 s budget, and the second step was stopped before its
-                                    end. On the layout before the owed rounds the two steps of
-                                    ``make pnr-one PNR_TOP=etm_sch`` were run with 1,200 s for
-                                    the first. The RTL against the synthesized netlist ended
-                                    undecided with 87,955 points open and 5,599 RTL registers
-                                    without a partner. All 49 parts of the synthesized against
-                                    the routed netlist were proved, u_port.u_select in 733 s
-                                    on four threads.
+Layout margins                      ``make pnr`` passes with little setup margin at WC in
+                                    three layouts: etm_sch by 1.9 ps, etm_whl at 512 nodes
+                                    by 2.7 ps and etm_deq by 3.5 ps (section 5.2). The
+                                    scheduler's registered outputs meet their 600 ps only
+                                    because its global placement times them with the tree
+                                    latency, and its inputs carry hold buffers for the length
+                                    of its tree. A small change of RTL or settings can make
+                                    any of the three miss.
 Late sign copies                    The scheduler tests check the block copies of the late
                                     sign (Electra-TM Architecture, section 8.9) only for
                                     groups below 16. With every group reading the copy of
@@ -1983,7 +1891,8 @@ Register-file area                  The 64-word register files take 1.67 times t
                                     clean (section 5.1). etm_sts and etm_tok carry the most
                                     macro area at the default build (1.20 and 1.06 mm2).
 Committed-rate commits, margin      top_shadow_full_traffic_committed meets 0.999 with little
-                                    margin (0.9996). A subscriber or group commit reads and
+                                    margin (1.0006 in the run of section 5, 0.9996 in an
+                                    earlier run). A subscriber or group commit reads and
                                     writes the scheduler's entry, and each access takes an
                                     activation slot.
 top_small_burst_limited_group       A group with a limited peak rate is picked in consecutive
