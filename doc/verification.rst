@@ -1825,28 +1825,17 @@ Priority latency margin             With the alternate port-level candidate the 
                                     the worst priority latency seen in top_dr12 on that port
                                     rose from 24 to 309 cycles against its 328-cycle limit.
 Check time                          ``.ci/run`` (``make check`` with 8 jobs) passed from a
-                                    clean clone with an empty HOME in 27.9 minutes on 8 cores
-                                    and 140 CPU-minutes, on a machine shared with another
-                                    check pinned to two of its cores. Of it, ``make test``
-                                    took 13.9 minutes and 104.5 CPU-minutes over 278 tests,
-                                    ``make mutants`` 5.1 and 16.7, ``make formal`` 3.1 and
-                                    4.2, and ``make coverage`` 4.8 and 13.5. ``make check
-                                    JOBS=2``, pinned to two cores of the same machine while
-                                    that check and other jobs ran, took 65 minutes and 105
-                                    CPU-minutes: 49.8 minutes for lint, elaboration, the tests
-                                    and the mutants, 4.2 for the proofs and 11.2 for coverage.
-                                    It was run on the design before its last test change, in
-                                    three parts, because mutant M54's proof failed in the
-                                    first part and the coverage build stopped on a type
-                                    declared inside a task; the formal and coverage parts ran
-                                    after both were mended. Tests of one testbench, build and
+                                    clean clone with an empty HOME on commit 78485b4 in 69.6
+                                    minutes on 8 cores and 441 CPU-minutes, against the
+                                    30 minutes aimed at. Of it, ``make test`` took 44.4
+                                    minutes and 346.8 CPU-minutes over 408 tests, ``make
+                                    mutants`` 9.4 and 65.3, ``make formal`` 2.7 and 3.8, and
+                                    ``make coverage`` 11.4 and 23.4. The top-level tests take
+                                    most of the time. Tests of one testbench, build and
                                     compile options share one compile, except testbenches with
                                     C sources (the top level), which the simulator does not
-                                    keep. top_throughput measures slot use over 10,000 cycles
-                                    instead of 20,000, and top_wake_beyond_fine waits about
-                                    75,000 cycles instead of 95,000 and 127,000, each still
-                                    past what its figure needs. The longest test,
-                                    top_dr14_committed_rewake, took 176 CPU-seconds.
+                                    keep. The longest test, top_dr14_committed_rewake, took
+                                    384 CPU-seconds.
 Shadow ECC register test            cfg_shadow_ecc_regs passes, but was seen to hang when
                                     its testbench was given one more process, even one that
                                     does nothing, which shifts the random streams of the
